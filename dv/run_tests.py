@@ -1,0 +1,179 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_tests.py : runs the registered test suites
+# =============================================================================
+"""Runs every test of dv/suites/*.tsv and prints one closing count line.
+
+The simulator command comes from the environment (SIM_RUN, VERILATOR), which
+the Makefile sets from the tool include.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+BUILD = ROOT / "build" / "tests"
+PASS_MARK = "TEST PASSED"
+FAIL_MARK = "TEST FAILED"
+
+
+def load_suites(kinds):
+    tests = []
+    for suite in sorted((ROOT / "dv" / "suites").glob("*.tsv")):
+        for number, line in enumerate(suite.read_text().splitlines(), 1):
+            if not line.strip() or line.lstrip().startswith("#"):
+                continue
+            fields = line.split("\t")
+            if len(fields) != 3:
+                sys.exit(f"{suite.name}:{number}: expected three tab-separated fields")
+            name, kind, args = (field.strip() for field in fields)
+            if kind not in ("sim", "vlt", "py"):
+                sys.exit(f"{suite.name}:{number}: unknown kind {kind}")
+            if kind in kinds:
+                tests.append((name, kind, args, suite.stem))
+    return tests
+
+
+def load_known():
+    known = {}
+    path = ROOT / "dv" / "known_issues.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                name, _, reason = line.partition("\t")
+                known[name.strip()] = reason.strip()
+    return known
+
+
+def command_for(kind, args, seed, workdir):
+    if kind == "py":
+        return [sys.executable] + shlex.split(args)
+    if kind == "sim":
+        sim = shlex.split(os.environ.get("SIM_RUN", ""))
+        if not sim:
+            sys.exit("SIM_RUN is not set; run through make")
+        return sim + shlex.split(args) + ["--seed", str(seed)]
+    verilator = shlex.split(os.environ.get("VERILATOR", "verilator"))
+    parts = shlex.split(args)
+    plusargs = [part for part in parts if part.startswith("+")]
+    options = [part for part in parts if not part.startswith("+")]
+    top = options[options.index("--top") + 1] if "--top" in options else "tb"
+    build = (
+        verilator
+        + ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+           "-j", "2", "-O1", "--x-assign", "unique", "--x-initial", "unique",
+           "--Mdir", str(workdir / "obj"), "-o", "sim"]
+        + os.environ.get("VLT_EXTRA", "").split()
+        + options
+    )
+    run = [str(workdir / "obj" / "sim"), f"+verilator+seed+{seed}",
+           "+verilator+rand+reset+2"] + plusargs
+    return ("build", build, run)
+
+
+def run_one(test, seed, timeout):
+    name, kind, args, suite = test
+    workdir = BUILD / name
+    workdir.mkdir(parents=True, exist_ok=True)
+    log = workdir / "log.txt"
+    start = time.time()
+    env = dict(os.environ, MCC_TEST_DIR=str(workdir))
+    command = command_for(kind, args, seed, workdir)
+    output = ""
+    status = None
+    try:
+        if isinstance(command, tuple):
+            _, build, run = command
+            built = subprocess.run(build, cwd=ROOT, env=env, capture_output=True,
+                                   text=True, timeout=timeout)
+            output += built.stdout + built.stderr
+            if built.returncode != 0:
+                status = "build error"
+            else:
+                done = subprocess.run(run, cwd=ROOT, env=env, capture_output=True,
+                                      text=True, timeout=timeout)
+                output += done.stdout + done.stderr
+                code = done.returncode
+        else:
+            done = subprocess.run(command, cwd=ROOT, env=env, capture_output=True,
+                                  text=True, timeout=timeout)
+            output += done.stdout + done.stderr
+            code = done.returncode
+    except subprocess.TimeoutExpired as expired:
+        output += str(expired.stdout or "") + str(expired.stderr or "")
+        status = f"time-out after {timeout} s"
+    if status is None:
+        lines = output.splitlines()
+        if code != 0:
+            status = f"exit {code}"
+        elif any(FAIL_MARK in line for line in lines):
+            status = "failure reported"
+        elif not any(line.strip() == PASS_MARK or line.strip().endswith(PASS_MARK)
+                     for line in lines):
+            status = "no pass line"
+        else:
+            status = "pass"
+    log.write_text(output)
+    return name, status, time.time() - start, output
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--only", default=None, help="regular expression on test names")
+    parser.add_argument("--kinds", default="sim,py", help="kinds to run (sim, vlt, py)")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900)
+    options = parser.parse_args()
+
+    tests = load_suites(options.kinds.split(","))
+    if options.only:
+        tests = [test for test in tests if re.search(options.only, test[0])]
+    if not tests:
+        print("no test selected")
+        return 1
+    known = load_known()
+
+    passed = failed = expected = 0
+    unexpected_pass = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        futures = [pool.submit(run_one, test, options.seed, options.timeout) for test in tests]
+        for future in concurrent.futures.as_completed(futures):
+            name, status, seconds, output = future.result()
+            figures = [line.strip() for line in output.splitlines() if line.startswith("FIGURE")]
+            if status == "pass":
+                passed += 1
+                verdict = "PASS"
+                if name in known:
+                    unexpected_pass.append(name)
+            elif name in known:
+                expected += 1
+                verdict = "KNOWN"
+            else:
+                failed += 1
+                verdict = "FAIL"
+            print(f"{verdict:5} {name:40} {seconds:7.1f} s  {status if status != 'pass' else ''}")
+            for figure in figures:
+                print(f"      {figure}")
+            if verdict == "FAIL":
+                tail = "\n".join(output.splitlines()[-15:])
+                print("      " + tail.replace("\n", "\n      "))
+            sys.stdout.flush()
+
+    for name in unexpected_pass:
+        print(f"note: {name} passes but is listed as a known issue")
+    if expected:
+        print(f"{expected} known issues failed as listed")
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
