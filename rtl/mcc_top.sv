@@ -413,8 +413,8 @@ module mcc_top
     .i_wdone_resp        (wdone_resp),
     .o_rsent_valid       (rsent_valid),
     .o_rsent_slot        (rsent_slot),
-    .i_hold              (hold),
-    .i_init_done         (init_done),
+    .i_hold              (hold | dealloc_busy),
+    .i_init_done         (init_done & cfg.enable),
     .i_capacity          (cfg.capacity)
   );
 

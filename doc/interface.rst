@@ -1,0 +1,1013 @@
+.. ============================================================================
+.. interface.rst : ports, registers, storage format and outcomes
+.. ============================================================================
+
+======================
+Mobridge-MCC Interface
+======================
+
+1 Design
+========
+
+Mobridge-MCC is a memory-side compression controller for one 64-bit DDR5
+channel of x4 devices. It takes 64-byte lines from a 512-bit AXI4 host port,
+compresses each line into one of eight encodings and packs it at 8-byte
+granules into 2 KiB segments. Every 64-byte storage burst is protected by
+RS(10,8) chipkill ECC and written through a 512-bit AXI4 master to a DDR5
+controller that runs with its own ECC turned off. One 64-byte descriptor per
+segment records the encoding and place of each line. The block caches these
+descriptors, keeps a stack of free 512-byte chunks, scrubs the stored data and
+counts row activations per bank. Software configures and watches it through an
+AXI4-Lite slave and one interrupt line.
+
+The whole block runs on one clock (``i_clk``) with one synchronous active-low
+reset (``i_rst_n``). Every channel uses the AXI valid/ready handshake. A
+transfer takes place in a cycle in which both are high, valid never waits for
+ready, and the payload is held while valid is high and ready is low.
+
+2 Ports
+=======
+
+2.1 Build parameters
+--------------------
+
+The parameters of mcc_top are listed in the following table. They change
+capacity and speed, never the outcome of a transaction.
+
+============  =======  =========  ===================================================================
+Parameter     Default  Supported  Effect
+============  =======  =========  ===================================================================
+DESC_ENTRIES  2048     512, 2048  Descriptors held in the 8-way descriptor cache
+TRACKERS      128      32, 128    Host line requests in flight, at most three quarters of them writes
+PREFETCH_EN   1        0, 1       Descriptor prefetcher present
+ROWHAMMER_EN  1        0, 1       Row-hammer tracker present
+SCRUB_EN      1        0, 1       Patrol scrubber present
+============  =======  =========  ===================================================================
+
+Section 10 describes a build without the optional units.
+
+2.2 Clock, reset and interrupt
+------------------------------
+
+The clock, reset and interrupt ports are listed in the following table.
+
+=======  ===  =====  ======================================================
+Port     Dir  Width  Description
+=======  ===  =====  ======================================================
+i_clk    in   1      Clock of the whole block
+i_rst_n  in   1      Synchronous reset, active low
+o_irq    out  1      Interrupt, high while an enabled IRQ_STATUS bit is set
+=======  ===  =====  ======================================================
+
+2.3 Host AXI4 slave
+-------------------
+
+The host port is an AXI4 slave with 512-bit data, 40-bit addresses and 8-bit
+IDs. It has no lock, cache, protection, QoS, region or user signals, so every
+access is a normal non-exclusive access. Its signals are listed in the
+following table.
+
+==============  ===  =====  ============================================================
+Port            Dir  Width  Description
+==============  ===  =====  ============================================================
+i_host_awvalid  in   1      Write address valid
+o_host_awready  out  1      Write address ready
+i_host_awid     in   8      Write ID
+i_host_awaddr   in   40     Start address of the write burst
+i_host_awlen    in   8      Beats minus one, 0 to 255
+i_host_awsize   in   3      Bytes per beat as a power of two, 0 to 6
+i_host_awburst  in   2      FIXED (0), INCR (1) or WRAP (2)
+i_host_wvalid   in   1      Write data valid
+o_host_wready   out  1      Write data ready, low until the burst's AW has been accepted
+i_host_wdata    in   512    Write data, byte k at offset k of the 64-byte line
+i_host_wstrb    in   64     Byte strobes
+i_host_wlast    in   1      Last beat of the burst (not checked)
+o_host_bvalid   out  1      Write response valid
+i_host_bready   in   1      Write response ready
+o_host_bid      out  8      Write response ID
+o_host_bresp    out  2      OKAY, SLVERR or DECERR, the worst of the burst's lines
+i_host_arvalid  in   1      Read address valid
+o_host_arready  out  1      Read address ready
+i_host_arid     in   8      Read ID
+i_host_araddr   in   40     Start address of the read burst
+i_host_arlen    in   8      Beats minus one, 0 to 255
+i_host_arsize   in   3      Bytes per beat as a power of two, 0 to 6
+i_host_arburst  in   2      FIXED (0), INCR (1) or WRAP (2)
+o_host_rvalid   out  1      Read data valid
+i_host_rready   in   1      Read data ready
+o_host_rid      out  8      Read data ID
+o_host_rdata    out  512    The whole line that holds the beat's address
+o_host_rresp    out  2      OKAY, SLVERR or DECERR of the beat's line
+o_host_rlast    out  1      Last beat of the burst
+==============  ===  =====  ============================================================
+
+The host port accepts a W beat only for an AW that it has already accepted,
+which AXI allows, so a master must not wait for WREADY before it presents AW.
+The number of beats is taken from AWLEN. The reserved burst type 3 is treated
+as INCR.
+
+2.4 Register AXI4-Lite slave
+----------------------------
+
+The register port is an AXI4-Lite slave with a 4 KiB window of 32-bit
+registers (section 5). Its signals are listed in the following table.
+
+==============  ===  =====  ===============================================
+Port            Dir  Width  Description
+==============  ===  =====  ===============================================
+i_lite_awvalid  in   1      Write address valid
+o_lite_awready  out  1      Write address ready
+i_lite_awaddr   in   12     Byte offset of the register, bits [1:0] ignored
+i_lite_wvalid   in   1      Write data valid
+o_lite_wready   out  1      Write data ready
+i_lite_wdata    in   32     Write data
+i_lite_wstrb    in   4      Byte strobes
+o_lite_bvalid   out  1      Write response valid
+i_lite_bready   in   1      Write response ready
+o_lite_bresp    out  2      Always OKAY
+i_lite_arvalid  in   1      Read address valid
+o_lite_arready  out  1      Read address ready
+i_lite_araddr   in   12     Byte offset of the register, bits [1:0] ignored
+o_lite_rvalid   out  1      Read data valid
+i_lite_rready   in   1      Read data ready
+o_lite_rdata    out  32     Read data
+o_lite_rresp    out  2      Always OKAY
+==============  ===  =====  ===============================================
+
+2.5 Downstream AXI4 master
+--------------------------
+
+The downstream port is an AXI4 master towards the DDR5 controller. Every
+command moves exactly one 64-byte storage burst in one beat, and the check bits
+of the burst travel on the user sideband. Its signals are listed in the
+following table.
+
+=============  ===  =====  ===============================================
+Port           Dir  Width  Description
+=============  ===  =====  ===============================================
+o_mem_awvalid  out  1      Write address valid
+i_mem_awready  in   1      Write address ready
+o_mem_awid     out  8      Write ID, chosen by the block
+o_mem_awaddr   out  37     DRAM byte address of the burst, bits [5:0] zero
+o_mem_awlen    out  8      Always 0 (one beat)
+o_mem_awsize   out  3      Always 6 (64 bytes)
+o_mem_awburst  out  2      Always INCR (1)
+o_mem_wvalid   out  1      Write data valid
+i_mem_wready   in   1      Write data ready
+o_mem_wdata    out  512    Packed burst, byte k at DRAM address + k
+o_mem_wstrb    out  64     Always all ones
+o_mem_wuser    out  128    Check bits of the two ECC devices (section 4.7)
+o_mem_wlast    out  1      Always 1
+i_mem_bvalid   in   1      Write response valid
+o_mem_bready   out  1      Write response ready
+i_mem_bid      in   8      Write response ID
+i_mem_bresp    in   2      SLVERR or DECERR is a bus error
+o_mem_arvalid  out  1      Read address valid
+i_mem_arready  in   1      Read address ready
+o_mem_arid     out  8      Read ID, chosen by the block
+o_mem_araddr   out  37     DRAM byte address of the burst, bits [5:0] zero
+o_mem_arlen    out  8      Always 0 (one beat)
+o_mem_arsize   out  3      Always 6 (64 bytes)
+o_mem_arburst  out  2      Always INCR (1)
+i_mem_rvalid   in   1      Read data valid
+o_mem_rready   out  1      Read data ready
+i_mem_rid      in   8      Read data ID
+i_mem_rdata    in   512    Burst as stored
+i_mem_ruser    in   128    Check bits as stored
+i_mem_rresp    in   2      SLVERR or DECERR is a bus error
+i_mem_rlast    in   1      Last beat, expected high
+=============  ===  =====  ===============================================
+
+The block issues at most one command (an AR, or an AW with its W beat) per
+cycle. The DDR5 controller must return every R and B with the ID of its command
+and may reorder responses of different IDs. The IDs are the block's own
+choice. Apart from scrub reads, the block never has a write outstanding to a
+burst together with any other command to that burst, so the controller needs
+no ordering of its own across IDs. A scrub read that overlaps a write may
+return the old or the new burst.
+
+2.6 Neighbour-refresh request port
+----------------------------------
+
+The row-hammer tracker asks the DDR5 controller to refresh the neighbours of a
+row through the port in the following table. Section 7 gives the protocol.
+
+===========  ===  =====  ==============================================
+Port         Dir  Width  Description
+===========  ===  =====  ==============================================
+o_nrr_valid  out  1      Neighbour-refresh request valid
+i_nrr_ready  in   1      Request accepted
+o_nrr_subch  out  1      Subchannel of the hammered row
+o_nrr_rank   out  1      Rank of the hammered row
+o_nrr_bank   out  5      Bank (bank group and bank) of the hammered row
+o_nrr_row    out  17     Hammered row
+===========  ===  =====  ==============================================
+
+3 Host Transactions
+===================
+
+3.1 Line requests
+-----------------
+
+The host port cuts every burst into line requests, and each line request is
+carried out as one read or one write of its 64-byte line (host address bits
+[39:6]). A line request holds the consecutive beats of the burst whose
+addresses fall in the same line. Beat addresses follow AXI. Every beat of a
+FIXED burst is at AxADDR. In INCR and WRAP bursts the first beat is at AxADDR
+and beat n at the size-aligned start address plus n times the size, wrapped at
+the wrap boundary in a WRAP burst. The burst types split as follows:
+
+* A full-size INCR burst (AxSIZE 6) makes one line request per beat.
+* A narrow INCR burst makes one line request for every line it touches.
+* A FIXED burst makes one line request that holds all its beats.
+* A WRAP burst makes one line request for every run of beats in one line, so a
+  burst that wraps back into its first line makes a second line request for it.
+
+INCR and FIXED bursts of 1 to 256 beats and WRAP bursts of 2, 4, 8 and 16
+beats are accepted. The block does not check the 4 KiB boundary and carries
+out an INCR burst that crosses it at its incremented addresses.
+
+Every beat of a read line request returns the whole line in RDATA, so the byte
+lanes of a narrow beat's address hold the right data, and all beats of the line
+request carry the same RRESP. The beats of a write line request are merged
+into one line write before it is carried out. The merged strobes are the OR of
+the beats' strobes, and each byte takes the data of the last beat that strobes
+it. A line whose merged strobes are all set is a full-line write. Any other
+line is a partial write, which reads the old line, merges the strobed bytes
+into it and writes the result back. The block writes every byte whose WSTRB
+bit is set, whatever the beat size, because AXI already requires the master to
+clear strobes outside the beat's lanes.
+
+3.2 Responses
+-------------
+
+The host port restores AXI order as described in the following table.
+
+=======  ===============================================================================================================
+Channel  Rule
+=======  ===============================================================================================================
+R        Bursts of one ID return in AR order, beats of a burst in beat order with RLAST on the last.
+R        Bursts of different IDs interleave only between line requests, so the beats of one line request leave together.
+R        RRESP is the result of the beat's line. RDATA of a beat whose RRESP is not OKAY is not specified.
+B        One response per AW, sent when every line of the burst has completed.
+B        Responses of one ID return in AW order, those of different IDs in any order.
+B        BRESP is the worst result of the burst's lines, in the order OKAY, SLVERR, DECERR.
+=======  ===============================================================================================================
+
+A write line has completed when its data is in DRAM (the downstream B of its
+storage burst has returned), when a zero line has been recorded in its
+descriptor, or when it has ended in an error. Every line of a burst is checked
+on its own, so one burst can return OKAY for some lines and an error for
+others.
+
+3.3 Requests that meet
+----------------------
+
+Line requests enter the tracker pool in the order in which the host port
+produces them. Read lines follow AR order and write lines follow AW order. When
+both wait, reads and writes alternate, so the host cannot know the order of an
+AR and an AW that are outstanding together. Requests to one line are carried
+out in the order in which they entered, and a line is read or written as a
+whole, so a read never returns part of a write. The outcome wherever requests
+meet is given in the following table.
+
+==================================================  =======================================================================================================
+Case                                                Outcome
+==================================================  =======================================================================================================
+Two writes to one line, any IDs                     Carried out in AW order. Each byte ends with the data of the later write that strobes it.
+Read whose AR follows the B of a write to its line  Returns the written data.
+Read and write of one line outstanding together     Order free. The read returns the whole line from before or after the write.
+Two reads of one line                               Return the same data unless a write to the line is carried out between them.
+Different lines in one storage burst                Never change each other's data. Order free. Writes may be combined into one DRAM write.
+Same ID, different lines                            Responses in request order on each channel. Data is ordered per line only.
+Read and write with the same ID                     Order free, because AXI keeps the two channels apart.
+Bursts that overlap on several lines                Ordered line by line. A read burst can see some lines before and some after an overlapping write burst.
+A WRAP burst that returns to its first line         Two line requests for that line, carried out in beat order.
+FIXED write burst                                   One line write, its beats merged in beat order.
+Request to a line behind a parked write             Waits until the parked write has completed.
+Request to a segment under recompaction             Waits until the recompaction ends. The outcome is unchanged.
+Request during init                                 Accepted and answered SLVERR without a DRAM access (section 8).
+Request during a flush                              AR and AW are not accepted while FLUSH_BUSY is set.
+Request during a deallocate                         AR and AW are not accepted while DEALLOC_BUSY is set.
+Request in the first cycle after reset              Can be accepted, and is answered SLVERR because init has not run (section 9).
+==================================================  =======================================================================================================
+
+AR and AW handshakes that took place before FLUSH_BUSY or DEALLOC_BUSY reads
+as set are carried out normally, and W beats for AWs already accepted are still
+accepted while the port holds.
+
+3.4 Latency
+-----------
+
+Let L be the downstream latency, counted from the downstream AR handshake to
+the R handshake. At idle, a read whose descriptor is cached and whose data is
+clean has its first R beat valid at most 10 + L cycles after the host AR
+handshake. A burst in which the decoder corrects one device adds 2 cycles,
+giving 12 + L. A read of a zero line makes no DRAM access.
+
+4 Storage Format
+================
+
+4.1 Segments and lines
+----------------------
+
+Host memory is cut into segments of 32 lines (2 KiB). The segment number is
+host address bits [39:11] and the line number is bits [10:6]. A segment owns up
+to four 512-byte chunks, which give it a packed space of 256 granules of 8
+bytes. Granule offset o selects chunk o[7:6], burst o[5:3] of that chunk and
+granule o[2:0] of that burst. The storage burst of offset o is therefore burst
+number {chunk[o[7:6]], o[5:3]}, whose DRAM byte address is 64 times the burst
+number. A line is stored in consecutive granules of one burst and never
+crosses a burst.
+
+4.2 Line encodings
+------------------
+
+In the encodings below, w8[i] is the little-endian 64-bit word at bytes 8i to
+8i+7 of the line and w4[i] the 32-bit word at bytes 4i to 4i+3. A delta is the
+difference between a word and the base, taken modulo the word size, and an
+encoding applies only when every delta, sign-extended from its stored width,
+gives back the exact difference. The stored bytes are packed little-endian from
+byte 0 in the order shown, and the rest of the last granule is zero. The
+encodings are listed in the following table.
+
+====  ==========================  =========================================  =====  ========
+Code  Encoding                    Stored bytes, in order                     Bytes  Granules
+====  ==========================  =========================================  =====  ========
+0     all zero                    none                                       0      0
+1     repeated 8-byte word        w8[0]                                      8      1
+2     8-byte base, 1-byte deltas  w8[0], then w8[i] - w8[0] for i = 0 to 7   16     2
+3     8-byte base, 2-byte deltas  w8[0], then w8[i] - w8[0] for i = 0 to 7   24     3
+4     8-byte base, 4-byte deltas  w8[0], then w8[i] - w8[0] for i = 0 to 7   40     5
+5     4-byte base, 1-byte deltas  w4[0], then w4[i] - w4[0] for i = 0 to 15  20     3
+6     4-byte base, 2-byte deltas  w4[0], then w4[i] - w4[0] for i = 0 to 15  36     5
+7     raw                         bytes 0 to 63                              64     8
+====  ==========================  =========================================  =====  ========
+
+The compressor chooses the encoding with the fewest granules and, on a tie, the
+lowest code, so code 3 is chosen over code 5 and code 4 over code 6. A line of
+eight equal non-zero words is code 1. For example, the line with
+w8[i] = 0x1000 + i is stored as code 2 in the 16 bytes
+``00 10 00 00 00 00 00 00 00 01 02 03 04 05 06 07``.
+
+4.3 Line placement
+------------------
+
+The descriptor pipeline places every written line with the rules below. A live
+line is a line whose code is not 0, and a granule is free when no live line
+occupies it. The holes of a segment are its tail minus the granules of its live
+lines.
+
+* A zero line occupies no granule and its offset field is zero.
+* A line that does not grow keeps its offset. The granules it no longer needs
+  become holes.
+* A line that grows keeps its offset when the extra granules lie in the same
+  burst and are free. A line that was zero has no offset to keep.
+* Any other line goes to the tail. The tail first rounds up to the next burst
+  when the line would cross one, and when the tail's chunk has no pointer yet
+  the top of the free stack becomes that chunk.
+* The tail is the end of the highest line placed since the last recompaction.
+* A line that would pass granule 256, or that needs a chunk while the free
+  stack is empty, waits and starts a recompaction of its segment (section
+  4.4). A write that waits for a chunk is parked (section 6.4).
+* When every line of a segment is zero, its chunks return to the free stack
+  and its descriptor becomes all zero.
+* A host write of a line clears the line's poison bit.
+
+Which free chunk the stack gives is not specified. Verification checks that
+every chunk pointer in use lies between CHUNK_FIRST and CHUNK_LAST, is not 0 and
+belongs to exactly one segment, and that the free count and the chunks in use
+add up to the chunks of the range.
+
+4.4 Recompaction
+----------------
+
+Recompaction rewrites one segment in place. It places the live lines again from
+offset 0, in ascending order of their old offsets, each at the current
+position, which first moves to the next burst when the line would cross one. A
+growing write that started the recompaction is left out of that order and
+placed last, at its new size. Every other line moves down or stays, so the
+result always fits in the chunks that the segment already holds and
+recompaction never takes a chunk from the stack. Chunks above the new tail
+return to the stack and their pointers become zero. When the growing line does
+not fit in the chunks held, the other lines are still repacked and the write
+stays parked until a chunk is freed. A segment that holds four chunks always
+has room, because each line needs at most one burst.
+
+When CTRL.RECOMP_EN is set, a segment whose holes reach RECOMP_THRESHOLD
+becomes a candidate and is recompacted when no host request is in flight on it.
+A recompaction started by a write runs whatever RECOMP_EN says. Recompaction
+never changes the data of a line, and a poisoned line stays poisoned at its new
+place.
+
+4.5 Descriptor
+--------------
+
+The descriptor of segment s is the 64-byte burst at DRAM byte address
+DESC_BASE + 64s. Bit i of the descriptor is bit i mod 8 of byte i/8. Its fields
+are listed in the following table, in which l is a line number (0 to 31) and k a
+chunk index (0 to 3).
+
+====================  =========  ===========================================================================
+Bits                  Field      Meaning
+====================  =========  ===========================================================================
+[3l+2:3l]             code[l]    Encoding of line l
+[96+8l+7:96+8l]       offset[l]  Granule offset of line l in the packed space
+[352+28k+27:352+28k]  chunk[k]   DRAM byte address bits [36:9] of chunk k, 0 for no chunk
+[472:464]             tail       First granule above every line placed since the last recompaction, 0 to 256
+[473+l]               poison[l]  Line l is poisoned
+[511:505]             spare      Zero
+====================  =========  ===========================================================================
+
+An all-zero descriptor describes an empty segment, so a descriptor table
+written with zeros holds only zero lines.
+
+4.6 DRAM address map
+--------------------
+
+The DRAM byte address is 37 bits wide and is decoded as in the following table.
+The DDR5 controller must use the same map.
+
+=======  ======================================
+Bits     Field
+=======  ======================================
+[5:0]    byte in the 64-byte burst, always 0
+[6]      subchannel
+[13:7]   column burst, 128 per row
+[18:14]  bank, bank group and bank, 32 per rank
+[19]     rank
+[36:20]  row
+=======  ======================================
+
+A chunk c covers bytes 512c to 512c+511. Its eight bursts lie in one row of one
+bank, four on each subchannel. The descriptor table, the free stack and the
+chunk range are placed by software and must not overlap.
+
+The free-chunk stack in DRAM starts at STACK_BASE. Entry i is the 32-bit
+little-endian word at byte STACK_BASE + 4i, holding a chunk pointer in bits
+[27:0] with bits [31:28] zero, so one burst holds 16 entries. Up to 64 entries
+at the top of the stack are kept on chip, and DRAM holds the rest.
+
+4.7 Chipkill ECC
+----------------
+
+A storage burst lies on one subchannel and moves as 16 DRAM beats of 32 data
+bits. The devices of each beat map to the data and user bits as in the
+following table.
+
+======================  =============================
+Device                  Bits in DRAM beat b (0 to 15)
+======================  =============================
+data device d (0 to 7)  data bits [32b+4d+3:32b+4d]
+ECC device e (0 or 1)   user bits [8b+4e+3:8b+4e]
+======================  =============================
+
+Codeword j (0 to 7) takes one 8-bit symbol from each device, whose low nibble is
+the device's nibble in beat 2j and whose high nibble is its nibble in beat
+2j+1. Codeword j therefore covers exactly granule j (data bits [64j+63:64j]),
+and one device fault is one symbol error in every codeword. The code is set out
+in the following table.
+
+=======================  ==========================================================================
+Item                     Value
+=======================  ==========================================================================
+Symbol order             cw[0] to cw[7] data devices 0 to 7, cw[8] ECC device 0, cw[9] ECC device 1
+Polynomial               c(x) = cw[0] x^9 + cw[1] x^8 + ... + cw[8] x + cw[9]
+Field                    GF(2^8) with x^8 + x^4 + x^3 + x^2 + 1 (0x11D), α = 0x02
+Generator                g(x) = (x + 1)(x + α) = x^2 + 0x03 x + 0x02, roots α^0 and α^1
+Check symbols            cw[8] x + cw[9] = (cw[0] x^9 + ... + cw[7] x^2) mod g(x)
+Syndromes                S0 = c(1), S1 = c(α)
+Locator of cw[k]         α^(9-k)
+Single error e at cw[k]  S0 = e, S1 = e α^(9-k)
+Reference                reedsolo RSCodec(nsym=2, nsize=10, fcr=0, generator=2, prim=0x11D)
+Reference                galois ReedSolomon(10, 8, c=0) over GF(2^8) with the same field
+=======================  ==========================================================================
+
+The locators of the ten positions are listed in the following table.
+
+==========  ======  ===============
+Position k  Device  Locator α^(9-k)
+==========  ======  ===============
+0           data 0  0x3A
+1           data 1  0x1D
+2           data 2  0x80
+3           data 3  0x40
+4           data 4  0x20
+5           data 5  0x10
+6           data 6  0x08
+7           data 7  0x04
+8           ECC 0   0x02
+9           ECC 1   0x01
+==========  ======  ===============
+
+For example, data symbols 0x01 to 0x08 give the check symbols 0x30 and 0x38,
+and all-zero data gives zero check symbols, so an all-zero burst with zero user
+bits is a valid codeword.
+
+4.8 Poison
+----------
+
+A codeword is poisoned by XORing POISON_E = 0x5A into both check symbols. Its
+syndromes are then S0 = 0 and S1 = P = POISON_E (α + 1) = 0xEE. No
+single-device error gives S0 = 0, so poison is never taken for a correctable
+error. In the example above, the poisoned check symbols are 0x6A and 0x62.
+
+Besides the codewords, the descriptor marks poisoned lines in its poison mask.
+A read of a marked line returns SLVERR without a DRAM access, and every read of
+a burst leaves the codewords of its marked lines out of the same-device check
+(section 4.9). A single-device error in a burst that holds a poisoned line is
+therefore still corrected. The poison bit of a line is set when the burst
+writer writes the line poisoned, and it is cleared when the host writes the
+line or the segment is deallocated.
+
+4.9 Decoding
+------------
+
+The decoder computes S0 and S1 of every codeword. In normal mode the result of
+one codeword is given by the following table.
+
+=====  ===================================  =======================================
+S0     S1                                   Codeword result
+=====  ===================================  =======================================
+0      0                                    clean
+0      0xEE                                 poisoned
+0      any other                            uncorrectable
+not 0  S1 / S0 = α^(9-k) for a k in 0 to 9  corrected, cw[k] XOR S0, names device k
+not 0  any other                            uncorrectable
+=====  ===================================  =======================================
+
+Codewords in the read's ignore mask (the granules of lines marked poisoned) are
+decoded on their own but left out of the device check. When the corrected
+codewords outside the ignore mask name more than one device, the burst is
+uncorrectable, and every codeword outside the ignore mask that is not poisoned
+is reported uncorrectable, clean ones included. Otherwise the burst is
+corrected on the one device named. Each granule is returned to its
+requester as clean, corrected, poisoned or uncorrectable, and the data of an
+uncorrectable or poisoned granule is not used.
+
+A device is marked failed when its correction count reaches CORR_LIMIT (section
+5.6), and the decoder then works in erasure mode for the subchannel and rank of
+that device. In erasure mode the failed device f is corrected in every codeword
+and any further error is detected. For each codeword the residue
+R = S1 + S0 α^(9-f) is computed, and the result is given by the following
+table.
+
+=========  ====================================================================
+R          Codeword result
+=========  ====================================================================
+0          clean when S0 = 0, otherwise corrected, cw[f] XOR S0, names device f
+0xEE       poisoned
+any other  uncorrectable
+=========  ====================================================================
+
+The residue of a poisoned codeword is 0xEE in erasure mode too, so poison
+survives a device failure. A burst whose syndromes are computed after the cycle
+in which a device is marked failed is decoded in erasure mode, and bursts
+already past that stage finish in normal mode. When two devices of one
+subchannel and rank are marked, the lower-numbered one is erased.
+
+5 Registers
+===========
+
+5.1 Access
+----------
+
+The registers are 32 bits wide at word offsets in a 4 KiB window. The access
+types used in the tables are listed in the following table.
+
+======  ==================  =============================================
+Access  Read                Write
+======  ==================  =============================================
+ro      current value       ignored
+rw      last value written  stored
+w1s     zero                1 starts a command, 0 has no effect
+w1c     current value       1 clears the bit, 0 has no effect
+wo      zero                any write acts, whatever its data and strobes
+======  ==================  =============================================
+
+A write changes only the bytes whose WSTRB bit is set. Offsets that hold no
+register read as zero and ignore writes. Every access gets OKAY. The order of a
+read and a write accepted in the same cycle is free. Bits outside the fields of
+a register with fields read as zero. An event that sets an IRQ_STATUS bit in
+the cycle of a write that clears it leaves the bit set.
+
+5.2 Register map
+----------------
+
+The registers are listed in the following table. Reset values are those of the
+register as a whole.
+
+===========  =================  ======  ==========  ========================================================================
+Offset       Register           Access  Reset       Description
+===========  =================  ======  ==========  ========================================================================
+0x000        ID                 ro      0x4D430100  Reads 0x4D430100, block identifier 0x4D43 and version 1.0
+0x004        CTRL               rw      0x00000000  Enables and command bits (fields below)
+0x008        STATUS             ro      0x00000000  Busy and state bits (fields below)
+0x00C        OCCUPANCY          ro      0x00000000  Parked writes and on-chip stack depth
+0x010        FREE_CHUNKS        ro      0x00000000  Free chunks, on chip and in DRAM
+0x014        CAPACITY           rw      0x00000000  Host capacity in 2 KiB segments. Lines at or above it get DECERR
+0x018        DESC_BASE_LO       rw      0x00000000  Descriptor table DRAM byte address, bits [31:6]
+0x01C        DESC_BASE_HI       rw      0x00000000  Descriptor table DRAM byte address, bits [36:32]
+0x020        STACK_BASE_LO      rw      0x00000000  Free stack DRAM byte address, bits [31:6]
+0x024        STACK_BASE_HI      rw      0x00000000  Free stack DRAM byte address, bits [36:32]
+0x028        CHUNK_FIRST        rw      0x00000000  First chunk pointer given to the stack by init
+0x02C        CHUNK_LAST         rw      0x00000000  Last chunk pointer given to the stack by init, inclusive
+0x030        DEALLOC_FIRST      rw      0x00000000  First segment of a deallocate
+0x034        DEALLOC_COUNT      rw      0x00000000  Number of segments of a deallocate
+0x038        SCRUB_INTERVAL     rw      0x00000000  Cycles between scrub reads
+0x03C        RECOMP_THRESHOLD   rw      0x00000010  Holes, in granules, that make a segment a recompaction candidate
+0x040        RH_THRESHOLD       rw      0x00001000  Row estimate that raises a neighbour-refresh request, not 0
+0x044        RH_CLEAR_INTERVAL  rw      0x0069A000  Cycles between row-hammer table clears, limited by hardware (section 7)
+0x048        TRC                rw      0x0000001A  tRC in clock cycles, used only for the clear-interval limit
+0x04C        CORR_LIMIT         rw      0x00000100  Corrected bursts on one device before it is marked failed, 0 never marks
+0x050        FAILED_LO          ro      0x00000000  Failed devices 31 to 0, bit n is device n
+0x054        FAILED_HI          ro      0x00000000  Failed devices 39 to 32, bit n is device 32 + n
+0x060        IRQ_STATUS         w1c     0x00000000  Interrupt status, set by events, cleared by writing 1
+0x064        IRQ_ENABLE         rw      0x00000000  Interrupt enable, one bit per IRQ_STATUS bit
+0x070        LOG_STATUS         ro      0x00000000  Error log occupancy and overflow
+0x074        LOG_TYPE           ro      0x00000000  Head record kind, source and device
+0x078        LOG_HOST_LO        ro      0x00000000  Head record host address bits [31:0]
+0x07C        LOG_HOST_HI        ro      0x00000000  Head record host address bits [39:32]
+0x080        LOG_DRAM_LO        ro      0x00000000  Head record DRAM address bits [31:0]
+0x084        LOG_DRAM_HI        ro      0x00000000  Head record DRAM address bits [36:32]
+0x088        LOG_SYNDROME       ro      0x00000000  Head record syndromes
+0x08C        LOG_POP            wo      0x00000000  Any write removes the head record and clears LOG_STATUS.OVERFLOW
+0x100        STAT_READS         ro      0x00000000  Host read lines
+0x104        STAT_WRITES        ro      0x00000000  Host write lines
+0x108        STAT_DESC_HITS     ro      0x00000000  Host descriptor lookups that hit
+0x10C        STAT_DESC_MISSES   ro      0x00000000  Host descriptor lookups that missed
+0x110        STAT_PF_ISSUED     ro      0x00000000  Prefetch fills issued downstream
+0x114        STAT_PF_USEFUL     ro      0x00000000  Prefetched descriptors later hit by a host lookup
+0x118        STAT_CORRECTIONS   ro      0x00000000  Corrected bursts
+0x11C        STAT_UNCORR        ro      0x00000000  Bursts with an uncorrectable codeword
+0x120        STAT_RH_REQUESTS   ro      0x00000000  Neighbour-refresh requests accepted
+0x124        STAT_BG_SLOTS      ro      0x00000000  Background commands issued while demand waited
+0x13C        STAT_CLEAR         wo      0x00000000  Any write clears every STAT register
+0x200-0x29C  DEV_CORR           ro      0x00000000  40 registers, corrected bursts per device (section 5.6)
+===========  =================  ======  ==========  ========================================================================
+
+5.3 Fields
+----------
+
+The fields of the registers that have them are listed in the following table.
+A register without fields holds one value in bits [31:0].
+
+=================  =======  ============  ======  =======  ==========================================================
+Register           Bits     Field         Access  Reset    Description
+=================  =======  ============  ======  =======  ==========================================================
+CTRL               [0]      ENABLE        rw      0        Serve host requests. While clear, host requests get SLVERR
+CTRL               [1]      INIT          w1s     0        Writing 1 starts init
+CTRL               [2]      FLUSH         w1s     0        Writing 1 starts a flush
+CTRL               [3]      DEALLOC       w1s     0        Writing 1 starts a deallocate
+CTRL               [4]      SCRUB_EN      rw      0        Patrol scrub runs
+CTRL               [5]      RECOMP_EN     rw      0        Threshold recompaction runs
+STATUS             [0]      INIT_DONE     ro      0        Init has completed since reset
+STATUS             [1]      INIT_BUSY     ro      0        Init in progress
+STATUS             [2]      FLUSH_BUSY    ro      0        Flush in progress
+STATUS             [3]      DEALLOC_BUSY  ro      0        Deallocate in progress
+STATUS             [4]      RECOMP_BUSY   ro      0        A recompaction holds a segment
+STATUS             [5]      STACK_EMPTY   ro      0        No free chunk on chip or in DRAM
+STATUS             [6]      IDLE          ro      0        No host slot in use and no background work
+OCCUPANCY          [7:0]    PARKED        ro      0        Growing writes parked on the empty stack
+OCCUPANCY          [22:16]  STACK_DEPTH   ro      0        Chunk pointers on chip, 0 to 64
+FREE_CHUNKS        [27:0]   COUNT         ro      0        Free chunks
+CAPACITY           [28:0]   SEGMENTS      rw      0        Segments
+DESC_BASE_LO       [31:6]   ADDR          rw      0        Address bits [31:6]
+DESC_BASE_HI       [4:0]    ADDR          rw      0        Address bits [36:32]
+STACK_BASE_LO      [31:6]   ADDR          rw      0        Address bits [31:6]
+STACK_BASE_HI      [4:0]    ADDR          rw      0        Address bits [36:32]
+CHUNK_FIRST        [27:0]   POINTER       rw      0        Chunk pointer
+CHUNK_LAST         [27:0]   POINTER       rw      0        Chunk pointer
+DEALLOC_FIRST      [28:0]   SEGMENT       rw      0        Segment number
+DEALLOC_COUNT      [28:0]   SEGMENTS      rw      0        Segments
+SCRUB_INTERVAL     [23:0]   CYCLES        rw      0        Cycles, 0 and 1 both mean back to back
+RECOMP_THRESHOLD   [7:0]    HOLES         rw      16       Granules
+RH_THRESHOLD       [15:0]   COUNT         rw      4096     Accesses
+RH_CLEAR_INTERVAL  [31:0]   CYCLES        rw      6922240  Cycles, 0 means the limit
+TRC                [7:0]    CYCLES        rw      26       Cycles
+CORR_LIMIT         [15:0]   COUNT         rw      256      Corrected bursts
+FAILED_HI          [7:0]    DEVICES       ro      0        Devices 39 to 32
+IRQ_STATUS         [0]      INIT_DONE     w1c     0        Init has completed
+IRQ_STATUS         [1]      FLUSH_DONE    w1c     0        A flush has completed
+IRQ_STATUS         [2]      DEALLOC_DONE  w1c     0        A deallocate has completed
+IRQ_STATUS         [3]      STACK_EMPTY   w1c     0        The free stack ran empty
+IRQ_STATUS         [4]      CORRECTED     w1c     0        A burst was corrected
+IRQ_STATUS         [5]      UNCORR        w1c     0        A burst had an uncorrectable codeword
+IRQ_STATUS         [6]      DEV_FAILED    w1c     0        A device was marked failed
+IRQ_STATUS         [7]      LOG_OVERFLOW  w1c     0        A log record was dropped
+IRQ_ENABLE         [0]      INIT_DONE     rw      0        Init has completed
+IRQ_ENABLE         [1]      FLUSH_DONE    rw      0        A flush has completed
+IRQ_ENABLE         [2]      DEALLOC_DONE  rw      0        A deallocate has completed
+IRQ_ENABLE         [3]      STACK_EMPTY   rw      0        The free stack ran empty
+IRQ_ENABLE         [4]      CORRECTED     rw      0        A burst was corrected
+IRQ_ENABLE         [5]      UNCORR        rw      0        A burst had an uncorrectable codeword
+IRQ_ENABLE         [6]      DEV_FAILED    rw      0        A device was marked failed
+IRQ_ENABLE         [7]      LOG_OVERFLOW  rw      0        A log record was dropped
+LOG_STATUS         [4:0]    COUNT         ro      0        Records held, 0 to 16
+LOG_STATUS         [31]     OVERFLOW      ro      0        A record was dropped since the last pop
+LOG_TYPE           [3:0]    KIND          ro      0        Record kind (section 5.5)
+LOG_TYPE           [10:8]   SOURCE        ro      0        Reporting unit (section 5.5)
+LOG_TYPE           [21:16]  DEVICE        ro      0        Global device number
+LOG_HOST_HI        [7:0]    ADDR          ro      0        Address bits [39:32]
+LOG_DRAM_HI        [4:0]    ADDR          ro      0        Address bits [36:32]
+LOG_SYNDROME       [7:0]    S1            ro      0        S1 of the first codeword reported
+LOG_SYNDROME       [15:8]   S0            ro      0        S0 of the first codeword reported
+DEV_CORR           [15:0]   CORRECTIONS   ro      0        Corrected bursts, saturating at 65535
+=================  =======  ============  ======  =======  ==========================================================
+
+The two halves of DESC_BASE and STACK_BASE form 37-bit byte addresses whose
+bits [5:0] are zero. The configuration registers CAPACITY, DESC_BASE,
+STACK_BASE, CHUNK_FIRST and CHUNK_LAST may be changed only while the block has
+no traffic and no command is running, and take effect at the next init.
+DEALLOC_FIRST and DEALLOC_COUNT are read when a deallocate starts. The other rw
+registers may be changed at any time and take effect within a few cycles.
+
+5.4 Interrupts
+--------------
+
+Each interrupt source sets its IRQ_STATUS bit for one event, whether or not
+the bit is enabled. The interrupt line ``o_irq`` is a register output that is
+high while any bit is set in both IRQ_STATUS and IRQ_ENABLE, one cycle after
+the bit changes. The sources are the IRQ_STATUS fields in section 5.3.
+
+5.5 Error log
+-------------
+
+The error log is a FIFO of 16 records. The LOG registers show the record at
+its head, and a write to LOG_POP removes it. Reading an empty log gives
+zeros. The log takes one record per cycle, and when several units report in one
+cycle the lowest source number goes first. A record that finds the log full is
+dropped, which sets LOG_STATUS.OVERFLOW and the LOG_OVERFLOW interrupt, so no
+unit ever waits for software to pop a record. Records of one source keep their
+order, and the order between sources is free. The sources are listed in the
+following table.
+
+======  ============================  =============================================================
+Source  Unit                          Reports
+======  ============================  =============================================================
+0       downstream arbiter and codec  every downstream read burst and bus error, device failures
+1       tracker pool                  every host line answered with an error, with its host address
+2       descriptor cache              descriptors found uncorrectable
+3       space manager                 the free stack running empty
+4       scrubber                      uncorrectable bursts found by scrub
+======  ============================  =============================================================
+
+The record kinds, with the fields each one fills, are listed in the following
+table. Fields that a kind does not name are zero. Host addresses are line
+addresses with bits [5:0] zero, and DRAM addresses are burst addresses with
+bits [5:0] zero. The syndromes are those of the lowest codeword that was
+corrected or uncorrectable.
+
+====  =============  ======  ==================================================================  =========================
+Kind  Name           Source  Logged when                                                         Fields
+====  =============  ======  ==================================================================  =========================
+1     CORRECTED      0       a burst is corrected                                                DRAM, DEVICE, SYNDROME
+2     UNCORRECTABLE  0       a burst read has an uncorrectable codeword outside its ignore mask  DRAM, SYNDROME
+2     UNCORRECTABLE  1       a host line gets SLVERR for an uncorrectable granule                HOST
+3     POISON_READ    1       a host line gets SLVERR for a poisoned granule or a marked line     HOST
+4     BAD_DESC       2       a descriptor fill is uncorrectable                                  HOST (segment base), DRAM
+4     BAD_DESC       1       a host line gets SLVERR for a bad descriptor                        HOST
+5     DS_RESP        0       a downstream R or B carries SLVERR or DECERR                        DRAM
+5     DS_RESP        1       a host line gets SLVERR for a downstream bus error                  HOST
+6     DECODE         1       a host line lies at or above CAPACITY                               HOST
+7     NOT_INIT       1       a host line arrives before init or while ENABLE is clear            HOST
+8     STACK_EMPTY    3       the free stack runs empty                                           none
+9     DEV_FAILED     0       a device is marked failed                                           DRAM, DEVICE, SYNDROME
+10    SCRUB_UNCORR   4       a scrub read finds an uncorrectable burst                           DRAM
+====  =============  ======  ==================================================================  =========================
+
+Global device numbers, used by LOG_TYPE.DEVICE, FAILED and DEV_CORR, are
+subchannel x 20 + rank x 10 + position, where positions 0 to 7 are the data
+devices and 8 and 9 the ECC devices 0 and 1.
+
+5.6 Statistics and device counters
+----------------------------------
+
+The STAT registers are 32-bit counters that wrap. A write to STAT_CLEAR sets
+all of them to zero, and an event in the cycle of the clear is not counted. Each
+counter counts the events in the following table.
+
+================  =========================================================================================================
+Register          One count for
+================  =========================================================================================================
+STAT_READS        each read line request allocated, including those answered with an error
+STAT_WRITES       each write line request allocated, including those answered with an error
+STAT_DESC_HITS    each first descriptor lookup of a host operation that hits
+STAT_DESC_MISSES  each first descriptor lookup of a host operation that misses, including a merge into a prefetch in flight
+STAT_PF_ISSUED    each prefetch fill sent downstream
+STAT_PF_USEFUL    each prefetched descriptor whose first host lookup hits
+STAT_CORRECTIONS  each burst reported corrected, demand or background
+STAT_UNCORR       each burst read with an uncorrectable codeword outside its ignore mask
+STAT_RH_REQUESTS  each neighbour-refresh request accepted on the port
+STAT_BG_SLOTS     each background command issued in a cycle in which a demand command waited
+================  =========================================================================================================
+
+A host operation is a read, a full-line write, or either pass of a partial
+write, so a partial write makes two lookups. DEV_CORR[n] at offset 0x200 + 4n
+counts the bursts corrected on global device n, in normal and in erasure mode,
+and saturates at 65,535. It is cleared only by reset. When a count reaches
+CORR_LIMIT, the device is marked failed in FAILED, a DEV_FAILED record is
+logged, the DEV_FAILED interrupt is raised and the decoder erases the device
+from then on (section 4.9). A failed device stays failed until reset.
+
+6 Software Procedures
+=====================
+
+6.1 Init
+--------
+
+Init prepares the descriptor table and the free stack. It must be run after
+every reset, before the block serves traffic, and only while STATUS.IDLE is
+set. Software runs it as follows:
+
+1. Program CAPACITY, DESC_BASE, STACK_BASE, CHUNK_FIRST and CHUNK_LAST. The
+   descriptor table takes 64 bytes per segment, the stack 4 bytes per chunk of
+   the range and each chunk 512 bytes, and the three regions must not overlap.
+2. Write CTRL with INIT set.
+3. Wait until STATUS.INIT_DONE is set, or for the INIT_DONE interrupt.
+4. Set CTRL.ENABLE, and CTRL.SCRUB_EN and CTRL.RECOMP_EN as wanted.
+
+Init clears INIT_DONE and sets INIT_BUSY. It writes zero data with zero check
+bits to the CAPACITY descriptors from DESC_BASE, writes every chunk pointer
+from CHUNK_FIRST to CHUNK_LAST except 0 to the stack, fills the on-chip stack
+and invalidates every cached descriptor without writing it back. It then sets
+INIT_DONE, clears INIT_BUSY and raises the INIT_DONE interrupt. FREE_CHUNKS
+then reads the number of pointers written. Init does not clear the error log,
+the statistics, the device counters or FAILED. Host requests that arrive while
+INIT_DONE is clear are answered SLVERR. A request already in flight when init
+starts completes with an unspecified response.
+
+6.2 Flush
+---------
+
+A flush writes every dirty cached descriptor back to DRAM. Software writes
+CTRL with FLUSH set and waits until STATUS.FLUSH_BUSY is clear, or for the
+FLUSH_DONE interrupt. While FLUSH_BUSY is set, the host port accepts no AR or
+AW and the scrubber, the prefetcher and threshold recompaction start no new
+work. The flush waits until every host slot is free, parked, or waiting behind
+a parked write, and until a running recompaction has installed its
+descriptor. It then writes back every dirty descriptor and waits for their B
+responses.
+
+When the flush completes, every write line accepted before it is in DRAM with
+its descriptor, except parked writes and the requests waiting behind them.
+These stay in the block and complete after the flush. A write-back to a row
+that waits for the neighbour-refresh port holds the flush until the request is
+accepted. To leave a complete image in DRAM, software first frees chunks until
+OCCUPANCY.PARKED reads zero (section 6.4).
+
+6.3 Deallocate
+--------------
+
+A deallocate returns the chunks of a range of segments to the free stack
+without host writes. Software programs DEALLOC_FIRST and DEALLOC_COUNT, writes
+CTRL with DEALLOC set, and waits until STATUS.DEALLOC_BUSY is clear, or for the
+DEALLOC_DONE interrupt. While DEALLOC_BUSY is set, the host port accepts no AR
+or AW. Every segment from DEALLOC_FIRST to DEALLOC_FIRST + DEALLOC_COUNT - 1
+that lies below CAPACITY gets an all-zero descriptor, so its lines read as zero,
+and its chunks return to the stack. A segment whose descriptor is bad also gets
+an all-zero descriptor, but its chunks are not returned because its pointers
+cannot be trusted. A count of zero completes at once. Parked writes are retried
+when the deallocate ends. A write to the range accepted before the deallocate
+leaves its line either written or zero, and the order is free.
+
+6.4 Free-stack exhaustion
+-------------------------
+
+When the last free chunk is taken, STATUS.STACK_EMPTY is set, a STACK_EMPTY
+record is logged and the STACK_EMPTY interrupt is raised. A growing write that
+needs a chunk is then parked, and OCCUPANCY.PARKED counts it. Its B waits, and
+a later request to its line waits behind it. Reads, writes that need no chunk
+and zero writes go on. A parked write is retried every time a chunk returns to
+the stack (a segment becoming all zero, a recompaction freeing chunks, or a
+deallocate) and after its segment has been recompacted.
+
+Parked writes can hold every write slot (three quarters of TRACKERS), after
+which the host port accepts no write at all. Software then frees chunks with a
+deallocate of segments that are no longer in use, which needs no host slot.
+
+6.5 Scrub
+---------
+
+While CTRL.SCRUB_EN is set and init has completed, the scrubber walks the
+segments from 0 to CAPACITY - 1 and starts over after the last. For each
+segment it reads the descriptor as stored in DRAM and then every burst below
+its tail, at most one read every SCRUB_INTERVAL cycles, as background traffic.
+A correctable data burst is rewritten corrected through the descriptor pipeline,
+which reads it again under ownership of the burst. A correctable descriptor is
+corrected through the descriptor cache, which marks its entry dirty so that the
+next write-back stores it corrected. An uncorrectable burst is logged and left
+as it is. Scrub never changes the data of a line, and it pauses during init,
+flush and deallocate.
+
+7 Row-Hammer Tracking
+=====================
+
+The row-hammer tracker counts every downstream command, read or write, demand
+or background, as one activation of its row (subchannel, rank, bank and row of
+the DRAM address map). Each of the 128 banks has a space-saving table of 64
+rows with counts and a spill counter, and a row not in the table is estimated
+at the spill value. When a command brings the estimate of its row to
+RH_THRESHOLD, the command is issued and a neighbour-refresh request for the row
+is raised. Later commands to that row are held until the request has been
+accepted on the port, while commands to other rows pass them. The guarantee
+that verification checks is that, within one counting window, at most
+RH_THRESHOLD commands reach a row after the window starts or after a request
+for that row has been accepted, before the next request for that row is
+raised. The estimate of a row never exceeds RH_THRESHOLD.
+
+All tables and spill counters are cleared at the start of every counting
+window. A window lasts RH_CLEAR_INTERVAL cycles, limited by hardware to
+RH_THRESHOLD x 65 x TRC cycles. A programmed value of zero or above the limit
+gives a window of exactly the limit, and the reset values give 6,922,240 cycles.
+Requests raised before a clear stay queued, and their rows stay held until
+they are accepted.
+
+The request port uses the valid/ready handshake. ``o_nrr_valid`` stays high
+with the subchannel, rank, bank and row unchanged until ``i_nrr_ready`` is
+high. Requests leave in the order in which they were raised, and a row never
+has two requests pending. The port may be back-pressured for any time. Only the
+commands to rows with a pending request wait, until the block's queues of
+requests or held commands are full, after which every downstream command waits.
+RH_THRESHOLD must not be zero.
+
+8 Errors
+========
+
+Every error case, with what the host sees, the log records (section 5.5, source
+in parentheses) and the interrupt raised, is listed in the following table.
+
+=======================================================  ===============================================  ===================================  ============
+Case                                                     Host response                                    Records                              Interrupt
+=======================================================  ===============================================  ===================================  ============
+Read of a line with an uncorrectable granule             SLVERR on its beats                              UNCORRECTABLE (0, 1)                 UNCORR
+Read of a line with a poisoned granule or a marked line  SLVERR on its beats                              POISON_READ (1)                      none
+Corrected burst                                          correct data, OKAY                               CORRECTED (0)                        CORRECTED
+Partial write to a line with an uncorrectable granule    SLVERR, nothing written                          UNCORRECTABLE (0, 1)                 UNCORR
+Partial write to a poisoned line                         SLVERR, nothing written                          POISON_READ (1)                      none
+Full-line write to an uncorrectable or poisoned line     OKAY, the line is replaced                       none of its own                      none
+Write beside an uncorrectable neighbour                  OKAY, the neighbour is written poisoned          UNCORRECTABLE (0)                    UNCORR
+Write whose read of the burst gets a bus error           OKAY, the other live lines are written poisoned  DS_RESP (0)                          none
+Write whose downstream B is an error                     SLVERR, the line's content is not specified      DS_RESP (0, 1)                       none
+Read whose downstream R is an error                      SLVERR                                           DS_RESP (0, 1)                       none
+Uncorrectable descriptor                                 SLVERR for every line of the segment             UNCORRECTABLE (0), BAD_DESC (2, 1)   UNCORR
+Correctable descriptor                                   none, the descriptor is corrected                CORRECTED (0)                        CORRECTED
+Line at or above CAPACITY                                DECERR, no access                                DECODE (1)                           none
+Request before init or while ENABLE is clear             SLVERR, no access                                NOT_INIT (1)                         none
+Free stack empty                                         growing writes wait (section 6.4)                STACK_EMPTY (3)                      STACK_EMPTY
+Device count reaches CORR_LIMIT                          none, erasure mode follows                       DEV_FAILED (0)                       DEV_FAILED
+Scrub finds an uncorrectable burst                       none                                             UNCORRECTABLE (0), SCRUB_UNCORR (4)  UNCORR
+Error log full                                           none                                             the new record is dropped            LOG_OVERFLOW
+=======================================================  ===============================================  ===================================  ============
+
+A bad descriptor stays bad until the segment is deallocated or the block is
+initialised again. Lines written poisoned by the burst writer are marked in
+their descriptor, and they read as SLVERR until the host writes them again with
+a full-line write.
+
+9 Reset
+=======
+
+The block has one clock domain and one reset, ``i_rst_n``, which is
+synchronous and active low. A reset takes effect at the first rising edge at
+which ``i_rst_n`` is sampled low, and one such edge is enough. From that edge
+until the first edge at which ``i_rst_n`` is sampled high, no port accepts or
+offers a transfer. Every valid and ready output of the block is low during
+that time, and so is ``o_irq``.
+
+A reset abandons everything in flight. Every slot, every cached descriptor
+(dirty or not), the on-chip free-stack pointers, the error log, the statistics,
+the device counters, FAILED, the row-hammer tables and every register return to
+their reset values, and INIT_DONE is clear. DRAM is not touched, so a burst
+whose write was in flight holds either its old or its new contents. The block
+sends no response for a host transaction that it accepted before the reset,
+and a downstream response to a command issued before the reset must not reach
+it afterwards. The host and the DDR5 controller must therefore be reset
+together with the block.
+
+The data in the block does not survive a reset, because the descriptors and
+free chunks held on chip are lost. Software must flush before a reset when it
+wants a consistent image of the descriptors and data in DRAM, and it must run
+init after the reset, which empties every segment.
+
+The first cycle after reset is the cycle that follows the first rising edge at
+which ``i_rst_n`` is sampled high. From that cycle on every port may accept
+transfers. A register read returns the reset value, a host request is
+answered SLVERR because init has not run, no downstream command is issued until
+init starts, and the refresh port stays idle.
+
+10 Build Options
+================
+
+DESC_ENTRIES and TRACKERS scale the cache and the tracker pool. Each optional
+unit can be left out, and what the block then does is listed in the following
+table. The registers of a unit that is left out stay in the map with their
+normal access, but have no effect.
+
+==============  ========================================================================================================================================
+Parameter at 0  Effect
+==============  ========================================================================================================================================
+PREFETCH_EN     No descriptor prefetch. STAT_PF_ISSUED and STAT_PF_USEFUL stay zero.
+ROWHAMMER_EN    o_nrr_valid is tied low and no command is held. STAT_RH_REQUESTS stays zero, and RH_THRESHOLD, RH_CLEAR_INTERVAL and TRC have no effect.
+SCRUB_EN        No scrub reads and no SCRUB_UNCORR records. CTRL.SCRUB_EN and SCRUB_INTERVAL have no effect.
+==============  ========================================================================================================================================

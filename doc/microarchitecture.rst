@@ -1,0 +1,299 @@
+.. ============================================================================
+.. microarchitecture.rst : units, pipelines, memories and hazard handling
+.. ============================================================================
+
+===============================
+Mobridge-MCC Microarchitecture
+===============================
+
+1 Units
+=======
+
+A host line request becomes a slot, an index from 0 to TRACKERS - 1, which the
+tracker pool allocates and releases exactly once. The other units are
+pipelines that pass the slot index with a short operation word and keep no
+per-request state beyond their own stages. Line data stays in the slot's
+buffers and is read by index. Background engines use four reserved slots above
+the host slots (TRACKERS + RSV_SCRUB, RSV_RECOMP, RSV_DEALLOC and RSV_SPARE).
+Every request carries an age, the value of the free-running 10-bit counter in
+mcc_top when its slot was allocated, and a is older than b when
+(b - a) mod 1024 < 512. The units are listed in the following table.
+
+=================  ==============================================================================================
+Unit               Owns
+=================  ==============================================================================================
+mcc_host_port      AXI4 slave, line splitter, write merge per line, read buffer, same-ID order, B counting per AW
+mcc_tracker_pool   slots, write cap, slot state, write buffer, line check, burst check, write groups, return path
+mcc_compressor     eight encodings in parallel, smallest chosen, three stages
+mcc_desc_cache     descriptor pipeline, tags and data, MSHRs, prefetch entries, write buffer, write-back, flush
+mcc_desc_prefetch  16 stream trackers that issue prefetch probes
+mcc_burst_writer   partial-write merge, group assembly, read-modify-write, poisoning
+mcc_decompressor   line extraction and expansion, two stages
+mcc_space_mgr      on-chip free stack, stack refill and spill, init, deallocate, recompaction
+mcc_mem_arbiter    demand and background arbitration, AXI4 master, response broadcast
+mcc_addr_map       burst number to DRAM address, row-hammer gate
+mcc_rowhammer      per-bank space-saving tables, refresh request queue, held commands
+mcc_chipkill       RS(10,8) decoder, device counters, erasure mode
+mcc_ck_encode      RS(10,8) encoder with poison
+mcc_scrubber       patrol walk and scrub requests
+mcc_regfile        AXI4-Lite registers, error log, interrupt
+=================  ==============================================================================================
+
+2 Tokens
+========
+
+The units exchange the tokens of mcc_pkg over valid/ready channels, except the
+decoded downstream responses, which are broadcast to every requester and never
+back-pressured. A requester reserves the destination of a response before it
+issues the request, and takes only the responses whose tag kind is its own. The
+tokens are listed in the following table.
+
+==========  =====================================  ================  ==========================================================
+Token       From                                   To                Carries
+==========  =====================================  ================  ==========================================================
+host_req_t  host port                              tracker pool      one line request with its merged write data and strobes
+pipe_req_t  tracker pool, space manager, scrubber  descriptor cache  an operation (OP_*) on one segment and line
+burst_op_t  descriptor cache                       tracker pool      one result per operation (BOP_*), in pipeline order
+group_t     tracker pool                           burst writer      a sealed write group or a scrub rewrite of one burst
+ds_req_t    five requesters                        arbiter           one downstream read or write with its tag
+ds_rsp_t    arbiter                                every requester   a decoded response with per-granule status, data corrected
+err_rec_t   five units                             register file     one error record
+==========  =====================================  ================  ==========================================================
+
+The tag kinds divide the responses: TAG_LINE goes to the tracker pool, TAG_RMW
+to the burst writer, TAG_DESC and TAG_PF to the descriptor cache, TAG_STACK and
+TAG_RECOMP to the space manager, and TAG_SCRUB to the scrubber.
+
+3 Read Path
+===========
+
+The read path of a descriptor hit on clean data takes 10 cycles above the DRAM
+latency. Its stages are listed in the following table, and every unit keeps
+its share so that the total holds without a central budget.
+
+=====  ====================  =====================================================================
+Cycle  Unit                  Work
+=====  ====================  =====================================================================
+t0     host port             AR handshake, first line registered
+t1     tracker pool          o_req_valid, slot allocated, line check
+t2     descriptor cache      o_pipe_valid registered, tag and data RAM read
+t3     descriptor cache      tag compare, way select, burst address
+t4     tracker pool          o_bop_valid registered, burst check
+t5     arbiter, address map  o_ds_valid registered, arbitration, DRAM address, row-hammer decision
+t6     arbiter               downstream AR valid registered
+r0     arbiter               R handshake, L cycles after the AR handshake
+r1     decoder               syndromes, clean response broadcast
+r2     decompressor          extract the line's granules
+r3     decompressor          expand, o_ret_valid
+r4     host port             o_rvalid
+=====  ====================  =====================================================================
+
+A corrected burst spends two more cycles in the decoder, which locate and
+correct the device, so it reaches the host at r6. The host port takes 1
+cycle in and 1 out, the tracker pool 1 to the pipeline and 1 from the burst
+check to the arbiter, the descriptor cache 2, the arbiter 1, the decoder 1 or
+3, and the decompressor 2.
+
+4 Pipelines
+===========
+
+4.1 Descriptor pipeline
+-----------------------
+
+The descriptor pipeline is the only place where descriptors are read for
+placement or changed, and it takes the operations of one segment in order. It
+answers every host operation with exactly one burst_op_t, after a miss and its
+replay, in the order in which it processes them. That order is the arrival
+order at the burst check. Only OP_SCRUB_FIX among the background operations
+produces a burst_op_t.
+
+The pipeline reads its own state at t2 and writes it at t4, so an update of one
+segment is forwarded from the update stage to the next operation on the same
+segment. Updated descriptors go to a 16-entry write buffer in front of the data
+RAM, one entry per prefetch stream, which is looked up by segment in parallel
+with the RAM read and wins over it. A stream of updates to one segment then
+costs one data-RAM write when its entry leaves the buffer, not one per line. A
+way that is locked, being filled or held in the write buffer is never chosen as
+a victim. Fills, demand or prefetch, take a pipeline cycle ahead of new
+lookups.
+
+4.2 Misses and prefetch
+-----------------------
+
+A demand miss takes one of 32 MSHRs, and later operations on the same segment
+merge into it through a linked list of slots and replay in order after the
+fill, while operations on other segments keep hitting. A dirty victim goes to a
+write-back queue, and a miss to a segment still in that queue waits for its B.
+Prefetch probes look up a duplicate copy of the tags, written with every tag
+write, so they cost no pipeline cycle. A probe that misses takes one of 16
+prefetch entries, kept apart from the 32 MSHRs, and its fill is background
+traffic. When a demand miss merges into a prefetch entry, the entry is promoted
+to demand. A fill that has not been issued yet then goes in the demand class at
+the age of the demand request, and the merge counts as a demand miss.
+
+4.3 Write path
+--------------
+
+A full-line write is compressed on its way into the slot's write buffer, so its
+code and size are known before its OP_WRITE enters the pipeline. The compressor
+tries all eight encodings in parallel and takes three stages. A partial write
+passes its data and strobes into the write buffer unchanged, is sent as
+OP_PREAD to read the old line, and after the merge its compressed line is sent
+as OP_PWRITE.
+
+4.4 Codec
+---------
+
+The encoder sits on the downstream write path and adds the check bits of all
+eight codewords, XORing POISON_E into both check symbols of every codeword in
+the request's poison mask. The decoder computes both syndromes of all eight
+codewords in one stage. A clean burst leaves after that stage, and a burst with
+errors takes two more stages, which locate, check the device and correct.
+Codewords in the request's ignore mask are left out of the device check. The
+codec keeps the 40 device counters and the failed-device flags.
+
+5 Memories
+==========
+
+Arrays above 4,096 bits go through mcc_ram_1rw or mcc_ram_1r1w to the ASAP7
+macros, and smaller arrays are flops. The arrays of the full build and their
+macros are listed in the following table.
+
+==========================  ========================  ====  =============================
+Array                       Size                      Kind  Macros
+==========================  ========================  ====  =============================
+descriptor data             8 ways x 256 x 512 bits   1RW   16 x 256x256, two per way
+descriptor tags             8 ways x 256 x 21 bits    1RW   8 x 256x32, one per way
+duplicate tags for probes   8 ways x 256 x 21 bits    1RW   8 x 256x32, one per way
+descriptor write buffer     16 x 512 bits             1R1W  8 x 64x64, 16 rows used
+slot write buffer, data     128 x 512 bits            1R1W  8 x 128x64
+slot write buffer, strobes  128 x 64 bits             1R1W  1 x 128x64
+host port read buffer       128 x 512 bits            1R1W  8 x 128x64
+row-hammer tables           128 banks x 64 x 33 bits  1R1W  33 x 128x64, one bank per row
+recompaction buffer         32 x 512 bits             1RW   2 x 64x256, 32 rows used
+==========================  ========================  ====  =============================
+
+Valid, dirty, lock and pseudo-LRU bits, the MSHRs, the prefetch entries, the
+slot state, the 64-entry on-chip stack, the spill counters, the burst writer's
+eight contexts and the error log are flops. In the layout build (512
+descriptors, 32 trackers) the descriptor data maps to 16 x 64x256, the tags to
+one 64x256 per copy, and the slot and read buffers to 32x46 macros.
+
+6 Hazards
+=========
+
+6.1 Line check
+--------------
+
+The line check is made at allocation, by a parallel compare of the new line
+address with every slot's register. A new slot waits while an older slot holds
+the same line and either of them writes, so requests to one line are carried
+out in allocation order. A slot leaves the line check when its line is done,
+which for a read is when its data has been captured on o_ret. A
+multi-line burst therefore never waits on itself through another ID, and a
+parked or merging write blocks only its own line. Write slots are released when
+done and read slots when the host port reports o_rsent.
+
+6.2 Burst check
+---------------
+
+The burst check is made when the burst_op_t arrives, on the physical burst
+number, so a chunk that was freed and handed to another segment still waits for
+its old readers. A writer of a burst excludes every other slot and readers
+share it. A slot that conflicts waits for the current holders and the earlier
+waiters of its burst, in order of arrival at the check and not by age, because
+a partial write's second pass or a replayed miss can arrive after younger
+slots. A read releases its burst when its TAG_LINE response arrives, and a
+write group when the burst writer sends o_brel.
+
+6.3 Write groups
+----------------
+
+Consecutive BOP_WRITEs to one burst form a group, held as one entry by its
+first member. A group is sealed when the member granules and the burst's other
+live granules fill all eight, when the next burst_op_t is anything else, after
+8 cycles without a burst_op_t, or at 8 members. The group reads the burst first
+(need_read) when live granules lie outside its members. When granted, the group
+goes to the burst writer, which reads with TAG_RMW if needed, merges member
+granules from the write buffer with the other live granules from the corrected
+read data, writes free granules as zero, and writes the burst with TAG_RMW.
+Live granules outside the group that read uncorrectable or poisoned, all of
+them after a read bus error, and the granules of marked lines are written
+poisoned. On the B the burst writer sends o_done for every member and o_brel
+for the leader. A scrub rewrite is a group of no members that always reads.
+
+6.4 Return path
+---------------
+
+A TAG_LINE response goes to the decompressor with the slot's code and first
+granule, and the line leaves on o_ret. Its response is SLVERR on a bus error or
+when any granule of the line is uncorrectable or poisoned. The return path
+never waits on a unit that can wait on it. The host port's read buffer entry is
+reserved with the slot before the AR is issued, and work that follows a return
+(the partial-write merge and the second pass through the pipeline) is recorded
+in slot state and picked up from there, oldest first, instead of being pushed
+through token FIFOs that could fill. The merge takes the oldest slot whose old
+line has been captured (o_mrg_pend), reads the old line from the read buffer
+and the new bytes and strobes from the write buffer, and returns the merged
+line to the tracker pool, which compresses it into the write buffer and sends
+OP_PWRITE.
+
+7 Space Manager
+===============
+
+7.1 Free stack
+--------------
+
+The on-chip stack holds 64 pointers, and its top is offered to the descriptor
+pipeline in the same cycle. The space manager refills 16 pointers from DRAM
+when the stack holds fewer than 16 and spills 16 when it holds more than 48. A
+refill or spill starts only after the response of the previous stack transfer
+has returned, so a refill never reads DRAM entries that a spill has not yet
+written.
+
+7.2 Recompaction
+----------------
+
+A recompaction locks its segment through an MSHR, so new operations on it merge
+and wait, and it waits until no slot holds a burst of the segment. It then
+reads every live burst into its 2 KiB buffer and repacks the lines in ascending
+order of their stored offsets, each at the current position, which moves to the
+next burst when the line would cross one. A growing write that started the
+recompaction is placed last, at its new size, from its slot's write buffer,
+which completes the write. The repacked bursts are written back, the new
+descriptor is installed with OP_RECOMP_DONE, chunks above the new tail are
+freed, and the segment is unlocked. Every line moves down or stays, so
+recompaction never allocates. When the growing line does not fit in the chunks
+held, it stays parked.
+
+A threshold recompaction picks a segment with no slot in flight. While a
+demand request waits on the locked segment, the recompaction's downstream
+commands go in the demand class at that request's age.
+
+7.3 Flush and deallocate
+------------------------
+
+A flush raises o_hold and waits for the tracker pool's o_quiesced. Quiesced
+means every host slot is free, parked, waiting in the line check behind a
+parked write, or a finished read held only by same-ID order behind one of
+those. Slots behind a parked write hold no burst and have not changed any
+descriptor, so the flush need not wait for them. The descriptor cache then
+writes back every dirty entry, found through the dirty flops, waits for the B
+responses and pulses o_flush_done. A deallocate sends OP_DEALLOC on the
+reserved slot for each segment of the range, which zeroes the descriptor and
+frees its chunks, and ends with o_unpark.
+
+8 Downstream
+============
+
+The arbiter issues at most one command per cycle. Demand covers host line
+reads, write groups, descriptor fills and write-backs and stack transfers.
+Background covers prefetch fills, recompaction and scrub, except the cases
+promoted to demand above. While demand waits, background gets exactly one slot
+in eight when it has a request, and demand is served oldest first. The address
+map sits in the arbitration stage and forms the DRAM address. The row-hammer
+tracker reads the whole 64-entry table of the command's bank in one access,
+forwards updates still in its pipeline to the next command of the same bank,
+and holds commands to rows with a pending refresh request aside. When the spill
+counter of a bank is at the threshold, an untracked row's estimate is the
+threshold, so its command raises a refresh request for that row.
