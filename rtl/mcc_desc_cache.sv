@@ -13,7 +13,9 @@ module mcc_desc_cache
   input  logic                       i_clk,
   input  logic                       i_rst_n,
   input  logic [AGE_W-1:0]           i_now,
-  input  cfg_t                       i_cfg,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  cfg_t                       i_cfg,  // descriptor base and recompaction fields only
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Init invalidates every entry; flush writes back every dirty entry
   input  logic                       i_init,
@@ -64,7 +66,9 @@ module mcc_desc_cache
   output ds_req_t                    o_ds_req,
   output logic [DS_DATA_W-1:0]       o_ds_wdata,
   input  logic                       i_rsp_valid,
-  input  ds_rsp_t                    i_rsp,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  ds_rsp_t                    i_rsp,  // burst and corrected-device fields are for the codec
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic [DS_DATA_W-1:0]       i_rsp_data,
 
   // Prefetcher
@@ -84,5 +88,1160 @@ module mcc_desc_cache
   output logic                       o_stat_pf_issued,
   output logic                       o_stat_pf_useful
 );
+
+  localparam int SETS        = DESC_ENTRIES / DESC_WAYS;
+  localparam int SET_W       = $clog2(SETS);
+  localparam int TAG_W       = SEG_W - SET_W;
+  localparam int WAY_W       = $clog2(DESC_WAYS);
+  localparam int HALF_W      = DESC_W / 2;
+  localparam int SLOTS       = TRACKERS + RESERVED_SLOTS;
+  localparam int WB_ENTRIES  = 16;
+  localparam int WB_IDX_W    = $clog2(WB_ENTRIES);
+  localparam int WB_CNT_W    = $clog2(WB_ENTRIES + 1);
+  localparam int WB_HIGH     = 8;
+  localparam int WBQ_ENTRIES = 4;
+  localparam int WBQ_IDX_W   = $clog2(WBQ_ENTRIES);
+  localparam int WBQ_CNT_W   = $clog2(WBQ_ENTRIES + 1);
+  localparam int PF_IDX_W    = $clog2(PF_ENTRIES);
+  localparam int FILLQ_DEPTH = 4;
+  localparam int BOPQ_DEPTH  = 4;
+  localparam int FREEQ_DEPTH = 4;
+  localparam int RCQ_DEPTH   = 4;
+  localparam int Q_CNT_W     = 3;
+  localparam int MSHR_CNT_W  = $clog2(MSHRS + 1);
+
+  typedef enum logic [1:0] {
+    SRC_REQ    = 2'd0,
+    SRC_BG     = 2'd1,
+    SRC_REPLAY = 2'd2,
+    SRC_FLUSH  = 2'd3
+  } src_e;
+
+  typedef struct packed {
+    logic                 pf;
+    logic [TAG_IDX_W-1:0] id;
+    logic                 bad;
+    desc_t                desc;
+  } fill_t;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  function automatic logic [WAY_W-1:0] first_way(input logic [DESC_WAYS-1:0] mask);
+    first_way = '0;
+    for (int w = DESC_WAYS - 1; w >= 0; w--) begin
+      if (mask[w]) begin
+        first_way = WAY_W'(w);
+      end
+    end
+  endfunction
+
+  // Tree pseudo-LRU: node 0 is the root, node 1+h the halves, node 3+q the quarters
+  function automatic logic [WAY_W-1:0] plru_way(input logic [DESC_WAYS-2:0] bits);
+    logic       half;
+    logic       quarter;
+    half     = bits[0];
+    quarter  = bits[1 + int'(half)];
+    plru_way = {half, quarter, bits[3 + int'({half, quarter})]};
+  endfunction
+
+  function automatic logic [DESC_WAYS-2:0] plru_touch(input logic [DESC_WAYS-2:0] bits,
+                                                      input logic [WAY_W-1:0]     way);
+    plru_touch                         = bits;
+    plru_touch[0]                      = !way[2];
+    plru_touch[1 + int'(way[2])]       = !way[1];
+    plru_touch[3 + int'(way[2:1])]     = !way[0];
+  endfunction
+
+  function automatic logic [WAY_W-1:0] pick_victim(input logic [DESC_WAYS-1:0] allowed,
+                                                   input logic [DESC_WAYS-1:0] valid,
+                                                   input logic [DESC_WAYS-2:0] bits);
+    logic [WAY_W-1:0] lru;
+    lru = plru_way(bits);
+    if ((allowed & ~valid) != '0) begin
+      pick_victim = first_way(allowed & ~valid);
+    end else if (allowed[lru]) begin
+      pick_victim = lru;
+    end else begin
+      pick_victim = first_way(allowed);
+    end
+  endfunction
+
+  function automatic logic is_host_op(input pipe_op_e op);
+    is_host_op = (op == OP_READ) || (op == OP_WRITE) || (op == OP_PREAD) || (op == OP_PWRITE);
+  endfunction
+
+  // ==========================================================================
+  // Entry state in flops
+  // ==========================================================================
+
+  logic [SETS-1:0][DESC_WAYS-1:0] valid_r;
+  logic [SETS-1:0][DESC_WAYS-1:0] dirty_r;
+  logic [SETS-1:0][DESC_WAYS-1:0] lock_r;
+  logic [SETS-1:0][DESC_WAYS-1:0] own_r;
+  logic [SETS-1:0][DESC_WAYS-1:0] inwb_r;
+  logic [SETS-1:0][DESC_WAYS-1:0] bad_r;
+  logic [SETS-1:0][DESC_WAYS-1:0] pref_r;
+  logic [SETS-1:0][DESC_WAYS-2:0] plru_r;
+
+  function automatic logic [DESC_WAYS-1:0] allowed_ways(
+      input logic [SETS-1:0][DESC_WAYS-1:0] lock,
+      input logic [SETS-1:0][DESC_WAYS-1:0] own,
+      input logic [SETS-1:0][DESC_WAYS-1:0] inwb,
+      input logic [SET_W-1:0]               set);
+    allowed_ways = ~(lock[set] | own[set] | inwb[set]);
+  endfunction
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+
+  // compare stage registers
+  logic                      b_valid_r;
+  pipe_req_t                 b_req_r;
+  src_e                      b_src_r;
+  logic [MSHR_W-1:0]         b_mshr_r;
+  desc_t                     b_bg_desc_r;
+  logic                      b_wb_hit_r;
+  logic [WB_IDX_W-1:0]       b_wb_idx_r;
+  desc_t                     b_wb_desc_r;
+  logic [WAY_W-1:0]          b_flush_way_r;
+  logic [SET_W-1:0]          b_set;
+
+  // last update, forwarded to the next request of the same segment
+  logic                      fwd_valid_r;
+  logic [SEG_W-1:0]          fwd_seg_r;
+  logic [WB_IDX_W-1:0]       fwd_idx_r;
+  desc_t                     fwd_desc_r;
+
+  // hole-count stage
+  logic                      c_valid;
+
+  // RAM ports
+  logic [DESC_WAYS-1:0][TAG_W-1:0]  tag_rd;
+  logic [DESC_WAYS-1:0][HALF_W-1:0] data_lo_rd;
+  logic [DESC_WAYS-1:0][HALF_W-1:0] data_hi_rd;
+
+  // fills
+  fill_t                     fill_head;
+  logic                      fill_empty;
+  logic                      fill_push;
+  fill_t                     fill_in;
+  logic                      fill_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(FILLQ_DEPTH+1)-1:0] fill_count;  // only the full flag matters
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                      fill_full;
+
+  // MSHRs
+  logic                      mshr_look_hit;
+  logic [MSHR_W-1:0]         mshr_look_id;
+  logic                      mshr_look_locked;
+  logic                      mshr_probe_hit;
+  logic [MSHR_W-1:0]         mshr_free_id;
+  logic [MSHR_CNT_W-1:0]     mshr_free_count;
+  logic                      mshr_alloc;
+  logic [WAY_W-1:0]          mshr_alloc_way;
+  logic                      mshr_alloc_locked;
+  logic                      mshr_append;
+  logic [MSHR_W-1:0]         mshr_append_id;
+  logic                      replay_valid;
+  logic [MSHR_W-1:0]         replay_id;
+  pipe_req_t                 replay_req;
+  logic                      replay_take;
+  logic                      replay_block;
+  logic                      replay_done;
+  logic                      mshr_lock;
+  logic                      mshr_unlock;
+  logic                      mfill_valid;
+  logic [MSHR_W-1:0]         mfill_id;
+  logic [SEG_W-1:0]          mfill_seg;
+  logic [AGE_W-1:0]          mfill_age;
+  logic                      mfill_take;
+  logic                      fill_mshr_go;
+  logic [MSHR_W-1:0]         fill_mshr_id;
+  logic [SEG_W-1:0]          mshr_info_seg;
+  logic [WAY_W-1:0]          mshr_info_way;
+  logic                      release_valid;
+  logic [SET_W-1:0]          release_set;
+  logic [WAY_W-1:0]          release_way;
+
+  // write buffer
+  logic [SEG_W-1:0]          a_seg;
+  logic                      wb_look_hit;
+  logic [WB_IDX_W-1:0]       wb_look_idx;
+  desc_t                     wb_look_desc;
+  logic                      wb_upd;
+  logic                      wb_upd_alloc;
+  logic [WB_IDX_W-1:0]       wb_upd_idx;
+  logic [WB_IDX_W-1:0]       wb_free_idx;
+  logic [WB_CNT_W-1:0]       wb_count;
+  logic                      wb_drain_valid;
+  logic [SET_W-1:0]          wb_drain_set;
+  logic [WAY_W-1:0]          wb_drain_way;
+  desc_t                     wb_drain_desc;
+  logic                      drain;
+
+  // write-back queue
+  logic                      wbq_push;
+  logic [SEG_W-1:0]          wbq_push_seg;
+  desc_t                     wbq_push_desc;
+  logic [WBQ_CNT_W-1:0]      wbq_free_count;
+  logic                      wbq_empty;
+  logic [WBQ_ENTRIES-1:0]    wbq_look_mask;
+  logic                      wbq_probe_hit;
+  logic                      wbq_req_valid;
+  logic [WBQ_IDX_W-1:0]      wbq_req_id;
+  logic [SEG_W-1:0]          wbq_req_seg;
+  logic [AGE_W-1:0]          wbq_req_age;
+  desc_t                     wbq_req_desc;
+  logic                      wbq_take;
+  logic                      wbq_bresp;
+  logic [WBQ_ENTRIES-1:0]    wbq_retire;
+
+  // prefetch entries
+  logic [SEG_W-1:0]          probe_check_seg;
+  logic [SET_W-1:0]          probe_check_set;
+  logic                      probe_busy;
+  logic                      pf_look_hit;
+  logic [PF_IDX_W-1:0]       pf_look_id;
+  logic                      pf_promote;
+  logic                      pf_req_valid;
+  logic [PF_IDX_W-1:0]       pf_req_id;
+  logic [SEG_W-1:0]          pf_req_seg;
+  logic                      pf_req_promoted;
+  logic [AGE_W-1:0]          pf_req_age;
+  logic                      pf_take;
+  logic [SEG_W-1:0]          pf_info_seg;
+  logic                      pf_info_promoted;
+  logic [MSHR_W-1:0]         pf_info_mshr;
+  logic                      pf_done;
+
+  // output queues
+  logic                      bop_push;
+  burst_op_t                 bop_in;
+  logic                      bop_empty;
+  logic [Q_CNT_W-1:0]        bop_count;
+  logic                      bop_full;
+  logic                      free_push;
+  logic [Q_CNT_W-1:0]        free_count;
+  logic [Q_CNT_W-1:0]        rc_count;
+  logic                      err_push;
+  err_rec_t                  err_in;
+  logic                      err_full;
+
+  // flush
+  logic                      flush_active;
+  logic                      dirty_found;
+  logic [SET_W-1:0]          flush_set_r;
+  logic [WAY_W-1:0]          flush_way_r;
+  logic                      flush_block;
+  logic                      flush_grant;
+
+  // ==========================================================================
+  // Fill queue: responses are never back-pressured, and fills take the
+  // arbitration stage ahead of everything, so four entries cannot overflow
+  // ==========================================================================
+
+  always_comb begin
+    fill_in      = '0;
+    fill_in.pf   = (i_rsp.tag.kind == TAG_PF);
+    fill_in.id   = i_rsp.tag.index;
+    fill_in.bad  = i_rsp.bus_error || (i_rsp.uncorr != '0) || (i_rsp.poisoned != '0);
+    fill_in.desc = desc_t'(i_rsp_data);
+  end
+
+  assign fill_push = i_rsp_valid && !i_rsp.write
+                   && ((i_rsp.tag.kind == TAG_DESC) || (i_rsp.tag.kind == TAG_PF));
+
+  mcc_fifo #(
+    .WIDTH ($bits(fill_t)),
+    .DEPTH (FILLQ_DEPTH)
+  ) u_fill_q (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n && !i_init),
+    .i_push  (fill_push),
+    .i_data  (fill_in),
+    .o_full  (fill_full),
+    .i_pop   (fill_pop),
+    .o_data  (fill_head),
+    .o_empty (fill_empty),
+    .o_count (fill_count)
+  );
+
+  // ==========================================================================
+  // Arbitration stage: fill, flush, replay, background, tracker pool, drain
+  // ==========================================================================
+
+  // Fill resolution
+  logic                      fill_demand;
+  logic [SEG_W-1:0]          fill_seg;
+  logic [SET_W-1:0]          fill_set;
+  logic [DESC_WAYS-1:0]      fill_clean;
+  logic [WAY_W-1:0]          fill_way;
+  logic                      fill_defer;
+  logic                      fill_write;
+
+  assign fill_demand  = !fill_head.pf || pf_info_promoted;
+  assign fill_mshr_id = fill_head.pf ? pf_info_mshr : MSHR_W'(fill_head.id);
+  assign fill_seg     = fill_demand ? mshr_info_seg : pf_info_seg;
+  assign fill_set     = fill_seg[SET_W-1:0];
+  assign fill_clean   = allowed_ways(lock_r, own_r, inwb_r, fill_set) & ~dirty_r[fill_set];
+  assign fill_way     = fill_demand ? mshr_info_way
+                                    : pick_victim(fill_clean, valid_r[fill_set], plru_r[fill_set]);
+
+  // A prefetch fill picks its way here, so the compare stage must not be in the same set
+  assign fill_defer   = !fill_empty && !fill_demand && b_valid_r && (b_set == fill_set);
+  assign fill_pop     = !fill_empty && !fill_defer;
+  assign fill_write   = fill_pop && (fill_demand || (!fill_head.bad && (fill_clean != '0)));
+  assign fill_mshr_go = fill_pop && fill_demand;
+  assign pf_done      = fill_pop && fill_head.pf;
+
+  // Room for whatever the request may produce
+  logic                      room;
+  logic                      room_miss;
+
+  assign room = (32'(bop_count) + 32'(b_valid_r) < BOPQ_DEPTH)
+              && (32'(free_count) + 32'(b_valid_r) < FREEQ_DEPTH)
+              && (32'(rc_count) + 32'(b_valid_r) + 32'(c_valid) < RCQ_DEPTH)
+              && (32'(wb_count) + 32'(b_valid_r) < WB_ENTRIES);
+  assign room_miss = room && (mshr_free_count >= MSHR_CNT_W'(2))
+                   && (wbq_free_count >= WBQ_CNT_W'(2));
+
+  // A new lookup needs a victim way, counting the one the compare stage may take
+  function automatic logic victim_room(input logic [DESC_WAYS-1:0] allowed,
+                                       input logic                 same_set);
+    logic [WAY_W:0] count;
+    count = '0;
+    for (int w = 0; w < DESC_WAYS; w++) begin
+      count = count + (WAY_W + 1)'(allowed[w]);
+    end
+    victim_room = same_set ? (count >= (WAY_W + 1)'(2)) : (count != '0);
+  endfunction
+
+  logic                      req_ok;
+  logic [BG_PORTS-1:0]       bg_ok;
+  logic                      bg_last_r;
+  logic                      bg_pick;
+
+  always_comb begin
+    logic [SET_W-1:0] set;
+    set    = i_req.seg[SET_W-1:0];
+    req_ok = room_miss && !flush_block
+           && victim_room(allowed_ways(lock_r, own_r, inwb_r, set), b_valid_r && b_set == set);
+    for (int p = 0; p < BG_PORTS; p++) begin
+      set = i_bg_req[p].seg[SET_W-1:0];
+      if (i_bg_req[p].op == OP_RECOMP_DONE) begin
+        bg_ok[p] = room && !flush_block;
+      end else begin
+        bg_ok[p] = room_miss && !flush_block
+                 && victim_room(allowed_ways(lock_r, own_r, inwb_r, set),
+                                b_valid_r && b_set == set);
+      end
+    end
+  end
+
+  // Grants
+  logic                      grant_flush;
+  logic                      grant_replay;
+  logic [BG_PORTS-1:0]       grant_bg;
+  logic                      grant_req;
+  logic                      a_lookup;
+  pipe_req_t                 a_req;
+  src_e                      a_src;
+  logic [SET_W-1:0]          a_set;
+
+  always_comb begin
+    grant_flush  = 1'b0;
+    grant_replay = 1'b0;
+    grant_bg     = '0;
+    grant_req    = 1'b0;
+    bg_pick      = 1'b0;
+    if (fill_empty) begin
+      if (flush_grant) begin
+        grant_flush = 1'b1;
+      end else if (replay_valid && room) begin
+        grant_replay = 1'b1;
+      end else if ((i_bg_valid & bg_ok) != '0) begin
+        if (i_bg_valid[0] && bg_ok[0] && !(bg_last_r == 1'b0 && i_bg_valid[1] && bg_ok[1])) begin
+          grant_bg[0] = 1'b1;
+        end else begin
+          grant_bg[1] = 1'b1;
+          bg_pick     = 1'b1;
+        end
+      end else if (i_req_valid && req_ok) begin
+        grant_req = 1'b1;
+      end
+    end
+  end
+
+  assign a_lookup     = grant_flush || grant_replay || (grant_bg != '0) || grant_req;
+  assign replay_take  = grant_replay;
+  assign o_req_ready  = grant_req;
+  assign o_bg_ready   = grant_bg;
+
+  always_comb begin
+    a_req = i_req;
+    a_src = SRC_REQ;
+    if (grant_flush) begin
+      a_req     = '0;
+      a_req.seg = SEG_W'(flush_set_r);
+      a_src     = SRC_FLUSH;
+    end else if (grant_replay) begin
+      a_req = replay_req;
+      a_src = SRC_REPLAY;
+    end else if (grant_bg != '0) begin
+      a_req = i_bg_req[bg_pick];
+      a_src = SRC_BG;
+    end
+  end
+
+  assign a_seg = a_req.seg;
+  assign a_set = a_req.seg[SET_W-1:0];
+
+  // Drain the write buffer in a free cycle once it fills up or something waits
+  assign drain = !a_lookup && !fill_write && wb_drain_valid
+               && ((32'(wb_count) >= WB_HIGH) || i_req_valid || (i_bg_valid != '0)
+                   || flush_active);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_init) begin
+      b_valid_r <= 1'b0;
+      bg_last_r <= 1'b0;
+    end else begin
+      b_valid_r <= a_lookup;
+      if (grant_bg != '0) begin
+        bg_last_r <= bg_pick;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (a_lookup) begin
+      b_req_r       <= a_req;
+      b_src_r       <= a_src;
+      b_mshr_r      <= replay_id;
+      b_wb_hit_r    <= wb_look_hit;
+      b_wb_idx_r    <= wb_look_idx;
+      b_wb_desc_r   <= wb_look_desc;
+      b_flush_way_r <= flush_way_r;
+    end
+    if (grant_bg != '0) begin
+      b_bg_desc_r <= i_bg_desc;
+    end
+  end
+
+  // ==========================================================================
+  // Tag and data RAMs
+  // ==========================================================================
+
+  for (genvar w = 0; w < DESC_WAYS; w++) begin : g_way
+    logic             tag_write;
+    logic             data_write;
+    logic [SET_W-1:0] addr;
+    logic [DESC_W-1:0] wdata;
+
+    assign tag_write  = fill_write && (fill_way == WAY_W'(w));
+    assign data_write = tag_write || (drain && wb_drain_way == WAY_W'(w));
+    assign addr       = a_lookup ? a_set : (fill_write ? fill_set : wb_drain_set);
+    assign wdata      = fill_write ? DESC_W'(fill_head.desc) : DESC_W'(wb_drain_desc);
+
+    mcc_ram_1rw #(
+      .DEPTH (SETS),
+      .WIDTH (TAG_W)
+    ) u_tag (
+      .i_clk   (i_clk),
+      .i_en    (a_lookup || tag_write),
+      .i_we    (tag_write),
+      .i_addr  (addr),
+      .i_wdata (fill_seg[SEG_W-1:SET_W]),
+      .o_rdata (tag_rd[w])
+    );
+
+    mcc_ram_1rw #(
+      .DEPTH (SETS),
+      .WIDTH (HALF_W)
+    ) u_data_lo (
+      .i_clk   (i_clk),
+      .i_en    (a_lookup || data_write),
+      .i_we    (data_write),
+      .i_addr  (addr),
+      .i_wdata (wdata[HALF_W-1:0]),
+      .o_rdata (data_lo_rd[w])
+    );
+
+    mcc_ram_1rw #(
+      .DEPTH (SETS),
+      .WIDTH (HALF_W)
+    ) u_data_hi (
+      .i_clk   (i_clk),
+      .i_en    (a_lookup || data_write),
+      .i_we    (data_write),
+      .i_addr  (addr),
+      .i_wdata (wdata[DESC_W-1:HALF_W]),
+      .o_rdata (data_hi_rd[w])
+    );
+  end
+
+  // ==========================================================================
+  // Compare stage: way select, forwarding, merge, miss and placement
+  // ==========================================================================
+
+  logic [TAG_W-1:0]          b_tag;
+  logic [DESC_WAYS-1:0]      way_match;
+  logic                      hit;
+  logic [WAY_W-1:0]          hit_way;
+  logic                      fwd;
+  desc_t                     desc_cur;
+  logic                      host_op;
+  logic                      from_flush;
+  logic                      from_replay;
+  logic                      is_done;
+  logic                      merge;
+  logic                      do_hit;
+  logic                      promote;
+  logic                      miss;
+  logic                      entry_bad;
+  logic [DESC_WAYS-1:0]      b_allowed;
+  logic [WAY_W-1:0]          victim;
+  logic                      victim_dirty;
+  logic [WAY_W-1:0]          way_sel;
+
+  assign b_set       = b_req_r.seg[SET_W-1:0];
+  assign b_tag       = b_req_r.seg[SEG_W-1:SET_W];
+  assign host_op     = is_host_op(b_req_r.op);
+  assign from_flush  = (b_src_r == SRC_FLUSH);
+  assign from_replay = (b_src_r == SRC_REPLAY);
+  assign is_done     = (b_req_r.op == OP_RECOMP_DONE) && !from_flush && !from_replay;
+
+  always_comb begin
+    for (int w = 0; w < DESC_WAYS; w++) begin
+      way_match[w] = valid_r[b_set][w] && (tag_rd[w] == b_tag);
+    end
+  end
+
+  assign hit     = (way_match != '0);
+  assign hit_way = first_way(way_match);
+  assign way_sel = from_flush ? b_flush_way_r : hit_way;
+  assign fwd     = fwd_valid_r && (fwd_seg_r == b_req_r.seg);
+
+  always_comb begin
+    if (fwd) begin
+      desc_cur = fwd_desc_r;
+    end else if (b_wb_hit_r) begin
+      desc_cur = b_wb_desc_r;
+    end else begin
+      desc_cur = desc_t'({data_hi_rd[way_sel], data_lo_rd[way_sel]});
+    end
+  end
+
+  assign merge     = b_valid_r && !from_flush && !is_done && !from_replay && mshr_look_hit;
+  assign do_hit    = b_valid_r && !from_flush && !merge && hit;
+  assign promote   = b_valid_r && !from_flush && !merge && !hit && !is_done && pf_look_hit;
+  assign miss      = b_valid_r && !from_flush && !merge && !hit && !is_done && !pf_look_hit;
+  assign entry_bad = bad_r[b_set][hit_way];
+
+  assign b_allowed    = allowed_ways(lock_r, own_r, inwb_r, b_set);
+  assign victim       = pick_victim(b_allowed, valid_r[b_set], plru_r[b_set]);
+  assign victim_dirty = valid_r[b_set][victim] && dirty_r[b_set][victim];
+
+  // Placement
+  logic                      place_bop_valid;
+  burst_op_t                 place_bop;
+  logic                      place_changed;
+  desc_t                     place_desc;
+  logic                      place_pop;
+  logic                      place_rc_write;
+  logic [CHUNKS_PER_SEG-1:0] place_free;
+
+  mcc_dc_place u_place (
+    .i_desc      (desc_cur),
+    .i_req       (b_req_r),
+    .i_stk_valid (i_stk_valid),
+    .i_stk_chunk (i_stk_chunk),
+    .o_bop_valid (place_bop_valid),
+    .o_bop       (place_bop),
+    .o_changed   (place_changed),
+    .o_desc      (place_desc),
+    .o_stk_pop   (place_pop),
+    .o_rc_write  (place_rc_write),
+    .o_free_mask (place_free)
+  );
+
+  // Outcome of a hit
+  logic                      good_hit;
+  logic                      upd;
+  desc_t                     upd_desc;
+  logic                      set_dirty;
+  logic                      lock_hit;
+
+  assign good_hit  = do_hit && !entry_bad;
+  assign lock_hit  = do_hit && (b_req_r.op == OP_RECOMP_LOCK);
+  assign upd       = is_done ? do_hit
+                   : (good_hit && place_changed) || (do_hit && entry_bad && b_req_r.op == OP_DEALLOC);
+  assign upd_desc  = is_done ? b_bg_desc_r : place_desc;
+  assign set_dirty = upd || (good_hit && b_req_r.op == OP_DESC_FIX);
+
+  assign o_stk_pop = good_hit && place_pop;
+
+  // Burst operation
+  always_comb begin
+    bop_push = do_hit && place_bop_valid;
+    bop_in   = place_bop;
+    if (entry_bad) begin
+      bop_in        = '0;
+      bop_in.kind   = BOP_ERROR;
+      bop_in.slot   = b_req_r.slot;
+      bop_in.age    = b_req_r.age;
+    end
+  end
+
+  // Error record for a bad descriptor
+  always_comb begin
+    err_push          = bop_push && entry_bad && !err_full;
+    err_in            = '0;
+    err_in.kind       = ERR_BAD_DESC;
+    err_in.host_addr  = {b_req_r.seg, b_req_r.line, 6'd0};
+    err_in.dram_addr  = {i_cfg.desc_base + BURST_ADDR_W'(b_req_r.seg), 6'd0};
+  end
+
+  // Chunks of a segment that became empty
+  assign free_push     = good_hit && (place_free != '0);
+
+  // Victim write-back and flush write-back
+  assign wbq_push      = (from_flush && b_valid_r && valid_r[b_set][way_sel] && dirty_r[b_set][way_sel])
+                       || ((miss || promote) && victim_dirty);
+  assign wbq_push_seg  = from_flush ? {tag_rd[way_sel], b_set} : {tag_rd[victim], b_set};
+  assign wbq_push_desc = from_flush ? desc_cur
+                                    : desc_t'({data_hi_rd[victim], data_lo_rd[victim]});
+
+  // MSHR events
+  assign mshr_alloc        = miss || promote || (lock_hit && !from_replay);
+  assign mshr_alloc_way    = lock_hit ? hit_way : victim;
+  assign mshr_alloc_locked = lock_hit;
+  assign mshr_append       = merge || miss || promote;
+  assign mshr_append_id    = merge ? mshr_look_id : mshr_free_id;
+  assign mshr_lock         = lock_hit && from_replay;
+  assign mshr_unlock       = is_done && do_hit;
+  assign replay_done       = do_hit && from_replay && (b_req_r.op != OP_RECOMP_LOCK);
+  assign replay_block      = b_valid_r && from_replay && (b_req_r.op == OP_RECOMP_LOCK);
+  assign pf_promote        = promote;
+
+  // Write buffer update
+  assign wb_upd       = upd;
+  assign wb_upd_alloc = !fwd && !b_wb_hit_r;
+  assign wb_upd_idx   = fwd ? fwd_idx_r : (b_wb_hit_r ? b_wb_idx_r : wb_free_idx);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_init) begin
+      fwd_valid_r <= 1'b0;
+    end else begin
+      fwd_valid_r <= upd;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (upd) begin
+      fwd_seg_r  <= b_req_r.seg;
+      fwd_idx_r  <= wb_upd_idx;
+      fwd_desc_r <= upd_desc;
+    end
+  end
+
+  // ==========================================================================
+  // Entry state updates
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_init) begin
+      valid_r <= '0;
+      dirty_r <= '0;
+      lock_r  <= '0;
+      own_r   <= '0;
+      inwb_r  <= '0;
+      bad_r   <= '0;
+      pref_r  <= '0;
+      plru_r  <= '0;
+    end else begin
+      // MSHR released
+      if (release_valid) begin
+        own_r[release_set][release_way] <= 1'b0;
+      end
+
+      // Write buffer drained
+      if (drain) begin
+        inwb_r[wb_drain_set][wb_drain_way] <= 1'b0;
+      end
+
+      // Fill installed
+      if (fill_write) begin
+        valid_r[fill_set][fill_way] <= 1'b1;
+        dirty_r[fill_set][fill_way] <= 1'b0;
+        bad_r[fill_set][fill_way]   <= fill_demand && fill_head.bad;
+        pref_r[fill_set][fill_way]  <= !fill_demand;
+        plru_r[fill_set]            <= plru_touch(plru_r[fill_set], fill_way);
+      end
+
+      // Victim taken by a miss
+      if (miss || promote) begin
+        valid_r[b_set][victim] <= 1'b0;
+        dirty_r[b_set][victim] <= 1'b0;
+        own_r[b_set][victim]   <= 1'b1;
+        pref_r[b_set][victim]  <= 1'b0;
+      end
+
+      // Hit
+      if (do_hit) begin
+        if (host_op) begin
+          plru_r[b_set]         <= plru_touch(plru_r[b_set], hit_way);
+          pref_r[b_set][hit_way] <= 1'b0;
+        end
+        if (upd) begin
+          inwb_r[b_set][hit_way] <= 1'b1;
+        end
+        if (set_dirty) begin
+          dirty_r[b_set][hit_way] <= 1'b1;
+        end
+        if (upd && (is_done || b_req_r.op == OP_DEALLOC)) begin
+          bad_r[b_set][hit_way] <= 1'b0;
+        end
+        if (lock_hit) begin
+          lock_r[b_set][hit_way] <= 1'b1;
+          own_r[b_set][hit_way]  <= 1'b1;
+        end
+        if (is_done) begin
+          lock_r[b_set][hit_way] <= 1'b0;
+        end
+      end
+
+      // Flush write-back
+      if (wbq_push && from_flush) begin
+        dirty_r[b_set][way_sel] <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Submodules
+  // ==========================================================================
+
+  mcc_dc_mshr #(
+    .SLOTS (SLOTS),
+    .WBQ   (WBQ_ENTRIES),
+    .SET_W (SET_W)
+  ) u_mshr (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_clear           (i_init),
+    .i_look_seg        (b_req_r.seg),
+    .o_look_hit        (mshr_look_hit),
+    .o_look_id         (mshr_look_id),
+    .o_look_locked     (mshr_look_locked),
+    .i_probe_seg       (probe_check_seg),
+    .o_probe_hit       (mshr_probe_hit),
+    .o_free_id         (mshr_free_id),
+    .o_free_count      (mshr_free_count),
+    .i_alloc           (mshr_alloc),
+    .i_alloc_seg       (b_req_r.seg),
+    .i_alloc_way       (mshr_alloc_way),
+    .i_alloc_wait      (wbq_look_mask),
+    .i_alloc_pf        (promote),
+    .i_alloc_locked    (mshr_alloc_locked),
+    .i_alloc_age       (b_req_r.age),
+    .i_append          (mshr_append),
+    .i_append_id       (mshr_append_id),
+    .i_append_req      (b_req_r),
+    .o_replay_valid    (replay_valid),
+    .o_replay_id       (replay_id),
+    .o_replay_req      (replay_req),
+    .i_replay_take     (replay_take),
+    .i_replay_block    (replay_block),
+    .i_replay_block_id (b_mshr_r),
+    .i_replay_done     (replay_done),
+    .i_replay_done_id  (b_mshr_r),
+    .i_lock            (mshr_lock),
+    .i_lock_id         (b_mshr_r),
+    .i_unlock          (mshr_unlock),
+    .i_unlock_id       (mshr_look_id),
+    .o_req_valid       (mfill_valid),
+    .o_req_id          (mfill_id),
+    .o_req_seg         (mfill_seg),
+    .o_req_age         (mfill_age),
+    .i_req_take        (mfill_take),
+    .i_wbq_retire      (wbq_retire),
+    .i_fill            (fill_mshr_go),
+    .i_fill_id         (fill_mshr_id),
+    .i_info_id         (fill_mshr_id),
+    .o_info_seg        (mshr_info_seg),
+    .o_info_way        (mshr_info_way),
+    .o_release         (release_valid),
+    .o_release_set     (release_set),
+    .o_release_way     (release_way)
+  );
+
+  mcc_dc_wbuf #(
+    .ENTRIES (WB_ENTRIES),
+    .SET_W   (SET_W)
+  ) u_wbuf (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_clear       (i_init),
+    .i_look_seg    (a_seg),
+    .o_look_hit    (wb_look_hit),
+    .o_look_idx    (wb_look_idx),
+    .o_look_desc   (wb_look_desc),
+    .i_upd_valid   (wb_upd),
+    .i_upd_alloc   (wb_upd_alloc),
+    .i_upd_idx     (wb_upd_idx),
+    .i_upd_seg     (b_req_r.seg),
+    .i_upd_way     (hit_way),
+    .i_upd_desc    (upd_desc),
+    .o_free_idx    (wb_free_idx),
+    .o_count       (wb_count),
+    .o_drain_valid (wb_drain_valid),
+    .o_drain_set   (wb_drain_set),
+    .o_drain_way   (wb_drain_way),
+    .o_drain_desc  (wb_drain_desc),
+    .i_drain       (drain)
+  );
+
+  mcc_dc_wbq #(
+    .ENTRIES (WBQ_ENTRIES)
+  ) u_wbq (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_clear      (i_init),
+    .i_push       (wbq_push),
+    .i_push_seg   (wbq_push_seg),
+    .i_push_age   (b_req_r.age),
+    .i_push_desc  (wbq_push_desc),
+    .o_free_count (wbq_free_count),
+    .o_empty      (wbq_empty),
+    .i_look_seg   (b_req_r.seg),
+    .o_look_mask  (wbq_look_mask),
+    .i_probe_seg  (probe_check_seg),
+    .o_probe_hit  (wbq_probe_hit),
+    .o_req_valid  (wbq_req_valid),
+    .o_req_id     (wbq_req_id),
+    .o_req_seg    (wbq_req_seg),
+    .o_req_age    (wbq_req_age),
+    .o_req_desc   (wbq_req_desc),
+    .i_req_take   (wbq_take),
+    .i_bresp      (wbq_bresp),
+    .i_bresp_id   (WBQ_IDX_W'(i_rsp.tag.index)),
+    .o_retire     (wbq_retire)
+  );
+
+  assign wbq_bresp = i_rsp_valid && i_rsp.write && (i_rsp.tag.kind == TAG_DESC);
+
+  // ==========================================================================
+  // Prefetch probes
+  // ==========================================================================
+
+  assign probe_check_set = probe_check_seg[SET_W-1:0];
+  assign probe_busy      = mshr_probe_hit || wbq_probe_hit
+                         || (b_valid_r && b_req_r.seg == probe_check_seg)
+                         || flush_active;
+
+  if (PREFETCH_EN) begin : g_probe
+    mcc_dc_probe #(
+      .SETS    (SETS),
+      .ENTRIES (PF_ENTRIES)
+    ) u_probe (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_clear         (i_init),
+      .i_pf_valid      (i_pf_valid),
+      .o_pf_ready      (o_pf_ready),
+      .i_pf_seg        (i_pf_seg),
+      .i_block         (!fill_empty || flush_active),
+      .i_tag_we        (fill_write),
+      .i_tag_set       (fill_set),
+      .i_tag_way       (fill_way),
+      .i_tag           (fill_seg[SEG_W-1:SET_W]),
+      .o_check_seg     (probe_check_seg),
+      .i_check_ways    (valid_r[probe_check_set]),
+      .i_check_busy    (probe_busy),
+      .i_look_seg      (b_req_r.seg),
+      .o_look_hit      (pf_look_hit),
+      .o_look_id       (pf_look_id),
+      .i_promote       (pf_promote),
+      .i_promote_id    (pf_look_id),
+      .i_promote_mshr  (mshr_free_id),
+      .i_promote_age   (b_req_r.age),
+      .o_req_valid     (pf_req_valid),
+      .o_req_id        (pf_req_id),
+      .o_req_seg       (pf_req_seg),
+      .o_req_promoted  (pf_req_promoted),
+      .o_req_age       (pf_req_age),
+      .i_req_take      (pf_take),
+      .i_info_id       (PF_IDX_W'(fill_head.id)),
+      .o_info_seg      (pf_info_seg),
+      .o_info_promoted (pf_info_promoted),
+      .o_info_mshr     (pf_info_mshr),
+      .i_done          (pf_done),
+      .i_done_id       (PF_IDX_W'(fill_head.id))
+    );
+  end else begin : g_no_probe
+    // The prefetcher is left out of this build, so the probe inputs are idle
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic probe_unused;
+    assign probe_unused = i_pf_valid ^ (^i_pf_seg) ^ (^probe_check_set) ^ probe_busy
+                        ^ (^pf_look_id) ^ pf_promote ^ pf_done;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign o_pf_ready        = 1'b0;
+    assign probe_check_seg   = '0;
+    assign pf_look_hit       = 1'b0;
+    assign pf_look_id        = '0;
+    assign pf_req_valid      = 1'b0;
+    assign pf_req_id         = '0;
+    assign pf_req_seg        = '0;
+    assign pf_req_promoted   = 1'b0;
+    assign pf_req_age        = '0;
+    assign pf_info_seg       = '0;
+    assign pf_info_promoted  = 1'b0;
+    assign pf_info_mshr      = '0;
+  end
+
+  // ==========================================================================
+  // Downstream requests: demand fills, write-backs, prefetch fills
+  // ==========================================================================
+
+  logic                      ds_valid_r;
+  ds_req_t                   ds_req_r;
+  desc_t                     ds_wdata_r;
+  logic                      ds_load;
+
+  assign ds_load    = !ds_valid_r || i_ds_ready;
+  assign mfill_take = ds_load && mfill_valid;
+  assign wbq_take   = ds_load && !mfill_valid && wbq_req_valid;
+  assign pf_take    = ds_load && !mfill_valid && !wbq_req_valid && pf_req_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_init) begin
+      ds_valid_r <= 1'b0;
+    end else if (ds_load) begin
+      ds_valid_r <= mfill_valid || wbq_req_valid || pf_req_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ds_load) begin
+      ds_req_r <= '0;
+      if (mfill_valid) begin
+        ds_req_r.burst     <= i_cfg.desc_base + BURST_ADDR_W'(mfill_seg);
+        ds_req_r.tag.kind  <= TAG_DESC;
+        ds_req_r.tag.index <= TAG_IDX_W'(mfill_id);
+        ds_req_r.age       <= mfill_age;
+      end else if (wbq_req_valid) begin
+        ds_req_r.write     <= 1'b1;
+        ds_req_r.burst     <= i_cfg.desc_base + BURST_ADDR_W'(wbq_req_seg);
+        ds_req_r.tag.kind  <= TAG_DESC;
+        ds_req_r.tag.index <= TAG_IDX_W'(wbq_req_id);
+        ds_req_r.age       <= wbq_req_age;
+      end else begin
+        ds_req_r.burst      <= i_cfg.desc_base + BURST_ADDR_W'(pf_req_seg);
+        ds_req_r.tag.kind   <= TAG_PF;
+        ds_req_r.tag.index  <= TAG_IDX_W'(pf_req_id);
+        ds_req_r.background <= !pf_req_promoted;
+        ds_req_r.age        <= pf_req_promoted ? pf_req_age : i_now;
+      end
+      ds_wdata_r <= wbq_req_desc;
+    end
+  end
+
+  assign o_ds_valid = ds_valid_r;
+  assign o_ds_req   = ds_req_r;
+  assign o_ds_wdata = ds_wdata_r;
+
+  // ==========================================================================
+  // Output queues
+  // ==========================================================================
+
+  mcc_fifo #(
+    .WIDTH ($bits(burst_op_t)),
+    .DEPTH (BOPQ_DEPTH)
+  ) u_bop_q (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n && !i_init),
+    .i_push  (bop_push),
+    .i_data  (bop_in),
+    .o_full  (bop_full),
+    .i_pop   (i_bop_ready && !bop_empty),
+    .o_data  (o_bop),
+    .o_empty (bop_empty),
+    .o_count (bop_count)
+  );
+
+  assign o_bop_valid = !bop_empty;
+
+  // ==========================================================================
+  // Recompaction candidates, chunk release and error records
+  // ==========================================================================
+
+  mcc_dc_outq u_outq (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_clear            (i_init),
+    .i_recomp_en        (i_cfg.recomp_en),
+    .i_recomp_threshold (i_cfg.recomp_threshold),
+    .i_upd              (upd && !is_done),
+    .i_rc_write         (good_hit && place_rc_write),
+    .i_seg              (b_req_r.seg),
+    .i_code             (upd_desc.code),
+    .i_tail             (upd_desc.tail),
+    .o_stage_valid      (c_valid),
+    .o_rc_count         (rc_count),
+    .o_rc_valid         (o_rc_valid),
+    .i_rc_ready         (i_rc_ready),
+    .o_rc_seg           (o_rc_seg),
+    .o_rc_write         (o_rc_write),
+    .i_free_push        (free_push),
+    .i_free_mask        (place_free),
+    .i_free_chunk       (desc_cur.chunk),
+    .o_free_count       (free_count),
+    .o_free_valid       (o_free_valid),
+    .i_free_ready       (i_free_ready),
+    .o_free_chunk       (o_free_chunk),
+    .i_err_push         (err_push),
+    .i_err_rec          (err_in),
+    .o_err_full         (err_full),
+    .o_err_valid        (o_err_valid),
+    .i_err_ready        (i_err_ready),
+    .o_err_rec          (o_err_rec)
+  );
+
+  // ==========================================================================
+  // Lock grant, demand segments and statistics
+  // ==========================================================================
+
+  logic                      lock_valid_r;
+  logic [SEG_W-1:0]          lock_seg_r;
+  desc_t                     lock_desc_r;
+  logic                      demand_valid_r;
+  logic [SEG_W-1:0]          demand_seg_r;
+  logic                      stat_hit_r;
+  logic                      stat_miss_r;
+  logic                      stat_pf_issued_r;
+  logic                      stat_pf_useful_r;
+  logic                      pf_late_r;
+  logic                      first_pass;
+
+  assign first_pass = b_valid_r && host_op && (b_src_r == SRC_REQ);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_init) begin
+      lock_valid_r     <= 1'b0;
+      demand_valid_r   <= 1'b0;
+      stat_hit_r       <= 1'b0;
+      stat_miss_r      <= 1'b0;
+      stat_pf_issued_r <= 1'b0;
+      stat_pf_useful_r <= 1'b0;
+      pf_late_r        <= 1'b0;
+    end else begin
+      lock_valid_r     <= lock_hit;
+      demand_valid_r   <= first_pass;
+      stat_hit_r       <= first_pass && do_hit;
+      stat_miss_r      <= first_pass && !do_hit;
+      stat_pf_issued_r <= pf_take;
+      stat_pf_useful_r <= first_pass && do_hit && pref_r[b_set][hit_way];
+      pf_late_r        <= promote;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (lock_hit) begin
+      lock_seg_r  <= b_req_r.seg;
+      lock_desc_r <= desc_cur;
+    end
+    if (first_pass) begin
+      demand_seg_r <= b_req_r.seg;
+    end
+  end
+
+  assign o_lock_valid     = lock_valid_r;
+  assign o_lock_seg       = lock_seg_r;
+  assign o_lock_desc      = lock_desc_r;
+  assign o_demand_valid   = demand_valid_r;
+  assign o_demand_seg     = demand_seg_r;
+  assign o_stat_hit       = stat_hit_r;
+  assign o_stat_miss      = stat_miss_r;
+  assign o_stat_pf_issued = stat_pf_issued_r;
+  assign o_stat_pf_useful = stat_pf_useful_r;
+  assign o_pf_late        = pf_late_r;
+
+  // ==========================================================================
+  // Flush sequencer
+  // ==========================================================================
+
+  mcc_dc_flush #(
+    .SETS (SETS)
+  ) u_flush (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_clear       (i_init),
+    .i_flush       (i_flush),
+    .i_quiesced    (i_quiesced),
+    .i_dirty       (dirty_r),
+    .i_pipe_idle   ((wb_count == '0) && !b_valid_r),
+    .i_issue_ok    ((wbq_free_count >= WBQ_CNT_W'(2)) && !replay_valid),
+    .i_taken       (fill_empty),
+    .i_wbq_empty   (wbq_empty),
+    .o_grant       (flush_grant),
+    .o_set         (flush_set_r),
+    .o_way         (flush_way_r),
+    .o_active      (flush_active),
+    .o_block       (flush_block),
+    .o_dirty_found (dirty_found),
+    .o_busy        (o_flush_busy),
+    .o_done        (o_flush_done)
+  );
+
+  assign o_hold = o_flush_busy;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_req_valid && !o_req_ready |=> i_req_valid && $stable(i_req));
+  a_bop_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    o_bop_valid && !i_bop_ready |=> o_bop_valid && $stable(o_bop));
+  a_ds_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    o_ds_valid && !i_ds_ready |=> o_ds_valid && $stable(o_ds_req) && $stable(o_ds_wdata));
+  a_free_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    o_free_valid && !i_free_ready |=> o_free_valid && $stable(o_free_chunk));
+  a_rc_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    o_rc_valid && !i_rc_ready |=> o_rc_valid && $stable(o_rc_seg) && $stable(o_rc_write));
+  a_one_way_per_segment : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    b_valid_r |-> $onehot0(way_match));
+  a_locked_never_victim : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    miss || promote |-> !lock_r[b_set][victim] && !own_r[b_set][victim] && !inwb_r[b_set][victim]);
+  a_victim_exists : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    miss || promote |-> b_allowed != '0);
+  a_dirty_never_dropped : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    (miss || promote) && valid_r[b_set][victim] && dirty_r[b_set][victim] |-> wbq_push);
+  a_pf_fill_clean : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    fill_write && !fill_demand |-> !dirty_r[fill_set][fill_way] && !own_r[fill_set][fill_way]);
+  a_replay_hits : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    b_valid_r && (from_replay || is_done) |-> hit);
+  a_done_locked : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    is_done && b_valid_r |-> mshr_look_hit && mshr_look_locked);
+  a_wb_room : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    wb_upd && wb_upd_alloc |-> wb_count != WB_CNT_W'(WB_ENTRIES));
+  a_fill_room : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    fill_push |-> !fill_full || fill_pop);
+  a_bop_room : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    bop_push |-> !bop_full || i_bop_ready);
+  a_stk_pop_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    o_stk_pop |-> i_stk_valid);
+  a_single_ram_op : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    $onehot0({a_lookup, fill_write, drain}));
+  a_flush_done_clean : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    o_flush_done |-> !dirty_found);
+`endif
 
 endmodule

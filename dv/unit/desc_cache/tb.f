@@ -1,0 +1,12 @@
+rtl/mcc_pkg.sv
+rtl/mcc_ram_1rw.sv
+rtl/mcc_fifo.sv
+rtl/mcc_dc_place.sv
+rtl/mcc_dc_wbuf.sv
+rtl/mcc_dc_wbq.sv
+rtl/mcc_dc_mshr.sv
+rtl/mcc_dc_probe.sv
+rtl/mcc_dc_outq.sv
+rtl/mcc_dc_flush.sv
+rtl/mcc_desc_cache.sv
+dv/unit/desc_cache/tb_desc_cache.sv

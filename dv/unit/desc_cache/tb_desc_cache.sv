@@ -1,0 +1,1273 @@
+// ============================================================================
+// tb_desc_cache.sv : descriptor cache unit testbench
+// ============================================================================
+
+module tb_desc_cache;
+  import mcc_pkg::*;
+
+  localparam int DESC_ENTRIES = 64;   // 8 sets, so evictions come early
+  localparam int TRACKERS     = 16;
+  localparam int SLOTS        = TRACKERS + RESERVED_SLOTS;
+  localparam int SETS         = DESC_ENTRIES / DESC_WAYS;
+  localparam int WATCHDOG     = 400000;
+  localparam int RANDOM_OPS   = 3000;
+
+  localparam logic [BURST_ADDR_W-1:0] DESC_BASE = 31'h0010_0000;
+  localparam logic [CHUNK_W-1:0]      HOLDER    = 28'hF00_0000;  // model chunk not yet seen
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  int cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  int errors = 0;
+
+  `define CHECK(cond, msg) \
+    if (!(cond)) begin \
+      errors++; \
+      $error("%0d: %s", cycle, msg); \
+    end
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+
+  logic [AGE_W-1:0]     now;
+  cfg_t                 cfg;
+  logic                 init;
+  logic                 flush;
+  logic                 quiesced;
+  logic                 flush_busy;
+  logic                 flush_done;
+  logic                 hold;
+  logic                 req_valid;
+  logic                 req_ready;
+  pipe_req_t            req;
+  logic [1:0]           bg_valid;
+  logic [1:0]           bg_ready;
+  pipe_req_t [1:0]      bg_req;
+  desc_t                bg_desc;
+  logic                 bop_valid;
+  logic                 bop_ready;
+  burst_op_t            bop;
+  logic                 lock_valid;
+  logic [SEG_W-1:0]     lock_seg;
+  desc_t                lock_desc;
+  logic                 rc_valid;
+  logic                 rc_ready;
+  logic [SEG_W-1:0]     rc_seg;
+  logic                 rc_write;
+  logic                 stk_valid;
+  logic [CHUNK_W-1:0]   stk_chunk;
+  logic                 stk_pop;
+  logic                 free_valid;
+  logic                 free_ready;
+  logic [CHUNK_W-1:0]   free_chunk;
+  logic                 ds_valid;
+  logic                 ds_ready;
+  ds_req_t              ds_req;
+  logic [DS_DATA_W-1:0] ds_wdata;
+  logic                 rsp_valid;
+  ds_rsp_t              rsp;
+  logic [DS_DATA_W-1:0] rsp_data;
+  logic                 demand_valid;
+  logic [SEG_W-1:0]     demand_seg;
+  logic                 pf_valid;
+  logic                 pf_ready;
+  logic [SEG_W-1:0]     pf_seg;
+  logic                 pf_late;
+  logic                 err_valid;
+  logic                 err_ready;
+  err_rec_t             err_rec;
+  logic                 stat_hit;
+  logic                 stat_miss;
+  logic                 stat_pf_issued;
+  logic                 stat_pf_useful;
+
+  mcc_desc_cache #(
+    .DESC_ENTRIES (DESC_ENTRIES),
+    .TRACKERS     (TRACKERS),
+    .PREFETCH_EN  (1'b1)
+  ) u_dut (
+    .i_clk            (clk),
+    .i_rst_n          (rst_n),
+    .i_now            (now),
+    .i_cfg            (cfg),
+    .i_init           (init),
+    .i_flush          (flush),
+    .i_quiesced       (quiesced),
+    .o_flush_busy     (flush_busy),
+    .o_flush_done     (flush_done),
+    .o_hold           (hold),
+    .i_req_valid      (req_valid),
+    .o_req_ready      (req_ready),
+    .i_req            (req),
+    .i_bg_valid       (bg_valid),
+    .o_bg_ready       (bg_ready),
+    .i_bg_req         (bg_req),
+    .i_bg_desc        (bg_desc),
+    .o_bop_valid      (bop_valid),
+    .i_bop_ready      (bop_ready),
+    .o_bop            (bop),
+    .o_lock_valid     (lock_valid),
+    .o_lock_seg       (lock_seg),
+    .o_lock_desc      (lock_desc),
+    .o_rc_valid       (rc_valid),
+    .i_rc_ready       (rc_ready),
+    .o_rc_seg         (rc_seg),
+    .o_rc_write       (rc_write),
+    .i_stk_valid      (stk_valid),
+    .i_stk_chunk      (stk_chunk),
+    .o_stk_pop        (stk_pop),
+    .o_free_valid     (free_valid),
+    .i_free_ready     (free_ready),
+    .o_free_chunk     (free_chunk),
+    .o_ds_valid       (ds_valid),
+    .i_ds_ready       (ds_ready),
+    .o_ds_req         (ds_req),
+    .o_ds_wdata       (ds_wdata),
+    .i_rsp_valid      (rsp_valid),
+    .i_rsp            (rsp),
+    .i_rsp_data       (rsp_data),
+    .o_demand_valid   (demand_valid),
+    .o_demand_seg     (demand_seg),
+    .i_pf_valid       (pf_valid),
+    .o_pf_ready       (pf_ready),
+    .i_pf_seg         (pf_seg),
+    .o_pf_late        (pf_late),
+    .o_err_valid      (err_valid),
+    .i_err_ready      (err_ready),
+    .o_err_rec        (err_rec),
+    .o_stat_hit       (stat_hit),
+    .o_stat_miss      (stat_miss),
+    .o_stat_pf_issued (stat_pf_issued),
+    .o_stat_pf_useful (stat_pf_useful)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      now <= '0;
+    end else begin
+      now <= now + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Descriptor memory with random latency and back-pressure
+  // ==========================================================================
+
+  typedef struct {
+    int                   due;
+    ds_rsp_t              rsp;
+    logic [DS_DATA_W-1:0] data;
+  } pending_t;
+
+  logic [DS_DATA_W-1:0] mem [int];
+  bit                   bad_seg [int];
+  pending_t             pending [$];
+  int                   lat_min = 4;
+  int                   lat_max = 12;
+  int                   ds_ready_pct = 80;
+  int                   fills = 0;
+  int                   writebacks = 0;
+  int                   pf_fills = 0;
+  int                   outstanding_wb [int];
+
+  function automatic logic [DS_DATA_W-1:0] mem_read(input int seg);
+    if (mem.exists(seg)) begin
+      return mem[seg];
+    end
+    return '0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ds_ready  <= 1'b0;
+      rsp_valid <= 1'b0;
+      pending.delete();
+    end else begin
+      pending_t entry;
+      int       seg;
+      int       pick;
+
+      if (ds_valid && ds_ready) begin
+        seg               = int'(ds_req.burst - DESC_BASE);
+        entry.due         = cycle + $urandom_range(lat_max, lat_min);
+        entry.rsp         = '0;
+        entry.rsp.tag     = ds_req.tag;
+        entry.rsp.write   = ds_req.write;
+        entry.rsp.burst   = ds_req.burst;
+        entry.data        = '0;
+        `CHECK(ds_req.tag.kind == TAG_DESC || ds_req.tag.kind == TAG_PF, "bad downstream tag kind")
+        if (ds_req.write) begin
+          mem[seg] = ds_wdata;
+          writebacks++;
+          if (outstanding_wb.exists(seg)) begin
+            outstanding_wb[seg]++;
+          end else begin
+            outstanding_wb[seg] = 1;
+          end
+        end else begin
+          `CHECK(!outstanding_wb.exists(seg) || outstanding_wb[seg] == 0,
+                 "fill issued while a write-back of the segment is in flight")
+          entry.data = mem_read(seg);
+          if (bad_seg.exists(seg)) begin
+            entry.rsp.uncorr = 8'h10;
+          end
+          if (ds_req.tag.kind == TAG_PF) begin
+            pf_fills++;
+          end else begin
+            fills++;
+          end
+        end
+        pending.push_back(entry);
+      end
+      ds_ready <= ($urandom_range(99, 0) < ds_ready_pct);
+
+      // One response per cycle, the earliest that is due
+      rsp_valid <= 1'b0;
+      pick = -1;
+      foreach (pending[i]) begin
+        if (pending[i].due <= cycle && (pick < 0 || pending[i].due < pending[pick].due)) begin
+          pick = i;
+        end
+      end
+      if (pick >= 0) begin
+        rsp_valid <= 1'b1;
+        rsp       <= pending[pick].rsp;
+        rsp_data  <= pending[pick].data;
+        if (pending[pick].rsp.write) begin
+          outstanding_wb[int'(pending[pick].rsp.burst - DESC_BASE)]--;
+        end
+        pending.delete(pick);
+      end else if ($urandom_range(7, 0) == 0) begin
+        // responses for other requesters must be ignored
+        rsp_valid    <= 1'b1;
+        rsp          <= '0;
+        rsp.tag.kind <= TAG_LINE;
+        rsp_data     <= {16{32'hDEAD_BEEF}};
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Free stack and chunk release
+  // ==========================================================================
+
+  logic [CHUNK_W-1:0] stack [$];
+  bit                 stack_off = 1'b0;
+  logic [CHUNK_W-1:0] next_chunk = 28'h000_1000;
+  bit                 popped [logic [CHUNK_W-1:0]];
+  logic [CHUNK_W-1:0] freed [$];
+  int                 free_ready_pct = 70;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stk_valid  <= 1'b0;
+      free_ready <= 1'b0;
+    end else begin
+      if (stk_pop) begin
+        `CHECK(stk_valid && stack.size() > 0, "pop of an empty stack")
+        popped[stack[0]] = 1'b1;
+        void'(stack.pop_front());
+      end
+      stk_valid <= (stack.size() > 0) && !stack_off;
+      stk_chunk <= (stack.size() > 0) ? stack[0] : '0;
+
+      if (free_valid && free_ready) begin
+        freed.push_back(free_chunk);
+      end
+      free_ready <= ($urandom_range(99, 0) < free_ready_pct);
+    end
+  end
+
+  task automatic stack_fill(input int count);
+    repeat (count) begin
+      stack.push_back(next_chunk);
+      next_chunk = next_chunk + 1'b1;
+    end
+  endtask
+
+  // ==========================================================================
+  // Request drivers
+  // ==========================================================================
+
+  pipe_req_t req_q [$];
+  pipe_req_t bg_q [2][$];
+  desc_t     bg_desc_q [$];
+  int        req_gap_pct = 0;
+  int        hs_cycle [SLOTS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid <= 1'b0;
+    end else begin
+      if (req_valid && req_ready) begin
+        hs_cycle[req.slot] = cycle;
+        void'(req_q.pop_front());
+      end
+      if (!req_valid || req_ready) begin
+        if ((req_valid && req_ready ? req_q.size() > 0 : req_q.size() > 0)
+            && $urandom_range(99, 0) >= req_gap_pct) begin
+          req_valid <= 1'b1;
+          req       <= req_q[0];
+        end else begin
+          req_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_bg
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        bg_valid[p] <= 1'b0;
+      end else begin
+        if (bg_valid[p] && bg_ready[p]) begin
+          void'(bg_q[p].pop_front());
+          if (p == 0) begin
+            void'(bg_desc_q.pop_front());
+          end
+        end
+        if (!bg_valid[p] || bg_ready[p]) begin
+          if (bg_q[p].size() > 0) begin
+            bg_valid[p] <= 1'b1;
+            bg_req[p]   <= bg_q[p][0];
+            if (p == 0) begin
+              bg_desc <= bg_desc_q[0];
+            end
+          end else begin
+            bg_valid[p] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Result sinks
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [SEG_W-1:0] seg;
+    logic             write;
+  } rc_t_tb;
+
+  burst_op_t got [SLOTS];
+  bit        got_flag [SLOTS];
+  int        bop_cycle [SLOTS];
+  int        bop_ready_pct = 100;
+  int        slot_order [$];
+  rc_t_tb    rc_log [$];
+  err_rec_t  err_log [$];
+  desc_t     lock_log [$];
+  int        hits = 0;
+  int        misses = 0;
+  int        pf_useful = 0;
+  int        pf_late_count = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bop_ready <= 1'b0;
+      rc_ready  <= 1'b0;
+      err_ready <= 1'b0;
+    end else begin
+      if (bop_valid && bop_ready) begin
+        `CHECK(!got_flag[bop.slot], $sformatf("second result for slot %0d", bop.slot))
+        got[bop.slot]       = bop;
+        got_flag[bop.slot]  = 1'b1;
+        bop_cycle[bop.slot] = cycle;
+        slot_order.push_back(int'(bop.slot));
+      end
+      if (rc_valid && rc_ready) begin
+        rc_log.push_back('{seg: rc_seg, write: rc_write});
+      end
+      if (err_valid && err_ready) begin
+        err_log.push_back(err_rec);
+      end
+      if (lock_valid) begin
+        lock_log.push_back(lock_desc);
+      end
+      hits          += int'(stat_hit);
+      misses        += int'(stat_miss);
+      pf_useful     += int'(stat_pf_useful);
+      pf_late_count += int'(pf_late);
+      bop_ready <= ($urandom_range(99, 0) < bop_ready_pct);
+      rc_ready  <= 1'b1;
+      err_ready <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Reference placement, written from the storage rules
+  // ==========================================================================
+
+  desc_t              model [int];
+  bit                 model_bad [int];
+  burst_op_t          expect_bop [SLOTS];
+  bit                 expect_on [SLOTS];
+  logic [CHUNK_W-1:0] expect_holder [SLOTS];
+  logic [CHUNK_W-1:0] holder_map [logic [CHUNK_W-1:0]];
+  logic [CHUNK_W-1:0] holder_next = HOLDER;
+  logic [CHUNK_W-1:0] expect_free [$];
+  bit                 model_stack_empty = 1'b0;
+  bit                 slot_busy [SLOTS];
+
+  function automatic int gsize(input int code);
+    int sizes [8] = '{0, 1, 2, 3, 5, 3, 5, 8};
+    return sizes[code];
+  endfunction
+
+  function automatic desc_t model_get(input int seg);
+    if (model.exists(seg)) begin
+      return model[seg];
+    end
+    return '0;
+  endfunction
+
+  // Granules of burst b held by live lines other than skip
+  function automatic logic [7:0] burst_use(input desc_t d, input int b, input int skip,
+                                           input bit poisoned_only);
+    logic [7:0] use_mask = '0;
+    for (int j = 0; j < 32; j++) begin
+      int first;
+      if (j == skip || d.code[j] == 0 || (poisoned_only && !d.poison[j])) begin
+        continue;
+      end
+      first = int'(d.offset[j]);
+      for (int g = first; g < first + gsize(int'(d.code[j])); g++) begin
+        if (g / 8 == b) begin
+          use_mask[g % 8] = 1'b1;
+        end
+      end
+    end
+    return use_mask;
+  endfunction
+
+  function automatic logic [CHUNK_W-1:0] resolve(input logic [CHUNK_W-1:0] chunk);
+    if (chunk >= HOLDER && holder_map.exists(chunk)) begin
+      return holder_map[chunk];
+    end
+    return chunk;
+  endfunction
+
+  // Apply one request to the model and return the expected result
+  function automatic burst_op_t model_apply(input pipe_req_t r, output logic [CHUNK_W-1:0] holder);
+    desc_t     d;
+    burst_op_t e;
+    int        seg;
+    int        line;
+    int        old_code;
+    int        old_size;
+    int        old_off;
+    int        n;
+    int        target;
+    bit        placed;
+
+    seg      = int'(r.seg);
+    d        = model_get(seg);
+    line     = int'(r.line);
+    old_code = int'(d.code[line]);
+    old_size = gsize(old_code);
+    old_off  = int'(d.offset[line]);
+    holder   = '0;
+    e        = '0;
+    e.slot   = r.slot;
+    e.age    = r.age;
+
+    if (model_bad.exists(seg) && (r.op inside {OP_READ, OP_WRITE, OP_PREAD, OP_PWRITE})) begin
+      e.kind = BOP_ERROR;
+      return e;
+    end
+
+    case (r.op)
+      OP_READ, OP_PREAD: begin
+        if (old_code == 0) begin
+          e.kind = BOP_DONE_ZERO;
+        end else if (d.poison[line]) begin
+          e.kind = BOP_ERROR;
+        end else begin
+          e.kind   = BOP_READ;
+          e.burst  = {d.chunk[old_off / 64], 3'(old_off / 8)};
+          e.gran   = 3'(old_off % 8);
+          e.size   = GRAN_W'(old_size);
+          e.code   = 3'(old_code);
+          e.poison = burst_use(d, old_off / 8, -1, 1'b1);
+        end
+      end
+
+      OP_WRITE, OP_PWRITE: begin
+        n = gsize(int'(r.code));
+        if (r.code == 0) begin
+          bit empty = 1'b1;
+          e.kind              = BOP_DONE_ZERO;
+          d.code[line]        = '0;
+          d.offset[line]      = '0;
+          d.poison[line]      = 1'b0;
+          for (int j = 0; j < 32; j++) begin
+            if (d.code[j] != 0) begin
+              empty = 1'b0;
+            end
+          end
+          if (empty) begin
+            for (int k = 0; k < 4; k++) begin
+              if (d.chunk[k] != 0) begin
+                expect_free.push_back(d.chunk[k]);
+              end
+            end
+            d = '0;
+          end
+        end else begin
+          placed = 1'b0;
+          target = old_off;
+          if (old_code != 0 && n <= old_size) begin
+            placed = 1'b1;
+          end else if (old_code != 0 && old_off % 8 + n <= 8) begin
+            placed = 1'b1;
+            for (int g = old_off + old_size; g < old_off + n; g++) begin
+              for (int j = 0; j < 32; j++) begin
+                if (j != line && d.code[j] != 0 && g >= int'(d.offset[j])
+                    && g < int'(d.offset[j]) + gsize(int'(d.code[j]))) begin
+                  placed = 1'b0;
+                end
+              end
+            end
+            if (placed && old_off + n > int'(d.tail)) begin
+              d.tail = TAIL_W'(old_off + n);
+            end
+          end
+          if (!placed) begin
+            target = int'(d.tail);
+            if (target % 8 + n > 8) begin
+              target = (target / 8 + 1) * 8;
+            end
+            if (target >= 256) begin
+              e.kind = BOP_PARK;
+              return e;
+            end
+            if (d.chunk[target / 64] == 0) begin
+              if (model_stack_empty) begin
+                e.kind = BOP_PARK;
+                return e;
+              end
+              holder                = holder_next;
+              holder_next           = holder_next + 1'b1;
+              d.chunk[target / 64]  = holder;
+            end
+            d.offset[line] = OFFSET_W'(target);
+            d.tail         = TAIL_W'(target + n);
+          end
+          d.code[line]   = r.code;
+          d.poison[line] = 1'b0;
+          e.kind   = BOP_WRITE;
+          e.burst  = {d.chunk[target / 64], 3'(target / 8)};
+          e.gran   = 3'(target % 8);
+          e.size   = GRAN_W'(n);
+          e.code   = r.code;
+          e.live   = burst_use(d, target / 8, line, 1'b0);
+          e.poison = burst_use(d, target / 8, line, 1'b1);
+        end
+      end
+
+      default: begin
+      end
+    endcase
+    model[seg] = d;
+    return e;
+  endfunction
+
+  // Compare a result with the expectation, field by field as the kind defines
+  task automatic compare(input int slot);
+    burst_op_t e;
+    burst_op_t g;
+    e = expect_bop[slot];
+    g = got[slot];
+    if (expect_holder[slot] != '0 && g.kind == BOP_WRITE) begin
+      logic [CHUNK_W-1:0] chunk;
+      chunk = g.burst[BURST_ADDR_W-1:3];
+      `CHECK(popped.exists(chunk), $sformatf("slot %0d: chunk %h was never popped", slot, chunk))
+      holder_map[expect_holder[slot]] = chunk;
+    end
+    e.burst[BURST_ADDR_W-1:3] = resolve(e.burst[BURST_ADDR_W-1:3]);
+    `CHECK(g.kind == e.kind && g.slot == e.slot && g.age == e.age,
+           $sformatf("slot %0d: kind %s expected %s", slot, g.kind.name(), e.kind.name()))
+    if (e.kind == BOP_READ) begin
+      `CHECK(g.burst == e.burst && g.gran == e.gran && g.size == e.size && g.code == e.code
+             && g.poison == e.poison,
+             $sformatf("slot %0d: read burst %h gran %0d size %0d, expected %h %0d %0d", slot,
+                       g.burst, g.gran, g.size, e.burst, e.gran, e.size))
+    end
+    if (e.kind == BOP_WRITE) begin
+      `CHECK(g.burst == e.burst && g.gran == e.gran && g.size == e.size && g.code == e.code
+             && g.live == e.live && g.poison == e.poison,
+             $sformatf("slot %0d: write burst %h gran %0d size %0d live %b, expected %h %0d %0d %b",
+                       slot, g.burst, g.gran, g.size, g.live, e.burst, e.gran, e.size, e.live))
+    end
+  endtask
+
+  // ==========================================================================
+  // Test helpers
+  // ==========================================================================
+
+  int age_next = 0;
+
+  task automatic get_slot(output int slot);
+    slot = -1;
+    while (slot < 0) begin
+      for (int s = 0; s < TRACKERS; s++) begin
+        if (!slot_busy[s]) begin
+          slot = s;
+          break;
+        end
+      end
+      if (slot < 0) begin
+        @(posedge clk);
+      end
+    end
+    slot_busy[slot] = 1'b1;
+  endtask
+
+  function automatic pipe_req_t make_req(input pipe_op_e op, input int slot, input int seg,
+                                         input int line, input int code);
+    pipe_req_t r;
+    r      = '0;
+    r.op   = op;
+    r.slot = SLOT_W'(slot);
+    r.seg  = SEG_W'(seg);
+    r.line = LINE_IDX_W'(line);
+    r.code = 3'(code);
+    r.size = GRAN_W'(gsize(code));
+    r.age  = AGE_W'(age_next);
+    age_next++;
+    return r;
+  endfunction
+
+  // Model-checked request: expectation computed now, in issue order
+  task automatic issue(input pipe_op_e op, input int seg, input int line, input int code);
+    int        slot;
+    pipe_req_t r;
+    get_slot(slot);
+    r                   = make_req(op, slot, seg, line, code);
+    got_flag[slot]      = 1'b0;
+    expect_bop[slot]    = model_apply(r, expect_holder[slot]);
+    expect_on[slot]     = 1'b1;
+    req_q.push_back(r);
+  endtask
+
+  // Directed request: returns the result for hand-worked checks
+  task automatic run(input pipe_op_e op, input int seg, input int line, input int code,
+                     output burst_op_t result);
+    int        slot;
+    pipe_req_t r;
+    get_slot(slot);
+    r              = make_req(op, slot, seg, line, code);
+    got_flag[slot] = 1'b0;
+    expect_on[slot] = 1'b0;
+    req_q.push_back(r);
+    while (!got_flag[slot]) begin
+      @(posedge clk);
+    end
+    result          = got[slot];
+    slot_busy[slot] = 1'b0;
+  endtask
+
+  // Retire model-checked results
+  always @(posedge clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (expect_on[s] && got_flag[s]) begin
+        compare(s);
+        expect_on[s]  = 1'b0;
+        slot_busy[s]  = 1'b0;
+      end
+    end
+  end
+
+  task automatic wait_idle();
+    bit busy;
+    busy = 1'b1;
+    while (busy) begin
+      @(posedge clk);
+      busy = (req_q.size() > 0) || req_valid || (bg_q[0].size() > 0) || (bg_q[1].size() > 0)
+           || bg_valid != '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        busy = busy || expect_on[s];
+      end
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic do_flush(output int written);
+    int wb_start;
+    int start;
+    wait_idle();
+    wb_start = writebacks;
+    start  = cycle;
+    @(posedge clk);
+    flush <= 1'b1;
+    @(posedge clk);
+    flush <= 1'b0;
+    @(posedge clk);
+    `CHECK(hold && flush_busy, "flush does not raise hold")
+    repeat (2) @(posedge clk);
+    quiesced <= 1'b1;
+    while (!flush_done) begin
+      @(posedge clk);
+      if (cycle - start > 20000) begin
+        `CHECK(0, "flush does not finish")
+        break;
+      end
+    end
+    quiesced <= 1'b0;
+    @(posedge clk);
+    `CHECK(!hold && !flush_busy, "hold stays after flush done")
+    `CHECK(pending.size() == 0, "write-back responses outstanding at flush done")
+    written = writebacks - wb_start;
+  endtask
+
+  task automatic check_mem(input int seg, input desc_t expected, input string what);
+    desc_t image;
+    image = desc_t'(mem_read(seg));
+    `CHECK(image == expected, $sformatf("%s: segment %0d in memory %h, expected %h", what, seg,
+                                        image, expected))
+  endtask
+
+  task automatic check_model_mem();
+    foreach (model[seg]) begin
+      desc_t d;
+      d = model[seg];
+      for (int k = 0; k < 4; k++) begin
+        d.chunk[k] = resolve(d.chunk[k]);
+      end
+      check_mem(seg, d, "model");
+    end
+  endtask
+
+  task automatic expect_kind(input burst_op_t b, input bop_e kind, input string what);
+    `CHECK(b.kind == kind, $sformatf("%s: kind %s, expected %s", what, b.kind.name(), kind.name()))
+  endtask
+
+  task automatic expect_place(input burst_op_t b, input bop_e kind, input logic [CHUNK_W-1:0] chunk,
+                              input int burst_in_chunk, input int gran, input int size,
+                              input logic [7:0] live, input string what);
+    expect_kind(b, kind, what);
+    `CHECK(b.burst == {chunk, 3'(burst_in_chunk)} && b.gran == 3'(gran)
+           && b.size == GRAN_W'(size) && b.live == live,
+           $sformatf("%s: burst %h gran %0d size %0d live %b, expected %h %0d %0d %b", what,
+                     b.burst, b.gran, b.size, b.live, {chunk, 3'(burst_in_chunk)}, gran, size, live))
+  endtask
+
+  function automatic desc_t line_set(input desc_t d, input int line, input int code,
+                                     input int offset);
+    d.code[line]   = 3'(code);
+    d.offset[line] = OFFSET_W'(offset);
+    return d;
+  endfunction
+
+  // ==========================================================================
+  // Directed cases with hand-worked expectations
+  // ==========================================================================
+
+  // Segment 5: line 0 raw at 0, line 1 one granule at 8, line 2 two granules at 9, tail 11
+  localparam int SEG_A = 5;
+
+  task automatic test_hit_miss();
+    desc_t     d;
+    burst_op_t b;
+    int        fills_before;
+    int        hs;
+
+    d          = '0;
+    d          = line_set(d, 0, 7, 0);
+    d          = line_set(d, 1, 1, 8);
+    d          = line_set(d, 2, 2, 9);
+    d.tail     = 9'd11;
+    d.chunk[0] = 28'h100;
+    mem[SEG_A] = d;
+
+    fills_before = fills;
+    run(OP_READ, SEG_A, 1, 0, b);
+    // offset 8: chunk 0, burst 1, granule 0; line 2 holds granules 1 and 2 of that burst
+    expect_place(b, BOP_READ, 28'h100, 1, 0, 1, 8'b0000_0110, "miss read line 1");
+    `CHECK(fills == fills_before + 1, "miss did not fill once")
+
+    run(OP_READ, SEG_A, 2, 0, b);
+    expect_place(b, BOP_READ, 28'h100, 1, 1, 2, 8'b0000_0001, "hit read line 2");
+    `CHECK(fills == fills_before + 1, "hit caused a fill")
+    `CHECK(bop_cycle[b.slot] - hs_cycle[b.slot] == 2,
+           $sformatf("hit latency %0d cycles", bop_cycle[b.slot] - hs_cycle[b.slot]))
+
+    run(OP_READ, SEG_A, 5, 0, b);
+    expect_kind(b, BOP_DONE_ZERO, "read of a zero line");
+    run(OP_READ, SEG_A, 0, 0, b);
+    expect_place(b, BOP_READ, 28'h100, 0, 0, 8, 8'b0000_0000, "read raw line 0");
+  endtask
+
+  task automatic test_placement();
+    burst_op_t b;
+    desc_t     d;
+    int        written;
+
+    cfg.recomp_threshold = 8'd9;
+    rc_log.delete();
+
+    // Line 2 grows 2 -> 5 granules: granules 3..5 of burst 1 are free, so it stays at 9
+    // and the tail moves to 9 + 5 = 14
+    run(OP_WRITE, SEG_A, 2, 4, b);
+    expect_place(b, BOP_WRITE, 28'h100, 1, 1, 5, 8'b0000_0001, "growth in place");
+
+    // Line 1 grows 1 -> 3: granule 9 is taken by line 2, so it moves to the tail.
+    // Tail 14 is granule 6 of burst 1, and 6 + 3 crosses the burst, so it rounds to 16
+    run(OP_WRITE, SEG_A, 1, 3, b);
+    expect_place(b, BOP_WRITE, 28'h100, 2, 0, 3, 8'b0000_0000, "growth to tail with rounding");
+
+    // Holes: tail 19 less live granules 8 + 3 + 5 is 3, below a threshold of 9
+    repeat (6) @(posedge clk);
+    `CHECK(rc_log.size() == 0, "threshold candidate below the threshold")
+
+    // Line 0 shrinks 8 -> 2 and stays at offset 0; holes become 19 - 10 = 9
+    run(OP_WRITE, SEG_A, 0, 2, b);
+    expect_place(b, BOP_WRITE, 28'h100, 0, 0, 2, 8'b0000_0000, "shrink in place");
+    repeat (6) @(posedge clk);
+    `CHECK(rc_log.size() == 1 && rc_log[0].seg == SEG_W'(SEG_A) && !rc_log[0].write,
+           "threshold recompaction candidate missing")
+    rc_log.delete();
+    cfg.recomp_threshold = 8'd200;
+
+    // Line 3 (zero) becomes 3 granules: tail 19 is granule 3 of burst 2, fits, beside line 1
+    run(OP_WRITE, SEG_A, 3, 3, b);
+    expect_place(b, BOP_WRITE, 28'h100, 2, 3, 3, 8'b0000_0111, "new line at the tail");
+
+    // Raw lines 4..8 at the tail: 22 rounds to 24, then 32, 40, 48, 56; tail ends at 64
+    for (int l = 4; l <= 8; l++) begin
+      run(OP_WRITE, SEG_A, l, 7, b);
+      expect_place(b, BOP_WRITE, 28'h100, l - 1, 0, 8, 8'b0000_0000, $sformatf("raw line %0d", l));
+    end
+
+    // Tail 64 enters chunk 1, which is not allocated: the stack top is taken
+    stack.delete();
+    stack.push_back(28'h200);
+    stack.push_back(28'h201);
+    repeat (2) @(posedge clk);
+    run(OP_WRITE, SEG_A, 9, 1, b);
+    expect_place(b, BOP_WRITE, 28'h200, 0, 0, 1, 8'b0000_0000, "new chunk from the stack");
+    `CHECK(stack.size() == 1 && stack[0] == 28'h201, "stack top not popped exactly once")
+
+    // Expected descriptor after a flush, worked by hand
+    d          = '0;
+    d          = line_set(d, 0, 2, 0);
+    d          = line_set(d, 1, 3, 16);
+    d          = line_set(d, 2, 4, 9);
+    d          = line_set(d, 3, 3, 19);
+    for (int l = 4; l <= 8; l++) begin
+      d = line_set(d, l, 7, 24 + 8 * (l - 4));
+    end
+    d          = line_set(d, 9, 1, 64);
+    d.tail     = 9'd65;
+    d.chunk[0] = 28'h100;
+    d.chunk[1] = 28'h200;
+    do_flush(written);
+    `CHECK(written >= 1, "flush wrote nothing back")
+    check_mem(SEG_A, d, "after placement");
+    do_flush(written);
+    `CHECK(written == 0, $sformatf("second flush wrote %0d entries", written))
+  endtask
+
+  task automatic test_park();
+    burst_op_t b;
+    desc_t     d;
+    int        seg;
+    int        pops;
+
+    // Empty stack: a new segment's first line needs chunk 0 and parks
+    seg       = 9;
+    stack_off = 1'b1;
+    repeat (2) @(posedge clk);
+    run(OP_WRITE, seg, 0, 1, b);
+    expect_kind(b, BOP_PARK, "empty stack");
+    `CHECK(rc_log.size() == 0, "empty-stack park raised a recompaction candidate")
+    stack_off = 1'b0;
+    stack.delete();
+    stack.push_back(28'h300);
+    repeat (2) @(posedge clk);
+    run(OP_WRITE, seg, 0, 1, b);
+    expect_place(b, BOP_WRITE, 28'h300, 0, 0, 1, 8'b0, "retry after push");
+
+    // Four chunks full: tail 254 is granule 6 of burst 31, a 3-granule line rounds to 256
+    seg = 17;
+    d          = '0;
+    d          = line_set(d, 0, 1, 0);
+    d.tail     = 9'd254;
+    d.chunk    = {28'h404, 28'h403, 28'h402, 28'h401};
+    mem[seg]   = d;
+    pops       = stack.size();
+    run(OP_WRITE, seg, 1, 3, b);
+    expect_kind(b, BOP_PARK, "segment full");
+    repeat (6) @(posedge clk);
+    `CHECK(rc_log.size() == 1 && rc_log[0].seg == SEG_W'(seg) && rc_log[0].write,
+           "write-triggered recompaction candidate missing")
+    `CHECK(stack.size() == pops, "park popped the stack")
+    rc_log.delete();
+  endtask
+
+  task automatic test_zero_free();
+    burst_op_t b;
+    int        written;
+
+    // Zero every live line of segment 5; the last one returns chunks 100 and 200
+    freed.delete();
+    for (int l = 0; l <= 9; l++) begin
+      run(OP_WRITE, SEG_A, l, 0, b);
+      expect_kind(b, BOP_DONE_ZERO, $sformatf("zero write line %0d", l));
+      if (l < 9) begin
+        `CHECK(freed.size() == 0, "chunks freed before the segment is empty")
+      end
+    end
+    run(OP_READ, SEG_A, 4, 0, b);
+    expect_kind(b, BOP_DONE_ZERO, "read after zero");
+    repeat (20) @(posedge clk);
+    `CHECK(freed.size() == 2 && freed[0] == 28'h100 && freed[1] == 28'h200,
+           $sformatf("freed %0d chunks", freed.size()))
+    do_flush(written);
+    check_mem(SEG_A, '0, "empty segment");
+  endtask
+
+  // Nine segments of one set: the ninth miss evicts, a dirty victim is written back
+  task automatic test_evict_merge();
+    burst_op_t b;
+    desc_t     d;
+    int        written;
+    int        fills_before;
+    int        wb_before;
+    int        order [$];
+    int        slot;
+    pipe_req_t r;
+
+    for (int k = 0; k < 9; k++) begin
+      d          = '0;
+      d          = line_set(d, 0, 1, 0);
+      d.tail     = 9'd1;
+      d.chunk[0] = 28'h500 + 28'(k);
+      mem[3 + 8 * k] = d;
+    end
+    stack.delete();
+    stack_fill(8);
+    wb_before = writebacks;
+    for (int k = 0; k < 8; k++) begin
+      // line 1 (zero) grows to 2 granules beside line 0: granules 1, 2 of burst 0
+      run(OP_WRITE, 3 + 8 * k, 1, 2, b);
+      expect_place(b, BOP_WRITE, 28'h500 + 28'(k), 0, 1, 2, 8'b0000_0001,
+                   $sformatf("dirtying segment %0d", 3 + 8 * k));
+    end
+    `CHECK(writebacks == wb_before, "write-back before any eviction")
+    run(OP_READ, 3 + 64, 0, 0, b);
+    expect_place(b, BOP_READ, 28'h508, 0, 0, 1, 8'b0, "ninth segment of the set");
+    repeat (30) @(posedge clk);
+    `CHECK(writebacks == wb_before + 1, "dirty victim not written back once")
+
+    // Miss with merges: slow memory, four requests to one segment, then a hit in another set
+    run(OP_READ, 12, 0, 0, b);
+    lat_min = 60;
+    lat_max = 60;
+    fills_before = fills;
+    slot_order.delete();
+    for (int l = 0; l < 4; l++) begin
+      get_slot(slot);
+      r = make_req(l == 2 ? OP_WRITE : OP_READ, slot, 3 + 8 * 20, l, l == 2 ? 1 : 0);
+      got_flag[slot] = 1'b0;
+      order.push_back(slot);
+      req_q.push_back(r);
+    end
+    get_slot(slot);
+    r = make_req(OP_READ, slot, 12, 0, 0);
+    got_flag[slot] = 1'b0;
+    order.push_back(slot);
+    req_q.push_back(r);
+    while (slot_order.size() < 5) begin
+      @(posedge clk);
+    end
+    `CHECK(slot_order[0] == order[4], "hit on another segment waited for the miss")
+    for (int i = 0; i < 4; i++) begin
+      `CHECK(slot_order[i + 1] == order[i], "merged requests out of order")
+    end
+    `CHECK(fills == fills_before + 1, $sformatf("%0d fills for one merged miss", fills - fills_before))
+    `CHECK(got[order[2]].kind == BOP_WRITE, "merged write not placed")
+    foreach (order[i]) begin
+      slot_busy[order[i]] = 1'b0;
+    end
+    lat_min = 4;
+    lat_max = 12;
+    do_flush(written);
+  endtask
+
+  // Bad descriptor, deallocate, lock and unlock, scrub rewrite, descriptor fix
+  task automatic test_background();
+    burst_op_t b;
+    desc_t     d;
+    int        written;
+    int        slot;
+    pipe_req_t r;
+
+    bad_seg[40] = 1'b1;
+    err_log.delete();
+    run(OP_READ, 40, 0, 0, b);
+    expect_kind(b, BOP_ERROR, "bad descriptor");
+    run(OP_WRITE, 40, 0, 1, b);
+    expect_kind(b, BOP_ERROR, "write to bad descriptor");
+    repeat (4) @(posedge clk);
+    `CHECK(err_log.size() == 2 && err_log[0].kind == ERR_BAD_DESC, "bad descriptor not logged")
+    bad_seg.delete(40);
+
+    // Deallocate a segment with two chunks
+    d          = '0;
+    d          = line_set(d, 0, 7, 0);
+    d          = line_set(d, 1, 7, 64);
+    d.tail     = 9'd72;
+    d.chunk[0] = 28'h600;
+    d.chunk[1] = 28'h601;
+    mem[44]    = d;
+    freed.delete();
+    r = make_req(OP_DEALLOC, TRACKERS + RSV_DEALLOC, 44, 0, 0);
+    bg_q[0].push_back(r);
+    bg_desc_q.push_back('0);
+    repeat (60) @(posedge clk);
+    `CHECK(freed.size() == 2, "deallocate did not free two chunks")
+    run(OP_READ, 44, 1, 0, b);
+    expect_kind(b, BOP_DONE_ZERO, "read after deallocate");
+
+    // Lock: o_lock carries the descriptor, a read merges and waits for the unlock
+    d          = '0;
+    d          = line_set(d, 0, 1, 0);
+    d          = line_set(d, 1, 1, 5);
+    d.tail     = 9'd6;
+    d.chunk[0] = 28'h700;
+    mem[45]    = d;
+    lock_log.delete();
+    r = make_req(OP_RECOMP_LOCK, TRACKERS + RSV_RECOMP, 45, 0, 0);
+    bg_q[0].push_back(r);
+    bg_desc_q.push_back('0);
+    while (lock_log.size() == 0) begin
+      @(posedge clk);
+    end
+    `CHECK(lock_log[0] == d, "lock grant carries the wrong descriptor")
+    get_slot(slot);
+    r = make_req(OP_READ, slot, 45, 1, 0);
+    got_flag[slot] = 1'b0;
+    req_q.push_back(r);
+    repeat (40) @(posedge clk);
+    `CHECK(!got_flag[slot], "read of a locked segment did not wait")
+    d = line_set(d, 1, 1, 1);
+    d.tail = 9'd2;
+    r = make_req(OP_RECOMP_DONE, TRACKERS + RSV_RECOMP, 45, 0, 0);
+    bg_q[0].push_back(r);
+    bg_desc_q.push_back(d);
+    while (!got_flag[slot]) begin
+      @(posedge clk);
+    end
+    expect_place(got[slot], BOP_READ, 28'h700, 0, 1, 1, 8'b0000_0001, "read after unlock");
+    slot_busy[slot] = 1'b0;
+
+    // Scrub rewrite of burst 0 of segment 45 on the scrub slot
+    r = make_req(OP_SCRUB_FIX, TRACKERS + RSV_SCRUB, 45, 0, 0);
+    got_flag[TRACKERS + RSV_SCRUB] = 1'b0;
+    bg_q[1].push_back(r);
+    while (!got_flag[TRACKERS + RSV_SCRUB]) begin
+      @(posedge clk);
+    end
+    b = got[TRACKERS + RSV_SCRUB];
+    expect_kind(b, BOP_SCRUB, "scrub rewrite");
+    `CHECK(b.burst == {28'h700, 3'd0} && b.live == 8'b0000_0011, "scrub rewrite burst or live")
+
+    do_flush(written);
+    check_mem(45, d, "recompacted descriptor");
+
+    // Descriptor fix on a clean entry forces one write-back
+    r = make_req(OP_DESC_FIX, TRACKERS + RSV_SPARE, 45, 0, 0);
+    bg_q[1].push_back(r);
+    repeat (20) @(posedge clk);
+    do_flush(written);
+    `CHECK(written == 1, $sformatf("descriptor fix wrote back %0d entries", written))
+    check_mem(45, d, "fixed descriptor");
+  endtask
+
+  // Init drops every entry without a write-back
+  task automatic test_init();
+    burst_op_t b;
+    desc_t     d;
+    int        wb_start;
+
+    d          = '0;
+    d          = line_set(d, 0, 1, 0);
+    d.tail     = 9'd1;
+    d.chunk[0] = 28'h800;
+    mem[50]    = d;
+    run(OP_WRITE, 50, 1, 1, b);
+    expect_place(b, BOP_WRITE, 28'h800, 0, 1, 1, 8'b0000_0001, "write before init");
+    wait_idle();
+    wb_start = writebacks;
+    @(posedge clk);
+    init <= 1'b1;
+    @(posedge clk);
+    init <= 1'b0;
+    repeat (20) @(posedge clk);
+    `CHECK(writebacks == wb_start, "init wrote back a dirty entry")
+    run(OP_READ, 50, 1, 0, b);
+    expect_kind(b, BOP_DONE_ZERO, "read after init refills the old descriptor");
+  endtask
+
+  // Back-to-back hits: one request per cycle
+  task automatic test_throughput();
+    int slots [$];
+    int first;
+    int last;
+    int slot;
+    pipe_req_t r;
+    burst_op_t b;
+
+    for (int k = 0; k < 4; k++) begin
+      run(OP_READ, 100 + k, 0, 0, b);
+    end
+    for (int i = 0; i < 12; i++) begin
+      get_slot(slot);
+      r = make_req(OP_READ, slot, 100 + (i % 4), i, 0);
+      got_flag[slot] = 1'b0;
+      slots.push_back(slot);
+      req_q.push_back(r);
+    end
+    foreach (slots[i]) begin
+      while (!got_flag[slots[i]]) begin
+        @(posedge clk);
+      end
+    end
+    first = hs_cycle[slots[0]];
+    last  = hs_cycle[slots[11]];
+    `CHECK(last - first == 11, $sformatf("12 hits took %0d cycles to enter", last - first + 1))
+    foreach (slots[i]) begin
+      slot_busy[slots[i]] = 1'b0;
+    end
+  endtask
+
+  // ==========================================================================
+  // Random traffic checked against the reference placement
+  // ==========================================================================
+
+  task automatic test_random();
+    int pool [$];
+    int written;
+
+    for (int k = 0; k < 24; k++) begin
+      pool.push_back(200 + 8 * k + (k % 2));
+    end
+    model_stack_empty = 1'b0;
+    stack_fill(64);
+    lat_min       = 3;
+    lat_max       = 40;
+    ds_ready_pct  = 70;
+    bop_ready_pct = 75;
+    req_gap_pct   = 20;
+    for (int i = 0; i < RANDOM_OPS; i++) begin
+      int seg;
+      int dice;
+      seg  = pool[$urandom_range(pool.size() - 1, 0)];
+      dice = $urandom_range(99, 0);
+      if (dice < 45) begin
+        issue(OP_READ, seg, $urandom_range(31, 0), 0);
+      end else if (dice < 50) begin
+        issue(OP_PREAD, seg, $urandom_range(31, 0), 0);
+      end else if (dice < 62) begin
+        issue(OP_WRITE, seg, $urandom_range(31, 0), 0);
+      end else begin
+        issue(dice < 90 ? OP_WRITE : OP_PWRITE, seg, $urandom_range(31, 0),
+              $urandom_range(7, 1));
+      end
+      if (stack.size() < 16) begin
+        stack_fill(16);
+      end
+      if (pf_ready && $urandom_range(3, 0) == 0) begin
+        pf_valid <= 1'b1;
+        pf_seg   <= SEG_W'(pool[$urandom_range(pool.size() - 1, 0)]);
+      end
+      @(posedge clk);
+      pf_valid <= 1'b0;
+    end
+    wait_idle();
+    do_flush(written);
+    check_model_mem();
+    // every chunk the model freed was returned
+    foreach (expect_free[i]) begin
+      logic [CHUNK_W-1:0] chunk;
+      bit                 seen;
+      chunk = resolve(expect_free[i]);
+      seen  = 1'b0;
+      foreach (freed[j]) begin
+        if (freed[j] == chunk) begin
+          seen = 1'b1;
+        end
+      end
+      `CHECK(seen, $sformatf("chunk %h not freed", chunk))
+    end
+    $display("random: %0d ops, %0d hits, %0d misses, %0d fills, %0d prefetch fills, %0d useful, %0d late, %0d write-backs",
+             RANDOM_OPS, hits, misses, fills, pf_fills, pf_useful, pf_late_count, writebacks);
+    lat_min       = 4;
+    lat_max       = 12;
+    ds_ready_pct  = 80;
+    bop_ready_pct = 100;
+    req_gap_pct   = 0;
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  initial begin
+    cfg                  = '0;
+    cfg.enable           = 1'b1;
+    cfg.recomp_en        = 1'b1;
+    cfg.recomp_threshold = 8'd40;
+    cfg.desc_base        = DESC_BASE;
+    init      = 1'b0;
+    flush     = 1'b0;
+    quiesced  = 1'b0;
+    pf_valid  = 1'b0;
+    pf_seg    = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_busy[s] = 1'b0;
+      got_flag[s]  = 1'b0;
+      expect_on[s] = 1'b0;
+    end
+    stack_fill(8);
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    init <= 1'b1;
+    @(posedge clk);
+    init <= 1'b0;
+    repeat (3) @(posedge clk);
+
+    test_hit_miss();
+    test_placement();
+    test_park();
+    test_zero_free();
+    test_evict_merge();
+    test_background();
+    test_throughput();
+    test_init();
+    test_random();
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED (%0d errors)", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $error("watchdog expired");
+    $display("TEST FAILED (watchdog)");
+    $finish;
+  end
+
+endmodule

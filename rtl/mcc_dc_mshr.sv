@@ -1,0 +1,331 @@
+// ============================================================================
+// mcc_dc_mshr.sv : descriptor miss registers and per-slot replay lists
+// ============================================================================
+
+module mcc_dc_mshr
+  import mcc_pkg::*;
+#(
+  parameter int SLOTS      = 132,
+  parameter int WBQ        = 4,
+  parameter int SET_W      = 8,
+  localparam int SIDX_W    = $clog2(SLOTS),
+  localparam int WAY_W     = $clog2(DESC_WAYS),
+  localparam int CNT_W     = $clog2(MSHRS + 1)
+) (
+  input  logic                  i_clk,
+  input  logic                  i_rst_n,
+  input  logic                  i_clear,
+
+  // Segment lookups: compare stage and prefetch probe
+  input  logic [SEG_W-1:0]      i_look_seg,
+  output logic                  o_look_hit,
+  output logic [MSHR_W-1:0]     o_look_id,
+  output logic                  o_look_locked,
+  input  logic [SEG_W-1:0]      i_probe_seg,
+  output logic                  o_probe_hit,
+
+  // Allocation
+  output logic [MSHR_W-1:0]     o_free_id,
+  output logic [CNT_W-1:0]      o_free_count,
+  input  logic                  i_alloc,
+  input  logic [SEG_W-1:0]      i_alloc_seg,
+  input  logic [WAY_W-1:0]      i_alloc_way,
+  input  logic [WBQ-1:0]        i_alloc_wait,
+  input  logic                  i_alloc_pf,
+  input  logic                  i_alloc_locked,
+  input  logic [AGE_W-1:0]      i_alloc_age,
+
+  // Merge into a list
+  input  logic                  i_append,
+  input  logic [MSHR_W-1:0]     i_append_id,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  pipe_req_t             i_append_req,  // the segment is kept once per MSHR
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Replay towards the arbitration stage
+  output logic                  o_replay_valid,
+  output logic [MSHR_W-1:0]     o_replay_id,
+  output pipe_req_t             o_replay_req,
+  input  logic                  i_replay_take,
+  input  logic                  i_replay_block,
+  input  logic [MSHR_W-1:0]     i_replay_block_id,
+
+  // Compare stage events
+  input  logic                  i_replay_done,
+  input  logic [MSHR_W-1:0]     i_replay_done_id,
+  input  logic                  i_lock,
+  input  logic [MSHR_W-1:0]     i_lock_id,
+  input  logic                  i_unlock,
+  input  logic [MSHR_W-1:0]     i_unlock_id,
+
+  // Fill requests and fills
+  output logic                  o_req_valid,
+  output logic [MSHR_W-1:0]     o_req_id,
+  output logic [SEG_W-1:0]      o_req_seg,
+  output logic [AGE_W-1:0]      o_req_age,
+  input  logic                  i_req_take,
+  input  logic [WBQ-1:0]        i_wbq_retire,
+  input  logic                  i_fill,
+  input  logic [MSHR_W-1:0]     i_fill_id,
+  input  logic [MSHR_W-1:0]     i_info_id,
+  output logic [SEG_W-1:0]      o_info_seg,
+  output logic [WAY_W-1:0]      o_info_way,
+
+  // Entry released
+  output logic                  o_release,
+  output logic [SET_W-1:0]      o_release_set,
+  output logic [WAY_W-1:0]      o_release_way
+);
+
+  typedef enum logic [2:0] {
+    M_FREE      = 3'd0,
+    M_WAIT_WB   = 3'd1,
+    M_FILL_REQ  = 3'd2,
+    M_FILL_WAIT = 3'd3,
+    M_REPLAY    = 3'd4,
+    M_LOCKED    = 3'd5
+  } mshr_state_e;
+
+  typedef struct packed {
+    pipe_op_e              op;
+    logic [LINE_IDX_W-1:0] line;
+    logic [2:0]            code;
+    logic [GRAN_W-1:0]     size;
+    logic [AGE_W-1:0]      age;
+  } entry_t;
+
+  mshr_state_e [MSHRS-1:0]            state_r;
+  logic [MSHRS-1:0][SEG_W-1:0]        seg_r;
+  logic [MSHRS-1:0][WAY_W-1:0]        way_r;
+  logic [MSHRS-1:0][AGE_W-1:0]        age_r;
+  logic [MSHRS-1:0][WBQ-1:0]          wait_r;
+  logic [MSHRS-1:0]                   busy_r;
+  logic [MSHRS-1:0][SIDX_W-1:0]       head_r;
+  logic [MSHRS-1:0][SIDX_W-1:0]       tail_r;
+  entry_t                             entry_r [SLOTS];
+  logic [SIDX_W-1:0]                  next_r [SLOTS];
+
+  // ==========================================================================
+  // Lookups
+  // ==========================================================================
+
+  logic [MSHRS-1:0] look_match;
+  logic [MSHRS-1:0] probe_match;
+
+  always_comb begin
+    o_look_hit    = 1'b0;
+    o_look_id     = '0;
+    o_look_locked = 1'b0;
+    for (int m = 0; m < MSHRS; m++) begin
+      look_match[m]  = (state_r[m] != M_FREE) && (seg_r[m] == i_look_seg);
+      probe_match[m] = (state_r[m] != M_FREE) && (seg_r[m] == i_probe_seg);
+      if (look_match[m]) begin
+        o_look_hit    = 1'b1;
+        o_look_id     = MSHR_W'(m);
+        o_look_locked = (state_r[m] == M_LOCKED);
+      end
+    end
+  end
+
+  assign o_probe_hit = |probe_match;
+
+  // ==========================================================================
+  // Free entry, fill request and replay choice
+  // ==========================================================================
+
+  always_comb begin
+    o_free_id    = '0;
+    o_free_count = '0;
+    o_req_valid  = 1'b0;
+    o_req_id     = '0;
+    for (int m = MSHRS - 1; m >= 0; m--) begin
+      if (state_r[m] == M_FREE) begin
+        o_free_id = MSHR_W'(m);
+      end
+      if (state_r[m] == M_FILL_REQ) begin
+        o_req_valid = 1'b1;
+        o_req_id    = MSHR_W'(m);
+      end
+    end
+    for (int m = 0; m < MSHRS; m++) begin
+      o_free_count = o_free_count + CNT_W'(state_r[m] == M_FREE);
+    end
+  end
+
+  assign o_req_seg  = seg_r[o_req_id];
+  assign o_req_age  = age_r[o_req_id];
+  assign o_info_seg = seg_r[i_info_id];
+  assign o_info_way = way_r[i_info_id];
+
+  always_comb begin
+    o_replay_valid = 1'b0;
+    o_replay_id    = '0;
+    for (int m = MSHRS - 1; m >= 0; m--) begin
+      if (state_r[m] == M_REPLAY && busy_r[m]
+          && !(i_replay_block && i_replay_block_id == MSHR_W'(m))) begin
+        o_replay_valid = 1'b1;
+        o_replay_id    = MSHR_W'(m);
+      end
+    end
+  end
+
+  always_comb begin
+    entry_t head;
+    head              = entry_r[head_r[o_replay_id]];
+    o_replay_req      = '0;
+    o_replay_req.op   = head.op;
+    o_replay_req.slot = SLOT_W'(head_r[o_replay_id]);
+    o_replay_req.seg  = seg_r[o_replay_id];
+    o_replay_req.line = head.line;
+    o_replay_req.code = head.code;
+    o_replay_req.size = head.size;
+    o_replay_req.age  = head.age;
+  end
+
+  // ==========================================================================
+  // Release
+  // ==========================================================================
+
+  logic              free_now;
+  logic [MSHR_W-1:0] free_id;
+
+  always_comb begin
+    free_now = 1'b0;
+    free_id  = '0;
+    if (i_replay_done && !busy_r[i_replay_done_id]) begin
+      free_now = 1'b1;
+      free_id  = i_replay_done_id;
+    end
+    if (i_unlock && !busy_r[i_unlock_id]) begin
+      free_now = 1'b1;
+      free_id  = i_unlock_id;
+    end
+  end
+
+  assign o_release     = free_now;
+  assign o_release_set = SET_W'(seg_r[free_id]);
+  assign o_release_way = way_r[free_id];
+
+  // ==========================================================================
+  // Entry state
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      for (int m = 0; m < MSHRS; m++) begin
+        state_r[m] <= M_FREE;
+      end
+      wait_r <= '0;
+    end else begin
+      for (int m = 0; m < MSHRS; m++) begin
+        wait_r[m] <= wait_r[m] & ~i_wbq_retire;
+        if (state_r[m] == M_WAIT_WB && (wait_r[m] & ~i_wbq_retire) == '0) begin
+          state_r[m] <= M_FILL_REQ;
+        end
+      end
+      if (i_req_take) begin
+        state_r[o_req_id] <= M_FILL_WAIT;
+      end
+      if (i_fill) begin
+        state_r[i_fill_id] <= M_REPLAY;
+      end
+      if (i_lock) begin
+        state_r[i_lock_id] <= M_LOCKED;
+      end
+      if (i_unlock) begin
+        state_r[i_unlock_id] <= M_REPLAY;
+      end
+      if (free_now) begin
+        state_r[free_id] <= M_FREE;
+      end
+      if (i_alloc) begin
+        wait_r[o_free_id] <= i_alloc_wait & ~i_wbq_retire;
+        if (i_alloc_locked) begin
+          state_r[o_free_id] <= M_LOCKED;
+        end else if (i_alloc_pf) begin
+          state_r[o_free_id] <= M_FILL_WAIT;
+        end else if ((i_alloc_wait & ~i_wbq_retire) != '0) begin
+          state_r[o_free_id] <= M_WAIT_WB;
+        end else begin
+          state_r[o_free_id] <= M_FILL_REQ;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc) begin
+      seg_r[o_free_id] <= i_alloc_seg;
+      way_r[o_free_id] <= i_alloc_way;
+      age_r[o_free_id] <= i_alloc_age;
+    end
+  end
+
+  // ==========================================================================
+  // Replay lists
+  // ==========================================================================
+
+  logic [SIDX_W-1:0] append_slot;
+  logic              take_single;
+
+  assign append_slot = SIDX_W'(i_append_req.slot);
+  assign take_single = i_replay_take && (head_r[o_replay_id] == tail_r[o_replay_id]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      busy_r <= '0;
+    end else begin
+      if (i_replay_take) begin
+        if (take_single) begin
+          busy_r[o_replay_id] <= 1'b0;
+        end else begin
+          head_r[o_replay_id] <= next_r[head_r[o_replay_id]];
+        end
+      end
+      if (i_append) begin
+        if (!busy_r[i_append_id]
+            || (take_single && o_replay_id == i_append_id)) begin
+          busy_r[i_append_id] <= 1'b1;
+          head_r[i_append_id] <= append_slot;
+        end else begin
+          next_r[tail_r[i_append_id]] <= append_slot;
+        end
+        tail_r[i_append_id] <= append_slot;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_append) begin
+      entry_r[append_slot] <= '{op:   i_append_req.op,
+                                line: i_append_req.line,
+                                code: i_append_req.code,
+                                size: i_append_req.size,
+                                age:  i_append_req.age};
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_one_mshr_per_segment : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    $onehot0(look_match));
+  a_alloc_needs_free : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_alloc |-> state_r[o_free_id] == M_FREE);
+  a_alloc_new_segment : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_alloc |-> !o_look_hit || i_look_seg != i_alloc_seg);
+  a_append_live : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_append && !i_alloc |-> state_r[i_append_id] != M_FREE);
+  a_fill_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_fill |-> state_r[i_fill_id] == M_FILL_WAIT);
+  a_unlock_locked : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_unlock |-> state_r[i_unlock_id] == M_LOCKED);
+  a_take_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_replay_take |-> o_replay_valid);
+  a_filled_list_nonempty : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_fill |-> busy_r[i_fill_id]);
+`endif
+
+endmodule

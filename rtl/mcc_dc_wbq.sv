@@ -1,0 +1,140 @@
+// ============================================================================
+// mcc_dc_wbq.sv : descriptor write-back queue
+// ============================================================================
+
+module mcc_dc_wbq
+  import mcc_pkg::*;
+#(
+  parameter int ENTRIES = 4,
+  localparam int IDX_W  = $clog2(ENTRIES),
+  localparam int CNT_W  = $clog2(ENTRIES + 1)
+) (
+  input  logic                  i_clk,
+  input  logic                  i_rst_n,
+  input  logic                  i_clear,
+
+  // Dirty victims and flush write-backs
+  input  logic                  i_push,
+  input  logic [SEG_W-1:0]      i_push_seg,
+  input  logic [AGE_W-1:0]      i_push_age,
+  input  desc_t                 i_push_desc,
+  output logic [CNT_W-1:0]      o_free_count,
+  output logic                  o_empty,
+
+  // Segment lookups: miss allocation and prefetch probe
+  input  logic [SEG_W-1:0]      i_look_seg,
+  output logic [ENTRIES-1:0]    o_look_mask,
+  input  logic [SEG_W-1:0]      i_probe_seg,
+  output logic                  o_probe_hit,
+
+  // Downstream write
+  output logic                  o_req_valid,
+  output logic [IDX_W-1:0]      o_req_id,
+  output logic [SEG_W-1:0]      o_req_seg,
+  output logic [AGE_W-1:0]      o_req_age,
+  output desc_t                 o_req_desc,
+  input  logic                  i_req_take,
+
+  // B responses
+  input  logic                  i_bresp,
+  input  logic [IDX_W-1:0]      i_bresp_id,
+  output logic [ENTRIES-1:0]    o_retire
+);
+
+  typedef enum logic [1:0] {
+    Q_FREE = 2'd0,
+    Q_PEND = 2'd1,
+    Q_SENT = 2'd2
+  } wbq_state_e;
+
+  wbq_state_e [ENTRIES-1:0]       state_r;
+  logic [ENTRIES-1:0][SEG_W-1:0]  seg_r;
+  logic [ENTRIES-1:0][AGE_W-1:0]  age_r;
+  desc_t                          desc_r [ENTRIES];
+
+  logic [IDX_W-1:0]               push_id;
+
+  // ==========================================================================
+  // Lookups and choices
+  // ==========================================================================
+
+  always_comb begin
+    push_id      = '0;
+    o_req_valid  = 1'b0;
+    o_req_id     = '0;
+    o_free_count = '0;
+    o_probe_hit  = 1'b0;
+    for (int e = ENTRIES - 1; e >= 0; e--) begin
+      if (state_r[e] == Q_FREE) begin
+        push_id = IDX_W'(e);
+      end
+      if (state_r[e] == Q_PEND) begin
+        o_req_valid = 1'b1;
+        o_req_id    = IDX_W'(e);
+      end
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      o_free_count   = o_free_count + CNT_W'(state_r[e] == Q_FREE);
+      o_look_mask[e] = (state_r[e] != Q_FREE) && (seg_r[e] == i_look_seg);
+      if (state_r[e] != Q_FREE && seg_r[e] == i_probe_seg) begin
+        o_probe_hit = 1'b1;
+      end
+    end
+  end
+
+  assign o_empty    = (o_free_count == CNT_W'(ENTRIES));
+  assign o_req_seg  = seg_r[o_req_id];
+  assign o_req_age  = age_r[o_req_id];
+  assign o_req_desc = desc_r[o_req_id];
+
+  always_comb begin
+    o_retire = '0;
+    if (i_bresp) begin
+      o_retire[i_bresp_id] = 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        state_r[e] <= Q_FREE;
+      end
+    end else begin
+      if (i_req_take) begin
+        state_r[o_req_id] <= Q_SENT;
+      end
+      if (i_bresp) begin
+        state_r[i_bresp_id] <= Q_FREE;
+      end
+      if (i_push) begin
+        state_r[push_id] <= Q_PEND;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_push) begin
+      seg_r[push_id]  <= i_push_seg;
+      age_r[push_id]  <= i_push_age;
+      desc_r[push_id] <= i_push_desc;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_push_space : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_push |-> o_free_count != '0);
+  a_bresp_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_bresp |-> state_r[i_bresp_id] == Q_SENT);
+  a_take_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_req_take |-> o_req_valid);
+`endif
+
+endmodule

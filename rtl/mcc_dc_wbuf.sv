@@ -1,0 +1,151 @@
+// ============================================================================
+// mcc_dc_wbuf.sv : descriptor write buffer in front of the data RAM
+// ============================================================================
+
+module mcc_dc_wbuf
+  import mcc_pkg::*;
+#(
+  parameter int ENTRIES = 16,
+  parameter int SET_W   = 8,
+  localparam int IDX_W  = $clog2(ENTRIES),
+  localparam int CNT_W  = $clog2(ENTRIES + 1),
+  localparam int WAY_W  = $clog2(DESC_WAYS)
+) (
+  input  logic             i_clk,
+  input  logic             i_rst_n,
+  input  logic             i_clear,
+
+  // Lookup from the arbitration stage
+  input  logic [SEG_W-1:0] i_look_seg,
+  output logic             o_look_hit,
+  output logic [IDX_W-1:0] o_look_idx,
+  output desc_t            o_look_desc,
+
+  // Update from the compare stage
+  input  logic             i_upd_valid,
+  input  logic             i_upd_alloc,
+  input  logic [IDX_W-1:0] i_upd_idx,
+  input  logic [SEG_W-1:0] i_upd_seg,
+  input  logic [WAY_W-1:0] i_upd_way,
+  input  desc_t            i_upd_desc,
+  output logic [IDX_W-1:0] o_free_idx,
+  output logic [CNT_W-1:0] o_count,
+
+  // Drain to the data RAM
+  output logic             o_drain_valid,
+  output logic [SET_W-1:0] o_drain_set,
+  output logic [WAY_W-1:0] o_drain_way,
+  output desc_t            o_drain_desc,
+  input  logic             i_drain
+);
+
+  logic [ENTRIES-1:0]             valid_r;
+  logic [ENTRIES-1:0][SEG_W-1:0]  seg_r;
+  logic [ENTRIES-1:0][WAY_W-1:0]  way_r;
+  desc_t                          desc_r [ENTRIES];
+  logic [IDX_W-1:0]               drain_ptr_r;
+  logic [IDX_W-1:0]               drain_idx;
+
+  // ==========================================================================
+  // Lookup
+  // ==========================================================================
+
+  logic [ENTRIES-1:0] look_match;
+
+  always_comb begin
+    o_look_hit  = 1'b0;
+    o_look_idx  = '0;
+    o_look_desc = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      look_match[e] = valid_r[e] && (seg_r[e] == i_look_seg);
+      if (look_match[e]) begin
+        o_look_hit  = 1'b1;
+        o_look_idx  = IDX_W'(e);
+        o_look_desc = o_look_desc | desc_r[e];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Free entry and occupancy
+  // ==========================================================================
+
+  always_comb begin
+    o_free_idx = '0;
+    for (int e = ENTRIES - 1; e >= 0; e--) begin
+      if (!valid_r[e]) begin
+        o_free_idx = IDX_W'(e);
+      end
+    end
+  end
+
+  always_comb begin
+    o_count = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      o_count = o_count + CNT_W'(valid_r[e]);
+    end
+  end
+
+  // ==========================================================================
+  // Drain choice, round robin from the last drained entry
+  // ==========================================================================
+
+  always_comb begin
+    logic [IDX_W-1:0] idx;
+    o_drain_valid = 1'b0;
+    drain_idx   = '0;
+    for (int k = ENTRIES - 1; k >= 0; k--) begin
+      idx = IDX_W'(drain_ptr_r + IDX_W'(k));
+      if (valid_r[idx]) begin
+        o_drain_valid = 1'b1;
+        drain_idx   = idx;
+      end
+    end
+  end
+
+  assign o_drain_set  = SET_W'(seg_r[drain_idx]);
+  assign o_drain_way  = way_r[drain_idx];
+  assign o_drain_desc = desc_r[drain_idx];
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      valid_r     <= '0;
+      drain_ptr_r <= '0;
+    end else begin
+      // A drained entry that is updated in the same cycle stays, holding the newer copy
+      if (i_drain && o_drain_valid) begin
+        valid_r[drain_idx] <= 1'b0;
+        drain_ptr_r          <= drain_idx + 1'b1;
+      end
+      if (i_upd_valid) begin
+        valid_r[i_upd_idx] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_upd_valid) begin
+      seg_r[i_upd_idx]  <= i_upd_seg;
+      way_r[i_upd_idx]  <= i_upd_way;
+      desc_r[i_upd_idx] <= i_upd_desc;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_one_entry_per_segment : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0(look_match));
+  a_alloc_free_entry : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_upd_valid && i_upd_alloc |-> !valid_r[i_upd_idx]);
+  a_update_same_segment : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_upd_valid && !i_upd_alloc |-> valid_r[i_upd_idx] && seg_r[i_upd_idx] == i_upd_seg);
+`endif
+
+endmodule
