@@ -1,0 +1,208 @@
+# =============================================================================
+# synth.mk : gatesyn, laypnr, eqcheck and poppy steps of make synth and pnr
+# =============================================================================
+
+include tools/tools.mk
+
+ROOT      := $(abspath .)
+SYN_BUILD := $(ROOT)/build/syn
+RTL_F     ?= rtl/mcc_rtl.f
+TOP       := mcc_top
+PYTHON    ?= python3
+
+export TMPDIR := /tmp
+
+# -----------------------------------------------------------------------------
+# Builds
+# -----------------------------------------------------------------------------
+
+FULL_PARAMS   := DESC_ENTRIES=2048 TRACKERS=128
+LAYOUT_PARAMS := DESC_ENTRIES=512 TRACKERS=32
+
+# Units laid out one by one, and their parameters in the layout build
+PNR_UNITS ?= mcc_regfile mcc_host_port mcc_tracker_pool mcc_desc_cache \
+             mcc_burst_writer mcc_space_mgr mcc_mem_arbiter mcc_scrubber \
+             mcc_desc_prefetch
+PNR_MAX_CELLS ?= 40000
+
+UNIT_PARAMS_mcc_regfile       := ERR_SOURCES=5
+UNIT_PARAMS_mcc_host_port     := TRACKERS=32
+UNIT_PARAMS_mcc_tracker_pool  := TRACKERS=32
+UNIT_PARAMS_mcc_desc_cache    := DESC_ENTRIES=512 TRACKERS=32 PREFETCH_EN=1
+UNIT_PARAMS_mcc_burst_writer  := TRACKERS=32
+UNIT_PARAMS_mcc_space_mgr     :=
+UNIT_PARAMS_mcc_mem_arbiter   := ROWHAMMER_EN=1 REQUESTERS=5
+UNIT_PARAMS_mcc_scrubber      :=
+UNIT_PARAMS_mcc_desc_prefetch :=
+
+# -----------------------------------------------------------------------------
+# Libraries
+# -----------------------------------------------------------------------------
+
+ASAP7_DIR := $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB := $(ASAP7_DIR)/lib/NLDM
+
+CELL_GROUPS    := AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+                  OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+                  SIMPLE_RVT_SS_nldm_211120.lib.gz
+SLOW_CELL_LIBS := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_,$(CELL_GROUPS))
+MEMORY_MACROS  := fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 \
+                  fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 \
+                  fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+MACRO_LIBS     := $(foreach macro,$(MEMORY_MACROS),$(ASAP7_LIB)/$(macro).lib)
+SYN_LEF_FILES  := $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
+                  $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
+CELL_MODELS    := $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) \
+                  $(ASAP7_DIR)/verilog/stdcell/empty.v
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+
+SYN_THREADS ?= 8
+
+export SYN_TOP             := $(TOP)
+export SYN_FILE_LIST        = $(RTL_F)
+export SYN_EXTRA_RTL       := rtl/mcc_ram_macro_array.sv
+export SYN_SDC             := syn/constraints.sdc
+export SYN_CELL_LIBS       := $(SLOW_CELL_LIBS)
+export SYN_MACRO_LIBS      := $(MACRO_LIBS)
+export SYN_LEFS            := $(SYN_LEF_FILES)
+export SYN_DONT_USE        := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+# The descriptor write buffer (16 entries of 512 bits, read in parallel by
+# every lookup) is the one register array over 4,096 bits; RAMs above that
+# size go through the RAM wrappers to macros.
+export SYN_MEMORY_MAX_BITS ?= 8192
+export SYN_EFFORT          ?= medium
+export SYN_THREADS
+
+FULL_DIR   := $(SYN_BUILD)/full
+LAYOUT_DIR := $(SYN_BUILD)/layout
+
+.PHONY: synth pnr synth-layout layout-units eqcheck gate-reset pnr-summary
+
+synth:
+	rm -rf $(FULL_DIR)
+	SYN_OUT=$(FULL_DIR) SYN_PARAMS="$(FULL_PARAMS)" SYN_KEEP_UNITS="" \
+	  $(SYNTH) $(SYNTH_SCRIPT) > $(SYN_BUILD)/full.log 2>&1 \
+	  || { tail -20 $(SYN_BUILD)/full.log; exit 1; }
+	grep -h "FLOW-040\|FLOW-046" $(SYN_BUILD)/full.log
+	cat $(FULL_DIR)/results.txt
+
+# The layout build keeps the units apart, with the ports of their text; pnr
+# always builds it anew, and the unit steps take the netlist as it stands
+synth-layout:
+	rm -rf $(LAYOUT_DIR)
+	mkdir -p $(SYN_BUILD)
+	SYN_OUT=$(LAYOUT_DIR) SYN_PARAMS="$(LAYOUT_PARAMS)" SYN_KEEP_UNITS="$(PNR_UNITS)" \
+	  $(SYNTH) $(SYNTH_SCRIPT) > $(SYN_BUILD)/layout.log 2>&1 \
+	  || { tail -20 $(SYN_BUILD)/layout.log; exit 1; }
+	grep -h "FLOW-040" $(SYN_BUILD)/layout.log
+
+$(LAYOUT_DIR)/$(TOP).v:
+	$(MAKE) -f tools/synth.mk synth-layout
+
+# -----------------------------------------------------------------------------
+# Layout, unit by unit
+# -----------------------------------------------------------------------------
+
+PNR_DIR  := $(SYN_BUILD)/pnr
+PNR_JOBS ?= 8
+
+unit_dir     = $(PNR_DIR)/$(1)
+unit_results = $(PNR_DIR)/$(1)/results/asap7/mcc/$(1)
+unit_reports = $(PNR_DIR)/$(1)/reports/asap7/mcc/$(1)
+unit_logs    = $(PNR_DIR)/$(1)/logs/asap7/mcc/$(1)
+
+# One module of the hierarchical netlist
+$(PNR_DIR)/%/netlist.v: $(LAYOUT_DIR)/$(TOP).v
+	mkdir -p $(dir $@)
+	awk '/^module $*[ (]/ {keep = 1} keep {print} keep && /^endmodule/ {keep = 0}' $< > $@
+	test -s $@ || { echo "$*: module missing from the layout netlist"; exit 1; }
+
+$(PNR_DIR)/%/cells.txt: $(PNR_DIR)/%/netlist.v
+	awk '/^ *[A-Za-z0-9_]+ +[^ ]+ *\(/ && $$1 != "module" {cells++} END {print cells + 0}' $< > $@
+
+# Stock flow with the router as its OpenROAD
+$(PNR_DIR)/%/layout.done: $(PNR_DIR)/%/netlist.v $(PNR_DIR)/%/cells.txt syn/config.mk \
+                          syn/constraints.sdc syn/reset_timing.tcl syn/signoff_report.tcl
+	@cells=$$(cat $(PNR_DIR)/$*/cells.txt); \
+	if [ $$cells -gt $(PNR_MAX_CELLS) ]; then \
+	  echo "$*: $$cells cells, over $(PNR_MAX_CELLS); not laid out"; exit 1; fi
+	rm -rf $(call unit_results,$*) $(call unit_reports,$*) $(call unit_logs,$*)
+	cd $(call unit_dir,$*) && $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(ROOT)/syn/config.mk DESIGN_NAME=$* FLOW_VARIANT=$* \
+	  WORK_HOME=$(call unit_dir,$*) SYNTH_NETLIST_FILES=$(call unit_dir,$*)/netlist.v \
+	  OPENROAD_EXE=$$(command -v $(PNR_EXE)) NUM_CORES=$(PNR_JOBS) finish \
+	  > $(call unit_dir,$*)/flow.log 2>&1 \
+	  || { tail -30 $(call unit_dir,$*)/flow.log; exit 1; }
+	touch $@
+
+$(PNR_DIR)/%/check.done: $(PNR_DIR)/%/layout.done syn/check_reports.py
+	$(PYTHON) syn/check_reports.py --reports $(call unit_reports,$*) \
+	  --corners WC BC | tee $(PNR_DIR)/$*/check.txt
+	touch $@
+
+# -----------------------------------------------------------------------------
+# Equivalence of each routed unit against its RTL
+# -----------------------------------------------------------------------------
+
+EQ_DIR       := $(SYN_BUILD)/eq
+EQ_TEMPLATE  := tools/eqcheck/routed_unit.yaml
+EQ_CELL_LIBS := $(SLOW_CELL_LIBS) $(MACRO_LIBS)
+
+$(EQ_DIR)/%/eq.done: $(PNR_DIR)/%/check.done $(EQ_TEMPLATE)
+	rm -rf $(EQ_DIR)/$*
+	mkdir -p $(EQ_DIR)/$*/in
+	$(SYNTH) ref --top $* -D MCC_RAM_MACROS=1 $(addprefix -G ,$(UNIT_PARAMS_$*)) \
+	  $(addprefix --lib ,$(EQ_CELL_LIBS)) -o $(EQ_DIR)/$*/in/ref.v \
+	  --findings $(EQ_DIR)/$*/ref.found -f $(RTL_F) $(SYN_EXTRA_RTL) > $(EQ_DIR)/$*/ref.log 2>&1 \
+	  || { tail -20 $(EQ_DIR)/$*/ref.log; exit 1; }
+	test -f $(EQ_DIR)/$*/in/ref.v.boxes || touch $(EQ_DIR)/$*/in/ref.v.boxes
+	cp $(call unit_results,$*)/6_final.v $(EQ_DIR)/$*/in/routed.v
+	sed -e 's|@TOP@|$*|g' -e 's|@LIBS@|$(subst $(space),$(comma) ,$(strip $(EQ_CELL_LIBS)))|g' \
+	  $(EQ_TEMPLATE) > $(EQ_DIR)/$*/job.yaml
+	cd $(EQ_DIR)/$* && $(EQCHECK) --config job.yaml > eq.log 2>&1; \
+	  status=$$?; tail -5 $(EQ_DIR)/$*/eq.log; \
+	  echo "$*: $(EQCHECK) exit $$status"; test $$status -eq 0
+	touch $@
+
+comma := ,
+space := $(empty) $(empty)
+
+# -----------------------------------------------------------------------------
+# Synthesized netlist from X through reset
+# -----------------------------------------------------------------------------
+
+GATE_DIR := $(SYN_BUILD)/gate
+
+$(GATE_DIR)/reset.done: $(LAYOUT_DIR)/$(TOP).v dv/gate/tb_gate_reset.sv
+	mkdir -p $(GATE_DIR)
+	cd $(GATE_DIR) && $(SIM_RUN) --top tb_gate_reset --seed 1 -nospecify \
+	  $(ROOT)/rtl/mcc_pkg.sv $(CELL_MODELS) $(wildcard $(ROOT)/rtl/macros/*.sv) \
+	  $(LAYOUT_DIR)/$(TOP).v $(ROOT)/dv/gate/tb_gate_reset.sv > reset.log 2>&1; \
+	  status=$$?; tail -5 reset.log; test $$status -eq 0
+	touch $@
+
+gate-reset: $(GATE_DIR)/reset.done
+
+# -----------------------------------------------------------------------------
+# Whole layout flow
+# -----------------------------------------------------------------------------
+
+layout-units: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/check.done)
+eqcheck: $(foreach unit,$(PNR_UNITS),$(EQ_DIR)/$(unit)/eq.done)
+
+pnr: synth-layout
+	$(MAKE) -f tools/synth.mk -k layout-units eqcheck gate-reset; \
+	  status=$$?; $(MAKE) -f tools/synth.mk pnr-summary; exit $$status
+
+pnr-summary:
+	@for unit in $(PNR_UNITS); do \
+	  printf '%-18s cells %-7s layout %-4s check %-4s eqcheck %s\n' $$unit \
+	    "$$(cat $(PNR_DIR)/$$unit/cells.txt 2>/dev/null || echo -)" \
+	    "$$(test -f $(PNR_DIR)/$$unit/layout.done && echo ok || echo FAIL)" \
+	    "$$(test -f $(PNR_DIR)/$$unit/check.done && echo ok || echo FAIL)" \
+	    "$$(test -f $(EQ_DIR)/$$unit/eq.done && echo ok || echo FAIL)"; \
+	done
+	@printf 'gate reset %s\n' "$$(test -f $(GATE_DIR)/reset.done && echo ok || echo FAIL)"
