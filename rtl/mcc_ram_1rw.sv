@@ -15,20 +15,44 @@ module mcc_ram_1rw #(
   output logic [WIDTH-1:0]  o_rdata
 );
 
-  // Behavioural model; layout maps arrays over 4,096 bits to the PDK macros
-  logic [WIDTH-1:0] mem [DEPTH];
-  logic [WIDTH-1:0] rdata_r;
+  // Synthesis and layout map arrays over 4,096 bits to PDK macros
+`ifdef MCC_RAM_MACROS
+  localparam bit MAPPED = (DEPTH * WIDTH > 4096);
+`else
+  localparam bit MAPPED = 1'b0;
+`endif
 
-  always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      if (i_we) begin
-        mem[i_addr] <= i_wdata;
-      end else begin
-        rdata_r <= mem[i_addr];
+  if (MAPPED) begin : g_macro
+`ifdef MCC_RAM_MACROS
+    mcc_ram_macro_array #(
+      .DEPTH       (DEPTH),
+      .WIDTH       (WIDTH),
+      .SINGLE_PORT (1'b1)
+    ) u_array (
+      .i_clk   (i_clk),
+      .i_we    (i_en && i_we),
+      .i_waddr (i_addr),
+      .i_wdata (i_wdata),
+      .i_re    (i_en && !i_we),
+      .i_raddr (i_addr),
+      .o_rdata (o_rdata)
+    );
+`endif
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem [DEPTH];
+    logic [WIDTH-1:0] rdata_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        if (i_we) begin
+          mem[i_addr] <= i_wdata;
+        end else begin
+          rdata_r <= mem[i_addr];
+        end
       end
     end
-  end
 
-  assign o_rdata = rdata_r;
+    assign o_rdata = rdata_r;
+  end
 
 endmodule
