@@ -4,7 +4,9 @@
 
 module mcc_space_mgr
   import mcc_pkg::*;
-(
+#(
+  parameter int TRACKERS = 128
+) (
   input  logic                    i_clk,
   input  logic                    i_rst_n,
   input  logic [AGE_W-1:0]        i_now,
@@ -66,5 +68,561 @@ module mcc_space_mgr
   input  logic                    i_err_ready,
   output err_rec_t                o_err_rec
 );
+
+
+  localparam int STACK_DEPTH = 64;
+  localparam int STACK_BLOCK = 16;
+  localparam int STACK_LOW   = 16;
+  localparam int STACK_HIGH  = 48;
+  localparam int DEPTH_W     = $clog2(STACK_DEPTH + 1);
+  localparam int PTR_BITS    = 32;
+  localparam int OUT_W       = 16;
+
+  localparam logic [TAG_IDX_W-1:0] TAG_XFER = TAG_IDX_W'(0);
+  localparam logic [TAG_IDX_W-1:0] TAG_INIT = TAG_IDX_W'(1);
+
+  localparam logic [SLOT_W-1:0] SLOT_RECOMP  = SLOT_W'(TRACKERS + RSV_RECOMP);
+  localparam logic [SLOT_W-1:0] SLOT_DEALLOC = SLOT_W'(TRACKERS + RSV_DEALLOC);
+
+  // ==========================================================================
+  // Free-chunk stack
+  // ==========================================================================
+
+  logic                                   init_done_r;
+  logic                                   stk_clear;
+  logic                                   top_valid;
+  logic [CHUNK_W-1:0]                     top_chunk;
+  logic                                   push_valid;
+  logic                                   push_ready;
+  logic [CHUNK_W-1:0]                     push_chunk;
+  logic                                   set_blocks;
+  logic [CHUNK_W-1:0]                     init_blocks_r;
+  logic                                   xfer_valid;
+  logic                                   xfer_ready;
+  logic                                   xfer_write;
+  logic [CHUNK_W-1:0]                     xfer_block;
+  logic [STACK_BLOCK-1:0][CHUNK_W-1:0]    xfer_data;
+  logic                                   xfer_done;
+  logic [STACK_BLOCK-1:0][CHUNK_W-1:0]    xfer_rdata;
+  logic                                   stk_empty;
+  logic [DEPTH_W-1:0]                     stk_depth;
+  logic [CHUNK_W-1:0]                     stk_blocks;
+  logic                                   refill_pending;
+
+  assign stk_clear = i_init;
+  assign xfer_done = i_rsp_valid && (i_rsp.tag.kind == TAG_STACK) && (i_rsp.tag.index == TAG_XFER);
+
+  always_comb begin
+    for (int j = 0; j < STACK_BLOCK; j++) begin
+      xfer_rdata[j] = i_rsp_data[PTR_BITS*j+:CHUNK_W];
+    end
+  end
+
+  mcc_sm_stack #(
+    .DEPTH   (STACK_DEPTH),
+    .BLOCK   (STACK_BLOCK),
+    .LOW     (STACK_LOW),
+    .HIGH    (STACK_HIGH),
+    .CHUNK_W (CHUNK_W),
+    .COUNT_W (CHUNK_W)
+  ) u_stack (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_clear          (stk_clear),
+    .i_xfer_en        (init_done_r),
+    .o_top_valid      (top_valid),
+    .o_top_chunk      (top_chunk),
+    .i_pop            (i_stk_pop),
+    .i_push_valid     (push_valid),
+    .o_push_ready     (push_ready),
+    .i_push_chunk     (push_chunk),
+    .i_set_blocks     (set_blocks),
+    .i_blocks         (init_blocks_r),
+    .o_xfer_valid     (xfer_valid),
+    .i_xfer_ready     (xfer_ready),
+    .o_xfer_write     (xfer_write),
+    .o_xfer_block     (xfer_block),
+    .o_xfer_data      (xfer_data),
+    .i_xfer_done      (xfer_done),
+    .i_xfer_error     (i_rsp.bus_error),
+    .i_xfer_data      (xfer_rdata),
+    .o_empty          (stk_empty),
+    .o_depth          (stk_depth),
+    .o_blocks         (stk_blocks),
+    .o_refill_pending (refill_pending)
+  );
+
+  assign o_stk_valid = top_valid && init_done_r;
+  assign o_stk_chunk = top_chunk;
+
+  // ==========================================================================
+  // Init sequencer
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    IN_IDLE,
+    IN_DESC,
+    IN_STACK,
+    IN_FILL,
+    IN_WAIT
+  } init_state_e;
+
+  init_state_e        init_state_r;
+  logic [SEG_W-1:0]   desc_idx_r;
+  logic [CHUNK_W-1:0] blk_idx_r;
+  logic [CHUNK_W-1:0] next_chunk_r;
+  logic [CHUNK_W:0]   fill_left_r;
+  logic [OUT_W-1:0]   init_out_r;
+  logic [AGE_W-1:0]   init_age_r;
+
+  logic               init_valid;
+  logic               init_ready;
+  ds_req_t            init_req;
+  logic [DS_DATA_W-1:0] init_wdata;
+  logic               init_fire;
+  logic               init_b;
+  logic               fill_push;
+
+  logic [CHUNK_W-1:0] first_chunk;
+  logic [CHUNK_W:0]   total_chunks;
+  logic [CHUNK_W-4:0] total_blocks;
+  logic [CHUNK_W-1:0] dram_blocks;
+
+  // Chunk 0 means no chunk and is never handed out. All but the last two
+  // whole blocks and the odd remainder go to DRAM; the rest fills the chip.
+  assign first_chunk  = (i_cfg.chunk_first == '0) ? CHUNK_W'(1) : i_cfg.chunk_first;
+  assign total_chunks = (i_cfg.chunk_last >= first_chunk)
+                        ? ({1'b0, i_cfg.chunk_last} - {1'b0, first_chunk} + 1'b1) : '0;
+  assign total_blocks = total_chunks[CHUNK_W:4];
+  assign dram_blocks  = (total_blocks > 2) ? CHUNK_W'(total_blocks - 2'd2) : '0;
+
+  assign init_valid = (init_state_r == IN_DESC && desc_idx_r != i_cfg.capacity)
+                      || (init_state_r == IN_STACK && blk_idx_r != init_blocks_r);
+  assign init_fire  = init_valid && init_ready;
+  assign init_b     = i_rsp_valid && i_rsp.write && (i_rsp.tag.kind == TAG_STACK)
+                      && (i_rsp.tag.index == TAG_INIT);
+  assign fill_push  = (init_state_r == IN_FILL) && (fill_left_r != '0);
+  assign set_blocks = (init_state_r == IN_STACK) && (blk_idx_r == init_blocks_r);
+
+  always_comb begin
+    init_req            = '0;
+    init_req.write      = 1'b1;
+    init_req.tag.kind   = TAG_STACK;
+    init_req.tag.index  = TAG_INIT;
+    init_req.background = 1'b0;
+    init_req.age        = init_age_r;
+    if (init_state_r == IN_STACK) begin
+      init_req.burst = i_cfg.stack_base + BURST_ADDR_W'(blk_idx_r);
+    end else begin
+      init_req.burst = i_cfg.desc_base + BURST_ADDR_W'(desc_idx_r);
+    end
+  end
+
+  always_comb begin
+    init_wdata = '0;
+    if (init_state_r == IN_STACK) begin
+      for (int j = 0; j < STACK_BLOCK; j++) begin
+        init_wdata[PTR_BITS*j+:PTR_BITS] = PTR_BITS'(next_chunk_r + CHUNK_W'(j));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_state_r <= IN_IDLE;
+      init_done_r  <= 1'b0;
+      init_out_r   <= '0;
+      desc_idx_r   <= '0;
+      blk_idx_r    <= '0;
+      fill_left_r  <= '0;
+    end else begin
+      init_out_r <= init_out_r + OUT_W'(init_fire) - OUT_W'(init_b);
+
+      if (i_init) begin
+        init_state_r  <= IN_DESC;
+        init_done_r   <= 1'b0;
+        desc_idx_r    <= '0;
+        blk_idx_r     <= '0;
+        next_chunk_r  <= first_chunk;
+        init_blocks_r <= dram_blocks;
+        fill_left_r   <= total_chunks - {1'b0, dram_blocks[CHUNK_W-5:0], 4'b0000};
+        init_age_r    <= i_now;
+      end else begin
+        case (init_state_r)
+          IN_DESC: begin
+            if (init_fire) begin
+              desc_idx_r <= desc_idx_r + 1'b1;
+            end else if (desc_idx_r == i_cfg.capacity) begin
+              init_state_r <= IN_STACK;
+            end
+          end
+          IN_STACK: begin
+            if (init_fire) begin
+              blk_idx_r    <= blk_idx_r + 1'b1;
+              next_chunk_r <= next_chunk_r + CHUNK_W'(STACK_BLOCK);
+            end else if (set_blocks) begin
+              init_state_r <= IN_FILL;
+            end
+          end
+          IN_FILL: begin
+            if (fill_left_r == '0) begin
+              init_state_r <= IN_WAIT;
+            end else if (push_ready) begin
+              next_chunk_r <= next_chunk_r + 1'b1;
+              fill_left_r  <= fill_left_r - 1'b1;
+            end
+          end
+          IN_WAIT: begin
+            if (init_out_r == '0) begin
+              init_state_r <= IN_IDLE;
+              init_done_r  <= 1'b1;
+            end
+          end
+          default: init_state_r <= IN_IDLE;
+        endcase
+      end
+    end
+  end
+
+  assign o_init_done    = init_done_r;
+  assign o_init_busy    = (init_state_r != IN_IDLE);
+
+  // ==========================================================================
+  // Recompaction
+  // ==========================================================================
+
+  logic                 rc_bg_valid;
+  logic                 rc_bg_ready;
+  logic                 rc_bg_done;
+  logic [SEG_W-1:0]     rc_bg_seg;
+  logic [AGE_W-1:0]     rc_bg_age;
+  desc_t                rc_bg_desc;
+  logic                 rc_ds_valid;
+  logic                 rc_ds_ready;
+  ds_req_t              rc_ds_req;
+  logic [DS_DATA_W-1:0] rc_ds_wdata;
+  logic                 rc_push_valid;
+  logic                 rc_push_ready;
+  logic [CHUNK_W-1:0]   rc_push_chunk;
+  logic                 rc_unpark;
+
+  mcc_sm_recomp u_recomp (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_now          (i_now),
+    .i_enable       (init_done_r),
+    .i_threshold_en (i_cfg.recomp_en),
+    .i_pause        (i_pause),
+    .i_rc_valid     (i_rc_valid),
+    .o_rc_ready     (o_rc_ready),
+    .i_rc_seg       (i_rc_seg),
+    .i_rc_write     (i_rc_write),
+    .o_seg_query    (o_seg_query),
+    .i_seg_busy     (i_seg_busy),
+    .o_bg_valid     (rc_bg_valid),
+    .i_bg_ready     (rc_bg_ready),
+    .o_bg_done      (rc_bg_done),
+    .o_bg_seg       (rc_bg_seg),
+    .o_bg_age       (rc_bg_age),
+    .o_bg_desc      (rc_bg_desc),
+    .i_lock_valid   (i_lock_valid),
+    .i_lock_seg     (i_lock_seg),
+    .i_lock_desc    (i_lock_desc),
+    .o_ds_valid     (rc_ds_valid),
+    .i_ds_ready     (rc_ds_ready),
+    .o_ds_req       (rc_ds_req),
+    .o_ds_wdata     (rc_ds_wdata),
+    .i_rsp_valid    (i_rsp_valid),
+    .i_rsp          (i_rsp),
+    .i_rsp_data     (i_rsp_data),
+    .o_push_valid   (rc_push_valid),
+    .i_push_ready   (rc_push_ready),
+    .o_push_chunk   (rc_push_chunk),
+    .o_unpark       (rc_unpark),
+    .o_busy         (o_recomp_busy)
+  );
+
+  // ==========================================================================
+  // Pushes: init fill, recompaction, then released chunks
+  // ==========================================================================
+
+  always_comb begin
+    push_valid    = 1'b0;
+    push_chunk    = i_free_chunk;
+    rc_push_ready = 1'b0;
+    o_free_ready  = 1'b0;
+    if (fill_push) begin
+      push_valid = 1'b1;
+      push_chunk = next_chunk_r;
+    end else if (rc_push_valid) begin
+      push_valid    = 1'b1;
+      push_chunk    = rc_push_chunk;
+      rc_push_ready = push_ready;
+    end else if (init_state_r == IN_IDLE) begin
+      push_valid   = i_free_valid;
+      o_free_ready = push_ready;
+    end
+  end
+
+  // ==========================================================================
+  // Deallocation
+  // ==========================================================================
+
+  logic             dl_busy_r;
+  logic [SEG_W-1:0] dl_seg_r;
+  logic [SEG_W-1:0] dl_left_r;
+  logic [AGE_W-1:0] dl_age_r;
+  logic             dl_valid;
+  logic             dl_ready;
+  logic             dl_finish;
+  logic             dl_done_r;
+
+  assign dl_valid  = dl_busy_r && (dl_left_r != '0);
+  assign dl_finish = dl_busy_r && (dl_left_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dl_busy_r <= 1'b0;
+      dl_done_r <= 1'b0;
+      dl_left_r <= '0;
+    end else begin
+      dl_done_r <= dl_finish;
+      if (i_dealloc && !dl_busy_r) begin
+        dl_busy_r <= 1'b1;
+        dl_seg_r  <= i_cfg.dealloc_first;
+        dl_left_r <= i_cfg.dealloc_count;
+        dl_age_r  <= i_now;
+      end else if (dl_finish) begin
+        dl_busy_r <= 1'b0;
+      end else if (dl_valid && dl_ready) begin
+        dl_seg_r  <= dl_seg_r + 1'b1;
+        dl_left_r <= dl_left_r - 1'b1;
+      end
+    end
+  end
+
+  assign o_dealloc_busy    = dl_busy_r;
+  assign o_ev_dealloc_done = dl_done_r;
+
+  // ==========================================================================
+  // Background pipeline port
+  // ==========================================================================
+
+  logic bg_hold_r;
+  logic bg_sel_rc_r;
+  logic bg_sel_rc;
+
+  assign bg_sel_rc  = bg_hold_r ? bg_sel_rc_r : !dl_valid;
+  assign o_bg_valid = bg_sel_rc ? rc_bg_valid : dl_valid;
+  assign dl_ready   = !bg_sel_rc && i_bg_ready;
+  assign rc_bg_ready = bg_sel_rc && i_bg_ready;
+
+  always_comb begin
+    o_bg_req      = '0;
+    if (bg_sel_rc) begin
+      o_bg_req.op   = rc_bg_done ? OP_RECOMP_DONE : OP_RECOMP_LOCK;
+      o_bg_req.slot = SLOT_RECOMP;
+      o_bg_req.seg  = rc_bg_seg;
+      o_bg_req.age  = rc_bg_age;
+    end else begin
+      o_bg_req.op   = OP_DEALLOC;
+      o_bg_req.slot = SLOT_DEALLOC;
+      o_bg_req.seg  = dl_seg_r;
+      o_bg_req.age  = dl_age_r;
+    end
+  end
+
+  assign o_bg_desc = rc_bg_desc;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bg_hold_r   <= 1'b0;
+      bg_sel_rc_r <= 1'b0;
+    end else begin
+      bg_hold_r   <= o_bg_valid && !i_bg_ready;
+      bg_sel_rc_r <= bg_sel_rc;
+    end
+  end
+
+  // ==========================================================================
+  // Downstream port: init, stack transfers, recompaction
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    DS_INIT,
+    DS_XFER,
+    DS_RECOMP
+  } ds_src_e;
+
+  ds_src_e          ds_sel;
+  ds_src_e          ds_sel_r;
+  logic             ds_hold_r;
+  logic [AGE_W-1:0] xfer_age_r;
+  ds_req_t          xfer_req;
+  logic [DS_DATA_W-1:0] xfer_wdata;
+
+  always_comb begin
+    xfer_req            = '0;
+    xfer_req.write      = xfer_write;
+    xfer_req.burst      = i_cfg.stack_base + BURST_ADDR_W'(xfer_block);
+    xfer_req.tag.kind   = TAG_STACK;
+    xfer_req.tag.index  = TAG_XFER;
+    xfer_req.background = 1'b0;
+    xfer_req.age        = xfer_age_r;
+    xfer_wdata          = '0;
+    for (int j = 0; j < STACK_BLOCK; j++) begin
+      xfer_wdata[PTR_BITS*j+:PTR_BITS] = PTR_BITS'(xfer_data[j]);
+    end
+  end
+
+  always_comb begin
+    if (ds_hold_r) begin
+      ds_sel = ds_sel_r;
+    end else if (init_valid) begin
+      ds_sel = DS_INIT;
+    end else if (xfer_valid) begin
+      ds_sel = DS_XFER;
+    end else begin
+      ds_sel = DS_RECOMP;
+    end
+  end
+
+  always_comb begin
+    init_ready  = 1'b0;
+    xfer_ready  = 1'b0;
+    rc_ds_ready = 1'b0;
+    case (ds_sel)
+      DS_INIT: begin
+        o_ds_valid = init_valid;
+        o_ds_req   = init_req;
+        o_ds_wdata = init_wdata;
+        init_ready = i_ds_ready;
+      end
+      DS_XFER: begin
+        o_ds_valid = xfer_valid;
+        o_ds_req   = xfer_req;
+        o_ds_wdata = xfer_wdata;
+        xfer_ready = i_ds_ready;
+      end
+      default: begin
+        o_ds_valid  = rc_ds_valid;
+        o_ds_req    = rc_ds_req;
+        o_ds_wdata  = rc_ds_wdata;
+        rc_ds_ready = i_ds_ready;
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ds_hold_r <= 1'b0;
+      ds_sel_r  <= DS_INIT;
+    end else begin
+      ds_hold_r <= o_ds_valid && !i_ds_ready;
+      ds_sel_r  <= ds_sel;
+    end
+  end
+
+  // Age of a stack transfer is taken when it is raised and held while it waits
+  always_ff @(posedge i_clk) begin
+    if (!xfer_valid) begin
+      xfer_age_r <= i_now;
+    end
+  end
+
+  // ==========================================================================
+  // Status, events and unpark
+  // ==========================================================================
+
+  logic               empty_now;
+  logic               empty_r;
+  logic               starved_r;
+  logic               refill_unpark_r;
+  logic               ev_empty_r;
+  logic               err_valid_r;
+  logic [CHUNK_W-1:0] free_chunks_r;
+
+  assign empty_now = init_done_r && stk_empty;
+
+  // Fields used by other units; the DRAM stack never holds more than
+  // 2^24 blocks, so the top block-count bits are always zero
+  logic unused_cfg;
+  assign unused_cfg = ^{i_cfg.enable, i_cfg.scrub_en, i_cfg.scrub_interval,
+                        i_cfg.recomp_threshold, i_cfg.rh_threshold, i_cfg.rh_clear_interval,
+                        i_cfg.trc, i_cfg.corr_limit, stk_blocks[CHUNK_W-1:CHUNK_W-4]};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      empty_r         <= 1'b0;
+      starved_r       <= 1'b0;
+      refill_unpark_r <= 1'b0;
+      ev_empty_r      <= 1'b0;
+      err_valid_r     <= 1'b0;
+      free_chunks_r   <= '0;
+    end else begin
+      empty_r         <= empty_now;
+      ev_empty_r      <= empty_now && !empty_r;
+      free_chunks_r   <= CHUNK_W'(stk_depth)
+                         + {stk_blocks[CHUNK_W-5:0], 4'b0000}
+                         + (refill_pending ? CHUNK_W'(STACK_BLOCK) : '0);
+
+      // A write may have parked on any cycle without a top entry
+      refill_unpark_r <= starved_r && top_valid;
+      if (init_done_r && !top_valid) begin
+        starved_r <= 1'b1;
+      end else if (starved_r && top_valid) begin
+        starved_r <= 1'b0;
+      end
+
+      if (empty_now && !empty_r) begin
+        err_valid_r <= 1'b1;
+      end else if (i_err_ready) begin
+        err_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    o_err_rec      = '0;
+    o_err_rec.kind = ERR_STACK_EMPTY;
+  end
+
+  assign o_err_valid      = err_valid_r;
+  assign o_stack_empty    = empty_now;
+  assign o_stack_depth    = 7'(stk_depth);
+  assign o_free_chunks    = free_chunks_r;
+  assign o_ev_stack_empty = ev_empty_r;
+  assign o_ev_init_done   = (init_state_r == IN_WAIT) && (init_out_r == '0) && !i_init;
+  assign o_unpark         = refill_unpark_r || rc_unpark || dl_done_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_ds_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    o_ds_valid && !i_ds_ready |=> o_ds_valid && $stable(o_ds_req) && $stable(o_ds_wdata));
+
+  a_bg_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_bg_valid && !i_bg_ready |=> o_bg_valid && $stable(o_bg_req));
+
+  a_err_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_err_valid && !i_err_ready |=> o_err_valid);
+
+  a_init_out_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(init_b && init_out_r == '0));
+
+  a_pop_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_stk_pop |-> o_stk_valid);
+
+  a_free_nonzero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_free_valid && o_free_ready |-> i_free_chunk != '0);
+
+  a_stack_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_stack_depth <= 7'(STACK_DEPTH));
+
+  a_no_alloc_in_recomp : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rc_bg_valid |-> !(rc_bg_done && rc_push_valid));
+`endif
 
 endmodule

@@ -1,0 +1,3 @@
+rtl/mcc_sm_stack.sv
+dv/formal/fv_chunk_conservation.sv
+dv/unit/space_mgr/tb_chunk_conservation.sv

@@ -1,0 +1,6 @@
+rtl/mcc_pkg.sv
+rtl/mcc_ram_1rw.sv
+rtl/mcc_sm_stack.sv
+rtl/mcc_sm_recomp.sv
+rtl/mcc_space_mgr.sv
+dv/unit/space_mgr/tb_space_mgr.sv

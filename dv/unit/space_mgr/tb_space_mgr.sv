@@ -1,0 +1,739 @@
+// ============================================================================
+// tb_space_mgr.sv : space manager unit testbench
+// ============================================================================
+
+module tb_space_mgr;
+  import mcc_pkg::*;
+
+  localparam int TRACKERS   = 128;
+  localparam int WATCHDOG   = 400000;
+  localparam int CAPACITY   = 40;
+  localparam int CHUNK_LAST = 150;
+  localparam logic [BURST_ADDR_W-1:0] DESC_BASE  = 31'h0001_0000;
+  localparam logic [BURST_ADDR_W-1:0] STACK_BASE = 31'h0002_0000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+
+  logic [AGE_W-1:0]     now;
+  cfg_t                 cfg;
+  logic                 init;
+  logic                 dealloc;
+  logic                 pause;
+  logic                 stk_valid;
+  logic [CHUNK_W-1:0]   stk_chunk;
+  logic                 stk_pop;
+  logic                 free_valid;
+  logic                 free_ready;
+  logic [CHUNK_W-1:0]   free_chunk;
+  logic                 bg_valid;
+  logic                 bg_ready;
+  pipe_req_t            bg_req;
+  desc_t                bg_desc;
+  logic                 lock_valid;
+  logic [SEG_W-1:0]     lock_seg;
+  desc_t                lock_desc;
+  logic                 rc_valid;
+  logic                 rc_ready;
+  logic [SEG_W-1:0]     rc_seg;
+  logic                 rc_write;
+  logic [SEG_W-1:0]     seg_query;
+  logic                 seg_busy;
+  logic                 unpark;
+  logic                 ds_valid;
+  logic                 ds_ready;
+  ds_req_t              ds_req;
+  logic [DS_DATA_W-1:0] ds_wdata;
+  logic                 rsp_valid;
+  ds_rsp_t              rsp;
+  logic [DS_DATA_W-1:0] rsp_data;
+  logic                 init_done;
+  logic                 init_busy;
+  logic                 dealloc_busy;
+  logic                 recomp_busy;
+  logic                 stack_empty;
+  logic [6:0]           stack_depth;
+  logic [CHUNK_W-1:0]   free_chunks;
+  logic                 ev_init_done;
+  logic                 ev_dealloc_done;
+  logic                 ev_stack_empty;
+  logic                 err_valid;
+  logic                 err_ready;
+  err_rec_t             err_rec;
+
+  mcc_space_mgr #(
+    .TRACKERS (TRACKERS)
+  ) u_dut (
+    .i_clk             (clk),
+    .i_rst_n           (rst_n),
+    .i_now             (now),
+    .i_cfg             (cfg),
+    .i_init            (init),
+    .i_dealloc         (dealloc),
+    .i_pause           (pause),
+    .o_stk_valid       (stk_valid),
+    .o_stk_chunk       (stk_chunk),
+    .i_stk_pop         (stk_pop),
+    .i_free_valid      (free_valid),
+    .o_free_ready      (free_ready),
+    .i_free_chunk      (free_chunk),
+    .o_bg_valid        (bg_valid),
+    .i_bg_ready        (bg_ready),
+    .o_bg_req          (bg_req),
+    .o_bg_desc         (bg_desc),
+    .i_lock_valid      (lock_valid),
+    .i_lock_seg        (lock_seg),
+    .i_lock_desc       (lock_desc),
+    .i_rc_valid        (rc_valid),
+    .o_rc_ready        (rc_ready),
+    .i_rc_seg          (rc_seg),
+    .i_rc_write        (rc_write),
+    .o_seg_query       (seg_query),
+    .i_seg_busy        (seg_busy),
+    .o_unpark          (unpark),
+    .o_ds_valid        (ds_valid),
+    .i_ds_ready        (ds_ready),
+    .o_ds_req          (ds_req),
+    .o_ds_wdata        (ds_wdata),
+    .i_rsp_valid       (rsp_valid),
+    .i_rsp             (rsp),
+    .i_rsp_data        (rsp_data),
+    .o_init_done       (init_done),
+    .o_init_busy       (init_busy),
+    .o_dealloc_busy    (dealloc_busy),
+    .o_recomp_busy     (recomp_busy),
+    .o_stack_empty     (stack_empty),
+    .o_stack_depth     (stack_depth),
+    .o_free_chunks     (free_chunks),
+    .o_ev_init_done    (ev_init_done),
+    .o_ev_dealloc_done (ev_dealloc_done),
+    .o_ev_stack_empty  (ev_stack_empty),
+    .o_err_valid       (err_valid),
+    .i_err_ready       (err_ready),
+    .o_err_rec         (err_rec)
+  );
+
+  // ==========================================================================
+  // Common
+  // ==========================================================================
+
+  int errors = 0;
+  int cycle  = 0;
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("%0d: %s", cycle, msg);
+  endtask
+
+  function automatic logic [511:0] rand512();
+    logic [511:0] v;
+    for (int i = 0; i < 16; i++) begin
+      v[32*i+:32] = $urandom;
+    end
+    return v;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    now   <= now + 1'b1;
+    if (cycle > WATCHDOG) begin
+      $error("watchdog at cycle %0d", cycle);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  // ==========================================================================
+  // Downstream model: random ready, responses in any order
+  // ==========================================================================
+
+  logic [511:0]        dram      [logic [BURST_ADDR_W-1:0]];
+  logic [GRANULES-1:0] dram_pois [logic [BURST_ADDR_W-1:0]];
+  logic [GRANULES-1:0] inj_uncorr[logic [BURST_ADDR_W-1:0]];
+  int                  desc_writes [logic [BURST_ADDR_W-1:0]];
+  int                  stack_xfer_out = 0;
+  int                  spills = 0;
+  int                  refills = 0;
+  int                  recomp_writes = 0;
+  int                  ds_ready_pct = 70;
+  logic [GRANULES-1:0] recomp_poison [logic [BURST_ADDR_W-1:0]];
+
+  typedef struct {
+    ds_req_t      req;
+    logic [511:0] wdata;
+    int           due;
+  } pend_t;
+
+  pend_t ds_pend_q[$];
+
+  always @(posedge clk) begin
+    ds_ready <= rst_n && (($urandom % 100) < ds_ready_pct);
+  end
+
+  task automatic check_request(input ds_req_t q, input logic [511:0] wd);
+    if (q.tag.kind == TAG_STACK && q.tag.index == 0) begin
+      if (stack_xfer_out != 0) begin
+        fail("stack transfer started before the previous one returned");
+      end
+      stack_xfer_out++;
+      if (q.write) begin
+        spills++;
+      end else begin
+        refills++;
+      end
+    end else if (q.tag.kind == TAG_STACK) begin
+      if (!q.write) begin
+        fail("init read");
+      end
+      if (q.burst >= DESC_BASE && q.burst < DESC_BASE + CAPACITY) begin
+        if (wd != '0) begin
+          fail($sformatf("descriptor %0h written with non-zero data", q.burst));
+        end
+        desc_writes[q.burst] = desc_writes.exists(q.burst) ? desc_writes[q.burst] + 1 : 1;
+      end else if (q.burst < STACK_BASE || q.burst >= STACK_BASE + 31'd64) begin
+        fail($sformatf("init write outside the tables at %0h", q.burst));
+      end
+    end else if (q.tag.kind == TAG_RECOMP) begin
+      if (!q.background) begin
+        fail("recompaction request not in the background class");
+      end
+      if (q.write) begin
+        recomp_writes++;
+        recomp_poison[q.burst] = q.poison;
+      end
+    end else begin
+      fail($sformatf("request tag kind %0d", q.tag.kind));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    int      idx;
+    int      ready_list[$];
+    pend_t   p;
+    ds_rsp_t r;
+    rsp_valid <= 1'b0;
+    rsp       <= 'x;
+    rsp_data  <= 'x;
+    if (rst_n) begin
+      if (ds_valid && ds_ready) begin
+        p.req   = ds_req;
+        p.wdata = ds_wdata;
+        p.due   = cycle + 2 + ($urandom % 40);
+        check_request(ds_req, ds_wdata);
+        ds_pend_q.push_back(p);
+      end
+      ready_list.delete();
+      foreach (ds_pend_q[i]) begin
+        if (ds_pend_q[i].due <= cycle) begin
+          ready_list.push_back(i);
+        end
+      end
+      if (ready_list.size() != 0) begin
+        idx = ready_list[$urandom % ready_list.size()];
+        p   = ds_pend_q[idx];
+        ds_pend_q.delete(idx);
+        r       = '0;
+        r.tag   = p.req.tag;
+        r.write = p.req.write;
+        r.burst = p.req.burst;
+        if (p.req.tag.kind == TAG_STACK && p.req.tag.index == 0) begin
+          stack_xfer_out--;
+        end
+        if (p.req.write) begin
+          dram[p.req.burst]      = p.wdata;
+          dram_pois[p.req.burst] = p.req.poison;
+        end else begin
+          r.uncorr = inj_uncorr.exists(p.req.burst) ? inj_uncorr[p.req.burst] : '0;
+          rsp_data <= dram.exists(p.req.burst) ? dram[p.req.burst] : '0;
+        end
+        rsp_valid <= 1'b1;
+        rsp       <= r;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Descriptor pipeline model
+  // ==========================================================================
+
+  // Chunks the stack holds, as far as the pipeline can tell
+  logic         held [logic [CHUNK_W-1:0]];
+  int           pop_pct  = 0;
+  int           push_pct = 0;
+  logic [CHUNK_W-1:0] to_push_q[$];
+  logic [CHUNK_W-1:0] popped_q[$];
+  int           unparks = 0;
+  int           empty_events = 0;
+  int           init_events = 0;
+  int           dealloc_events = 0;
+  pipe_req_t    bg_seen_q[$];
+  desc_t        bg_desc_seen_q[$];
+  desc_t        lock_image;
+  logic         lock_armed = 1'b0;
+  int           lock_due   = 0;
+
+  // The pipeline pops in the same cycle the top is offered
+  logic pop_roll;
+
+  always @(posedge clk) begin
+    pop_roll <= ($urandom % 100) < pop_pct;
+  end
+
+  assign stk_pop = rst_n && stk_valid && pop_roll;
+
+  always @(posedge clk) begin
+    if (rst_n && stk_pop) begin
+      if (!held.exists(stk_chunk)) begin
+        fail($sformatf("popped chunk %0d that the stack does not hold", stk_chunk));
+      end else begin
+        held.delete(stk_chunk);
+      end
+      if (stk_chunk == '0) begin
+        fail("popped chunk 0");
+      end
+      popped_q.push_back(stk_chunk);
+    end
+    if (rst_n && free_valid && free_ready) begin
+      if (held.exists(free_chunk)) begin
+        fail($sformatf("chunk %0d pushed twice", free_chunk));
+      end
+      held[free_chunk] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    logic roll;
+    roll = ($urandom % 100) < push_pct;
+    if (!rst_n) begin
+      free_valid <= 1'b0;
+    end else begin
+      if (free_valid && free_ready) begin
+        void'(to_push_q.pop_front());
+      end
+      if (!free_valid || free_ready) begin
+        free_valid <= 1'b0;
+        free_chunk <= 'x;
+        if (to_push_q.size() > 0 && roll) begin
+          free_valid <= 1'b1;
+          free_chunk <= to_push_q[0];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    bg_ready <= rst_n && (($urandom % 100) < 60);
+  end
+
+  always @(posedge clk) begin
+    lock_valid <= 1'b0;
+    lock_seg   <= 'x;
+    lock_desc  <= 'x;
+    if (rst_n) begin
+      if (bg_valid && bg_ready) begin
+        bg_seen_q.push_back(bg_req);
+        bg_desc_seen_q.push_back(bg_desc);
+        if (bg_req.op == OP_RECOMP_LOCK) begin
+          lock_armed = 1'b1;
+          lock_due   = cycle + 3 + ($urandom % 10);
+        end
+      end
+      if (lock_armed && cycle >= lock_due) begin
+        lock_armed = 1'b0;
+        lock_valid <= 1'b1;
+        lock_seg   <= bg_seen_q[$].seg;
+        lock_desc  <= lock_image;
+      end
+      if (unpark) unparks++;
+      if (ev_stack_empty) empty_events++;
+      if (ev_init_done) init_events++;
+      if (ev_dealloc_done) dealloc_events++;
+    end
+  end
+
+
+  // ==========================================================================
+  // Recompaction reference
+  // ==========================================================================
+
+  // Lines are packed in ascending order of their stored offset, each at the
+  // tail unless it would cross a burst, in which case at the next burst.
+  function automatic desc_t expected_desc(input desc_t d, input logic [31:0] bad_lines);
+    desc_t    e;
+    int       order[$];
+    int       tail;
+    int       size;
+    int       pick;
+    logic     used [32];
+    e = d;
+    for (int l = 0; l < 32; l++) begin
+      used[l] = 1'b0;
+    end
+    for (int n = 0; n < 32; n++) begin
+      pick = -1;
+      for (int l = 0; l < 32; l++) begin
+        if (!used[l] && d.code[l] != 0 && (pick < 0 || d.offset[l] < d.offset[pick])) begin
+          pick = l;
+        end
+      end
+      if (pick >= 0) begin
+        used[pick] = 1'b1;
+        order.push_back(pick);
+      end
+    end
+    tail = 0;
+    foreach (order[i]) begin
+      size = enc_granules(enc_e'(d.code[order[i]]));
+      if ((tail % 8) + size > 8) begin
+        tail = (tail / 8 + 1) * 8;
+      end
+      e.offset[order[i]] = 8'(tail);
+      tail += size;
+    end
+    for (int l = 0; l < 32; l++) begin
+      if (d.code[l] == 0) begin
+        e.offset[l] = '0;
+      end
+    end
+    e.tail   = 9'(tail);
+    e.poison = d.poison | bad_lines;
+    for (int k = 0; k < 4; k++) begin
+      if (k * 64 >= tail) begin
+        e.chunk[k] = '0;
+      end
+    end
+    return e;
+  endfunction
+
+  function automatic logic [BURST_ADDR_W-1:0] burst_of(input desc_t d, input logic [7:0] off);
+    return {d.chunk[off[7:6]], off[5:3]};
+  endfunction
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_for_free(input int target, input int limit);
+    int t = 0;
+    while ((int'(free_chunks) != target || stack_xfer_out != 0 || to_push_q.size() != 0)
+           && t < limit) begin
+      @(posedge clk);
+      t++;
+    end
+    if (int'(free_chunks) != target) begin
+      fail($sformatf("free chunks %0d, expected %0d", free_chunks, target));
+    end
+  endtask
+
+  task automatic check_popped_set(input int first, input int last);
+    int count [int];
+    foreach (popped_q[i]) begin
+      count[int'(popped_q[i])] = count.exists(int'(popped_q[i])) ? count[int'(popped_q[i])] + 1 : 1;
+    end
+    for (int c = first; c <= last; c++) begin
+      if (!count.exists(c) || count[c] != 1) begin
+        fail($sformatf("chunk %0d popped %0d times", c, count.exists(c) ? count[c] : 0));
+      end
+    end
+    if (count.num() != last - first + 1) begin
+      fail($sformatf("%0d distinct chunks popped, expected %0d", count.num(), last - first + 1));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && stack_depth > 7'd64) begin
+      fail($sformatf("stack depth %0d", stack_depth));
+    end
+  end
+
+  initial begin
+    desc_t               d;
+    desc_t               e;
+    desc_t               got;
+    logic [CHUNK_W-1:0]  a;
+    logic [CHUNK_W-1:0]  b;
+    logic [CHUNK_W-1:0]  c;
+    logic [511:0]        old_data [logic [BURST_ADDR_W-1:0]];
+    logic [31:0]         bad_lines;
+    int                  size;
+    int                  unparks_before;
+    int                  free_before;
+    logic [BURST_ADDR_W-1:0] ob;
+    logic [BURST_ADDR_W-1:0] nb;
+
+    now        = '0;
+    init       = 1'b0;
+    dealloc    = 1'b0;
+    pause      = 1'b0;
+    rc_valid   = 1'b0;
+    rc_seg     = '0;
+    rc_write   = 1'b0;
+    seg_busy   = 1'b0;
+    err_ready  = 1'b0;
+    cfg                = '0;
+    cfg.capacity       = SEG_W'(CAPACITY);
+    cfg.desc_base      = DESC_BASE;
+    cfg.stack_base     = STACK_BASE;
+    cfg.chunk_first    = '0;
+    cfg.chunk_last     = CHUNK_W'(CHUNK_LAST);
+    cfg.recomp_en      = 1'b1;
+    cfg.dealloc_first  = SEG_W'(5);
+    cfg.dealloc_count  = SEG_W'(3);
+
+    wait_cycles(5);
+    rst_n <= 1'b1;
+    wait_cycles(3);
+
+    // ------------------------------------------------------------------------
+    // Init
+    // ------------------------------------------------------------------------
+
+    @(posedge clk) init <= 1'b1;
+    @(posedge clk) init <= 1'b0;
+    while (!init_done) @(posedge clk);
+    if (desc_writes.num() != CAPACITY) begin
+      fail($sformatf("%0d descriptors zeroed, expected %0d", desc_writes.num(), CAPACITY));
+    end
+    foreach (desc_writes[k]) begin
+      if (desc_writes[k] != 1) fail($sformatf("descriptor %0h zeroed %0d times", k, desc_writes[k]));
+    end
+    wait_cycles(5);
+    if (init_events != 1) fail("init done event count");
+    if (int'(free_chunks) != CHUNK_LAST) fail($sformatf("free chunks %0d after init", free_chunks));
+    for (int k = 1; k <= CHUNK_LAST; k++) begin
+      held[CHUNK_W'(k)] = 1'b1;
+    end
+
+    // ------------------------------------------------------------------------
+    // Drain the stack through refills, then empty
+    // ------------------------------------------------------------------------
+
+    pop_pct = 60;
+    while (!stack_empty) @(posedge clk);
+    pop_pct = 0;
+    wait_cycles(5);
+    check_popped_set(1, CHUNK_LAST);
+    if (refills == 0) fail("no refill seen");
+    if (empty_events != 1) fail($sformatf("%0d stack empty events", empty_events));
+    if (!err_valid || err_rec.kind != ERR_STACK_EMPTY) fail("no stack empty error record");
+    @(posedge clk) err_ready <= 1'b1;
+    @(posedge clk) err_ready <= 1'b0;
+    wait_cycles(2);
+    if (err_valid) fail("error record not taken");
+
+    // ------------------------------------------------------------------------
+    // Push every chunk back in random order: spills
+    // ------------------------------------------------------------------------
+
+    unparks_before = unparks;
+    popped_q.shuffle();
+    foreach (popped_q[i]) to_push_q.push_back(popped_q[i]);
+    popped_q.delete();
+    push_pct = 80;
+    wait_for_free(CHUNK_LAST, 20000);
+    if (spills == 0) fail("no spill seen");
+    if (unparks == unparks_before) fail("no unpark after the first push to an empty stack");
+    if (stack_empty) fail("stack still empty");
+
+    // ------------------------------------------------------------------------
+    // Random pushes and pops
+    // ------------------------------------------------------------------------
+
+    for (int n = 0; n < 40; n++) begin
+      pop_pct  = $urandom % 90;
+      push_pct = $urandom % 90;
+      ds_ready_pct = 10 + ($urandom % 90);
+      repeat (100) begin
+        @(posedge clk);
+        if (popped_q.size() != 0 && ($urandom % 3) == 0) begin
+          to_push_q.push_back(popped_q.pop_front());
+        end
+      end
+    end
+    pop_pct = 0;
+    wait_cycles(2);
+    foreach (popped_q[i]) to_push_q.push_back(popped_q[i]);
+    popped_q.delete();
+    push_pct = 80;
+    ds_ready_pct = 70;
+    wait_for_free(CHUNK_LAST, 20000);
+    $display("refills %0d, spills %0d", refills, spills);
+
+    // ------------------------------------------------------------------------
+    // Deallocate
+    // ------------------------------------------------------------------------
+
+    unparks_before = unparks;
+    bg_seen_q.delete();
+    bg_desc_seen_q.delete();
+    @(posedge clk) dealloc <= 1'b1;
+    @(posedge clk) dealloc <= 1'b0;
+    while (dealloc_busy || dealloc_events == 0) @(posedge clk);
+    wait_cycles(3);
+    if (bg_seen_q.size() != 3) fail($sformatf("%0d deallocate requests", bg_seen_q.size()));
+    foreach (bg_seen_q[i]) begin
+      if (bg_seen_q[i].op != OP_DEALLOC || bg_seen_q[i].seg != SEG_W'(5 + i)
+          || bg_seen_q[i].slot != SLOT_W'(TRACKERS + RSV_DEALLOC)) begin
+        fail($sformatf("deallocate request %0d: op %0d seg %0d slot %0d", i, bg_seen_q[i].op,
+                       bg_seen_q[i].seg, bg_seen_q[i].slot));
+      end
+    end
+    if (dealloc_events != 1) fail("deallocate done event count");
+    if (unparks == unparks_before) fail("no unpark after deallocate");
+
+    // ------------------------------------------------------------------------
+    // Recompaction of a hand-built segment
+    // ------------------------------------------------------------------------
+
+    // Three chunks taken from the stack as the pipeline would
+    popped_q.delete();
+    pop_pct = 100;
+    while (popped_q.size() < 3) @(posedge clk);
+    pop_pct = 0;
+    wait_cycles(2);
+    while (popped_q.size() > 3) to_push_q.push_back(popped_q.pop_back());
+    wait_for_free(CHUNK_LAST - 3, 2000);
+    a = popped_q[0];
+    b = popped_q[1];
+    c = popped_q[2];
+
+    d = '0;
+    d.chunk[0] = a;
+    d.chunk[1] = b;
+    d.chunk[2] = c;
+    d.code[3]  = 3'd4; d.offset[3]  = 8'd0;
+    d.code[7]  = 3'd1; d.offset[7]  = 8'd6;
+    d.code[1]  = 3'd7; d.offset[1]  = 8'd8;
+    d.code[0]  = 3'd2; d.offset[0]  = 8'd20;
+    d.code[12] = 3'd5; d.offset[12] = 8'd27;
+    d.code[20] = 3'd3; d.offset[20] = 8'd40;
+    d.code[5]  = 3'd6; d.offset[5]  = 8'd67;
+    d.code[9]  = 3'd1; d.offset[9]  = 8'd100;
+    d.code[30] = 3'd2; d.offset[30] = 8'd130;
+    d.code[31] = 3'd7; d.offset[31] = 8'd144;
+    d.offset[17] = 8'd77;
+    d.poison[12] = 1'b1;
+    d.poison[25] = 1'b1;
+    d.tail = 9'd152;
+
+    // Old bursts hold random data; line 20 reads back uncorrectable
+    for (int k = 0; k < 3; k++) begin
+      for (int j = 0; j < 8; j++) begin
+        dram[{d.chunk[k], 3'(j)}] = rand512();
+        old_data[{d.chunk[k], 3'(j)}] = dram[{d.chunk[k], 3'(j)}];
+      end
+    end
+    inj_uncorr[burst_of(d, 8'd40)] = 8'b0000_0010;
+    bad_lines = 32'h0010_0000;
+    e = expected_desc(d, bad_lines);
+    if (e.tail != 9'd40 || e.offset[20] != 8'd21 || e.offset[31] != 8'd32
+        || e.chunk[1] != '0) begin
+      fail("recompaction reference disagrees with the worked layout");
+    end
+
+    lock_image = d;
+    bg_seen_q.delete();
+    bg_desc_seen_q.delete();
+    recomp_poison.delete();
+    recomp_writes = 0;
+    unparks_before = unparks;
+    free_before = int'(free_chunks);
+
+    // A threshold candidate whose segment is busy is dropped
+    seg_busy = 1'b1;
+    @(posedge clk);
+    rc_valid <= 1'b1; rc_seg <= SEG_W'(77); rc_write <= 1'b0;
+    @(posedge clk);
+    while (!rc_ready) @(posedge clk);
+    rc_valid <= 1'b0;
+    wait_cycles(30);
+    if (bg_seen_q.size() != 0) fail("threshold recompaction of a busy segment");
+
+    // Write-triggered: locks at once, then waits for the segment to drain
+    rc_valid <= 1'b1; rc_seg <= SEG_W'(77); rc_write <= 1'b1;
+    @(posedge clk);
+    while (!rc_ready) @(posedge clk);
+    rc_valid <= 1'b0;
+    wait_cycles(40);
+    if (bg_seen_q.size() != 1 || bg_seen_q[0].op != OP_RECOMP_LOCK) fail("no lock request");
+    if (ds_pend_q.size() != 0 || recomp_writes != 0) fail("recompaction read while segment busy");
+    seg_busy = 1'b0;
+    while (recomp_busy) @(posedge clk);
+    wait_cycles(5);
+    wait_for_free(free_before + 2, 2000);
+
+    if (bg_seen_q.size() != 2 || bg_seen_q[1].op != OP_RECOMP_DONE) begin
+      fail("no recompaction done request");
+    end else begin
+      if (bg_seen_q[0].slot != SLOT_W'(TRACKERS + RSV_RECOMP)
+          || bg_seen_q[1].slot != SLOT_W'(TRACKERS + RSV_RECOMP)
+          || bg_seen_q[1].seg != SEG_W'(77)) begin
+        fail("recompaction requests carry the wrong slot or segment");
+      end
+      got = bg_desc_seen_q[1];
+      if (got != e) begin
+        fail("new descriptor differs from the expected layout");
+        for (int l = 0; l < 32; l++) begin
+          if (got.offset[l] != e.offset[l]) begin
+            $display("  line %0d offset %0d, expected %0d", l, got.offset[l], e.offset[l]);
+          end
+        end
+        $display("  tail %0d/%0d poison %h/%h", got.tail, e.tail, got.poison, e.poison);
+      end
+    end
+    if (unparks == unparks_before) fail("no unpark after recompaction");
+    for (int l = 0; l < 32; l++) begin
+      if (d.code[l] != 0) begin
+        size = enc_granules(enc_e'(d.code[l]));
+        ob = burst_of(d, d.offset[l]);
+        nb = burst_of(e, e.offset[l]);
+        for (int k = 0; k < size; k++) begin
+          if (e.poison[l]) begin
+            if (!recomp_poison.exists(nb) || !recomp_poison[nb][e.offset[l][2:0] + k]) begin
+              fail($sformatf("line %0d granule %0d not written poisoned", l, k));
+            end
+          end else if (dram[nb][64*(e.offset[l][2:0]+k)+:64]
+                       != old_data[ob][64*(d.offset[l][2:0]+k)+:64]) begin
+            fail($sformatf("line %0d granule %0d data moved wrongly", l, k));
+          end
+        end
+      end
+    end
+    if (recomp_writes != 5) fail($sformatf("%0d bursts written back, expected 5", recomp_writes));
+    // Holes inside the written bursts are zero
+    for (int j = 0; j < 5; j++) begin
+      if (!recomp_poison.exists({a, 3'(j)})) fail($sformatf("burst %0d not written", j));
+    end
+    if (dram[{a, 3'd0}][511:384] != '0) fail("hole in burst 0 not zero");
+    if (recomp_poison[{a, 3'd2}] != 8'b1111_1100) begin
+      fail($sformatf("burst 2 poison %b", recomp_poison[{a, 3'd2}]));
+    end
+    held[b] = 1'b1;
+    held[c] = 1'b1;
+
+    // Paused: no candidate is taken
+    pause = 1'b1;
+    wait_cycles(3);
+    if (rc_ready) fail("candidate taken during pause");
+    pause = 1'b0;
+
+    wait_cycles(20);
+    $display("unparks %0d, empty events %0d", unparks, empty_events);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule

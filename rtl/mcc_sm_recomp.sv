@@ -1,0 +1,550 @@
+// ============================================================================
+// mcc_sm_recomp.sv : in-place segment recompaction engine
+// ============================================================================
+
+module mcc_sm_recomp
+  import mcc_pkg::*;
+(
+  input  logic                 i_clk,
+  input  logic                 i_rst_n,
+  input  logic [AGE_W-1:0]     i_now,
+  input  logic                 i_enable,
+  input  logic                 i_threshold_en,
+  input  logic                 i_pause,
+
+  // Candidates
+  input  logic                 i_rc_valid,
+  output logic                 o_rc_ready,
+  input  logic [SEG_W-1:0]     i_rc_seg,
+  input  logic                 i_rc_write,
+  output logic [SEG_W-1:0]     o_seg_query,
+  input  logic                 i_seg_busy,
+
+  // Lock and install through the descriptor pipeline
+  output logic                 o_bg_valid,
+  input  logic                 i_bg_ready,
+  output logic                 o_bg_done,
+  output logic [SEG_W-1:0]     o_bg_seg,
+  output logic [AGE_W-1:0]     o_bg_age,
+  output desc_t                o_bg_desc,
+  input  logic                 i_lock_valid,
+  input  logic [SEG_W-1:0]     i_lock_seg,
+  input  desc_t                i_lock_desc,
+
+  // Downstream (TAG_RECOMP)
+  output logic                 o_ds_valid,
+  input  logic                 i_ds_ready,
+  output ds_req_t              o_ds_req,
+  output logic [DS_DATA_W-1:0] o_ds_wdata,
+  input  logic                 i_rsp_valid,
+  input  ds_rsp_t              i_rsp,
+  input  logic [DS_DATA_W-1:0] i_rsp_data,
+
+  // Freed trailing chunks
+  output logic                 o_push_valid,
+  input  logic                 i_push_ready,
+  output logic [CHUNK_W-1:0]   o_push_chunk,
+
+  output logic                 o_unpark,
+  output logic                 o_busy
+);
+
+  localparam int BURSTS    = LINES_PER_SEG;   // 4 chunks of 8 bursts
+  localparam int BIDX_W    = 5;
+  localparam int LCNT_W    = 6;
+  localparam int GRAN_BITS = 64;
+  localparam int SETTLE    = 2;
+
+  typedef enum logic [3:0] {
+    RC_IDLE,
+    RC_QUERY,
+    RC_LOCK,
+    RC_WAIT_LOCK,
+    RC_DRAIN,
+    RC_READ,
+    RC_LINE,
+    RC_MERGE,
+    RC_EMIT,
+    RC_WAIT_B,
+    RC_INSTALL,
+    RC_FREE
+  } rc_state_e;
+
+  rc_state_e state_r;
+
+  logic [SEG_W-1:0] seg_r;
+  logic [AGE_W-1:0] age_r;
+  logic [1:0]       settle_r;
+  desc_t            desc_r;
+  logic [CHUNKS_PER_SEG-1:0][CHUNK_W-1:0] old_chunk_r;
+
+  logic [LINES_PER_SEG-1:0] live_line;
+  logic [BURSTS-1:0]        live_burst;
+
+  always_comb begin
+    live_burst = '0;
+    for (int l = 0; l < LINES_PER_SEG; l++) begin
+      live_line[l] = (desc_r.code[l] != 3'd0);
+      if (live_line[l]) begin
+        live_burst[desc_r.offset[l][7:3]] = 1'b1;
+      end
+    end
+  end
+
+  function automatic logic [GRANULES-1:0] gran_range(input logic [2:0] first,
+                                                     input logic [GRAN_W-1:0] size);
+    for (int g = 0; g < GRANULES; g++) begin
+      gran_range[g] = (GRAN_W'(g) >= GRAN_W'(first)) && (GRAN_W'(g) < GRAN_W'(first) + size);
+    end
+  endfunction
+
+  function automatic logic [DS_DATA_W-1:0] gran_expand(input logic [GRANULES-1:0] mask);
+    for (int g = 0; g < GRANULES; g++) begin
+      gran_expand[GRAN_BITS*g+:GRAN_BITS] = {GRAN_BITS{mask[g]}};
+    end
+  endfunction
+
+  // ==========================================================================
+  // Downstream request register
+  // ==========================================================================
+
+  logic                 ds_valid_r;
+  ds_req_t              ds_req_r;
+  logic [DS_DATA_W-1:0] ds_wdata_r;
+  logic                 ds_free;
+  logic                 ds_fire;
+
+  assign ds_fire    = ds_valid_r && i_ds_ready;
+  assign ds_free    = !ds_valid_r || i_ds_ready;
+  assign o_ds_valid = ds_valid_r;
+  assign o_ds_req   = ds_req_r;
+  assign o_ds_wdata = ds_wdata_r;
+
+  // ==========================================================================
+  // Line order by stored offset
+  // ==========================================================================
+
+  // Rank each live line by the number of live lines stored below it, one
+  // line per cycle in two stages, while the bursts are being read.
+  logic                     rank_run_r;
+  logic [LCNT_W-1:0]        rank_line_r;
+  logic                     rank_s2_r;
+  logic [BIDX_W-1:0]        rank_s2_line_r;
+  logic [LINES_PER_SEG-1:0] rank_below_r;
+  logic                     rank_s2_live_r;
+  logic [BIDX_W-1:0]        order_r [LINES_PER_SEG];
+  logic [LCNT_W-1:0]        live_count_r;
+  logic                     rank_done;
+  logic [LCNT_W-1:0]        rank_value;
+
+  always_comb begin
+    rank_value = '0;
+    for (int k = 0; k < LINES_PER_SEG; k++) begin
+      rank_value += LCNT_W'(rank_below_r[k]);
+    end
+  end
+
+  assign rank_done = !rank_run_r && !rank_s2_r;
+
+  // ==========================================================================
+  // Burst reads
+  // ==========================================================================
+
+  logic [BURSTS-1:0]        rd_left_r;
+  logic [LCNT_W-1:0]        rd_out_r;
+  logic [GRANULES-1:0]      bad_r [BURSTS];
+  logic [BIDX_W-1:0]        rd_pick;
+  logic [GRANULES-1:0]      rd_ignore;
+  logic                     rd_rsp;
+  logic                     wr_rsp;
+  logic [BIDX_W-1:0]        rsp_burst;
+
+  always_comb begin
+    rd_pick = '0;
+    for (int b = BURSTS - 1; b >= 0; b--) begin
+      if (rd_left_r[b]) begin
+        rd_pick = BIDX_W'(b);
+      end
+    end
+  end
+
+  always_comb begin
+    rd_ignore = '0;
+    for (int l = 0; l < LINES_PER_SEG; l++) begin
+      if (live_line[l] && desc_r.poison[l] && desc_r.offset[l][7:3] == rd_pick) begin
+        rd_ignore |= gran_range(desc_r.offset[l][2:0], enc_granules(enc_e'(desc_r.code[l])));
+      end
+    end
+  end
+
+  assign rd_rsp    = i_rsp_valid && (i_rsp.tag.kind == TAG_RECOMP) && !i_rsp.write;
+  assign wr_rsp    = i_rsp_valid && (i_rsp.tag.kind == TAG_RECOMP) && i_rsp.write;
+  assign rsp_burst = i_rsp.tag.index[BIDX_W-1:0];
+
+  // Burst number and correction report are not needed here
+  logic unused_rsp;
+  assign unused_rsp = ^{i_rsp.burst, i_rsp.corrected, i_rsp.device,
+                        i_rsp.tag.index[TAG_IDX_W-1:BIDX_W]};
+
+  // ==========================================================================
+  // Repack buffer
+  // ==========================================================================
+
+  logic                 buf_en;
+  logic                 buf_we;
+  logic [BIDX_W-1:0]    buf_addr;
+  logic [DS_DATA_W-1:0] buf_rdata;
+
+  logic [LCNT_W-1:0]    walk_r;
+  logic [BIDX_W-1:0]    line_r;
+  logic [8:0]           tail_r;
+  logic [8:0]           place;
+  logic [BIDX_W-1:0]    walk_line;
+  logic [GRAN_W-1:0]    walk_size;
+  logic [OFFSET_W-1:0]  walk_old;
+  logic [BIDX_W-1:0]    old_burst_r;
+  logic [2:0]           old_gran_r;
+  logic [2:0]           new_gran_r;
+  logic [GRAN_W-1:0]    size_r;
+  logic                 asm_any_r;
+  logic [BIDX_W-1:0]    asm_burst_r;
+  logic [DS_DATA_W-1:0] asm_data_r;
+  logic [GRANULES-1:0]  asm_poison_r;
+  logic                 line_bad;
+  logic [GRANULES-1:0]  new_mask;
+  logic [DS_DATA_W-1:0] rotated;
+  logic [LCNT_W-1:0]    wr_out_r;
+  logic [2:0]           free_idx_r;
+  logic [2:0]           keep_chunks;
+
+  assign walk_line = order_r[walk_r[BIDX_W-1:0]];
+  assign walk_size = enc_granules(enc_e'(desc_r.code[walk_line]));
+  assign walk_old  = desc_r.offset[walk_line];
+
+  // Lines never cross a burst, so a line that would is moved to the next one
+  always_comb begin
+    if ({1'b0, tail_r[2:0]} + walk_size > GRAN_W'(GRANULES)) begin
+      place = {tail_r[8:3] + 1'b1, 3'b000};
+    end else begin
+      place = tail_r;
+    end
+  end
+
+  assign buf_en   = rd_rsp || (state_r == RC_LINE && walk_r != live_count_r
+                               && !(asm_any_r && place[7:3] != asm_burst_r));
+  assign buf_we   = rd_rsp;
+  assign buf_addr = rd_rsp ? rsp_burst : walk_old[7:3];
+
+  mcc_ram_1rw #(
+    .DEPTH (BURSTS),
+    .WIDTH (DS_DATA_W)
+  ) u_buffer (
+    .i_clk   (i_clk),
+    .i_en    (buf_en),
+    .i_we    (buf_we),
+    .i_addr  (buf_addr),
+    .i_wdata (i_rsp_data),
+    .o_rdata (buf_rdata)
+  );
+
+  // Granules move from old_gran to new_gran within the burst and never wrap,
+  // so one rotation places the whole line.
+  always_comb begin
+    logic [2:0] shift;
+    shift   = new_gran_r - old_gran_r;
+    rotated = (buf_rdata << (GRAN_BITS * shift)) | (buf_rdata >> (GRAN_BITS * (8 - int'(shift))));
+    if (shift == 3'd0) begin
+      rotated = buf_rdata;
+    end
+  end
+
+  assign new_mask = gran_range(new_gran_r, size_r);
+  assign line_bad = desc_r.poison[line_r]
+                    || ((bad_r[old_burst_r]
+                         & gran_range(old_gran_r, size_r)) != '0);
+
+  assign keep_chunks = 3'((tail_r + 9'd63) >> 6);
+
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+
+  logic lock_take;
+  logic rc_take;
+
+  assign rc_take     = (state_r == RC_IDLE) && i_rc_valid && i_enable && !i_pause;
+  assign o_rc_ready  = (state_r == RC_IDLE) && i_enable && !i_pause;
+  assign o_seg_query = seg_r;
+  assign lock_take   = (state_r == RC_WAIT_LOCK) && i_lock_valid && (i_lock_seg == seg_r);
+
+  assign o_bg_valid  = (state_r == RC_LOCK) || (state_r == RC_INSTALL);
+  assign o_bg_done   = (state_r == RC_INSTALL);
+  assign o_bg_seg    = seg_r;
+  assign o_bg_age    = age_r;
+  assign o_bg_desc   = desc_r;
+
+  assign o_push_valid = (state_r == RC_FREE) && (free_idx_r < 3'(CHUNKS_PER_SEG))
+                        && (free_idx_r >= keep_chunks)
+                        && (old_chunk_r[free_idx_r[1:0]] != '0);
+  assign o_push_chunk = old_chunk_r[free_idx_r[1:0]];
+  assign o_busy       = (state_r != RC_IDLE);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r      <= RC_IDLE;
+      settle_r     <= '0;
+      rank_run_r   <= 1'b0;
+      rank_s2_r    <= 1'b0;
+      rd_left_r    <= '0;
+      rd_out_r     <= '0;
+      wr_out_r     <= '0;
+      ds_valid_r   <= 1'b0;
+      asm_any_r    <= 1'b0;
+      o_unpark     <= 1'b0;
+      free_idx_r   <= '0;
+    end else begin
+      o_unpark <= 1'b0;
+      if (ds_fire) begin
+        ds_valid_r <= 1'b0;
+      end
+
+      // Ranking runs beside the reads
+      rank_s2_r <= rank_run_r;
+      if (rank_run_r) begin
+        rank_line_r <= rank_line_r + 1'b1;
+        if (rank_line_r == LCNT_W'(LINES_PER_SEG - 1)) begin
+          rank_run_r <= 1'b0;
+        end
+      end
+
+      rd_out_r <= rd_out_r + LCNT_W'(ds_fire && !ds_req_r.write) - LCNT_W'(rd_rsp);
+      wr_out_r <= wr_out_r + LCNT_W'(ds_fire && ds_req_r.write) - LCNT_W'(wr_rsp);
+
+      case (state_r)
+        RC_IDLE: begin
+          if (rc_take) begin
+            if (i_rc_write) begin
+              state_r <= RC_LOCK;
+            end else if (i_threshold_en) begin
+              state_r  <= RC_QUERY;
+              settle_r <= '0;
+            end
+          end
+        end
+
+        // Threshold candidates go ahead only if no slot holds their bursts
+        RC_QUERY: begin
+          if (settle_r != 2'(SETTLE)) begin
+            settle_r <= settle_r + 1'b1;
+          end else if (i_seg_busy) begin
+            state_r <= RC_IDLE;
+          end else if (!i_pause) begin
+            state_r <= RC_LOCK;
+          end
+        end
+
+        RC_LOCK: begin
+          if (i_bg_ready) begin
+            state_r <= RC_WAIT_LOCK;
+          end
+        end
+
+        RC_WAIT_LOCK: begin
+          if (lock_take) begin
+            desc_r      <= i_lock_desc;
+            state_r     <= RC_DRAIN;
+            settle_r    <= '0;
+            rank_run_r  <= 1'b1;
+            rank_line_r <= '0;
+          end
+        end
+
+        RC_DRAIN: begin
+          if (settle_r != 2'(SETTLE)) begin
+            settle_r <= settle_r + 1'b1;
+          end else if (!i_seg_busy) begin
+            state_r   <= RC_READ;
+            rd_left_r <= live_burst;
+          end
+        end
+
+        RC_READ: begin
+          if (rd_left_r != '0 && ds_free) begin
+            rd_left_r[rd_pick] <= 1'b0;
+            ds_valid_r         <= 1'b1;
+          end
+          if (rd_left_r == '0 && rd_out_r == '0 && rank_done) begin
+            state_r     <= RC_LINE;
+            walk_r      <= '0;
+            tail_r      <= '0;
+            asm_any_r   <= 1'b0;
+          end
+        end
+
+        RC_LINE: begin
+          if (walk_r == live_count_r) begin
+            state_r <= asm_any_r ? RC_EMIT : RC_WAIT_B;
+          end else if (asm_any_r && place[7:3] != asm_burst_r) begin
+            state_r <= RC_EMIT;
+          end else begin
+            state_r     <= RC_MERGE;
+            line_r      <= walk_line;
+            old_burst_r <= walk_old[7:3];
+            old_gran_r  <= walk_old[2:0];
+            new_gran_r  <= place[2:0];
+            size_r      <= walk_size;
+            asm_burst_r <= place[7:3];
+            tail_r      <= place + 9'(walk_size);
+            walk_r      <= walk_r + 1'b1;
+            if (!asm_any_r) begin
+              asm_data_r   <= '0;
+              asm_poison_r <= '0;
+            end
+            asm_any_r   <= 1'b1;
+            desc_r.offset[walk_line] <= place[7:0];
+          end
+        end
+
+        RC_MERGE: begin
+          state_r    <= RC_LINE;
+          asm_data_r <= asm_data_r | (rotated & gran_expand(new_mask));
+          if (line_bad) begin
+            asm_poison_r          <= asm_poison_r | new_mask;
+            desc_r.poison[line_r] <= 1'b1;
+          end
+        end
+
+        RC_EMIT: begin
+          if (ds_free) begin
+            ds_valid_r <= 1'b1;
+            asm_any_r  <= 1'b0;
+            state_r    <= (walk_r == live_count_r) ? RC_WAIT_B : RC_LINE;
+          end
+        end
+
+        RC_WAIT_B: begin
+          if (wr_out_r == '0 && !ds_valid_r) begin
+            state_r <= RC_INSTALL;
+            desc_r.tail <= tail_r;
+            for (int l = 0; l < LINES_PER_SEG; l++) begin
+              if (!live_line[l]) begin
+                desc_r.offset[l] <= '0;
+              end
+            end
+            for (int k = 0; k < CHUNKS_PER_SEG; k++) begin
+              if (3'(k) >= keep_chunks) begin
+                desc_r.chunk[k] <= '0;
+              end
+            end
+            free_idx_r <= '0;
+          end
+        end
+
+        RC_INSTALL: begin
+          if (i_bg_ready) begin
+            state_r <= RC_FREE;
+          end
+        end
+
+        RC_FREE: begin
+          if (free_idx_r == 3'(CHUNKS_PER_SEG)) begin
+            state_r  <= RC_IDLE;
+            o_unpark <= 1'b1;
+          end else if (!o_push_valid || i_push_ready) begin
+            free_idx_r <= free_idx_r + 1'b1;
+          end
+        end
+
+        default: state_r <= RC_IDLE;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Datapath registers
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (rc_take) begin
+      seg_r   <= i_rc_seg;
+      age_r   <= i_now;
+    end
+    if (lock_take) begin
+      old_chunk_r <= i_lock_desc.chunk;
+    end
+
+    if (rank_run_r) begin
+      rank_s2_line_r <= rank_line_r[BIDX_W-1:0];
+      rank_s2_live_r <= live_line[rank_line_r[BIDX_W-1:0]];
+      for (int k = 0; k < LINES_PER_SEG; k++) begin
+        rank_below_r[k] <= live_line[k]
+                           && (desc_r.offset[k] < desc_r.offset[rank_line_r[BIDX_W-1:0]]);
+      end
+    end
+    if (lock_take) begin
+      live_count_r <= '0;
+    end else if (rank_s2_r && rank_s2_live_r) begin
+      order_r[rank_value[BIDX_W-1:0]] <= rank_s2_line_r;
+      live_count_r                    <= live_count_r + 1'b1;
+    end
+
+    if (rd_rsp) begin
+      bad_r[rsp_burst] <= i_rsp.bus_error ? '1 : (i_rsp.uncorr | i_rsp.poisoned);
+    end
+
+    if (state_r == RC_READ && rd_left_r != '0 && ds_free) begin
+      ds_req_r            <= '0;
+      ds_req_r.write      <= 1'b0;
+      ds_req_r.burst      <= {desc_r.chunk[rd_pick[4:3]], rd_pick[2:0]};
+      ds_req_r.tag.kind   <= TAG_RECOMP;
+      ds_req_r.tag.index  <= TAG_IDX_W'(rd_pick);
+      ds_req_r.background <= 1'b1;
+      ds_req_r.age        <= age_r;
+      ds_req_r.ignore     <= rd_ignore;
+    end else if (state_r == RC_EMIT && ds_free) begin
+      ds_req_r            <= '0;
+      ds_req_r.write      <= 1'b1;
+      ds_req_r.burst      <= {desc_r.chunk[asm_burst_r[4:3]], asm_burst_r[2:0]};
+      ds_req_r.tag.kind   <= TAG_RECOMP;
+      ds_req_r.tag.index  <= TAG_IDX_W'(asm_burst_r);
+      ds_req_r.background <= 1'b1;
+      ds_req_r.age        <= age_r;
+      ds_req_r.poison     <= asm_poison_r;
+      ds_wdata_r          <= asm_data_r;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_ds_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ds_valid && !i_ds_ready |=> o_ds_valid && $stable(o_ds_req) && $stable(o_ds_wdata));
+
+  a_bg_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_bg_valid && !i_bg_ready |=> o_bg_valid && $stable(o_bg_done) && $stable(o_bg_seg)
+                                  && $stable(o_bg_desc));
+
+  a_push_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_push_valid && !i_push_ready |=> o_push_valid && $stable(o_push_chunk));
+
+  a_rsp_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_rsp |-> state_r == RC_READ && rd_out_r != '0);
+
+  a_wr_rsp_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_rsp |-> wr_out_r != '0);
+
+  // Repacking in offset order never moves a line up
+  a_never_grows : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == RC_LINE && walk_r != live_count_r && !(asm_any_r && place[7:3] != asm_burst_r)
+    |-> place <= 9'(walk_old));
+
+  a_tail_shrinks : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == RC_WAIT_B |-> tail_r <= desc_r.tail);
+
+  a_lock_seg : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == RC_WAIT_LOCK && i_lock_valid |-> i_lock_seg == seg_r);
+`endif
+
+endmodule
