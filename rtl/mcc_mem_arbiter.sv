@@ -10,7 +10,9 @@ module mcc_mem_arbiter
 ) (
   input  logic                               i_clk,
   input  logic                               i_rst_n,
-  input  logic [AGE_W-1:0]                   i_now,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic [AGE_W-1:0]                   i_now,  // ages come stamped in each request
+  /* verilator lint_on UNUSEDSIGNAL */
   input  cfg_t                               i_cfg,
 
   // Requesters: 0 line reads, 1 burst writer, 2 descriptor cache,
@@ -78,5 +80,368 @@ module mcc_mem_arbiter
   output logic                               o_stat_bg_slot,
   output logic                               o_stat_rh_request
 );
+
+  localparam int HOLD       = 4;
+  localparam int CANDIDATES = REQUESTERS + HOLD;
+  localparam int IDS        = 1 << DS_ID_W;
+  localparam int CMD_W      = DS_ID_W + DRAM_ADDR_W;
+  localparam int WBEAT_W    = DS_DATA_W + DS_USER_W;
+
+  // ==========================================================================
+  // Candidates: requester heads, then rows held aside
+  // ==========================================================================
+
+  logic [HOLD-1:0]                               hold_valid_r;
+  ds_req_t [HOLD-1:0]                            hold_req_r;
+  logic [HOLD-1:0][DS_DATA_W-1:0]                hold_wdata_r;
+
+  logic [CANDIDATES-1:0]                         cand_valid;
+  ds_req_t [CANDIDATES-1:0]                      cand_req;
+  logic [CANDIDATES-1:0][BURST_ADDR_W-1:0]       cand_burst;
+  logic [CANDIDATES-1:0][AGE_W-1:0]              cand_age;
+  logic [CANDIDATES-1:0]                         cand_background;
+
+  always_comb begin
+    for (int c = 0; c < CANDIDATES; c++) begin
+      if (c < REQUESTERS) begin
+        cand_valid[c] = i_req_valid[c];
+        cand_req[c]   = i_req[c];
+      end else begin
+        cand_valid[c] = hold_valid_r[c-REQUESTERS];
+        cand_req[c]   = hold_req_r[c-REQUESTERS];
+      end
+      cand_burst[c]      = cand_req[c].burst;
+      cand_age[c]        = cand_req[c].age;
+      cand_background[c] = cand_req[c].background;
+    end
+  end
+
+  // ==========================================================================
+  // Address map and row-hammer checks
+  // ==========================================================================
+
+  logic [CANDIDATES-1:0]    held;
+  logic [CANDIDATES-1:0]    bank_wait;
+  logic                     issue_ok;
+  logic                     issue;
+  ds_req_t                  issue_req;
+  logic [DS_DATA_W-1:0]     issue_wdata;
+  logic [DRAM_ADDR_W-1:0]   issue_addr;
+
+  mcc_addr_map #(
+    .ROWHAMMER_EN (ROWHAMMER_EN),
+    .CHECKS       (CANDIDATES)
+  ) u_addr_map (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_cfg             (i_cfg),
+    .i_chk_burst       (cand_burst),
+    .o_chk_held        (held),
+    .o_chk_wait        (bank_wait),
+    .o_issue_ok        (issue_ok),
+    .i_issue_valid     (issue),
+    .i_issue_burst     (issue_req.burst),
+    .o_issue_addr      (issue_addr),
+    .o_nrr_valid       (o_nrr_valid),
+    .i_nrr_ready       (i_nrr_ready),
+    .o_nrr_subch       (o_nrr_subch),
+    .o_nrr_rank        (o_nrr_rank),
+    .o_nrr_bank        (o_nrr_bank),
+    .o_nrr_row         (o_nrr_row),
+    .o_stat_rh_request (o_stat_rh_request)
+  );
+
+  // ==========================================================================
+  // Choice
+  // ==========================================================================
+
+  logic                     ar_space;
+  logic                     aw_space;
+  logic                     w_space;
+  logic                     id_avail;
+  logic [DS_ID_W-1:0]       id_next;
+  logic [CANDIDATES-1:0]    eligible;
+  logic [CANDIDATES-1:0]    grant;
+  logic                     grant_valid;
+
+  always_comb begin
+    for (int c = 0; c < CANDIDATES; c++) begin
+      eligible[c] = i_rst_n && cand_valid[c] && !held[c] && !bank_wait[c] && id_avail && issue_ok
+                 && (cand_req[c].write ? (aw_space && w_space) : ar_space);
+    end
+  end
+
+  mcc_ma_select #(
+    .CANDIDATES (CANDIDATES),
+    .SHARE      (8)
+  ) u_select (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_eligible         (eligible),
+    .i_background       (cand_background),
+    .i_age              (cand_age),
+    .o_valid            (grant_valid),
+    .o_grant            (grant),
+    .o_bg_slot          (o_stat_bg_slot)
+  );
+
+  assign issue = grant_valid;
+
+  always_comb begin
+    issue_req   = '0;
+    issue_wdata = '0;
+    for (int c = 0; c < CANDIDATES; c++) begin
+      if (grant[c]) begin
+        issue_req |= cand_req[c];
+      end
+    end
+    for (int r = 0; r < REQUESTERS; r++) begin
+      if (grant[r]) begin
+        issue_wdata |= i_req_wdata[r];
+      end
+    end
+    for (int h = 0; h < HOLD; h++) begin
+      if (grant[REQUESTERS+h]) begin
+        issue_wdata |= hold_wdata_r[h];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Hold-aside buffer
+  // ==========================================================================
+
+  // A head whose row waits for its refresh moves aside so that the
+  // requester's later requests to other rows can pass
+  logic [REQUESTERS-1:0]    park_want;
+  logic [REQUESTERS-1:0]    park;
+  logic [HOLD-1:0]          park_slot;
+  logic                     park_any;
+
+  always_comb begin
+    logic found;
+    park_want = i_rst_n ? (i_req_valid & held[REQUESTERS-1:0]) : '0;
+    park      = '0;
+    park_slot = '0;
+    found     = 1'b0;
+    for (int h = 0; h < HOLD; h++) begin
+      if (!hold_valid_r[h] && !found) begin
+        park_slot[h] = 1'b1;
+        found        = 1'b1;
+      end
+    end
+    for (int r = 0; r < REQUESTERS; r++) begin
+      if (park_want[r] && found) begin
+        park[r] = 1'b1;
+        found   = 1'b0;
+      end
+    end
+  end
+
+  assign park_any = (park != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_valid_r <= '0;
+    end else begin
+      for (int h = 0; h < HOLD; h++) begin
+        if (park_any && park_slot[h]) begin
+          hold_valid_r[h] <= 1'b1;
+        end else if (grant[REQUESTERS+h]) begin
+          hold_valid_r[h] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int h = 0; h < HOLD; h++) begin
+      if (park_any && park_slot[h]) begin
+        for (int r = 0; r < REQUESTERS; r++) begin
+          if (park[r]) begin
+            hold_req_r[h]   <= i_req[r];
+            hold_wdata_r[h] <= i_req_wdata[r];
+          end
+        end
+      end
+    end
+  end
+
+  assign o_req_ready = grant[REQUESTERS-1:0] | park;
+
+  // ==========================================================================
+  // ID pool
+  // ==========================================================================
+
+  logic                     rsp_valid;
+  logic [DS_ID_W-1:0]       rsp_id;
+  logic [IDS-1:0]           id_busy;
+
+  mcc_ma_idpool #(
+    .IDS (IDS)
+  ) u_idpool (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .o_avail      (id_avail),
+    .o_id         (id_next),
+    .i_alloc      (issue),
+    .i_release    (rsp_valid),
+    .i_release_id (rsp_id),
+    .o_busy       (id_busy)
+  );
+
+  // ==========================================================================
+  // Address and write data channels
+  // ==========================================================================
+
+  logic                     ar_push;
+  logic                     aw_push;
+  logic [DS_USER_W-1:0]     issue_wuser;
+  logic [CMD_W-1:0]         ar_data;
+  logic [CMD_W-1:0]         aw_data;
+  logic [WBEAT_W-1:0]       w_data;
+
+  assign ar_push = issue && !issue_req.write;
+  assign aw_push = issue && issue_req.write;
+
+  mcc_ck_encode u_encode (
+    .i_data   (issue_wdata),
+    .i_poison (issue_req.poison),
+    .o_user   (issue_wuser)
+  );
+
+  mcc_ma_skid #(
+    .WIDTH (CMD_W)
+  ) u_ar (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .o_space (ar_space),
+    .i_push  (ar_push),
+    .i_data  ({id_next, issue_addr}),
+    .o_valid (o_arvalid),
+    .i_ready (i_arready),
+    .o_data  (ar_data)
+  );
+
+  mcc_ma_skid #(
+    .WIDTH (CMD_W)
+  ) u_aw (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .o_space (aw_space),
+    .i_push  (aw_push),
+    .i_data  ({id_next, issue_addr}),
+    .o_valid (o_awvalid),
+    .i_ready (i_awready),
+    .o_data  (aw_data)
+  );
+
+  mcc_ma_skid #(
+    .WIDTH (WBEAT_W)
+  ) u_w (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .o_space (w_space),
+    .i_push  (aw_push),
+    .i_data  ({issue_wuser, issue_wdata}),
+    .o_valid (o_wvalid),
+    .i_ready (i_wready),
+    .o_data  (w_data)
+  );
+
+  assign {o_arid, o_araddr} = ar_data;
+  assign {o_awid, o_awaddr} = aw_data;
+  assign {o_wuser, o_wdata} = w_data;
+
+  // Single-beat INCR bursts of 64 bytes
+  assign o_arlen   = 8'd0;
+  assign o_arsize  = 3'd6;
+  assign o_arburst = 2'b01;
+  assign o_awlen   = 8'd0;
+  assign o_awsize  = 3'd6;
+  assign o_awburst = 2'b01;
+  assign o_wstrb   = '1;
+  assign o_wlast   = 1'b1;
+
+  // ==========================================================================
+  // Responses
+  // ==========================================================================
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_rlast;
+  assign unused_rlast = i_rlast;  // every read is one beat
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mcc_ma_resp u_resp (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_corr_limit    (i_cfg.corr_limit),
+    .i_issue_valid   (issue),
+    .i_issue_id      (id_next),
+    .i_issue_tag     (issue_req.tag),
+    .i_issue_burst   (issue_req.burst),
+    .i_issue_ignore  (issue_req.ignore),
+    .i_rvalid        (i_rvalid),
+    .o_rready        (o_rready),
+    .i_rid           (i_rid),
+    .i_rdata         (i_rdata),
+    .i_ruser         (i_ruser),
+    .i_rresp         (i_rresp),
+    .i_bvalid        (i_bvalid),
+    .o_bready        (o_bready),
+    .i_bid           (i_bid),
+    .i_bresp         (i_bresp),
+    .o_rsp_valid     (rsp_valid),
+    .o_rsp           (o_rsp),
+    .o_rsp_data      (o_rsp_data),
+    .o_rsp_id        (rsp_id),
+    .o_dev_count     (o_dev_count),
+    .o_failed        (o_failed),
+    .o_ev_dev_failed (o_ev_dev_failed),
+    .o_ev_corrected  (o_ev_corrected),
+    .o_ev_uncorr     (o_ev_uncorr),
+    .o_err_valid     (o_err_valid),
+    .o_err_rec       (o_err_rec)
+  );
+
+  assign o_rsp_valid = rsp_valid;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_reset_quiet : assert property (@(posedge i_clk)
+    !i_rst_n |-> o_req_ready == '0);
+
+  a_one_command : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(ar_push && aw_push));
+
+  a_issue_id_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue |-> id_avail && !id_busy[id_next]);
+
+  a_rid_busy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rvalid |-> id_busy[i_rid]);
+
+  a_bid_busy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_bvalid |-> id_busy[i_bid]);
+
+  a_ready_one : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_req_ready & ~i_req_valid) == '0);
+
+  a_park_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (park & grant[REQUESTERS-1:0]) == '0);
+
+  a_ar_next_cycle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (ar_push && !o_arvalid) |=> o_arvalid && o_arid == $past(id_next));
+
+  a_aw_next_cycle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (aw_push && !o_awvalid) |=> o_awvalid && o_awid == $past(id_next));
+
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_req_checks
+    a_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_req_valid[r] && !o_req_ready[r]) |=> i_req_valid[r] && $stable(i_req[r]));
+  end
+`endif
 
 endmodule

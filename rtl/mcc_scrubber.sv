@@ -8,7 +8,9 @@ module mcc_scrubber
   input  logic                    i_clk,
   input  logic                    i_rst_n,
   input  logic [AGE_W-1:0]        i_now,
-  input  cfg_t                    i_cfg,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  cfg_t                    i_cfg,          // scrub fields only
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic                    i_pause,        // flush, init or deallocate
   input  logic                    i_init_done,
 
@@ -17,7 +19,9 @@ module mcc_scrubber
   input  logic                    i_ds_ready,
   output ds_req_t                 o_ds_req,
   input  logic                    i_rsp_valid,
-  input  ds_rsp_t                 i_rsp,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  ds_rsp_t                 i_rsp,          // tag, burst and error fields
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic [DS_DATA_W-1:0]    i_rsp_data,
 
   // Scrub rewrites and descriptor fixes through the descriptor pipeline
@@ -29,5 +33,241 @@ module mcc_scrubber
   input  logic                    i_err_ready,
   output err_rec_t                o_err_rec
 );
+
+  localparam int BURSTS_PER_SEG = 32;
+  localparam int BURST_IDX_W    = 5;
+
+  // Tag index of a scrub read: the descriptor, or a data burst
+  localparam logic [TAG_IDX_W-1:0] INDEX_DESC = 8'd0;
+  localparam logic [TAG_IDX_W-1:0] INDEX_DATA = 8'd1;
+
+  typedef enum logic [2:0] {
+    ST_DESC,         // wait for the slot, read the descriptor
+    ST_DESC_WAIT,
+    ST_BURST,        // wait for the slot, read the next live burst
+    ST_BURST_WAIT,
+    ST_REPORT        // hand over a fix or an error record
+  } state_e;
+
+  state_e                         state_r;
+  logic [SEG_W-1:0]               seg_r;
+  logic [CHUNKS_PER_SEG-1:0][CHUNK_W-1:0] chunk_r;
+  logic [BURSTS_PER_SEG-1:0]      live_r;
+  logic [BURST_IDX_W-1:0]         burst_idx_r;
+  logic [23:0]                    timer_r;
+  logic                           slot_due;
+  logic                           go;
+
+  // ==========================================================================
+  // Rate
+  // ==========================================================================
+
+  assign slot_due = (timer_r >= i_cfg.scrub_interval);
+  assign go       = slot_due && i_cfg.scrub_en && i_init_done && !i_pause && (i_cfg.capacity != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      timer_r <= '0;
+    end else if (o_ds_valid && i_ds_ready) begin
+      timer_r <= '0;
+    end else if (timer_r != '1) begin
+      timer_r <= timer_r + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Live bursts of a descriptor
+  // ==========================================================================
+
+  // Bursts that hold a granule below the tail and have a chunk
+  /* verilator lint_off UNUSEDSIGNAL */
+  desc_t                     rsp_desc;  // chunks and tail only
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [BURSTS_PER_SEG-1:0] rsp_live;
+
+  assign rsp_desc = desc_t'(i_rsp_data);
+
+  always_comb begin
+    for (int i = 0; i < BURSTS_PER_SEG; i++) begin
+      rsp_live[i] = (TAIL_W'(8 * i) < rsp_desc.tail) && (rsp_desc.chunk[i / 8] != '0);
+    end
+  end
+
+  logic [BURSTS_PER_SEG-1:0] next_live;
+  logic [BURST_IDX_W-1:0]    next_idx;
+
+  always_comb begin
+    next_live = live_r & (live_r - 1'b1);
+    next_idx  = '0;
+    for (int i = BURSTS_PER_SEG - 1; i >= 0; i--) begin
+      if (live_r[i]) begin
+        next_idx = BURST_IDX_W'(i);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Walk
+  // ==========================================================================
+
+  logic                 own_rsp;
+  logic                 rsp_uncorr;
+  logic                 rsp_fixable;
+  logic                 report_fix_r;
+  logic                 report_err_r;
+  pipe_op_e             report_op_r;
+  logic [BURST_ADDR_W-1:0] report_burst_r;
+  logic                 last_seg;
+  logic                 offer_r;
+  logic                 take;
+  logic [AGE_W-1:0]     age_r;
+
+  assign take = offer_r && i_ds_ready;
+
+  assign own_rsp     = i_rsp_valid && (i_rsp.tag.kind == TAG_SCRUB) && !i_rsp.write;
+  assign rsp_uncorr  = (i_rsp.uncorr != '0);
+  assign rsp_fixable = i_rsp.corrected && !rsp_uncorr && !i_rsp.bus_error;
+  assign last_seg    = (seg_r + 1'b1 >= i_cfg.capacity);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r      <= ST_DESC;
+      seg_r        <= '0;
+      live_r       <= '0;
+      report_fix_r <= 1'b0;
+      report_err_r <= 1'b0;
+    end else begin
+      case (state_r)
+        ST_DESC: begin
+          if (take) begin
+            state_r <= ST_DESC_WAIT;
+          end else if (!offer_r && seg_r >= i_cfg.capacity) begin
+            seg_r <= '0;
+          end
+        end
+
+        ST_DESC_WAIT: begin
+          if (own_rsp) begin
+            // An unreadable descriptor leaves its bursts unscrubbed this pass
+            live_r         <= (rsp_uncorr || i_rsp.bus_error) ? '0 : rsp_live;
+            chunk_r        <= rsp_desc.chunk;
+            report_fix_r   <= rsp_fixable;
+            report_err_r   <= rsp_uncorr && !i_rsp.bus_error;
+            report_op_r    <= OP_DESC_FIX;
+            report_burst_r <= i_rsp.burst;
+            state_r        <= ST_REPORT;
+          end
+        end
+
+        ST_BURST: begin
+          if (take) begin
+            burst_idx_r <= next_idx;
+            live_r      <= next_live;
+            state_r     <= ST_BURST_WAIT;
+          end else if (live_r == '0) begin
+            seg_r   <= last_seg ? '0 : seg_r + 1'b1;
+            state_r <= ST_DESC;
+          end
+        end
+
+        ST_BURST_WAIT: begin
+          if (own_rsp) begin
+            report_fix_r   <= rsp_fixable;
+            report_err_r   <= rsp_uncorr && !i_rsp.bus_error;
+            report_op_r    <= OP_SCRUB_FIX;
+            report_burst_r <= i_rsp.burst;
+            state_r        <= ST_REPORT;
+          end
+        end
+
+        ST_REPORT: begin
+          if (report_fix_r && i_bg_ready) begin
+            report_fix_r <= 1'b0;
+          end
+          if (report_err_r && i_err_ready) begin
+            report_err_r <= 1'b0;
+          end
+          if ((!report_fix_r || i_bg_ready) && (!report_err_r || i_err_ready)) begin
+            state_r <= ST_BURST;
+          end
+        end
+
+        default: state_r <= ST_DESC;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  always_comb begin
+    o_ds_req            = '0;
+    o_ds_req.write      = 1'b0;
+    o_ds_req.tag.kind   = TAG_SCRUB;
+    o_ds_req.background = 1'b1;
+    o_ds_req.age        = age_r;
+    if (state_r == ST_DESC) begin
+      o_ds_req.burst     = i_cfg.desc_base + BURST_ADDR_W'(seg_r);
+      o_ds_req.tag.index = INDEX_DESC;
+    end else begin
+      o_ds_req.burst     = {chunk_r[next_idx[4:3]], next_idx[2:0]};
+      o_ds_req.tag.index = INDEX_DATA;
+    end
+  end
+
+  // A read is offered once its slot is due and stays offered until taken
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_r <= 1'b0;
+    end else if (take) begin
+      offer_r <= 1'b0;
+    end else if (!offer_r && go
+                 && ((state_r == ST_DESC && seg_r < i_cfg.capacity)
+                     || (state_r == ST_BURST && live_r != '0))) begin
+      offer_r <= 1'b1;
+      age_r   <= i_now;
+    end
+  end
+
+  assign o_ds_valid = offer_r;
+
+  always_comb begin
+    o_bg_req      = '0;
+    o_bg_req.op   = report_op_r;
+    o_bg_req.slot = '0;
+    o_bg_req.seg  = seg_r;
+    o_bg_req.line = (report_op_r == OP_SCRUB_FIX) ? burst_idx_r : '0;
+    o_bg_req.age  = age_r;
+  end
+
+  assign o_bg_valid = (state_r == ST_REPORT) && report_fix_r;
+
+  always_comb begin
+    o_err_rec           = '0;
+    o_err_rec.kind      = ERR_SCRUB_UNCORR;
+    o_err_rec.host_addr = {seg_r, 11'b0};
+    o_err_rec.dram_addr = {report_burst_r, 6'b0};
+  end
+
+  assign o_err_valid = (state_r == ST_REPORT) && report_err_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_ds_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_ds_valid && !i_ds_ready) |=> o_ds_valid && $stable(o_ds_req.burst) && $stable(o_ds_req.tag));
+
+  a_bg_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_bg_valid && !i_bg_ready) |=> o_bg_valid && $stable(o_bg_req.op) && $stable(o_bg_req.seg));
+
+  a_one_read : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_ds_valid && i_ds_ready) |-> (state_r == ST_DESC || state_r == ST_BURST));
+
+  a_rsp_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    own_rsp |-> (state_r == ST_DESC_WAIT || state_r == ST_BURST_WAIT));
+`endif
 
 endmodule

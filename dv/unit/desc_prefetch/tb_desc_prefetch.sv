@@ -1,0 +1,197 @@
+// ============================================================================
+// tb_desc_prefetch.sv : descriptor prefetcher unit testbench
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_desc_prefetch;
+  import mcc_pkg::*;
+
+  localparam int STREAMS_RUN = 8;
+  localparam int SEGS_EACH   = 400;
+  localparam int WARMUP      = 16;
+  localparam int LEAD_MAX    = 8;
+  localparam int MAX_CYCLE   = 400000;
+
+  logic clk;
+  logic rst_n;
+  int   cycle;
+  int   errors;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  cfg_t             cfg;
+  logic             demand_valid;
+  logic [SEG_W-1:0] demand_seg;
+  logic             late;
+  logic             pf_valid;
+  logic             pf_ready;
+  logic [SEG_W-1:0] pf_seg;
+
+  mcc_desc_prefetch dut (
+    .i_clk          (clk),
+    .i_rst_n        (rst_n),
+    .i_cfg          (cfg),
+    .i_demand_valid (demand_valid),
+    .i_demand_seg   (demand_seg),
+    .i_late         (late),
+    .o_pf_valid     (pf_valid),
+    .i_pf_ready     (pf_ready),
+    .o_pf_seg       (pf_seg)
+  );
+
+  task automatic fail(input string text);
+    $error("cycle %0d: %s", cycle, text);
+    errors++;
+  endtask
+
+  // ==========================================================================
+  // Streams
+  // ==========================================================================
+
+  longint position[STREAMS_RUN];
+  int     stride[STREAMS_RUN];
+  int     visited[STREAMS_RUN];
+  int     lines_left[STREAMS_RUN];
+  int     probed[longint];       // cycle of the probe
+  int     active;
+  int     late_pulses;
+  localparam int FILL = 80;
+  int     demanded_after_warmup;
+  int     demanded_probed;
+  int     probes;
+  int     stray;
+  int     max_lead;
+
+  // A probe is good when it lies ahead of a stream on its stride, within
+  // the largest lead
+  function automatic int lead_of(input longint segment);
+    for (int s = 0; s < STREAMS_RUN; s++) begin
+      for (int k = 1; k <= LEAD_MAX; k++) begin
+        if (segment == position[s] + longint'(k * stride[s])) return k;
+      end
+    end
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      demand_valid <= 1'b0;
+      late         <= 1'b0;
+      pf_ready     <= 1'b0;
+    end else begin
+      // probes
+      if (pf_valid && pf_ready) begin
+        int lead;
+        lead = lead_of(longint'(pf_seg));
+        if (lead == 0) stray++;
+        if (lead > max_lead) max_lead = lead;
+        if (!probed.exists(longint'(pf_seg))) probed[longint'(pf_seg)] = cycle;
+        probes++;
+      end
+
+      // demand: one line of a random stream; eight lines per segment
+      demand_valid <= 1'b0;
+      late         <= 1'b0;
+      if ($urandom_range(3) != 0) begin
+        int s;
+        s = $urandom_range(active - 1);
+        if (visited[s] < SEGS_EACH) begin
+          if (lines_left[s] == 0) begin
+            position[s] = position[s] + stride[s];
+            visited[s]++;
+            lines_left[s] = 8;
+            if (visited[s] > WARMUP) begin
+              demanded_after_warmup++;
+              // a probe whose fill has not returned makes a late miss
+              if (probed.exists(position[s]) && cycle - probed[position[s]] >= FILL) begin
+                demanded_probed++;
+              end else if (probed.exists(position[s])) begin
+                late <= 1'b1;
+                late_pulses++;
+              end
+            end
+          end
+          lines_left[s]--;
+          demand_valid <= 1'b1;
+          demand_seg   <= SEG_W'(position[s]);
+        end
+      end
+      pf_ready <= ($urandom_range(3) != 0);
+    end
+  end
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  initial begin
+    errors                = 0;
+    demanded_after_warmup = 0;
+    demanded_probed       = 0;
+    probes                = 0;
+    stray                 = 0;
+    max_lead              = 0;
+    late_pulses           = 0;
+    active                = STREAMS_RUN;
+    cfg                   = '0;
+    cfg.enable            = 1'b1;
+    for (int s = 0; s < STREAMS_RUN; s++) begin
+      stride[s]     = (s == 3) ? -5 : 1 + (s * 5) % 16;
+      position[s]   = 64'd100000 + 64'd40000 * s;
+      visited[s]    = 0;
+      lines_left[s] = 8;
+    end
+
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // eight interleaved streams: every segment after warm-up is probed in time
+    active = STREAMS_RUN;
+    while (cycle < MAX_CYCLE / 2) begin
+      bit done;
+      done = 1'b1;
+      for (int s = 0; s < STREAMS_RUN; s++) if (visited[s] < SEGS_EACH) done = 1'b0;
+      if (done) break;
+      @(posedge clk);
+    end
+    $display("probes %0d, off-stream %0d, demanded %0d of which probed in time %0d, late %0d, largest lead %0d",
+             probes, stray, demanded_after_warmup, demanded_probed, late_pulses, max_lead);
+    if (demanded_probed * 100 < demanded_after_warmup * 95) fail("fewer than 95% of segments probed in time");
+    if (stray * 100 > probes * 5) fail("more than 5% of probes off every stream");
+
+    // two fast streams outrun a lead of two, so the lead must grow
+    for (int s = 0; s < 2; s++) visited[s] = 0;
+    active                = 2;
+    demanded_after_warmup = 0;
+    demanded_probed       = 0;
+    while (cycle < MAX_CYCLE - 1000 && (visited[0] < SEGS_EACH || visited[1] < SEGS_EACH)) begin
+      @(posedge clk);
+    end
+    $display("fast streams: demanded %0d of which probed in time %0d, late %0d, largest lead %0d",
+             demanded_after_warmup, demanded_probed, late_pulses, max_lead);
+    if (max_lead <= 2) fail("lead never grew past its start");
+    if (demanded_probed * 100 < demanded_after_warmup * 80) fail("fast streams: fewer than 80% in time");
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED (%0d errors)", errors);
+    end
+    $finish;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MAX_CYCLE) begin
+      $display("TEST FAILED (watchdog)");
+      $fatal(1, "watchdog");
+    end
+  end
+
+  initial cycle = 0;
+
+endmodule

@@ -1,0 +1,961 @@
+// ============================================================================
+// tb_mem_arbiter.sv : downstream arbiter unit testbench
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_mem_arbiter;
+  import mcc_pkg::*;
+
+  localparam int REQ       = 5;
+  localparam int BG_REQ    = 4;
+  localparam int POOL      = 600;
+  localparam int HOT       = 48;
+  localparam int MAX_CYCLE = 400000;
+
+  // ==========================================================================
+  // Clock, reset, configuration
+  // ==========================================================================
+
+  logic clk;
+  logic rst_n;
+  int   cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  cfg_t        cfg;
+  logic [15:0] rh_threshold;
+  logic [7:0]  rh_trc;
+
+  always_comb begin
+    cfg                   = '0;
+    cfg.rh_threshold      = rh_threshold;
+    cfg.rh_clear_interval = 32'hFFFF_FFFF;
+    cfg.trc               = rh_trc;
+    cfg.corr_limit        = 16'd0;
+  end
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+
+  logic [REQ-1:0]                 req_valid;
+  logic [REQ-1:0]                 req_ready;
+  ds_req_t [REQ-1:0]              req;
+  logic [REQ-1:0][DS_DATA_W-1:0]  req_wdata;
+  logic                           rsp_valid;
+  ds_rsp_t                        rsp;
+  logic [DS_DATA_W-1:0]           rsp_data;
+
+  logic                           awvalid;
+  logic                           awready;
+  logic [DS_ID_W-1:0]             awid;
+  logic [DRAM_ADDR_W-1:0]         awaddr;
+  logic [7:0]                     awlen;
+  logic [2:0]                     awsize;
+  logic [1:0]                     awburst;
+  logic                           wvalid;
+  logic                           wready;
+  logic [DS_DATA_W-1:0]           wdata;
+  logic [DS_DATA_W/8-1:0]         wstrb;
+  logic [DS_USER_W-1:0]           wuser;
+  logic                           wlast;
+  logic                           bvalid;
+  logic                           bready;
+  logic [DS_ID_W-1:0]             bid;
+  logic [1:0]                     bresp;
+  logic                           arvalid;
+  logic                           arready;
+  logic [DS_ID_W-1:0]             arid;
+  logic [DRAM_ADDR_W-1:0]         araddr;
+  logic [7:0]                     arlen;
+  logic [2:0]                     arsize;
+  logic [1:0]                     arburst;
+  logic                           rvalid;
+  logic                           rready;
+  logic [DS_ID_W-1:0]             rid;
+  logic [DS_DATA_W-1:0]           rdata;
+  logic [DS_USER_W-1:0]           ruser;
+  logic [1:0]                     rresp;
+
+  logic                           nrr_valid;
+  logic                           nrr_ready;
+  logic                           nrr_subch;
+  logic                           nrr_rank;
+  logic [MAP_BANK_W-1:0]          nrr_bank;
+  logic [MAP_ROW_W-1:0]           nrr_row;
+  logic [ALL_DEVICES-1:0][15:0]   dev_count;
+  logic [ALL_DEVICES-1:0]         failed;
+  logic                           ev_dev_failed;
+  logic                           ev_corrected;
+  logic                           ev_uncorr;
+  logic                           err_valid;
+  err_rec_t                       err_rec;
+  logic                           stat_bg_slot;
+  logic                           stat_rh_request;
+  logic [AGE_W-1:0]               now;
+
+  mcc_mem_arbiter #(
+    .ROWHAMMER_EN (1'b1),
+    .REQUESTERS   (REQ)
+  ) dut (
+    .i_clk             (clk),
+    .i_rst_n           (rst_n),
+    .i_now             (now),
+    .i_cfg             (cfg),
+    .i_req_valid       (req_valid),
+    .o_req_ready       (req_ready),
+    .i_req             (req),
+    .i_req_wdata       (req_wdata),
+    .o_rsp_valid       (rsp_valid),
+    .o_rsp             (rsp),
+    .o_rsp_data        (rsp_data),
+    .o_awvalid         (awvalid),
+    .i_awready         (awready),
+    .o_awid            (awid),
+    .o_awaddr          (awaddr),
+    .o_awlen           (awlen),
+    .o_awsize          (awsize),
+    .o_awburst         (awburst),
+    .o_wvalid          (wvalid),
+    .i_wready          (wready),
+    .o_wdata           (wdata),
+    .o_wstrb           (wstrb),
+    .o_wuser           (wuser),
+    .o_wlast           (wlast),
+    .i_bvalid          (bvalid),
+    .o_bready          (bready),
+    .i_bid             (bid),
+    .i_bresp           (bresp),
+    .o_arvalid         (arvalid),
+    .i_arready         (arready),
+    .o_arid            (arid),
+    .o_araddr          (araddr),
+    .o_arlen           (arlen),
+    .o_arsize          (arsize),
+    .o_arburst         (arburst),
+    .i_rvalid          (rvalid),
+    .o_rready          (rready),
+    .i_rid             (rid),
+    .i_rdata           (rdata),
+    .i_ruser           (ruser),
+    .i_rresp           (rresp),
+    .i_rlast           (1'b1),
+    .o_nrr_valid       (nrr_valid),
+    .i_nrr_ready       (nrr_ready),
+    .o_nrr_subch       (nrr_subch),
+    .o_nrr_rank        (nrr_rank),
+    .o_nrr_bank        (nrr_bank),
+    .o_nrr_row         (nrr_row),
+    .o_dev_count       (dev_count),
+    .o_failed          (failed),
+    .o_ev_dev_failed   (ev_dev_failed),
+    .o_ev_corrected    (ev_corrected),
+    .o_ev_uncorr       (ev_uncorr),
+    .o_err_valid       (err_valid),
+    .o_err_rec         (err_rec),
+    .o_stat_bg_slot    (stat_bg_slot),
+    .o_stat_rh_request (stat_rh_request)
+  );
+
+  // ==========================================================================
+  // Test state
+  // ==========================================================================
+
+  int errors;
+
+  task automatic fail(input string text);
+    $error("cycle %0d: %s", cycle, text);
+    errors++;
+  endtask
+
+  typedef enum int {
+    FAULT_NONE,
+    FAULT_DEVICE,
+    FAULT_TWO_DEVICES,
+    FAULT_BUS
+  } fault_e;
+
+  // One request as the test made it
+  typedef struct {
+    ds_req_t                req;
+    logic [DS_DATA_W-1:0]   wdata;
+    logic [DS_DATA_W-1:0]   expect_data;
+    int                     issued_cycle;
+    fault_e                 fault;
+    int                     fault_device;
+  } item_t;
+
+  item_t                  queue_q[REQ][$];
+  item_t                  outstanding[int];      // by tag
+  int                     burst_owner[longint];  // burst -> tag
+  logic [DS_DATA_W-1:0]   memory[longint];
+  logic [DS_USER_W-1:0]   memory_user[longint];
+  logic [BURST_ADDR_W-1:0] burst_pool[POOL];
+  logic [BURST_ADDR_W-1:0] hot_pool[HOT];
+  bit                     use_hot;
+  int                     nrr_percent;
+  int                     row_count[longint];
+  int                     refreshes;
+  int                     row_peak;
+  int                     two_taken;
+  int                     resets;
+  int                     tag_next[REQ];
+  logic [AGE_W-1:0]       now_r;
+  int                     r_key_presented;
+
+  // Phase knobs
+  int   arrive_percent;
+  bit   down_busy;
+  int   fault_percent;
+  bit   check_order;
+  int   lat_min;
+  int   lat_max;
+
+  // Counters
+  int   issued;
+  int   completed;
+  int   bg_grants_model;
+  int   bg_slot_pulses;
+  int   id_seen[int];
+  int   id_reused;
+  int   corrected_seen;
+  int   uncorr_seen;
+  int   bus_seen;
+
+  assign now = now_r;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  function automatic int tag_key(input ds_tag_t tag);
+    return int'({tag.kind, tag.index});
+  endfunction
+
+  function automatic logic [DS_DATA_W-1:0] random_line();
+    logic [DS_DATA_W-1:0] value;
+    for (int i = 0; i < DS_DATA_W / 32; i++) begin
+      value[32*i +: 32] = $urandom;
+    end
+    return value;
+  endfunction
+
+  function automatic logic [BANK_IDX_W-1:0] bank_of(input logic [BURST_ADDR_W-1:0] burst);
+    logic [DRAM_ADDR_W-1:0] addr;
+    addr = {burst, 6'b0};
+    return {addr[MAP_SUBCH_BIT], addr[MAP_RANK_BIT], addr[MAP_BANK_LSB +: MAP_BANK_W]};
+  endfunction
+
+  function automatic longint row_key(input logic [BURST_ADDR_W-1:0] burst);
+    logic [DRAM_ADDR_W-1:0] addr;
+    addr = {burst, 6'b0};
+    return longint'({bank_of(burst), addr[MAP_ROW_LSB +: MAP_ROW_W]});
+  endfunction
+
+  // Older by the wrap-safe rule; equal ages go to the lower candidate index
+  function automatic bit older(input logic [AGE_W-1:0] a, input logic [AGE_W-1:0] b);
+    logic [AGE_W-1:0] diff;
+    diff = b - a;
+    return (diff != 0) && !diff[AGE_W-1];
+  endfunction
+
+  // Reference RS(10,8) check symbols, written from the code definition
+  function automatic logic [7:0] gf_mul(input logic [7:0] a, input logic [7:0] b);
+    logic [7:0] p;
+    logic [7:0] x;
+    p = 0;
+    x = a;
+    for (int i = 0; i < 8; i++) begin
+      if (b[i]) p ^= x;
+      x = {x[6:0], 1'b0} ^ (x[7] ? 8'h1D : 8'h00);
+    end
+    return p;
+  endfunction
+
+  // Burst bits of device d (0..9) in codeword j
+  function automatic logic [7:0] symbol(input logic [DS_DATA_W-1:0] data,
+                                        input logic [DS_USER_W-1:0] user,
+                                        input int j, input int d);
+    logic [3:0] low;
+    logic [3:0] high;
+    if (d < 8) begin
+      low  = data[32*(2*j) + 4*d +: 4];
+      high = data[32*(2*j+1) + 4*d +: 4];
+    end else begin
+      low  = user[8*(2*j) + 4*(d-8) +: 4];
+      high = user[8*(2*j+1) + 4*(d-8) +: 4];
+    end
+    return {high, low};
+  endfunction
+
+  // Remainder of m(x) x^2 by g(x) = (x - 1)(x - 2) = x^2 + 3x + 2
+  function automatic logic [DS_USER_W-1:0] ref_user(input logic [DS_DATA_W-1:0] data,
+                                                    input logic [GRANULES-1:0] poison);
+    logic [DS_USER_W-1:0] user;
+    user = '0;
+    for (int j = 0; j < CODEWORDS; j++) begin
+      logic [7:0] r1;
+      logic [7:0] r0;
+      r1 = 0;
+      r0 = 0;
+      for (int d = 0; d < 8; d++) begin
+        logic [7:0] feedback;
+        feedback = symbol(data, '0, j, d) ^ r1;
+        r1 = r0 ^ gf_mul(feedback, 8'd3);
+        r0 = gf_mul(feedback, 8'd2);
+      end
+      if (poison[j]) begin
+        r1 ^= POISON_E;
+        r0 ^= POISON_E;
+      end
+      user[8*(2*j) + 0 +: 4]   = r1[3:0];
+      user[8*(2*j+1) + 0 +: 4] = r1[7:4];
+      user[8*(2*j) + 4 +: 4]   = r0[3:0];
+      user[8*(2*j+1) + 4 +: 4] = r0[7:4];
+    end
+    return user;
+  endfunction
+
+  // ==========================================================================
+  // Request generation
+  // ==========================================================================
+
+  function automatic bit burst_free(input logic [BURST_ADDR_W-1:0] burst);
+    return !burst_owner.exists(longint'(burst));
+  endfunction
+
+  task automatic make_request(input int r, input bit write);
+    item_t                  item;
+    logic [BURST_ADDR_W-1:0] burst;
+    int                     tries;
+    tries = 0;
+    do begin
+      burst = use_hot ? hot_pool[$urandom_range(HOT - 1)] : burst_pool[$urandom_range(POOL - 1)];
+      tries++;
+    end while (!burst_free(burst) && tries < 50);
+    if (!burst_free(burst)) return;
+
+    item.req            = '0;
+    item.req.write      = write;
+    item.req.burst      = burst;
+    item.req.tag.kind   = tag_kind_e'(r);
+    item.req.tag.index  = TAG_IDX_W'(tag_next[r]);
+    item.req.background = (r == BG_REQ);
+    item.req.age        = now_r;
+    item.req.ignore     = '0;
+    item.req.poison     = '0;
+    item.wdata          = write ? random_line() : '0;
+    item.fault          = FAULT_NONE;
+    item.fault_device   = 0;
+    item.issued_cycle   = -1;
+    if (!write) begin
+      item.expect_data = memory.exists(longint'(burst)) ? memory[longint'(burst)] : '0;
+    end else begin
+      item.expect_data = item.wdata;
+    end
+    tag_next[r] = (tag_next[r] + 1) % 256;
+    burst_owner[longint'(burst)] = tag_key(item.req.tag);
+    queue_q[r].push_back(item);
+  endtask
+
+  // ==========================================================================
+  // Requester drive
+  // ==========================================================================
+
+  task automatic drive_requests();
+    for (int r = 0; r < REQ; r++) begin
+      req_valid[r] <= (queue_q[r].size() != 0);
+      req[r]       <= (queue_q[r].size() != 0) ? queue_q[r][0].req : '0;
+      req_wdata[r] <= (queue_q[r].size() != 0) ? queue_q[r][0].wdata : '0;
+    end
+  endtask
+
+  // ==========================================================================
+  // Arbitration reference
+  // ==========================================================================
+
+  int                    share_model;
+  bit                    last_issue_valid;
+  logic [BANK_IDX_W-1:0] last_issue_bank;
+
+  // Eligible: valid, and not in the bank the previous command went to,
+  // which the row-hammer count needs two cycles apart
+  task automatic check_grant();
+    int  granted;
+    int  grants;
+    int  best_demand;
+    int  best_background;
+    bit  demand_any;
+    bit  background_any;
+    int  expect_index;
+    grants          = 0;
+    granted         = -1;
+    best_demand     = -1;
+    best_background = -1;
+    for (int r = 0; r < REQ; r++) begin
+      if (req_valid[r] && req_ready[r]) begin
+        grants++;
+        granted = r;
+      end
+    end
+    if (grants > 1 && check_order) fail("more than one request taken in one cycle");
+    // two in one cycle: one issued, one moved aside behind its held row
+    if (grants > 1) two_taken++;
+
+    for (int r = 0; r < REQ; r++) begin
+      if (!req_valid[r]) continue;
+      if (last_issue_valid && bank_of(req[r].burst) == last_issue_bank) continue;
+      if (req[r].background) begin
+        if (best_background < 0 || older(req[r].age, req[best_background].age)) best_background = r;
+      end else begin
+        if (best_demand < 0 || older(req[r].age, req[best_demand].age)) best_demand = r;
+      end
+    end
+    demand_any     = (best_demand >= 0);
+    background_any = (best_background >= 0);
+
+    if (check_order) begin
+      if (background_any && (!demand_any || share_model == 7)) begin
+        expect_index = best_background;
+      end else begin
+        expect_index = best_demand;
+      end
+      if (expect_index != granted) begin
+        fail($sformatf("granted requester %0d, expected %0d (share %0d)", granted, expect_index,
+                       share_model));
+      end
+      if (stat_bg_slot != (expect_index == best_background && background_any && demand_any)) begin
+        fail("background slot pulse differs from the share rule");
+      end
+    end
+
+    if (granted >= 0) begin
+      if (req[granted].background && demand_any && check_order) bg_grants_model++;
+      if (req[granted].background) begin
+        share_model = 0;
+      end else if (background_any && share_model != 7) begin
+        share_model++;
+      end
+      last_issue_valid = 1'b1;
+      last_issue_bank  = bank_of(req[granted].burst);
+    end else begin
+      last_issue_valid = 1'b0;
+    end
+  endtask
+
+  // ==========================================================================
+  // DRAM model
+  // ==========================================================================
+
+  typedef struct {
+    logic [DS_ID_W-1:0]      id;
+    logic [BURST_ADDR_W-1:0] burst;
+    int                      due;
+  } pend_t;
+
+  pend_t                  read_pend[$];
+  pend_t                  write_pend[$];
+  pend_t                  aw_q[$];
+  logic [DS_DATA_W+DS_USER_W-1:0] w_q[$];
+  bit                     id_out[int];
+
+  logic                   r_active;
+  logic                   b_active;
+
+  task automatic present_read();
+    int pick;
+    int choices[$];
+    for (int i = 0; i < read_pend.size(); i++) begin
+      if (read_pend[i].due <= cycle) choices.push_back(i);
+    end
+    if (choices.size() == 0) return;
+    pick = choices[$urandom_range(choices.size() - 1)];
+    begin
+      pend_t                  entry;
+      logic [DS_DATA_W-1:0]   data;
+      logic [DS_USER_W-1:0]   user;
+      int                     key;
+      entry = read_pend[pick];
+      read_pend.delete(pick);
+      data = memory.exists(longint'(entry.burst)) ? memory[longint'(entry.burst)] : '0;
+      user = memory_user.exists(longint'(entry.burst)) ? memory_user[longint'(entry.burst)] : '0;
+      rresp <= RESP_OKAY;
+      key = burst_owner[longint'(entry.burst)];
+      r_key_presented = key;
+      case (outstanding[key].fault)
+        FAULT_DEVICE: begin
+          int d;
+          d = outstanding[key].fault_device;
+          for (int b = 0; b < 16; b++) begin
+            data[32*b + 4*d +: 4] = data[32*b + 4*d +: 4] ^ 4'h5;
+          end
+        end
+        FAULT_TWO_DEVICES: begin
+          data[32*0 + 4*1 +: 4] = data[32*0 + 4*1 +: 4] ^ 4'h3;
+          data[32*2 + 4*6 +: 4] = data[32*2 + 4*6 +: 4] ^ 4'h9;
+        end
+        FAULT_BUS: rresp <= RESP_SLVERR;
+        default: ;
+      endcase
+      rvalid   <= 1'b1;
+      rid      <= entry.id;
+      rdata    <= data;
+      ruser    <= user;
+      r_active <= 1'b1;
+    end
+  endtask
+
+  task automatic present_write();
+    int pick;
+    int choices[$];
+    for (int i = 0; i < write_pend.size(); i++) begin
+      if (write_pend[i].due <= cycle) choices.push_back(i);
+    end
+    if (choices.size() == 0) return;
+    pick = choices[$urandom_range(choices.size() - 1)];
+    bvalid   <= 1'b1;
+    bid      <= write_pend[pick].id;
+    bresp    <= RESP_OKAY;
+    b_active <= 1'b1;
+    write_pend.delete(pick);
+  endtask
+
+  // ==========================================================================
+  // Response checks
+  // ==========================================================================
+
+  bit       err_expect;
+  err_rec_t err_model;
+
+  task automatic check_response();
+    int    key;
+    item_t item;
+    key = tag_key(rsp.tag);
+    if (!outstanding.exists(key)) begin
+      fail($sformatf("response with unknown tag %0d", key));
+      return;
+    end
+    item = outstanding[key];
+    if (rsp.write != item.req.write) fail("response write flag wrong");
+    if (rsp.burst != item.req.burst) fail("response burst wrong");
+    err_expect = 1'b0;
+    err_model  = '0;
+    err_model.dram_addr = {item.req.burst, 6'b0};
+    if (!item.req.write) begin
+      case (item.fault)
+        FAULT_NONE: begin
+          if (rsp.bus_error || rsp.uncorr != 0 || rsp.corrected || rsp.poisoned != 0) begin
+            fail("clean read reported an error");
+          end
+          if (rsp_data != item.expect_data) fail("read data differs");
+        end
+        FAULT_DEVICE: begin
+          logic [DRAM_ADDR_W-1:0] addr;
+          addr = {item.req.burst, 6'b0};
+          if (!rsp.corrected || rsp.uncorr != 0) fail("device fault not corrected");
+          if (rsp.device != DEV_IDX_W'(item.fault_device)) fail("corrected device wrong");
+          if (rsp_data != item.expect_data) fail("corrected data differs");
+          err_expect       = 1'b1;
+          err_model.kind   = ERR_CORRECTED;
+          err_model.device = ALL_DEV_W'(addr[MAP_SUBCH_BIT] * 20 + addr[MAP_RANK_BIT] * 10
+                                        + item.fault_device);
+          corrected_seen++;
+        end
+        FAULT_TWO_DEVICES: begin
+          if (rsp.uncorr == 0) fail("two-device fault not reported uncorrectable");
+          err_expect     = 1'b1;
+          err_model.kind = ERR_UNCORRECTABLE;
+          uncorr_seen++;
+        end
+        FAULT_BUS: begin
+          if (!rsp.bus_error) fail("bus error not reported");
+          err_expect     = 1'b1;
+          err_model.kind = ERR_DS_RESP;
+          bus_seen++;
+        end
+        default: ;
+      endcase
+    end else if (rsp.bus_error) begin
+      fail("write reported a bus error");
+    end
+    outstanding.delete(key);
+    burst_owner.delete(longint'(item.req.burst));
+    completed++;
+  endtask
+
+  // ==========================================================================
+  // Row activations since the row's last refresh
+  // ==========================================================================
+
+  // The low-threshold phase starts from reset, so no table clear falls
+  // inside it (threshold x 65 x tRC is far longer than the phase). Its rows
+  // never fill a bank table, so every estimate is exact and a refresh comes
+  // exactly at the threshold.
+  task automatic count_activation(input logic [BURST_ADDR_W-1:0] burst);
+    longint key;
+    key = row_key(burst);
+    row_count[key] = row_count.exists(key) ? row_count[key] + 1 : 1;
+    if (row_count[key] > row_peak) row_peak = row_count[key];
+    if (row_count[key] > int'(rh_threshold)) begin
+      fail($sformatf("row %h activated %0d times since its refresh, threshold %0d", key, row_count[key],
+                     rh_threshold));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && nrr_valid && nrr_ready) begin
+      longint key;
+      key = longint'({nrr_subch, nrr_rank, nrr_bank, nrr_row});
+      if (!row_count.exists(key) || row_count[key] < int'(rh_threshold)) begin
+        fail("refresh requested before the row reached the threshold");
+      end
+      row_count.delete(key);
+      refreshes++;
+    end
+    nrr_ready <= ($urandom_range(99) < nrr_percent);
+  end
+
+  // ==========================================================================
+  // Main clocked process
+  // ==========================================================================
+
+  int ar_expect_cycle;
+  int ar_expect_tag;
+  int r_take_cycle;
+  int r_take_key;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rvalid          <= 1'b0;
+      bvalid          <= 1'b0;
+      r_active        <= 1'b0;
+      b_active        <= 1'b0;
+      awready         <= 1'b0;
+      wready          <= 1'b0;
+      arready         <= 1'b0;
+      err_expect      = 1'b0;
+      ar_expect_cycle = -1;
+      r_take_cycle    = -1;
+    end else begin
+      // error record of the previous response
+      if (err_valid != err_expect) begin
+        fail($sformatf("error record valid %0d, expected %0d", err_valid, err_expect));
+      end else if (err_expect) begin
+        if (err_rec.kind != err_model.kind) fail("error record kind wrong");
+        if (err_rec.dram_addr != err_model.dram_addr) fail("error record address wrong");
+        if (err_model.kind == ERR_CORRECTED && err_rec.device != err_model.device) begin
+          fail("error record device wrong");
+        end
+      end
+      err_expect = 1'b0;
+
+      // responses, with the one-cycle clean latency
+      if (rsp_valid) begin
+        if (r_take_cycle == cycle - 1 && !rsp.write && tag_key(rsp.tag) != r_take_key
+            && outstanding.exists(r_take_key) && outstanding[r_take_key].fault == FAULT_NONE
+            && check_order && fault_percent == 0) begin
+          fail("clean read response not one cycle after R");
+        end
+        check_response();
+      end else if (r_take_cycle == cycle - 1 && check_order && fault_percent == 0
+                   && outstanding.exists(r_take_key) && outstanding[r_take_key].fault == FAULT_NONE) begin
+        fail("clean read response late");
+      end
+      if (stat_bg_slot && check_order) bg_slot_pulses++;
+
+      // request handshakes
+      check_grant();
+      if (ar_expect_cycle >= 0 && ar_expect_cycle == cycle - 1 && check_order) begin
+        if (!arvalid && !awvalid) fail("no AR or AW one cycle after the request handshake");
+      end
+      ar_expect_cycle = -1;
+      for (int r = 0; r < REQ; r++) begin
+        if (req_valid[r] && req_ready[r]) begin
+          item_t item;
+          item = queue_q[r].pop_front();
+          item.issued_cycle = cycle;
+          if (!item.req.write && $urandom_range(99) < fault_percent) begin
+            int kind;
+            kind = $urandom_range(2);
+            item.fault        = (kind == 0) ? FAULT_DEVICE : (kind == 1) ? FAULT_TWO_DEVICES : FAULT_BUS;
+            item.fault_device = $urandom_range(7);
+          end
+          outstanding[tag_key(item.req.tag)] = item;
+          issued++;
+          if (!arvalid && !awvalid) ar_expect_cycle = cycle;
+        end
+      end
+
+      // address channels
+      if (arvalid && arready) begin
+        pend_t entry;
+        if (id_out.exists(int'(arid))) fail("AR ID already outstanding");
+        id_out[int'(arid)] = 1'b1;
+        if (id_seen.exists(int'(arid))) id_reused++;
+        id_seen[int'(arid)] = 1;
+        if (arlen != 0 || arsize != 3'd6 || arburst != 2'b01) fail("AR burst fields wrong");
+        if (araddr[5:0] != 0) fail("AR address not burst aligned");
+        entry.id    = arid;
+        entry.burst = araddr[DRAM_ADDR_W-1:6];
+        count_activation(entry.burst);
+        entry.due   = cycle + $urandom_range(lat_min, lat_max);
+        if (burst_owner.exists(longint'(entry.burst))) begin
+          if (outstanding[burst_owner[longint'(entry.burst)]].req.write) fail("AR for a write");
+        end else begin
+          fail("AR for a burst nobody requested");
+        end
+        read_pend.push_back(entry);
+      end
+      if (awvalid && awready) begin
+        pend_t entry;
+        if (id_out.exists(int'(awid))) fail("AW ID already outstanding");
+        id_out[int'(awid)] = 1'b1;
+        if (id_seen.exists(int'(awid))) id_reused++;
+        id_seen[int'(awid)] = 1;
+        if (awlen != 0 || awsize != 3'd6 || awburst != 2'b01) fail("AW burst fields wrong");
+        entry.id    = awid;
+        entry.burst = awaddr[DRAM_ADDR_W-1:6];
+        count_activation(entry.burst);
+        entry.due   = 0;
+        aw_q.push_back(entry);
+      end
+      if (wvalid && wready) begin
+        if (wstrb != '1 || !wlast) fail("W strobes or last wrong");
+        w_q.push_back({wuser, wdata});
+      end
+      while (aw_q.size() != 0 && w_q.size() != 0) begin
+        pend_t                          entry;
+        logic [DS_DATA_W+DS_USER_W-1:0] beat;
+        int                             key;
+        entry = aw_q.pop_front();
+        beat  = w_q.pop_front();
+        key   = burst_owner[longint'(entry.burst)];
+        if (!outstanding.exists(key) || !outstanding[key].req.write) fail("AW for a read");
+        else if (beat[DS_DATA_W-1:0] != outstanding[key].wdata) fail("W data differs from request");
+        if (beat[DS_DATA_W +: DS_USER_W] != ref_user(beat[DS_DATA_W-1:0], '0)) fail("check bytes wrong");
+        memory[longint'(entry.burst)]      = beat[DS_DATA_W-1:0];
+        memory_user[longint'(entry.burst)] = beat[DS_DATA_W +: DS_USER_W];
+        entry.due = cycle + $urandom_range(lat_min, lat_max);
+        write_pend.push_back(entry);
+      end
+
+      // read and write responses
+      r_take_cycle = -1;
+      if (rvalid && rready) begin
+        id_out.delete(int'(rid));
+        r_take_cycle = cycle;
+        r_take_key   = r_key_presented;
+      end
+      if (bvalid && bready) id_out.delete(int'(bid));
+      if (!r_active || (rvalid && rready)) begin
+        rvalid   <= 1'b0;
+        r_active <= 1'b0;
+        if (!down_busy || $urandom_range(3) != 0) present_read();
+      end
+      if (!b_active || (bvalid && bready)) begin
+        bvalid   <= 1'b0;
+        b_active <= 1'b0;
+        if (!down_busy || $urandom_range(3) != 0) present_write();
+      end
+      arready <= !down_busy || ($urandom_range(2) != 0);
+      awready <= !down_busy || ($urandom_range(2) != 0);
+      wready  <= !down_busy || ($urandom_range(2) != 0);
+
+      // new requests
+      for (int r = 0; r < REQ; r++) begin
+        if (queue_q[r].size() < 3 && $urandom_range(99) < arrive_percent) begin
+          make_request(r, $urandom_range(1));
+        end
+      end
+    end
+    drive_requests();
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      now_r <= '0;
+    end else begin
+      now_r <= now_r + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  // Reset under traffic: the DRAM model and the requesters are reset with
+  // the block, so everything in flight is dropped. Requests wait at the
+  // requesters so that one is offered in the first cycle after reset.
+  task automatic reset_under_traffic();
+    rst_n <= 1'b0;
+    @(posedge clk);
+    @(posedge clk);
+    read_pend.delete();
+    write_pend.delete();
+    aw_q.delete();
+    w_q.delete();
+    id_out.delete();
+    outstanding.delete();
+    burst_owner.delete();
+    for (int r = 0; r < REQ; r++) queue_q[r].delete();
+    share_model      = 0;
+    last_issue_valid = 1'b0;
+    for (int r = 0; r < REQ; r++) make_request(r, r[0]);
+    @(posedge clk);
+    rst_n <= 1'b1;
+    resets++;
+  endtask
+
+  task automatic drain();
+    int limit;
+    arrive_percent = 0;
+    limit = cycle + 5000;
+    while ((outstanding.size() != 0 || queue_q[0].size() + queue_q[1].size() + queue_q[2].size()
+            + queue_q[3].size() + queue_q[4].size() != 0) && cycle < limit) begin
+      @(posedge clk);
+    end
+    if (outstanding.size() != 0) fail($sformatf("%0d requests never answered", outstanding.size()));
+  endtask
+
+  initial begin
+    errors          = 0;
+    issued          = 0;
+    completed       = 0;
+    bg_grants_model = 0;
+    bg_slot_pulses  = 0;
+    id_reused       = 0;
+    corrected_seen  = 0;
+    uncorr_seen     = 0;
+    bus_seen        = 0;
+    share_model     = 0;
+    last_issue_valid = 1'b0;
+    r_key_presented = -1;
+    rh_threshold    = 16'd4096;
+    rh_trc          = 8'd26;
+    use_hot         = 1'b0;
+    nrr_percent     = 100;
+    refreshes       = 0;
+    row_peak        = 0;
+    two_taken       = 0;
+    resets          = 0;
+    for (int i = 0; i < HOT; i++) begin
+      // four rows of two banks, twelve columns each
+      logic [DRAM_ADDR_W-1:0] addr;
+      addr = '0;
+      addr[MAP_ROW_LSB +: MAP_ROW_W]   = MAP_ROW_W'(100 + i % 4);
+      addr[MAP_BANK_LSB +: MAP_BANK_W] = MAP_BANK_W'(3 + (i / 4) % 2);
+      addr[MAP_COL_LSB +: MAP_COL_W]   = MAP_COL_W'(i / 8 + 2);
+      addr[MAP_SUBCH_BIT]              = i[0];
+      hot_pool[i] = addr[DRAM_ADDR_W-1:6];
+    end
+    for (int r = 0; r < REQ; r++) tag_next[r] = 0;
+    for (int i = 0; i < POOL; i++) burst_pool[i] = {$urandom, $urandom};
+    arrive_percent = 0;
+    down_busy      = 1'b0;
+    fault_percent  = 0;
+    check_order    = 1'b1;
+    lat_min        = 20;
+    lat_max        = 90;
+
+    rst_n = 1'b0;
+    repeat (10) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // idle: one request at a time
+    lat_min = 30;
+    lat_max = 30;
+    for (int n = 0; n < 40; n++) begin
+      make_request(n % REQ, n[0]);
+      repeat (80) @(posedge clk);
+    end
+    drain();
+
+    // mixed traffic, out-of-order responses, exact arbitration check
+    lat_min = 10;
+    lat_max = 120;
+    arrive_percent = 35;
+    repeat (3000) @(posedge clk);
+    reset_under_traffic();
+    repeat (3000) @(posedge clk);
+    drain();
+
+    // saturation: background share
+    arrive_percent = 100;
+    repeat (6000) @(posedge clk);
+    drain();
+
+    // downstream backpressure, with a reset in the middle
+    check_order    = 1'b0;
+    down_busy      = 1'b1;
+    arrive_percent = 60;
+    repeat (3000) @(posedge clk);
+    reset_under_traffic();
+    repeat (3000) @(posedge clk);
+    drain();
+
+    // faults on read data
+    down_busy      = 1'b0;
+    fault_percent  = 25;
+    arrive_percent = 30;
+    repeat (6000) @(posedge clk);
+    drain();
+
+    // hot rows under a low threshold, refresh port backpressured: held rows
+    // move aside and the rest of the traffic passes
+    fault_percent  = 0;
+    check_order    = 1'b0;
+    rh_threshold   = 16'd6;
+    rh_trc         = 8'd255;
+    use_hot        = 1'b1;
+    nrr_percent    = 10;
+    rst_n          <= 1'b0;
+    repeat (5) @(posedge clk);
+    share_model      = 0;
+    last_issue_valid = 1'b0;
+    row_count.delete();
+    row_peak         = 0;
+    rst_n          <= 1'b1;
+    arrive_percent = 60;
+    repeat (8000) @(posedge clk);
+    nrr_percent    = 100;
+    repeat (4000) @(posedge clk);
+    drain();
+    $display("refreshes %0d, busiest row %0d activations, cycles with a request moved aside %0d",
+             refreshes, row_peak, two_taken);
+    if (refreshes == 0) fail("no refresh request in the hot-row phase");
+    if (two_taken == 0) fail("no request was moved aside while another issued");
+
+    $display("issued %0d completed %0d, id reuse %0d, background slots %0d (model %0d)",
+             issued, completed, id_reused, bg_slot_pulses, bg_grants_model);
+    $display("corrected %0d uncorrectable %0d bus errors %0d", corrected_seen, uncorr_seen, bus_seen);
+    if (id_reused == 0) fail("no downstream ID was reused");
+    if (bg_slot_pulses != bg_grants_model) fail("background slot count differs from the model");
+    if (corrected_seen == 0 || uncorr_seen == 0 || bus_seen == 0) fail("fault phase missed a kind");
+    if (resets != 2) fail("reset phases missing");
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED (%0d errors)", errors);
+    end
+    $finish;
+  end
+
+  // ==========================================================================
+  // Watchdog
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    cycle <= (rst_n === 1'b1) ? cycle + 1 : cycle;
+    if (cycle > MAX_CYCLE) begin
+      $display("TEST FAILED (watchdog)");
+      $fatal(1, "watchdog");
+    end
+  end
+
+  initial cycle = 0;
+
+endmodule

@@ -1,0 +1,392 @@
+// ============================================================================
+// mcc_ma_resp.sv : downstream responses, decode and error records
+// ============================================================================
+
+module mcc_ma_resp
+  import mcc_pkg::*;
+(
+  input  logic                          i_clk,
+  input  logic                          i_rst_n,
+  input  logic [15:0]                   i_corr_limit,
+
+  // Side table writes at issue
+  input  logic                          i_issue_valid,
+  input  logic [DS_ID_W-1:0]            i_issue_id,
+  input  ds_tag_t                       i_issue_tag,
+  input  logic [BURST_ADDR_W-1:0]       i_issue_burst,
+  input  logic [GRANULES-1:0]           i_issue_ignore,
+
+  // Downstream read data and write responses
+  input  logic                          i_rvalid,
+  output logic                          o_rready,
+  input  logic [DS_ID_W-1:0]            i_rid,
+  input  logic [DS_DATA_W-1:0]          i_rdata,
+  input  logic [DS_USER_W-1:0]          i_ruser,
+  input  logic [1:0]                    i_rresp,
+  input  logic                          i_bvalid,
+  output logic                          o_bready,
+  input  logic [DS_ID_W-1:0]            i_bid,
+  input  logic [1:0]                    i_bresp,
+
+  // Broadcast responses
+  output logic                          o_rsp_valid,
+  output ds_rsp_t                       o_rsp,
+  output logic [DS_DATA_W-1:0]          o_rsp_data,
+  output logic [DS_ID_W-1:0]            o_rsp_id,
+
+  // Codec state
+  output logic [ALL_DEVICES-1:0][15:0]  o_dev_count,
+  output logic [ALL_DEVICES-1:0]        o_failed,
+  output logic                          o_ev_dev_failed,
+  output logic                          o_ev_corrected,
+  output logic                          o_ev_uncorr,
+
+  output logic                          o_err_valid,
+  output err_rec_t                      o_err_rec
+);
+
+  localparam int SEQS   = 4;
+  localparam int SEQ_W  = $clog2(SEQS);
+  localparam int IDS    = 1 << DS_ID_W;
+  localparam int SIDE_W = $bits(ds_tag_t) + BURST_ADDR_W;
+  localparam int META_W = 1 + SEQ_W + DS_ID_W;
+
+  typedef struct packed {
+    ds_tag_t                 tag;
+    logic [BURST_ADDR_W-1:0] burst;
+  } side_t;
+
+  typedef struct packed {
+    logic                    bus_error;
+    logic [SEQ_W-1:0]        seq;
+    logic [DS_ID_W-1:0]      id;
+  } meta_t;
+
+  // ==========================================================================
+  // Side tables
+  // ==========================================================================
+
+  // Tag and burst sit in two RAM copies so that R and B look-ups never
+  // compete; rank, subchannel and ignore mask are flops because the decoder
+  // needs them in the cycle R arrives.
+  side_t                   side_wdata;
+  side_t                   side_r_rdata;
+  side_t                   side_b_rdata;
+  logic [IDS-1:0]          id_subch_r;
+  logic [IDS-1:0]          id_rank_r;
+  logic [IDS-1:0][GRANULES-1:0] id_ignore_r;
+
+  logic                    r_take;
+  logic                    b_take;
+
+  assign side_wdata.tag   = i_issue_tag;
+  assign side_wdata.burst = i_issue_burst;
+
+  mcc_ram_1r1w #(
+    .DEPTH (IDS),
+    .WIDTH (SIDE_W)
+  ) u_side_r (
+    .i_clk   (i_clk),
+    .i_we    (i_issue_valid),
+    .i_waddr (i_issue_id),
+    .i_wdata (side_wdata),
+    .i_re    (r_take),
+    .i_raddr (i_rid),
+    .o_rdata (side_r_rdata)
+  );
+
+  mcc_ram_1r1w #(
+    .DEPTH (IDS),
+    .WIDTH (SIDE_W)
+  ) u_side_b (
+    .i_clk   (i_clk),
+    .i_we    (i_issue_valid),
+    .i_waddr (i_issue_id),
+    .i_wdata (side_wdata),
+    .i_re    (b_take),
+    .i_raddr (i_bid),
+    .o_rdata (side_b_rdata)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (i_issue_valid) begin
+      id_subch_r[i_issue_id]  <= i_issue_burst[MAP_SUBCH_BIT-6];
+      id_rank_r[i_issue_id]   <= i_issue_burst[MAP_RANK_BIT-6];
+      id_ignore_r[i_issue_id] <= i_issue_ignore;
+    end
+  end
+
+  // ==========================================================================
+  // Read data through the decoder
+  // ==========================================================================
+
+  logic                     ck_in_ready;
+  meta_t                    ck_in_meta;
+  logic                     ck_valid;
+  logic [DS_DATA_W-1:0]     ck_data;
+  logic [CODEWORDS-1:0]     ck_uncorr;
+  logic [CODEWORDS-1:0]     ck_poisoned;
+  logic                     ck_corrected;
+  logic [DEV_IDX_W-1:0]     ck_device;
+  logic [15:0]              ck_syndrome;
+  meta_t                    ck_meta;
+  logic [SEQ_W-1:0]         seq_r;
+
+  // Nothing is taken while in reset
+  assign o_rready = ck_in_ready && i_rst_n;
+  assign r_take   = i_rvalid && o_rready;
+
+  assign ck_in_meta.bus_error = (i_rresp == RESP_SLVERR) || (i_rresp == RESP_DECERR);
+  assign ck_in_meta.seq       = seq_r;
+  assign ck_in_meta.id        = i_rid;
+
+  mcc_chipkill #(
+    .META_W (META_W)
+  ) u_chipkill (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_corr_limit    (i_corr_limit),
+    .i_valid         (i_rvalid && i_rst_n),
+    .o_in_ready      (ck_in_ready),
+    .i_data          (i_rdata),
+    .i_user          (i_ruser),
+    .i_subch         (id_subch_r[i_rid]),
+    .i_rank          (id_rank_r[i_rid]),
+    .i_ignore        (id_ignore_r[i_rid]),
+    .i_meta          (ck_in_meta),
+    .o_valid         (ck_valid),
+    .o_data          (ck_data),
+    .o_uncorr        (ck_uncorr),
+    .o_poisoned      (ck_poisoned),
+    .o_corrected     (ck_corrected),
+    .o_device        (ck_device),
+    .o_syndrome      (ck_syndrome),
+    .o_meta          (ck_meta),
+    .o_dev_count     (o_dev_count),
+    .o_failed        (o_failed),
+    .o_ev_dev_failed (o_ev_dev_failed)
+  );
+
+  // Side data of bursts inside the decoder, by sequence number. The entry
+  // of the burst taken last cycle is still on the RAM output, so it is
+  // bypassed for a clean burst that leaves after one cycle.
+  side_t [SEQS-1:0]         seq_side_r;
+  logic                     fill_r;
+  logic [SEQ_W-1:0]         fill_seq_r;
+  side_t                    ck_side;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seq_r  <= '0;
+      fill_r <= 1'b0;
+    end else begin
+      if (r_take) begin
+        seq_r <= seq_r + 1'b1;
+      end
+      fill_r <= r_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (r_take) begin
+      fill_seq_r <= seq_r;
+    end
+    if (fill_r) begin
+      seq_side_r[fill_seq_r] <= side_r_rdata;
+    end
+  end
+
+  assign ck_side = (fill_r && ck_meta.seq == fill_seq_r) ? side_r_rdata : seq_side_r[ck_meta.seq];
+
+  // ==========================================================================
+  // Write responses
+  // ==========================================================================
+
+  logic                     b1_valid_r;
+  logic [DS_ID_W-1:0]       b1_id_r;
+  logic                     b1_error_r;
+  logic                     b1_move;
+  logic                     b2_valid_r;
+  logic [DS_ID_W-1:0]       b2_id_r;
+  logic                     b2_error_r;
+  side_t                    b2_side_r;
+  logic                     b2_out;
+
+  // Decoded read data has the broadcast; B waits in stage 2 behind it
+  assign b2_out   = b2_valid_r && !ck_valid;
+  assign b1_move  = b1_valid_r && (!b2_valid_r || b2_out);
+  assign o_bready = (!b1_valid_r || b1_move) && i_rst_n;
+  assign b_take   = i_bvalid && o_bready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b1_valid_r <= 1'b0;
+      b2_valid_r <= 1'b0;
+    end else begin
+      if (b_take) begin
+        b1_valid_r <= 1'b1;
+      end else if (b1_move) begin
+        b1_valid_r <= 1'b0;
+      end
+      if (b1_move) begin
+        b2_valid_r <= 1'b1;
+      end else if (b2_out) begin
+        b2_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (b_take) begin
+      b1_id_r    <= i_bid;
+      b1_error_r <= (i_bresp == RESP_SLVERR) || (i_bresp == RESP_DECERR);
+    end
+    if (b1_move) begin
+      b2_id_r    <= b1_id_r;
+      b2_error_r <= b1_error_r;
+      b2_side_r  <= side_b_rdata;
+    end
+  end
+
+  // ==========================================================================
+  // Broadcast
+  // ==========================================================================
+
+  always_comb begin
+    o_rsp = '0;
+    if (ck_valid) begin
+      o_rsp.tag       = ck_side.tag;
+      o_rsp.write     = 1'b0;
+      o_rsp.bus_error = ck_meta.bus_error;
+      o_rsp.burst     = ck_side.burst;
+      o_rsp.uncorr    = ck_uncorr;
+      o_rsp.poisoned  = ck_poisoned;
+      o_rsp.corrected = ck_corrected;
+      o_rsp.device    = ck_device;
+    end else begin
+      o_rsp.tag       = b2_side_r.tag;
+      o_rsp.write     = 1'b1;
+      o_rsp.bus_error = b2_error_r;
+      o_rsp.burst     = b2_side_r.burst;
+    end
+  end
+
+  assign o_rsp_valid = ck_valid || b2_out;
+  assign o_rsp_data  = ck_data;
+  assign o_rsp_id    = ck_valid ? ck_meta.id : b2_id_r;
+
+  assign o_ev_corrected = ck_valid && ck_corrected;
+  assign o_ev_uncorr    = ck_valid && (ck_uncorr != '0);
+
+  // ==========================================================================
+  // Error records
+  // ==========================================================================
+
+  // One record per cycle. Of a response event and a device failure in the
+  // same cycle the worse is kept: uncorrectable, then bus error, then device
+  // failure, then correction. The other is dropped without a count.
+  logic [ALL_DEVICES-1:0]   failed_prev_r;
+  logic [ALL_DEVICES-1:0]   failed_new;
+  logic [ALL_DEV_W-1:0]     failed_index;
+  err_rec_t                 rsp_rec;
+  logic                     rsp_event;
+  logic [1:0]               rsp_rank;
+  err_rec_t                 fail_rec;
+  logic                     fail_event;
+
+  assign failed_new = o_failed & ~failed_prev_r;
+  assign fail_event = (failed_new != '0);
+
+  always_comb begin
+    failed_index = '0;
+    for (int d = ALL_DEVICES - 1; d >= 0; d--) begin
+      if (failed_new[d]) begin
+        failed_index = ALL_DEV_W'(d);
+      end
+    end
+  end
+
+  always_comb begin
+    fail_rec        = '0;
+    fail_rec.kind   = ERR_DEV_FAILED;
+    fail_rec.device = failed_index;
+  end
+
+  always_comb begin
+    rsp_rec           = '0;
+    rsp_rec.dram_addr = {o_rsp.burst, 6'b0};
+    rsp_event         = 1'b0;
+    rsp_rank          = 2'd0;
+    if (o_rsp_valid && o_rsp.bus_error) begin
+      rsp_rec.kind = ERR_DS_RESP;
+      rsp_event    = 1'b1;
+      rsp_rank     = 2'd2;
+    end else if (ck_valid && ck_uncorr != '0) begin
+      rsp_rec.kind     = ERR_UNCORRECTABLE;
+      rsp_rec.syndrome = ck_syndrome;
+      rsp_event        = 1'b1;
+      rsp_rank         = 2'd3;
+    end else if (ck_valid && ck_corrected) begin
+      rsp_rec.kind     = ERR_CORRECTED;
+      rsp_rec.syndrome = ck_syndrome;
+      rsp_rec.device   = dev_global(ck_side.burst[MAP_SUBCH_BIT-6],
+                                    ck_side.burst[MAP_RANK_BIT-6], ck_device);
+      rsp_event        = 1'b1;
+      rsp_rank         = 2'd0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_err_valid   <= 1'b0;
+      failed_prev_r <= '0;
+    end else begin
+      o_err_valid   <= rsp_event || fail_event;
+      failed_prev_r <= o_failed;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fail_event && (!rsp_event || rsp_rank < 2'd1)) begin
+      o_err_rec <= fail_rec;
+    end else if (rsp_event) begin
+      o_err_rec <= rsp_rec;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // Side data of a burst must not be overwritten while it is decoded
+  logic [SEQS-1:0] inflight_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inflight_r <= '0;
+    end else begin
+      for (int s = 0; s < SEQS; s++) begin
+        if (r_take && seq_r == SEQ_W'(s)) begin
+          inflight_r[s] <= 1'b1;
+        end else if (ck_valid && ck_meta.seq == SEQ_W'(s)) begin
+          inflight_r[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_seq_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    r_take |-> !inflight_r[seq_r]);
+
+  a_seq_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ck_valid |-> inflight_r[ck_meta.seq]);
+
+  a_b_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (b2_valid_r && !b2_out) |=> b2_valid_r && $stable(b2_id_r));
+
+  a_reset_quiet : assert property (@(posedge i_clk)
+    !i_rst_n |-> !o_rready && !o_bready);
+`endif
+
+endmodule
