@@ -5,7 +5,7 @@
 include tools/tools.mk
 
 ROOT      := $(abspath .)
-SYN_BUILD := $(ROOT)/build/syn
+SYN_BUILD ?= $(ROOT)/build/syn
 RTL_F     ?= rtl/mcc_rtl.f
 TOP       := mcc_top
 PYTHON    ?= python3
@@ -16,8 +16,11 @@ export TMPDIR := /tmp
 # Builds
 # -----------------------------------------------------------------------------
 
+LAYOUT_DESC_ENTRIES ?= 512
+LAYOUT_TRACKERS     ?= 32
+
 FULL_PARAMS   := DESC_ENTRIES=2048 TRACKERS=128
-LAYOUT_PARAMS := DESC_ENTRIES=512 TRACKERS=32
+LAYOUT_PARAMS := DESC_ENTRIES=$(LAYOUT_DESC_ENTRIES) TRACKERS=$(LAYOUT_TRACKERS)
 
 # Units laid out one by one, and their parameters in the layout build
 PNR_UNITS ?= mcc_regfile mcc_host_port mcc_tracker_pool mcc_desc_cache \
@@ -26,10 +29,11 @@ PNR_UNITS ?= mcc_regfile mcc_host_port mcc_tracker_pool mcc_desc_cache \
 PNR_MAX_CELLS ?= 40000
 
 UNIT_PARAMS_mcc_regfile       := ERR_SOURCES=5
-UNIT_PARAMS_mcc_host_port     := TRACKERS=32
-UNIT_PARAMS_mcc_tracker_pool  := TRACKERS=32
-UNIT_PARAMS_mcc_desc_cache    := DESC_ENTRIES=512 TRACKERS=32 PREFETCH_EN=1
-UNIT_PARAMS_mcc_burst_writer  := TRACKERS=32
+UNIT_PARAMS_mcc_host_port     := TRACKERS=$(LAYOUT_TRACKERS)
+UNIT_PARAMS_mcc_tracker_pool  := TRACKERS=$(LAYOUT_TRACKERS)
+UNIT_PARAMS_mcc_desc_cache    := DESC_ENTRIES=$(LAYOUT_DESC_ENTRIES) TRACKERS=$(LAYOUT_TRACKERS) \
+                                 PREFETCH_EN=1
+UNIT_PARAMS_mcc_burst_writer  := TRACKERS=$(LAYOUT_TRACKERS)
 UNIT_PARAMS_mcc_space_mgr     :=
 UNIT_PARAMS_mcc_mem_arbiter   := ROWHAMMER_EN=1 REQUESTERS=5
 UNIT_PARAMS_mcc_scrubber      :=
@@ -63,7 +67,7 @@ SYN_THREADS ?= 8
 
 export SYN_TOP             := $(TOP)
 export SYN_FILE_LIST        = $(RTL_F)
-export SYN_EXTRA_RTL       := rtl/mcc_ram_macro_array.sv
+export SYN_EXTRA_RTL       := $(filter-out $(shell cat $(RTL_F) 2>/dev/null),rtl/mcc_ram_macro_array.sv)
 export SYN_SDC             := syn/constraints.sdc
 export SYN_CELL_LIBS       := $(SLOW_CELL_LIBS)
 export SYN_MACRO_LIBS      := $(MACRO_LIBS)
@@ -79,7 +83,10 @@ export SYN_THREADS
 FULL_DIR   := $(SYN_BUILD)/full
 LAYOUT_DIR := $(SYN_BUILD)/layout
 
-.PHONY: synth pnr synth-layout layout-units eqcheck gate-reset pnr-summary
+.PHONY: synth pnr synth-layout layout-units eqcheck gate-reset ram-map pnr-summary
+
+# Steps leave their files for the summary and for reruns of single units
+.SECONDARY:
 
 synth:
 	rm -rf $(FULL_DIR)
@@ -88,13 +95,23 @@ synth:
 	  || { tail -20 $(SYN_BUILD)/full.log; exit 1; }
 	grep -h "FLOW-040\|FLOW-046" $(SYN_BUILD)/full.log
 	cat $(FULL_DIR)/results.txt
+	grep "^Path from" $(FULL_DIR)/estimate.txt
 
 # The layout build keeps the units apart, with the ports of their text; pnr
 # always builds it anew, and the unit steps take the netlist as it stands
+# The sources are copied first, so that each unit is proved against the text
+# it was built from while the RTL moves on
+SNAPSHOT   := $(LAYOUT_DIR)/src
+SNAPSHOT_F := $(SNAPSHOT)/files.f
+SNAPSHOT_EXTRA := $(addprefix $(SNAPSHOT)/,$(SYN_EXTRA_RTL))
+
 synth-layout:
 	rm -rf $(LAYOUT_DIR)
-	mkdir -p $(SYN_BUILD)
+	mkdir -p $(SYN_BUILD) $(SNAPSHOT)
+	tar -cf - $(RTL_F) $$(grep -v '^[+-]' $(RTL_F)) $(SYN_EXTRA_RTL) | tar -xf - -C $(SNAPSHOT)
+	sed -e '/^[+-]/!s|^\([^ /]\)|$(SNAPSHOT)/\1|' $(RTL_F) > $(SNAPSHOT_F)
 	SYN_OUT=$(LAYOUT_DIR) SYN_PARAMS="$(LAYOUT_PARAMS)" SYN_KEEP_UNITS="$(PNR_UNITS)" \
+	  SYN_FILE_LIST=$(SNAPSHOT_F) SYN_EXTRA_RTL="$(SNAPSHOT_EXTRA)" \
 	  $(SYNTH) $(SYNTH_SCRIPT) > $(SYN_BUILD)/layout.log 2>&1 \
 	  || { tail -20 $(SYN_BUILD)/layout.log; exit 1; }
 	grep -h "FLOW-040" $(SYN_BUILD)/layout.log
@@ -140,7 +157,8 @@ $(PNR_DIR)/%/layout.done: $(PNR_DIR)/%/netlist.v $(PNR_DIR)/%/cells.txt syn/conf
 
 $(PNR_DIR)/%/check.done: $(PNR_DIR)/%/layout.done syn/check_reports.py
 	$(PYTHON) syn/check_reports.py --reports $(call unit_reports,$*) \
-	  --corners WC BC | tee $(PNR_DIR)/$*/check.txt
+	  --corners WC BC > $(PNR_DIR)/$*/check.txt; \
+	  status=$$?; cat $(PNR_DIR)/$*/check.txt; test $$status -eq 0
 	touch $@
 
 # -----------------------------------------------------------------------------
@@ -156,7 +174,8 @@ $(EQ_DIR)/%/eq.done: $(PNR_DIR)/%/check.done $(EQ_TEMPLATE)
 	mkdir -p $(EQ_DIR)/$*/in
 	$(SYNTH) ref --top $* -D MCC_RAM_MACROS=1 $(addprefix -G ,$(UNIT_PARAMS_$*)) \
 	  $(addprefix --lib ,$(EQ_CELL_LIBS)) -o $(EQ_DIR)/$*/in/ref.v \
-	  --findings $(EQ_DIR)/$*/ref.found -f $(RTL_F) $(SYN_EXTRA_RTL) > $(EQ_DIR)/$*/ref.log 2>&1 \
+	  --findings $(EQ_DIR)/$*/ref.found -f $(SNAPSHOT_F) $(SNAPSHOT_EXTRA) \
+	  > $(EQ_DIR)/$*/ref.log 2>&1 \
 	  || { tail -20 $(EQ_DIR)/$*/ref.log; exit 1; }
 	test -f $(EQ_DIR)/$*/in/ref.v.boxes || touch $(EQ_DIR)/$*/in/ref.v.boxes
 	cp $(call unit_results,$*)/6_final.v $(EQ_DIR)/$*/in/routed.v
@@ -179,12 +198,23 @@ GATE_DIR := $(SYN_BUILD)/gate
 $(GATE_DIR)/reset.done: $(LAYOUT_DIR)/$(TOP).v dv/gate/tb_gate_reset.sv
 	mkdir -p $(GATE_DIR)
 	cd $(GATE_DIR) && $(SIM_RUN) --top tb_gate_reset --seed 1 -nospecify \
-	  $(ROOT)/rtl/mcc_pkg.sv $(CELL_MODELS) $(wildcard $(ROOT)/rtl/macros/*.sv) \
+	  $(SNAPSHOT)/rtl/mcc_pkg.sv $(CELL_MODELS) $(wildcard $(ROOT)/rtl/macros/*.sv) \
 	  $(LAYOUT_DIR)/$(TOP).v $(ROOT)/dv/gate/tb_gate_reset.sv > reset.log 2>&1; \
 	  status=$$?; tail -5 reset.log; test $$status -eq 0
 	touch $@
 
 gate-reset: $(GATE_DIR)/reset.done
+
+# RAM wrappers on macro models against a reference array
+$(GATE_DIR)/ram_map.done: rtl/mcc_ram_1rw.sv rtl/mcc_ram_1r1w.sv rtl/mcc_ram_macro_array.sv \
+                          dv/gate/ram_map_check.sv dv/gate/tb_ram_map.sv
+	mkdir -p $(GATE_DIR)
+	$(SIM_RUN) --top tb_ram_map --seed 1 +define+MCC_RAM_MACROS $(wildcard rtl/macros/*.sv) \
+	  $^ > $(GATE_DIR)/ram_map.log 2>&1; \
+	  status=$$?; tail -3 $(GATE_DIR)/ram_map.log; test $$status -eq 0
+	touch $@
+
+ram-map: $(GATE_DIR)/ram_map.done
 
 # -----------------------------------------------------------------------------
 # Whole layout flow
@@ -194,7 +224,7 @@ layout-units: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/check.done)
 eqcheck: $(foreach unit,$(PNR_UNITS),$(EQ_DIR)/$(unit)/eq.done)
 
 pnr: synth-layout
-	$(MAKE) -f tools/synth.mk -k layout-units eqcheck gate-reset; \
+	$(MAKE) -f tools/synth.mk -k ram-map layout-units eqcheck gate-reset; \
 	  status=$$?; $(MAKE) -f tools/synth.mk pnr-summary; exit $$status
 
 pnr-summary:
@@ -205,4 +235,5 @@ pnr-summary:
 	    "$$(test -f $(PNR_DIR)/$$unit/check.done && echo ok || echo FAIL)" \
 	    "$$(test -f $(EQ_DIR)/$$unit/eq.done && echo ok || echo FAIL)"; \
 	done
-	@printf 'gate reset %s\n' "$$(test -f $(GATE_DIR)/reset.done && echo ok || echo FAIL)"
+	@printf 'RAM macro mapping %s\n' "$$(test -f $(GATE_DIR)/ram_map.done && echo ok || echo FAIL)"
+	@printf 'gate-level reset from X %s\n' "$$(test -f $(GATE_DIR)/reset.done && echo ok || echo FAIL)"
