@@ -43,6 +43,9 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 export TNS_END_PERCENT   = 100
 
+# Units have wide buses on small dies, so pins take every track
+export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
+
 # The reset port is timed from placement on, after its net is buffered; the
 # flow reloads the floorplan constraints at each placement step, and writes
 # them out with the reset delays from clock tree synthesis on.

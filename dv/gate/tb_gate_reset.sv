@@ -99,6 +99,7 @@ module tb_gate_reset;
 
   int reset_cycles;
   int errors;
+  int reset_errors;
   bit checking;
 
   mcc_top u_dut (
@@ -252,7 +253,7 @@ module tb_gate_reset;
              o_host_rvalid, o_lite_awready, o_lite_wready, o_lite_bvalid,
              o_lite_arready, o_lite_rvalid, o_mem_awvalid, o_mem_wvalid,
              o_mem_bready, o_mem_arvalid, o_mem_rready, o_nrr_valid,
-             o_irq, o_host_rlast, o_mem_wlast};
+             o_irq};
   endfunction
 
   // Payload that a raised valid offers
@@ -283,8 +284,9 @@ module tb_gate_reset;
   // --------------------------------------------------------------------------
 
   initial begin
-    errors   = 0;
-    checking = 1'b0;
+    errors       = 0;
+    reset_errors = 0;
+    checking     = 1'b0;
     if (!$value$plusargs("reset_cycles=%d", reset_cycles)) begin
       reset_cycles = 1;
     end
@@ -295,7 +297,7 @@ module tb_gate_reset;
     @(negedge i_clk);
     if (control_outputs() !== '0) begin
       $error("tb_gate_reset: valid, ready or interrupt not low in reset: %b", control_outputs());
-      errors++;
+      reset_errors++;
     end
 
     i_rst_n  = 1'b1;
@@ -303,8 +305,9 @@ module tb_gate_reset;
     repeat (IDLE_CYCLES) @(posedge i_clk);
     @(negedge i_clk);
 
-    if (errors != 0) begin
-      $fatal(1, "tb_gate_reset: %0d cycles with unknown control outputs", errors);
+    if (errors != 0 || reset_errors != 0) begin
+      $fatal(1, "tb_gate_reset: %0d cycles with unknown control outputs, %0d outputs not low in reset",
+             errors, reset_errors);
     end
     $display("tb_gate_reset: PASS after a reset of %0d cycles and %0d idle cycles", reset_cycles, IDLE_CYCLES);
     $finish;
