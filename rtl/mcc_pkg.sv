@@ -4,6 +4,10 @@
 
 package mcc_pkg;
 
+  // Layout constants serve software and the testbench as well, so not every
+  // one is read by the RTL
+  /* verilator lint_off UNUSEDPARAM */
+
   // ==========================================================================
   // Host side
   // ==========================================================================
@@ -390,5 +394,7 @@ package mcc_pkg;
     logic [CHUNK_W-1:0]      free_chunks;     // on chip and in DRAM
     logic [ALL_DEVICES-1:0]  failed;
   } status_t;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

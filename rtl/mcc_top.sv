@@ -145,6 +145,11 @@ module mcc_top
   logic [ERR_SOURCES-1:0]     err_ready;
   err_rec_t [ERR_SOURCES-1:0] err_rec;
 
+  // Source 0 is never refused by the register file
+  logic                       unused_err_ready;
+
+  assign unused_err_ready = err_ready[0];
+
   // host port and tracker pool
   logic                       hreq_valid;
   logic                       hreq_ready;
@@ -602,7 +607,9 @@ module mcc_top
   // Space manager
   // ==========================================================================
 
-  mcc_space_mgr u_space_mgr (
+  mcc_space_mgr #(
+    .TRACKERS (TRACKERS)
+  ) u_space_mgr (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
     .i_now             (now_r),
