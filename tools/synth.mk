@@ -147,7 +147,7 @@ $(PNR_DIR)/%/layout.done: $(PNR_DIR)/%/netlist.v $(PNR_DIR)/%/cells.txt syn/conf
 	if [ $$cells -gt $(PNR_MAX_CELLS) ]; then \
 	  echo "$*: $$cells cells, over $(PNR_MAX_CELLS); not laid out"; exit 1; fi
 	rm -rf $(call unit_results,$*) $(call unit_reports,$*) $(call unit_logs,$*)
-	cd $(call unit_dir,$*) && $(MAKE) -f $(FLOW_HOME)/Makefile \
+	cd $(call unit_dir,$*) && MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(ROOT)/syn/config.mk DESIGN_NAME=$* FLOW_VARIANT=$* \
 	  WORK_HOME=$(call unit_dir,$*) SYNTH_NETLIST_FILES=$(call unit_dir,$*)/netlist.v \
 	  OPENROAD_EXE=$$(command -v $(PNR_EXE)) NUM_CORES=$(PNR_JOBS) finish \
