@@ -96,7 +96,6 @@ read_sdc $sdc_file
 synthesize -effort $effort -stages $out_dir/stages
 
 write_netlist $out_dir/$top.v
-write_reference -findings $out_dir/ref.found $out_dir/ref.v
 
 report_results > $out_dir/results.txt
 report_cell_usage > $out_dir/cells.txt
