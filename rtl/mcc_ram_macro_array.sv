@@ -303,8 +303,13 @@ module mcc_ram_macro_array #(
   logic [WIDTH-1:0]  hold_r;
   logic [WIDTH-1:0]  read_word;
 
-  assign read_word = bank_rdata[rbank_r][WIDTH-1:0];
-  assign o_rdata   = read_r ? read_word : hold_r;
+  if (BANKS > 1) begin : g_bank_select
+    assign read_word = bank_rdata[rbank_r][WIDTH-1:0];
+  end else begin : g_one_bank
+    assign read_word = bank_rdata[0][WIDTH-1:0];
+  end
+
+  assign o_rdata = read_r ? read_word : hold_r;
 
   always_ff @(posedge i_clk) begin
     read_r <= i_re;
