@@ -34,7 +34,7 @@ UNIT_PARAMS_mcc_tracker_pool  := TRACKERS=$(LAYOUT_TRACKERS)
 UNIT_PARAMS_mcc_desc_cache    := DESC_ENTRIES=$(LAYOUT_DESC_ENTRIES) TRACKERS=$(LAYOUT_TRACKERS) \
                                  PREFETCH_EN=1
 UNIT_PARAMS_mcc_burst_writer  := TRACKERS=$(LAYOUT_TRACKERS)
-UNIT_PARAMS_mcc_space_mgr     :=
+UNIT_PARAMS_mcc_space_mgr     := TRACKERS=$(LAYOUT_TRACKERS)
 UNIT_PARAMS_mcc_mem_arbiter   := ROWHAMMER_EN=1 REQUESTERS=5
 UNIT_PARAMS_mcc_scrubber      :=
 UNIT_PARAMS_mcc_desc_prefetch :=
