@@ -1,0 +1,258 @@
+.. ============================================================================
+.. test_plan.rst : top-level verification plan and test list
+.. ============================================================================
+
+=========================
+Mobridge-MCC Test Plan
+=========================
+
+1 Environment
+=============
+
+The top-level testbench (``tb_top``) drives mcc_top through its ports only. It
+is written in plain SystemVerilog classes, tasks and mailboxes and builds in
+the team simulator and in Verilator (``--binary --timing --assert``). Every test
+runs with assertions on, on a fixed seed, and ends
+with a cycle watchdog. Expected values come from a Python transaction-level
+model, which is written from the Interface specification without reference to
+the RTL. The team simulator runs every test in four states, so every
+register without a reset starts unknown, and the Verilator build starts every
+register at a random value (``+verilator+rand+reset+2``).
+
+1.1 Components
+--------------
+
+The testbench components are listed in the following table.
+
+=====================  =====================================================================================
+Component              Function
+=====================  =====================================================================================
+``mcc_host_axi``       AXI4 host: reads and writes of every burst type and size, 8-bit IDs, many outstanding,
+                       random valid gaps and random backpressure on R and B, full and partial strobes
+``mcc_host_axi``       Order scoreboard: same-ID order on R and B, beats of a burst in order with RLAST on
+                       the last, beats of one line request contiguous on R, B only after the last W beat
+``mcc_lite_bfm``       AXI4-Lite driver: register access, polling, error log pop, interrupt line
+``mcc_ddr5_model``     Behavioural DDR5 controller (section 1.2)
+``tb_top``             Clock, reset, reset-time output checks, watchdogs, test selection (``+test=NAME``)
+``mcc_model.py``       Replays the transaction log, checks every response and the final DRAM image
+``mcc_line.py``        Reference encoder and decoder of the eight line encodings
+``mcc_ecc.py``         Reference RS(10,8) codec, checked against galois and reedsolo
+=====================  =====================================================================================
+
+1.2 DDR5 controller model
+-------------------------
+
+The model sits behind the downstream AXI4 port and accepts single-beat 512-bit
+bursts with 128 user bits of check bytes. Data and check bits are stored
+sparsely per burst. A burst that was never written reads as a fixed pattern
+that is not a codeword. The read latency, counted from the AR handshake to
+RVALID, is fixed or drawn per command from a range, and responses of different
+IDs return out of order. AW, W and AR ready and R and B valid are throttled at
+programmable rates, and SLVERR or DECERR can be returned on chosen bursts.
+
+Device faults are injected on read, per subchannel, rank and device (0 to 9),
+on every burst of that rank or on one burst. A fault is a whole-device pattern
+(a random nibble in every beat), a single-DQ pattern (one bit lane over the
+beats) or a single-beat pattern, and it is transient (a given number of reads)
+or permanent. Faults are XORed into the data and user bits as the
+Interface specification maps devices to bits.
+
+The neighbour-refresh port can be held off or throttled. The model keeps its
+own count of activations per row (subchannel, rank, bank, row of the DRAM map),
+counting every downstream command as one. A row whose count passes
+RH_THRESHOLD since the last accepted request for it fails the test, and so does
+a command to a row whose request waits on the port. Tests that check the count
+run shorter than one counting window.
+
+1.3 Reference model
+-------------------
+
+The testbench writes a text log of every host handshake, register access,
+downstream command, injected fault and command window into the test's build
+folder, and dumps the DRAM image after a final flush. ``mcc_model.py`` then
+checks the following:
+
+* Every line of every read returns the data of a write to that line that the
+  specification allows. Writes take effect in AW order. A read may see any write
+  accepted before its line's first R beat and must see every write whose B came
+  before its AR. Reads of one line in AR order never go back to older data.
+* Every response code: SLVERR before init, during init and with ENABLE clear,
+  DECERR at or above CAPACITY, SLVERR for uncorrectable, poisoned and marked
+  lines and downstream bus errors, OKAY otherwise.
+* After a flush the placement of each line is read from the DRAM image. Reads
+  of placed lines are then predicted exactly through the reference codec from
+  the downstream reads that served them, including miscorrected data.
+* Every downstream write is made of clean or poisoned codewords.
+* Error log records of the tracker pool name lines that were answered with an
+  error, and every such line has a record unless the log overflowed.
+* In the final image, every segment's descriptor is clean, every line is stored
+  at its smallest encoding with the data of its last write, lines do not
+  overlap or cross bursts, no chunk belongs to two segments, every chunk lies in
+  the programmed range, and the free count and the chunks in use add up to the
+  range.
+
+2 Tests
+=======
+
+2.1 Registration
+----------------
+
+Every test is registered in the verification suite with kind sim, and the main
+ones again with kind vlt for the coverage build. A test is selected with
+``+test=NAME`` and writes its log to ``+outdir``. Build variants are selected
+with macros: ``MCC_TRACKERS`` and ``MCC_DESC_ENTRIES`` for the layout build,
+``MCC_OPTIONS=0`` for the build without prefetcher, row-hammer tracker and
+scrubber.
+
+2.2 Functional tests
+--------------------
+
+The functional tests are listed in the following table.
+
+=======================  ===========================================================================================
+Test                     Checks
+=======================  ===========================================================================================
+bringup_init             ID, init through registers, INIT_DONE, interrupt, FREE_CHUNKS, descriptors zeroed
+bringup_line             One line written and read back, an unwritten line reads zero
+bringup_encodings        Lines of all eight encodings, read before and after a flush, stored encoding in the image
+bringup_partial          Partial writes over full, zero and compressed lines, and mixed with reads of one line
+bursts                   INCR, WRAP and FIXED bursts of every size and length 1 to 16, unaligned starts, 64-beat
+                         INCR bursts, random strobes
+many_ids                 512 mixed requests on random IDs, then a read burst on each of the 256 IDs
+ordering                 Writes and reads of one line in flight together, on one and several IDs, and neighbours
+                         in one storage burst
+backpressure             Random traffic with valid gaps, R and B backpressure, and throttling on every DDR5 channel
+random                   Random traffic in four phases with scrub and recompaction running
+random_minimal           The same in the build without the three optional units
+reset_traffic            Reset in mid-traffic, a read and a write in the first cycle after reset (SLVERR), a
+                         register read at once, re-init, and a reset during a register access
+cmd_flush                Flushes after traffic and back to back
+cmd_init                 A second init empties every segment and restores FREE_CHUNKS
+cmd_dealloc              Deallocate of full segments, chunks returned, lines read zero
+err_decerr               Reads and writes at and above CAPACITY, a burst across the boundary
+err_before_init          Requests before init get SLVERR and leave nothing behind
+err_downstream           Downstream SLVERR and DECERR on a read and SLVERR on a write, with log records
+err_uncorrectable        Two-device faults on single lines, SLVERR, recovery when the fault goes
+err_poison_partial       Partial write beside an uncorrectable neighbour, the neighbour poisoned and marked,
+                         partial write to the poisoned line refused, a full write heals it
+fault_single             Every single-device fault, on every device and pattern, is corrected, DEV_CORR counts
+fault_two_device         Two-device faults in the mix of section 3, detection rate printed
+fault_dev_failed         A device reaches CORR_LIMIT while partial writes rewrite bursts, FAILED, erasure mode
+=======================  ===========================================================================================
+
+2.3 Targets
+-----------
+
+The tests that measure the stated targets are listed in the following table.
+Each prints its figure in a line that starts with FIGURE and fails when the
+target is missed.
+
+==================  ================================================================================  =============
+Test                Measurement                                                                       Target
+==================  ================================================================================  =============
+perf_latency        Host AR handshake to first R beat less the DRAM latency, idle, descriptor cached  <= 10 cycles
+perf_latency        The same with one device corrected in the burst                                   <= 12 cycles
+perf_throughput     Hit reads of raw lines, lines per cycle over the steady part of 4,096 lines       >= 0.95
+perf_worst_read     Longest read, 128 in flight, DRAM at 80 cycles, one segment in three cold         <= 400 cycles
+perf_streams        Demand descriptor misses per segment touched after each stream's first 16         < 2 %
+fault_two_device    Two-device faults reported uncorrectable                                          >= 99 %
+perf_write_streams  Eight interleaved write streams, lines per cycle                                  >= 0.5
+==================  ================================================================================  =============
+
+In perf_worst_read the hot set is 1,024 segments and the cold reads go to the
+rest of 64 MiB. Scrub runs every 16 cycles, recompaction is enabled with a
+threshold of 4 holes, and every 64th read is preceded by shrinking writes to
+its own segment, so recompaction works on the segments being read. The
+prefetcher runs in the full build.
+
+The write-stream bound is the test's own: the failure it guards against halves
+the write rate, and one line per cycle is the port's rate.
+
+2.4 Design-review and corner cases
+----------------------------------
+
+The tests of the design-review findings and of the requirements' corner cases
+are listed in the following table.
+
+=====================  ==========================================================================================
+Test                   Case
+=====================  ==========================================================================================
+review_grow            Finding 1: 32 lines of 5 granules, one per burst, then lines rewritten raw
+review_stack_empty     Finding 3: every chunk in use, growing writes parked up to the write cap, reads pass,
+                       deallocate releases every parked write
+review_flush_parked    Finding 4: flush with parked writes and reads in flight
+review_desc_scrub      Finding 5: permanent correctable fault on a dirty descriptor while scrub runs
+review_second_pass     Finding 7: partial write to a line, then a younger full write in its burst
+review_rmw_loop        Finding 8: 60 % partial writes on small lines with heavy downstream backpressure
+review_write_cap       Finding 9: 64-line write burst with a same-line 64-line read burst of another ID at the
+                       write cap, in both builds
+review_long_write_32   Finding 9: 256-beat INCR write of 16-byte beats in the 32-tracker build
+perf_write_streams     Finding 10: eight interleaved write streams
+perf_worst_read        Finding 11: recompaction on the segments being read
+corner_grow_recomp     Growing write with the free stack empty and recompaction of its segment pending
+err_poison_partial     Partial write beside an uncorrectable neighbour
+fault_dev_failed       Device marked failed while rewrites are in flight
+corner_rh_writeback    Descriptor write-backs to a row at RH_THRESHOLD while the refresh port is held off
+corner_flush_traffic   Six flushes under random traffic
+=====================  ==========================================================================================
+
+3 Fault Mix
+===========
+
+The codec target is measured with two-device faults. Each fault picks two
+different devices out of the ten of one burst and gives each an independent
+non-zero error. The pattern of each device is whole-device with probability
+1/2, single-DQ with probability 1/4 and single-beat with probability 1/4. A
+whole-device pattern is a random 64-bit value over the 16 beats, not zero. A
+single-DQ pattern sets random bits of one of the four lanes over the 16 beats,
+not all clear. A single-beat pattern is one random non-zero nibble in one
+random beat. Each fault is transient and hits exactly one read of one raw line.
+The top-level test runs 2,000 faults on seed 1 by default (``+faults=N``) and
+the reference model predicts the outcome of each read exactly, so the rate it
+prints is the rate of the RTL. The 100,000-fault count of the requirement is
+run with ``+faults=100000``.
+
+4 Stream Workload
+=================
+
+The stream test reads eight interleaved streams over 64 MiB (32,768 segments).
+Stream s starts at segment 4,096 s and advances by its own stride of 1, 2, 3,
+5, 7, 11, 13 or 16 segments. Before the streams start, one line is written in
+every segment a stream will visit, so that each has a stored descriptor, and
+then one line in each of 6,368 other segments, which pushes those descriptors
+out of the cache. A flush follows. In every segment it visits it reads eight lines in
+order with one INCR burst. The streams take turns, one segment each, for 200
+rounds. After 16 rounds the statistics are cleared, and the miss rate is
+STAT_DESC_MISSES divided by the segments touched in the remaining rounds. The
+register counts line lookups, so a segment that misses can count more than once
+and the figure is an upper bound on the segment miss rate.
+
+5 Cover Points
+==============
+
+The reference model derives the cover points below from each test's log and
+prints the bins that the test reached, in lines that start with ``cover:``.
+The points are listed in the following table.
+
+======================  ======================================================================
+Cover point             Bins
+======================  ======================================================================
+burst type x size       FIXED, INCR, WRAP x 1 to 64 bytes
+burst length            1, 2, 4, 8, 16, 17 to 64, 256 beats
+strobes                 full line, partial, empty (per line request)
+encoding written        codes 0 to 7, from the smallest encoding of each line written
+response                OKAY, SLVERR, DECERR on R and on B
+outstanding reads       1, 2 to 31, 32 to 127, 128 and more
+read and write overlap  a read and a write of one line in flight together
+decode result           clean, corrected, uncorrectable, poisoned, miscorrected, bus error
+fault pattern x device  whole-device, single-DQ, single-beat x devices 0 to 9
+refresh port            request accepted
+commands                init, flush, deallocate, reset, each under traffic or idle
+======================  ======================================================================
+
+6 Results
+=========
+
+The results of the latest run are kept in the known-issues list and the runner's
+output. A test that cannot pass because a unit is not built stays registered
+and is listed there with its reason.

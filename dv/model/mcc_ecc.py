@@ -1,0 +1,276 @@
+#!/usr/bin/env python3
+# ============================================================================
+# mcc_ecc.py : reference RS(10,8) chipkill code of a 64-byte burst
+# ============================================================================
+
+import sys
+
+import numpy as np
+
+FIELD_POLY = 0x11D
+POISON_E = 0x5A
+CODEWORDS = 8
+DEVICES = 10
+
+CLEAN = "clean"
+CORRECTED = "corrected"
+UNCORRECTABLE = "uncorrectable"
+POISONED = "poisoned"
+
+# ============================================================================
+# Field tables
+# ============================================================================
+
+EXP = np.zeros(512, dtype=np.int64)
+LOG = np.zeros(256, dtype=np.int64)
+_value = 1
+for _power in range(255):
+    EXP[_power] = _value
+    LOG[_value] = _power
+    _value <<= 1
+    if _value & 0x100:
+        _value ^= FIELD_POLY
+EXP[255:510] = EXP[0:255]
+EXP = [int(value) for value in EXP]
+LOG = [int(value) for value in LOG]
+
+
+def gf_mul(a, b):
+    if a == 0 or b == 0:
+        return 0
+    return EXP[LOG[a] + LOG[b]]
+
+
+def gf_div(a, b):
+    if b == 0:
+        raise ZeroDivisionError("division by zero in GF(256)")
+    if a == 0:
+        return 0
+    return EXP[(LOG[a] - LOG[b]) % 255]
+
+
+ALPHA = 2
+POISON_P = gf_mul(POISON_E, ALPHA ^ 1)
+
+
+def locator(position):
+    return EXP[9 - position]
+
+
+# ============================================================================
+# Symbols of a burst
+# ============================================================================
+
+def data_symbol(data, codeword, device):
+    low = (data >> (64 * codeword + 4 * device)) & 0xF
+    high = (data >> (64 * codeword + 32 + 4 * device)) & 0xF
+    return low | (high << 4)
+
+
+def user_symbol(user, codeword, ecc_device):
+    low = (user >> (16 * codeword + 4 * ecc_device)) & 0xF
+    high = (user >> (16 * codeword + 8 + 4 * ecc_device)) & 0xF
+    return low | (high << 4)
+
+
+def codeword_symbols(data, user, codeword):
+    symbols = [data_symbol(data, codeword, device) for device in range(8)]
+    symbols += [user_symbol(user, codeword, 0), user_symbol(user, codeword, 1)]
+    return symbols
+
+
+def check_symbols(message):
+    """Remainder of m(x) x^2 by (x - 1)(x - alpha), highest power first."""
+    remainder = [0, 0]
+    generator = [1, ALPHA ^ 1, ALPHA]  # x^2 + (1 + a) x + a
+    for symbol in message:
+        factor = symbol ^ remainder[0]
+        remainder = [remainder[1] ^ gf_mul(factor, generator[1]), gf_mul(factor, generator[2])]
+    return remainder
+
+
+def encode_user(data, poison_mask=0):
+    """128 check bits of a burst; codewords in poison_mask get POISON_E in both checks."""
+    user = 0
+    for codeword in range(CODEWORDS):
+        message = [data_symbol(data, codeword, device) for device in range(8)]
+        checks = check_symbols(message)
+        if (poison_mask >> codeword) & 1:
+            checks = [checks[0] ^ POISON_E, checks[1] ^ POISON_E]
+        for ecc_device, symbol in enumerate(checks):
+            user |= (symbol & 0xF) << (16 * codeword + 4 * ecc_device)
+            user |= (symbol >> 4) << (16 * codeword + 8 + 4 * ecc_device)
+    return user
+
+
+def syndromes(symbols):
+    s0 = 0
+    s1 = 0
+    for position, symbol in enumerate(symbols):
+        s0 ^= symbol
+        s1 ^= gf_mul(symbol, locator(position))
+    return s0, s1
+
+
+def decode_codeword(symbols, failed_device=None):
+    """Return (status, device, corrected symbols) for one codeword."""
+    s0, s1 = syndromes(symbols)
+    fixed = list(symbols)
+    if failed_device is not None:
+        residue = s1 ^ gf_mul(s0, locator(failed_device))
+        if residue == 0:
+            if s0 == 0:
+                return CLEAN, None, fixed
+            fixed[failed_device] ^= s0
+            return CORRECTED, failed_device, fixed
+        if residue == POISON_P:
+            return POISONED, None, fixed
+        return UNCORRECTABLE, None, fixed
+    if s0 == 0 and s1 == 0:
+        return CLEAN, None, fixed
+    if s0 == 0:
+        return (POISONED if s1 == POISON_P else UNCORRECTABLE), None, fixed
+    power = LOG[gf_div(s1, s0)] % 255
+    position = 9 - power
+    if not 0 <= position <= 9:
+        return UNCORRECTABLE, None, fixed
+    fixed[position] ^= s0
+    return CORRECTED, position, fixed
+
+
+def decode_burst(data, user, failed_device=None, ignore_mask=0):
+    """Decode a burst: corrected data and per-codeword status.
+
+    Corrections in one burst must name one device; otherwise every codeword
+    that needed a correction is uncorrectable.  Codewords in ignore_mask are
+    decoded but left out of that device check.
+    """
+    statuses = []
+    devices = set()
+    corrected = data
+    for codeword in range(CODEWORDS):
+        status, device, fixed = decode_codeword(codeword_symbols(data, user, codeword),
+                                                failed_device)
+        statuses.append(status)
+        if status == CORRECTED:
+            if not (ignore_mask >> codeword) & 1 and failed_device is None:
+                devices.add(device)
+            if device < 8:
+                for beat, shift in ((2 * codeword, 0), (2 * codeword + 1, 4)):
+                    bit = 32 * beat + 4 * device
+                    corrected &= ~(0xF << bit)
+                    corrected |= ((fixed[device] >> shift) & 0xF) << bit
+    stray = any(status == UNCORRECTABLE and not (ignore_mask >> cw) & 1
+                for cw, status in enumerate(statuses))
+    if len(devices) > 1 or (failed_device is None and stray and devices):
+        statuses = [status if (ignore_mask >> cw) & 1 or status == POISONED
+                    else UNCORRECTABLE for cw, status in enumerate(statuses)]
+        corrected = data
+    return corrected, statuses
+
+
+def apply_device_error(data, user, device, pattern):
+    """XOR a 16-beat nibble pattern onto one device of a burst."""
+    for beat in range(16):
+        nibble = (pattern >> (4 * beat)) & 0xF
+        if device < 8:
+            data ^= nibble << (32 * beat + 4 * device)
+        else:
+            user ^= nibble << (8 * beat + 4 * (device - 8))
+    return data, user
+
+
+# ============================================================================
+# Self-test against galois and reedsolo
+# ============================================================================
+
+def self_test(count=1000, seed=7):
+    failures = 0
+    try:
+        import galois
+        import reedsolo
+    except ImportError as missing:
+        print(f"cannot check the codec: {missing}")
+        return 1
+
+    field = galois.GF(2**8, irreducible_poly=FIELD_POLY, primitive_element=2)
+    # RS(10,8) is the (255,253) code shortened to eight message symbols
+    code = galois.ReedSolomon(255, 253, c=0, field=field)
+    codec = reedsolo.RSCodec(nsym=2, nsize=255, fcr=0, prim=FIELD_POLY, generator=2, c_exp=8)
+    rng = np.random.default_rng(seed)
+
+    for _ in range(count):
+        message = [int(v) for v in rng.integers(0, 256, 8)]
+        mine = message + check_symbols(message)
+        theirs = [int(v) for v in code.encode(field(message))]
+        other = list(codec.encode(bytes(message)))
+        if mine != theirs or mine != other:
+            print(f"encode {message}: {mine} galois {theirs} reedsolo {other}")
+            failures += 1
+        s0, s1 = syndromes(mine)
+        if s0 or s1:
+            print(f"codeword {mine} has syndromes {s0} {s1}")
+            failures += 1
+
+        # every single-symbol error is corrected and named
+        position = int(rng.integers(0, 10))
+        error = int(rng.integers(1, 256))
+        bad = list(mine)
+        bad[position] ^= error
+        status, device, fixed = decode_codeword(bad)
+        if status != CORRECTED or device != position or fixed != mine:
+            print(f"single error at {position} gives {status} {device}")
+            failures += 1
+        try:
+            repaired = list(codec.decode(bytes(bad))[1])
+            if repaired != mine:
+                print("reedsolo repairs differently")
+                failures += 1
+        except reedsolo.ReedSolomonError:
+            print("reedsolo fails on a single error")
+            failures += 1
+
+        # poison is never corrected, and survives an erasure of any device
+        poisoned = mine[:8] + [mine[8] ^ POISON_E, mine[9] ^ POISON_E]
+        if decode_codeword(poisoned)[0] != POISONED:
+            print("poison not reported")
+            failures += 1
+        failed = int(rng.integers(0, 10))
+        erased = list(poisoned)
+        erased[failed] ^= int(rng.integers(1, 256))
+        if decode_codeword(erased, failed)[0] != POISONED:
+            print(f"poison lost in erasure mode on device {failed}")
+            failures += 1
+        clean_erased = list(mine)
+        clean_erased[failed] ^= int(rng.integers(0, 256))
+        status, _, fixed = decode_codeword(clean_erased, failed)
+        if status not in (CLEAN, CORRECTED) or fixed != mine:
+            print(f"erasure of device {failed} not corrected")
+            failures += 1
+
+    # burst layout: one device fault is one symbol in every codeword
+    for device in range(DEVICES):
+        data = int.from_bytes(rng.bytes(64), "little")
+        user = encode_user(data)
+        pattern = int.from_bytes(rng.bytes(8), "little") | 1
+        bad_data, bad_user = apply_device_error(data, user, device, pattern)
+        corrected, statuses = decode_burst(bad_data, bad_user)
+        if corrected != data or UNCORRECTABLE in statuses or POISONED in statuses:
+            print(f"device {device} fault not corrected in a burst: {statuses}")
+            failures += 1
+        corrected, statuses = decode_burst(bad_data, bad_user, failed_device=device)
+        if corrected != data or UNCORRECTABLE in statuses:
+            print(f"device {device} fault not corrected in erasure mode")
+            failures += 1
+
+    # zero data has zero check bytes
+    if encode_user(0) != 0:
+        print("zero data has non-zero check bytes")
+        failures += 1
+    return failures
+
+
+if __name__ == "__main__":
+    errors = self_test()
+    print("TEST PASSED" if errors == 0 else f"TEST FAILED ({errors} errors)")
+    sys.exit(1 if errors else 0)

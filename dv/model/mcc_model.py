@@ -1,0 +1,931 @@
+#!/usr/bin/env python3
+# ============================================================================
+# mcc_model.py : transaction-level reference model and DRAM image check
+# ============================================================================
+"""Replays a testbench transaction log and checks every response.
+
+Usage: mcc_model.py TEST_DIR   (reads txn.log and, when present, dram.txt)
+"""
+
+import bisect
+import collections
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import mcc_ecc  # noqa: E402
+import mcc_line  # noqa: E402
+
+OKAY, SLVERR, DECERR = 0, 2, 3
+FIXED, INCR, WRAP = 0, 1, 2
+ALL_BYTES = (1 << 64) - 1
+CHUNK_MASK = (1 << 28) - 1
+REG_CTRL = 0x004
+REG_CORR_LIMIT = 0x04C
+CTRL_ENABLE = 1 << 0
+CTRL_RECOMP_EN = 1 << 5
+RESP_NAME = {OKAY: "OKAY", 1: "EXOKAY", SLVERR: "SLVERR", DECERR: "DECERR"}
+
+# Record kinds a host line error is logged with (source 1)
+KIND_UNCORR, KIND_POISON, KIND_BAD_DESC, KIND_DS_RESP = 2, 3, 4, 5
+KIND_DECODE, KIND_NOT_INIT = 6, 7
+
+
+# ============================================================================
+# Burst addressing
+# ============================================================================
+
+def beat_addr(start, length, size, burst, beat):
+    count = 1 << size
+    if burst == FIXED or beat == 0:
+        return start
+    if burst == WRAP:
+        total = count * (length + 1)
+        base = (start // total) * total
+        return base + (start - base + count * beat) % total
+    return ((start >> size) << size) + count * beat
+
+
+def line_runs(txn):
+    """Split a burst into its line requests: lists of beat numbers."""
+    runs = []
+    for beat in range(txn.length + 1):
+        line = beat_addr(txn.addr, txn.length, txn.size, txn.burst, beat) >> 6
+        if runs and (txn.burst == FIXED or runs[-1][0] == line):
+            runs[-1][1].append(beat)
+        else:
+            runs.append((line, [beat]))
+    return runs
+
+
+# ============================================================================
+# Log records
+# ============================================================================
+
+class Txn:
+    def __init__(self, number, write, cycle, ident, addr, length, size, burst):
+        self.number = number
+        self.write = write
+        self.cycle = cycle
+        self.ident = ident
+        self.addr = addr
+        self.length = length
+        self.size = size
+        self.burst = burst
+        self.beats = {}
+        self.done = None
+        self.resp = None
+
+
+class Version:
+    __slots__ = ("start", "done", "data", "known", "source")
+
+    def __init__(self, start, done, data, known, source):
+        self.start = start
+        self.done = done
+        self.data = data
+        self.known = known
+        self.source = source
+
+
+def same_bytes(data, version):
+    if version.known == ALL_BYTES:
+        return data == version.data
+    for index in range(64):
+        if (version.known >> index) & 1 and data[index] != version.data[index]:
+            return False
+    return True
+
+
+class Epoch:
+    """Span from an init's completion to the next reset or init."""
+
+    def __init__(self, command, done, capacity, config):
+        self.command = command
+        self.done = done
+        self.end = None
+        self.capacity = capacity
+        self.config = config
+
+
+class Model:
+    def __init__(self, folder):
+        self.folder = Path(folder)
+        self.errors = []
+        self.notes = []
+        self.reads = {}
+        self.writes = {}
+        self.events = []
+        self.dram = collections.defaultdict(list)
+        self.dram_reads = collections.defaultdict(list)
+        self.records = []
+        self.free = None
+        self.end = None
+        self.config = None
+        self.epochs = []
+        self.resets = []
+        self.ctrl = [(0, 0)]
+        self.corr_limit = [(0, 256)]
+        self.flushes = []
+        self.deallocs = []
+        self.checked = collections.Counter()
+        self.tb_errors = 0
+        self.fault_kinds = []
+        self.refresh_count = 0
+        self.command_cycles = []
+
+    def error(self, text):
+        if len(self.errors) < 30:
+            print(f"MODEL ERROR {text}")
+        self.errors.append(text)
+
+    # ------------------------------------------------------------------------
+    # Parse
+    # ------------------------------------------------------------------------
+
+    def parse(self):
+        path = self.folder / "txn.log"
+        if not path.exists():
+            self.error(f"no transaction log in {self.folder}")
+            return False
+        pending_init = None
+        pending_dealloc = None
+        for number, line in enumerate(path.read_text().splitlines(), 1):
+            fields = line.split()
+            if not fields:
+                continue
+            kind = fields[0]
+            try:
+                self.parse_record(kind, fields, line)
+            except (ValueError, IndexError) as fault:
+                self.error(f"txn.log:{number}: unparsed record ({fault}): {line[:80]}")
+                continue
+            if kind == "INIT":
+                pending_init = int(fields[1])
+            elif kind == "INITDONE":
+                capacity = self.config["segments"] if self.config else 0
+                self.close_epoch(pending_init)
+                self.epochs.append(Epoch(pending_init, int(fields[1]), capacity, self.config))
+            elif kind == "RESET":
+                self.close_epoch(int(fields[1]))
+                self.resets.append(int(fields[1]))
+            elif kind == "DEALLOCRANGE":
+                pending_dealloc = (int(fields[2]), int(fields[3]))
+            elif kind == "DEALLOC":
+                start = int(fields[1])
+            elif kind == "DEALLOCDONE":
+                self.deallocs.append((start, int(fields[1])) + pending_dealloc)
+        return True
+
+    def close_epoch(self, cycle):
+        if self.epochs and self.epochs[-1].end is None:
+            self.epochs[-1].end = cycle
+
+    def parse_record(self, kind, fields, line):
+        if kind in ("AW", "AR"):
+            txn = Txn(int(fields[1]), kind == "AW", int(fields[2]), int(fields[3], 16),
+                      int(fields[4], 16), int(fields[5]), int(fields[6]), int(fields[7]))
+            (self.writes if txn.write else self.reads)[txn.number] = txn
+        elif kind == "W":
+            txn = self.writes.get(int(fields[1]))
+            if txn is None:
+                self.notes.append(f"W beat before its AW: {line[:60]}")
+                return
+            txn.beats[int(fields[2])] = (int(fields[3]), int(fields[4], 16),
+                                         bytes.fromhex(fields[5])[::-1])
+        elif kind == "B":
+            txn = self.writes[int(fields[1])]
+            txn.done = int(fields[2])
+            txn.resp = int(fields[3])
+        elif kind == "R":
+            txn = self.reads[int(fields[1])]
+            txn.beats[int(fields[2])] = (int(fields[3]), int(fields[4]),
+                                         bytes.fromhex(fields[5])[::-1])
+            if int(fields[2]) == txn.length:
+                txn.done = int(fields[3])
+        elif kind == "DW":
+            self.dram[int(fields[2], 16)].append((int(fields[1]), int(fields[3]),
+                                                  int(fields[4], 16), int(fields[5], 16)))
+        elif kind == "DR":
+            self.dram_reads[int(fields[2], 16)].append((int(fields[1]), int(fields[3]),
+                                                        int(fields[4], 16), int(fields[5], 16)))
+        elif kind == "CFG":
+            self.config = {"segments": int(fields[2]), "desc_base": int(fields[3], 16),
+                           "stack_base": int(fields[4], 16), "chunk_first": int(fields[5], 16),
+                           "chunk_last": int(fields[6], 16)}
+        elif kind == "LW":
+            cycle, addr, value = int(fields[1]), int(fields[2], 16), int(fields[3], 16)
+            if addr == REG_CTRL:
+                self.ctrl.append((cycle, value))
+            elif addr == REG_CORR_LIMIT:
+                self.corr_limit.append((cycle, value & 0xFFFF))
+        elif kind == "FLUSHDONE":
+            self.flushes.append(int(fields[1]))
+        elif kind == "ELOG":
+            self.records.append((int(fields[1]), int(fields[2], 16), int(fields[3], 16),
+                                 int(fields[4], 16), int(fields[5], 16), int(fields[6])))
+        elif kind == "FREE":
+            self.free = int(fields[2])
+        elif kind == "END":
+            self.end = int(fields[1])
+        elif kind == "TBERR":
+            self.tb_errors += 1
+        elif kind == "FAULT":
+            self.fault_kinds.append((int(fields[5]), int(fields[4])))
+        elif kind == "NRR":
+            self.refresh_count += 1
+        elif kind in ("INIT", "FLUSH", "DEALLOC", "RESET"):
+            self.command_cycles.append((kind, int(fields[1])))
+
+    # ------------------------------------------------------------------------
+    # State over time
+    # ------------------------------------------------------------------------
+
+    def ctrl_at(self, cycle):
+        value = 0
+        for when, written in self.ctrl:
+            if when <= cycle:
+                value = written
+        return value
+
+    def epoch_at(self, cycle):
+        for epoch in self.epochs:
+            if epoch.done <= cycle and (epoch.end is None or cycle < epoch.end):
+                return epoch
+        return None
+
+    def served(self, cycle):
+        """Epoch serving a request at this cycle, None for SLVERR, False when free."""
+        for reset in self.resets:
+            if reset <= cycle < reset + 2:
+                return False
+        for epoch in self.epochs:
+            if epoch.command <= cycle < epoch.done:
+                return None
+        epoch = self.epoch_at(cycle)
+        if epoch is None:
+            return None
+        previous = 0
+        for when, value in self.ctrl:
+            if (value ^ previous) & CTRL_ENABLE and abs(when - cycle) <= 4:
+                return False
+            previous = value
+        return epoch if self.ctrl_at(cycle) & CTRL_ENABLE else None
+
+    def dram_at(self, burst, cycle):
+        history = self.dram.get(burst, [])
+        best = None
+        for when, resp, data, user in history:
+            if when <= cycle and resp == OKAY:
+                best = (data, user)
+            elif when > cycle:
+                break
+        if best is None:
+            garbage = 0
+            for word in range(16):
+                garbage |= (0xA5C30000 ^ burst) << (32 * word)
+            return garbage, 0
+        return best
+
+    # ------------------------------------------------------------------------
+    # Downstream writes are whole codewords
+    # ------------------------------------------------------------------------
+
+    def check_dram_writes(self):
+        for burst, history in self.dram.items():
+            for cycle, resp, data, user in history:
+                statuses = mcc_ecc.decode_burst(data, user)[1]
+                bad = [cw for cw, status in enumerate(statuses)
+                       if status not in (mcc_ecc.CLEAN, mcc_ecc.POISONED)]
+                if bad:
+                    self.error(f"DRAM write at {cycle} to burst {burst:08x} has codewords {bad} "
+                               f"that are not clean or poisoned")
+                self.checked["dram writes"] += 1
+
+    # ------------------------------------------------------------------------
+    # Failed devices, from every decoded downstream read
+    # ------------------------------------------------------------------------
+
+    def replay_device_counts(self):
+        self.failed_at = {}
+        counts = collections.Counter()
+        reads = sorted((cycle, burst, flip_data, flip_user)
+                       for burst, events in self.dram_reads.items()
+                       for cycle, resp, flip_data, flip_user in events if resp == OKAY)
+        for cycle, burst, flip_data, flip_user in reads:
+            if not (flip_data or flip_user) and burst in self.dram:
+                continue
+            subch = (burst >> 0) & 1
+            rank = (burst >> 13) & 1
+            place = subch * 20 + rank * 10
+            erased = self.failed_device(place, cycle)
+            data, user = self.dram_at(burst, cycle)
+            statuses = mcc_ecc.decode_burst(data ^ flip_data, user ^ flip_user, erased)[1]
+            if mcc_ecc.CORRECTED not in statuses or mcc_ecc.UNCORRECTABLE in statuses:
+                continue
+            device = erased
+            if device is None:
+                for codeword in range(8):
+                    symbols = mcc_ecc.codeword_symbols(data ^ flip_data, user ^ flip_user, codeword)
+                    status, named, _ = mcc_ecc.decode_codeword(symbols)
+                    if status == mcc_ecc.CORRECTED:
+                        device = named
+                        break
+            counts[place + device] += 1
+            limit = self.limit_at(cycle)
+            if limit and counts[place + device] == limit and place + device not in self.failed_at:
+                self.failed_at[place + device] = cycle
+
+    def limit_at(self, cycle):
+        limit = 256
+        for when, value in self.corr_limit:
+            if when <= cycle:
+                limit = value
+        return limit
+
+    def failed_device(self, place, cycle):
+        for device in range(10):
+            when = self.failed_at.get(place + device)
+            if when is not None and when < cycle:
+                return device
+        return None
+
+    # ------------------------------------------------------------------------
+    # Placement at flush checkpoints
+    # ------------------------------------------------------------------------
+
+    def descriptor(self, epoch, segment, cycle):
+        base = epoch.config["desc_base"] >> 6
+        if base + segment not in self.dram:
+            return None
+        data, user = self.dram_at(base + segment, cycle)
+        corrected, statuses = mcc_ecc.decode_burst(data, user)
+        if any(status in (mcc_ecc.UNCORRECTABLE, mcc_ecc.POISONED) for status in statuses):
+            return None
+        return corrected
+
+    @staticmethod
+    def unpack(descriptor):
+        codes = [(descriptor >> (3 * line)) & 7 for line in range(32)]
+        offsets = [(descriptor >> (96 + 8 * line)) & 0xFF for line in range(32)]
+        chunks = [(descriptor >> (352 + 28 * index)) & CHUNK_MASK for index in range(4)]
+        tail = (descriptor >> 464) & 0x1FF
+        poison = (descriptor >> 473) & 0xFFFFFFFF
+        spare = descriptor >> 505
+        return codes, offsets, chunks, tail, poison, spare
+
+    def placement(self, epoch, line, cycle):
+        """(code, burst, granule, poisoned lines' granules, marked) of a line, or None."""
+        segment = line >> 5
+        checkpoint = None
+        for flush in self.flushes:
+            if epoch.done <= flush <= cycle:
+                checkpoint = flush
+        if checkpoint is None:
+            return None
+        if any(checkpoint <= when <= cycle for when in self.segment_writes.get(segment, [])):
+            return None
+        if any(start <= cycle and done >= checkpoint and first <= segment < first + count
+               for start, done, first, count in self.deallocs):
+            return None
+        if any(value & CTRL_RECOMP_EN and when <= cycle for when, value in self.ctrl
+               if when >= epoch.command) or self.ctrl_at(checkpoint) & CTRL_RECOMP_EN:
+            return None
+        descriptor = self.descriptor(epoch, segment, checkpoint)
+        if descriptor is None:
+            return None
+        codes, offsets, chunks, _, poison, _ = self.unpack(descriptor)
+        index = line & 31
+        code = codes[index]
+        offset = offsets[index]
+        burst = (chunks[offset >> 6] << 3) | ((offset >> 3) & 7)
+        ignore = 0
+        for other in range(32):
+            other_offset = offsets[other]
+            if (poison >> other) & 1 and codes[other] and \
+                    (chunks[other_offset >> 6] << 3) | ((other_offset >> 3) & 7) == burst:
+                for gran in range(mcc_line.granules(codes[other])):
+                    ignore |= 1 << ((other_offset & 7) + gran)
+        return code, burst, offset & 7, ignore, (poison >> index) & 1
+
+    # ------------------------------------------------------------------------
+    # Outcomes of a read through the stored burst
+    # ------------------------------------------------------------------------
+
+    def outcomes(self, place, start, stop):
+        """Possible (resp, data) of a placed line read between two cycles."""
+        code, burst, gran, ignore, marked = place
+        if marked:
+            return [(SLVERR, None, False)]
+        if code == 0:
+            return [(OKAY, bytes(64), False)]
+        subch = burst & 1
+        rank = (burst >> 13) & 1
+        candidates = [event for event in self.dram_reads.get(burst, [])
+                      if start <= event[0] <= stop]
+        if not candidates:
+            candidates = [(start, OKAY, 0, 0)]
+        results = []
+        size = mcc_line.granules(code)
+        for cycle, resp, flip_data, flip_user in candidates:
+            if resp != OKAY:
+                results.append((SLVERR, None, True))
+                continue
+            data, user = self.dram_at(burst, cycle)
+            erased = self.failed_device(subch * 20 + rank * 10, cycle)
+            corrected, statuses = mcc_ecc.decode_burst(data ^ flip_data, user ^ flip_user, erased,
+                                                       ignore)
+            mine = statuses[gran:gran + size]
+            if any(status in (mcc_ecc.UNCORRECTABLE, mcc_ecc.POISONED) for status in mine):
+                results.append((SLVERR, None, bool(flip_data or flip_user)))
+                continue
+            line = mcc_line.extract(corrected.to_bytes(64, "little"), gran, code)
+            results.append((OKAY, line, bool(flip_data or flip_user)))
+        return results
+
+    # ------------------------------------------------------------------------
+    # Versions of every line
+    # ------------------------------------------------------------------------
+
+    def build_versions(self):
+        self.versions = collections.defaultdict(list)
+        self.segment_writes = collections.defaultdict(list)
+        self.write_plan = []
+        for txn in sorted(self.writes.values(), key=lambda item: item.cycle):
+            for line, beats in line_runs(txn):
+                self.segment_writes[line >> 5].append(txn.cycle)
+        operations = [(txn.cycle, 0, txn) for txn in self.writes.values()]
+        operations += [(entry[0], 1, entry) for entry in self.deallocs]
+        for _, kind, item in sorted(operations, key=lambda op: (op[0], op[1])):
+            if kind == 0:
+                self.plan_write(item)
+                continue
+            start, done, first, count = item
+            epoch = self.epoch_at(start)
+            if epoch is None:
+                continue
+            for segment in range(first, min(first + count, epoch.capacity)):
+                for line in range(segment * 32, segment * 32 + 32):
+                    history = self.line_history(epoch, line)
+                    history.append(Version(start, done, bytes(64), ALL_BYTES, "deallocate"))
+
+    def line_history(self, epoch, line):
+        key = (id(epoch), line)
+        if key not in self.versions:
+            self.versions[key] = [Version(epoch.done, epoch.done, bytes(64), ALL_BYTES, "init")]
+        return self.versions[key]
+
+    def plan_write(self, txn):
+        epoch = self.served(txn.cycle)
+        required = OKAY
+        maybe_error = False
+        effects = []
+        for line, beats in line_runs(txn):
+            if epoch is False:
+                maybe_error = True
+                near = self.epoch_at(txn.cycle)
+                if near is not None:
+                    effects.append((near, line, 0, bytes(64), False, True))
+                continue
+            if epoch is None:
+                required = max(required, SLVERR)
+                continue
+            if (line >> 5) >= epoch.capacity:
+                required = max(required, DECERR)
+                continue
+            mask = 0
+            merged = bytearray(64)
+            complete = True
+            for beat in beats:
+                if beat not in txn.beats:
+                    complete = False
+                    continue
+                _, strobe, data = txn.beats[beat]
+                for index in range(64):
+                    if (strobe >> index) & 1:
+                        merged[index] = data[index]
+                mask |= strobe
+            done = txn.done if txn.done is not None else float("inf")
+            doubt = self.write_doubt(epoch, line, mask, txn.cycle, done)
+            if doubt == "poisoned":
+                required = max(required, SLVERR)
+                continue
+            if doubt:
+                maybe_error = True
+            effects.append((epoch, line, mask, bytes(merged), complete, doubt))
+
+        if txn.resp is not None:
+            allowed = {required}
+            if maybe_error and required == OKAY:
+                allowed.add(SLVERR)
+            if txn.resp not in allowed:
+                self.error(f"write {txn.number} ({txn.addr:010x} len {txn.length} size {txn.size} "
+                           f"burst {txn.burst}) answered {RESP_NAME.get(txn.resp)}, expected "
+                           f"{' or '.join(RESP_NAME[value] for value in sorted(allowed))}")
+            self.checked["write responses"] += 1
+
+        failed = txn.resp is not None and txn.resp != OKAY
+        for epoch, line, mask, merged, complete, doubt in effects:
+            history = self.line_history(epoch, line)
+            previous = history[-1]
+            done = txn.done if txn.done is not None else float("inf")
+            if failed or not complete:
+                # content not specified after a failed or cut-off write
+                history.append(Version(txn.cycle, done, previous.data, 0, f"write {txn.number}"))
+                continue
+            data = bytearray(previous.data)
+            for index in range(64):
+                if (mask >> index) & 1:
+                    data[index] = merged[index]
+            known = previous.known | mask
+            history.append(Version(txn.cycle, done, bytes(data), known, f"write {txn.number}"))
+
+    def write_doubt(self, epoch, line, mask, start, done):
+        """Why a write may fail: 'poisoned' when it must, True when it may, else False."""
+        place = self.placement(epoch, line, start)
+        partial = mask != ALL_BYTES
+        if place is not None and partial:
+            results = self.outcomes(place, start, done)
+            if all(resp != OKAY for resp, _, _ in results):
+                return "poisoned"
+            if any(resp != OKAY for resp, _, _ in results):
+                return True
+        if self.error_events(start, done):
+            return True
+        return False
+
+    def find_bad_events(self):
+        """Cycles of downstream bus errors and of reads that decode uncorrectable."""
+        bad = []
+        for history in self.dram.values():
+            bad += [cycle for cycle, resp, _, _ in history if resp != OKAY]
+        for burst, events in self.dram_reads.items():
+            for cycle, resp, flip_data, flip_user in events:
+                if resp != OKAY:
+                    bad.append(cycle)
+                elif flip_data or flip_user:
+                    data, user = self.dram_at(burst, cycle)
+                    place = (burst & 1) * 20 + ((burst >> 13) & 1) * 10
+                    statuses = mcc_ecc.decode_burst(data ^ flip_data, user ^ flip_user,
+                                                    self.failed_device(place, cycle))[1]
+                    if mcc_ecc.UNCORRECTABLE in statuses or mcc_ecc.POISONED in statuses:
+                        bad.append(cycle)
+        self.bad_events = sorted(bad)
+
+    def error_events(self, start, stop):
+        index = bisect.bisect_left(self.bad_events, start)
+        return index < len(self.bad_events) and self.bad_events[index] <= stop
+
+    # ------------------------------------------------------------------------
+    # Reads
+    # ------------------------------------------------------------------------
+
+    def check_reads(self):
+        floors = {}
+        self.host_errors = []
+        for txn in sorted(self.reads.values(), key=lambda item: item.cycle):
+            if txn.done is None:
+                continue
+            epoch = self.served(txn.cycle)
+            for line, beats in line_runs(txn):
+                first = txn.beats[beats[0]][0]
+                responses = {txn.beats[beat][1] for beat in beats}
+                datas = {txn.beats[beat][2] for beat in beats}
+                where = f"read {txn.number} line {line << 6:010x} at {first}"
+                self.checked["read lines"] += 1
+                if len(responses) != 1:
+                    self.error(f"{where}: beats of one line carry different RRESP {responses}")
+                resp = responses.pop()
+                if epoch is False:
+                    continue
+                if epoch is None:
+                    if resp != SLVERR:
+                        self.error(f"{where}: answered {RESP_NAME.get(resp)} before init, "
+                                   f"expected SLVERR")
+                    self.host_errors.append((first, line, KIND_NOT_INIT))
+                    continue
+                if (line >> 5) >= epoch.capacity:
+                    if resp != DECERR:
+                        self.error(f"{where}: answered {RESP_NAME.get(resp)} above capacity, "
+                                   f"expected DECERR")
+                    self.host_errors.append((first, line, KIND_DECODE))
+                    continue
+                if resp == OKAY and len(datas) != 1:
+                    self.error(f"{where}: beats of one line carry different data")
+                data = datas.pop()
+                self.check_read_line(epoch, txn, line, first, resp, data, floors, where)
+
+    def check_read_line(self, epoch, txn, line, first, resp, data, floors, where):
+        history = self.line_history(epoch, line)
+        starts = [version.start for version in history]
+        low = 0
+        for index, version in enumerate(history):
+            if version.done < txn.cycle:
+                low = index
+        low = max(low, floors.get((id(epoch), line), 0))
+        high = bisect.bisect_left(starts, first) - 1
+        window = list(range(low, max(high, low) + 1))
+
+        place = self.placement(epoch, line, first)
+        if place is not None:
+            results = self.outcomes(place, txn.cycle, first)
+        else:
+            results = [(OKAY, None, False)]
+            if self.error_events(txn.cycle, first):
+                results.append((SLVERR, None, True))
+
+        accepted = False
+        for expect_resp, expect_data, faulty in results:
+            if resp != expect_resp:
+                continue
+            if resp != OKAY:
+                accepted = True
+                break
+            if expect_data is not None and data != expect_data:
+                continue
+            if expect_data is not None and faulty:
+                accepted = True
+                break
+            matches = [index for index in window if same_bytes(data, history[index])]
+            if matches:
+                floors[(id(epoch), line)] = matches[0]
+                accepted = True
+                break
+            if expect_data is not None:
+                self.error(f"{where}: data stored in DRAM is not the line's last write "
+                           f"(versions {window[0]} to {window[-1]})")
+                accepted = True
+                break
+        if resp != OKAY:
+            self.host_errors.append((first, line, None))
+        if not accepted:
+            kinds = sorted({RESP_NAME[item[0]] for item in results})
+            if resp not in {item[0] for item in results}:
+                self.error(f"{where}: answered {RESP_NAME.get(resp)}, expected {' or '.join(kinds)}")
+            else:
+                sources = ", ".join(history[index].source for index in window)
+                self.error(f"{where}: data matches none of the writes it may see ({sources})")
+
+    # ------------------------------------------------------------------------
+    # Error log
+    # ------------------------------------------------------------------------
+
+    def check_records(self):
+        if not self.records:
+            return
+        overflow = any(record[5] for record in self.records)
+        host_records = [record for record in self.records if (record[1] >> 8) & 7 == 1]
+        lines_with_errors = collections.Counter(line for _, line, _ in self.host_errors)
+        for cycle, kind, host, dram, syndrome, _ in host_records:
+            if (kind & 0xF) not in (KIND_UNCORR, KIND_POISON, KIND_BAD_DESC, KIND_DS_RESP,
+                                    KIND_DECODE, KIND_NOT_INIT):
+                self.error(f"error record of kind {kind & 0xF} from the tracker pool")
+            if host & 0x3F:
+                self.error(f"error record host address {host:010x} is not a line address")
+            self.checked["error records"] += 1
+        if overflow:
+            self.notes.append("error log overflowed, so record completeness is not checked")
+            return
+        logged = collections.Counter(record[2] >> 6 for record in host_records)
+        last_drain = max(record[0] for record in self.records)
+        for cycle, line, kind in self.host_errors:
+            if cycle < last_drain and logged[line] == 0:
+                self.error(f"host error on line {line << 6:010x} at {cycle} has no log record")
+        del lines_with_errors
+
+    # ------------------------------------------------------------------------
+    # Final DRAM image
+    # ------------------------------------------------------------------------
+
+    def check_image(self):
+        path = self.folder / "dram.txt"
+        if not path.exists():
+            return False
+        epoch = self.epochs[-1] if self.epochs else None
+        if epoch is None or epoch.end is not None:
+            self.error("DRAM image dumped without a live init")
+            return True
+        image = {}
+        for line in path.read_text().splitlines():
+            burst, data, user = line.split()
+            image[int(burst, 16)] = (int(data, 16), int(user, 16))
+        for burst, history in self.dram.items():
+            last = [entry for entry in history if entry[1] == OKAY]
+            if last and image.get(burst) != (last[-1][2], last[-1][3]):
+                self.error(f"DRAM image of burst {burst:08x} differs from its last logged write")
+
+        config = epoch.config
+        desc_base = config["desc_base"] >> 6
+        first_chunk, last_chunk = config["chunk_first"], config["chunk_last"]
+        owner = {}
+        granules_used = {}
+        for segment in range(epoch.capacity):
+            burst = desc_base + segment
+            if burst not in image:
+                self.error(f"descriptor of segment {segment} never written")
+                continue
+            data, user = image[burst]
+            corrected, statuses = mcc_ecc.decode_burst(data, user)
+            if any(status != mcc_ecc.CLEAN for status in statuses):
+                self.error(f"descriptor of segment {segment} is stored with codewords {statuses}")
+                continue
+            codes, offsets, chunks, tail, poison, spare = self.unpack(corrected)
+            if spare:
+                self.error(f"descriptor of segment {segment} has spare bits {spare:x}")
+            for index, chunk in enumerate(chunks):
+                if chunk == 0:
+                    continue
+                if not first_chunk <= chunk <= last_chunk:
+                    self.error(f"segment {segment} chunk {index} pointer {chunk:07x} out of range")
+                if chunk in owner:
+                    self.error(f"chunk {chunk:07x} belongs to segments {owner[chunk]} and {segment}")
+                owner[chunk] = segment
+            for index in range(32):
+                line = segment * 32 + index
+                self.check_image_line(epoch, image, segment, index, line, codes[index],
+                                      offsets[index], chunks, tail, (poison >> index) & 1,
+                                      granules_used)
+        if self.free is None:
+            self.error("no FREE_CHUNKS reading at the end")
+        else:
+            total = last_chunk - first_chunk + 1 - (1 if first_chunk == 0 else 0)
+            if self.free + len(owner) != total:
+                self.error(f"chunks lost: {self.free} free and {len(owner)} in use of {total}")
+        self.checked["image segments"] += epoch.capacity
+        return True
+
+    def check_image_line(self, epoch, image, segment, index, line, code, offset, chunks, tail,
+                         marked, granules_used):
+        where = f"image segment {segment} line {index}"
+        history = self.versions.get((id(epoch), line))
+        expected = history[-1] if history else Version(0, 0, bytes(64), ALL_BYTES, "init")
+        if code == 0:
+            if offset != 0:
+                self.error(f"{where}: zero line with offset {offset}")
+            if expected.known == ALL_BYTES and expected.data != bytes(64) and not marked:
+                self.error(f"{where}: zero, but the last write ({expected.source}) was not")
+            return
+        size = mcc_line.granules(code)
+        chunk = chunks[offset >> 6]
+        gran = offset & 7
+        if chunk == 0:
+            self.error(f"{where}: offset {offset} lies in chunk {offset >> 6}, which is not held")
+            return
+        if gran + size > 8:
+            self.error(f"{where}: code {code} at granule {gran} crosses its burst")
+            return
+        if offset + size > tail:
+            self.error(f"{where}: ends at granule {offset + size}, above the tail {tail}")
+        burst = (chunk << 3) | ((offset >> 3) & 7)
+        for granule in range(gran, gran + size):
+            if (burst, granule) in granules_used:
+                self.error(f"{where}: granule {granule} of burst {burst:08x} also holds "
+                           f"{granules_used[(burst, granule)]}")
+            granules_used[(burst, granule)] = where
+        if burst not in image:
+            self.error(f"{where}: burst {burst:08x} never written")
+            return
+        data, user = image[burst]
+        corrected, statuses = mcc_ecc.decode_burst(data, user)
+        mine = statuses[gran:gran + size]
+        if marked:
+            if any(status != mcc_ecc.POISONED for status in mine):
+                self.error(f"{where}: marked poisoned but stored {mine}")
+            return
+        if any(status != mcc_ecc.CLEAN for status in mine):
+            self.error(f"{where}: stored with codewords {mine}")
+            return
+        stored = mcc_line.extract(corrected.to_bytes(64, "little"), gran, code)
+        self.checked["image lines"] += 1
+        if expected.known == ALL_BYTES:
+            if stored != expected.data:
+                self.error(f"{where}: stored data differs from the last write ({expected.source})")
+            best = mcc_line.encode_line(expected.data)[0]
+            if code != best:
+                self.error(f"{where}: stored as code {code}, expected code {best}")
+        elif not same_bytes(stored, expected):
+            self.error(f"{where}: stored data differs from the known bytes of the last write")
+
+    # ------------------------------------------------------------------------
+    # Cover points
+    # ------------------------------------------------------------------------
+
+    def cover(self):
+        """Bins of the test plan's cover points reached by this log."""
+        hit = collections.defaultdict(set)
+        names = {FIXED: "FIXED", INCR: "INCR", WRAP: "WRAP"}
+        length_bins = {1: "1", 2: "2", 4: "4", 8: "8", 16: "16", 256: "256"}
+        spans = []
+        for txn in list(self.writes.values()) + list(self.reads.values()):
+            hit["burst type x size"].add(f"{names.get(txn.burst, 'INCR')} {1 << txn.size}")
+            beats = txn.length + 1
+            if beats in length_bins:
+                hit["burst length"].add(length_bins[beats])
+            elif 17 <= beats <= 64:
+                hit["burst length"].add("17-64")
+            if txn.resp is not None:
+                hit["response"].add(f"B {RESP_NAME.get(txn.resp)}")
+            for beat in txn.beats.values():
+                if not txn.write:
+                    hit["response"].add(f"R {RESP_NAME.get(beat[1])}")
+            if not txn.write and txn.done is not None:
+                spans.append((txn.cycle, 1))
+                spans.append((txn.done, -1))
+            if txn.write:
+                for line, beats_of_line in line_runs(txn):
+                    mask = 0
+                    for beat in beats_of_line:
+                        mask |= txn.beats.get(beat, (0, 0, b""))[1]
+                    hit["strobes"].add("full line" if mask == ALL_BYTES else
+                                       "empty" if mask == 0 else "partial")
+        for history in getattr(self, "versions", {}).values():
+            for version in history[1:]:
+                if version.known == ALL_BYTES:
+                    hit["encoding written"].add(str(mcc_line.encode_line(version.data)[0]))
+        level = peak = 0
+        for _, step in sorted(spans):
+            level += step
+            peak = max(peak, level)
+        for low, high, name in ((1, 1, "1"), (2, 31, "2-31"), (32, 127, "32-127"),
+                                (128, 1 << 30, "128+")):
+            if peak >= low:
+                hit["outstanding reads"].add(name)
+        lines_open = collections.defaultdict(list)
+        for txn in list(self.writes.values()) + list(self.reads.values()):
+            if txn.done is not None:
+                for line, _ in line_runs(txn):
+                    lines_open[line].append((txn.cycle, txn.done, txn.write))
+        for spans_of_line in lines_open.values():
+            writes = [span for span in spans_of_line if span[2]]
+            reads = [span for span in spans_of_line if not span[2]]
+            if any(w[0] <= r[1] and r[0] <= w[1] for w in writes for r in reads):
+                hit["read and write overlap"].add("same line in flight")
+                break
+        for burst, events in self.dram_reads.items():
+            for cycle, resp, flip_data, flip_user in events:
+                if resp != OKAY:
+                    hit["decode result"].add("bus error")
+                if not (flip_data or flip_user):
+                    continue
+                data, user = self.dram_at(burst, cycle)
+                corrected, statuses = mcc_ecc.decode_burst(data ^ flip_data, user ^ flip_user)
+                for status in set(statuses):
+                    hit["decode result"].add(status)
+                if mcc_ecc.CORRECTED in statuses and corrected != data:
+                    hit["decode result"].add("miscorrected")
+        for kind, device in self.fault_kinds:
+            hit["fault pattern x device"].add(f"{('whole-device', 'single-DQ', 'single-beat')[kind]} "
+                                              f"{device}")
+        if self.refresh_count:
+            hit["refresh port"].add("request accepted")
+        for name, cycle, busy in self.commands:
+            hit["commands"].add(f"{name} {'under traffic' if busy else 'idle'}")
+        return hit
+
+    def host_busy(self, cycle):
+        for txn in list(self.writes.values()) + list(self.reads.values()):
+            if txn.cycle <= cycle and (txn.done is None or txn.done >= cycle):
+                return True
+        return False
+
+    # ------------------------------------------------------------------------
+    # Run
+    # ------------------------------------------------------------------------
+
+    def run(self):
+        if not self.parse():
+            return 1
+        if self.end is None:
+            self.error("transaction log has no END record (the run did not finish)")
+        self.replay_device_counts()
+        self.find_bad_events()
+        self.check_dram_writes()
+        self.build_versions()
+        self.check_reads()
+        self.check_records()
+        imaged = self.check_image()
+        self.commands = [(name, cycle, self.host_busy(cycle)) for name, cycle in self.command_cycles]
+        hit = self.cover()
+        for point in sorted(hit):
+            print(f"cover: {point}: {', '.join(sorted(hit[point]))}")
+        if not imaged:
+            self.notes.append("no DRAM image: the test ended without an initialised block")
+        for note in self.notes[:10]:
+            print(f"model: {note}")
+        summary = ", ".join(f"{count} {name}" for name, count in sorted(self.checked.items()))
+        print(f"model: checked {summary or 'nothing'}; {len(self.errors)} mismatches")
+        if not self.checked:
+            self.error("the log holds no transaction to check")
+        return 1 if self.errors else 0
+
+
+def main():
+    if len(sys.argv) != 2:
+        print(__doc__)
+        return 2
+    return Model(sys.argv[1]).run()
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,218 @@
+// ============================================================================
+// mcc_tests_perf.svh : latency, throughput and prefetch targets
+// ============================================================================
+
+  // ==========================================================================
+  // Idle latency of a descriptor hit
+  // ==========================================================================
+
+  task automatic idle_reads(bit [39:0] addr, int count, output longint unsigned worst);
+    mcc_axi_txn txn;
+    worst = 0;
+    for (int i = 0; i < count; i++) begin
+      repeat (200) @(posedge clk);
+      txn = read_line(8'(i), addr);
+      u_host.wait_txn(txn);
+      if (txn.t_first - txn.t_addr > worst) worst = txn.t_first - txn.t_addr;
+    end
+  endtask
+
+  task automatic t_perf_latency();
+    localparam int DRAM_LATENCY = 40;
+    longint unsigned worst;
+    bit [39:0]       addr = {29'd3, 5'd9, 6'd0};
+    bit [30:0]       burst;
+    int              gran, code;
+    init_block(256, 1024);
+    u_lite.wr(REG_CORR_LIMIT, 16'hffff);
+    u_dram.rd_latency_min = DRAM_LATENCY;
+    u_dram.rd_latency_max = DRAM_LATENCY;
+    void'(write_line(8'd1, addr, make_line(7)));
+    wait_all();
+    flush_block();
+    burst = image_burst(addr, gran, code);
+
+    // descriptor now cached; every read below hits
+    idle_reads(addr, 1, worst);
+    idle_reads(addr, 8, worst);
+    figure("idle hit latency above DRAM, clean", real'(worst) - DRAM_LATENCY, "cycles", "<= 10",
+           worst <= DRAM_LATENCY + 10);
+
+    u_dram.add_burst_fault(burst, 2, 0, 0, 1'b1, 0);
+    idle_reads(addr, 8, worst);
+    figure("idle hit latency above DRAM, one device corrected", real'(worst) - DRAM_LATENCY,
+           "cycles", "<= 12", worst <= DRAM_LATENCY + 12);
+    u_dram.clear_faults();
+  endtask
+
+  // ==========================================================================
+  // Sustained hit throughput
+  // ==========================================================================
+
+  task automatic t_perf_throughput();
+    longint unsigned start, stop;
+    int unsigned     lines = 0;
+    longint unsigned first_beat;
+    init_block(256, 1024);
+    u_dram.rd_latency_min = 40;
+    u_dram.rd_latency_max = 40;
+    for (int segment = 0; segment < 16; segment++)
+      for (int line = 0; line < 32; line++)
+        void'(write_line(8'(line), {29'(segment), 5'(line), 6'd0}, make_line(7)));
+    wait_all();
+    // warm the descriptors
+    for (int segment = 0; segment < 16; segment++) void'(read_line(8'(segment), {29'(segment), 11'd0}));
+    wait_all();
+
+    first_beat = u_host.beats_r;
+    for (int round = 0; round < 8; round++)
+      for (int segment = 0; segment < 16; segment++)
+        void'(u_host.read(8'(segment), {29'(segment), 11'd0}, 8'd31, 3'd6, BURST_INCR));
+    while (u_host.beats_r == first_beat) @(posedge clk);
+    start = cycle;
+    // steady window: skip the first and last 256 lines
+    while (u_host.beats_r < first_beat + 256) @(posedge clk);
+    start = cycle;
+    while (u_host.beats_r < first_beat + 8 * 16 * 32 - 256) @(posedge clk);
+    stop = cycle;
+    lines = 8 * 16 * 32 - 512;
+    figure("sustained hit read rate", real'(lines) / real'(stop - start), "lines/cycle", ">= 0.95",
+           real'(lines) / real'(stop - start) >= 0.95);
+    wait_all();
+  endtask
+
+  // ==========================================================================
+  // Worst read under load
+  // ==========================================================================
+
+  // 128 random reads in flight, DRAM at 80 cycles, one segment in three cold,
+  // scrub, prefetch and recompaction running and recompaction on read segments
+  task automatic t_perf_worst_read();
+    localparam int HOT  = 1024;
+    localparam int COLD = 32768;
+    longint unsigned worst = 0;
+    mcc_axi_txn      open_reads[$];
+    mcc_axi_txn      txn;
+    bit [39:0]       addr;
+    int              reads = 6000;
+    void'($value$plusargs("reads=%d", reads));
+    init_block(COLD, 4 * 4096, (1 << CTRL_SCRUB_EN_LSB) | (1 << CTRL_RECOMP_EN_LSB));
+    u_lite.wr(REG_SCRUB_INTERVAL, 16);
+    u_lite.wr(REG_RECOMP_THRESHOLD, 4);
+    u_dram.rd_latency_min = 80;
+    u_dram.rd_latency_max = 80;
+    u_dram.wr_latency_min = 80;
+    u_dram.wr_latency_max = 80;
+
+    // hot segments with holes, so recompaction has work on the segments read
+    for (int segment = 0; segment < HOT / 4; segment++)
+      for (int line = 0; line < 32; line++)
+        void'(write_line(8'(line), {29'(segment), 5'(line), 6'd0}, make_line(4)));
+    wait_all();
+    for (int segment = 0; segment < HOT / 4; segment++)
+      for (int line = 0; line < 32; line += 3)
+        void'(write_line(8'(line), {29'(segment), 5'(line), 6'd0}, make_line(1)));
+    wait_all();
+    for (int segment = 0; segment < HOT; segment++) void'(read_line(8'(segment), {29'(segment), 11'd0}));
+    wait_all();
+
+    for (int i = 0; i < reads; i++) begin
+      if ($urandom_range(2) == 0) addr = {29'($urandom_range(COLD - 1, HOT)), 5'($urandom_range(31)), 6'd0};
+      else addr = {29'($urandom_range(HOT - 1)), 5'($urandom_range(31)), 6'd0};
+      // keep recompaction busy on the segments being read
+      if (i % 64 == 0)
+        for (int line = 1; line < 32; line += 3)
+          void'(write_line(8'(line), {addr[39:11], 5'(line), 6'd0}, make_line(1 + i % 2)));
+      open_reads.push_back(read_line(8'($urandom()), addr));
+      while (u_host.reads_out + u_host.ar_queue.size() >= 128) @(posedge clk);
+      while (open_reads.size() != 0 && open_reads[0].done) begin
+        txn = open_reads.pop_front();
+        if (txn.t_done - txn.t_addr > worst) worst = txn.t_done - txn.t_addr;
+      end
+    end
+    wait_all();
+    foreach (open_reads[i])
+      if (open_reads[i].t_done - open_reads[i].t_addr > worst)
+        worst = open_reads[i].t_done - open_reads[i].t_addr;
+    figure("worst read under load", real'(worst), "cycles", "<= 400", worst <= 400);
+  endtask
+
+  // ==========================================================================
+  // Stream prefetch
+  // ==========================================================================
+
+  // Eight interleaved read streams over 64 MiB, strides 1 to 16 segments,
+  // eight lines in order from every segment visited
+  task automatic t_perf_streams();
+    localparam int SEGMENTS = 32768;
+    localparam int WARM     = 16;
+    int          strides[8] = '{1, 2, 3, 5, 7, 11, 13, 16};
+    int          rounds = 200;
+    int unsigned position[8];
+    bit [31:0]   misses, hits;
+    int          touched;
+    void'($value$plusargs("rounds=%d", rounds));
+    init_block(SEGMENTS, 16384);
+    u_dram.rd_latency_min = 60;
+    u_dram.rd_latency_max = 60;
+    // every segment a stream visits gets a stored descriptor, then other
+    // segments push those descriptors out of the cache
+    for (int stream = 0; stream < 8; stream++)
+      for (int round = 0; round < rounds; round++) begin
+        void'(write_line(8'(stream), {29'(stream * (SEGMENTS / 8) + round * strides[stream]), 5'd31,
+                                      6'd0}, make_line(1)));
+        while (u_host.outstanding() > 96) @(posedge clk);
+      end
+    for (int stream = 0; stream < 8; stream++)
+      for (int segment = 3300; segment < SEGMENTS / 8; segment++) begin
+        void'(write_line(8'(stream), {29'(stream * (SEGMENTS / 8) + segment), 5'd30, 6'd0},
+                         make_line(1)));
+        while (u_host.outstanding() > 96) @(posedge clk);
+      end
+    wait_all();
+    flush_block();
+
+    for (int stream = 0; stream < 8; stream++) position[stream] = stream * (SEGMENTS / 8);
+    for (int round = 0; round < rounds; round++) begin
+      if (round == WARM) begin
+        wait_all();
+        u_lite.wr(REG_STAT_CLEAR, 1);
+        note($sformatf("STATCLEAR %0d", cycle));
+      end
+      for (int stream = 0; stream < 8; stream++) begin
+        void'(u_host.read(8'(stream), {29'(position[stream]), 5'(stream), 6'd0}, 8'd7, 3'd6,
+                          BURST_INCR));
+        position[stream] += strides[stream];
+      end
+      while (u_host.outstanding() > 96) @(posedge clk);
+    end
+    wait_all();
+    read_reg(REG_STAT_DESC_MISSES, misses);
+    read_reg(REG_STAT_DESC_HITS, hits);
+    touched = 8 * (rounds - WARM);
+    $display("streams: %0d segments touched after warm-up, %0d demand misses, %0d hits", touched,
+             misses, hits);
+    if (hits + misses == 0) fail("statistics registers count no descriptor lookup");
+    figure("stream demand miss rate", 100.0 * misses / touched, "%", "< 2", 100.0 * misses / touched < 2.0);
+  endtask
+
+  // Eight interleaved write streams of full lines
+  task automatic t_perf_write_streams();
+    longint unsigned start;
+    int unsigned     first_beat;
+    int              lines = 8 * 64 * 32;
+    init_block(2048, 8 * 4096);
+    u_dram.rd_latency_min = 40;
+    u_dram.rd_latency_max = 40;
+    u_dram.wr_latency_min = 40;
+    u_dram.wr_latency_max = 40;
+    first_beat = u_host.beats_w;
+    start = cycle;
+    for (int segment = 0; segment < 64; segment++)
+      for (int stream = 0; stream < 8; stream++)
+        void'(write_burst(8'(stream), {29'(stream * 256 + segment), 11'd0}, 8'd31, 3'd6,
+                          BURST_INCR));
+    wait_all();
+    figure("eight write streams", real'(lines) / real'(cycle - start), "lines/cycle", ">= 0.5",
+           real'(lines) / real'(cycle - start) >= 0.5);
+  endtask

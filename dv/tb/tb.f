@@ -1,0 +1,7 @@
+-f rtl/mcc_rtl.f
+dv/tb/mcc_tb_pkg.sv
++incdir+dv/tb
+dv/tb/mcc_host_axi.sv
+dv/tb/mcc_lite_bfm.sv
+dv/tb/mcc_ddr5_model.sv
+dv/tb/tb_top.sv
