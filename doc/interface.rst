@@ -537,11 +537,15 @@ not 0  any other                            uncorrectable
 =====  ===================================  =======================================
 
 Codewords in the read's ignore mask (the granules of lines marked poisoned) are
-decoded on their own but left out of the device check. When the corrected
-codewords outside the ignore mask name more than one device, the burst is
-uncorrectable, and every codeword outside the ignore mask that is not poisoned
-is reported uncorrectable, clean ones included. Otherwise the burst is
-corrected on the one device named. Each granule is returned to its
+decoded on their own but left out of the device check. The device check fails
+when the corrected codewords outside the ignore mask name more than one
+device, or, in normal mode, when at least one of them is corrected and another
+codeword outside the ignore mask is uncorrectable, because one device alone
+cannot cause both. When the check fails, nothing is corrected and every
+codeword outside the ignore mask that is not poisoned is reported
+uncorrectable, clean ones included. Otherwise the burst is corrected on the
+one device named, and an uncorrectable codeword without any correction in the
+burst leaves the clean codewords clean. Each granule is returned to its
 requester as clean, corrected, poisoned or uncorrectable, and the data of an
 uncorrectable or poisoned granule is not used.
 
@@ -922,6 +926,11 @@ RH_THRESHOLD x 65 x TRC cycles. A programmed value of zero or above the limit
 gives a window of exactly the limit, and the reset values give 6,922,240 cycles.
 Requests raised before a clear stay queued, and their rows stay held until
 they are accepted.
+
+A write that changes RH_THRESHOLD ends the running window within a few cycles,
+and the next window counts against the new value and its limit. A new
+RH_CLEAR_INTERVAL or TRC applies to the running window, which ends at once if
+it has already lasted longer.
 
 The request port uses the valid/ready handshake. ``o_nrr_valid`` stays high
 with the subchannel, rank, bank and row unchanged until ``i_nrr_ready`` is

@@ -14,7 +14,7 @@ module mcc_rowhammer #(
   input  logic                          i_clk,
   input  logic                          i_rst_n,
 
-  // Configuration; threshold and interval are sampled at every clear
+  // Configuration
   input  logic [COUNT_W-1:0]            i_threshold,
   input  logic [31:0]                   i_clear_interval,
   input  logic [7:0]                    i_trc,
@@ -65,6 +65,7 @@ module mcc_rowhammer #(
   logic [31:0]         timer_r;
   logic                clear_pending_r;
   logic                clear;
+  logic                threshold_change;
   logic                s1_valid;
   logic [BANK_W-1:0]   s1_bank;
   logic                s2_valid;
@@ -91,12 +92,17 @@ module mcc_rowhammer #(
     logic [CMP_W-1:0] program_wide;
     limit_wide   = CMP_W'(limit_r);
     program_wide = CMP_W'(i_clear_interval);
-    interval     = (limit_wide < program_wide) ? limit_wide[31:0] : i_clear_interval;
+    interval     = (program_wide == '0 || limit_wide < program_wide) ? limit_wide[31:0]
+                                                                      : i_clear_interval;
   end
 
   // A clear waits for the table pipeline to drain so that no update from
   // the old window is written into the new one
   assign clear = clear_pending_r && !s1_valid && !s2_valid;
+
+  // Counts of the old window are not bounded by a lower threshold, so a
+  // changed threshold clears the tables rather than waiting for the timer
+  assign threshold_change = (at_least_one(i_threshold) != threshold_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -113,7 +119,7 @@ module mcc_rowhammer #(
       if (timer_r != '1) begin
         timer_r <= timer_r + 1'b1;
       end
-      if (timer_r + 1'b1 >= interval) begin
+      if (timer_r + 1'b1 >= interval || threshold_change) begin
         clear_pending_r <= 1'b1;
       end
     end
@@ -228,7 +234,7 @@ module mcc_rowhammer #(
     i_issue_valid |-> o_issue_ok);
 
   a_interval_clamped : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    interval <= i_clear_interval);
+    interval <= i_clear_interval || i_clear_interval == '0);
 `endif
 
 endmodule

@@ -376,17 +376,23 @@ module mcc_space_mgr
   logic             dl_ready;
   logic             dl_finish;
   logic             dl_done_r;
+  logic             dl_settle_r;
 
+  // The deallocate ends once its chunks are on the stack. A handoff that
+  // hits in the descriptor cache fills the release queue one cycle later, so
+  // the queue is checked from the second cycle after the last handoff.
   assign dl_valid  = dl_busy_r && (dl_left_r != '0);
-  assign dl_finish = dl_busy_r && (dl_left_r == '0);
+  assign dl_finish = dl_busy_r && (dl_left_r == '0) && !dl_settle_r && !i_free_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      dl_busy_r <= 1'b0;
-      dl_done_r <= 1'b0;
-      dl_left_r <= '0;
+      dl_busy_r   <= 1'b0;
+      dl_done_r   <= 1'b0;
+      dl_left_r   <= '0;
+      dl_settle_r <= 1'b0;
     end else begin
-      dl_done_r <= dl_finish;
+      dl_done_r   <= dl_finish;
+      dl_settle_r <= dl_valid && dl_ready;
       if (i_dealloc && !dl_busy_r) begin
         dl_busy_r <= 1'b1;
         dl_seg_r  <= i_cfg.dealloc_first;
