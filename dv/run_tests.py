@@ -74,7 +74,8 @@ def command_for(kind, args, seed, workdir):
         + options
     )
     run = [str(workdir / "obj" / "sim"), f"+verilator+seed+{seed}",
-           "+verilator+rand+reset+2"] + plusargs
+           "+verilator+rand+reset+2",
+           f"+verilator+coverage+file+{workdir / 'coverage.dat'}"] + plusargs
     return ("build", build, run)
 
 

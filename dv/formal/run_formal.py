@@ -1,0 +1,63 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_formal.py : runs every SymbiYosys proof of dv/formal
+# =============================================================================
+"""Runs each dv/formal/*.sby and passes only when every task reports PASS."""
+
+import os
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+FORMAL = ROOT / "dv" / "formal"
+BUILD = ROOT / "build" / "formal"
+
+
+def task_names(job):
+    tasks, inside = [], False
+    for line in job.read_text().splitlines():
+        stripped = line.strip()
+        if stripped.startswith("["):
+            inside = stripped == "[tasks]"
+            continue
+        if inside and stripped and not stripped.startswith("#"):
+            tasks.append(stripped.split()[0].rstrip(":"))
+    return tasks
+
+
+def main():
+    jobs = sorted(FORMAL.glob("*.sby"))
+    if not jobs:
+        print("no proof found")
+        return 1
+    BUILD.mkdir(parents=True, exist_ok=True)
+    sby = os.environ.get("SBY", "sby")
+    passed = failed = 0
+    runs = []
+    for job in jobs:
+        tasks = task_names(job)
+        runs += [(job, task) for task in tasks] if tasks else [(job, None)]
+    for job, task in runs:
+        name = job.stem if task is None else f"{job.stem}_{task}"
+        command = [sby, "-f", "-d", str(BUILD / name), str(job)] + ([task] if task else [])
+        result = subprocess.run(command, cwd=FORMAL, capture_output=True, text=True,
+                                timeout=1800)
+        lines = (result.stdout + result.stderr).splitlines()
+        summary = [line for line in lines if "DONE (" in line or "summary:" in line]
+        verdict = "PASS" if result.returncode == 0 and any("DONE (PASS" in line for line in lines) else "FAIL"
+        if verdict == "PASS":
+            passed += 1
+        else:
+            failed += 1
+        print(f"{verdict:5} {name}")
+        for line in summary[-4:]:
+            print(f"      {line.strip()}")
+        if verdict == "FAIL":
+            print("      " + "\n      ".join(lines[-12:]))
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
