@@ -1,0 +1,133 @@
+// ============================================================================
+// fv_burst_exclusive.sv : formal harness, no overlapping burst rewrites
+// ============================================================================
+
+module fv_burst_exclusive
+  import mcc_pkg::*;
+#(
+    parameter int TRACKERS = 4,
+    localparam int ENTRIES = TRACKERS + RESERVED_SLOTS,
+    localparam int ENT_W = $clog2(ENTRIES),
+    localparam int BURSTS = 4
+) (
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic                   i_bop_valid,
+    input burst_op_t              i_bop,
+    input logic                   i_line_rel_valid,
+    input logic      [SLOT_W-1:0] i_line_rel_slot,
+    input logic                   i_brel_valid,
+    input logic      [SLOT_W-1:0] i_brel_slot,
+    input logic                   i_ds_ready,
+    input logic                   i_grp_ready
+);
+
+  logic                                    bop_ready;
+  logic                                    ds_valid;
+  ds_req_t                                 ds_req;
+  logic                                    grp_valid;
+  group_t                                  grp;
+  logic    [ENTRIES-1:0]                   hold;
+  logic    [ENTRIES-1:0]                   granted;
+  logic    [ENTRIES-1:0]                   writer;
+  logic    [ENTRIES-1:0]                   issued;
+  logic    [ENTRIES-1:0]                   sent;
+  logic    [ENTRIES-1:0][BURST_ADDR_W-1:0] burst;
+  logic    [ENTRIES-1:0][     ENTRIES-1:0] waits;
+
+  mcc_tp_burst_check #(
+      .TRACKERS(TRACKERS),
+      .GROUPS  (2)
+  ) u_dut (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_bop_valid     (i_bop_valid),
+      .o_bop_ready     (bop_ready),
+      .i_bop           (i_bop),
+      .i_line_rel_valid(i_line_rel_valid),
+      .i_line_rel_slot (i_line_rel_slot),
+      .i_brel_valid    (i_brel_valid),
+      .i_brel_slot     (i_brel_slot),
+      .o_ds_valid      (ds_valid),
+      .i_ds_ready      (i_ds_ready),
+      .o_ds_req        (ds_req),
+      .o_grp_valid     (grp_valid),
+      .i_grp_ready     (i_grp_ready),
+      .o_grp           (grp),
+      .o_hold          (hold),
+      .o_granted       (granted),
+      .o_writer        (writer),
+      .o_issued        (issued),
+      .o_sent          (sent),
+      .o_burst         (burst),
+      .o_wait          (waits)
+  );
+
+  // --------------------------------------------------------------------------
+  // Environment
+  // --------------------------------------------------------------------------
+
+  logic init_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
+  // Results arrive only for entries that hold nothing, and releases only
+  // come for reads that were issued and groups that were sent
+  always_comb begin
+    if (init_r) begin
+      assume (!i_rst_n);
+    end
+    if (i_bop_valid) begin
+      assume (int'(i_bop.slot) < ENTRIES);
+      assume (!hold[ENT_W'(i_bop.slot)]);
+      assume ((i_bop.kind == BOP_SCRUB) == (int'(i_bop.slot) >= TRACKERS));
+      assume (i_bop.burst < BURSTS);
+    end
+    if (i_line_rel_valid) begin
+      assume (int'(i_line_rel_slot) < ENTRIES);
+      assume (hold[ENT_W'(i_line_rel_slot)] && issued[ENT_W'(i_line_rel_slot)]);
+    end
+    if (i_brel_valid) begin
+      assume (int'(i_brel_slot) < ENTRIES);
+      assume (hold[ENT_W'(i_brel_slot)] && sent[ENT_W'(i_brel_slot)]);
+    end
+    if (i_line_rel_valid && i_brel_valid) begin
+      assume (i_line_rel_slot != i_brel_slot);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Properties
+  // --------------------------------------------------------------------------
+
+  // No two granted entries of one burst while either rewrites it, and the
+  // invariant behind it: of two such entries, one waits for the other
+  always_comb begin
+    if (i_rst_n && !init_r) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        for (int f = 0; f < ENTRIES; f++) begin
+          if (e != f && hold[e] && hold[f] && burst[e] == burst[f]
+              && (writer[e] || writer[f])) begin
+            assert (!(granted[e] && granted[f]));
+            assert (waits[e][f] || waits[f][e]);
+          end
+          if (waits[e][f]) begin
+            assert (hold[e] && hold[f] && e != f);
+          end
+        end
+        if (sent[e] || issued[e]) begin
+          assert (hold[e] && granted[e]);
+        end
+        if (issued[e]) begin
+          assert (!writer[e]);
+        end
+        if (hold[e]) begin
+          assert (burst[e] < BURSTS);
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,6 @@
+rtl/mcc_pkg.sv
+rtl/mcc_reg_pkg.sv
+rtl/mcc_fifo.sv
+rtl/mcc_rf_log.sv
+rtl/mcc_regfile.sv
+dv/unit/regfile/tb_regfile.sv

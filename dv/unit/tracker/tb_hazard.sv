@@ -1,0 +1,450 @@
+// ============================================================================
+// tb_hazard.sv : line check and burst check ordering testbench
+// ============================================================================
+
+module tb_hazard;
+  import mcc_pkg::*;
+
+  localparam int TRACKERS = 8;
+  localparam int ENTRIES = TRACKERS + RESERVED_SLOTS;
+  localparam int HSLOT_W = $clog2(TRACKERS);
+  localparam int WATCHDOG = 20000;
+  localparam int SCRUB = TRACKERS + RSV_SCRUB;
+
+  localparam logic [BURST_ADDR_W-1:0] BURST_A = 31'd100;
+  localparam logic [BURST_ADDR_W-1:0] BURST_B = 31'd200;
+  localparam logic [LINE_ADDR_W-1:0] LINE_A = 34'h1_0000;
+  localparam logic [LINE_ADDR_W-1:0] LINE_B = 34'h1_0001;
+  localparam logic [LINE_ADDR_W-1:0] LINE_C = 34'h2_0000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  int errors = 0;
+  int cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string what);
+    errors++;
+    $error("%0t: %s", $time, what);
+  endtask
+
+  // ==========================================================================
+  // Line check
+  // ==========================================================================
+
+  logic [   TRACKERS-1:0]                  lc_in_check;
+  logic [   TRACKERS-1:0]                  lc_write;
+  logic [   TRACKERS-1:0][LINE_ADDR_W-1:0] lc_line;
+  logic                                    lc_alloc;
+  logic [    HSLOT_W-1:0]                  lc_alloc_slot;
+  logic                                    lc_alloc_write;
+  logic [LINE_ADDR_W-1:0]                  lc_alloc_line;
+  logic [   TRACKERS-1:0]                  lc_leave;
+  logic                                    lc_conflict;
+  logic [   TRACKERS-1:0]                  lc_blocked;
+  logic [   TRACKERS-1:0][   TRACKERS-1:0] lc_wait;
+
+  mcc_tp_line_check #(
+      .TRACKERS(TRACKERS)
+  ) u_line_check (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_in_check   (lc_in_check),
+      .i_write      (lc_write),
+      .i_line_addr  (lc_line),
+      .i_alloc      (lc_alloc),
+      .i_alloc_slot (lc_alloc_slot),
+      .i_alloc_write(lc_alloc_write),
+      .i_alloc_line (lc_alloc_line),
+      .i_leave      (lc_leave),
+      .o_conflict   (lc_conflict),
+      .o_blocked    (lc_blocked),
+      .o_wait       (lc_wait)
+  );
+
+  // Slot records kept the way the tracker pool keeps them
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lc_in_check <= '0;
+    end else begin
+      lc_in_check <= lc_in_check & ~lc_leave;
+      if (lc_alloc) begin
+        lc_in_check[lc_alloc_slot] <= 1'b1;
+        lc_write[lc_alloc_slot]    <= lc_alloc_write;
+        lc_line[lc_alloc_slot]     <= lc_alloc_line;
+      end
+    end
+  end
+
+  // One cycle with an optional allocation and a set of leaving slots
+  task automatic lc_step(input logic alloc, input int slot, input logic write,
+                         input logic [LINE_ADDR_W-1:0] line, input logic [TRACKERS-1:0] leave);
+    @(negedge clk);
+    lc_alloc       = alloc;
+    lc_alloc_slot  = HSLOT_W'(slot);
+    lc_alloc_write = write;
+    lc_alloc_line  = line;
+    lc_leave       = leave;
+    @(negedge clk);
+    lc_alloc = 1'b0;
+    lc_leave = '0;
+  endtask
+
+  task automatic lc_expect(input logic [TRACKERS-1:0] blocked, input string step);
+    if ((lc_blocked & lc_in_check) !== blocked) begin
+      fail($sformatf(
+           "line check %s: blocked %b, expected %b", step, lc_blocked & lc_in_check, blocked));
+    end
+  endtask
+
+  task automatic line_tests();
+    // Readers share a line and a writer waits for both. A later reader waits
+    // behind the waiting writer, and another line is not affected.
+    lc_step(1, 0, 0, LINE_A, '0);
+    lc_step(1, 1, 0, LINE_A, '0);
+    lc_expect(8'b0000_0000, "two readers");
+    lc_step(1, 2, 1, LINE_A, '0);
+    lc_expect(8'b0000_0100, "writer behind readers");
+    lc_step(1, 3, 0, LINE_A, '0);
+    lc_expect(8'b0000_1100, "reader behind waiting writer");
+    lc_step(1, 4, 1, LINE_C, '0);
+    lc_expect(8'b0000_1100, "writer of another line");
+    lc_step(0, 0, 0, '0, 8'b0000_0010);
+    lc_expect(8'b0000_1100, "one reader left");
+    lc_step(0, 0, 0, '0, 8'b0000_0001);
+    lc_expect(8'b0000_1000, "both readers left");
+    lc_step(0, 0, 0, '0, 8'b0000_0100);
+    lc_expect(8'b0000_0000, "writer left");
+    lc_step(0, 0, 0, '0, 8'b0001_1000);
+    lc_expect(8'b0000_0000, "all left");
+
+    // A slot leaving in the allocation cycle does not hold the new one
+    lc_step(1, 5, 1, LINE_B, '0);
+    lc_step(1, 6, 0, LINE_B, 8'b0010_0000);
+    lc_expect(8'b0000_0000, "leave in allocation cycle");
+    lc_step(0, 0, 0, '0, 8'b0100_0000);
+
+    // Writers of one line go one at a time in allocation order
+    lc_step(1, 0, 1, LINE_A, '0);
+    lc_step(1, 1, 1, LINE_A, '0);
+    lc_step(1, 2, 1, LINE_A, '0);
+    lc_expect(8'b0000_0110, "three writers");
+    lc_step(0, 0, 0, '0, 8'b0000_0001);
+    lc_expect(8'b0000_0100, "first writer left");
+    lc_step(0, 0, 0, '0, 8'b0000_0010);
+    lc_expect(8'b0000_0000, "second writer left");
+    lc_step(0, 0, 0, '0, 8'b0000_0100);
+
+    // Writer, reader, writer: the second writer waits for the reader too
+    lc_step(1, 3, 1, LINE_C, '0);
+    lc_step(1, 4, 0, LINE_C, '0);
+    lc_step(1, 5, 1, LINE_C, '0);
+    lc_expect(8'b0011_0000, "writer reader writer");
+    lc_step(0, 0, 0, '0, 8'b0000_1000);
+    lc_expect(8'b0010_0000, "first writer left");
+    lc_step(0, 0, 0, '0, 8'b0001_0000);
+    lc_expect(8'b0000_0000, "reader left");
+    lc_step(0, 0, 0, '0, 8'b0010_0000);
+    lc_expect(8'b0000_0000, "line empty");
+  endtask
+
+  // ==========================================================================
+  // Burst check
+  // ==========================================================================
+
+  logic                                      bop_valid;
+  logic                                      bop_ready;
+  burst_op_t                                 bop;
+  logic                                      line_rel_valid;
+  logic      [ SLOT_W-1:0]                   line_rel_slot;
+  logic                                      brel_valid;
+  logic      [ SLOT_W-1:0]                   brel_slot;
+  logic                                      ds_valid;
+  logic                                      ds_ready;
+  ds_req_t                                   ds_req;
+  logic                                      grp_valid;
+  logic                                      grp_ready;
+  group_t                                    grp;
+  logic      [ENTRIES-1:0]                   bc_hold;
+  logic      [ENTRIES-1:0]                   bc_granted;
+  logic      [ENTRIES-1:0]                   bc_writer;
+  logic      [ENTRIES-1:0]                   bc_issued;
+  logic      [ENTRIES-1:0]                   bc_sent;
+  logic      [ENTRIES-1:0][BURST_ADDR_W-1:0] bc_burst;
+  logic      [ENTRIES-1:0][     ENTRIES-1:0] bc_wait;
+
+  mcc_tp_burst_check #(
+      .TRACKERS(TRACKERS)
+  ) u_burst_check (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_bop_valid     (bop_valid),
+      .o_bop_ready     (bop_ready),
+      .i_bop           (bop),
+      .i_line_rel_valid(line_rel_valid),
+      .i_line_rel_slot (line_rel_slot),
+      .i_brel_valid    (brel_valid),
+      .i_brel_slot     (brel_slot),
+      .o_ds_valid      (ds_valid),
+      .i_ds_ready      (ds_ready),
+      .o_ds_req        (ds_req),
+      .o_grp_valid     (grp_valid),
+      .i_grp_ready     (grp_ready),
+      .o_grp           (grp),
+      .o_hold          (bc_hold),
+      .o_granted       (bc_granted),
+      .o_writer        (bc_writer),
+      .o_issued        (bc_issued),
+      .o_sent          (bc_sent),
+      .o_burst         (bc_burst),
+      .o_wait          (bc_wait)
+  );
+
+  // Grants seen at the outputs, in order
+  string  grants[$];
+  group_t groups[$];
+
+  always @(posedge clk) begin
+    if (rst_n && ds_valid && ds_ready) begin
+      if (ds_req.tag.kind != TAG_LINE || ds_req.write) begin
+        fail("line read request with a wrong tag or direction");
+      end
+      grants.push_back($sformatf("R%0d", ds_req.tag.index));
+    end
+    if (rst_n && grp_valid && grp_ready) begin
+      grants.push_back(
+          $sformatf(
+          "G%0d", (grp.count == 0) ? SCRUB : int'(grp.member[0][$bits(group_member_t)-1-:SLOT_W])));
+      groups.push_back(grp);
+    end
+  end
+
+  task automatic send_bop(input bop_e kind, input int slot, input logic [BURST_ADDR_W-1:0] burst,
+                          input int gran, input int size, input logic [7:0] live, input int age);
+    @(negedge clk);
+    bop_valid  = 1'b1;
+    bop        = '0;
+    bop.kind   = kind;
+    bop.slot   = SLOT_W'(slot);
+    bop.burst  = burst;
+    bop.gran   = 3'(gran);
+    bop.code   = (size == 8) ? 3'd7 : 3'd2;
+    bop.size   = GRAN_W'(size);
+    bop.live   = live;
+    bop.poison = '0;
+    bop.age    = AGE_W'(age);
+    do begin
+      @(posedge clk);
+    end while (!bop_ready);
+    @(negedge clk);
+    bop_valid = 1'b0;
+  endtask
+
+  task automatic release_line(input int slot);
+    @(negedge clk);
+    line_rel_valid = 1'b1;
+    line_rel_slot  = SLOT_W'(slot);
+    @(negedge clk);
+    line_rel_valid = 1'b0;
+  endtask
+
+  task automatic release_burst(input int slot);
+    @(negedge clk);
+    brel_valid = 1'b1;
+    brel_slot  = SLOT_W'(slot);
+    @(negedge clk);
+    brel_valid = 1'b0;
+  endtask
+
+  task automatic idle(input int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic expect_grants(input string expected[$], input string step);
+    if (grants != expected) begin
+      fail($sformatf("burst check %s: grants %p, expected %p", step, grants, expected));
+    end
+  endtask
+
+  task automatic burst_tests();
+    group_t g;
+    string  none[$];
+
+    // Readers share a burst
+    grants.delete();
+    send_bop(BOP_READ, 0, BURST_A, 0, 3, 8'h38, 1);
+    send_bop(BOP_READ, 1, BURST_A, 3, 3, 8'h07, 2);
+    idle(3);
+    expect_grants('{"R0", "R1"}, "readers share");
+    release_line(0);
+    release_line(1);
+
+    // A writer waits for the reader, and a later reader for the writer
+    grants.delete();
+    send_bop(BOP_READ, 0, BURST_A, 0, 4, 8'hF0, 3);
+    send_bop(BOP_WRITE, 1, BURST_A, 4, 4, 8'h0F, 4);
+    send_bop(BOP_READ, 2, BURST_A, 0, 4, 8'hF0, 5);
+    idle(12);
+    expect_grants('{"R0"}, "writer waits for reader");
+    release_line(0);
+    idle(3);
+    expect_grants('{"R0", "G1"}, "writer after reader left");
+    idle(5);
+    expect_grants('{"R0", "G1"}, "reader waits for written burst");
+    release_burst(1);
+    idle(3);
+    expect_grants('{"R0", "G1", "R2"}, "reader after burst release");
+    release_line(2);
+
+    // Design Review, case 7: the older partial write's second pass arrives after
+    // a younger writer has taken the burst, and waits for it
+    grants.delete();
+    send_bop(BOP_READ, 3, BURST_A, 2, 2, 8'h03, 5);
+    idle(2);
+    release_line(3);
+    send_bop(BOP_WRITE, 4, BURST_A, 0, 2, 8'h0C, 20);
+    idle(12);
+    expect_grants('{"R3", "G4"}, "younger writer sealed and granted");
+    send_bop(BOP_WRITE, 3, BURST_A, 2, 2, 8'h03, 5);
+    idle(12);
+    expect_grants('{"R3", "G4"}, "second pass waits for younger writer");
+    release_burst(4);
+    idle(12);
+    expect_grants('{"R3", "G4", "G3"}, "second pass after release");
+    release_burst(3);
+
+    // The same second pass arriving right behind the younger write joins its
+    // group, so the burst is rewritten once with both lines
+    grants.delete();
+    groups.delete();
+    send_bop(BOP_WRITE, 4, BURST_A, 0, 2, 8'h0C, 30);
+    send_bop(BOP_WRITE, 3, BURST_A, 2, 2, 8'h03, 25);
+    idle(12);
+    expect_grants('{"G4"}, "second pass joins the open group");
+    if (groups.size() == 1) begin
+      g = groups[0];
+      if (g.count != 4'd2 || g.need_read || g.live != '0 || g.member[1][$bits(
+              group_member_t
+          )-1-:SLOT_W] != SLOT_W'(3)) begin
+        fail($sformatf("joined group: count %0d need_read %0b live %h", g.count, g.need_read, g.live
+             ));
+      end
+    end
+    release_burst(4);
+
+    // Group that fills its burst is sealed at once and needs no read
+    grants.delete();
+    groups.delete();
+    send_bop(BOP_WRITE, 0, BURST_B, 0, 3, 8'h00, 40);
+    send_bop(BOP_WRITE, 1, BURST_B, 3, 5, 8'h07, 41);
+    idle(2);
+    expect_grants('{"G0"}, "full group");
+    if (groups.size() == 1 && (groups[0].count != 4'd2 || groups[0].need_read)) begin
+      fail("full group members or read flag");
+    end
+
+    // A read of another burst seals an open group, which must then read the
+    // live granules outside it, and a read of the held burst waits
+    send_bop(BOP_WRITE, 2, BURST_A, 0, 2, 8'hF0, 42);
+    send_bop(BOP_READ, 5, BURST_B, 0, 3, 8'hF8, 43);
+    idle(3);
+    expect_grants('{"G0", "G2"}, "group sealed by a read");
+    if (groups.size() == 2 && (groups[1].count != 4'd1 || !groups[1].need_read
+                               || groups[1].live != 8'hF0)) begin
+      fail("sealed partial group fields");
+    end
+    release_burst(0);
+    idle(3);
+    expect_grants('{"G0", "G2", "R5"}, "read after group release");
+    release_line(5);
+    release_burst(2);
+
+    // A lone write waits eight quiet cycles for partners
+    grants.delete();
+    send_bop(BOP_WRITE, 6, BURST_B, 0, 1, 8'h00, 50);
+    idle(6);
+    expect_grants(none, "open group before the quiet limit");
+    idle(6);
+    expect_grants('{"G6"}, "open group after the quiet limit");
+    release_burst(6);
+
+    // Scrub rewrite on a reserved slot waits for a reader and excludes the
+    // next one
+    grants.delete();
+    groups.delete();
+    send_bop(BOP_READ, 7, BURST_A, 0, 8, 8'h00, 60);
+    send_bop(BOP_SCRUB, SCRUB, BURST_A, 0, 0, 8'hFF, 61);
+    send_bop(BOP_READ, 0, BURST_A, 0, 8, 8'h00, 62);
+    idle(4);
+    expect_grants('{"R7"}, "scrub waits for reader");
+    release_line(7);
+    idle(3);
+    expect_grants('{"R7", $sformatf("G%0d", SCRUB)}, "scrub granted");
+    if (groups.size() == 1 && (groups[0].count != 0 || !groups[0].need_read)) begin
+      fail("scrub group fields");
+    end
+    release_burst(SCRUB);
+    idle(3);
+    expect_grants('{"R7", $sformatf("G%0d", SCRUB), "R0"}, "reader after scrub");
+    release_line(0);
+
+    // Output back-pressure holds the read request
+    grants.delete();
+    ds_ready = 1'b0;
+    send_bop(BOP_READ, 1, BURST_B, 0, 8, 8'h00, 70);
+    send_bop(BOP_READ, 2, BURST_A, 0, 8, 8'h00, 71);
+    idle(5);
+    expect_grants(none, "back-pressured reads");
+    ds_ready = 1'b1;
+    idle(3);
+    expect_grants('{"R1", "R2"}, "reads after back-pressure");
+    release_line(1);
+    release_line(2);
+    idle(2);
+    if (bc_hold != '0) begin
+      fail($sformatf("entries still held at the end: %b", bc_hold));
+    end
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  initial begin
+    lc_alloc       = 1'b0;
+    lc_alloc_slot  = '0;
+    lc_alloc_write = 1'b0;
+    lc_alloc_line  = '0;
+    lc_leave       = '0;
+    bop_valid      = 1'b0;
+    bop            = '0;
+    line_rel_valid = 1'b0;
+    line_rel_slot  = '0;
+    brel_valid     = 1'b0;
+    brel_slot      = '0;
+    ds_ready       = 1'b1;
+    grp_ready      = 1'b1;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+
+    line_tests();
+    burst_tests();
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED (%0d errors)", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $display("TEST FAILED (watchdog)");
+    $fatal(1, "watchdog expired");
+  end
+
+endmodule

@@ -1,0 +1,13 @@
+rtl/mcc_pkg.sv
+rtl/mcc_tp_pkg.sv
+rtl/mcc_fifo.sv
+rtl/mcc_ram_1r1w.sv
+rtl/mcc_hazard_chain.sv
+rtl/mcc_tp_alloc.sv
+rtl/mcc_tp_slot.sv
+rtl/mcc_tp_oldest.sv
+rtl/mcc_tp_line_check.sv
+rtl/mcc_tp_burst_check.sv
+rtl/mcc_tracker_pool.sv
+dv/unit/tracker/tp_codec_models.sv
+dv/unit/tracker/tb_tracker_pool.sv

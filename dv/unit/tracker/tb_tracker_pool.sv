@@ -1,0 +1,1138 @@
+// ============================================================================
+// tb_tracker_pool.sv : tracker pool protocol testbench
+// ============================================================================
+
+module tb_tracker_pool;
+  import mcc_pkg::*;
+
+  localparam int TRACKERS = 16;
+  localparam int HSLOT_W = $clog2(TRACKERS);
+  localparam int WRITE_CAP = TRACKERS * 3 / 4;
+  localparam int REQUESTS = 3000;
+  localparam int LINES = 24;  // lines in use, so lines and bursts collide
+  localparam int WATCHDOG = 400000;
+  localparam int RAW_BASE = 31'h0100_0000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  int errors = 0;
+  int cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string what);
+    errors++;
+    $error("%0t: %s", $time, what);
+  endtask
+
+  function automatic logic [HOST_DATA_W-1:0] random_line();
+    logic [HOST_DATA_W-1:0] v;
+    for (int i = 0; i < HOST_DATA_W / 32; i++) begin
+      v[32*i+:32] = $urandom;
+    end
+    return v;
+  endfunction
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+
+  logic                        req_valid;
+  logic                        req_ready;
+  host_req_t                   req;
+  logic      [HOST_DATA_W-1:0] req_wdata;
+  logic      [HOST_STRB_W-1:0] req_wstrb;
+  logic      [    HSLOT_W-1:0] alloc_slot;
+  logic                        pipe_valid;
+  logic                        pipe_ready;
+  pipe_req_t                   pipe_req;
+  logic                        bop_valid;
+  logic                        bop_ready;
+  burst_op_t                   bop;
+  logic                        ds_valid;
+  logic                        ds_ready;
+  ds_req_t                     ds_req;
+  logic                        rsp_valid;
+  ds_rsp_t                     rsp;
+  logic      [  DS_DATA_W-1:0] rsp_data;
+  logic                        ret_valid;
+  logic      [    HSLOT_W-1:0] ret_slot;
+  logic      [HOST_DATA_W-1:0] ret_data;
+  logic      [            1:0] ret_resp;
+  logic                        ret_to_host;
+  logic                        grp_valid;
+  logic                        grp_ready;
+  group_t                      grp;
+  logic                        wbuf_re;
+  logic      [    HSLOT_W-1:0] wbuf_slot;
+  logic      [HOST_DATA_W-1:0] wbuf_data;
+  logic      [HOST_STRB_W-1:0] wbuf_strb;
+  logic                        bw_done_valid;
+  logic                        bw_done_ready;
+  logic      [     SLOT_W-1:0] bw_done_slot;
+  logic      [            1:0] bw_done_resp;
+  logic                        bw_brel_valid;
+  logic      [     SLOT_W-1:0] bw_brel_slot;
+  logic                        mrg_pend_valid;
+  logic      [    HSLOT_W-1:0] mrg_pend_slot;
+  logic                        mrg_take;
+  logic                        mrg_valid;
+  logic                        mrg_ready;
+  logic      [    HSLOT_W-1:0] mrg_slot;
+  logic      [HOST_DATA_W-1:0] mrg_data;
+  logic                        rsent_valid;
+  logic      [    HSLOT_W-1:0] rsent_slot;
+  logic                        wdone_valid;
+  logic      [    HSLOT_W-1:0] wdone_slot;
+  logic      [            1:0] wdone_resp;
+  logic                        unpark;
+  logic      [            7:0] parked;
+  logic      [      SEG_W-1:0] seg_query;
+  logic                        seg_busy;
+  logic                        idle;
+  logic                        quiesced;
+  logic                        err_valid;
+  logic                        err_ready;
+  err_rec_t                    err_rec;
+  logic                        stat_read;
+  logic                        stat_write;
+
+  mcc_tracker_pool #(
+      .TRACKERS(TRACKERS)
+  ) u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_now           (AGE_W'(cycle)),
+      .i_req_valid     (req_valid),
+      .o_req_ready     (req_ready),
+      .i_req           (req),
+      .i_req_wdata     (req_wdata),
+      .i_req_wstrb     (req_wstrb),
+      .o_alloc_slot    (alloc_slot),
+      .o_pipe_valid    (pipe_valid),
+      .i_pipe_ready    (pipe_ready),
+      .o_pipe_req      (pipe_req),
+      .i_bop_valid     (bop_valid),
+      .o_bop_ready     (bop_ready),
+      .i_bop           (bop),
+      .o_ds_valid      (ds_valid),
+      .i_ds_ready      (ds_ready),
+      .o_ds_req        (ds_req),
+      .i_rsp_valid     (rsp_valid),
+      .i_rsp           (rsp),
+      .i_rsp_data      (rsp_data),
+      .o_ret_valid     (ret_valid),
+      .o_ret_slot      (ret_slot),
+      .o_ret_data      (ret_data),
+      .o_ret_resp      (ret_resp),
+      .o_ret_to_host   (ret_to_host),
+      .o_grp_valid     (grp_valid),
+      .i_grp_ready     (grp_ready),
+      .o_grp           (grp),
+      .i_wbuf_re       (wbuf_re),
+      .i_wbuf_slot     (wbuf_slot),
+      .o_wbuf_data     (wbuf_data),
+      .o_wbuf_strb     (wbuf_strb),
+      .i_bw_done_valid (bw_done_valid),
+      .o_bw_done_ready (bw_done_ready),
+      .i_bw_done_slot  (bw_done_slot),
+      .i_bw_done_resp  (bw_done_resp),
+      .i_bw_brel_valid (bw_brel_valid),
+      .i_bw_brel_slot  (bw_brel_slot),
+      .o_mrg_pend_valid(mrg_pend_valid),
+      .o_mrg_pend_slot (mrg_pend_slot),
+      .i_mrg_take      (mrg_take),
+      .i_mrg_valid     (mrg_valid),
+      .o_mrg_ready     (mrg_ready),
+      .i_mrg_slot      (mrg_slot),
+      .i_mrg_data      (mrg_data),
+      .i_rsent_valid   (rsent_valid),
+      .i_rsent_slot    (rsent_slot),
+      .o_wdone_valid   (wdone_valid),
+      .o_wdone_slot    (wdone_slot),
+      .o_wdone_resp    (wdone_resp),
+      .i_unpark        (unpark),
+      .o_parked        (parked),
+      .i_seg_query     (seg_query),
+      .o_seg_busy      (seg_busy),
+      .o_idle          (idle),
+      .o_quiesced      (quiesced),
+      .o_err_valid     (err_valid),
+      .i_err_ready     (err_ready),
+      .o_err_rec       (err_rec),
+      .o_stat_read     (stat_read),
+      .o_stat_write    (stat_write)
+  );
+
+  // ==========================================================================
+  // Request records
+  // ==========================================================================
+
+  typedef enum int {
+    RQ_OPEN,      // waiting for the pipeline or a burst
+    RQ_OLD_BACK,  // partial write: old line returned
+    RQ_MERGING,   // partial write: merge taken
+    RQ_RETURNED,  // read: line returned, rsent pending
+    RQ_CLOSED
+  } rq_state_e;
+
+  typedef struct {
+    int                     slot;
+    logic                   write;
+    logic                   partial;
+    logic [1:0]             err;
+    logic [LINE_ADDR_W-1:0] line_addr;
+    rq_state_e              state;
+    logic                   line_done;   // left the line check by the rules
+    logic                   first_pipe;
+    logic [1:0]             exp_resp;
+    logic [HOST_DATA_W-1:0] exp_data;
+    logic [HOST_DATA_W-1:0] wdata;       // line the write buffer must hold
+    logic [HOST_STRB_W-1:0] wstrb;
+    pipe_op_e               next_op;
+    int                     parks;
+  } rq_t;
+
+  rq_t rqs[$];
+  int owner[TRACKERS];
+  int writes_owned = 0;
+  int rq_made = 0;
+  int closed = 0;
+  int parked_count = 0;
+  int host_errors = 0;
+  int err_records = 0;
+  int groups_seen = 0;
+  int multi_groups = 0;
+  int merges = 0;
+  int parks_seen = 0;
+
+  // Compact lines share a burst, four to one, and raw lines own one
+  logic small_line[LINES];
+
+  function automatic logic [LINE_ADDR_W-1:0] line_of(input int n);
+    return LINE_ADDR_W'(34'h40 + (n / 8) * 32 + (n % 8));
+  endfunction
+
+  function automatic logic [BURST_ADDR_W-1:0] burst_of(input logic [LINE_ADDR_W-1:0] line_addr,
+                                                       input logic compact);
+    if (compact) return BURST_ADDR_W'(line_addr >> 2);
+    return BURST_ADDR_W'(RAW_BASE + line_addr);
+  endfunction
+
+  function automatic int line_index(input logic [LINE_ADDR_W-1:0] line_addr);
+    for (int n = 0; n < LINES; n++) begin
+      if (line_of(n) == line_addr) return n;
+    end
+    return 0;
+  endfunction
+
+  // ==========================================================================
+  // Host port model
+  // ==========================================================================
+
+  logic                        req_fire = 1'b0;
+  logic                        hold_requests = 1'b0;
+  logic                        directed_only = 1'b0;
+
+  host_req_t                   next_req;
+  logic      [HOST_DATA_W-1:0] next_wdata;
+  logic      [HOST_STRB_W-1:0] next_wstrb;
+  int                          directed_line = -1;
+  int                          directed_kind = 0;  // 0 read, 1 write
+
+  task automatic make_request();
+    int n;
+    int pick;
+    n                  = (directed_line >= 0) ? directed_line : $urandom % LINES;
+    pick               = $urandom % 100;
+    next_req           = '0;
+    next_req.line_addr = line_of(n);
+    next_req.id        = HOST_ID_W'($urandom % 4);
+    next_req.write     = (directed_line >= 0) ? (directed_kind == 1) : (pick < 50);
+    next_req.beats     = 9'd1;
+    next_req.last      = 1'b1;
+    next_req.err       = (directed_line < 0 && $urandom % 40 == 0) ? RESP_DECERR : RESP_OKAY;
+    next_wdata         = '0;
+    next_wstrb         = '1;
+    if (next_req.write) begin
+      case ($urandom % 6)
+        0: next_wdata = '0;
+        1, 2:
+        next_wdata = HOST_DATA_W'(random_line()) & {{(HOST_DATA_W - 128) {1'b0}}, {128{1'b1}}};
+        default: next_wdata = random_line();
+      endcase
+      if ($urandom % 3 == 0 && directed_line < 0) begin
+        next_wstrb = random_line() [HOST_STRB_W-1:0];
+        if (next_wstrb == '1) next_wstrb[0] = 1'b0;
+      end
+      next_req.partial = (next_wstrb != '1);
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      req_valid = 1'b0;
+    end else if (!req_valid || req_fire) begin
+      req_valid = 1'b0;
+      if (!hold_requests && rq_made < REQUESTS && ($urandom % 3 != 0)) begin
+        make_request();
+        req       = next_req;
+        req_wdata = next_wdata;
+        req_wstrb = next_wstrb;
+        req_valid = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Downstream models: descriptor pipeline, arbiter, burst writer
+  // ==========================================================================
+
+  typedef struct {
+    int       rq;
+    pipe_op_e op;
+    int       due;
+    bop_e     kind;
+  } pipe_item_t;
+
+  typedef struct {
+    int                   due;
+    ds_rsp_t              rsp;
+    logic [DS_DATA_W-1:0] data;
+  } rsp_item_t;
+
+  typedef struct {
+    int         due;
+    int         slot;
+    logic [1:0] resp;
+  } done_item_t;
+
+  pipe_item_t pipe_items [$];
+  rsp_item_t  rsp_items  [$];
+  done_item_t done_items [$];
+  int         brel_items [$];
+  int         brel_due   [$];
+  int         rsent_slots[$];
+  int         rsent_due  [$];
+  int         wbuf_checks[$];
+
+  // Burst holders as the rules define them: every arrival in order, with
+  // its grant and release
+  typedef struct {
+    logic [BURST_ADDR_W-1:0] burst;
+    logic                    writer;
+    int                      slot;
+    logic                    granted;
+    logic                    released;
+  } arrival_t;
+
+  arrival_t                    arrivals        [$];
+
+  // Open group of the rules, rebuilt from the bop stream
+  logic                        og_valid = 1'b0;
+  logic     [BURST_ADDR_W-1:0] og_burst;
+  int                          og_members      [$];
+  logic     [    GRANULES-1:0] og_mask;
+  logic     [    GRANULES-1:0] og_live;
+  int                          og_idle = 0;
+  int                          exp_groups      [$] [$];
+  logic     [    GRANULES-1:0] exp_group_live  [$];
+
+  function automatic logic [GRANULES-1:0] gran_mask(input int gran, input int size);
+    logic [GRANULES-1:0] mask;
+    mask = '0;
+    for (int g = gran; g < gran + size && g < GRANULES; g++) begin
+      mask[g] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  task automatic seal_group();
+    if (og_valid) begin
+      exp_groups.push_back(og_members);
+      exp_group_live.push_back(og_live);
+      og_valid = 1'b0;
+    end
+  endtask
+
+  function automatic int find_arrival(input int slot);
+    for (int a = arrivals.size() - 1; a >= 0; a--) begin
+      if (arrivals[a].slot == slot && !arrivals[a].released) return a;
+    end
+    return -1;
+  endfunction
+
+  // An arrival may be granted once every earlier conflicting arrival of its
+  // burst has been released
+  task automatic check_grant(input int a, input string what);
+    for (int b = 0; b < a; b++) begin
+      if (arrivals[b].burst == arrivals[a].burst && !arrivals[b].released
+          && (arrivals[b].writer || arrivals[a].writer)) begin
+        fail($sformatf(
+             "%s of slot %0d granted while slot %0d holds or waits for burst %h",
+             what,
+             arrivals[a].slot,
+             arrivals[b].slot,
+             arrivals[a].burst
+             ));
+      end
+    end
+    arrivals[a].granted = 1'b1;
+  endtask
+
+  logic       pipe_fire = 1'b0;
+  logic       bop_fire = 1'b0;
+  logic       ds_fire = 1'b0;
+  logic       grp_fire = 1'b0;
+  logic       mrg_fire = 1'b0;
+  pipe_item_t bop_item;
+  int         mrg_wait_slot = -1;
+  int         mrg_send_at = 0;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      pipe_ready    = 1'b0;
+      bop_valid     = 1'b0;
+      ds_ready      = 1'b0;
+      grp_ready     = 1'b0;
+      rsp_valid     = 1'b0;
+      bw_done_valid = 1'b0;
+      bw_brel_valid = 1'b0;
+      rsent_valid   = 1'b0;
+      mrg_take      = 1'b0;
+      mrg_valid     = 1'b0;
+      wbuf_re       = 1'b0;
+      unpark        = 1'b0;
+      err_ready     = 1'b0;
+    end else begin
+      pipe_ready = ($urandom % 5 != 0);
+      ds_ready   = ($urandom % 4 != 0);
+      grp_ready  = ($urandom % 4 != 0);
+      err_ready  = 1'b1;
+
+      // Results leave in order within a segment, in any order across them
+      if (!bop_valid || bop_fire) begin
+        bop_valid = 1'b0;
+        for (int i = 0; i < pipe_items.size(); i++) begin
+          logic older_same_seg;
+          older_same_seg = 1'b0;
+          for (int j = 0; j < i; j++) begin
+            if (rqs[pipe_items[j].rq].line_addr[LINE_ADDR_W-1:LINE_IDX_W]
+                == rqs[pipe_items[i].rq].line_addr[LINE_ADDR_W-1:LINE_IDX_W]) begin
+              older_same_seg = 1'b1;
+            end
+          end
+          if (!bop_valid && !older_same_seg && cycle >= pipe_items[i].due
+              && ($urandom % 3 != 0)) begin
+            bop_item = pipe_items[i];
+            pipe_items.delete(i);
+            bop_valid = 1'b1;
+            drive_bop(bop_item);
+            break;
+          end
+        end
+      end
+
+      // One decoded response per cycle, sometimes for another requester
+      rsp_valid = 1'b0;
+      for (int i = 0; i < rsp_items.size(); i++) begin
+        if (!rsp_valid && cycle >= rsp_items[i].due) begin
+          rsp       = rsp_items[i].rsp;
+          rsp_data  = rsp_items[i].data;
+          rsp_valid = 1'b1;
+          rsp_items.delete(i);
+          break;
+        end
+      end
+      if (!rsp_valid && $urandom % 20 == 0) begin
+        rsp           = '0;
+        rsp.tag.kind  = TAG_RMW;
+        rsp.tag.index = TAG_IDX_W'($urandom % TRACKERS);
+        rsp_data      = random_line();
+        rsp_valid     = 1'b1;
+      end
+
+      bw_done_valid = 1'b0;
+      for (int i = 0; i < done_items.size(); i++) begin
+        if (!bw_done_valid && cycle >= done_items[i].due) begin
+          bw_done_valid = 1'b1;
+          bw_done_slot  = SLOT_W'(done_items[i].slot);
+          bw_done_resp  = done_items[i].resp;
+          done_items.delete(i);
+          break;
+        end
+      end
+
+      bw_brel_valid = 1'b0;
+      for (int i = 0; i < brel_items.size(); i++) begin
+        if (!bw_brel_valid && cycle >= brel_due[i]) begin
+          bw_brel_valid = 1'b1;
+          bw_brel_slot  = SLOT_W'(brel_items[i]);
+          brel_items.delete(i);
+          brel_due.delete(i);
+          break;
+        end
+      end
+
+      rsent_valid = 1'b0;
+      for (int i = 0; i < rsent_slots.size(); i++) begin
+        if (!rsent_valid && cycle >= rsent_due[i]) begin
+          rsent_valid = 1'b1;
+          rsent_slot  = HSLOT_W'(rsent_slots[i]);
+          rsent_slots.delete(i);
+          rsent_due.delete(i);
+          break;
+        end
+      end
+
+      wbuf_re = 1'b0;
+      if (wbuf_checks.size() != 0) begin
+        wbuf_re   = 1'b1;
+        wbuf_slot = HSLOT_W'(wbuf_checks[0]);
+      end
+
+      // Merge: take the pending slot, return a merged line a little later
+      mrg_take = 1'b0;
+      if (mrg_pend_valid && mrg_wait_slot < 0 && $urandom % 3 == 0) begin
+        mrg_take = 1'b1;
+      end
+      if (!mrg_valid || mrg_fire) begin
+        mrg_valid = 1'b0;
+        if (mrg_wait_slot >= 0 && cycle >= mrg_send_at) begin
+          mrg_valid = 1'b1;
+          mrg_slot  = HSLOT_W'(mrg_wait_slot);
+          mrg_data  = random_line();
+          if ($urandom % 2 == 0) begin
+            mrg_data[HOST_DATA_W-1:128] = '0;
+          end
+        end
+      end
+
+      unpark = (parked_count != 0) && ($urandom % 40 == 0);
+      seg_query = SEG_W'($urandom % 4) + SEG_W'(2);
+    end
+  end
+
+  task automatic drive_bop(input pipe_item_t item);
+    rq_t  r;
+    int   n;
+    int   size;
+    logic compact;
+    r        = rqs[item.rq];
+    n        = line_index(r.line_addr);
+    bop      = '0;
+    bop.kind = item.kind;
+    bop.slot = SLOT_W'(r.slot);
+    bop.age  = AGE_W'(item.rq);
+    if (item.op == OP_WRITE || item.op == OP_PWRITE) begin
+      size = (r.wdata == '0) ? 0 : (r.wdata[HOST_DATA_W-1:128] == '0) ? 2 : 8;
+      compact = (size <= 2);
+    end else begin
+      compact = small_line[n];
+      size = compact ? 2 : 8;
+    end
+    bop.burst = burst_of(r.line_addr, compact);
+    bop.gran  = compact ? 3'(2 * (n % 4)) : 3'd0;
+    bop.size  = GRAN_W'(size);
+    bop.code  = compact ? 3'd2 : 3'd7;
+    // Other lines of the burst are live at random, a pair of granules each
+    if (compact) begin
+      for (int k = 0; k < 4; k++) begin
+        if (k != n % 4 && ($urandom % 2 == 0)) begin
+          bop.live = bop.live | gran_mask(2 * k, 2);
+        end
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Event checks at the clock edge
+  // ==========================================================================
+
+  int lat_alloc = -1;
+  int lat_pipe = -1;
+  int lat_bop = -1;
+  int lat_ds = -1;
+  int lat_rsp = -1;
+  int lat_ret = -1;
+
+  always @(posedge clk) begin
+    req_fire  = rst_n && req_valid && req_ready;
+    pipe_fire = rst_n && pipe_valid && pipe_ready;
+    bop_fire  = rst_n && bop_valid && bop_ready;
+    ds_fire   = rst_n && ds_valid && ds_ready;
+    grp_fire  = rst_n && grp_valid && grp_ready;
+    mrg_fire  = rst_n && mrg_valid && mrg_ready;
+
+    if (rst_n) begin
+      if (parked !== 8'(parked_count)) begin
+        fail($sformatf("parked count %0d, expected %0d", parked, parked_count));
+      end
+      on_request();
+      on_pipe();
+      on_bop();
+      on_ds();
+      on_response();
+      on_return();
+      on_group();
+      on_wbuf();
+      on_merge();
+      on_done();
+      on_wdone();
+      on_rsent();
+      probe_latency();
+      if (unpark) begin
+        parked_count = 0;
+      end
+      if (err_valid && err_ready) begin
+        err_records++;
+      end
+      if (writes_owned > WRITE_CAP) begin
+        fail($sformatf("%0d write slots above the cap", writes_owned));
+      end
+    end
+  end
+
+  task automatic on_request();
+    rq_t r;
+    int  s;
+    if (!req_fire) return;
+    s = int'(alloc_slot);
+    if (owner[s] >= 0) begin
+      fail($sformatf("slot %0d allocated while request %0d owns it", s, owner[s]));
+    end
+    r.slot       = s;
+    r.write      = req.write;
+    r.partial    = req.partial;
+    r.err        = req.err;
+    r.line_addr  = req.line_addr;
+    r.state      = RQ_OPEN;
+    r.line_done  = (req.err != RESP_OKAY);
+    r.first_pipe = 1'b0;
+    r.exp_resp   = req.err;
+    r.exp_data   = '0;
+    r.wdata      = req_wdata;
+    r.wstrb      = req_wstrb;
+    r.next_op    = !req.write ? OP_READ : req.partial ? OP_PREAD : OP_WRITE;
+    r.parks      = 0;
+    rqs.push_back(r);
+    owner[s] = rqs.size() - 1;
+    rq_made++;
+    if (req.write) writes_owned++;
+  endtask
+
+  task automatic on_pipe();
+    int   rq;
+    int   s;
+    bop_e kind;
+    int   pick;
+    if (!pipe_fire) return;
+    s  = int'(pipe_req.slot);
+    rq = (s < TRACKERS) ? owner[s] : -1;
+    if (rq < 0) begin
+      fail($sformatf("pipeline request for slot %0d with no owner", s));
+      return;
+    end
+    if (pipe_req.op != rqs[rq].next_op) begin
+      fail($sformatf("slot %0d sent op %0d, expected %0d", s, pipe_req.op, rqs[rq].next_op));
+    end
+    if (pipe_req.seg != rqs[rq].line_addr[LINE_ADDR_W-1:LINE_IDX_W]
+        || pipe_req.line != rqs[rq].line_addr[LINE_IDX_W-1:0]) begin
+      fail($sformatf("slot %0d sent the wrong line", s));
+    end
+    if (rqs[rq].err != RESP_OKAY) begin
+      fail($sformatf("slot %0d with an error reached the pipeline", s));
+    end
+    if (pipe_req.op == OP_WRITE || pipe_req.op == OP_PWRITE) begin
+      int size;
+      size = (rqs[rq].wdata == '0) ? 0 : (rqs[rq].wdata[HOST_DATA_W-1:128] == '0) ? 2 : 8;
+      if (int'(pipe_req.size) != size) begin
+        fail($sformatf("slot %0d write size %0d, expected %0d", s, pipe_req.size, size));
+      end
+    end
+
+    // Line check: an older conflicting request of the line must be done
+    if (!rqs[rq].first_pipe) begin
+      for (int o = 0; o < rq; o++) begin
+        if (rqs[o].line_addr == rqs[rq].line_addr && !rqs[o].line_done
+            && (rqs[o].write || rqs[rq].write)) begin
+          fail($sformatf(
+               "request %0d on slot %0d passed older request %0d of line %h",
+               rq,
+               s,
+               o,
+               rqs[rq].line_addr
+               ));
+        end
+      end
+      rqs[rq].first_pipe = 1'b1;
+    end
+
+    pick = $urandom % 100;
+    if (pipe_req.op == OP_READ || pipe_req.op == OP_PREAD) begin
+      kind = (pick < 80) ? BOP_READ : (pick < 92) ? BOP_DONE_ZERO : BOP_ERROR;
+    end else if (pipe_req.size == 0) begin
+      kind = BOP_DONE_ZERO;
+    end else begin
+      kind = (pick < 80) ? BOP_WRITE : (pick < 85) ? BOP_ERROR
+           : (rqs[rq].parks < 2) ? BOP_PARK : BOP_WRITE;
+    end
+    pipe_items.push_back('{rq: rq, op: pipe_req.op, due: cycle + 1 + $urandom % 12, kind: kind
+                         });
+  endtask
+
+  task automatic on_bop();
+    int rq;
+    int a;
+    logic [GRANULES-1:0] mask;
+    // Quiet cycles seal the open group
+    if (!bop_fire) begin
+      if (og_valid) begin
+        og_idle++;
+        if (og_idle == 8) begin
+          seal_group();
+        end
+      end
+      return;
+    end
+    rq = bop_item.rq;
+    og_idle = 0;
+    if (bop.kind != BOP_WRITE || !og_valid || og_burst != bop.burst) begin
+      seal_group();
+    end
+    case (bop.kind)
+      BOP_READ: begin
+        arrivals.push_back('{burst: bop.burst, writer: 1'b0, slot: rqs[rq].slot, granted: 1'b0,
+                           released: 1'b0});
+      end
+      BOP_WRITE: begin
+        mask = gran_mask(int'(bop.gran), int'(bop.size));
+        if (!og_valid) begin
+          arrivals.push_back('{burst: bop.burst, writer: 1'b1, slot: rqs[rq].slot,
+                             granted: 1'b0, released: 1'b0});
+          og_valid = 1'b1;
+          og_burst = bop.burst;
+          og_members.delete();
+          og_mask = '0;
+        end
+        og_members.push_back(rqs[rq].slot);
+        og_mask = og_mask | mask;
+        og_live = bop.live & ~og_mask;
+        if ((og_mask | bop.live) == '1 || og_members.size() == GROUP_MAX) begin
+          seal_group();
+        end
+      end
+      BOP_DONE_ZERO: begin
+        if (bop_item.op == OP_READ) begin
+          rqs[rq].exp_resp = RESP_OKAY;
+          rqs[rq].exp_data = '0;
+        end else if (bop_item.op == OP_PREAD) begin
+          rqs[rq].exp_data = '0;
+        end else begin
+          rqs[rq].exp_resp  = RESP_OKAY;
+          rqs[rq].line_done = 1'b1;
+        end
+      end
+      BOP_ERROR: begin
+        rqs[rq].exp_resp = RESP_SLVERR;
+        if (bop_item.op != OP_READ) begin
+          rqs[rq].line_done = 1'b1;
+        end
+      end
+      BOP_PARK: begin
+        // Unparked writes go back with the same operation
+        rqs[rq].next_op = bop_item.op;
+        rqs[rq].parks++;
+        parks_seen++;
+        if (!unpark) parked_count++;
+      end
+      default: begin
+      end
+    endcase
+    if (bop.kind == BOP_READ && bop_item.op == OP_READ) begin
+      small_line[line_index(rqs[rq].line_addr)] = (bop.size <= 2);
+    end
+    if (bop.kind == BOP_WRITE) begin
+      small_line[line_index(rqs[rq].line_addr)] = (bop.size <= 2);
+    end
+  endtask
+
+
+  task automatic on_ds();
+    int a;
+    int s;
+    rsp_item_t item;
+    if (!ds_fire) return;
+    s = int'(ds_req.tag.index);
+    a = find_arrival(s);
+    if (ds_req.tag.kind != TAG_LINE || ds_req.write || a < 0 || arrivals[a].writer) begin
+      fail($sformatf("line read for slot %0d without a read arrival", s));
+      return;
+    end
+    if (ds_req.burst != arrivals[a].burst) begin
+      fail($sformatf(
+           "line read for slot %0d to burst %h, expected %h", s, ds_req.burst, arrivals[a].burst));
+    end
+    check_grant(a, "line read");
+    item.due           = cycle + 3 + $urandom % 25;
+    item.rsp           = '0;
+    item.rsp.tag       = ds_req.tag;
+    item.rsp.burst     = ds_req.burst;
+    item.rsp.bus_error = ($urandom % 40 == 0);
+    item.rsp.uncorr    = ($urandom % 20 == 0) ? GRANULES'(1 << ($urandom % 8)) : '0;
+    item.rsp.poisoned  = ($urandom % 30 == 0) ? GRANULES'(1 << ($urandom % 8)) : '0;
+    item.data          = random_line();
+    rsp_items.push_back(item);
+  endtask
+
+  task automatic on_response();
+    int a;
+    int s;
+    int rq;
+    int n;
+    int gran;
+    int size;
+    logic [GRANULES-1:0] mask;
+    if (!(rsp_valid && rsp.tag.kind == TAG_LINE && !rsp.write)) return;
+    s  = int'(rsp.tag.index);
+    a  = find_arrival(s);
+    rq = owner[s];
+    if (a >= 0) arrivals[a].released = 1'b1;
+    n = line_index(rqs[rq].line_addr);
+    gran = (rsp.burst >= RAW_BASE) ? 0 : 2 * (n % 4);
+    size = (rsp.burst >= RAW_BASE) ? 8 : 2;
+    mask = gran_mask(gran, size);
+    rqs[rq].exp_data = rsp_data ^ HOST_DATA_W'({3'(gran), (size == 8) ? 3'd7 : 3'd2});
+    rqs[rq].exp_resp = (rsp.bus_error || ((rsp.uncorr | rsp.poisoned) & mask) != '0)
+                     ? RESP_SLVERR : RESP_OKAY;
+  endtask
+
+  task automatic on_return();
+    int s;
+    int rq;
+    if (!ret_valid) return;
+    s  = int'(ret_slot);
+    rq = owner[s];
+    if (rq < 0) begin
+      fail($sformatf("return for free slot %0d", s));
+      return;
+    end
+    if (ret_to_host != !rqs[rq].write) begin
+      fail($sformatf("return of slot %0d to the wrong side", s));
+    end
+    if (rqs[rq].write && !rqs[rq].partial) begin
+      fail($sformatf("return for full write slot %0d", s));
+    end
+    if (ret_data != rqs[rq].exp_data) begin
+      fail($sformatf("return data of slot %0d", s));
+    end
+    if (rqs[rq].write) begin
+      if (ret_resp != RESP_OKAY) begin
+        rqs[rq].exp_resp  = RESP_SLVERR;
+        rqs[rq].line_done = 1'b1;
+      end else begin
+        rqs[rq].state = RQ_OLD_BACK;
+      end
+    end else begin
+      if (ret_resp != rqs[rq].exp_resp) begin
+        fail($sformatf("read response %0d of slot %0d, expected %0d", ret_resp, s, rqs[rq].exp_resp
+             ));
+      end
+      if (rqs[rq].state != RQ_OPEN) begin
+        fail($sformatf("second return for read slot %0d", s));
+      end
+      rqs[rq].state     = RQ_RETURNED;
+      rqs[rq].line_done = 1'b1;
+      if (ret_resp != RESP_OKAY) host_errors++;
+      rsent_slots.push_back(s);
+      rsent_due.push_back(cycle + 1 + (($urandom % 10 == 0) ? 150 : $urandom % 20));
+    end
+  endtask
+
+  task automatic on_group();
+    int members[$];
+    int leader;
+    int a;
+    int count;
+    if (!grp_fire) return;
+    groups_seen++;
+    count = int'(grp.count);
+    if (count == 0 || count > GROUP_MAX) begin
+      fail($sformatf("group of %0d members", count));
+      return;
+    end
+    if (count > 1) multi_groups++;
+    for (int m = 0; m < count; m++) begin
+      members.push_back(int'(grp.member[m][$bits(group_member_t)-1-:SLOT_W]));
+    end
+    leader = members[0];
+    a = find_arrival(leader);
+    if (a < 0 || !arrivals[a].writer) begin
+      fail($sformatf("group of slot %0d without a write arrival", leader));
+      return;
+    end
+    check_grant(a, "group");
+    // Groups leave in grant order, so the expected one is found by its leader
+    begin
+      int found;
+      found = -1;
+      for (int g = 0; g < exp_groups.size(); g++) begin
+        if (found < 0 && exp_groups[g][0] == leader) found = g;
+      end
+      if (found < 0) begin
+        fail($sformatf("group %p was not expected", members));
+      end else begin
+        if (exp_groups[found] != members) begin
+          fail($sformatf("group %p, expected %p", members, exp_groups[found]));
+        end
+        if (grp.live != exp_group_live[found]
+            || grp.need_read != (exp_group_live[found] != '0)) begin
+          fail($sformatf("group live %h, expected %h", grp.live, exp_group_live[found]));
+        end
+        exp_groups.delete(found);
+        exp_group_live.delete(found);
+      end
+    end
+    for (int m = 0; m < count; m++) begin
+      done_items.push_back('{due: cycle + 5 + $urandom % 20, slot: members[m],
+                           resp: ($urandom % 10 == 0) ? RESP_SLVERR : RESP_OKAY});
+      wbuf_checks.push_back(members[m]);
+    end
+    brel_items.push_back(leader);
+    brel_due.push_back(cycle + 3 + $urandom % 30);
+  endtask
+
+  int wbuf_pending = -1;
+
+  task automatic on_wbuf();
+    int rq;
+    if (wbuf_pending >= 0) begin
+      rq = owner[wbuf_pending];
+      if (rq >= 0 && (wbuf_data != rqs[rq].wdata)) begin
+        fail($sformatf("write buffer of slot %0d", wbuf_pending));
+      end
+      wbuf_pending = -1;
+    end
+    if (wbuf_re) begin
+      wbuf_pending = int'(wbuf_slot);
+      void'(wbuf_checks.pop_front());
+    end
+  endtask
+
+  task automatic on_merge();
+    int rq;
+    if (mrg_take) begin
+      if (!mrg_pend_valid) begin
+        fail("merge taken with nothing pending");
+      end else begin
+        rq = owner[int'(mrg_pend_slot)];
+        if (rq < 0 || rqs[rq].state != RQ_OLD_BACK) begin
+          fail($sformatf("merge offered for slot %0d without an old line", mrg_pend_slot));
+        end else begin
+          rqs[rq].state = RQ_MERGING;
+          mrg_wait_slot = int'(mrg_pend_slot);
+          mrg_send_at   = cycle + 2 + $urandom % 6;
+          merges++;
+        end
+      end
+    end
+    if (mrg_fire) begin
+      rq = owner[int'(mrg_slot)];
+      rqs[rq].wdata = mrg_data;
+      rqs[rq].next_op = OP_PWRITE;
+      mrg_wait_slot = -1;
+    end
+  endtask
+
+  task automatic on_done();
+    int rq;
+    int a;
+    if (bw_done_valid) begin
+      if (!bw_done_ready) fail("burst writer completion refused");
+      rq = owner[int'(bw_done_slot)];
+      rqs[rq].exp_resp = bw_done_resp;
+      rqs[rq].line_done = 1'b1;
+    end
+    if (bw_brel_valid) begin
+      a = find_arrival(int'(bw_brel_slot));
+      if (a >= 0) arrivals[a].released = 1'b1;
+    end
+  endtask
+
+  task automatic on_wdone();
+    int s;
+    int rq;
+    if (!wdone_valid) return;
+    s  = int'(wdone_slot);
+    rq = owner[s];
+    if (rq < 0 || !rqs[rq].write) begin
+      fail($sformatf("write completion for slot %0d without a write", s));
+      return;
+    end
+    if (!rqs[rq].line_done) begin
+      fail($sformatf("write completion of slot %0d before its line was done", s));
+    end
+    if (wdone_resp != rqs[rq].exp_resp) begin
+      fail($sformatf("write response %0d of slot %0d, expected %0d", wdone_resp, s, rqs[rq].exp_resp
+           ));
+    end
+    if (wdone_resp != RESP_OKAY) host_errors++;
+    rqs[rq].state = RQ_CLOSED;
+    owner[s]      = -1;
+    writes_owned--;
+    closed++;
+  endtask
+
+  task automatic on_rsent();
+    int s;
+    int rq;
+    if (!rsent_valid) return;
+    s             = int'(rsent_slot);
+    rq            = owner[s];
+    rqs[rq].state = RQ_CLOSED;
+    owner[s]      = -1;
+    closed++;
+  endtask
+
+
+  // ==========================================================================
+  // Directed cases
+  // ==========================================================================
+
+  // Design Review, case 9: a read whose data was captured leaves the line check,
+  // so a write of its line completes while R is still held by the host port
+  task automatic line_leaves_before_rsent();
+    int read_rq;
+    int write_rq;
+    int start;
+    hold_requests = 1'b1;
+    directed_line = 3;
+    directed_kind = 0;
+    repeat (20) @(posedge clk);
+    hold_requests = 1'b0;
+    while (rqs.size() == 0 || rqs[rqs.size()-1].line_addr != line_of(
+        3
+    ) || rqs[rqs.size()-1].write) begin
+      @(posedge clk);
+    end
+    read_rq = rqs.size() - 1;
+    hold_requests = 1'b1;
+    while (rqs[read_rq].state != RQ_RETURNED) @(posedge clk);
+    // Hold its R for a long time
+    for (int i = 0; i < rsent_slots.size(); i++) begin
+      if (rsent_slots[i] == rqs[read_rq].slot) rsent_due[i] = cycle + 400;
+    end
+    directed_kind = 1;
+    @(negedge clk);
+    hold_requests = 1'b0;
+    while (rqs[rqs.size()-1].line_addr != line_of(
+        3
+    ) || !rqs[rqs.size()-1].write) begin
+      @(posedge clk);
+    end
+    write_rq = rqs.size() - 1;
+    hold_requests = 1'b1;
+    directed_line = -1;
+    start = cycle;
+    while (rqs[write_rq].state != RQ_CLOSED && cycle < start + 350) @(posedge clk);
+    if (rqs[write_rq].state != RQ_CLOSED) begin
+      fail("write waited for the host to take R of an older read of its line");
+    end
+    if (rqs[read_rq].state == RQ_CLOSED) begin
+      fail("directed read was released before its held R");
+    end
+    hold_requests = 1'b0;
+  endtask
+
+  // Stage budget on an idle pool: allocation to pipeline request, result to
+  // line read, response to return, one, one and two cycles
+
+  task automatic probe_latency();
+    int s0;
+    if (rqs.size() != 0 && !rqs[0].write) begin
+      s0 = rqs[0].slot;
+      if (lat_alloc < 0 && req_fire) lat_alloc = cycle;
+      if (lat_pipe < 0 && pipe_valid && int'(pipe_req.slot) == s0) lat_pipe = cycle;
+      if (lat_bop < 0 && bop_fire && bop_item.rq == 0) lat_bop = cycle;
+      if (lat_ds < 0 && ds_valid && int'(ds_req.tag.index) == s0) lat_ds = cycle;
+      if (lat_rsp < 0 && rsp_valid && rsp.tag.kind == TAG_LINE && int'(rsp.tag.index) == s0) begin
+        lat_rsp = cycle;
+      end
+      if (lat_ret < 0 && ret_valid && int'(ret_slot) == s0) lat_ret = cycle;
+    end
+  endtask
+
+  task automatic check_latency();
+    if (rqs[0].write || lat_alloc < 0 || lat_pipe - lat_alloc != 1) begin
+      fail($sformatf("allocation to pipeline request took %0d cycles", lat_pipe - lat_alloc));
+    end
+    if (lat_ds >= 0 && lat_ds - lat_bop != 1) begin
+      fail($sformatf("result to line read took %0d cycles", lat_ds - lat_bop));
+    end
+    if (lat_ret >= 0 && lat_rsp >= 0 && lat_ret - lat_rsp != 2) begin
+      fail($sformatf("response to return took %0d cycles", lat_ret - lat_rsp));
+    end
+    $display("idle latency: pipeline %0d, line read %0d, return %0d cycles", lat_pipe - lat_alloc,
+             (lat_ds >= 0) ? lat_ds - lat_bop : -1,
+             (lat_ret >= 0 && lat_rsp >= 0) ? lat_ret - lat_rsp : -1);
+  endtask
+
+  task automatic drain();
+    hold_requests = 1'b1;
+    while (closed != rqs.size()) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    hold_requests = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  initial begin
+    for (int s = 0; s < TRACKERS; s++) begin
+      owner[s] = -1;
+    end
+    for (int n = 0; n < LINES; n++) begin
+      small_line[n] = 1'b1;
+    end
+    req_valid = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+
+    line_leaves_before_rsent();
+    check_latency();
+    while (rq_made < REQUESTS) @(posedge clk);
+    drain();
+
+    if (!idle || !quiesced) begin
+      fail($sformatf("idle %0b quiesced %0b after the drain", idle, quiesced));
+    end
+    if (err_records != host_errors) begin
+      fail($sformatf("%0d error records for %0d error responses", err_records, host_errors));
+    end
+    if (multi_groups == 0 || merges == 0 || parks_seen == 0) begin
+      fail($sformatf(
+           "coverage: %0d shared groups, %0d merges, %0d parks", multi_groups, merges, parks_seen));
+    end
+    $display(
+        "tracker pool: %0d requests, %0d groups (%0d shared), %0d merges, %0d parks, %0d errors",
+        rqs.size(), groups_seen, multi_groups, merges, parks_seen, host_errors);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED (%0d errors)", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $display("TEST FAILED (watchdog: %0d of %0d closed, %0d made)", closed, rqs.size(), rq_made);
+    $fatal(1, "watchdog expired");
+  end
+
+endmodule

@@ -1,0 +1,88 @@
+// ============================================================================
+// mcc_tp_alloc.sv : free-slot encoder and write cap
+// ============================================================================
+
+module mcc_tp_alloc
+  import mcc_tp_pkg::*;
+#(
+    parameter int TRACKERS  = 128,
+    parameter int WRITE_CAP = TRACKERS * 3 / 4,
+    localparam int HSLOT_W  = $clog2(TRACKERS),
+    localparam int CNT_W    = $clog2(TRACKERS + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic [TRACKERS-1:0] i_busy,
+    input logic                i_alloc,
+    input logic                i_alloc_write,
+    input logic [TRACKERS-1:0] i_release,
+    input logic [TRACKERS-1:0] i_release_write,
+
+    output logic               o_free_any,
+    output logic               o_write_ok,
+    output logic [HSLOT_W-1:0] o_free_slot
+);
+
+  logic [CNT_W-1:0] writes_r;
+  logic [CNT_W-1:0] writes_freed;
+
+  // --------------------------------------------------------------------------
+  // Free slot, lowest index first
+  // --------------------------------------------------------------------------
+
+  if (TRACKERS > FIRST_W) begin : g_width_check
+    $error("the encoder is narrower than the slot table");
+  end
+
+  logic [TRACKERS-1:0] free_vec;
+
+  // Upper index bits are zero for vectors narrower than the encoder
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ FIRST_IDX:0] free_first;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Inverted before widening, so the padding stays clear
+  assign free_vec = ~i_busy;
+  assign free_first = first_one(FIRST_W'(free_vec));
+  assign o_free_any = free_first[FIRST_IDX];
+  assign o_free_slot = HSLOT_W'(free_first[FIRST_IDX-1:0]);
+
+  // --------------------------------------------------------------------------
+  // Write slots in use
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    writes_freed = '0;
+    for (int s = 0; s < TRACKERS; s++) begin
+      writes_freed = writes_freed + CNT_W'(i_release[s] && i_release_write[s]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      writes_r <= '0;
+    end else begin
+      writes_r <= writes_r + CNT_W'(i_alloc && i_alloc_write) - writes_freed;
+    end
+  end
+
+  assign o_write_ok = (writes_r < CNT_W'(WRITE_CAP));
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc |-> o_free_any && !i_busy[o_free_slot]);
+  a_release_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_release & ~i_busy) == '0);
+  a_write_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) writes_r <= CNT_W'(WRITE_CAP));
+  a_write_cap_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc && i_alloc_write |-> o_write_ok);
+`endif
+
+endmodule

@@ -1,0 +1,43 @@
+// ============================================================================
+// mcc_tp_pkg.sv : tracker pool slot phases and priority encoder
+// ============================================================================
+
+package mcc_tp_pkg;
+
+  typedef enum logic [3:0] {
+    PH_FREE     = 4'd0,
+    PH_COMPRESS = 4'd1,   // line in the compressor
+    PH_QUEUE    = 4'd2,   // waiting for the line check or the pipeline
+    PH_PIPE     = 4'd3,   // in the descriptor pipeline
+    PH_READ     = 4'd4,   // line read holds or waits for its burst
+    PH_ZERO     = 4'd5,   // line returned without a DRAM access
+    PH_SEND     = 4'd6,   // read data with the host port
+    PH_MERGE    = 4'd7,   // old line captured, merge not yet taken
+    PH_MERGING  = 4'd8,   // merge in the burst writer
+    PH_GROUP    = 4'd9,   // member of a write group
+    PH_PARK     = 4'd10,  // growing write waiting for a chunk
+    PH_DONE     = 4'd11,  // write done, completion not yet sent
+    PH_HOLD     = 4'd12   // group leader waiting for its burst release
+  } slot_phase_e;
+
+  // Lowest set bit of a vector, as a balanced tree of two-way selects
+  localparam int FIRST_W = 256;
+  localparam int FIRST_IDX = $clog2(FIRST_W);
+
+  function automatic logic [FIRST_IDX:0] first_one(input logic [FIRST_W-1:0] vec);
+    logic [FIRST_W-1:0]                any;
+    logic [FIRST_W-1:0][FIRST_IDX-1:0] idx;
+    for (int n = 0; n < FIRST_W; n++) begin
+      any[n] = vec[n];
+      idx[n] = FIRST_IDX'(n);
+    end
+    for (int l = 1; l <= FIRST_IDX; l++) begin
+      for (int n = 0; n < (FIRST_W >> l); n++) begin
+        idx[n] = any[2*n] ? idx[2*n] : idx[2*n+1];
+        any[n] = any[2*n] || any[2*n+1];
+      end
+    end
+    first_one = {any[0], idx[0]};
+  endfunction
+
+endpackage
