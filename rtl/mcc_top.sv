@@ -145,10 +145,11 @@ module mcc_top
   logic [ERR_SOURCES-1:0]     err_ready;
   err_rec_t [ERR_SOURCES-1:0] err_rec;
 
-  // Source 0 is never refused by the register file
+  // Source 0 is never refused by the register file, and source 4 is idle
+  // without the scrubber
   logic                       unused_err_ready;
 
-  assign unused_err_ready = err_ready[0];
+  assign unused_err_ready = err_ready[0] | (SCRUB_EN ? 1'b0 : err_ready[4]);
 
   // host port and tracker pool
   logic                       hreq_valid;
@@ -758,6 +759,10 @@ module mcc_top
     assign bg_req[1]           = '0;
     assign err_valid[4]        = 1'b0;
     assign err_rec[4]          = '0;
+
+    logic unused_scrub;
+
+    assign unused_scrub = bg_ready[1] | ds_ready[REQ_SCRUB];
   end
 
   assign ds_wdata[REQ_SCRUB] = '0;
@@ -777,6 +782,10 @@ module mcc_top
   end else begin : g_no_prefetch
     assign pf_valid = 1'b0;
     assign pf_seg   = '0;
+
+    logic unused_prefetch;
+
+    assign unused_prefetch = demand_valid | (|demand_seg) | pf_ready | pf_late;
   end
 
 endmodule
