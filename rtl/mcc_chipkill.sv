@@ -4,37 +4,448 @@
 
 module mcc_chipkill
   import mcc_pkg::*;
+  import mcc_gf_pkg::*;
 #(
-  parameter int META_W = 16
+    parameter int META_W = 16
 ) (
-  input  logic                          i_clk,
-  input  logic                          i_rst_n,
-  input  logic [15:0]                   i_corr_limit,
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input logic [15:0] i_corr_limit,
 
-  // Received burst; o_in_ready drops only on an output collision
-  input  logic                          i_valid,
-  output logic                          o_in_ready,
-  input  logic [DS_DATA_W-1:0]          i_data,
-  input  logic [DS_USER_W-1:0]          i_user,
-  input  logic                          i_subch,
-  input  logic                          i_rank,
-  input  logic [CODEWORDS-1:0]          i_ignore,
-  input  logic [META_W-1:0]             i_meta,
+    // Received burst; o_in_ready is held high
+    input  logic                 i_valid,
+    output logic                 o_in_ready,
+    input  logic [DS_DATA_W-1:0] i_data,
+    input  logic [DS_USER_W-1:0] i_user,
+    input  logic                 i_subch,
+    input  logic                 i_rank,
+    input  logic [CODEWORDS-1:0] i_ignore,
+    input  logic [   META_W-1:0] i_meta,
 
-  // Clean bursts one cycle later, corrected ones three
-  output logic                          o_valid,
-  output logic [DS_DATA_W-1:0]          o_data,
-  output logic [CODEWORDS-1:0]          o_uncorr,
-  output logic [CODEWORDS-1:0]          o_poisoned,
-  output logic                          o_corrected,
-  output logic [DEV_IDX_W-1:0]          o_device,
-  output logic [15:0]                   o_syndrome,
-  output logic [META_W-1:0]             o_meta,
+    // Clean bursts one cycle later, corrected ones three
+    output logic                 o_valid,
+    output logic [DS_DATA_W-1:0] o_data,
+    output logic [CODEWORDS-1:0] o_uncorr,
+    output logic [CODEWORDS-1:0] o_poisoned,
+    output logic                 o_corrected,
+    output logic [DEV_IDX_W-1:0] o_device,
+    output logic [         15:0] o_syndrome,
+    output logic [   META_W-1:0] o_meta,
 
-  // Device state
-  output logic [ALL_DEVICES-1:0][15:0]  o_dev_count,
-  output logic [ALL_DEVICES-1:0]        o_failed,
-  output logic                          o_ev_dev_failed
+    // Device state
+    output logic [ALL_DEVICES-1:0][15:0] o_dev_count,
+    output logic [ALL_DEVICES-1:0]       o_failed,
+    output logic                         o_ev_dev_failed
 );
+
+  localparam int CW_DATA_W = DS_DATA_W / CODEWORDS;
+  localparam int RANK_SETS = SUBCHANNELS * RANKS;
+  localparam int COUNT_W = 16;
+
+  typedef logic [$clog2(RANK_SETS)-1:0] rank_set_t;
+
+  // ==========================================================================
+  // Stage 1: syndromes
+  // ==========================================================================
+
+  gf_t  [CODEWORDS-1:0] in_s0;
+  gf_t  [CODEWORDS-1:0] in_s1;
+  logic                 in_clean;
+
+  for (genvar j = 0; j < CODEWORDS; j++) begin : g_syndrome
+    mcc_ck_syndrome u_syndrome (
+        .i_word(ck_extract(i_data, i_user, j)),
+        .o_s0  (in_s0[j]),
+        .o_s1  (in_s1[j])
+    );
+  end
+
+  assign in_clean = (in_s0 == '0) && (in_s1 == '0);
+
+  logic                 s1_valid_r;
+  logic                 s1_clean_r;
+  logic [DS_DATA_W-1:0] s1_data_r;
+  logic [DS_USER_W-1:0] s1_user_r;
+  gf_t  [CODEWORDS-1:0] s1_s0_r;
+  gf_t  [CODEWORDS-1:0] s1_s1_r;
+  logic                 s1_subch_r;
+  logic                 s1_rank_r;
+  logic [CODEWORDS-1:0] s1_ignore_r;
+  logic [   META_W-1:0] s1_meta_r;
+
+  // Every burst is taken, see the output selection below
+  assign o_in_ready = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      s1_clean_r  <= in_clean;
+      s1_data_r   <= i_data;
+      s1_user_r   <= i_user;
+      s1_s0_r     <= in_s0;
+      s1_s1_r     <= in_s1;
+      s1_subch_r  <= i_subch;
+      s1_rank_r   <= i_rank;
+      s1_ignore_r <= i_ignore;
+      s1_meta_r   <= i_meta;
+    end
+  end
+
+  // ==========================================================================
+  // Output selection
+  // ==========================================================================
+
+  // A clean burst leaves from stage 1 unless a corrected burst leaves stage 3
+  // in the same cycle. It then takes the correction stages like any other
+  // burst, which costs it two cycles but never stalls the input.
+  logic s3_valid_r;
+  logic s1_exit;
+  logic s2_load;
+
+  assign s1_exit = s1_valid_r && s1_clean_r && !s3_valid_r;
+  assign s2_load = s1_valid_r && !s1_exit;
+
+  // ==========================================================================
+  // Stage 2: locate
+  // ==========================================================================
+
+  logic      [RANK_SETS-1:0]                erase_r;
+  logic      [RANK_SETS-1:0][DEV_IDX_W-1:0] erase_dev_r;
+  rank_set_t                                s1_set;
+
+  assign s1_set = {s1_subch_r, s1_rank_r};
+
+  logic [CODEWORDS-1:0]              loc_clean;
+  logic [CODEWORDS-1:0]              loc_poison;
+  logic [CODEWORDS-1:0]              loc_fix;
+  logic [CODEWORDS-1:0][DEVICES-1:0] loc_where;
+
+  for (genvar j = 0; j < CODEWORDS; j++) begin : g_locate
+    mcc_ck_locate u_locate (
+        .i_s0       (s1_s0_r[j]),
+        .i_s1       (s1_s1_r[j]),
+        .i_erase    (erase_r[s1_set]),
+        .i_erase_dev(erase_dev_r[s1_set]),
+        .o_clean    (loc_clean[j]),
+        .o_poison   (loc_poison[j]),
+        .o_fix      (loc_fix[j]),
+        .o_where    (loc_where[j])
+    );
+  end
+
+  logic                              s2_valid_r;
+  logic [DS_DATA_W-1:0]              s2_data_r;
+  logic [DS_USER_W-1:0]              s2_user_r;
+  gf_t  [CODEWORDS-1:0]              s2_s0_r;
+  gf_t  [CODEWORDS-1:0]              s2_s1_r;
+  logic [CODEWORDS-1:0]              s2_clean_r;
+  logic [CODEWORDS-1:0]              s2_poison_r;
+  logic [CODEWORDS-1:0]              s2_fix_r;
+  logic [CODEWORDS-1:0][DEVICES-1:0] s2_where_r;
+  logic                              s2_erase_r;
+  logic                              s2_subch_r;
+  logic                              s2_rank_r;
+  logic [CODEWORDS-1:0]              s2_ignore_r;
+  logic [   META_W-1:0]              s2_meta_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r <= s2_load;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s2_load) begin
+      s2_data_r   <= s1_data_r;
+      s2_user_r   <= s1_user_r;
+      s2_s0_r     <= s1_s0_r;
+      s2_s1_r     <= s1_s1_r;
+      s2_clean_r  <= loc_clean;
+      s2_poison_r <= loc_poison;
+      s2_fix_r    <= loc_fix;
+      s2_where_r  <= loc_where;
+      s2_erase_r  <= erase_r[s1_set];
+      s2_subch_r  <= s1_subch_r;
+      s2_rank_r   <= s1_rank_r;
+      s2_ignore_r <= s1_ignore_r;
+      s2_meta_r   <= s1_meta_r;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 3: device check and correction
+  // ==========================================================================
+
+  logic [CODEWORDS-1:0] active_fix;
+  logic                 stray;
+  logic [  DEVICES-1:0] named;
+  logic                 mismatch;
+  logic [CODEWORDS-1:0] apply;
+  logic [CODEWORDS-1:0] cw_uncorr;
+  logic [DEV_IDX_W-1:0] named_index;
+  logic [DS_DATA_W-1:0] fixed_data;
+  logic [         15:0] first_syndrome;
+
+  // Ignored codewords stay out of the device check
+  assign active_fix = s2_fix_r & ~s2_ignore_r;
+
+  always_comb begin
+    named = '0;
+    for (int j = 0; j < CODEWORDS; j++) begin
+      if (active_fix[j]) begin
+        named |= s2_where_r[j];
+      end
+    end
+  end
+
+  // In normal mode an uncorrectable codeword makes every correction suspect,
+  // because a single device cannot produce it
+  assign stray    = (~(s2_clean_r | s2_poison_r | s2_fix_r) & ~s2_ignore_r) != '0;
+  assign mismatch = ((named & (named - 1'b1)) != '0) || (!s2_erase_r && stray && named != '0);
+
+  always_comb begin
+    named_index = '0;
+    for (int k = 0; k < DEVICES; k++) begin
+      if (named[k]) begin
+        named_index = DEV_IDX_W'(k);
+      end
+    end
+  end
+
+  // Verdict per codeword. An ignored codeword is good only when clean or
+  // poisoned. After a device mismatch every other codeword is reported
+  // uncorrectable, clean ones included, and nothing is corrected.
+  always_comb begin
+    for (int j = 0; j < CODEWORDS; j++) begin
+      if (s2_ignore_r[j]) begin
+        cw_uncorr[j] = !(s2_clean_r[j] || s2_poison_r[j]);
+      end else if (mismatch) begin
+        cw_uncorr[j] = !s2_poison_r[j];
+      end else begin
+        cw_uncorr[j] = !(s2_clean_r[j] || s2_poison_r[j] || s2_fix_r[j]);
+      end
+      apply[j] = !mismatch && (active_fix[j] || s2_poison_r[j]);
+    end
+  end
+
+  // Correction adds S0 at the located symbol; check symbols are not forwarded
+  always_comb begin
+    for (int j = 0; j < CODEWORDS; j++) begin
+      ck_word_t word;
+      word = ck_extract(s2_data_r, s2_user_r, j);
+      for (int k = 0; k < DATA_DEVICES; k++) begin
+        if (apply[j] && s2_where_r[j][k]) begin
+          word[k] ^= s2_s0_r[j];
+        end
+      end
+      fixed_data[CW_DATA_W*j+:CW_DATA_W] = ck_data_bits(word);
+    end
+  end
+
+  // Syndrome of the first uncorrectable codeword, else of the first non-clean
+  always_comb begin
+    first_syndrome = '0;
+    for (int j = CODEWORDS - 1; j >= 0; j--) begin
+      if (!s2_clean_r[j]) begin
+        first_syndrome = {s2_s0_r[j], s2_s1_r[j]};
+      end
+    end
+    if (cw_uncorr != '0) begin
+      for (int j = CODEWORDS - 1; j >= 0; j--) begin
+        if (cw_uncorr[j]) begin
+          first_syndrome = {s2_s0_r[j], s2_s1_r[j]};
+        end
+      end
+    end
+  end
+
+  logic [DS_DATA_W-1:0] s3_data_r;
+  logic [CODEWORDS-1:0] s3_uncorr_r;
+  logic [CODEWORDS-1:0] s3_poisoned_r;
+  logic                 s3_corrected_r;
+  logic [DEV_IDX_W-1:0] s3_device_r;
+  logic [         15:0] s3_syndrome_r;
+  logic                 s3_subch_r;
+  logic                 s3_rank_r;
+  logic [   META_W-1:0] s3_meta_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s3_valid_r <= 1'b0;
+    end else begin
+      s3_valid_r <= s2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s2_valid_r) begin
+      s3_data_r      <= fixed_data;
+      s3_uncorr_r    <= cw_uncorr;
+      s3_poisoned_r  <= s2_poison_r;
+      s3_corrected_r <= !mismatch && (active_fix != '0);
+      s3_device_r    <= mismatch ? '0 : named_index;
+      s3_syndrome_r  <= first_syndrome;
+      s3_subch_r     <= s2_subch_r;
+      s3_rank_r      <= s2_rank_r;
+      s3_meta_r      <= s2_meta_r;
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  always_comb begin
+    o_valid = s3_valid_r || s1_exit;
+    if (s3_valid_r) begin
+      o_data      = s3_data_r;
+      o_uncorr    = s3_uncorr_r;
+      o_poisoned  = s3_poisoned_r;
+      o_corrected = s3_corrected_r;
+      o_device    = s3_device_r;
+      o_syndrome  = s3_syndrome_r;
+      o_meta      = s3_meta_r;
+    end else begin
+      o_data      = s1_data_r;
+      o_uncorr    = '0;
+      o_poisoned  = '0;
+      o_corrected = 1'b0;
+      o_device    = '0;
+      o_syndrome  = '0;
+      o_meta      = s1_meta_r;
+    end
+  end
+
+  // ==========================================================================
+  // Device counters and failure
+  // ==========================================================================
+
+  // A limit of zero never marks a device failed
+  logic [ALL_DEVICES-1:0][  COUNT_W-1:0] count_r;
+  logic [ALL_DEVICES-1:0]                failed_r;
+  logic                                  ev_failed_r;
+  logic [  ALL_DEV_W-1:0]                count_index;
+  logic                                  count_en;
+  logic [ALL_DEVICES-1:0][  COUNT_W-1:0] count_nxt;
+  logic [ALL_DEVICES-1:0]                failed_nxt;
+  logic [  RANK_SETS-1:0]                erase_nxt;
+  logic [  RANK_SETS-1:0][DEV_IDX_W-1:0] erase_dev_nxt;
+
+  assign count_en    = s3_valid_r && s3_corrected_r;
+  assign count_index = dev_global(s3_subch_r, s3_rank_r, s3_device_r);
+
+  always_comb begin
+    count_nxt     = count_r;
+    failed_nxt    = failed_r;
+    erase_nxt     = erase_r;
+    erase_dev_nxt = erase_dev_r;
+    for (int i = 0; i < ALL_DEVICES; i++) begin
+      if (count_en && count_index == ALL_DEV_W'(i)) begin
+        if (count_r[i] != '1) begin
+          count_nxt[i] = count_r[i] + 1'b1;
+        end
+        if (i_corr_limit != '0 && count_nxt[i] >= i_corr_limit) begin
+          failed_nxt[i] = 1'b1;
+        end
+      end
+    end
+    if (count_en && !failed_r[count_index] && failed_nxt[count_index]
+        && !erase_r[{s3_subch_r, s3_rank_r}]) begin
+      erase_nxt[{s3_subch_r, s3_rank_r}]     = 1'b1;
+      erase_dev_nxt[{s3_subch_r, s3_rank_r}] = s3_device_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r     <= '0;
+      failed_r    <= '0;
+      erase_r     <= '0;
+      erase_dev_r <= '0;
+      ev_failed_r <= 1'b0;
+    end else begin
+      count_r     <= count_nxt;
+      failed_r    <= failed_nxt;
+      erase_r     <= erase_nxt;
+      erase_dev_r <= erase_dev_nxt;
+      ev_failed_r <= (failed_nxt & ~failed_r) != '0;
+    end
+  end
+
+  assign o_dev_count     = count_r;
+  assign o_failed        = failed_r;
+  assign o_ev_dev_failed = ev_failed_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // A codeword left good must be a codeword one symbol from what was read
+  logic s2_words_ok;
+
+  always_comb begin
+    s2_words_ok = 1'b1;
+    for (int j = 0; j < CODEWORDS; j++) begin
+      ck_word_t word;
+      gf_t      s0;
+      gf_t      s1;
+      word = ck_extract(s2_data_r, s2_user_r, j);
+      if (apply[j]) begin
+        for (int k = 0; k < DEVICES; k++) begin
+          if (s2_where_r[j][k]) begin
+            word[k] ^= s2_s0_r[j];
+          end
+        end
+      end
+      s0 = ck_s0(word);
+      s1 = ck_s1(word);
+      if (!cw_uncorr[j] && !s2_poison_r[j] && (s0 != '0 || s1 != '0)) begin
+        s2_words_ok = 1'b0;
+      end
+      if ($countones(s2_where_r[j]) > 1) begin
+        s2_words_ok = 1'b0;
+      end
+    end
+  end
+
+  a_corrected_is_codeword :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> s2_words_ok);
+
+  a_device_range :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n) o_valid && o_corrected |-> o_device < DEV_IDX_W'(DEVICES));
+
+  a_no_uncorr_when_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_exit |-> !s3_valid_r);
+
+  a_in_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_in_ready);
+
+  a_erase_device :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (erase_r[0] -> failed_r[dev_global(
+      1'b0, 1'b0, erase_dev_r[0]
+  )]) && (erase_r[1] -> failed_r[dev_global(
+      1'b0, 1'b1, erase_dev_r[1]
+  )]) && (erase_r[2] -> failed_r[dev_global(
+      1'b1, 1'b0, erase_dev_r[2]
+  )]) && (erase_r[3] -> failed_r[dev_global(
+      1'b1, 1'b1, erase_dev_r[3]
+  )]));
+
+  a_flags_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(
+      {o_uncorr, o_poisoned, o_corrected, o_device}
+  ));
+`endif
 
 endmodule

@@ -5,20 +5,178 @@
 module mcc_decompressor
   import mcc_pkg::*;
 #(
-  parameter int META_W = 8
+    parameter int META_W = 8
 ) (
-  input  logic                    i_clk,
-  input  logic                    i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  input  logic                    i_valid,
-  input  logic [DS_DATA_W-1:0]    i_burst,
-  input  logic [2:0]              i_gran,
-  input  logic [2:0]              i_code,
-  input  logic [META_W-1:0]       i_meta,
+    input logic                 i_valid,
+    input logic [DS_DATA_W-1:0] i_burst,
+    input logic [          2:0] i_gran,
+    input logic [          2:0] i_code,
+    input logic [   META_W-1:0] i_meta,
 
-  output logic                    o_valid,
-  output logic [HOST_DATA_W-1:0]  o_line,
-  output logic [META_W-1:0]       o_meta
+    output logic                   o_valid,
+    output logic [HOST_DATA_W-1:0] o_line,
+    output logic [     META_W-1:0] o_meta
 );
+
+  localparam int W8 = 8;
+  localparam int W4 = 16;
+
+  typedef logic [63:0] word8_t;
+  typedef logic [31:0] word4_t;
+
+  // ==========================================================================
+  // Stage 1: extract and sign-extend the deltas
+  // ==========================================================================
+
+  // Sums are split at bit 16: the low parts are added here, the rest with
+  // the carry in stage 2, so neither stage holds a full carry chain
+  logic   [DS_DATA_W-1:0]       stored;
+  logic   [       W8-1:0][32:0] in_delta8;  // sign and low half
+  word4_t [       W4-1:0]       in_delta4;
+  logic   [       W8-1:0][16:0] in_low8;
+  logic   [       W4-1:0][16:0] in_low4;
+
+  assign stored = i_burst >> (64 * i_gran);
+
+  always_comb begin
+    for (int i = 0; i < W8; i++) begin
+      case (i_code)
+        ENC_B8D1: in_delta8[i] = {{25{stored[64+8*i+7]}}, stored[64+8*i+:8]};
+        ENC_B8D2: in_delta8[i] = {{17{stored[64+16*i+15]}}, stored[64+16*i+:16]};
+        ENC_B8D4: in_delta8[i] = {stored[64+32*i+31], stored[64+32*i+:32]};
+        default:  in_delta8[i] = '0;
+      endcase
+      in_low8[i] = {1'b0, stored[15:0]} + {1'b0, in_delta8[i][15:0]};
+    end
+    for (int i = 0; i < W4; i++) begin
+      case (i_code)
+        ENC_B4D1: in_delta4[i] = {{24{stored[32+8*i+7]}}, stored[32+8*i+:8]};
+        ENC_B4D2: in_delta4[i] = {{16{stored[32+16*i+15]}}, stored[32+16*i+:16]};
+        default:  in_delta4[i] = '0;
+      endcase
+      in_low4[i] = {1'b0, stored[15:0]} + {1'b0, in_delta4[i][15:0]};
+    end
+  end
+
+  logic                        s1_valid_r;
+  logic [DS_DATA_W-1:0]        s1_stored_r;
+  logic [          2:0]        s1_code_r;
+  logic [   META_W-1:0]        s1_meta_r;
+  logic [       W8-1:0][32:16] s1_delta8_r;
+  logic [       W4-1:0][31:16] s1_delta4_r;
+  logic [       W8-1:0][ 16:0] s1_low8_r;
+  logic [       W4-1:0][ 16:0] s1_low4_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      s1_stored_r <= stored;
+      s1_code_r   <= i_code;
+      s1_meta_r   <= i_meta;
+      for (int i = 0; i < W8; i++) begin
+        s1_delta8_r[i] <= in_delta8[i][32:16];
+      end
+      for (int i = 0; i < W4; i++) begin
+        s1_delta4_r[i] <= in_delta4[i][31:16];
+      end
+      s1_low8_r <= in_low8;
+      s1_low4_r <= in_low4;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: add the base
+  // ==========================================================================
+
+  // An 8-byte word is base + sext(delta). Only the low half needs an adder:
+  // the high half is base_hi + carry - sign, one of three values shared by
+  // all eight words, so no 64-bit carry chain is built.
+  word4_t                         base_high;
+  word4_t                         base_up;
+  word4_t                         base_down;
+  logic   [         W8-1:0][16:0] mid8;
+  word8_t [         W8-1:0]       sum8;
+  word4_t [         W4-1:0]       sum4;
+  logic   [HOST_DATA_W-1:0]       line;
+
+  assign base_high = s1_stored_r[63:32];
+  assign base_up   = base_high + 1'b1;
+  assign base_down = base_high - 1'b1;
+
+  always_comb begin
+    for (int i = 0; i < W8; i++) begin
+      mid8[i] = {1'b0, s1_stored_r[31:16]} + {1'b0, s1_delta8_r[i][31:16]} + 17'(s1_low8_r[i][16]);
+      case ({
+        s1_delta8_r[i][32], mid8[i][16]
+      })
+        2'b01:   sum8[i][63:32] = base_up;
+        2'b10:   sum8[i][63:32] = base_down;
+        default: sum8[i][63:32] = base_high;
+      endcase
+      sum8[i][31:0] = {mid8[i][15:0], s1_low8_r[i][15:0]};
+    end
+    for (int i = 0; i < W4; i++) begin
+      sum4[i][31:16] = s1_stored_r[31:16] + s1_delta4_r[i] + 16'(s1_low4_r[i][16]);
+      sum4[i][15:0]  = s1_low4_r[i][15:0];
+    end
+  end
+
+  always_comb begin
+    case (s1_code_r)
+      ENC_ZERO:                     line = '0;
+      ENC_REP8:                     line = {W8{s1_stored_r[63:0]}};
+      ENC_B8D1, ENC_B8D2, ENC_B8D4: line = sum8;
+      ENC_B4D1, ENC_B4D2:           line = sum4;
+      default:                      line = s1_stored_r;
+    endcase
+  end
+
+  logic                   s2_valid_r;
+  logic [HOST_DATA_W-1:0] s2_line_r;
+  logic [     META_W-1:0] s2_meta_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r <= s1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r) begin
+      s2_line_r <= line;
+      s2_meta_r <= s1_meta_r;
+    end
+  end
+
+  assign o_valid = s2_valid_r;
+  assign o_line  = s2_line_r;
+  assign o_meta  = s2_meta_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_valid_pipe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##2 o_valid);
+
+  // A line never crosses its burst
+  a_line_in_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> 4'(i_gran) + enc_granules(
+      enc_e'(i_code)
+  ) <= 4'(GRANULES));
+`endif
 
 endmodule

@@ -1,0 +1,746 @@
+// ============================================================================
+// tb_chipkill.sv : chipkill encoder and decoder unit testbench
+// ============================================================================
+
+module tb_chipkill;
+
+  import mcc_pkg::*;
+
+  localparam int META_W = 16;
+  localparam int MAX_VECTORS = 2048;
+  localparam int MAX_TWO = 100000;
+  localparam int POOL = 16;
+  localparam int WATCHDOG = 400000;
+
+  // ==========================================================================
+  // Vector records (layout in the file headers)
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [7:0]           group;
+    logic [3:0]           erase;
+    logic [3:0]           failed;
+    logic [3:0]           subch;
+    logic [3:0]           rank;
+    logic [7:0]           ignore;
+    logic [DS_DATA_W-1:0] data;
+    logic [DS_USER_W-1:0] user;
+    logic [DS_DATA_W-1:0] exp_data;
+    logic [7:0]           exp_uncorr;
+    logic [7:0]           exp_poisoned;
+    logic [3:0]           exp_corrected;
+    logic [3:0]           exp_device;
+    logic [15:0]          exp_syndrome;
+    logic [3:0]           exp_long;
+  } vector_t;
+
+  typedef struct packed {
+    logic [7:0]  pool;
+    logic [3:0]  device_a;
+    logic [3:0]  device_b;
+    logic [3:0]  kind_a;
+    logic [3:0]  kind_b;
+    logic [63:0] errors_a;
+    logic [63:0] errors_b;
+    logic [7:0]  exp_uncorr;
+    logic [7:0]  exp_poisoned;
+    logic [3:0]  exp_corrected;
+    logic [3:0]  exp_device;
+    logic [3:0]  exp_miscorrected;
+  } two_t;
+
+  typedef struct packed {
+    logic [DS_DATA_W-1:0] data;
+    logic [7:0]           poison;
+    logic [DS_USER_W-1:0] user;
+  } encode_t;
+
+  localparam int GROUP_ERASE = 9;
+  localparam int GROUP_SWITCH = 10;
+
+  logic [$bits(vector_t)-1:0]       vector_mem    [MAX_VECTORS];
+  logic [   $bits(two_t)-1:0]       two_mem       [    MAX_TWO];
+  logic [$bits(encode_t)-1:0]       encode_mem    [MAX_VECTORS];
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+
+  logic                             clk;
+  logic                             rst_n;
+  logic [               15:0]       corr_limit;
+  logic                             in_valid;
+  logic                             in_ready;
+  logic [      DS_DATA_W-1:0]       in_data;
+  logic [      DS_USER_W-1:0]       in_user;
+  logic                             in_subch;
+  logic                             in_rank;
+  logic [      CODEWORDS-1:0]       in_ignore;
+  logic [         META_W-1:0]       in_meta;
+  logic                             out_valid;
+  logic [      DS_DATA_W-1:0]       out_data;
+  logic [      CODEWORDS-1:0]       out_uncorr;
+  logic [      CODEWORDS-1:0]       out_poisoned;
+  logic                             out_corrected;
+  logic [      DEV_IDX_W-1:0]       out_device;
+  logic [               15:0]       out_syndrome;
+  logic [         META_W-1:0]       out_meta;
+  logic [    ALL_DEVICES-1:0][15:0] dev_count;
+  logic [    ALL_DEVICES-1:0]       failed;
+  logic                             ev_dev_failed;
+
+  logic [      DS_DATA_W-1:0]       enc_data;
+  logic [      CODEWORDS-1:0]       enc_poison;
+  logic [      DS_USER_W-1:0]       enc_user;
+
+  mcc_chipkill #(
+      .META_W(META_W)
+  ) dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_corr_limit   (corr_limit),
+      .i_valid        (in_valid),
+      .o_in_ready     (in_ready),
+      .i_data         (in_data),
+      .i_user         (in_user),
+      .i_subch        (in_subch),
+      .i_rank         (in_rank),
+      .i_ignore       (in_ignore),
+      .i_meta         (in_meta),
+      .o_valid        (out_valid),
+      .o_data         (out_data),
+      .o_uncorr       (out_uncorr),
+      .o_poisoned     (out_poisoned),
+      .o_corrected    (out_corrected),
+      .o_device       (out_device),
+      .o_syndrome     (out_syndrome),
+      .o_meta         (out_meta),
+      .o_dev_count    (dev_count),
+      .o_failed       (failed),
+      .o_ev_dev_failed(ev_dev_failed)
+  );
+
+  mcc_ck_encode encoder (
+      .i_data  (enc_data),
+      .i_poison(enc_poison),
+      .o_user  (enc_user)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // ==========================================================================
+  // Scoreboard
+  // ==========================================================================
+
+  typedef struct {
+    logic [DS_DATA_W-1:0] data;
+    logic [7:0]           uncorr;
+    logic [7:0]           poisoned;
+    logic                 corrected;
+    logic [3:0]           device;
+    logic [15:0]          syndrome;
+    logic                 check_data;
+    logic                 check_syndrome;
+    longint               out_edge;
+    logic [DS_DATA_W-1:0] original;
+    int                   two_index;
+    logic                 model_miscorrected;
+  } expect_t;
+
+  longint         edge_count;
+  int             errors;
+  int             outputs;
+  expect_t        pending          [int];
+  bit             long_exit        [longint];
+  int             latency_clean;
+  int             latency_long;
+  int             latency_delayed;
+  int             model_count      [ALL_DEVICES];
+  int             ev_seen;
+  logic    [15:0] meta_next;
+
+  // Two-device tallies
+  int             two_uncorr;
+  int             two_poison_only;
+  int             two_miscorrected;
+
+  // Next accepted burst
+  expect_t        staged;
+  bit             staged_long;
+
+  function automatic int dev_index(input logic subch, input logic rank, input logic [3:0] dev);
+    return int'(subch) * 20 + int'(rank) * 10 + int'(dev);
+  endfunction
+
+  function automatic void fail(input string message);
+    errors++;
+    $error("%s", message);
+  endfunction
+
+  always @(posedge clk) begin
+    edge_count <= edge_count + 1;
+    if (long_exit.exists(edge_count - 1)) begin
+      long_exit.delete(edge_count - 1);
+    end
+    if (!rst_n) begin
+      pending.delete();
+      long_exit.delete();
+    end else begin
+      if (in_valid) begin
+        expect_t item;
+        item = staged;
+        if (!in_ready) begin
+          fail("o_in_ready low");
+        end
+        if (staged_long || long_exit.exists(edge_count + 1)) begin
+          item.out_edge = edge_count + 3;
+          long_exit[edge_count+3] = 1'b1;
+          if (!staged_long) begin
+            latency_delayed++;
+          end else begin
+            latency_long++;
+          end
+        end else begin
+          item.out_edge = edge_count + 1;
+          latency_clean++;
+        end
+        if (pending.exists(int'(in_meta))) begin
+          fail($sformatf("meta %0d reused in flight", in_meta));
+        end
+        pending[int'(in_meta)] = item;
+        if (item.corrected) begin
+          model_count_add(dev_index(in_subch, in_rank, item.device));
+        end
+      end
+      if (ev_dev_failed) begin
+        ev_seen++;
+      end
+      if (out_valid) begin
+        check_output();
+      end
+    end
+  end
+
+  function automatic void model_count_add(input int index);
+    if (model_count[index] < 65535) begin
+      model_count[index]++;
+    end
+  endfunction
+
+  function automatic void check_output();
+    expect_t item;
+    outputs++;
+    if (!pending.exists(int'(out_meta))) begin
+      fail($sformatf("output with unknown meta %0d", out_meta));
+      return;
+    end
+    item = pending[int'(out_meta)];
+    pending.delete(int'(out_meta));
+    if (item.out_edge != edge_count) begin
+      fail($sformatf(
+           "meta %0d left at edge %0d, expected edge %0d", out_meta, edge_count, item.out_edge));
+    end
+    if (out_uncorr !== item.uncorr || out_poisoned !== item.poisoned
+        || out_corrected !== item.corrected || out_device !== item.device) begin
+      fail($sformatf(
+           "meta %0d: uncorr %h poisoned %h corrected %b device %0d, expected %h %h %b %0d",
+           out_meta,
+           out_uncorr,
+           out_poisoned,
+           out_corrected,
+           out_device,
+           item.uncorr,
+           item.poisoned,
+           item.corrected,
+           item.device
+           ));
+    end
+    if (item.check_syndrome && out_syndrome !== item.syndrome) begin
+      fail($sformatf("meta %0d: syndrome %h expected %h", out_meta, out_syndrome, item.syndrome));
+    end
+    if (item.check_data && out_data !== item.data) begin
+      fail($sformatf("meta %0d: data mismatch", out_meta));
+    end
+    if (item.two_index >= 0) begin
+      two_tally(item);
+    end
+  endfunction
+
+  function automatic void two_tally(input expect_t item);
+    logic [7:0] wrong;
+    logic       miscorrected;
+    for (int j = 0; j < CODEWORDS; j++) begin
+      wrong[j] = out_data[64*j+:64] !== item.original[64*j+:64];
+    end
+    miscorrected = (wrong & ~(out_uncorr | out_poisoned)) != '0;
+    if (miscorrected) begin
+      two_miscorrected++;
+    end else if (out_uncorr != '0) begin
+      two_uncorr++;
+    end else begin
+      two_poison_only++;
+    end
+    if (miscorrected !== item.model_miscorrected) begin
+      fail($sformatf(
+           "two-device fault %0d: miscorrection %b, model %b",
+           item.two_index,
+           miscorrected,
+           item.model_miscorrected
+           ));
+    end
+  endfunction
+
+  // ==========================================================================
+  // Drivers
+  // ==========================================================================
+
+  // Inputs change on the falling edge only
+  task automatic idle();
+    in_valid  = 1'b0;
+    in_data   = 'x;
+    in_user   = 'x;
+    in_ignore = 'x;
+    in_subch  = 1'bx;
+    in_rank   = 1'bx;
+  endtask
+
+  task automatic wait_cycles(input int count);
+    repeat (count) begin
+      @(negedge clk);
+      idle();
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic drain();
+    wait_cycles(1);
+    while (pending.size() != 0) begin
+      wait_cycles(1);
+    end
+    wait_cycles(2);
+  endtask
+
+  // Drive one burst for the next edge
+  task automatic send(input logic [DS_DATA_W-1:0] data, input logic [DS_USER_W-1:0] user,
+                      input logic subch, input logic rank, input logic [7:0] ignore,
+                      input expect_t item, input bit is_long);
+    @(negedge clk);
+    in_valid    = 1'b1;
+    in_data     = data;
+    in_user     = user;
+    in_subch    = subch;
+    in_rank     = rank;
+    in_ignore   = ignore;
+    in_meta     = meta_next;
+    staged      = item;
+    staged_long = is_long;
+    meta_next++;
+    @(posedge clk);
+  endtask
+
+  function automatic expect_t expect_of(input vector_t vector);
+    expect_t item;
+    item.data               = vector.exp_data;
+    item.uncorr             = vector.exp_uncorr;
+    item.poisoned           = vector.exp_poisoned;
+    item.corrected          = vector.exp_corrected[0];
+    item.device             = vector.exp_device;
+    item.syndrome           = vector.exp_syndrome;
+    item.check_data         = 1'b1;
+    item.check_syndrome     = 1'b1;
+    item.out_edge           = 0;
+    item.original           = '0;
+    item.two_index          = -1;
+    item.model_miscorrected = 1'b0;
+    return item;
+  endfunction
+
+  task automatic send_vector(input vector_t vector);
+    send(vector.data, vector.user, vector.subch[0], vector.rank[0], vector.ignore, expect_of(vector
+         ), vector.exp_long[0]);
+  endtask
+
+  // A zero burst with one symbol error on a device, corrected to zero
+  task automatic send_device_error(input logic subch, input logic rank, input int device);
+    logic    [DS_DATA_W-1:0] data;
+    logic    [DS_USER_W-1:0] user;
+    expect_t                 item;
+    data = '0;
+    user = '0;
+    if (device < DATA_DEVICES) begin
+      data[4*device] = 1'b1;
+    end else begin
+      user[4*(device-DATA_DEVICES)] = 1'b1;
+    end
+    item                = '{default: '0};
+    item.corrected      = 1'b1;
+    item.device         = 4'(device);
+    item.check_data     = 1'b1;
+    item.check_syndrome = 1'b0;
+    item.two_index      = -1;
+    send(data, user, subch, rank, '0, item, 1'b1);
+  endtask
+
+  task automatic reset_dut();
+    @(negedge clk);
+    idle();
+    rst_n = 1'b0;
+    wait_cycles(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_cycles(1);
+    foreach (model_count[i]) begin
+      model_count[i] = 0;
+    end
+    ev_seen = 0;
+  endtask
+
+  task automatic check_counts(input string where, input logic [ALL_DEVICES-1:0] exp_failed);
+    for (int i = 0; i < ALL_DEVICES; i++) begin
+      if (int'(dev_count[i]) != model_count[i]) begin
+        fail($sformatf(
+             "%s: device %0d count %0d, expected %0d", where, i, dev_count[i], model_count[i]));
+      end
+    end
+    if (failed !== exp_failed) begin
+      fail($sformatf("%s: failed %h, expected %h", where, failed, exp_failed));
+    end
+  endtask
+
+  // ==========================================================================
+  // Phases
+  // ==========================================================================
+
+  int vector_count;
+  int two_count;
+
+  task automatic load_vectors(input string dir, input bit two_device);
+    foreach (vector_mem[i]) vector_mem[i] = '0;
+    $readmemh({dir, "/ck_vectors.hex"}, vector_mem);
+    $readmemh({dir, "/ck_encode.hex"}, encode_mem);
+    vector_count = 0;
+    while (vector_count < MAX_VECTORS && vector_mem[vector_count][$bits(
+        vector_t
+    )-1-:8] != 0) begin
+      vector_count++;
+    end
+    if (vector_count < 500) begin
+      fail($sformatf("only %0d vectors read from %s", vector_count, dir));
+      $fatal(1, "TEST FAILED");
+    end
+    if (two_device) begin
+      foreach (two_mem[i]) two_mem[i] = '0;
+      $readmemh({dir, "/ck_two_device.hex"}, two_mem);
+      two_count = 0;
+      while (two_count < MAX_TWO && two_mem[two_count] != '0) begin
+        two_count++;
+      end
+      if (two_count != MAX_TWO) begin
+        fail($sformatf("only %0d two-device faults read", two_count));
+        $fatal(1, "TEST FAILED");
+      end
+    end
+  endtask
+
+  task automatic phase_encode();
+    for (int i = 0; i < vector_count; i++) begin
+      encode_t vector;
+      vector = encode_t'(encode_mem[i]);
+      enc_data = vector.data;
+      enc_poison = vector.poison;
+      #1;
+      if (enc_user !== vector.user) begin
+        fail($sformatf("encoder vector %0d: user %h expected %h", i, enc_user, vector.user));
+      end
+    end
+    $display("encoder: %0d bursts checked", vector_count);
+  endtask
+
+  task automatic phase_normal();
+    int      sent;
+    int      order  [$];
+    int      clean  [$];
+    int      faulty [$];
+    vector_t vector;
+    sent = 0;
+    corr_limit = '0;
+    reset_dut();
+    for (int i = 0; i < vector_count; i++) begin
+      vector = vector_t'(vector_mem[i]);
+      if (!vector.erase[0] && vector.group != GROUP_SWITCH) begin
+        order.push_back(i);
+        if (vector.exp_long[0]) begin
+          faulty.push_back(i);
+        end else begin
+          clean.push_back(i);
+        end
+      end
+    end
+    order.shuffle();
+
+    // Random order and gaps
+    foreach (order[n]) begin
+      send_vector(vector_t'(vector_mem[order[n]]));
+      sent++;
+      wait_cycles($urandom_range(0, 3) == 0 ? 0 : $urandom_range(0, 3));
+    end
+    drain();
+
+    // Clean bursts that meet a corrected one at the output
+    for (int n = 0; n < 32; n++) begin
+      send_vector(vector_t'(vector_mem[faulty[$urandom_range(0, faulty.size()-1)]]));
+      wait_cycles(n % 2);
+      send_vector(vector_t'(vector_mem[clean[$urandom_range(0, clean.size()-1)]]));
+      send_vector(vector_t'(vector_mem[clean[$urandom_range(0, clean.size()-1)]]));
+      sent += 3;
+    end
+    drain();
+    check_counts("normal mode", '0);
+    $display("normal mode: %0d bursts", sent);
+  endtask
+
+  // Erasure vectors run with a limit of two; a set is put into erasure mode
+  // by two corrected bursts on the wanted device
+  task automatic phase_erasure();
+    int                     mode       [4];
+    logic [ALL_DEVICES-1:0] exp_failed;
+    int                     sent;
+    int                     resets;
+    sent = 0;
+    resets = 0;
+    corr_limit = 16'd2;
+    reset_dut();
+    mode = '{-1, -1, -1, -1};
+    exp_failed = '0;
+    for (int i = 0; i < vector_count; i++) begin
+      vector_t vector;
+      int      set;
+      vector = vector_t'(vector_mem[i]);
+      if (!vector.erase[0] || vector.group != GROUP_ERASE) begin
+        continue;
+      end
+      set = int'(vector.subch[0]) * 2 + int'(vector.rank[0]);
+      if (mode[set] != int'(vector.failed)) begin
+        if (mode[set] != -1) begin
+          drain();
+          check_counts("erasure mode", exp_failed);
+          reset_dut();
+          resets++;
+          mode = '{-1, -1, -1, -1};
+          exp_failed = '0;
+        end
+        repeat (2) begin
+          send_device_error(vector.subch[0], vector.rank[0], int'(vector.failed));
+        end
+        drain();
+        exp_failed[dev_index(vector.subch[0], vector.rank[0], vector.failed)] = 1'b1;
+        check_counts("erasure set-up", exp_failed);
+        mode[set] = int'(vector.failed);
+      end
+      send_vector(vector);
+      sent++;
+      wait_cycles($urandom_range(0, 2));
+    end
+    drain();
+    check_counts("erasure mode", exp_failed);
+    if (ev_seen != $countones(exp_failed)) begin
+      fail($sformatf("%0d device-failed events, expected %0d", ev_seen, $countones(exp_failed)));
+    end
+    $display("erasure mode: %0d bursts, %0d resets", sent, resets);
+  endtask
+
+  // Device 2 reaches the limit while two device 5 corrections are in flight
+  task automatic phase_switch();
+    vector_t                   normal_five;
+    vector_t                   erased_five;
+    vector_t                   normal_two;
+    int                        found;
+    logic    [ALL_DEVICES-1:0] exp_failed;
+    found = 0;
+    for (int i = 0; i < vector_count; i++) begin
+      vector_t vector;
+      vector = vector_t'(vector_mem[i]);
+      if (vector.group == GROUP_SWITCH) begin
+        case (found)
+          0:       normal_five = vector;
+          1:       erased_five = vector;
+          default: normal_two = vector;
+        endcase
+        found++;
+      end
+    end
+    if (found != 3 || normal_five.exp_device != 4'd5 || erased_five.exp_uncorr == '0
+        || normal_two.exp_device != 4'd2) begin
+      fail("switch vectors missing");
+      return;
+    end
+
+    corr_limit = 16'd3;
+    reset_dut();
+    send_vector(normal_five);
+    send_vector(normal_two);
+    send_vector(normal_two);
+    drain();
+    check_counts("before the switch", '0);
+
+    // Third device 2 correction, then two bursts that still see normal mode
+    send_vector(normal_two);
+    send_vector(normal_five);
+    send_vector(normal_five);
+    send_vector(erased_five);
+    drain();
+    exp_failed = '0;
+    exp_failed[dev_index(1'b0, 1'b0, 4'd2)] = 1'b1;
+    exp_failed[dev_index(1'b0, 1'b0, 4'd5)] = 1'b1;
+    check_counts("after the switch", exp_failed);
+    if (ev_seen != 2) begin
+      fail($sformatf("%0d device-failed events, expected 2", ev_seen));
+    end
+
+    // Erasure stays on device 2
+    send_vector(erased_five);
+    send_vector(normal_two);
+    drain();
+    check_counts("after the switch", exp_failed);
+    $display("mode switch: checked");
+  endtask
+
+  // Saturation at 65535 with the limit at the top of the range
+  task automatic phase_saturate();
+    logic [ALL_DEVICES-1:0] exp_failed;
+    corr_limit = 16'hFFFF;
+    reset_dut();
+    for (int i = 0; i < 65540; i++) begin
+      send_device_error(1'b1, 1'b0, 9);
+    end
+    drain();
+    exp_failed = '0;
+    exp_failed[dev_index(1'b1, 1'b0, 4'd9)] = 1'b1;
+    check_counts("saturation", exp_failed);
+    if (dev_count[dev_index(1'b1, 1'b0, 4'd9)] != 16'hFFFF || ev_seen != 1) begin
+      fail("counter did not saturate at 65535 with one event");
+    end
+    $display("saturation: checked");
+  endtask
+
+  task automatic phase_two_device();
+    logic [7:0] devices[2];
+    corr_limit = '0;
+    reset_dut();
+    for (int i = 0; i < two_count; i++) begin
+      two_t                    fault;
+      vector_t                 base;
+      logic    [DS_DATA_W-1:0] data;
+      logic    [DS_USER_W-1:0] user;
+      expect_t                 item;
+      logic    [         63:0] symbols[2];
+      fault = two_t'(two_mem[i]);
+      base = vector_t'(vector_mem[fault.pool]);
+      data = base.data;
+      user = base.user;
+      devices[0] = 8'(fault.device_a);
+      devices[1] = 8'(fault.device_b);
+      symbols[0] = fault.errors_a;
+      symbols[1] = fault.errors_b;
+      for (int n = 0; n < 2; n++) begin
+        for (int j = 0; j < CODEWORDS; j++) begin
+          logic [7:0] sym;
+          sym = symbols[n][8*j+:8];
+          if (devices[n] < DATA_DEVICES) begin
+            data[32*(2*j)+4*devices[n]+:4] ^= sym[3:0];
+            data[32*(2*j+1)+4*devices[n]+:4] ^= sym[7:4];
+          end else begin
+            user[8*(2*j)+4*(devices[n]-DATA_DEVICES)+:4] ^= sym[3:0];
+            user[8*(2*j+1)+4*(devices[n]-DATA_DEVICES)+:4] ^= sym[7:4];
+          end
+        end
+      end
+      item                    = '{default: '0};
+      item.uncorr             = fault.exp_uncorr;
+      item.poisoned           = fault.exp_poisoned;
+      item.corrected          = fault.exp_corrected[0];
+      item.device             = fault.exp_device;
+      item.check_data         = 1'b0;
+      item.check_syndrome     = 1'b0;
+      item.original           = base.data;
+      item.two_index          = i;
+      item.model_miscorrected = fault.exp_miscorrected[0];
+      send(data, user, 1'b0, 1'b0, '0, item, 1'b1);
+    end
+    drain();
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  string dir;
+  bit    two_device;
+
+  initial begin
+    edge_count       = 0;
+    errors           = 0;
+    outputs          = 0;
+    meta_next        = '0;
+    latency_clean    = 0;
+    latency_long     = 0;
+    latency_delayed  = 0;
+    two_uncorr       = 0;
+    two_poison_only  = 0;
+    two_miscorrected = 0;
+    staged_long      = 1'b0;
+    rst_n            = 1'b0;
+    corr_limit       = '0;
+    in_meta          = '0;
+    idle();
+    if (!$value$plusargs("vectors=%s", dir)) begin
+      dir = "dv/tests/cases";
+    end
+    two_device = $test$plusargs("two_device");
+    load_vectors(dir, two_device);
+
+    if (two_device) begin
+      phase_two_device();
+      $display(
+          "FIGURE two-device faults: %0d, reported uncorrectable %0d, poisoned only %0d, miscorrected %0d",
+          two_count, two_uncorr, two_poison_only, two_miscorrected);
+      $display("FIGURE two-device detection rate: %0.3f%%",
+               100.0 * real'(two_count - two_miscorrected) / real'(two_count));
+      if (real'(two_count - two_miscorrected) < 0.99 * real'(two_count)) begin
+        fail("two-device detection below 99%");
+      end
+    end else begin
+      phase_encode();
+      phase_normal();
+      phase_erasure();
+      phase_switch();
+      phase_saturate();
+      $display(
+          "FIGURE decoder latency: clean 1 cycle (%0d bursts), corrected 3 cycles (%0d), clean after corrected 3 cycles (%0d)",
+          latency_clean, latency_long, latency_delayed);
+      if (latency_clean == 0 || latency_long == 0 || latency_delayed == 0) begin
+        fail("a latency case was not reached");
+      end
+    end
+
+    if (outputs == 0) begin
+      fail("no output seen");
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED (%0d errors)", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $display("TEST FAILED (watchdog)");
+    $fatal(1, "watchdog");
+  end
+
+endmodule
