@@ -209,10 +209,13 @@ write group when the burst writer sends o_brel.
 6.3 Write groups
 ----------------
 
-Consecutive BOP_WRITEs to one burst form a group, held as one entry by its
-first member. A group is sealed when the member granules and the burst's other
-live granules fill all eight, when the next burst_op_t is anything else, after
-8 cycles without a burst_op_t, or at 8 members. The group reads the burst first
+BOP_WRITEs to one burst that are not separated by another write form a group,
+held as one entry by its first member. A group is sealed by a write to another
+burst, a scrub rewrite or a read of its own burst, after 8 cycles without a new
+member, when its members cover all eight granules, or at 8 members. Reads of
+other bursts pass an open group, because the host port interleaves reads with
+writes and sealing on every read would split each group into single lines,
+each with its own read-modify-write. The group reads the burst first
 (need_read) when live granules lie outside its members. When granted, the group
 goes to the burst writer, which reads with TAG_RMW if needed, merges member
 granules from the write buffer with the other live granules from the corrected

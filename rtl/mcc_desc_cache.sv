@@ -109,6 +109,7 @@ module mcc_desc_cache
   localparam int RCQ_DEPTH   = 4;
   localparam int Q_CNT_W     = 3;
   localparam int MSHR_CNT_W  = $clog2(MSHRS + 1);
+  localparam int OP_CODES    = 2 ** $bits(pipe_op_e);
 
   typedef enum logic [1:0] {
     SRC_REQ    = 2'd0,
@@ -399,15 +400,40 @@ module mcc_desc_cache
   assign pf_done      = fill_pop && fill_head.pf;
 
   // Room for whatever the request may produce
-  logic                      room;
+  logic                      room_bop;
+  logic                      room_free;
+  logic                      room_wb;
   logic                      room_miss;
+  logic                      rc_space;
+  logic [OP_CODES-1:0]       op_room;
 
-  assign room = (32'(bop_count) + 32'(b_valid_r) < BOPQ_DEPTH)
-              && (32'(free_count) + 32'(b_valid_r) < FREEQ_DEPTH)
-              && (32'(rc_count) + 32'(b_valid_r) + 32'(c_valid) < RCQ_DEPTH)
-              && (32'(wb_count) + 32'(b_valid_r) < WB_ENTRIES);
-  assign room_miss = room && (mshr_free_count >= MSHR_CNT_W'(2))
-                   && (wbq_free_count >= WBQ_CNT_W'(2));
+  assign room_bop  = (32'(bop_count) + 32'(b_valid_r) < BOPQ_DEPTH);
+  assign room_free = (32'(free_count) + 32'(b_valid_r) < FREEQ_DEPTH);
+  assign room_wb   = (32'(wb_count) + 32'(b_valid_r) < WB_ENTRIES);
+  assign room_miss = (mshr_free_count >= MSHR_CNT_W'(2)) && (wbq_free_count >= WBQ_CNT_W'(2));
+
+  always_comb begin
+    for (int k = 0; k < OP_CODES; k++) begin
+      if (k == int'(OP_WRITE) || k == int'(OP_PWRITE)) begin
+        op_room[k] = room_bop && room_free && room_wb;
+      end else if (k == int'(OP_READ) || k == int'(OP_PREAD) || k == int'(OP_SCRUB_FIX)) begin
+        op_room[k] = room_bop;
+      end else if (k == int'(OP_DEALLOC)) begin
+        op_room[k] = room_free && room_wb;
+      end else if (k == int'(OP_RECOMP_DONE)) begin
+        op_room[k] = room_wb;
+      end else begin
+        op_room[k] = 1'b1;
+      end
+    end
+  end
+
+  // The recompaction engine pops a candidate only after its lock and install
+  // have passed this pipeline, so nothing here may wait for the candidate
+  // queue. A write candidate that finds the queue full is dropped instead.
+  // Its write parks and retries at the unpark of a queued recompaction, and
+  // queues a new candidate then if it still does not fit.
+  assign rc_space = (32'(rc_count) + 32'(c_valid) < RCQ_DEPTH);
 
   // A new lookup needs a victim way, counting the one the compare stage may take
   function automatic logic victim_room(input logic [DESC_WAYS-1:0] allowed,
@@ -428,14 +454,14 @@ module mcc_desc_cache
   always_comb begin
     logic [SET_W-1:0] set;
     set    = i_req.seg[SET_W-1:0];
-    req_ok = room_miss && !flush_block
+    req_ok = op_room[i_req.op] && room_miss && !flush_block
            && victim_room(allowed_ways(lock_r, own_r, inwb_r, set), b_valid_r && b_set == set);
     for (int p = 0; p < BG_PORTS; p++) begin
       set = i_bg_req[p].seg[SET_W-1:0];
       if (i_bg_req[p].op == OP_RECOMP_DONE) begin
-        bg_ok[p] = room && !flush_block;
+        bg_ok[p] = op_room[OP_RECOMP_DONE] && !flush_block;
       end else begin
-        bg_ok[p] = room_miss && !flush_block
+        bg_ok[p] = op_room[i_bg_req[p].op] && room_miss && !flush_block
                  && victim_room(allowed_ways(lock_r, own_r, inwb_r, set),
                                 b_valid_r && b_set == set);
       end
@@ -461,7 +487,7 @@ module mcc_desc_cache
     if (fill_empty) begin
       if (flush_grant) begin
         grant_flush = 1'b1;
-      end else if (replay_valid && room) begin
+      end else if (replay_valid && op_room[replay_req.op]) begin
         grant_replay = 1'b1;
       end else if ((i_bg_valid & bg_ok) != '0) begin
         if (i_bg_valid[0] && bg_ok[0] && !(bg_last_r == 1'b0 && i_bg_valid[1] && bg_ok[1])) begin
@@ -1088,7 +1114,7 @@ module mcc_desc_cache
     .i_recomp_en        (i_cfg.recomp_en),
     .i_recomp_threshold (i_cfg.recomp_threshold),
     .i_upd              (upd && !is_done),
-    .i_rc_write         (good_hit && place_rc_write),
+    .i_rc_write         (good_hit && place_rc_write && rc_space),
     .i_seg              (b_req_r.seg),
     .i_code             (upd_desc.code),
     .i_tail             (upd_desc.tail),
@@ -1118,6 +1144,11 @@ module mcc_desc_cache
   // ==========================================================================
 
   logic                      lock_valid_r;
+  logic                      lock_pend_r;
+  logic [Q_CNT_W-1:0]        lock_ahead_r;
+  logic [Q_CNT_W-1:0]        lock_ahead;
+  logic [Q_CNT_W-1:0]        lock_left;
+  logic                      lock_grant;
   logic [SEG_W-1:0]          lock_seg_r;
   desc_t                     lock_desc_r;
   logic                      demand_valid_r;
@@ -1131,9 +1162,17 @@ module mcc_desc_cache
 
   assign first_pass = b_valid_r && host_op && (b_src_r == SRC_REQ);
 
+  // Hold the grant until every bop placed ahead of the lock has left the
+  // queue. The recompaction drain only sees slots in the burst check.
+  assign lock_ahead = lock_hit ? bop_count : lock_ahead_r;
+  assign lock_left  = lock_ahead - Q_CNT_W'(i_bop_ready && !bop_empty && lock_ahead != '0);
+  assign lock_grant = (lock_hit || lock_pend_r) && (lock_left == '0);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_init) begin
       lock_valid_r     <= 1'b0;
+      lock_pend_r      <= 1'b0;
+      lock_ahead_r     <= '0;
       demand_valid_r   <= 1'b0;
       stat_hit_r       <= 1'b0;
       stat_miss_r      <= 1'b0;
@@ -1141,7 +1180,9 @@ module mcc_desc_cache
       stat_pf_useful_r <= 1'b0;
       pf_late_r        <= 1'b0;
     end else begin
-      lock_valid_r     <= lock_hit;
+      lock_valid_r     <= lock_grant;
+      lock_pend_r      <= (lock_hit || lock_pend_r) && (lock_left != '0);
+      lock_ahead_r     <= lock_left;
       demand_valid_r   <= first_pass;
       stat_hit_r       <= first_pass && do_hit;
       stat_miss_r      <= first_pass && !do_hit;
@@ -1234,6 +1275,8 @@ module mcc_desc_cache
     wb_upd && wb_upd_alloc |-> wb_count != WB_CNT_W'(WB_ENTRIES));
   a_fill_room : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
     fill_push |-> !fill_full || fill_pop);
+  a_one_lock : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    lock_hit |-> !lock_pend_r);
   a_bop_room : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
     bop_push |-> !bop_full || i_bop_ready);
   a_stk_pop_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)

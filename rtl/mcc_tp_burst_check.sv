@@ -197,18 +197,24 @@ module mcc_tp_burst_check
   assign join_group = kind_write && og_valid_r && (gt_grp_r[og_idx_r].burst == i_bop.burst);
   assign new_group = (kind_write && !join_group) || kind_scrub;
   assign join_mask = gt_mask_r[og_idx_r] | bop_mask;
-  assign join_full  = ((join_mask | i_bop.live) == '1)
+  assign join_full  = (join_mask == '1)
                    || (gt_grp_r[og_idx_r].count == 4'(GROUP_MAX - 1));
-  assign new_full = kind_scrub || ((bop_mask | i_bop.live) == '1);
+  assign new_full = kind_scrub || (bop_mask == '1);
 
   assign arrive = kind_read || new_group;
   assign arrive_writer = new_group;
 
-  // Seal the open group on any other result, or after a quiet spell
+  // Seal the open group on another write or scrub, on a read of its own
+  // burst, or after a spell without members. Reads of other bursts pass it,
+  // because the host interleaves them with writes and would split every group.
+  logic seal_other;
+  assign seal_other = bop_take && !join_group
+                   && (kind_write || kind_scrub
+                    || (kind_read && i_bop.burst == gt_grp_r[og_idx_r].burst));
   assign seal_open = og_valid_r
-                  && ((bop_take && !join_group)
+                  && (seal_other
                    || (join_group && join_full)
-                   || (!bop_take && og_idle_r == ($clog2(
+                   || (!join_group && og_idle_r == ($clog2(
       IDLE_SEAL
   ))'(IDLE_SEAL - 1)));
 
@@ -365,7 +371,7 @@ module mcc_tp_burst_check
         gt_sealed_r[og_idx_r] <= 1'b1;
         og_valid_r            <= 1'b0;
       end
-      if (bop_take) begin
+      if (join_group || new_group) begin
         og_idle_r <= '0;
       end else if (og_valid_r) begin
         og_idle_r <= og_idle_r + 1'b1;

@@ -346,12 +346,15 @@ module tb_hazard;
       fail("full group members or read flag");
     end
 
-    // A read of another burst seals an open group, which must then read the
-    // live granules outside it, and a read of the held burst waits
+    // A read of another burst passes an open group, which is sealed after
+    // eight cycles without members and must then read the live granules
+    // outside it, and a read of the held burst waits
     send_bop(BOP_WRITE, 2, BURST_A, 0, 2, 8'hF0, 42);
     send_bop(BOP_READ, 5, BURST_B, 0, 3, 8'hF8, 43);
     idle(3);
-    expect_grants('{"G0", "G2"}, "group sealed by a read");
+    expect_grants('{"G0"}, "read of another burst leaves the group open");
+    idle(8);
+    expect_grants('{"G0", "G2"}, "group sealed after the quiet limit");
     if (groups.size() == 2 && (groups[1].count != 4'd1 || !groups[1].need_read
                                || groups[1].live != 8'hF0)) begin
       fail("sealed partial group fields");
@@ -361,6 +364,18 @@ module tb_hazard;
     expect_grants('{"G0", "G2", "R5"}, "read after group release");
     release_line(5);
     release_burst(2);
+
+    // A read of the open group's own burst seals it and waits behind it
+    grants.delete();
+    groups.delete();
+    send_bop(BOP_WRITE, 2, BURST_A, 0, 2, 8'hF0, 44);
+    send_bop(BOP_READ, 5, BURST_A, 4, 2, 8'hCF, 45);
+    idle(3);
+    expect_grants('{"G2"}, "group sealed by a read of its burst");
+    release_burst(2);
+    idle(3);
+    expect_grants('{"G2", "R5"}, "read of the burst after the group");
+    release_line(5);
 
     // A lone write waits eight quiet cycles for partners
     grants.delete();

@@ -687,20 +687,29 @@ module tb_tracker_pool;
     int rq;
     int a;
     logic [GRANULES-1:0] mask;
-    // Quiet cycles seal the open group
-    if (!bop_fire) begin
-      if (og_valid) begin
+    // Eight cycles without a new member seal the open group
+    if (!bop_fire || !(bop.kind == BOP_WRITE && og_valid && og_burst == bop.burst)) begin
+      if (og_valid && !(bop_fire && (bop.kind == BOP_WRITE || bop.kind == BOP_SCRUB
+                                     || (bop.kind == BOP_READ && bop.burst == og_burst)))) begin
         og_idle++;
         if (og_idle == 8) begin
           seal_group();
         end
       end
+    end
+    if (!bop_fire) begin
       return;
     end
     rq = bop_item.rq;
-    og_idle = 0;
-    if (bop.kind != BOP_WRITE || !og_valid || og_burst != bop.burst) begin
+
+    // Another write or a scrub, or a read of the group's own burst, seals it;
+    // reads of other bursts pass it
+    if (bop.kind == BOP_SCRUB || (bop.kind == BOP_WRITE && og_burst != bop.burst)
+        || (bop.kind == BOP_READ && og_burst == bop.burst)) begin
       seal_group();
+    end
+    if (bop.kind == BOP_WRITE) begin
+      og_idle = 0;
     end
     case (bop.kind)
       BOP_READ: begin
@@ -720,7 +729,7 @@ module tb_tracker_pool;
         og_members.push_back(rqs[rq].slot);
         og_mask = og_mask | mask;
         og_live = bop.live & ~og_mask;
-        if ((og_mask | bop.live) == '1 || og_members.size() == GROUP_MAX) begin
+        if (og_mask == '1 || og_members.size() == GROUP_MAX) begin
           seal_group();
         end
       end
