@@ -3,6 +3,7 @@
 # mcc_ecc.py : reference RS(10,8) chipkill code of a 64-byte burst
 # ============================================================================
 
+import functools
 import sys
 
 import numpy as np
@@ -57,6 +58,11 @@ def locator(position):
     return EXP[9 - position]
 
 
+# Products with each position's locator, for the syndrome sums
+LOCATOR_PRODUCT = [[gf_mul(symbol, EXP[9 - position]) for symbol in range(256)]
+                   for position in range(10)]
+
+
 # ============================================================================
 # Symbols of a burst
 # ============================================================================
@@ -108,7 +114,7 @@ def syndromes(symbols):
     s1 = 0
     for position, symbol in enumerate(symbols):
         s0 ^= symbol
-        s1 ^= gf_mul(symbol, locator(position))
+        s1 ^= LOCATOR_PRODUCT[position][symbol]
     return s0, s1
 
 
@@ -130,6 +136,9 @@ def decode_codeword(symbols, failed_device=None):
         return CLEAN, None, fixed
     if s0 == 0:
         return (POISONED if s1 == POISON_P else UNCORRECTABLE), None, fixed
+    # S1 = 0 with S0 != 0 gives a ratio of zero, which is no locator
+    if s1 == 0:
+        return UNCORRECTABLE, None, fixed
     power = LOG[gf_div(s1, s0)] % 255
     position = 9 - power
     if not 0 <= position <= 9:
@@ -139,11 +148,20 @@ def decode_codeword(symbols, failed_device=None):
 
 
 def decode_burst(data, user, failed_device=None, ignore_mask=0):
+    corrected, statuses = decode_burst_cached(data, user, failed_device, ignore_mask)
+    return corrected, list(statuses)
+
+
+# The model decodes the same stored bursts many times over
+@functools.lru_cache(maxsize=1 << 16)
+def decode_burst_cached(data, user, failed_device, ignore_mask):
     """Decode a burst: corrected data and per-codeword status.
 
-    Corrections in one burst must name one device; otherwise every codeword
-    that needed a correction is uncorrectable.  Codewords in ignore_mask are
-    decoded but left out of that device check.
+    The device check fails when the corrections name more than one device or,
+    in normal mode, when a correction meets an uncorrectable codeword. Then
+    nothing is corrected and every codeword that is not poisoned reads
+    uncorrectable. Codewords in ignore_mask keep their own result and take no
+    part in the check.
     """
     statuses = []
     devices = set()
@@ -166,7 +184,7 @@ def decode_burst(data, user, failed_device=None, ignore_mask=0):
         statuses = [status if (ignore_mask >> cw) & 1 or status == POISONED
                     else UNCORRECTABLE for cw, status in enumerate(statuses)]
         corrected = data
-    return corrected, statuses
+    return corrected, tuple(statuses)
 
 
 def apply_device_error(data, user, device, pattern):
@@ -180,9 +198,101 @@ def apply_device_error(data, user, device, pattern):
     return data, user
 
 
+def symbol_error(data, user, codeword, device, error):
+    """XOR an 8-bit error onto one symbol of one codeword."""
+    pattern = (error & 0xF) << (8 * codeword) | (error >> 4) << (8 * codeword + 4)
+    return apply_device_error(data, user, device, pattern)
+
+
 # ============================================================================
-# Self-test against galois and reedsolo
+# Self-test against galois, reedsolo and an exhaustive search
 # ============================================================================
+
+def single_fix(symbols, table={}):
+    """Positions at which one symbol change gives a codeword, by search.
+
+    The checks are linear in the message, so the search compares the check
+    residue with the checks of every one-symbol message.
+    """
+    if not table:
+        for position in range(8):
+            for error in range(1, 256):
+                message = [0] * 8
+                message[position] = error
+                table.setdefault(tuple(check_symbols(message)), []).append(position)
+        for error in range(1, 256):
+            table.setdefault((error, 0), []).append(8)
+            table.setdefault((0, error), []).append(9)
+    expected = check_symbols(symbols[:8])
+    residue = (symbols[8] ^ expected[0], symbols[9] ^ expected[1])
+    return list(table.get(residue, []))
+
+
+def uncorrectable_pair(rng, data, user, codeword):
+    """Two symbol errors in one codeword that the decoder cannot correct."""
+    while True:
+        first, second = (int(v) for v in rng.choice(DEVICES, 2, replace=False))
+        trial = symbol_error(data, user, codeword, first, int(rng.integers(1, 256)))
+        trial = symbol_error(*trial, codeword, second, int(rng.integers(1, 256)))
+        if decode_codeword(codeword_symbols(*trial, codeword))[0] == UNCORRECTABLE:
+            return trial
+
+
+def device_check_test(rng):
+    failures = 0
+
+    def expect(name, got, statuses, corrected):
+        nonlocal failures
+        if got != (corrected, statuses):
+            print(f"device check, {name}: got {got[1]}, expected {statuses}")
+            failures += 1
+
+    for _ in range(50):
+        data = int.from_bytes(rng.bytes(64), "little")
+        user = encode_user(data, poison_mask=1 << 6)
+        device = int(rng.integers(0, DEVICES))
+        pattern = 0
+        for codeword in range(4):
+            pattern |= int(rng.integers(1, 256)) << (8 * codeword)
+        faulty = apply_device_error(data, user, device, pattern)
+        broken = uncorrectable_pair(rng, *faulty, 5)
+        poisoned_only = [CLEAN] * 6 + [POISONED, CLEAN]
+
+        # a correction beside an uncorrectable codeword fails the check
+        expect("correction and uncorrectable", decode_burst(*broken),
+               [UNCORRECTABLE] * 6 + [POISONED, UNCORRECTABLE], broken[0])
+
+        # the same codeword in the ignore mask leaves the correction alone
+        statuses = [CORRECTED] * 4 + [CLEAN, UNCORRECTABLE, POISONED, CLEAN]
+        expect("uncorrectable codeword ignored", decode_burst(*broken, ignore_mask=1 << 5),
+               statuses, data ^ (broken[0] ^ faulty[0]) if device < 8 else broken[0])
+
+        # an uncorrectable codeword alone leaves the clean ones clean
+        alone = uncorrectable_pair(rng, data, user, 5)
+        statuses = list(poisoned_only)
+        statuses[5] = UNCORRECTABLE
+        expect("uncorrectable alone", decode_burst(*alone), statuses, alone[0])
+
+        # corrections on two devices fail the check
+        other = (device + 1 + int(rng.integers(0, DEVICES - 1))) % DEVICES
+        two = symbol_error(*faulty, 7, other, int(rng.integers(1, 256)))
+        expect("two devices", decode_burst(*two),
+               [UNCORRECTABLE] * 6 + [POISONED, UNCORRECTABLE], two[0])
+
+        # erasure mode corrects the failed device beside an uncorrectable codeword
+        erased = apply_device_error(data, user, device, pattern | 0xA5 << 40)
+        erased = symbol_error(*erased, 5, (device + 1) % DEVICES, int(rng.integers(1, 256)))
+        statuses = [CORRECTED] * 4 + [CLEAN, UNCORRECTABLE, POISONED, CLEAN]
+        corrected, got = decode_burst(*erased, failed_device=device)
+        if got != statuses:
+            print(f"device check, erasure mode: got {got}, expected {statuses}")
+            failures += 1
+        elif any((corrected ^ data) >> (64 * codeword) & ((1 << 64) - 1)
+                 for codeword in (0, 1, 2, 3, 4, 7)):
+            print("device check, erasure mode: data of the corrected codewords is wrong")
+            failures += 1
+    return failures
+
 
 def self_test(count=1000, seed=7):
     failures = 0
@@ -199,10 +309,13 @@ def self_test(count=1000, seed=7):
     codec = reedsolo.RSCodec(nsym=2, nsize=255, fcr=0, prim=FIELD_POLY, generator=2, c_exp=8)
     rng = np.random.default_rng(seed)
 
-    for _ in range(count):
-        message = [int(v) for v in rng.integers(0, 256, 8)]
+    # galois encodes the whole set in one call, as one call per message is slow
+    messages = rng.integers(0, 256, (count, 8))
+    encoded = code.encode(field(messages))
+    for index in range(count):
+        message = [int(v) for v in messages[index]]
         mine = message + check_symbols(message)
-        theirs = [int(v) for v in code.encode(field(message))]
+        theirs = [int(v) for v in encoded[index]]
         other = list(codec.encode(bytes(message)))
         if mine != theirs or mine != other:
             print(f"encode {message}: {mine} galois {theirs} reedsolo {other}")
@@ -247,6 +360,28 @@ def self_test(count=1000, seed=7):
         if status not in (CLEAN, CORRECTED) or fixed != mine:
             print(f"erasure of device {failed} not corrected")
             failures += 1
+
+    # correction only where exactly one symbol change gives a codeword
+    for trial in range(3000):
+        message = [int(v) for v in rng.integers(0, 256, 8)]
+        bad = message + check_symbols(message)
+        errors = 1 + trial % 3
+        for position in rng.choice(DEVICES, errors, replace=False):
+            bad[int(position)] ^= int(rng.integers(1, 256))
+        if trial == 0:
+            bad = message + check_symbols(message)
+            bad[3] ^= 0x01
+            bad[4] ^= 0x02
+        status, device, _ = decode_codeword(bad)
+        found = single_fix(bad)
+        expected = (CORRECTED, found[0]) if len(found) == 1 else (UNCORRECTABLE, None)
+        if status == POISONED and not found:
+            continue
+        if (status, device) != expected:
+            print(f"symbols {bad}: decoded {status} {device}, search gives {found}")
+            failures += 1
+
+    failures += device_check_test(rng)
 
     # burst layout: one device fault is one symbol in every codeword
     for device in range(DEVICES):

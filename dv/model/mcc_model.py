@@ -24,6 +24,7 @@ CHUNK_MASK = (1 << 28) - 1
 REG_CTRL = 0x004
 REG_CORR_LIMIT = 0x04C
 CTRL_ENABLE = 1 << 0
+CTRL_SCRUB_EN = 1 << 4
 CTRL_RECOMP_EN = 1 << 5
 RESP_NAME = {OKAY: "OKAY", 1: "EXOKAY", SLVERR: "SLVERR", DECERR: "DECERR"}
 
@@ -507,7 +508,15 @@ class Model:
                         merged[index] = data[index]
                 mask |= strobe
             done = txn.done if txn.done is not None else float("inf")
+            state = self.desc_state(epoch, line >> 5, txn.cycle, done)
+            if state == "bad":
+                required = max(required, SLVERR)
+                self.checked["writes to a bad descriptor's segment"] += 1
+                continue
             doubt = self.write_doubt(epoch, line, mask, txn.cycle, done)
+            if state == "either":
+                doubt = doubt or True
+                self.checked["writes with a bad descriptor, either outcome"] += 1
             if doubt == "poisoned":
                 required = max(required, SLVERR)
                 continue
@@ -573,6 +582,60 @@ class Model:
                         bad.append(cycle)
         self.bad_events = sorted(bad)
 
+    # ------------------------------------------------------------------------
+    # Bad descriptors
+    # ------------------------------------------------------------------------
+
+    def find_desc_reads(self):
+        """Every downstream read of a descriptor, per segment: (cycle, bad, strict)."""
+        self.desc_reads = collections.defaultdict(list)
+        for burst, events in self.dram_reads.items():
+            for cycle, resp, flip_data, flip_user in events:
+                epoch = self.epoch_at(cycle)
+                if epoch is None:
+                    continue
+                segment = burst - (epoch.config["desc_base"] >> 6)
+                if not 0 <= segment < epoch.capacity:
+                    continue
+                if resp != OKAY:
+                    self.desc_reads[(id(epoch), segment)].append((cycle, True, False))
+                    continue
+                data, user = self.dram_at(burst, cycle)
+                place = (burst & 1) * 20 + ((burst >> 13) & 1) * 10
+                statuses = mcc_ecc.decode_burst(data ^ flip_data, user ^ flip_user,
+                                                self.failed_device(place, cycle))[1]
+                bad = any(status in (mcc_ecc.UNCORRECTABLE, mcc_ecc.POISONED)
+                          for status in statuses)
+                self.desc_reads[(id(epoch), segment)].append((cycle, bad, bad))
+        for events in self.desc_reads.values():
+            events.sort()
+
+    def desc_state(self, epoch, segment, start, stop):
+        """'bad' when SLVERR is required, 'either' when free, else None.
+
+        An uncorrectable fill marks the cached entry bad, and a later fill
+        shows that the entry has left the cache. Scrub reads of descriptors
+        cannot be told from fills, so with scrub enabled a bad read only
+        frees the outcome.
+        """
+        events = [event for event in self.desc_reads.get((id(epoch), segment), [])
+                  if event[0] <= stop]
+        cleared = [done for dealloc_start, done, first, count in self.deallocs
+                   if first <= segment < first + count and dealloc_start <= stop]
+        if any(done > start for done in cleared):
+            return "either" if any(event[1] for event in events) else None
+        if cleared:
+            events = [event for event in events if event[0] > max(cleared)]
+        bad = [index for index, event in enumerate(events) if event[1]]
+        if not bad:
+            return None
+        last = events[bad[-1]]
+        if last[0] >= start or bad[-1] != len(events) - 1 or not last[2]:
+            return "either"
+        scrub = any(value & CTRL_SCRUB_EN and when <= stop for when, value in self.ctrl
+                    if when >= epoch.command) or self.ctrl_at(epoch.command) & CTRL_SCRUB_EN
+        return "either" if scrub else "bad"
+
     def error_events(self, start, stop):
         index = bisect.bisect_left(self.bad_events, start)
         return index < len(self.bad_events) and self.bad_events[index] <= stop
@@ -617,6 +680,19 @@ class Model:
                 self.check_read_line(epoch, txn, line, first, resp, data, floors, where)
 
     def check_read_line(self, epoch, txn, line, first, resp, data, floors, where):
+        state = self.desc_state(epoch, line >> 5, txn.cycle, first)
+        if state == "bad":
+            self.checked["reads of a bad descriptor's segment"] += 1
+            if resp != SLVERR:
+                self.error(f"{where}: answered {RESP_NAME.get(resp)}, expected SLVERR for the "
+                           f"bad descriptor of segment {line >> 5}")
+            self.host_errors.append((first, line, KIND_BAD_DESC))
+            return
+        if state == "either":
+            self.checked["reads with a bad descriptor, either outcome"] += 1
+            if resp == SLVERR:
+                self.host_errors.append((first, line, KIND_BAD_DESC))
+                return
         history = self.line_history(epoch, line)
         starts = [version.start for version in history]
         low = 0
@@ -900,6 +976,7 @@ class Model:
             self.error("transaction log has no END record (the run did not finish)")
         self.replay_device_counts()
         self.find_bad_events()
+        self.find_desc_reads()
         self.check_dram_writes()
         self.build_versions()
         self.check_reads()
