@@ -17,6 +17,9 @@ module tb_rowhammer;
   localparam int TABLE_W   = ENTRIES * ENTRY_W + COUNT_W;
   localparam int MAX_CYCLE = 600000;
 
+  // Cycles from a threshold change to the clear that ends the running window
+  localparam int THRESHOLD_CLEAR_CYCLES = 8;
+
   // ==========================================================================
   // Clock and DUT
   // ==========================================================================
@@ -202,6 +205,11 @@ module tb_rowhammer;
   int       clears_seen;
   int       last_clear_cycle;
   longint   window_limit;
+  longint   window_interval;
+  int       window_trc;
+  bit       issue_hold;
+  bit       threshold_changed;
+  int       threshold_change_cycle;
 
   logic [CHECKS-1:0]             slot_valid;
   logic [CHECKS-1:0][BANK_W-1:0] slot_bank;
@@ -259,7 +267,12 @@ module tb_rowhammer;
       // window clear
       if (clear) begin
         if (issue_fifo.size() != 0) fail("clear with an access in flight");
-        if (last_clear_cycle >= 0) begin
+        if (threshold_changed) begin
+          if (cycle - threshold_change_cycle > THRESHOLD_CLEAR_CYCLES) begin
+            fail($sformatf("clear %0d cycles after a threshold change", cycle - threshold_change_cycle));
+          end
+          threshold_changed = 1'b0;
+        end else if (last_clear_cycle >= 0) begin
           longint gap;
           gap = cycle - last_clear_cycle;
           // a clear waits up to three cycles for the table pipeline to drain
@@ -271,6 +284,8 @@ module tb_rowhammer;
         clears_seen++;
         model_clear();
         model_threshold = (threshold == 0) ? 1 : int'(threshold);
+        window_limit    = longint'(model_threshold) * 65 * window_trc;
+        if (window_interval < window_limit) window_limit = window_interval;
         issued_count.delete();
         counted_count.delete();
       end
@@ -338,7 +353,7 @@ module tb_rowhammer;
           end
           if (chk_held[c] && !model_pending.exists(key)) fail("row held without a pending request");
           if (chk_held[c]) any_held = 1'b1;
-          if (pick < 0 && !chk_held[c] && !chk_wait[c] && issue_ok) pick = c;
+          if (pick < 0 && !chk_held[c] && !chk_wait[c] && issue_ok && !issue_hold) pick = c;
         end
         if (pick >= 0) begin
           longint key;
@@ -389,6 +404,25 @@ module tb_rowhammer;
     repeat (cycles) @(posedge clk);
   endtask
 
+  // The running window may count against either value until its clear, so no
+  // access is issued between the change and the clear.
+  task automatic change_threshold(input int value);
+    issue_hold = 1'b1;
+    @(posedge clk);
+    threshold              <= COUNT_W'(value);
+    threshold_change_cycle  = cycle + 1;
+    threshold_changed       = 1'b1;
+    repeat (THRESHOLD_CLEAR_CYCLES + 2) begin
+      @(posedge clk);
+      if (!threshold_changed) break;
+    end
+    if (threshold_changed) begin
+      fail($sformatf("no clear within %0d cycles of a threshold change", THRESHOLD_CLEAR_CYCLES));
+      threshold_changed = 1'b0;
+    end
+    issue_hold = 1'b0;
+  endtask
+
   task automatic reset_dut(input int new_threshold, input longint interval, input int new_trc);
     rst_n          <= 1'b0;
     threshold      <= COUNT_W'(new_threshold);
@@ -402,9 +436,13 @@ module tb_rowhammer;
     counted_count.delete();
     issue_fifo.delete();
     model_threshold  = (new_threshold == 0) ? 1 : new_threshold;
+    window_interval  = interval;
+    window_trc       = new_trc;
     window_limit     = longint'(model_threshold) * 65 * new_trc;
     if (interval < window_limit) window_limit = interval;
     last_clear_cycle = -1;
+    threshold_changed = 1'b0;
+    issue_hold        = 1'b0;
     rst_n <= 1'b1;
     @(posedge clk);
   endtask
@@ -433,7 +471,8 @@ module tb_rowhammer;
     run_phase(PAT_RANDOM, 20000, 100);
     run_phase(PAT_HOT_ROW, 20000, 100);
     run_phase(PAT_HOT_ROW, 20000, 5);
-    run_phase(PAT_FEW_HOT, 20000, 30);
+    change_threshold(16);
+    run_phase(PAT_FEW_HOT, 30000, 30);
 
     // one bank with more rows than entries drives the spill value up
     reset_dut(20, 64'hFFFF_FFFF, 26);
@@ -451,8 +490,8 @@ module tb_rowhammer;
     run_phase(PAT_FEW_HOT, 20000, 60);
     run_phase(PAT_BANK_FLOOD, 20000, 60);
 
-    // a new threshold takes effect at the next clear
-    threshold <= 16'd9;
+    // a new threshold ends the running window, and the next one counts against it
+    change_threshold(9);
     run_phase(PAT_FEW_HOT, 20000, 60);
     reset_dut(4, 64'hFFFF_FFFF, 3);
     run_phase(PAT_FEW_HOT, 20000, 60);

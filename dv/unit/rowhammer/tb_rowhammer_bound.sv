@@ -20,6 +20,7 @@ module tb_rowhammer_bound;
   int          cycle;
   int          violations;
   int          ready_percent;
+  int          threshold_next;
 
   initial begin
     clk = 1'b0;
@@ -50,7 +51,12 @@ module tb_rowhammer_bound;
     bank      <= 1'($urandom_range(1));
     row       <= 2'($urandom_range(3));
     nrr_ready <= ($urandom_range(99) < ready_percent);
-    threshold <= 3'($urandom_range(7));
+    // A threshold change ends the window, so the value is held for stretches
+    // to let the counts build up
+    if (cycle >= threshold_next) begin
+      threshold      <= 3'($urandom_range(7));
+      threshold_next <= cycle + $urandom_range(2000, 200);
+    end
     if (cycle % 5000 == 0) begin
       clear_interval <= $urandom_range(40);
       ready_percent  <= $urandom_range(5, 100);
@@ -84,6 +90,7 @@ module tb_rowhammer_bound;
     violations     = 0;
     ready_percent  = 50;
     clear_interval = 20;
+    threshold_next = 0;
     rst_n          = 1'b0;
   end
 
