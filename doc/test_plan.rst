@@ -36,7 +36,7 @@ Component              Function
 ``tb_top``             Clock, reset, reset-time output checks, watchdogs, test selection (``+test=NAME``)
 ``mcc_model.py``       Replays the transaction log, checks every response and the final DRAM image
 ``mcc_line.py``        Reference encoder and decoder of the eight line encodings
-``mcc_ecc.py``         Reference RS(10,8) codec, checked against galois and reedsolo
+``mcc_ecc.py``         Reference RS(10,8) codec, checked against galois, reedsolo and an exhaustive search
 =====================  =====================================================================================
 
 1.2 DDR5 controller model
@@ -82,6 +82,14 @@ checks the following:
 * After a flush the placement of each line is read from the DRAM image. Reads
   of placed lines are then predicted exactly through the reference codec from
   the downstream reads that served them, including miscorrected data.
+* A descriptor fill that decodes uncorrectable marks its segment bad until a
+  deallocate of the segment or the next init. A request of the segment that
+  starts after such a fill must get SLVERR as long as the descriptor has not
+  been read again, because an entry that has left the cache needs a new fill
+  before it serves a request. Either outcome is accepted for a request in
+  flight during the fill, after a later read of the descriptor, and while
+  scrub is enabled, because scrub reads cannot be told from fills. The model
+  prints how many requests fell in each class.
 * Every downstream write is made of clean or poisoned codewords.
 * Error log records of the tracker pool name lines that were answered with an
   error, and every such line has a record unless the log overflowed.
@@ -135,6 +143,8 @@ err_downstream           Downstream SLVERR and DECERR on a read and SLVERR on a 
 err_uncorrectable        Two-device faults on single lines, SLVERR, recovery when the fault goes
 err_poison_partial       Partial write beside an uncorrectable neighbour, the neighbour poisoned and marked,
                          partial write to the poisoned line refused, a full write heals it
+err_bad_desc             Uncorrectable descriptor fill: SLVERR on later reads and writes of the segment, after
+                         the fault has gone too, BAD_DESC records, a deallocate clears it
 fault_single             Every single-device fault, on every device and pattern, is corrected, DEV_CORR counts
 fault_two_device         Two-device faults in the mix of section 3, detection rate printed
 fault_dev_failed         A device reaches CORR_LIMIT while partial writes rewrite bursts, FAILED, erasure mode
@@ -156,7 +166,6 @@ perf_throughput     Hit reads of raw lines, lines per cycle over the steady part
 perf_worst_read     Longest read, 128 in flight, DRAM at 80 cycles, one segment in three cold         <= 400 cycles
 perf_streams        Demand descriptor misses per segment touched after each stream's first 16         < 2 %
 fault_two_device    Two-device faults reported uncorrectable                                          >= 99 %
-perf_write_streams  Eight interleaved write streams, lines per cycle                                  >= 0.5
 ==================  ================================================================================  =============
 
 In perf_worst_read the hot set is 1,024 segments and the cold reads go to the
@@ -164,9 +173,6 @@ rest of 64 MiB. Scrub runs every 16 cycles, recompaction is enabled with a
 threshold of 4 holes, and every 64th read is preceded by shrinking writes to
 its own segment, so recompaction works on the segments being read. The
 prefetcher runs in the full build.
-
-The write-stream bound is the test's own: the failure it guards against halves
-the write rate, and one line per cycle is the port's rate.
 
 2.4 Design-review and corner cases
 ----------------------------------
@@ -187,7 +193,7 @@ review_rmw_loop        Finding 8: 60 % partial writes on small lines with heavy 
 review_write_cap       Finding 9: 64-line write burst with a same-line 64-line read burst of another ID at the
                        write cap, in both builds
 review_long_write_32   Finding 9: 256-beat INCR write of 16-byte beats in the 32-tracker build
-perf_write_streams     Finding 10: eight interleaved write streams
+perf_write_streams     Finding 10: eight interleaved write streams against one stream of the same lines
 perf_worst_read        Finding 11: recompaction on the segments being read
 corner_grow_recomp     Growing write with the free stack empty and recompaction of its segment pending
 err_poison_partial     Partial write beside an uncorrectable neighbour
@@ -195,6 +201,53 @@ fault_dev_failed       Device marked failed while rewrites are in flight
 corner_rh_writeback    Descriptor write-backs to a row at RH_THRESHOLD while the refresh port is held off
 corner_flush_traffic   Six flushes under random traffic
 =====================  ==========================================================================================
+
+The requirements give no write-stream rate, so perf_write_streams checks the
+finding itself and sets no customer target. It writes 256 fresh segments as one
+stream of 32-beat bursts, then the same number of lines as eight streams that
+take turns (segments 256 apart), on the same settings. It prints both rates in
+lines per cycle and fails when eight streams reach less than half the rate of
+one stream, which is the loss the finding describes.
+
+2.5 Protocol-model cases
+------------------------
+
+Each counterexample of the protocol models becomes one directed test, listed
+in the following table. A case that depends on the time of an internal event
+is swept over a range of cycles, one run per cycle, and every run is checked.
+Segments meant to share a descriptor set are taken DESC_ENTRIES / 8 segments
+apart, which assumes that the set index is the segment number modulo the
+number of sets. The reference model checks every read and the final image as
+in the other tests.
+
+================================  ==================================================================================
+Test                              Stimulus and checks
+================================  ==================================================================================
+protocol_park_unpark_race         Chunk range of 4, all held by segments A, B and C. A growing write of A parks,
+                                  a growing write of B follows, and the deallocate of C (two chunks) is written 0
+                                  to 12 cycles after B's AW. Both writes OKAY, PARKED back to 0 within 2,000
+                                  cycles, both lines read back, free plus held chunks equal the range
+protocol_flush_recomp_lock        One hole in segment A, its descriptor pushed out by 12 set-mates, then
+                                  RECOMP_EN set and a read of A 0 to 11 cycles later, and a flush at once. Flush
+                                  done within 5,000 cycles, read OKAY, a second flush writes nothing, and A is
+                                  repacked in at least one run
+protocol_recomp_grant_order       Line 0 grows from burst 0 to burst 2 with RECOMP_EN set, then a read of line 0
+                                  0 to 12 cycles after its B with downstream AR held for 8 cycles. The read
+                                  returns the written data, so does a read after the repack, and A is repacked
+                                  in at least one run
+protocol_desc_victim_update       A cached and clean, seven set-mates filling, then a shrinking write of A line 1
+                                  and a miss of B in the same set, 0 to 10 cycles apart. Reads of A return the
+                                  written data and A's stored descriptor has the new code
+protocol_desc_stale_hit           A cached and clean, seven set-mates filling, then a write of B (miss) and a
+                                  zero write of A line 0 back to back, 0 to 10 cycles after the fills start.
+                                  Line 0 reads zero, line 1 keeps its data, A's stored line 0 is zero, and B takes
+                                  A's way in at least one run
+================================  ==================================================================================
+
+Where the case text places raw lines two to a burst, which the storage format
+does not allow, the tests use lines of two granules (code 2) instead, and the
+recompaction cases use layouts whose repack changes the tail, so that the
+image shows that recompaction ran.
 
 3 Fault Mix
 ===========

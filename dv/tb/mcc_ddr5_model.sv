@@ -120,6 +120,7 @@ module mcc_ddr5_model
   int unsigned     act_peak;
   int unsigned     reads;
   int unsigned     writes;
+  int unsigned     burst_reads[bit [30:0]];
   int unsigned     faults_applied;
   int unsigned     nrr_count;
 
@@ -212,6 +213,10 @@ module mcc_ddr5_model
 
   function automatic bit stored(bit [30:0] burst);
     return mem_data.exists(burst);
+  endfunction
+
+  function automatic int unsigned reads_of(bit [30:0] burst);
+    return burst_reads.exists(burst) ? burst_reads[burst] : 0;
   endfunction
 
   function automatic bit [511:0] peek_data(bit [30:0] burst);
@@ -452,6 +457,7 @@ module mcc_ddr5_model
           end
 
           reads++;
+          burst_reads[burst] = burst_reads.exists(burst) ? burst_reads[burst] + 1 : 1;
           note($sformatf("DR %0d %08x %0d %s %032x", cycle, burst, resp, hex512(flip_data),
                          flip_user));
           o_rvalid <= 1'b1;

@@ -88,6 +88,19 @@
     u_lite.rd(addr, value);
   endtask
 
+  // Records popped by drain_error_log, for tests that look for one
+  bit [31:0] log_kinds[$];
+  bit [39:0] log_hosts[$];
+  bit [36:0] log_drams[$];
+
+  function automatic bit logged(int kind, int source, bit [39:0] host, bit [36:0] dram);
+    foreach (log_kinds[i])
+      if (log_kinds[i][3:0] == 4'(kind) && log_kinds[i][10:8] == 3'(source)
+          && log_hosts[i] == host && log_drams[i] == dram)
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Pop every error record; each goes to the log for the model
   task automatic drain_error_log(output int count);
     bit [31:0] status, kind, host_lo, host_hi, dram_lo, dram_hi, syndrome;
@@ -103,6 +116,9 @@
       u_lite.rd(REG_LOG_SYNDROME, syndrome);
       note($sformatf("ELOG %0d %08x %02x%08x %02x%08x %08x %0d", cycle, kind, host_hi[7:0],
                      host_lo, dram_hi[4:0], dram_lo, syndrome, status[31]));
+      log_kinds.push_back(kind);
+      log_hosts.push_back({host_hi[7:0], host_lo});
+      log_drams.push_back({dram_hi[4:0], dram_lo});
       u_lite.wr(REG_LOG_POP, 0);
       count++;
       if (count > 64) begin

@@ -26,6 +26,7 @@
       "err_downstream":     t_err_downstream();
       "err_uncorrectable":  t_err_uncorrectable();
       "err_poison_partial": t_err_poison_partial();
+      "err_bad_desc":       t_err_bad_desc();
       "fault_single":       t_fault_single();
       "fault_two_device":   t_fault_two_device();
       "fault_dev_failed":   t_fault_dev_failed();
@@ -45,7 +46,11 @@
       "corner_grow_recomp": t_corner_grow_recomp();
       "corner_rh_writeback": t_corner_rh_writeback();
       "corner_flush_traffic": t_corner_flush_traffic();
-      "protocol":           t_protocol();
+      "protocol_park_unpark_race":   t_protocol_park_unpark_race();
+      "protocol_flush_recomp_lock":  t_protocol_flush_recomp_lock();
+      "protocol_recomp_grant_order": t_protocol_recomp_grant_order();
+      "protocol_desc_victim_update": t_protocol_desc_victim_update();
+      "protocol_desc_stale_hit":     t_protocol_desc_stale_hit();
       default: fail($sformatf("no test named %s", name));
     endcase
   endtask
@@ -370,54 +375,5 @@
       void'(u_host.read(8'(segment), {29'(segment), 11'd0}, 8'd31, 3'd6, BURST_INCR));
     wait_all();
     random_traffic(300, 32, 10, 30);
-    wait_all();
-  endtask
-
-  // ==========================================================================
-  // Protocol cases
-  // ==========================================================================
-
-  // Directed cases from the protocol model, one file per case:
-  //   W id addr code [strobe], R id addr, P (wait for all), D n (idle cycles)
-  task automatic t_protocol();
-    string path;
-    string kind;
-    int    fd, id, code, count;
-    bit [39:0] addr;
-    bit [63:0] strobe;
-    string line;
-    if (!$value$plusargs("case=%s", path)) begin
-      fail("protocol test needs +case=FILE");
-      return;
-    end
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      fail($sformatf("cannot read %s", path));
-      return;
-    end
-    init_block(256, 1024);
-    while (!$feof(fd)) begin
-      void'($fgets(line, fd));
-      if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
-      count = $sscanf(line, "%s", kind);
-      if (kind == "W") begin
-        strobe = '1;
-        count = $sscanf(line, "W %d %h %d %h", id, addr, code, strobe);
-        void'(write_line(8'(id), addr, make_line(code), strobe));
-      end else if (kind == "R") begin
-        count = $sscanf(line, "R %d %h", id, addr);
-        void'(read_line(8'(id), addr));
-      end else if (kind == "P") begin
-        wait_all();
-      end else if (kind == "D") begin
-        count = $sscanf(line, "D %d", id);
-        repeat (id) @(posedge clk);
-      end else if (kind == "F") begin
-        flush_block();
-      end else begin
-        fail($sformatf("unparsed case line: %s", line));
-      end
-    end
-    $fclose(fd);
     wait_all();
   endtask

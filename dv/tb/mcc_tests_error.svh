@@ -165,6 +165,51 @@
     end
   endtask
 
+  // An uncorrectable descriptor fill makes its segment answer SLVERR until a
+  // deallocate. Segment 40 is never written, so the deallocate frees no chunk.
+  // The same nibble on two data devices of one beat gives S0 = 0 and an S1
+  // other than poison, so the fill is uncorrectable on every seed.
+  task automatic t_err_bad_desc();
+    localparam bit [28:0] SEGMENT = 29'd40;
+    bit [30:0]  desc_burst = DESC_BASE[36:6] + 31'(SEGMENT);
+    bit [511:0] data;
+    bit [1:0]   resp;
+    int         records;
+    init_block(256, 1024);
+    u_dram.add_burst_fault(desc_burst, 1, 2, 64'h3, 1'b0, 1);
+    u_dram.add_burst_fault(desc_burst, 6, 2, 64'h3, 1'b0, 1);
+
+    read_wait({SEGMENT, 5'd3, 6'd0}, data, resp);
+    if (resp != RESP_SLVERR) fail($sformatf("read whose descriptor fill is uncorrectable answered %0d", resp));
+    read_wait({SEGMENT, 5'd5, 6'd0}, data, resp);
+    if (resp != RESP_SLVERR) fail($sformatf("read of a segment with a bad descriptor answered %0d", resp));
+    write_wait({SEGMENT, 5'd5, 6'd0}, make_line(3), '1, resp);
+    if (resp != RESP_SLVERR) fail($sformatf("write to a segment with a bad descriptor answered %0d", resp));
+    u_dram.clear_faults();
+    read_wait({SEGMENT, 5'd9, 6'd0}, data, resp);
+    if (resp != RESP_SLVERR) fail("bad descriptor forgotten once the DRAM fault went");
+
+    drain_error_log(records);
+    if (!logged(4, 2, {SEGMENT, 11'd0}, {desc_burst, 6'd0}))
+      fail($sformatf("no BAD_DESC record of the descriptor cache with host %010x, DRAM %010x",
+                     {SEGMENT, 11'd0}, {desc_burst, 6'd0}));
+    foreach (log_kinds[i])
+      if (log_kinds[i][10:8] == 3'd2)
+        $display("descriptor cache record: kind %0d host %010x DRAM %010x", log_kinds[i][3:0],
+                 log_hosts[i], log_drams[i]);
+    if (!logged(4, 1, {SEGMENT, 5'd5, 6'd0}, '0))
+      fail("no BAD_DESC record of the tracker pool for a line answered SLVERR");
+
+    // a deallocate gives the segment a zero descriptor again
+    dealloc_block(SEGMENT, 1);
+    read_wait({SEGMENT, 5'd3, 6'd0}, data, resp);
+    if (resp != RESP_OKAY || data != '0) fail("deallocated segment does not read zero");
+    write_wait({SEGMENT, 5'd5, 6'd0}, make_line(3), '1, resp);
+    if (resp != RESP_OKAY) fail($sformatf("write after the deallocate answered %0d", resp));
+    read_wait({SEGMENT, 5'd5, 6'd0}, data, resp);
+    if (resp != RESP_OKAY) fail($sformatf("read after the deallocate answered %0d", resp));
+  endtask
+
   // ==========================================================================
   // Device faults
   // ==========================================================================

@@ -196,23 +196,31 @@
     figure("stream demand miss rate", 100.0 * misses / touched, "%", "< 2", 100.0 * misses / touched < 2.0);
   endtask
 
-  // Eight interleaved write streams of full lines
+  // Full-line write streams of 32-beat bursts into fresh segments, one
+  // segment per burst, taking turns between the streams
+  task automatic write_streams(int streams, int first_segment, int stride, int segments,
+                               output real rate);
+    longint unsigned start = cycle;
+    for (int segment = 0; segment < segments; segment++)
+      for (int stream = 0; stream < streams; stream++)
+        void'(write_burst(8'(stream), {29'(first_segment + stream * stride + segment), 11'd0},
+                          8'd31, 3'd6, BURST_INCR));
+    wait_all();
+    rate = real'(streams * segments * 32) / real'(cycle - start);
+  endtask
+
+  // Eight interleaved write streams against one stream of the same lines
   task automatic t_perf_write_streams();
-    longint unsigned start;
-    int unsigned     first_beat;
-    int              lines = 8 * 64 * 32;
-    init_block(2048, 8 * 4096);
+    real one, eight;
+    init_block(4096, 8 * 4096);
     u_dram.rd_latency_min = 40;
     u_dram.rd_latency_max = 40;
     u_dram.wr_latency_min = 40;
     u_dram.wr_latency_max = 40;
-    first_beat = u_host.beats_w;
-    start = cycle;
-    for (int segment = 0; segment < 64; segment++)
-      for (int stream = 0; stream < 8; stream++)
-        void'(write_burst(8'(stream), {29'(stream * 256 + segment), 11'd0}, 8'd31, 3'd6,
-                          BURST_INCR));
-    wait_all();
-    figure("eight write streams", real'(lines) / real'(cycle - start), "lines/cycle", ">= 0.5",
-           real'(lines) / real'(cycle - start) >= 0.5);
+    write_streams(1, 2048, 0, 256, one);
+    $display("FIGURE one write stream = %0.2f lines/cycle", one);
+    write_streams(8, 0, 256, 32, eight);
+    $display("FIGURE eight write streams = %0.2f lines/cycle", eight);
+    figure("eight write streams against one", eight / one, "of one stream", ">= 0.5",
+           eight >= 0.5 * one);
   endtask

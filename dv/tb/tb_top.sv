@@ -338,6 +338,7 @@ module tb_top;
   `include "mcc_tests_error.svh"
   `include "mcc_tests_perf.svh"
   `include "mcc_tests_review.svh"
+  `include "mcc_tests_protocol.svh"
 
   function automatic void finish_run();
     if (finishing) return;

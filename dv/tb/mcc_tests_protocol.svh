@@ -1,0 +1,279 @@
+// ============================================================================
+// mcc_tests_protocol.svh : directed cases from the protocol models
+// ============================================================================
+
+  // Segments that share a descriptor set are taken SETS apart, which assumes
+  // the set index is the segment number modulo the number of sets.
+  localparam int SETS = `MCC_DESC_ENTRIES / 8;
+
+  function automatic bit [30:0] desc_burst(bit [28:0] segment);
+    return DESC_BASE[36:6] + 31'(segment);
+  endfunction
+
+  function automatic int chunks_held(bit [28:0] segment);
+    mcc_pkg::desc_t desc = image_desc(segment);
+    int             count = 0;
+    for (int index = 0; index < 4; index++) if (desc.chunk[index] != 0) count++;
+    return count;
+  endfunction
+
+  task automatic write_codes(bit [28:0] segment, int codes[]);
+    bit [1:0] resp;
+    foreach (codes[line]) begin
+      write_wait({segment, 5'(line), 6'd0}, make_line(codes[line]), '1, resp);
+      if (resp != RESP_OKAY) fail($sformatf("set-up write of segment %0d line %0d answered %0d",
+                                            segment, line, resp));
+    end
+  endtask
+
+  task automatic expect_okay(mcc_axi_txn txn, string what);
+    u_host.wait_txn(txn);
+    if (txn.resp[0] != RESP_OKAY) fail($sformatf("%s answered %0d", what, txn.resp[0]));
+  endtask
+
+  // ==========================================================================
+  // Lost unpark
+  // ==========================================================================
+
+  // Segment A holds lines 0 to 8 with lines 2 and 3 of one granule side by
+  // side, so chunk 0 is full and line 2 cannot grow in place. B is laid out the
+  // same way around line 1. C holds two chunks and is freed by the deallocate.
+  task automatic t_protocol_park_unpark_race();
+    localparam bit [28:0] SEG_A = 29'd1;
+    localparam bit [28:0] SEG_B = 29'd2;
+    localparam bit [28:0] SEG_C = 29'd3;
+    bit [31:0]  value;
+    mcc_axi_txn first, second;
+    longint unsigned dealloc_done;
+    for (int delay = 0; delay <= 12; delay++) begin
+      init_block(16, 4);
+      write_codes(SEG_C, '{7, 7, 7, 7, 7, 7, 7, 7, 7});
+      write_codes(SEG_A, '{7, 7, 1, 1, 7, 7, 7, 7, 7});
+      write_codes(SEG_B, '{7, 1, 1, 7, 7, 7, 7, 7, 7});
+      read_reg(REG_FREE_CHUNKS, value);
+      if (value != 0) fail($sformatf("set-up leaves %0d free chunks, expected none", value));
+
+      // growing write of A parks on the empty stack
+      first = write_line(8'd1, {SEG_A, 5'd2, 6'd0}, make_line(7));
+      u_lite.poll(REG_OCCUPANCY, 8'hff, 1, 2_000, value);
+
+      // the deallocate of C is written a swept number of cycles after B's AW
+      u_lite.wr(REG_DEALLOC_FIRST, 32'(SEG_C));
+      u_lite.wr(REG_DEALLOC_COUNT, 1);
+      u_lite.wr(REG_IRQ_STATUS, 1 << IRQ_STATUS_DEALLOC_DONE_LSB);
+      second = write_line(8'd0, {SEG_B, 5'd1, 6'd0}, make_line(7));
+      while (!second.addr_done) @(posedge clk);
+      repeat (delay) @(posedge clk);
+      note($sformatf("DEALLOCRANGE %0d %0d %0d", cycle, SEG_C, 1));
+      note($sformatf("DEALLOC %0d", cycle));
+      u_lite.wr(REG_CTRL, ctrl_shadow | (1 << CTRL_DEALLOC_LSB));
+      u_lite.poll(REG_IRQ_STATUS, 1 << IRQ_STATUS_DEALLOC_DONE_LSB,
+                  1 << IRQ_STATUS_DEALLOC_DONE_LSB, 20_000, value);
+      u_lite.wr(REG_IRQ_STATUS, 1 << IRQ_STATUS_DEALLOC_DONE_LSB);
+      note($sformatf("DEALLOCDONE %0d", cycle));
+      dealloc_done = cycle;
+
+      u_lite.poll(REG_OCCUPANCY, 8'hff, 0, 2_000, value);
+      expect_okay(first, $sformatf("delay %0d: growing write of A", delay));
+      expect_okay(second, $sformatf("delay %0d: growing write of B", delay));
+      expect_okay(read_line(8'd2, {SEG_A, 5'd2, 6'd0}), "read of A line 2");
+      expect_okay(read_line(8'd3, {SEG_B, 5'd1, 6'd0}), "read of B line 1");
+
+      flush_block();
+      read_reg(REG_FREE_CHUNKS, value);
+      if (value + chunks_held(SEG_A) + chunks_held(SEG_B) + chunks_held(SEG_C) != 4)
+        fail($sformatf("delay %0d: %0d free chunks and %0d, %0d, %0d held, range of 4", delay,
+                       value, chunks_held(SEG_A), chunks_held(SEG_B), chunks_held(SEG_C)));
+    end
+  endtask
+
+  // ==========================================================================
+  // Flush waits on a paused lock
+  // ==========================================================================
+
+  // Lines 0 to 3 of code 2 fill burst 0 and line 1 shrinks to one granule, so
+  // the segment has one hole and its repack moves lines 2 and 3 down one
+  // granule (tail 8 to 7). Set-mates push the descriptor out before threshold
+  // recompaction is enabled, so the lock request waits for a fill.
+  task automatic t_protocol_flush_recomp_lock();
+    localparam int RUNS = 12;
+    bit [28:0]       segment;
+    bit [31:0]       value;
+    bit [1:0]        resp;
+    mcc_axi_txn      read;
+    longint unsigned start;
+    int unsigned     writes;
+    int              filled, repacked;
+    init_block(SETS * 13, 1024);
+    u_lite.wr(REG_RECOMP_THRESHOLD, 1);
+    for (int delay = 0; delay < RUNS; delay++) begin
+      segment = 29'(1 + delay);
+      write_codes(segment, '{2, 2, 2, 2});
+      write_wait({segment, 5'd1, 6'd0}, make_line(1), '1, resp);
+      flush_block();
+      for (int mate = 1; mate <= 12; mate++)
+        void'(read_line(8'(mate), {segment + 29'(SETS * mate), 5'd0, 6'd0}));
+      wait_all();
+      value = u_dram.reads_of(desc_burst(segment));
+
+      set_ctrl((1 << CTRL_ENABLE_LSB) | (1 << CTRL_RECOMP_EN_LSB));
+      repeat (delay) @(posedge clk);
+      read = read_line(8'd1, {segment, 5'd0, 6'd0});
+      while (!read.addr_done) @(posedge clk);
+      start = cycle;
+      flush_block(5_000);
+      if (cycle - start > 5_000) fail($sformatf("delay %0d: flush took %0d cycles", delay,
+                                                cycle - start));
+      expect_okay(read, $sformatf("delay %0d: read behind the lock", delay));
+      if (u_dram.reads_of(desc_burst(segment)) != value) filled++;
+
+      // nothing is dirty after flush done, so a second flush writes nothing
+      writes = u_dram.writes;
+      flush_block();
+      if (u_dram.writes != writes)
+        fail($sformatf("delay %0d: %0d DRAM writes in a flush right after flush done", delay,
+                       u_dram.writes - writes));
+      set_ctrl(1 << CTRL_ENABLE_LSB);
+      repeat (2_000) @(posedge clk);
+      flush_block();
+      if (image_desc(segment).tail == 7) repacked++;
+    end
+    $display("flush_recomp_lock: descriptor filled again in %0d of %0d runs, repacked in %0d",
+             filled, RUNS, repacked);
+    if (repacked == 0) fail("threshold recompaction repacked the segment in no run");
+  endtask
+
+  // ==========================================================================
+  // Lock granted beside a burst op
+  // ==========================================================================
+
+  // Lines 0 and 1 of two granules share burst 0 and line 2 of five granules
+  // lies in burst 1. Line 0 grows to five granules and moves to burst 2, which
+  // leaves nine holes. The repack puts line 0 back in burst 1 (tail 21 to 13).
+  task automatic t_protocol_recomp_grant_order();
+    localparam int RUNS = 13;
+    bit [28:0]  segment;
+    bit [511:0] data;
+    bit [1:0]   resp;
+    mcc_axi_txn grow, read;
+    int         repacked;
+    init_block(256, 1024);
+    u_lite.wr(REG_RECOMP_THRESHOLD, 8);
+    set_ctrl((1 << CTRL_ENABLE_LSB) | (1 << CTRL_RECOMP_EN_LSB));
+    for (int delay = 0; delay < RUNS; delay++) begin
+      segment = 29'(1 + delay);
+      write_codes(segment, '{2, 2, 4});
+      data = make_line(4);
+      grow = write_line(8'd0, {segment, 5'd0, 6'd0}, data);
+      expect_okay(grow, $sformatf("delay %0d: growing write", delay));
+
+      // the read's burst op waits at the pipeline output while AR is held
+      repeat (delay) @(posedge clk);
+      read = read_line(8'd1, {segment, 5'd0, 6'd0});
+      while (!read.addr_done) @(posedge clk);
+      u_dram.ar_stall_pct = 100;
+      repeat (8) @(posedge clk);
+      u_dram.ar_stall_pct = 0;
+      expect_okay(read, $sformatf("delay %0d: read beside the lock", delay));
+      if (read.data[0] != data) fail($sformatf("delay %0d: read returns other data", delay));
+
+      repeat (1_000) @(posedge clk);
+      read_wait({segment, 5'd0, 6'd0}, data, resp);
+      if (resp != RESP_OKAY) fail($sformatf("delay %0d: read after the repack answered %0d",
+                                            delay, resp));
+    end
+    flush_block();
+    for (int delay = 0; delay < RUNS; delay++)
+      if (image_desc(29'(1 + delay)).tail == 13) repacked++;
+    $display("recomp_grant_order: repacked in %0d of %0d runs", repacked, RUNS);
+    if (repacked == 0) fail("threshold recompaction repacked the segment in no run");
+  endtask
+
+  // ==========================================================================
+  // Descriptor victims
+  // ==========================================================================
+
+  // Seven set-mates start fills together, so their ways cannot be victims and
+  // a miss of B in the same set can only take A's way or wait.
+  task automatic start_mate_fills(bit [28:0] segment);
+    for (int mate = 1; mate <= 7; mate++)
+      void'(read_line(8'(mate + 8), {segment + 29'(SETS * mate), 5'd1, 6'd0}));
+  endtask
+
+  // A write that shrinks A's line 1 hits while B misses beside it
+  task automatic t_protocol_desc_victim_update();
+    localparam int RUNS = 11;
+    bit [28:0]  seg_a, seg_b;
+    mcc_axi_txn update, miss;
+    bit [511:0]  data;
+    bit [1:0]    resp;
+    int unsigned fills;
+    int          refilled;
+    init_block(SETS * 9, 1024);
+    for (int shift = 0; shift < RUNS; shift++) begin
+      seg_a = 29'(1 + shift);
+      seg_b = seg_a + 29'(SETS * 8);
+      write_codes(seg_a, '{0, 7});
+      repeat (300) @(posedge clk);
+      fills = u_dram.reads_of(desc_burst(seg_a));
+      start_mate_fills(seg_a);
+      miss = read_line(8'd1, {seg_b, 5'd1, 6'd0});
+      repeat (shift) @(posedge clk);
+      update = write_line(8'd0, {seg_a, 5'd1, 6'd0}, make_line(1));
+      expect_okay(update, $sformatf("shift %0d: update of A", shift));
+      expect_okay(miss, $sformatf("shift %0d: read of B", shift));
+      wait_all();
+      repeat (200) @(posedge clk);
+      read_wait({seg_a, 5'd1, 6'd0}, data, resp);
+      if (resp != RESP_OKAY) fail($sformatf("shift %0d: read of A answered %0d", shift, resp));
+      if (u_dram.reads_of(desc_burst(seg_a)) != fills) refilled++;
+    end
+    flush_block();
+    for (int shift = 0; shift < RUNS; shift++)
+      if (image_desc(29'(1 + shift)).code[1] != 1)
+        fail($sformatf("shift %0d: A's stored descriptor has code %0d for line 1", shift,
+                       image_desc(29'(1 + shift)).code[1]));
+    $display("desc_victim_update: A's descriptor filled again in %0d of %0d runs", refilled,
+             RUNS);
+  endtask
+
+  // A zero write of A's line 0 is looked up while B's miss takes A's way
+  task automatic t_protocol_desc_stale_hit();
+    localparam int RUNS = 11;
+    bit [28:0]   seg_a, seg_b;
+    mcc_axi_txn  taker, zero;
+    bit [511:0]  data;
+    bit [1:0]    resp;
+    int unsigned fills;
+    int          refilled;
+    init_block(SETS * 9, 1024);
+    for (int shift = 0; shift < RUNS; shift++) begin
+      seg_a = 29'(1 + shift);
+      seg_b = seg_a + 29'(SETS * 8);
+      write_codes(seg_a, '{3, 7});
+      repeat (300) @(posedge clk);
+      fills = u_dram.reads_of(desc_burst(seg_a));
+      start_mate_fills(seg_a);
+      repeat (shift) @(posedge clk);
+      taker = write_line(8'd1, {seg_b, 5'd1, 6'd0}, make_line(7));
+      zero  = write_line(8'd0, {seg_a, 5'd0, 6'd0}, '0);
+      expect_okay(taker, $sformatf("shift %0d: write of B", shift));
+      expect_okay(zero, $sformatf("shift %0d: zero write of A", shift));
+      wait_all();
+      repeat (200) @(posedge clk);
+      read_wait({seg_a, 5'd0, 6'd0}, data, resp);
+      if (resp != RESP_OKAY || data != '0)
+        fail($sformatf("shift %0d: line 0 of A reads %0d, %0s zero", shift, resp,
+                       data == '0 ? "" : "not"));
+      read_wait({seg_a, 5'd1, 6'd0}, data, resp);
+      if (resp != RESP_OKAY) fail($sformatf("shift %0d: line 1 of A answered %0d", shift, resp));
+      if (u_dram.reads_of(desc_burst(seg_a)) != fills) refilled++;
+    end
+    flush_block();
+    for (int shift = 0; shift < RUNS; shift++)
+      if (image_desc(29'(1 + shift)).code[0] != 0)
+        fail($sformatf("shift %0d: A's stored descriptor has code %0d for the zero line", shift,
+                       image_desc(29'(1 + shift)).code[0]));
+    $display("desc_stale_hit: A's way taken in %0d of %0d runs", refilled, RUNS);
+    if (refilled == 0) fail("B's miss took A's way in no run, so the case was not reached");
+  endtask
