@@ -10,11 +10,13 @@ the Makefile sets from the tool include.
 
 import argparse
 import concurrent.futures
+import hashlib
 import os
 import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -64,19 +66,40 @@ def command_for(kind, args, seed, workdir):
     parts = shlex.split(args)
     plusargs = [part for part in parts if part.startswith("+")]
     options = [part for part in parts if not part.startswith("+")]
-    top = options[options.index("--top") + 1] if "--top" in options else "tb"
+    extra = os.environ.get("VLT_EXTRA", "").split()
+
+    # Tests that differ only in plusargs share one model build
+    key = hashlib.sha1(" ".join(verilator + options + extra).encode()).hexdigest()[:12]
+    objdir = ROOT / "build" / "vlt" / key
     build = (
         verilator
         + ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-           "-j", "2", "-O1", "--x-assign", "unique", "--x-initial", "unique",
-           "--Mdir", str(workdir / "obj"), "-o", "sim"]
-        + os.environ.get("VLT_EXTRA", "").split()
+           "-j", str(os.cpu_count() or 2), "-O1", "--x-assign", "unique",
+           "--x-initial", "unique", "--Mdir", str(objdir), "-o", "sim"]
+        + extra
         + options
     )
-    run = [str(workdir / "obj" / "sim"), f"+verilator+seed+{seed}",
+    run = [str(objdir / "sim"), f"+verilator+seed+{seed}",
            "+verilator+rand+reset+2",
            f"+verilator+coverage+file+{workdir / 'coverage.dat'}"] + plusargs
-    return ("build", build, run)
+    return ("build", key, build, run)
+
+
+BUILD_LOCKS = {}
+BUILD_DONE = {}
+LOCKS_GUARD = threading.Lock()
+
+
+def shared_build(key, build, env, timeout):
+    with LOCKS_GUARD:
+        lock = BUILD_LOCKS.setdefault(key, threading.Lock())
+    with lock:
+        if key not in BUILD_DONE:
+            (ROOT / "build" / "vlt" / key).mkdir(parents=True, exist_ok=True)
+            built = subprocess.run(build, cwd=ROOT, env=env, capture_output=True,
+                                   text=True, timeout=timeout)
+            BUILD_DONE[key] = (built.returncode, built.stdout + built.stderr)
+        return BUILD_DONE[key]
 
 
 def run_one(test, seed, timeout):
@@ -91,11 +114,10 @@ def run_one(test, seed, timeout):
     status = None
     try:
         if isinstance(command, tuple):
-            _, build, run = command
-            built = subprocess.run(build, cwd=ROOT, env=env, capture_output=True,
-                                   text=True, timeout=timeout)
-            output += built.stdout + built.stderr
-            if built.returncode != 0:
+            _, key, build, run = command
+            returncode, built_output = shared_build(key, build, env, timeout)
+            output += built_output
+            if returncode != 0:
                 status = "build error"
             else:
                 done = subprocess.run(run, cwd=ROOT, env=env, capture_output=True,

@@ -4,6 +4,7 @@
 # =============================================================================
 """Runs each dv/formal/*.sby and passes only when every task reports PASS."""
 
+import concurrent.futures
 import os
 import subprocess
 import sys
@@ -38,14 +39,25 @@ def main():
     for job in jobs:
         tasks = task_names(job)
         runs += [(job, task) for task in tasks] if tasks else [(job, None)]
-    for job, task in runs:
+
+    def prove(run):
+        job, task = run
         name = job.stem if task is None else f"{job.stem}_{task}"
         command = [sby, "-f", "-d", str(BUILD / name), str(job)] + ([task] if task else [])
-        result = subprocess.run(command, cwd=FORMAL, capture_output=True, text=True,
-                                timeout=1800)
-        lines = (result.stdout + result.stderr).splitlines()
+        try:
+            result = subprocess.run(command, cwd=FORMAL, capture_output=True, text=True,
+                                    timeout=1800)
+            lines = (result.stdout + result.stderr).splitlines()
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            lines, code = ["time-out after 1800 s"], 1
+        return name, code, lines
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count() or 2) as pool:
+        results = list(pool.map(prove, runs))
+    for name, code, lines in results:
         summary = [line for line in lines if "DONE (" in line or "summary:" in line]
-        verdict = "PASS" if result.returncode == 0 and any("DONE (PASS" in line for line in lines) else "FAIL"
+        verdict = "PASS" if code == 0 and any("DONE (PASS" in line for line in lines) else "FAIL"
         if verdict == "PASS":
             passed += 1
         else:
