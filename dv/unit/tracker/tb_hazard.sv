@@ -203,6 +203,15 @@ module tb_hazard;
       .o_wait          (bc_wait)
   );
 
+  // Issued marks: held read entries only, set for every offered read
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if ((bc_issued & ~bc_hold) != '0) fail("issued mark on an entry that holds no burst");
+      if ((bc_issued & bc_writer) != '0) fail("issued mark on a write entry");
+      if (ds_valid && !bc_issued[ds_req.tag.index]) fail("line read offered without its issued mark");
+    end
+  end
+
   // Grants seen at the outputs, in order
   string  grants[$];
   group_t groups[$];

@@ -1,0 +1,3 @@
+rtl/mcc_pkg.sv
+rtl/mcc_scrubber.sv
+dv/unit/scrubber/tb_scrubber_enable.sv
