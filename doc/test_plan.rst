@@ -259,7 +259,8 @@ non-zero error. The pattern of each device is whole-device with probability
 whole-device pattern is a random 64-bit value over the 16 beats, not zero. A
 single-DQ pattern sets random bits of one of the four lanes over the 16 beats,
 not all clear. A single-beat pattern is one random non-zero nibble in one
-random beat. Each fault is transient and hits exactly one read of one raw line.
+random beat. Each fault is transient and hits exactly one read of one raw line,
+and four faults on four different lines are read together.
 The top-level test runs 2,000 faults on seed 1 by default (``+faults=N``) and
 the reference model predicts the outcome of each read exactly, so the rate it
 prints is the rate of the RTL. The 100,000-fault count of the requirement is

@@ -245,32 +245,45 @@
   endtask
 
   // Two-device faults: each picks two devices of one burst and gives each an
-  // error drawn from whole-device (1/2), single-DQ (1/4) and single-beat (1/4)
+  // error drawn from whole-device (1/2), single-DQ (1/4) and single-beat (1/4).
+  // Four faults on four different lines are read together, each line its own
+  // burst, so every fault still meets exactly one read.
   task automatic t_fault_two_device();
+    localparam int TOGETHER = 4;
     int         faults = 2000;
-    int         detected, miscorrected, first, second, kind_first, kind_second;
-    int         gran, code, records;
-    bit [39:0]  addr;
+    int         detected, first, second, kind_first, kind_second;
+    int         gran, code, records, count;
+    bit [39:0]  addr[TOGETHER];
     bit [30:0]  burst;
-    bit [511:0] data;
-    bit [1:0]   resp;
+    mcc_axi_txn reads[TOGETHER];
     void'($value$plusargs("faults=%d", faults));
     init_block(256, 1024);
     u_lite.wr(REG_CORR_LIMIT, 16'hffff);
     fill_segments(20, 4, 1'b1);
-    for (int i = 0; i < faults; i++) begin
-      addr  = {29'(20 + $urandom_range(3)), 5'($urandom_range(31)), 6'd0};
-      burst = image_burst(addr, gran, code);
-      first = pick_device(-1);
-      second = pick_device(first);
-      kind_first  = $urandom_range(3) < 2 ? 0 : $urandom_range(2, 1);
-      kind_second = $urandom_range(3) < 2 ? 0 : $urandom_range(2, 1);
-      u_dram.add_burst_fault(burst, first, kind_first, 0, 1'b0, 1);
-      u_dram.add_burst_fault(burst, second, kind_second, 0, 1'b0, 1);
-      read_wait(addr, data, resp);
+    for (int done = 0; done < faults; done += count) begin
+      count = (faults - done < TOGETHER) ? faults - done : TOGETHER;
+      for (int i = 0; i < count; i++) begin
+        bit repeated;
+        do begin
+          addr[i]  = {29'(20 + $urandom_range(3)), 5'($urandom_range(31)), 6'd0};
+          repeated = 1'b0;
+          for (int j = 0; j < i; j++) if (addr[j] == addr[i]) repeated = 1'b1;
+        end while (repeated);
+        burst = image_burst(addr[i], gran, code);
+        first = pick_device(-1);
+        second = pick_device(first);
+        kind_first  = $urandom_range(3) < 2 ? 0 : $urandom_range(2, 1);
+        kind_second = $urandom_range(3) < 2 ? 0 : $urandom_range(2, 1);
+        u_dram.add_burst_fault(burst, first, kind_first, 0, 1'b0, 1);
+        u_dram.add_burst_fault(burst, second, kind_second, 0, 1'b0, 1);
+      end
+      for (int i = 0; i < count; i++) reads[i] = read_line(8'(i), addr[i]);
+      for (int i = 0; i < count; i++) begin
+        u_host.wait_txn(reads[i]);
+        if (reads[i].resp[0] == RESP_SLVERR) detected++;
+      end
       u_dram.clear_faults();
-      if (resp == RESP_SLVERR) detected++;
-      if (i % 16 == 15) drain_error_log(records);
+      if ((done / TOGETHER) % 4 == 3) drain_error_log(records);
     end
     figure("two-device faults reported uncorrectable", 100.0 * detected / faults, "%", ">= 99",
            100.0 * detected / faults >= 99.0);

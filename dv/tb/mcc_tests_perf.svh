@@ -212,7 +212,7 @@
   // Eight interleaved write streams against one stream of the same lines
   task automatic t_perf_write_streams();
     real one, eight;
-    init_block(4096, 8 * 4096);
+    init_block(2304, 4096);
     u_dram.rd_latency_min = 40;
     u_dram.rd_latency_max = 40;
     u_dram.wr_latency_min = 40;
