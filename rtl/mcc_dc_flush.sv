@@ -21,6 +21,10 @@ module mcc_dc_flush
   input  logic                            i_taken,
   input  logic                            i_wbq_empty,
 
+  // Recompaction lock granted and installed
+  input  logic                            i_recomp_lock,
+  input  logic                            i_recomp_done,
+
   // Write-back of one dirty entry through the pipeline
   output logic                            o_grant,
   output logic [SET_W-1:0]                o_set,
@@ -44,6 +48,7 @@ module mcc_dc_flush
   } flush_state_e;
 
   flush_state_e     state_r;
+  logic             recomp_r;
   logic [SET_W-1:0] set_r;
   logic [WAY_W-1:0] way_r;
 
@@ -72,6 +77,22 @@ module mcc_dc_flush
   end
 
   // ==========================================================================
+  // Recompaction in flight
+  // ==========================================================================
+
+  // Held from the lock grant to the install, so a lock that misses and
+  // waits for its fill is covered as well
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      recomp_r <= 1'b0;
+    end else if (i_recomp_lock) begin
+      recomp_r <= 1'b1;
+    end else if (i_recomp_done) begin
+      recomp_r <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -86,8 +107,10 @@ module mcc_dc_flush
             state_r <= F_QUIESCE;
           end
         end
+        // Wait for a running recompaction to install its descriptor, because
+        // it may already have moved lines and o_block would hold the install
         F_QUIESCE: begin
-          if (i_quiesced) begin
+          if (i_quiesced && !recomp_r && !i_recomp_lock) begin
             state_r <= F_SCAN;
           end
         end
@@ -138,6 +161,12 @@ module mcc_dc_flush
 `ifndef SYNTHESIS
   a_done_clean : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     o_done |-> !o_dirty_found);
+  a_done_no_recomp : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    o_done |-> !recomp_r);
+  a_no_lock_under_block : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    o_block |-> !i_recomp_lock);
+  a_recomp_single : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_recomp_lock |-> !recomp_r);
   a_issue_dirty : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     state_r == F_ISSUE |-> i_dirty[set_r][way_r]);
 `endif

@@ -129,6 +129,18 @@ module mcc_dc_wbq
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Entries leave in index order, not push order, so a second write-back of
+  // one descriptor could pass the first
+  logic [ENTRIES-1:0] push_same;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      push_same[e] = (state_r[e] != Q_FREE) && (seg_r[e] == i_push_seg);
+    end
+  end
+
+  a_one_per_segment : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_push |-> push_same == '0);
   a_push_space : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_push |-> o_free_count != '0);
   a_bresp_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

@@ -1230,6 +1230,8 @@ module mcc_desc_cache
     .i_issue_ok    ((wbq_free_count >= WBQ_CNT_W'(2)) && !replay_valid),
     .i_taken       (fill_empty),
     .i_wbq_empty   (wbq_empty),
+    .i_recomp_lock ((grant_bg != '0) && (a_req.op == OP_RECOMP_LOCK)),
+    .i_recomp_done (mshr_unlock),
     .o_grant       (flush_grant),
     .o_set         (flush_set_r),
     .o_way         (flush_way_r),
