@@ -54,6 +54,7 @@ module mcc_sm_recomp
   localparam int LCNT_W    = 6;
   localparam int GRAN_BITS = 64;
   localparam int SETTLE    = 2;
+  localparam int QUERY_W   = 9;
 
   typedef enum logic [3:0] {
     RC_IDLE,
@@ -75,6 +76,7 @@ module mcc_sm_recomp
   logic [SEG_W-1:0] seg_r;
   logic [AGE_W-1:0] age_r;
   logic [1:0]       settle_r;
+  logic [QUERY_W-1:0] query_wait_r;
   desc_t            desc_r;
   logic [CHUNKS_PER_SEG-1:0][CHUNK_W-1:0] old_chunk_r;
 
@@ -293,6 +295,7 @@ module mcc_sm_recomp
     if (!i_rst_n) begin
       state_r      <= RC_IDLE;
       settle_r     <= '0;
+      query_wait_r <= '0;
       rank_run_r   <= 1'b0;
       rank_s2_r    <= 1'b0;
       rd_left_r    <= '0;
@@ -326,20 +329,26 @@ module mcc_sm_recomp
             if (i_rc_write) begin
               state_r <= RC_LOCK;
             end else if (i_threshold_en) begin
-              state_r  <= RC_QUERY;
-              settle_r <= '0;
+              state_r      <= RC_QUERY;
+              settle_r     <= '0;
+              query_wait_r <= '0;
             end
           end
         end
 
-        // Threshold candidates go ahead only if no slot holds their bursts
+        // Threshold candidates go ahead only if no slot holds their bursts.
+        // The write that raised the candidate is normally still in flight, so
+        // the query is repeated for a while; a waiting write-triggered
+        // candidate or the time limit drops it.
         RC_QUERY: begin
           if (settle_r != 2'(SETTLE)) begin
             settle_r <= settle_r + 1'b1;
-          end else if (i_seg_busy) begin
-            state_r <= RC_IDLE;
-          end else if (!i_pause) begin
+          end else if (!i_seg_busy && !i_pause) begin
             state_r <= RC_LOCK;
+          end else if ((i_rc_valid && i_rc_write) || (query_wait_r == '1)) begin
+            state_r <= RC_IDLE;
+          end else begin
+            query_wait_r <= query_wait_r + 1'b1;
           end
         end
 
