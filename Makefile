@@ -52,7 +52,7 @@ test:
 	$(PYTHON) dv/run_tests.py --kinds sim,py
 
 test-vlt:
-	$(PYTHON) dv/run_tests.py --kinds vlt
+	$(PYTHON) dv/run_tests.py --kinds vlt --timeout 3000
 
 # =============================================================================
 # Elaboration by the synthesis tool

@@ -19,3 +19,4 @@ describe it.
    design_review
    test_plan
    protocol_models
+   known_issues

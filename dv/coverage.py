@@ -43,19 +43,23 @@ def main():
     subprocess.run(["verilator_coverage", "--write", str(merged / "merged.dat")]
                    + [str(path) for path in data], check=True)
     annotate = merged / "annotated"
-    subprocess.run(["verilator_coverage", "--annotate", str(annotate), "--annotate-min", "1",
+    subprocess.run(["verilator_coverage", "--annotate", str(annotate), "--annotate-all", "--annotate-min", "1",
                     str(merged / "merged.dat")], check=True, capture_output=True)
 
     waived = waivers()
     point = re.compile(r"^([%~ ])(\d+)\s")
     totals = {}
-    for path in sorted(annotate.glob("mcc_*.sv")):
+    design = {path.name for path in (ROOT / "rtl").glob("*.sv")}
+    for path in sorted(annotate.glob("*.sv")):
+        if path.name not in design:
+            continue
         hit = miss = 0
         for number, line in enumerate(path.read_text().splitlines(), 1):
             found = point.match(line)
             if not found:
                 continue
-            if found.group(1) == "%" and (path.name, number) not in waived:
+            # A partly covered line (some of its points missed) counts as missed
+            if found.group(1) in "%~" and (path.name, number) not in waived:
                 miss += 1
             else:
                 hit += 1

@@ -1,0 +1,123 @@
+.. ============================================================================
+.. known_issues.rst : open defects, missed targets and missing features
+.. ============================================================================
+
+============================
+Mobridge-MCC Known Issues
+============================
+
+1 Status
+========
+
+The block runs every unit at the top level, and the tests listed in
+``dv/suites`` pass except those named below. Each entry gives the reason and,
+for a target, the best figure and the make target that measured it. Tests
+that fail are kept in the suite and listed in ``dv/known_issues.txt`` with the
+same reason, so they run on every landing without failing it.
+
+2 Failing tests and missed targets
+==================================
+
+The open items of the current design are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Item
+     - Reason
+   * - Worst read under load (``verif_perf_worst_read``)
+     - The target is 400 cycles. Reads wait in the descriptor pipeline and
+       at the burst check behind chains of read-modify-write groups on one
+       burst. The best figure so far is about 540 cycles (``make test``),
+       after write groups were allowed to pass reads of other bursts.
+       Recompaction commands also stay in the background class instead of
+       taking the age of a waiting demand request.
+   * - Timing at 533 MHz, full size (``make synth``)
+     - The synthesis estimate misses the clock by 559 ps on the tracker
+       pool's age comparison. The tracker pool has since moved to an
+       allocation-order matrix that meets timing on its own, but the full
+       design has not been synthesized again.
+   * - Layout (``make pnr``)
+     - The layout build is 515,279 cells. Six units route cleanly with no
+       negative slack at either corner and are proved equal to their RTL.
+       The tracker pool (70,249 cells), downstream arbiter (92,277) and
+       descriptor cache (228,920) exceed the 40,000-cell limit for a unit
+       layout and were not laid out. No whole-design layout, equivalence
+       proof or netlist functional test has been run.
+
+3 Features not complete
+=======================
+
+The following parts of the specification are implemented only in part.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Item
+     - Reason
+   * - Recompaction priority
+     - Recompaction commands are always background traffic. The promotion
+       to the demand class at a waiting request's age (design review finding
+       11) needs a port from the descriptor cache to the space manager.
+   * - Write-triggered recompaction
+     - The repack does not place the triggering write's line. The write stays
+       parked and is placed by its retry after the recompaction.
+   * - Threshold recompaction candidates
+     - A candidate whose segment still has a request in flight is dropped,
+       not retried.
+   * - Poison mask in the descriptor
+     - Reads of lines marked poisoned return SLVERR and their codewords are
+       left out of the device check, but only recompaction sets the mark. A
+       neighbour poisoned by the burst writer is still found by its poison
+       syndrome, so a later single-device error on that codeword can be
+       miscorrected (second review case 3).
+   * - Deallocate completion
+     - The deallocate command reports completion when its chunk releases have
+       reached the free stack. A segment whose descriptor missed in the cache
+       releases its chunks after the fill, which can be after completion.
+   * - Descriptor cache under MSHR exhaustion
+     - A request enters the pipeline only with two free MSHRs, two free
+       write-back slots and a victim way, so hits to other segments also wait
+       while misses fill every MSHR.
+
+4 Verification limits
+=====================
+
+The following checks are weaker than the plan asks for.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Item
+     - Reason
+   * - Bounded proofs
+     - The chunk-conservation proof is bounded at depth 20 and the row-hammer
+       bound at depth 20 (``make formal``). Unbounded engines did not finish
+       in ten minutes.
+   * - Random start state
+     - The simulator starts every register unknown (four-state), and
+       Verilator starts them random. The simulator's random two-state start
+       gave runs that could not be explained and is not used.
+   * - Mutant m29
+     - Waived. The tracker pool fills the DRAM address of its error records,
+       which the specification leaves zero, so no test written from the
+       specification can tell the mutant apart.
+   * - Coverage outside CI
+     - ``make coverage`` (92.6% of lines and branches, goal 90%) builds every
+       Verilator test and takes about 22 minutes on 8 cores, so CI does not
+       run it yet and a coverage loss is not caught on landing.
+   * - Flush meeting a recompaction
+     - The flush now waits for a running recompaction to install its
+       descriptor. The directed test of this race
+       (``verif_protocol_flush_recomp_lock``) does not reach it, because the
+       segment's holes pass the threshold while RECOMP_EN is clear and no
+       later update raises the candidate again.
+   * - BAD_DESC records
+     - The descriptor cache logs one record per access with the line address
+       instead of one record per fill with the segment base
+       (``verif_err_bad_desc``).
+   * - Tracker-pool error records
+     - They carry the DRAM address, which the specification leaves zero.

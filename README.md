@@ -1,0 +1,97 @@
+# Mobridge-MCC
+
+Mobridge-MCC is a memory-side compression controller for one 64-bit DDR5
+channel of x4 devices. It sits between the AXI side of a CXL.mem transaction
+layer and a DDR5 controller that runs with its own ECC turned off, and owns
+line compression, segment metadata, chipkill ECC and row-hammer accounting.
+
+```
+            host AXI4 (512 b, 8-bit IDs)                AXI4-Lite   irq
+                      |                                     |        ^
+               +-------------+                        +----------+   |
+               |  host_port  |<---------------------->| regfile  |---+
+               +-------------+                        +----------+
+                  | lines  ^ R, B
+               +-----------------------------+   W    +------------+
+               |        tracker_pool         |<------>| compressor |
+               | slots, line and burst check |        +------------+
+               | write groups, return path   |<------ decompressor
+               +-----------------------------+
+                  | ops   ^ burst ops    | groups
+               +-------------+      +--------------+
+  prefetch --->| desc_cache  |      | burst_writer |
+               +-------------+      +--------------+
+                  |  ^ stack, free       |
+               +-------------+           |        +----------+
+               |  space_mgr  |           |        | scrubber |
+               +-------------+           |        +----------+
+                  |                      |             |
+               +--------------------------------------------+
+               | mem_arbiter: classes, IDs, addr_map,        |
+               | row-hammer tracker, RS(10,8) encode/decode  |---> neighbour refresh
+               +--------------------------------------------+
+                      |
+            downstream AXI4 (512 b data, 128 b check bytes)
+```
+
+## Features
+
+- AXI4 slave with 512-bit data and 8-bit IDs; INCR, WRAP and FIXED bursts up
+  to 256 beats and narrow sizes are split into 64-byte lines; same-ID order.
+- 128 trackers with a line check at allocation and a burst check in arrival
+  order; writes hold at most 96.
+- 2,048-entry 8-way descriptor cache with 32 MSHRs, write-back, a 16-entry
+  descriptor write buffer and a 16-stream prefetcher.
+- Eight line encodings chosen per line, packed at 8-byte granules into 2 KiB
+  segments; partial writes merged by read-modify-write.
+- RS(10,8) chipkill over every 64-byte burst with per-device correction
+  counts, failed-device erasure mode and poison for uncorrectable neighbours.
+- Free-chunk stack in DRAM with 64 pointers on chip, in-place recompaction.
+- Per-bank space-saving row-hammer tables for 128 banks with a
+  neighbour-refresh request port.
+- Downstream AXI4 master with demand and background classes and patrol scrub.
+
+The datasheet is in `doc/` (start at `doc/index.rst`): `interface.rst` for
+ports, registers and outcomes, `microarchitecture.rst`, `design_review.rst`,
+`test_plan.rst` and `protocol_models.rst`. Software uses `sw/mcc_regs.h`,
+generated from `doc/regs/mcc_regs.yaml` by `scripts/gen_regs.py`.
+
+## Build and test
+
+```
+make lint elab test formal mutants
+```
+
+This is the test command that CI runs (`.ci/run` installs the Python packages
+of `dv/requirements.txt` first). `make coverage` builds the Verilator tests with
+coverage and checks the 90% goal; it takes about 22 minutes on 8 cores and is
+run outside CI for now. `make model` runs the Murphi protocol models (Debian
+package rumur), and `make synth` and `make pnr` the synthesis and layout flow. The tools behind each target and their versions are listed in
+`tools/README.rst`.
+
+## Measured results
+
+Each figure names the make target that measured it, on the full build unless
+stated otherwise.
+
+| Figure | Target | Measured | Make target (test) |
+|---|---|---|---|
+| Idle descriptor hit, clean data, above DRAM latency | at most 10 cycles | 10 cycles | `make test` (verif_perf_latency) |
+| Idle descriptor hit, one device corrected | at most 12 cycles | 12 cycles | `make test` (verif_perf_latency) |
+| Sustained reads on descriptor hits | 1 line per cycle | 1.00 line per cycle | `make test` (verif_perf_throughput) |
+| Worst read, 128 in flight, DRAM at 80 cycles, background running | at most 400 cycles | missed, see known issues | `make test` (verif_perf_worst_read) |
+| Stream demand miss rate, eight streams | below 2% | missed, see known issues | `make test` (verif_perf_streams) |
+| Single-device faults corrected | every one | every one | `make test` (chipkill, verif_fault_single) |
+| Two-device faults reported uncorrectable | at least 99% | 99.96% of 100,000 | `make test` (chipkill_two_device) |
+| Line and branch coverage of the RTL | 90% | 92.6% | `make coverage` |
+| Proofs | pass | 7 of 7 pass, two bounded at depth 20 | `make formal` |
+| Mutants | every one killed, at most two waived | 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
+| Protocol models | pass | both pass, 1.97 and 1.80 million states | `make model` |
+| Full-size synthesis at 533 MHz | no negative slack | 775,022 cells, misses by 559 ps | `make synth` |
+| Layout build, unit by unit | routed, no DRC, no negative slack | 6 of 9 units met, 3 not laid out | `make pnr` |
+
+## Known issues
+
+The open defects, missed targets and missing features are listed, a line and
+a reason each, in `doc/known_issues.rst`. Tests that fail stay in the suite
+and are named in `dv/known_issues.txt`.
