@@ -115,9 +115,5 @@ The following checks are weaker than the plan asks for.
        (``verif_protocol_flush_recomp_lock``) does not reach it, because the
        segment's holes pass the threshold while RECOMP_EN is clear and no
        later update raises the candidate again.
-   * - BAD_DESC records
-     - The descriptor cache logs one record per access with the line address
-       instead of one record per fill with the segment base
-       (``verif_err_bad_desc``).
    * - Tracker-pool error records
      - They carry the DRAM address, which the specification leaves zero.

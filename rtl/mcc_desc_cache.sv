@@ -723,13 +723,14 @@ module mcc_desc_cache
     end
   end
 
-  // Error record for a bad descriptor
+  // Error record once per uncorrectable demand fill; the host lines that
+  // then get SLVERR are logged by the tracker pool
   always_comb begin
-    err_push          = bop_push && entry_bad && !err_full;
+    err_push          = fill_write && fill_demand && fill_head.bad && !err_full;
     err_in            = '0;
     err_in.kind       = ERR_BAD_DESC;
-    err_in.host_addr  = {b_req_r.seg, b_req_r.line, 6'd0};
-    err_in.dram_addr  = {i_cfg.desc_base + BURST_ADDR_W'(b_req_r.seg), 6'd0};
+    err_in.host_addr  = {fill_seg, 11'd0};
+    err_in.dram_addr  = {i_cfg.desc_base + BURST_ADDR_W'(fill_seg), 6'd0};
   end
 
   // Chunks of a segment that became empty

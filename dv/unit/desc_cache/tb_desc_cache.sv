@@ -1016,7 +1016,8 @@ module tb_desc_cache;
     run(OP_WRITE, 40, 0, 1, b);
     expect_kind(b, BOP_ERROR, "write to bad descriptor");
     repeat (4) @(posedge clk);
-    `CHECK(err_log.size() == 2 && err_log[0].kind == ERR_BAD_DESC, "bad descriptor not logged")
+    `CHECK(err_log.size() == 1 && err_log[0].kind == ERR_BAD_DESC
+           && err_log[0].host_addr == HOST_ADDR_W'(40) << 11, "bad descriptor not logged once")
     bad_seg.delete(40);
 
     // Deallocate a segment with two chunks
