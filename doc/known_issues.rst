@@ -29,10 +29,16 @@ The open items of the current design are listed in the following table.
    * - Worst read under load (``verif_perf_worst_read``)
      - The target is 400 cycles. Reads wait in the descriptor pipeline and
        at the burst check behind chains of read-modify-write groups on one
-       burst. The best figure so far is about 540 cycles (``make test``),
-       after write groups were allowed to pass reads of other bursts.
-       Recompaction commands also stay in the background class instead of
-       taking the age of a waiting demand request.
+       burst. The figure is 590 cycles (``make test``, seed 1) with threshold
+       recompaction running, after write groups were allowed to pass reads of
+       other bursts (1,611 cycles before). Recompaction commands also stay in
+       the background class instead of taking the age of a waiting demand
+       request.
+   * - Stream demand misses (``verif_perf_streams``)
+     - The target is below 2% of segments touched after each stream's first
+       16 segments. The figure is 4.35% (64 misses in 1,472 segments,
+       ``make test``). It was 1.09% on an earlier state of the descriptor
+       cache and has not been traced since.
    * - Timing at 533 MHz, full size (``make synth``)
      - The synthesis estimate misses the clock by 559 ps on the tracker
        pool's age comparison. The tracker pool has since moved to an
