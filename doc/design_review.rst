@@ -130,9 +130,9 @@ the same way. The six further findings are listed in the following table.
      - A flush waits for a request queued in the line check behind a parked write, or for a read held by same-ID order behind it. Neither can finish while the flush holds traffic, so the flush hangs.
      - high
      - Quiesce also counts slots that wait behind a parked write and reads held only by same-ID order behind them.
-     - no test yet; the quiesce rule is in the tracker pool
+     - ``verif_review_flush_parked_line`` (passes)
    * - 17
      - Queued prefetch fills take MSHRs and wait for the background share. A demand miss that merges into one waits behind background traffic and misses the latency target.
      - high
      - Prefetches use 16 entries of their own, apart from the 32 MSHRs. A demand miss that merges into one promotes it, and a fill not yet issued goes in the demand class at the demand's age.
-     - no directed test yet; exercised only by ``verif_perf_streams``
+     - ``verif_review_prefetch_promote_late`` (passes, worst demand read 182 cycles); ``verif_review_prefetch_promote`` hangs (Known Issues)

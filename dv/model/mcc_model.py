@@ -385,7 +385,7 @@ class Model:
                 checkpoint = flush
         if checkpoint is None:
             return None
-        if any(checkpoint <= when <= cycle for when in self.segment_writes.get(segment, [])):
+        if any(start <= cycle and done >= checkpoint for start, done in self.segment_writes.get(segment, [])):
             return None
         if any(start <= cycle and done >= checkpoint and first <= segment < first + count
                for start, done, first, count in self.deallocs):
@@ -455,7 +455,7 @@ class Model:
         self.write_plan = []
         for txn in sorted(self.writes.values(), key=lambda item: item.cycle):
             for line, beats in line_runs(txn):
-                self.segment_writes[line >> 5].append(txn.cycle)
+                self.segment_writes[line >> 5].append((txn.cycle, txn.done if txn.done is not None else float('inf')))
         operations = [(txn.cycle, 0, txn) for txn in self.writes.values()]
         operations += [(entry[0], 1, entry) for entry in self.deallocs]
         for _, kind, item in sorted(operations, key=lambda op: (op[0], op[1])):

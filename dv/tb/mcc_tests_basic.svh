@@ -38,11 +38,13 @@
       "review_grow":        t_review_grow();
       "review_stack_empty": t_review_stack_empty();
       "review_flush_parked": t_review_flush_parked();
+      "review_flush_parked_line": t_review_flush_parked_line();
       "review_desc_scrub":  t_review_desc_scrub();
       "review_second_pass": t_review_second_pass();
       "review_rmw_loop":    t_review_rmw_loop();
       "review_write_cap":   t_review_write_cap();
       "review_long_write":  t_review_long_write();
+      "review_prefetch_promote": t_review_prefetch_promote();
       "corner_grow_recomp": t_corner_grow_recomp();
       "corner_rh_writeback": t_corner_rh_writeback();
       "corner_flush_traffic": t_corner_flush_traffic();

@@ -103,6 +103,70 @@
     wait_all();
   endtask
 
+  // Flush while a read waits behind a parked write to its line and a finished
+  // read of the same ID waits behind that read
+  task automatic t_review_flush_parked_line();
+    bit [39:0]       line_a = {29'd32, 5'd4, 6'd0};
+    bit [39:0]       line_b = {29'd1, 5'd3, 6'd0};
+    bit [511:0]      data_a = make_line(7);
+    bit [511:0]      data_b = make_line(7);
+    bit [31:0]       value;
+    bit [1:0]        resp;
+    mcc_axi_txn      write_a, read_a, read_b;
+    longint unsigned start;
+    init_block(256, 64);
+    exhaust_chunks(64);
+
+    // line B keeps its size, so it needs no chunk
+    write_wait(line_b, data_b, '1, resp);
+
+    // park the growing write to line A
+    write_a = write_line(8'd7, line_a, data_a);
+    start = cycle;
+    do begin
+      read_reg(REG_OCCUPANCY, value);
+      if (cycle - start > 5000) begin
+        fail("write to line A not parked on the empty stack");
+        break;
+      end
+    end while (value[7:0] == 0);
+
+    // read A waits behind the write, read B behind read A
+    read_a = read_line(8'd9, line_a);
+    repeat (200) @(posedge clk);
+    read_b = read_line(8'd9, line_b);
+    start = cycle;
+    while (!(read_a.addr_done && read_b.addr_done) && cycle - start < 5000) @(posedge clk);
+    if (!(read_a.addr_done && read_b.addr_done)) fail("reads of lines A and B not accepted");
+    repeat (500) @(posedge clk);
+    if (write_a.done) fail("write to line A completed with no free chunk");
+    if (read_a.done) fail("read of line A passed the parked write");
+    if (read_b.done) fail("read of line B returned ahead of the older read of its ID");
+
+    // the flush must not wait for either read
+    start = cycle;
+    flush_block(10_000);
+    $display("flush with a parked line: %0d cycles", cycle - start);
+    read_reg(REG_STATUS, value);
+    if (value[STATUS_FLUSH_BUSY_LSB]) fail("STATUS.FLUSH_BUSY set after FLUSH_DONE");
+
+    // a deallocate of segment 2 returns chunks for the parked write
+    dealloc_block(2, 1);
+    start = cycle;
+    while (!(write_a.done && read_a.done && read_b.done) && cycle - start < 5000) @(posedge clk);
+    if (!write_a.done) fail("parked write to line A not completed after the deallocate");
+    if (!read_a.done || !read_b.done) fail("reads of lines A and B not completed after the deallocate");
+    if (read_a.done && (read_a.data[0] != data_a || read_a.resp[0] != 2'b00))
+      fail($sformatf("read of line A returned resp %0d and not the parked write's data",
+                     read_a.resp[0]));
+    if (read_b.done && (read_b.data[0] != data_b || read_b.resp[0] != 2'b00))
+      fail($sformatf("read of line B returned resp %0d and not its line's data", read_b.resp[0]));
+    if (read_a.done && read_b.done && read_b.t_done <= read_a.t_done)
+      fail("read of line B returned before the older read of its ID");
+    read_reg(REG_FREE_CHUNKS, value);
+    $display("free chunks after the deallocate: %0d", value);
+  endtask
+
   // Growing write with the stack empty while recompaction of its segment is pending
   task automatic t_corner_grow_recomp();
     bit [1:0] resp;
@@ -272,4 +336,104 @@
     end
     wait fork;
     wait_all();
+  endtask
+
+  // ==========================================================================
+  // Prefetch promotion
+  // ==========================================================================
+
+  task automatic fixed_dram_latency(int cycles);
+    u_dram.rd_latency_min = cycles;
+    u_dram.rd_latency_max = cycles;
+    u_dram.wr_latency_min = cycles;
+    u_dram.wr_latency_max = cycles;
+  endtask
+
+  // Short streams over cold descriptors with back-to-back scrub, then demand
+  // reads of the segments the prefetcher is fetching
+  task automatic t_review_prefetch_promote();
+    localparam int FIRST    = 1024;
+    localparam int ROUNDS   = 12;
+    localparam int TRAIN    = 4;
+    localparam int AHEAD    = 3;
+    localparam int LINES    = 8;
+    localparam int EVICT    = 4096;
+    bit [511:0]      expected[bit [39:0]];
+    bit [511:0]      data;
+    bit [39:0]       addr;
+    bit [31:0]       issued, useful, misses;
+    mcc_axi_txn      reads[$];
+    mcc_axi_txn      txn;
+    longint unsigned worst = 0;
+    int              evict_order[$];
+    int              segment, wrong = 0;
+    init_block(8192, 4096);
+    // +late_latency fixes the DRAM latency only after the preparing writes
+    if (!$test$plusargs("late_latency")) fixed_dram_latency(80);
+
+    // stream segments hold their first lines
+    for (int round = 0; round < ROUNDS; round++)
+      for (int step = 0; step < TRAIN + AHEAD; step++)
+        for (int line = 0; line < LINES; line++) begin
+          addr = {29'(FIRST + round * 16 + step), 5'(line), 6'd0};
+          data = random_line();
+          expected[addr] = data;
+          void'(write_line(8'(line), addr, data));
+          while (u_host.outstanding() > 96) @(posedge clk);
+        end
+
+    // other segments push their descriptors out of the cache, in order unless
+    // +evict_shuffle keeps this write stream from training the prefetcher
+    for (int i = 0; i < 3072; i++) evict_order.push_back(EVICT + i);
+    if ($test$plusargs("evict_shuffle")) evict_order.shuffle();
+    foreach (evict_order[i]) begin
+      void'(write_line(8'(i), {29'(evict_order[i]), 5'd31, 6'd0}, make_line(1)));
+      while (u_host.outstanding() > 96) @(posedge clk);
+    end
+    wait_all();
+    flush_block();
+
+    if ($test$plusargs("late_latency")) fixed_dram_latency(80);
+    u_lite.wr(REG_STAT_CLEAR, 1);
+    note($sformatf("STATCLEAR %0d", cycle));
+
+    // scrub back to back keeps the background class full
+    u_lite.wr(REG_SCRUB_INTERVAL, 1);
+    set_ctrl((1 << CTRL_ENABLE_LSB) | (1 << CTRL_SCRUB_EN_LSB));
+    repeat (500) @(posedge clk);
+
+    for (int round = 0; round < ROUNDS; round++) begin
+      segment = FIRST + round * 16;
+      for (int step = 0; step < TRAIN; step++) begin
+        for (int line = 0; line < LINES; line++)
+          reads.push_back(read_line(8'(round), {29'(segment + step), 5'(line), 6'd0}));
+        wait_all();
+      end
+      // demand reads of the segments just ahead, on other IDs
+      repeat ($urandom_range(40)) @(posedge clk);
+      for (int step = TRAIN; step < TRAIN + AHEAD; step++)
+        for (int line = 0; line < LINES; line++)
+          reads.push_back(read_line(8'(16 + line), {29'(segment + step), 5'(line), 6'd0}));
+      wait_all();
+    end
+    set_ctrl(1 << CTRL_ENABLE_LSB);
+
+    foreach (reads[i]) begin
+      txn = reads[i];
+      if (txn.t_done - txn.t_addr > worst) worst = txn.t_done - txn.t_addr;
+      if (txn.data[0] != expected[txn.addr] || txn.resp[0] != 2'b00) begin
+        if (wrong < 8)
+          fail($sformatf("read %0d of %010x returned resp %0d and wrong data", txn.number,
+                         txn.addr, txn.resp[0]));
+        wrong++;
+      end
+    end
+    read_reg(REG_STAT_PF_ISSUED, issued);
+    read_reg(REG_STAT_PF_USEFUL, useful);
+    read_reg(REG_STAT_DESC_MISSES, misses);
+    $display("prefetch: %0d fills issued, %0d useful, %0d demand misses, %0d wrong reads",
+             issued, useful, misses, wrong);
+    if (issued == 0) fail("prefetcher issued no fill, so no demand read met one");
+    figure("worst demand read with prefetch fills queued", real'(worst), "cycles", "<= 400",
+           worst <= 400);
   endtask
