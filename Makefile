@@ -50,6 +50,7 @@ regs:
 
 test:
 	$(PYTHON) dv/run_tests.py --kinds sim,py
+	$(PYTHON) dv/run_tests.py --kinds vlt --only '^verif_' --timeout 3000
 
 test-vlt:
 	$(PYTHON) dv/run_tests.py --kinds vlt --timeout 3000

@@ -63,7 +63,9 @@ make lint elab test formal mutants
 ```
 
 This is the test command that CI runs (`.ci/run` installs the Python packages
-of `dv/requirements.txt` first). `make coverage` builds the Verilator tests with
+of `dv/requirements.txt` first). `make test` runs every test in the team's
+simulator and the top-level tests again in Verilator. `make test-vlt` runs the
+unit tests in Verilator too, and `make coverage` builds the Verilator tests with
 coverage and checks the 90% goal; it takes about 22 minutes on 8 cores and is
 run outside CI for now. `make model` runs the Murphi protocol models (Debian
 package rumur), and `make synth` and `make pnr` the synthesis and layout flow. The tools behind each target and their versions are listed in
