@@ -158,6 +158,10 @@ module mcc_burst_writer
   assign unused_rsp = ^{i_rsp.burst, i_rsp.corrected, i_rsp.device,
                         i_rsp.tag.index[TAG_IDX_W-1:CTX_W]};
 
+  // Owning segment of the group, for the poison mark
+  logic unused_grp_seg;
+  assign unused_grp_seg = ^{i_grp.seg, i_grp.sburst};
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_land_r <= 1'b0;

@@ -163,6 +163,8 @@ module mcc_dc_place
     o_bop.size  = old_size;
     o_bop.gran  = old_offset[2:0];
     o_bop.burst = {i_desc.chunk[old_offset[OFFSET_W-1:OFFSET_W-2]], old_offset[5:3]};
+    o_bop.seg    = i_req.seg;
+    o_bop.sburst = old_offset[OFFSET_W-1:3];
     o_changed   = 1'b0;
     o_stk_pop   = 1'b0;
     o_rc_write  = 1'b0;
@@ -231,7 +233,8 @@ module mcc_dc_place
             next_desc.chunk[tail_chunk] = i_stk_chunk;
             o_stk_pop                   = 1'b1;
           end
-          o_bop.burst = {next_desc.chunk[tail_chunk], tail_pos[5:3]};
+          o_bop.burst  = {next_desc.chunk[tail_chunk], tail_pos[5:3]};
+          o_bop.sburst = tail_pos[OFFSET_W-1:3];
           o_changed   = 1'b1;
         end
       end
@@ -241,6 +244,7 @@ module mcc_dc_place
         o_bop_valid  = 1'b1;
         o_bop.kind   = BOP_SCRUB;
         o_bop.burst  = {i_desc.chunk[scrub_bidx[BIDX_W-1:BIDX_W-2]], scrub_bidx[2:0]};
+        o_bop.sburst = SBURST_W'(scrub_bidx);
         o_bop.gran   = '0;
         o_bop.size   = GRAN_W'(GRANULES);
         o_bop.live   = scrub_occ;

@@ -69,6 +69,7 @@ package mcc_pkg;
   localparam int CHUNKS_PER_SEG = 4;
   localparam int OFFSET_W      = 8;   // granule offset: [7:6] chunk, [5:3] burst, [2:0] granule
   localparam int TAIL_W        = 9;
+  localparam int SBURST_W      = 5;   // burst within a segment: offset[7:3]
 
   localparam int DESC_CODE_LSB   = 0;    // 32 x 3 bits
   localparam int DESC_OFFSET_LSB = 96;   // 32 x 8 bits
@@ -195,7 +196,8 @@ package mcc_pkg;
     OP_DEALLOC     = 4'd5,   // zero one segment and free its chunks
     OP_RECOMP_LOCK = 4'd6,   // lock a segment for recompaction
     OP_RECOMP_DONE = 4'd7,   // install repacked descriptor and unlock
-    OP_DESC_FIX    = 4'd8    // correctable descriptor found by scrub
+    OP_DESC_FIX    = 4'd8,   // correctable descriptor found by scrub
+    OP_POISON_MARK = 4'd9    // mark lines written poisoned by the burst writer
   } pipe_op_e;
 
   localparam int SLOT_W = 8;  // host slots and reserved slots
@@ -230,6 +232,8 @@ package mcc_pkg;
     logic [GRAN_W-1:0]      size;
     logic [GRANULES-1:0]    live;        // live granules of other lines
     logic [GRANULES-1:0]    poison;      // granules of poisoned lines
+    logic [SEG_W-1:0]       seg;         // owning segment
+    logic [SBURST_W-1:0]    sburst;      // burst within the segment, offset[7:3]
     logic [AGE_W-1:0]       age;
   } burst_op_t;
 
@@ -249,6 +253,8 @@ package mcc_pkg;
     logic [GRANULES-1:0]                   live;      // granules of lines outside the group
     logic [GRANULES-1:0]                   poison;    // granules to keep poisoned
     logic                                  need_read; // live granules outside the group
+    logic [SEG_W-1:0]                      seg;       // owning segment
+    logic [SBURST_W-1:0]                   sburst;    // burst within the segment
     logic [AGE_W-1:0]                      age;
   } group_t;
 

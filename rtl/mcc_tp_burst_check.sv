@@ -390,7 +390,9 @@ module mcc_tp_burst_check
       gt_leader_r[gt_free_idx]    <= bop_entry;
       gt_mask_r[gt_free_idx]      <= kind_scrub ? '0 : bop_mask;
       gt_grp_r[gt_free_idx]       <= '0;
-      gt_grp_r[gt_free_idx].burst <= i_bop.burst;
+      gt_grp_r[gt_free_idx].burst  <= i_bop.burst;
+      gt_grp_r[gt_free_idx].seg    <= i_bop.seg;
+      gt_grp_r[gt_free_idx].sburst <= i_bop.sburst;
       gt_grp_r[gt_free_idx].age   <= i_bop.age;
       if (kind_scrub) begin
         gt_grp_r[gt_free_idx].count     <= '0;
