@@ -739,9 +739,10 @@ the bit changes. The sources are the IRQ_STATUS fields in section 5.3.
 
 The error log is a FIFO of 16 records. The LOG registers show the record at
 its head, and a write to LOG_POP removes it. Reading an empty log gives
-zeros. The log takes one record per cycle, and when several units report in one
-cycle the lowest source number goes first. A record that finds the log full is
-dropped, which sets LOG_STATUS.OVERFLOW and the LOG_OVERFLOW interrupt, so no
+zeros. The log takes one record per cycle. Source 0 is taken in the cycle it
+reports, because the codec cannot hold a record back, and sources 1 to 4 take
+turns in the cycles that source 0 leaves free. A record that finds the log full
+is dropped, which sets LOG_STATUS.OVERFLOW and the LOG_OVERFLOW interrupt, so no
 unit ever waits for software to pop a record. Records of one source keep their
 order, and the order between sources is free. The sources are listed in the
 following table.
@@ -750,35 +751,73 @@ following table.
 Source  Unit                          Reports
 ======  ============================  =============================================================
 0       downstream arbiter and codec  every downstream read burst and bus error, device failures
-1       tracker pool                  every host line answered with an error, with its host address
+1       tracker pool                  every host line answered with an error
 2       descriptor cache              descriptors found uncorrectable
 3       space manager                 the free stack running empty
 4       scrubber                      uncorrectable bursts found by scrub
 ======  ============================  =============================================================
 
-The record kinds, with the fields each one fills, are listed in the following
-table. Fields that a kind does not name are zero. Host addresses are line
-addresses with bits [5:0] zero, and DRAM addresses are burst addresses with
-bits [5:0] zero. The syndromes are those of the lowest codeword that was
-corrected or uncorrectable.
+Every record has the fields listed in the following table. A field that a
+record kind does not name is zero.
 
-====  =============  ======  ==================================================================  =========================
+========  ==================  ==================================================================
+Field     Register            Content
+========  ==================  ==================================================================
+KIND      LOG_TYPE.KIND       record kind (table below)
+SOURCE    LOG_TYPE.SOURCE     reporting unit (table above)
+HOST      LOG_HOST_LO, _HI    host byte address of a line or segment, bits [5:0] zero
+DRAM      LOG_DRAM_LO, _HI    DRAM byte address of a burst, bits [5:0] zero
+DEVICE    LOG_TYPE.DEVICE     global device number
+SYNDROME  LOG_SYNDROME        S0 and S1 of the lowest codeword that was corrected or failed
+========  ==================  ==================================================================
+
+The record kinds are listed in the following table with the fields each one
+fills.
+
+====  =============  ======  ==================================================================  ==============================
 Kind  Name           Source  Logged when                                                         Fields
-====  =============  ======  ==================================================================  =========================
+====  =============  ======  ==================================================================  ==============================
 1     CORRECTED      0       a burst is corrected                                                DRAM, DEVICE, SYNDROME
 2     UNCORRECTABLE  0       a burst read has an uncorrectable codeword outside its ignore mask  DRAM, SYNDROME
-2     UNCORRECTABLE  1       a host line gets SLVERR for an uncorrectable granule                HOST
-3     POISON_READ    1       a host line gets SLVERR for a poisoned granule or a marked line     HOST
-4     BAD_DESC       2       a descriptor fill is uncorrectable                                  HOST (segment base), DRAM
+2     UNCORRECTABLE  1       a host line gets SLVERR for an uncorrectable granule                HOST, DRAM
+3     POISON_READ    1       a host line gets SLVERR for a poisoned granule or a marked line     HOST, DRAM
+4     BAD_DESC       2       a descriptor fill is uncorrectable                                  HOST (segment), DRAM
 4     BAD_DESC       1       a host line gets SLVERR for a bad descriptor                        HOST
 5     DS_RESP        0       a downstream R or B carries SLVERR or DECERR                        DRAM
-5     DS_RESP        1       a host line gets SLVERR for a downstream bus error                  HOST
+5     DS_RESP        1       a host line gets SLVERR for a downstream bus error                  HOST, DRAM
 6     DECODE         1       a host line lies at or above CAPACITY                               HOST
 7     NOT_INIT       1       a host line arrives before init or while ENABLE is clear            HOST
 8     STACK_EMPTY    3       the free stack runs empty                                           none
 9     DEV_FAILED     0       a device is marked failed                                           DRAM, DEVICE, SYNDROME
-10    SCRUB_UNCORR   4       a scrub read finds an uncorrectable burst                           DRAM
-====  =============  ======  ==================================================================  =========================
+10    SCRUB_UNCORR   4       a scrub read finds an uncorrectable burst                           HOST (segment), DRAM
+====  =============  ======  ==================================================================  ==============================
+
+The records of source 0 describe one downstream burst. DRAM is the address of
+the burst as issued, for reads and writes of every kind (host lines, write
+groups, descriptors, stack transfers, recompaction and scrub). DEVICE of a
+CORRECTED record is the device that was corrected, with the subchannel and
+rank taken from the burst address. A DEV_FAILED record names the device that
+reached CORR_LIMIT, and its DRAM and SYNDROME are those of the corrected burst
+that took the count to the limit.
+
+The records of source 1 describe one host line. HOST is the line address of
+the request. DRAM is the burst that the line was read from or written to when
+the failing response came back:
+
+* for a read, and for the old-line read of a partial write, the burst that
+  holds the line
+* for a write whose downstream B is an error, the burst of its write group,
+  which is the same for every member of the group.
+
+DRAM is zero when the line made no downstream access of its own, which is the
+case for DECODE, NOT_INIT and BAD_DESC records and for a marked line read
+without an access. DEVICE and SYNDROME are zero, because the burst itself is
+reported by source 0 with both.
+
+A BAD_DESC record of source 2 and a SCRUB_UNCORR record give the segment in
+HOST as its base address (segment number times 2 KiB). The DRAM address of
+BAD_DESC is that of the descriptor, DESC_BASE plus 64 bytes per segment, and
+that of SCRUB_UNCORR is the burst that scrub read.
 
 Global device numbers, used by LOG_TYPE.DEVICE, FAILED and DEV_CORR, are
 subchannel x 20 + rank x 10 + position, where positions 0 to 7 are the data

@@ -139,6 +139,7 @@ module mcc_tracker_pool
 
   logic        [   TRACKERS-1:0][ LINE_ADDR_W-1:0] line_addr_r;
   logic        [   TRACKERS-1:0][       AGE_W-1:0] age_r;
+  logic        [   TRACKERS-1:0]                   access_r;
 
   // Burst check state
   logic        [    ENTRIES-1:0]                   bt_hold;
@@ -777,6 +778,29 @@ module mcc_tracker_pool
     done_rec.kind      = slot_kind[o_wdone_slot];
     done_rec.host_addr = {line_addr_r[o_wdone_slot], 6'b0};
     done_rec.dram_addr = {bt_burst[o_wdone_slot], 6'b0};
+    if (!access_r[ret_slot]) begin
+      ret_rec.dram_addr = '0;
+    end
+    if (!access_r[o_wdone_slot]) begin
+      done_rec.dram_addr = '0;
+    end
+  end
+
+  // A slot that never reached DRAM logs no DRAM address, because its burst
+  // register still holds the previous owner's burst
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      access_r <= '0;
+    end else begin
+      for (int s = 0; s < TRACKERS; s++) begin
+        if (alloc && free_slot == HSLOT_W'(s)) begin
+          access_r[s] <= 1'b0;
+        end else if (bop_host && i_bop.slot == SLOT_W'(s)
+                     && (i_bop.kind == BOP_READ || i_bop.kind == BOP_WRITE)) begin
+          access_r[s] <= 1'b1;
+        end
+      end
+    end
   end
 
   assign ret_err  = ret_emit && o_ret_to_host && (ret_resp != RESP_OKAY);
