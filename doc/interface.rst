@@ -279,6 +279,7 @@ Read whose AR follows the B of a write to its line  Returns the written data.
 Read and write of one line outstanding together     Order free. The read returns the whole line from before or after the write.
 Two reads of one line                               Return the same data unless a write to the line is carried out between them.
 Different lines in one storage burst                Never change each other's data. Order free. Writes may be combined into one DRAM write.
+Read of a line whose burst is being rewritten       Not held back. The rewrite leaves the line unchanged, also when it writes a neighbour poisoned.
 Same ID, different lines                            Responses in request order on each channel. Data is ordered per line only.
 Read and write with the same ID                     Order free, because AXI keeps the two channels apart.
 Bursts that overlap on several lines                Ordered line by line. A read burst can see some lines before and some after an overlapping write burst.

@@ -175,9 +175,18 @@ recompaction buffer         32 x 512 bits             1RW   2 x 64x256, 32 rows 
 
 Valid, dirty, lock and pseudo-LRU bits, the MSHRs, the prefetch entries, the
 slot state, the 64-entry on-chip stack, the spill counters, the burst writer's
-eight contexts and the error log are flops. In the layout build (512
-descriptors, 32 trackers) the descriptor data maps to 16 x 64x256, the tags to
-one 64x256 per copy, and the slot and read buffers to 32x46 macros.
+eight contexts and the error log are flops.
+
+The tracker pool keeps three order matrices in flops, because every row is
+read and cleared in every cycle. They are listed in the following table.
+
+=======================  =========================  ======  ======
+Matrix                   Bits                       Full    Layout
+=======================  =========================  ======  ======
+line check wait matrix   TRACKERS x TRACKERS        16,384  1,024
+burst check wait matrix  (TRACKERS + 4) squared     17,424  1,296
+allocation-order matrix  TRACKERS (TRACKERS - 1)/2  8,128   496
+=======================  =========================  ======  ======
 
 6 Hazards
 =========
@@ -199,18 +208,29 @@ done and read slots when the host port reports o_rsent.
 
 The burst check is made when the burst_op_t arrives, on the physical burst
 number, so a chunk that was freed and handed to another segment still waits for
-its old readers. A writer of a burst excludes every other slot and readers
-share it. A slot that conflicts waits for the current holders and the earlier
-waiters of its burst, in order of arrival at the check and not by age, because
-a partial write's second pass or a replayed miss can arrive after younger
-slots. A read releases its burst when its TAG_LINE response arrives, and a
-write group when the burst writer sends o_brel.
+its old readers. A writer (a new write group or a scrub rewrite) waits for
+every entry that holds its burst at arrival, readers included, so two rewrites
+of one burst never overlap. The order is that of arrival at the check and not
+age, because a partial write's second pass or a replayed miss can arrive after
+younger slots. A read is granted at arrival, also while a group owns its
+burst. A rewrite leaves the granules of every live line outside the group
+unchanged, and codeword j covers granule j only, so the read gets its line
+whole from before or after the rewrite. Reads of one line are ordered against
+its writes by the line check, and recompaction, which moves lines, waits for
+every read of its segment. A neighbour that the rewrite writes poisoned decodes
+as poison outside the read's ignore mask, which the decoder neither corrects
+nor counts as a stray error, so the read's own codewords are judged as before.
+A read releases its burst when its TAG_LINE response arrives, and a write group
+when the burst writer sends o_brel.
 
 6.3 Write groups
 ----------------
 
 BOP_WRITEs to one burst that are not separated by another write form a group,
-held as one entry by its first member. A group is sealed by a write to another
+held as one entry by its first member in a table of 16 groups. A write that
+opens a group and a scrub rewrite need a free entry, and every other result is
+taken while the table is full, so line reads pass writes that wait for the
+burst writer. A group is sealed by a write to another
 burst, a scrub rewrite or a read of its own burst, after 8 cycles without a new
 member, when its members cover all eight granules, or at 8 members. Reads of
 other bursts pass an open group, because the host port interleaves reads with

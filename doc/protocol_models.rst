@@ -70,8 +70,9 @@ The model contains the following steps:
 - MSHR merging of every request to a missing or locked segment, and replay in
   order ahead of new lookups after the fill or the unlock;
 - the result register between the pipeline and the burst check;
-- the burst check in arrival order, readers sharing, writers exclusive, and
-  consecutive writes of one burst joining the open group;
+- the burst check in arrival order, where a group waits for every entry that
+  arrived before it and a read is granted at arrival, also while a group owns
+  its burst, and consecutive writes of one burst join the open group;
 - group sealing by fill, by another result, by the idle timer (at any time)
   and at GROUP_MAX;
 - the burst writer, which reads the live places outside the members under
@@ -170,7 +171,8 @@ model and did not finish within the time limit, so it is not used.
 ================================  =======  ==============================================================
 Property                          Model    Check
 ================================  =======  ==============================================================
-one writer or only readers        message  no line read in flight on a burst the burst writer holds, and recompaction finds no reader or writer
+reads beside a rewrite            message  a burst write in flight leaves the place of every line read in flight on that burst unchanged
+one writer at a time              message  a group is written only from the head of its burst's queue, and recompaction finds no reader or writer
 data                              message  every read and every partial write's old line returns the version of the newest earlier write
 order                             message  no response of an ID leaves before an earlier response of that ID and channel
 no unexpected message             both     each handler rejects a message its receiver's state does not expect
@@ -192,9 +194,12 @@ models explore their whole state space and report no error.
 ================  ===========  ============  ==========
 Model             States       Rules fired   Time (s)
 ================  ===========  ============  ==========
-mcc_protocol      1,969,993    5,354,391     101.5
+mcc_protocol      1,969,993    5,426,073     246.2
 mcc_desc_pipe     1,795,729    4,791,156     61.8
 ================  ===========  ============  ==========
+
+The message model was last run on a host shared with other jobs, which
+lengthens its time.
 
 The times are those of the checkers alone. Translating and compiling both
 models adds about 25 s. With any one of the constants of section 6.1 set to 0,
@@ -253,7 +258,7 @@ The following rules were needed to write the models and held in every run.
      - Rule
      - Model
    * - 6
-     - The burst check serves waiters in arrival order. A partial write's second pass and a replayed miss take their place at arrival.
+     - The burst check serves writers in arrival order. A partial write's second pass and a replayed miss take their place at arrival. A writer waits for every reader and writer that arrived before it, and a reader waits for none.
      - message
    * - 7
      - A lookup, a lock request and a replay of a segment merge into its MSHR while it exists, and it is freed after its last replay. A replayed request is never merged again.

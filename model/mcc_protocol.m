@@ -291,6 +291,13 @@ end;
 -- Burst check
 -- ============================================================================
 
+function taken_behind(b: burst_t; i: qidx_t): boolean;
+begin
+  if i = 0 | i >= queue[b].count then return false; endif;
+  if queue[b].entry[i].kind != E_GROUP then return false; endif;
+  return queue[b].entry[i].taken;
+end;
+
 procedure seal_open();
 var n: qcnt_t;
 begin
@@ -334,17 +341,19 @@ begin
   end;
 end;
 
--- readers are granted in arrival order up to the first group
+-- Readers are granted at arrival, also behind a group. A group rewrites
+-- every other live place of its burst with the data it already holds.
 procedure grant_reads(b: burst_t);
 var s: slot_t;
 begin
   for i: qidx_t do
     if i < queue[b].count then
-      if queue[b].entry[i].kind != E_READ then return; endif;
-      s := queue[b].entry[i].slot;
-      if slot[s].state = S_BWAIT then
-        line_msg[s] := true;
-        slot[s].state := S_RDGO;
+      if queue[b].entry[i].kind = E_READ then
+        s := queue[b].entry[i].slot;
+        if slot[s].state = S_BWAIT then
+          line_msg[s] := true;
+          slot[s].state := S_RDGO;
+        endif;
       endif;
     endif;
   end;
@@ -942,10 +951,17 @@ end;
 -- Properties
 -- ============================================================================
 
-invariant "one writer or only readers"
+invariant "a burst write leaves the place of every line read in flight"
+  forall s: slot_t do
+    !(line_msg[s] & rmw_msg.kind = D_WRITE & rmw_msg.burst = slot[s].at.burst)
+    | rmw_msg.data[slot[s].at.place] = mem[slot[s].at.burst][slot[s].at.place]
+  end;
+
+invariant "a group is written only at the head of its burst queue"
   forall b: burst_t do
-    writer = BW_IDLE | writer_b != b
-    | forall s: slot_t do !(line_msg[s] & slot[s].at.burst = b) end
+    forall i: qidx_t do
+      !taken_behind(b, i)
+    end
   end;
 
 invariant "write cap"

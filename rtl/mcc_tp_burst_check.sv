@@ -83,17 +83,16 @@ module mcc_tp_burst_check
     end
   end
 
-  // Arrival compare: a writer waits for every entry of its burst, a reader
-  // only for writers, which keeps readers behind a waiting writer
-  // The read compare is kept apart, so the line read fast path does not
-  // wait for the group decision
+  // Arrival compare. A writer waits for every entry of its burst. A reader
+  // waits for nothing, because a rewrite leaves the granules of every other
+  // live line unchanged, and codeword j covers granule j alone. Same-line
+  // order comes from the line check, and recompaction waits for the reads
+  // of its segment.
   logic [ENTRIES-1:0] same_burst;
-  logic [ENTRIES-1:0] match_read;
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_match
     assign same_burst[e] = hold_r[e] && (burst_r[e] == i_bop.burst);
-    assign match_read[e] = same_burst[e] && writer_r[e];
-    assign match[e]      = arrive_writer ? same_burst[e] : match_read[e];
+    assign match[e]      = arrive_writer && same_burst[e];
   end
 
   mcc_hazard_chain #(
@@ -184,8 +183,15 @@ module mcc_tp_burst_check
   // Arrival decode
   // ==========================================================================
 
-  // One group entry is kept free, so any result can be taken
-  assign o_bop_ready = i_rst_n && gt_free_any;
+  // Only a write that opens a group and a scrub rewrite need a free group
+  // entry. Reads and the other results pass a full group table, so line reads
+  // keep flowing while the burst writer is busy.
+  logic needs_entry;
+
+  assign needs_entry = (i_bop.kind == BOP_SCRUB)
+                    || (i_bop.kind == BOP_WRITE
+                        && !(og_valid_r && (gt_grp_r[og_idx_r].burst == i_bop.burst)));
+  assign o_bop_ready = i_rst_n && (gt_free_any || !needs_entry);
   assign bop_take = i_bop_valid && o_bop_ready;
   assign bop_entry = ENT_W'(i_bop.slot);
 
@@ -245,7 +251,7 @@ module mcc_tp_burst_check
   assign ds_idx   = ENT_W'(ds_first[FIRST_IDX-1:0]);
 
   assign ds_free  = !o_ds_valid || i_ds_ready;
-  assign ds_fast  = kind_read && (match_read == '0) && !ds_any;
+  assign ds_fast  = kind_read && !ds_any;
   assign ds_load  = ds_free && (ds_any || ds_fast);
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
@@ -454,7 +460,7 @@ module mcc_tp_burst_check
       overlap[e] = 1'b0;
       for (int f = 0; f < ENTRIES; f++) begin
         if (f != e && granted[e] && granted[f] && burst_r[e] == burst_r[f]
-            && (writer_r[e] || writer_r[f])) begin
+            && writer_r[e] && writer_r[f]) begin
           overlap[e] = 1'b1;
         end
       end

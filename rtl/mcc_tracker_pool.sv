@@ -108,6 +108,7 @@ module mcc_tracker_pool
   localparam int DEC_META = HSLOT_W + 2 + 1 + $bits(err_type_e);
   localparam int WBUF_W = HOST_STRB_W + HOST_DATA_W;
   localparam int ERR_FIFO = 4;
+  localparam int BURST_GROUPS = 16;
 
   function automatic logic [GRANULES-1:0] gran_mask(input logic [2:0] gran,
                                                     input logic [GRAN_W-1:0] size);
@@ -405,7 +406,8 @@ module mcc_tracker_pool
   assign bop_host   = bop_take && (int'(i_bop.slot) < TRACKERS);
 
   mcc_tp_burst_check #(
-      .TRACKERS(TRACKERS)
+      .TRACKERS(TRACKERS),
+      .GROUPS  (BURST_GROUPS)
   ) u_burst_check (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),

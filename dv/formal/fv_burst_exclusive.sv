@@ -1,5 +1,5 @@
 // ============================================================================
-// fv_burst_exclusive.sv : formal harness, no overlapping burst rewrites
+// fv_burst_exclusive.sv : formal harness, burst rewrite exclusion
 // ============================================================================
 
 module fv_burst_exclusive
@@ -99,19 +99,61 @@ module fv_burst_exclusive
   end
 
   // --------------------------------------------------------------------------
+  // Arrival order
+  // --------------------------------------------------------------------------
+
+  // earlier_r[e][f]: f held the burst check when e arrived
+  logic [ENTRIES-1:0]              leaving;
+  logic [ENTRIES-1:0][ENTRIES-1:0] earlier_r;
+  logic                            arrive;
+
+  assign arrive = i_bop_valid && bop_ready
+               && (i_bop.kind == BOP_READ || i_bop.kind == BOP_WRITE || i_bop.kind == BOP_SCRUB);
+
+  always_comb begin
+    leaving = '0;
+    if (i_line_rel_valid) leaving[ENT_W'(i_line_rel_slot)] = 1'b1;
+    if (i_brel_valid) leaving[ENT_W'(i_brel_slot)] = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      earlier_r <= '0;
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        earlier_r[e] <= earlier_r[e] & ~leaving;
+        if (leaving[e]) begin
+          earlier_r[e] <= '0;
+        end
+      end
+      if (arrive) begin
+        earlier_r[ENT_W'(i_bop.slot)] <= hold & ~leaving;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
 
-  // No two granted entries of one burst while either rewrites it, and the
-  // invariant behind it: of two such entries, one waits for the other
+  // No two rewrites of one burst are granted together, and of two writers
+  // one waits for the other. A writer also waits for every reader that
+  // arrived before it. Readers are not held back by writers.
   always_comb begin
     if (i_rst_n && !init_r) begin
       for (int e = 0; e < ENTRIES; e++) begin
         for (int f = 0; f < ENTRIES; f++) begin
           if (e != f && hold[e] && hold[f] && burst[e] == burst[f]
-              && (writer[e] || writer[f])) begin
+              && writer[e] && writer[f]) begin
             assert (!(granted[e] && granted[f]));
             assert (waits[e][f] || waits[f][e]);
+          end
+          if (e != f && hold[e] && hold[f] && burst[e] == burst[f] && writer[e]
+              && earlier_r[e][f]) begin
+            assert (waits[e][f] && !granted[e]);
+          end
+          if (hold[e] && !writer[e]) begin
+            assert (!waits[e][f]);
           end
           if (waits[e][f]) begin
             assert (hold[e] && hold[f] && e != f);

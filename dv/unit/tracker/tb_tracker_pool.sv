@@ -364,12 +364,12 @@ module tb_tracker_pool;
     return -1;
   endfunction
 
-  // An arrival may be granted once every earlier conflicting arrival of its
-  // burst has been released
+  // A writer may be granted once every earlier arrival of its burst has been
+  // released. A reader is granted at once.
   task automatic check_grant(input int a, input string what);
     for (int b = 0; b < a; b++) begin
       if (arrivals[b].burst == arrivals[a].burst && !arrivals[b].released
-          && (arrivals[b].writer || arrivals[a].writer)) begin
+          && arrivals[a].writer) begin
         fail($sformatf(
              "%s of slot %0d granted while slot %0d holds or waits for burst %h",
              what,
