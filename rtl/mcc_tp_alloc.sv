@@ -45,8 +45,52 @@ module mcc_tp_alloc
   // Inverted before widening, so the padding stays clear
   assign free_vec = ~i_busy;
   assign free_first = first_one(FIRST_W'(free_vec));
-  assign o_free_any = free_first[FIRST_IDX];
   assign o_free_slot = HSLOT_W'(free_first[FIRST_IDX-1:0]);
+
+  // --------------------------------------------------------------------------
+  // Free flag for the host ready
+  // --------------------------------------------------------------------------
+
+  // The flag is a register, so the host port's AR and AW ready do not pass
+  // through the 128-slot OR. It is set for the next cycle when a slot is
+  // released, or when one stays free after this cycle's allocation.
+  function automatic logic [1:0] free_count_tree(input logic [TRACKERS-1:0] vec);
+    logic [TRACKERS-1:0] any_free;
+    logic [TRACKERS-1:0] two_free;
+    int                  width;
+    any_free = vec;
+    two_free = '0;
+    width    = TRACKERS;
+    while (width > 1) begin
+      for (int i = 0; i < width / 2; i++) begin
+        two_free[i] = two_free[2*i] || two_free[2*i+1] || (any_free[2*i] && any_free[2*i+1]);
+        any_free[i] = any_free[2*i] || any_free[2*i+1];
+      end
+      if (width % 2 == 1) begin
+        two_free[width/2] = two_free[width-1];
+        any_free[width/2] = any_free[width-1];
+      end
+      width = (width + 1) / 2;
+    end
+    free_count_tree = {two_free[0], any_free[0]};
+  endfunction
+
+  logic [1:0] free_tree;
+  logic       free_any_r;
+  logic       free_any_nxt;
+
+  assign free_tree    = free_count_tree(free_vec);
+  assign free_any_nxt = (i_alloc ? free_tree[1] : free_tree[0]) || (i_release != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_any_r <= 1'b1;
+    end else begin
+      free_any_r <= free_any_nxt;
+    end
+  end
+
+  assign o_free_any = free_any_r;
 
   // --------------------------------------------------------------------------
   // Write slots in use
@@ -74,6 +118,8 @@ module mcc_tp_alloc
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  a_free_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_any == free_first[FIRST_IDX]);
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_alloc |-> o_free_any && !i_busy[o_free_slot]);

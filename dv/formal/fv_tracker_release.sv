@@ -141,6 +141,7 @@ module fv_tracker_release
   // and a free slot is never released
   always_comb begin
     if (i_rst_n && !init_r) begin
+      assert (free_any == (busy != '1));
       for (int s = 0; s < TRACKERS; s++) begin
         assert (owners_r[s] == 2'(busy[s]));
         if (release_vec[s]) begin
