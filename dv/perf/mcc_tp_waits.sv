@@ -1,0 +1,272 @@
+// ============================================================================
+// mcc_tp_waits.sv : read wait breakdown in the tracker pool
+// ============================================================================
+
+module mcc_tp_waits
+  import mcc_pkg::*;
+#(
+    parameter  int TRACKERS = 128,
+    parameter  int ENTRIES  = TRACKERS + RESERVED_SLOTS,
+    localparam int HSLOT_W  = $clog2(TRACKERS)
+) (
+    input logic                             i_clk,
+    input logic                             i_rst_n,
+    input logic                             alloc,
+    input logic               [HSLOT_W-1:0] free_slot,
+    input host_req_t                        i_req,
+    input logic                             o_pipe_valid,
+    input logic                             i_pipe_ready,
+    input pipe_req_t                        o_pipe_req,
+    input logic                             bop_take,
+    input burst_op_t                        i_bop,
+    input logic               [ENTRIES-1:0] bt_granted,
+    input logic               [ENTRIES-1:0] bt_issued,
+    input logic                             rsp_line,
+    input logic               [HSLOT_W-1:0] rsp_slot,
+    input logic                             ret_emit,
+    input logic               [HSLOT_W-1:0] ret_slot,
+    input logic              [TRACKERS-1:0] release_vec,
+    input logic              [TRACKERS-1:0] line_blocked
+);
+
+  // Steps of one read, in cycles from the previous step
+  localparam int STEPS = 7;
+  localparam int BINS = 16;
+  localparam int BIN_W = 32;
+  localparam int WORST = 12;
+
+  typedef struct {
+    longint unsigned t[STEPS+1];
+    bit              read;
+    bit              access;
+    int unsigned     blocked;
+    int unsigned     stalled;
+  } track_t;
+
+  typedef struct {
+    longint unsigned total;
+    longint unsigned start;
+    int unsigned     span[STEPS];
+    bit              access;
+    int unsigned     blocked;
+    int unsigned     stalled;
+  } sample_t;
+
+  string step_name[STEPS] = '{
+      "alloc to pipeline",
+      "descriptor pipeline",
+      "burst check wait",
+      "issue to arbiter",
+      "arbiter, DRAM, decode",
+      "decompress",
+      "return to release"
+  };
+
+  track_t          slot[TRACKERS];
+  longint unsigned now;
+  bit              enabled;
+  int unsigned     histogram[STEPS][BINS];
+  longint unsigned step_sum[STEPS];
+  int unsigned     step_max[STEPS];
+  longint unsigned reads;
+  sample_t         worst[$];
+  longint unsigned pipe_stall;
+
+  initial enabled = $test$plusargs("tp_waits");
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now <= 0;
+    end else begin
+      now <= now + 1;
+    end
+  end
+
+  function automatic void finish_read(int s);
+    sample_t sample;
+    sample.total  = slot[s].t[STEPS] - slot[s].t[0];
+    sample.start  = slot[s].t[0];
+    sample.access = slot[s].access;
+    sample.blocked = slot[s].blocked;
+    sample.stalled = slot[s].stalled;
+    for (int k = 0; k < STEPS; k++) begin
+      longint unsigned t0 = slot[s].t[k];
+      longint unsigned t1 = slot[s].t[k+1];
+      sample.span[k] = (t1 >= t0) ? int'(t1 - t0) : 0;
+      step_sum[k] += sample.span[k];
+      if (sample.span[k] > step_max[k]) step_max[k] = sample.span[k];
+      histogram[k][(sample.span[k] / BIN_W < BINS) ? sample.span[k] / BIN_W : BINS-1]++;
+    end
+    reads++;
+    worst.push_back(sample);
+    worst.rsort with (item.total);
+    if (worst.size() > WORST) void'(worst.pop_back());
+  endfunction
+
+  // Steps without an event of their own (zero lines) take the time of the next
+  always @(posedge i_clk) begin
+    if (enabled && i_rst_n) begin
+      if (alloc && !i_req.write && i_req.err == RESP_OKAY) begin
+        slot[free_slot].read   = 1'b1;
+        slot[free_slot].access = 1'b0;
+        slot[free_slot].blocked = 0;
+        slot[free_slot].stalled = 0;
+        for (int k = 0; k <= STEPS; k++) slot[free_slot].t[k] = now;
+      end else if (alloc) begin
+        slot[free_slot].read = 1'b0;
+      end
+      if (o_pipe_valid && i_pipe_ready && int'(o_pipe_req.slot) < TRACKERS
+          && slot[int'(o_pipe_req.slot)].read) begin
+        for (int k = 1; k <= STEPS; k++) slot[int'(o_pipe_req.slot)].t[k] = now;
+      end
+      if (bop_take && int'(i_bop.slot) < TRACKERS && slot[int'(i_bop.slot)].read) begin
+        for (int k = 2; k <= STEPS; k++) slot[int'(i_bop.slot)].t[k] = now;
+        slot[int'(i_bop.slot)].access = (i_bop.kind == BOP_READ);
+      end
+      if (o_pipe_valid && !i_pipe_ready) pipe_stall++;
+      for (int s = 0; s < TRACKERS; s++) begin
+        if (slot[s].read && slot[s].t[1] == slot[s].t[0]) begin
+          if (line_blocked[s]) slot[s].blocked++;
+          else if (o_pipe_valid && !i_pipe_ready) slot[s].stalled++;
+        end
+        if (slot[s].read && slot[s].access) begin
+          if (bt_granted[s] && slot[s].t[3] == slot[s].t[2] && slot[s].t[4] == slot[s].t[2])
+            for (int k = 3; k <= STEPS; k++) slot[s].t[k] = now;
+          if (bt_issued[s] && slot[s].t[4] == slot[s].t[3])
+            for (int k = 4; k <= STEPS; k++) slot[s].t[k] = now;
+        end
+      end
+      if (rsp_line && slot[rsp_slot].read)
+        for (int k = 5; k <= STEPS; k++) slot[rsp_slot].t[k] = now;
+      if (ret_emit && slot[ret_slot].read)
+        for (int k = 6; k <= STEPS; k++) slot[ret_slot].t[k] = now;
+      for (int s = 0; s < TRACKERS; s++) begin
+        if (release_vec[s] && slot[s].read) begin
+          slot[s].t[STEPS] = now;
+          finish_read(s);
+          slot[s].read = 1'b0;
+        end
+      end
+    end
+  end
+
+  final begin
+    if (enabled && reads != 0) begin
+      $display("tp_waits: %0d reads, cycles per step (mean, max, histogram in bins of %0d)",
+               reads, BIN_W);
+      $display("tp_waits: %0d cycles with a pipeline request refused", pipe_stall);
+      for (int k = 0; k < STEPS; k++) begin
+        automatic string line = "";
+        for (int b = 0; b < BINS; b++) line = {line, $sformatf(" %0d", histogram[k][b])};
+        $display("tp_waits: %-24s %7.1f %5d |%s", step_name[k], real'(step_sum[k]) / real'(reads),
+                 step_max[k], line);
+      end
+      foreach (worst[i]) begin
+        automatic string line = "";
+        for (int k = 0; k < STEPS; k++) line = {line, $sformatf(" %4d", worst[i].span[k])};
+        $display("tp_waits: worst %2d at %0d total %4d dram %0d line check %4d refused %4d steps%s",
+                 i, worst[i].start, worst[i].total, worst[i].access, worst[i].blocked,
+                 worst[i].stalled, line);
+      end
+    end
+  end
+
+endmodule
+
+bind mcc_tracker_pool mcc_tp_waits #(
+    .TRACKERS(TRACKERS)
+) u_tp_waits (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .alloc       (alloc),
+    .free_slot   (free_slot),
+    .i_req       (i_req),
+    .o_pipe_valid(o_pipe_valid),
+    .i_pipe_ready(i_pipe_ready),
+    .o_pipe_req  (o_pipe_req),
+    .bop_take    (bop_take),
+    .i_bop       (i_bop),
+    .bt_granted  (bt_granted),
+    .bt_issued   (bt_issued),
+    .rsp_line    (rsp_line),
+    .rsp_slot    (rsp_slot),
+    .ret_emit    (ret_emit),
+    .ret_slot    (ret_slot),
+    .release_vec (release_vec),
+    .line_blocked(line_blocked)
+);
+
+// Why the descriptor pipeline refuses a host request
+module mcc_dc_waits
+  import mcc_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_req_valid,
+    input logic o_req_ready,
+    input logic fill_empty,
+    input logic grant_replay,
+    input logic grant_flush,
+    input logic [1:0] grant_bg,
+    input logic room_miss,
+    input logic req_ok,
+    input logic room_bop,
+    input logic flush_block,
+    input logic [15:0] op_room,
+    input pipe_req_t i_req
+);
+
+  bit              enabled;
+  longint unsigned refused, fill, replay, background, no_mshr, other;
+  longint unsigned no_bop, flushing, no_victim, no_op_room, run, longest, longest_at;
+  longint unsigned now;
+
+  initial enabled = $test$plusargs("tp_waits");
+
+  always @(posedge i_clk) begin
+    if (enabled && i_rst_n && i_req_valid && !o_req_ready) begin
+      refused++;
+      if (!fill_empty) fill++;
+      else if (grant_replay || grant_flush) replay++;
+      else if (grant_bg != '0) background++;
+      else if (!room_miss) no_mshr++;
+      else if (flush_block) flushing++;
+      else if (!op_room[i_req.op] && !room_bop) no_bop++;
+      else if (!op_room[i_req.op]) no_op_room++;
+      else if (!req_ok) no_victim++;
+      else other++;
+      run++;
+      if (run > longest) begin
+        longest    = run;
+        longest_at = now;
+      end
+    end else begin
+      run = 0;
+    end
+    now++;
+  end
+
+  final begin
+    if (enabled)
+      $display("tp_waits: pipeline refusals %0d: fill %0d, replay or flush %0d, background %0d, no MSHR or write-back room %0d, flush %0d, burst op queue full %0d, other op room %0d, no victim way %0d, other %0d; longest run %0d ending at %0d",
+               refused, fill, replay, background, no_mshr, flushing, no_bop, no_op_room, no_victim, other, longest, longest_at);
+  end
+
+endmodule
+
+bind mcc_desc_cache mcc_dc_waits u_dc_waits (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_req_valid (i_req_valid),
+    .o_req_ready (o_req_ready),
+    .fill_empty  (fill_empty),
+    .grant_replay(grant_replay),
+    .grant_flush (grant_flush),
+    .grant_bg    (grant_bg),
+    .room_miss   (room_miss),
+    .req_ok      (req_ok),
+    .room_bop    (room_bop),
+    .flush_block (flush_block),
+    .op_room     (16'(op_room)),
+    .i_req       (i_req)
+);
