@@ -80,6 +80,7 @@ module mcc_tp_slot
   err_type_e                kind_nxt;
   logic                     wbuf_ok_r;
   logic                     check_r;
+  logic                     unpark_seen_r;
 
   function automatic err_type_e alloc_kind(input logic [1:0] err);
     alloc_kind = (err == RESP_DECERR) ? ERR_DECODE : ERR_NOT_INIT;
@@ -134,8 +135,8 @@ module mcc_tp_slot
             BOP_READ:  phase_nxt = PH_READ;
             BOP_WRITE: phase_nxt = PH_GROUP;
             BOP_PARK: begin
-              phase_nxt = i_unpark ? PH_QUEUE : PH_PARK;
-              o_park    = !i_unpark;
+              phase_nxt = (i_unpark || unpark_seen_r) ? PH_QUEUE : PH_PARK;
+              o_park    = !(i_unpark || unpark_seen_r);
             end
             BOP_ERROR: begin
               resp_nxt  = RESP_SLVERR;
@@ -230,11 +231,17 @@ module mcc_tp_slot
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      phase_r   <= PH_FREE;
-      check_r   <= 1'b0;
-      wbuf_ok_r <= 1'b0;
+      phase_r       <= PH_FREE;
+      check_r       <= 1'b0;
+      wbuf_ok_r     <= 1'b0;
+      unpark_seen_r <= 1'b0;
     end else begin
       phase_r <= phase_nxt;
+
+      // An unpark seen in PH_PIPE turns a later park result into a retry,
+      // because that result can wait in the pipeline's output queue past it
+      unpark_seen_r <= (phase_r == PH_PIPE) && !i_bop && (unpark_seen_r || i_unpark);
+
       if (i_alloc && phase_r == PH_FREE) begin
         check_r   <= (i_alloc_err == RESP_OKAY);
         wbuf_ok_r <= 1'b0;
