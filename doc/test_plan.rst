@@ -9,10 +9,11 @@ Mobridge-MCC Test Plan
 1 Environment
 =============
 
-The top-level testbench (``tb_top``) drives mcc_top through its ports only. It
-is written in plain SystemVerilog classes, tasks and mailboxes and builds in
-the team simulator and in Verilator (``--binary --timing --assert``). Every test
-runs with assertions on, on a fixed seed, and ends
+The top-level testbench (``tb_top``) drives mcc_top through its ports only,
+and one checker observes the tracker pool's slot state. It is written in plain
+SystemVerilog classes, tasks and mailboxes and builds in the team simulator
+and in Verilator (``--binary --timing --assert``). Every test runs with
+assertions on, on a fixed seed, and ends
 with a cycle watchdog. Expected values come from a Python transaction-level
 model, which is written from the Interface specification without reference to
 the RTL. The team simulator runs every test in four states, so every
@@ -34,6 +35,9 @@ Component              Function
 ``mcc_lite_bfm``       AXI4-Lite driver: register access, polling, error log pop, interrupt line
 ``mcc_ddr5_model``     Behavioural DDR5 controller (section 1.2)
 ``tb_top``             Clock, reset, reset-time output checks, watchdogs, test selection (``+test=NAME``)
+``mcc_tb_progress``    Slot progress: while the memory port has nothing in flight and nothing offered, every
+                       busy host slot leaves its phase within 512 cycles, unless it holds read data for the
+                       host, waits in the line check or is parked with no chunk on the free stack
 ``mcc_model.py``       Replays the transaction log, checks every response and the final DRAM image
 ``mcc_line.py``        Reference encoder and decoder of the eight line encodings
 ``mcc_ecc.py``         Reference RS(10,8) codec, checked against galois, reedsolo and an exhaustive search

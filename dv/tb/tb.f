@@ -4,4 +4,5 @@ dv/tb/mcc_tb_pkg.sv
 dv/tb/mcc_host_axi.sv
 dv/tb/mcc_lite_bfm.sv
 dv/tb/mcc_ddr5_model.sv
+dv/tb/mcc_tb_progress.sv
 dv/tb/tb_top.sv

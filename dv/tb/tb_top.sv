@@ -276,6 +276,32 @@ module tb_top;
   );
 
   // ==========================================================================
+  // Slot progress
+  // ==========================================================================
+
+  mcc_tb_progress #(
+    .TRACKERS (TRACKERS)
+  ) u_progress (
+    .i_clk          (clk),
+    .i_rst_n        (rst_n),
+    .i_phase        (u_dut.u_tracker_pool.phase),
+    .i_line_blocked (u_dut.u_tracker_pool.line_blocked),
+    .i_line_addr    (u_dut.u_tracker_pool.line_addr_r),
+    .i_stack_top    (u_dut.stk_valid),
+    .i_awvalid      (mem_awvalid),
+    .i_awready      (mem_awready),
+    .i_wvalid       (mem_wvalid),
+    .i_bvalid       (mem_bvalid),
+    .i_bready       (mem_bready),
+    .i_arvalid      (mem_arvalid),
+    .i_arready      (mem_arready),
+    .i_rvalid       (mem_rvalid),
+    .i_rready       (mem_rready),
+    .i_rlast        (mem_rlast),
+    .i_nrr_valid    (nrr_valid)
+  );
+
+  // ==========================================================================
   // Reset checks
   // ==========================================================================
 
