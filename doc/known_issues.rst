@@ -39,14 +39,6 @@ The open items of the current design are listed in the following table.
        16 segments. The figure is 4.35% (64 misses in 1,472 segments,
        ``make test``). It was 1.09% on an earlier state of the descriptor
        cache and has not been traced since.
-   * - Write hang with the optional units (``verif_review_prefetch_promote``)
-     - Writing one line into each of 3,072 segments with scrub reading back
-       to back leaves a few writes without their B response, and the requests
-       behind them on the same IDs wait for ever. The build without the
-       prefetcher, row-hammer tracker and scrubber completes the same
-       stimulus. The cause has not been traced. The variant whose eviction
-       phase runs before the 80-cycle setting passes with a worst demand read
-       of 182 cycles.
    * - Timing at 533 MHz, full size (``make synth``)
      - The synthesis estimate misses the clock by 559 ps on the tracker
        pool's age comparison. The tracker pool has since moved to an
