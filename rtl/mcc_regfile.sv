@@ -85,6 +85,7 @@ module mcc_regfile
 
   logic        wr_go;
   logic        rd_go;
+  logic        rd_pend_r;
   logic [11:0] wr_addr;
   logic [11:0] rd_addr;
   logic [31:0] wmask;
@@ -97,7 +98,7 @@ module mcc_regfile
   assign ar_byte   = i_araddr[1:0];
   assign wmask     = byte_mask(i_wstrb);
 
-  assign o_arready = i_rst_n && !o_rvalid;
+  assign o_arready = i_rst_n && !o_rvalid && !rd_pend_r;
   assign rd_go     = i_arvalid && o_arready;
   assign rd_addr   = {i_araddr[11:2], 2'b00};
 
@@ -389,23 +390,61 @@ module mcc_regfile
   // Read data
   // ==========================================================================
 
-  logic [         31:0] rdata;
-  logic [         11:0] dev_offset;
-  logic [ALL_DEV_W-1:0] dev_index;
-  logic                 dev_hit;
-  logic [         11:0] stat_offset;
-  logic                 stat_hit;
+  // The read address is registered with its counter decode, and the data
+  // follows a cycle later, because the decode and the wide mux together do
+  // not fit behind the input delay of the address.
+  localparam int STAT_INDEX_W = $clog2(STATS);
 
-  assign dev_offset = rd_addr - REG_DEV_CORR;
-  assign dev_index = ALL_DEV_W'(dev_offset >> 2);
-  assign dev_hit     = (rd_addr >= REG_DEV_CORR)
-                    && (dev_offset < 12'(REG_DEV_CORR_COUNT * REG_DEV_CORR_STRIDE));
+  logic [            11:0] rd_addr_r;
+  logic [            11:0] dev_offset;
+  logic [            11:0] stat_offset;
+  logic                    dev_hit_r;
+  logic [   ALL_DEV_W-1:0] dev_index_r;
+  logic                    stat_hit_r;
+  logic [STAT_INDEX_W-1:0] stat_index_r;
+  logic [            31:0] rdata;
+  logic [            31:0] counter_word;
+
+  assign dev_offset  = rd_addr - REG_DEV_CORR;
   assign stat_offset = rd_addr - REG_STAT_READS;
-  assign stat_hit = (rd_addr >= REG_STAT_READS) && (stat_offset < 12'(4 * STATS));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_pend_r <= 1'b0;
+    end else begin
+      rd_pend_r <= rd_go;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_go) begin
+      rd_addr_r <= rd_addr;
+      dev_hit_r    <= (rd_addr >= REG_DEV_CORR)
+                   && (dev_offset < 12'(REG_DEV_CORR_COUNT * REG_DEV_CORR_STRIDE));
+      dev_index_r <= ALL_DEV_W'(dev_offset >> 2);
+      stat_hit_r <= (rd_addr >= REG_STAT_READS) && (stat_offset < 12'(4 * STATS));
+      stat_index_r <= STAT_INDEX_W'(stat_offset >> 2);
+    end
+  end
+
+  // Counters, one-hot select
+  always_comb begin
+    counter_word = '0;
+    for (int c = 0; c < STATS; c++) begin
+      if (stat_hit_r && stat_index_r == STAT_INDEX_W'(c)) begin
+        counter_word |= stat_r[c];
+      end
+    end
+    for (int d = 0; d < ALL_DEVICES; d++) begin
+      if (dev_hit_r && dev_index_r == ALL_DEV_W'(d)) begin
+        counter_word |= 32'(i_dev_count[d]);
+      end
+    end
+  end
 
   always_comb begin
     rdata = '0;
-    unique case (rd_addr)
+    unique case (rd_addr_r)
       REG_ID:                rdata = REG_ID_RESET;
       REG_CTRL:              rdata = ctrl_r;
       REG_STATUS: begin
@@ -463,18 +502,7 @@ module mcc_regfile
         rdata[LOG_DRAM_HI_ADDR_LSB+:LOG_DRAM_HI_ADDR_W] = log_head.dram_addr[DRAM_ADDR_W-1:32];
       end
       REG_LOG_SYNDROME:      rdata = 32'(log_head.syndrome);
-      default: begin
-        for (int c = 0; c < STATS; c++) begin
-          if (stat_hit && stat_offset[11:2] == 10'(c)) begin
-            rdata = stat_r[c];
-          end
-        end
-        for (int d = 0; d < ALL_DEVICES; d++) begin
-          if (dev_hit && dev_index == ALL_DEV_W'(d)) begin
-            rdata = 32'(i_dev_count[d]);
-          end
-        end
-      end
+      default:               rdata = counter_word;
     endcase
   end
 
@@ -482,7 +510,7 @@ module mcc_regfile
     if (!i_rst_n) begin
       o_rvalid <= 1'b0;
       o_rresp  <= RESP_OKAY;
-    end else if (rd_go) begin
+    end else if (rd_pend_r) begin
       o_rvalid <= 1'b1;
       o_rresp  <= RESP_OKAY;
     end else if (i_rready) begin
@@ -491,7 +519,7 @@ module mcc_regfile
   end
 
   always_ff @(posedge i_clk) begin
-    if (rd_go) begin
+    if (rd_pend_r) begin
       o_rdata <= rdata;
     end
   end
@@ -517,6 +545,8 @@ module mcc_regfile
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd != '0 |=> o_cmd == '0 || $past(
       ctrl_write
   ));
+  a_one_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_pend_r |-> !o_rvalid && !rd_go);
   a_no_accept_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_awready && !o_arready);
 `endif
