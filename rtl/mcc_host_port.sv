@@ -120,17 +120,56 @@ module mcc_host_port
   logic                        rd_take;
   host_req_t                   rd_req;
 
-  assign o_arready = i_rst_n && !i_hold && (!rd_active || (rd_take && rd_last));
-  assign ar_take   = i_arvalid && o_arready;
+  // An AR that arrives while the splitter still works on a burst waits in a
+  // one-entry buffer. AR ready then depends on the buffer alone, and not on
+  // the tracker pool taking the last line of the burst in the same cycle.
+  logic                        rd_free;
+  logic                        rd_start;
+  logic                        arbuf_valid_r;
+  logic      [  HOST_ID_W-1:0] arbuf_id_r;
+  logic      [HOST_ADDR_W-1:0] arbuf_addr_r;
+  logic      [            7:0] arbuf_len_r;
+  logic      [            2:0] arbuf_size_r;
+  logic      [            1:0] arbuf_burst_r;
+  logic      [  HOST_ID_W-1:0] rd_start_id;
+  logic      [HOST_ADDR_W-1:0] rd_start_addr;
+
+  assign o_arready = i_rst_n && !i_hold && !arbuf_valid_r;
+  assign ar_take = i_arvalid && o_arready;
+  assign rd_free = !rd_active || (rd_take && rd_last);
+  assign rd_start = rd_free && (arbuf_valid_r || ar_take);
+
+  assign rd_start_id = arbuf_valid_r ? arbuf_id_r : i_arid;
+  assign rd_start_addr = arbuf_valid_r ? arbuf_addr_r : i_araddr;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arbuf_valid_r <= 1'b0;
+    end else if (arbuf_valid_r) begin
+      arbuf_valid_r <= !rd_free;
+    end else begin
+      arbuf_valid_r <= ar_take && !rd_free;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_take) begin
+      arbuf_id_r    <= i_arid;
+      arbuf_addr_r  <= i_araddr;
+      arbuf_len_r   <= i_arlen;
+      arbuf_size_r  <= i_arsize;
+      arbuf_burst_r <= i_arburst;
+    end
+  end
 
   mcc_hp_split u_rd_split (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_start    (ar_take),
-      .i_addr     (i_araddr),
-      .i_len      (i_arlen),
-      .i_size     (i_arsize),
-      .i_burst    (i_arburst),
+      .i_start    (rd_start),
+      .i_addr     (rd_start_addr),
+      .i_len      (arbuf_valid_r ? arbuf_len_r : i_arlen),
+      .i_size     (arbuf_valid_r ? arbuf_size_r : i_arsize),
+      .i_burst    (arbuf_valid_r ? arbuf_burst_r : i_arburst),
       .i_take     (rd_take),
       .o_active   (rd_active),
       .o_line_addr(rd_line),
@@ -142,9 +181,9 @@ module mcc_host_port
   // The error of a line is fixed when the line is formed, so a waiting
   // request stays stable when init completes or the capacity changes
   always_ff @(posedge i_clk) begin
-    if (ar_take) begin
-      rd_id_r  <= i_arid;
-      rd_err_r <= line_error(i_araddr[HOST_ADDR_W-1:11], i_init_done, i_capacity);
+    if (rd_start) begin
+      rd_id_r  <= rd_start_id;
+      rd_err_r <= line_error(rd_start_addr[HOST_ADDR_W-1:11], i_init_done, i_capacity);
     end else if (rd_take) begin
       rd_err_r <= line_error(rd_next_line[LINE_ADDR_W-1:LINE_IDX_W], i_init_done, i_capacity);
     end
@@ -190,18 +229,52 @@ module mcc_host_port
   assign w_line_end = (wr_count_r + 9'd1 == wr_beats);
   assign o_wready = i_rst_n && wr_active && (!w_line_end || !wline_valid_r || wline_take);
   assign w_take = i_wvalid && o_wready;
-  assign o_awready  = i_rst_n && !i_hold && tag_free
-                   && (!wr_active || (w_take && w_line_end && wr_last));
-  assign aw_take = i_awvalid && o_awready;
+  // AW waits in a one-entry buffer like AR, so AW ready does not depend on
+  // the last W beat of the running burst
+  logic                   wr_free;
+  logic                   wr_start;
+  logic                   awbuf_valid_r;
+  logic [  HOST_ID_W-1:0] awbuf_id_r;
+  logic [     WTAG_W-1:0] awbuf_tag_r;
+  logic [HOST_ADDR_W-1:0] awbuf_addr_r;
+  logic [            7:0] awbuf_len_r;
+  logic [            2:0] awbuf_size_r;
+  logic [            1:0] awbuf_burst_r;
+
+  assign o_awready = i_rst_n && !i_hold && tag_free && !awbuf_valid_r;
+  assign aw_take   = i_awvalid && o_awready;
+  assign wr_free   = !wr_active || (w_take && w_line_end && wr_last);
+  assign wr_start  = wr_free && (awbuf_valid_r || aw_take);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      awbuf_valid_r <= 1'b0;
+    end else if (awbuf_valid_r) begin
+      awbuf_valid_r <= !wr_free;
+    end else begin
+      awbuf_valid_r <= aw_take && !wr_free;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (aw_take) begin
+      awbuf_id_r    <= i_awid;
+      awbuf_tag_r   <= tag_next;
+      awbuf_addr_r  <= i_awaddr;
+      awbuf_len_r   <= i_awlen;
+      awbuf_size_r  <= i_awsize;
+      awbuf_burst_r <= i_awburst;
+    end
+  end
 
   mcc_hp_split u_wr_split (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_start    (aw_take),
-      .i_addr     (i_awaddr),
-      .i_len      (i_awlen),
-      .i_size     (i_awsize),
-      .i_burst    (i_awburst),
+      .i_start    (wr_start),
+      .i_addr     (awbuf_valid_r ? awbuf_addr_r : i_awaddr),
+      .i_len      (awbuf_valid_r ? awbuf_len_r : i_awlen),
+      .i_size     (awbuf_valid_r ? awbuf_size_r : i_awsize),
+      .i_burst    (awbuf_valid_r ? awbuf_burst_r : i_awburst),
       .i_take     (w_take && w_line_end),
       .o_active   (wr_active),
       .o_line_addr(wr_line),
@@ -226,9 +299,9 @@ module mcc_host_port
   end
 
   always_ff @(posedge i_clk) begin
-    if (aw_take) begin
-      wr_id_r  <= i_awid;
-      wr_tag_r <= tag_next;
+    if (wr_start) begin
+      wr_id_r  <= awbuf_valid_r ? awbuf_id_r : i_awid;
+      wr_tag_r <= awbuf_valid_r ? awbuf_tag_r : tag_next;
     end
     if (w_take) begin
       wacc_data_r <= wacc_data;
@@ -411,6 +484,10 @@ module mcc_host_port
   assume property (@(posedge i_clk) disable iff (!i_rst_n) i_awvalid && !o_awready |=> i_awvalid);
   a_w_stable :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) i_wvalid && !o_wready |=> i_wvalid);
+  a_arbuf_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) arbuf_valid_r |-> rd_active);
+  a_awbuf_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) awbuf_valid_r |-> wr_active);
   a_no_accept_hold :
   assert property (@(posedge i_clk) (i_hold || !i_rst_n) |-> !o_arready && !o_awready);
 `endif
