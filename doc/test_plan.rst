@@ -15,7 +15,10 @@ the team simulator and in Verilator (``--binary --timing --assert``). Every test
 runs with assertions on, on a fixed seed, and ends
 with a cycle watchdog. Expected values come from a Python transaction-level
 model, which is written from the Interface specification without reference to
-the RTL. The team simulator runs every test in four states, so every
+the RTL. A progress watchdog fails a test as soon as a host request is open and no
+host R or B and no downstream transfer has taken place for 1,000 cycles plus
+the DDR5 model's longest programmed latency, unless OCCUPANCY.PARKED is not
+zero or a neighbour-refresh request waits on its port. The team simulator runs every test in four states, so every
 register without a reset starts unknown, and the Verilator build starts every
 register at a random value (``+verilator+rand+reset+2``).
 
@@ -91,8 +94,21 @@ checks the following:
   scrub is enabled, because scrub reads cannot be told from fills. The model
   prints how many requests fell in each class.
 * Every downstream write is made of clean or poisoned codewords.
-* Error log records of the tracker pool name lines that were answered with an
-  error, and every such line has a record unless the log overflowed.
+* Every error log record is checked field by field. A record of the codec must
+  match one downstream response in kind, DRAM address, device and syndromes,
+  decoded with the marks of the flushes around the read as its ignore mask. A
+  record of the tracker pool must match a host line answered with an error, in
+  kind and in the DRAM address of the burst that failed (zero where the line
+  made no access). Descriptor cache, space manager and scrubber records are
+  checked against the descriptor reads, the burst reads and their own fields.
+  Unless the log overflowed, every response and host line that owes a record
+  before a drain has one.
+* Device failures are replayed from the downstream reads, leaving marked
+  codewords out of the device check, and each DEV_FAILED record names the burst
+  that reached CORR_LIMIT.
+* At every chunk audit of the testbench the descriptor table as written to DRAM
+  up to that cycle holds each chunk in one segment, inside the range, and the
+  FREE_CHUNKS reading plus the chunks held equals the range.
 * In the final image, every segment's descriptor is clean, every line is stored
   at its smallest encoding with the data of its last write, lines do not
   overlap or cross bursts, no chunk belongs to two segments, every chunk lies in
@@ -150,7 +166,58 @@ fault_two_device         Two-device faults in the mix of section 3, detection ra
 fault_dev_failed         A device reaches CORR_LIMIT while partial writes rewrite bursts, FAILED, erasure mode
 =======================  ===========================================================================================
 
-2.3 Targets
+2.3 Poison, error log and space management
+------------------------------------------
+
+The tests of the poison mask, the error log and the free-chunk stack are
+listed in the following table. A chunk audit, made after a flush with no
+request open and recompaction off, reads FREE_CHUNKS and checks the stored
+descriptor table as the model does.
+
+=========================  ======================================================================================
+Test                       Stimulus and checks
+=========================  ======================================================================================
+err_poison_mark            Lines of codes 1, 2, 2 and 3 fill one burst, granule 0 is made uncorrectable and line 1
+                           is written partially. Once the burst's DRAM write has been issued, granule 0 gets a
+                           device-2 error that looks like a device-5 correction. A read of line 0 issued 0 to 54
+                           cycles after the AW and one after the B answer SLVERR, the second without a DRAM read.
+                           The stored poison bit is set, a partial write of the marked line answers SLVERR and
+                           leaves it marked, and a full write clears it
+err_poison_ignore          The same marked line with device 3 faulty: confined to granule 0 (looking like device
+                           7), failing on the whole burst, and marked failed (erasure mode). Line 0 answers
+                           SLVERR without a DRAM read, lines 1 to 3 return their data with OKAY, and device 7
+                           counts no correction
+err_log_burst              Four and then twelve uncorrectable reads whose R beats are held in the DDR5 model and
+                           let go together with the erroneous B of a raw write, so one R and the B return in one
+                           cycle. Ten records fit and all are present with their fields. With 26 records the log
+                           holds 16, LOG_STATUS.OVERFLOW and the LOG_OVERFLOW interrupt are set, and a pop clears
+                           the overflow bit
+err_log_fields             One case per record kind (NOT_INIT, DECODE, CORRECTED, UNCORRECTABLE of both sources,
+                           DS_RESP on R and B, the write beside an uncorrectable line, POISON_READ, BAD_DESC of
+                           both sources, SCRUB_UNCORR, DEV_FAILED, STACK_EMPTY), drained on its own, every field
+                           compared. The DRAM field of the tracker pool's records tells mutant m29 apart
+cmd_dealloc_complete       64 segments of two chunks pushed out of the cache by set-mates, deallocated with DRAM
+                           read latency 250 to 350. FREE_CHUNKS at completion rises by 128, all free chunks are
+                           taken at once by writes to empty segments with none parked, one more such write parks,
+                           and chunk audits before, after and at the end
+recomp_candidate_busy      Lines of codes 7, 2 and 7 (six holes), RECOMP_EN set, threshold 8, then a zero write of
+                           line 1 0 to 150 cycles into a 400-cycle read of line 0. Every segment is repacked later
+recomp_candidate_enable    The same holes made while RECOMP_EN is clear, with the descriptor cached, pushed out by
+                           12 set-mates, or under a read. No repack while clear, every segment repacked once
+                           RECOMP_EN is set
+recomp_grow_empty          Free stack empty, lines 0 to 7 raw in one chunk, lines 0 to 3 shrunk to one granule,
+                           then line 8 grows from zero to raw with RECOMP_EN clear. The write completes OKAY at
+                           granule 40 of the same chunk
+recomp_grow_starve         Two growing writes on that segment, the second 0 to 120 cycles after the first. With
+                           room for both, both complete. With room for one, exactly one completes, the other stays
+                           parked without DRAM traffic repeating, and both complete after a deallocate
+=========================  ======================================================================================
+
+The test protocol_flush_recomp_lock also counts the runs in which burst 0 of
+its segment is written while the flush runs, and fails when no run reaches that
+race.
+
+2.4 Targets
 -----------
 
 The tests that measure the stated targets are listed in the following table.
@@ -174,7 +241,7 @@ threshold of 4 holes, and every 64th read is preceded by shrinking writes to
 its own segment, so recompaction works on the segments being read. The
 prefetcher runs in the full build.
 
-2.4 Design-review and corner cases
+2.5 Design-review and corner cases
 ----------------------------------
 
 The tests of the design-review findings and of the requirements' corner cases
@@ -209,7 +276,7 @@ take turns (segments 256 apart), on the same settings. It prints both rates in
 lines per cycle and fails when eight streams reach less than half the rate of
 one stream, which is the loss the finding describes.
 
-2.5 Protocol-model cases
+2.6 Protocol-model cases
 ------------------------
 
 Each counterexample of the protocol models becomes one directed test, listed

@@ -29,8 +29,8 @@ CTRL_RECOMP_EN = 1 << 5
 RESP_NAME = {OKAY: "OKAY", 1: "EXOKAY", SLVERR: "SLVERR", DECERR: "DECERR"}
 
 # Record kinds a host line error is logged with (source 1)
-KIND_UNCORR, KIND_POISON, KIND_BAD_DESC, KIND_DS_RESP = 2, 3, 4, 5
-KIND_DECODE, KIND_NOT_INIT = 6, 7
+KIND_CORRECTED, KIND_UNCORR, KIND_POISON, KIND_BAD_DESC, KIND_DS_RESP = 1, 2, 3, 4, 5
+KIND_DECODE, KIND_NOT_INIT, KIND_DEV_FAILED = 6, 7, 9
 
 
 # ============================================================================
@@ -135,6 +135,9 @@ class Model:
         self.fault_kinds = []
         self.refresh_count = 0
         self.command_cycles = []
+        self.free_checks = []
+        self.drains = []
+        self.poison_maps = {}
 
     def error(self, text):
         if len(self.errors) < 30:
@@ -228,6 +231,10 @@ class Model:
                                  int(fields[4], 16), int(fields[5], 16), int(fields[6])))
         elif kind == "FREE":
             self.free = int(fields[2])
+        elif kind == "FREECHECK":
+            self.free_checks.append((int(fields[1]), int(fields[2])))
+        elif kind == "LOGDRAIN":
+            self.drains.append(int(fields[1]))
         elif kind == "END":
             self.end = int(fields[1])
         elif kind == "TBERR":
@@ -310,6 +317,7 @@ class Model:
 
     def replay_device_counts(self):
         self.failed_at = {}
+        self.failures = []
         counts = collections.Counter()
         reads = sorted((cycle, burst, flip_data, flip_user)
                        for burst, events in self.dram_reads.items()
@@ -322,12 +330,16 @@ class Model:
             place = subch * 20 + rank * 10
             erased = self.failed_device(place, cycle)
             data, user = self.dram_at(burst, cycle)
-            statuses = mcc_ecc.decode_burst(data ^ flip_data, user ^ flip_user, erased)[1]
-            if mcc_ecc.CORRECTED not in statuses or mcc_ecc.UNCORRECTABLE in statuses:
+            ignore = self.ignore_mask(burst, cycle)
+            statuses = mcc_ecc.decode_burst(data ^ flip_data, user ^ flip_user, erased, ignore)[1]
+            outside = [status for cw, status in enumerate(statuses) if not (ignore >> cw) & 1]
+            if mcc_ecc.CORRECTED not in outside or mcc_ecc.UNCORRECTABLE in outside:
                 continue
             device = erased
             if device is None:
                 for codeword in range(8):
+                    if (ignore >> codeword) & 1:
+                        continue
                     symbols = mcc_ecc.codeword_symbols(data ^ flip_data, user ^ flip_user, codeword)
                     status, named, _ = mcc_ecc.decode_codeword(symbols)
                     if status == mcc_ecc.CORRECTED:
@@ -337,6 +349,10 @@ class Model:
             limit = self.limit_at(cycle)
             if limit and counts[place + device] == limit and place + device not in self.failed_at:
                 self.failed_at[place + device] = cycle
+                self.failures.append((cycle, place + device, burst,
+                                      self.first_syndromes(data ^ flip_data, user ^ flip_user,
+                                                           statuses, ignore,
+                                                           (mcc_ecc.CORRECTED,))))
 
     def limit_at(self, cycle):
         limit = 256
@@ -376,8 +392,12 @@ class Model:
         spare = descriptor >> 505
         return codes, offsets, chunks, tail, poison, spare
 
-    def placement(self, epoch, line, cycle):
-        """(code, burst, granule, poisoned lines' granules, marked) of a line, or None."""
+    def placement(self, epoch, line, cycle, strict=True):
+        """(code, burst, granule, poisoned lines' granules, marked) of a line, or None.
+
+        With strict clear, writes of the segment in flight since the flush are
+        disregarded, which gives the line's last known place.
+        """
         segment = line >> 5
         checkpoint = None
         for flush in self.flushes:
@@ -385,7 +405,8 @@ class Model:
                 checkpoint = flush
         if checkpoint is None:
             return None
-        if any(start <= cycle and done >= checkpoint for start, done in self.segment_writes.get(segment, [])):
+        if strict and any(start <= cycle and done >= checkpoint
+                          for start, done in self.segment_writes.get(segment, [])):
             return None
         if any(start <= cycle and done >= checkpoint and first <= segment < first + count
                for start, done, first, count in self.deallocs):
@@ -550,10 +571,19 @@ class Model:
             known = previous.known | mask
             history.append(Version(txn.cycle, done, bytes(data), known, f"write {txn.number}"))
 
+    def known_bad(self, epoch, line, start, stop):
+        """The line's last known place reads as an error (marked, poisoned or uncorrectable)."""
+        place = self.placement(epoch, line, stop, strict=False)
+        return place is not None and any(resp != OKAY
+                                         for resp, _, _ in self.outcomes(place, start, stop))
+
     def write_doubt(self, epoch, line, mask, start, done):
         """Why a write may fail: 'poisoned' when it must, True when it may, else False."""
-        place = self.placement(epoch, line, start)
+        # the write itself is not yet in flight at the cycle before its AW
+        place = self.placement(epoch, line, start - 1)
         partial = mask != ALL_BYTES
+        if place is None and partial and self.known_bad(epoch, line, start, done):
+            return True
         if place is not None and partial:
             results = self.outcomes(place, start, done)
             if all(resp != OKAY for resp, _, _ in results):
@@ -666,13 +696,13 @@ class Model:
                     if resp != SLVERR:
                         self.error(f"{where}: answered {RESP_NAME.get(resp)} before init, "
                                    f"expected SLVERR")
-                    self.host_errors.append((first, line, KIND_NOT_INIT))
+                    self.host_errors.append((first, line, {KIND_NOT_INIT}, {0}))
                     continue
                 if (line >> 5) >= epoch.capacity:
                     if resp != DECERR:
                         self.error(f"{where}: answered {RESP_NAME.get(resp)} above capacity, "
                                    f"expected DECERR")
-                    self.host_errors.append((first, line, KIND_DECODE))
+                    self.host_errors.append((first, line, {KIND_DECODE}, {0}))
                     continue
                 if resp == OKAY and len(datas) != 1:
                     self.error(f"{where}: beats of one line carry different data")
@@ -686,12 +716,12 @@ class Model:
             if resp != SLVERR:
                 self.error(f"{where}: answered {RESP_NAME.get(resp)}, expected SLVERR for the "
                            f"bad descriptor of segment {line >> 5}")
-            self.host_errors.append((first, line, KIND_BAD_DESC))
+            self.host_errors.append((first, line, {KIND_BAD_DESC}, {0}))
             return
         if state == "either":
             self.checked["reads with a bad descriptor, either outcome"] += 1
             if resp == SLVERR:
-                self.host_errors.append((first, line, KIND_BAD_DESC))
+                self.host_errors.append((first, line, {KIND_BAD_DESC}, {0}))
                 return
         history = self.line_history(epoch, line)
         starts = [version.start for version in history]
@@ -708,7 +738,7 @@ class Model:
             results = self.outcomes(place, txn.cycle, first)
         else:
             results = [(OKAY, None, False)]
-            if self.error_events(txn.cycle, first):
+            if self.error_events(txn.cycle, first) or self.known_bad(epoch, line, txn.cycle, first):
                 results.append((SLVERR, None, True))
 
         accepted = False
@@ -734,7 +764,7 @@ class Model:
                 accepted = True
                 break
         if resp != OKAY:
-            self.host_errors.append((first, line, None))
+            self.host_errors.append((first, line) + self.read_error_causes(place, txn.cycle, first))
         if not accepted:
             kinds = sorted({RESP_NAME[item[0]] for item in results})
             if resp not in {item[0] for item in results}:
@@ -747,28 +777,296 @@ class Model:
     # Error log
     # ------------------------------------------------------------------------
 
+    # ------------------------------------------------------------------------
+    # Marked lines, from the descriptor table of a flush
+    # ------------------------------------------------------------------------
+
+    def poison_map(self, epoch, checkpoint):
+        """Burst -> granules of marked lines, as stored at a flush."""
+        key = (id(epoch), checkpoint)
+        if key in self.poison_maps:
+            return self.poison_maps[key]
+        marks = collections.defaultdict(int)
+        base = epoch.config["desc_base"] >> 6
+        for burst in self.dram:
+            segment = burst - base
+            if not 0 <= segment < epoch.capacity:
+                continue
+            descriptor = self.descriptor(epoch, segment, checkpoint)
+            if descriptor is None:
+                continue
+            codes, offsets, chunks, _, poison, _ = self.unpack(descriptor)
+            for line in range(32):
+                if (poison >> line) & 1 and codes[line]:
+                    offset = offsets[line]
+                    marked = (chunks[offset >> 6] << 3) | ((offset >> 3) & 7)
+                    for gran in range(mcc_line.granules(codes[line])):
+                        marks[marked] |= 1 << ((offset & 7) + gran)
+        self.poison_maps[key] = marks
+        return marks
+
+    def ignore_masks(self, burst, cycle):
+        """Ignore masks a read of the burst may carry: marks of the flushes around it."""
+        epoch = self.epoch_at(cycle)
+        if epoch is None:
+            return {0}
+        masks = set()
+        before = [flush for flush in self.flushes if epoch.done <= flush <= cycle]
+        after = [flush for flush in self.flushes
+                 if flush > cycle and (epoch.end is None or flush < epoch.end)]
+        for checkpoint in before[-1:] + after[:1]:
+            masks.add(self.poison_map(epoch, checkpoint).get(burst, 0))
+        if not masks:
+            masks.add(0)
+        return masks
+
+    def ignore_mask(self, burst, cycle):
+        masks = self.ignore_masks(burst, cycle)
+        return max(masks) if len(masks) == 1 else min(masks)
+
+    @staticmethod
+    def first_syndromes(data, user, statuses, ignore, wanted):
+        """{S0, S1} of the lowest codeword outside ignore whose status is wanted."""
+        for codeword, status in enumerate(statuses):
+            if (ignore >> codeword) & 1 or status not in wanted:
+                continue
+            s0, s1 = mcc_ecc.syndromes(mcc_ecc.codeword_symbols(data, user, codeword))
+            return (s0 << 8) | s1
+        return None
+
+    # ------------------------------------------------------------------------
+    # Records the codec must log
+    # ------------------------------------------------------------------------
+
+    def codec_record(self, burst, cycle, resp, flip_data, flip_user, ignore):
+        """(kind, dram, device, syndromes) due for one downstream read, or None."""
+        if resp != OKAY:
+            return (KIND_DS_RESP, burst << 6, 0, frozenset({0}))
+        data, user = self.dram_at(burst, cycle)
+        data ^= flip_data
+        user ^= flip_user
+        place = (burst & 1) * 20 + ((burst >> 13) & 1) * 10
+        erased = self.failed_device(place, cycle)
+        statuses = mcc_ecc.decode_burst(data, user, erased, ignore)[1]
+        outside = [status for cw, status in enumerate(statuses) if not (ignore >> cw) & 1]
+        if mcc_ecc.UNCORRECTABLE in outside:
+            # the lowest codeword reported uncorrectable, or the lowest whose own
+            # decode failed or corrected, which differ when the device check fails
+            own = [mcc_ecc.decode_codeword(mcc_ecc.codeword_symbols(data, user, cw), erased)[0]
+                   for cw in range(8)]
+            syndromes = {self.first_syndromes(data, user, statuses, ignore,
+                                              (mcc_ecc.UNCORRECTABLE,)),
+                         self.first_syndromes(data, user, own, ignore,
+                                              (mcc_ecc.UNCORRECTABLE, mcc_ecc.CORRECTED))}
+            return (KIND_UNCORR, burst << 6, 0, frozenset(syndromes - {None}))
+        if mcc_ecc.CORRECTED in outside:
+            device = erased
+            if device is None:
+                for codeword in range(8):
+                    if (ignore >> codeword) & 1:
+                        continue
+                    status, named, _ = mcc_ecc.decode_codeword(
+                        mcc_ecc.codeword_symbols(data, user, codeword))
+                    if status == mcc_ecc.CORRECTED:
+                        device = named
+                        break
+            syndrome = self.first_syndromes(data, user, statuses, ignore, (mcc_ecc.CORRECTED,))
+            return (KIND_CORRECTED, burst << 6, place + device, frozenset({syndrome}))
+        return None
+
+    def codec_events(self):
+        """Every downstream response that may owe a record: (cycle, options, required)."""
+        events = []
+        for burst, history in self.dram_reads.items():
+            for cycle, resp, flip_data, flip_user in history:
+                if resp == OKAY and not (flip_data or flip_user) and burst in self.dram:
+                    continue
+                options = {self.codec_record(burst, cycle, resp, flip_data, flip_user, mask)
+                           for mask in self.ignore_masks(burst, cycle)}
+                required = None not in options and len({option[0] for option in options}) == 1
+                events.append((cycle, options - {None}, required))
+        for burst, history in self.dram.items():
+            for cycle, resp, _, _ in history:
+                if resp != OKAY:
+                    events.append((cycle, {(KIND_DS_RESP, burst << 6, 0, frozenset({0}))}, True))
+        for cycle, device, burst, syndrome in self.failures:
+            events.append((cycle, {(KIND_DEV_FAILED, burst << 6, device, frozenset({syndrome}))},
+                           True))
+        events.sort(key=lambda event: event[0])
+        return events
+
+    # ------------------------------------------------------------------------
+    # Host lines answered with an error
+    # ------------------------------------------------------------------------
+
+    def read_error_causes(self, place, start, stop):
+        """Kinds and DRAM addresses a tracker record of a failed read may carry."""
+        if place is None:
+            return {KIND_UNCORR, KIND_POISON, KIND_DS_RESP}, None
+        code, burst, gran, ignore, marked = place
+        if marked:
+            return {KIND_POISON}, {0}
+        kinds = set()
+        size = mcc_line.granules(code)
+        for cycle, resp, flip_data, flip_user in self.dram_reads.get(burst, []):
+            if not start <= cycle <= stop:
+                continue
+            if resp != OKAY:
+                kinds.add(KIND_DS_RESP)
+                continue
+            data, user = self.dram_at(burst, cycle)
+            erased = self.failed_device((burst & 1) * 20 + ((burst >> 13) & 1) * 10, cycle)
+            statuses = mcc_ecc.decode_burst(data ^ flip_data, user ^ flip_user, erased, ignore)[1]
+            mine = statuses[gran:gran + size]
+            if mcc_ecc.UNCORRECTABLE in mine:
+                kinds.add(KIND_UNCORR)
+            elif mcc_ecc.POISONED in mine:
+                kinds.add(KIND_POISON)
+        return (kinds or {KIND_UNCORR, KIND_POISON, KIND_DS_RESP}), {burst << 6}
+
+    def collect_write_errors(self):
+        """Single-line writes answered with an error owe a tracker record."""
+        for txn in self.writes.values():
+            if txn.resp in (None, OKAY):
+                continue
+            runs = line_runs(txn)
+            if len(runs) != 1:
+                continue
+            line = runs[0][0]
+            epoch = self.served(txn.cycle)
+            if epoch is False:
+                continue
+            if epoch is None:
+                self.host_errors.append((txn.done, line, {KIND_NOT_INIT}, {0}))
+            elif (line >> 5) >= epoch.capacity:
+                self.host_errors.append((txn.done, line, {KIND_DECODE}, {0}))
+            else:
+                self.host_errors.append((txn.done, line, {KIND_UNCORR, KIND_POISON,
+                                                          KIND_BAD_DESC, KIND_DS_RESP}, None))
+
+    # ------------------------------------------------------------------------
+    # Error log
+    # ------------------------------------------------------------------------
+
+    def drain_start(self, cycle):
+        """Start of the drain that popped a record at this cycle."""
+        starts = [start for start in self.drains if start <= cycle]
+        return starts[-1] if starts else cycle
+
     def check_records(self):
         if not self.records:
             return
         overflow = any(record[5] for record in self.records)
-        host_records = [record for record in self.records if (record[1] >> 8) & 7 == 1]
-        lines_with_errors = collections.Counter(line for _, line, _ in self.host_errors)
-        for cycle, kind, host, dram, syndrome, _ in host_records:
-            if (kind & 0xF) not in (KIND_UNCORR, KIND_POISON, KIND_BAD_DESC, KIND_DS_RESP,
-                                    KIND_DECODE, KIND_NOT_INIT):
-                self.error(f"error record of kind {kind & 0xF} from the tracker pool")
-            if host & 0x3F:
-                self.error(f"error record host address {host:010x} is not a line address")
+        codec = self.codec_events()
+        codec_used = [False] * len(codec)
+        host_used = [False] * len(self.host_errors)
+        last_drain = self.drain_start(max(record[0] for record in self.records))
+        for cycle, word, host, dram, syndrome, _ in self.records:
+            kind, source, device = word & 0xF, (word >> 8) & 7, (word >> 16) & 0x3F
+            syndrome &= 0xFFFF
+            text = (f"record at {cycle} (kind {kind} source {source} host {host:010x} DRAM "
+                    f"{dram:010x} device {device} syndrome {syndrome:04x})")
             self.checked["error records"] += 1
+            if word & ~0x3F070F or dram & 0x3F or host & 0x3F:
+                self.error(f"{text}: bits outside its fields")
+            start = self.drain_start(cycle)
+            if source == 0:
+                if host:
+                    self.error(f"{text}: codec record with a host address")
+                match = None
+                for index, (when, options, _) in enumerate(codec):
+                    if when > start or codec_used[index]:
+                        continue
+                    if any(option[:3] == (kind, dram, device) and syndrome in option[3]
+                           for option in options):
+                        match = index
+                        break
+                if match is None:
+                    self.error(f"{text}: matches no downstream response")
+                else:
+                    codec_used[match] = True
+            elif source == 1:
+                if device or syndrome:
+                    self.error(f"{text}: tracker record with a device or syndrome")
+                match = None
+                for index, (when, line, kinds, drams) in enumerate(self.host_errors):
+                    if host_used[index] or when > start or line != host >> 6:
+                        continue
+                    if kind in kinds and (drams is None or dram in drams):
+                        match = index
+                        break
+                if match is None:
+                    self.error(f"{text}: matches no host line answered with that error")
+                else:
+                    host_used[match] = True
+            elif source == 2:
+                epoch = self.epoch_at(cycle)
+                base = epoch.config["desc_base"] if epoch else 0
+                segment = host >> 11
+                if kind != KIND_BAD_DESC or host & 0x7FF or dram != base + 64 * segment \
+                        or device or syndrome:
+                    self.error(f"{text}: not a BAD_DESC record of the segment's descriptor")
+                elif not any(bad and when <= start for when, bad, _ in
+                             self.desc_reads.get((id(epoch), segment), [])):
+                    self.error(f"{text}: the descriptor was never read uncorrectable")
+            elif source == 3:
+                if kind != 8 or host or dram or device or syndrome:
+                    self.error(f"{text}: not a STACK_EMPTY record with zero fields")
+            elif source == 4:
+                uncorrectable = any(when <= start and any(option[0] == KIND_UNCORR
+                                                          and option[1] == dram
+                                                          for option in options)
+                                    for when, options, _ in codec)
+                if kind != 10 or host & 0x7FF or device or syndrome or not uncorrectable:
+                    self.error(f"{text}: not a SCRUB_UNCORR record of a burst read uncorrectable")
+            else:
+                self.error(f"{text}: unknown source")
         if overflow:
             self.notes.append("error log overflowed, so record completeness is not checked")
             return
-        logged = collections.Counter(record[2] >> 6 for record in host_records)
-        last_drain = max(record[0] for record in self.records)
-        for cycle, line, kind in self.host_errors:
-            if cycle < last_drain and logged[line] == 0:
-                self.error(f"host error on line {line << 6:010x} at {cycle} has no log record")
-        del lines_with_errors
+        for index, (when, options, required) in enumerate(codec):
+            if required and not codec_used[index] and when + 40 < last_drain:
+                kind, dram = sorted(options)[0][:2]
+                self.error(f"downstream response at {when} (burst {dram:010x}) owes a record of "
+                           f"kind {kind} and has none")
+        for index, (when, line, kinds, _) in enumerate(self.host_errors):
+            if not host_used[index] and when + 40 < last_drain:
+                self.error(f"host error on line {line << 6:010x} at {when} has no log record "
+                           f"of kind {' or '.join(str(kind) for kind in sorted(kinds))}")
+
+    # ------------------------------------------------------------------------
+    # Chunk conservation at the testbench's audit points
+    # ------------------------------------------------------------------------
+
+    def check_free_counts(self):
+        for cycle, free in self.free_checks:
+            epoch = self.epoch_at(cycle)
+            if epoch is None:
+                self.error(f"chunk audit at {cycle} outside an initialised epoch")
+                continue
+            config = epoch.config
+            owner = {}
+            for segment in range(epoch.capacity):
+                descriptor = self.descriptor(epoch, segment, cycle)
+                if descriptor is None:
+                    continue
+                chunks = self.unpack(descriptor)[2]
+                for chunk in chunks:
+                    if not chunk:
+                        continue
+                    if not config["chunk_first"] <= chunk <= config["chunk_last"]:
+                        self.error(f"audit at {cycle}: segment {segment} holds chunk {chunk:07x} "
+                                   f"outside the range")
+                    if chunk in owner:
+                        self.error(f"audit at {cycle}: chunk {chunk:07x} held by segments "
+                                   f"{owner[chunk]} and {segment}")
+                    owner[chunk] = segment
+            total = config["chunk_last"] - config["chunk_first"] + 1 \
+                - (1 if config["chunk_first"] == 0 else 0)
+            if free + len(owner) != total:
+                self.error(f"audit at {cycle}: {free} free and {len(owner)} held chunks in a "
+                           f"range of {total}")
+            self.checked["chunk audits"] += 1
 
     # ------------------------------------------------------------------------
     # Final DRAM image
@@ -980,7 +1278,9 @@ class Model:
         self.check_dram_writes()
         self.build_versions()
         self.check_reads()
+        self.collect_write_errors()
         self.check_records()
+        self.check_free_counts()
         imaged = self.check_image()
         self.commands = [(name, cycle, self.host_busy(cycle)) for name, cycle in self.command_cycles]
         hit = self.cover()

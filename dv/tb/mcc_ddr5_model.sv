@@ -92,6 +92,8 @@ module mcc_ddr5_model
   int unsigned     b_gap_pct      = 0;
   int unsigned     nrr_stall_pct  = 0;
   bit              nrr_hold       = 1'b0;
+  bit              hold_r         = 1'b0;   // hold every R until cleared
+  bit              hold_b         = 1'b0;   // hold every B until cleared
   int unsigned     rh_threshold   = 0;      // 0 leaves the count unchecked
   longint unsigned rh_clear_period = 0;
   longint unsigned rh_clear_next   = 0;
@@ -121,6 +123,7 @@ module mcc_ddr5_model
   int unsigned     reads;
   int unsigned     writes;
   int unsigned     burst_reads[bit [30:0]];
+  int unsigned     burst_writes[bit [30:0]];
   int unsigned     faults_applied;
   int unsigned     nrr_count;
 
@@ -217,6 +220,10 @@ module mcc_ddr5_model
 
   function automatic int unsigned reads_of(bit [30:0] burst);
     return burst_reads.exists(burst) ? burst_reads[burst] : 0;
+  endfunction
+
+  function automatic int unsigned writes_of(bit [30:0] burst);
+    return burst_writes.exists(burst) ? burst_writes[burst] : 0;
   endfunction
 
   function automatic bit [511:0] peek_data(bit [30:0] burst);
@@ -333,6 +340,7 @@ module mcc_ddr5_model
             mem_user[burst] = i_wuser;
           end
           writes++;
+          burst_writes[burst] = burst_writes.exists(burst) ? burst_writes[burst] + 1 : 1;
           note($sformatf("DW %0d %08x %0d %s %032x", cycle, burst, resp, hex512(i_wdata), i_wuser));
           entry.id    = id;
           entry.burst = burst;
@@ -359,7 +367,7 @@ module mcc_ddr5_model
       foreach (wr_id_ready[i]) wr_id_ready[i] = 0;
     end else begin
       if (o_bvalid && i_bready) o_bvalid <= 1'b0;
-      if ((!o_bvalid || i_bready) && !draw(b_gap_pct)) begin
+      if ((!o_bvalid || i_bready) && !hold_b && !draw(b_gap_pct)) begin
         pick = -1;
         foreach (wr_pending[i])
           if (wr_pending[i].ready <= cycle + 1
@@ -417,7 +425,7 @@ module mcc_ddr5_model
       o_rvalid <= 1'b0;
     end else begin
       if (o_rvalid && i_rready) o_rvalid <= 1'b0;
-      if ((!o_rvalid || i_rready) && !draw(r_gap_pct)) begin
+      if ((!o_rvalid || i_rready) && !hold_r && !draw(r_gap_pct)) begin
         pick = -1;
         foreach (rd_pending[i])
           if (rd_pending[i].ready <= cycle + 1

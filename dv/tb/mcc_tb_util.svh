@@ -92,6 +92,7 @@
   bit [31:0] log_kinds[$];
   bit [39:0] log_hosts[$];
   bit [36:0] log_drams[$];
+  bit [15:0] log_syndromes[$];
 
   function automatic bit logged(int kind, int source, bit [39:0] host, bit [36:0] dram);
     foreach (log_kinds[i])
@@ -105,6 +106,7 @@
   task automatic drain_error_log(output int count);
     bit [31:0] status, kind, host_lo, host_hi, dram_lo, dram_hi, syndrome;
     count = 0;
+    note($sformatf("LOGDRAIN %0d", cycle));
     forever begin
       u_lite.rd(REG_LOG_STATUS, status);
       if (status[4:0] == 0) break;
@@ -119,6 +121,7 @@
       log_kinds.push_back(kind);
       log_hosts.push_back({host_hi[7:0], host_lo});
       log_drams.push_back({dram_hi[4:0], dram_lo});
+      log_syndromes.push_back(syndrome[15:0]);
       u_lite.wr(REG_LOG_POP, 0);
       count++;
       if (count > 64) begin

@@ -53,7 +53,11 @@
       "protocol_recomp_grant_order": t_protocol_recomp_grant_order();
       "protocol_desc_victim_update": t_protocol_desc_victim_update();
       "protocol_desc_stale_hit":     t_protocol_desc_stale_hit();
-      default: fail($sformatf("no test named %s", name));
+      default: begin
+        bit found;
+        run_added_test(name, found);
+        if (!found) fail($sformatf("no test named %s", name));
+      end
     endcase
   endtask
 

@@ -314,3 +314,23 @@
     wait_all();
     u_dram.clear_faults();
   endtask
+
+  // ==========================================================================
+  // Selection of the poison, space and log tests
+  // ==========================================================================
+
+  task automatic run_added_test(string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "err_poison_mark":         t_err_poison_mark();
+      "err_poison_ignore":       t_err_poison_ignore();
+      "err_log_burst":           t_err_log_burst();
+      "err_log_fields":          t_err_log_fields();
+      "cmd_dealloc_complete":    t_cmd_dealloc_complete();
+      "recomp_candidate_busy":   t_recomp_candidate_busy();
+      "recomp_candidate_enable": t_recomp_candidate_enable();
+      "recomp_grow_empty":       t_recomp_grow_empty();
+      "recomp_grow_starve":      t_recomp_grow_starve();
+      default:                   found = 1'b0;
+    endcase
+  endtask

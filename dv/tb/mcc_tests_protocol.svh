@@ -103,7 +103,9 @@
     mcc_axi_txn      read;
     longint unsigned start;
     int unsigned     writes;
-    int              filled, repacked;
+    int unsigned     burst_writes, burst_reads;
+    bit [30:0]       burst;
+    int              filled, repacked, raced;
     init_block(SETS * 13, 1024);
     u_lite.wr(REG_RECOMP_THRESHOLD, 1);
     for (int delay = 0; delay < RUNS; delay++) begin
@@ -111,6 +113,7 @@
       write_codes(segment, '{2, 2, 2, 2});
       write_wait({segment, 5'd1, 6'd0}, make_line(1), '1, resp);
       flush_block();
+      burst = {image_desc(segment).chunk[0], 3'd0};
       for (int mate = 1; mate <= 12; mate++)
         void'(read_line(8'(mate), {segment + 29'(SETS * mate), 5'd0, 6'd0}));
       wait_all();
@@ -121,9 +124,16 @@
       read = read_line(8'd1, {segment, 5'd0, 6'd0});
       while (!read.addr_done) @(posedge clk);
       start = cycle;
+      burst_writes = u_dram.writes_of(burst);
+      burst_reads = u_dram.reads_of(burst);
       flush_block(5_000);
       if (cycle - start > 5_000) fail($sformatf("delay %0d: flush took %0d cycles", delay,
                                                 cycle - start));
+
+      // the repack reads and writes burst 0 of the segment while the flush runs
+      if (u_dram.writes_of(burst) != burst_writes) raced++;
+      $display("flush_recomp_lock: delay %0d, %0d reads and %0d writes of burst 0 during the flush",
+               delay, u_dram.reads_of(burst) - burst_reads, u_dram.writes_of(burst) - burst_writes);
       expect_okay(read, $sformatf("delay %0d: read behind the lock", delay));
       if (u_dram.reads_of(desc_burst(segment)) != value) filled++;
 
@@ -138,9 +148,10 @@
       flush_block();
       if (image_desc(segment).tail == 7) repacked++;
     end
-    $display("flush_recomp_lock: descriptor filled again in %0d of %0d runs, repacked in %0d",
-             filled, RUNS, repacked);
+    $display("flush_recomp_lock: descriptor filled again in %0d of %0d runs, repacked in %0d, during a flush in %0d",
+             filled, RUNS, repacked, raced);
     if (repacked == 0) fail("threshold recompaction repacked the segment in no run");
+    if (raced == 0) fail("no run repacked the segment while a flush was running, so the race was not reached");
   endtask
 
   // ==========================================================================

@@ -339,6 +339,9 @@ module tb_top;
   `include "mcc_tests_perf.svh"
   `include "mcc_tests_review.svh"
   `include "mcc_tests_protocol.svh"
+  `include "mcc_tests_poison.svh"
+  `include "mcc_tests_space.svh"
+  `include "mcc_tests_log.svh"
 
   function automatic void finish_run();
     if (finishing) return;
@@ -351,6 +354,55 @@ module tb_top;
     $display("TEST FAILED (%0d errors)", errors);
     $finish;
   endfunction
+
+  // ==========================================================================
+  // Progress
+  // ==========================================================================
+
+  // With a host request open, a host response or a downstream transfer must
+  // follow within progress_slack cycles plus the DRAM model's longest latency.
+  // Parked writes and a refresh request held on its port are legal waits, so
+  // OCCUPANCY.PARKED is read once the bound runs out before a stall is failed.
+  longint unsigned progress_slack = 1_000;
+  longint unsigned last_transfer;
+  longint unsigned parked_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n || u_host.outstanding() == 0 || (host_rvalid && host_rready)
+        || (host_bvalid && host_bready) || (mem_arvalid && mem_arready)
+        || (mem_awvalid && mem_awready) || (mem_wvalid && mem_wready)
+        || (mem_rvalid && mem_rready) || (mem_bvalid && mem_bready)
+        || (nrr_valid && !nrr_ready))
+      last_transfer <= cycle;
+  end
+
+  function automatic longint unsigned progress_bound();
+    int unsigned latency = u_dram.rd_latency_max > u_dram.wr_latency_max
+                           ? u_dram.rd_latency_max : u_dram.wr_latency_max;
+    return progress_slack + latency;
+  endfunction
+
+  function automatic longint unsigned since_progress();
+    return cycle - (parked_seen > last_transfer ? parked_seen : last_transfer);
+  endfunction
+
+  initial begin : progress_watch
+    bit [31:0] occupancy;
+    forever begin
+      @(posedge clk);
+      if (rst_n && !finishing && since_progress() > progress_bound()) begin
+        u_lite.rd(REG_OCCUPANCY, occupancy);
+        if (occupancy[OCCUPANCY_PARKED_LSB+:OCCUPANCY_PARKED_W] != 0) begin
+          parked_seen = cycle;
+        end else if (rst_n && since_progress() > progress_bound()) begin
+          fail($sformatf({"progress watchdog: no host response or downstream transfer for",
+                          " %0d cycles with %0d requests open and none parked"},
+                         since_progress(), u_host.outstanding()));
+          finish_run();
+        end
+      end
+    end
+  end
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "bringup_line";
