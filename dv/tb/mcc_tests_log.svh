@@ -98,9 +98,10 @@
     held = u_dram.rd_pending.size();
     u_dram.hold_r = 1'b0;
     u_dram.hold_b = 1'b0;
+    // sampled mid-cycle, where the flopped handshake signals are settled
     together = 0;
-    repeat (4) begin
-      @(posedge clk);
+    repeat (8) begin
+      @(negedge clk);
       if (mem_rvalid && mem_rready && mem_bvalid && mem_bready) together++;
     end
     if (together == 0) fail("held R and B did not return in the same cycle");

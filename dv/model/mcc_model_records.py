@@ -1,0 +1,128 @@
+#!/usr/bin/env python3
+# ============================================================================
+# mcc_model_records.py : self-test of the model's error log checks
+# ============================================================================
+
+import sys
+import tempfile
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import mcc_ecc  # noqa: E402
+import mcc_model  # noqa: E402
+
+DESC_BASE = 0x01_0000_0000
+CHUNK = 0x100_0000
+BURST = CHUNK << 3
+LINE_DATA = bytes(range(1, 65))
+
+
+def descriptor():
+    """Segment 0 with line 0 raw at granule 0 of chunk CHUNK, tail 8."""
+    value = 7
+    value |= CHUNK << 352
+    value |= 8 << 464
+    return value
+
+
+def hex_line(value):
+    return f"{value:0128x}"
+
+
+def header():
+    data = int.from_bytes(LINE_DATA, "little")
+    desc = descriptor()
+    return [
+        "TEST records 128",
+        f"CFG 10 64 {DESC_BASE:010x} 0180000000 {CHUNK:07x} {CHUNK + 63:07x}",
+        "INIT 20",
+        "INITDONE 100",
+        "LW 101 004 00000001 0",
+        f"DW 120 {(DESC_BASE >> 6):08x} 0 {hex_line(desc)} {mcc_ecc.encode_user(desc):032x}",
+        f"DW 150 {BURST:08x} 0 {hex_line(data)} {mcc_ecc.encode_user(data):032x}",
+        "FLUSHDONE 160",
+        "AR 0 200 01 0000000000 0 6 1",
+    ]
+
+
+def run(lines):
+    with tempfile.TemporaryDirectory() as folder:
+        (Path(folder) / "txn.log").write_text("\n".join(lines) + "\n")
+        model = mcc_model.Model(folder)
+        model.parse()
+        model.replay_device_counts()
+        model.find_bad_events()
+        model.find_desc_reads()
+        model.build_versions()
+        model.check_reads()
+        model.collect_write_errors()
+        model.check_records()
+        return model.errors
+
+
+def corrected_case(record):
+    """A read corrected on data device 4 in codeword 2, then the given records."""
+    error = 0x21
+    flip_data, flip_user = mcc_ecc.symbol_error(0, 0, 2, 4, error)
+    syndrome = (error << 8) | mcc_ecc.gf_mul(error, mcc_ecc.locator(4))
+    line_hex = LINE_DATA[::-1].hex()
+    lines = header() + [
+        f"DR 240 {BURST:08x} 0 {hex_line(flip_data)} {flip_user:032x}",
+        f"R 0 0 245 0 {line_hex}",
+        "LOGDRAIN 400",
+    ]
+    return lines + [line.format(syndrome=syndrome) for line in record]
+
+
+def uncorrectable_case(record):
+    """A read whose granule 0 has the same symbol error on devices 1 and 6."""
+    flip_data, flip_user = mcc_ecc.symbol_error(0, 0, 0, 1, 0x03)
+    flip_data, flip_user = mcc_ecc.symbol_error(flip_data, flip_user, 0, 6, 0x03)
+    lines = header() + [
+        f"DR 240 {BURST:08x} 0 {hex_line(flip_data)} {flip_user:032x}",
+        f"R 0 0 245 2 {'00' * 64}",
+        "LOGDRAIN 400",
+    ]
+    return lines + record
+
+
+def main():
+    dram = BURST << 6
+    uncorr = 0x3F
+    cases = [
+        ("corrected record as specified", corrected_case(
+            [f"ELOG 401 00040001 0000000000 {dram:010x} {{syndrome:08x}} 0"]), 0),
+        ("corrected record with another DRAM address", corrected_case(
+            [f"ELOG 401 00040001 0000000000 {dram + 64:010x} {{syndrome:08x}} 0"]), 2),
+        ("corrected record naming another device", corrected_case(
+            [f"ELOG 401 00050001 0000000000 {dram:010x} {{syndrome:08x}} 0"]), 2),
+        ("corrected record missing", corrected_case(
+            ["ELOG 401 00000308 0000000000 0000000000 00000000 0"]), 1),
+        ("uncorrectable read with both records", uncorrectable_case(
+            [f"ELOG 401 00000002 0000000000 {dram:010x} {uncorr:08x} 0",
+             f"ELOG 402 00000102 0000000000 {dram:010x} 00000000 0"]), 0),
+        ("tracker record without its DRAM burst", uncorrectable_case(
+            [f"ELOG 401 00000002 0000000000 {dram:010x} {uncorr:08x} 0",
+             "ELOG 402 00000102 0000000000 0000000000 00000000 0"]), 2),
+        ("tracker record of the wrong kind", uncorrectable_case(
+            [f"ELOG 401 00000002 0000000000 {dram:010x} {uncorr:08x} 0",
+             f"ELOG 402 00000105 0000000000 {dram:010x} 00000000 0"]), 2),
+        ("codec record with a wrong syndrome", uncorrectable_case(
+            [f"ELOG 401 00000002 0000000000 {dram:010x} 00000011 0",
+             f"ELOG 402 00000102 0000000000 {dram:010x} 00000000 0"]), 2),
+    ]
+    failures = 0
+    for name, lines, expected in cases:
+        errors = run(lines)
+        if len(errors) != expected:
+            failures += 1
+            print(f"{name}: {len(errors)} mismatches, expected {expected}")
+            for text in errors:
+                print(f"  {text}")
+    print("TEST PASSED" if failures == 0 else f"TEST FAILED ({failures} cases)")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
