@@ -16,6 +16,7 @@ const
   WB_ENTRIES : 2;
   REQUESTS   : 3;
   MSHR_ITEMS : REQUESTS;
+  HOLDS      : REQUESTS;
 
   -- Fixes found by the model. Setting one to 0 brings back its counterexample:
   -- a victim taken from the update stage, and a lookup hit trusted after its
@@ -39,6 +40,8 @@ type
   item_t  : 0..MSHR_ITEMS-1;
   icnt_t  : 0..MSHR_ITEMS;
   depth_t : 0..CHUNK_IDS;
+  hold_t  : 0..HOLDS-1;
+  hcnt_t  : 0..HOLDS;
 
   desc_r : record
     size  : array[line_t] of size_t;
@@ -60,6 +63,7 @@ type
   -- lookup result registered for the compare stage
   look_r : record
     req  : req_r;
+    promote : boolean;  -- a held miss starting its fill
     hit  : boolean;
     way  : way_t;
     data : desc_r;
@@ -97,6 +101,14 @@ type
     item  : array[item_t] of req_r;
   end;
 
+  -- a miss that found no MSHR, victim or write-back entry, with the later
+  -- requests of its segment
+  held_r : record
+    seg   : seg_t;
+    count : icnt_t;
+    item  : array[item_t] of req_r;
+  end;
+
   back_r : record
     valid : boolean;
     seg   : seg_t;
@@ -116,6 +128,8 @@ var
   cache   : array[way_t] of way_r;
   wbuf    : array[wb_t] of wb_r;
   mshr    : mshr_r;
+  held    : array[hold_t] of held_r;     -- oldest first
+  nheld   : hcnt_t;
   fill    : desc_r;                       -- fill data returned, not yet written
   back    : back_r;                       -- write-back queue, one entry
   dram    : array[seg_t] of desc_r;
@@ -190,6 +204,39 @@ begin
   return true;
 end;
 
+-- a fill can start for segment s: the MSHR is free, a victim is found and the
+-- write-back queue can take it
+function fill_ready(s: seg_t; pref: way_t; var victim: way_t): boolean;
+var found: boolean;
+begin
+  found := false;
+  if victim_ok(pref) then
+    victim := pref;
+    found := true;
+  endif;
+  for w: way_t do
+    if !found & victim_ok(w) then victim := w; found := true; endif;
+  end;
+  if mshr.state != M_NONE | !found | (back.valid & back.seg = s) then return false; endif;
+  if cache[victim].valid & cache[victim].dirty & back.valid then return false; endif;
+  return true;
+end;
+
+function victims(): 0..WAYS;
+var n: 0..WAYS;
+begin
+  n := 0;
+  for w: way_t do
+    if victim_ok(w) then n := n + 1; endif;
+  end;
+  return n;
+end;
+
+function held_find(s: seg_t): boolean;
+begin
+  return exists h: hold_t do h < nheld & held[h].seg = s end;
+end;
+
 procedure check_chunks();
 var owners: 0..SEGS+CHUNK_IDS;
 begin
@@ -225,7 +272,7 @@ var
   next_look : look_r;
   next_upd  : upd_r;
   port_busy : boolean;    -- data RAM written this cycle
-  stall     : boolean;
+  hx        : hcnt_t;
   src       : desc_r;
   d         : desc_r;
   r         : req_r;
@@ -245,7 +292,6 @@ begin
   undefine next_upd;
   next_upd.req.valid := false;
   port_busy := false;
-  stall := false;
   popped := 0;
 
   -- compare and place
@@ -257,23 +303,55 @@ begin
     endif;
 
     fwd := upd.req.valid & upd.req.write & !upd.park & upd.req.seg = r.seg;
-    if mshr.state != M_NONE & mshr.seg = r.seg & !r.replay then
+    if look.promote then
+      -- the oldest held miss starts its fill, taking its queued requests along
+      if !fill_ready(r.seg, pref, victim) then
+        error "held miss started without an MSHR or a victim";
+      endif;
+      if held[0].seg != r.seg then error "held misses started out of order"; endif;
+      if cache[victim].valid & cache[victim].dirty then
+        back.valid := true;
+        back.seg := cache[victim].tag;
+        back.data := cache[victim].data;
+      endif;
+      cache[victim].tag := r.seg;
+      cache[victim].valid := false;
+      cache[victim].dirty := false;
+      cache[victim].lock := true;
+      undefine cache[victim].data;
+      mshr.state := M_FILL;
+      mshr.seg := r.seg;
+      mshr.way := victim;
+      mshr.count := held[0].count;
+      mshr.item := held[0].item;
+      for h: hold_t do
+        if h + 1 < nheld then held[h] := held[h+1]; endif;
+      end;
+      undefine held[nheld-1];
+      nheld := nheld - 1;
+    elsif mshr.state != M_NONE & mshr.seg = r.seg & !r.replay then
       -- merge and replay in order
       mshr.item[mshr.count] := r;
       mshr.count := mshr.count + 1;
-    elsif !hit & !wb_find(r.seg) & !fwd then
-      -- miss: needs the MSHR, a victim and no write-back of this segment in flight
-      found := false;
-      if victim_ok(pref) then
-        victim := pref;
-        found := true;
-      endif;
-      for w: way_t do
-        if !found & victim_ok(w) then victim := w; found := true; endif;
+    elsif !r.replay & held_find(r.seg) then
+      -- queue behind the held miss of the segment
+      for h: hold_t do
+        if h < nheld & held[h].seg = r.seg then
+          held[h].item[held[h].count] := r;
+          held[h].count := held[h].count + 1;
+        endif;
       end;
-      if mshr.state != M_NONE | !found | (back.valid & back.seg = r.seg)
-         | (cache[victim].valid & cache[victim].dirty & back.valid) then
-        stall := true;
+    elsif !hit & !wb_find(r.seg) & !fwd then
+      -- miss: needs the MSHR, a victim and no write-back of this segment in
+      -- flight, and goes behind any miss already held
+      if nheld > 0 | !fill_ready(r.seg, pref, victim) then
+        -- step aside so that later hits pass
+        hx := nheld;
+        undefine held[hx];
+        held[hx].seg := r.seg;
+        held[hx].count := 1;
+        held[hx].item[0] := r;
+        nheld := nheld + 1;
       else
         if cache[victim].valid & cache[victim].dirty then
           back.valid := true;
@@ -400,17 +478,15 @@ begin
     done := done + 1;
   endif;
 
-  -- lookup: a fill goes ahead of replays, and replays ahead of new requests
-  if stall then
-    next_look := look;
-  endif;
+  -- lookup: a fill goes ahead of replays, replays ahead of held misses, and
+  -- held misses ahead of new requests
   if mshr.state = M_READY & !port_busy then
     cache[mshr.way].data := fill;
     cache[mshr.way].valid := true;
     cache[mshr.way].lock := false;
     undefine fill;
     mshr.state := M_REPLAY;
-  elsif !port_busy & !stall then
+  elsif !port_busy then
     found := false;
     if mshr.state = M_REPLAY then
       if mshr.count > 0 then
@@ -428,6 +504,21 @@ begin
         mshr.state := M_NONE;
         mshr.count := 0;
       endif;
+    endif;
+    next_look.promote := false;
+    -- as in the RTL, the request that was just compared may still take a way
+    if !found & nheld > 0 & fill_ready(held[0].seg, pref, victim)
+       & (!look.req.valid | victims() >= 2) then
+      undefine r;
+      r.valid := true;
+      r.seg := held[0].seg;
+      r.line := 0;
+      r.write := false;
+      r.size := 0;
+      r.seq := 0;
+      r.replay := false;
+      next_look.promote := true;
+      found := true;
     endif;
     if !found & input.valid then
       r := input;
@@ -480,6 +571,8 @@ begin
   undefine mshr;
   mshr.state := M_NONE;
   mshr.count := 0;
+  undefine held;
+  nheld := 0;
   undefine fill;
   undefine back;
   back.valid := false;
@@ -515,7 +608,7 @@ end;
 ruleset pref: way_t do
   rule "clock"
     input.valid | look.req.valid | upd.req.valid | mshr.state = M_READY
-    | mshr.state = M_REPLAY
+    | mshr.state = M_REPLAY | nheld > 0
   ==>
   begin
     clock(pref);
@@ -541,7 +634,7 @@ begin
 end;
 
 rule "finished"
-  issued = REQUESTS & done = REQUESTS & !back.valid & mshr.state = M_NONE
+  issued = REQUESTS & done = REQUESTS & !back.valid & mshr.state = M_NONE & nheld = 0
 ==>
 begin
 end;

@@ -6,11 +6,13 @@ module mcc_dc_mshr
   import mcc_pkg::*;
 #(
   parameter int SLOTS      = 132,
+  parameter int ENTRIES    = SLOTS + 2,
   parameter int WBQ        = 4,
   parameter int SET_W      = 8,
   localparam int SIDX_W    = $clog2(SLOTS),
+  localparam int ID_W      = $clog2(ENTRIES),
   localparam int WAY_W     = $clog2(DESC_WAYS),
-  localparam int CNT_W     = $clog2(MSHRS + 1)
+  localparam int CNT_W     = $clog2(ENTRIES + 1)
 ) (
   input  logic                  i_clk,
   input  logic                  i_rst_n,
@@ -19,15 +21,21 @@ module mcc_dc_mshr
   // Segment lookups: compare stage and prefetch probe
   input  logic [SEG_W-1:0]      i_look_seg,
   output logic                  o_look_hit,
-  output logic [MSHR_W-1:0]     o_look_id,
+  output logic [ID_W-1:0]     o_look_id,
   output logic                  o_look_locked,
+  output logic                  o_look_held,
   input  logic [SEG_W-1:0]      i_probe_seg,
   output logic                  o_probe_hit,
 
   // Allocation
-  output logic [MSHR_W-1:0]     o_free_id,
+  output logic [ID_W-1:0]     o_free_id,
   output logic [CNT_W-1:0]      o_free_count,
+  output logic [CNT_W-1:0]      o_active_count,
   input  logic                  i_alloc,
+  input  logic [ID_W-1:0]       i_alloc_id,
+  input  logic                  i_alloc_new,
+  input  logic                  i_alloc_hold,
+  input  logic                  i_alloc_hit,
   input  logic [SEG_W-1:0]      i_alloc_seg,
   input  logic [WAY_W-1:0]      i_alloc_way,
   input  logic [WBQ-1:0]        i_alloc_wait,
@@ -35,39 +43,46 @@ module mcc_dc_mshr
   input  logic                  i_alloc_locked,
   input  logic [AGE_W-1:0]      i_alloc_age,
 
+  // Held misses, oldest first, waiting for a fill register and a victim
+  output logic                  o_hold_valid,
+  output logic [ID_W-1:0]       o_hold_id,
+  output logic [SEG_W-1:0]      o_hold_seg,
+  output logic [AGE_W-1:0]      o_hold_age,
+  input  logic                  i_hold_take,
+
   // Merge into a list
   input  logic                  i_append,
-  input  logic [MSHR_W-1:0]     i_append_id,
+  input  logic [ID_W-1:0]     i_append_id,
   /* verilator lint_off UNUSEDSIGNAL */
   input  pipe_req_t             i_append_req,  // the segment is kept once per MSHR
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Replay towards the arbitration stage
   output logic                  o_replay_valid,
-  output logic [MSHR_W-1:0]     o_replay_id,
+  output logic [ID_W-1:0]     o_replay_id,
   output pipe_req_t             o_replay_req,
   input  logic                  i_replay_take,
   input  logic                  i_replay_block,
-  input  logic [MSHR_W-1:0]     i_replay_block_id,
+  input  logic [ID_W-1:0]     i_replay_block_id,
 
   // Compare stage events
   input  logic                  i_replay_done,
-  input  logic [MSHR_W-1:0]     i_replay_done_id,
+  input  logic [ID_W-1:0]     i_replay_done_id,
   input  logic                  i_lock,
-  input  logic [MSHR_W-1:0]     i_lock_id,
+  input  logic [ID_W-1:0]     i_lock_id,
   input  logic                  i_unlock,
-  input  logic [MSHR_W-1:0]     i_unlock_id,
+  input  logic [ID_W-1:0]     i_unlock_id,
 
   // Fill requests and fills
   output logic                  o_req_valid,
-  output logic [MSHR_W-1:0]     o_req_id,
+  output logic [ID_W-1:0]     o_req_id,
   output logic [SEG_W-1:0]      o_req_seg,
   output logic [AGE_W-1:0]      o_req_age,
   input  logic                  i_req_take,
   input  logic [WBQ-1:0]        i_wbq_retire,
   input  logic                  i_fill,
-  input  logic [MSHR_W-1:0]     i_fill_id,
-  input  logic [MSHR_W-1:0]     i_info_id,
+  input  logic [ID_W-1:0]     i_fill_id,
+  input  logic [ID_W-1:0]     i_info_id,
   output logic [SEG_W-1:0]      o_info_seg,
   output logic [WAY_W-1:0]      o_info_way,
 
@@ -83,7 +98,8 @@ module mcc_dc_mshr
     M_FILL_REQ  = 3'd2,
     M_FILL_WAIT = 3'd3,
     M_REPLAY    = 3'd4,
-    M_LOCKED    = 3'd5
+    M_LOCKED    = 3'd5,
+    M_HOLD      = 3'd6
   } mshr_state_e;
 
   typedef struct packed {
@@ -94,14 +110,14 @@ module mcc_dc_mshr
     logic [AGE_W-1:0]      age;
   } entry_t;
 
-  mshr_state_e [MSHRS-1:0]            state_r;
-  logic [MSHRS-1:0][SEG_W-1:0]        seg_r;
-  logic [MSHRS-1:0][WAY_W-1:0]        way_r;
-  logic [MSHRS-1:0][AGE_W-1:0]        age_r;
-  logic [MSHRS-1:0][WBQ-1:0]          wait_r;
-  logic [MSHRS-1:0]                   busy_r;
-  logic [MSHRS-1:0][SIDX_W-1:0]       head_r;
-  logic [MSHRS-1:0][SIDX_W-1:0]       tail_r;
+  mshr_state_e [ENTRIES-1:0]            state_r;
+  logic [ENTRIES-1:0][SEG_W-1:0]        seg_r;
+  logic [ENTRIES-1:0][WAY_W-1:0]        way_r;
+  logic [ENTRIES-1:0][AGE_W-1:0]        age_r;
+  logic [ENTRIES-1:0][WBQ-1:0]          wait_r;
+  logic [ENTRIES-1:0]                   busy_r;
+  logic [ENTRIES-1:0][SIDX_W-1:0]       head_r;
+  logic [ENTRIES-1:0][SIDX_W-1:0]       tail_r;
   entry_t                             entry_r [SLOTS];
   logic [SIDX_W-1:0]                  next_r [SLOTS];
 
@@ -109,20 +125,22 @@ module mcc_dc_mshr
   // Lookups
   // ==========================================================================
 
-  logic [MSHRS-1:0] look_match;
-  logic [MSHRS-1:0] probe_match;
+  logic [ENTRIES-1:0] look_match;
+  logic [ENTRIES-1:0] probe_match;
 
   always_comb begin
     o_look_hit    = 1'b0;
     o_look_id     = '0;
     o_look_locked = 1'b0;
-    for (int m = 0; m < MSHRS; m++) begin
+    o_look_held   = 1'b0;
+    for (int m = 0; m < ENTRIES; m++) begin
       look_match[m]  = (state_r[m] != M_FREE) && (seg_r[m] == i_look_seg);
       probe_match[m] = (state_r[m] != M_FREE) && (seg_r[m] == i_probe_seg);
       if (look_match[m]) begin
         o_look_hit    = 1'b1;
-        o_look_id     = MSHR_W'(m);
+        o_look_id     = ID_W'(m);
         o_look_locked = (state_r[m] == M_LOCKED);
+        o_look_held   = (state_r[m] == M_HOLD);
       end
     end
   end
@@ -134,21 +152,23 @@ module mcc_dc_mshr
   // ==========================================================================
 
   always_comb begin
-    o_free_id    = '0;
-    o_free_count = '0;
-    o_req_valid  = 1'b0;
+    o_free_id      = '0;
+    o_free_count   = '0;
+    o_active_count = '0;
+    o_req_valid    = 1'b0;
     o_req_id     = '0;
-    for (int m = MSHRS - 1; m >= 0; m--) begin
+    for (int m = ENTRIES - 1; m >= 0; m--) begin
       if (state_r[m] == M_FREE) begin
-        o_free_id = MSHR_W'(m);
+        o_free_id = ID_W'(m);
       end
       if (state_r[m] == M_FILL_REQ) begin
         o_req_valid = 1'b1;
-        o_req_id    = MSHR_W'(m);
+        o_req_id    = ID_W'(m);
       end
     end
-    for (int m = 0; m < MSHRS; m++) begin
-      o_free_count = o_free_count + CNT_W'(state_r[m] == M_FREE);
+    for (int m = 0; m < ENTRIES; m++) begin
+      o_free_count   = o_free_count + CNT_W'(state_r[m] == M_FREE);
+      o_active_count = o_active_count + CNT_W'(state_r[m] != M_FREE && state_r[m] != M_HOLD);
     end
   end
 
@@ -160,11 +180,11 @@ module mcc_dc_mshr
   always_comb begin
     o_replay_valid = 1'b0;
     o_replay_id    = '0;
-    for (int m = MSHRS - 1; m >= 0; m--) begin
+    for (int m = ENTRIES - 1; m >= 0; m--) begin
       if (state_r[m] == M_REPLAY && busy_r[m]
-          && !(i_replay_block && i_replay_block_id == MSHR_W'(m))) begin
+          && !(i_replay_block && i_replay_block_id == ID_W'(m))) begin
         o_replay_valid = 1'b1;
-        o_replay_id    = MSHR_W'(m);
+        o_replay_id    = ID_W'(m);
       end
     end
   end
@@ -187,7 +207,7 @@ module mcc_dc_mshr
   // ==========================================================================
 
   logic              free_now;
-  logic [MSHR_W-1:0] free_id;
+  logic [ID_W-1:0] free_id;
 
   always_comb begin
     free_now = 1'b0;
@@ -212,12 +232,12 @@ module mcc_dc_mshr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      for (int m = 0; m < MSHRS; m++) begin
+      for (int m = 0; m < ENTRIES; m++) begin
         state_r[m] <= M_FREE;
       end
       wait_r <= '0;
     end else begin
-      for (int m = 0; m < MSHRS; m++) begin
+      for (int m = 0; m < ENTRIES; m++) begin
         wait_r[m] <= wait_r[m] & ~i_wbq_retire;
         if (state_r[m] == M_WAIT_WB && (wait_r[m] & ~i_wbq_retire) == '0) begin
           state_r[m] <= M_FILL_REQ;
@@ -239,25 +259,75 @@ module mcc_dc_mshr
         state_r[free_id] <= M_FREE;
       end
       if (i_alloc) begin
-        wait_r[o_free_id] <= i_alloc_wait & ~i_wbq_retire;
-        if (i_alloc_locked) begin
-          state_r[o_free_id] <= M_LOCKED;
+        wait_r[i_alloc_id] <= i_alloc_wait & ~i_wbq_retire;
+        if (i_alloc_hold) begin
+          state_r[i_alloc_id] <= M_HOLD;
+        end else if (i_alloc_locked) begin
+          state_r[i_alloc_id] <= M_LOCKED;
+        end else if (i_alloc_hit) begin
+          state_r[i_alloc_id] <= M_REPLAY;
         end else if (i_alloc_pf) begin
-          state_r[o_free_id] <= M_FILL_WAIT;
+          state_r[i_alloc_id] <= M_FILL_WAIT;
         end else if ((i_alloc_wait & ~i_wbq_retire) != '0) begin
-          state_r[o_free_id] <= M_WAIT_WB;
+          state_r[i_alloc_id] <= M_WAIT_WB;
         end else begin
-          state_r[o_free_id] <= M_FILL_REQ;
+          state_r[i_alloc_id] <= M_FILL_REQ;
         end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
+    if (i_alloc && i_alloc_new) begin
+      seg_r[i_alloc_id] <= i_alloc_seg;
+    end
     if (i_alloc) begin
-      seg_r[o_free_id] <= i_alloc_seg;
-      way_r[o_free_id] <= i_alloc_way;
-      age_r[o_free_id] <= i_alloc_age;
+      way_r[i_alloc_id] <= i_alloc_way;
+      age_r[i_alloc_id] <= i_alloc_age;
+    end
+  end
+
+  // ==========================================================================
+  // Hold order
+  // ==========================================================================
+
+  // An entry is queued once when it is held and leaves only through i_hold_take,
+  // so the queue never holds more than ENTRIES ids
+  logic [ENTRIES-1:0][ID_W-1:0] hold_q_r;
+  logic [ID_W-1:0]              hold_rd_r;
+  logic [ID_W-1:0]              hold_wr_r;
+  logic [CNT_W-1:0]             hold_count_r;
+  logic                         hold_push;
+
+  function automatic logic [ID_W-1:0] hold_next(input logic [ID_W-1:0] ptr);
+    hold_next = (32'(ptr) == ENTRIES - 1) ? '0 : ptr + ID_W'(1);
+  endfunction
+
+  assign hold_push    = i_alloc && i_alloc_hold;
+  assign o_hold_valid = (hold_count_r != '0);
+  assign o_hold_id    = hold_q_r[hold_rd_r];
+  assign o_hold_seg   = seg_r[o_hold_id];
+  assign o_hold_age   = age_r[o_hold_id];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      hold_rd_r    <= '0;
+      hold_wr_r    <= '0;
+      hold_count_r <= '0;
+    end else begin
+      if (hold_push) begin
+        hold_wr_r <= hold_next(hold_wr_r);
+      end
+      if (i_hold_take) begin
+        hold_rd_r <= hold_next(hold_rd_r);
+      end
+      hold_count_r <= hold_count_r + CNT_W'(hold_push) - CNT_W'(i_hold_take);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hold_push) begin
+      hold_q_r[hold_wr_r] <= i_alloc_id;
     end
   end
 
@@ -313,9 +383,15 @@ module mcc_dc_mshr
   a_one_mshr_per_segment : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     $onehot0(look_match));
   a_alloc_needs_free : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    i_alloc |-> state_r[o_free_id] == M_FREE);
+    i_alloc && i_alloc_new |-> state_r[i_alloc_id] == M_FREE);
+  a_alloc_from_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_alloc && !i_alloc_new |-> state_r[i_alloc_id] == M_HOLD && !i_alloc_hold);
   a_alloc_new_segment : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    i_alloc |-> !o_look_hit || i_look_seg != i_alloc_seg);
+    i_alloc && i_alloc_new |-> !o_look_hit || i_look_seg != i_alloc_seg);
+  a_hold_room : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    hold_push |-> 32'(hold_count_r) < ENTRIES || i_hold_take);
+  a_hold_take_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_hold_take |-> o_hold_valid && state_r[o_hold_id] == M_HOLD);
   a_append_live : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_append && !i_alloc |-> state_r[i_append_id] != M_FREE);
   a_fill_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

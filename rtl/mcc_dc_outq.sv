@@ -31,14 +31,17 @@ module mcc_dc_outq
   output logic [SEG_W-1:0]                       o_rc_seg,
   output logic                                   o_rc_write,
 
-  // Chunks of emptied segments, released one per cycle
+  // Chunks of emptied segments, released one per cycle. A deallocate retires
+  // once its chunks, if any, have all been taken.
   input  logic                                   i_free_push,
+  input  logic                                   i_free_retire,
   input  logic [CHUNKS_PER_SEG-1:0]              i_free_mask,
   input  logic [CHUNKS_PER_SEG-1:0][CHUNK_W-1:0] i_free_chunk,
   output logic [Q_CNT_W-1:0]                     o_free_count,
   output logic                                   o_free_valid,
   input  logic                                   i_free_ready,
   output logic [CHUNK_W-1:0]                     o_free_chunk,
+  output logic                                   o_dealloc_retired,
 
   // Bad-descriptor records
   input  logic                                   i_err_push,
@@ -50,6 +53,7 @@ module mcc_dc_outq
 );
 
   typedef struct packed {
+    logic                                   retire;
     logic [CHUNKS_PER_SEG-1:0]              mask;
     logic [CHUNKS_PER_SEG-1:0][CHUNK_W-1:0] chunk;
   } free_t;
@@ -148,7 +152,7 @@ module mcc_dc_outq
   logic [CHUNKS_PER_SEG-1:0] left;
   logic [1:0]                pick;
 
-  assign free_in = '{mask: i_free_mask, chunk: i_free_chunk};
+  assign free_in = '{retire: i_free_retire, mask: i_free_mask, chunk: i_free_chunk};
 
   mcc_fifo #(
     .WIDTH ($bits(free_t)),
@@ -176,10 +180,23 @@ module mcc_dc_outq
     end
   end
 
-  assign o_free_valid = !free_empty;
+  assign o_free_valid = !free_empty && (free_head.mask != '0);
   assign o_free_chunk = free_head.chunk[pick];
-  assign free_pop     = o_free_valid && i_free_ready
-                      && ((left & ~(CHUNKS_PER_SEG'(1) << pick)) == '0);
+  assign free_pop     = !free_empty
+                      && ((free_head.mask == '0)
+                          || (i_free_ready && (left & ~(CHUNKS_PER_SEG'(1) << pick)) == '0));
+
+  logic retired_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      retired_r <= 1'b0;
+    end else begin
+      retired_r <= free_pop && free_head.retire;
+    end
+  end
+
+  assign o_dealloc_retired = retired_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -228,7 +245,7 @@ module mcc_dc_outq
   a_rc_room : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     rc_push |-> !rc_full || (i_rc_ready && !rc_empty));
   a_free_mask : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    i_free_push |-> i_free_mask != '0);
+    i_free_push |-> i_free_mask != '0 || i_free_retire);
   a_free_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     o_free_valid && !i_free_ready |=> o_free_valid && $stable(o_free_chunk));
 `endif

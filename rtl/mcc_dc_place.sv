@@ -180,7 +180,9 @@ module mcc_dc_place
         if (old_code == 3'd0) begin
           o_bop.kind = BOP_DONE_ZERO;
         end else if (i_desc.poison[line]) begin
-          o_bop.kind = BOP_ERROR;
+          // The line's own granules tell a marked line from a bad descriptor
+          o_bop.kind   = BOP_ERROR;
+          o_bop.poison = gran_mask(old_offset[2:0], old_size);
         end else begin
           o_bop.kind   = BOP_READ;
           o_bop.live   = cur_occ;

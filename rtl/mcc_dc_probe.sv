@@ -7,6 +7,7 @@ module mcc_dc_probe
 #(
   parameter int SETS     = 256,
   parameter int ENTRIES  = PF_ENTRIES,
+  parameter int ID_W     = MSHR_W,
   localparam int SET_W   = $clog2(SETS),
   localparam int TAG_W   = SEG_W - SET_W,
   localparam int WAY_W   = $clog2(DESC_WAYS),
@@ -40,7 +41,7 @@ module mcc_dc_probe
   output logic [IDX_W-1:0]      o_look_id,
   input  logic                  i_promote,
   input  logic [IDX_W-1:0]      i_promote_id,
-  input  logic [MSHR_W-1:0]     i_promote_mshr,
+  input  logic [ID_W-1:0]     i_promote_mshr,
   input  logic [AGE_W-1:0]      i_promote_age,
 
   // Fetch requests
@@ -55,7 +56,7 @@ module mcc_dc_probe
   input  logic [IDX_W-1:0]      i_info_id,
   output logic [SEG_W-1:0]      o_info_seg,
   output logic                  o_info_promoted,
-  output logic [MSHR_W-1:0]     o_info_mshr,
+  output logic [ID_W-1:0]     o_info_mshr,
   input  logic                  i_done,
   input  logic [IDX_W-1:0]      i_done_id
 );
@@ -69,7 +70,7 @@ module mcc_dc_probe
   pf_state_e [ENTRIES-1:0]             state_r;
   logic [ENTRIES-1:0][SEG_W-1:0]       seg_r;
   logic [ENTRIES-1:0]                  promoted_r;
-  logic [ENTRIES-1:0][MSHR_W-1:0]      mshr_r;
+  logic [ENTRIES-1:0][ID_W-1:0]      mshr_r;
   logic [ENTRIES-1:0][AGE_W-1:0]       age_r;
 
   logic                                check_valid_r;

@@ -36,6 +36,14 @@ module mcc_desc_cache
   input  pipe_req_t [BG_PORTS-1:0]   i_bg_req,
   input  desc_t                      i_bg_desc,
 
+  // Poison marks from the burst writer
+  input  logic                       i_mark_valid,
+  output logic                       o_mark_ready,
+  input  logic [SEG_W-1:0]           i_mark_seg,
+  input  logic [SBURST_W-1:0]        i_mark_sburst,
+  input  logic [GRANULES-1:0]        i_mark_gran,
+  output logic                       o_mark_done,
+
   // Results towards the burst check
   output logic                       o_bop_valid,
   input  logic                       i_bop_ready,
@@ -45,6 +53,10 @@ module mcc_desc_cache
   output logic                       o_lock_valid,
   output logic [SEG_W-1:0]           o_lock_seg,
   output desc_t                      o_lock_desc,
+
+  // Oldest host request waiting on the locked segment
+  output logic                       o_recomp_demand,
+  output logic [AGE_W-1:0]           o_recomp_demand_age,
 
   // Recompaction candidates
   output logic                       o_rc_valid,
@@ -59,6 +71,7 @@ module mcc_desc_cache
   output logic                       o_free_valid,
   input  logic                       i_free_ready,
   output logic [CHUNK_W-1:0]         o_free_chunk,
+  output logic                       o_dealloc_retired,
 
   // Descriptor fills and write-backs
   output logic                       o_ds_valid,
@@ -108,14 +121,19 @@ module mcc_desc_cache
   localparam int FREEQ_DEPTH = 4;
   localparam int RCQ_DEPTH   = 4;
   localparam int Q_CNT_W     = 3;
-  localparam int MSHR_CNT_W  = $clog2(MSHRS + 1);
+  localparam int ENTRIES     = SLOTS + 2;
+  localparam int ENT_W       = $clog2(ENTRIES);
+  localparam int ENT_CNT_W   = $clog2(ENTRIES + 1);
+  localparam int MARK_ID     = ENTRIES;  // fill tag of the mark's own read
   localparam int OP_CODES    = 2 ** $bits(pipe_op_e);
 
-  typedef enum logic [1:0] {
-    SRC_REQ    = 2'd0,
-    SRC_BG     = 2'd1,
-    SRC_REPLAY = 2'd2,
-    SRC_FLUSH  = 2'd3
+  typedef enum logic [2:0] {
+    SRC_REQ     = 3'd0,
+    SRC_BG      = 3'd1,
+    SRC_REPLAY  = 3'd2,
+    SRC_FLUSH   = 3'd3,
+    SRC_PROMOTE = 3'd4,
+    SRC_MARK    = 3'd5
   } src_e;
 
   typedef struct packed {
@@ -202,7 +220,7 @@ module mcc_desc_cache
   logic                      b_valid_r;
   pipe_req_t                 b_req_r;
   src_e                      b_src_r;
-  logic [MSHR_W-1:0]         b_mshr_r;
+  logic [ENT_W-1:0]         b_mshr_r;
   desc_t                     b_bg_desc_r;
   logic                      b_wb_hit_r;
   logic [WB_IDX_W-1:0]       b_wb_idx_r;
@@ -237,18 +255,29 @@ module mcc_desc_cache
 
   // MSHRs
   logic                      mshr_look_hit;
-  logic [MSHR_W-1:0]         mshr_look_id;
+  logic [ENT_W-1:0]         mshr_look_id;
   logic                      mshr_look_locked;
+  logic                      mshr_look_held;
   logic                      mshr_probe_hit;
-  logic [MSHR_W-1:0]         mshr_free_id;
-  logic [MSHR_CNT_W-1:0]     mshr_free_count;
+  logic [ENT_W-1:0]         mshr_free_id;
+  logic [ENT_CNT_W-1:0]     mshr_free_count;
+  logic [ENT_CNT_W-1:0]     mshr_active_count;
+  logic                      mshr_alloc_new;
+  logic                      mshr_alloc_hold;
+  logic                      mshr_alloc_hit;
+  logic [ENT_W-1:0]          mshr_alloc_id;
+  logic                      hold_valid;
+  logic [ENT_W-1:0]          hold_id;
+  logic [SEG_W-1:0]          hold_seg;
+  logic [AGE_W-1:0]          hold_age;
+  logic                      hold_take;
   logic                      mshr_alloc;
   logic [WAY_W-1:0]          mshr_alloc_way;
   logic                      mshr_alloc_locked;
   logic                      mshr_append;
-  logic [MSHR_W-1:0]         mshr_append_id;
+  logic [ENT_W-1:0]         mshr_append_id;
   logic                      replay_valid;
-  logic [MSHR_W-1:0]         replay_id;
+  logic [ENT_W-1:0]         replay_id;
   pipe_req_t                 replay_req;
   logic                      replay_take;
   logic                      replay_block;
@@ -256,12 +285,12 @@ module mcc_desc_cache
   logic                      mshr_lock;
   logic                      mshr_unlock;
   logic                      mfill_valid;
-  logic [MSHR_W-1:0]         mfill_id;
+  logic [ENT_W-1:0]         mfill_id;
   logic [SEG_W-1:0]          mfill_seg;
   logic [AGE_W-1:0]          mfill_age;
   logic                      mfill_take;
   logic                      fill_mshr_go;
-  logic [MSHR_W-1:0]         fill_mshr_id;
+  logic [ENT_W-1:0]         fill_mshr_id;
   logic [SEG_W-1:0]          mshr_info_seg;
   logic [WAY_W-1:0]          mshr_info_way;
   logic                      release_valid;
@@ -316,7 +345,7 @@ module mcc_desc_cache
   logic                      pf_take;
   logic [SEG_W-1:0]          pf_info_seg;
   logic                      pf_info_promoted;
-  logic [MSHR_W-1:0]         pf_info_mshr;
+  logic [ENT_W-1:0]         pf_info_mshr;
   logic                      pf_done;
 
   // output queues
@@ -326,11 +355,35 @@ module mcc_desc_cache
   logic [Q_CNT_W-1:0]        bop_count;
   logic                      bop_full;
   logic                      free_push;
+  logic                      dealloc_done;
   logic [Q_CNT_W-1:0]        free_count;
   logic [Q_CNT_W-1:0]        rc_count;
   logic                      err_push;
   err_rec_t                  err_in;
   logic                      err_full;
+
+  // poison marks
+  logic                      mark_look_valid;
+  logic [SEG_W-1:0]          mark_look_seg;
+  logic [AGE_W-1:0]          mark_look_age;
+  logic                      mark_cmp;
+  desc_t                     mark_cmp_desc;
+  logic                      mark_fill_apply;
+  desc_t                     mark_fill_desc;
+  logic                      mark_block;
+  logic [SEG_W-1:0]          mark_block_seg;
+  logic                      mark_rd_valid;
+  logic [SEG_W-1:0]          mark_rd_seg;
+  logic [AGE_W-1:0]          mark_rd_age;
+  logic                      mark_rd_take;
+  logic                      mark_rd_data;
+  logic                      mark_push_valid;
+  logic [SEG_W-1:0]          mark_push_seg;
+  logic [AGE_W-1:0]          mark_push_age;
+  desc_t                     mark_push_desc;
+  logic                      mark_push_take;
+  logic                      mark_idle;
+  logic                      fill_own;
 
   // flush
   logic                      flush_active;
@@ -385,7 +438,7 @@ module mcc_desc_cache
   logic                      fill_write;
 
   assign fill_demand  = !fill_head.pf || pf_info_promoted;
-  assign fill_mshr_id = fill_head.pf ? pf_info_mshr : MSHR_W'(fill_head.id);
+  assign fill_mshr_id = fill_head.pf ? pf_info_mshr : ENT_W'(fill_head.id);
   assign fill_seg     = fill_demand ? mshr_info_seg : pf_info_seg;
   assign fill_set     = fill_seg[SET_W-1:0];
   assign fill_clean   = allowed_ways(lock_r, own_r, inwb_r, fill_set) & ~dirty_r[fill_set];
@@ -395,22 +448,33 @@ module mcc_desc_cache
   // A prefetch fill picks its way here, so the compare stage must not be in the same set
   assign fill_defer   = !fill_empty && !fill_demand && b_valid_r && (b_set == fill_set);
   assign fill_pop     = !fill_empty && !fill_defer;
-  assign fill_write   = fill_pop && (fill_demand || (!fill_head.bad && (fill_clean != '0)));
-  assign fill_mshr_go = fill_pop && fill_demand;
+
+  // The mark's own read is not installed, and a prefetch of a segment whose
+  // mark is being written back is dropped
+  assign fill_own     = !fill_head.pf && (32'(fill_head.id) == MARK_ID);
+  assign mark_rd_data = fill_pop && fill_own;
+  assign fill_write   = fill_pop && !fill_own
+                      && (fill_demand
+                          || (!fill_head.bad && (fill_clean != '0)
+                              && !(mark_block && fill_seg == mark_block_seg)));
+  assign fill_mshr_go = fill_pop && fill_demand && !fill_own;
   assign pf_done      = fill_pop && fill_head.pf;
 
   // Room for whatever the request may produce
   logic                      room_bop;
   logic                      room_free;
   logic                      room_wb;
-  logic                      room_miss;
+  logic                      room_entry;
+  logic                      room_fill;
   logic                      rc_space;
   logic [OP_CODES-1:0]       op_room;
 
   assign room_bop  = (32'(bop_count) + 32'(b_valid_r) < BOPQ_DEPTH);
   assign room_free = (32'(free_count) + 32'(b_valid_r) < FREEQ_DEPTH);
   assign room_wb   = (32'(wb_count) + 32'(b_valid_r) < WB_ENTRIES);
-  assign room_miss = (mshr_free_count >= MSHR_CNT_W'(2)) && (wbq_free_count >= WBQ_CNT_W'(2));
+  assign room_entry = (32'(mshr_free_count) > 32'(b_valid_r));
+  assign room_fill  = (32'(mshr_active_count) + 32'(b_valid_r) < MSHRS)
+                    && (32'(wbq_free_count) > 32'(b_valid_r));
 
   always_comb begin
     for (int k = 0; k < OP_CODES; k++) begin
@@ -451,19 +515,23 @@ module mcc_desc_cache
   logic                      bg_last_r;
   logic                      bg_pick;
 
+  // A held miss is taken only when its fill can start at the compare stage,
+  // so a retry never takes the RAM port from the write-buffer drain in vain
+  logic                      promote_ok;
+  logic [SET_W-1:0]          hold_set;
+
+  assign hold_set   = hold_seg[SET_W-1:0];
+  assign promote_ok = hold_valid && room_fill && !(mark_block && hold_seg == mark_block_seg)
+                    && victim_room(allowed_ways(lock_r, own_r, inwb_r, hold_set),
+                                   b_valid_r && b_set == hold_set);
+
   always_comb begin
-    logic [SET_W-1:0] set;
-    set    = i_req.seg[SET_W-1:0];
-    req_ok = op_room[i_req.op] && room_miss && !flush_block
-           && victim_room(allowed_ways(lock_r, own_r, inwb_r, set), b_valid_r && b_set == set);
+    req_ok = op_room[i_req.op] && room_entry && !flush_block;
     for (int p = 0; p < BG_PORTS; p++) begin
-      set = i_bg_req[p].seg[SET_W-1:0];
       if (i_bg_req[p].op == OP_RECOMP_DONE) begin
         bg_ok[p] = op_room[OP_RECOMP_DONE] && !flush_block;
       end else begin
-        bg_ok[p] = op_room[i_bg_req[p].op] && room_miss && !flush_block
-                 && victim_room(allowed_ways(lock_r, own_r, inwb_r, set),
-                                b_valid_r && b_set == set);
+        bg_ok[p] = op_room[i_bg_req[p].op] && room_entry && !flush_block;
       end
     end
   end
@@ -471,6 +539,9 @@ module mcc_desc_cache
   // Grants
   logic                      grant_flush;
   logic                      grant_replay;
+  logic                      grant_promote;
+  logic                      grant_mark;
+  logic                      mark_stall;
   logic [BG_PORTS-1:0]       grant_bg;
   logic                      grant_req;
   logic                      a_lookup;
@@ -480,15 +551,21 @@ module mcc_desc_cache
 
   always_comb begin
     grant_flush  = 1'b0;
-    grant_replay = 1'b0;
-    grant_bg     = '0;
+    grant_replay  = 1'b0;
+    grant_promote = 1'b0;
+    grant_mark    = 1'b0;
+    grant_bg      = '0;
     grant_req    = 1'b0;
     bg_pick      = 1'b0;
-    if (fill_empty) begin
-      if (flush_grant) begin
+    if (fill_empty && !mark_stall) begin
+      if (mark_look_valid) begin
+        grant_mark = 1'b1;
+      end else if (flush_grant) begin
         grant_flush = 1'b1;
       end else if (replay_valid && op_room[replay_req.op]) begin
         grant_replay = 1'b1;
+      end else if (promote_ok) begin
+        grant_promote = 1'b1;
       end else if ((i_bg_valid & bg_ok) != '0) begin
         if (i_bg_valid[0] && bg_ok[0] && !(bg_last_r == 1'b0 && i_bg_valid[1] && bg_ok[1])) begin
           grant_bg[0] = 1'b1;
@@ -502,21 +579,39 @@ module mcc_desc_cache
     end
   end
 
-  assign a_lookup     = grant_flush || grant_replay || (grant_bg != '0) || grant_req;
+  // A mark goes ahead of every lookup but fills. While it waits for room in
+  // the write buffer or for the write-back queue, nothing else is granted, so
+  // the buffer drains and the compare stage empties.
+  assign mark_stall   = (mark_look_valid && !room_wb) || mark_push_valid;
+
+  assign a_lookup     = grant_mark || grant_flush || grant_replay || grant_promote
+                      || (grant_bg != '0) || grant_req;
   assign replay_take  = grant_replay;
+  assign hold_take    = grant_promote;
   assign o_req_ready  = grant_req;
   assign o_bg_ready   = grant_bg;
 
   always_comb begin
     a_req = i_req;
     a_src = SRC_REQ;
-    if (grant_flush) begin
+    if (grant_mark) begin
+      a_req     = '0;
+      a_req.op  = OP_POISON_MARK;
+      a_req.seg = mark_look_seg;
+      a_req.age = mark_look_age;
+      a_src     = SRC_MARK;
+    end else if (grant_flush) begin
       a_req     = '0;
       a_req.seg = SEG_W'(flush_set_r);
       a_src     = SRC_FLUSH;
     end else if (grant_replay) begin
       a_req = replay_req;
       a_src = SRC_REPLAY;
+    end else if (grant_promote) begin
+      a_req     = '0;
+      a_req.seg = hold_seg;
+      a_req.age = hold_age;
+      a_src     = SRC_PROMOTE;
     end else if (grant_bg != '0) begin
       a_req = i_bg_req[bg_pick];
       a_src = SRC_BG;
@@ -529,7 +624,7 @@ module mcc_desc_cache
   // Drain the write buffer in a free cycle once it fills up or something waits
   assign drain = !a_lookup && !fill_write && wb_drain_valid
                && ((32'(wb_count) >= WB_HIGH) || i_req_valid || (i_bg_valid != '0)
-                   || flush_active);
+                   || flush_active || mark_look_valid);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_init) begin
@@ -547,7 +642,7 @@ module mcc_desc_cache
     if (a_lookup) begin
       b_req_r       <= a_req;
       b_src_r       <= a_src;
-      b_mshr_r      <= replay_id;
+      b_mshr_r      <= grant_promote ? hold_id : replay_id;
       b_wb_hit_r    <= wb_look_hit;
       b_wb_idx_r    <= wb_look_idx;
       b_wb_desc_r   <= wb_look_desc;
@@ -571,7 +666,8 @@ module mcc_desc_cache
     assign tag_write  = fill_write && (fill_way == WAY_W'(w));
     assign data_write = tag_write || (drain && wb_drain_way == WAY_W'(w));
     assign addr       = a_lookup ? a_set : (fill_write ? fill_set : wb_drain_set);
-    assign wdata      = fill_write ? DESC_W'(fill_head.desc) : DESC_W'(wb_drain_desc);
+    assign wdata      = fill_write ? DESC_W'(mark_fill_apply ? mark_fill_desc : fill_head.desc)
+                                   : DESC_W'(wb_drain_desc);
 
     mcc_ram_1rw #(
       .DEPTH (SETS),
@@ -623,11 +719,18 @@ module mcc_desc_cache
   logic                      host_op;
   logic                      from_flush;
   logic                      from_replay;
+  logic                      from_promote;
+  logic                      from_mark;
+  logic                      mark_upd;
   logic                      is_done;
   logic                      merge;
   logic                      do_hit;
   logic                      promote;
   logic                      miss;
+  logic                      want_fill;
+  logic                      fill_ready;
+  logic                      hold;
+  logic                      hold_hit;
   logic                      entry_bad;
   logic [DESC_WAYS-1:0]      b_allowed;
   logic [WAY_W-1:0]          victim;
@@ -638,7 +741,9 @@ module mcc_desc_cache
   assign b_tag       = b_req_r.seg[SEG_W-1:SET_W];
   assign host_op     = is_host_op(b_req_r.op);
   assign from_flush  = (b_src_r == SRC_FLUSH);
-  assign from_replay = (b_src_r == SRC_REPLAY);
+  assign from_replay  = (b_src_r == SRC_REPLAY);
+  assign from_promote = (b_src_r == SRC_PROMOTE);
+  assign from_mark    = (b_src_r == SRC_MARK);
   assign is_done     = (b_req_r.op == OP_RECOMP_DONE) && !from_flush && !from_replay;
 
   always_comb begin
@@ -662,15 +767,27 @@ module mcc_desc_cache
     end
   end
 
-  assign merge     = b_valid_r && !from_flush && !is_done && !from_replay && mshr_look_hit;
-  assign do_hit    = b_valid_r && !from_flush && !merge && hit;
-  assign promote   = b_valid_r && !from_flush && !merge && !hit && !is_done && pf_look_hit;
-  assign miss      = b_valid_r && !from_flush && !merge && !hit && !is_done && !pf_look_hit;
-  assign entry_bad = bad_r[b_set][hit_way];
-
   assign b_allowed    = allowed_ways(lock_r, own_r, inwb_r, b_set);
   assign victim       = pick_victim(b_allowed, valid_r[b_set], plru_r[b_set]);
   assign victim_dirty = valid_r[b_set][victim] && dirty_r[b_set][victim];
+
+  // Lookup outcome. A miss without a free MSHR, a write-back entry or a victim
+  // way is held in an entry of its own that later lookups of the segment merge
+  // into, so hits to other segments pass it. Held misses start their fills in
+  // the order they were held, and a new miss waits behind them.
+  assign merge     = b_valid_r && !from_flush && !is_done && !from_replay && !from_promote
+                   && !from_mark && mshr_look_hit;
+  assign do_hit    = b_valid_r && !from_flush && !from_promote && !from_mark && !merge && hit;
+  assign hold_hit  = b_valid_r && from_promote && hit;
+  assign want_fill = b_valid_r && !from_flush && !from_mark && !merge && !hit && !is_done;
+  assign fill_ready = from_promote
+                    || ((32'(mshr_active_count) < MSHRS) && (b_allowed != '0)
+                        && (!victim_dirty || wbq_free_count != '0) && !hold_valid
+                        && !(mark_block && b_req_r.seg == mark_block_seg));
+  assign promote   = want_fill && fill_ready && pf_look_hit;
+  assign miss      = want_fill && fill_ready && !pf_look_hit;
+  assign hold      = want_fill && !fill_ready;
+  assign entry_bad = bad_r[b_set][hit_way];
 
   // Placement
   logic                      place_bop_valid;
@@ -704,9 +821,12 @@ module mcc_desc_cache
 
   assign good_hit  = do_hit && !entry_bad;
   assign lock_hit  = do_hit && (b_req_r.op == OP_RECOMP_LOCK);
+  assign mark_cmp  = b_valid_r && from_mark;
+  assign mark_upd  = mark_cmp && hit && !entry_bad;
   assign upd       = is_done ? do_hit
-                   : (good_hit && place_changed) || (do_hit && entry_bad && b_req_r.op == OP_DEALLOC);
-  assign upd_desc  = is_done ? b_bg_desc_r : place_desc;
+                   : (good_hit && place_changed) || (do_hit && entry_bad && b_req_r.op == OP_DEALLOC)
+                     || mark_upd;
+  assign upd_desc  = is_done ? b_bg_desc_r : (mark_upd ? mark_cmp_desc : place_desc);
   assign set_dirty = upd || (good_hit && b_req_r.op == OP_DESC_FIX);
 
   assign o_stk_pop = good_hit && place_pop;
@@ -733,8 +853,10 @@ module mcc_desc_cache
     err_in.dram_addr  = {i_cfg.desc_base + BURST_ADDR_W'(fill_seg), 6'd0};
   end
 
-  // Chunks of a segment that became empty
-  assign free_push     = good_hit && (place_free != '0);
+  // Chunks of a segment that became empty, and every deallocate in order
+  // behind them
+  assign dealloc_done  = do_hit && (b_req_r.op == OP_DEALLOC);
+  assign free_push     = (good_hit && (place_free != '0)) || dealloc_done;
 
   // Victim write-back and flush write-back
   assign wbq_push      = (from_flush && b_valid_r && valid_r[b_set][way_sel] && dirty_r[b_set][way_sel])
@@ -744,10 +866,14 @@ module mcc_desc_cache
                                     : desc_t'({data_hi_rd[victim], data_lo_rd[victim]});
 
   // MSHR events
-  assign mshr_alloc        = miss || promote || (lock_hit && !from_replay);
-  assign mshr_alloc_way    = lock_hit ? hit_way : victim;
+  assign mshr_alloc        = miss || promote || hold || hold_hit || (lock_hit && !from_replay);
+  assign mshr_alloc_id     = from_promote ? b_mshr_r : mshr_free_id;
+  assign mshr_alloc_new    = !from_promote;
+  assign mshr_alloc_hold   = hold;
+  assign mshr_alloc_hit    = hold_hit;
+  assign mshr_alloc_way    = (lock_hit || hold_hit) ? hit_way : victim;
   assign mshr_alloc_locked = lock_hit;
-  assign mshr_append       = merge || miss || promote;
+  assign mshr_append       = merge || ((miss || promote || hold) && !from_promote);
   assign mshr_append_id    = merge ? mshr_look_id : mshr_free_id;
   assign mshr_lock         = lock_hit && from_replay;
   assign mshr_unlock       = is_done && do_hit;
@@ -801,13 +927,24 @@ module mcc_desc_cache
         inwb_r[wb_drain_set][wb_drain_way] <= 1'b0;
       end
 
-      // Fill installed
+      // Fill installed, dirty when a mark was applied on the way in
       if (fill_write) begin
         valid_r[fill_set][fill_way] <= 1'b1;
-        dirty_r[fill_set][fill_way] <= 1'b0;
+        dirty_r[fill_set][fill_way] <= mark_fill_apply && !fill_head.bad;
         bad_r[fill_set][fill_way]   <= fill_demand && fill_head.bad;
         pref_r[fill_set][fill_way]  <= !fill_demand;
         plru_r[fill_set]            <= plru_touch(plru_r[fill_set], fill_way);
+      end
+
+      // Mark on a cached copy
+      if (mark_upd) begin
+        inwb_r[b_set][hit_way]  <= 1'b1;
+        dirty_r[b_set][hit_way] <= 1'b1;
+      end
+
+      // Held miss found its segment cached
+      if (hold_hit) begin
+        own_r[b_set][hit_way] <= 1'b1;
       end
 
       // Victim taken by a miss
@@ -854,7 +991,8 @@ module mcc_desc_cache
   // ==========================================================================
 
   mcc_dc_mshr #(
-    .SLOTS (SLOTS),
+    .SLOTS   (SLOTS),
+    .ENTRIES (ENTRIES),
     .WBQ   (WBQ_ENTRIES),
     .SET_W (SET_W)
   ) u_mshr (
@@ -865,17 +1003,28 @@ module mcc_desc_cache
     .o_look_hit        (mshr_look_hit),
     .o_look_id         (mshr_look_id),
     .o_look_locked     (mshr_look_locked),
+    .o_look_held       (mshr_look_held),
     .i_probe_seg       (probe_check_seg),
     .o_probe_hit       (mshr_probe_hit),
     .o_free_id         (mshr_free_id),
     .o_free_count      (mshr_free_count),
+    .o_active_count    (mshr_active_count),
     .i_alloc           (mshr_alloc),
+    .i_alloc_id        (mshr_alloc_id),
+    .i_alloc_new       (mshr_alloc_new),
+    .i_alloc_hold      (mshr_alloc_hold),
+    .i_alloc_hit       (mshr_alloc_hit),
     .i_alloc_seg       (b_req_r.seg),
     .i_alloc_way       (mshr_alloc_way),
     .i_alloc_wait      (wbq_look_mask),
     .i_alloc_pf        (promote),
     .i_alloc_locked    (mshr_alloc_locked),
     .i_alloc_age       (b_req_r.age),
+    .o_hold_valid      (hold_valid),
+    .o_hold_id         (hold_id),
+    .o_hold_seg        (hold_seg),
+    .o_hold_age        (hold_age),
+    .i_hold_take       (hold_take),
     .i_append          (mshr_append),
     .i_append_id       (mshr_append_id),
     .i_append_req      (b_req_r),
@@ -933,16 +1082,18 @@ module mcc_desc_cache
     .i_drain       (drain)
   );
 
+  assign mark_push_take = mark_push_valid && !wbq_push && (wbq_free_count != '0);
+
   mcc_dc_wbq #(
     .ENTRIES (WBQ_ENTRIES)
   ) u_wbq (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
     .i_clear      (i_init),
-    .i_push       (wbq_push),
-    .i_push_seg   (wbq_push_seg),
-    .i_push_age   (b_req_r.age),
-    .i_push_desc  (wbq_push_desc),
+    .i_push       (wbq_push || mark_push_take),
+    .i_push_seg   (wbq_push ? wbq_push_seg : mark_push_seg),
+    .i_push_age   (wbq_push ? b_req_r.age : mark_push_age),
+    .i_push_desc  (wbq_push ? wbq_push_desc : mark_push_desc),
     .o_free_count (wbq_free_count),
     .o_empty      (wbq_empty),
     .i_look_seg   (b_req_r.seg),
@@ -969,11 +1120,13 @@ module mcc_desc_cache
   assign probe_check_set = probe_check_seg[SET_W-1:0];
   assign probe_busy      = mshr_probe_hit || wbq_probe_hit
                          || (b_valid_r && b_req_r.seg == probe_check_seg)
+                         || (mark_block && mark_block_seg == probe_check_seg)
                          || flush_active;
 
   if (PREFETCH_EN) begin : g_probe
     mcc_dc_probe #(
       .SETS    (SETS),
+      .ID_W    (ENT_W),
       .ENTRIES (PF_ENTRIES)
     ) u_probe (
       .i_clk           (i_clk),
@@ -995,7 +1148,7 @@ module mcc_desc_cache
       .o_look_id       (pf_look_id),
       .i_promote       (pf_promote),
       .i_promote_id    (pf_look_id),
-      .i_promote_mshr  (mshr_free_id),
+      .i_promote_mshr  (mshr_alloc_id),
       .i_promote_age   (b_req_r.age),
       .o_req_valid     (pf_req_valid),
       .o_req_id        (pf_req_id),
@@ -1042,15 +1195,16 @@ module mcc_desc_cache
   logic                      ds_load;
 
   assign ds_load    = !ds_valid_r || i_ds_ready;
-  assign mfill_take = ds_load && mfill_valid;
-  assign wbq_take   = ds_load && !mfill_valid && wbq_req_valid;
-  assign pf_take    = ds_load && !mfill_valid && !wbq_req_valid && pf_req_valid;
+  assign mfill_take   = ds_load && mfill_valid;
+  assign mark_rd_take = ds_load && !mfill_valid && mark_rd_valid;
+  assign wbq_take     = ds_load && !mfill_valid && !mark_rd_valid && wbq_req_valid;
+  assign pf_take      = ds_load && !mfill_valid && !mark_rd_valid && !wbq_req_valid && pf_req_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_init) begin
       ds_valid_r <= 1'b0;
     end else if (ds_load) begin
-      ds_valid_r <= mfill_valid || wbq_req_valid || pf_req_valid;
+      ds_valid_r <= mfill_valid || mark_rd_valid || wbq_req_valid || pf_req_valid;
     end
   end
 
@@ -1062,6 +1216,11 @@ module mcc_desc_cache
         ds_req_r.tag.kind  <= TAG_DESC;
         ds_req_r.tag.index <= TAG_IDX_W'(mfill_id);
         ds_req_r.age       <= mfill_age;
+      end else if (mark_rd_valid) begin
+        ds_req_r.burst     <= i_cfg.desc_base + BURST_ADDR_W'(mark_rd_seg);
+        ds_req_r.tag.kind  <= TAG_DESC;
+        ds_req_r.tag.index <= TAG_IDX_W'(MARK_ID);
+        ds_req_r.age       <= mark_rd_age;
       end else if (wbq_req_valid) begin
         ds_req_r.write     <= 1'b1;
         ds_req_r.burst     <= i_cfg.desc_base + BURST_ADDR_W'(wbq_req_seg);
@@ -1126,12 +1285,14 @@ module mcc_desc_cache
     .o_rc_seg           (o_rc_seg),
     .o_rc_write         (o_rc_write),
     .i_free_push        (free_push),
-    .i_free_mask        (place_free),
+    .i_free_retire      (dealloc_done),
+    .i_free_mask        (good_hit ? place_free : '0),
     .i_free_chunk       (desc_cur.chunk),
     .o_free_count       (free_count),
     .o_free_valid       (o_free_valid),
     .i_free_ready       (i_free_ready),
     .o_free_chunk       (o_free_chunk),
+    .o_dealloc_retired  (o_dealloc_retired),
     .i_err_push         (err_push),
     .i_err_rec          (err_in),
     .o_err_full         (err_full),
@@ -1215,6 +1376,117 @@ module mcc_desc_cache
   assign o_pf_late        = pf_late_r;
 
   // ==========================================================================
+  // Poison marks
+  // ==========================================================================
+
+  mcc_dc_mark #(
+    .WBQ (WBQ_ENTRIES)
+  ) u_mark (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_clear        (i_init),
+    .i_now          (i_now),
+    .i_mark_valid   (i_mark_valid),
+    .o_mark_ready   (o_mark_ready),
+    .i_mark_seg     (i_mark_seg),
+    .i_mark_sburst  (i_mark_sburst),
+    .i_mark_gran    (i_mark_gran),
+    .o_mark_done    (o_mark_done),
+    .o_look_valid   (mark_look_valid),
+    .o_look_seg     (mark_look_seg),
+    .o_look_age     (mark_look_age),
+    .i_look_grant   (grant_mark),
+    .i_cmp_valid    (mark_cmp),
+    .i_cmp_hit      (hit),
+    .i_cmp_fill_due (mshr_look_hit && !mshr_look_held),
+    .i_cmp_wbq_wait (wbq_look_mask),
+    .i_cmp_desc     (desc_cur),
+    .o_cmp_desc     (mark_cmp_desc),
+    .i_fill_install (fill_write),
+    .i_fill_seg     (fill_seg),
+    .i_fill_desc    (fill_head.desc),
+    .o_fill_apply   (mark_fill_apply),
+    .o_fill_desc    (mark_fill_desc),
+    .o_block        (mark_block),
+    .o_block_seg    (mark_block_seg),
+    .i_wbq_retire   (wbq_retire),
+    .o_rd_valid     (mark_rd_valid),
+    .o_rd_seg       (mark_rd_seg),
+    .o_rd_age       (mark_rd_age),
+    .i_rd_take      (mark_rd_take),
+    .i_rd_data      (mark_rd_data),
+    .i_rd_bad       (fill_head.bad),
+    .o_push_valid   (mark_push_valid),
+    .o_push_seg     (mark_push_seg),
+    .o_push_age     (mark_push_age),
+    .o_push_desc    (mark_push_desc),
+    .i_push_take    (mark_push_take),
+    .o_idle         (mark_idle)
+  );
+
+  // ==========================================================================
+  // Host requests waiting on the recompaction lock
+  // ==========================================================================
+
+  // Only requests queued behind the lock operation wait on it, so tracking
+  // starts when the lock is queued or taken. One recompaction runs at a time.
+  logic                      rd_track_r;
+  logic                      rd_locked_r;
+  logic [ENT_W-1:0]          rd_entry_r;
+  logic                      rd_valid_r;
+  logic [AGE_W-1:0]          rd_age_r;
+  logic                      rd_lock_queued;
+  logic                      rd_lock_direct;
+  logic                      rd_demand;
+
+  function automatic logic age_older(input logic [AGE_W-1:0] a, input logic [AGE_W-1:0] b);
+    logic [AGE_W-1:0] diff;
+    diff      = b - a;
+    age_older = !diff[AGE_W-1];
+  endfunction
+
+  assign rd_lock_queued = mshr_append && (b_req_r.op == OP_RECOMP_LOCK);
+  assign rd_lock_direct = mshr_alloc && mshr_alloc_locked;
+  assign rd_demand      = rd_track_r && mshr_append && host_op
+                        && (mshr_append_id == rd_entry_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_init) begin
+      rd_track_r  <= 1'b0;
+      rd_locked_r <= 1'b0;
+      rd_valid_r  <= 1'b0;
+    end else begin
+      if (rd_lock_queued || rd_lock_direct) begin
+        rd_track_r <= 1'b1;
+        rd_valid_r <= 1'b0;
+      end else if (mshr_unlock) begin
+        rd_track_r  <= 1'b0;
+        rd_locked_r <= 1'b0;
+        rd_valid_r  <= 1'b0;
+      end else if (rd_demand) begin
+        rd_valid_r <= 1'b1;
+      end
+      if (rd_lock_direct || mshr_lock) begin
+        rd_locked_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_lock_queued) begin
+      rd_entry_r <= mshr_append_id;
+    end else if (rd_lock_direct) begin
+      rd_entry_r <= mshr_alloc_id;
+    end
+    if (rd_demand && (!rd_valid_r || age_older(b_req_r.age, rd_age_r))) begin
+      rd_age_r <= b_req_r.age;
+    end
+  end
+
+  assign o_recomp_demand     = rd_locked_r && rd_valid_r;
+  assign o_recomp_demand_age = rd_age_r;
+
+  // ==========================================================================
   // Flush sequencer
   // ==========================================================================
 
@@ -1227,7 +1499,7 @@ module mcc_desc_cache
     .i_flush       (i_flush),
     .i_quiesced    (i_quiesced),
     .i_dirty       (dirty_r),
-    .i_pipe_idle   ((wb_count == '0) && !b_valid_r),
+    .i_pipe_idle   ((wb_count == '0) && !b_valid_r && mark_idle),
     .i_issue_ok    ((wbq_free_count >= WBQ_CNT_W'(2)) && !replay_valid),
     .i_taken       (fill_empty),
     .i_wbq_empty   (wbq_empty),
@@ -1266,6 +1538,11 @@ module mcc_desc_cache
     miss || promote |-> !lock_r[b_set][victim] && !own_r[b_set][victim] && !inwb_r[b_set][victim]);
   a_victim_exists : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
     miss || promote |-> b_allowed != '0);
+  a_held_fill_ready : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    b_valid_r && from_promote && !hit |-> (32'(mshr_active_count) < MSHRS)
+                                          && (!victim_dirty || wbq_free_count != '0));
+  a_entry_room : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    mshr_alloc && mshr_alloc_new |-> mshr_free_count != '0);
   a_dirty_never_dropped : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
     (miss || promote) && valid_r[b_set][victim] && dirty_r[b_set][victim] |-> wbq_push);
   a_pf_fill_clean : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)

@@ -12,6 +12,7 @@ rtl/mcc_ck_locate.sv
 rtl/mcc_ck_syndrome.sv
 rtl/mcc_compressor.sv
 rtl/mcc_dc_flush.sv
+rtl/mcc_dc_mark.sv
 rtl/mcc_dc_mshr.sv
 rtl/mcc_dc_outq.sv
 rtl/mcc_dc_place.sv

@@ -229,6 +229,9 @@ module mcc_top
   logic                       seg_busy;
   logic                       unpark;
   logic [7:0]                 parked;
+  logic                       dealloc_retired;
+  logic                       recomp_demand;
+  logic [AGE_W-1:0]           recomp_demand_age;
 
   // flush
   logic                       hold;
@@ -501,6 +504,15 @@ module mcc_top
   // Descriptor cache and placement pipeline
   // ==========================================================================
 
+  // The space manager and the burst writer take these up with their own ports
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                       mark_ready;
+  logic                       mark_done;
+  logic                       dc_pending_unused;
+  assign dc_pending_unused = mark_ready ^ mark_done ^ dealloc_retired ^ recomp_demand
+                           ^ (^recomp_demand_age);
+  /* verilator lint_on UNUSEDSIGNAL */
+
   mcc_desc_cache #(
     .DESC_ENTRIES (DESC_ENTRIES),
     .TRACKERS     (TRACKERS),
@@ -533,6 +545,15 @@ module mcc_top
     .i_rc_ready       (rc_ready),
     .o_rc_seg         (rc_seg),
     .o_rc_write       (rc_write),
+    .o_dealloc_retired   (dealloc_retired),
+    .o_recomp_demand     (recomp_demand),
+    .o_recomp_demand_age (recomp_demand_age),
+    .i_mark_valid     (1'b0),
+    .o_mark_ready     (mark_ready),
+    .i_mark_seg       ('0),
+    .i_mark_sburst    ('0),
+    .i_mark_gran      ('0),
+    .o_mark_done      (mark_done),
     .i_stk_valid      (stk_valid),
     .i_stk_chunk      (stk_chunk),
     .o_stk_pop        (stk_pop),

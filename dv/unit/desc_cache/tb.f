@@ -8,5 +8,6 @@ rtl/mcc_dc_mshr.sv
 rtl/mcc_dc_probe.sv
 rtl/mcc_dc_outq.sv
 rtl/mcc_dc_flush.sv
+rtl/mcc_dc_mark.sv
 rtl/mcc_desc_cache.sv
 dv/unit/desc_cache/tb_desc_cache.sv

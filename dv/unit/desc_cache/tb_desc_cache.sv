@@ -6,7 +6,7 @@ module tb_desc_cache;
   import mcc_pkg::*;
 
   localparam int DESC_ENTRIES = 64;   // 8 sets, so evictions come early
-  localparam int TRACKERS     = 16;
+  localparam int TRACKERS     = 48;   // more than MSHRS, so misses can run out of them
   localparam int SLOTS        = TRACKERS + RESERVED_SLOTS;
   localparam int SETS         = DESC_ENTRIES / DESC_WAYS;
   localparam int WATCHDOG     = 400000;
@@ -85,6 +85,15 @@ module tb_desc_cache;
   logic                 stat_miss;
   logic                 stat_pf_issued;
   logic                 stat_pf_useful;
+  logic                 mark_valid;
+  logic                 mark_ready;
+  logic [SEG_W-1:0]     mark_seg;
+  logic [SBURST_W-1:0]  mark_sburst;
+  logic [GRANULES-1:0]  mark_gran;
+  logic                 mark_done;
+  logic                 recomp_demand;
+  logic [AGE_W-1:0]     recomp_demand_age;
+  logic                 dealloc_retired;
 
   mcc_desc_cache #(
     .DESC_ENTRIES (DESC_ENTRIES),
@@ -114,6 +123,14 @@ module tb_desc_cache;
     .o_lock_valid     (lock_valid),
     .o_lock_seg       (lock_seg),
     .o_lock_desc      (lock_desc),
+    .o_recomp_demand     (recomp_demand),
+    .o_recomp_demand_age (recomp_demand_age),
+    .i_mark_valid     (mark_valid),
+    .o_mark_ready     (mark_ready),
+    .i_mark_seg       (mark_seg),
+    .i_mark_sburst    (mark_sburst),
+    .i_mark_gran      (mark_gran),
+    .o_mark_done      (mark_done),
     .o_rc_valid       (rc_valid),
     .i_rc_ready       (rc_ready),
     .o_rc_seg         (rc_seg),
@@ -124,6 +141,7 @@ module tb_desc_cache;
     .o_free_valid     (free_valid),
     .i_free_ready     (free_ready),
     .o_free_chunk     (free_chunk),
+    .o_dealloc_retired (dealloc_retired),
     .o_ds_valid       (ds_valid),
     .i_ds_ready       (ds_ready),
     .o_ds_req         (ds_req),
@@ -367,6 +385,8 @@ module tb_desc_cache;
   int        misses = 0;
   int        pf_useful = 0;
   int        pf_late_count = 0;
+  int        marks_done = 0;
+  int        retired = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -394,6 +414,8 @@ module tb_desc_cache;
       misses        += int'(stat_miss);
       pf_useful     += int'(stat_pf_useful);
       pf_late_count += int'(pf_late);
+      marks_done    += int'(mark_done);
+      retired       += int'(dealloc_retired);
       bop_ready <= ($urandom_range(99, 0) < bop_ready_pct);
       rc_ready  <= 1'b1;
       err_ready <= 1'b1;
@@ -1034,6 +1056,13 @@ module tb_desc_cache;
     bg_desc_q.push_back('0);
     repeat (60) @(posedge clk);
     `CHECK(freed.size() == 2, "deallocate did not free two chunks")
+    `CHECK(retired == 1, $sformatf("%0d deallocate retirements for one", retired))
+    // an empty segment that misses retires once after its fill
+    r = make_req(OP_DEALLOC, TRACKERS + RSV_DEALLOC, 46, 0, 0);
+    bg_q[0].push_back(r);
+    bg_desc_q.push_back('0);
+    repeat (60) @(posedge clk);
+    `CHECK(retired == 2 && freed.size() == 2, "empty deallocate did not retire alone")
     run(OP_READ, 44, 1, 0, b);
     expect_kind(b, BOP_DONE_ZERO, "read after deallocate");
 
@@ -1058,6 +1087,9 @@ module tb_desc_cache;
     req_q.push_back(r);
     repeat (40) @(posedge clk);
     `CHECK(!got_flag[slot], "read of a locked segment did not wait")
+    `CHECK(recomp_demand && recomp_demand_age == r.age, "waiting read not reported to recompaction")
+    // a mark on the locked segment does not wait for the unlock
+    mark(45, 0, 8'b0010_0000, 20);
     d = line_set(d, 1, 1, 1);
     d.tail = 9'd2;
     r = make_req(OP_RECOMP_DONE, TRACKERS + RSV_RECOMP, 45, 0, 0);
@@ -1067,6 +1099,7 @@ module tb_desc_cache;
       @(posedge clk);
     end
     expect_place(got[slot], BOP_READ, 28'h700, 0, 1, 1, 8'b0000_0001, "read after unlock");
+    `CHECK(!recomp_demand, "recompaction demand stays after the unlock")
     slot_busy[slot] = 1'b0;
 
     // Scrub rewrite of burst 0 of segment 45 on the scrub slot
@@ -1147,6 +1180,183 @@ module tb_desc_cache;
     foreach (slots[i]) begin
       slot_busy[slots[i]] = 1'b0;
     end
+  endtask
+
+  // ==========================================================================
+  // Poison marks
+  // ==========================================================================
+
+  task automatic mark(input int seg, input int sburst, input logic [GRANULES-1:0] gran,
+                      input int limit);
+    int done_before;
+    int start;
+    done_before = marks_done;
+    start  = cycle;
+    mark_valid  <= 1'b1;
+    mark_seg    <= SEG_W'(seg);
+    mark_sburst <= SBURST_W'(sburst);
+    mark_gran   <= gran;
+    @(posedge clk);
+    while (!mark_ready) begin
+      @(posedge clk);
+    end
+    mark_valid <= 1'b0;
+    while (marks_done == done_before && cycle - start < limit) begin
+      @(posedge clk);
+    end
+    `CHECK(marks_done == done_before + 1,
+           $sformatf("mark on segment %0d not done in %0d cycles", seg, limit))
+  endtask
+
+  // Segment 60: line 0 one granule at 0, line 1 two at 1, line 2 one at 8
+  task automatic test_mark();
+    desc_t     d;
+    burst_op_t b;
+    int        written;
+    int        slot;
+    pipe_req_t r;
+
+    d          = '0;
+    d          = line_set(d, 0, 1, 0);
+    d          = line_set(d, 1, 2, 1);
+    d          = line_set(d, 2, 1, 8);
+    d.tail     = 9'd9;
+    d.chunk[0] = 28'h800;
+    mem[60]    = d;
+    mem[62]    = d;
+
+    // Not cached: the mark reads the descriptor itself and writes it back
+    mark(60, 0, 8'b0000_0100, 200);
+    repeat (30) @(posedge clk);
+    d.poison[1] = 1'b1;
+    check_mem(60, d, "marked without a cached copy");
+    run(OP_PREAD, 60, 1, 0, b);
+    expect_kind(b, BOP_ERROR, "first pass of a marked line");
+    `CHECK(b.poison == 8'b0000_0110, "marked line's granules not on its error")
+    run(OP_READ, 60, 0, 0, b);
+    expect_place(b, BOP_READ, 28'h800, 0, 0, 1, 8'b0000_0110, "neighbour of a marked line");
+
+    // Cached: done within the pipeline, entry dirty
+    mark(60, 1, 8'b0000_0001, 8);
+    run(OP_READ, 60, 2, 0, b);
+    expect_kind(b, BOP_ERROR, "read of a line marked in the cache");
+    do_flush(written);
+    d.poison[2] = 1'b1;
+    `CHECK(written == 1, "marked entry not written back")
+    check_mem(60, d, "marked in the cache");
+
+    // A full write clears the mark
+    run(OP_WRITE, 60, 2, 1, b);
+    expect_kind(b, BOP_WRITE, "full write of a marked line");
+    run(OP_READ, 60, 2, 0, b);
+    expect_kind(b, BOP_READ, "read after the full write");
+
+    // Fill under way: done before the fill returns, applied as it is installed
+    lat_min = 80;
+    lat_max = 80;
+    get_slot(slot);
+    r = make_req(OP_READ, slot, 62, 2, 0);
+    got_flag[slot] = 1'b0;
+    req_q.push_back(r);
+    repeat (10) @(posedge clk);
+    mark(62, 1, 8'b0000_0001, 10);
+    while (!got_flag[slot]) begin
+      @(posedge clk);
+    end
+    expect_kind(got[slot], BOP_ERROR, "read that waited on the fill of a marked segment");
+    slot_busy[slot] = 1'b0;
+    lat_min = 4;
+    lat_max = 12;
+    do_flush(written);
+    d.poison = '0;
+    d.poison[2] = 1'b1;
+    d = line_set(d, 2, 1, 8);
+    check_mem(62, d, "marked on its fill");
+  endtask
+
+  // ==========================================================================
+  // Hits pass misses that find no MSHR or no victim
+  // ==========================================================================
+
+  localparam int HOT_SEG     = 300;   // set 4
+  localparam int COLD_MISSES = 36;    // five or six segments in each other set
+  localparam int SLOW_LAT    = 400;
+
+  task automatic test_nonblocking();
+    int        hot [$];
+    int        cold [$];
+    int        slot;
+    int        base_lat;
+    int        start;
+    int        active_max;
+    int        held_max;
+    bit        watching;
+    int        written;
+    pipe_req_t r;
+    burst_op_t b;
+
+    // Idle hit latency from handshake to result
+    run(OP_WRITE, HOT_SEG, 0, 1, b);
+    run(OP_READ, HOT_SEG, 0, 0, b);
+    base_lat = bop_cycle[b.slot] - hs_cycle[b.slot];
+
+    model_stack_empty = 1'b0;
+    stack_fill(64);
+    lat_min      = SLOW_LAT;
+    lat_max      = SLOW_LAT;
+    ds_ready_pct = 100;
+    start        = cycle;
+    for (int i = 0; i < COLD_MISSES; i++) begin
+      int seg;
+      seg = 2000 + 8 * (i / 7) + (i % 7 < 4 ? i % 7 : i % 7 + 1);
+      issue(i % 3 == 0 ? OP_WRITE : OP_READ, seg, i % 32, i % 3 == 0 ? 2 : 0);
+      cold.push_back(seg);
+    end
+    // second requests to some of them merge behind the first, held or not
+    for (int i = 0; i < COLD_MISSES; i += 9) begin
+      issue(OP_READ, cold[i], i % 32, 0);
+    end
+    for (int i = 0; i < 8; i++) begin
+      get_slot(slot);
+      r = make_req(OP_READ, slot, HOT_SEG, 0, 0);
+      got_flag[slot] = 1'b0;
+      hot.push_back(slot);
+      req_q.push_back(r);
+    end
+
+    active_max = 0;
+    held_max   = 0;
+    watching   = 1'b1;
+    while (watching) begin
+      @(posedge clk);
+      if (int'(u_dut.mshr_active_count) > active_max) begin
+        active_max = int'(u_dut.mshr_active_count);
+      end
+      if (int'(u_dut.u_mshr.hold_count_r) > held_max) begin
+        held_max = int'(u_dut.u_mshr.hold_count_r);
+      end
+      watching = 1'b0;
+      foreach (hot[i]) begin
+        watching = watching || !got_flag[hot[i]];
+      end
+    end
+    `CHECK(cycle - start < SLOW_LAT, "hits waited for the fills of earlier misses")
+    foreach (hot[i]) begin
+      `CHECK(bop_cycle[hot[i]] - hs_cycle[hot[i]] == base_lat,
+             $sformatf("hit took %0d cycles behind held misses, %0d when idle",
+                       bop_cycle[hot[i]] - hs_cycle[hot[i]], base_lat))
+      `CHECK(got[hot[i]].kind == BOP_READ, "hit result")
+      slot_busy[hot[i]] = 1'b0;
+    end
+    `CHECK(active_max == MSHRS, $sformatf("only %0d MSHRs in use at once", active_max))
+    `CHECK(held_max > 0, "no miss was held")
+    wait_idle();
+    do_flush(written);
+    $display("nonblocking: idle hit %0d cycles, %0d MSHRs in use, up to %0d misses held",
+             base_lat, active_max, held_max);
+    lat_min      = 4;
+    lat_max      = 12;
+    ds_ready_pct = 80;
   endtask
 
   // ==========================================================================
@@ -1232,6 +1442,10 @@ module tb_desc_cache;
     quiesced  = 1'b0;
     pf_valid  = 1'b0;
     pf_seg    = '0;
+    mark_valid  = 1'b0;
+    mark_seg    = '0;
+    mark_sburst = '0;
+    mark_gran   = '0;
     for (int s = 0; s < SLOTS; s++) begin
       slot_busy[s] = 1'b0;
       got_flag[s]  = 1'b0;
@@ -1253,6 +1467,8 @@ module tb_desc_cache;
     test_evict_merge();
     test_background();
     test_throughput();
+    test_nonblocking();
+    test_mark();
     test_init();
     test_random();
 
