@@ -13,7 +13,6 @@ module mcc_dc_outq
   input  logic                                   i_clk,
   input  logic                                   i_rst_n,
   input  logic                                   i_clear,
-  input  logic                                   i_recomp_en,
   input  logic [7:0]                             i_recomp_threshold,
 
   // Placement result of the compare stage
@@ -102,7 +101,7 @@ module mcc_dc_outq
   end
 
   assign holes          = tail_r - live_granules;
-  assign over_threshold = i_recomp_en && upd_r && (holes >= TAIL_W'(i_recomp_threshold))
+  assign over_threshold = upd_r && (holes >= TAIL_W'(i_recomp_threshold))
                         && (holes != '0);
   assign o_stage_valid  = valid_r;
 
@@ -116,8 +115,10 @@ module mcc_dc_outq
   logic rc_empty;
   logic rc_full;
 
-  // Threshold candidates are hints: at most one waits, so the queue never blocks writes
-  assign rc_push = valid_r && (write_r || (over_threshold && o_rc_count == '0));
+  // Threshold candidates are hints raised whatever RECOMP_EN says, and the
+  // space manager holds them until it is set. Two places stay free for them,
+  // so the queue never blocks a write candidate.
+  assign rc_push = valid_r && (write_r || (over_threshold && 32'(o_rc_count) <= RCQ_DEPTH - 2));
   assign rc_in   = '{seg: seg_r, write: write_r};
 
   mcc_fifo #(

@@ -1271,7 +1271,6 @@ module mcc_desc_cache
     .i_clk              (i_clk),
     .i_rst_n            (i_rst_n),
     .i_clear            (i_init),
-    .i_recomp_en        (i_cfg.recomp_en),
     .i_recomp_threshold (i_cfg.recomp_threshold),
     .i_upd              (upd && !is_done),
     .i_rc_write         (good_hit && place_rc_write && rc_space),
