@@ -518,7 +518,10 @@ a burst leaves the codewords of its marked lines out of the same-device check
 (section 4.9). A single-device error in a burst that holds a poisoned line is
 therefore still corrected. The poison bit of a line is set when the burst
 writer writes the line poisoned, and it is cleared when the host writes the
-line or the segment is deallocated.
+whole line or the segment is deallocated. The bit is set before the rewritten
+burst can be read or written by another request, so a read never finds the
+poisoned codewords of a line whose bit is clear. A partial write of a marked
+line leaves it marked and gets SLVERR.
 
 4.9 Decoding
 ------------

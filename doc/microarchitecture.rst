@@ -103,7 +103,9 @@ check to the arbiter, the descriptor cache 2, the arbiter 1, the decoder 1 or
 The descriptor pipeline is the only place where descriptors are read for
 placement or changed, and it takes the operations of one segment in order. It
 answers every host operation with exactly one burst_op_t, after a miss and its
-replay, in the order in which it processes them. That order is the arrival
+replay, in the order in which it processes them. Arbitration grants one
+lookup per cycle in this order: fill, poison mark, flush write-back, replay,
+held miss, background operation and tracker pool request. That order is the arrival
 order at the burst check. Only OP_SCRUB_FIX among the background operations
 produces a burst_op_t.
 
@@ -124,6 +126,19 @@ A demand miss takes one of 32 MSHRs, and later operations on the same segment
 merge into it through a linked list of slots and replay in order after the
 fill, while operations on other segments keep hitting. A dirty victim goes to a
 write-back queue, and a miss to a segment still in that queue waits for its B.
+
+An operation enters the pipeline without regard to MSHRs, write-back entries
+or victim ways, so a hit never waits for them. A miss that finds no free MSHR,
+no free write-back entry or no way that may be taken is held instead. A held
+miss keeps an entry of the same list structure, without a way or a fill, and
+later operations on its segment merge into it as into an MSHR. Held misses are
+started in the order in which they were held, each by a lookup of its own that
+is granted only when an MSHR, a write-back entry and a victim way in its set
+are free, counting what the compare stage may take in the same cycle. A new
+miss is held while older misses are held, so none of them starves. There are
+TRACKERS + 6 list entries, one for every slot and two to spare, so an operation
+always finds an entry. The lookup that starts a held miss can find the segment
+cached by a prefetch fill, and the list then replays at once.
 Prefetch probes look up a duplicate copy of the tags, written with every tag
 write, so they cost no pipeline cycle. A probe that misses takes one of 16
 prefetch entries, kept apart from the 32 MSHRs, and its fill is background
@@ -131,7 +146,40 @@ traffic. When a demand miss merges into a prefetch entry, the entry is promoted
 to demand. A fill that has not been issued yet then goes in the demand class at
 the age of the demand request, and the merge counts as a demand miss.
 
-4.3 Write path
+4.3 Poison marks
+----------------
+
+When the burst writer rewrites a burst with a live neighbour written poisoned,
+it sends a mark (segment, burst within the segment and the granules written
+poisoned) while it still holds the burst. The mark sets the poison bit of every
+live line in that burst whose granules meet the mark and makes the entry dirty.
+o_mark_done pulses once the mark is visible to every later lookup, and the
+burst writer releases the burst only after it. The mark must not wait for
+anything that waits for that burst, so it takes the pipeline ahead of every
+lookup but fills, needs only a place in the descriptor write buffer, and is
+handled in one of three ways by what the compare stage finds.
+
+=============================  ========================================================  =================================
+Compare stage finds            Action                                                    o_mark_done
+=============================  ========================================================  =================================
+Segment cached                 Mark written through the write buffer, entry dirty,       at the compare stage
+                               also under a recompaction lock and during a replay
+Fill of the segment under way  Mark applied to the fill as it is installed, entry dirty  at the compare stage
+No copy and no fill            Descriptor read with a tag of its own, marked and         when queued for write-back
+                               queued for write-back
+=============================  ========================================================  =================================
+
+In the third case the mark first waits for any write-back of the segment in
+the queue, and until its marked copy is queued, misses to the segment are held
+and a prefetch fill of it is dropped. Eviction therefore needs no pinning of
+entries with a write group in flight, and the mark waits only on downstream
+responses and the write-back queue, none of which waits for a burst. A mark is
+skipped for a bad descriptor and for an uncorrectable read of its own. One mark
+is handled at a time. A mark under a recompaction lock is overwritten by the
+descriptor that OP_RECOMP_DONE installs, so the repack must mark every line it
+reads poisoned.
+
+4.4 Write path
 --------------
 
 A full-line write is compressed on its way into the slot's write buffer, so its
@@ -141,7 +189,7 @@ passes its data and strobes into the write buffer unchanged, is sent as
 OP_PREAD to read the old line, and after the merge its compressed line is sent
 as OP_PWRITE.
 
-4.4 Codec
+4.5 Codec
 ---------
 
 The encoder sits on the downstream write path and adds the check bits of all
@@ -173,7 +221,7 @@ row-hammer tables           128 banks x 64 x 33 bits  1R1W  33 x 128x64, one ban
 recompaction buffer         32 x 512 bits             1RW   2 x 64x256, 32 rows used
 ==========================  ========================  ====  =============================
 
-Valid, dirty, lock and pseudo-LRU bits, the MSHRs, the prefetch entries, the
+Valid, dirty, lock and pseudo-LRU bits, the MSHR list entries, the prefetch entries, the
 slot state, the 64-entry on-chip stack, the spill counters, the burst writer's
 eight contexts and the error log are flops. In the layout build (512
 descriptors, 32 trackers) the descriptor data maps to 16 x 64x256, the tags to
@@ -271,7 +319,13 @@ held, it stays parked.
 
 A threshold recompaction picks a segment with no slot in flight. While a
 demand request waits on the locked segment, the recompaction's downstream
-commands go in the demand class at that request's age.
+commands go in the demand class at that request's age. The descriptor cache
+asserts o_recomp_demand while a host operation is queued behind the lock
+operation in its list entry, with the age of the oldest such operation on
+o_recomp_demand_age. Operations queued ahead of the lock operation replay before
+the lock is taken and are not counted. The cache raises threshold candidates
+whatever RECOMP_EN says, while two places of its four-entry candidate queue
+are free, and the space manager holds them until RECOMP_EN is set.
 
 7.3 Flush and deallocate
 ------------------------
@@ -284,7 +338,11 @@ descriptor, so the flush need not wait for them. The descriptor cache then
 writes back every dirty entry, found through the dirty flops, waits for the B
 responses and pulses o_flush_done. A deallocate sends OP_DEALLOC on the
 reserved slot for each segment of the range, which zeroes the descriptor and
-frees its chunks, and ends with o_unpark.
+frees its chunks, and ends with o_unpark. The descriptor cache pulses
+o_dealloc_retired once for each OP_DEALLOC, in order, after the last of its
+chunks has been taken on o_free, or as soon as it leaves the pipeline when it
+has none. An operation that misses retires after its fill and replay, so the
+space manager can count retirements against the operations it sent.
 
 8 Downstream
 ============

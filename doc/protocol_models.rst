@@ -130,6 +130,7 @@ chunk pointers per segment    2
 chunks                        3      all on the free stack at the start
 write buffer entries          2      cut down from 16, older entry drained when full
 MSHRs                         1      list of merged requests
+held misses                   3      one per request, oldest started first
 write-back queue              1
 requests per run              3      reads and writes of any size 0 to 4
 ============================  =====  ==================================================
@@ -193,7 +194,7 @@ models explore their whole state space and report no error.
 Model             States       Rules fired   Time (s)
 ================  ===========  ============  ==========
 mcc_protocol      1,969,993    5,354,391     101.5
-mcc_desc_pipe     1,795,729    4,791,156     61.8
+mcc_desc_pipe     2,714,713    7,107,516     194.4
 ================  ===========  ============  ==========
 
 The times are those of the checkers alone. Translating and compiling both
@@ -268,7 +269,7 @@ The following rules were needed to write the models and held in every run.
      - The lookup reads tags and data as they were at the start of the cycle. The compare stage takes the update stage's descriptor of the same segment first, then the write buffer, then the data read at lookup.
      - pipe
    * - 11
-     - A miss stalls the compare stage while the MSHR is busy, no way can be a victim, or a write-back of the segment is queued. The fill still takes the lookup slot during such a stall.
+     - A miss that finds the MSHR busy, no way that can be a victim, or a write-back of the segment queued is held with the later requests of its segment, and other requests pass it. A new miss is held while older misses are held. The oldest held miss takes a lookup, after replays and before new requests, only when the MSHR is free and a victim is left after the request just compared, and its fill must then start.
      - pipe
    * - 12
      - A write buffer drain writes the data RAM and takes the lookup slot of that cycle.
