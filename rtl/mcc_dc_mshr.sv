@@ -153,8 +153,6 @@ module mcc_dc_mshr
 
   always_comb begin
     o_free_id      = '0;
-    o_free_count   = '0;
-    o_active_count = '0;
     o_req_valid    = 1'b0;
     o_req_id     = '0;
     for (int m = ENTRIES - 1; m >= 0; m--) begin
@@ -165,10 +163,6 @@ module mcc_dc_mshr
         o_req_valid = 1'b1;
         o_req_id    = ID_W'(m);
       end
-    end
-    for (int m = 0; m < ENTRIES; m++) begin
-      o_free_count   = o_free_count + CNT_W'(state_r[m] == M_FREE);
-      o_active_count = o_active_count + CNT_W'(state_r[m] != M_FREE && state_r[m] != M_HOLD);
     end
   end
 
@@ -288,6 +282,31 @@ module mcc_dc_mshr
   end
 
   // ==========================================================================
+  // Entry counts, kept in registers for the admission and miss decisions
+  // ==========================================================================
+
+  logic [CNT_W-1:0] free_count_r;
+  logic [CNT_W-1:0] active_count_r;
+  logic             count_take;
+  logic             count_start;
+
+  assign count_take  = i_alloc && i_alloc_new;
+  assign count_start = i_alloc && !i_alloc_hold;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      free_count_r   <= CNT_W'(ENTRIES);
+      active_count_r <= '0;
+    end else begin
+      free_count_r   <= free_count_r - CNT_W'(count_take) + CNT_W'(free_now);
+      active_count_r <= active_count_r + CNT_W'(count_start) - CNT_W'(free_now);
+    end
+  end
+
+  assign o_free_count   = free_count_r;
+  assign o_active_count = active_count_r;
+
+  // ==========================================================================
   // Hold order
   // ==========================================================================
 
@@ -380,6 +399,16 @@ module mcc_dc_mshr
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  logic [ENTRIES-1:0] free_mask;
+  logic [ENTRIES-1:0] held_mask;
+
+  always_comb begin
+    for (int m = 0; m < ENTRIES; m++) begin
+      free_mask[m] = (state_r[m] == M_FREE);
+      held_mask[m] = (state_r[m] == M_HOLD);
+    end
+  end
+
   a_one_mshr_per_segment : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     $onehot0(look_match));
   a_alloc_needs_free : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
@@ -388,6 +417,12 @@ module mcc_dc_mshr
     i_alloc && !i_alloc_new |-> state_r[i_alloc_id] == M_HOLD && !i_alloc_hold);
   a_alloc_new_segment : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_alloc && i_alloc_new |-> !o_look_hit || i_look_seg != i_alloc_seg);
+  a_free_count : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    32'(free_count_r) == $countones(free_mask));
+  a_active_count : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    32'(active_count_r) == ENTRIES - $countones(free_mask) - $countones(held_mask));
+  a_alloc_free_apart : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    !(i_alloc && free_now));
   a_hold_room : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     hold_push |-> 32'(hold_count_r) < ENTRIES || i_hold_take);
   a_hold_take_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
