@@ -131,6 +131,15 @@ traffic. When a demand miss merges into a prefetch entry, the entry is promoted
 to demand. A fill that has not been issued yet then goes in the demand class at
 the age of the demand request, and the merge counts as a demand miss.
 
+The prefetcher keeps 16 streams, each with its last segment, stride,
+confidence and distance. A stream confirmed by two equal strides probes the
+segments ahead of it until it has as many probes out as its distance, which
+starts at 2. Each merge of a demand miss into a prefetch entry (o_pf_late)
+arrives in the same cycle as its demand segment on o_demand_seg, and it raises
+by one, up to 8, the distance of the stream that steps to that segment. The
+distances of the other streams are left alone, because 16 prefetch entries
+cover only two probes for each of eight streams.
+
 4.3 Write path
 --------------
 

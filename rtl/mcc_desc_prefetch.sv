@@ -17,7 +17,8 @@ module mcc_desc_prefetch
   input  logic                    i_demand_valid,
   input  logic [SEG_W-1:0]        i_demand_seg,
 
-  // Demand miss that merged into a prefetch still in flight
+  // Demand miss that merged into a prefetch still in flight, in the same
+  // cycle as its demand segment
   input  logic                    i_late,
 
   // Prefetch probes
@@ -59,6 +60,7 @@ module mcc_desc_prefetch
   // Stage 1 compares the demand segment with every stream; stage 2 updates
   // the chosen stream, so the compare and the update never share a cycle
   logic                  d_valid_r;
+  logic                  d_late_r;
   logic [SEG_W-1:0]      d_seg_r;
   logic [STREAMS-1:0]    d_same_r;
   logic [STREAMS-1:0]    d_step_r;
@@ -82,10 +84,12 @@ module mcc_desc_prefetch
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       d_valid_r <= 1'b0;
+      d_late_r  <= 1'b0;
     end else begin
       // Repeats of the segment just seen are dropped: the lines of one
       // segment arrive back to back and the stream is not updated yet
       d_valid_r <= i_demand_valid && !(d_valid_r && i_demand_seg == d_seg_r);
+      d_late_r  <= i_demand_valid && i_late;
     end
   end
 
@@ -175,13 +179,12 @@ module mcc_desc_prefetch
   // Stream update
   // ==========================================================================
 
-  // Late prefetches are charged to the stream that advanced last
   logic [STREAMS-1:0]    victim_rr;
   logic [STREAMS-1:0]    step_hit;
   logic [STREAMS-1:0]    near_hit;
   logic [STREAMS-1:0]    alloc;
   logic [STREAM_W-1:0]   alloc_r;
-  logic [STREAMS-1:0]    recent_r;
+  logic [STREAMS-1:0]    late_hit;
   logic [STREAMS-1:0]    invalid;
 
   always_comb begin
@@ -193,6 +196,15 @@ module mcc_desc_prefetch
     step_hit  = '0;
     near_hit  = '0;
     alloc     = '0;
+    late_hit  = '0;
+
+    // A late prefetch belongs to the stream whose next segment the demand
+    // was. That stream steps to it now, or already has if the demand was a
+    // repeat of the segment just seen.
+    if (d_late_r) begin
+      late_hit = first_one((d_step_r != '0) ? d_step_r : d_same_r);
+    end
+
     if (d_valid_r && d_same_r == '0) begin
       if (d_step_r != '0) begin
         step_hit = first_one(d_step_r);
@@ -210,7 +222,6 @@ module mcc_desc_prefetch
         stream_r[s].valid <= 1'b0;
       end
       alloc_r  <= '0;
-      recent_r <= '0;
     end else begin
       for (int s = 0; s < STREAMS; s++) begin
         stream_t entry;
@@ -254,7 +265,7 @@ module mcc_desc_prefetch
           entry.next       = d_seg_r;
         end
 
-        if (i_late && recent_r[s] && entry.distance != DIST_W'(DIST_MAX)) begin
+        if (late_hit[s] && entry.distance != DIST_W'(DIST_MAX)) begin
           entry.distance = entry.distance + 1'b1;
         end
 
@@ -263,9 +274,6 @@ module mcc_desc_prefetch
 
       if (alloc != '0 && (invalid == '0)) begin
         alloc_r <= alloc_r + 1'b1;
-      end
-      if ((step_hit | near_hit | alloc) != '0) begin
-        recent_r <= step_hit | near_hit | alloc;
       end
     end
   end

@@ -65,13 +65,19 @@ module tb_desc_prefetch;
   int     probes;
   int     stray;
   int     max_lead;
+  int     stream_lead[STREAMS_RUN];
+  int     lead_stream;
+  int     late_stream;
 
   // A probe is good when it lies ahead of a stream on its stride, within
   // the largest lead
   function automatic int lead_of(input longint segment);
     for (int s = 0; s < STREAMS_RUN; s++) begin
       for (int k = 1; k <= LEAD_MAX; k++) begin
-        if (segment == position[s] + longint'(k * stride[s])) return k;
+        if (segment == position[s] + longint'(k * stride[s])) begin
+          lead_stream = s;
+          return k;
+        end
       end
     end
     return 0;
@@ -89,6 +95,7 @@ module tb_desc_prefetch;
         lead = lead_of(longint'(pf_seg));
         if (lead == 0) stray++;
         if (lead > max_lead) max_lead = lead;
+        if (lead != 0 && lead > stream_lead[lead_stream]) stream_lead[lead_stream] = lead;
         if (!probed.exists(longint'(pf_seg))) probed[longint'(pf_seg)] = cycle;
         probes++;
       end
@@ -107,7 +114,12 @@ module tb_desc_prefetch;
             if (visited[s] > WARMUP) begin
               demanded_after_warmup++;
               // a probe whose fill has not returned makes a late miss
-              if (probed.exists(position[s]) && cycle - probed[position[s]] >= FILL) begin
+              if (late_stream >= 0) begin
+                if (s == late_stream && probed.exists(position[s])) begin
+                  late <= 1'b1;
+                  late_pulses++;
+                end
+              end else if (probed.exists(position[s]) && cycle - probed[position[s]] >= FILL) begin
                 demanded_probed++;
               end else if (probed.exists(position[s])) begin
                 late <= 1'b1;
@@ -136,6 +148,7 @@ module tb_desc_prefetch;
     stray                 = 0;
     max_lead              = 0;
     late_pulses           = 0;
+    late_stream           = -1;
     active                = STREAMS_RUN;
     cfg                   = '0;
     cfg.enable            = 1'b1;
@@ -144,6 +157,7 @@ module tb_desc_prefetch;
       position[s]   = 64'd100000 + 64'd40000 * s;
       visited[s]    = 0;
       lines_left[s] = 8;
+      stream_lead[s] = 0;
     end
 
     rst_n = 1'b0;
@@ -176,6 +190,35 @@ module tb_desc_prefetch;
              demanded_after_warmup, demanded_probed, late_pulses, max_lead);
     if (max_lead <= 2) fail("lead never grew past its start");
     if (demanded_probed * 100 < demanded_after_warmup * 80) fail("fast streams: fewer than 80% in time");
+
+    // late prefetches of one stream lengthen that stream's lead alone
+    rst_n <= 1'b0;
+    repeat (5) @(posedge clk);
+    for (int s = 0; s < STREAMS_RUN; s++) begin
+      position[s]    = 64'd2000000 + 64'd40000 * s;
+      visited[s]     = 0;
+      lines_left[s]  = 8;
+      stream_lead[s] = 0;
+    end
+    probed.delete();
+    late_stream = 2;
+    active      = STREAMS_RUN;
+    rst_n <= 1'b1;
+    while (cycle < MAX_CYCLE - 1000) begin
+      bit done;
+      done = 1'b1;
+      for (int s = 0; s < STREAMS_RUN; s++) if (visited[s] < SEGS_EACH / 4) done = 1'b0;
+      if (done) break;
+      @(posedge clk);
+    end
+    $display("late stream %0d: leads %p", late_stream, stream_lead);
+    if (stream_lead[late_stream] <= 2) fail("the late stream's lead never grew");
+    for (int s = 0; s < STREAMS_RUN; s++) begin
+      if (s != late_stream && stream_lead[s] > 2) begin
+        fail($sformatf("stream %0d's lead grew to %0d for another stream's late prefetches", s,
+                       stream_lead[s]));
+      end
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
