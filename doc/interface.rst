@@ -384,21 +384,30 @@ add up to the chunks of the range.
 
 Recompaction rewrites one segment in place. It places the live lines again from
 offset 0, in ascending order of their old offsets, each at the current
-position, which first moves to the next burst when the line would cross one. A
-growing write that started the recompaction is left out of that order and
-placed last, at its new size. Every other line moves down or stays, so the
-result always fits in the chunks that the segment already holds and
-recompaction never takes a chunk from the stack. Chunks above the new tail
-return to the stack and their pointers become zero. When the growing line does
-not fit in the chunks held, the other lines are still repacked and the write
-stays parked until a chunk is freed. A segment that holds four chunks always
-has room, because each line needs at most one burst.
+position, which first moves to the next burst when the line would cross one.
+Every line moves down or stays, so the result always fits in the chunks that
+the segment already holds and recompaction never takes a chunk from the stack.
+Chunks above the new tail return to the stack and their pointers become zero.
 
-When CTRL.RECOMP_EN is set, a segment whose holes reach RECOMP_THRESHOLD
-becomes a candidate and is recompacted when no host request is in flight on it.
-A recompaction started by a write runs whatever RECOMP_EN says. Recompaction
-never changes the data of a line, and a poisoned line stays poisoned at its new
-place.
+A growing write that started the recompaction keeps its old line during the
+repack and is retried after it, at its new size, with the placement rules of
+section 4.3. Its B is sent after that retry. Requests to the segment that
+arrived during the recompaction are carried out first. When they take the room
+that the repack made, the write starts another recompaction, so its B can be
+delayed for as long as other lines of the segment keep growing. When the write
+does not fit after the repack, it stays parked until a chunk is freed.
+
+A segment whose holes reach RECOMP_THRESHOLD becomes a candidate, whatever
+CTRL.RECOMP_EN says. Up to 16 candidates are held, and they are recompacted
+while RECOMP_EN is set, each when no host request is in flight on it. A
+candidate is held until it has been recompacted, however long its segment stays
+busy or RECOMP_EN stays clear. When a candidate finds all 16 places taken,
+every segment below CAPACITY is visited in the background once RECOMP_EN is
+set, and those whose holes have reached RECOMP_THRESHOLD are recompacted. A
+segment whose holes are below RECOMP_THRESHOLD when its turn comes is left as
+it is. A recompaction started by a write runs whatever RECOMP_EN says.
+Recompaction never changes the data of a line, and a poisoned line stays
+poisoned at its new place.
 
 4.5 Descriptor
 --------------
@@ -871,8 +880,10 @@ or AW. Every segment from DEALLOC_FIRST to DEALLOC_FIRST + DEALLOC_COUNT - 1
 that lies below CAPACITY gets an all-zero descriptor, so its lines read as zero,
 and its chunks return to the stack. A segment whose descriptor is bad also gets
 an all-zero descriptor, but its chunks are not returned because its pointers
-cannot be trusted. A count of zero completes at once. Parked writes are retried
-when the deallocate ends. A write to the range accepted before the deallocate
+cannot be trusted. A count of zero completes at once. When DEALLOC_BUSY clears,
+every returned chunk is on the free stack and counted in FREE_CHUNKS, including
+the chunks of segments whose descriptors had to be read from DRAM. Parked
+writes are retried when the deallocate ends. A write to the range accepted before the deallocate
 leaves its line either written or zero, and the order is free.
 
 6.4 Free-stack exhaustion

@@ -270,17 +270,37 @@ A recompaction locks its segment through an MSHR, so new operations on it merge
 and wait, and it waits until no slot holds a burst of the segment. It then
 reads every live burst into its 2 KiB buffer and repacks the lines in ascending
 order of their stored offsets, each at the current position, which moves to the
-next burst when the line would cross one. A growing write that started the
-recompaction is placed last, at its new size, from its slot's write buffer,
-which completes the write. The repacked bursts are written back, the new
-descriptor is installed with OP_RECOMP_DONE, chunks above the new tail are
-freed, and the segment is unlocked. Every line moves down or stays, so
-recompaction never allocates. When the growing line does not fit in the chunks
-held, it stays parked.
+next burst when the line would cross one. The repacked bursts are written back,
+the new descriptor is installed with OP_RECOMP_DONE, chunks above the new tail
+are freed, and the segment is unlocked. Every line moves down or stays, so
+recompaction never allocates.
 
-A threshold recompaction picks a segment with no slot in flight. While a
-demand request waits on the locked segment, the recompaction's downstream
-commands go in the demand class at that request's age.
+A growing write that starts a recompaction is not placed by it. The write stays
+parked at its old size during the repack and is retried by o_unpark after the
+chunks have been freed, and it is then placed by the descriptor pipeline like
+any other write. Operations that merged into the lock replay first. When they
+use the room that the repack made, the write starts another recompaction, so it
+can be delayed for as long as other lines of its segment keep growing.
+
+Candidates reach the space manager from the descriptor cache's queue, which it
+empties every cycle. Write candidates wait in a queue of 4 and go first.
+Threshold candidates are raised whatever CTRL.RECOMP_EN says and are kept in a
+set of 16 segments, one entry per segment. While RECOMP_EN is set, the engine
+takes the set's entries in turn. An entry whose segment still has a slot in
+flight after 512 cycles of query, or when a write candidate arrives, is handed
+back and tried again later. An entry leaves the set only when a recompaction of
+its segment ends. A threshold candidate that finds the set full is not kept, so
+the space manager starts a sweep over segments 0 to CAPACITY - 1 that runs
+after the set is empty. Another full-set candidate during the sweep restarts
+its count, so every segment is reached after the last candidate that was not
+kept. A threshold or sweep recompaction counts the holes of the locked
+descriptor and installs it unchanged, without reading a burst, when they are
+below RECOMP_THRESHOLD.
+
+While a demand request waits on the locked segment (i_recomp_demand), each
+downstream command of the recompaction is registered in the demand class at
+that request's age (i_recomp_demand_age). Commands registered before the
+request arrived keep the background class.
 
 7.3 Flush and deallocate
 ------------------------
@@ -293,7 +313,12 @@ descriptor, so the flush need not wait for them. The descriptor cache then
 writes back every dirty entry, found through the dirty flops, waits for the B
 responses and pulses o_flush_done. A deallocate sends OP_DEALLOC on the
 reserved slot for each segment of the range, which zeroes the descriptor and
-frees its chunks, and ends with o_unpark.
+frees its chunks. The descriptor cache pulses i_dealloc_retired once for each
+operation after its chunks have entered the release queue, which for a miss is
+after the fill. The deallocate ends, with o_dealloc_busy falling, the done
+event and o_unpark, once every operation it issued has retired and the release
+queue is empty in the cycle after the last retirement. Every chunk of the range
+is then on the free stack and counted in FREE_CHUNKS.
 
 8 Downstream
 ============

@@ -10,6 +10,7 @@ module mcc_sm_recomp
   input  logic [AGE_W-1:0]     i_now,
   input  logic                 i_enable,
   input  logic                 i_threshold_en,
+  input  logic [7:0]           i_threshold,
   input  logic                 i_pause,
 
   // Candidates
@@ -17,8 +18,16 @@ module mcc_sm_recomp
   output logic                 o_rc_ready,
   input  logic [SEG_W-1:0]     i_rc_seg,
   input  logic                 i_rc_write,
+  input  logic                 i_write_wait,
+  output logic                 o_retry,
+  output logic                 o_done,
+  output logic [SEG_W-1:0]     o_seg,
   output logic [SEG_W-1:0]     o_seg_query,
   input  logic                 i_seg_busy,
+
+  // Demand request waiting on the locked segment
+  input  logic                 i_demand,
+  input  logic [AGE_W-1:0]     i_demand_age,
 
   // Lock and install through the descriptor pipeline
   output logic                 o_bg_valid,
@@ -75,6 +84,9 @@ module mcc_sm_recomp
 
   logic [SEG_W-1:0] seg_r;
   logic [AGE_W-1:0] age_r;
+  logic             write_r;
+  logic             skip_r;
+  logic [TAIL_W-1:0] holes_r;
   logic [1:0]       settle_r;
   logic [QUERY_W-1:0] query_wait_r;
   desc_t            desc_r;
@@ -91,6 +103,16 @@ module mcc_sm_recomp
         live_burst[desc_r.offset[l][7:3]] = 1'b1;
       end
     end
+  end
+
+  // Holes of the locked descriptor, settled while the drain waits
+  always_ff @(posedge i_clk) begin
+    logic [TAIL_W-1:0] live_granules;
+    live_granules = '0;
+    for (int l = 0; l < LINES_PER_SEG; l++) begin
+      live_granules = live_granules + TAIL_W'(enc_granules(enc_e'(desc_r.code[l])));
+    end
+    holes_r <= desc_r.tail - live_granules;
   end
 
   function automatic logic [GRANULES-1:0] gran_range(input logic [2:0] first,
@@ -273,10 +295,16 @@ module mcc_sm_recomp
 
   logic lock_take;
   logic rc_take;
+  logic skip;
+
+  // A threshold or sweep candidate whose holes fell below the threshold
+  // installs its descriptor unchanged to unlock and moves no burst
+  assign skip = !write_r && ((holes_r == '0) || (holes_r < TAIL_W'(i_threshold)));
 
   assign rc_take     = (state_r == RC_IDLE) && i_rc_valid && i_enable && !i_pause;
   assign o_rc_ready  = (state_r == RC_IDLE) && i_enable && !i_pause;
   assign o_seg_query = seg_r;
+  assign o_seg       = seg_r;
   assign lock_take   = (state_r == RC_WAIT_LOCK) && i_lock_valid && (i_lock_seg == seg_r);
 
   assign o_bg_valid  = (state_r == RC_LOCK) || (state_r == RC_INSTALL);
@@ -304,9 +332,14 @@ module mcc_sm_recomp
       ds_valid_r   <= 1'b0;
       asm_any_r    <= 1'b0;
       o_unpark     <= 1'b0;
+      o_retry      <= 1'b0;
+      o_done       <= 1'b0;
+      skip_r       <= 1'b0;
       free_idx_r   <= '0;
     end else begin
       o_unpark <= 1'b0;
+      o_retry  <= 1'b0;
+      o_done   <= 1'b0;
       if (ds_fire) begin
         ds_valid_r <= 1'b0;
       end
@@ -328,7 +361,7 @@ module mcc_sm_recomp
           if (rc_take) begin
             if (i_rc_write) begin
               state_r <= RC_LOCK;
-            end else if (i_threshold_en) begin
+            end else begin
               state_r      <= RC_QUERY;
               settle_r     <= '0;
               query_wait_r <= '0;
@@ -338,15 +371,16 @@ module mcc_sm_recomp
 
         // Threshold candidates go ahead only if no slot holds their bursts.
         // The write that raised the candidate is normally still in flight, so
-        // the query is repeated for a while; a waiting write-triggered
-        // candidate or the time limit drops it.
+        // the query is repeated for a while. A waiting write candidate, the
+        // time limit or a cleared RECOMP_EN hands it back to the pending set.
         RC_QUERY: begin
           if (settle_r != 2'(SETTLE)) begin
             settle_r <= settle_r + 1'b1;
-          end else if (!i_seg_busy && !i_pause) begin
+          end else if (!i_seg_busy && !i_pause && i_threshold_en) begin
             state_r <= RC_LOCK;
-          end else if ((i_rc_valid && i_rc_write) || (query_wait_r == '1)) begin
+          end else if (i_write_wait || !i_threshold_en || (query_wait_r == '1)) begin
             state_r <= RC_IDLE;
+            o_retry <= 1'b1;
           end else begin
             query_wait_r <= query_wait_r + 1'b1;
           end
@@ -372,8 +406,13 @@ module mcc_sm_recomp
           if (settle_r != 2'(SETTLE)) begin
             settle_r <= settle_r + 1'b1;
           end else if (!i_seg_busy) begin
-            state_r   <= RC_READ;
-            rd_left_r <= live_burst;
+            skip_r <= skip;
+            if (skip) begin
+              state_r <= RC_INSTALL;
+            end else begin
+              state_r   <= RC_READ;
+              rd_left_r <= live_burst;
+            end
           end
         end
 
@@ -450,7 +489,10 @@ module mcc_sm_recomp
         end
 
         RC_INSTALL: begin
-          if (i_bg_ready) begin
+          if (i_bg_ready && skip_r) begin
+            state_r <= RC_IDLE;
+            o_done  <= 1'b1;
+          end else if (i_bg_ready) begin
             state_r <= RC_FREE;
           end
         end
@@ -459,6 +501,7 @@ module mcc_sm_recomp
           if (free_idx_r == 3'(CHUNKS_PER_SEG)) begin
             state_r  <= RC_IDLE;
             o_unpark <= 1'b1;
+            o_done   <= 1'b1;
           end else if (!o_push_valid || i_push_ready) begin
             free_idx_r <= free_idx_r + 1'b1;
           end
@@ -477,6 +520,7 @@ module mcc_sm_recomp
     if (rc_take) begin
       seg_r   <= i_rc_seg;
       age_r   <= i_now;
+      write_r <= i_rc_write;
     end
     if (lock_take) begin
       old_chunk_r <= i_lock_desc.chunk;
@@ -507,8 +551,8 @@ module mcc_sm_recomp
       ds_req_r.burst      <= {desc_r.chunk[rd_pick[4:3]], rd_pick[2:0]};
       ds_req_r.tag.kind   <= TAG_RECOMP;
       ds_req_r.tag.index  <= TAG_IDX_W'(rd_pick);
-      ds_req_r.background <= 1'b1;
-      ds_req_r.age        <= age_r;
+      ds_req_r.background <= !i_demand;
+      ds_req_r.age        <= i_demand ? i_demand_age : age_r;
       ds_req_r.ignore     <= rd_ignore;
     end else if (state_r == RC_EMIT && ds_free) begin
       ds_req_r            <= '0;
@@ -516,8 +560,8 @@ module mcc_sm_recomp
       ds_req_r.burst      <= {desc_r.chunk[asm_burst_r[4:3]], asm_burst_r[2:0]};
       ds_req_r.tag.kind   <= TAG_RECOMP;
       ds_req_r.tag.index  <= TAG_IDX_W'(asm_burst_r);
-      ds_req_r.background <= 1'b1;
-      ds_req_r.age        <= age_r;
+      ds_req_r.background <= !i_demand;
+      ds_req_r.age        <= i_demand ? i_demand_age : age_r;
       ds_req_r.poison     <= asm_poison_r;
       ds_wdata_r          <= asm_data_r;
     end

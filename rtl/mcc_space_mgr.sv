@@ -13,6 +13,7 @@ module mcc_space_mgr
   input  cfg_t                    i_cfg,
   input  logic                    i_init,
   input  logic                    i_dealloc,
+  input  logic                    i_dealloc_retired,
   input  logic                    i_pause,          // flush in progress
 
   // Stack top to the descriptor pipeline
@@ -41,6 +42,8 @@ module mcc_space_mgr
   input  logic                    i_rc_write,
   output logic [SEG_W-1:0]        o_seg_query,
   input  logic                    i_seg_busy,
+  input  logic                    i_recomp_demand,
+  input  logic [AGE_W-1:0]        i_recomp_demand_age,
   output logic                    o_unpark,
 
   // Downstream (TAG_STACK and TAG_RECOMP)
@@ -77,6 +80,7 @@ module mcc_space_mgr
   localparam int DEPTH_W     = $clog2(STACK_DEPTH + 1);
   localparam int PTR_BITS    = 32;
   localparam int OUT_W       = 16;
+  localparam int DL_OPEN_W   = 8;
 
   localparam logic [TAG_IDX_W-1:0] TAG_XFER = TAG_IDX_W'(0);
   localparam logic [TAG_IDX_W-1:0] TAG_INIT = TAG_IDX_W'(1);
@@ -291,6 +295,36 @@ module mcc_space_mgr
   // Recompaction
   // ==========================================================================
 
+  logic                 cand_valid;
+  logic                 cand_ready;
+  logic [SEG_W-1:0]     cand_seg;
+  logic                 cand_write;
+  logic                 cand_write_wait;
+  logic                 rc_retry;
+  logic                 rc_done;
+  logic [SEG_W-1:0]     rc_seg;
+
+  mcc_sm_cand u_cand (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_clear        (i_init),
+    .i_threshold_en (i_cfg.recomp_en),
+    .i_capacity     (i_cfg.capacity),
+    .i_rc_valid     (i_rc_valid),
+    .o_rc_ready     (o_rc_ready),
+    .i_rc_seg       (i_rc_seg),
+    .i_rc_write     (i_rc_write),
+    .o_valid        (cand_valid),
+    .o_seg          (cand_seg),
+    .o_write        (cand_write),
+    .o_write_wait   (cand_write_wait),
+    .i_take         (cand_valid && cand_ready),
+    .i_retry        (rc_retry),
+    .i_retry_seg    (rc_seg),
+    .i_done         (rc_done),
+    .i_done_seg     (rc_seg)
+  );
+
   logic                 rc_bg_valid;
   logic                 rc_bg_ready;
   logic                 rc_bg_done;
@@ -312,13 +346,20 @@ module mcc_space_mgr
     .i_now          (i_now),
     .i_enable       (init_done_r),
     .i_threshold_en (i_cfg.recomp_en),
+    .i_threshold    (i_cfg.recomp_threshold),
     .i_pause        (i_pause),
-    .i_rc_valid     (i_rc_valid),
-    .o_rc_ready     (o_rc_ready),
-    .i_rc_seg       (i_rc_seg),
-    .i_rc_write     (i_rc_write),
+    .i_rc_valid     (cand_valid),
+    .o_rc_ready     (cand_ready),
+    .i_rc_seg       (cand_seg),
+    .i_rc_write     (cand_write),
+    .i_write_wait   (cand_write_wait),
+    .o_retry        (rc_retry),
+    .o_done         (rc_done),
+    .o_seg          (rc_seg),
     .o_seg_query    (o_seg_query),
     .i_seg_busy     (i_seg_busy),
+    .i_demand       (i_recomp_demand),
+    .i_demand_age   (i_recomp_demand_age),
     .o_bg_valid     (rc_bg_valid),
     .i_bg_ready     (rc_bg_ready),
     .o_bg_done      (rc_bg_done),
@@ -374,25 +415,33 @@ module mcc_space_mgr
   logic [AGE_W-1:0] dl_age_r;
   logic             dl_valid;
   logic             dl_ready;
+  logic             dl_issue;
   logic             dl_finish;
   logic             dl_done_r;
-  logic             dl_settle_r;
+  logic             dl_retired_r;
+  logic [DL_OPEN_W-1:0] dl_open_r;
 
-  // The deallocate ends once its chunks are on the stack. A handoff that
-  // hits in the descriptor cache fills the release queue one cycle later, so
-  // the queue is checked from the second cycle after the last handoff.
+  // The deallocate ends once every operation it issued has retired in the
+  // descriptor cache and the release queue into the stack is empty. Misses
+  // retire after their fill, long after the last handoff. The queue is
+  // checked from the cycle after the last retirement, because the retire
+  // pulse and the queue push of its chunks may land in the same cycle.
   assign dl_valid  = dl_busy_r && (dl_left_r != '0);
-  assign dl_finish = dl_busy_r && (dl_left_r == '0) && !dl_settle_r && !i_free_valid;
+  assign dl_issue  = dl_valid && dl_ready;
+  assign dl_finish = dl_busy_r && (dl_left_r == '0) && (dl_open_r == '0) && !dl_retired_r
+                     && !i_free_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      dl_busy_r   <= 1'b0;
-      dl_done_r   <= 1'b0;
-      dl_left_r   <= '0;
-      dl_settle_r <= 1'b0;
+      dl_busy_r    <= 1'b0;
+      dl_done_r    <= 1'b0;
+      dl_left_r    <= '0;
+      dl_retired_r <= 1'b0;
+      dl_open_r    <= '0;
     end else begin
-      dl_done_r   <= dl_finish;
-      dl_settle_r <= dl_valid && dl_ready;
+      dl_done_r    <= dl_finish;
+      dl_retired_r <= i_dealloc_retired;
+      dl_open_r    <= dl_open_r + DL_OPEN_W'(dl_issue) - DL_OPEN_W'(i_dealloc_retired);
       if (i_dealloc && !dl_busy_r) begin
         dl_busy_r <= 1'b1;
         dl_seg_r  <= i_cfg.dealloc_first;
@@ -400,7 +449,7 @@ module mcc_space_mgr
         dl_age_r  <= i_now;
       end else if (dl_finish) begin
         dl_busy_r <= 1'b0;
-      end else if (dl_valid && dl_ready) begin
+      end else if (dl_issue) begin
         dl_seg_r  <= dl_seg_r + 1'b1;
         dl_left_r <= dl_left_r - 1'b1;
       end
@@ -554,7 +603,7 @@ module mcc_space_mgr
   // 2^24 blocks, so the top block-count bits are always zero
   logic unused_cfg;
   assign unused_cfg = ^{i_cfg.enable, i_cfg.scrub_en, i_cfg.scrub_interval,
-                        i_cfg.recomp_threshold, i_cfg.rh_threshold, i_cfg.rh_clear_interval,
+                        i_cfg.rh_threshold, i_cfg.rh_clear_interval,
                         i_cfg.trc, i_cfg.corr_limit, stk_blocks[CHUNK_W-1:CHUNK_W-4]};
 
   always_ff @(posedge i_clk) begin
@@ -626,6 +675,9 @@ module mcc_space_mgr
 
   a_stack_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_stack_depth <= 7'(STACK_DEPTH));
+
+  a_dealloc_open_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(dl_issue && dl_open_r == '1) && !(i_dealloc_retired && !dl_issue && dl_open_r == '0));
 
   a_no_alloc_in_recomp : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rc_bg_valid |-> !(rc_bg_done && rc_push_valid));

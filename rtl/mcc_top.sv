@@ -229,6 +229,10 @@ module mcc_top
   logic                       seg_busy;
   logic                       unpark;
   logic [7:0]                 parked;
+  logic                       dealloc_retired;
+  logic                       recomp_demand;
+  logic [AGE_W-1:0]           recomp_demand_age;
+  cfg_t                       dc_cfg;
 
   // flush
   logic                       hold;
@@ -501,6 +505,13 @@ module mcc_top
   // Descriptor cache and placement pipeline
   // ==========================================================================
 
+  // Threshold candidates are raised whatever RECOMP_EN says, and the space
+  // manager holds them until it is set
+  always_comb begin
+    dc_cfg           = cfg;
+    dc_cfg.recomp_en = 1'b1;
+  end
+
   mcc_desc_cache #(
     .DESC_ENTRIES (DESC_ENTRIES),
     .TRACKERS     (TRACKERS),
@@ -509,7 +520,7 @@ module mcc_top
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
     .i_now            (now_r),
-    .i_cfg            (cfg),
+    .i_cfg            (dc_cfg),
     .i_init           (cmd.init),
     .i_flush          (cmd.flush),
     .i_quiesced       (quiesced),
@@ -533,6 +544,9 @@ module mcc_top
     .i_rc_ready       (rc_ready),
     .o_rc_seg         (rc_seg),
     .o_rc_write       (rc_write),
+    .o_dealloc_retired   (dealloc_retired),
+    .o_recomp_demand     (recomp_demand),
+    .o_recomp_demand_age (recomp_demand_age),
     .i_stk_valid      (stk_valid),
     .i_stk_chunk      (stk_chunk),
     .o_stk_pop        (stk_pop),
@@ -617,6 +631,7 @@ module mcc_top
     .i_cfg             (cfg),
     .i_init            (cmd.init),
     .i_dealloc         (cmd.dealloc),
+    .i_dealloc_retired (dealloc_retired),
     .i_pause           (flush_busy),
     .o_stk_valid       (stk_valid),
     .o_stk_chunk       (stk_chunk),
@@ -637,6 +652,8 @@ module mcc_top
     .i_rc_write        (rc_write),
     .o_seg_query       (seg_query),
     .i_seg_busy        (seg_busy),
+    .i_recomp_demand     (recomp_demand),
+    .i_recomp_demand_age (recomp_demand_age),
     .o_unpark          (unpark),
     .o_ds_valid        (ds_valid[REQ_SPACE]),
     .i_ds_ready        (ds_ready[REQ_SPACE]),

@@ -24,6 +24,9 @@ module tb_space_mgr;
   cfg_t                 cfg;
   logic                 init;
   logic                 dealloc;
+  logic                 dealloc_retired;
+  logic                 recomp_demand;
+  logic [AGE_W-1:0]     recomp_demand_age;
   logic                 pause;
   logic                 stk_valid;
   logic [CHUNK_W-1:0]   stk_chunk;
@@ -75,6 +78,7 @@ module tb_space_mgr;
     .i_cfg             (cfg),
     .i_init            (init),
     .i_dealloc         (dealloc),
+    .i_dealloc_retired (dealloc_retired),
     .i_pause           (pause),
     .o_stk_valid       (stk_valid),
     .o_stk_chunk       (stk_chunk),
@@ -95,6 +99,8 @@ module tb_space_mgr;
     .i_rc_write        (rc_write),
     .o_seg_query       (seg_query),
     .i_seg_busy        (seg_busy),
+    .i_recomp_demand     (recomp_demand),
+    .i_recomp_demand_age (recomp_demand_age),
     .o_unpark          (unpark),
     .o_ds_valid        (ds_valid),
     .i_ds_ready        (ds_ready),
@@ -160,6 +166,7 @@ module tb_space_mgr;
   int                  spills = 0;
   int                  refills = 0;
   int                  recomp_writes = 0;
+  int                  recomp_reqs = 0;
   int                  ds_ready_pct = 70;
   logic [GRANULES-1:0] recomp_poison [logic [BURST_ADDR_W-1:0]];
 
@@ -199,8 +206,10 @@ module tb_space_mgr;
         fail($sformatf("init write outside the tables at %0h", q.burst));
       end
     end else if (q.tag.kind == TAG_RECOMP) begin
-      if (!q.background) begin
-        fail("recompaction request not in the background class");
+      recomp_reqs++;
+      if (q.background == recomp_demand || (recomp_demand && q.age != recomp_demand_age)) begin
+        fail($sformatf("recompaction request class %0d age %0d with demand %0d age %0d",
+                       !q.background, q.age, recomp_demand, recomp_demand_age));
       end
       if (q.write) begin
         recomp_writes++;
@@ -276,6 +285,10 @@ module tb_space_mgr;
   desc_t        lock_image;
   logic         lock_armed = 1'b0;
   int           lock_due   = 0;
+  int           retire_due_q[$];
+  logic [CHUNK_W-1:0] dealloc_chunks_q[$];
+  int           retired = 0;
+  int           locks [int];
 
   // The pipeline pops in the same cycle the top is offered
   logic pop_roll;
@@ -341,6 +354,12 @@ module tb_space_mgr;
         if (bg_req.op == OP_RECOMP_LOCK) begin
           lock_armed = 1'b1;
           lock_due   = cycle + 3 + ($urandom % 10);
+          locks[int'(bg_req.seg)] = locks.exists(int'(bg_req.seg)) ? locks[int'(bg_req.seg)] + 1 : 1;
+        end
+        // Most deallocations miss and retire long after the handoff
+        if (bg_req.op == OP_DEALLOC) begin
+          retire_due_q.push_back(cycle + 2 + (($urandom % 4 == 0) ? $urandom % 4 : 100 + $urandom % 300));
+          retire_due_q.sort();
         end
       end
       if (lock_armed && cycle >= lock_due) begin
@@ -348,6 +367,18 @@ module tb_space_mgr;
         lock_valid <= 1'b1;
         lock_seg   <= bg_seen_q[$].seg;
         lock_desc  <= lock_image;
+      end
+      dealloc_retired <= 1'b0;
+      if (retire_due_q.size() != 0 && retire_due_q[0] <= cycle) begin
+        void'(retire_due_q.pop_front());
+        dealloc_retired <= 1'b1;
+        retired++;
+        if (dealloc_chunks_q.size() != 0) to_push_q.push_back(dealloc_chunks_q.pop_front());
+        if (dealloc_chunks_q.size() != 0) to_push_q.push_back(dealloc_chunks_q.pop_front());
+      end
+      if (ev_dealloc_done && (retire_due_q.size() != 0 || to_push_q.size() != 0 || free_valid)) begin
+        fail($sformatf("deallocate done with %0d operations and %0d chunks still to come",
+                       retire_due_q.size(), to_push_q.size() + int'(free_valid)));
       end
       if (unpark) unparks++;
       if (ev_stack_empty) empty_events++;
@@ -449,6 +480,27 @@ module tb_space_mgr;
     end
   endtask
 
+  task automatic send_candidate(input logic [SEG_W-1:0] seg, input logic write);
+    rc_valid <= 1'b1;
+    rc_seg   <= seg;
+    rc_write <= write;
+    @(posedge clk);
+    while (!rc_ready) @(posedge clk);
+    rc_valid <= 1'b0;
+  endtask
+
+  task automatic wait_locks(input int seg, input int count, input int limit);
+    int t = 0;
+    while ((!locks.exists(seg) || locks[seg] < count) && t < limit) begin
+      @(posedge clk);
+      t++;
+    end
+    if (!locks.exists(seg) || locks[seg] < count) begin
+      fail($sformatf("segment %0d locked %0d times, expected %0d", seg,
+                     locks.exists(seg) ? locks[seg] : 0, count));
+    end
+  endtask
+
   always @(posedge clk) begin
     if (rst_n && stack_depth > 7'd64) begin
       fail($sformatf("stack depth %0d", stack_depth));
@@ -473,6 +525,9 @@ module tb_space_mgr;
     now        = '0;
     init       = 1'b0;
     dealloc    = 1'b0;
+    dealloc_retired   = 1'b0;
+    recomp_demand     = 1'b0;
+    recomp_demand_age = '0;
     pause      = 1'b0;
     rc_valid   = 1'b0;
     rc_seg     = '0;
@@ -572,6 +627,17 @@ module tb_space_mgr;
     // Deallocate
     // ------------------------------------------------------------------------
 
+    // Six chunks held by the three segments come back as their operations retire
+    pop_pct = 100;
+    while (popped_q.size() < 6) @(posedge clk);
+    pop_pct = 0;
+    wait_cycles(2);
+    while (popped_q.size() > 6) to_push_q.push_back(popped_q.pop_back());
+    wait_for_free(CHUNK_LAST - 6, 2000);
+    foreach (popped_q[i]) dealloc_chunks_q.push_back(popped_q[i]);
+    popped_q.delete();
+    push_pct = 100;
+
     unparks_before = unparks;
     bg_seen_q.delete();
     bg_desc_seen_q.delete();
@@ -589,6 +655,8 @@ module tb_space_mgr;
     end
     if (dealloc_events != 1) fail("deallocate done event count");
     if (unparks == unparks_before) fail("no unpark after deallocate");
+    if (retired != 3) fail($sformatf("%0d deallocate operations retired", retired));
+    wait_for_free(CHUNK_LAST, 100);
 
     // ------------------------------------------------------------------------
     // Recompaction of a hand-built segment
@@ -648,7 +716,8 @@ module tb_space_mgr;
     unparks_before = unparks;
     free_before = int'(free_chunks);
 
-    // A threshold candidate whose segment is busy is dropped
+    // A threshold candidate whose segment is busy is kept, and the write
+    // candidate's recompaction of the same segment retires it
     seg_busy = 1'b1;
     @(posedge clk);
     rc_valid <= 1'b1; rc_seg <= SEG_W'(77); rc_write <= 1'b0;
@@ -720,11 +789,87 @@ module tb_space_mgr;
     held[b] = 1'b1;
     held[c] = 1'b1;
 
-    // Paused: no candidate is taken
+    // ------------------------------------------------------------------------
+    // Threshold candidates kept until they can run
+    // ------------------------------------------------------------------------
+
+    // Two one-granule lines with three holes between them in chunk a
+    d = '0;
+    d.chunk[0] = a;
+    d.code[0]  = 3'd1; d.offset[0] = 8'd0;
+    d.code[1]  = 3'd1; d.offset[1] = 8'd4;
+    d.tail     = 9'd5;
+    lock_image = d;
+    cfg.recomp_threshold = 8'd2;
+
+    // Taken during a flush pause, recompacted after it in the demand class
+    pause = 1'b1;
+    send_candidate(SEG_W'(90), 1'b0);
+    wait_cycles(40);
+    if (locks.exists(90)) fail("recompaction locked a segment during pause");
+    recomp_demand     = 1'b1;
+    recomp_demand_age = AGE_W'(123);
+    recomp_reqs       = 0;
+    pause = 1'b0;
+    wait_locks(90, 1, 2000);
+    while (recomp_busy) @(posedge clk);
+    recomp_demand = 1'b0;
+    if (recomp_reqs != 2) fail($sformatf("%0d recompaction requests for one burst", recomp_reqs));
+
+    // Busy far longer than the query limit, then free
+    seg_busy = 1'b1;
+    send_candidate(SEG_W'(91), 1'b0);
+    wait_cycles(3000);
+    if (locks.exists(91)) fail("recompaction locked a busy segment");
+    seg_busy = 1'b0;
+    wait_locks(91, 1, 2000);
+
+    // Raised while RECOMP_EN is clear, recompacted once it is set
+    cfg.recomp_en = 1'b0;
+    send_candidate(SEG_W'(92), 1'b0);
+    wait_cycles(200);
+    if (locks.exists(92)) fail("threshold recompaction with RECOMP_EN clear");
+    cfg.recomp_en = 1'b1;
+    wait_locks(92, 1, 2000);
+    while (recomp_busy) @(posedge clk);
+
+    // Holes below the threshold at lock time: installed unchanged, no burst moved
+    cfg.recomp_threshold = 8'd8;
+    recomp_reqs = 0;
+    bg_seen_q.delete();
+    bg_desc_seen_q.delete();
+    send_candidate(SEG_W'(93), 1'b0);
+    wait_locks(93, 1, 2000);
+    while (recomp_busy) @(posedge clk);
+    wait_cycles(5);
+    if (recomp_reqs != 0) fail("recompaction below the threshold moved bursts");
+    if (bg_seen_q.size() != 2 || bg_seen_q[1].op != OP_RECOMP_DONE || bg_desc_seen_q[1] != d) begin
+      fail("recompaction below the threshold did not install the descriptor unchanged");
+    end
+
+    // More candidates than the set holds while RECOMP_EN is clear: the sweep
+    // reaches every segment once it is set
+    cfg.recomp_en = 1'b0;
+    for (int k = 0; k < 24; k++) send_candidate(SEG_W'(k), 1'b0);
+    wait_cycles(20);
+    locks.delete();
+    cfg.recomp_en = 1'b1;
+    for (int k = 0; k < CAPACITY; k++) wait_locks(k, 1, 20000);
+    while (recomp_busy) @(posedge clk);
+    wait_cycles(2000);
+    if (recomp_busy) fail("recompaction still running after the sweep");
+    $display("sweep locked %0d segments", locks.num());
+
+    // Paused: no write candidate is taken
     pause = 1'b1;
     wait_cycles(3);
-    if (rc_ready) fail("candidate taken during pause");
+    rc_valid <= 1'b1; rc_seg <= SEG_W'(94); rc_write <= 1'b1;
+    wait_cycles(20);
+    if (locks.exists(94)) fail("write candidate run during pause");
     pause = 1'b0;
+    wait_locks(94, 1, 2000);
+    rc_valid <= 1'b0;
+    while (recomp_busy) @(posedge clk);
 
     wait_cycles(20);
     $display("unparks %0d, empty events %0d", unparks, empty_events);

@@ -1,0 +1,221 @@
+// ============================================================================
+// mcc_sm_cand.sv : pending recompaction candidates and their retry
+// ============================================================================
+
+module mcc_sm_cand
+  import mcc_pkg::*;
+#(
+  parameter int ENTRIES = 16,
+  parameter int WRITES  = 4
+) (
+  input  logic             i_clk,
+  input  logic             i_rst_n,
+  input  logic             i_clear,
+  input  logic             i_threshold_en,
+  input  logic [SEG_W-1:0] i_capacity,
+
+  // Candidates from the descriptor pipeline
+  input  logic             i_rc_valid,
+  output logic             o_rc_ready,
+  input  logic [SEG_W-1:0] i_rc_seg,
+  input  logic             i_rc_write,
+
+  // Next candidate for the engine
+  output logic             o_valid,
+  output logic [SEG_W-1:0] o_seg,
+  output logic             o_write,
+  output logic             o_write_wait,
+  input  logic             i_take,
+  input  logic             i_retry,
+  input  logic [SEG_W-1:0] i_retry_seg,
+  input  logic             i_done,
+  input  logic [SEG_W-1:0] i_done_seg
+);
+
+  localparam int IDX_W  = $clog2(ENTRIES);
+  localparam int WCNT_W = $clog2(WRITES + 1);
+
+  // ==========================================================================
+  // Write candidates
+  // ==========================================================================
+
+  logic              wq_push;
+  logic              wq_pop;
+  logic              wq_full;
+  logic              wq_empty;
+  logic [SEG_W-1:0]  wq_head;
+  logic [WCNT_W-1:0] wq_count;
+
+  assign wq_push = i_rc_valid && i_rc_write && !wq_full;
+  assign wq_pop  = i_take && o_write;
+
+  mcc_fifo #(
+    .WIDTH (SEG_W),
+    .DEPTH (WRITES)
+  ) u_write_q (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n && !i_clear),
+    .i_push  (wq_push),
+    .i_data  (i_rc_seg),
+    .o_full  (wq_full),
+    .i_pop   (wq_pop),
+    .o_data  (wq_head),
+    .o_empty (wq_empty),
+    .o_count (wq_count)
+  );
+
+  // ==========================================================================
+  // Threshold set
+  // ==========================================================================
+
+  logic [ENTRIES-1:0]   valid_r;
+  logic [SEG_W-1:0]     seg_r [ENTRIES];
+  logic [IDX_W-1:0]     rr_r;
+  logic [SEG_W-1:0]     sweep_seg_r;
+  logic [SEG_W-1:0]     sweep_left_r;
+
+  logic [ENTRIES-1:0]   keep;
+  logic [ENTRIES-1:0]   match;
+  logic                 add_valid;
+  logic [SEG_W-1:0]     add_seg;
+  logic                 add_new;
+  logic                 add_room;
+  logic [IDX_W-1:0]     add_idx;
+  logic                 overflow;
+  logic                 set_any;
+  logic [IDX_W-1:0]     set_idx;
+  logic                 sel_set;
+  logic                 sel_sweep;
+  logic [SEG_W-1:0]     sweep_cur;
+
+  // A busy candidate given back by the engine goes in ahead of a new one,
+  // which then waits in the descriptor cache's queue for a cycle
+  assign add_valid  = i_retry || (i_rc_valid && !i_rc_write);
+  assign add_seg    = i_retry ? i_retry_seg : i_rc_seg;
+  assign o_rc_ready = i_rc_write ? !wq_full : !i_retry;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      keep[e]  = valid_r[e] && !(i_done && seg_r[e] == i_done_seg);
+      match[e] = keep[e] && (seg_r[e] == add_seg);
+    end
+  end
+
+  always_comb begin
+    add_room = 1'b0;
+    add_idx  = '0;
+    for (int e = ENTRIES - 1; e >= 0; e--) begin
+      if (!keep[e]) begin
+        add_room = 1'b1;
+        add_idx  = IDX_W'(e);
+      end
+    end
+  end
+
+  assign add_new  = add_valid && (match == '0) && add_room;
+  assign overflow = add_valid && (match == '0) && !add_room;
+
+  // Round robin from the entry after the last one offered. An entry whose
+  // recompaction ends in this cycle is not offered again.
+  always_comb begin
+    set_any = 1'b0;
+    set_idx = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      logic [IDX_W-1:0] e;
+      e = rr_r + IDX_W'(i);
+      if (keep[e] && !set_any) begin
+        set_any = 1'b1;
+        set_idx = e;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Offer
+  // ==========================================================================
+
+  assign sel_set   = wq_empty && i_threshold_en && set_any;
+  assign sel_sweep = wq_empty && i_threshold_en && !set_any && (sweep_left_r != '0);
+
+  assign o_valid      = !wq_empty || sel_set || sel_sweep;
+  assign o_write      = !wq_empty;
+  assign o_write_wait = !wq_empty;
+
+  always_comb begin
+    if (!wq_empty) begin
+      o_seg = wq_head;
+    end else if (sel_set) begin
+      o_seg = seg_r[set_idx];
+    end else begin
+      o_seg = sweep_cur;
+    end
+  end
+
+  // CAPACITY may have been lowered since the sweep began
+  assign sweep_cur = (sweep_seg_r < i_capacity) ? sweep_seg_r : '0;
+
+  // ==========================================================================
+  // Update
+  // ==========================================================================
+
+  // A candidate that finds the set full starts a sweep over every segment,
+  // whose recompactions skip the segments below the threshold. Another
+  // overflow during the sweep restarts its count, so the sweep still covers
+  // every segment after the last candidate that was not kept.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      valid_r      <= '0;
+      rr_r         <= '0;
+      sweep_seg_r  <= '0;
+      sweep_left_r <= '0;
+    end else begin
+      valid_r <= keep;
+      if (add_new) begin
+        valid_r[add_idx] <= 1'b1;
+      end
+
+      if (i_take && sel_set) begin
+        rr_r <= set_idx + 1'b1;
+      end
+
+      if (overflow) begin
+        sweep_left_r <= i_capacity;
+      end else if (i_take && sel_sweep) begin
+        sweep_left_r <= sweep_left_r - 1'b1;
+      end
+      if (i_take && sel_sweep) begin
+        sweep_seg_r <= (sweep_cur + 1'b1 >= i_capacity) ? '0 : sweep_cur + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (add_new) begin
+      seg_r[add_idx] <= add_seg;
+    end
+  end
+
+  // Only the full flag of the write queue matters
+  logic unused_count;
+  assign unused_count = ^wq_count;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_take_offered : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_take |-> o_valid);
+
+  a_one_copy : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    add_new |-> !$isunknown(add_seg) && (match == '0));
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_unique
+    for (genvar f = e + 1; f < ENTRIES; f++) begin : g_pair
+      a_unique : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+        !(valid_r[e] && valid_r[f] && seg_r[e] == seg_r[f]));
+    end
+  end
+`endif
+
+endmodule
