@@ -123,11 +123,5 @@ The following checks are weaker than the plan asks for.
      - ``make coverage`` (92.6% of lines and branches, goal 90%) builds every
        Verilator test and takes about 22 minutes on 8 cores, so CI does not
        run it yet and a coverage loss is not caught on landing.
-   * - Flush meeting a recompaction
-     - The flush now waits for a running recompaction to install its
-       descriptor. The directed test of this race
-       (``verif_protocol_flush_recomp_lock``) does not reach it, because the
-       segment's holes pass the threshold while RECOMP_EN is clear and no
-       later update raises the candidate again.
    * - Tracker-pool error records
      - They carry the DRAM address, which the specification leaves zero.
