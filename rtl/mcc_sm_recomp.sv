@@ -297,9 +297,11 @@ module mcc_sm_recomp
   logic rc_take;
   logic skip;
 
-  // A threshold or sweep candidate whose holes fell below the threshold
-  // installs its descriptor unchanged to unlock and moves no burst
-  assign skip = !write_r && ((holes_r == '0) || (holes_r < TAIL_W'(i_threshold)));
+  // A segment without holes, or a threshold or sweep candidate whose holes
+  // fell below the threshold, installs its descriptor unchanged to unlock and
+  // moves no burst. No unpark follows, so a parked write whose repack would
+  // gain nothing waits for a chunk instead of starting the same repack again.
+  assign skip = (holes_r == '0) || (!write_r && (holes_r < TAIL_W'(i_threshold)));
 
   assign rc_take     = (state_r == RC_IDLE) && i_rc_valid && i_enable && !i_pause;
   assign o_rc_ready  = (state_r == RC_IDLE) && i_enable && !i_pause;

@@ -860,16 +860,32 @@ module tb_space_mgr;
     if (recomp_busy) fail("recompaction still running after the sweep");
     $display("sweep locked %0d segments", locks.num());
 
-    // Paused: no write candidate is taken
+    // Paused: a write candidate waits in its queue
     pause = 1'b1;
     wait_cycles(3);
-    rc_valid <= 1'b1; rc_seg <= SEG_W'(94); rc_write <= 1'b1;
+    send_candidate(SEG_W'(94), 1'b1);
     wait_cycles(20);
     if (locks.exists(94)) fail("write candidate run during pause");
     pause = 1'b0;
     wait_locks(94, 1, 2000);
-    rc_valid <= 1'b0;
     while (recomp_busy) @(posedge clk);
+
+    // A write candidate on a segment without holes moves nothing and unparks nothing
+    wait_cycles(5);
+    d.offset[1] = 8'd1;
+    d.tail      = 9'd2;
+    lock_image  = d;
+    recomp_reqs = 0;
+    bg_seen_q.delete();
+    bg_desc_seen_q.delete();
+    unparks_before = unparks;
+    send_candidate(SEG_W'(95), 1'b1);
+    wait_locks(95, 1, 2000);
+    while (recomp_busy) @(posedge clk);
+    wait_cycles(5);
+    if (recomp_reqs != 0) fail("write recompaction of a segment without holes moved bursts");
+    if (unparks != unparks_before) fail("write recompaction of a segment without holes unparked");
+    if (bg_seen_q.size() != 2 || bg_desc_seen_q[1] != d) fail("segment without holes not installed unchanged");
 
     wait_cycles(20);
     $display("unparks %0d, empty events %0d", unparks, empty_events);
