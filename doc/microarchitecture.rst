@@ -293,9 +293,11 @@ its segment ends. A threshold candidate that finds the set full is not kept, so
 the space manager starts a sweep over segments 0 to CAPACITY - 1 that runs
 after the set is empty. Another full-set candidate during the sweep restarts
 its count, so every segment is reached after the last candidate that was not
-kept. A threshold or sweep recompaction counts the holes of the locked
-descriptor and installs it unchanged, without reading a burst, when they are
-below RECOMP_THRESHOLD.
+kept. A recompaction counts the holes of the locked descriptor and installs it
+unchanged, without reading a burst, when there are none, or when a threshold or
+sweep recompaction finds them below RECOMP_THRESHOLD. It then sends no
+o_unpark, so a parked write whose segment has no holes waits for a freed chunk
+instead of starting the same recompaction again.
 
 While a demand request waits on the locked segment (i_recomp_demand), each
 downstream command of the recompaction is registered in the demand class at
