@@ -139,12 +139,22 @@ miss is held while older misses are held, so none of them starves. There are
 TRACKERS + 6 list entries, one for every slot and two to spare, so an operation
 always finds an entry. The lookup that starts a held miss can find the segment
 cached by a prefetch fill, and the list then replays at once.
+
 Prefetch probes look up a duplicate copy of the tags, written with every tag
 write, so they cost no pipeline cycle. A probe that misses takes one of 16
 prefetch entries, kept apart from the 32 MSHRs, and its fill is background
 traffic. When a demand miss merges into a prefetch entry, the entry is promoted
 to demand. A fill that has not been issued yet then goes in the demand class at
 the age of the demand request, and the merge counts as a demand miss.
+
+The prefetcher keeps 16 streams, each with its last segment, stride,
+confidence and distance. A stream confirmed by two equal strides probes the
+segments ahead of it until it has as many probes out as its distance, which
+starts at 2. Each merge of a demand miss into a prefetch entry (o_pf_late)
+arrives in the same cycle as its demand segment on o_demand_seg, and it raises
+by one, up to 8, the distance of the stream that steps to that segment. The
+distances of the other streams are left alone, because 16 prefetch entries
+cover only two probes for each of eight streams.
 
 4.3 Poison marks
 ----------------
@@ -309,13 +319,10 @@ A recompaction locks its segment through an MSHR, so new operations on it merge
 and wait, and it waits until no slot holds a burst of the segment. It then
 reads every live burst into its 2 KiB buffer and repacks the lines in ascending
 order of their stored offsets, each at the current position, which moves to the
-next burst when the line would cross one. A growing write that started the
-recompaction is placed last, at its new size, from its slot's write buffer,
-which completes the write. The repacked bursts are written back, the new
-descriptor is installed with OP_RECOMP_DONE, chunks above the new tail are
-freed, and the segment is unlocked. Every line moves down or stays, so
-recompaction never allocates. When the growing line does not fit in the chunks
-held, it stays parked.
+next burst when the line would cross one. The repacked bursts are written back,
+the new descriptor is installed with OP_RECOMP_DONE, chunks above the new tail
+are freed, and the segment is unlocked. Every line moves down or stays, so
+recompaction never allocates.
 
 A threshold recompaction picks a segment with no slot in flight. While a
 demand request waits on the locked segment, the recompaction's downstream
@@ -325,7 +332,36 @@ operation in its list entry, with the age of the oldest such operation on
 o_recomp_demand_age. Operations queued ahead of the lock operation replay before
 the lock is taken and are not counted. The cache raises threshold candidates
 whatever RECOMP_EN says, while two places of its four-entry candidate queue
-are free, and the space manager holds them until RECOMP_EN is set.
+are free.
+
+A growing write that starts a recompaction is not placed by it. The write stays
+parked at its old size during the repack and is retried by o_unpark after the
+chunks have been freed, and it is then placed by the descriptor pipeline like
+any other write. Operations that merged into the lock replay first. When they
+use the room that the repack made, the write starts another recompaction, so it
+can be delayed for as long as other lines of its segment keep growing.
+
+Candidates reach the space manager from the descriptor cache's queue, which it
+empties every cycle. Write candidates wait in a queue of 4 and go first.
+Threshold candidates are raised whatever CTRL.RECOMP_EN says and are kept in a
+set of 16 segments, one entry per segment. While RECOMP_EN is set, the engine
+takes the set's entries in turn. An entry whose segment still has a slot in
+flight after 512 cycles of query, or when a write candidate arrives, is handed
+back and tried again later. An entry leaves the set only when a recompaction of
+its segment ends. A threshold candidate that finds the set full is not kept, so
+the space manager starts a sweep over segments 0 to CAPACITY - 1 that runs
+after the set is empty. Another full-set candidate during the sweep restarts
+its count, so every segment is reached after the last candidate that was not
+kept. A recompaction counts the holes of the locked descriptor and installs it
+unchanged, without reading a burst, when there are none, or when a threshold or
+sweep recompaction finds them below RECOMP_THRESHOLD. It then sends no
+o_unpark, so a parked write whose segment has no holes waits for a freed chunk
+instead of starting the same recompaction again.
+
+While o_recomp_demand is asserted, each downstream command of the
+recompaction is registered in the demand class at the age given by
+o_recomp_demand_age. Commands registered before the request arrived keep the
+background class.
 
 7.3 Flush and deallocate
 ------------------------
@@ -338,11 +374,14 @@ descriptor, so the flush need not wait for them. The descriptor cache then
 writes back every dirty entry, found through the dirty flops, waits for the B
 responses and pulses o_flush_done. A deallocate sends OP_DEALLOC on the
 reserved slot for each segment of the range, which zeroes the descriptor and
-frees its chunks, and ends with o_unpark. The descriptor cache pulses
-o_dealloc_retired once for each OP_DEALLOC, in order, after the last of its
-chunks has been taken on o_free, or as soon as it leaves the pipeline when it
-has none. An operation that misses retires after its fill and replay, so the
-space manager can count retirements against the operations it sent.
+frees its chunks. The descriptor cache pulses o_dealloc_retired once for each
+OP_DEALLOC, in order, after the last of its chunks has been taken on o_free, or
+as soon as it leaves the pipeline when it has none. An operation that misses
+retires after its fill and replay, so the space manager can count retirements
+against the operations it sent. The deallocate ends, with o_dealloc_busy falling, the done event and
+o_unpark, once every operation it issued has retired and the release queue is
+empty in the cycle after the last retirement. Every chunk of the range is then
+on the free stack and counted in FREE_CHUNKS.
 
 8 Downstream
 ============
