@@ -40,6 +40,14 @@ module mcc_burst_writer
   output logic                    o_brel_valid,
   output logic [SLOT_W-1:0]       o_brel_slot,
 
+  // Poison marks, done pulses in request order
+  output logic                    o_mark_valid,
+  input  logic                    i_mark_ready,
+  output logic [SEG_W-1:0]        o_mark_seg,
+  output logic [SBURST_W-1:0]     o_mark_sburst,
+  output logic [GRANULES-1:0]     o_mark_gran,
+  input  logic                    i_mark_done,
+
   // Partial-write merge
   input  logic                    i_mrg_pend_valid,
   input  logic [HSLOT_W-1:0]      i_mrg_pend_slot,
@@ -72,6 +80,7 @@ module mcc_burst_writer
   logic [CONTEXTS-1:0]     rd_wait_r;
   logic [CONTEXTS-1:0]     wr_sent_r;
   logic [CONTEXTS-1:0]     b_err_r;
+  logic [CONTEXTS-1:0]     mark_busy_r;
 
   logic [BURST_ADDR_W-1:0] burst_r       [CONTEXTS];
   logic [3:0]              count_r       [CONTEXTS];
@@ -81,6 +90,10 @@ module mcc_burst_writer
   logic [GRANULES-1:0]     grp_poison_r  [CONTEXTS];
   logic [GRANULES-1:0]     wr_poison_r   [CONTEXTS];
   logic [AGE_W-1:0]        age_r         [CONTEXTS];
+  logic [SEG_W-1:0]        seg_r         [CONTEXTS];
+  logic [SBURST_W-1:0]     sburst_r      [CONTEXTS];
+  logic [GRANULES-1:0]     mark_scope_r  [CONTEXTS];
+  logic [GRANULES-1:0]     mark_gran_r   [CONTEXTS];
 
   function automatic logic [GRANULES-1:0] gran_range(input logic [2:0] first,
                                                      input logic [GRAN_W-1:0] size);
@@ -157,10 +170,6 @@ module mcc_burst_writer
   logic unused_rsp;
   assign unused_rsp = ^{i_rsp.burst, i_rsp.corrected, i_rsp.device,
                         i_rsp.tag.index[TAG_IDX_W-1:CTX_W]};
-
-  // Owning segment of the group, for the poison mark
-  logic unused_grp_seg;
-  assign unused_grp_seg = ^{i_grp.seg, i_grp.sburst};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -379,6 +388,62 @@ module mcc_burst_writer
   assign o_ds_wdata = bank_rdata & gran_expand(wmask_r);
 
   // ==========================================================================
+  // Poison marks
+  // ==========================================================================
+
+  // Lines of live neighbours written poisoned are marked in the descriptor
+  // before the burst is released. The mark is requested when the read
+  // lands, so it is normally done before the B returns.
+  logic [CTX_W-1:0]    mark_q_r [CONTEXTS];
+  logic [CTX_W-1:0]    mark_tail_r;
+  logic [CTX_W-1:0]    mark_req_r;
+  logic [CTX_W-1:0]    mark_head_r;
+  logic [CCNT_W-1:0]   mark_wait_r;
+  logic [GRANULES-1:0] mark_new;
+  logic                mark_push;
+  logic                mark_fire;
+  logic [CTX_W-1:0]    mark_ctx;
+  logic [CTX_W-1:0]    mark_done_ctx;
+
+  assign mark_new  = rd_land_bad_r & mark_scope_r[rd_land_ctx_r];
+  assign mark_push = rd_land_r && (mark_new != '0);
+
+  assign mark_ctx      = mark_q_r[mark_req_r];
+  assign mark_done_ctx = mark_q_r[mark_head_r];
+  assign o_mark_valid  = (mark_wait_r != '0);
+  assign o_mark_seg    = seg_r[mark_ctx];
+  assign o_mark_sburst = sburst_r[mark_ctx];
+  assign o_mark_gran   = mark_gran_r[mark_ctx];
+  assign mark_fire     = o_mark_valid && i_mark_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_tail_r <= '0;
+      mark_req_r  <= '0;
+      mark_head_r <= '0;
+      mark_wait_r <= '0;
+    end else begin
+      if (mark_push) begin
+        mark_tail_r <= mark_tail_r + 1'b1;
+      end
+      if (mark_fire) begin
+        mark_req_r <= mark_req_r + 1'b1;
+      end
+      if (i_mark_done) begin
+        mark_head_r <= mark_head_r + 1'b1;
+      end
+      mark_wait_r <= mark_wait_r + CCNT_W'(mark_push) - CCNT_W'(mark_fire);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (mark_push) begin
+      mark_q_r[mark_tail_r]      <= rd_land_ctx_r;
+      mark_gran_r[rd_land_ctx_r] <= mark_new;
+    end
+  end
+
+  // ==========================================================================
   // Completions in order of B arrival
   // ==========================================================================
 
@@ -391,19 +456,23 @@ module mcc_burst_writer
   logic              done_fire;
   logic              release_ctx;
 
+  logic              done_head;
+
+  // The head waits until the mark of its poisoned neighbours is visible
   assign done_ctx     = done_q_r[done_head_r];
-  assign o_done_valid = (done_used_r != '0) && (count_r[done_ctx] != '0);
+  assign done_head    = (done_used_r != '0) && !mark_busy_r[done_ctx];
+  assign o_done_valid = done_head && (count_r[done_ctx] != '0);
   assign o_done_slot  = member_r[done_ctx][done_idx_r].slot;
   assign o_done_resp  = b_err_r[done_ctx] ? RESP_SLVERR : RESP_OKAY;
   assign done_fire    = o_done_valid && i_done_ready;
 
-  assign release_ctx  = (done_used_r != '0)
+  assign release_ctx  = done_head
                         && ((count_r[done_ctx] == '0)
                             || (done_fire && (4'(done_idx_r) + 4'd1 == count_r[done_ctx])));
 
   // The burst is released with the leader's own done, because a write slot
   // can be reallocated as soon as its done has been taken.
-  assign o_brel_valid = (done_used_r != '0)
+  assign o_brel_valid = done_head
                         && ((count_r[done_ctx] == '0) || (done_fire && done_idx_r == '0));
   assign o_brel_slot  = (count_r[done_ctx] == '0) ? SLOT_SCRUB : member_r[done_ctx][0].slot;
 
@@ -445,6 +514,7 @@ module mcc_burst_writer
       rd_wait_r   <= '0;
       wr_sent_r   <= '0;
       b_err_r     <= '0;
+      mark_busy_r <= '0;
     end else begin
       if (grp_fire) begin
         busy_r[free_ctx]      <= 1'b1;
@@ -453,6 +523,7 @@ module mcc_burst_writer
         rd_wait_r[free_ctx]   <= 1'b0;
         wr_sent_r[free_ctx]   <= 1'b0;
         b_err_r[free_ctx]     <= 1'b0;
+        mark_busy_r[free_ctx] <= 1'b0;
       end
 
       if (fdata_r && fdata_last_r) begin
@@ -466,6 +537,13 @@ module mcc_burst_writer
 
       if (rd_land_r) begin
         rd_wait_r[rd_land_ctx_r] <= 1'b0;
+      end
+
+      if (mark_push) begin
+        mark_busy_r[rd_land_ctx_r] <= 1'b1;
+      end
+      if (i_mark_done) begin
+        mark_busy_r[mark_done_ctx] <= 1'b0;
       end
 
       if (issue_wr) begin
@@ -491,6 +569,9 @@ module mcc_burst_writer
       grp_poison_r[free_ctx]  <= i_grp.poison;
       wr_poison_r[free_ctx]   <= i_grp.poison;
       age_r[free_ctx]         <= i_grp.age;
+      seg_r[free_ctx]         <= i_grp.seg;
+      sburst_r[free_ctx]      <= i_grp.sburst;
+      mark_scope_r[free_ctx]  <= i_grp.live & ~i_grp.poison;
       for (int m = 0; m < GROUP_MAX; m++) begin
         member_r[free_ctx][m] <= grp_member[m];
       end
@@ -574,6 +655,33 @@ module mcc_burst_writer
 
   a_release_owner : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     release_ctx |-> busy_r[done_ctx]);
+
+  // Marks accepted or waiting, to check the done pulses
+  logic [CCNT_W-1:0] mark_used_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_used_r <= '0;
+    end else begin
+      mark_used_r <= mark_used_r + CCNT_W'(mark_push) - CCNT_W'(i_mark_done);
+    end
+  end
+
+  a_mark_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mark_valid && !i_mark_ready |=> o_mark_valid && $stable(o_mark_seg)
+                                      && $stable(o_mark_sburst) && $stable(o_mark_gran));
+
+  a_mark_done_owed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_mark_done |-> mark_used_r != mark_wait_r);
+
+  a_mark_owner : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mark_push |-> busy_r[rd_land_ctx_r] && !mark_busy_r[rd_land_ctx_r]);
+
+  a_mark_gran : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mark_valid |-> o_mark_gran != '0);
+
+  a_brel_marked : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_brel_valid |-> !mark_busy_r[done_ctx]);
 `endif
 
 endmodule

@@ -198,6 +198,12 @@ module mcc_top
   logic [1:0]                 bw_done_resp;
   logic                       bw_brel_valid;
   logic [SLOT_W-1:0]          bw_brel_slot;
+  logic                       mark_valid;
+  logic                       mark_ready;
+  logic [SEG_W-1:0]           mark_seg;
+  logic [SBURST_W-1:0]        mark_sburst;
+  logic [GRANULES-1:0]        mark_gran;
+  logic                       mark_done;
   logic                       mrg_pend_valid;
   logic [HSLOT_W-1:0]         mrg_pend_slot;
   logic                       mrg_take;
@@ -590,6 +596,12 @@ module mcc_top
     .o_done_resp      (bw_done_resp),
     .o_brel_valid     (bw_brel_valid),
     .o_brel_slot      (bw_brel_slot),
+    .o_mark_valid     (mark_valid),
+    .i_mark_ready     (mark_ready),
+    .o_mark_seg       (mark_seg),
+    .o_mark_sburst    (mark_sburst),
+    .o_mark_gran      (mark_gran),
+    .i_mark_done      (mark_done),
     .i_mrg_pend_valid (mrg_pend_valid),
     .i_mrg_pend_slot  (mrg_pend_slot),
     .o_mrg_take       (mrg_take),
@@ -603,6 +615,26 @@ module mcc_top
     .o_mrg_slot       (mrg_slot),
     .o_mrg_data       (mrg_data)
   );
+
+  // The descriptor cache has no mark port yet, so marks are acknowledged
+  // here without a descriptor update
+  logic mark_fire_r;
+
+  assign mark_ready = 1'b1;
+  assign mark_done  = mark_fire_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_fire_r <= 1'b0;
+    end else begin
+      mark_fire_r <= mark_valid;
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_mark;
+  assign unused_mark = ^{mark_seg, mark_sburst, mark_gran};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Space manager

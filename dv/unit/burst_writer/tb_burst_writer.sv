@@ -39,6 +39,12 @@ module tb_burst_writer;
   logic [1:0]             done_resp;
   logic                   brel_valid;
   logic [SLOT_W-1:0]      brel_slot;
+  logic                   mark_valid;
+  logic                   mark_ready;
+  logic [SEG_W-1:0]       mark_seg;
+  logic [SBURST_W-1:0]    mark_sburst;
+  logic [GRANULES-1:0]    mark_gran;
+  logic                   mark_done;
   logic                   mrg_pend_valid;
   logic [HSLOT_W-1:0]     mrg_pend_slot;
   logic                   mrg_take;
@@ -77,6 +83,12 @@ module tb_burst_writer;
     .o_done_resp      (done_resp),
     .o_brel_valid     (brel_valid),
     .o_brel_slot      (brel_slot),
+    .o_mark_valid     (mark_valid),
+    .i_mark_ready     (mark_ready),
+    .o_mark_seg       (mark_seg),
+    .o_mark_sburst    (mark_sburst),
+    .o_mark_gran      (mark_gran),
+    .i_mark_done      (mark_done),
     .i_mrg_pend_valid (mrg_pend_valid),
     .i_mrg_pend_slot  (mrg_pend_slot),
     .o_mrg_take       (mrg_take),
@@ -136,6 +148,9 @@ module tb_burst_writer;
     logic                released;
     int                  done_count;
     logic [1:0]          resp;
+    logic [GRANULES-1:0] mark;
+    logic                mark_seen;
+    logic                mark_done;
   } expect_t;
 
   expect_t exp_q [logic [BURST_ADDR_W-1:0]];
@@ -148,6 +163,9 @@ module tb_burst_writer;
   int merges_done  = 0;
   int rmw_reads    = 0;
   int poisoned_out = 0;
+  int marks_done   = 0;
+  int marks_owed   = 0;
+  int marks_late   = 0;
 
   function automatic group_member_t member_of(input group_t g, input int m);
     return group_member_t'(g.member[m]);
@@ -162,6 +180,9 @@ module tb_burst_writer;
     logic [511:0]        old;
     group_member_t       m;
     e.g           = g;
+    if (g.seg != SEG_W'(g.burst) || g.sburst != g.burst[SBURST_W-1:0]) begin
+      $fatal(1, "test group without its segment and burst");
+    end
     e.member_mask = '0;
     e.data        = '0;
     for (int i = 0; i < g.count; i++) begin
@@ -183,6 +204,12 @@ module tb_burst_writer;
       end
     end
     e.poison     = g.poison | (e.keep & ~e.member_mask & bad);
+    e.mark       = bad & g.live & ~g.poison;
+    e.mark_seen  = 1'b0;
+    e.mark_done  = 1'b0;
+    if (e.mark != '0) begin
+      marks_owed++;
+    end
     e.read_seen  = 1'b0;
     e.write_seen = 1'b0;
     e.b_seen     = 1'b0;
@@ -344,6 +371,9 @@ module tb_burst_writer;
         if (!exp_q[b].b_seen) begin
           fail($sformatf("done for slot %0d before the B of burst %0h", done_slot, b));
         end
+        if (exp_q[b].mark != '0 && !exp_q[b].mark_done) begin
+          fail($sformatf("done for slot %0d before the mark of burst %0h", done_slot, b));
+        end
         if (done_resp != exp_q[b].resp) begin
           fail($sformatf("done for slot %0d resp %0d, expected %0d", done_slot, done_resp,
                          exp_q[b].resp));
@@ -369,6 +399,9 @@ module tb_burst_writer;
         if (exp_q[b].released) begin
           fail($sformatf("burst %0h released twice", b));
         end
+        if (exp_q[b].mark != '0 && !exp_q[b].mark_done) begin
+          fail($sformatf("release of burst %0h before its mark is done", b));
+        end
         if (exp_q[b].g.count != 0 && exp_q[b].done_count == 0) begin
           fail($sformatf("release of burst %0h before the leader's done", b));
         end
@@ -385,6 +418,64 @@ module tb_burst_writer;
       while (finished_q.size() != 0) begin
         exp_q.delete(finished_q.pop_front());
         groups_done++;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Descriptor pipeline model for poison marks
+  // ==========================================================================
+
+  // Each group's segment and burst within it are taken from its burst
+  // number, so a mark names its burst. Dones come in request order after
+  // 1 to 12 cycles; ready can be held low for a stretch.
+  logic [BURST_ADDR_W-1:0] mark_q[$];
+  int                      mark_due[$];
+  int                      mark_ready_pct = 70;
+
+  function automatic logic [BURST_ADDR_W-1:0] burst_of_mark(input logic [SEG_W-1:0] seg,
+                                                            input logic [SBURST_W-1:0] sburst);
+    return BURST_ADDR_W'({seg[SEG_W-1:SBURST_W], sburst});
+  endfunction
+
+  always @(posedge clk) begin
+    mark_ready <= rst_n && (($urandom % 100) < mark_ready_pct);
+  end
+
+  always @(posedge clk) begin
+    logic [BURST_ADDR_W-1:0] b;
+    mark_done <= 1'b0;
+    if (rst_n) begin
+      if (mark_valid && mark_ready) begin
+        b = burst_of_mark(mark_seg, mark_sburst);
+        if (!exp_q.exists(b)) begin
+          fail($sformatf("mark of burst %0h with no group", b));
+        end else begin
+          if (exp_q[b].mark_seen) begin
+            fail($sformatf("burst %0h marked twice", b));
+          end
+          if (mark_gran != exp_q[b].mark) begin
+            fail($sformatf("burst %0h mark %02h, expected %02h", b, mark_gran, exp_q[b].mark));
+          end
+          if (!exp_q[b].read_seen) begin
+            fail($sformatf("burst %0h marked before its read", b));
+          end
+          if (exp_q[b].b_seen) begin
+            marks_late++;
+          end
+          exp_q[b].mark_seen = 1'b1;
+        end
+        mark_q.push_back(b);
+        mark_due.push_back(cycle + 1 + ($urandom % 12));
+      end
+      if (mark_q.size() != 0 && mark_due[0] <= cycle) begin
+        b = mark_q.pop_front();
+        void'(mark_due.pop_front());
+        if (exp_q.exists(b)) begin
+          exp_q[b].mark_done = 1'b1;
+        end
+        mark_done <= 1'b1;
+        marks_done++;
       end
     end
   end
@@ -432,9 +523,11 @@ module tb_burst_writer;
     int                  size;
     int                  kind;
     logic [511:0]        line;
-    g       = '0;
-    g.burst = burst;
-    g.age   = AGE_W'($urandom);
+    g        = '0;
+    g.burst  = burst;
+    g.seg    = SEG_W'(burst);
+    g.sburst = burst[SBURST_W-1:0];
+    g.age    = AGE_W'($urandom);
     pos     = 0;
     if (!fresh || scrub) begin
       dram[burst] = rand512();
@@ -604,7 +697,7 @@ module tb_burst_writer;
 
   task automatic wait_idle();
     while (grp_q.size() != 0 || exp_q.num() != 0 || mrg_pend_q.size() != 0
-           || mrg_expect_q.size() != 0) begin
+           || mrg_expect_q.size() != 0 || mark_q.size() != 0) begin
       @(posedge clk);
     end
   endtask
@@ -631,6 +724,8 @@ module tb_burst_writer;
     // Directed: two members filling a fresh burst, no read
     g = '0;
     g.burst = 31'h100;
+    g.seg = SEG_W'(g.burst);
+    g.sburst = g.burst[SBURST_W-1:0];
     g.count = 2;
     m.slot = 8'd3; m.gran = 3'd0; m.size = 4'd5; g.member[0] = m;
     m.slot = 8'd9; m.gran = 3'd5; m.size = 4'd3; g.member[1] = m;
@@ -655,6 +750,8 @@ module tb_burst_writer;
     // Directed: one member beside an uncorrectable live neighbour, read needed
     g = '0;
     g.burst = 31'h200;
+    g.seg = SEG_W'(g.burst);
+    g.sburst = g.burst[SBURST_W-1:0];
     g.count = 1;
     m.slot = 8'd4; m.gran = 3'd2; m.size = 4'd2; g.member[0] = m;
     g.live = 8'b1100_0011;
@@ -680,9 +777,54 @@ module tb_burst_writer;
       fail("free granules 4 and 5 not zero");
     end
 
+    // Directed: the mark is held back past the B, so the burst waits for it
+    g = '0;
+    g.burst = 31'h280;
+    g.seg = SEG_W'(g.burst);
+    g.sburst = g.burst[SBURST_W-1:0];
+    g.count = 2;
+    m.slot = 8'd6; m.gran = 3'd0; m.size = 4'd2; g.member[0] = m;
+    m.slot = 8'd7; m.gran = 3'd5; m.size = 4'd1; g.member[1] = m;
+    g.live = 8'b1101_1100;
+    g.poison = 8'b1000_0000;
+    g.need_read = 1'b1;
+    dram[g.burst] = rand512();
+    wbuf_mem[6] = {384'd0, 64'hD2, 64'hD1};
+    wbuf_mem[7] = {448'd0, 64'hD3};
+    slot_busy[6] = 1'b1; slot_burst[6] = g.burst;
+    slot_busy[7] = 1'b1; slot_burst[7] = g.burst;
+    inj_uncorr[g.burst] = 8'b1001_0000; inj_poisoned[g.burst] = 8'b0000_1000;
+    inj_rd_err[g.burst] = 1'b0; inj_wr_err[g.burst] = 1'b0;
+    build_expect(g);
+    if (exp_q[g.burst].mark != 8'b0001_1000) begin
+      fail("directed mark expectation");
+    end
+    mark_ready_pct = 0;
+    grp_q.push_back(g);
+    while (!exp_q[31'h280].b_seen) begin
+      @(posedge clk);
+    end
+    repeat (200) begin
+      @(posedge clk);
+      if (brel_valid || done_valid) begin
+        fail("burst 280 completed while its mark waited for the descriptor pipeline");
+      end
+    end
+    if (!mark_valid || mark_gran != 8'b0001_1000 || mark_sburst != 5'h00
+        || mark_seg != SEG_W'(31'h280)) begin
+      fail("mark request for burst 280 not offered as expected");
+    end
+    mark_ready_pct = 70;
+    wait_idle();
+    if (marks_late == 0) begin
+      fail("held mark was not counted late");
+    end
+
     // Directed: scrub rewrite with one uncorrectable granule
     g = '0;
     g.burst = 31'h300;
+    g.seg = SEG_W'(g.burst);
+    g.sburst = g.burst[SBURST_W-1:0];
     g.count = 0;
     g.need_read = 1'b1;
     g.live = 8'h3F;
@@ -699,6 +841,8 @@ module tb_burst_writer;
     // Directed: read bus error poisons every live neighbour, write error gives SLVERR
     g = '0;
     g.burst = 31'h400;
+    g.seg = SEG_W'(g.burst);
+    g.sburst = g.burst[SBURST_W-1:0];
     g.count = 1;
     m.slot = 8'd5; m.gran = 3'd0; m.size = 4'd1; g.member[0] = m;
     g.live = 8'b0011_0110;
@@ -732,7 +876,8 @@ module tb_burst_writer;
         make_merge();
       end
       if (($urandom % 3) == 0) begin
-        ds_ready_pct = 20 + ($urandom % 80);
+        ds_ready_pct   = 20 + ($urandom % 80);
+        mark_ready_pct = 10 + ($urandom % 90);
       end
       repeat ($urandom % 3) @(posedge clk);
     end
@@ -741,8 +886,12 @@ module tb_burst_writer;
 
     $display("cycles %0d, groups %0d, RMW reads %0d, poisoned bursts %0d, merges %0d", cycle, groups_done,
              rmw_reads, poisoned_out, merges_done);
+    $display("marks %0d, of which %0d accepted after the B", marks_done, marks_late);
     if (groups_done != groups_sent || merges_done != merges_sent) begin
       fail("lost groups or merges");
+    end
+    if (marks_done != marks_owed || marks_done < 20) begin
+      fail($sformatf("%0d marks done, %0d owed", marks_done, marks_owed));
     end
     if (errors == 0) begin
       $display("TEST PASSED");
