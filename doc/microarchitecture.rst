@@ -150,6 +150,10 @@ the request's poison mask. The decoder computes both syndromes of all eight
 codewords in one stage. A clean burst leaves after that stage, and a burst with
 errors takes two more stages, which locate, check the device and correct.
 Codewords in the request's ignore mask are left out of the device check. The
+syndrome reported with a burst is that of its lowest codeword outside the
+ignore mask that was corrected, or that is reported uncorrectable and has a
+non-zero syndrome. A clean codeword reported uncorrectable only because the
+device check failed is passed over, because its syndrome tells nothing. The
 codec keeps the 40 device counters and the failed-device flags.
 
 5 Memories
@@ -224,6 +228,27 @@ Live granules outside the group that read uncorrectable or poisoned, all of
 them after a read bus error, and the granules of marked lines are written
 poisoned. On the B the burst writer sends o_done for every member and o_brel
 for the leader. A scrub rewrite is a group of no members that always reads.
+
+When the read leaves live granules to be written poisoned that are not yet
+marked, the burst writer asks the descriptor pipeline to mark their lines as
+soon as the read lands. The request names the segment, the burst within it and
+the new granules, and the pipeline answers every accepted request with one
+done pulse, in request order, once later lookups see the mark. The members'
+dones and the release of the burst wait for that pulse, so no request can
+reach the burst between the poisoned write and the mark. The mark is normally
+done long before the B returns. The mark port is listed in the following
+table.
+
+=============  ===  ========  =====================================================
+Port           Dir  Width     Description
+=============  ===  ========  =====================================================
+o_mark_valid   out  1         Mark request valid, held until accepted
+i_mark_ready   in   1         Request accepted
+o_mark_seg     out  SEG_W     Segment that owns the burst
+o_mark_sburst  out  SBURST_W  Burst within the segment (offset bits [7:3])
+o_mark_gran    out  GRANULES  Granules newly written poisoned, never zero
+i_mark_done    in   1         One pulse per accepted request, in request order
+=============  ===  ========  =====================================================
 
 6.4 Return path
 ---------------
@@ -300,3 +325,14 @@ forwards updates still in its pipeline to the next command of the same bank,
 and holds commands to rows with a pending refresh request aside. When the spill
 counter of a bank is at the threshold, an untracked row's estimate is the
 threshold, so its command raises a refresh request for that row.
+
+The response path reports one record per cycle to the error log, which takes
+it in the same cycle. A response record (bus error, uncorrectable or
+corrected burst) goes out the cycle after its response. A device failure is
+seen the cycle after the corrected burst that reached CORR_LIMIT, and its
+record, with that burst's address and syndrome, waits in a 16-entry queue for
+a cycle without a response record. Once a subchannel and rank erase a device,
+only the two bursts already past the locate stage can take another of its
+devices to the limit, so at most 12 failures occur between resets and the
+queue never overflows. The data of a read with a bus error is decoded as
+zero, so it is never counted as a correction.

@@ -251,19 +251,17 @@ module mcc_chipkill
     end
   end
 
-  // Syndrome of the first uncorrectable codeword, else of the first non-clean
+  // Syndrome of the lowest codeword that was corrected or failed, leaving
+  // out the ignore mask and clean codewords failed only by a mismatch
+  logic [CODEWORDS-1:0] reported;
+
+  assign reported = (cw_uncorr & ~s2_ignore_r & ~s2_clean_r) | (mismatch ? '0 : active_fix);
+
   always_comb begin
     first_syndrome = '0;
     for (int j = CODEWORDS - 1; j >= 0; j--) begin
-      if (!s2_clean_r[j]) begin
+      if (reported[j]) begin
         first_syndrome = {s2_s0_r[j], s2_s1_r[j]};
-      end
-    end
-    if (cw_uncorr != '0) begin
-      for (int j = CODEWORDS - 1; j >= 0; j--) begin
-        if (cw_uncorr[j]) begin
-          first_syndrome = {s2_s0_r[j], s2_s1_r[j]};
-        end
       end
     end
   end

@@ -49,7 +49,11 @@ module mcc_ma_resp
   localparam int SEQ_W  = $clog2(SEQS);
   localparam int IDS    = 1 << DS_ID_W;
   localparam int SIDE_W = $bits(ds_tag_t) + BURST_ADDR_W;
-  localparam int META_W = 1 + SEQ_W + DS_ID_W;
+  localparam int META_W = 1 + GRANULES + SEQ_W + DS_ID_W;
+
+  // Every device failure of a reset fits. Once a rank set erases a device,
+  // only the two bursts located before the switch can name another one.
+  localparam int FAILS  = 1 << $clog2(3 * SUBCHANNELS * RANKS);
 
   typedef struct packed {
     ds_tag_t                 tag;
@@ -58,6 +62,7 @@ module mcc_ma_resp
 
   typedef struct packed {
     logic                    bus_error;
+    logic [GRANULES-1:0]     ignore;
     logic [SEQ_W-1:0]        seq;
     logic [DS_ID_W-1:0]      id;
   } meta_t;
@@ -137,8 +142,17 @@ module mcc_ma_resp
   assign r_take   = i_rvalid && o_rready;
 
   assign ck_in_meta.bus_error = (i_rresp == RESP_SLVERR) || (i_rresp == RESP_DECERR);
+  assign ck_in_meta.ignore    = id_ignore_r[i_rid];
   assign ck_in_meta.seq       = seq_r;
   assign ck_in_meta.id        = i_rid;
+
+  // The data of a bus error is not used. It is decoded as zero, a clean
+  // codeword, so that it never counts as a device correction.
+  logic [DS_DATA_W-1:0]     ck_in_data;
+  logic [DS_USER_W-1:0]     ck_in_user;
+
+  assign ck_in_data = ck_in_meta.bus_error ? '0 : i_rdata;
+  assign ck_in_user = ck_in_meta.bus_error ? '0 : i_ruser;
 
   mcc_chipkill #(
     .META_W (META_W)
@@ -148,11 +162,11 @@ module mcc_ma_resp
     .i_corr_limit    (i_corr_limit),
     .i_valid         (i_rvalid && i_rst_n),
     .o_in_ready      (ck_in_ready),
-    .i_data          (i_rdata),
-    .i_user          (i_ruser),
+    .i_data          (ck_in_data),
+    .i_user          (ck_in_user),
     .i_subch         (id_subch_r[i_rid]),
     .i_rank          (id_rank_r[i_rid]),
-    .i_ignore        (id_ignore_r[i_rid]),
+    .i_ignore        (ck_in_meta.ignore),
     .i_meta          (ck_in_meta),
     .o_valid         (ck_valid),
     .o_data          (ck_data),
@@ -275,24 +289,62 @@ module mcc_ma_resp
   assign o_rsp_data  = ck_data;
   assign o_rsp_id    = ck_valid ? ck_meta.id : b2_id_r;
 
-  assign o_ev_corrected = ck_valid && ck_corrected;
-  assign o_ev_uncorr    = ck_valid && (ck_uncorr != '0);
+  // Codewords of marked lines do not count
+  logic [CODEWORDS-1:0]     uncorr_active;
+  logic                     rd_uncorr;
+  logic                     rd_corrected;
+
+  assign uncorr_active = ck_uncorr & ~ck_meta.ignore;
+  assign rd_uncorr     = ck_valid && (uncorr_active != '0);
+  assign rd_corrected  = ck_valid && ck_corrected;
+
+  assign o_ev_corrected = rd_corrected;
+  assign o_ev_uncorr    = rd_uncorr;
 
   // ==========================================================================
   // Error records
   // ==========================================================================
 
-  // One record per cycle. Of a response event and a device failure in the
-  // same cycle the worse is kept: uncorrectable, then bus error, then device
-  // failure, then correction. The other is dropped without a count.
+  err_rec_t                 rsp_rec;
+  logic                     rsp_event;
+
+  always_comb begin
+    rsp_rec           = '0;
+    rsp_rec.dram_addr = {o_rsp.burst, 6'b0};
+    rsp_event         = 1'b0;
+    if (o_rsp_valid && o_rsp.bus_error) begin
+      rsp_rec.kind = ERR_DS_RESP;
+      rsp_event    = 1'b1;
+    end else if (rd_uncorr) begin
+      rsp_rec.kind     = ERR_UNCORRECTABLE;
+      rsp_rec.syndrome = ck_syndrome;
+      rsp_event        = 1'b1;
+    end else if (rd_corrected) begin
+      rsp_rec.kind     = ERR_CORRECTED;
+      rsp_rec.syndrome = ck_syndrome;
+      rsp_rec.device   = dev_global(ck_side.burst[MAP_SUBCH_BIT-6],
+                                    ck_side.burst[MAP_RANK_BIT-6], ck_device);
+      rsp_event        = 1'b1;
+    end
+  end
+
+  // A device fails the cycle after the corrected burst that reached the
+  // limit leaves the decoder, so that burst's address and syndrome are kept
+  // for the failure record
   logic [ALL_DEVICES-1:0]   failed_prev_r;
   logic [ALL_DEVICES-1:0]   failed_new;
   logic [ALL_DEV_W-1:0]     failed_index;
-  err_rec_t                 rsp_rec;
-  logic                     rsp_event;
-  logic [1:0]               rsp_rank;
+  logic [DRAM_ADDR_W-1:0]   corr_addr_r;
+  logic [15:0]              corr_syndrome_r;
   err_rec_t                 fail_rec;
+  err_rec_t                 fail_head;
   logic                     fail_event;
+  logic                     fail_empty;
+  logic                     fail_full;
+  logic                     fail_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(FAILS+1)-1:0] fail_count;  // read by the unit testbench
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign failed_new = o_failed & ~failed_prev_r;
   assign fail_event = (failed_new != '0);
@@ -307,50 +359,60 @@ module mcc_ma_resp
   end
 
   always_comb begin
-    fail_rec        = '0;
-    fail_rec.kind   = ERR_DEV_FAILED;
-    fail_rec.device = failed_index;
-  end
-
-  always_comb begin
-    rsp_rec           = '0;
-    rsp_rec.dram_addr = {o_rsp.burst, 6'b0};
-    rsp_event         = 1'b0;
-    rsp_rank          = 2'd0;
-    if (o_rsp_valid && o_rsp.bus_error) begin
-      rsp_rec.kind = ERR_DS_RESP;
-      rsp_event    = 1'b1;
-      rsp_rank     = 2'd2;
-    end else if (ck_valid && ck_uncorr != '0) begin
-      rsp_rec.kind     = ERR_UNCORRECTABLE;
-      rsp_rec.syndrome = ck_syndrome;
-      rsp_event        = 1'b1;
-      rsp_rank         = 2'd3;
-    end else if (ck_valid && ck_corrected) begin
-      rsp_rec.kind     = ERR_CORRECTED;
-      rsp_rec.syndrome = ck_syndrome;
-      rsp_rec.device   = dev_global(ck_side.burst[MAP_SUBCH_BIT-6],
-                                    ck_side.burst[MAP_RANK_BIT-6], ck_device);
-      rsp_event        = 1'b1;
-      rsp_rank         = 2'd0;
-    end
+    fail_rec           = '0;
+    fail_rec.kind      = ERR_DEV_FAILED;
+    fail_rec.device    = failed_index;
+    fail_rec.dram_addr = corr_addr_r;
+    fail_rec.syndrome  = corr_syndrome_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_err_valid   <= 1'b0;
       failed_prev_r <= '0;
     end else begin
-      o_err_valid   <= rsp_event || fail_event;
       failed_prev_r <= o_failed;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (fail_event && (!rsp_event || rsp_rank < 2'd1)) begin
-      o_err_rec <= fail_rec;
-    end else if (rsp_event) begin
+    if (rd_corrected) begin
+      corr_addr_r     <= rsp_rec.dram_addr;
+      corr_syndrome_r <= ck_syndrome;
+    end
+  end
+
+  // Failure records wait for a cycle without a response record, because the
+  // log takes one record a cycle from this source and responses cannot wait
+  assign fail_pop = !rsp_event && !fail_empty;
+
+  mcc_fifo #(
+    .WIDTH ($bits(err_rec_t)),
+    .DEPTH (FAILS)
+  ) u_fail_q (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_push  (fail_event),
+    .i_data  (fail_rec),
+    .o_full  (fail_full),
+    .i_pop   (fail_pop),
+    .o_data  (fail_head),
+    .o_empty (fail_empty),
+    .o_count (fail_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_err_valid <= 1'b0;
+    end else begin
+      o_err_valid <= rsp_event || !fail_empty;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rsp_event) begin
       o_err_rec <= rsp_rec;
+    end else if (!fail_empty) begin
+      o_err_rec <= fail_head;
     end
   end
 
@@ -387,6 +449,12 @@ module mcc_ma_resp
 
   a_reset_quiet : assert property (@(posedge i_clk)
     !i_rst_n |-> !o_rready && !o_bready);
+
+  a_fail_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fail_event |-> !fail_full);
+
+  a_one_failure : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0(failed_new));
 `endif
 
 endmodule

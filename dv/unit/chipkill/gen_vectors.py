@@ -114,9 +114,12 @@ def decode(words, ignore, erase_dev):
     device = np.where(corrected, named.argmax(-1), 0)
 
     nonclean = ~clean
-    first = np.where(uncorr.any(-1), uncorr.argmax(-1), nonclean.argmax(-1))
+    # Lowest codeword corrected, or failed outside the ignore mask with a
+    # syndrome of its own
+    reported = (uncorr & ~ignore & nonclean) | (active & ~mismatch[:, None])
+    first = reported.argmax(-1)
     pick = np.arange(count)
-    syndrome = np.where(nonclean.any(-1), (s0[pick, first] << 8) | s1[pick, first], 0)
+    syndrome = np.where(reported.any(-1), (s0[pick, first] << 8) | s1[pick, first], 0)
 
     return {
         "s0": s0, "s1": s1, "clean": clean, "poison": poison, "fix": fix, "where": where,

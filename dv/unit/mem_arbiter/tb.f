@@ -1,6 +1,7 @@
 rtl/mcc_pkg.sv
 rtl/mcc_gf_pkg.sv
 rtl/mcc_ram_1r1w.sv
+rtl/mcc_fifo.sv
 rtl/mcc_ck_syndrome.sv
 rtl/mcc_ck_locate.sv
 rtl/mcc_ck_check.sv

@@ -12,6 +12,7 @@ module tb_mem_arbiter;
   localparam int POOL      = 600;
   localparam int HOT       = 48;
   localparam int MAX_CYCLE = 400000;
+  localparam int FAIL_ROUNDS = 6;
 
   // ==========================================================================
   // Clock, reset, configuration
@@ -29,13 +30,14 @@ module tb_mem_arbiter;
   cfg_t        cfg;
   logic [15:0] rh_threshold;
   logic [7:0]  rh_trc;
+  logic [15:0] corr_limit;
 
   always_comb begin
     cfg                   = '0;
     cfg.rh_threshold      = rh_threshold;
     cfg.rh_clear_interval = 32'hFFFF_FFFF;
     cfg.trc               = rh_trc;
-    cfg.corr_limit        = 16'd0;
+    cfg.corr_limit        = corr_limit;
   end
 
   // ==========================================================================
@@ -212,6 +214,8 @@ module tb_mem_arbiter;
   bit   down_busy;
   int   fault_percent;
   bit   check_order;
+  bit   recomp_mix;
+  bit   fixed_device;
   int   lat_min;
   int   lat_max;
 
@@ -225,6 +229,12 @@ module tb_mem_arbiter;
   int   corrected_seen;
   int   uncorr_seen;
   int   bus_seen;
+  int   recomp_demand;
+  int   recomp_passed;
+  int   window_checked;
+  int   fails_logged;
+  int   fail_collisions;
+  int   fail_queued_peak;
 
   assign now = now_r;
 
@@ -274,6 +284,14 @@ module tb_mem_arbiter;
       x = {x[6:0], 1'b0} ^ (x[7] ? 8'h1D : 8'h00);
     end
     return p;
+  endfunction
+
+  // Locator alpha^(9-k) of codeword position k
+  function automatic logic [7:0] locator(input int k);
+    logic [7:0] value;
+    value = 8'h01;
+    for (int i = 0; i < 9 - k; i++) value = gf_mul(value, 8'h02);
+    return value;
   endfunction
 
   // Burst bits of device d (0..9) in codeword j
@@ -346,6 +364,13 @@ module tb_mem_arbiter;
     item.req.tag.index  = TAG_IDX_W'(tag_next[r]);
     item.req.background = (r == BG_REQ);
     item.req.age        = now_r;
+    // Recompaction commands take the class and age of a waiting demand
+    // request, which may be far older than the command
+    if (recomp_mix && r == 3) begin
+      item.req.background = $urandom_range(1);
+      item.req.age        = now_r - AGE_W'(item.req.background ? $urandom_range(40)
+                                                               : $urandom_range(300));
+    end
     item.req.ignore     = '0;
     item.req.poison     = '0;
     item.wdata          = write ? random_line() : '0;
@@ -379,6 +404,7 @@ module tb_mem_arbiter;
   // ==========================================================================
 
   int                    share_model;
+  bit                    bg_window[$];
   bit                    last_issue_valid;
   logic [BANK_IDX_W-1:0] last_issue_bank;
 
@@ -430,6 +456,33 @@ module tb_mem_arbiter;
       end
       if (stat_bg_slot != (expect_index == best_background && background_any && demand_any)) begin
         fail("background slot pulse differs from the share rule");
+      end
+    end
+
+    // Recompaction in the demand class, and the background share seen
+    // over every eight grants made while demand waits
+    if (granted == 3 && recomp_mix && !req[3].background) begin
+      bit passed;
+      recomp_demand++;
+      passed = 1'b0;
+      for (int r = 0; r < REQ; r++) begin
+        if (r != 3 && req_valid[r] && !req[r].background && older(req[3].age, req[r].age)) begin
+          passed = 1'b1;
+        end
+      end
+      if (passed) recomp_passed++;
+    end
+    if (check_order && granted >= 0) begin
+      if (demand_any) begin
+        int background_count;
+        bg_window.push_back(req[granted].background);
+        if (bg_window.size() > 8) void'(bg_window.pop_front());
+        background_count = 0;
+        foreach (bg_window[i]) background_count += bg_window[i];
+        if (background_count > 1) fail("background took two of eight slots while demand waited");
+        if (bg_window.size() == 8) window_checked++;
+      end else begin
+        bg_window.delete();
       end
     end
 
@@ -530,6 +583,9 @@ module tb_mem_arbiter;
 
   bit       err_expect;
   err_rec_t err_model;
+  err_rec_t fail_q[$];
+  int       corr_count[int];
+  bit       failed_model[int];
 
   task automatic check_response();
     int    key;
@@ -559,16 +615,30 @@ module tb_mem_arbiter;
           if (!rsp.corrected || rsp.uncorr != 0) fail("device fault not corrected");
           if (rsp.device != DEV_IDX_W'(item.fault_device)) fail("corrected device wrong");
           if (rsp_data != item.expect_data) fail("corrected data differs");
-          err_expect       = 1'b1;
-          err_model.kind   = ERR_CORRECTED;
-          err_model.device = ALL_DEV_W'(addr[MAP_SUBCH_BIT] * 20 + addr[MAP_RANK_BIT] * 10
-                                        + item.fault_device);
+          err_expect         = 1'b1;
+          err_model.kind     = ERR_CORRECTED;
+          err_model.device   = ALL_DEV_W'(addr[MAP_SUBCH_BIT] * 20 + addr[MAP_RANK_BIT] * 10
+                                          + item.fault_device);
+          err_model.syndrome = {8'h55, gf_mul(8'h55, locator(item.fault_device))};
           corrected_seen++;
+          // The burst that takes a device to the limit is named by its
+          // failure record
+          corr_count[int'(err_model.device)] = corr_count.exists(int'(err_model.device))
+                                               ? corr_count[int'(err_model.device)] + 1 : 1;
+          if (corr_limit != 0 && corr_count[int'(err_model.device)] >= int'(corr_limit)
+              && !failed_model.exists(int'(err_model.device))) begin
+            err_rec_t failure;
+            failure      = err_model;
+            failure.kind = ERR_DEV_FAILED;
+            fail_q.push_back(failure);
+            failed_model[int'(err_model.device)] = 1'b1;
+          end
         end
         FAULT_TWO_DEVICES: begin
           if (rsp.uncorr == 0) fail("two-device fault not reported uncorrectable");
-          err_expect     = 1'b1;
-          err_model.kind = ERR_UNCORRECTABLE;
+          err_expect         = 1'b1;
+          err_model.kind     = ERR_UNCORRECTABLE;
+          err_model.syndrome = {8'h03, gf_mul(8'h03, locator(1))};
           uncorr_seen++;
         end
         FAULT_BUS: begin
@@ -641,17 +711,28 @@ module tb_mem_arbiter;
       ar_expect_cycle = -1;
       r_take_cycle    = -1;
     end else begin
-      // error record of the previous response
-      if (err_valid != err_expect) begin
-        fail($sformatf("error record valid %0d, expected %0d", err_valid, err_expect));
-      end else if (err_expect) begin
-        if (err_rec.kind != err_model.kind) fail("error record kind wrong");
-        if (err_rec.dram_addr != err_model.dram_addr) fail("error record address wrong");
-        if (err_model.kind == ERR_CORRECTED && err_rec.device != err_model.device) begin
-          fail("error record device wrong");
+      // Record of the previous response, or else a queued device failure
+      if (err_expect) begin
+        if (!err_valid) begin
+          fail($sformatf("response record kind %0d missing", err_model.kind));
+        end else if (err_rec != err_model) begin
+          fail($sformatf("response record %p, expected %p", err_rec, err_model));
+        end
+      end else if (err_valid) begin
+        if (fail_q.size() == 0) begin
+          fail($sformatf("unexpected error record %p", err_rec));
+        end else begin
+          err_rec_t failure;
+          failure = fail_q.pop_front();
+          if (err_rec != failure) fail($sformatf("failure record %p, expected %p", err_rec, failure));
+          fails_logged++;
         end
       end
       err_expect = 1'b0;
+      if (dut.u_resp.fail_event && dut.u_resp.rsp_event) fail_collisions++;
+      if (int'(dut.u_resp.fail_count) > fail_queued_peak) begin
+        fail_queued_peak = int'(dut.u_resp.fail_count);
+      end
 
       // responses, with the one-cycle clean latency
       if (rsp_valid) begin
@@ -683,6 +764,13 @@ module tb_mem_arbiter;
             kind = $urandom_range(2);
             item.fault        = (kind == 0) ? FAULT_DEVICE : (kind == 1) ? FAULT_TWO_DEVICES : FAULT_BUS;
             item.fault_device = $urandom_range(7);
+            // one faulty device per subchannel and rank, so erasure keeps
+            // correcting it once the device has failed
+            if (fixed_device) begin
+              logic [DRAM_ADDR_W-1:0] addr;
+              addr = {item.req.burst, 6'b0};
+              item.fault_device = 2 + 2 * addr[MAP_SUBCH_BIT] + addr[MAP_RANK_BIT];
+            end
           end
           outstanding[tag_key(item.req.tag)] = item;
           issued++;
@@ -804,6 +892,10 @@ module tb_mem_arbiter;
     for (int r = 0; r < REQ; r++) queue_q[r].delete();
     share_model      = 0;
     last_issue_valid = 1'b0;
+    bg_window.delete();
+    fail_q.delete();
+    corr_count.delete();
+    failed_model.delete();
     for (int r = 0; r < REQ; r++) make_request(r, r[0]);
     @(posedge clk);
     rst_n <= 1'b1;
@@ -831,6 +923,15 @@ module tb_mem_arbiter;
     corrected_seen  = 0;
     uncorr_seen     = 0;
     bus_seen        = 0;
+    recomp_demand   = 0;
+    recomp_passed   = 0;
+    window_checked  = 0;
+    fails_logged    = 0;
+    fail_collisions = 0;
+    fail_queued_peak = 0;
+    recomp_mix      = 1'b0;
+    fixed_device    = 1'b0;
+    corr_limit      = 16'd0;
     share_model     = 0;
     last_issue_valid = 1'b0;
     r_key_presented = -1;
@@ -888,6 +989,14 @@ module tb_mem_arbiter;
     repeat (6000) @(posedge clk);
     drain();
 
+    // saturation with recompaction commands in the demand class at the age
+    // of the demand request that waits for them
+    recomp_mix     = 1'b1;
+    arrive_percent = 100;
+    repeat (6000) @(posedge clk);
+    drain();
+    recomp_mix     = 1'b0;
+
     // downstream backpressure, with a reset in the middle
     check_order    = 1'b0;
     down_busy      = 1'b1;
@@ -904,6 +1013,27 @@ module tb_mem_arbiter;
     repeat (6000) @(posedge clk);
     drain();
 
+    // device failures among back-to-back faulty reads: each failure record
+    // waits for a cycle without a response record and none is lost
+    corr_limit     = 16'd4;
+    fixed_device   = 1'b1;
+    fault_percent  = 100;
+    for (int round = 0; round < FAIL_ROUNDS; round++) begin
+      arrive_percent = 100;
+      repeat (1500) @(posedge clk);
+      drain();
+      repeat (20) @(posedge clk);
+      if (fail_q.size() != 0) fail($sformatf("%0d failure records never logged", fail_q.size()));
+      reset_under_traffic();
+    end
+    drain();
+    fixed_device   = 1'b0;
+    corr_limit     = 16'd0;
+    $display("device failures logged %0d, in a cycle with a response record %0d, most queued %0d",
+             fails_logged, fail_collisions, fail_queued_peak);
+    if (fails_logged < 4 * FAIL_ROUNDS) fail("fewer device failures than rounds and rank sets");
+    if (fail_collisions == 0) fail("no device failure met a response record");
+
     // hot rows under a low threshold, refresh port backpressured: held rows
     // move aside and the rest of the traffic passes
     fault_percent  = 0;
@@ -916,6 +1046,10 @@ module tb_mem_arbiter;
     repeat (5) @(posedge clk);
     share_model      = 0;
     last_issue_valid = 1'b0;
+    bg_window.delete();
+    fail_q.delete();
+    corr_count.delete();
+    failed_model.delete();
     row_count.delete();
     row_peak         = 0;
     rst_n          <= 1'b1;
@@ -935,7 +1069,11 @@ module tb_mem_arbiter;
     if (id_reused == 0) fail("no downstream ID was reused");
     if (bg_slot_pulses != bg_grants_model) fail("background slot count differs from the model");
     if (corrected_seen == 0 || uncorr_seen == 0 || bus_seen == 0) fail("fault phase missed a kind");
-    if (resets != 2) fail("reset phases missing");
+    $display("recompaction demand grants %0d, of them ahead of younger demand %0d, windows of eight %0d",
+             recomp_demand, recomp_passed, window_checked);
+    if (recomp_demand == 0 || recomp_passed == 0) fail("recompaction never served as demand by age");
+    if (window_checked == 0) fail("no window of eight grants under waiting demand");
+    if (resets != 2 + FAIL_ROUNDS) fail("reset phases missing");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
