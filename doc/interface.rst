@@ -537,7 +537,9 @@ not 0  any other                            uncorrectable
 =====  ===================================  =======================================
 
 Codewords in the read's ignore mask (the granules of lines marked poisoned) are
-decoded on their own but left out of the device check. The device check fails
+decoded on their own but left out of the device check. An ignored codeword is
+never corrected. It is returned as clean, poisoned or uncorrectable, and it adds
+no DEV_CORR count, no CORRECTED or UNCORRECTABLE record and no interrupt. The device check fails
 when the corrected codewords outside the ignore mask name more than one
 device, or, in normal mode, when at least one of them is corrected and another
 codeword outside the ignore mask is uncorrectable, because one device alone

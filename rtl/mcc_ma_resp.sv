@@ -61,6 +61,12 @@ module mcc_ma_resp
   } side_t;
 
   typedef struct packed {
+    logic [ALL_DEV_W-1:0]    device;
+    logic [BURST_ADDR_W-1:0] burst;
+    logic [15:0]             syndrome;
+  } fail_t;
+
+  typedef struct packed {
     logic                    bus_error;
     logic [GRANULES-1:0]     ignore;
     logic [SEQ_W-1:0]        seq;
@@ -334,10 +340,11 @@ module mcc_ma_resp
   logic [ALL_DEVICES-1:0]   failed_prev_r;
   logic [ALL_DEVICES-1:0]   failed_new;
   logic [ALL_DEV_W-1:0]     failed_index;
-  logic [DRAM_ADDR_W-1:0]   corr_addr_r;
+  logic [BURST_ADDR_W-1:0]  corr_burst_r;
   logic [15:0]              corr_syndrome_r;
+  fail_t                    fail_in;
+  fail_t                    fail_head;
   err_rec_t                 fail_rec;
-  err_rec_t                 fail_head;
   logic                     fail_event;
   logic                     fail_empty;
   logic                     fail_full;
@@ -358,12 +365,16 @@ module mcc_ma_resp
     end
   end
 
+  assign fail_in.device   = failed_index;
+  assign fail_in.burst    = corr_burst_r;
+  assign fail_in.syndrome = corr_syndrome_r;
+
   always_comb begin
     fail_rec           = '0;
     fail_rec.kind      = ERR_DEV_FAILED;
-    fail_rec.device    = failed_index;
-    fail_rec.dram_addr = corr_addr_r;
-    fail_rec.syndrome  = corr_syndrome_r;
+    fail_rec.device    = fail_head.device;
+    fail_rec.dram_addr = {fail_head.burst, 6'b0};
+    fail_rec.syndrome  = fail_head.syndrome;
   end
 
   always_ff @(posedge i_clk) begin
@@ -376,7 +387,7 @@ module mcc_ma_resp
 
   always_ff @(posedge i_clk) begin
     if (rd_corrected) begin
-      corr_addr_r     <= rsp_rec.dram_addr;
+      corr_burst_r    <= ck_side.burst;
       corr_syndrome_r <= ck_syndrome;
     end
   end
@@ -386,13 +397,13 @@ module mcc_ma_resp
   assign fail_pop = !rsp_event && !fail_empty;
 
   mcc_fifo #(
-    .WIDTH ($bits(err_rec_t)),
+    .WIDTH ($bits(fail_t)),
     .DEPTH (FAILS)
   ) u_fail_q (
     .i_clk   (i_clk),
     .i_rst_n (i_rst_n),
     .i_push  (fail_event),
-    .i_data  (fail_rec),
+    .i_data  (fail_in),
     .o_full  (fail_full),
     .i_pop   (fail_pop),
     .o_data  (fail_head),
@@ -412,7 +423,7 @@ module mcc_ma_resp
     if (rsp_event) begin
       o_err_rec <= rsp_rec;
     end else if (!fail_empty) begin
-      o_err_rec <= fail_head;
+      o_err_rec <= fail_rec;
     end
   end
 
