@@ -13,6 +13,8 @@ module mcc_ma_select
 
   input  logic [CANDIDATES-1:0]               i_eligible,
   input  logic [CANDIDATES-1:0]               i_background,
+  input  logic [CANDIDATES-1:0]               i_bg_first,
+  input  logic [CANDIDATES-1:0]               i_bg_last,
   input  logic [CANDIDATES-1:0][AGE_W-1:0]    i_age,
 
   output logic                                o_valid,
@@ -78,6 +80,10 @@ module mcc_ma_select
 
   logic [CANDIDATES-1:0] demand_set;
   logic [CANDIDATES-1:0] background_set;
+  logic [CANDIDATES-1:0] bg_first_set;
+  logic [CANDIDATES-1:0] bg_middle_set;
+  logic [CANDIDATES-1:0] bg_last_set;
+  logic [CANDIDATES-1:0] bg_pick_set;
   logic                  demand_any;
   logic                  background_any;
   logic                  take_background;
@@ -89,8 +95,18 @@ module mcc_ma_select
   assign background_any  = |background_set;
   assign take_background = background_any && (!demand_any || share_r == SHARE_W'(SHARE - 1));
 
+  // Within the background class prefetch fills go first and scrub last.
+  // Prefetch fills need about one slot in nine under streams, nearly all of
+  // the background share, and scrub has no deadline.
+  assign bg_first_set  = background_set & i_bg_first;
+  assign bg_last_set   = background_set & i_bg_last & ~i_bg_first;
+  assign bg_middle_set = background_set & ~i_bg_first & ~i_bg_last;
+  assign bg_pick_set   = (bg_first_set != '0)  ? bg_first_set
+                       : (bg_middle_set != '0) ? bg_middle_set
+                       :                         bg_last_set;
+
   assign o_valid            = demand_any || background_any;
-  assign o_grant            = take_background ? oldest(background_set, beats) : oldest(demand_set, beats);
+  assign o_grant            = take_background ? oldest(bg_pick_set, beats) : oldest(demand_set, beats);
   assign o_bg_slot          = take_background && demand_any;
 
   // Demand grants counted only while background waits
@@ -114,6 +130,9 @@ module mcc_ma_select
 
   a_grant_eligible : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_grant & ~i_eligible) == '0);
+
+  a_bg_order : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take_background |-> (o_grant & bg_first_set) != '0 || bg_first_set == '0);
 
   // At most SHARE-1 demand grants in a row while background stays eligible
   a_share : assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -100,6 +100,8 @@ module mcc_mem_arbiter
   logic [CANDIDATES-1:0][BURST_ADDR_W-1:0]       cand_burst;
   logic [CANDIDATES-1:0][AGE_W-1:0]              cand_age;
   logic [CANDIDATES-1:0]                         cand_background;
+  logic [CANDIDATES-1:0]                         cand_prefetch;
+  logic [CANDIDATES-1:0]                         cand_scrub;
 
   always_comb begin
     for (int c = 0; c < CANDIDATES; c++) begin
@@ -113,6 +115,8 @@ module mcc_mem_arbiter
       cand_burst[c]      = cand_req[c].burst;
       cand_age[c]        = cand_req[c].age;
       cand_background[c] = cand_req[c].background;
+      cand_prefetch[c]   = (cand_req[c].tag.kind == TAG_PF);
+      cand_scrub[c]      = (cand_req[c].tag.kind == TAG_SCRUB);
     end
   end
 
@@ -179,6 +183,8 @@ module mcc_mem_arbiter
     .i_rst_n            (i_rst_n),
     .i_eligible         (eligible),
     .i_background       (cand_background),
+    .i_bg_first         (cand_prefetch),
+    .i_bg_last          (cand_scrub),
     .i_age              (cand_age),
     .o_valid            (grant_valid),
     .o_grant            (grant),

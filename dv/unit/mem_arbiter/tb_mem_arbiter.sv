@@ -215,6 +215,7 @@ module tb_mem_arbiter;
   int   fault_percent;
   bit   check_order;
   bit   recomp_mix;
+  bit   pf_mix;
   bit   fixed_device;
   int   lat_min;
   int   lat_max;
@@ -230,6 +231,7 @@ module tb_mem_arbiter;
   int   uncorr_seen;
   int   bus_seen;
   int   recomp_demand;
+  int   pf_first;
   int   recomp_passed;
   int   window_checked;
   int   fails_logged;
@@ -360,16 +362,22 @@ module tb_mem_arbiter;
     item.req            = '0;
     item.req.write      = write;
     item.req.burst      = burst;
-    item.req.tag.kind   = tag_kind_e'(r);
+    item.req.tag.kind   = (r == BG_REQ) ? TAG_SCRUB : tag_kind_e'(r);
     item.req.tag.index  = TAG_IDX_W'(tag_next[r]);
     item.req.background = (r == BG_REQ);
     item.req.age        = now_r;
     // Recompaction commands take the class and age of a waiting demand
     // request, which may be far older than the command
     if (recomp_mix && r == 3) begin
+      item.req.tag.kind   = TAG_RECOMP;
       item.req.background = $urandom_range(1);
       item.req.age        = now_r - AGE_W'(item.req.background ? $urandom_range(40)
                                                                : $urandom_range(300));
+    end
+    // Prefetch fills from the descriptor cache, background unless promoted
+    if (pf_mix && r == 2 && !write && $urandom_range(99) < 40) begin
+      item.req.tag.kind   = TAG_PF;
+      item.req.background = $urandom_range(9) != 0;
     end
     item.req.ignore     = '0;
     item.req.poison     = '0;
@@ -408,6 +416,11 @@ module tb_mem_arbiter;
   bit                    last_issue_valid;
   logic [BANK_IDX_W-1:0] last_issue_bank;
 
+  // Background order: prefetch fills, then the rest, then scrub
+  function automatic int bg_rank(input ds_req_t q);
+    return (q.tag.kind == TAG_PF) ? 0 : (q.tag.kind == TAG_SCRUB) ? 2 : 1;
+  endfunction
+
   // Eligible: valid, and not in the bank the previous command went to,
   // which the row-hammer count needs two cycles apart
   task automatic check_grant();
@@ -436,7 +449,11 @@ module tb_mem_arbiter;
       if (!req_valid[r]) continue;
       if (last_issue_valid && bank_of(req[r].burst) == last_issue_bank) continue;
       if (req[r].background) begin
-        if (best_background < 0 || older(req[r].age, req[best_background].age)) best_background = r;
+        if (best_background < 0 || bg_rank(req[r]) < bg_rank(req[best_background])
+            || (bg_rank(req[r]) == bg_rank(req[best_background])
+                && older(req[r].age, req[best_background].age))) begin
+          best_background = r;
+        end
       end else begin
         if (best_demand < 0 || older(req[r].age, req[best_demand].age)) best_demand = r;
       end
@@ -483,6 +500,17 @@ module tb_mem_arbiter;
         if (bg_window.size() == 8) window_checked++;
       end else begin
         bg_window.delete();
+      end
+    end
+
+    // A prefetch fill taken ahead of an older background request
+    if (granted >= 0 && req[granted].background && req[granted].tag.kind == TAG_PF) begin
+      for (int r = 0; r < REQ; r++) begin
+        if (r != granted && req_valid[r] && req[r].background && older(req[r].age, req[granted].age)
+            && !(last_issue_valid && bank_of(req[r].burst) == last_issue_bank)) begin
+          pf_first++;
+          break;
+        end
       end
     end
 
@@ -924,6 +952,8 @@ module tb_mem_arbiter;
     uncorr_seen     = 0;
     bus_seen        = 0;
     recomp_demand   = 0;
+    pf_first        = 0;
+    pf_mix          = 1'b0;
     recomp_passed   = 0;
     window_checked  = 0;
     fails_logged    = 0;
@@ -995,7 +1025,14 @@ module tb_mem_arbiter;
     arrive_percent = 100;
     repeat (6000) @(posedge clk);
     drain();
+
+    // prefetch fills among scrub and recompaction in the background class
+    pf_mix         = 1'b1;
+    arrive_percent = 100;
+    repeat (6000) @(posedge clk);
+    drain();
     recomp_mix     = 1'b0;
+    pf_mix         = 1'b0;
 
     // downstream backpressure, with a reset in the middle
     check_order    = 1'b0;
@@ -1073,6 +1110,8 @@ module tb_mem_arbiter;
              recomp_demand, recomp_passed, window_checked);
     if (recomp_demand == 0 || recomp_passed == 0) fail("recompaction never served as demand by age");
     if (window_checked == 0) fail("no window of eight grants under waiting demand");
+    $display("prefetch fills taken ahead of older background requests %0d", pf_first);
+    if (pf_first == 0) fail("prefetch fills never passed older background requests");
     if (resets != 2 + FAIL_ROUNDS) fail("reset phases missing");
     if (errors == 0) begin
       $display("TEST PASSED");
