@@ -17,9 +17,11 @@ module mcc_chipkill
     output logic                 o_in_ready,
     input  logic [DS_DATA_W-1:0] i_data,
     input  logic [DS_USER_W-1:0] i_user,
-    input  logic                 i_subch,
-    input  logic                 i_rank,
-    input  logic [CODEWORDS-1:0] i_ignore,
+    // Subchannel, rank and ignore mask come a cycle after i_valid, with the
+    // burst in stage 1
+    input  logic                 i_s1_subch,
+    input  logic                 i_s1_rank,
+    input  logic [CODEWORDS-1:0] i_s1_ignore,
     input  logic [   META_W-1:0] i_meta,
 
     // Clean bursts one cycle later, corrected ones three
@@ -68,9 +70,6 @@ module mcc_chipkill
   logic [DS_USER_W-1:0] s1_user_r;
   gf_t  [CODEWORDS-1:0] s1_s0_r;
   gf_t  [CODEWORDS-1:0] s1_s1_r;
-  logic                 s1_subch_r;
-  logic                 s1_rank_r;
-  logic [CODEWORDS-1:0] s1_ignore_r;
   logic [   META_W-1:0] s1_meta_r;
 
   // Every burst is taken, see the output selection below
@@ -86,15 +85,12 @@ module mcc_chipkill
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      s1_clean_r  <= in_clean;
-      s1_data_r   <= i_data;
-      s1_user_r   <= i_user;
-      s1_s0_r     <= in_s0;
-      s1_s1_r     <= in_s1;
-      s1_subch_r  <= i_subch;
-      s1_rank_r   <= i_rank;
-      s1_ignore_r <= i_ignore;
-      s1_meta_r   <= i_meta;
+      s1_clean_r <= in_clean;
+      s1_data_r  <= i_data;
+      s1_user_r  <= i_user;
+      s1_s0_r    <= in_s0;
+      s1_s1_r    <= in_s1;
+      s1_meta_r  <= i_meta;
     end
   end
 
@@ -120,7 +116,7 @@ module mcc_chipkill
   logic      [RANK_SETS-1:0][DEV_IDX_W-1:0] erase_dev_r;
   rank_set_t                                s1_set;
 
-  assign s1_set = {s1_subch_r, s1_rank_r};
+  assign s1_set = {i_s1_subch, i_s1_rank};
 
   logic [CODEWORDS-1:0]              loc_clean;
   logic [CODEWORDS-1:0]              loc_poison;
@@ -174,9 +170,9 @@ module mcc_chipkill
       s2_fix_r    <= loc_fix;
       s2_where_r  <= loc_where;
       s2_erase_r  <= erase_r[s1_set];
-      s2_subch_r  <= s1_subch_r;
-      s2_rank_r   <= s1_rank_r;
-      s2_ignore_r <= s1_ignore_r;
+      s2_subch_r  <= i_s1_subch;
+      s2_rank_r   <= i_s1_rank;
+      s2_ignore_r <= i_s1_ignore;
       s2_meta_r   <= s1_meta_r;
     end
   end

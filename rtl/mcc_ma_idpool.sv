@@ -20,54 +20,41 @@ module mcc_ma_idpool
   output logic [IDS-1:0]     o_busy
 );
 
-  localparam int COUNT_W = $clog2(IDS + 1);
-
-  // IDs never handed out since reset come from a counter, so the free list
-  // needs no reset of its storage
-  logic [COUNT_W-1:0]     fresh_r;
-  logic                   fresh_left;
-
-  logic [DS_ID_W-1:0]     list_mem [IDS];
-  logic [DS_ID_W-1:0]     rd_ptr_r;
-  logic [DS_ID_W-1:0]     wr_ptr_r;
-  logic [COUNT_W-1:0]     count_r;
-  logic                   pop;
-
+  // The next ID is chosen a cycle ahead from the busy map, leaving out the
+  // one on offer, so that the choice never waits for the grant
   logic [IDS-1:0]         busy_r;
+  logic                   next_valid_r;
+  logic [DS_ID_W-1:0]     next_id_r;
+  logic [IDS-1:0]         taken;
+  logic                   cand_valid;
+  logic [DS_ID_W-1:0]     cand_id;
 
-  assign fresh_left = (fresh_r != COUNT_W'(IDS));
-  assign o_avail    = fresh_left || (count_r != '0);
-  assign o_id       = fresh_left ? fresh_r[DS_ID_W-1:0] : list_mem[rd_ptr_r];
-  assign pop        = i_alloc && !fresh_left;
-  assign o_busy     = busy_r;
+  assign o_avail = next_valid_r;
+  assign o_id    = next_id_r;
+  assign o_busy  = busy_r;
 
-  // ==========================================================================
-  // Free list
-  // ==========================================================================
-
-  always_ff @(posedge i_clk) begin
-    if (i_release) begin
-      list_mem[wr_ptr_r] <= i_release_id;
+  always_comb begin
+    taken = busy_r;
+    if (next_valid_r) begin
+      taken[next_id_r] = 1'b1;
+    end
+    cand_valid = 1'b0;
+    cand_id    = '0;
+    for (int i = IDS - 1; i >= 0; i--) begin
+      if (!taken[i]) begin
+        cand_valid = 1'b1;
+        cand_id    = DS_ID_W'(i);
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fresh_r  <= '0;
-      rd_ptr_r <= '0;
-      wr_ptr_r <= '0;
-      count_r  <= '0;
-    end else begin
-      if (i_alloc && fresh_left) begin
-        fresh_r <= fresh_r + 1'b1;
-      end
-      if (pop) begin
-        rd_ptr_r <= rd_ptr_r + 1'b1;
-      end
-      if (i_release) begin
-        wr_ptr_r <= wr_ptr_r + 1'b1;
-      end
-      count_r <= count_r + COUNT_W'(i_release) - COUNT_W'(pop);
+      next_valid_r <= 1'b1;
+      next_id_r    <= '0;
+    end else if (i_alloc || !next_valid_r) begin
+      next_valid_r <= cand_valid;
+      next_id_r    <= cand_id;
     end
   end
 
@@ -103,8 +90,8 @@ module mcc_ma_idpool
   a_release_busy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_release |-> busy_r[i_release_id]);
 
-  a_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    count_r <= COUNT_W'(IDS));
+  a_offer_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    next_valid_r |-> !busy_r[next_id_r]);
 `endif
 
 endmodule

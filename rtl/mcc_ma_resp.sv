@@ -45,20 +45,27 @@ module mcc_ma_resp
   output err_rec_t                      o_err_rec
 );
 
-  localparam int SEQS   = 4;
-  localparam int SEQ_W  = $clog2(SEQS);
-  localparam int IDS    = 1 << DS_ID_W;
-  localparam int SIDE_W = $bits(ds_tag_t) + BURST_ADDR_W;
-  localparam int META_W = 1 + GRANULES + SEQ_W + DS_ID_W;
+  localparam int SEQS    = 4;
+  localparam int SEQ_W   = $clog2(SEQS);
+  localparam int IDS     = 1 << DS_ID_W;
+  localparam int BSIDE_W = $bits(ds_tag_t) + BURST_ADDR_W;
+  localparam int SIDE_W  = BSIDE_W + GRANULES;
+  localparam int META_W  = 1 + SEQ_W + DS_ID_W;
 
   // Every device failure of a reset fits. Once a rank set erases a device,
   // only the two bursts located before the switch can name another one.
-  localparam int FAILS  = 1 << $clog2(3 * SUBCHANNELS * RANKS);
+  localparam int FAILS   = 1 << $clog2(3 * SUBCHANNELS * RANKS);
 
   typedef struct packed {
     ds_tag_t                 tag;
     logic [BURST_ADDR_W-1:0] burst;
+    logic [GRANULES-1:0]     ignore;
   } side_t;
+
+  typedef struct packed {
+    ds_tag_t                 tag;
+    logic [BURST_ADDR_W-1:0] burst;
+  } bside_t;
 
   typedef struct packed {
     logic [ALL_DEV_W-1:0]    device;
@@ -68,7 +75,6 @@ module mcc_ma_resp
 
   typedef struct packed {
     logic                    bus_error;
-    logic [GRANULES-1:0]     ignore;
     logic [SEQ_W-1:0]        seq;
     logic [DS_ID_W-1:0]      id;
   } meta_t;
@@ -77,21 +83,22 @@ module mcc_ma_resp
   // Side tables
   // ==========================================================================
 
-  // Tag and burst sit in two RAM copies so that R and B look-ups never
-  // compete; rank, subchannel and ignore mask are flops because the decoder
-  // needs them in the cycle R arrives.
+  // The side data sit in two RAM copies so that R and B look-ups never
+  // compete. The decoder takes the rank, subchannel and ignore mask of a
+  // read from the RAM output, with the burst in its first stage.
   side_t                   side_wdata;
   side_t                   side_r_rdata;
-  side_t                   side_b_rdata;
-  logic [IDS-1:0]          id_subch_r;
-  logic [IDS-1:0]          id_rank_r;
-  logic [IDS-1:0][GRANULES-1:0] id_ignore_r;
+  bside_t                  side_b_wdata;
+  bside_t                  side_b_rdata;
 
   logic                    r_take;
   logic                    b_take;
 
-  assign side_wdata.tag   = i_issue_tag;
-  assign side_wdata.burst = i_issue_burst;
+  assign side_wdata.tag    = i_issue_tag;
+  assign side_wdata.burst  = i_issue_burst;
+  assign side_wdata.ignore = i_issue_ignore;
+  assign side_b_wdata.tag   = i_issue_tag;
+  assign side_b_wdata.burst = i_issue_burst;
 
   mcc_ram_1r1w #(
     .DEPTH (IDS),
@@ -108,24 +115,16 @@ module mcc_ma_resp
 
   mcc_ram_1r1w #(
     .DEPTH (IDS),
-    .WIDTH (SIDE_W)
+    .WIDTH (BSIDE_W)
   ) u_side_b (
     .i_clk   (i_clk),
     .i_we    (i_issue_valid),
     .i_waddr (i_issue_id),
-    .i_wdata (side_wdata),
+    .i_wdata (side_b_wdata),
     .i_re    (b_take),
     .i_raddr (i_bid),
     .o_rdata (side_b_rdata)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (i_issue_valid) begin
-      id_subch_r[i_issue_id]  <= i_issue_burst[MAP_SUBCH_BIT-6];
-      id_rank_r[i_issue_id]   <= i_issue_burst[MAP_RANK_BIT-6];
-      id_ignore_r[i_issue_id] <= i_issue_ignore;
-    end
-  end
 
   // ==========================================================================
   // Read data through the decoder
@@ -148,7 +147,6 @@ module mcc_ma_resp
   assign r_take   = i_rvalid && o_rready;
 
   assign ck_in_meta.bus_error = (i_rresp == RESP_SLVERR) || (i_rresp == RESP_DECERR);
-  assign ck_in_meta.ignore    = id_ignore_r[i_rid];
   assign ck_in_meta.seq       = seq_r;
   assign ck_in_meta.id        = i_rid;
 
@@ -170,9 +168,9 @@ module mcc_ma_resp
     .o_in_ready      (ck_in_ready),
     .i_data          (ck_in_data),
     .i_user          (ck_in_user),
-    .i_subch         (id_subch_r[i_rid]),
-    .i_rank          (id_rank_r[i_rid]),
-    .i_ignore        (ck_in_meta.ignore),
+    .i_s1_subch      (side_r_rdata.burst[MAP_SUBCH_BIT-6]),
+    .i_s1_rank       (side_r_rdata.burst[MAP_RANK_BIT-6]),
+    .i_s1_ignore     (side_r_rdata.ignore),
     .i_meta          (ck_in_meta),
     .o_valid         (ck_valid),
     .o_data          (ck_data),
@@ -229,7 +227,7 @@ module mcc_ma_resp
   logic                     b2_valid_r;
   logic [DS_ID_W-1:0]       b2_id_r;
   logic                     b2_error_r;
-  side_t                    b2_side_r;
+  bside_t                   b2_side_r;
   logic                     b2_out;
 
   // Decoded read data has the broadcast; B waits in stage 2 behind it
@@ -300,7 +298,7 @@ module mcc_ma_resp
   logic                     rd_uncorr;
   logic                     rd_corrected;
 
-  assign uncorr_active = ck_uncorr & ~ck_meta.ignore;
+  assign uncorr_active = ck_uncorr & ~ck_side.ignore;
   assign rd_uncorr     = ck_valid && (uncorr_active != '0);
   assign rd_corrected  = ck_valid && ck_corrected;
 

@@ -76,6 +76,16 @@ module tb_chipkill;
   logic                             in_subch;
   logic                             in_rank;
   logic [      CODEWORDS-1:0]       in_ignore;
+  logic                             s1_subch;
+  logic                             s1_rank;
+  logic [      CODEWORDS-1:0]       s1_ignore;
+
+  // The decoder takes these with the burst in stage 1
+  always @(posedge clk) begin
+    s1_subch  <= in_subch;
+    s1_rank   <= in_rank;
+    s1_ignore <= in_ignore;
+  end
   logic [         META_W-1:0]       in_meta;
   logic                             out_valid;
   logic [      DS_DATA_W-1:0]       out_data;
@@ -103,9 +113,9 @@ module tb_chipkill;
       .o_in_ready     (in_ready),
       .i_data         (in_data),
       .i_user         (in_user),
-      .i_subch        (in_subch),
-      .i_rank         (in_rank),
-      .i_ignore       (in_ignore),
+      .i_s1_subch     (s1_subch),
+      .i_s1_rank      (s1_rank),
+      .i_s1_ignore    (s1_ignore),
       .i_meta         (in_meta),
       .o_valid        (out_valid),
       .o_data         (out_data),
