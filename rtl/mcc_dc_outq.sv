@@ -13,7 +13,6 @@ module mcc_dc_outq
   input  logic                                   i_clk,
   input  logic                                   i_rst_n,
   input  logic                                   i_clear,
-  input  logic                                   i_recomp_en,
   input  logic [7:0]                             i_recomp_threshold,
 
   // Placement result of the compare stage
@@ -31,14 +30,17 @@ module mcc_dc_outq
   output logic [SEG_W-1:0]                       o_rc_seg,
   output logic                                   o_rc_write,
 
-  // Chunks of emptied segments, released one per cycle
+  // Chunks of emptied segments, released one per cycle. A deallocate retires
+  // once its chunks, if any, have all been taken.
   input  logic                                   i_free_push,
+  input  logic                                   i_free_retire,
   input  logic [CHUNKS_PER_SEG-1:0]              i_free_mask,
   input  logic [CHUNKS_PER_SEG-1:0][CHUNK_W-1:0] i_free_chunk,
   output logic [Q_CNT_W-1:0]                     o_free_count,
   output logic                                   o_free_valid,
   input  logic                                   i_free_ready,
   output logic [CHUNK_W-1:0]                     o_free_chunk,
+  output logic                                   o_dealloc_retired,
 
   // Bad-descriptor records
   input  logic                                   i_err_push,
@@ -50,6 +52,7 @@ module mcc_dc_outq
 );
 
   typedef struct packed {
+    logic                                   retire;
     logic [CHUNKS_PER_SEG-1:0]              mask;
     logic [CHUNKS_PER_SEG-1:0][CHUNK_W-1:0] chunk;
   } free_t;
@@ -98,7 +101,7 @@ module mcc_dc_outq
   end
 
   assign holes          = tail_r - live_granules;
-  assign over_threshold = i_recomp_en && upd_r && (holes >= TAIL_W'(i_recomp_threshold))
+  assign over_threshold = upd_r && (holes >= TAIL_W'(i_recomp_threshold))
                         && (holes != '0);
   assign o_stage_valid  = valid_r;
 
@@ -112,8 +115,10 @@ module mcc_dc_outq
   logic rc_empty;
   logic rc_full;
 
-  // Threshold candidates are hints: at most one waits, so the queue never blocks writes
-  assign rc_push = valid_r && (write_r || (over_threshold && o_rc_count == '0));
+  // Threshold candidates are hints raised whatever RECOMP_EN says, and the
+  // space manager holds them until it is set. Two places stay free for them,
+  // so the queue never blocks a write candidate.
+  assign rc_push = valid_r && (write_r || (over_threshold && 32'(o_rc_count) <= RCQ_DEPTH - 2));
   assign rc_in   = '{seg: seg_r, write: write_r};
 
   mcc_fifo #(
@@ -148,7 +153,7 @@ module mcc_dc_outq
   logic [CHUNKS_PER_SEG-1:0] left;
   logic [1:0]                pick;
 
-  assign free_in = '{mask: i_free_mask, chunk: i_free_chunk};
+  assign free_in = '{retire: i_free_retire, mask: i_free_mask, chunk: i_free_chunk};
 
   mcc_fifo #(
     .WIDTH ($bits(free_t)),
@@ -176,10 +181,23 @@ module mcc_dc_outq
     end
   end
 
-  assign o_free_valid = !free_empty;
+  assign o_free_valid = !free_empty && (free_head.mask != '0);
   assign o_free_chunk = free_head.chunk[pick];
-  assign free_pop     = o_free_valid && i_free_ready
-                      && ((left & ~(CHUNKS_PER_SEG'(1) << pick)) == '0);
+  assign free_pop     = !free_empty
+                      && ((free_head.mask == '0)
+                          || (i_free_ready && (left & ~(CHUNKS_PER_SEG'(1) << pick)) == '0));
+
+  logic retired_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      retired_r <= 1'b0;
+    end else begin
+      retired_r <= free_pop && free_head.retire;
+    end
+  end
+
+  assign o_dealloc_retired = retired_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -228,7 +246,7 @@ module mcc_dc_outq
   a_rc_room : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     rc_push |-> !rc_full || (i_rc_ready && !rc_empty));
   a_free_mask : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    i_free_push |-> i_free_mask != '0);
+    i_free_push |-> i_free_mask != '0 || i_free_retire);
   a_free_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     o_free_valid && !i_free_ready |=> o_free_valid && $stable(o_free_chunk));
 `endif
