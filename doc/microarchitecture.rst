@@ -415,7 +415,13 @@ The arbiter issues at most one command per cycle. Demand covers host line
 reads, write groups, descriptor fills and write-backs and stack transfers.
 Background covers prefetch fills, recompaction and scrub, except the cases
 promoted to demand above. While demand waits, background gets exactly one slot
-in eight when it has a request, and demand is served oldest first. The address
+in eight when it has a request, and demand is served oldest first. Within the
+background class prefetch fills go first, then recompaction, then scrub, each
+oldest first. Under eight streams the prefetch fills need about one slot in
+nine, nearly the whole background share, and scrub has no deadline. With the
+classes ordered by age alone, scrub reading back to back took every other
+background slot and left prefetch fills 6.3% of the slots against 10.9% needed
+(arbiter unit testbench, stream phase). The address
 map sits in the arbitration stage and forms the DRAM address. The row-hammer
 tracker reads the whole 64-entry table of the command's bank in one access,
 forwards updates still in its pipeline to the next command of the same bank,

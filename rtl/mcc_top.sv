@@ -511,13 +511,10 @@ module mcc_top
   // Descriptor cache and placement pipeline
   // ==========================================================================
 
-  // The space manager and the burst writer take these up with their own ports
+  // The space manager takes these up with its own ports
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                       mark_ready;
-  logic                       mark_done;
   logic                       dc_pending_unused;
-  assign dc_pending_unused = mark_ready ^ mark_done ^ dealloc_retired ^ recomp_demand
-                           ^ (^recomp_demand_age);
+  assign dc_pending_unused = dealloc_retired ^ recomp_demand ^ (^recomp_demand_age);
   /* verilator lint_on UNUSEDSIGNAL */
   // Threshold candidates are raised whatever RECOMP_EN says, and the space
   // manager holds them until it is set
@@ -561,11 +558,11 @@ module mcc_top
     .o_dealloc_retired   (dealloc_retired),
     .o_recomp_demand     (recomp_demand),
     .o_recomp_demand_age (recomp_demand_age),
-    .i_mark_valid     (1'b0),
+    .i_mark_valid     (mark_valid),
     .o_mark_ready     (mark_ready),
-    .i_mark_seg       ('0),
-    .i_mark_sburst    ('0),
-    .i_mark_gran      ('0),
+    .i_mark_seg       (mark_seg),
+    .i_mark_sburst    (mark_sburst),
+    .i_mark_gran      (mark_gran),
     .o_mark_done      (mark_done),
     .i_stk_valid      (stk_valid),
     .i_stk_chunk      (stk_chunk),
@@ -643,26 +640,6 @@ module mcc_top
     .o_mrg_slot       (mrg_slot),
     .o_mrg_data       (mrg_data)
   );
-
-  // The descriptor cache has no mark port yet, so marks are acknowledged
-  // here without a descriptor update
-  logic mark_fire_r;
-
-  assign mark_ready = 1'b1;
-  assign mark_done  = mark_fire_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mark_fire_r <= 1'b0;
-    end else begin
-      mark_fire_r <= mark_valid;
-    end
-  end
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_mark;
-  assign unused_mark = ^{mark_seg, mark_sburst, mark_gran};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Space manager

@@ -216,6 +216,7 @@ module tb_mem_arbiter;
   bit   check_order;
   bit   recomp_mix;
   bit   pf_mix;
+  bit   stream_mode;
   bit   fixed_device;
   int   lat_min;
   int   lat_max;
@@ -232,6 +233,13 @@ module tb_mem_arbiter;
   int   bus_seen;
   int   recomp_demand;
   int   pf_first;
+  int   stream_lines;
+  int   stream_fills;
+  int   stream_scrubs;
+  int   stream_grants;
+  int   pf_backlog;
+  int   pf_backlog_peak;
+  int   pf_no_entry;
   int   recomp_passed;
   int   window_checked;
   int   fails_logged;
@@ -378,6 +386,10 @@ module tb_mem_arbiter;
     if (pf_mix && r == 2 && !write && $urandom_range(99) < 40) begin
       item.req.tag.kind   = TAG_PF;
       item.req.background = $urandom_range(9) != 0;
+    end
+    if (stream_mode && r == 2) begin
+      item.req.tag.kind   = TAG_PF;
+      item.req.background = 1'b1;
     end
     item.req.ignore     = '0;
     item.req.poison     = '0;
@@ -802,6 +814,20 @@ module tb_mem_arbiter;
           end
           outstanding[tag_key(item.req.tag)] = item;
           issued++;
+          if (stream_mode) begin
+            stream_grants++;
+            if (r == 0) begin
+              stream_lines++;
+              // one descriptor per segment of eight lines, at most 16 fills
+              // waiting as in the prefetch entries
+              if (stream_lines % 8 == 0) begin
+                if (pf_backlog < 16) pf_backlog++;
+                else pf_no_entry++;
+              end
+            end
+            if (r == 2) stream_fills++;
+            if (r == 4) stream_scrubs++;
+          end
           if (!arvalid && !awvalid) ar_expect_cycle = cycle;
         end
       end
@@ -882,9 +908,21 @@ module tb_mem_arbiter;
       wready  <= !down_busy || ($urandom_range(2) != 0);
 
       // new requests
-      for (int r = 0; r < REQ; r++) begin
-        if (queue_q[r].size() < 3 && $urandom_range(99) < arrive_percent) begin
-          make_request(r, $urandom_range(1));
+      if (stream_mode) begin
+        // demand line reads always waiting, scrub back to back, and the
+        // prefetch fills that the streams' segments call for
+        if (queue_q[0].size() < 3) make_request(0, 1'b0);
+        if (queue_q[4].size() < 1) make_request(4, 1'b0);
+        if (queue_q[2].size() < 1 && pf_backlog > 0) begin
+          make_request(2, 1'b0);
+          pf_backlog--;
+        end
+        if (pf_backlog > pf_backlog_peak) pf_backlog_peak = pf_backlog;
+      end else begin
+        for (int r = 0; r < REQ; r++) begin
+          if (queue_q[r].size() < 3 && $urandom_range(99) < arrive_percent) begin
+            make_request(r, $urandom_range(1));
+          end
         end
       end
     end
@@ -954,6 +992,14 @@ module tb_mem_arbiter;
     recomp_demand   = 0;
     pf_first        = 0;
     pf_mix          = 1'b0;
+    stream_mode     = 1'b0;
+    stream_lines    = 0;
+    stream_fills    = 0;
+    stream_scrubs   = 0;
+    stream_grants   = 0;
+    pf_backlog      = 0;
+    pf_backlog_peak = 0;
+    pf_no_entry     = 0;
     recomp_passed   = 0;
     window_checked  = 0;
     fails_logged    = 0;
@@ -1033,6 +1079,26 @@ module tb_mem_arbiter;
     drain();
     recomp_mix     = 1'b0;
     pf_mix         = 1'b0;
+
+    // eight streams: every segment of eight line reads needs one prefetch
+    // fill, about one slot in nine, while scrub reads back to back
+    lat_min     = 60;
+    lat_max     = 60;
+    stream_mode = 1'b1;
+    repeat (12000) @(posedge clk);
+    stream_mode = 1'b0;
+    drain();
+    $display("FIGURE stream phase: %0d grants, line reads %0d, prefetch fills %0d (%0.2f%%, %0.2f%% needed), scrub %0d (%0.2f%%)",
+             stream_grants, stream_lines, stream_fills, 100.0 * stream_fills / stream_grants,
+             100.0 * stream_lines / 8 / stream_grants, stream_scrubs,
+             100.0 * stream_scrubs / stream_grants);
+    $display("FIGURE prefetch fills waiting: at most %0d, %0d not issued for want of an entry",
+             pf_backlog_peak, pf_no_entry);
+    if (pf_no_entry != 0 || pf_backlog_peak > 4) begin
+      fail("prefetch fills fall behind the streams under scrub");
+    end
+    lat_min = 10;
+    lat_max = 120;
 
     // downstream backpressure, with a reset in the middle
     check_order    = 1'b0;
