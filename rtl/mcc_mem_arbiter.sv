@@ -85,7 +85,7 @@ module mcc_mem_arbiter
   localparam int CANDIDATES = REQUESTERS + HOLD;
   localparam int IDS        = 1 << DS_ID_W;
   localparam int CMD_W      = DS_ID_W + DRAM_ADDR_W;
-  localparam int WBEAT_W    = DS_DATA_W + DS_USER_W;
+  localparam int WBEAT_W    = GRANULES + DS_DATA_W;
 
   // ==========================================================================
   // Candidates: requester heads, then rows held aside
@@ -302,19 +302,13 @@ module mcc_mem_arbiter
 
   logic                     ar_push;
   logic                     aw_push;
-  logic [DS_USER_W-1:0]     issue_wuser;
   logic [CMD_W-1:0]         ar_data;
   logic [CMD_W-1:0]         aw_data;
   logic [WBEAT_W-1:0]       w_data;
+  logic [GRANULES-1:0]      w_poison;
 
   assign ar_push = issue && !issue_req.write;
   assign aw_push = issue && issue_req.write;
-
-  mcc_ck_encode u_encode (
-    .i_data   (issue_wdata),
-    .i_poison (issue_req.poison),
-    .o_user   (issue_wuser)
-  );
 
   mcc_ma_skid #(
     .WIDTH (CMD_W)
@@ -349,7 +343,7 @@ module mcc_mem_arbiter
     .i_rst_n (i_rst_n),
     .o_space (w_space),
     .i_push  (aw_push),
-    .i_data  ({issue_wuser, issue_wdata}),
+    .i_data  ({issue_req.poison, issue_wdata}),
     .o_valid (o_wvalid),
     .i_ready (i_wready),
     .o_data  (w_data)
@@ -357,7 +351,15 @@ module mcc_mem_arbiter
 
   assign {o_arid, o_araddr} = ar_data;
   assign {o_awid, o_awaddr} = aw_data;
-  assign {o_wuser, o_wdata} = w_data;
+  assign {w_poison, o_wdata} = w_data;
+
+  // The check bits are formed after the W register, which keeps the encoder
+  // off the path from the grant
+  mcc_ck_encode u_encode (
+    .i_data   (o_wdata),
+    .i_poison (w_poison),
+    .o_user   (o_wuser)
+  );
 
   // Single-beat INCR bursts of 64 bytes
   assign o_arlen   = 8'd0;

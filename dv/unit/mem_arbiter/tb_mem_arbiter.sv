@@ -392,7 +392,7 @@ module tb_mem_arbiter;
       item.req.background = 1'b1;
     end
     item.req.ignore     = '0;
-    item.req.poison     = '0;
+    item.req.poison     = (write && $urandom_range(7) == 0) ? GRANULES'($urandom) : '0;
     item.wdata          = write ? random_line() : '0;
     item.fault          = FAULT_NONE;
     item.fault_device   = 0;
@@ -878,9 +878,14 @@ module tb_mem_arbiter;
         key   = burst_owner[longint'(entry.burst)];
         if (!outstanding.exists(key) || !outstanding[key].req.write) fail("AW for a read");
         else if (beat[DS_DATA_W-1:0] != outstanding[key].wdata) fail("W data differs from request");
-        if (beat[DS_DATA_W +: DS_USER_W] != ref_user(beat[DS_DATA_W-1:0], '0)) fail("check bytes wrong");
+        if (outstanding.exists(key)
+            && beat[DS_DATA_W +: DS_USER_W] != ref_user(beat[DS_DATA_W-1:0], outstanding[key].req.poison)) begin
+          fail("check bytes wrong");
+        end
         memory[longint'(entry.burst)]      = beat[DS_DATA_W-1:0];
-        memory_user[longint'(entry.burst)] = beat[DS_DATA_W +: DS_USER_W];
+        // Poisoned writes are checked above and stored clean, so that later
+        // reads of the burst stay free of faults they did not ask for
+        memory_user[longint'(entry.burst)] = ref_user(beat[DS_DATA_W-1:0], '0);
         entry.due = cycle + $urandom_range(lat_min, lat_max);
         write_pend.push_back(entry);
       end
