@@ -233,13 +233,18 @@ slot write buffer, strobes  128 x 64 bits             1R1W  1 x 128x64
 host port read buffer       128 x 512 bits            1R1W  8 x 128x64
 row-hammer tables           128 banks x 64 x 33 bits  1R1W  33 x 128x64, one bank per row
 recompaction buffer         32 x 512 bits             1RW   2 x 64x256, 32 rows used
+downstream read side data   256 IDs x 50 bits         1R1W  2 x 128x64
+downstream write side data  256 IDs x 42 bits         1R1W  2 x 128x64
 ==========================  ========================  ====  =============================
 
 Valid, dirty, lock and pseudo-LRU bits, the MSHR list entries, the prefetch entries, the
 slot state, the 64-entry on-chip stack, the spill counters, the burst writer's
-eight contexts and the error log are flops. In the layout build (512
-descriptors, 32 trackers) the descriptor data maps to 16 x 64x256, the tags to
-one 64x256 per copy, and the slot and read buffers to 32x46 macros.
+eight contexts and the error log are flops. The side data of a downstream read
+(tag, burst and ignore mask) are read from their RAM when R is taken and reach
+the decoder with the burst in its first stage, so the arbiter keeps no per-ID
+flops beyond the busy map from which free IDs are chosen. In the layout build
+(512 descriptors, 32 trackers) the descriptor data maps to 16 x 64x256, the
+tags to one 64x256 per copy, and the slot and read buffers to 32x46 macros.
 
 6 Hazards
 =========
