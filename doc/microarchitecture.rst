@@ -208,6 +208,10 @@ the request's poison mask. The decoder computes both syndromes of all eight
 codewords in one stage. A clean burst leaves after that stage, and a burst with
 errors takes two more stages, which locate, check the device and correct.
 Codewords in the request's ignore mask are left out of the device check. The
+syndrome reported with a burst is that of its lowest codeword outside the
+ignore mask that was corrected, or that is reported uncorrectable and has a
+non-zero syndrome. A clean codeword reported uncorrectable only because the
+device check failed is passed over, because its syndrome tells nothing. The
 codec keeps the 40 device counters and the failed-device flags.
 
 5 Memories
@@ -229,13 +233,18 @@ slot write buffer, strobes  128 x 64 bits             1R1W  1 x 128x64
 host port read buffer       128 x 512 bits            1R1W  8 x 128x64
 row-hammer tables           128 banks x 64 x 33 bits  1R1W  33 x 128x64, one bank per row
 recompaction buffer         32 x 512 bits             1RW   2 x 64x256, 32 rows used
+downstream read side data   256 IDs x 50 bits         1R1W  2 x 128x64
+downstream write side data  256 IDs x 42 bits         1R1W  2 x 128x64
 ==========================  ========================  ====  =============================
 
 Valid, dirty, lock and pseudo-LRU bits, the MSHR list entries, the prefetch entries, the
 slot state, the 64-entry on-chip stack, the spill counters, the burst writer's
-eight contexts and the error log are flops. In the layout build (512
-descriptors, 32 trackers) the descriptor data maps to 16 x 64x256, the tags to
-one 64x256 per copy, and the slot and read buffers to 32x46 macros.
+eight contexts and the error log are flops. The side data of a downstream read
+(tag, burst and ignore mask) are read from their RAM when R is taken and reach
+the decoder with the burst in its first stage, so the arbiter keeps no per-ID
+flops beyond the busy map from which free IDs are chosen. In the layout build
+(512 descriptors, 32 trackers) the descriptor data maps to 16 x 64x256, the
+tags to one 64x256 per copy, and the slot and read buffers to 32x46 macros.
 
 6 Hazards
 =========
@@ -282,6 +291,27 @@ Live granules outside the group that read uncorrectable or poisoned, all of
 them after a read bus error, and the granules of marked lines are written
 poisoned. On the B the burst writer sends o_done for every member and o_brel
 for the leader. A scrub rewrite is a group of no members that always reads.
+
+When the read leaves live granules to be written poisoned that are not yet
+marked, the burst writer asks the descriptor pipeline to mark their lines as
+soon as the read lands. The request names the segment, the burst within it and
+the new granules, and the pipeline answers every accepted request with one
+done pulse, in request order, once later lookups see the mark. The members'
+dones and the release of the burst wait for that pulse, so no request can
+reach the burst between the poisoned write and the mark. The mark is normally
+done long before the B returns. The mark port is listed in the following
+table.
+
+=============  ===  ========  =====================================================
+Port           Dir  Width     Description
+=============  ===  ========  =====================================================
+o_mark_valid   out  1         Mark request valid, held until accepted
+i_mark_ready   in   1         Request accepted
+o_mark_seg     out  SEG_W     Segment that owns the burst
+o_mark_sburst  out  SBURST_W  Burst within the segment (offset bits [7:3])
+o_mark_gran    out  GRANULES  Granules newly written poisoned, never zero
+i_mark_done    in   1         One pulse per accepted request, in request order
+=============  ===  ========  =====================================================
 
 6.4 Return path
 ---------------
@@ -390,10 +420,27 @@ The arbiter issues at most one command per cycle. Demand covers host line
 reads, write groups, descriptor fills and write-backs and stack transfers.
 Background covers prefetch fills, recompaction and scrub, except the cases
 promoted to demand above. While demand waits, background gets exactly one slot
-in eight when it has a request, and demand is served oldest first. The address
+in eight when it has a request, and demand is served oldest first. Within the
+background class prefetch fills go first, then recompaction, then scrub, each
+oldest first. Under eight streams the prefetch fills need about one slot in
+nine, nearly the whole background share, and scrub has no deadline. With the
+classes ordered by age alone, scrub reading back to back took every other
+background slot and left prefetch fills 6.3% of the slots against 10.9% needed
+(arbiter unit testbench, stream phase). The address
 map sits in the arbitration stage and forms the DRAM address. The row-hammer
 tracker reads the whole 64-entry table of the command's bank in one access,
 forwards updates still in its pipeline to the next command of the same bank,
 and holds commands to rows with a pending refresh request aside. When the spill
 counter of a bank is at the threshold, an untracked row's estimate is the
 threshold, so its command raises a refresh request for that row.
+
+The response path reports one record per cycle to the error log, which takes
+it in the same cycle. A response record (bus error, uncorrectable or
+corrected burst) goes out the cycle after its response. A device failure is
+seen the cycle after the corrected burst that reached CORR_LIMIT, and its
+record, with that burst's address and syndrome, waits in a 16-entry queue for
+a cycle without a response record. Once a subchannel and rank erase a device,
+only the two bursts already past the locate stage can take another of its
+devices to the limit, so at most 12 failures occur between resets and the
+queue never overflows. The data of a read with a bus error is decoded as
+zero, so it is never counted as a correction.

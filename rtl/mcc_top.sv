@@ -198,6 +198,12 @@ module mcc_top
   logic [1:0]                 bw_done_resp;
   logic                       bw_brel_valid;
   logic [SLOT_W-1:0]          bw_brel_slot;
+  logic                       mark_valid;
+  logic                       mark_ready;
+  logic [SEG_W-1:0]           mark_seg;
+  logic [SBURST_W-1:0]        mark_sburst;
+  logic [GRANULES-1:0]        mark_gran;
+  logic                       mark_done;
   logic                       mrg_pend_valid;
   logic [HSLOT_W-1:0]         mrg_pend_slot;
   logic                       mrg_take;
@@ -505,13 +511,10 @@ module mcc_top
   // Descriptor cache and placement pipeline
   // ==========================================================================
 
-  // The space manager and the burst writer take these up with their own ports
+  // The space manager takes these up with its own ports
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                       mark_ready;
-  logic                       mark_done;
   logic                       dc_pending_unused;
-  assign dc_pending_unused = mark_ready ^ mark_done ^ dealloc_retired ^ recomp_demand
-                           ^ (^recomp_demand_age);
+  assign dc_pending_unused = dealloc_retired ^ recomp_demand ^ (^recomp_demand_age);
   /* verilator lint_on UNUSEDSIGNAL */
   // Threshold candidates are raised whatever RECOMP_EN says, and the space
   // manager holds them until it is set
@@ -555,11 +558,11 @@ module mcc_top
     .o_dealloc_retired   (dealloc_retired),
     .o_recomp_demand     (recomp_demand),
     .o_recomp_demand_age (recomp_demand_age),
-    .i_mark_valid     (1'b0),
+    .i_mark_valid     (mark_valid),
     .o_mark_ready     (mark_ready),
-    .i_mark_seg       ('0),
-    .i_mark_sburst    ('0),
-    .i_mark_gran      ('0),
+    .i_mark_seg       (mark_seg),
+    .i_mark_sburst    (mark_sburst),
+    .i_mark_gran      (mark_gran),
     .o_mark_done      (mark_done),
     .i_stk_valid      (stk_valid),
     .i_stk_chunk      (stk_chunk),
@@ -618,6 +621,12 @@ module mcc_top
     .o_done_resp      (bw_done_resp),
     .o_brel_valid     (bw_brel_valid),
     .o_brel_slot      (bw_brel_slot),
+    .o_mark_valid     (mark_valid),
+    .i_mark_ready     (mark_ready),
+    .o_mark_seg       (mark_seg),
+    .o_mark_sburst    (mark_sburst),
+    .o_mark_gran      (mark_gran),
+    .i_mark_done      (mark_done),
     .i_mrg_pend_valid (mrg_pend_valid),
     .i_mrg_pend_slot  (mrg_pend_slot),
     .o_mrg_take       (mrg_take),
