@@ -39,14 +39,6 @@ The open items of the current design are listed in the following table.
        16 segments. The figure is 4.35% (64 misses in 1,472 segments,
        ``make test``). It was 1.09% on an earlier state of the descriptor
        cache and has not been traced since.
-   * - Write hang with the optional units (``verif_review_prefetch_promote``)
-     - Writing one line into each of 3,072 segments with scrub reading back
-       to back leaves a few writes without their B response, and the requests
-       behind them on the same IDs wait for ever. The build without the
-       prefetcher, row-hammer tracker and scrubber completes the same
-       stimulus. The cause has not been traced. The variant whose eviction
-       phase runs before the 80-cycle setting passes with a worst demand read
-       of 182 cycles.
    * - Timing at 533 MHz, full size (``make synth``)
      - The synthesis estimate misses the clock by 559 ps on the tracker
        pool's age comparison. The tracker pool has since moved to an
@@ -123,11 +115,5 @@ The following checks are weaker than the plan asks for.
      - ``make coverage`` (92.6% of lines and branches, goal 90%) builds every
        Verilator test and takes about 22 minutes on 8 cores, so CI does not
        run it yet and a coverage loss is not caught on landing.
-   * - Flush meeting a recompaction
-     - The flush now waits for a running recompaction to install its
-       descriptor. The directed test of this race
-       (``verif_protocol_flush_recomp_lock``) does not reach it, because the
-       segment's holes pass the threshold while RECOMP_EN is clear and no
-       later update raises the candidate again.
    * - Tracker-pool error records
      - They carry the DRAM address, which the specification leaves zero.

@@ -198,6 +198,12 @@ module mcc_top
   logic [1:0]                 bw_done_resp;
   logic                       bw_brel_valid;
   logic [SLOT_W-1:0]          bw_brel_slot;
+  logic                       mark_valid;
+  logic                       mark_ready;
+  logic [SEG_W-1:0]           mark_seg;
+  logic [SBURST_W-1:0]        mark_sburst;
+  logic [GRANULES-1:0]        mark_gran;
+  logic                       mark_done;
   logic                       mrg_pend_valid;
   logic [HSLOT_W-1:0]         mrg_pend_slot;
   logic                       mrg_take;
@@ -229,6 +235,10 @@ module mcc_top
   logic                       seg_busy;
   logic                       unpark;
   logic [7:0]                 parked;
+  logic                       dealloc_retired;
+  logic                       recomp_demand;
+  logic [AGE_W-1:0]           recomp_demand_age;
+  cfg_t                       dc_cfg;
 
   // flush
   logic                       hold;
@@ -501,6 +511,18 @@ module mcc_top
   // Descriptor cache and placement pipeline
   // ==========================================================================
 
+  // The space manager takes these up with its own ports
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                       dc_pending_unused;
+  assign dc_pending_unused = dealloc_retired ^ recomp_demand ^ (^recomp_demand_age);
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Threshold candidates are raised whatever RECOMP_EN says, and the space
+  // manager holds them until it is set
+  always_comb begin
+    dc_cfg           = cfg;
+    dc_cfg.recomp_en = 1'b1;
+  end
+
   mcc_desc_cache #(
     .DESC_ENTRIES (DESC_ENTRIES),
     .TRACKERS     (TRACKERS),
@@ -509,7 +531,7 @@ module mcc_top
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
     .i_now            (now_r),
-    .i_cfg            (cfg),
+    .i_cfg            (dc_cfg),
     .i_init           (cmd.init),
     .i_flush          (cmd.flush),
     .i_quiesced       (quiesced),
@@ -533,6 +555,15 @@ module mcc_top
     .i_rc_ready       (rc_ready),
     .o_rc_seg         (rc_seg),
     .o_rc_write       (rc_write),
+    .o_dealloc_retired   (dealloc_retired),
+    .o_recomp_demand     (recomp_demand),
+    .o_recomp_demand_age (recomp_demand_age),
+    .i_mark_valid     (mark_valid),
+    .o_mark_ready     (mark_ready),
+    .i_mark_seg       (mark_seg),
+    .i_mark_sburst    (mark_sburst),
+    .i_mark_gran      (mark_gran),
+    .o_mark_done      (mark_done),
     .i_stk_valid      (stk_valid),
     .i_stk_chunk      (stk_chunk),
     .o_stk_pop        (stk_pop),
@@ -590,6 +621,12 @@ module mcc_top
     .o_done_resp      (bw_done_resp),
     .o_brel_valid     (bw_brel_valid),
     .o_brel_slot      (bw_brel_slot),
+    .o_mark_valid     (mark_valid),
+    .i_mark_ready     (mark_ready),
+    .o_mark_seg       (mark_seg),
+    .o_mark_sburst    (mark_sburst),
+    .o_mark_gran      (mark_gran),
+    .i_mark_done      (mark_done),
     .i_mrg_pend_valid (mrg_pend_valid),
     .i_mrg_pend_slot  (mrg_pend_slot),
     .o_mrg_take       (mrg_take),
@@ -617,6 +654,7 @@ module mcc_top
     .i_cfg             (cfg),
     .i_init            (cmd.init),
     .i_dealloc         (cmd.dealloc),
+    .i_dealloc_retired (dealloc_retired),
     .i_pause           (flush_busy),
     .o_stk_valid       (stk_valid),
     .o_stk_chunk       (stk_chunk),
@@ -637,6 +675,8 @@ module mcc_top
     .i_rc_write        (rc_write),
     .o_seg_query       (seg_query),
     .i_seg_busy        (seg_busy),
+    .i_recomp_demand     (recomp_demand),
+    .i_recomp_demand_age (recomp_demand_age),
     .o_unpark          (unpark),
     .o_ds_valid        (ds_valid[REQ_SPACE]),
     .i_ds_ready        (ds_ready[REQ_SPACE]),
