@@ -758,7 +758,9 @@ zeros. The log takes one record per cycle. Source 0 is taken in the cycle it
 reports, because the codec cannot hold a record back, and sources 1 to 4 take
 turns in the cycles that source 0 leaves free. A record that finds the log full
 is dropped, which sets LOG_STATUS.OVERFLOW and the LOG_OVERFLOW interrupt, so no
-unit ever waits for software to pop a record. Records of one source keep their
+unit ever waits for software to pop a record. The tracker pool holds up to four
+records of read lines and four of write lines while the log serves other
+sources, and a record that it must drop also sets LOG_STATUS.OVERFLOW. Records of one source keep their
 order, and the order between sources is free. The sources are listed in the
 following table.
 

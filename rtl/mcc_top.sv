@@ -438,6 +438,11 @@ module mcc_top
   // Tracker pool
   // ==========================================================================
 
+  // Lost-record pulse of the tracker pool, for the log's overflow flag
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic tp_err_lost;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   mcc_tracker_pool #(
     .TRACKERS (TRACKERS)
   ) u_tracker_pool (
@@ -501,6 +506,7 @@ module mcc_top
     .o_err_valid      (err_valid[1]),
     .i_err_ready      (err_ready[1]),
     .o_err_rec        (err_rec[1]),
+    .o_err_lost       (tp_err_lost),
     .o_stat_read      (stat_read),
     .o_stat_write     (stat_write)
   );

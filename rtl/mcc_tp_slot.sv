@@ -31,6 +31,7 @@ module mcc_tp_slot
     input logic [       2:0] i_bop_gran,
     input logic [       2:0] i_bop_code,
     input logic [GRAN_W-1:0] i_bop_size,
+    input logic              i_bop_marked,  // BOP_ERROR for a marked line, not a bad descriptor
 
     // Line returned to the host port (read data or old line)
     input logic            i_ret,
@@ -140,7 +141,7 @@ module mcc_tp_slot
             end
             BOP_ERROR: begin
               resp_nxt  = RESP_SLVERR;
-              kind_nxt  = ERR_BAD_DESC;
+              kind_nxt  = i_bop_marked ? ERR_POISON_READ : ERR_BAD_DESC;
               phase_nxt = write_r ? PH_DONE : PH_ZERO;
             end
             default: begin

@@ -98,6 +98,7 @@ module mcc_tracker_pool
     output logic     o_err_valid,
     input  logic     i_err_ready,
     output err_rec_t o_err_rec,
+    output logic     o_err_lost,
     output logic     o_stat_read,
     output logic     o_stat_write
 );
@@ -657,6 +658,7 @@ module mcc_tracker_pool
         .i_bop_gran     (i_bop.gran),
         .i_bop_code     (i_bop.code),
         .i_bop_size     (i_bop.size),
+        .i_bop_marked   (i_bop.poison != '0),
         .i_ret          (ret_emit && ret_slot == HSLOT_W'(s)),
         .i_ret_resp     (ret_resp),
         .i_ret_kind     (ret_kind),
@@ -844,6 +846,7 @@ module mcc_tracker_pool
 
   assign err_take_done = !done_empty && (ret_empty || err_turn_r);
   assign o_err_valid   = !ret_empty || !done_empty;
+  assign o_err_lost    = err_lost_r;
   assign o_err_rec     = err_take_done ? done_head : ret_head;
   assign ret_pop       = i_err_ready && o_err_valid && !err_take_done;
   assign done_pop      = i_err_ready && o_err_valid && err_take_done;

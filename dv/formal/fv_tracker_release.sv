@@ -82,6 +82,7 @@ module fv_tracker_release
         .i_bop_gran     (3'd0),
         .i_bop_code     (3'd0),
         .i_bop_size     ('0),
+        .i_bop_marked   (1'b0),
         .i_ret          (i_ret[s]),
         .i_ret_resp     (i_ret_resp),
         .i_ret_kind     (ERR_NONE),

@@ -96,6 +96,7 @@ module tb_tracker_pool;
   logic                        err_valid;
   logic                        err_ready;
   err_rec_t                    err_rec;
+  logic                        err_lost;
   logic                        stat_read;
   logic                        stat_write;
 
@@ -162,6 +163,7 @@ module tb_tracker_pool;
       .o_err_valid     (err_valid),
       .i_err_ready     (err_ready),
       .o_err_rec       (err_rec),
+      .o_err_lost      (err_lost),
       .o_stat_read     (stat_read),
       .o_stat_write    (stat_write)
   );
@@ -193,6 +195,7 @@ module tb_tracker_pool;
     logic [HOST_STRB_W-1:0] wstrb;
     pipe_op_e               next_op;
     int                     parks;
+    bit                     unpark_seen; // unpark came while in the pipeline
   } rq_t;
 
   rq_t rqs[$];
@@ -583,8 +586,17 @@ module tb_tracker_pool;
       on_wdone();
       on_rsent();
       probe_latency();
+
+      // A slot in the pipeline remembers an unpark, and its park result then
+      // retries at once
       if (unpark) begin
         parked_count = 0;
+        for (int s = 0; s < TRACKERS; s++) begin
+          if (u_dut.phase[s] == mcc_tp_pkg::PH_PIPE && owner[s] >= 0
+              && !(bop_fire && int'(bop.slot) == s)) begin
+            rqs[owner[s]].unpark_seen = 1'b1;
+          end
+        end
       end
       if (err_valid && err_ready) begin
         err_records++;
@@ -755,11 +767,12 @@ module tb_tracker_pool;
         rqs[rq].next_op = bop_item.op;
         rqs[rq].parks++;
         parks_seen++;
-        if (!unpark) parked_count++;
+        if (!unpark && !rqs[rq].unpark_seen) parked_count++;
       end
       default: begin
       end
     endcase
+    rqs[rq].unpark_seen = 1'b0;
     if (bop.kind == BOP_READ && bop_item.op == OP_READ) begin
       small_line[line_index(rqs[rq].line_addr)] = (bop.size <= 2);
     end
