@@ -105,13 +105,13 @@ module mcc_dc_mark
   // Sequence
   // ==========================================================================
 
-  logic own_path;
-
   // A segment with no copy here and no fill under way is read by the mark
   // itself, and fills of it are held off until the marked copy is queued for
   // write-back, so no fill can return a copy without the mark.
-  assign own_path     = i_cmp_valid && !i_cmp_hit && !i_cmp_fill_due;
-  assign o_fill_apply = (state_r == K_WAIT_FILL) && i_fill_install && (i_fill_seg == seg_r);
+  // A fill of the segment can also be installed while the mark is compared,
+  // after the lookup found it missing
+  assign o_fill_apply = ((state_r == K_CMP) || (state_r == K_WAIT_FILL)) && i_fill_install
+                      && (i_fill_seg == seg_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -133,7 +133,7 @@ module mcc_dc_mark
           end
         end
         K_CMP: begin
-          if (i_cmp_hit) begin
+          if (o_fill_apply || i_cmp_hit) begin
             state_r <= K_IDLE;
             done_r  <= 1'b1;
           end else if (i_cmp_fill_due) begin
@@ -196,8 +196,10 @@ module mcc_dc_mark
   assign o_look_valid = (state_r == K_LOOK);
   assign o_look_seg   = seg_r;
   assign o_look_age   = age_r;
-  assign o_block      = (state_r == K_WAIT_WB) || (state_r == K_READ) || (state_r == K_DATA)
-                      || (state_r == K_PUSH) || (state_r == K_CMP && own_path);
+  // Held from the compare stage on, so the block does not depend on the
+  // compare result in the same cycle
+  assign o_block      = (state_r == K_CMP) || (state_r == K_WAIT_WB) || (state_r == K_READ)
+                      || (state_r == K_DATA) || (state_r == K_PUSH);
   assign o_block_seg  = seg_r;
   assign o_rd_valid   = (state_r == K_READ);
   assign o_rd_seg     = seg_r;

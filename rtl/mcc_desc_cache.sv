@@ -1500,7 +1500,7 @@ module mcc_desc_cache
     .i_dirty       (dirty_r),
     .i_pipe_idle   ((wb_count == '0) && !b_valid_r && mark_idle),
     .i_issue_ok    ((wbq_free_count >= WBQ_CNT_W'(2)) && !replay_valid),
-    .i_taken       (fill_empty),
+    .i_taken       (grant_flush),
     .i_wbq_empty   (wbq_empty),
     .i_recomp_lock ((grant_bg != '0) && (a_req.op == OP_RECOMP_LOCK)),
     .i_recomp_done (mshr_unlock),

@@ -386,6 +386,7 @@ module tb_desc_cache;
   int        pf_useful = 0;
   int        pf_late_count = 0;
   int        marks_done = 0;
+  int        mark_done_cycle = 0;
   int        retired = 0;
 
   always @(posedge clk) begin
@@ -415,6 +416,9 @@ module tb_desc_cache;
       pf_useful     += int'(stat_pf_useful);
       pf_late_count += int'(pf_late);
       marks_done    += int'(mark_done);
+      if (mark_done) begin
+        mark_done_cycle = cycle;
+      end
       retired       += int'(dealloc_retired);
       bop_ready <= ($urandom_range(99, 0) < bop_ready_pct);
       rc_ready  <= 1'b1;
@@ -1274,6 +1278,50 @@ module tb_desc_cache;
     check_mem(62, d, "marked on its fill");
   endtask
 
+  // Marks that meet the fill of their segment at every offset around its return
+  task automatic test_mark_race();
+    localparam int LAT = 40;
+    desc_t     d;
+    desc_t     marked;
+    int        written;
+    int        slot;
+    int        seg;
+    pipe_req_t r;
+
+    d          = '0;
+    d          = line_set(d, 0, 1, 0);
+    d          = line_set(d, 2, 1, 8);
+    d.tail     = 9'd9;
+    d.chunk[0] = 28'h900;
+    marked           = d;
+    marked.poison[2] = 1'b1;
+    lat_min = LAT;
+    lat_max = LAT;
+    for (int k = 0; k < 24; k++) begin
+      seg      = 3000 + 8 * k + (k % 8);
+      mem[seg] = d;
+      get_slot(slot);
+      r = make_req(OP_READ, slot, seg, 2, 0);
+      got_flag[slot] = 1'b0;
+      req_q.push_back(r);
+      repeat (LAT - 12 + k) @(posedge clk);
+      mark(seg, 1, 8'b0000_0001, 300);
+      while (!got_flag[slot]) begin
+        @(posedge clk);
+      end
+      if (bop_cycle[slot] >= mark_done_cycle + 4) begin
+        expect_kind(got[slot], BOP_ERROR, $sformatf("read after the mark, offset %0d", k));
+      end
+      slot_busy[slot] = 1'b0;
+    end
+    lat_min = 4;
+    lat_max = 12;
+    do_flush(written);
+    for (int k = 0; k < 24; k++) begin
+      check_mem(3000 + 8 * k + (k % 8), marked, $sformatf("mark at offset %0d", k));
+    end
+  endtask
+
   // ==========================================================================
   // Hits pass misses that find no MSHR or no victim
   // ==========================================================================
@@ -1469,6 +1517,7 @@ module tb_desc_cache;
     test_throughput();
     test_nonblocking();
     test_mark();
+    test_mark_race();
     test_init();
     test_random();
 
