@@ -15,7 +15,8 @@ module mcc_dc_wbuf
   input  logic             i_rst_n,
   input  logic             i_clear,
 
-  // Lookup from the arbitration stage
+  // Lookup from the arbitration stage, data in the compare stage
+  input  logic             i_look_en,
   input  logic [SEG_W-1:0] i_look_seg,
   output logic             o_look_hit,
   output logic [IDX_W-1:0] o_look_idx,
@@ -42,9 +43,9 @@ module mcc_dc_wbuf
   logic [ENTRIES-1:0]             valid_r;
   logic [ENTRIES-1:0][SEG_W-1:0]  seg_r;
   logic [ENTRIES-1:0][WAY_W-1:0]  way_r;
-  desc_t                          desc_r [ENTRIES];
   logic [IDX_W-1:0]               drain_ptr_r;
   logic [IDX_W-1:0]               drain_idx;
+  logic                           drain_next;
 
   // ==========================================================================
   // Lookup
@@ -55,13 +56,11 @@ module mcc_dc_wbuf
   always_comb begin
     o_look_hit  = 1'b0;
     o_look_idx  = '0;
-    o_look_desc = '0;
     for (int e = 0; e < ENTRIES; e++) begin
       look_match[e] = valid_r[e] && (seg_r[e] == i_look_seg);
       if (look_match[e]) begin
         o_look_hit  = 1'b1;
         o_look_idx  = IDX_W'(e);
-        o_look_desc = o_look_desc | desc_r[e];
       end
     end
   end
@@ -92,20 +91,83 @@ module mcc_dc_wbuf
 
   always_comb begin
     logic [IDX_W-1:0] idx;
-    o_drain_valid = 1'b0;
-    drain_idx   = '0;
+    drain_next = 1'b0;
+    drain_idx  = '0;
     for (int k = ENTRIES - 1; k >= 0; k--) begin
       idx = IDX_W'(drain_ptr_r + IDX_W'(k));
       if (valid_r[idx]) begin
-        o_drain_valid = 1'b1;
-        drain_idx   = idx;
+        drain_next = 1'b1;
+        drain_idx  = idx;
       end
     end
   end
 
-  assign o_drain_set  = SET_W'(seg_r[drain_idx]);
-  assign o_drain_way  = way_r[drain_idx];
-  assign o_drain_desc = desc_r[drain_idx];
+  // ==========================================================================
+  // Data RAM and drain staging
+  // ==========================================================================
+
+  // The read port serves the lookup, and in every other cycle reads the next
+  // entry to drain into a staging register. A staged copy is dropped when its
+  // entry is updated, also in the cycle of its read, because a read of the
+  // address written in the same cycle returns the old contents.
+  logic             look_read;
+  logic             stage_read;
+  logic             stage_read_r;
+  logic [IDX_W-1:0] stage_read_idx_r;
+  logic             stage_read_ok_r;
+  logic             stage_valid_r;
+  logic [IDX_W-1:0] stage_idx_r;
+  desc_t            stage_desc_r;
+  logic [DESC_W-1:0] ram_rdata;
+
+  assign look_read  = i_look_en && o_look_hit;
+  assign stage_read = !look_read && drain_next
+                    && !(stage_valid_r && stage_idx_r == drain_idx);
+
+  mcc_ram_1r1w #(
+    .DEPTH (ENTRIES),
+    .WIDTH (DESC_W)
+  ) u_data (
+    .i_clk   (i_clk),
+    .i_we    (i_upd_valid),
+    .i_waddr (i_upd_idx),
+    .i_wdata (DESC_W'(i_upd_desc)),
+    .i_re    (look_read || stage_read),
+    .i_raddr (look_read ? o_look_idx : drain_idx),
+    .o_rdata (ram_rdata)
+  );
+
+  assign o_look_desc = desc_t'(ram_rdata);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      stage_read_r  <= 1'b0;
+      stage_valid_r <= 1'b0;
+    end else begin
+      stage_read_r <= stage_read;
+      if (stage_read_r) begin
+        stage_valid_r <= stage_read_ok_r && !(i_upd_valid && i_upd_idx == stage_read_idx_r);
+      end else if ((i_upd_valid && i_upd_idx == stage_idx_r) || (i_drain && o_drain_valid)) begin
+        stage_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage_read) begin
+      stage_read_idx_r <= drain_idx;
+      stage_read_ok_r  <= !(i_upd_valid && i_upd_idx == drain_idx);
+    end
+    if (stage_read_r) begin
+      stage_idx_r  <= stage_read_idx_r;
+      stage_desc_r <= desc_t'(ram_rdata);
+    end
+  end
+
+  assign o_drain_valid = stage_valid_r && !stage_read_r;
+  assign o_drain_set   = SET_W'(seg_r[stage_idx_r]);
+  assign o_drain_way   = way_r[stage_idx_r];
+  assign o_drain_desc  = stage_desc_r;
 
   // ==========================================================================
   // State
@@ -118,8 +180,8 @@ module mcc_dc_wbuf
     end else begin
       // A drained entry that is updated in the same cycle stays, holding the newer copy
       if (i_drain && o_drain_valid) begin
-        valid_r[drain_idx] <= 1'b0;
-        drain_ptr_r          <= drain_idx + 1'b1;
+        valid_r[stage_idx_r] <= 1'b0;
+        drain_ptr_r          <= stage_idx_r + 1'b1;
       end
       if (i_upd_valid) begin
         valid_r[i_upd_idx] <= 1'b1;
@@ -131,7 +193,6 @@ module mcc_dc_wbuf
     if (i_upd_valid) begin
       seg_r[i_upd_idx]  <= i_upd_seg;
       way_r[i_upd_idx]  <= i_upd_way;
-      desc_r[i_upd_idx] <= i_upd_desc;
     end
   end
 
@@ -144,6 +205,8 @@ module mcc_dc_wbuf
     $onehot0(look_match));
   a_alloc_free_entry : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_upd_valid && i_upd_alloc |-> !valid_r[i_upd_idx]);
+  a_staged_entry_live : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    o_drain_valid |-> valid_r[stage_idx_r]);
   a_update_same_segment : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_upd_valid && !i_upd_alloc |-> valid_r[i_upd_idx] && seg_r[i_upd_idx] == i_upd_seg);
 `endif

@@ -224,7 +224,6 @@ module mcc_desc_cache
   desc_t                     b_bg_desc_r;
   logic                      b_wb_hit_r;
   logic [WB_IDX_W-1:0]       b_wb_idx_r;
-  desc_t                     b_wb_desc_r;
   logic [WAY_W-1:0]          b_flush_way_r;
   logic [SET_W-1:0]          b_set;
 
@@ -645,7 +644,6 @@ module mcc_desc_cache
       b_mshr_r      <= grant_promote ? hold_id : replay_id;
       b_wb_hit_r    <= wb_look_hit;
       b_wb_idx_r    <= wb_look_idx;
-      b_wb_desc_r   <= wb_look_desc;
       b_flush_way_r <= flush_way_r;
     end
     if (grant_bg != '0) begin
@@ -761,7 +759,7 @@ module mcc_desc_cache
     if (fwd) begin
       desc_cur = fwd_desc_r;
     end else if (b_wb_hit_r) begin
-      desc_cur = b_wb_desc_r;
+      desc_cur = wb_look_desc;
     end else begin
       desc_cur = desc_t'({data_hi_rd[way_sel], data_lo_rd[way_sel]});
     end
@@ -1063,6 +1061,7 @@ module mcc_desc_cache
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
     .i_clear       (i_init),
+    .i_look_en     (a_lookup),
     .i_look_seg    (a_seg),
     .o_look_hit    (wb_look_hit),
     .o_look_idx    (wb_look_idx),

@@ -1,5 +1,6 @@
 rtl/mcc_pkg.sv
 rtl/mcc_ram_1rw.sv
+rtl/mcc_ram_1r1w.sv
 rtl/mcc_fifo.sv
 rtl/mcc_dc_place.sv
 rtl/mcc_dc_wbuf.sv
