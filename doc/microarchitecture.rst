@@ -114,7 +114,10 @@ segment is forwarded from the update stage to the next operation on the same
 segment. Updated descriptors go to a 16-entry write buffer in front of the data
 RAM, one entry per prefetch stream, which is looked up by segment in parallel
 with the RAM read and wins over it. A stream of updates to one segment then
-costs one data-RAM write when its entry leaves the buffer, not one per line. A
+costs one data-RAM write when its entry leaves the buffer, not one per line.
+The buffer keeps its segments in flops and its descriptors in a 1R1W RAM,
+whose read port serves the lookup and, in every other cycle, copies the next
+entry to drain into a staging register, so a drain needs no read of its own. A
 way that is locked, being filled or held in the write buffer is never chosen as
 a victim. Fills, demand or prefetch, take a pipeline cycle ahead of new
 lookups.
