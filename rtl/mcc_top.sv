@@ -232,6 +232,7 @@ module mcc_top
   logic                       dealloc_retired;
   logic                       recomp_demand;
   logic [AGE_W-1:0]           recomp_demand_age;
+  cfg_t                       dc_cfg;
 
   // flush
   logic                       hold;
@@ -512,6 +513,12 @@ module mcc_top
   assign dc_pending_unused = mark_ready ^ mark_done ^ dealloc_retired ^ recomp_demand
                            ^ (^recomp_demand_age);
   /* verilator lint_on UNUSEDSIGNAL */
+  // Threshold candidates are raised whatever RECOMP_EN says, and the space
+  // manager holds them until it is set
+  always_comb begin
+    dc_cfg           = cfg;
+    dc_cfg.recomp_en = 1'b1;
+  end
 
   mcc_desc_cache #(
     .DESC_ENTRIES (DESC_ENTRIES),
@@ -521,7 +528,7 @@ module mcc_top
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
     .i_now            (now_r),
-    .i_cfg            (cfg),
+    .i_cfg            (dc_cfg),
     .i_init           (cmd.init),
     .i_flush          (cmd.flush),
     .i_quiesced       (quiesced),
@@ -638,6 +645,7 @@ module mcc_top
     .i_cfg             (cfg),
     .i_init            (cmd.init),
     .i_dealloc         (cmd.dealloc),
+    .i_dealloc_retired (dealloc_retired),
     .i_pause           (flush_busy),
     .o_stk_valid       (stk_valid),
     .o_stk_chunk       (stk_chunk),
@@ -658,6 +666,8 @@ module mcc_top
     .i_rc_write        (rc_write),
     .o_seg_query       (seg_query),
     .i_seg_busy        (seg_busy),
+    .i_recomp_demand     (recomp_demand),
+    .i_recomp_demand_age (recomp_demand_age),
     .o_unpark          (unpark),
     .o_ds_valid        (ds_valid[REQ_SPACE]),
     .i_ds_ready        (ds_ready[REQ_SPACE]),
