@@ -217,11 +217,10 @@ module mcc_dc_place
             next_desc.tail = here_end;
           end
           o_changed = 1'b1;
-        end else if (tail_full) begin
+        end else if (tail_full || (tail_new_chunk && !i_stk_valid)) begin
+          // Either way a repack may make room, so the segment becomes a candidate
           o_bop.kind = BOP_PARK;
           o_rc_write = 1'b1;
-        end else if (tail_new_chunk && !i_stk_valid) begin
-          o_bop.kind = BOP_PARK;
         end else begin
           o_bop.kind             = BOP_WRITE;
           o_bop.gran             = tail_pos[2:0];

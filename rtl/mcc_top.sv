@@ -232,7 +232,6 @@ module mcc_top
   logic                       dealloc_retired;
   logic                       recomp_demand;
   logic [AGE_W-1:0]           recomp_demand_age;
-  cfg_t                       dc_cfg;
 
   // flush
   logic                       hold;
@@ -505,20 +504,11 @@ module mcc_top
   // Descriptor cache and placement pipeline
   // ==========================================================================
 
-  // The space manager and the burst writer take these up with their own ports
+  // The burst writer takes these up with its mark ports
   /* verilator lint_off UNUSEDSIGNAL */
   logic                       mark_ready;
   logic                       mark_done;
-  logic                       dc_pending_unused;
-  assign dc_pending_unused = mark_ready ^ mark_done ^ dealloc_retired ^ recomp_demand
-                           ^ (^recomp_demand_age);
   /* verilator lint_on UNUSEDSIGNAL */
-  // Threshold candidates are raised whatever RECOMP_EN says, and the space
-  // manager holds them until it is set
-  always_comb begin
-    dc_cfg           = cfg;
-    dc_cfg.recomp_en = 1'b1;
-  end
 
   mcc_desc_cache #(
     .DESC_ENTRIES (DESC_ENTRIES),
@@ -528,7 +518,7 @@ module mcc_top
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
     .i_now            (now_r),
-    .i_cfg            (dc_cfg),
+    .i_cfg            (cfg),
     .i_init           (cmd.init),
     .i_flush          (cmd.flush),
     .i_quiesced       (quiesced),

@@ -912,7 +912,10 @@ module tb_desc_cache;
     repeat (2) @(posedge clk);
     run(OP_WRITE, seg, 0, 1, b);
     expect_kind(b, BOP_PARK, "empty stack");
-    `CHECK(rc_log.size() == 0, "empty-stack park raised a recompaction candidate")
+    repeat (6) @(posedge clk);
+    `CHECK(rc_log.size() == 1 && rc_log[0].seg == SEG_W'(seg) && rc_log[0].write,
+           "empty-stack park raised no write candidate")
+    rc_log.delete();
     stack_off = 1'b0;
     stack.delete();
     stack.push_back(28'h300);
