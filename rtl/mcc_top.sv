@@ -238,7 +238,6 @@ module mcc_top
   logic                       dealloc_retired;
   logic                       recomp_demand;
   logic [AGE_W-1:0]           recomp_demand_age;
-  cfg_t                       dc_cfg;
 
   // flush
   logic                       hold;
@@ -511,18 +510,6 @@ module mcc_top
   // Descriptor cache and placement pipeline
   // ==========================================================================
 
-  // The space manager takes these up with its own ports
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                       dc_pending_unused;
-  assign dc_pending_unused = dealloc_retired ^ recomp_demand ^ (^recomp_demand_age);
-  /* verilator lint_on UNUSEDSIGNAL */
-  // Threshold candidates are raised whatever RECOMP_EN says, and the space
-  // manager holds them until it is set
-  always_comb begin
-    dc_cfg           = cfg;
-    dc_cfg.recomp_en = 1'b1;
-  end
-
   mcc_desc_cache #(
     .DESC_ENTRIES (DESC_ENTRIES),
     .TRACKERS     (TRACKERS),
@@ -531,7 +518,7 @@ module mcc_top
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
     .i_now            (now_r),
-    .i_cfg            (dc_cfg),
+    .i_cfg            (cfg),
     .i_init           (cmd.init),
     .i_flush          (cmd.flush),
     .i_quiesced       (quiesced),
