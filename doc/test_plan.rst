@@ -184,14 +184,14 @@ err_poison_mark            Lines of codes 1, 2, 2 and 3 fill one burst, granule 
                            The stored poison bit is set, a partial write of the marked line answers SLVERR and
                            leaves it marked, and a full write clears it
 err_poison_ignore          The same marked line with device 3 faulty: confined to granule 0 (looking like device
-                           7), failing on the whole burst, and marked failed (erasure mode). Line 0 answers
-                           SLVERR without a DRAM read, lines 1 to 3 return their data with OKAY, and device 7
-                           counts no correction
+                           7), failing on the whole burst, and marked failed through a correction of a raw line
+                           on the same subchannel and rank (erasure mode). Line 0 answers SLVERR without a DRAM
+                           read, lines 1 to 3 return their data with OKAY, and device 7 counts no correction
 err_log_burst              Four and then twelve uncorrectable reads whose R beats are held in the DDR5 model and
-                           let go together with the erroneous B of a raw write, so one R and the B return in one
-                           cycle. Ten records fit and all are present with their fields. With 26 records the log
-                           holds 16, LOG_STATUS.OVERFLOW and the LOG_OVERFLOW interrupt are set, and a pop clears
-                           the overflow bit
+                           let go together with the erroneous B of a raw write, so the R beats return back to
+                           back and the first is offered in the same cycle as the B. Ten records fit and all are
+                           present with their fields. With 26 records the log holds 16, LOG_STATUS.OVERFLOW and
+                           the LOG_OVERFLOW interrupt are set, and a pop clears the overflow bit
 err_log_fields             One case per record kind (NOT_INIT, DECODE, CORRECTED, UNCORRECTABLE of both sources,
                            DS_RESP on R and B, the write beside an uncorrectable line, POISON_READ, BAD_DESC of
                            both sources, SCRUB_UNCORR, DEV_FAILED, STACK_EMPTY), drained on its own, every field

@@ -774,10 +774,6 @@ class Model:
                 self.error(f"{where}: data matches none of the writes it may see ({sources})")
 
     # ------------------------------------------------------------------------
-    # Error log
-    # ------------------------------------------------------------------------
-
-    # ------------------------------------------------------------------------
     # Marked lines, from the descriptor table of a flush
     # ------------------------------------------------------------------------
 
@@ -925,24 +921,28 @@ class Model:
         return (kinds or {KIND_UNCORR, KIND_POISON, KIND_DS_RESP}), {burst << 6}
 
     def collect_write_errors(self):
-        """Single-line writes answered with an error owe a tracker record."""
+        """Lines of writes answered with an error owe a tracker record.
+
+        In a burst of several lines the response is the worst line's, so only
+        lines that must fail (before init, above CAPACITY) owe one there, and
+        the others may have one.
+        """
         for txn in self.writes.values():
             if txn.resp in (None, OKAY):
                 continue
             runs = line_runs(txn)
-            if len(runs) != 1:
-                continue
-            line = runs[0][0]
             epoch = self.served(txn.cycle)
             if epoch is False:
                 continue
-            if epoch is None:
-                self.host_errors.append((txn.done, line, {KIND_NOT_INIT}, {0}))
-            elif (line >> 5) >= epoch.capacity:
-                self.host_errors.append((txn.done, line, {KIND_DECODE}, {0}))
-            else:
-                self.host_errors.append((txn.done, line, {KIND_UNCORR, KIND_POISON,
-                                                          KIND_BAD_DESC, KIND_DS_RESP}, None))
+            for line, _ in runs:
+                if epoch is None:
+                    self.host_errors.append((txn.done, line, {KIND_NOT_INIT}, {0}))
+                elif (line >> 5) >= epoch.capacity:
+                    self.host_errors.append((txn.done, line, {KIND_DECODE}, {0}))
+                else:
+                    self.host_errors.append((txn.done, line, {KIND_UNCORR, KIND_POISON,
+                                                              KIND_BAD_DESC, KIND_DS_RESP},
+                                             None, len(runs) == 1))
 
     # ------------------------------------------------------------------------
     # Error log
@@ -989,7 +989,7 @@ class Model:
                 if device or syndrome:
                     self.error(f"{text}: tracker record with a device or syndrome")
                 match = None
-                for index, (when, line, kinds, drams) in enumerate(self.host_errors):
+                for index, (when, line, kinds, drams, *_) in enumerate(self.host_errors):
                     if host_used[index] or when > start or line != host >> 6:
                         continue
                     if kind in kinds and (drams is None or dram in drams):
@@ -1029,7 +1029,9 @@ class Model:
                 kind, dram = sorted(options)[0][:2]
                 self.error(f"downstream response at {when} (burst {dram:010x}) owes a record of "
                            f"kind {kind} and has none")
-        for index, (when, line, kinds, _) in enumerate(self.host_errors):
+        for index, (when, line, kinds, _, *optional) in enumerate(self.host_errors):
+            if optional and not optional[0]:
+                continue
             if not host_used[index] and when + 40 < last_drain:
                 self.error(f"host error on line {line << 6:010x} at {when} has no log record "
                            f"of kind {' or '.join(str(kind) for kind in sorted(kinds))}")

@@ -217,7 +217,7 @@
     localparam bit [28:0] SEGMENT = 29'd24;
     localparam int        DEVICE_F = 3;
     localparam int        DEVICE_G = 7;
-    bit [30:0]  burst;
+    bit [30:0]  burst, spare;
     bit [511:0] data[4];
     bit [511:0] line;
     bit [63:0]  pattern;
@@ -227,8 +227,16 @@
     init_block(256, 1024);
     u_lite.wr(REG_CORR_LIMIT, 16'hffff);
     layout_poison_segment(SEGMENT, data);
+
+    // raw lines 4 and 5 take bursts 1 and 2, and burst 2 shares subchannel and
+    // rank with burst 0, so line 5 can bring device f to its limit
+    write_wait({SEGMENT, 5'd4, 6'd0}, make_line(7), '1, resp);
+    write_wait({SEGMENT, 5'd5, 6'd0}, make_line(7), '1, resp);
     flush_block();
     burst = image_burst({SEGMENT, 5'(POISON_LINE), 6'd0}, gran, code);
+    spare = image_burst({SEGMENT, 5'd5, 6'd0}, gran, code);
+    if (global_device(spare, DEVICE_F) != global_device(burst, DEVICE_F))
+      fail("line 5 lies on another subchannel or rank than line 0");
 
     // poison line 0 through a partial write of line 1
     fault_granule_zero(burst);
@@ -252,11 +260,13 @@
     u_dram.add_burst_fault(burst, DEVICE_F, 0, pattern, 1'b1, 0);
     check_marked_burst("whole", SEGMENT, burst, data, DEVICE_G);
 
-    // mark device f failed with one more correction, then read in erasure mode
+    // mark device f failed with one more correction on line 5, then read in
+    // erasure mode
     failed = global_device(burst, DEVICE_F);
     read_reg(REG_DEV_CORR + 12'(4 * failed), value);
     u_lite.wr(REG_CORR_LIMIT, value + 1);
-    read_wait({SEGMENT, 5'd2, 6'd0}, line, resp);
+    u_dram.add_burst_fault(spare, DEVICE_F, 0, 0, 1'b0, 1);
+    read_wait({SEGMENT, 5'd5, 6'd0}, line, resp);
     read_reg(failed < 32 ? REG_FAILED_LO : REG_FAILED_HI, value);
     if (!value[failed % 32]) fail($sformatf("device %0d not marked failed", failed));
     check_marked_burst("erased", SEGMENT, burst, data, DEVICE_G);
