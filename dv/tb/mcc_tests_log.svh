@@ -93,8 +93,9 @@
     for (int i = 0; i < reads; i++) txns.push_back(read_line(8'(i), {29'd4, 5'(first_line + i), 6'd0}));
     write = write_line(8'd40, {29'd5, 5'(first_line), 6'd0}, make_line(7));
     foreach (txns[i]) while (!txns[i].addr_done) @(posedge clk);
+    // every held response is due before they are let go
     while (u_dram.rd_pending.size() < reads || u_dram.wr_pending.size() < 1) @(posedge clk);
-    repeat (20) @(posedge clk);
+    repeat (u_dram.rd_latency_max + u_dram.wr_latency_max + 10) @(posedge clk);
     held = u_dram.rd_pending.size();
     u_dram.hold_r = 1'b0;
     u_dram.hold_b = 1'b0;
