@@ -21,7 +21,7 @@ BUILD_LAYOUT  := -GDESC_ENTRIES=512 -GTRACKERS=32
 export SIM_RUN VERILATOR
 
 .PHONY: all lint lint-verilator lint-slang test test-vlt elab regs model \
-        coverage formal mutants synth pnr clean
+        coverage formal mutants synth pnr gate-test gate-reset clean
 
 all: lint elab test
 
@@ -88,6 +88,13 @@ synth:
 
 pnr:
 	$(MAKE) -f tools/synth.mk pnr
+
+# Synthesized layout netlist in the simulator, outside CI
+gate-test:
+	$(MAKE) -f tools/synth.mk gate-test
+
+gate-reset:
+	$(MAKE) -f tools/synth.mk gate-reset
 
 clean:
 	rm -rf $(BUILD)
