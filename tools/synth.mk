@@ -83,7 +83,7 @@ export SYN_THREADS
 FULL_DIR   := $(SYN_BUILD)/full
 LAYOUT_DIR := $(SYN_BUILD)/layout
 
-.PHONY: synth pnr synth-layout layout-units eqcheck gate-reset ram-map pnr-summary
+.PHONY: synth pnr synth-layout layout-units eqcheck gate-reset gate-test ram-map pnr-summary
 
 # Steps leave their files for the summary and for reruns of single units
 .SECONDARY:
@@ -205,6 +205,34 @@ $(GATE_DIR)/reset.done: $(LAYOUT_DIR)/$(TOP).v dv/gate/tb_gate_reset.sv
 
 gate-reset: $(GATE_DIR)/reset.done
 
+# One top-level test on the synthesized netlist, under the top-level testbench
+GATE_TEST    ?= bringup_line
+GATE_NETLIST := $(GATE_DIR)/$(TOP)_netlist.v
+GATE_TB      := dv/tb/mcc_tb_pkg.sv dv/tb/mcc_host_axi.sv dv/tb/mcc_lite_bfm.sv \
+                dv/tb/mcc_ddr5_model.sv dv/tb/tb_top.sv
+GATE_DEFINES := MCC_TRACKERS=$(LAYOUT_TRACKERS) MCC_DESC_ENTRIES=$(LAYOUT_DESC_ENTRIES) \
+                MCC_NETLIST_TRACKERS=$(LAYOUT_TRACKERS) \
+                MCC_NETLIST_DESC_ENTRIES=$(LAYOUT_DESC_ENTRIES)
+
+$(GATE_NETLIST): $(LAYOUT_DIR)/$(TOP).v
+	mkdir -p $(GATE_DIR)
+	sed -e 's/^module $(TOP)\([ (]\)/module $(TOP)_netlist\1/' $< > $@
+	grep -q '^module $(TOP)_netlist[ (]' $@
+
+$(GATE_DIR)/test.done: $(GATE_NETLIST) dv/gate/mcc_top_gate.sv $(GATE_TB) dv/tb/mcc_tb_util.svh
+	rm -rf $(GATE_DIR)/$(GATE_TEST)
+	$(SIM_RUN) --top tb_top --seed 1 -nospecify $(addprefix +define+,$(GATE_DEFINES)) \
+	  +incdir+dv/tb $(SNAPSHOT)/rtl/mcc_pkg.sv $(SNAPSHOT)/rtl/mcc_reg_pkg.sv \
+	  $(CELL_MODELS) $(wildcard rtl/macros/*.sv) $(GATE_NETLIST) dv/gate/mcc_top_gate.sv \
+	  $(GATE_TB) +test=$(GATE_TEST) +outdir=$(GATE_DIR)/$(GATE_TEST) \
+	  > $(GATE_DIR)/test.log 2>&1; \
+	  status=$$?; tail -5 $(GATE_DIR)/test.log; \
+	  test $$status -eq 0 && grep -qx 'TEST PASSED' $(GATE_DIR)/test.log \
+	  && ! grep -q 'TEST FAILED' $(GATE_DIR)/test.log
+	touch $@
+
+gate-test: $(GATE_DIR)/test.done
+
 # RAM wrappers on macro models against a reference array
 $(GATE_DIR)/ram_map.done: rtl/mcc_ram_1rw.sv rtl/mcc_ram_1r1w.sv rtl/mcc_ram_macro_array.sv \
                           dv/gate/ram_map_check.sv dv/gate/tb_ram_map.sv
@@ -224,7 +252,7 @@ layout-units: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/check.done)
 eqcheck: $(foreach unit,$(PNR_UNITS),$(EQ_DIR)/$(unit)/eq.done)
 
 pnr: synth-layout
-	$(MAKE) -f tools/synth.mk -k ram-map layout-units eqcheck gate-reset; \
+	$(MAKE) -f tools/synth.mk -k ram-map layout-units eqcheck gate-reset gate-test; \
 	  status=$$?; $(MAKE) -f tools/synth.mk pnr-summary; exit $$status
 
 pnr-summary:
@@ -237,3 +265,4 @@ pnr-summary:
 	done
 	@printf 'RAM macro mapping %s\n' "$$(test -f $(GATE_DIR)/ram_map.done && echo ok || echo FAIL)"
 	@printf 'gate-level reset from X %s\n' "$$(test -f $(GATE_DIR)/reset.done && echo ok || echo FAIL)"
+	@printf 'gate-level test $(GATE_TEST) %s\n' "$$(test -f $(GATE_DIR)/test.done && echo ok || echo FAIL)"
