@@ -30,31 +30,36 @@ module mcc_hp_split
 
   logic                   active_r;
   logic [LINE_ADDR_W-1:0] line_r;
-  logic [            5:0] offset_r;
   logic [            8:0] remain_r;
+  logic [            8:0] beats_r;
   logic [            2:0] size_r;
   logic [            1:0] burst_r;
+  logic                   whole_r;
   logic [            4:0] wrap_lines_r;  // container lines minus one, wraps over a line
 
-  logic [            6:0] line_beats;
-  logic [            6:0] first_beat;
-  logic [            6:0] to_end;
-  logic                   whole;
-  logic [            8:0] beats;
   logic [LINE_ADDR_W-1:0] next_line;
   logic [           10:0] container;
+  logic                   start_whole;
+  logic [            8:0] start_remain;
+  logic [            8:0] next_remain;
+
+  // Beats of a line that starts at offset, with remain beats left in the burst
+  function automatic logic [8:0] line_beats(input logic [5:0] offset, input logic [2:0] size,
+                                            input logic [8:0] remain, input logic whole);
+    logic [6:0] to_end;
+    to_end = (7'd64 >> size) - 7'(offset >> size);
+    line_beats = (whole || remain <= 9'(to_end)) ? remain : 9'(to_end);
+  endfunction
 
   // --------------------------------------------------------------------------
   // Beats of the current line
   // --------------------------------------------------------------------------
 
-  assign line_beats = 7'd64 >> size_r;
-  assign first_beat = 7'(offset_r >> size_r);
-  assign to_end     = line_beats - first_beat;
-
   // A fixed burst, or a wrap burst no larger than a line, stays in one line
-  assign whole      = (burst_r == BURST_FIXED) || (burst_r == BURST_WRAP && wrap_lines_r == '0);
-  assign beats      = (whole || remain_r <= 9'(to_end)) ? remain_r : 9'(to_end);
+  assign container    = (11'(i_len) + 11'd1) << i_size;
+  assign start_whole  = (i_burst == BURST_FIXED) || (i_burst == BURST_WRAP && container <= 11'd64);
+  assign start_remain = 9'(i_len) + 9'd1;
+  assign next_remain  = remain_r - beats_r;
 
   always_comb begin
     next_line = line_r + 1'b1;
@@ -63,8 +68,6 @@ module mcc_hp_split
                 | ((line_r + 1'b1) & LINE_ADDR_W'(wrap_lines_r));
     end
   end
-
-  assign container = (11'(i_len) + 11'd1) << i_size;
 
   // --------------------------------------------------------------------------
   // Burst state
@@ -80,26 +83,29 @@ module mcc_hp_split
     end
   end
 
+  // The beats of the next line are registered, so the last-beat and ready
+  // logic behind the splitter starts from flops
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       line_r       <= i_addr[HOST_ADDR_W-1:6];
-      offset_r     <= i_addr[5:0];
-      remain_r     <= 9'(i_len) + 9'd1;
+      remain_r     <= start_remain;
+      beats_r      <= line_beats(i_addr[5:0], i_size, start_remain, start_whole);
       size_r       <= i_size;
       burst_r      <= i_burst;
+      whole_r      <= start_whole;
       wrap_lines_r <= (container > 11'd64) ? 5'((container >> 6) - 1'b1) : '0;
     end else if (i_take) begin
       line_r   <= next_line;
-      offset_r <= '0;
-      remain_r <= remain_r - beats;
+      remain_r <= next_remain;
+      beats_r  <= line_beats('0, size_r, next_remain, whole_r);
     end
   end
 
   assign o_active    = active_r;
   assign o_line_addr = line_r;
   assign o_next_line = next_line;
-  assign o_beats     = beats;
-  assign o_last      = (beats == remain_r);
+  assign o_beats     = beats_r;
+  assign o_last      = (beats_r == remain_r);
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -117,7 +123,7 @@ module mcc_hp_split
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start && i_burst == BURST_WRAP |-> i_len inside {8'd1, 8'd3, 8'd7, 8'd15});
   a_beats_nonzero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) active_r |-> beats != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) active_r |-> beats_r != '0);
 `endif
 
 endmodule
