@@ -743,7 +743,9 @@ zeros. The log takes one record per cycle. Source 0 is taken in the cycle it
 reports, because the codec cannot hold a record back, and sources 1 to 4 take
 turns in the cycles that source 0 leaves free. A record that finds the log full
 is dropped, which sets LOG_STATUS.OVERFLOW and the LOG_OVERFLOW interrupt, so no
-unit ever waits for software to pop a record. Records of one source keep their
+unit ever waits for software to pop a record. A source that drops a record of its
+own, because its queue toward the log is full, sets LOG_STATUS.OVERFLOW and
+the LOG_OVERFLOW interrupt in the same way. Records of one source keep their
 order, and the order between sources is free. The sources are listed in the
 following table.
 

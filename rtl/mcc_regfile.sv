@@ -46,6 +46,7 @@ module mcc_regfile
     input  logic     [ERR_SOURCES-1:0] i_err_valid,
     output logic     [ERR_SOURCES-1:0] o_err_ready,
     input  err_rec_t [ERR_SOURCES-1:0] i_err_rec,
+    input  logic     [ERR_SOURCES-1:0] i_err_lost,
 
     output logic o_irq
 );
@@ -327,6 +328,7 @@ module mcc_regfile
       .i_err_valid  (i_err_valid),
       .o_err_ready  (o_err_ready),
       .i_err_rec    (i_err_rec),
+      .i_err_lost   (i_err_lost),
       .i_pop        (log_pop),
       .o_empty      (log_empty),
       .o_count      (log_count),

@@ -16,6 +16,7 @@ module mcc_rf_log
     input  logic     [SOURCES-1:0] i_err_valid,
     output logic     [SOURCES-1:0] o_err_ready,
     input  err_rec_t [SOURCES-1:0] i_err_rec,
+    input  logic     [SOURCES-1:0] i_err_lost,   // a source dropped a record of its own
 
     input  logic                 i_pop,          // also clears the overflow flag
     output logic                 o_empty,
@@ -110,13 +111,17 @@ module mcc_rf_log
       .o_count(o_count)
   );
 
+  logic lost;
+
+  assign lost = (push && full && !(i_pop && !o_empty)) || (i_err_lost != '0);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       overflow_r <= 1'b0;
       lost_r     <= 1'b0;
     end else begin
-      lost_r <= push && full && !(i_pop && !o_empty);
-      if (push && full && !(i_pop && !o_empty)) begin
+      lost_r <= lost;
+      if (lost) begin
         overflow_r <= 1'b1;
       end else if (i_pop) begin
         overflow_r <= 1'b0;

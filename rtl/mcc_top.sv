@@ -144,12 +144,16 @@ module mcc_top
   logic [ERR_SOURCES-1:0]     err_valid;
   logic [ERR_SOURCES-1:0]     err_ready;
   err_rec_t [ERR_SOURCES-1:0] err_rec;
+  logic [ERR_SOURCES-1:0]     err_lost;
 
   // Source 0 is never refused by the register file, and source 4 is idle
   // without the scrubber
   logic                       unused_err_ready;
 
   assign unused_err_ready = err_ready[0] | (SCRUB_EN ? 1'b0 : err_ready[4]);
+
+  // Records dropped at their source, before they reach the log
+  assign err_lost = '0;
 
   // host port and tracker pool
   logic                       hreq_valid;
@@ -317,6 +321,7 @@ module mcc_top
     .i_err_valid (err_valid),
     .o_err_ready (err_ready),
     .i_err_rec   (err_rec),
+    .i_err_lost  (err_lost),
     .o_irq       (o_irq)
   );
 

@@ -86,6 +86,7 @@ module tb_regfile;
   logic     [  ERR_SOURCES-1:0]       err_valid;
   logic     [  ERR_SOURCES-1:0]       err_ready;
   err_rec_t [  ERR_SOURCES-1:0]       err_rec;
+  logic     [  ERR_SOURCES-1:0]       err_lost;
   logic                               irq;
 
   mcc_regfile #(
@@ -119,6 +120,7 @@ module tb_regfile;
       .i_err_valid(err_valid),
       .o_err_ready(err_ready),
       .i_err_rec  (err_rec),
+      .i_err_lost (err_lost),
       .o_irq      (irq)
   );
 
@@ -387,6 +389,18 @@ module tb_regfile;
       write_reg(A_LOG_POP, 32'h0);
     end
     expect_reg(A_LOG_STATUS, 32'h0, "log drained");
+
+    // A record dropped inside its source, with the log empty
+    write_reg(A_IRQ_STATUS, 32'h0000_00FF);
+    expect_reg(A_IRQ_STATUS, 32'h0, "interrupts cleared");
+    @(negedge clk);
+    err_lost[1] = 1'b1;
+    @(negedge clk);
+    err_lost[1] = 1'b0;
+    expect_reg(A_LOG_STATUS, 32'h8000_0000, "overflow from a source");
+    expect_reg(A_IRQ_STATUS, 32'h0000_0080, "overflow interrupt from a source");
+    write_reg(A_LOG_POP, 32'h0);
+    expect_reg(A_LOG_STATUS, 32'h0, "pop clears overflow from a source");
   endtask
 
   task automatic test_stats();
@@ -427,6 +441,7 @@ module tb_regfile;
     irq_ev    = '0;
     err_valid = '0;
     err_rec   = '0;
+    err_lost  = '0;
     setup_map();
 
     // Nothing is accepted in reset
