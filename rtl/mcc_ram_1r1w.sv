@@ -34,6 +34,7 @@ module mcc_ram_1r1w #(
     ) u_array (
       .i_clk   (i_clk),
       .i_we    (i_we),
+      .i_wlane (1'b1),
       .i_waddr (i_waddr),
       .i_wdata (i_wdata),
       .i_re    (i_re),

@@ -31,6 +31,7 @@ module mcc_ram_1rw #(
     ) u_array (
       .i_clk   (i_clk),
       .i_we    (i_en && i_we),
+      .i_wlane (1'b1),
       .i_waddr (i_addr),
       .i_wdata (i_wdata),
       .i_re    (i_en && !i_we),

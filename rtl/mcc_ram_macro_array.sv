@@ -6,10 +6,12 @@ module mcc_ram_macro_array #(
   parameter int  DEPTH       = 256,
   parameter int  WIDTH       = 256,
   parameter bit  SINGLE_PORT = 1'b1,
+  parameter int  LANES       = 1,
   localparam int ADDR_W      = $clog2(DEPTH)
 ) (
   input  logic              i_clk,
   input  logic              i_we,
+  input  logic [LANES-1:0]  i_wlane,
   input  logic [ADDR_W-1:0] i_waddr,
   input  logic [WIDTH-1:0]  i_wdata,
   input  logic              i_re,
@@ -82,17 +84,20 @@ module mcc_ram_macro_array #(
     macro_two_port = (macro >= REGFILE_32X46);
   endfunction
 
-  // Smallest total footprint; a two-port array may use register files only
+  // Smallest total footprint. A two-port array, and an array written by lanes,
+  // may use register files only, because only they have a write mask.
   function automatic int pick_macro();
     longint best_cost;
     longint cost;
+    int     banks;
+    int     columns;
     pick_macro = REGFILE_128X64;
     best_cost  = -1;
     for (int macro = 0; macro < MACROS; macro++) begin
-      if (SINGLE_PORT || macro_two_port(macro)) begin
-        cost = longint'((DEPTH + macro_words(macro) - 1) / macro_words(macro))
-             * longint'((WIDTH + macro_bits(macro) - 1) / macro_bits(macro))
-             * longint'(macro_footprint(macro));
+      if ((SINGLE_PORT && LANES == 1) || macro_two_port(macro)) begin
+        banks   = (DEPTH + macro_words(macro) - 1) / macro_words(macro);
+        columns = (WIDTH + macro_bits(macro) - 1) / macro_bits(macro);
+        cost    = longint'(banks) * longint'(columns) * longint'(macro_footprint(macro));
         if (best_cost < 0 || cost < best_cost) begin
           best_cost  = cost;
           pick_macro = macro;
@@ -109,6 +114,7 @@ module mcc_ram_macro_array #(
   localparam int COLUMNS = (WIDTH + BITS - 1) / BITS;
   localparam int BANK_W  = (BANKS > 1) ? $clog2(BANKS) : 1;
   localparam int PAD_W   = COLUMNS * BITS;
+  localparam int LANE_W  = WIDTH / LANES;
 
   // ==========================================================================
   // Address split
@@ -119,6 +125,7 @@ module mcc_ram_macro_array #(
   logic [BANK_W-1:0] wbank;
   logic [BANK_W-1:0] rbank;
   logic [PAD_W-1:0]  wdata_pad;
+  logic [PAD_W-1:0]  wmask_pad;
 
   if (BANKS > 1) begin : g_banked
     assign wword = i_waddr[WORD_W-1:0];
@@ -134,6 +141,13 @@ module mcc_ram_macro_array #(
 
   assign wdata_pad = PAD_W'(i_wdata);
 
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_mask
+    assign wmask_pad[lane*LANE_W+:LANE_W] = {LANE_W{i_wlane[lane]}};
+  end
+  if (PAD_W > WIDTH) begin : g_pad_mask
+    assign wmask_pad[PAD_W-1:WIDTH] = '0;
+  end
+
   // ==========================================================================
   // Macro tiles
   // ==========================================================================
@@ -143,8 +157,12 @@ module mcc_ram_macro_array #(
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     logic bank_we;
     logic bank_re;
+    // Single-port macros take the shared enable and address, register files
+    // their own ports
+    /* verilator lint_off UNUSEDSIGNAL */
     logic ram_enable;
     logic [WORD_W-1:0] ram_addr;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     assign bank_we    = i_we && (wbank == BANK_W'(bank));
     assign bank_re    = i_re && (rbank == BANK_W'(bank));
@@ -153,9 +171,13 @@ module mcc_ram_macro_array #(
 
     for (genvar column = 0; column < COLUMNS; column++) begin : g_column
       logic [BITS-1:0] wd;
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [BITS-1:0] wm;  // register files only
+      /* verilator lint_on UNUSEDSIGNAL */
       logic [BITS-1:0] rd;
 
       assign wd = wdata_pad[column*BITS+:BITS];
+      assign wm = wmask_pad[column*BITS+:BITS];
       assign bank_rdata[bank][column*BITS+:BITS] = rd;
 
       case (MACRO)
@@ -255,7 +277,7 @@ module mcc_ram_macro_array #(
             .wen_in    (bank_we),
             .waddr_in  (wword),
             .wdata_in  (wd),
-            .wmask_in  ('1),
+            .wmask_in  (wm),
             .rclk      (i_clk),
             .ren_in    (bank_re),
             .raddr_in  (rword),
@@ -268,7 +290,7 @@ module mcc_ram_macro_array #(
             .wen_in    (bank_we),
             .waddr_in  (wword),
             .wdata_in  (wd),
-            .wmask_in  ('1),
+            .wmask_in  (wm),
             .rclk      (i_clk),
             .ren_in    (bank_re),
             .raddr_in  (rword),
@@ -281,7 +303,7 @@ module mcc_ram_macro_array #(
             .wen_in    (bank_we),
             .waddr_in  (wword),
             .wdata_in  (wd),
-            .wmask_in  ('1),
+            .wmask_in  (wm),
             .rclk      (i_clk),
             .ren_in    (bank_re),
             .raddr_in  (rword),
@@ -299,7 +321,9 @@ module mcc_ram_macro_array #(
   // The macros leave their outputs undefined after a write or an idle cycle,
   // so the last read word is held here as the flop model holds it.
   logic              read_r;
-  logic [BANK_W-1:0] rbank_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BANK_W-1:0] rbank_r;  // unread with one bank
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [WIDTH-1:0]  hold_r;
   logic [WIDTH-1:0]  read_word;
 
@@ -320,5 +344,13 @@ module mcc_ram_macro_array #(
       hold_r <= read_word;
     end
   end
+
+`ifndef SYNTHESIS
+  initial begin
+    if (LANES < 1 || WIDTH % LANES != 0) begin
+      $fatal(1, "mcc_ram_macro_array: WIDTH %0d does not split into %0d lanes", WIDTH, LANES);
+    end
+  end
+`endif
 
 endmodule

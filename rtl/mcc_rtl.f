@@ -33,7 +33,9 @@ rtl/mcc_ma_select.sv
 rtl/mcc_ma_skid.sv
 rtl/mcc_mem_arbiter.sv
 rtl/mcc_ram_1r1w.sv
+rtl/mcc_ram_1r1w_lanes.sv
 rtl/mcc_ram_1rw.sv
+rtl/mcc_ram_1rw_lanes.sv
 rtl/mcc_ram_macro_array.sv
 rtl/mcc_regfile.sv
 rtl/mcc_rf_log.sv

@@ -6,8 +6,10 @@ module ram_map_check #(
   parameter int  DEPTH       = 256,
   parameter int  WIDTH       = 256,
   parameter bit  SINGLE_PORT = 1'b1,
+  parameter int  LANES       = 1,
   parameter int  CYCLES      = 4000,
-  localparam int ADDR_W      = $clog2(DEPTH)
+  localparam int ADDR_W      = $clog2(DEPTH),
+  localparam int LANE_W      = WIDTH / LANES
 ) (
   input  logic i_clk,
   output logic o_done,
@@ -20,9 +22,39 @@ module ram_map_check #(
   logic [ADDR_W-1:0] waddr;
   logic [ADDR_W-1:0] raddr;
   logic [WIDTH-1:0]  wdata;
+  logic [LANES-1:0]  wlane;
   logic [WIDTH-1:0]  rdata;
 
-  if (SINGLE_PORT) begin : g_1rw
+  if (LANES > 1 && SINGLE_PORT) begin : g_1rw_lanes
+    mcc_ram_1rw_lanes #(
+      .DEPTH (DEPTH),
+      .WIDTH (WIDTH),
+      .LANES (LANES)
+    ) u_dut (
+      .i_clk   (i_clk),
+      .i_en    (en),
+      .i_we    (we),
+      .i_wlane (wlane),
+      .i_addr  (waddr),
+      .i_wdata (wdata),
+      .o_rdata (rdata)
+    );
+  end else if (LANES > 1) begin : g_1r1w_lanes
+    mcc_ram_1r1w_lanes #(
+      .DEPTH (DEPTH),
+      .WIDTH (WIDTH),
+      .LANES (LANES)
+    ) u_dut (
+      .i_clk   (i_clk),
+      .i_we    (we),
+      .i_wlane (wlane),
+      .i_waddr (waddr),
+      .i_wdata (wdata),
+      .i_re    (re),
+      .i_raddr (raddr),
+      .o_rdata (rdata)
+    );
+  end else if (SINGLE_PORT) begin : g_1rw
     mcc_ram_1rw #(
       .DEPTH (DEPTH),
       .WIDTH (WIDTH)
@@ -78,6 +110,7 @@ module ram_map_check #(
     waddr        = '0;
     raddr        = '0;
     wdata        = '0;
+    wlane        = '1;
 
     // Fill every word first, so that every read has a known answer
     for (int word = 0; word < DEPTH; word++) begin
@@ -97,6 +130,7 @@ module ram_map_check #(
       waddr = ADDR_W'($urandom_range(0, DEPTH - 1));
       raddr = ($urandom_range(0, 7) == 0) ? waddr : ADDR_W'($urandom_range(0, DEPTH - 1));
       wdata = random_word();
+      wlane = (LANES > 1 && $urandom_range(0, 1) != 0) ? LANES'($urandom()) : '1;
       if (!SINGLE_PORT) begin
         we = ($urandom_range(0, 1) != 0);
       end
@@ -121,7 +155,11 @@ module ram_map_check #(
       expect_valid <= 1'b1;
     end
     if (SINGLE_PORT ? (en && we) : we) begin
-      ref_mem[waddr] <= wdata;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (wlane[lane]) begin
+          ref_mem[waddr][lane*LANE_W+:LANE_W] <= wdata[lane*LANE_W+:LANE_W];
+        end
+      end
     end
   end
 

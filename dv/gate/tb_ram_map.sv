@@ -4,7 +4,7 @@
 
 module tb_ram_map;
 
-  localparam int SHAPES = 7;
+  localparam int SHAPES = 10;
 
   logic clk = 1'b0;
   logic [SHAPES-1:0] done;
@@ -20,6 +20,11 @@ module tb_ram_map;
   ram_map_check #(.DEPTH (256), .WIDTH (42),   .SINGLE_PORT (1'b0)) u_1r1w_256x42  (.i_clk (clk), .o_done (done[4]), .o_errors (errors[4]));
   ram_map_check #(.DEPTH (32),  .WIDTH (576),  .SINGLE_PORT (1'b0)) u_1r1w_32x576  (.i_clk (clk), .o_done (done[5]), .o_errors (errors[5]));
   ram_map_check #(.DEPTH (128), .WIDTH (2192), .SINGLE_PORT (1'b0)) u_1r1w_128x2192 (.i_clk (clk), .o_done (done[6]), .o_errors (errors[6]));
+
+  // Write lanes: byte lanes on a line, word lanes, and a lane split across macro columns
+  ram_map_check #(.DEPTH (64),  .WIDTH (512),  .SINGLE_PORT (1'b1), .LANES (64)) u_1rw_64x512_bytes  (.i_clk (clk), .o_done (done[7]), .o_errors (errors[7]));
+  ram_map_check #(.DEPTH (128), .WIDTH (256),  .SINGLE_PORT (1'b0), .LANES (4))  u_1r1w_128x256_words (.i_clk (clk), .o_done (done[8]), .o_errors (errors[8]));
+  ram_map_check #(.DEPTH (96),  .WIDTH (120),  .SINGLE_PORT (1'b1), .LANES (3))  u_1rw_96x120_lanes   (.i_clk (clk), .o_done (done[9]), .o_errors (errors[9]));
 
   initial begin
     int total;
