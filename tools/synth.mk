@@ -234,7 +234,8 @@ $(GATE_DIR)/test.done: $(GATE_NETLIST) dv/gate/mcc_top_gate.sv $(GATE_TB) dv/tb/
 gate-test: $(GATE_DIR)/test.done
 
 # RAM wrappers on macro models against a reference array
-$(GATE_DIR)/ram_map.done: rtl/mcc_ram_1rw.sv rtl/mcc_ram_1r1w.sv rtl/mcc_ram_macro_array.sv \
+$(GATE_DIR)/ram_map.done: rtl/mcc_ram_1rw.sv rtl/mcc_ram_1r1w.sv rtl/mcc_ram_1rw_lanes.sv rtl/mcc_ram_1r1w_lanes.sv \
+                          rtl/mcc_ram_macro_array.sv \
                           dv/gate/ram_map_check.sv dv/gate/tb_ram_map.sv
 	mkdir -p $(GATE_DIR)
 	$(SIM_RUN) --top tb_ram_map --seed 1 +define+MCC_RAM_MACROS $(wildcard rtl/macros/*.sv) \
