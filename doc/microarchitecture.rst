@@ -165,13 +165,27 @@ Array                       Size                      Kind  Macros
 descriptor data             8 ways x 256 x 512 bits   1RW   16 x 256x256, two per way
 descriptor tags             8 ways x 256 x 21 bits    1RW   8 x 256x32, one per way
 duplicate tags for probes   8 ways x 256 x 21 bits    1RW   8 x 256x32, one per way
-descriptor write buffer     16 x 512 bits             1R1W  8 x 64x64, 16 rows used
-slot write buffer, data     128 x 512 bits            1R1W  8 x 128x64
-slot write buffer, strobes  128 x 64 bits             1R1W  1 x 128x64
+slot write buffer           128 x 576 bits            1R1W  9 x 128x64
 host port read buffer       128 x 512 bits            1R1W  8 x 128x64
-row-hammer tables           128 banks x 64 x 33 bits  1R1W  33 x 128x64, one bank per row
-recompaction buffer         32 x 512 bits             1RW   2 x 64x256, 32 rows used
+row-hammer tables           128 banks x 64 entries    1R1W  35 x 128x64, one bank per row
+downstream ID side tables   2 x 256 entries           1R1W  4 x 128x64, two per table
+recompaction buffer         32 x 512 bits             1RW   12 x 32x46
+descriptor write buffer     16 x 512 bits             none  flops, read by every lookup
 ==========================  ========================  ====  =============================
+
+The descriptor write buffer is the one array above 4,096 bits held in flops,
+because every lookup compares all 16 entries in parallel. Synthesis allows
+arrays up to 8,192 bits for it.
+
+mcc_ram_macro_array tiles a mapped array by depth into banks and by width into
+columns of one macro type, the type with the smallest total footprint
+including the placement halo. Two-port arrays use register-file macros only.
+mcc_ram_1rw_lanes and mcc_ram_1r1w_lanes add write lanes, LANES equal parts
+of the word with an enable each. Their mapped arrays also use register-file
+macros, whose write mask carries the lanes, so a lane write needs no
+read-modify-write. In every wrapper the read data appears one cycle after the
+read and holds until the next read. In a 1R1W wrapper a read of the word
+written in the same cycle returns the old contents.
 
 Valid, dirty, lock and pseudo-LRU bits, the MSHRs, the prefetch entries, the
 slot state, the 64-entry on-chip stack, the spill counters, the burst writer's
