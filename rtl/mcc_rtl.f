@@ -12,6 +12,7 @@ rtl/mcc_ck_locate.sv
 rtl/mcc_ck_syndrome.sv
 rtl/mcc_compressor.sv
 rtl/mcc_dc_flush.sv
+rtl/mcc_dc_mark.sv
 rtl/mcc_dc_mshr.sv
 rtl/mcc_dc_outq.sv
 rtl/mcc_dc_place.sv
@@ -43,6 +44,7 @@ rtl/mcc_rh_queue.sv
 rtl/mcc_rh_table.sv
 rtl/mcc_rowhammer.sv
 rtl/mcc_scrubber.sv
+rtl/mcc_sm_cand.sv
 rtl/mcc_sm_recomp.sv
 rtl/mcc_sm_stack.sv
 rtl/mcc_space_mgr.sv
