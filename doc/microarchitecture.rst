@@ -247,9 +247,10 @@ written in the same cycle returns the old contents.
 
 Valid, dirty, lock and pseudo-LRU bits, the MSHR list entries, the prefetch
 entries, the slot state, the 64-entry on-chip stack, the spill counters, the
-burst writer's eight contexts and the error log are flops. In the layout build (512
-descriptors, 32 trackers) the descriptor data maps to 16 x 64x256, the tags to
-one 64x256 per copy, and the slot and read buffers to 32x46 macros.
+burst writer's eight contexts and the error log are flops. In the layout build
+(512 descriptors, 32 trackers) the descriptor data maps to 64 x 64x64 register
+files, the tags stay in flops, and the slot write buffer, the read buffer and
+the recompaction buffer map to 32x46 register files.
 
 6 Hazards
 =========
@@ -411,3 +412,39 @@ forwards updates still in its pipeline to the next command of the same bank,
 and holds commands to rows with a pending refresh request aside. When the spill
 counter of a bank is at the threshold, an untracked row's estimate is the
 threshold, so its command raises a refresh request for that row.
+
+9 Physical Design
+=================
+
+The block is synthesized and laid out for ASAP7 at 533 MHz (1,876 ps) on one
+clock. The layout build has 512 descriptor entries, 32 trackers and every
+option. It is synthesized with the units below kept apart, and each unit is
+placed and routed on its own from one configuration and one constraint file
+(syn/config.mk, syn/constraints.sdc). Every unit port has a maximum input or
+output delay of 20% of the period, a minimum input delay of 40 ps and a minimum
+output delay of 20 ps. The reset input is timed from placement on, after its
+net is buffered. A unit above 40,000 cells is not laid out whole.
+
+The cells and registers of each unit in the layout build are listed in the
+following table. Cells include the registers and the RAM macros.
+
+=================  =======  =========  ===========================
+Unit               Cells    Registers  RAM macros
+=================  =======  =========  ===========================
+mcc_desc_cache     248,128  54,369     64 x fakeregfile_64x64
+mcc_mem_arbiter     93,080  18,877     39 x fakeregfile_128x64
+mcc_tracker_pool    70,604  14,794     13 x fakeregfile_32x46
+mcc_host_port       35,635   8,864     12 x fakeregfile_32x46
+mcc_burst_writer    33,684   9,116     none
+mcc_space_mgr       33,663   6,130     12 x fakeregfile_32x46
+mcc_desc_prefetch   13,157   1,349     none
+mcc_regfile         10,778   2,420     none
+mcc_scrubber         1,606     251     none
+glue in mcc_top         47      10     none
+total              540,382  116,180    140
+=================  =======  =========  ===========================
+
+The descriptor cache, the downstream arbiter and the tracker pool are above
+40,000 cells and are not laid out. The other six units are laid out one at a
+time.
+
