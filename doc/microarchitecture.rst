@@ -230,24 +230,31 @@ Array                       Size                      Kind  Macros
 descriptor data             8 ways x 256 x 512 bits   1RW   16 x 256x256, two per way
 descriptor tags             8 ways x 256 x 21 bits    1RW   8 x 256x32, one per way
 duplicate tags for probes   8 ways x 256 x 21 bits    1RW   8 x 256x32, one per way
-descriptor write buffer     16 x 512 bits             1R1W  8 x 64x64, 16 rows used
-slot write buffer, data     128 x 512 bits            1R1W  8 x 128x64
-slot write buffer, strobes  128 x 64 bits             1R1W  1 x 128x64
+slot write buffer           128 x 576 bits            1R1W  9 x 128x64
 host port read buffer       128 x 512 bits            1R1W  8 x 128x64
-row-hammer tables           128 banks x 64 x 33 bits  1R1W  33 x 128x64, one bank per row
-recompaction buffer         32 x 512 bits             1RW   2 x 64x256, 32 rows used
+descriptor write buffer     16 x 512 bits             1R1W  register files, tiled by the wrapper
+row-hammer tables           128 banks x 64 x 33 bits  1R1W  register files, one bank per row
+recompaction buffer         32 x 512 bits             1RW   register files, tiled by the wrapper
 downstream read side data   256 IDs x 50 bits         1R1W  2 x 128x64
 downstream write side data  256 IDs x 42 bits         1R1W  2 x 128x64
 ==========================  ========================  ====  =============================
 
-Valid, dirty, lock and pseudo-LRU bits, the MSHR list entries, the prefetch entries, the
-slot state, the 64-entry on-chip stack, the spill counters, the burst writer's
-eight contexts and the error log are flops. The side data of a downstream read
-(tag, burst and ignore mask) are read from their RAM when R is taken and reach
-the decoder with the burst in its first stage, so the arbiter keeps no per-ID
-flops beyond the busy map from which free IDs are chosen. In the layout build
-(512 descriptors, 32 trackers) the descriptor data maps to 16 x 64x256, the
-tags to one 64x256 per copy, and the slot and read buffers to 32x46 macros.
+mcc_ram_macro_array tiles a mapped array by depth into banks and by width into
+columns of one macro type, the type with the smallest total footprint
+including the placement halo. Two-port arrays use register-file macros only.
+mcc_ram_1rw_lanes and mcc_ram_1r1w_lanes add write lanes, LANES equal parts
+of the word with an enable each. Their mapped arrays also use register-file
+macros, whose write mask carries the lanes, so a lane write needs no
+read-modify-write. In every wrapper the read data appears one cycle after the
+read and holds until the next read. In a 1R1W wrapper a read of the word
+written in the same cycle returns the old contents.
+
+Valid, dirty, lock and pseudo-LRU bits, the MSHR list entries, the prefetch
+entries, the slot state, the 64-entry on-chip stack, the spill counters, the
+burst writer's eight contexts and the error log are flops. The side data of a
+downstream read (tag, burst and ignore mask) are read from their RAM when R is
+taken and reach the decoder with the burst in its first stage, so the arbiter
+keeps no per-ID flops beyond the busy map from which free IDs are chosen.
 
 6 Hazards
 =========
@@ -447,3 +454,39 @@ only the two bursts already past the locate stage can take another of its
 devices to the limit, so at most 12 failures occur between resets and the
 queue never overflows. The data of a read with a bus error is decoded as
 zero, so it is never counted as a correction.
+
+9 Physical Design
+=================
+
+The block is synthesized and laid out for ASAP7 at 533 MHz (1,876 ps) on one
+clock. The layout build has 512 descriptor entries, 32 trackers and every
+option. It is synthesized with the units below kept apart, and each unit is
+placed and routed on its own from one configuration and one constraint file
+(syn/config.mk, syn/constraints.sdc). Every unit port has a maximum input or
+output delay of 20% of the period, a minimum input delay of 40 ps and a minimum
+output delay of 20 ps. The reset input is timed from placement on, after its
+net is buffered. A unit above 40,000 cells is not laid out whole.
+
+The cells and registers of each unit in the layout build are listed in the
+following table. Cells include the registers and the RAM macros.
+
+=================  =======  =========  ===========================
+Unit               Cells    Registers  RAM macros
+=================  =======  =========  ===========================
+mcc_desc_cache     248,128  54,369     64 x fakeregfile_64x64
+mcc_mem_arbiter     93,080  18,877     39 x fakeregfile_128x64
+mcc_tracker_pool    70,604  14,794     13 x fakeregfile_32x46
+mcc_host_port       35,635   8,864     12 x fakeregfile_32x46
+mcc_burst_writer    33,684   9,116     none
+mcc_space_mgr       33,663   6,130     12 x fakeregfile_32x46
+mcc_desc_prefetch   13,157   1,349     none
+mcc_regfile         10,778   2,420     none
+mcc_scrubber         1,606     251     none
+glue in mcc_top         47      10     none
+total              540,382  116,180    140
+=================  =======  =========  ===========================
+
+The descriptor cache, the downstream arbiter and the tracker pool are above
+40,000 cells and are not laid out. The other six units are laid out one at a
+time.
+
