@@ -2,8 +2,13 @@
 # tools.mk : commands of the team's simulator, synthesis and equivalence tools
 # =============================================================================
 
-# Simulator: compile and run in one call; the test runner adds --seed
-SIM_RUN       ?= poppy sim
+# Simulator: compile and run in one call; the test runner adds --seed. The
+# cache keeps compiled work, so rows that differ only in plusargs compile once.
+SIM_RUN       ?= poppy sim --cache build/sim_cache
+
+# Random two-state start of the design for rows marked start=random; the
+# runner puts the row's seed in place of {seed}
+SIM_RANDOM_START ?= --two-state=random:{seed} --two-state-module mcc_top
 
 # Synthesis tool: design-rule reading of the whole design for make elab
 ELAB_LINT     ?= gatesyn lint --rules chip --no-latches --portable
