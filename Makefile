@@ -18,10 +18,10 @@ BUILD_FULL    :=
 BUILD_REDUCED := -GPREFETCH_EN=0 -GROWHAMMER_EN=0 -GSCRUB_EN=0
 BUILD_LAYOUT  := -GDESC_ENTRIES=512 -GTRACKERS=32
 
-export SIM_RUN VERILATOR
+export SIM_RUN SIM_RANDOM_START VERILATOR
 
 .PHONY: all lint lint-verilator lint-slang test test-vlt elab regs model \
-        coverage formal mutants synth pnr clean
+        coverage coverage-report formal mutants synth pnr clean
 
 all: lint elab test
 
@@ -48,12 +48,13 @@ regs:
 # Tests
 # =============================================================================
 
+# Every suite row in one run. The Verilator rows write the coverage data that
+# coverage-report checks, so CI builds each Verilator model once.
 test:
-	$(PYTHON) dv/run_tests.py --kinds sim,py
-	$(PYTHON) dv/run_tests.py --kinds vlt --only '^verif_' --timeout 3000
+	$(PYTHON) dv/run_tests.py --kinds sim,py,vlt
 
 test-vlt:
-	$(PYTHON) dv/run_tests.py --kinds vlt --timeout 3000
+	$(PYTHON) dv/run_tests.py --kinds vlt
 
 # =============================================================================
 # Elaboration by the synthesis tool
@@ -72,6 +73,9 @@ model:
 
 coverage:
 	$(PYTHON) dv/coverage.py
+
+coverage-report:
+	$(PYTHON) dv/coverage.py --report
 
 formal:
 	$(PYTHON) dv/formal/run_formal.py

@@ -1,12 +1,17 @@
 #!/usr/bin/env python3
 # =============================================================================
-# coverage.py : line and branch coverage of the RTL from the Verilator tests
+# coverage.py : line, branch and cover-point figures of the Verilator runs
 # =============================================================================
-"""Builds the Verilator tests with coverage, merges the results and checks the
-line and branch figures of rtl/ against the 90% goal, after the waivers of
-dv/coverage_waivers.txt (file, line, reason)."""
+"""Merges the coverage of every Verilator test of dv/suites and checks it.
 
-import os
+The RTL's lines and branches must reach the goal, and every bin of the
+testbench covergroups must be hit, after the exclusions of
+dv/coverage_exclusions.txt. Without --report the Verilator tests are run
+first; with --report the data left by an earlier run (make test) is used, and
+a test without data fails the check.
+"""
+
+import argparse
 import re
 import subprocess
 import sys
@@ -14,70 +19,174 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "tests"
+MERGED = ROOT / "build" / "coverage"
+EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
 GOAL = 90.0
 
-
-def waivers():
-    waived = {}
-    path = ROOT / "dv" / "coverage_waivers.txt"
-    if path.exists():
-        for line in path.read_text().splitlines():
-            if line.strip() and not line.startswith("#"):
-                name, number, reason = line.split("\t", 2)
-                if not reason.strip():
-                    sys.exit(f"waiver without a reason: {line}")
-                waived[(name.strip(), int(number))] = reason.strip()
-    return waived
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
 
 
-def main():
-    env = dict(os.environ, VLT_EXTRA="--coverage-line --coverage-user")
-    run = subprocess.run([sys.executable, "dv/run_tests.py", "--kinds", "vlt"] + sys.argv[1:],
-                         cwd=ROOT, env=env)
-    data = sorted(BUILD.glob("*/coverage.dat"))
-    if not data:
-        print("no coverage data written")
-        return 1
-    merged = ROOT / "build" / "coverage"
-    merged.mkdir(parents=True, exist_ok=True)
-    subprocess.run(["verilator_coverage", "--write", str(merged / "merged.dat")]
-                   + [str(path) for path in data], check=True)
-    annotate = merged / "annotated"
-    subprocess.run(["verilator_coverage", "--annotate", str(annotate), "--annotate-all", "--annotate-min", "1",
-                    str(merged / "merged.dat")], check=True, capture_output=True)
+# =============================================================================
+# Exclusions
+# =============================================================================
 
-    waived = waivers()
+def load_exclusions():
+    """RTL points as FILE or FILE:LINE, cover bins by their dotted name."""
+    files, lines, bins = {}, {}, {}
+    problems = []
+    if not EXCLUSIONS.exists():
+        return files, lines, bins, problems
+    for number, text in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        if not text.strip() or text.startswith("#"):
+            continue
+        what, _, reason = text.partition("\t")
+        what, reason = what.strip(), reason.strip()
+        if not reason:
+            problems.append(f"exclusion without a reason, line {number}: {what}")
+            continue
+        found = re.fullmatch(r"([\w.]+\.sv)(?::(\d+))?", what)
+        if found and found.group(2):
+            lines[(found.group(1), int(found.group(2)))] = reason
+        elif found:
+            files[found.group(1)] = reason
+        else:
+            bins[what] = reason
+    return files, lines, bins, problems
+
+
+# =============================================================================
+# Merge and count
+# =============================================================================
+
+def merge(names):
+    data = [BUILD / name / "coverage.dat" for name in names]
+    missing = [path.parent.name for path in data if not path.exists()]
+    if missing:
+        return None, missing
+    MERGED.mkdir(parents=True, exist_ok=True)
+    merged = MERGED / "merged.dat"
+    subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(path) for path in data],
+                   check=True)
+    return merged, []
+
+
+def line_figures(merged, files, lines):
+    annotate = MERGED / "annotated"
+    subprocess.run(["verilator_coverage", "--annotate", str(annotate), "--annotate-all",
+                    "--annotate-min", "1", str(merged)], check=True, capture_output=True)
     point = re.compile(r"^([%~ ])(\d+)\s")
-    totals = {}
     design = {path.name for path in (ROOT / "rtl").glob("*.sv")}
+    totals = {}
     for path in sorted(annotate.glob("*.sv")):
-        if path.name not in design:
+        if path.name not in design or path.name in files:
             continue
         hit = miss = 0
-        for number, line in enumerate(path.read_text().splitlines(), 1):
-            found = point.match(line)
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            found = point.match(text)
             if not found:
                 continue
-            # A partly covered line (some of its points missed) counts as missed
-            if found.group(1) in "%~" and (path.name, number) not in waived:
+            # A line with any point missed (a branch not taken) counts as missed
+            if found.group(1) in "%~" and (path.name, number) not in lines:
                 miss += 1
             else:
                 hit += 1
         totals[path.name] = (hit, miss)
+    return totals
+
+
+def cover_bins(merged):
+    """Hit count of every covergroup bin, by covergroup.coverpoint.bin."""
+    bins = {}
+    entry = re.compile(r"^C '(.*)' (\d+)$")
+    for text in merged.read_text(errors="replace").splitlines():
+        found = entry.match(text)
+        if not found:
+            continue
+        keys = {}
+        for field in found.group(1).split("\x01"):
+            if "\x02" in field:
+                key, value = field.split("\x02", 1)
+                keys[key] = value
+        if keys.get("t") != "covergroup" or "h" not in keys:
+            continue
+        bins[keys["h"]] = bins.get(keys["h"], 0) + int(found.group(2))
+    return bins
+
+
+# =============================================================================
+# Main
+# =============================================================================
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--report", action="store_true",
+                        help="use the data of the last Verilator run instead of running the tests")
+    parser.add_argument("--jobs", type=int, default=None)
+    options = parser.parse_args()
+
+    names = [test[0] for test in run_tests.load_suites(["vlt"])]
+    run_failed = False
+    if not options.report:
+        command = [sys.executable, "dv/run_tests.py", "--kinds", "vlt"]
+        if options.jobs:
+            command += ["--jobs", str(options.jobs)]
+        run_failed = subprocess.run(command, cwd=ROOT).returncode != 0
+
+    files, lines, excluded_bins, problems = load_exclusions()
+    merged, missing = merge(names)
+    for name in missing:
+        problems.append(f"no coverage data from {name}")
+    if merged is None:
+        for problem in problems:
+            print(problem)
+        print("coverage: FAIL")
+        return 1
+
+    # Lines and branches
+    totals = line_figures(merged, files, lines)
     hit = sum(value[0] for value in totals.values())
     miss = sum(value[1] for value in totals.values())
     if hit + miss == 0:
-        print("no coverage points found")
-        return 1
+        problems.append("no line or branch point of rtl/ found")
     for name, (file_hit, file_miss) in sorted(totals.items()):
         share = 100.0 * file_hit / max(1, file_hit + file_miss)
         print(f"{name:32} {share:6.1f} %  ({file_hit}/{file_hit + file_miss})")
-    share = 100.0 * hit / (hit + miss)
-    print(f"FIGURE line and branch coverage {share:.1f} % (goal {GOAL} %)")
-    if run.returncode != 0:
-        print("some coverage tests failed")
-        return 1
-    return 0 if share >= GOAL else 1
+    for name, reason in sorted(files.items()):
+        print(f"{name:32} excluded: {reason}")
+    share = 100.0 * hit / max(1, hit + miss)
+    print(f"FIGURE line and branch coverage = {share:.1f} % (target >= {GOAL} %) "
+          f"{'met' if share >= GOAL else 'MISSED'}")
+    if share < GOAL:
+        problems.append(f"line and branch coverage {share:.1f} % is below {GOAL} %")
+
+    # Cover points
+    bins = cover_bins(merged)
+    if not bins:
+        problems.append("no covergroup bin found in the coverage data")
+    missed = 0
+    for name in sorted(bins):
+        if bins[name]:
+            print(f"cover  hit       {name} ({bins[name]})")
+        elif name in excluded_bins:
+            print(f"cover  excluded  {name}: {excluded_bins[name]}")
+        else:
+            print(f"cover  MISSED    {name}")
+            missed += 1
+    for name in sorted(set(excluded_bins) - set(bins)):
+        problems.append(f"excluded bin {name} is not a bin of the testbench")
+    print(f"FIGURE cover bins hit = {sum(1 for count in bins.values() if count)} of {len(bins)}, "
+          f"{len([name for name in bins if not bins[name] and name in excluded_bins])} excluded, "
+          f"{missed} missed")
+    if missed:
+        problems.append(f"{missed} cover bins missed")
+
+    if run_failed:
+        problems.append("some coverage tests failed")
+    for problem in problems:
+        print(problem)
+    print(f"coverage: {'FAIL' if problems else 'PASS'}")
+    return 1 if problems else 0
 
 
 if __name__ == "__main__":

@@ -4,8 +4,12 @@
 # =============================================================================
 """Runs every test of dv/suites/*.tsv and prints one closing count line.
 
-The simulator command comes from the environment (SIM_RUN, VERILATOR), which
-the Makefile sets from the tool include.
+The simulator command comes from the environment (SIM_RUN, SIM_RANDOM_START,
+VERILATOR), which the Makefile sets from the tool include. Two words in a row's
+arguments belong to the runner: seed=N runs the row on its own seed, and
+start=random starts the design from a random two-state value in the simulator.
+Verilator rows always start from random register values and write line,
+branch and covergroup coverage into their test folder.
 """
 
 import argparse
@@ -54,19 +58,40 @@ def load_known():
     return known
 
 
+def runner_words(args, seed):
+    """Take the runner's own words out of a row's arguments."""
+    parts, random_start = [], False
+    for part in shlex.split(args):
+        if part.startswith("seed="):
+            seed = int(part.split("=", 1)[1])
+        elif part == "start=random":
+            random_start = True
+        else:
+            parts.append(part)
+    return parts, seed, random_start
+
+
 def command_for(kind, args, seed, workdir):
+    parts, seed, random_start = runner_words(args, seed)
     if kind == "py":
-        return [sys.executable] + shlex.split(args)
+        return [sys.executable] + parts
     if kind == "sim":
         sim = shlex.split(os.environ.get("SIM_RUN", ""))
         if not sim:
             sys.exit("SIM_RUN is not set; run through make")
-        return sim + shlex.split(args) + ["--seed", str(seed)]
+        start = []
+        if random_start:
+            template = os.environ.get("SIM_RANDOM_START", "")
+            if not template:
+                sys.exit("SIM_RANDOM_START is not set; run through make")
+            start = shlex.split(template.replace("{seed}", str(seed)))
+        return sim + start + parts + ["--seed", str(seed)]
+    if random_start:
+        sys.exit("start=random is a simulator row; Verilator rows always start random")
     verilator = shlex.split(os.environ.get("VERILATOR", "verilator"))
-    parts = shlex.split(args)
     plusargs = [part for part in parts if part.startswith("+")]
     options = [part for part in parts if not part.startswith("+")]
-    extra = os.environ.get("VLT_EXTRA", "").split()
+    extra = ["--coverage-line", "--coverage-user"] + os.environ.get("VLT_EXTRA", "").split()
 
     # Tests that differ only in plusargs share one model build
     key = hashlib.sha1(" ".join(verilator + options + extra).encode()).hexdigest()[:12]
@@ -85,6 +110,7 @@ def command_for(kind, args, seed, workdir):
     return ("build", key, build, run)
 
 
+BUILD_TIMEOUT = 3000
 BUILD_LOCKS = {}
 BUILD_DONE = {}
 LOCKS_GUARD = threading.Lock()
@@ -107,6 +133,7 @@ def run_one(test, seed, timeout):
     workdir = BUILD / name
     workdir.mkdir(parents=True, exist_ok=True)
     log = workdir / "log.txt"
+    (workdir / "coverage.dat").unlink(missing_ok=True)
     start = time.time()
     env = dict(os.environ, MCC_TEST_DIR=str(workdir))
     command = command_for(kind, args, seed, workdir)
@@ -115,7 +142,7 @@ def run_one(test, seed, timeout):
     try:
         if isinstance(command, tuple):
             _, key, build, run = command
-            returncode, built_output = shared_build(key, build, env, timeout)
+            returncode, built_output = shared_build(key, build, env, BUILD_TIMEOUT)
             output += built_output
             if returncode != 0:
                 status = "build error"
@@ -159,10 +186,14 @@ def main():
     tests = load_suites(options.kinds.split(","))
     if options.only:
         tests = [test for test in tests if re.search(options.only, test[0])]
+    # Verilator rows first, because their model builds are the longest steps
+    tests.sort(key=lambda test: test[1] != "vlt")
     if not tests:
         print("no test selected")
         return 1
     known = load_known()
+    BUILD.mkdir(parents=True, exist_ok=True)
+    (BUILD / "summary.txt").unlink(missing_ok=True)
 
     passed = failed = expected = 0
     unexpected_pass = []
@@ -194,7 +225,9 @@ def main():
         print(f"note: {name} passes but is listed as a known issue")
     if expected:
         print(f"{expected} known issues failed as listed")
-    print(f"{passed} passed, {failed} failed")
+    closing = f"{passed} passed, {failed} failed"
+    print(closing)
+    (BUILD / "summary.txt").write_text(closing + "\n")
     return 0 if failed == 0 else 1
 
 

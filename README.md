@@ -59,17 +59,23 @@ generated from `doc/regs/mcc_regs.yaml` by `scripts/gen_regs.py`.
 ## Build and test
 
 ```
-make lint elab test formal mutants
+make -k lint elab test coverage-report formal mutants
 ```
 
-This is the test command that CI runs (`.ci/run` installs the Python packages
-of `dv/requirements.txt` first). `make test` runs every test in the team's
-simulator and the top-level tests again in Verilator. `make test-vlt` runs the
-unit tests in Verilator too, and `make coverage` builds the Verilator tests with
-coverage and checks the 90% goal; it takes about 22 minutes on 8 cores and is
-run outside CI for now. `make model` runs the Murphi protocol models (Debian
-package rumur), and `make synth` and `make pnr` the synthesis and layout flow. The tools behind each target and their versions are listed in
-`tools/README.rst`.
+This is the test command that CI runs. `.ci/run` installs the Debian and
+Python packages it needs (`dv/requirements.txt`), checks that every tool is
+on the path, runs the command and ends with the count of passed and failed
+checks. `make test` runs every registered test in one run: the simulator
+tests, the model tests and the Verilator tests, which are built with line,
+branch and covergroup coverage. `make coverage-report` merges the coverage of
+that run and checks it against the goal of 90% of the RTL's lines and branches
+and against the test plan's cover points, after the exclusions of
+`dv/coverage_exclusions.txt`. `make coverage` does the same on its own,
+running the Verilator tests first. `make test-vlt` runs the Verilator tests
+alone, `make model` runs the Murphi protocol models (Debian package rumur),
+and `make synth` and `make pnr` run the synthesis and layout flow. A single
+test runs with `python3 dv/run_tests.py --only NAME`. The tools behind each
+target and their versions are listed in `tools/README.rst`.
 
 ## Measured results
 
