@@ -986,6 +986,11 @@ class Model:
         hit = self.cover()
         for point in sorted(hit):
             print(f"cover: {point}: {', '.join(sorted(hit[point]))}")
+        # The testbench samples these bins into its covergroups after the model has run
+        with open(self.folder / "cover.txt", "w") as bins:
+            for point in sorted(hit):
+                for name in sorted(hit[point]):
+                    bins.write(f"{point}\t{name}\n")
         if not imaged:
             self.notes.append("no DRAM image: the test ended without an initialised block")
         for note in self.notes[:10]:

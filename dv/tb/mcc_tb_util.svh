@@ -296,6 +296,7 @@
       errors++;
       $display("reference model reports a mismatch (exit %0d)", status);
     end
+    sample_model_cover({out_dir, "/cover.txt"});
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;

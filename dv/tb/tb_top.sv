@@ -334,6 +334,7 @@ module tb_top;
   bit    finishing;
 
   `include "mcc_tb_util.svh"
+  `include "mcc_tb_cover.svh"
   `include "mcc_tests_basic.svh"
   `include "mcc_tests_error.svh"
   `include "mcc_tests_perf.svh"
