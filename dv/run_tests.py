@@ -186,8 +186,19 @@ def main():
     tests = load_suites(options.kinds.split(","))
     if options.only:
         tests = [test for test in tests if re.search(options.only, test[0])]
-    # Verilator rows first, because their model builds are the longest steps
-    tests.sort(key=lambda test: test[1] != "vlt")
+    # The first row of every Verilator model goes first, top-level models ahead,
+    # because the model builds are the longest steps and the other rows wait on them
+    builds = set()
+    def order(test):
+        name, kind, args, _ = test
+        if kind != "vlt":
+            return 2
+        key = " ".join(option for option in runner_words(args, 0)[0] if not option.startswith("+"))
+        if key in builds:
+            return 1
+        builds.add(key)
+        return 0 if "tb_top" in key else 0.5
+    tests = sorted(tests, key=order)
     if not tests:
         print("no test selected")
         return 1
