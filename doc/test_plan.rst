@@ -106,13 +106,33 @@ checks the following:
 ----------------
 
 Every test is registered in the verification suite with kind sim, and the main
-ones again with kind vlt for the coverage build. A test is selected with
-``+test=NAME`` and writes its log to ``+outdir``. Build variants are selected
-with macros: ``MCC_TRACKERS`` and ``MCC_DESC_ENTRIES`` for the layout build,
-``MCC_OPTIONS=0`` for the build without prefetcher, row-hammer tracker and
-scrubber.
+ones again with kind vlt. A test is selected with ``+test=NAME`` and writes its
+log to ``+outdir``. Build variants are selected with macros: ``MCC_TRACKERS``
+and ``MCC_DESC_ENTRIES`` for the layout build, ``MCC_OPTIONS=0`` for the build
+without prefetcher, row-hammer tracker and scrubber. Rows that differ only in
+plusargs share one Verilator model, so each build variant is compiled once per
+run. Every Verilator run writes line, branch and covergroup coverage, and these
+runs are the coverage runs of section 5.
 
-2.2 Functional tests
+The build without the optional units runs at the top level in Verilator with
+random traffic, partial writes, flushes and uncorrectable faults
+(``random_minimal``, ``partial_minimal``, ``flush_minimal`` and
+``uncorrectable_minimal``), and in the simulator with random traffic.
+
+2.2 Random start state
+----------------------
+
+Control state is reset and nothing may rely on an initial value, so the random
+tests also run from a random start state on fixed seeds. In Verilator every
+register and RAM word starts at a random value (``+verilator+rand+reset+2``) on
+seeds 1 and 2 of ``+verilator+seed``, in both builds. In the simulator the
+whole of mcc_top, RAM contents included, starts from a random two-state value
+on seeds 1 and 2, in both builds (rows marked ``start=random``, whose
+simulator options are set in the tool include). A run that fails from a random
+start stays in the suite and in the known-issues list until the design is
+fixed.
+
+2.3 Functional tests
 --------------------
 
 The functional tests are listed in the following table.
@@ -150,7 +170,7 @@ fault_two_device         Two-device faults in the mix of section 3, detection ra
 fault_dev_failed         A device reaches CORR_LIMIT while partial writes rewrite bursts, FAILED, erasure mode
 =======================  ===========================================================================================
 
-2.3 Targets
+2.4 Targets
 -----------
 
 The tests that measure the stated targets are listed in the following table.
@@ -162,11 +182,35 @@ Test                Measurement                                                 
 ==================  ================================================================================  =============
 perf_latency        Host AR handshake to first R beat less the DRAM latency, idle, descriptor cached  <= 10 cycles
 perf_latency        The same with one device corrected in the burst                                   <= 12 cycles
-perf_throughput     Hit reads of raw lines, lines per cycle over the steady part of 4,096 lines       >= 0.95
+perf_throughput     Hit reads of raw lines, lines per cycle over the steady part of 4,096 lines       1
+perf_nonblocking    Descriptor fills in flight downstream at once                                     >= 32
+perf_nonblocking    Hit latency less the DRAM latency while 32 misses are in flight                   <= 10 cycles
 perf_worst_read     Longest read, 128 in flight, DRAM at 80 cycles, one segment in three cold         <= 400 cycles
+perf_recomp_read    Longest read that arrives while its segment is recompacted, under load            <= 400 cycles
 perf_streams        Demand descriptor misses per segment touched after each stream's first 16         < 2 %
 fault_two_device    Two-device faults reported uncorrectable                                          >= 99 %
 ==================  ================================================================================  =============
+
+In perf_throughput, 4,096 lines are read as 32-beat bursts from 16 segments
+whose descriptors are cached, with the DRAM model at 40 cycles. The steady
+window starts after the first 256 lines and ends before the last 256, and
+every cycle in it must carry one R beat.
+
+In perf_nonblocking, 32 segments have a stored line and are pushed out of the
+descriptor cache by eight set-mates each, and 16 other segments are cached
+and clean. With the DRAM model at 500 cycles, one read of each of the 32
+segments is issued, and after 100 cycles, when every miss has sent its fill,
+one read of each cached segment follows every 8 cycles. Nothing queues ahead
+of such a read, so the bound is the idle bound of the Interface specification
+(section 3.4), and a read that waits for a fill takes more than twice the
+DRAM latency.
+
+In perf_recomp_read, 256 segments carry background lines that 96 random reads
+keep busy, with scrub every 16 cycles and the DRAM model at 80 cycles. Each of
+four segments of 32 raw lines gets ten shrinking writes, which leave 70 holes
+against a threshold of 64. When recompaction writes the segment's first burst,
+a read of one of its other lines is issued on an ID of its own. The test fails
+when no read arrives while bursts of the segment are still being rewritten.
 
 In perf_worst_read the hot set is 1,024 segments and the cold reads go to the
 rest of 64 MiB. Scrub runs every 16 cycles, recompaction is enabled with a
@@ -174,7 +218,7 @@ threshold of 4 holes, and every 64th read is preceded by shrinking writes to
 its own segment, so recompaction works on the segments being read. The
 prefetcher runs in the full build.
 
-2.4 Design-review and corner cases
+2.5 Design-review and corner cases
 ----------------------------------
 
 The tests of the design-review findings and of the requirements' corner cases
@@ -209,7 +253,7 @@ take turns (segments 256 apart), on the same settings. It prints both rates in
 lines per cycle and fails when eight streams reach less than half the rate of
 one stream, which is the loss the finding describes.
 
-2.5 Protocol-model cases
+2.6 Protocol-model cases
 ------------------------
 
 Each counterexample of the protocol models becomes one directed test, listed
@@ -281,28 +325,50 @@ STAT_DESC_MISSES divided by the segments touched in the remaining rounds. The
 register counts line lookups, so a segment that misses can count more than once
 and the figure is an upper bound on the segment miss rate.
 
-5 Cover Points
-==============
+The test also prints, for every stream and so for every stride, the share of
+its visits whose descriptor came back from DRAM between the read's AR and its
+first R beat. Such a visit waited for a fill, its own or a prefetch in flight,
+and was a demand miss. These figures have no target and show which strides the
+prefetcher follows. The register figure is the pass criterion.
 
-The reference model derives the cover points below from each test's log and
-prints the bins that the test reached, in lines that start with ``cover:``.
+5 Coverage
+==========
+
+5.1 Line and branch coverage
+----------------------------
+
+The Verilator runs of the suite are merged, and at least 90% of the RTL's
+lines and branches must be hit, counted on the full build's files. A line
+with a branch that was never taken counts as missed. Exclusions, of a file,
+a line or a cover bin, stand in ``dv/coverage_exclusions.txt`` with a reason
+each, and ``make coverage-report`` lists them.
+
+5.2 Cover points
+----------------
+
+The testbench holds one covergroup per group of cover points. Most are
+sampled at the ports. The encoding written, the decode result and the fault
+pattern need the reference encoder and codec, so the reference model writes
+the bins that a test reached to ``cover.txt`` in its folder, and the testbench
+samples them after the model has run. The report names every bin as hit,
+missed or excluded, and a missed bin that is not excluded fails the check.
 The points are listed in the following table.
 
-======================  ======================================================================
-Cover point             Bins
-======================  ======================================================================
-burst type x size       FIXED, INCR, WRAP x 1 to 64 bytes
-burst length            1, 2, 4, 8, 16, 17 to 64, 256 beats
-strobes                 full line, partial, empty (per line request)
-encoding written        codes 0 to 7, from the smallest encoding of each line written
-response                OKAY, SLVERR, DECERR on R and on B
-outstanding reads       1, 2 to 31, 32 to 127, 128 and more
-read and write overlap  a read and a write of one line in flight together
-decode result           clean, corrected, uncorrectable, poisoned, miscorrected, bus error
-fault pattern x device  whole-device, single-DQ, single-beat x devices 0 to 9
-refresh port            request accepted
-commands                init, flush, deallocate, reset, each under traffic or idle
-======================  ======================================================================
+======================================  ======================================================================
+Covergroup and point                    Bins
+======================================  ======================================================================
+cover_burst.type_x_size                 FIXED, INCR, WRAP x 1 to 64 bytes, on AR and AW
+cover_burst.burst_length                1, 2, 4, 8, 16, 17 to 64, 256 beats
+cover_strobes.beat_strobes              full, partial, empty (per W beat)
+cover_response                          OKAY, SLVERR, DECERR on R and on B
+cover_traffic.outstanding_reads         read bursts in flight after an AR: 1, 2 to 31, 32 to 127, 128 and more
+cover_traffic.read_write_overlap        a read and a write of one line in flight together
+cover_command.command_x_traffic         init, flush, deallocate, reset, each under traffic or idle
+cover_refresh.refresh                   neighbour-refresh request accepted
+cover_model.encoding_written            codes 0 to 7, the smallest encoding of each line written
+cover_model.decode_result               clean, corrected, uncorrectable, poisoned, miscorrected, bus error
+cover_model.pattern_x_device            whole-device, single-DQ, single-beat x devices 0 to 9
+======================================  ======================================================================
 
 6 Results
 =========

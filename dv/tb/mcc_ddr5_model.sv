@@ -124,6 +124,10 @@ module mcc_ddr5_model
   int unsigned     faults_applied;
   int unsigned     nrr_count;
 
+  // Cycle of every R, per burst, kept only when a test asks for it
+  bit              track_returns;
+  longint unsigned returns[bit [30:0]][$];
+
   function automatic bit draw(int unsigned pct);
     return $urandom_range(99) < pct;
   endfunction
@@ -458,6 +462,7 @@ module mcc_ddr5_model
 
           reads++;
           burst_reads[burst] = burst_reads.exists(burst) ? burst_reads[burst] + 1 : 1;
+          if (track_returns) returns[burst].push_back(cycle);
           note($sformatf("DR %0d %08x %0d %s %032x", cycle, burst, resp, hex512(flip_data),
                          flip_user));
           o_rvalid <= 1'b1;

@@ -35,6 +35,8 @@
       "perf_worst_read":    t_perf_worst_read();
       "perf_streams":       t_perf_streams();
       "perf_write_streams": t_perf_write_streams();
+      "perf_nonblocking":   t_perf_nonblocking();
+      "perf_recomp_read":   t_perf_recomp_read();
       "review_grow":        t_review_grow();
       "review_stack_empty": t_review_stack_empty();
       "review_flush_parked": t_review_flush_parked();

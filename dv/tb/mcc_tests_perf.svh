@@ -52,7 +52,7 @@
   task automatic t_perf_throughput();
     longint unsigned start, stop;
     int unsigned     lines = 0;
-    longint unsigned first_beat;
+    int unsigned     first_beat;
     init_block(256, 1024);
     u_dram.rd_latency_min = 40;
     u_dram.rd_latency_max = 40;
@@ -68,16 +68,17 @@
     for (int round = 0; round < 8; round++)
       for (int segment = 0; segment < 16; segment++)
         void'(u_host.read(8'(segment), {29'(segment), 11'd0}, 8'd31, 3'd6, BURST_INCR));
-    while (u_host.beats_r == first_beat) @(posedge clk);
-    start = cycle;
-    // steady window: skip the first and last 256 lines
+    // Steady window: the pipeline has filled after 256 lines and drains in the last 256.
+    // A hit read takes one line per cycle there, so every cycle must carry an R beat.
     while (u_host.beats_r < first_beat + 256) @(posedge clk);
     start = cycle;
     while (u_host.beats_r < first_beat + 8 * 16 * 32 - 256) @(posedge clk);
     stop = cycle;
-    lines = 8 * 16 * 32 - 512;
-    figure("sustained hit read rate", real'(lines) / real'(stop - start), "lines/cycle", ">= 0.95",
-           real'(lines) / real'(stop - start) >= 0.95);
+    lines = u_host.beats_r - first_beat - 256;
+    $display("throughput: %0d lines in %0d cycles of the steady window, %0d cycles without a line",
+             lines, stop - start, (stop - start) - lines);
+    figure("sustained hit read rate", real'(lines) / real'(stop - start), "lines/cycle", "= 1",
+           lines == stop - start);
     wait_all();
   endtask
 
@@ -151,6 +152,11 @@
     int unsigned position[8];
     bit [31:0]   misses, hits;
     int          touched;
+    mcc_axi_txn  txn;
+    mcc_axi_txn  visits[8][$];
+    int          late[8];
+    int          late_total = 0;
+    bit [30:0]   desc_burst;
     void'($value$plusargs("rounds=%d", rounds));
     init_block(SEGMENTS, 16384);
     u_dram.rd_latency_min = 60;
@@ -173,6 +179,7 @@
     flush_block();
 
     for (int stream = 0; stream < 8; stream++) position[stream] = stream * (SEGMENTS / 8);
+    u_dram.track_returns = 1'b1;
     for (int round = 0; round < rounds; round++) begin
       if (round == WARM) begin
         wait_all();
@@ -180,8 +187,9 @@
         note($sformatf("STATCLEAR %0d", cycle));
       end
       for (int stream = 0; stream < 8; stream++) begin
-        void'(u_host.read(8'(stream), {29'(position[stream]), 5'(stream), 6'd0}, 8'd7, 3'd6,
-                          BURST_INCR));
+        txn = u_host.read(8'(stream), {29'(position[stream]), 5'(stream), 6'd0}, 8'd7, 3'd6,
+                          BURST_INCR);
+        if (round >= WARM) visits[stream].push_back(txn);
         position[stream] += strides[stream];
       end
       while (u_host.outstanding() > 96) @(posedge clk);
@@ -192,6 +200,31 @@
     touched = 8 * (rounds - WARM);
     $display("streams: %0d segments touched after warm-up, %0d demand misses, %0d hits", touched,
              misses, hits);
+
+    // Per stream, a visit missed when its descriptor came back from DRAM while the read waited
+    for (int stream = 0; stream < 8; stream++) begin
+      late[stream] = 0;
+      for (int i = 0; i < visits[stream].size(); i++) begin
+        txn        = visits[stream][i];
+        desc_burst = DESC_BASE[36:6] + 31'(txn.addr[39:11]);
+        if (!u_dram.returns.exists(desc_burst)) continue;
+        for (int j = 0; j < u_dram.returns[desc_burst].size(); j++)
+          if (u_dram.returns[desc_burst][j] >= txn.t_addr
+              && u_dram.returns[desc_burst][j] <= txn.t_first) begin
+            late[stream]++;
+            break;
+          end
+      end
+      late_total += late[stream];
+      $display("FIGURE stream %0d, stride %0d: descriptor after the read = %0.2f %% (%0d of %0d segments, no target)",
+               stream, strides[stream], 100.0 * late[stream] / visits[stream].size(), late[stream],
+               visits[stream].size());
+    end
+    $display("FIGURE all streams: descriptor after the read = %0.2f %% (%0d of %0d segments, no target)",
+             100.0 * late_total / touched, late_total, touched);
+    u_dram.track_returns = 1'b0;
+    u_dram.returns.delete();
+
     if (hits + misses == 0) fail("statistics registers count no descriptor lookup");
     figure("stream demand miss rate", 100.0 * misses / touched, "%", "< 2", 100.0 * misses / touched < 2.0);
   endtask
@@ -223,4 +256,174 @@
     $display("FIGURE eight write streams = %0.2f lines/cycle", eight);
     figure("eight write streams against one", eight / one, "of one stream", ">= 0.5",
            eight >= 0.5 * one);
+  endtask
+
+  // ==========================================================================
+  // Hits under outstanding descriptor misses
+  // ==========================================================================
+
+  // Descriptor fills in flight downstream
+  function automatic int desc_reads_pending();
+    int count = 0;
+    foreach (u_dram.rd_pending[i])
+      if (u_dram.rd_pending[i].burst >= DESC_BASE[36:6]
+          && u_dram.rd_pending[i].burst < DESC_BASE[36:6] + 31'(capacity_segments))
+        count++;
+    return count;
+  endfunction
+
+  task automatic t_perf_nonblocking();
+    localparam int LATENCY = 500;
+    localparam int MISSES  = 32;
+    localparam int HITS    = 16;
+    localparam int SETS    = `MCC_DESC_ENTRIES / 8;
+    localparam int HOT     = 64;
+    mcc_axi_txn      hits[$];
+    longint unsigned worst = 0;
+    int              pending, peak = 0;
+    init_block(4096, 8192);
+
+    // cold segments 0 to 31, each pushed out by eight set-mates written after it
+    for (int segment = 0; segment < MISSES; segment++)
+      void'(write_line(8'(segment), {29'(segment), 5'd0, 6'd0}, make_line(7)));
+    wait_all();
+    for (int way = 1; way <= 8; way++)
+      for (int segment = 0; segment < MISSES; segment++)
+        void'(write_line(8'(segment), {29'(segment + way * SETS), 5'd1, 6'd0}, make_line(7)));
+    wait_all();
+
+    // hot segments in sets of their own, written, flushed clean and read once
+    for (int segment = HOT; segment < HOT + HITS; segment++)
+      void'(write_line(8'(segment), {29'(segment), 5'd0, 6'd0}, make_line(7)));
+    wait_all();
+    flush_block();
+    for (int segment = HOT; segment < HOT + HITS; segment++)
+      void'(read_line(8'(segment), {29'(segment), 5'd0, 6'd0}));
+    wait_all();
+
+    u_dram.rd_latency_min = LATENCY;
+    u_dram.rd_latency_max = LATENCY;
+    for (int segment = 0; segment < MISSES; segment++)
+      void'(read_line(8'(segment), {29'(segment), 5'd0, 6'd0}));
+
+    // Every miss has sent its fill before the first hit, and the hits go 8 cycles
+    // apart, so nothing queues ahead of a hit and the idle bound applies to each.
+    repeat (100) begin
+      @(posedge clk);
+      pending = desc_reads_pending();
+      if (pending > peak) peak = pending;
+    end
+    for (int i = 0; i < HITS; i++) begin
+      hits.push_back(read_line(8'(128 + i), {29'(HOT + i), 5'd0, 6'd0}));
+      repeat (8) @(posedge clk);
+    end
+    wait_all();
+    foreach (hits[i])
+      if (hits[i].t_first - hits[i].t_addr > worst) worst = hits[i].t_first - hits[i].t_addr;
+
+    figure("descriptor fills in flight", real'(peak), "misses", ">= 32", peak >= MISSES);
+    figure("hit latency above DRAM with 32 misses in flight", real'(worst) - LATENCY, "cycles",
+           "<= 10", worst <= LATENCY + 10);
+  endtask
+
+  // ==========================================================================
+  // Read merging into a running recompaction
+  // ==========================================================================
+
+  bit background_on;
+
+  // Keep 96 random reads of the background lines in flight while background_on
+  task automatic background_reads(int segments);
+    while (background_on) begin
+      if (u_host.reads_out + u_host.ar_queue.size() < 96)
+        void'(read_line(8'($urandom_range(127)),
+                        {29'($urandom_range(segments - 1)), 5'($urandom_range(3)), 6'd0}));
+      else @(posedge clk);
+    end
+  endtask
+
+  task automatic t_perf_recomp_read();
+    localparam int BACKGROUND = 256;
+    localparam int TARGET     = 1024;
+    localparam int TRIALS     = 6;
+    localparam int LIMIT      = 20_000;
+    mcc_pkg::desc_t  desc;
+    bit [511:0]      stored[32];
+    int unsigned     reads_seen[32];
+    bit [30:0]       bursts[32];
+    mcc_axi_txn      txn;
+    longint unsigned start, latency, worst = 0;
+    int              moved, met = 0;
+    bit              seen;
+    init_block(2048, 8192);
+    u_lite.wr(REG_RECOMP_THRESHOLD, 64);
+    u_lite.wr(REG_SCRUB_INTERVAL, 16);
+
+    // background lines and raw target segments of four full chunks
+    for (int segment = 0; segment < BACKGROUND; segment++)
+      for (int line = 0; line < 4; line++)
+        void'(write_line(8'(line), {29'(segment), 5'(line), 6'd0}, make_line(4)));
+    for (int trial = 0; trial < TRIALS; trial++)
+      for (int line = 0; line < 32; line++)
+        void'(write_line(8'(line), {29'(TARGET + trial), 5'(line), 6'd0}, make_line(7)));
+    wait_all();
+    flush_block();
+
+    u_dram.rd_latency_min = 80;
+    u_dram.rd_latency_max = 80;
+    u_dram.wr_latency_min = 80;
+    u_dram.wr_latency_max = 80;
+    set_ctrl((1 << CTRL_ENABLE_LSB) | (1 << CTRL_SCRUB_EN_LSB) | (1 << CTRL_RECOMP_EN_LSB));
+    background_on = 1'b1;
+    fork
+      background_reads(BACKGROUND);
+    join_none
+
+    for (int trial = 0; trial < TRIALS; trial++) begin
+      desc = image_desc(29'(TARGET + trial));
+      for (int line = 0; line < 32; line++)
+        bursts[line] = {desc.chunk[desc.offset[line][7:6]], desc.offset[line][5:3]};
+
+      // ten lines shrink from 8 granules to 1, leaving 70 holes against a threshold of 64
+      for (int line = 0; line < 10; line++) begin
+        txn = write_line(8'(200 + line), {29'(TARGET + trial), 5'(line), 6'd0}, make_line(1));
+        u_host.wait_txn(txn);
+      end
+      foreach (bursts[line]) reads_seen[line] = u_dram.reads_of(bursts[line]);
+
+      // Recompaction starts by reading the live bursts, so the read below arrives at its
+      // start, the worst time. A scrub read of the segment would start it early, which
+      // the rewrite count after the read tells.
+      start = cycle;
+      seen  = 1'b0;
+      while (!seen && cycle - start < LIMIT) begin
+        @(posedge clk);
+        foreach (bursts[line])
+          if (u_dram.reads_of(bursts[line]) != reads_seen[line]) seen = 1'b1;
+      end
+      if (!seen) begin
+        fail($sformatf("no recompaction of segment %0d within %0d cycles", TARGET + trial, LIMIT));
+        continue;
+      end
+
+      foreach (bursts[line]) stored[line] = u_dram.peek_data(bursts[line]);
+      txn = read_line(8'(250), {29'(TARGET + trial), 5'($urandom_range(31, 10)), 6'd0});
+      u_host.wait_txn(txn);
+      latency = txn.t_done - txn.t_addr;
+      if (latency > worst) worst = latency;
+
+      // the read met a running recompaction when bursts were still rewritten after it arrived
+      moved = 0;
+      foreach (bursts[line])
+        if (u_dram.peek_data(bursts[line]) != stored[line]) moved++;
+      if (moved != 0) met++;
+      $display("recompaction of segment %0d: read took %0d cycles, %0d bursts rewritten meanwhile",
+               TARGET + trial, latency, moved);
+    end
+    background_on = 1'b0;
+    wait_all();
+
+    if (met == 0) fail("no read arrived while a recompaction was still writing");
+    figure("read merging into a recompaction under load", real'(worst), "cycles", "<= 400",
+           worst <= 400);
   endtask
