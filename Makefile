@@ -29,17 +29,22 @@ all: lint elab test
 # Lint
 # =============================================================================
 
-lint: regs lint-verilator lint-slang
+LINT_BUILDS  := FULL REDUCED LAYOUT
+LINT_RUNS    := $(foreach build,$(LINT_BUILDS),lint-verilator-$(build) lint-slang-$(build))
 
-lint-verilator:
-	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(RTL_F) $(BUILD_FULL)
-	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(RTL_F) $(BUILD_REDUCED)
-	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(RTL_F) $(BUILD_LAYOUT)
+# The six runs are independent, so they go in parallel
+lint: regs
+	$(MAKE) --no-print-directory -j6 $(LINT_RUNS)
 
-lint-slang:
-	$(SLANG) -q --top $(TOP) -f $(RTL_F) $(BUILD_FULL)
-	$(SLANG) -q --top $(TOP) -f $(RTL_F) $(BUILD_REDUCED)
-	$(SLANG) -q --top $(TOP) -f $(RTL_F) $(BUILD_LAYOUT)
+lint-verilator: $(addprefix lint-verilator-,$(LINT_BUILDS))
+
+lint-slang: $(addprefix lint-slang-,$(LINT_BUILDS))
+
+lint-verilator-%:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(RTL_F) $(BUILD_$*)
+
+lint-slang-%:
+	$(SLANG) -q --top $(TOP) -f $(RTL_F) $(BUILD_$*)
 
 regs:
 	$(PYTHON) scripts/gen_regs.py --check
