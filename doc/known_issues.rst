@@ -112,16 +112,18 @@ The following checks are weaker than the plan asks for.
        bound at depth 20 (``make formal``). Unbounded engines did not finish
        in ten minutes.
    * - Random start state
-     - The simulator starts every register unknown (four-state), and
-       Verilator starts them random. The simulator's random two-state start
-       gave runs that could not be explained and is not used.
+     - Only the random tests run from a random start state, on seeds 1 and 2
+       in both builds: in Verilator with random register values and in the
+       simulator with a random two-state start of mcc_top, RAM words
+       included. The other tests start four-state in the simulator and from
+       random values on seed 1 in Verilator.
    * - Mutant m29
      - Waived. The tracker pool fills the DRAM address of its error records,
        which the specification leaves zero, so no test written from the
        specification can tell the mutant apart.
-   * - Coverage outside CI
-     - ``make coverage`` (92.6% of lines and branches, goal 90%) builds every
-       Verilator test and takes about 22 minutes on 8 cores, so CI does not
-       run it yet and a coverage loss is not caught on landing.
+   * - Coverage of simulator-only tests
+     - The Verilator runs of ``make test`` are the coverage runs, and CI
+       checks their merged figure and cover bins (``make coverage-report``).
+       Tests that run only in the simulator add no coverage.
    * - Tracker-pool error records
      - They carry the DRAM address, which the specification leaves zero.
