@@ -18,10 +18,10 @@ BUILD_FULL    :=
 BUILD_REDUCED := -GPREFETCH_EN=0 -GROWHAMMER_EN=0 -GSCRUB_EN=0
 BUILD_LAYOUT  := -GDESC_ENTRIES=512 -GTRACKERS=32
 
-export SIM_RUN VERILATOR
+export SIM_RUN SIM_RANDOM_START VERILATOR
 
 .PHONY: all lint lint-verilator lint-slang test test-vlt elab regs model \
-        coverage formal mutants synth pnr clean
+        coverage coverage-report formal mutants synth pnr gate-test gate-reset clean
 
 all: lint elab test
 
@@ -29,17 +29,22 @@ all: lint elab test
 # Lint
 # =============================================================================
 
-lint: regs lint-verilator lint-slang
+LINT_BUILDS  := FULL REDUCED LAYOUT
+LINT_RUNS    := $(foreach build,$(LINT_BUILDS),lint-verilator-$(build) lint-slang-$(build))
 
-lint-verilator:
-	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(RTL_F) $(BUILD_FULL)
-	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(RTL_F) $(BUILD_REDUCED)
-	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(RTL_F) $(BUILD_LAYOUT)
+# The six runs are independent, so they go in parallel
+lint: regs
+	$(MAKE) --no-print-directory -j6 $(LINT_RUNS)
 
-lint-slang:
-	$(SLANG) -q --top $(TOP) -f $(RTL_F) $(BUILD_FULL)
-	$(SLANG) -q --top $(TOP) -f $(RTL_F) $(BUILD_REDUCED)
-	$(SLANG) -q --top $(TOP) -f $(RTL_F) $(BUILD_LAYOUT)
+lint-verilator: $(addprefix lint-verilator-,$(LINT_BUILDS))
+
+lint-slang: $(addprefix lint-slang-,$(LINT_BUILDS))
+
+lint-verilator-%:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(RTL_F) $(BUILD_$*)
+
+lint-slang-%:
+	$(SLANG) -q --top $(TOP) -f $(RTL_F) $(BUILD_$*)
 
 regs:
 	$(PYTHON) scripts/gen_regs.py --check
@@ -48,12 +53,13 @@ regs:
 # Tests
 # =============================================================================
 
+# Every suite row in one run. The Verilator rows write the coverage data that
+# coverage-report checks, so CI builds each Verilator model once.
 test:
-	$(PYTHON) dv/run_tests.py --kinds sim,py
-	$(PYTHON) dv/run_tests.py --kinds vlt --only '^verif_' --timeout 3000
+	$(PYTHON) dv/run_tests.py --kinds sim,py,vlt
 
 test-vlt:
-	$(PYTHON) dv/run_tests.py --kinds vlt --timeout 3000
+	$(PYTHON) dv/run_tests.py --kinds vlt
 
 # =============================================================================
 # Elaboration by the synthesis tool
@@ -73,6 +79,9 @@ model:
 coverage:
 	$(PYTHON) dv/coverage.py
 
+coverage-report:
+	$(PYTHON) dv/coverage.py --report
+
 formal:
 	$(PYTHON) dv/formal/run_formal.py
 
@@ -88,6 +97,13 @@ synth:
 
 pnr:
 	$(MAKE) -f tools/synth.mk pnr
+
+# Synthesized layout netlist in the simulator, outside CI
+gate-test:
+	$(MAKE) -f tools/synth.mk gate-test
+
+gate-reset:
+	$(MAKE) -f tools/synth.mk gate-reset
 
 clean:
 	rm -rf $(BUILD)

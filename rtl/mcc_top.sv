@@ -144,12 +144,16 @@ module mcc_top
   logic [ERR_SOURCES-1:0]     err_valid;
   logic [ERR_SOURCES-1:0]     err_ready;
   err_rec_t [ERR_SOURCES-1:0] err_rec;
+  logic [ERR_SOURCES-1:0]     err_lost;
 
   // Source 0 is never refused by the register file, and source 4 is idle
   // without the scrubber
   logic                       unused_err_ready;
 
   assign unused_err_ready = err_ready[0] | (SCRUB_EN ? 1'b0 : err_ready[4]);
+
+  // Records dropped at their source, before they reach the log
+  assign err_lost = '0;
 
   // host port and tracker pool
   logic                       hreq_valid;
@@ -238,7 +242,6 @@ module mcc_top
   logic                       dealloc_retired;
   logic                       recomp_demand;
   logic [AGE_W-1:0]           recomp_demand_age;
-  cfg_t                       dc_cfg;
 
   // flush
   logic                       hold;
@@ -327,6 +330,7 @@ module mcc_top
     .i_err_valid (err_valid),
     .o_err_ready (err_ready),
     .i_err_rec   (err_rec),
+    .i_err_lost  (err_lost),
     .o_irq       (o_irq)
   );
 
@@ -517,18 +521,6 @@ module mcc_top
   // Descriptor cache and placement pipeline
   // ==========================================================================
 
-  // The space manager takes these up with its own ports
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                       dc_pending_unused;
-  assign dc_pending_unused = dealloc_retired ^ recomp_demand ^ (^recomp_demand_age);
-  /* verilator lint_on UNUSEDSIGNAL */
-  // Threshold candidates are raised whatever RECOMP_EN says, and the space
-  // manager holds them until it is set
-  always_comb begin
-    dc_cfg           = cfg;
-    dc_cfg.recomp_en = 1'b1;
-  end
-
   mcc_desc_cache #(
     .DESC_ENTRIES (DESC_ENTRIES),
     .TRACKERS     (TRACKERS),
@@ -537,7 +529,7 @@ module mcc_top
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
     .i_now            (now_r),
-    .i_cfg            (dc_cfg),
+    .i_cfg            (cfg),
     .i_init           (cmd.init),
     .i_flush          (cmd.flush),
     .i_quiesced       (quiesced),
