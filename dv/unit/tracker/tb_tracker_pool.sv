@@ -193,6 +193,8 @@ module tb_tracker_pool;
     logic [HOST_STRB_W-1:0] wstrb;
     pipe_op_e               next_op;
     int                     parks;
+    logic                   in_pipe;     // on o_pipe or waiting for its result
+    logic                   unpark_seen; // unpark while in_pipe
   } rq_t;
 
   rq_t rqs[$];
@@ -583,7 +585,16 @@ module tb_tracker_pool;
       on_wdone();
       on_rsent();
       probe_latency();
+
+      // A park result that arrives after an unpark seen while the request
+      // was in the pipeline is a retry
+      if (pipe_valid && int'(pipe_req.slot) < TRACKERS && owner[int'(pipe_req.slot)] >= 0) begin
+        rqs[owner[int'(pipe_req.slot)]].in_pipe = 1'b1;
+      end
       if (unpark) begin
+        foreach (rqs[i]) begin
+          if (rqs[i].in_pipe) rqs[i].unpark_seen = 1'b1;
+        end
         parked_count = 0;
       end
       if (err_valid && err_ready) begin
@@ -617,6 +628,8 @@ module tb_tracker_pool;
     r.wstrb      = req_wstrb;
     r.next_op    = !req.write ? OP_READ : req.partial ? OP_PREAD : OP_WRITE;
     r.parks      = 0;
+    r.in_pipe     = 1'b0;
+    r.unpark_seen = 1'b0;
     rqs.push_back(r);
     owner[s] = rqs.size() - 1;
     rq_made++;
@@ -755,11 +768,13 @@ module tb_tracker_pool;
         rqs[rq].next_op = bop_item.op;
         rqs[rq].parks++;
         parks_seen++;
-        if (!unpark) parked_count++;
+        if (!unpark && !rqs[rq].unpark_seen) parked_count++;
       end
       default: begin
       end
     endcase
+    rqs[rq].in_pipe     = 1'b0;
+    rqs[rq].unpark_seen = 1'b0;
     if (bop.kind == BOP_READ && bop_item.op == OP_READ) begin
       small_line[line_index(rqs[rq].line_addr)] = (bop.size <= 2);
     end
