@@ -306,7 +306,8 @@ module tb_top;
   // ==========================================================================
 
   // From the first edge with reset sampled low, every valid and ready output is low.
-  logic rst_seen_r;
+  // The flag starts low, because before that edge the outputs hold their start values.
+  logic rst_seen_r = 1'b0;
 
   always @(posedge clk) begin
     rst_seen_r <= !rst_n;
