@@ -105,8 +105,14 @@ The following checks are weaker than the plan asks for.
        in ten minutes.
    * - Random start state
      - The simulator starts every register unknown (four-state), and
-       Verilator starts them random. The simulator's random two-state start
-       gave runs that could not be explained and is not used.
+       Verilator starts them random. The random two-state start of mcc_top,
+       with every register and RAM word drawn from a seed, passed
+       ``verif_random``, ``verif_random_minimal``, ``verif_reset_traffic``,
+       ``verif_backpressure`` and ``verif_ordering`` on start seed 1. The
+       only failure from a random start so far was in the testbench (the reset
+       output check began armed in ``verif_ordering_vlt`` with Verilator seed
+       2). CI does not run these starts yet, and a sweep over more seeds has
+       not been made.
    * - Mutant m29
      - Waived. The tracker pool fills the DRAM address of its error records,
        which the specification leaves zero, so no test written from the
