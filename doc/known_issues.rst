@@ -36,9 +36,15 @@ The open items of the current design are listed in the following table.
        request.
    * - Stream demand misses (``verif_perf_streams``)
      - The target is below 2% of segments touched after each stream's first
-       16 segments. The figure is 4.35% (64 misses in 1,472 segments,
-       ``make test``). It was 1.09% on an earlier state of the descriptor
-       cache and has not been traced since.
+       16 segments. The figure is 3.26% (48 misses in 1,472 segments,
+       ``make test``). It rose from 1.09% to 4.35% with the change that lets
+       write groups pass reads of other bursts and gives each pipeline
+       operation its own room check. Part of the rise came from the
+       prefetcher, which charged a late prefetch to the stream updated before
+       the late demand, so the leads of the wrong streams grew. That is
+       fixed. Every remaining miss is on the stride-16 stream (6 segments of
+       184, 8 lines each), for which no probe was issued in the rounds just
+       after the statistics clear.
    * - Write hang with the optional units (``verif_review_prefetch_promote``)
      - Writing one line into each of 3,072 segments with scrub reading back
        to back leaves a few writes without their B response, and the requests
