@@ -527,7 +527,10 @@ a burst leaves the codewords of its marked lines out of the same-device check
 (section 4.9). A single-device error in a burst that holds a poisoned line is
 therefore still corrected. The poison bit of a line is set when the burst
 writer writes the line poisoned, and it is cleared when the host writes the
-line or the segment is deallocated.
+whole line or the segment is deallocated. The bit is set before the rewritten
+burst can be read or written by another request, so a read never finds the
+poisoned codewords of a line whose bit is clear. A partial write of a marked
+line leaves it marked and gets SLVERR.
 
 4.9 Decoding
 ------------
@@ -546,7 +549,9 @@ not 0  any other                            uncorrectable
 =====  ===================================  =======================================
 
 Codewords in the read's ignore mask (the granules of lines marked poisoned) are
-decoded on their own but left out of the device check. The device check fails
+decoded on their own but left out of the device check. An ignored codeword is
+never corrected. It is returned as clean, poisoned or uncorrectable, and it adds
+no DEV_CORR count, no CORRECTED or UNCORRECTABLE record and no interrupt. The device check fails
 when the corrected codewords outside the ignore mask name more than one
 device, or, in normal mode, when at least one of them is corrected and another
 codeword outside the ignore mask is uncorrectable, because one device alone
@@ -752,7 +757,9 @@ zeros. The log takes one record per cycle. Source 0 is taken in the cycle it
 reports, because the codec cannot hold a record back, and sources 1 to 4 take
 turns in the cycles that source 0 leaves free. A record that finds the log full
 is dropped, which sets LOG_STATUS.OVERFLOW and the LOG_OVERFLOW interrupt, so no
-unit ever waits for software to pop a record. Records of one source keep their
+unit ever waits for software to pop a record. A source that drops a record of its
+own, because its queue toward the log is full, sets LOG_STATUS.OVERFLOW and
+the LOG_OVERFLOW interrupt in the same way. Records of one source keep their
 order, and the order between sources is free. The sources are listed in the
 following table.
 

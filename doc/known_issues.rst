@@ -45,14 +45,6 @@ The open items of the current design are listed in the following table.
        fixed. Every remaining miss is on the stride-16 stream (6 segments of
        184, 8 lines each), for which no probe was issued in the rounds just
        after the statistics clear.
-   * - Write hang with the optional units (``verif_review_prefetch_promote``)
-     - Writing one line into each of 3,072 segments with scrub reading back
-       to back leaves a few writes without their B response, and the requests
-       behind them on the same IDs wait for ever. The build without the
-       prefetcher, row-hammer tracker and scrubber completes the same
-       stimulus. The cause has not been traced. The variant whose eviction
-       phase runs before the 80-cycle setting passes with a worst demand read
-       of 182 cycles.
    * - Timing at 533 MHz, full size (``make synth``)
      - The synthesis estimate misses the clock by 559 ps on the tracker
        pool's age comparison. The tracker pool has since moved to an
@@ -118,16 +110,18 @@ The following checks are weaker than the plan asks for.
        bound at depth 20 (``make formal``). Unbounded engines did not finish
        in ten minutes.
    * - Random start state
-     - The simulator starts every register unknown (four-state), and
-       Verilator starts them random. The simulator's random two-state start
-       gave runs that could not be explained and is not used.
+     - Only the random tests run from a random start state, on seeds 1 and 2
+       in both builds: in Verilator with random register values and in the
+       simulator with a random two-state start of mcc_top, RAM words
+       included. The other tests start four-state in the simulator and from
+       random values on seed 1 in Verilator.
    * - Mutant m29
      - Waived. The tracker pool fills the DRAM address of its error records,
        which the specification leaves zero, so no test written from the
        specification can tell the mutant apart.
-   * - Coverage outside CI
-     - ``make coverage`` (92.6% of lines and branches, goal 90%) builds every
-       Verilator test and takes about 22 minutes on 8 cores, so CI does not
-       run it yet and a coverage loss is not caught on landing.
+   * - Coverage of simulator-only tests
+     - The Verilator runs of ``make test`` are the coverage runs, and CI
+       checks their merged figure and cover bins (``make coverage-report``).
+       Tests that run only in the simulator add no coverage.
    * - Tracker-pool error records
      - They carry the DRAM address, which the specification leaves zero.

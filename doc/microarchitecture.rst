@@ -103,7 +103,9 @@ check to the arbiter, the descriptor cache 2, the arbiter 1, the decoder 1 or
 The descriptor pipeline is the only place where descriptors are read for
 placement or changed, and it takes the operations of one segment in order. It
 answers every host operation with exactly one burst_op_t, after a miss and its
-replay, in the order in which it processes them. That order is the arrival
+replay, in the order in which it processes them. Arbitration grants one
+lookup per cycle in this order: fill, poison mark, flush write-back, replay,
+held miss, background operation and tracker pool request. That order is the arrival
 order at the burst check. Only OP_SCRUB_FIX among the background operations
 produces a burst_op_t.
 
@@ -112,7 +114,10 @@ segment is forwarded from the update stage to the next operation on the same
 segment. Updated descriptors go to a 16-entry write buffer in front of the data
 RAM, one entry per prefetch stream, which is looked up by segment in parallel
 with the RAM read and wins over it. A stream of updates to one segment then
-costs one data-RAM write when its entry leaves the buffer, not one per line. A
+costs one data-RAM write when its entry leaves the buffer, not one per line.
+The buffer keeps its segments in flops and its descriptors in a 1R1W RAM,
+whose read port serves the lookup and, in every other cycle, copies the next
+entry to drain into a staging register, so a drain needs no read of its own. A
 way that is locked, being filled or held in the write buffer is never chosen as
 a victim. Fills, demand or prefetch, take a pipeline cycle ahead of new
 lookups.
@@ -124,6 +129,20 @@ A demand miss takes one of 32 MSHRs, and later operations on the same segment
 merge into it through a linked list of slots and replay in order after the
 fill, while operations on other segments keep hitting. A dirty victim goes to a
 write-back queue, and a miss to a segment still in that queue waits for its B.
+
+An operation enters the pipeline without regard to MSHRs, write-back entries
+or victim ways, so a hit never waits for them. A miss that finds no free MSHR,
+no free write-back entry or no way that may be taken is held instead. A held
+miss keeps an entry of the same list structure, without a way or a fill, and
+later operations on its segment merge into it as into an MSHR. Held misses are
+started in the order in which they were held, each by a lookup of its own that
+is granted only when an MSHR, a write-back entry and a victim way in its set
+are free, counting what the compare stage may take in the same cycle. A new
+miss is held while older misses are held, so none of them starves. There are
+TRACKERS + 6 list entries, one for every slot and two to spare, so an operation
+always finds an entry. The lookup that starts a held miss can find the segment
+cached by a prefetch fill, and the list then replays at once.
+
 Prefetch probes look up a duplicate copy of the tags, written with every tag
 write, so they cost no pipeline cycle. A probe that misses takes one of 16
 prefetch entries, kept apart from the 32 MSHRs, and its fill is background
@@ -140,7 +159,40 @@ by one, up to 8, the distance of the stream that steps to that segment. The
 distances of the other streams are left alone, because 16 prefetch entries
 cover only two probes for each of eight streams.
 
-4.3 Write path
+4.3 Poison marks
+----------------
+
+When the burst writer rewrites a burst with a live neighbour written poisoned,
+it sends a mark (segment, burst within the segment and the granules written
+poisoned) while it still holds the burst. The mark sets the poison bit of every
+live line in that burst whose granules meet the mark and makes the entry dirty.
+o_mark_done pulses once the mark is visible to every later lookup, and the
+burst writer releases the burst only after it. The mark must not wait for
+anything that waits for that burst, so it takes the pipeline ahead of every
+lookup but fills, needs only a place in the descriptor write buffer, and is
+handled in one of three ways by what the compare stage finds.
+
+=============================  ========================================================  =================================
+Compare stage finds            Action                                                    o_mark_done
+=============================  ========================================================  =================================
+Segment cached                 Mark written through the write buffer, entry dirty,       at the compare stage
+                               also under a recompaction lock and during a replay
+Fill of the segment under way  Mark applied to the fill as it is installed, entry dirty  at the compare stage
+No copy and no fill            Descriptor read with a tag of its own, marked and         when queued for write-back
+                               queued for write-back
+=============================  ========================================================  =================================
+
+In the third case the mark first waits for any write-back of the segment in
+the queue, and until its marked copy is queued, misses to the segment are held
+and a prefetch fill of it is dropped. Eviction therefore needs no pinning of
+entries with a write group in flight, and the mark waits only on downstream
+responses and the write-back queue, none of which waits for a burst. A mark is
+skipped for a bad descriptor and for an uncorrectable read of its own. One mark
+is handled at a time. A mark under a recompaction lock is overwritten by the
+descriptor that OP_RECOMP_DONE installs, so the repack must mark every line it
+reads poisoned.
+
+4.4 Write path
 --------------
 
 A full-line write is compressed on its way into the slot's write buffer, so its
@@ -150,7 +202,7 @@ passes its data and strobes into the write buffer unchanged, is sent as
 OP_PREAD to read the old line, and after the merge its compressed line is sent
 as OP_PWRITE.
 
-4.4 Codec
+4.5 Codec
 ---------
 
 The encoder sits on the downstream write path and adds the check bits of all
@@ -159,6 +211,10 @@ the request's poison mask. The decoder computes both syndromes of all eight
 codewords in one stage. A clean burst leaves after that stage, and a burst with
 errors takes two more stages, which locate, check the device and correct.
 Codewords in the request's ignore mask are left out of the device check. The
+syndrome reported with a burst is that of its lowest codeword outside the
+ignore mask that was corrected, or that is reported uncorrectable and has a
+non-zero syndrome. A clean codeword reported uncorrectable only because the
+device check failed is passed over, because its syndrome tells nothing. The
 codec keeps the 40 device counters and the failed-device flags.
 
 5 Memories
@@ -174,19 +230,31 @@ Array                       Size                      Kind  Macros
 descriptor data             8 ways x 256 x 512 bits   1RW   16 x 256x256, two per way
 descriptor tags             8 ways x 256 x 21 bits    1RW   8 x 256x32, one per way
 duplicate tags for probes   8 ways x 256 x 21 bits    1RW   8 x 256x32, one per way
-descriptor write buffer     16 x 512 bits             1R1W  8 x 64x64, 16 rows used
-slot write buffer, data     128 x 512 bits            1R1W  8 x 128x64
-slot write buffer, strobes  128 x 64 bits             1R1W  1 x 128x64
+slot write buffer           128 x 576 bits            1R1W  9 x 128x64
 host port read buffer       128 x 512 bits            1R1W  8 x 128x64
-row-hammer tables           128 banks x 64 x 33 bits  1R1W  33 x 128x64, one bank per row
-recompaction buffer         32 x 512 bits             1RW   2 x 64x256, 32 rows used
+descriptor write buffer     16 x 512 bits             1R1W  register files, tiled by the wrapper
+row-hammer tables           128 banks x 64 x 33 bits  1R1W  register files, one bank per row
+recompaction buffer         32 x 512 bits             1RW   register files, tiled by the wrapper
+downstream read side data   256 IDs x 50 bits         1R1W  2 x 128x64
+downstream write side data  256 IDs x 42 bits         1R1W  2 x 128x64
 ==========================  ========================  ====  =============================
 
-Valid, dirty, lock and pseudo-LRU bits, the MSHRs, the prefetch entries, the
-slot state, the 64-entry on-chip stack, the spill counters, the burst writer's
-eight contexts and the error log are flops. In the layout build (512
-descriptors, 32 trackers) the descriptor data maps to 16 x 64x256, the tags to
-one 64x256 per copy, and the slot and read buffers to 32x46 macros.
+mcc_ram_macro_array tiles a mapped array by depth into banks and by width into
+columns of one macro type, the type with the smallest total footprint
+including the placement halo. Two-port arrays use register-file macros only.
+mcc_ram_1rw_lanes and mcc_ram_1r1w_lanes add write lanes, LANES equal parts
+of the word with an enable each. Their mapped arrays also use register-file
+macros, whose write mask carries the lanes, so a lane write needs no
+read-modify-write. In every wrapper the read data appears one cycle after the
+read and holds until the next read. In a 1R1W wrapper a read of the word
+written in the same cycle returns the old contents.
+
+Valid, dirty, lock and pseudo-LRU bits, the MSHR list entries, the prefetch
+entries, the slot state, the 64-entry on-chip stack, the spill counters, the
+burst writer's eight contexts and the error log are flops. The side data of a
+downstream read (tag, burst and ignore mask) are read from their RAM when R is
+taken and reach the decoder with the burst in its first stage, so the arbiter
+keeps no per-ID flops beyond the busy map from which free IDs are chosen.
 
 6 Hazards
 =========
@@ -234,6 +302,27 @@ them after a read bus error, and the granules of marked lines are written
 poisoned. On the B the burst writer sends o_done for every member and o_brel
 for the leader. A scrub rewrite is a group of no members that always reads.
 
+When the read leaves live granules to be written poisoned that are not yet
+marked, the burst writer asks the descriptor pipeline to mark their lines as
+soon as the read lands. The request names the segment, the burst within it and
+the new granules, and the pipeline answers every accepted request with one
+done pulse, in request order, once later lookups see the mark. The members'
+dones and the release of the burst wait for that pulse, so no request can
+reach the burst between the poisoned write and the mark. The mark is normally
+done long before the B returns. The mark port is listed in the following
+table.
+
+=============  ===  ========  =====================================================
+Port           Dir  Width     Description
+=============  ===  ========  =====================================================
+o_mark_valid   out  1         Mark request valid, held until accepted
+i_mark_ready   in   1         Request accepted
+o_mark_seg     out  SEG_W     Segment that owns the burst
+o_mark_sburst  out  SBURST_W  Burst within the segment (offset bits [7:3])
+o_mark_gran    out  GRANULES  Granules newly written poisoned, never zero
+i_mark_done    in   1         One pulse per accepted request, in request order
+=============  ===  ========  =====================================================
+
 6.4 Return path
 ---------------
 
@@ -275,6 +364,16 @@ the new descriptor is installed with OP_RECOMP_DONE, chunks above the new tail
 are freed, and the segment is unlocked. Every line moves down or stays, so
 recompaction never allocates.
 
+A threshold recompaction picks a segment with no slot in flight. While a
+demand request waits on the locked segment, the recompaction's downstream
+commands go in the demand class at that request's age. The descriptor cache
+asserts o_recomp_demand while a host operation is queued behind the lock
+operation in its list entry, with the age of the oldest such operation on
+o_recomp_demand_age. Operations queued ahead of the lock operation replay before
+the lock is taken and are not counted. The cache raises threshold candidates
+whatever RECOMP_EN says, while two places of its four-entry candidate queue
+are free.
+
 A growing write that starts a recompaction is not placed by it. The write stays
 parked at its old size during the repack and is retried by o_unpark after the
 chunks have been freed, and it is then placed by the descriptor pipeline like
@@ -299,10 +398,10 @@ sweep recompaction finds them below RECOMP_THRESHOLD. It then sends no
 o_unpark, so a parked write whose segment has no holes waits for a freed chunk
 instead of starting the same recompaction again.
 
-While a demand request waits on the locked segment (i_recomp_demand), each
-downstream command of the recompaction is registered in the demand class at
-that request's age (i_recomp_demand_age). Commands registered before the
-request arrived keep the background class.
+While o_recomp_demand is asserted, each downstream command of the
+recompaction is registered in the demand class at the age given by
+o_recomp_demand_age. Commands registered before the request arrived keep the
+background class.
 
 7.3 Flush and deallocate
 ------------------------
@@ -315,12 +414,14 @@ descriptor, so the flush need not wait for them. The descriptor cache then
 writes back every dirty entry, found through the dirty flops, waits for the B
 responses and pulses o_flush_done. A deallocate sends OP_DEALLOC on the
 reserved slot for each segment of the range, which zeroes the descriptor and
-frees its chunks. The descriptor cache pulses i_dealloc_retired once for each
-operation after its chunks have entered the release queue, which for a miss is
-after the fill. The deallocate ends, with o_dealloc_busy falling, the done
-event and o_unpark, once every operation it issued has retired and the release
-queue is empty in the cycle after the last retirement. Every chunk of the range
-is then on the free stack and counted in FREE_CHUNKS.
+frees its chunks. The descriptor cache pulses o_dealloc_retired once for each
+OP_DEALLOC, in order, after the last of its chunks has been taken on o_free, or
+as soon as it leaves the pipeline when it has none. An operation that misses
+retires after its fill and replay, so the space manager can count retirements
+against the operations it sent. The deallocate ends, with o_dealloc_busy falling, the done event and
+o_unpark, once every operation it issued has retired and the release queue is
+empty in the cycle after the last retirement. Every chunk of the range is then
+on the free stack and counted in FREE_CHUNKS.
 
 8 Downstream
 ============
@@ -329,10 +430,63 @@ The arbiter issues at most one command per cycle. Demand covers host line
 reads, write groups, descriptor fills and write-backs and stack transfers.
 Background covers prefetch fills, recompaction and scrub, except the cases
 promoted to demand above. While demand waits, background gets exactly one slot
-in eight when it has a request, and demand is served oldest first. The address
+in eight when it has a request, and demand is served oldest first. Within the
+background class prefetch fills go first, then recompaction, then scrub, each
+oldest first. Under eight streams the prefetch fills need about one slot in
+nine, nearly the whole background share, and scrub has no deadline. With the
+classes ordered by age alone, scrub reading back to back took every other
+background slot and left prefetch fills 6.3% of the slots against 10.9% needed
+(arbiter unit testbench, stream phase). The address
 map sits in the arbitration stage and forms the DRAM address. The row-hammer
 tracker reads the whole 64-entry table of the command's bank in one access,
 forwards updates still in its pipeline to the next command of the same bank,
 and holds commands to rows with a pending refresh request aside. When the spill
 counter of a bank is at the threshold, an untracked row's estimate is the
 threshold, so its command raises a refresh request for that row.
+
+The response path reports one record per cycle to the error log, which takes
+it in the same cycle. A response record (bus error, uncorrectable or
+corrected burst) goes out the cycle after its response. A device failure is
+seen the cycle after the corrected burst that reached CORR_LIMIT, and its
+record, with that burst's address and syndrome, waits in a 16-entry queue for
+a cycle without a response record. Once a subchannel and rank erase a device,
+only the two bursts already past the locate stage can take another of its
+devices to the limit, so at most 12 failures occur between resets and the
+queue never overflows. The data of a read with a bus error is decoded as
+zero, so it is never counted as a correction.
+
+9 Physical Design
+=================
+
+The block is synthesized and laid out for ASAP7 at 533 MHz (1,876 ps) on one
+clock. The layout build has 512 descriptor entries, 32 trackers and every
+option. It is synthesized with the units below kept apart, and each unit is
+placed and routed on its own from one configuration and one constraint file
+(syn/config.mk, syn/constraints.sdc). Every unit port has a maximum input or
+output delay of 20% of the period, a minimum input delay of 40 ps and a minimum
+output delay of 20 ps. The reset input is timed from placement on, after its
+net is buffered. A unit above 40,000 cells is not laid out whole.
+
+The cells and registers of each unit in the layout build are listed in the
+following table. Cells include the registers and the RAM macros.
+
+=================  =======  =========  ===========================
+Unit               Cells    Registers  RAM macros
+=================  =======  =========  ===========================
+mcc_desc_cache     248,128  54,369     64 x fakeregfile_64x64
+mcc_mem_arbiter     93,080  18,877     39 x fakeregfile_128x64
+mcc_tracker_pool    70,604  14,794     13 x fakeregfile_32x46
+mcc_host_port       35,635   8,864     12 x fakeregfile_32x46
+mcc_burst_writer    33,684   9,116     none
+mcc_space_mgr       33,663   6,130     12 x fakeregfile_32x46
+mcc_desc_prefetch   13,157   1,349     none
+mcc_regfile         10,778   2,420     none
+mcc_scrubber         1,606     251     none
+glue in mcc_top         47      10     none
+total              540,382  116,180    140
+=================  =======  =========  ===========================
+
+The descriptor cache, the downstream arbiter and the tracker pool are above
+40,000 cells and are not laid out. The other six units are laid out one at a
+time.
+

@@ -180,7 +180,9 @@ module mcc_dc_place
         if (old_code == 3'd0) begin
           o_bop.kind = BOP_DONE_ZERO;
         end else if (i_desc.poison[line]) begin
-          o_bop.kind = BOP_ERROR;
+          // The line's own granules tell a marked line from a bad descriptor
+          o_bop.kind   = BOP_ERROR;
+          o_bop.poison = gran_mask(old_offset[2:0], old_size);
         end else begin
           o_bop.kind   = BOP_READ;
           o_bop.live   = cur_occ;
@@ -215,11 +217,10 @@ module mcc_dc_place
             next_desc.tail = here_end;
           end
           o_changed = 1'b1;
-        end else if (tail_full) begin
+        end else if (tail_full || (tail_new_chunk && !i_stk_valid)) begin
+          // Either way a repack may make room, so the segment becomes a candidate
           o_bop.kind = BOP_PARK;
           o_rc_write = 1'b1;
-        end else if (tail_new_chunk && !i_stk_valid) begin
-          o_bop.kind = BOP_PARK;
         end else begin
           o_bop.kind             = BOP_WRITE;
           o_bop.gran             = tail_pos[2:0];

@@ -12,6 +12,7 @@ rtl/mcc_ck_locate.sv
 rtl/mcc_ck_syndrome.sv
 rtl/mcc_compressor.sv
 rtl/mcc_dc_flush.sv
+rtl/mcc_dc_mark.sv
 rtl/mcc_dc_mshr.sv
 rtl/mcc_dc_outq.sv
 rtl/mcc_dc_place.sv
@@ -33,7 +34,9 @@ rtl/mcc_ma_select.sv
 rtl/mcc_ma_skid.sv
 rtl/mcc_mem_arbiter.sv
 rtl/mcc_ram_1r1w.sv
+rtl/mcc_ram_1r1w_lanes.sv
 rtl/mcc_ram_1rw.sv
+rtl/mcc_ram_1rw_lanes.sv
 rtl/mcc_ram_macro_array.sv
 rtl/mcc_regfile.sv
 rtl/mcc_rf_log.sv

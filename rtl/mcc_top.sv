@@ -144,12 +144,16 @@ module mcc_top
   logic [ERR_SOURCES-1:0]     err_valid;
   logic [ERR_SOURCES-1:0]     err_ready;
   err_rec_t [ERR_SOURCES-1:0] err_rec;
+  logic [ERR_SOURCES-1:0]     err_lost;
 
   // Source 0 is never refused by the register file, and source 4 is idle
   // without the scrubber
   logic                       unused_err_ready;
 
   assign unused_err_ready = err_ready[0] | (SCRUB_EN ? 1'b0 : err_ready[4]);
+
+  // Records dropped at their source, before they reach the log
+  assign err_lost = '0;
 
   // host port and tracker pool
   logic                       hreq_valid;
@@ -198,6 +202,12 @@ module mcc_top
   logic [1:0]                 bw_done_resp;
   logic                       bw_brel_valid;
   logic [SLOT_W-1:0]          bw_brel_slot;
+  logic                       mark_valid;
+  logic                       mark_ready;
+  logic [SEG_W-1:0]           mark_seg;
+  logic [SBURST_W-1:0]        mark_sburst;
+  logic [GRANULES-1:0]        mark_gran;
+  logic                       mark_done;
   logic                       mrg_pend_valid;
   logic [HSLOT_W-1:0]         mrg_pend_slot;
   logic                       mrg_take;
@@ -232,7 +242,6 @@ module mcc_top
   logic                       dealloc_retired;
   logic                       recomp_demand;
   logic [AGE_W-1:0]           recomp_demand_age;
-  cfg_t                       dc_cfg;
 
   // flush
   logic                       hold;
@@ -321,6 +330,7 @@ module mcc_top
     .i_err_valid (err_valid),
     .o_err_ready (err_ready),
     .i_err_rec   (err_rec),
+    .i_err_lost  (err_lost),
     .o_irq       (o_irq)
   );
 
@@ -505,13 +515,6 @@ module mcc_top
   // Descriptor cache and placement pipeline
   // ==========================================================================
 
-  // Threshold candidates are raised whatever RECOMP_EN says, and the space
-  // manager holds them until it is set
-  always_comb begin
-    dc_cfg           = cfg;
-    dc_cfg.recomp_en = 1'b1;
-  end
-
   mcc_desc_cache #(
     .DESC_ENTRIES (DESC_ENTRIES),
     .TRACKERS     (TRACKERS),
@@ -520,7 +523,7 @@ module mcc_top
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
     .i_now            (now_r),
-    .i_cfg            (dc_cfg),
+    .i_cfg            (cfg),
     .i_init           (cmd.init),
     .i_flush          (cmd.flush),
     .i_quiesced       (quiesced),
@@ -547,6 +550,12 @@ module mcc_top
     .o_dealloc_retired   (dealloc_retired),
     .o_recomp_demand     (recomp_demand),
     .o_recomp_demand_age (recomp_demand_age),
+    .i_mark_valid     (mark_valid),
+    .o_mark_ready     (mark_ready),
+    .i_mark_seg       (mark_seg),
+    .i_mark_sburst    (mark_sburst),
+    .i_mark_gran      (mark_gran),
+    .o_mark_done      (mark_done),
     .i_stk_valid      (stk_valid),
     .i_stk_chunk      (stk_chunk),
     .o_stk_pop        (stk_pop),
@@ -604,6 +613,12 @@ module mcc_top
     .o_done_resp      (bw_done_resp),
     .o_brel_valid     (bw_brel_valid),
     .o_brel_slot      (bw_brel_slot),
+    .o_mark_valid     (mark_valid),
+    .i_mark_ready     (mark_ready),
+    .o_mark_seg       (mark_seg),
+    .o_mark_sburst    (mark_sburst),
+    .o_mark_gran      (mark_gran),
+    .i_mark_done      (mark_done),
     .i_mrg_pend_valid (mrg_pend_valid),
     .i_mrg_pend_slot  (mrg_pend_slot),
     .o_mrg_take       (mrg_take),

@@ -1,5 +1,6 @@
 rtl/mcc_pkg.sv
 rtl/mcc_ram_1rw.sv
+rtl/mcc_ram_1r1w.sv
 rtl/mcc_fifo.sv
 rtl/mcc_dc_place.sv
 rtl/mcc_dc_wbuf.sv
@@ -8,5 +9,6 @@ rtl/mcc_dc_mshr.sv
 rtl/mcc_dc_probe.sv
 rtl/mcc_dc_outq.sv
 rtl/mcc_dc_flush.sv
+rtl/mcc_dc_mark.sv
 rtl/mcc_desc_cache.sv
 dv/unit/desc_cache/tb_desc_cache.sv
