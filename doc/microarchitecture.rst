@@ -157,7 +157,11 @@ starts at 2. Each merge of a demand miss into a prefetch entry (o_pf_late)
 arrives in the same cycle as its demand segment on o_demand_seg, and it raises
 by one, up to 8, the distance of the stream that steps to that segment. The
 distances of the other streams are left alone, because 16 prefetch entries
-cover only two probes for each of eight streams.
+cover only two probes for each of eight streams. A demand segment that is one
+stride past a stream's last segment steps that stream even when another entry
+holds the same segment as its last one. Such entries are left behind when an
+earlier pass over the same segments arrived out of order, and a repeat match on
+them must not stop the live stream.
 
 4.3 Poison marks
 ----------------

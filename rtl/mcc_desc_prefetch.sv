@@ -205,10 +205,13 @@ module mcc_desc_prefetch
       late_hit = first_one((d_step_r != '0) ? d_step_r : d_same_r);
     end
 
-    if (d_valid_r && d_same_r == '0) begin
-      if (d_step_r != '0) begin
-        step_hit = first_one(d_step_r);
-      end else if (d_near_r != '0) begin
+    // A step wins over a repeat. An entry left behind by an earlier pass over
+    // the same segments can hold the demand segment as its last one, and
+    // letting that repeat block the step would break the live stream.
+    if (d_valid_r && d_step_r != '0) begin
+      step_hit = first_one(d_step_r);
+    end else if (d_valid_r && d_same_r == '0) begin
+      if (d_near_r != '0) begin
         near_hit = first_one(d_near_r);
       end else begin
         alloc = (invalid != '0) ? first_one(invalid) : victim_rr;

@@ -68,6 +68,8 @@ module tb_desc_prefetch;
   int     stream_lead[STREAMS_RUN];
   int     lead_stream;
   int     late_stream;
+  bit     directed;
+  longint directed_q[$];
 
   // A probe is good when it lies ahead of a stream on its stride, within
   // the largest lead
@@ -103,7 +105,12 @@ module tb_desc_prefetch;
       // demand: one line of a random stream; eight lines per segment
       demand_valid <= 1'b0;
       late         <= 1'b0;
-      if ($urandom_range(3) != 0) begin
+      if (directed) begin
+        if (directed_q.size() != 0 && $urandom_range(1) == 0) begin
+          demand_valid <= 1'b1;
+          demand_seg   <= SEG_W'(directed_q.pop_front());
+        end
+      end else if ($urandom_range(3) != 0) begin
         int s;
         s = $urandom_range(active - 1);
         if (visited[s] < SEGS_EACH) begin
@@ -149,6 +156,7 @@ module tb_desc_prefetch;
     max_lead              = 0;
     late_pulses           = 0;
     late_stream           = -1;
+    directed              = 1'b0;
     active                = STREAMS_RUN;
     cfg                   = '0;
     cfg.enable            = 1'b1;
@@ -219,6 +227,27 @@ module tb_desc_prefetch;
                        stream_lead[s]));
       end
     end
+    // Entries left by an earlier pass hold segments of a new stride-16 stream
+    // as their last ones, and the stream must step through them
+    rst_n <= 1'b0;
+    repeat (5) @(posedge clk);
+    probed.delete();
+    directed = 1'b1;
+    rst_n <= 1'b1;
+    directed_q.push_back(64'd5000000 + 16 * 5);
+    directed_q.push_back(64'd5000000 + 16 * 9);
+    while (directed_q.size() != 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+    for (int k = 0; k < 14; k++) begin
+      for (int line = 0; line < 8; line++) directed_q.push_back(64'd5000000 + 16 * k);
+      while (directed_q.size() != 0) @(posedge clk);
+      repeat (20) @(posedge clk);
+    end
+    for (int k = 4; k < 14; k++)
+      if (!probed.exists(64'd5000000 + 16 * k))
+        fail($sformatf("segment %0d of the stream through old entries was never probed", k));
+    directed = 1'b0;
+
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
