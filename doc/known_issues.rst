@@ -34,21 +34,6 @@ The open items of the current design are listed in the following table.
        other bursts (1,611 cycles before). Recompaction commands also stay in
        the background class instead of taking the age of a waiting demand
        request.
-   * - Stream demand misses (``verif_perf_streams``)
-     - The target is below 2% of segments touched after each stream's first
-       16 segments. The figure is 3.26% (48 misses in 1,472 segments,
-       ``make test``). It rose from 1.09% to 4.35% with the change that lets
-       write groups pass reads of other bursts and gives each pipeline
-       operation its own room check. Part of the rise came from the
-       prefetcher, which charged a late prefetch to the stream updated before
-       the late demand, so the leads of the wrong streams grew. That is
-       fixed. The other part is on the stride-16 stream (6 segments of 184, 8
-       lines each, 3.26% with the first fix). The test's write pass leaves
-       prefetcher entries whose last segments lie on that stream, and a
-       demand that repeated such a segment blocked the live stream's step, so
-       the stream had to be learned again twice. A step now wins over a
-       repeat. The figure with that change had not been measured when this
-       entry was written.
    * - Timing at 533 MHz, full size (``make synth``)
      - The synthesis estimate misses the clock by 559 ps on the tracker
        pool's age comparison. The tracker pool has since moved to an

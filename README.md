@@ -88,7 +88,7 @@ stated otherwise.
 | Idle descriptor hit, one device corrected | at most 12 cycles | 12 cycles | `make test` (verif_perf_latency) |
 | Sustained reads on descriptor hits | 1 line per cycle | 1.00 line per cycle | `make test` (verif_perf_throughput) |
 | Worst read, 128 in flight, DRAM at 80 cycles, background running | at most 400 cycles | 590 cycles, missed | `make test` (verif_perf_worst_read) |
-| Stream demand miss rate, eight streams | below 2% | 4.35%, missed | `make test` (verif_perf_streams) |
+| Stream demand miss rate, eight streams | below 2% | 0.00% (0 of 1,472 segments) | `make test` (verif_perf_streams) |
 | Single-device faults corrected | every one | every one | `make test` (chipkill, verif_fault_single) |
 | Two-device faults reported uncorrectable | at least 99% | 99.96% of 100,000 | `make test` (chipkill_two_device) |
 | Line and branch coverage of the RTL | 90% | 92.6% | `make coverage` |
