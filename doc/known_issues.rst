@@ -31,9 +31,9 @@ The open items of the current design are listed in the following table.
        at the burst check behind chains of read-modify-write groups on one
        burst. The figure is 590 cycles (``make test``, seed 1) with threshold
        recompaction running, after write groups were allowed to pass reads of
-       other bursts (1,611 cycles before). Recompaction commands also stay in
-       the background class instead of taking the age of a waiting demand
-       request.
+       other bursts (1,611 cycles before). Recompaction commands now take the
+       demand class at the age of a waiting demand request, and the figure has
+       not been measured again since.
    * - Timing at 533 MHz, full size (``make synth``)
      - The synthesis estimate misses the clock by 559 ps on the tracker
        pool's age comparison. The tracker pool has since moved to an
