@@ -4,7 +4,8 @@
 
 # Simulator: compile and run in one call; the test runner adds --seed. The
 # cache keeps compiled work, so rows that differ only in plusargs compile once.
-SIM_RUN       ?= poppy sim --cache build/sim_cache
+# One thread each, because the runner already runs one test per core.
+SIM_RUN       ?= poppy sim --threads 1 --build-threads 1 --cache build/sim_cache
 
 # Random two-state start of the design for rows marked start=random; the
 # runner puts the row's seed in place of {seed}
