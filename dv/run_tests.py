@@ -99,7 +99,7 @@ def command_for(kind, args, seed, workdir):
     build = (
         verilator
         + ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-           "-j", str(os.cpu_count() or 2), "-O1", "--x-assign", "unique",
+           "-j", str(BUILD_THREADS), "-O1", "--x-assign", "unique",
            "--x-initial", "unique", "--Mdir", str(objdir), "-o", "sim"]
         + extra
         + options
@@ -111,6 +111,7 @@ def command_for(kind, args, seed, workdir):
 
 
 BUILD_TIMEOUT = 3000
+BUILD_THREADS = os.cpu_count() or 2
 BUILD_LOCKS = {}
 BUILD_DONE = {}
 LOCKS_GUARD = threading.Lock()
@@ -182,6 +183,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     options = parser.parse_args()
+    # Model builds share the cores with the other rows of the run
+    global BUILD_THREADS
+    BUILD_THREADS = max(1, (os.cpu_count() or 2) // options.jobs)
 
     tests = load_suites(options.kinds.split(","))
     if options.only:
