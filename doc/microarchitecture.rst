@@ -114,7 +114,10 @@ segment is forwarded from the update stage to the next operation on the same
 segment. Updated descriptors go to a 16-entry write buffer in front of the data
 RAM, one entry per prefetch stream, which is looked up by segment in parallel
 with the RAM read and wins over it. A stream of updates to one segment then
-costs one data-RAM write when its entry leaves the buffer, not one per line. A
+costs one data-RAM write when its entry leaves the buffer, not one per line.
+The buffer keeps its segments in flops and its descriptors in a 1R1W RAM,
+whose read port serves the lookup and, in every other cycle, copies the next
+entry to drain into a staging register, so a drain needs no read of its own. A
 way that is locked, being filled or held in the write buffer is never chosen as
 a victim. Fills, demand or prefetch, take a pipeline cycle ahead of new
 lookups.
@@ -208,6 +211,10 @@ the request's poison mask. The decoder computes both syndromes of all eight
 codewords in one stage. A clean burst leaves after that stage, and a burst with
 errors takes two more stages, which locate, check the device and correct.
 Codewords in the request's ignore mask are left out of the device check. The
+syndrome reported with a burst is that of its lowest codeword outside the
+ignore mask that was corrected, or that is reported uncorrectable and has a
+non-zero syndrome. A clean codeword reported uncorrectable only because the
+device check failed is passed over, because its syndrome tells nothing. The
 codec keeps the 40 device counters and the failed-device flags.
 
 5 Memories
@@ -223,19 +230,31 @@ Array                       Size                      Kind  Macros
 descriptor data             8 ways x 256 x 512 bits   1RW   16 x 256x256, two per way
 descriptor tags             8 ways x 256 x 21 bits    1RW   8 x 256x32, one per way
 duplicate tags for probes   8 ways x 256 x 21 bits    1RW   8 x 256x32, one per way
-descriptor write buffer     16 x 512 bits             1R1W  8 x 64x64, 16 rows used
-slot write buffer, data     128 x 512 bits            1R1W  8 x 128x64
-slot write buffer, strobes  128 x 64 bits             1R1W  1 x 128x64
+slot write buffer           128 x 576 bits            1R1W  9 x 128x64
 host port read buffer       128 x 512 bits            1R1W  8 x 128x64
-row-hammer tables           128 banks x 64 x 33 bits  1R1W  33 x 128x64, one bank per row
-recompaction buffer         32 x 512 bits             1RW   2 x 64x256, 32 rows used
+descriptor write buffer     16 x 512 bits             1R1W  register files, tiled by the wrapper
+row-hammer tables           128 banks x 64 x 33 bits  1R1W  register files, one bank per row
+recompaction buffer         32 x 512 bits             1RW   register files, tiled by the wrapper
+downstream read side data   256 IDs x 50 bits         1R1W  2 x 128x64
+downstream write side data  256 IDs x 42 bits         1R1W  2 x 128x64
 ==========================  ========================  ====  =============================
 
-Valid, dirty, lock and pseudo-LRU bits, the MSHR list entries, the prefetch entries, the
-slot state, the 64-entry on-chip stack, the spill counters, the burst writer's
-eight contexts and the error log are flops. In the layout build (512
-descriptors, 32 trackers) the descriptor data maps to 16 x 64x256, the tags to
-one 64x256 per copy, and the slot and read buffers to 32x46 macros.
+mcc_ram_macro_array tiles a mapped array by depth into banks and by width into
+columns of one macro type, the type with the smallest total footprint
+including the placement halo. Two-port arrays use register-file macros only.
+mcc_ram_1rw_lanes and mcc_ram_1r1w_lanes add write lanes, LANES equal parts
+of the word with an enable each. Their mapped arrays also use register-file
+macros, whose write mask carries the lanes, so a lane write needs no
+read-modify-write. In every wrapper the read data appears one cycle after the
+read and holds until the next read. In a 1R1W wrapper a read of the word
+written in the same cycle returns the old contents.
+
+Valid, dirty, lock and pseudo-LRU bits, the MSHR list entries, the prefetch
+entries, the slot state, the 64-entry on-chip stack, the spill counters, the
+burst writer's eight contexts and the error log are flops. The side data of a
+downstream read (tag, burst and ignore mask) are read from their RAM when R is
+taken and reach the decoder with the burst in its first stage, so the arbiter
+keeps no per-ID flops beyond the busy map from which free IDs are chosen.
 
 6 Hazards
 =========
@@ -282,6 +301,27 @@ Live granules outside the group that read uncorrectable or poisoned, all of
 them after a read bus error, and the granules of marked lines are written
 poisoned. On the B the burst writer sends o_done for every member and o_brel
 for the leader. A scrub rewrite is a group of no members that always reads.
+
+When the read leaves live granules to be written poisoned that are not yet
+marked, the burst writer asks the descriptor pipeline to mark their lines as
+soon as the read lands. The request names the segment, the burst within it and
+the new granules, and the pipeline answers every accepted request with one
+done pulse, in request order, once later lookups see the mark. The members'
+dones and the release of the burst wait for that pulse, so no request can
+reach the burst between the poisoned write and the mark. The mark is normally
+done long before the B returns. The mark port is listed in the following
+table.
+
+=============  ===  ========  =====================================================
+Port           Dir  Width     Description
+=============  ===  ========  =====================================================
+o_mark_valid   out  1         Mark request valid, held until accepted
+i_mark_ready   in   1         Request accepted
+o_mark_seg     out  SEG_W     Segment that owns the burst
+o_mark_sburst  out  SBURST_W  Burst within the segment (offset bits [7:3])
+o_mark_gran    out  GRANULES  Granules newly written poisoned, never zero
+i_mark_done    in   1         One pulse per accepted request, in request order
+=============  ===  ========  =====================================================
 
 6.4 Return path
 ---------------
@@ -390,10 +430,63 @@ The arbiter issues at most one command per cycle. Demand covers host line
 reads, write groups, descriptor fills and write-backs and stack transfers.
 Background covers prefetch fills, recompaction and scrub, except the cases
 promoted to demand above. While demand waits, background gets exactly one slot
-in eight when it has a request, and demand is served oldest first. The address
+in eight when it has a request, and demand is served oldest first. Within the
+background class prefetch fills go first, then recompaction, then scrub, each
+oldest first. Under eight streams the prefetch fills need about one slot in
+nine, nearly the whole background share, and scrub has no deadline. With the
+classes ordered by age alone, scrub reading back to back took every other
+background slot and left prefetch fills 6.3% of the slots against 10.9% needed
+(arbiter unit testbench, stream phase). The address
 map sits in the arbitration stage and forms the DRAM address. The row-hammer
 tracker reads the whole 64-entry table of the command's bank in one access,
 forwards updates still in its pipeline to the next command of the same bank,
 and holds commands to rows with a pending refresh request aside. When the spill
 counter of a bank is at the threshold, an untracked row's estimate is the
 threshold, so its command raises a refresh request for that row.
+
+The response path reports one record per cycle to the error log, which takes
+it in the same cycle. A response record (bus error, uncorrectable or
+corrected burst) goes out the cycle after its response. A device failure is
+seen the cycle after the corrected burst that reached CORR_LIMIT, and its
+record, with that burst's address and syndrome, waits in a 16-entry queue for
+a cycle without a response record. Once a subchannel and rank erase a device,
+only the two bursts already past the locate stage can take another of its
+devices to the limit, so at most 12 failures occur between resets and the
+queue never overflows. The data of a read with a bus error is decoded as
+zero, so it is never counted as a correction.
+
+9 Physical Design
+=================
+
+The block is synthesized and laid out for ASAP7 at 533 MHz (1,876 ps) on one
+clock. The layout build has 512 descriptor entries, 32 trackers and every
+option. It is synthesized with the units below kept apart, and each unit is
+placed and routed on its own from one configuration and one constraint file
+(syn/config.mk, syn/constraints.sdc). Every unit port has a maximum input or
+output delay of 20% of the period, a minimum input delay of 40 ps and a minimum
+output delay of 20 ps. The reset input is timed from placement on, after its
+net is buffered. A unit above 40,000 cells is not laid out whole.
+
+The cells and registers of each unit in the layout build are listed in the
+following table. Cells include the registers and the RAM macros.
+
+=================  =======  =========  ===========================
+Unit               Cells    Registers  RAM macros
+=================  =======  =========  ===========================
+mcc_desc_cache     248,128  54,369     64 x fakeregfile_64x64
+mcc_mem_arbiter     93,080  18,877     39 x fakeregfile_128x64
+mcc_tracker_pool    70,604  14,794     13 x fakeregfile_32x46
+mcc_host_port       35,635   8,864     12 x fakeregfile_32x46
+mcc_burst_writer    33,684   9,116     none
+mcc_space_mgr       33,663   6,130     12 x fakeregfile_32x46
+mcc_desc_prefetch   13,157   1,349     none
+mcc_regfile         10,778   2,420     none
+mcc_scrubber         1,606     251     none
+glue in mcc_top         47      10     none
+total              540,382  116,180    140
+=================  =======  =========  ===========================
+
+The descriptor cache, the downstream arbiter and the tracker pool are above
+40,000 cells and are not laid out. The other six units are laid out one at a
+time.
+

@@ -9,10 +9,11 @@ Mobridge-MCC Test Plan
 1 Environment
 =============
 
-The top-level testbench (``tb_top``) drives mcc_top through its ports only. It
-is written in plain SystemVerilog classes, tasks and mailboxes and builds in
-the team simulator and in Verilator (``--binary --timing --assert``). Every test
-runs with assertions on, on a fixed seed, and ends
+The top-level testbench (``tb_top``) drives mcc_top through its ports only,
+and one checker observes the tracker pool's slot state. It is written in plain
+SystemVerilog classes, tasks and mailboxes and builds in the team simulator
+and in Verilator (``--binary --timing --assert``). Every test runs with
+assertions on, on a fixed seed, and ends
 with a cycle watchdog. Expected values come from a Python transaction-level
 model, which is written from the Interface specification without reference to
 the RTL. A progress watchdog fails a test as soon as a host request is open and no
@@ -37,6 +38,9 @@ Component              Function
 ``mcc_lite_bfm``       AXI4-Lite driver: register access, polling, error log pop, interrupt line
 ``mcc_ddr5_model``     Behavioural DDR5 controller (section 1.2)
 ``tb_top``             Clock, reset, reset-time output checks, watchdogs, test selection (``+test=NAME``)
+``mcc_tb_progress``    Slot progress: while the memory port has nothing in flight and nothing offered, every
+                       busy host slot leaves its phase within 512 cycles, unless it holds read data for the
+                       host, waits in the line check or is parked with no chunk on the free stack
 ``mcc_model.py``       Replays the transaction log, checks every response and the final DRAM image
 ``mcc_line.py``        Reference encoder and decoder of the eight line encodings
 ``mcc_ecc.py``         Reference RS(10,8) codec, checked against galois, reedsolo and an exhaustive search
@@ -204,14 +208,14 @@ err_poison_mark            Lines of codes 1, 2, 2 and 3 fill one burst, granule 
                            The stored poison bit is set, a partial write of the marked line answers SLVERR and
                            leaves it marked, and a full write clears it
 err_poison_ignore          The same marked line with device 3 faulty: confined to granule 0 (looking like device
-                           7), failing on the whole burst, and marked failed (erasure mode). Line 0 answers
-                           SLVERR without a DRAM read, lines 1 to 3 return their data with OKAY, and device 7
-                           counts no correction
+                           7), failing on the whole burst, and marked failed through a correction of a raw line
+                           on the same subchannel and rank (erasure mode). Line 0 answers SLVERR without a DRAM
+                           read, lines 1 to 3 return their data with OKAY, and device 7 counts no correction
 err_log_burst              Four and then twelve uncorrectable reads whose R beats are held in the DDR5 model and
-                           let go together with the erroneous B of a raw write, so one R and the B return in one
-                           cycle. Ten records fit and all are present with their fields. With 26 records the log
-                           holds 16, LOG_STATUS.OVERFLOW and the LOG_OVERFLOW interrupt are set, and a pop clears
-                           the overflow bit
+                           let go together with the erroneous B of a raw write, so the R beats return back to
+                           back and the first is offered in the same cycle as the B. Ten records fit and all are
+                           present with their fields. With 26 records the log holds 16, LOG_STATUS.OVERFLOW and
+                           the LOG_OVERFLOW interrupt are set, and a pop clears the overflow bit
 err_log_fields             One case per record kind (NOT_INIT, DECODE, CORRECTED, UNCORRECTABLE of both sources,
                            DS_RESP on R and B, the write beside an uncorrectable line, POISON_READ, BAD_DESC of
                            both sources, SCRUB_UNCORR, DEV_FAILED, STACK_EMPTY), drained on its own, every field
