@@ -353,10 +353,12 @@ protocol_recomp_grant_order       Line 0 grows from burst 0 to burst 2 with RECO
 protocol_desc_victim_update       A cached and clean, seven set-mates filling, then a shrinking write of A line 1
                                   and a miss of B in the same set, 0 to 10 cycles apart. Reads of A return the
                                   written data and A's stored descriptor has the new code
-protocol_desc_stale_hit           A cached and clean, seven set-mates filling, then a write of B (miss) and a
-                                  zero write of A line 0 back to back, 0 to 10 cycles after the fills start.
-                                  Line 0 reads zero, line 1 keeps its data, A's stored line 0 is zero, and B takes
-                                  A's way in at least one run
+protocol_desc_stale_hit           A flushed and read, so that it is the one valid way of its set, then seven
+                                  set-mates filling at a read latency of 160 cycles, then a write of B (miss) and
+                                  a zero write of A line 0 back to back, 0 to 15 cycles after the last mate's AR.
+                                  Each run takes a new set, with set steps that grow by one, so the prefetcher
+                                  confirms no stride. Line 0 reads zero, line 1 keeps its data, A's stored line 0
+                                  is zero, and B takes A's way in at least one run
 ================================  ==================================================================================
 
 Where the case text places raw lines two to a burst, which the storage format

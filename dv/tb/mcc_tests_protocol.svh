@@ -205,11 +205,14 @@
   // ==========================================================================
 
   // Seven set-mates start fills together, so their ways cannot be victims and
-  // a miss of B in the same set can only take A's way or wait.
-  task automatic start_mate_fills(bit [28:0] segment);
+  // a miss of B in the same set can only take A's way or wait. The last read
+  // is returned, so that a caller can time B from its AR.
+  function automatic mcc_axi_txn start_mate_fills(bit [28:0] segment);
+    mcc_axi_txn last;
     for (int mate = 1; mate <= 7; mate++)
-      void'(read_line(8'(mate + 8), {segment + 29'(SETS * mate), 5'd1, 6'd0}));
-  endtask
+      last = read_line(8'(mate + 8), {segment + 29'(SETS * mate), 5'd1, 6'd0});
+    return last;
+  endfunction
 
   // A write that shrinks A's line 1 hits while B misses beside it
   task automatic t_protocol_desc_victim_update();
@@ -227,7 +230,7 @@
       write_codes(seg_a, '{0, 7});
       repeat (300) @(posedge clk);
       fills = u_dram.reads_of(desc_burst(seg_a));
-      start_mate_fills(seg_a);
+      void'(start_mate_fills(seg_a));
       miss = read_line(8'd1, {seg_b, 5'd1, 6'd0});
       repeat (shift) @(posedge clk);
       update = write_line(8'd0, {seg_a, 5'd1, 6'd0}, make_line(1));
@@ -248,43 +251,76 @@
              RUNS);
   endtask
 
-  // A zero write of A's line 0 is looked up while B's miss takes A's way
+  // A zero write of A's line 0 is looked up while B's miss takes A's way.
+  // Each run uses a fresh set, and the set steps grow by one from run to run,
+  // so that the prefetcher never sees two equal strides and never fills a
+  // set-mate or B ahead of time. A is flushed so that it is clean and out of
+  // the descriptor write buffer, then read, so that it is the one valid way of
+  // its set. Fills are slowed while the mates fill, which keeps their ways
+  // busy for the whole sweep of B's start after the last mate's AR.
   task automatic t_protocol_desc_stale_hit();
-    localparam int RUNS = 11;
+    localparam int RUNS         = 16;
+    localparam int FILL_LATENCY = 160;
     bit [28:0]   seg_a, seg_b;
-    mcc_axi_txn  taker, zero;
-    bit [511:0]  data;
+    bit [28:0]   segments[RUNS];
+    mcc_axi_txn  last_mate, taker, zero;
+    bit [511:0]  data, line_one;
     bit [1:0]    resp;
-    int unsigned fills;
-    int          refilled;
+    bit [31:0]   prefetches, prefetches_after;
+    int unsigned fills, latency_min, latency_max;
+    int          refilled, prefetched;
     init_block(SETS * 9, 1024);
-    for (int shift = 0; shift < RUNS; shift++) begin
-      seg_a = 29'(1 + shift);
+    latency_min = u_dram.rd_latency_min;
+    latency_max = u_dram.rd_latency_max;
+    for (int delay = 0; delay < RUNS; delay++) begin
+      seg_a = 29'(1 + delay * (delay + 1) / 2);
       seg_b = seg_a + 29'(SETS * 8);
+      segments[delay] = seg_a;
+
+      // A alone in its set, clean and cached
       write_codes(seg_a, '{3, 7});
-      repeat (300) @(posedge clk);
+      flush_block();
+      read_wait({seg_a, 5'd1, 6'd0}, line_one, resp);
+      if (resp != RESP_OKAY) fail($sformatf("delay %0d: set-up read of A answered %0d", delay,
+                                            resp));
+      repeat (50) @(posedge clk);
       fills = u_dram.reads_of(desc_burst(seg_a));
-      start_mate_fills(seg_a);
-      repeat (shift) @(posedge clk);
+      read_reg(REG_STAT_PF_ISSUED, prefetches);
+
+      // B and the zero write follow the last mate's AR by the swept delay
+      u_dram.rd_latency_min = FILL_LATENCY;
+      u_dram.rd_latency_max = FILL_LATENCY;
+      last_mate = start_mate_fills(seg_a);
+      while (!last_mate.addr_done) @(posedge clk);
+      repeat (delay) @(posedge clk);
       taker = write_line(8'd1, {seg_b, 5'd1, 6'd0}, make_line(7));
       zero  = write_line(8'd0, {seg_a, 5'd0, 6'd0}, '0);
-      expect_okay(taker, $sformatf("shift %0d: write of B", shift));
-      expect_okay(zero, $sformatf("shift %0d: zero write of A", shift));
+      expect_okay(taker, $sformatf("delay %0d: write of B", delay));
+      expect_okay(zero, $sformatf("delay %0d: zero write of A", delay));
       wait_all();
+      u_dram.rd_latency_min = latency_min;
+      u_dram.rd_latency_max = latency_max;
+      read_reg(REG_STAT_PF_ISSUED, prefetches_after);
+      if (prefetches_after != prefetches) prefetched++;
+
+      // checks of A after the race
       repeat (200) @(posedge clk);
       read_wait({seg_a, 5'd0, 6'd0}, data, resp);
       if (resp != RESP_OKAY || data != '0)
-        fail($sformatf("shift %0d: line 0 of A reads %0d, %0s zero", shift, resp,
+        fail($sformatf("delay %0d: line 0 of A reads %0d, %0s zero", delay, resp,
                        data == '0 ? "" : "not"));
       read_wait({seg_a, 5'd1, 6'd0}, data, resp);
-      if (resp != RESP_OKAY) fail($sformatf("shift %0d: line 1 of A answered %0d", shift, resp));
+      if (resp != RESP_OKAY || data != line_one)
+        fail($sformatf("delay %0d: line 1 of A answered %0d, %0s its data", delay, resp,
+                       data == line_one ? "with" : "without"));
       if (u_dram.reads_of(desc_burst(seg_a)) != fills) refilled++;
     end
     flush_block();
-    for (int shift = 0; shift < RUNS; shift++)
-      if (image_desc(29'(1 + shift)).code[0] != 0)
-        fail($sformatf("shift %0d: A's stored descriptor has code %0d for the zero line", shift,
-                       image_desc(29'(1 + shift)).code[0]));
-    $display("desc_stale_hit: A's way taken in %0d of %0d runs", refilled, RUNS);
+    foreach (segments[delay])
+      if (image_desc(segments[delay]).code[0] != 0)
+        fail($sformatf("delay %0d: A's stored descriptor has code %0d for the zero line", delay,
+                       image_desc(segments[delay]).code[0]));
+    $display("desc_stale_hit: A's way taken in %0d of %0d runs, prefetches issued in %0d", refilled,
+             RUNS, prefetched);
     if (refilled == 0) fail("B's miss took A's way in no run, so the case was not reached");
   endtask
