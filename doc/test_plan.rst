@@ -357,8 +357,9 @@ protocol_desc_stale_hit           A flushed and read, so that it is the one vali
                                   set-mates filling at a read latency of 160 cycles, then a write of B (miss) and
                                   a zero write of A line 0 back to back, 0 to 15 cycles after the last mate's AR.
                                   Each run takes a new set, with set steps that grow by one, so the prefetcher
-                                  confirms no stride. Line 0 reads zero, line 1 keeps its data, A's stored line 0
-                                  is zero, and B takes A's way in at least one run
+                                  confirms no stride. A control run without B reads A while the mates fill and
+                                  must find it cached. Line 0 reads zero, line 1 keeps its data, A's stored line
+                                  0 is zero, and B takes A's way in at least one run
 ================================  ==================================================================================
 
 Where the case text places raw lines two to a burst, which the storage format

@@ -251,16 +251,28 @@
              RUNS);
   endtask
 
+  // A is written, flushed and read, so that it is cached, clean and the one
+  // valid way of its set. A descriptor left dirty by the set-up writes was
+  // never taken as a victim while the mates filled, hence the flush.
+  task automatic settle_alone(bit [28:0] segment, string what, output bit [511:0] line_one);
+    bit [1:0] resp;
+    write_codes(segment, '{3, 7});
+    flush_block();
+    read_wait({segment, 5'd1, 6'd0}, line_one, resp);
+    if (resp != RESP_OKAY) fail($sformatf("%s: set-up read of A answered %0d", what, resp));
+    repeat (50) @(posedge clk);
+  endtask
+
   // A zero write of A's line 0 is looked up while B's miss takes A's way.
   // Each run uses a fresh set, and the set steps grow by one from run to run,
   // so that the prefetcher never sees two equal strides and never fills a
-  // set-mate or B ahead of time. A is flushed so that it is clean and out of
-  // the descriptor write buffer, then read, so that it is the one valid way of
-  // its set. Fills are slowed while the mates fill, which keeps their ways
-  // busy for the whole sweep of B's start after the last mate's AR.
+  // set-mate or B ahead of time. Fills are slowed while the mates fill, which
+  // keeps their ways busy for the whole sweep of B's start after the last
+  // mate's AR.
   task automatic t_protocol_desc_stale_hit();
-    localparam int RUNS         = 16;
-    localparam int FILL_LATENCY = 160;
+    localparam int        RUNS         = 16;
+    localparam int        FILL_LATENCY = 160;
+    localparam bit [28:0] SEG_CONTROL  = 29'd250;
     bit [28:0]   seg_a, seg_b;
     bit [28:0]   segments[RUNS];
     mcc_axi_txn  last_mate, taker, zero;
@@ -272,18 +284,30 @@
     init_block(SETS * 9, 1024);
     latency_min = u_dram.rd_latency_min;
     latency_max = u_dram.rd_latency_max;
+
+    // Control run without B. A read of A while the mates fill must hit, or a
+    // refill of A in the sweep would not show that B took A's way.
+    settle_alone(SEG_CONTROL, "control", line_one);
+    fills = u_dram.reads_of(desc_burst(SEG_CONTROL));
+    u_dram.rd_latency_min = FILL_LATENCY;
+    u_dram.rd_latency_max = FILL_LATENCY;
+    last_mate = start_mate_fills(SEG_CONTROL);
+    while (!last_mate.addr_done) @(posedge clk);
+    repeat (8) @(posedge clk);
+    read_wait({SEG_CONTROL, 5'd1, 6'd0}, data, resp);
+    wait_all();
+    u_dram.rd_latency_min = latency_min;
+    u_dram.rd_latency_max = latency_max;
+    if (resp != RESP_OKAY || data != line_one)
+      fail("control: read of A beside the mate fills returns other data");
+    if (u_dram.reads_of(desc_burst(SEG_CONTROL)) != fills)
+      fail("control: a set-mate took A's way, so a refill of A does not show B's take");
+
     for (int delay = 0; delay < RUNS; delay++) begin
       seg_a = 29'(1 + delay * (delay + 1) / 2);
       seg_b = seg_a + 29'(SETS * 8);
       segments[delay] = seg_a;
-
-      // A alone in its set, clean and cached
-      write_codes(seg_a, '{3, 7});
-      flush_block();
-      read_wait({seg_a, 5'd1, 6'd0}, line_one, resp);
-      if (resp != RESP_OKAY) fail($sformatf("delay %0d: set-up read of A answered %0d", delay,
-                                            resp));
-      repeat (50) @(posedge clk);
+      settle_alone(seg_a, $sformatf("delay %0d", delay), line_one);
       fills = u_dram.reads_of(desc_burst(seg_a));
       read_reg(REG_STAT_PF_ISSUED, prefetches);
 
