@@ -1024,15 +1024,20 @@ class Model:
         if overflow:
             self.notes.append("error log overflowed, so record completeness is not checked")
             return
+        # A reset empties the log, so what was owed before it is gone
+        def cleared(when):
+            return any(when < reset <= last_drain for reset in self.resets)
+
         for index, (when, options, required) in enumerate(codec):
-            if required and not codec_used[index] and when + 40 < last_drain:
+            if required and not codec_used[index] and when + 40 < last_drain \
+                    and not cleared(when):
                 kind, dram = sorted(options)[0][:2]
                 self.error(f"downstream response at {when} (burst {dram:010x}) owes a record of "
                            f"kind {kind} and has none")
         for index, (when, line, kinds, _, *optional) in enumerate(self.host_errors):
             if optional and not optional[0]:
                 continue
-            if not host_used[index] and when + 40 < last_drain:
+            if not host_used[index] and when + 40 < last_drain and not cleared(when):
                 self.error(f"host error on line {line << 6:010x} at {when} has no log record "
                            f"of kind {' or '.join(str(kind) for kind in sorted(kinds))}")
 
