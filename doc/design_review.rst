@@ -136,3 +136,82 @@ the same way. The six further findings are listed in the following table.
      - high
      - Prefetches use 16 entries of their own, apart from the 32 MSHRs. A demand miss that merges into one promotes it, and a fill not yet issued goes in the demand class at the demand's age.
      - ``verif_review_prefetch_promote_late`` (passes, worst demand read 182 cycles); ``verif_review_prefetch_promote`` hangs (Known Issues)
+
+3 Review of the Session's Changes
+=================================
+
+The later changes to the architecture were reviewed in the same way. They are
+the held misses of the descriptor cache, the poison marks, reads granted at
+arrival at the burst check, the recompaction candidate set and the retry of a
+write that starts a recompaction, deallocate completion by retirements, and
+the error log sources. The findings are listed in the following table. None of
+them is fixed in the design yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 36 14
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - 18
+     - A write group owns a burst and its read finds the neighbour N uncorrectable. Before the read lands, a full-line write of N at its old size is placed in the pipeline, so N keeps its offset and clears its poison bit, and its own group waits for the burst. The mark then sets N's bit again. N's group writes good data, but every later read of N returns SLVERR without a DRAM access until N is written again.
+     - high
+     - The mark names the lines found live in its granules and carries the pipeline sequence number of the group's last member. The pipeline skips a named line that was placed after that number.
+     - no test yet
+   * - 19
+     - Burst 2 of a segment holds lines K (granules 0 and 1), N (2 to 4) and L (5 to 7). A write of L forms a group whose read finds N uncorrectable. Before the read lands, N is rewritten raw and moves to the tail, and K is rewritten at 5 granules, which it takes in place because granules 2 to 4 are now free. The mark for granules 2 to 4 meets K, so K, written good by its own group, reads SLVERR. A deallocate of the segment that ends before the group's read lands does the same to the next line placed in burst 2.
+     - high
+     - The fix of finding 18. Granule overlap alone cannot tell the line that was read from a line placed there later.
+     - no test yet
+   * - 20
+     - Segment A is evicted while write groups on its bursts 0 and 1 are in flight, and a read of A starts a fill. Both group reads find an uncorrectable neighbour and land during the fill (for example a second fault on a rank in erasure mode). Each mark finds the fill under way and is done at the compare stage, so two marks wait on one fill, and up to eight with the burst writer's eight contexts. The specification handles one mark at a time and gives no storage for more than one per fill, and a mark that is not applied leaves a poisoned line unmarked.
+     - medium
+     - A mark that finds a fill under way pulses o_mark_done when the fill is installed. A fill waits for nothing that waits for a burst, so the mark still cannot deadlock, and only one mark is ever pending.
+     - no test yet
+   * - 21
+     - A mark finds segment A with no copy and no fill and reads A's descriptor with a tag of its own. In the next cycle a prefetch probe of A misses in the duplicate tags and issues its fill. The mark's read returns first and its marked copy is queued for write-back. The prefetch read returns a few cycles later with the unmarked copy and is installed, because fills are dropped only until the marked copy is queued. A later write-back of that entry overwrites the marked copy, and a device failure on the rank then spoils the good lines of the burst as in finding 14.
+     - high
+     - A prefetch fill of the segment whose read was issued before the marked copy's B has returned is dropped, and a probe of a segment with a queued write-back waits like a demand miss.
+     - no test yet
+   * - 22
+     - Burst 2 holds lines M (granules 0 to 2), N (3 to 5) and L (6 and 7), and N is uncorrectable. A write of L forms a group that writes N poisoned. A read of M looked up before the mark has no bit for N in its ignore mask, is granted at arrival while the group owns the burst and is served after the group's write. Device 2 of that rank has a fault that has not reached CORR_LIMIT. M's codewords are corrected on device 2, but N's poisoned codewords with the device-2 error no longer decode as poison and are uncorrectable, so the device check fails and M returns SLVERR for a single-device fault. The interface rule that a read never finds the poisoned codewords of a line whose bit is clear does not hold for this read.
+     - high
+     - A read that arrives at the burst check while a writer of its burst waits or owns it is issued with every granule outside its own line in its ignore mask. Codeword j covers granule j only, so the read's own line is still checked on its own codewords.
+     - no test yet
+   * - 23
+     - The list has TRACKERS + 6 entries on the assumption that each slot has at most one operation waiting. A deallocate of eight segments that are not cached sends OP_DEALLOC on its one reserved slot every cycle, because only retirements are counted, and all eight miss and wait for their fills. Several waiting operations of one slot need more entries than its own and the two spares, so with the host slots also waiting in lists an operation finds no entry. The deallocate then never ends, and the host port accepts no AR or AW while DEALLOC_BUSY is set.
+     - high
+     - The deallocate keeps at most two operations unretired, counted with o_dealloc_retired, and the list gets two entries for them beside the one of each slot.
+     - no test yet (``verif_cmd_dealloc_complete`` deallocates 64 segments that are not cached, with the host slots idle)
+   * - 24
+     - The free stack is empty and RECOMP_EN is clear, its reset value. Segment A has two chunks filled by raw lines 0 to 15, so it has no holes. A write of line 16 at 5 granules needs a third chunk, parks and starts a recompaction, which finds no holes, installs the descriptor unchanged and sends no o_unpark. A zero write of line 0 then frees burst 0, which would make room for line 16 after a repack. Nothing retries the parked write, because no chunk is pushed and threshold recompaction is off, so its B waits until another segment frees a chunk.
+     - medium
+     - A recompaction that finds no holes sets a flag on the cache entry of its segment. An update that frees granules of a flagged entry, or the eviction of one, pulses o_unpark and clears the flag.
+     - no test yet
+   * - 25
+     - RECOMP_EN is set and 16 segments past the threshold fill the candidate set. Each is read so often that a slot is always in flight on it, so each entry is handed back after 512 cycles and never leaves the set. Segment Z then passes the threshold and finds the set full. The sweep waits for an empty set and never starts, so Z is never recompacted, although the interface specification states that every segment is visited once a candidate finds the set full. Growing writes park on an empty stack while Z's holes stay allocated.
+     - medium
+     - While a sweep is pending, an entry that is handed back leaves the set, because the sweep will reach its segment. The set then empties and the sweep starts.
+     - no test yet
+   * - 26
+     - Device 3 of one subchannel and rank has a whole-device fault, so every burst read on that rank is corrected. Burst X takes the device's count to CORR_LIMIT and bursts Y and Z of the rank follow back to back. The failure is seen in the cycle of X's record and queued, and the records of Y and Z take the next two cycles. The log holds CORRECTED X, Y and Z before DEV_FAILED, although records of one source keep their order, and a steady stream of corrected bursts on that rank delays DEV_FAILED without bound.
+     - low
+     - The log takes a device-failure record in the same cycle as a response record, as a second write into its flops, so the queue and the reordering go away.
+     - no test yet
+   * - 27
+     - The log holds 16 records, and software writes LOG_POP in the cycle in which a record of source 0 arrives. The specification says neither whether that record takes the freed place or is dropped, nor whether LOG_STATUS.OVERFLOW ends set. A model cannot check the log in this cycle, and a drop whose bit is cleared by the same pop is lost from LOG_STATUS.
+     - low
+     - A pop frees its place before a record of the same cycle is taken, so that record is kept and OVERFLOW stays clear. The error log section states it.
+     - no test yet
+
+The review recomputed the two bounds that the changes rest on. The device
+failure queue needs at most 12 entries against its 16, since each of the four
+subchannel and rank pairs can mark the device that reached the limit and at
+most two more through the bursts already past the syndrome stage. A read that
+waits on the recompaction of a full segment needs about 320 cycles with an
+idle arbiter (32 reads, the DRAM latency, 32 writes and their responses, the
+unlock and replay, and the read itself), so about 80 cycles remain of the
+400-cycle target for older demand commands at 128 reads in flight.
