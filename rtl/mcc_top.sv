@@ -145,6 +145,7 @@ module mcc_top
   logic [ERR_SOURCES-1:0]     err_ready;
   err_rec_t [ERR_SOURCES-1:0] err_rec;
   logic [ERR_SOURCES-1:0]     err_lost;
+  logic                       tp_err_lost;
 
   // Source 0 is never refused by the register file, and source 4 is idle
   // without the scrubber
@@ -152,8 +153,9 @@ module mcc_top
 
   assign unused_err_ready = err_ready[0] | (SCRUB_EN ? 1'b0 : err_ready[4]);
 
-  // Records dropped at their source, before they reach the log
-  assign err_lost = '0;
+  // Records dropped at their source, before they reach the log; only the
+  // tracker pool can drop one
+  assign err_lost = {{(ERR_SOURCES - 2) {1'b0}}, tp_err_lost, 1'b0};
 
   // host port and tracker pool
   logic                       hreq_valid;
@@ -441,11 +443,6 @@ module mcc_top
   // ==========================================================================
   // Tracker pool
   // ==========================================================================
-
-  // Lost-record pulse of the tracker pool, for the log's overflow flag
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic tp_err_lost;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   mcc_tracker_pool #(
     .TRACKERS (TRACKERS)
