@@ -394,6 +394,9 @@ module mcc_sm_recomp
           end
         end
 
+        // A skipped recompaction ends before its ranking does, so the second
+        // ranking stage is emptied here. Its entry belongs to the previous
+        // segment and would otherwise be counted as a live line of this one.
         RC_WAIT_LOCK: begin
           if (lock_take) begin
             desc_r      <= i_lock_desc;
@@ -401,6 +404,7 @@ module mcc_sm_recomp
             settle_r    <= '0;
             rank_run_r  <= 1'b1;
             rank_line_r <= '0;
+            rank_s2_r   <= 1'b0;
           end
         end
 
