@@ -5,15 +5,16 @@
 """Applies each mutant of dv/mutants/mutants.tsv to a copy of rtl/ and runs its test.
 
 rtl/ is copied once into build/mutants/base at the start, so that every run
-sees the same source.  Each test first runs on that copy without a fault and
-must pass there.  A mutant is killed when its test reports a failure: a check,
-the testbench's watchdog, an assertion or an error report.  A mutant that
-does not elaborate, a wall-clock time-out and a run without a verdict are no
-kill.  A row that does not elaborate or whose line is gone is reported, and is
-then taken out of the table by hand, leaving a comment line with its id and
-the reason.  A row whose test is "eqy" is instead proved equivalent to the original
-module.  A survivor counts as waived only with a note "waived: REASON", and at
-most two rows may carry one.
+sees the same source.  A test is any simulator row of dv/suites, unit or
+top level, and runs with that row's arguments.  Each test first runs on the
+copy without a fault and must pass there.  A mutant is killed when its test
+reports a failure: a check, the testbench's watchdog, an assertion or an
+error report.  A mutant that does not elaborate, a wall-clock time-out and a
+run without a verdict are no kill.  A row that does not elaborate or whose
+line is gone is reported, and is then taken out of the table by hand, leaving
+a comment line with its id and the reason.  A row whose test is "eqy" is
+instead proved equivalent to the original module.  A survivor counts as
+waived only with a note "waived: REASON", and at most two rows may carry one.
 
 The results of a full run go to dv/mutants/results.txt, those of a run with
 --only to build/mutants/results.txt.  The exit status is zero only when every
@@ -33,6 +34,8 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import command_for  # noqa: E402
 BUILD = ROOT / "build" / "mutants"
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 RESULTS = ROOT / "dv" / "mutants" / "results.txt"
@@ -105,17 +108,15 @@ def rewrite_list(source, work, done):
 
 
 def test_command(arguments, work, seed):
-    simulator = shlex.split(os.environ.get("SIM_RUN", ""))
-    if not simulator:
-        sys.exit("SIM_RUN is not set; run through make")
-    words = shlex.split(arguments)
+    # the suite runner's own reading of the row, so seed=N and start=random hold here too
+    words = command_for("sim", arguments, seed, work)
     done = set()
     for index, word in enumerate(words):
         if index and words[index - 1] in ("-f", "-F"):
             words[index] = relative(rewrite_list(word, work, done))
         elif word.startswith("+outdir="):
             words[index] = f"+outdir={relative(work / 'run')}"
-    return simulator + words + ["--seed", str(seed)]
+    return words
 
 
 def elaborates(work):
