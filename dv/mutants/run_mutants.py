@@ -160,7 +160,8 @@ def first_report(lines, work):
     """Where the first failure was reported, with the testbench's own words.
 
     Only the location of a report from the design is kept, so that the
-    results hold no text of the simulator.
+    results hold no text of the simulator.  The top-level testbench and the
+    reference model are quoted from their own error lines.
     """
     copy = relative(work) + "/"
     for line in lines:
@@ -174,6 +175,12 @@ def first_report(lines, work):
         if path.startswith("dv/"):
             return f"; first report at {path}:{number}: {text.strip()[:120]}"
         return f"; first report by the design at {path}:{number}"
+
+    # top-level testbench and reference model print their errors without a location
+    for line in lines:
+        match = re.match(r"(ERROR\s+\[\d+\]|MODEL ERROR)\s*(.*)", line.strip())
+        if match:
+            return f"; first report: {match.group(2)[:120]}"
     return ""
 
 
