@@ -104,13 +104,7 @@ The following checks are weaker than the plan asks for.
        simulator with a random two-state start of mcc_top, RAM words
        included. The other tests start four-state in the simulator and from
        random values on seed 1 in Verilator.
-   * - Mutant m29
-     - Waived. The tracker pool fills the DRAM address of its error records,
-       which the specification leaves zero, so no test written from the
-       specification can tell the mutant apart.
    * - Coverage of simulator-only tests
      - The Verilator runs of ``make test`` are the coverage runs, and CI
        checks their merged figure and cover bins (``make coverage-report``).
        Tests that run only in the simulator add no coverage.
-   * - Tracker-pool error records
-     - They carry the DRAM address, which the specification leaves zero.

@@ -93,7 +93,7 @@ stated otherwise.
 | Two-device faults reported uncorrectable | at least 99% | 99.96% of 100,000 | `make test` (chipkill_two_device) |
 | Line and branch coverage of the RTL | 90% | 92.6% | `make coverage` |
 | Proofs | pass | 7 of 7 pass, two bounded at depth 20 | `make formal` |
-| Mutants | every one killed, at most two waived | 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
+| Mutants | every one killed, at most two waived | 29 killed, 1 proved equivalent, none waived | `make mutants` |
 | Protocol models | pass | both pass, 1.97 and 1.80 million states | `make model` |
 | Full-size synthesis at 533 MHz | no negative slack | 775,022 cells, misses by 559 ps | `make synth` |
 | Layout build, unit by unit | routed, no DRC, no negative slack | 6 of 9 units met, 3 not laid out | `make pnr` |
