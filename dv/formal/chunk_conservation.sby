@@ -1,13 +1,12 @@
 # Free plus allocated chunks equal the total, and no chunk is held twice,
-# for the free-chunk stack at 8 chunks, 8 on-chip entries and blocks of 2.
-# Bounded proof to depth 20 from reset; chunk_conservation_cover.sby shows
-# that a spill and a refill of a spilled block are reached within 13 steps.
+# for the free-chunk stack at 8 chunks, 8 on-chip entries and blocks of 2,
+# with any DRAM delay. Unbounded proof by 2-induction.
 [tasks]
-bmc
+prove
 
 [options]
-bmc: mode bmc
-bmc: depth 20
+prove: mode prove
+prove: depth 2
 
 [engines]
 smtbmc bitwuzla

@@ -117,6 +117,9 @@ module fv_rowhammer_bound #(
       counted_r          <= '0;
       table_r            <= '0;
       window_threshold_r <= at_least_one(i_threshold);
+      if (nrr_valid && i_nrr_ready) begin
+        pending_r[nrr_bank][nrr_row] <= 1'b0;
+      end
     end else begin
       for (int b = 0; b < BANKS; b++) begin
         for (int r = 0; r < ROWS; r++) begin
@@ -182,6 +185,147 @@ module fv_rowhammer_bound #(
   end
 
   // ==========================================================================
+  // Invariants for the induction
+  // ==========================================================================
+
+  localparam int PTR_W = (QUEUE > 1) ? $clog2(QUEUE) : 1;
+
+  typedef logic [TABLE_W-1:0] table_word_t;
+
+  function automatic logic [TRUE_W-1:0] in_flight(input logic [BANK_W-1:0] bank,
+                                                  input logic [ROW_W-1:0] row);
+    in_flight = TRUE_W'(dut.u_table.s1_valid_r && dut.u_table.s1_bank_r == bank
+                        && dut.u_table.s1_row_r == row)
+              + TRUE_W'(dut.u_table.s2_valid_r && dut.u_table.s2_bank_r == bank
+                        && dut.u_table.s2_row_r == row);
+  endfunction
+
+  // Stored table of every bank matches the copy built from the updates,
+  // and the forward and stage registers match it too
+  logic tables_ok;
+
+  always_comb begin
+    tables_ok = 1'b1;
+    for (int b = 0; b < BANKS; b++) begin
+      if (dut.u_table.bank_live_r[b]) begin
+        if (table_word_t'(dut.u_table.u_ram.g_flops.mem[b]) != table_r[b]) tables_ok = 1'b0;
+      end else if (table_r[b] != '0) begin
+        tables_ok = 1'b0;
+      end
+    end
+    if (dut.u_table.fwd_valid_r) begin
+      if (!dut.u_table.bank_live_r[dut.u_table.fwd_bank_r]) tables_ok = 1'b0;
+      if (table_word_t'(dut.u_table.fwd_table_r) != table_r[dut.u_table.fwd_bank_r]) tables_ok = 1'b0;
+    end
+    if (dut.u_table.s1_valid_r) begin
+      if (table_word_t'(dut.u_table.s1_table) != table_r[dut.u_table.s1_bank_r]) tables_ok = 1'b0;
+      if (!(dut.u_table.fwd_valid_r && dut.u_table.fwd_bank_r == dut.u_table.s1_bank_r)
+          && table_word_t'(dut.u_table.u_ram.g_flops.rdata_r)
+             != table_word_t'(dut.u_table.u_ram.g_flops.mem[dut.u_table.s1_bank_r])) begin
+        tables_ok = 1'b0;
+      end
+    end
+    if (dut.u_table.s2_valid_r) begin
+      if (table_word_t'(dut.u_table.s2_table_r) != table_r[dut.u_table.s2_bank_r]) tables_ok = 1'b0;
+    end
+  end
+
+  // Every count and the spill value stay below the threshold, rows are
+  // unique, and a bank within one access of the threshold is marked near
+  logic contents_ok;
+
+  always_comb begin
+    contents_ok = (dut.threshold_r != '0) && (dut.near_level_r == dut.threshold_r - 1'b1);
+    if ((dut.u_table.s1_valid_r || dut.u_table.s2_valid_r)
+        && dut.all_near_r != (dut.near_level_r == '0)) begin
+      contents_ok = 1'b0;
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      logic [COUNT_W-1:0] spill;
+      logic               near;
+      spill = table_r[b][COUNT_W-1:0];
+      near  = (spill >= dut.near_level_r);
+      if (spill >= window_threshold_r) contents_ok = 1'b0;
+      for (int k = 0; k < ENTRIES; k++) begin
+        logic [ENTRY_W-1:0] entry;
+        entry = table_r[b][COUNT_W + ENTRY_W*k +: ENTRY_W];
+        if (entry[ENTRY_W-1]) begin
+          if (entry[COUNT_W-1:0] >= window_threshold_r) contents_ok = 1'b0;
+          if (entry[COUNT_W-1:0] >= dut.near_level_r) near = 1'b1;
+          for (int m = k + 1; m < ENTRIES; m++) begin
+            logic [ENTRY_W-1:0] other;
+            other = table_r[b][COUNT_W + ENTRY_W*m +: ENTRY_W];
+            if (other[ENTRY_W-1] && other[COUNT_W +: ROW_W] == entry[COUNT_W +: ROW_W]) begin
+              contents_ok = 1'b0;
+            end
+          end
+        end
+      end
+      if (near && dut.near_level_r != '0 && !dut.u_table.near_r[b]) contents_ok = 1'b0;
+    end
+  end
+
+  // Issued is counted plus in flight, and a pending row has nothing in flight
+  logic counts_ok;
+
+  always_comb begin
+    counts_ok = !(dut.u_table.s1_valid_r && dut.u_table.s2_valid_r
+                  && dut.u_table.s1_bank_r == dut.u_table.s2_bank_r)
+             && !(dut.u_table.fwd_valid_r && dut.u_table.s2_valid_r
+                  && dut.u_table.fwd_bank_r == dut.u_table.s2_bank_r);
+    for (int b = 0; b < BANKS; b++) begin
+      for (int r = 0; r < ROWS; r++) begin
+        logic [TRUE_W-1:0] flight;
+        flight = in_flight(BANK_W'(b), ROW_W'(r));
+        if (issued_r[b][r] != counted_r[b][r] + flight) counts_ok = 1'b0;
+        if (pending_r[b][r] && flight != '0) counts_ok = 1'b0;
+      end
+    end
+  end
+
+  // The request queue is a ring that holds exactly the pending rows, once
+  // each, with room for every access in flight
+  logic queue_ok;
+
+  always_comb begin
+    logic [PTR_W:0] filled;
+    queue_ok = (32'(dut.u_queue.count_r) + 32'(dut.u_table.s1_valid_r)
+                + 32'(dut.u_table.s2_valid_r) <= QUEUE)
+            && (32'(dut.u_queue.tail_r) == (32'(dut.u_queue.head_r) + 32'(dut.u_queue.count_r)) % QUEUE);
+    filled = '0;
+    for (int e = 0; e < QUEUE; e++) begin
+      int offset;
+      offset = (e >= 32'(dut.u_queue.head_r)) ? e - 32'(dut.u_queue.head_r)
+                                               : e + QUEUE - 32'(dut.u_queue.head_r);
+      filled += (PTR_W+1)'(dut.u_queue.valid_r[e]);
+      if (dut.u_queue.valid_r[e] != (offset < 32'(dut.u_queue.count_r))) queue_ok = 1'b0;
+      if (dut.u_queue.valid_r[e]) begin
+        if (!pending_r[dut.u_queue.bank_r[e]][dut.u_queue.row_r[e]]) queue_ok = 1'b0;
+        for (int f = e + 1; f < QUEUE; f++) begin
+          if (dut.u_queue.valid_r[f] && dut.u_queue.bank_r[f] == dut.u_queue.bank_r[e]
+              && dut.u_queue.row_r[f] == dut.u_queue.row_r[e]) begin
+            queue_ok = 1'b0;
+          end
+        end
+      end
+    end
+    if (32'(filled) != 32'(dut.u_queue.count_r)) queue_ok = 1'b0;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int r = 0; r < ROWS; r++) begin
+        logic queued;
+        queued = 1'b0;
+        for (int e = 0; e < QUEUE; e++) begin
+          if (dut.u_queue.valid_r[e] && dut.u_queue.bank_r[e] == BANK_W'(b)
+              && dut.u_queue.row_r[e] == ROW_W'(r)) begin
+            queued = 1'b1;
+          end
+        end
+        if (pending_r[b][r] != queued) queue_ok = 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Properties
   // ==========================================================================
 
@@ -197,12 +341,15 @@ module fv_rowhammer_bound #(
     if (first_r) begin
       assume (!i_rst_n);
     end
-    assume (i_clear_interval < 32'd16);
   end
 
   always @(posedge i_clk) begin
     if (i_rst_n && started_r) begin
       assert (o_bound_ok);
+      assert (tables_ok);
+      assert (contents_ok);
+      assert (counts_ok);
+      assert (queue_ok);
     end
   end
 

@@ -1,13 +1,13 @@
 # Activation bound of the row-hammer tracker at a small size: 2 banks of
 # 2 rows, 1 table entry and a spill counter per bank, 2-bit counts
-# (threshold 1 to 3), 2 queued requests. Bounded check of 20 cycles from
-# reset; rowhammer_cover.sby shows what that depth reaches.
+# (threshold 1 to 3), 2 queued requests, any clear interval. Unbounded
+# proof by 3-induction.
 [options]
-mode bmc
-depth 20
+mode prove
+depth 3
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS mcc_ram_1r1w.sv mcc_rh_queue.sv mcc_rh_table.sv mcc_rowhammer.sv fv_rowhammer_bound.sv --top fv_rowhammer_bound

@@ -1,4 +1,4 @@
-# Reachability within the depth of rowhammer_bound.sby: a full request
+# Reachability in the row-hammer bound harness: a full request
 # queue stopping issue, a refresh forced by the spill value, and a table
 # clear while a refresh is pending
 [options]
