@@ -250,6 +250,49 @@ module mcc_rh_table #(
   assign o_obs_table    = new_table;
 
   // ==========================================================================
+  // Invariants
+  // ==========================================================================
+
+  // Stage 2 flags follow from its table and row, and a table never holds a
+  // row twice. Simulation checks each table as it is written; the proofs
+  // check every stored table, because induction starts from any state.
+`ifndef SYNTHESIS
+  `define MCC_RH_TABLE_INVARIANTS
+`endif
+`ifdef FORMAL
+  `define MCC_RH_TABLE_INVARIANTS
+`endif
+
+`ifdef MCC_RH_TABLE_INVARIANTS
+  function automatic logic rows_unique(input entry_t [ENTRIES-1:0] entries);
+    rows_unique = 1'b1;
+    for (int k = 0; k < ENTRIES; k++) begin
+      for (int m = k + 1; m < ENTRIES; m++) begin
+        if (entries[k].valid && entries[m].valid && entries[k].row == entries[m].row) begin
+          rows_unique = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  logic s2_flags_ok;
+  logic new_rows_unique;
+
+  always_comb begin
+    s2_flags_ok = 1'b1;
+    for (int k = 0; k < ENTRIES; k++) begin
+      if (s2_match_r[k] != (s2_table_r.entry[k].valid && s2_table_r.entry[k].row == s2_row_r)
+          || s2_free_r[k] != !s2_table_r.entry[k].valid
+          || s2_low_r[k] != (s2_table_r.entry[k].valid
+                             && s2_table_r.entry[k].count <= s2_table_r.spill)) begin
+        s2_flags_ok = 1'b0;
+      end
+    end
+    new_rows_unique = rows_unique(new_table.entry);
+  end
+`endif
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 
@@ -268,6 +311,55 @@ module mcc_rh_table #(
 
   a_clear_drained : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_clear |-> !i_valid && !s1_valid_r && !s2_valid_r);
+
+  a_stage_banks : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r |-> !(s1_valid_r && s1_bank_r == s2_bank_r)
+                   && !(fwd_valid_r && fwd_bank_r == s2_bank_r));
+
+  a_stage2_flags : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r |-> s2_flags_ok);
+
+  a_rows_unique : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r |-> new_rows_unique);
+
+`ifndef MCC_RAM_MACROS
+  a_forward_current : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fwd_valid_r |-> bank_live_r[fwd_bank_r] && fwd_table_r == u_ram.g_flops.mem[fwd_bank_r]);
+
+  a_read_current : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_valid_r && bank_live_r[s1_bank_r] && !(fwd_valid_r && fwd_bank_r == s1_bank_r)
+    |-> ram_rdata == u_ram.g_flops.mem[s1_bank_r]);
+
+  a_stage2_current : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r |-> s2_table_r == (bank_live_r[s2_bank_r] ? u_ram.g_flops.mem[s2_bank_r] : '0));
 `endif
+`endif
+
+`ifdef FORMAL
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      if (s2_valid_r) begin
+        assert (!(s1_valid_r && s1_bank_r == s2_bank_r));
+        assert (!(fwd_valid_r && fwd_bank_r == s2_bank_r));
+        assert (s2_flags_ok);
+        assert (s2_table_r == (bank_live_r[s2_bank_r] ? u_ram.g_flops.mem[s2_bank_r] : '0));
+      end
+      if (fwd_valid_r) begin
+        assert (bank_live_r[fwd_bank_r] && fwd_table_r == u_ram.g_flops.mem[fwd_bank_r]);
+      end
+      if (s1_valid_r && bank_live_r[s1_bank_r] && !(fwd_valid_r && fwd_bank_r == s1_bank_r)) begin
+        assert (ram_rdata == u_ram.g_flops.mem[s1_bank_r]);
+      end
+      for (int b = 0; b < BANKS; b++) begin
+        table_t stored;
+        stored = u_ram.g_flops.mem[b];
+        if (bank_live_r[b]) begin
+          assert (rows_unique(stored.entry));
+        end
+      end
+    end
+  end
+`endif
+`undef MCC_RH_TABLE_INVARIANTS
 
 endmodule

@@ -226,6 +226,55 @@ module mcc_rowhammer #(
   end
 
   // ==========================================================================
+  // Invariants
+  // ==========================================================================
+
+  // Every count and spill value of a table stays below the window threshold,
+  // and a bank one access from it is marked near. Simulation checks each
+  // table as it is written; the proofs check every stored table, because
+  // induction starts from any state.
+`ifndef SYNTHESIS
+  `define MCC_ROWHAMMER_INVARIANTS
+`endif
+`ifdef FORMAL
+  `define MCC_ROWHAMMER_INVARIANTS
+`endif
+
+`ifdef MCC_ROWHAMMER_INVARIANTS
+  localparam int ENTRY_W = 1 + ROW_W + COUNT_W;
+
+  function automatic logic table_below(input logic [TABLE_W-1:0] bank_table,
+                                       input logic [COUNT_W-1:0] limit);
+    table_below = (bank_table[COUNT_W-1:0] < limit);
+    for (int k = 0; k < ENTRIES; k++) begin
+      if (bank_table[COUNT_W + ENTRY_W*k + ENTRY_W - 1]
+          && bank_table[COUNT_W + ENTRY_W*k +: COUNT_W] >= limit) begin
+        table_below = 1'b0;
+      end
+    end
+  endfunction
+
+  function automatic logic table_near(input logic [TABLE_W-1:0] bank_table,
+                                      input logic [COUNT_W-1:0] level);
+    table_near = (bank_table[COUNT_W-1:0] >= level);
+    for (int k = 0; k < ENTRIES; k++) begin
+      if (bank_table[COUNT_W + ENTRY_W*k + ENTRY_W - 1]
+          && bank_table[COUNT_W + ENTRY_W*k +: COUNT_W] >= level) begin
+        table_near = 1'b1;
+      end
+    end
+  endfunction
+
+  logic threshold_ok;
+  logic queue_room_ok;
+
+  assign threshold_ok  = (threshold_r != '0) && (near_level_r == threshold_r - 1'b1)
+                         && (!(s1_valid || s2_valid) || all_near_r == (near_level_r == '0));
+  assign queue_room_ok = ((QCOUNT_W+2)'(queue_count) + (QCOUNT_W+2)'(s1_valid)
+                          + (QCOUNT_W+2)'(s2_valid) <= (QCOUNT_W+2)'(QUEUE));
+`endif
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 
@@ -235,6 +284,38 @@ module mcc_rowhammer #(
 
   a_interval_clamped : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     interval <= i_clear_interval || i_clear_interval == '0);
+
+  a_threshold_set : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    threshold_ok);
+
+  a_queue_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    queue_room_ok);
+
+  a_table_below : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_obs_valid |-> table_below(o_obs_table, threshold_r));
+
+  a_near_marked : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_obs_valid && near_level_r != '0 && table_near(o_obs_table, near_level_r)
+    |=> near[$past(o_obs_bank)]);
 `endif
+
+`ifdef FORMAL
+`ifndef MCC_RAM_MACROS
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      assert (threshold_ok);
+      assert (queue_room_ok);
+      for (int b = 0; b < BANKS; b++) begin
+        if (u_table.bank_live_r[b]) begin
+          assert (table_below(u_table.u_ram.g_flops.mem[b], threshold_r));
+          assert (near_level_r == '0 || near[b]
+                  || !table_near(u_table.u_ram.g_flops.mem[b], near_level_r));
+        end
+      end
+    end
+  end
+`endif
+`endif
+`undef MCC_ROWHAMMER_INVARIANTS
 
 endmodule

@@ -185,6 +185,25 @@ module mcc_sm_stack #(
   // Assertions
   // ==========================================================================
 
+  // The transfer in flight agrees with the block count: a spill wrote the
+  // top DRAM block, and a refill reads the block just above the count
+`ifndef SYNTHESIS
+  `define MCC_SM_STACK_INVARIANTS
+`endif
+`ifdef FORMAL
+  `define MCC_SM_STACK_INVARIANTS
+`endif
+
+`ifdef MCC_SM_STACK_INVARIANTS
+  logic xfer_kind_ok;
+
+  assign xfer_kind_ok = (!refill_r || busy_r)
+                        && (!xfer_valid_r || xfer_write_r == !refill_r)
+                        && (!busy_r || refill_r || blocks_r != '0)
+                        && (!xfer_valid_r
+                            || xfer_block_r == (refill_r ? blocks_r : blocks_r - 1'b1));
+`endif
+
 `ifndef SYNTHESIS
   initial begin
     assert ((BLOCK & (BLOCK - 1)) == 0 && (BLOCKS & (BLOCKS - 1)) == 0 && BLOCKS >= 2)
@@ -218,6 +237,9 @@ module mcc_sm_stack #(
   a_no_zero_push : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     push |-> i_push_chunk != '0);
 
+  a_xfer_kind : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    xfer_kind_ok);
+
   // Pushing a chunk already on chip means it is owned twice
   always @(posedge i_clk) begin
     if (i_rst_n && push) begin
@@ -232,5 +254,18 @@ module mcc_sm_stack #(
     end
   end
 `endif
+
+`ifdef FORMAL
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      assert (depth_r <= DEPTH_W'(DEPTH));
+      assert (!refill_r || depth_r + DEPTH_W'(BLOCK) <= DEPTH_W'(DEPTH));
+      assert (top_r == IDX_W'({bottom_r, OFF_W'(0)} + IDX_W'(depth_r) - 1'b1));
+      assert (!xfer_valid_r || busy_r);
+      assert (xfer_kind_ok);
+    end
+  end
+`endif
+`undef MCC_SM_STACK_INVARIANTS
 
 endmodule

@@ -1,5 +1,5 @@
 # Free plus allocated chunks equal the total, and no chunk is held twice,
-# for the free-chunk stack at 8 chunks, 8 on-chip entries and blocks of 2,
+# for the free-chunk stack at 12 chunks, 8 on-chip entries and blocks of 2,
 # with any DRAM delay. Unbounded proof by 2-induction.
 [tasks]
 prove

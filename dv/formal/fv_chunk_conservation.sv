@@ -7,7 +7,7 @@
 // Every input of this module is left free in the proof and driven at random
 // in simulation.
 module fv_chunk_conservation #(
-  parameter int CHUNKS  = 8,
+  parameter int CHUNKS  = 12,
   parameter int CHUNK_W = 4,
   parameter int DEPTH   = 8,
   parameter int BLOCK   = 2,
@@ -249,23 +249,12 @@ module fv_chunk_conservation #(
   assign conserved = (free_count == stack_owned);
   assign pop_owned = !pop || (owner_r[top_chunk] == OWN_STACK && top_chunk != '0);
 
-  // Control state that the checks above rely on: pointers agree, and the
-  // one transfer in flight matches the DRAM model's view of it
-  logic pointers_ok;
+  // The one transfer in flight matches the DRAM model's view of it
   logic transfer_ok;
 
-  assign pointers_ok = (u_stack.top_r == IDX_W'(base + IDX_W'(depth) - 1'b1))
-                       && (depth <= DEPTH_W'(DEPTH))
-                       && (!refill_pending || depth + DEPTH_W'(BLOCK) <= DEPTH_W'(DEPTH));
-
-  assign transfer_ok = (!xfer_valid || u_stack.busy_r)
-                       && (!refill_pending || u_stack.busy_r)
-                       && (pend_r == (u_stack.busy_r && !xfer_valid))
-                       && (!xfer_valid || xfer_write == !refill_pending)
+  assign transfer_ok = (pend_r == (u_stack.busy_r && !xfer_valid))
                        && (!pend_r || pend_write_r == !refill_pending)
-                       && (!xfer_valid || xfer_block == (refill_pending ? blocks : blocks - 1'b1))
-                       && (!pend_r || pend_block_r == (refill_pending ? blocks : blocks - 1'b1))
-                       && (!u_stack.busy_r || refill_pending || blocks != '0);
+                       && (!pend_r || pend_block_r == (refill_pending ? blocks : blocks - 1'b1));
 
   // ==========================================================================
   // Properties
@@ -294,7 +283,6 @@ module fv_chunk_conservation #(
       assert (all_owned);
       assert (distinct);
       assert (pop_owned);
-      assert (pointers_ok);
       assert (transfer_ok);
     end
   end
@@ -303,7 +291,6 @@ module fv_chunk_conservation #(
   a_all_owned : assert property (@(posedge i_clk) disable iff (!rst_n) all_owned);
   a_distinct : assert property (@(posedge i_clk) disable iff (!rst_n) distinct);
   a_pop_owned : assert property (@(posedge i_clk) disable iff (!rst_n) pop_owned);
-  a_pointers_ok : assert property (@(posedge i_clk) disable iff (!rst_n) pointers_ok);
   a_transfer_ok : assert property (@(posedge i_clk) disable iff (!rst_n) transfer_ok);
 `endif
 

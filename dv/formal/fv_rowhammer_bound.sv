@@ -200,8 +200,7 @@ module fv_rowhammer_bound #(
                         && dut.u_table.s2_row_r == row);
   endfunction
 
-  // Stored table of every bank matches the copy built from the updates,
-  // and the forward and stage registers match it too
+  // Stored table of every bank matches the copy built from the updates
   logic tables_ok;
 
   always_comb begin
@@ -213,66 +212,13 @@ module fv_rowhammer_bound #(
         tables_ok = 1'b0;
       end
     end
-    if (dut.u_table.fwd_valid_r) begin
-      if (!dut.u_table.bank_live_r[dut.u_table.fwd_bank_r]) tables_ok = 1'b0;
-      if (table_word_t'(dut.u_table.fwd_table_r) != table_r[dut.u_table.fwd_bank_r]) tables_ok = 1'b0;
-    end
-    if (dut.u_table.s1_valid_r) begin
-      if (table_word_t'(dut.u_table.s1_table) != table_r[dut.u_table.s1_bank_r]) tables_ok = 1'b0;
-      if (!(dut.u_table.fwd_valid_r && dut.u_table.fwd_bank_r == dut.u_table.s1_bank_r)
-          && table_word_t'(dut.u_table.u_ram.g_flops.rdata_r)
-             != table_word_t'(dut.u_table.u_ram.g_flops.mem[dut.u_table.s1_bank_r])) begin
-        tables_ok = 1'b0;
-      end
-    end
-    if (dut.u_table.s2_valid_r) begin
-      if (table_word_t'(dut.u_table.s2_table_r) != table_r[dut.u_table.s2_bank_r]) tables_ok = 1'b0;
-    end
-  end
-
-  // Every count and the spill value stay below the threshold, rows are
-  // unique, and a bank within one access of the threshold is marked near
-  logic contents_ok;
-
-  always_comb begin
-    contents_ok = (dut.threshold_r != '0) && (dut.near_level_r == dut.threshold_r - 1'b1);
-    if ((dut.u_table.s1_valid_r || dut.u_table.s2_valid_r)
-        && dut.all_near_r != (dut.near_level_r == '0)) begin
-      contents_ok = 1'b0;
-    end
-    for (int b = 0; b < BANKS; b++) begin
-      logic [COUNT_W-1:0] spill;
-      logic               near;
-      spill = table_r[b][COUNT_W-1:0];
-      near  = (spill >= dut.near_level_r);
-      if (spill >= window_threshold_r) contents_ok = 1'b0;
-      for (int k = 0; k < ENTRIES; k++) begin
-        logic [ENTRY_W-1:0] entry;
-        entry = table_r[b][COUNT_W + ENTRY_W*k +: ENTRY_W];
-        if (entry[ENTRY_W-1]) begin
-          if (entry[COUNT_W-1:0] >= window_threshold_r) contents_ok = 1'b0;
-          if (entry[COUNT_W-1:0] >= dut.near_level_r) near = 1'b1;
-          for (int m = k + 1; m < ENTRIES; m++) begin
-            logic [ENTRY_W-1:0] other;
-            other = table_r[b][COUNT_W + ENTRY_W*m +: ENTRY_W];
-            if (other[ENTRY_W-1] && other[COUNT_W +: ROW_W] == entry[COUNT_W +: ROW_W]) begin
-              contents_ok = 1'b0;
-            end
-          end
-        end
-      end
-      if (near && dut.near_level_r != '0 && !dut.u_table.near_r[b]) contents_ok = 1'b0;
-    end
   end
 
   // Issued is counted plus in flight, and a pending row has nothing in flight
   logic counts_ok;
 
   always_comb begin
-    counts_ok = !(dut.u_table.s1_valid_r && dut.u_table.s2_valid_r
-                  && dut.u_table.s1_bank_r == dut.u_table.s2_bank_r)
-             && !(dut.u_table.fwd_valid_r && dut.u_table.s2_valid_r
-                  && dut.u_table.fwd_bank_r == dut.u_table.s2_bank_r);
+    counts_ok = 1'b1;
     for (int b = 0; b < BANKS; b++) begin
       for (int r = 0; r < ROWS; r++) begin
         logic [TRUE_W-1:0] flight;
@@ -343,11 +289,12 @@ module fv_rowhammer_bound #(
     end
   end
 
+  // The unit's own assertions hold from its first reset on
   always @(posedge i_clk) begin
+    assert (started_r || !i_rst_n);
     if (i_rst_n && started_r) begin
       assert (o_bound_ok);
       assert (tables_ok);
-      assert (contents_ok);
       assert (counts_ok);
       assert (queue_ok);
     end
