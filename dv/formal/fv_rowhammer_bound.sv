@@ -4,9 +4,9 @@
 
 module fv_rowhammer_bound #(
   parameter int BANK_W  = 1,
-  parameter int ROW_W   = 1,
-  parameter int ENTRIES = 1,
-  parameter int COUNT_W = 2,
+  parameter int ROW_W   = 2,
+  parameter int ENTRIES = 2,
+  parameter int COUNT_W = 3,
   parameter int QUEUE   = 2
 ) (
   input  logic               i_clk,

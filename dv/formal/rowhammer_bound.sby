@@ -1,6 +1,6 @@
 # Activation bound of the row-hammer tracker at a small size: 2 banks of
-# 2 rows, 1 table entry and a spill counter per bank, 2-bit counts
-# (threshold 1 to 3), 2 queued requests, any clear interval. Unbounded
+# 4 rows, 2 table entries and a spill counter per bank, 3-bit counts
+# (threshold 1 to 7), 2 queued requests, any clear interval. Unbounded
 # proof by 3-induction.
 [options]
 mode prove
