@@ -1,0 +1,55 @@
+// ============================================================================
+// mcc_tb_binds.sv : proved properties bound into the design's instances
+// ============================================================================
+
+bind mcc_sm_stack mcc_chunk_check #(
+  .DEPTH   (DEPTH),
+  .BLOCK   (BLOCK),
+  .CHUNK_W (CHUNK_W),
+  .COUNT_W (COUNT_W)
+) u_chunk_check (
+  .i_clk            (i_clk),
+  .i_rst_n          (i_rst_n),
+  .i_clear          (i_clear),
+  .i_pop            (pop),
+  .i_top_chunk      (o_top_chunk),
+  .i_push           (push),
+  .i_push_chunk     (i_push_chunk),
+  .i_set_blocks     (i_set_blocks),
+  .i_blocks         (i_blocks),
+  .i_xfer_valid     (o_xfer_valid),
+  .i_xfer_ready     (i_xfer_ready),
+  .i_xfer_write     (o_xfer_write),
+  .i_xfer_block     (o_xfer_block),
+  .i_xfer_data      (o_xfer_data),
+  .i_land           (land_ok),
+  .i_land_data      (i_xfer_data),
+  .i_depth          (depth_r),
+  .i_held_blocks    (blocks_r),
+  .i_refill_pending (refill_r)
+);
+
+bind mcc_rowhammer mcc_rh_bound_check #(
+  .BANK_W  (BANK_W),
+  .ROW_W   (ROW_W),
+  .ENTRIES (ENTRIES),
+  .COUNT_W (COUNT_W)
+) u_bound_check (
+  .i_clk              (i_clk),
+  .i_rst_n            (i_rst_n),
+  .i_threshold        (i_threshold),
+  .i_issue_valid      (i_issue_valid),
+  .i_issue_bank       (i_issue_bank),
+  .i_issue_row        (i_issue_row),
+  .i_nrr_valid        (o_nrr_valid),
+  .i_nrr_ready        (i_nrr_ready),
+  .i_nrr_bank         (o_nrr_bank),
+  .i_nrr_row          (o_nrr_row),
+  .i_clear            (o_clear),
+  .i_window_threshold (o_threshold),
+  .i_obs_valid        (o_obs_valid),
+  .i_obs_bank         (o_obs_bank),
+  .i_obs_row          (o_obs_row),
+  .i_obs_request      (o_obs_request),
+  .i_obs_table        (o_obs_table)
+);
