@@ -98,6 +98,7 @@ module mcc_tracker_pool
     output logic     o_err_valid,
     input  logic     i_err_ready,
     output err_rec_t o_err_rec,
+    output logic     o_err_lost,
     output logic     o_stat_read,
     output logic     o_stat_write
 );
@@ -108,6 +109,7 @@ module mcc_tracker_pool
   localparam int DEC_META = HSLOT_W + 2 + 1 + $bits(err_type_e);
   localparam int WBUF_W = HOST_STRB_W + HOST_DATA_W;
   localparam int ERR_FIFO = 4;
+  localparam int BURST_GROUPS = 16;
 
   function automatic logic [GRANULES-1:0] gran_mask(input logic [2:0] gran,
                                                     input logic [GRAN_W-1:0] size);
@@ -405,7 +407,8 @@ module mcc_tracker_pool
   assign bop_host   = bop_take && (int'(i_bop.slot) < TRACKERS);
 
   mcc_tp_burst_check #(
-      .TRACKERS(TRACKERS)
+      .TRACKERS(TRACKERS),
+      .GROUPS  (BURST_GROUPS)
   ) u_burst_check (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -655,6 +658,7 @@ module mcc_tracker_pool
         .i_bop_gran     (i_bop.gran),
         .i_bop_code     (i_bop.code),
         .i_bop_size     (i_bop.size),
+        .i_bop_marked   (i_bop.poison != '0),
         .i_ret          (ret_emit && ret_slot == HSLOT_W'(s)),
         .i_ret_resp     (ret_resp),
         .i_ret_kind     (ret_kind),
@@ -842,6 +846,7 @@ module mcc_tracker_pool
 
   assign err_take_done = !done_empty && (ret_empty || err_turn_r);
   assign o_err_valid   = !ret_empty || !done_empty;
+  assign o_err_lost    = err_lost_r;
   assign o_err_rec     = err_take_done ? done_head : ret_head;
   assign ret_pop       = i_err_ready && o_err_valid && !err_take_done;
   assign done_pop      = i_err_ready && o_err_valid && err_take_done;

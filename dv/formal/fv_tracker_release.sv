@@ -82,6 +82,7 @@ module fv_tracker_release
         .i_bop_gran     (3'd0),
         .i_bop_code     (3'd0),
         .i_bop_size     ('0),
+        .i_bop_marked   (1'b0),
         .i_ret          (i_ret[s]),
         .i_ret_resp     (i_ret_resp),
         .i_ret_kind     (ERR_NONE),
@@ -141,6 +142,7 @@ module fv_tracker_release
   // and a free slot is never released
   always_comb begin
     if (i_rst_n && !init_r) begin
+      assert (free_any == (busy != '1));
       for (int s = 0; s < TRACKERS; s++) begin
         assert (owners_r[s] == 2'(busy[s]));
         if (release_vec[s]) begin

@@ -96,6 +96,7 @@ module tb_tracker_pool;
   logic                        err_valid;
   logic                        err_ready;
   err_rec_t                    err_rec;
+  logic                        err_lost;
   logic                        stat_read;
   logic                        stat_write;
 
@@ -162,6 +163,7 @@ module tb_tracker_pool;
       .o_err_valid     (err_valid),
       .i_err_ready     (err_ready),
       .o_err_rec       (err_rec),
+      .o_err_lost      (err_lost),
       .o_stat_read     (stat_read),
       .o_stat_write    (stat_write)
   );
@@ -193,6 +195,8 @@ module tb_tracker_pool;
     logic [HOST_STRB_W-1:0] wstrb;
     pipe_op_e               next_op;
     int                     parks;
+    logic                   in_pipe;     // on o_pipe or waiting for its result
+    logic                   unpark_seen; // unpark while in_pipe
   } rq_t;
 
   rq_t rqs[$];
@@ -364,12 +368,12 @@ module tb_tracker_pool;
     return -1;
   endfunction
 
-  // An arrival may be granted once every earlier conflicting arrival of its
-  // burst has been released
+  // A writer may be granted once every earlier arrival of its burst has been
+  // released. A reader is granted at once.
   task automatic check_grant(input int a, input string what);
     for (int b = 0; b < a; b++) begin
       if (arrivals[b].burst == arrivals[a].burst && !arrivals[b].released
-          && (arrivals[b].writer || arrivals[a].writer)) begin
+          && arrivals[a].writer) begin
         fail($sformatf(
              "%s of slot %0d granted while slot %0d holds or waits for burst %h",
              what,
@@ -583,7 +587,16 @@ module tb_tracker_pool;
       on_wdone();
       on_rsent();
       probe_latency();
+
+      // A park result that arrives after an unpark seen while the request
+      // was in the pipeline is a retry
+      if (pipe_valid && int'(pipe_req.slot) < TRACKERS && owner[int'(pipe_req.slot)] >= 0) begin
+        rqs[owner[int'(pipe_req.slot)]].in_pipe = 1'b1;
+      end
       if (unpark) begin
+        foreach (rqs[i]) begin
+          if (rqs[i].in_pipe) rqs[i].unpark_seen = 1'b1;
+        end
         parked_count = 0;
       end
       if (err_valid && err_ready) begin
@@ -617,6 +630,8 @@ module tb_tracker_pool;
     r.wstrb      = req_wstrb;
     r.next_op    = !req.write ? OP_READ : req.partial ? OP_PREAD : OP_WRITE;
     r.parks      = 0;
+    r.in_pipe     = 1'b0;
+    r.unpark_seen = 1'b0;
     rqs.push_back(r);
     owner[s] = rqs.size() - 1;
     rq_made++;
@@ -755,11 +770,13 @@ module tb_tracker_pool;
         rqs[rq].next_op = bop_item.op;
         rqs[rq].parks++;
         parks_seen++;
-        if (!unpark) parked_count++;
+        if (!unpark && !rqs[rq].unpark_seen) parked_count++;
       end
       default: begin
       end
     endcase
+    rqs[rq].in_pipe     = 1'b0;
+    rqs[rq].unpark_seen = 1'b0;
     if (bop.kind == BOP_READ && bop_item.op == OP_READ) begin
       small_line[line_index(rqs[rq].line_addr)] = (bop.size <= 2);
     end
