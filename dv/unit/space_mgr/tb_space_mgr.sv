@@ -487,6 +487,11 @@ module tb_space_mgr;
     @(posedge clk);
     while (!rc_ready) @(posedge clk);
     rc_valid <= 1'b0;
+
+    // Back-to-back calls would schedule the clear and the next set in one
+    // time step, which Verilator does not order, so the next call starts at
+    // the falling edge
+    @(negedge clk);
   endtask
 
   task automatic wait_locks(input int seg, input int count, input int limit);
