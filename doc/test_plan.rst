@@ -441,7 +441,123 @@ cover_model.decode_result               clean, corrected, uncorrectable, poisone
 cover_model.pattern_x_device            whole-device, single-DQ, single-beat x devices 0 to 9
 ======================================  ======================================================================
 
-6 Results
+6 Formal Proofs
+===============
+
+The proofs run in SymbiYosys through ``make formal``, which starts every
+proof at once and passes only when each one reports PASS. A proof that ends
+undecided or times out fails. Each proved unit runs at a small size in a
+harness that drives its inputs freely, and the harness states the property
+as an immediate assertion. Invariants of the unit itself stand in the
+assertion section of its RTL, where they also run as concurrent assertions
+in every simulation, and those that relate harness state stand in the
+harness.
+
+6.1 Proofs
+----------
+
+The proofs of the conservation and the row-hammer bound, with their
+sizes and engines, are listed in the following table.
+
+================================  =========================================================  ===========================  ==========
+Proof                             Size in the harness                                        Method                       Depth
+================================  =========================================================  ===========================  ==========
+chunk_conservation                12 chunks, 8 on-chip entries, blocks of 2, any DRAM delay  k-induction, smtbmc bitwuzla  2
+chunk_conservation_cover          as above                                                   cover, smtbmc bitwuzla       20
+rowhammer_bound                   2 banks of 4 rows, 2 entries, 3-bit counts, 2 requests     k-induction, smtbmc yices    3
+rowhammer_cover                   as above                                                   cover, smtbmc yices          20
+================================  =========================================================  ===========================  ==========
+
+Both proofs are unbounded. The cover proofs show that the harnesses are not
+vacuous: a spill written back and a refill of that block landing on chip
+(step 13), a full request queue stopping issue, a refresh forced by the
+spill value and a table clear while a refresh is pending (steps 4 and 5).
+``make formal`` takes about two minutes on 8 cores, most of it in the
+chipkill proof, and the two induction proofs under half a minute each.
+
+6.2 Chunk conservation
+----------------------
+
+The harness hands every chunk it holds to the stack, gives each popped chunk
+to one of two segments and may free any chunk that the stack does not hold.
+The DRAM stack is a model that answers each transfer after any delay and may
+fail a refill. Free chunks on chip, in DRAM and in a spill not yet sent,
+together with the chunks held by segments and the harness, must equal the
+total, no chunk may be held twice, and a pop must return a free chunk. The
+clear and the init block count are tied off in the harness and are covered
+by the simulation checker of section 6.4.
+
+The induction rests on the invariants in the following table.
+
+=============================  ====================  ======================================================================
+Invariant                      Stated in             Content
+=============================  ====================  ======================================================================
+top position and depth         mcc_sm_stack          top is the bottom block plus depth minus one, depth within the ring
+refill room                    mcc_sm_stack          a pending refill leaves room for its block
+a_xfer_kind                    mcc_sm_stack          the transfer in flight is a spill of the top DRAM block or a refill
+                                                     of the block just above the count
+transfer_ok                    harness               the DRAM model's pending transfer matches the stack's
+=============================  ====================  ======================================================================
+
+6.3 Row-hammer bound
+--------------------
+
+The harness counts the accesses issued to every row and those the tables
+have taken since its last refresh or the window start. The counted accesses
+must stay at or below the row's estimate (the threshold while its refresh is
+pending, else its entry, else the bank's spill value), the estimate and the
+issued accesses at or below the window threshold. The threshold and the
+clear interval are free, and a changed threshold clears the tables.
+
+The induction rests on the invariants in the following table. The ring
+invariants of the request queue stand in the harness because they belong to
+mcc_rh_queue, which has no assertion of them.
+
+=============================  ====================  ======================================================================
+Invariant                      Stated in             Content
+=============================  ====================  ======================================================================
+a_stage_banks                  mcc_rh_table          the accesses in stage 2, stage 1 and the forward register use different
+                                                     banks
+a_stage2_flags                 mcc_rh_table          the match, free and low flags of stage 2 follow from its table and row
+a_rows_unique                  mcc_rh_table          no table holds a row twice
+a_forward_current              mcc_rh_table          the forward register equals the stored table of its bank
+a_read_current                 mcc_rh_table          read data not replaced by the forward equals the stored table
+a_stage2_current               mcc_rh_table          stage 2 holds the stored table of its bank, or zero for a cleared bank
+a_threshold_set                mcc_rowhammer         the threshold is not zero, the near level is one below it, and the
+                                                     threshold-one flag is current while an access is in the pipeline
+a_queue_room                   mcc_rowhammer         queued requests plus accesses in the pipeline fit the queue
+a_table_below                  mcc_rowhammer         every count and spill value is below the threshold
+a_near_marked                  mcc_rowhammer         a bank with a count or spill value at the near level is marked near
+tables_ok                      harness               the stored tables equal the copy built from the table updates
+counts_ok                      harness               issued is counted plus in flight, and a pending row has none in flight
+queue_ok                       harness               the queue is a ring that holds exactly the pending rows, once each
+=============================  ====================  ======================================================================
+
+The proofs check a_rows_unique, a_table_below and a_near_marked on every
+stored table, and simulation on each table as it is written.
+
+6.4 Properties in simulation
+----------------------------
+
+Both properties also run as concurrent assertions in every top-level test.
+``dv/tb/mcc_tb_binds.sv`` binds a checker into every instance of the stack
+and of the tracker at full size, and the checkers are listed in the
+following table.
+
+======================  ==============  ====================================================================
+Checker                 Bound into      Assertions
+======================  ==============  ====================================================================
+mcc_chunk_check         mcc_sm_stack    a_conserved, a_pop_free, a_push_fresh, a_land_match
+mcc_rh_bound_check      mcc_rowhammer   a_bound
+======================  ==============  ====================================================================
+
+The chunk checker cannot see the chunks that init writes straight to DRAM,
+so it counts those blocks as unseen and adds their chunks to its free set
+when they are refilled. The bound checker checks the row of every table
+update and the row that the update evicted, because no other row's
+estimate can fall.
+
+7 Results
 =========
 
 The results of the latest run are kept in the known-issues list and the runner's
