@@ -30,8 +30,8 @@ and ``make model``.
    * - 1
      - A segment whose 32 bursts each hold one 5-granule line gets one line rewritten raw. Recompaction rebuilds the same layout, the line still does not fit, and the write retries forever.
      - high
-     - A growing line stays in place when the next granules of its burst are free. A recompaction started by a write places that line at its new size, so the write always completes.
-     - ``verif_review_grow`` (passes)
+     - A growing line stays in place when the next granules of its burst are free. A recompaction started by a write repacks the segment without the growing line, and the parked write is retried after the repack and placed like any other write. A segment without holes is installed unchanged and its parked write waits for a freed chunk, so no repack repeats.
+     - ``verif_review_grow``, ``verif_recomp_grow_empty`` and ``verif_recomp_grow_starve``
    * - 2
      - Poison made by XORing a constant into one check symbol is a single-symbol error on ECC device 1. It is corrected back to good data or taken for a real device fault, and erasure of that device removes it.
      - high
@@ -56,7 +56,7 @@ and ``make model``.
      - Under eight saturating streams the descriptor pipeline has no idle cycle, so prefetch probes never issue and every new segment is a demand miss.
      - high
      - Probes look up a duplicate tag copy and cost no pipeline cycle. Fills take a cycle ahead of new lookups, and prefetch fetches stay background traffic.
-     - ``verif_perf_streams`` (fails, listed in Known Issues)
+     - ``verif_perf_streams`` (0.00% demand misses)
    * - 7
      - A partial write's second pass reaches the burst check after a younger writer of the same burst. Served by age, both rewrite the burst from the same old copy and one line reverts.
      - high
@@ -81,7 +81,7 @@ and ``make model``.
      - A random read that merges into a recompaction lock waits for 32 background commands at one slot in eight and exceeds 400 cycles.
      - high
      - Threshold recompaction picks segments with no slot in flight, and recompaction commands go in the demand class at the age of a waiting demand request.
-     - ``verif_perf_worst_read`` (fails, listed in Known Issues; the demand-class promotion is not built)
+     - ``verif_perf_worst_read`` and ``verif_perf_recomp_read`` (both above 400 cycles, listed in Known Issues)
 
 The budget part of the review recomputed the idle latency (exactly 10 and 12
 cycles above the DRAM latency), the two-device detection rate (about 99.9%,
@@ -114,13 +114,13 @@ the same way. The six further findings are listed in the following table.
    * - 13
      - Recompaction that repacks in line order can need more bursts than the segment's current layout, because the old order may pack tighter. It then needs a chunk, which an empty stack cannot give.
      - high
-     - Lines are repacked in ascending order of stored offset, so each moves down or stays, and the growing line is placed last. Recompaction never allocates, and a growing line that does not fit stays parked.
+     - Lines are repacked in ascending order of stored offset, so each moves down or stays. Recompaction never allocates, and the write that started it is retried after the repack.
      - ``space_mgr`` and ``verif_corner_grow_recomp`` (pass)
    * - 14
      - A burst holds a poisoned line and one device fails. The poisoned codeword no longer looks poisoned and names no device, so the device check fails and the good lines of the burst become uncorrectable.
      - high
      - The descriptor carries a 32-bit poison mask. A read of a marked line gets SLVERR without a DRAM access, and the codewords of marked lines are left out of the device check through the read's ignore mask.
-     - ``chipkill`` for the ignore mask (passes); no top-level test, because only recompaction sets the mark (Known Issues)
+     - ``chipkill`` for the ignore mask; ``verif_err_poison_mark`` and ``verif_err_poison_ignore`` for marks set by the burst writer
    * - 15
      - The DRAM map gave the column burst six bits, but an x4 DDR5 row holds 128 bursts per subchannel. Each physical row is counted as two rows, so it can take twice the row-hammer threshold before a refresh request.
      - high
@@ -135,7 +135,7 @@ the same way. The six further findings are listed in the following table.
      - Queued prefetch fills take MSHRs and wait for the background share. A demand miss that merges into one waits behind background traffic and misses the latency target.
      - high
      - Prefetches use 16 entries of their own, apart from the 32 MSHRs. A demand miss that merges into one promotes it, and a fill not yet issued goes in the demand class at the demand's age.
-     - ``verif_review_prefetch_promote_late`` (passes, worst demand read 182 cycles); ``verif_review_prefetch_promote`` hangs (Known Issues)
+     - ``verif_review_prefetch_promote``, ``verif_review_prefetch_promote_shuffled`` and ``verif_review_prefetch_promote_late`` (worst demand read 182 cycles)
 
 3 Review of the Session's Changes
 =================================

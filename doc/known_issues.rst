@@ -13,12 +13,15 @@ The block runs every unit at the top level, and the tests listed in
 ``dv/suites`` pass except those named below. Each entry gives the reason and,
 for a target, the best figure and the make target that measured it. Tests
 that fail are kept in the suite and listed in ``dv/known_issues.txt`` with the
-same reason, so they run on every landing without failing it.
+same reason, so they run on every landing without failing it. The block is
+not a release while section 3 holds an open defect or section 2 lists a
+layout that was not run.
 
-2 Failing tests and missed targets
-==================================
+2 Missed targets
+================
 
-The open items of the current design are listed in the following table.
+Each target below was attempted twice and is listed with its best figure, the
+make target that measured it and what limits it.
 
 .. list-table::
    :header-rows: 1
@@ -27,30 +30,54 @@ The open items of the current design are listed in the following table.
    * - Item
      - Reason
    * - Worst read under load (``verif_perf_worst_read``)
-     - The target is 400 cycles. Reads wait in the descriptor pipeline and
-       at the burst check behind chains of read-modify-write groups on one
-       burst. The figure is 590 cycles (``make test``, seed 1) with threshold
-       recompaction running, after write groups were allowed to pass reads of
-       other bursts (1,611 cycles before). Recompaction commands now take the
-       demand class at the age of a waiting demand request, and the figure has
-       not been measured again since.
+     - The target is 400 cycles. The best figure is 590 cycles, and the
+       current design gives 751 cycles (``make test``, seed 1). A bind
+       monitor of the read waits (``dv/perf/mcc_tp_waits.sv``, plusarg
+       ``+tp_waits``) shows that the wait at the burst check averages 0.2
+       cycles. Reads wait 171 cycles on average before the descriptor
+       pipeline takes them, because the pipeline refuses every lookup, hits
+       included, while its burst-op queue is full. The queue fills because
+       every write group of the tracker pool waits for the burst writer, whose
+       eight contexts each hold one group for a read-modify-write round trip
+       of about two DRAM latencies. The two attempts were write groups that
+       pass reads of other bursts (1,611 to 590 cycles) and reads granted at
+       arrival at the burst check with a 16-entry group table (592 cycles).
+       More burst-writer contexts, or the read of the next group issued
+       while a context waits for its B, are the next step.
+   * - Read meeting a recompaction (``verif_perf_recomp_read``)
+     - The target is 400 cycles. A read issued as its segment's recompaction
+       makes its first burst read takes 456 cycles (``make test``). The
+       recompaction's commands take the demand class at the read's age, but
+       24 bursts are still rewritten after the read arrives, and commands
+       registered before the read keep the background class.
    * - Timing at 533 MHz, full size (``make synth``)
-     - The synthesis estimate misses the clock by 559 ps on the tracker
-       pool's age comparison. The tracker pool has since moved to an
-       allocation-order matrix that meets timing on its own, but the full
-       design has not been synthesized again.
+     - The synthesis estimate misses the clock by 729 ps (870,095 cells) on
+       the burst writer's merge output pointer into the compressor's first
+       stage (-729 ps) and on the codec's response valid into the space
+       manager's stack block registers (-723 ps). Both cross a unit boundary
+       without a register. The best figure is a miss of 251 ps, on an
+       earlier state of the RTL, on the prefetcher's 29-bit step subtraction.
+       The register file's read path and the host AR, AW and W ready paths
+       now meet the clock.
    * - Layout (``make pnr``)
-     - The layout build is 515,279 cells. Six units route cleanly with no
-       negative slack at either corner and are proved equal to their RTL.
-       The tracker pool (70,249 cells), downstream arbiter (92,277) and
-       descriptor cache (228,920) exceed the 40,000-cell limit for a unit
-       layout and were not laid out. No whole-design layout, equivalence
-       proof or netlist functional test has been run.
+     - The layout build is 540,382 cells with 116,180 registers. Five units
+       are laid out from one configuration and constraint file, with every
+       net routed, no router DRC violation, no negative setup or hold slack
+       at either corner, and an equivalence proof of the routed netlist:
+       mcc_regfile, mcc_scrubber, mcc_desc_prefetch, mcc_host_port and
+       mcc_space_mgr. mcc_burst_writer (33,684 cells) was not run. The
+       descriptor cache (248,128 cells), the downstream arbiter (93,080) and
+       the tracker pool (70,604) exceed the 40,000-cell limit of a unit
+       layout and were not split, so they were not laid out. The layout build
+       misses the clock by 555 ps in the synthesis estimate, on the
+       descriptor cache's lookup stage.
 
-3 Features not complete
-=======================
+3 Open defects
+==============
 
-The following parts of the specification are implemented only in part.
+The defects below were found by review or by reasoning and have no test yet,
+or are confirmed by a test that is listed in ``dv/known_issues.txt``. Findings
+18 to 27 are those of the third review in the Design Review document.
 
 .. list-table::
    :header-rows: 1
@@ -58,30 +85,45 @@ The following parts of the specification are implemented only in part.
 
    * - Item
      - Reason
-   * - Recompaction priority
-     - Recompaction commands are always background traffic. The promotion
-       to the demand class at a waiting request's age (design review finding
-       11) needs a port from the descriptor cache to the space manager.
-   * - Write-triggered recompaction
-     - The repack does not place the triggering write's line. The write stays
-       parked and is placed by its retry after the recompaction.
-   * - Threshold recompaction candidates
-     - A candidate whose segment still has a request in flight is dropped,
-       not retried.
-   * - Poison mask in the descriptor
-     - Reads of lines marked poisoned return SLVERR and their codewords are
-       left out of the device check, but only recompaction sets the mark. A
-       neighbour poisoned by the burst writer is still found by its poison
-       syndrome, so a later single-device error on that codeword can be
-       miscorrected (second review case 3).
-   * - Deallocate completion
-     - The deallocate command reports completion when its chunk releases have
-       reached the free stack. A segment whose descriptor missed in the cache
-       releases its chunks after the fill, which can be after completion.
-   * - Descriptor cache under MSHR exhaustion
-     - A request enters the pipeline only with two free MSHRs, two free
-       write-back slots and a victim way, so hits to other segments also wait
-       while misses fill every MSHR.
+   * - Poison mark on a rewritten line (findings 18 and 19)
+     - The burst writer's mark is applied by granule overlap. A full write
+       of the poisoned neighbour, or of another line placed into its
+       granules, that passes the descriptor pipeline while the group holds
+       the burst is marked too, so good data reads SLVERR until the line is
+       written again.
+   * - Mark erased by a prefetch fill (finding 21)
+     - A mark that finds no copy of the descriptor writes its own marked
+       copy back. A prefetch fill issued just before can install the unmarked
+       copy afterwards, whose write-back removes the mark.
+   * - Ignore mask of a read granted beside a rewrite (finding 22)
+     - A read looked up before a mark can meet the neighbour's poisoned
+       codewords outside its ignore mask. With a second device fault below
+       the correction limit the burst is then reported uncorrectable, and
+       the read returns SLVERR for what is a single-device fault.
+   * - Several marks on one fill (finding 20)
+     - Marks that find a fill under way are applied when it is installed, and
+       the descriptor cache holds one such mark per fill.
+   * - List entries under a deallocate (finding 23)
+     - The descriptor cache's list has one entry per slot and two spares. A
+       deallocate of uncached segments issues one missing operation per
+       cycle on one reserved slot, so with the host slots waiting too an
+       operation can find no entry.
+   * - Retry of a write that starts a recompaction
+     - The write is retried after the repack. Writes that merged into the
+       recompaction's lock replay first and can take the room it made, and
+       the write then starts another recompaction, so it can wait for as long
+       as other lines of its segment keep growing.
+   * - Parked write on a segment without holes (finding 24)
+     - A recompaction that finds no holes unparks nothing, so a later update
+       that frees granules of that segment does not retry the parked write
+       until a chunk is pushed.
+   * - Candidate set held by busy segments (finding 25)
+     - The overflow sweep starts only when the 16-entry candidate set is
+       empty, so candidates whose segments stay busy can hold it off.
+   * - Error log order (findings 26 and 27)
+     - A device-failure record waits behind the response records of its own
+       source, and a pop in the cycle that a full log takes a record is not
+       specified.
 
 4 Verification limits
 =====================
@@ -94,10 +136,6 @@ The following checks are weaker than the plan asks for.
 
    * - Item
      - Reason
-   * - Bounded proofs
-     - The chunk-conservation proof is bounded at depth 20 and the row-hammer
-       bound at depth 20 (``make formal``). Unbounded engines did not finish
-       in ten minutes.
    * - Random start state
      - Only the random tests run from a random start state, on seeds 1 and 2
        in both builds: in Verilator with random register values and in the
@@ -108,3 +146,33 @@ The following checks are weaker than the plan asks for.
      - The Verilator runs of ``make test`` are the coverage runs, and CI
        checks their merged figure and cover bins (``make coverage-report``).
        Tests that run only in the simulator add no coverage.
+   * - Poisoned decode at the top level
+     - No top-level test reads a poisoned codeword back from DRAM while a
+       fault is injected elsewhere in its burst, so the test plan's cover
+       point for a poisoned decode is excluded from the top-level coverage
+       check and covered only by the codec's unit tests.
+   * - Victim-update directed test
+     - ``verif_protocol_desc_victim_update`` reaches its case (B's miss takes
+       A's way beside an update of A) in none of its runs and has no check
+       that it does, so it passes without testing the case.
+   * - Stale-hit directed test
+     - ``verif_protocol_desc_stale_hit`` was shown to fail on a copy of the
+       RTL whose victim way keeps its valid flag for the whole fill. The
+       narrower fault of the pipeline model (the compare stage trusting the
+       lookup's hit for one cycle) was not applied.
+   * - Equivalence of routed units
+     - The equivalence checker proves each routed netlist in replace mode,
+       with registers not paired one to one, so the claim is that every
+       power-up of the netlist behaves as some power-up of the RTL.
+   * - Array size limit in synthesis
+     - Synthesis admits flop arrays up to 8,192 bits, although the wrapper
+       rule is 4,096 bits. The descriptor write buffer, which needed the
+       higher limit, now sits behind a RAM wrapper.
+   * - Index ranges in the descriptor cache's lists
+     - The list structures have TRACKERS + 6 entries, not a power of two,
+       and the elaboration check warns that reads indexed by a list pointer
+       can pass the end of the array.
+   * - Netlist test
+     - ``make gate-test`` writes and reads back lines through every unit of
+       the synthesized layout netlist, but gives the prefetcher and the
+       scrubber no work.

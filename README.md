@@ -76,6 +76,7 @@ alone, `make model` runs the Murphi protocol models (Debian package rumur),
 and `make synth` and `make pnr` run the synthesis and layout flow. A single
 test runs with `python3 dv/run_tests.py --only NAME`. The tools behind each
 target and their versions are listed in `tools/README.rst`.
+The whole CI run took about 33 minutes on 8 cores.
 
 ## Measured results
 
@@ -86,17 +87,32 @@ stated otherwise.
 |---|---|---|---|
 | Idle descriptor hit, clean data, above DRAM latency | at most 10 cycles | 10 cycles | `make test` (verif_perf_latency) |
 | Idle descriptor hit, one device corrected | at most 12 cycles | 12 cycles | `make test` (verif_perf_latency) |
-| Sustained reads on descriptor hits | 1 line per cycle | 1.00 line per cycle | `make test` (verif_perf_throughput) |
-| Worst read, 128 in flight, DRAM at 80 cycles, background running | at most 400 cycles | 590 cycles, missed | `make test` (verif_perf_worst_read) |
-| Stream demand miss rate, eight streams | below 2% | 0.00% (0 of 1,472 segments) | `make test` (verif_perf_streams) |
+| Hits while 32 misses fill, DRAM at 500 cycles | at most 10 cycles above DRAM latency | 10 cycles | `make test` (verif_perf_nonblocking) |
+| Sustained reads on descriptor hits, steady window | 1 line per cycle | 1.00 line per cycle | `make test` (verif_perf_throughput) |
+| Worst read, 128 in flight, DRAM at 80 cycles, background running | at most 400 cycles | 751 cycles, missed (best 590) | `make test` (verif_perf_worst_read) |
+| Read meeting a running recompaction | at most 400 cycles | 456 cycles, missed | `make test` (verif_perf_recomp_read) |
+| Stream demand miss rate, eight streams | below 2% | 0.00% (0 of 1,472 segments, every stride) | `make test` (verif_perf_streams) |
 | Single-device faults corrected | every one | every one | `make test` (chipkill, verif_fault_single) |
 | Two-device faults reported uncorrectable | at least 99% | 99.96% of 100,000 | `make test` (chipkill_two_device) |
-| Line and branch coverage of the RTL | 90% | 92.6% | `make coverage` |
-| Proofs | pass | 7 of 7 pass, two bounded at depth 20 | `make formal` |
+| Line and branch coverage of the RTL | 90% | 93.8% of lines and branches, 122 of 124 cover bins hit, 2 excluded with reasons | `make test coverage-report` |
+| Proofs | pass | 7 of 7 pass, chunk conservation and row-hammer bound unbounded (k-induction) | `make formal` |
 | Mutants | every one killed, at most two waived | 29 killed, 1 proved equivalent, none waived | `make mutants` |
-| Protocol models | pass | both pass, 1.97 and 1.80 million states | `make model` |
-| Full-size synthesis at 533 MHz | no negative slack | 775,022 cells, misses by 559 ps | `make synth` |
-| Layout build, unit by unit | routed, no DRC, no negative slack | 6 of 9 units met, 3 not laid out | `make pnr` |
+| Protocol models | pass | both pass, 1.97 and 2.71 million states | `make model` |
+| Full-size synthesis at 533 MHz | no negative slack | 870,095 cells, misses by 729 ps (best 251 ps) | `make synth` |
+| Layout build, unit by unit | routed, no DRC, no negative slack, proved equal | 5 of 9 units met, burst writer not run, 3 units above 40,000 cells not laid out | `make pnr` |
+| Synthesized layout netlist, one line through every unit | pass | pass | `make gate-test` |
+| Synthesized layout netlist from X, control outputs after reset | known | known | `make gate-reset` |
+
+The layout build has 512 descriptor entries and 32 trackers and is laid out
+unit by unit. Its cells and registers per unit are listed in the
+Microarchitecture document, section 9.
+
+## Release status
+
+This is not release 1.0. The layout of the descriptor cache, the downstream
+arbiter, the tracker pool and the burst writer has not passed `make pnr`, the
+full-size design misses 533 MHz, and the Known Issues document lists open
+defects of the poison marks and of recompaction that a release may not carry.
 
 ## Known issues
 
