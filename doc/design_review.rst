@@ -137,8 +137,8 @@ the same way. The six further findings are listed in the following table.
      - Prefetches use 16 entries of their own, apart from the 32 MSHRs. A demand miss that merges into one promotes it, and a fill not yet issued goes in the demand class at the demand's age.
      - ``verif_review_prefetch_promote``, ``verif_review_prefetch_promote_shuffled`` and ``verif_review_prefetch_promote_late`` (worst demand read 182 cycles)
 
-3 Review of the Session's Changes
-=================================
+3 Review of Later Changes
+=========================
 
 The later changes to the architecture were reviewed in the same way. They are
 the held misses of the descriptor cache, the poison marks, reads granted at
