@@ -89,6 +89,29 @@ module mcc_space_mgr
   localparam logic [SLOT_W-1:0] SLOT_DEALLOC = SLOT_W'(TRACKERS + RSV_DEALLOC);
 
   // ==========================================================================
+  // Response register
+  // ==========================================================================
+
+  // The response valid reaches this unit late in the cycle, after the codec
+  // and the downstream arbiter, so every response is taken a cycle later.
+  logic                 rsp_valid_r;
+  ds_rsp_t              rsp_r;
+  logic [DS_DATA_W-1:0] rsp_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_valid_r <= 1'b0;
+    end else begin
+      rsp_valid_r <= i_rsp_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rsp_r      <= i_rsp;
+    rsp_data_r <= i_rsp_data;
+  end
+
+  // ==========================================================================
   // Free-chunk stack
   // ==========================================================================
 
@@ -114,11 +137,11 @@ module mcc_space_mgr
   logic                                   refill_pending;
 
   assign stk_clear = i_init;
-  assign xfer_done = i_rsp_valid && (i_rsp.tag.kind == TAG_STACK) && (i_rsp.tag.index == TAG_XFER);
+  assign xfer_done = rsp_valid_r && (rsp_r.tag.kind == TAG_STACK) && (rsp_r.tag.index == TAG_XFER);
 
   always_comb begin
     for (int j = 0; j < STACK_BLOCK; j++) begin
-      xfer_rdata[j] = i_rsp_data[PTR_BITS*j+:CHUNK_W];
+      xfer_rdata[j] = rsp_data_r[PTR_BITS*j+:CHUNK_W];
     end
   end
 
@@ -148,7 +171,7 @@ module mcc_space_mgr
     .o_xfer_block     (xfer_block),
     .o_xfer_data      (xfer_data),
     .i_xfer_done      (xfer_done),
-    .i_xfer_error     (i_rsp.bus_error),
+    .i_xfer_error     (rsp_r.bus_error),
     .i_xfer_data      (xfer_rdata),
     .o_empty          (stk_empty),
     .o_depth          (stk_depth),
@@ -203,8 +226,8 @@ module mcc_space_mgr
   assign init_valid = (init_state_r == IN_DESC && desc_idx_r != i_cfg.capacity)
                       || (init_state_r == IN_STACK && blk_idx_r != init_blocks_r);
   assign init_fire  = init_valid && init_ready;
-  assign init_b     = i_rsp_valid && i_rsp.write && (i_rsp.tag.kind == TAG_STACK)
-                      && (i_rsp.tag.index == TAG_INIT);
+  assign init_b     = rsp_valid_r && rsp_r.write && (rsp_r.tag.kind == TAG_STACK)
+                      && (rsp_r.tag.index == TAG_INIT);
   assign fill_push  = (init_state_r == IN_FILL) && (fill_left_r != '0);
   assign set_blocks = (init_state_r == IN_STACK) && (blk_idx_r == init_blocks_r);
 
@@ -373,9 +396,9 @@ module mcc_space_mgr
     .i_ds_ready     (rc_ds_ready),
     .o_ds_req       (rc_ds_req),
     .o_ds_wdata     (rc_ds_wdata),
-    .i_rsp_valid    (i_rsp_valid),
-    .i_rsp          (i_rsp),
-    .i_rsp_data     (i_rsp_data),
+    .i_rsp_valid    (rsp_valid_r),
+    .i_rsp          (rsp_r),
+    .i_rsp_data     (rsp_data_r),
     .o_push_valid   (rc_push_valid),
     .i_push_ready   (rc_push_ready),
     .o_push_chunk   (rc_push_chunk),
