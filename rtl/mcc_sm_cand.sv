@@ -87,16 +87,29 @@ module mcc_sm_cand
   logic                 sel_set;
   logic                 sel_sweep;
   logic [SEG_W-1:0]     sweep_cur;
+  logic                 sweep_pending;
+  logic                 retry_drop;
+  logic                 retry_held;
+  logic                 retry_ahead;
+  logic                 restart;
+  logic                 sweep_taken_r;
 
   // A busy candidate given back by the engine goes in ahead of a new one,
-  // which then waits in the descriptor cache's queue for a cycle
-  assign add_valid  = i_retry || (i_rc_valid && !i_rc_write);
-  assign add_seg    = i_retry ? i_retry_seg : i_rc_seg;
-  assign o_rc_ready = i_rc_write ? !wq_full : !i_retry;
+  // which then waits in the descriptor cache's queue for a cycle. While a
+  // sweep is pending, the candidate leaves the set instead, so that busy
+  // entries cannot keep the sweep from starting. A busy segment met by the
+  // sweep itself counts as visited and is not kept either.
+  assign sweep_pending = (sweep_left_r != '0);
+  assign retry_drop    = i_retry && sweep_pending;
+  assign add_valid     = i_retry ? (!sweep_pending && !sweep_taken_r)
+                                 : (i_rc_valid && !i_rc_write);
+  assign add_seg       = i_retry ? i_retry_seg : i_rc_seg;
+  assign o_rc_ready    = i_rc_write ? !wq_full : !i_retry;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      keep[e]  = valid_r[e] && !(i_done && seg_r[e] == i_done_seg);
+      keep[e]  = valid_r[e] && !(i_done && seg_r[e] == i_done_seg)
+                 && !(retry_drop && seg_r[e] == i_retry_seg);
       match[e] = keep[e] && (seg_r[e] == add_seg);
     end
   end
@@ -135,7 +148,7 @@ module mcc_sm_cand
   // ==========================================================================
 
   assign sel_set   = wq_empty && i_threshold_en && set_any;
-  assign sel_sweep = wq_empty && i_threshold_en && !set_any && (sweep_left_r != '0);
+  assign sel_sweep = wq_empty && i_threshold_en && !set_any && sweep_pending;
 
   assign o_valid      = !wq_empty || sel_set || sel_sweep;
   assign o_write      = !wq_empty;
@@ -154,6 +167,34 @@ module mcc_sm_cand
   // CAPACITY may have been lowered since the sweep began
   assign sweep_cur = (sweep_seg_r < i_capacity) ? sweep_seg_r : '0;
 
+  // Sweep window
+  function automatic logic in_window(input logic [SEG_W-1:0] seg,
+                                     input logic [SEG_W-1:0] first,
+                                     input logic [SEG_W-1:0] count,
+                                     input logic [SEG_W-1:0] capacity);
+    logic [SEG_W:0] distance;
+    if (seg >= first) begin
+      distance = {1'b0, seg} - {1'b0, first};
+    end else begin
+      distance = {1'b0, seg} + {1'b0, capacity} - {1'b0, first};
+    end
+    in_window = (seg >= capacity) || (distance < {1'b0, count});
+  endfunction
+
+  // An entry that leaves the set behind the sweep position would be missed,
+  // so the sweep then counts every segment again from where it stands.
+  always_comb begin
+    retry_held = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (valid_r[e] && seg_r[e] == i_retry_seg) begin
+        retry_held = 1'b1;
+      end
+    end
+  end
+
+  assign retry_ahead = in_window(i_retry_seg, sweep_cur, sweep_left_r, i_capacity);
+  assign restart     = retry_drop && retry_held && !retry_ahead && !sweep_taken_r;
+
   // ==========================================================================
   // Update
   // ==========================================================================
@@ -164,10 +205,11 @@ module mcc_sm_cand
   // every segment after the last candidate that was not kept.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      valid_r      <= '0;
-      rr_r         <= '0;
-      sweep_seg_r  <= '0;
-      sweep_left_r <= '0;
+      valid_r       <= '0;
+      rr_r          <= '0;
+      sweep_seg_r   <= '0;
+      sweep_left_r  <= '0;
+      sweep_taken_r <= 1'b0;
     end else begin
       valid_r <= keep;
       if (add_new) begin
@@ -177,8 +219,11 @@ module mcc_sm_cand
       if (i_take && sel_set) begin
         rr_r <= set_idx + 1'b1;
       end
+      if (i_take) begin
+        sweep_taken_r <= sel_sweep;
+      end
 
-      if (overflow) begin
+      if (overflow || restart) begin
         sweep_left_r <= i_capacity;
       end else if (i_take && sel_sweep) begin
         sweep_left_r <= sweep_left_r - 1'b1;
@@ -204,6 +249,12 @@ module mcc_sm_cand
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  function automatic logic [ENTRIES-1:0] held_mask(input logic [SEG_W-1:0] seg);
+    for (int e = 0; e < ENTRIES; e++) begin
+      held_mask[e] = (seg_r[e] == seg);
+    end
+  endfunction
+
   a_take_offered : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_take |-> o_valid);
 
@@ -216,6 +267,15 @@ module mcc_sm_cand
         !(valid_r[e] && valid_r[f] && seg_r[e] == seg_r[f]));
     end
   end
+
+  // A candidate given back during a sweep leaves the set, and a segment that
+  // left the set lies ahead of the sweep
+  a_retry_leaves : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    retry_drop |=> (valid_r & held_mask($past(i_retry_seg))) == '0);
+
+  a_retry_swept : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    retry_drop && retry_held && !sweep_taken_r && !(i_take && sel_sweep && sweep_cur == i_retry_seg)
+    |=> in_window($past(i_retry_seg), sweep_cur, sweep_left_r, i_capacity) || !$stable(i_capacity));
 `endif
 
 endmodule
