@@ -23,6 +23,8 @@ module mcc_dc_outq
   input  logic [TAIL_W-1:0]                      i_tail,
   output logic                                   o_stage_valid,
   output logic [Q_CNT_W-1:0]                     o_rc_count,
+  output logic                                   o_hole_valid,
+  output logic [SEG_W-1:0]                       o_hole_seg,
 
   // Recompaction candidates
   output logic                                   o_rc_valid,
@@ -104,6 +106,8 @@ module mcc_dc_outq
   assign over_threshold = upd_r && (holes >= TAIL_W'(i_recomp_threshold))
                         && (holes != '0);
   assign o_stage_valid  = valid_r;
+  assign o_hole_valid   = upd_r && valid_r && (holes != '0);
+  assign o_hole_seg     = seg_r;
 
   // ==========================================================================
   // Recompaction candidates

@@ -63,6 +63,8 @@ module mcc_desc_cache
   input  logic                       i_rc_ready,
   output logic [SEG_W-1:0]           o_rc_seg,
   output logic                       o_rc_write,
+  output logic                       o_hole_valid,
+  output logic [SEG_W-1:0]           o_hole_seg,
 
   // Free stack top and chunk release
   input  logic                       i_stk_valid,
@@ -1278,6 +1280,8 @@ module mcc_desc_cache
     .i_tail             (upd_desc.tail),
     .o_stage_valid      (c_valid),
     .o_rc_count         (rc_count),
+    .o_hole_valid       (o_hole_valid),
+    .o_hole_seg         (o_hole_seg),
     .o_rc_valid         (o_rc_valid),
     .i_rc_ready         (i_rc_ready),
     .o_rc_seg           (o_rc_seg),

@@ -45,6 +45,7 @@ rtl/mcc_rh_table.sv
 rtl/mcc_rowhammer.sv
 rtl/mcc_scrubber.sv
 rtl/mcc_sm_cand.sv
+rtl/mcc_sm_full.sv
 rtl/mcc_sm_recomp.sv
 rtl/mcc_sm_stack.sv
 rtl/mcc_space_mgr.sv

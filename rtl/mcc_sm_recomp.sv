@@ -55,6 +55,7 @@ module mcc_sm_recomp
   output logic [CHUNK_W-1:0]   o_push_chunk,
 
   output logic                 o_unpark,
+  output logic                 o_full,
   output logic                 o_busy
 );
 
@@ -301,6 +302,8 @@ module mcc_sm_recomp
   // fell below the threshold, installs its descriptor unchanged to unlock and
   // moves no burst. No unpark follows, so a parked write whose repack would
   // gain nothing waits for a chunk instead of starting the same repack again.
+  // A write candidate's segment is reported on o_full instead, and its parked
+  // write is retried once an update leaves holes in it.
   assign skip = (holes_r == '0) || (!write_r && (holes_r < TAIL_W'(i_threshold)));
 
   assign rc_take     = (state_r == RC_IDLE) && i_rc_valid && i_enable && !i_pause;
@@ -334,12 +337,14 @@ module mcc_sm_recomp
       ds_valid_r   <= 1'b0;
       asm_any_r    <= 1'b0;
       o_unpark     <= 1'b0;
+      o_full       <= 1'b0;
       o_retry      <= 1'b0;
       o_done       <= 1'b0;
       skip_r       <= 1'b0;
       free_idx_r   <= '0;
     end else begin
       o_unpark <= 1'b0;
+      o_full   <= 1'b0;
       o_retry  <= 1'b0;
       o_done   <= 1'b0;
       if (ds_fire) begin
@@ -415,6 +420,7 @@ module mcc_sm_recomp
             skip_r <= skip;
             if (skip) begin
               state_r <= RC_INSTALL;
+              o_full  <= write_r;
             end else begin
               state_r   <= RC_READ;
               rd_left_r <= live_burst;
@@ -601,6 +607,10 @@ module mcc_sm_recomp
 
   a_tail_shrinks : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == RC_WAIT_B |-> tail_r <= desc_r.tail);
+
+  // Only a write candidate on a segment without holes is reported full
+  a_full_no_holes : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_full |-> $past(write_r && holes_r == '0) && state_r == RC_INSTALL);
 
   a_lock_seg : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == RC_WAIT_LOCK && i_lock_valid |-> i_lock_seg == seg_r);

@@ -44,6 +44,8 @@ module mcc_space_mgr
   input  logic                    i_seg_busy,
   input  logic                    i_recomp_demand,
   input  logic [AGE_W-1:0]        i_recomp_demand_age,
+  input  logic                    i_hole_valid,
+  input  logic [SEG_W-1:0]        i_hole_seg,
   output logic                    o_unpark,
 
   // Downstream (TAG_STACK and TAG_RECOMP)
@@ -362,6 +364,8 @@ module mcc_space_mgr
   logic                 rc_push_ready;
   logic [CHUNK_W-1:0]   rc_push_chunk;
   logic                 rc_unpark;
+  logic                 rc_full;
+  logic                 full_unpark;
 
   mcc_sm_recomp u_recomp (
     .i_clk          (i_clk),
@@ -403,7 +407,20 @@ module mcc_space_mgr
     .i_push_ready   (rc_push_ready),
     .o_push_chunk   (rc_push_chunk),
     .o_unpark       (rc_unpark),
+    .o_full         (rc_full),
     .o_busy         (o_recomp_busy)
+  );
+
+  // Parked writes whose recompaction found no holes wait for freed granules
+  mcc_sm_full u_full (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_clear    (i_init),
+    .i_add      (rc_full),
+    .i_add_seg  (rc_seg),
+    .i_hole     (i_hole_valid),
+    .i_hole_seg (i_hole_seg),
+    .o_unpark   (full_unpark)
   );
 
   // ==========================================================================
@@ -671,7 +688,7 @@ module mcc_space_mgr
   assign o_free_chunks    = free_chunks_r;
   assign o_ev_stack_empty = ev_empty_r;
   assign o_ev_init_done   = (init_state_r == IN_WAIT) && (init_out_r == '0) && !i_init;
-  assign o_unpark         = refill_unpark_r || rc_unpark || dl_done_r;
+  assign o_unpark         = refill_unpark_r || rc_unpark || full_unpark || dl_done_r;
 
   // ==========================================================================
   // Assertions

@@ -237,6 +237,8 @@ module mcc_top
   logic                       rc_ready;
   logic [SEG_W-1:0]           rc_seg;
   logic                       rc_write;
+  logic                       hole_valid;
+  logic [SEG_W-1:0]           hole_seg;
   logic [SEG_W-1:0]           seg_query;
   logic                       seg_busy;
   logic                       unpark;
@@ -550,6 +552,8 @@ module mcc_top
     .i_rc_ready       (rc_ready),
     .o_rc_seg         (rc_seg),
     .o_rc_write       (rc_write),
+    .o_hole_valid     (hole_valid),
+    .o_hole_seg       (hole_seg),
     .o_dealloc_retired   (dealloc_retired),
     .o_recomp_demand     (recomp_demand),
     .o_recomp_demand_age (recomp_demand_age),
@@ -672,6 +676,8 @@ module mcc_top
     .i_seg_busy        (seg_busy),
     .i_recomp_demand     (recomp_demand),
     .i_recomp_demand_age (recomp_demand_age),
+    .i_hole_valid      (hole_valid),
+    .i_hole_seg        (hole_seg),
     .o_unpark          (unpark),
     .o_ds_valid        (ds_valid[REQ_SPACE]),
     .i_ds_ready        (ds_ready[REQ_SPACE]),
