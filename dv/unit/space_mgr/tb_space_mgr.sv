@@ -47,6 +47,10 @@ module tb_space_mgr;
   logic                 rc_write;
   logic [SEG_W-1:0]     seg_query;
   logic                 seg_busy;
+  logic                 busy_all;
+  logic [CAPACITY-1:0]  busy_set;
+  logic                 hole_valid;
+  logic [SEG_W-1:0]     hole_seg;
   logic                 unpark;
   logic                 ds_valid;
   logic                 ds_ready;
@@ -101,6 +105,8 @@ module tb_space_mgr;
     .i_seg_busy        (seg_busy),
     .i_recomp_demand     (recomp_demand),
     .i_recomp_demand_age (recomp_demand_age),
+    .i_hole_valid      (hole_valid),
+    .i_hole_seg        (hole_seg),
     .o_unpark          (unpark),
     .o_ds_valid        (ds_valid),
     .i_ds_ready        (ds_ready),
@@ -123,6 +129,9 @@ module tb_space_mgr;
     .i_err_ready       (err_ready),
     .o_err_rec         (err_rec)
   );
+
+  // Segments in busy_set stay busy whatever else is going on
+  assign seg_busy = busy_all || ((seg_query < SEG_W'(CAPACITY)) && busy_set[seg_query]);
 
   // ==========================================================================
   // Common
@@ -494,6 +503,25 @@ module tb_space_mgr;
     @(negedge clk);
   endtask
 
+  task automatic send_hole(input logic [SEG_W-1:0] seg);
+    @(negedge clk);
+    hole_valid = 1'b1;
+    hole_seg   = seg;
+    @(negedge clk);
+    hole_valid = 1'b0;
+  endtask
+
+  task automatic wait_idle(input int quiet, input int limit);
+    int t = 0;
+    int q = 0;
+    while (q < quiet && t < limit) begin
+      @(posedge clk);
+      q = recomp_busy ? 0 : q + 1;
+      t++;
+    end
+    if (q < quiet) fail($sformatf("recompaction still busy after %0d cycles", limit));
+  endtask
+
   task automatic wait_locks(input int seg, input int count, input int limit);
     int t = 0;
     while ((!locks.exists(seg) || locks[seg] < count) && t < limit) begin
@@ -537,7 +565,10 @@ module tb_space_mgr;
     rc_valid   = 1'b0;
     rc_seg     = '0;
     rc_write   = 1'b0;
-    seg_busy   = 1'b0;
+    busy_all   = 1'b0;
+    busy_set   = '0;
+    hole_valid = 1'b0;
+    hole_seg   = '0;
     err_ready  = 1'b0;
     cfg                = '0;
     cfg.capacity       = SEG_W'(CAPACITY);
@@ -723,7 +754,7 @@ module tb_space_mgr;
 
     // A threshold candidate whose segment is busy is kept, and the write
     // candidate's recompaction of the same segment retires it
-    seg_busy = 1'b1;
+    busy_all = 1'b1;
     @(posedge clk);
     rc_valid <= 1'b1; rc_seg <= SEG_W'(77); rc_write <= 1'b0;
     @(posedge clk);
@@ -740,7 +771,7 @@ module tb_space_mgr;
     wait_cycles(40);
     if (bg_seen_q.size() != 1 || bg_seen_q[0].op != OP_RECOMP_LOCK) fail("no lock request");
     if (ds_pend_q.size() != 0 || recomp_writes != 0) fail("recompaction read while segment busy");
-    seg_busy = 1'b0;
+    busy_all = 1'b0;
     while (recomp_busy) @(posedge clk);
     wait_cycles(5);
     wait_for_free(free_before + 2, 2000);
@@ -822,11 +853,11 @@ module tb_space_mgr;
     if (recomp_reqs != 2) fail($sformatf("%0d recompaction requests for one burst", recomp_reqs));
 
     // Busy far longer than the query limit, then free
-    seg_busy = 1'b1;
+    busy_all = 1'b1;
     send_candidate(SEG_W'(91), 1'b0);
     wait_cycles(3000);
     if (locks.exists(91)) fail("recompaction locked a busy segment");
-    seg_busy = 1'b0;
+    busy_all = 1'b0;
     wait_locks(91, 1, 2000);
 
     // Raised while RECOMP_EN is clear, recompacted once it is set
@@ -891,6 +922,84 @@ module tb_space_mgr;
     if (recomp_reqs != 0) fail("write recompaction of a segment without holes moved bursts");
     if (unparks != unparks_before) fail("write recompaction of a segment without holes unparked");
     if (bg_seen_q.size() != 2 || bg_desc_seen_q[1] != d) fail("segment without holes not installed unchanged");
+
+    // ------------------------------------------------------------------------
+    // Parked writes on segments without holes
+    // ------------------------------------------------------------------------
+
+    // Holes left in segment 95 by a later update retry the parked writes once
+    send_hole(SEG_W'(96));
+    wait_cycles(10);
+    if (unparks != unparks_before) fail("holes in an unlisted segment unparked");
+    send_hole(SEG_W'(95));
+    wait_cycles(10);
+    if (unparks != unparks_before + 1) begin
+      fail($sformatf("%0d unparks after holes in a full segment, expected 1", unparks - unparks_before));
+    end
+    send_hole(SEG_W'(95));
+    wait_cycles(10);
+    if (unparks != unparks_before + 1) fail("holes in a segment already retried unparked again");
+
+    // Nine full segments overflow the list of eight, after which holes in any
+    // segment retry every parked write and the list starts empty
+    locks.delete();
+    for (int k = 0; k < 9; k++) begin
+      send_candidate(SEG_W'(k), 1'b1);
+      wait_locks(k, 1, 2000);
+      while (recomp_busy) @(posedge clk);
+    end
+    wait_cycles(5);
+    unparks_before = unparks;
+    send_hole(SEG_W'(30));
+    wait_cycles(10);
+    if (unparks != unparks_before + 1) fail("holes after a list overflow did not unpark");
+    send_hole(SEG_W'(3));
+    wait_cycles(10);
+    if (unparks != unparks_before + 1) fail("list not emptied by the overflow unpark");
+
+    // Listed segments stay listed while holes appear elsewhere
+    send_candidate(SEG_W'(4), 1'b1);
+    wait_locks(4, 2, 2000);
+    while (recomp_busy) @(posedge clk);
+    for (int k = 10; k < 20; k++) send_hole(SEG_W'(k));
+    wait_cycles(10);
+    if (unparks != unparks_before + 1) fail("holes in unlisted segments unparked");
+    send_hole(SEG_W'(4));
+    wait_cycles(10);
+    if (unparks != unparks_before + 2) fail("holes in a relisted segment did not unpark");
+
+    // ------------------------------------------------------------------------
+    // Sweep past a set held by busy segments
+    // ------------------------------------------------------------------------
+
+    // Sixteen candidates on segments that never drain fill the set, and
+    // segment 36 then finds it full. Each busy entry leaves the set when it
+    // is handed back, so the sweep starts and reaches every quiet segment.
+    locks.delete();
+    busy_set[35:20] = '1;
+    for (int k = 20; k < 36; k++) send_candidate(SEG_W'(k), 1'b0);
+    send_candidate(SEG_W'(36), 1'b0);
+
+    // A busy entry added behind the sweep position restarts the count, so
+    // the sweep reaches its segment again once the segment drains
+    wait_locks(19, 1, 40000);
+    while (recomp_busy) @(posedge clk);
+    busy_set[5] = 1'b1;
+    send_candidate(SEG_W'(5), 1'b0);
+    wait_cycles(1200);
+    if (locks[5] != 1) fail("busy entry 5 locked");
+    busy_set[5] = 1'b0;
+
+    wait_locks(36, 1, 40000);
+    for (int k = 20; k < 36; k++) begin
+      if (locks.exists(k)) fail($sformatf("busy segment %0d locked", k));
+    end
+    wait_locks(5, 2, 60000);
+    wait_idle(1000, 60000);
+    for (int k = 0; k < CAPACITY; k++) begin
+      if ((k < 20 || k > 35) && !locks.exists(k)) fail($sformatf("sweep missed segment %0d", k));
+    end
+    busy_set = '0;
 
     wait_cycles(20);
     $display("unparks %0d, empty events %0d", unparks, empty_events);
