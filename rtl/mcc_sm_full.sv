@@ -63,13 +63,13 @@ module mcc_sm_full
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      hit[e] = valid_r[e] && (seg_r[e] == hole_seg_r);
+      hit[e] = hole_r && valid_r[e] && (seg_r[e] == hole_seg_r);
     end
   end
 
   // Past an overflow any update that leaves holes retries every parked
   // write, and each write that still does not fit adds its segment again.
-  assign fire = hole_r && ((hit != '0) || overflow_r);
+  assign fire = (hit != '0) || (hole_r && overflow_r);
   assign left = (hole_r && overflow_r) ? '0 : (valid_r & ~hit);
 
   always_comb begin
@@ -130,10 +130,10 @@ module mcc_sm_full
   // A hole in a listed segment retries the parked writes in the next cycle
   // and takes the segment off the list
   a_hole_unparks : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    hole_r && (hit != '0) |=> o_unpark);
+    hit != '0 |=> o_unpark);
 
   a_hole_clears : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    hole_r && (hit != '0) && !(i_add && i_add_seg == hole_seg_r)
+    hit != '0 && !(i_add && i_add_seg == hole_seg_r)
     |=> (valid_r & hit_mask($past(hole_seg_r))) == '0);
 
   // A segment that was added is listed, or the overflow flag stands for it
