@@ -957,16 +957,23 @@ module tb_space_mgr;
     wait_cycles(10);
     if (unparks != unparks_before + 1) fail("list not emptied by the overflow unpark");
 
-    // Listed segments stay listed while holes appear elsewhere
+    // Listed segments stay listed while holes appear elsewhere, and while the
+    // idle hole inputs carry a listed segment's number
     send_candidate(SEG_W'(4), 1'b1);
     wait_locks(4, 2, 2000);
     while (recomp_busy) @(posedge clk);
     for (int k = 10; k < 20; k++) send_hole(SEG_W'(k));
-    wait_cycles(10);
+    send_candidate(SEG_W'(19), 1'b1);
+    wait_locks(19, 1, 2000);
+    while (recomp_busy) @(posedge clk);
+    wait_cycles(20);
     if (unparks != unparks_before + 1) fail("holes in unlisted segments unparked");
     send_hole(SEG_W'(4));
     wait_cycles(10);
     if (unparks != unparks_before + 2) fail("holes in a relisted segment did not unpark");
+    send_hole(SEG_W'(19));
+    wait_cycles(10);
+    if (unparks != unparks_before + 3) fail("segment 19 left the list while the hole inputs idled on it");
 
     // ------------------------------------------------------------------------
     // Sweep past a set held by busy segments
