@@ -189,13 +189,13 @@ them is fixed in the design yet.
    * - 24
      - The free stack is empty and RECOMP_EN is clear, its reset value. Segment A has two chunks filled by raw lines 0 to 15, so it has no holes. A write of line 16 at 5 granules needs a third chunk, parks and starts a recompaction, which finds no holes, installs the descriptor unchanged and sends no o_unpark. A zero write of line 0 then frees burst 0, which would make room for line 16 after a repack. Nothing retries the parked write, because no chunk is pushed and threshold recompaction is off, so its B waits until another segment frees a chunk.
      - medium
-     - A recompaction that finds no holes sets a flag on the cache entry of its segment. An update that frees granules of a flagged entry, or the eviction of one, pulses o_unpark and clears the flag.
-     - no test yet
+     - A write recompaction that finds no holes lists its segment in the space manager, in a list of 8. The descriptor cache reports every update that leaves holes in its segment, and such an update of a listed segment pulses o_unpark and takes it off the list. Past a full list, the next update that leaves holes anywhere pulses o_unpark and empties it. The list lives in the space manager, so an eviction loses nothing.
+     - ``space_mgr`` and ``verif_sm_full_free``
    * - 25
      - RECOMP_EN is set and 16 segments past the threshold fill the candidate set. Each is read so often that a slot is always in flight on it, so each entry is handed back after 512 cycles and never leaves the set. Segment Z then passes the threshold and finds the set full. The sweep waits for an empty set and never starts, so Z is never recompacted, although the interface specification states that every segment is visited once a candidate finds the set full. Growing writes park on an empty stack while Z's holes stay allocated.
      - medium
-     - While a sweep is pending, an entry that is handed back leaves the set, because the sweep will reach its segment. The set then empties and the sweep starts.
-     - no test yet
+     - While a sweep is pending, an entry that is handed back leaves the set, because the sweep will reach its segment. The set then empties and the sweep starts. An entry that leaves behind the sweep's position restarts the sweep's count, and a segment that the sweep finds busy does not enter the set.
+     - ``space_mgr`` and ``verif_sm_sweep_busy_set``
    * - 26
      - Device 3 of one subchannel and rank has a whole-device fault, so every burst read on that rank is corrected. Burst X takes the device's count to CORR_LIMIT and bursts Y and Z of the rank follow back to back. The failure is seen in the cycle of X's record and queued, and the records of Y and Z take the next two cycles. The log holds CORRECTED X, Y and Z before DEV_FAILED, although records of one source keep their order, and a steady stream of corrected bursts on that rank delays DEV_FAILED without bound.
      - low

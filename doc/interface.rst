@@ -396,7 +396,8 @@ section 4.3. Its B is sent after that retry. Requests to the segment that
 arrived during the recompaction are carried out first. When they take the room
 that the repack made, the write starts another recompaction, so its B can be
 delayed for as long as other lines of the segment keep growing. When the write
-does not fit after the repack, it stays parked until a chunk is freed.
+does not fit after the repack, it stays parked until a chunk is freed or
+granules of its segment are freed (section 6.4).
 
 A segment whose holes reach RECOMP_THRESHOLD becomes a candidate, whatever
 CTRL.RECOMP_EN says. Up to 16 candidates are held, and they are recompacted
@@ -404,9 +405,12 @@ while RECOMP_EN is set, each when no host request is in flight on it. A
 candidate is held until it has been recompacted, however long its segment stays
 busy or RECOMP_EN stays clear. When a candidate finds all 16 places taken,
 every segment below CAPACITY is visited in the background once RECOMP_EN is
-set, and those whose holes have reached RECOMP_THRESHOLD are recompacted. A
-segment whose holes are below RECOMP_THRESHOLD when its turn comes is left as
-it is. A recompaction started by a write runs whatever RECOMP_EN says.
+set, and those whose holes have reached RECOMP_THRESHOLD are recompacted. While
+that visit is pending, a held candidate whose segment is still busy at its turn
+is released, because the visit will reach its segment. A segment whose holes
+are below RECOMP_THRESHOLD, or that has a host request in flight, when the
+visit reaches it is left as it is. A recompaction started by a write runs
+whatever RECOMP_EN says.
 Recompaction never changes the data of a line, and a poisoned line stays
 poisoned at its new place.
 
@@ -942,7 +946,10 @@ needs a chunk is then parked, and OCCUPANCY.PARKED counts it. Its B waits, and
 a later request to its line waits behind it. Reads, writes that need no chunk
 and zero writes go on. A parked write is retried every time a chunk returns to
 the stack (a segment becoming all zero, a recompaction freeing chunks, or a
-deallocate) and after its segment has been recompacted.
+deallocate) and after its segment has been recompacted. When the recompaction
+of its segment found no holes, the write is also retried after the next update
+that frees granules of that segment, such as a zero write or a shrinking
+rewrite of another of its lines.
 
 Parked writes can hold every write slot (three quarters of TRACKERS), after
 which the host port accepts no write at all. Software then frees chunks with a

@@ -376,7 +376,10 @@ pipeline in the same cycle. The space manager refills 16 pointers from DRAM
 when the stack holds fewer than 16 and spills 16 when it holds more than 48. A
 refill or spill starts only after the response of the previous stack transfer
 has returned, so a refill never reads DRAM entries that a spill has not yet
-written.
+written. Downstream responses are registered at the space manager's input,
+because the response valid arrives late in the cycle from the codec through
+the downstream arbiter. Stack transfers, init writes and recompaction reads
+therefore see their responses one cycle after the arbiter.
 
 7.2 Recompaction
 ----------------
@@ -413,16 +416,32 @@ Threshold candidates are raised whatever CTRL.RECOMP_EN says and are kept in a
 set of 16 segments, one entry per segment. While RECOMP_EN is set, the engine
 takes the set's entries in turn. An entry whose segment still has a slot in
 flight after 512 cycles of query, or when a write candidate arrives, is handed
-back and tried again later. An entry leaves the set only when a recompaction of
-its segment ends. A threshold candidate that finds the set full is not kept, so
+back and tried again later. An entry leaves the set when a recompaction of its
+segment ends. A threshold candidate that finds the set full is not kept, so
 the space manager starts a sweep over segments 0 to CAPACITY - 1 that runs
 after the set is empty. Another full-set candidate during the sweep restarts
 its count, so every segment is reached after the last candidate that was not
-kept. A recompaction counts the holes of the locked descriptor and installs it
+kept.
+
+While a sweep is pending, an entry that is handed back also leaves the set,
+because the sweep will reach its segment. Busy entries therefore cannot keep
+the set full and the sweep waiting. An entry that leaves behind the sweep's
+position, which only a candidate taken after the sweep started can do,
+restarts the sweep's count as a full-set candidate would. A segment that the
+sweep itself finds busy counts as visited and does not enter the set.
+
+A recompaction counts the holes of the locked descriptor and installs it
 unchanged, without reading a burst, when there are none, or when a threshold or
 sweep recompaction finds them below RECOMP_THRESHOLD. It then sends no
-o_unpark, so a parked write whose segment has no holes waits for a freed chunk
-instead of starting the same recompaction again.
+o_unpark, so a parked write whose segment has no holes waits instead of
+starting the same recompaction again. A write recompaction that finds no holes
+lists its segment in a set of 8. The descriptor cache reports every update
+that leaves holes in its segment (o_hole_valid and o_hole_seg, from the hole
+count one stage after placement), and such an update of a listed segment
+pulses o_unpark and takes the segment off the list. When a ninth segment
+finds the list full, the next update that leaves holes in any segment pulses
+o_unpark and empties the list. Each parked write that still does not fit then
+starts a recompaction again and lists its segment anew.
 
 While o_recomp_demand is asserted, each downstream command of the
 recompaction is registered in the demand class at the age given by

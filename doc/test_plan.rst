@@ -235,6 +235,12 @@ recomp_grow_empty          Free stack empty, lines 0 to 7 raw in one chunk, line
 recomp_grow_starve         Two growing writes on that segment, the second 0 to 120 cycles after the first. With
                            room for both, both complete. With room for one, exactly one completes, the other stays
                            parked without DRAM traffic repeating, and both complete after a deallocate
+sm_full_free               Free stack empty and RECOMP_EN clear, lines 0 to 15 raw in the segment's two chunks,
+                           then line 16 at five granules parks. A zero write of line 0 retries it within 5,000
+                           cycles, and it completes OKAY at granule 120 with every line reading back
+sm_sweep_busy_set          RECOMP_EN clear, segments 1 to 16 and then 17 reach threshold 8, so 17 finds the set
+                           full. Segments 1 to 16 are kept busy by overlapping 400-cycle reads, RECOMP_EN is set,
+                           and segment 17 is repacked within 30,000 cycles while the reads go on
 =========================  ======================================================================================
 
 The test protocol_flush_recomp_lock also counts the runs in which burst 0 of
