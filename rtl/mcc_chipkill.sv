@@ -352,7 +352,7 @@ module mcc_chipkill
         end
       end
     end
-    if (count_en && !failed_r[count_index] && failed_nxt[count_index]
+    if (count_en && (failed_nxt & ~failed_r) != '0
         && !erase_r[{s3_subch_r, s3_rank_r}]) begin
       erase_nxt[{s3_subch_r, s3_rank_r}]     = 1'b1;
       erase_dev_nxt[{s3_subch_r, s3_rank_r}] = s3_device_r;

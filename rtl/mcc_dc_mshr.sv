@@ -151,10 +151,18 @@ module mcc_dc_mshr
   // Free entry, fill request and replay choice
   // ==========================================================================
 
+  function automatic logic [ENTRIES-1:0] id_hot(input logic [ID_W-1:0] id);
+    for (int m = 0; m < ENTRIES; m++) begin
+      id_hot[m] = (id == ID_W'(m));
+    end
+  endfunction
+
   always_comb begin
-    o_free_id      = '0;
-    o_req_valid    = 1'b0;
-    o_req_id     = '0;
+    o_free_id   = '0;
+    o_req_valid = 1'b0;
+    o_req_id    = '0;
+    o_req_seg   = '0;
+    o_req_age   = '0;
     for (int m = ENTRIES - 1; m >= 0; m--) begin
       if (state_r[m] == M_FREE) begin
         o_free_id = ID_W'(m);
@@ -162,34 +170,67 @@ module mcc_dc_mshr
       if (state_r[m] == M_FILL_REQ) begin
         o_req_valid = 1'b1;
         o_req_id    = ID_W'(m);
+        o_req_seg   = seg_r[m];
+        o_req_age   = age_r[m];
       end
     end
   end
 
-  assign o_req_seg  = seg_r[o_req_id];
-  assign o_req_age  = age_r[o_req_id];
-  assign o_info_seg = seg_r[i_info_id];
-  assign o_info_way = way_r[i_info_id];
+  logic [ENTRIES-1:0] info_hot;
+
+  always_comb begin
+    info_hot   = id_hot(i_info_id);
+    o_info_seg = '0;
+    o_info_way = '0;
+    for (int m = 0; m < ENTRIES; m++) begin
+      o_info_seg |= seg_r[m] & {SEG_W{info_hot[m]}};
+      o_info_way |= way_r[m] & {WAY_W{info_hot[m]}};
+    end
+  end
+
+  logic [SIDX_W-1:0] replay_head;
+  logic [SIDX_W-1:0] replay_tail;
+  logic [SEG_W-1:0]  replay_seg;
 
   always_comb begin
     o_replay_valid = 1'b0;
     o_replay_id    = '0;
+    replay_head    = '0;
+    replay_tail    = '0;
+    replay_seg     = '0;
     for (int m = ENTRIES - 1; m >= 0; m--) begin
       if (state_r[m] == M_REPLAY && busy_r[m]
           && !(i_replay_block && i_replay_block_id == ID_W'(m))) begin
         o_replay_valid = 1'b1;
         o_replay_id    = ID_W'(m);
+        replay_head    = head_r[m];
+        replay_tail    = tail_r[m];
+        replay_seg     = seg_r[m];
       end
     end
   end
 
+  logic [SLOTS-1:0]           head_hot;
+  logic [$bits(entry_t)-1:0] head_bits;
+  entry_t                     head;
+  logic [SIDX_W-1:0]          head_next;
+
   always_comb begin
-    entry_t head;
-    head              = entry_r[head_r[o_replay_id]];
+    head_bits = '0;
+    head_next = '0;
+    for (int k = 0; k < SLOTS; k++) begin
+      head_hot[k] = (replay_head == SIDX_W'(k));
+      head_bits |= entry_r[k] & {$bits(entry_t){head_hot[k]}};
+      head_next |= next_r[k] & {SIDX_W{head_hot[k]}};
+    end
+    head = entry_t'(head_bits);
+  end
+
+  always_comb begin
     o_replay_req      = '0;
     o_replay_req.op   = head.op;
-    o_replay_req.slot = SLOT_W'(head_r[o_replay_id]);
-    o_replay_req.seg  = seg_r[o_replay_id];
+    o_replay_req.slot = SLOT_W'(replay_head);
+    o_replay_req.seg  = replay_seg;
     o_replay_req.line = head.line;
     o_replay_req.code = head.code;
     o_replay_req.size = head.size;
@@ -200,25 +241,40 @@ module mcc_dc_mshr
   // Release
   // ==========================================================================
 
-  logic              free_now;
-  logic [ID_W-1:0] free_id;
+  logic               free_now;
+  logic [ID_W-1:0]    free_id;
+  logic [ENTRIES-1:0] done_hot;
+  logic [ENTRIES-1:0] unlock_hot;
+  logic [ENTRIES-1:0] free_hot;
 
   always_comb begin
-    free_now = 1'b0;
-    free_id  = '0;
-    if (i_replay_done && !busy_r[i_replay_done_id]) begin
+    done_hot   = id_hot(i_replay_done_id);
+    unlock_hot = id_hot(i_unlock_id);
+    free_now   = 1'b0;
+    free_id    = '0;
+    free_hot   = '0;
+    if (i_replay_done && (busy_r & done_hot) == '0) begin
       free_now = 1'b1;
       free_id  = i_replay_done_id;
+      free_hot = done_hot;
     end
-    if (i_unlock && !busy_r[i_unlock_id]) begin
+    if (i_unlock && (busy_r & unlock_hot) == '0) begin
       free_now = 1'b1;
       free_id  = i_unlock_id;
+      free_hot = unlock_hot;
     end
   end
 
-  assign o_release     = free_now;
-  assign o_release_set = SET_W'(seg_r[free_id]);
-  assign o_release_way = way_r[free_id];
+  always_comb begin
+    o_release_set = '0;
+    o_release_way = '0;
+    for (int m = 0; m < ENTRIES; m++) begin
+      o_release_set |= SET_W'(seg_r[m]) & {SET_W{free_hot[m]}};
+      o_release_way |= way_r[m] & {WAY_W{free_hot[m]}};
+    end
+  end
+
+  assign o_release = free_now;
 
   // ==========================================================================
   // Entry state
@@ -322,11 +378,29 @@ module mcc_dc_mshr
     hold_next = (32'(ptr) == ENTRIES - 1) ? '0 : ptr + ID_W'(1);
   endfunction
 
+  logic [ENTRIES-1:0] hold_rd_hot;
+  logic [ENTRIES-1:0] hold_hot;
+
   assign hold_push    = i_alloc && i_alloc_hold;
   assign o_hold_valid = (hold_count_r != '0);
-  assign o_hold_id    = hold_q_r[hold_rd_r];
-  assign o_hold_seg   = seg_r[o_hold_id];
-  assign o_hold_age   = age_r[o_hold_id];
+
+  always_comb begin
+    hold_rd_hot = id_hot(hold_rd_r);
+    o_hold_id   = '0;
+    for (int m = 0; m < ENTRIES; m++) begin
+      o_hold_id |= hold_q_r[m] & {ID_W{hold_rd_hot[m]}};
+    end
+  end
+
+  always_comb begin
+    hold_hot   = id_hot(o_hold_id);
+    o_hold_seg = '0;
+    o_hold_age = '0;
+    for (int m = 0; m < ENTRIES; m++) begin
+      o_hold_seg |= seg_r[m] & {SEG_W{hold_hot[m]}};
+      o_hold_age |= age_r[m] & {AGE_W{hold_hot[m]}};
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -354,11 +428,23 @@ module mcc_dc_mshr
   // Replay lists
   // ==========================================================================
 
-  logic [SIDX_W-1:0] append_slot;
-  logic              take_single;
+  logic [SIDX_W-1:0]  append_slot;
+  logic [ENTRIES-1:0] append_hot;
+  logic               append_busy;
+  logic [SIDX_W-1:0]  append_tail;
+  logic               take_single;
 
   assign append_slot = SIDX_W'(i_append_req.slot);
-  assign take_single = i_replay_take && (head_r[o_replay_id] == tail_r[o_replay_id]);
+  assign take_single = i_replay_take && (replay_head == replay_tail);
+
+  always_comb begin
+    append_hot  = id_hot(i_append_id);
+    append_busy = (busy_r & append_hot) != '0;
+    append_tail = '0;
+    for (int m = 0; m < ENTRIES; m++) begin
+      append_tail |= tail_r[m] & {SIDX_W{append_hot[m]}};
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -368,16 +454,16 @@ module mcc_dc_mshr
         if (take_single) begin
           busy_r[o_replay_id] <= 1'b0;
         end else begin
-          head_r[o_replay_id] <= next_r[head_r[o_replay_id]];
+          head_r[o_replay_id] <= head_next;
         end
       end
       if (i_append) begin
-        if (!busy_r[i_append_id]
+        if (!append_busy
             || (take_single && o_replay_id == i_append_id)) begin
           busy_r[i_append_id] <= 1'b1;
           head_r[i_append_id] <= append_slot;
         end else begin
-          next_r[tail_r[i_append_id]] <= append_slot;
+          next_r[append_tail] <= append_slot;
         end
         tail_r[i_append_id] <= append_slot;
       end
