@@ -23,6 +23,8 @@ ALL_BYTES = (1 << 64) - 1
 CHUNK_MASK = (1 << 28) - 1
 REG_CTRL = 0x004
 REG_CORR_LIMIT = 0x04C
+REG_IRQ_STATUS = 0x060
+IRQ_LOG_OVERFLOW = 1 << 7
 CTRL_ENABLE = 1 << 0
 CTRL_SCRUB_EN = 1 << 4
 CTRL_RECOMP_EN = 1 << 5
@@ -137,6 +139,7 @@ class Model:
         self.command_cycles = []
         self.free_checks = []
         self.drains = []
+        self.log_dropped = False
         self.poison_maps = {}
 
     def error(self, text):
@@ -224,6 +227,10 @@ class Model:
                 self.ctrl.append((cycle, value))
             elif addr == REG_CORR_LIMIT:
                 self.corr_limit.append((cycle, value & 0xFFFF))
+        elif kind == "LR":
+            # A pop can clear OVERFLOW before the drain, but not the interrupt
+            if int(fields[2], 16) == REG_IRQ_STATUS and int(fields[3], 16) & IRQ_LOG_OVERFLOW:
+                self.log_dropped = True
         elif kind == "FLUSHDONE":
             self.flushes.append(int(fields[1]))
         elif kind == "ELOG":
@@ -956,7 +963,7 @@ class Model:
     def check_records(self):
         if not self.records:
             return
-        overflow = any(record[5] for record in self.records)
+        overflow = self.log_dropped or any(record[5] for record in self.records)
         codec = self.codec_events()
         codec_used = [False] * len(codec)
         host_used = [False] * len(self.host_errors)

@@ -58,6 +58,7 @@
       default: begin
         bit found;
         run_added_test(name, found);
+        if (!found) run_live_test(name, found);
         if (!found) fail($sformatf("no test named %s", name));
       end
     endcase

@@ -8,4 +8,5 @@ dv/tb/mcc_tb_progress.sv
 dv/tb/mcc_chunk_check.sv
 dv/tb/mcc_rh_bound_check.sv
 dv/tb/mcc_tb_binds.sv
+dv/tb/mcc_tb_probe.sv
 dv/tb/tb_top.sv
