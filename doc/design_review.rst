@@ -185,27 +185,27 @@ them is fixed in the design yet.
      - The list has TRACKERS + 6 entries on the assumption that each slot has at most one operation waiting. A deallocate of eight segments that are not cached sends OP_DEALLOC on its one reserved slot every cycle, because only retirements are counted, and all eight miss and wait for their fills. Several waiting operations of one slot need more entries than its own and the two spares, so with the host slots also waiting in lists an operation finds no entry. The deallocate then never ends, and the host port accepts no AR or AW while DEALLOC_BUSY is set.
      - high
      - The deallocate keeps at most two operations unretired, counted with o_dealloc_retired, and the list gets two entries for them beside the one of each slot.
-     - no test yet (``verif_cmd_dealloc_complete`` deallocates 64 segments that are not cached, with the host slots idle)
+     - ``verif_live_dealloc_busy`` (passes) and ``verif_cmd_dealloc_complete``, which deallocates 64 segments that are not cached with the host slots idle
    * - 24
      - The free stack is empty and RECOMP_EN is clear, its reset value. Segment A has two chunks filled by raw lines 0 to 15, so it has no holes. A write of line 16 at 5 granules needs a third chunk, parks and starts a recompaction, which finds no holes, installs the descriptor unchanged and sends no o_unpark. A zero write of line 0 then frees burst 0, which would make room for line 16 after a repack. Nothing retries the parked write, because no chunk is pushed and threshold recompaction is off, so its B waits until another segment frees a chunk.
      - medium
      - A recompaction that finds no holes sets a flag on the cache entry of its segment. An update that frees granules of a flagged entry, or the eviction of one, pulses o_unpark and clears the flag.
-     - no test yet
+     - ``verif_live_park_no_holes`` (fails, listed in Known Issues)
    * - 25
      - RECOMP_EN is set and 16 segments past the threshold fill the candidate set. Each is read so often that a slot is always in flight on it, so each entry is handed back after 512 cycles and never leaves the set. Segment Z then passes the threshold and finds the set full. The sweep waits for an empty set and never starts, so Z is never recompacted, although the interface specification states that every segment is visited once a candidate finds the set full. Growing writes park on an empty stack while Z's holes stay allocated.
      - medium
      - While a sweep is pending, an entry that is handed back leaves the set, because the sweep will reach its segment. The set then empties and the sweep starts.
-     - no test yet
+     - ``verif_live_candidate_sweep`` (fails, listed in Known Issues)
    * - 26
      - Device 3 of one subchannel and rank has a whole-device fault, so every burst read on that rank is corrected. Burst X takes the device's count to CORR_LIMIT and bursts Y and Z of the rank follow back to back. The failure is seen in the cycle of X's record and queued, and the records of Y and Z take the next two cycles. The log holds CORRECTED X, Y and Z before DEV_FAILED, although records of one source keep their order, and a steady stream of corrected bursts on that rank delays DEV_FAILED without bound.
      - low
      - The log takes a device-failure record in the same cycle as a response record, as a second write into its flops, so the queue and the reordering go away.
-     - no test yet
+     - ``verif_live_log_dev_failed`` (fails, listed in Known Issues)
    * - 27
      - The log holds 16 records, and software writes LOG_POP in the cycle in which a record of source 0 arrives. The specification says neither whether that record takes the freed place or is dropped, nor whether LOG_STATUS.OVERFLOW ends set. A model cannot check the log in this cycle, and a drop whose bit is cleared by the same pop is lost from LOG_STATUS.
      - low
      - A pop frees its place before a record of the same cycle is taken, so that record is kept and OVERFLOW stays clear. The error log section states it.
-     - no test yet
+     - ``verif_live_log_pop_full`` (passes)
 
 The review recomputed the two bounds that the changes rest on. The device
 failure queue needs at most 12 entries against its 16, since each of the four

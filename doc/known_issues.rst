@@ -107,23 +107,29 @@ or are confirmed by a test that is listed in ``dv/known_issues.txt``. Findings
      - The descriptor cache's list has one entry per slot and two spares. A
        deallocate of uncached segments issues one missing operation per
        cycle on one reserved slot, so with the host slots waiting too an
-       operation can find no entry.
+       operation can find no entry. ``verif_live_dealloc_busy`` deallocates
+       16 such segments with every host slot busy and host fills pending,
+       and passes, so the top level has not shown the fault.
    * - Retry of a write that starts a recompaction
      - The write is retried after the repack. Writes that merged into the
        recompaction's lock replay first and can take the room it made, and
        the write then starts another recompaction, so it can wait for as long
-       as other lines of its segment keep growing.
+       as other lines of its segment keep growing. With the free stack empty
+       it then stays parked until a chunk is freed
+       (``verif_live_recomp_retry``).
    * - Parked write on a segment without holes (finding 24)
      - A recompaction that finds no holes unparks nothing, so a later update
        that frees granules of that segment does not retry the parked write
-       until a chunk is pushed.
+       until a chunk is pushed (``verif_live_park_no_holes``).
    * - Candidate set held by busy segments (finding 25)
      - The overflow sweep starts only when the 16-entry candidate set is
-       empty, so candidates whose segments stay busy can hold it off.
+       empty, so candidates whose segments stay busy can hold it off
+       (``verif_live_candidate_sweep``).
    * - Error log order (findings 26 and 27)
      - A device-failure record waits behind the response records of its own
-       source, and a pop in the cycle that a full log takes a record is not
-       specified.
+       source (``verif_live_log_dev_failed``). A pop in the cycle that a full
+       log takes a record is not specified, and ``verif_live_log_pop_full``
+       shows that the record is kept, as the review's fix proposes.
 
 4 Verification limits
 =====================

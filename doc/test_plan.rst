@@ -9,8 +9,9 @@ Mobridge-MCC Test Plan
 1 Environment
 =============
 
-The top-level testbench (``tb_top``) drives mcc_top through its ports only,
-and one checker observes the tracker pool's slot state. It is written in plain
+The top-level testbench (``tb_top``) drives mcc_top through its ports only.
+One checker observes the tracker pool's slot state, and one probe observes the
+codec's record offers to the register file for a reach check (section 2.8). It is written in plain
 SystemVerilog classes, tasks and mailboxes and builds in the team simulator
 and in Verilator (``--binary --timing --assert``). Every test runs with
 assertions on, on a fixed seed, and ends
@@ -366,6 +367,97 @@ Where the case text places raw lines two to a burst, which the storage format
 does not allow, the tests use lines of two granules (code 2) instead, and the
 recompaction cases use layouts whose repack changes the tail, so that the
 image shows that recompaction ran.
+
+2.8 Liveness cases
+------------------
+
+The liveness cases of the third design review and the retry of a write that
+starts a recompaction each have one directed test, listed in the following
+table. Every test has a reach check, which fails the test when the case it was
+written for did not occur, and every wait in it is bounded in cycles.
+
+======================  ==========================================================================================
+Test                    Stimulus and checks
+======================  ==========================================================================================
+live_dealloc_busy       Finding 23. Two ranges of 16 segments hold two chunks each and two sets of 64 segments
+                        one chunk each, all pushed out of the cache by eight set-mates per set. In each of two
+                        waves, with DRAM read latency 300 to 400, 384 reads and same-size writes of one set
+                        are issued, and a deallocate of one range is written as soon as every host slot is
+                        busy, or 250 cycles later. Each deallocate completes within 50,000 cycles, FREE_CHUNKS
+                        rises by 32 at completion, every host request answers OKAY with the data the model
+                        expects, and a chunk audit follows. The case is reached when every slot is busy and a
+                        host descriptor fill is pending at the deallocate, and at least 8 of the 16 range
+                        descriptors are read from DRAM for it
+live_park_no_holes      Finding 24. A range of 4 chunks, segment A with raw lines 0 to 15 in two chunks (tail
+                        128, no hole), B and C with one raw line each, RECOMP_EN clear. Line 16 of A is written
+                        at five granules, parks and starts a recompaction. A zero write of line 0 then frees
+                        burst 0. The parked write completes within 1,000 cycles of the zero write's B, line 16
+                        reads back and lies at granule 120 with no third chunk. The case is reached when the
+                        stack is empty, A's stored tail is 128 with two chunks, and the write is still parked
+                        after RECOMP_BUSY has cleared
+live_candidate_sweep    Finding 25. CAPACITY 64, threshold 16. Segments 8 to 23 hold six raw lines and 16
+                        holes in one chunk, and a read of each is issued every 48 cycles at DRAM latency 200.
+                        RECOMP_EN is set, and 2,000 cycles later zero writes of lines 0 to 3 give segment 2
+                        (nine raw lines in two chunks) 32 holes. FREE_CHUNKS must rise by one, from segment
+                        2's second chunk, within 40,000 cycles, and its stored tail must then be 40. The case
+                        is reached when each busy segment has a read in flight in every cycle of the window
+                        and none of their first two bursts is rewritten
+live_recomp_retry       Write retry (Known Issues). Free stack empty, segment 0 with lines 0 to 3 at one granule
+                        and lines 4 to 7 raw in its one chunk. Line 8 grows from zero to raw and starts the
+                        repack, which leaves room for three raw lines. Lines 9 to 11 grow the same way 0, 4, 12
+                        or 30 cycles after the repack's first DRAM read. Line 8 completes OKAY within 1,000
+                        cycles of its AW. A deallocate of one segment then releases the write left parked, and
+                        all four lines read back. The case is reached when, in at least one run, a write of
+                        lines 9 to 11 is accepted between the repack's first read and its rewrite of bursts
+                        0 to 4
+live_log_dev_failed     Finding 26. Device 3 of subchannel 0, rank 0 fails on every burst, CORR_LIMIT is the
+                        device's count plus 4, and six raw lines of that rank are read with their R beats held
+                        and let go together. The DEV_FAILED record directly follows the CORRECTED record of
+                        its burst, and the log holds seven codec records. The case is reached when two more
+                        corrected bursts return within two cycles after the one that reached the limit
+live_log_pop_full       Finding 27. Sixteen corrected reads fill the log, and a seventeenth is held in the DDR5
+                        model and let go from 16 cycles before to 8 cycles after the LOG_POP write starts, one
+                        run per cycle. A record offered in or after the cycle in which the pop is accepted is
+                        kept (16 records, OVERFLOW clear, no LOG_OVERFLOW interrupt), and one offered before it
+                        is dropped (15 records and the interrupt). The case is reached when a record is offered
+                        in the cycle in which the pop is accepted
+======================  ==========================================================================================
+
+The deallocate bound covers 16 range fills and 64 host fills served one after
+another at 400 cycles, with one write-back of 150 cycles per range segment
+(34,400 cycles). The retry bounds of live_park_no_holes and live_recomp_retry
+allow three times the 320 cycles that the Design Review (section 3) gives for
+the repack of a full segment, which is more than a segment of 15 or 8 live
+lines needs at DRAM latency 40. The sweep bound allows each of the 64
+segments below CAPACITY a descriptor fill at 200 cycles and such a repack
+(33,280 cycles).
+
+The Interface specification does not yet state the outcome of four of these
+cases, so those tests check what the review's fixes propose:
+
+* live_park_no_holes: section 4.4 lets a write that does not fit after its
+  repack stay parked until a chunk is freed. The test expects the retry that
+  the fix of finding 24 adds when an update frees granules of a segment whose
+  recompaction found no holes.
+* live_recomp_retry: section 4.4 lets requests that arrived during the repack
+  go first, so the write can wait as long as other lines keep growing. The
+  test expects the write that started the repack to be placed first, which
+  closes the Known Issues entry.
+* live_log_dev_failed: section 5.5 keeps the order of one source's records
+  but does not place a device-failure record among response records. The test
+  expects the log to take it in the cycle of the CORRECTED record that reached
+  CORR_LIMIT, right after that record, as the fix of finding 26 proposes.
+* live_log_pop_full: section 5.5 does not say what a pop does in the cycle a
+  record arrives into a full log. The test expects the pop to free its place
+  first, as the fix of finding 27 proposes.
+
+Two reach checks read internal state, and neither decides an outcome.
+live_dealloc_busy counts the busy host slots through the tracker pool's slot
+phases, which the progress checker already connects. live_log_pop_full takes
+the cycle in which the codec offers a record from a read-only probe bound into
+mcc_regfile (``dv/tb/mcc_tb_probe.sv``). Its sweep moves the offer one cycle at
+a time from 12 cycles before to 11 cycles after the pop's handshake, so it
+contains the cycle in which the pop takes effect inside the register file.
 
 3 Fault Mix
 ===========
