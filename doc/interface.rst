@@ -962,6 +962,34 @@ next write-back stores it corrected. An uncorrectable burst is logged and left
 as it is. Scrub never changes the data of a line, and it pauses during init,
 flush and deallocate.
 
+6.6 Commands that meet
+----------------------
+
+Init, flush and deallocate are started by CTRL writes and can meet each other.
+The outcome of each case is given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - FLUSH written while FLUSH_BUSY is set
+     - Ignored. The running flush completes once and raises one FLUSH_DONE.
+   * - DEALLOC written while DEALLOC_BUSY is set
+     - Ignored. The running deallocate keeps the range it latched when it
+       started.
+   * - DEALLOC_FIRST or DEALLOC_COUNT written while DEALLOC_BUSY is set
+     - Used by the next deallocate. The running one is unchanged.
+   * - FLUSH and DEALLOC in one write, or one started while the other is busy
+     - Both run, and each completes with its own interrupt. A descriptor that
+       the deallocate changes after the flush has passed it stays dirty when
+       FLUSH_BUSY clears, so whether the all-zero descriptors of the range are
+       in DRAM at that point is free.
+   * - INIT written while IDLE is clear or a command is busy, or together with
+       another command bit
+     - Not specified. Software starts init only as section 6.1 gives.
+
 7 Row-Hammer Tracking
 =====================
 
