@@ -91,16 +91,45 @@ module mcc_bw_merge
   // Merge and output
   // ==========================================================================
 
+  logic                   merged_valid;
+  logic [HOST_DATA_W-1:0] merged_data;
+  logic                   out_valid_r;
+  logic [HSLOT_W-1:0]     out_slot_r;
+  logic [HOST_DATA_W-1:0] out_data_r;
+
   always_comb begin
     for (int b = 0; b < HOST_STRB_W; b++) begin
-      o_mrg_data[8*b+:8] = new_strb_r[out_ptr_r][b] ? new_data_r[out_ptr_r][8*b+:8]
-                                                     : old_data_r[out_ptr_r][8*b+:8];
+      merged_data[8*b+:8] = new_strb_r[out_ptr_r][b] ? new_data_r[out_ptr_r][8*b+:8]
+                                                      : old_data_r[out_ptr_r][8*b+:8];
     end
   end
 
-  assign o_mrg_valid = (used_r != '0) && has_old_r[out_ptr_r] && has_new_r[out_ptr_r];
-  assign o_mrg_slot  = slot_r[out_ptr_r];
-  assign out_fire    = o_mrg_valid && i_mrg_ready;
+  assign merged_valid = (used_r != '0) && has_old_r[out_ptr_r] && has_new_r[out_ptr_r];
+  assign out_fire     = merged_valid && (!out_valid_r || i_mrg_ready);
+
+  // The merged line is registered before it leaves, because the entry
+  // select and byte mux would otherwise run on into the compressor's first
+  // stage in the tracker pool and miss the clock.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (out_fire) begin
+      out_valid_r <= 1'b1;
+    end else if (i_mrg_ready) begin
+      out_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_fire) begin
+      out_slot_r <= slot_r[out_ptr_r];
+      out_data_r <= merged_data;
+    end
+  end
+
+  assign o_mrg_valid = out_valid_r;
+  assign o_mrg_slot  = out_slot_r;
+  assign o_mrg_data  = out_data_r;
 
   // ==========================================================================
   // State
