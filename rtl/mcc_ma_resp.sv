@@ -42,7 +42,9 @@ module mcc_ma_resp
   output logic                          o_ev_uncorr,
 
   output logic                          o_err_valid,
-  output err_rec_t                      o_err_rec
+  output err_rec_t                      o_err_rec,
+  output logic                          o_fail_valid,
+  output err_rec_t                      o_fail_rec
 );
 
   localparam int SEQS    = 4;
@@ -51,10 +53,6 @@ module mcc_ma_resp
   localparam int BSIDE_W = $bits(ds_tag_t) + BURST_ADDR_W;
   localparam int SIDE_W  = BSIDE_W + GRANULES;
   localparam int META_W  = 1 + SEQ_W + DS_ID_W;
-
-  // Every device failure of a reset fits. Once a rank set erases a device,
-  // only the two bursts located before the switch can name another one.
-  localparam int FAILS   = 1 << $clog2(3 * SUBCHANNELS * RANKS);
 
   typedef struct packed {
     ds_tag_t                 tag;
@@ -66,12 +64,6 @@ module mcc_ma_resp
     ds_tag_t                 tag;
     logic [BURST_ADDR_W-1:0] burst;
   } bside_t;
-
-  typedef struct packed {
-    logic [ALL_DEV_W-1:0]    device;
-    logic [BURST_ADDR_W-1:0] burst;
-    logic [15:0]             syndrome;
-  } fail_t;
 
   typedef struct packed {
     logic                    bus_error;
@@ -340,16 +332,8 @@ module mcc_ma_resp
   logic [ALL_DEV_W-1:0]     failed_index;
   logic [BURST_ADDR_W-1:0]  corr_burst_r;
   logic [15:0]              corr_syndrome_r;
-  fail_t                    fail_in;
-  fail_t                    fail_head;
-  err_rec_t                 fail_rec;
   logic                     fail_event;
-  logic                     fail_empty;
-  logic                     fail_full;
-  logic                     fail_pop;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(FAILS+1)-1:0] fail_count;  // read by the unit testbench
-  /* verilator lint_on UNUSEDSIGNAL */
+  err_rec_t                 fail_rec;
 
   assign failed_new = o_failed & ~failed_prev_r;
   assign fail_event = (failed_new != '0);
@@ -361,18 +345,6 @@ module mcc_ma_resp
         failed_index = ALL_DEV_W'(d);
       end
     end
-  end
-
-  assign fail_in.device   = failed_index;
-  assign fail_in.burst    = corr_burst_r;
-  assign fail_in.syndrome = corr_syndrome_r;
-
-  always_comb begin
-    fail_rec           = '0;
-    fail_rec.kind      = ERR_DEV_FAILED;
-    fail_rec.device    = fail_head.device;
-    fail_rec.dram_addr = {fail_head.burst, 6'b0};
-    fail_rec.syndrome  = fail_head.syndrome;
   end
 
   always_ff @(posedge i_clk) begin
@@ -390,38 +362,43 @@ module mcc_ma_resp
     end
   end
 
-  // Failure records wait for a cycle without a response record, because the
-  // log takes one record a cycle from this source and responses cannot wait
-  assign fail_pop = !rsp_event && !fail_empty;
-
-  mcc_fifo #(
-    .WIDTH ($bits(fail_t)),
-    .DEPTH (FAILS)
-  ) u_fail_q (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_push  (fail_event),
-    .i_data  (fail_in),
-    .o_full  (fail_full),
-    .i_pop   (fail_pop),
-    .o_data  (fail_head),
-    .o_empty (fail_empty),
-    .o_count (fail_count)
-  );
-
+  // Response record
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_err_valid <= 1'b0;
     end else begin
-      o_err_valid <= rsp_event || !fail_empty;
+      o_err_valid <= rsp_event;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (rsp_event) begin
       o_err_rec <= rsp_rec;
-    end else if (!fail_empty) begin
-      o_err_rec <= fail_rec;
+    end
+  end
+
+  // Failure record, beside the response record of the next burst. The log
+  // writes it first, so it directly follows the record of the burst that
+  // reached the limit.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_fail_valid <= 1'b0;
+    end else begin
+      o_fail_valid <= fail_event;
+    end
+  end
+
+  always_comb begin
+    fail_rec           = '0;
+    fail_rec.kind      = ERR_DEV_FAILED;
+    fail_rec.device    = failed_index;
+    fail_rec.dram_addr = {corr_burst_r, 6'b0};
+    fail_rec.syndrome  = corr_syndrome_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fail_event) begin
+      o_fail_rec <= fail_rec;
     end
   end
 
@@ -458,9 +435,6 @@ module mcc_ma_resp
 
   a_reset_quiet : assert property (@(posedge i_clk)
     !i_rst_n |-> !o_rready && !o_bready);
-
-  a_fail_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fail_event |-> !fail_full);
 
   a_one_failure : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0(failed_new));

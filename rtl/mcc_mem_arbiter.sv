@@ -77,6 +77,8 @@ module mcc_mem_arbiter
 
   output logic                               o_err_valid,
   output err_rec_t                           o_err_rec,
+  output logic                               o_fail_valid,
+  output err_rec_t                           o_fail_rec,
   output logic                               o_stat_bg_slot,
   output logic                               o_stat_rh_request
 );
@@ -409,7 +411,9 @@ module mcc_mem_arbiter
     .o_ev_corrected  (o_ev_corrected),
     .o_ev_uncorr     (o_ev_uncorr),
     .o_err_valid     (o_err_valid),
-    .o_err_rec       (o_err_rec)
+    .o_err_rec       (o_err_rec),
+    .o_fail_valid    (o_fail_valid),
+    .o_fail_rec      (o_fail_rec)
   );
 
   assign o_rsp_valid = rsp_valid;

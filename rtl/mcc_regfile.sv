@@ -48,6 +48,10 @@ module mcc_regfile
     input  err_rec_t [ERR_SOURCES-1:0] i_err_rec,
     input  logic     [ERR_SOURCES-1:0] i_err_lost,
 
+    // Device failure of source 0, taken beside the record of the same cycle
+    input logic     i_fail_valid,
+    input err_rec_t i_fail_rec,
+
     output logic o_irq
 );
 
@@ -329,6 +333,8 @@ module mcc_regfile
       .o_err_ready  (o_err_ready),
       .i_err_rec    (i_err_rec),
       .i_err_lost   (i_err_lost),
+      .i_fail_valid (i_fail_valid),
+      .i_fail_rec   (i_fail_rec),
       .i_pop        (log_pop),
       .o_empty      (log_empty),
       .o_count      (log_count),

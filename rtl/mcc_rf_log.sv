@@ -8,7 +8,8 @@ module mcc_rf_log
     parameter  int SOURCES = 5,
     parameter  int DEPTH   = 16,
     localparam int SRC_W   = 3,
-    localparam int CNT_W   = $clog2(DEPTH + 1)
+    localparam int CNT_W   = $clog2(DEPTH + 1),
+    localparam int PTR_W   = $clog2(DEPTH)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -18,11 +19,14 @@ module mcc_rf_log
     input  err_rec_t [SOURCES-1:0] i_err_rec,
     input  logic     [SOURCES-1:0] i_err_lost,   // a source dropped a record of its own
 
+    input logic     i_fail_valid,  // device failure of source 0, never refused
+    input err_rec_t i_fail_rec,
+
     input  logic                 i_pop,          // also clears the overflow flag
     output logic                 o_empty,
     output logic     [CNT_W-1:0] o_count,
     output logic                 o_overflow,
-    output logic                 o_lost,         // one-cycle pulse per lost record
+    output logic                 o_lost,         // pulse in a cycle that loses a record
     output logic     [SRC_W-1:0] o_head_source,
     output err_rec_t             o_head
 );
@@ -35,11 +39,10 @@ module mcc_rf_log
   logic [SOURCES-1:0] others_masked;
   logic [  SRC_W-1:0] grant_idx;
   logic               push;
-  logic               full;
   logic               overflow_r;
   logic               lost_r;
   logic [  REC_W-1:0] push_data;
-  logic [  REC_W-1:0] head_data;
+  logic [  REC_W-1:0] fail_data;
 
   // --------------------------------------------------------------------------
   // Arbiter: source 0 first, the others in turn
@@ -95,25 +98,64 @@ module mcc_rf_log
   end
 
   assign push_data = {grant_idx, granted_rec};
+  assign fail_data = {SRC_W'(0), i_fail_rec};
 
-  mcc_fifo #(
-      .WIDTH(REC_W),
-      .DEPTH(DEPTH)
-  ) u_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (push && (!full || (i_pop && !o_empty))),
-      .i_data (push_data),
-      .o_full (full),
-      .i_pop  (i_pop && !o_empty),
-      .o_data (head_data),
-      .o_empty(o_empty),
-      .o_count(o_count)
-  );
+  // --------------------------------------------------------------------------
+  // Storage, two writes a cycle
+  // --------------------------------------------------------------------------
+
+  logic [REC_W-1:0] mem_r     [DEPTH];
+  logic [PTR_W-1:0] rd_ptr_r;
+  logic [PTR_W-1:0] wr_ptr_r;
+  logic [CNT_W-1:0] count_r;
+  logic [CNT_W-1:0] room;
+  logic             pop;
+  logic             fail_push;
+  logic             fail_take;
+  logic             rec_take;
+  logic [PTR_W-1:0] rec_ptr;
+
+  // The pop frees its place first, then the failure record is taken ahead
+  // of the granted record, which belongs to a later burst when both come
+  // from source 0
+  assign pop       = i_pop && (count_r != '0);
+  assign fail_push = i_fail_valid && i_rst_n;
+  assign room      = CNT_W'(DEPTH) - count_r + CNT_W'(pop);
+  assign fail_take = fail_push && (room != '0);
+  assign rec_take  = push && (room > CNT_W'(fail_take));
+  assign rec_ptr   = wr_ptr_r + PTR_W'(fail_take);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_ptr_r <= '0;
+      wr_ptr_r <= '0;
+      count_r  <= '0;
+    end else begin
+      rd_ptr_r <= rd_ptr_r + PTR_W'(pop);
+      wr_ptr_r <= wr_ptr_r + PTR_W'(fail_take) + PTR_W'(rec_take);
+      count_r  <= count_r + CNT_W'(fail_take) + CNT_W'(rec_take) - CNT_W'(pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fail_take) begin
+      mem_r[wr_ptr_r] <= fail_data;
+    end
+    if (rec_take) begin
+      mem_r[rec_ptr] <= push_data;
+    end
+  end
+
+  assign o_empty = (count_r == '0);
+  assign o_count = count_r;
+
+  // --------------------------------------------------------------------------
+  // Overflow
+  // --------------------------------------------------------------------------
 
   logic lost;
 
-  assign lost = (push && full && !(i_pop && !o_empty)) || (i_err_lost != '0);
+  assign lost = (fail_push && !fail_take) || (push && !rec_take) || (i_err_lost != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -131,20 +173,31 @@ module mcc_rf_log
 
   assign o_overflow    = overflow_r;
   assign o_lost        = lost_r;
-  assign o_head_source = head_data[REC_W-1:$bits(err_rec_t)];
-  assign o_head        = o_empty ? '0 : err_rec_t'(head_data[$bits(err_rec_t)-1:0]);
+  assign o_head_source = o_empty ? '0 : mem_r[rd_ptr_r][REC_W-1:$bits(err_rec_t)];
+  assign o_head        = o_empty ? '0 : err_rec_t'(mem_r[rd_ptr_r][$bits(err_rec_t)-1:0]);
 
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (DEPTH >= 2 && (DEPTH & (DEPTH - 1)) == 0)
+    else $error("mcc_rf_log: DEPTH must be a power of two");
+  end
+
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
   a_source0_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_err_valid[0] |-> o_err_ready[0]);
   a_grant_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant & ~i_err_valid) == '0);
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
+  a_pop_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop && push && !fail_push |-> rec_take);
+  a_failure_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_take && fail_push |-> fail_take);
 `endif
 
 endmodule

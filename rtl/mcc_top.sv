@@ -146,6 +146,8 @@ module mcc_top
   err_rec_t [ERR_SOURCES-1:0] err_rec;
   logic [ERR_SOURCES-1:0]     err_lost;
   logic                       tp_err_lost;
+  logic                       fail_valid;
+  err_rec_t                   fail_rec;
 
   // Source 0 is never refused by the register file, and source 4 is idle
   // without the scrubber
@@ -333,6 +335,8 @@ module mcc_top
     .o_err_ready (err_ready),
     .i_err_rec   (err_rec),
     .i_err_lost  (err_lost),
+    .i_fail_valid(fail_valid),
+    .i_fail_rec  (fail_rec),
     .o_irq       (o_irq)
   );
 
@@ -758,6 +762,8 @@ module mcc_top
     .o_ev_uncorr       (ev_uncorr),
     .o_err_valid       (err_valid[0]),
     .o_err_rec         (err_rec[0]),
+    .o_fail_valid      (fail_valid),
+    .o_fail_rec        (fail_rec),
     .o_stat_bg_slot    (stat_bg_slot),
     .o_stat_rh_request (stat_rh_request)
   );

@@ -96,6 +96,8 @@ module tb_mem_arbiter;
   logic                           ev_uncorr;
   logic                           err_valid;
   err_rec_t                       err_rec;
+  logic                           fail_valid;
+  err_rec_t                       fail_rec;
   logic                           stat_bg_slot;
   logic                           stat_rh_request;
   logic [AGE_W-1:0]               now;
@@ -159,6 +161,8 @@ module tb_mem_arbiter;
     .o_ev_uncorr       (ev_uncorr),
     .o_err_valid       (err_valid),
     .o_err_rec         (err_rec),
+    .o_fail_valid      (fail_valid),
+    .o_fail_rec        (fail_rec),
     .o_stat_bg_slot    (stat_bg_slot),
     .o_stat_rh_request (stat_rh_request)
   );
@@ -244,7 +248,6 @@ module tb_mem_arbiter;
   int   window_checked;
   int   fails_logged;
   int   fail_collisions;
-  int   fail_queued_peak;
 
   assign now = now_r;
 
@@ -624,6 +627,7 @@ module tb_mem_arbiter;
   bit       err_expect;
   err_rec_t err_model;
   err_rec_t fail_q[$];
+  int       fail_due[$];
   int       corr_count[int];
   bit       failed_model[int];
 
@@ -671,6 +675,7 @@ module tb_mem_arbiter;
             failure      = err_model;
             failure.kind = ERR_DEV_FAILED;
             fail_q.push_back(failure);
+            fail_due.push_back(cycle + 2);
             failed_model[int'(err_model.device)] = 1'b1;
           end
         end
@@ -751,7 +756,7 @@ module tb_mem_arbiter;
       ar_expect_cycle = -1;
       r_take_cycle    = -1;
     end else begin
-      // Record of the previous response, or else a queued device failure
+      // Record of the previous response
       if (err_expect) begin
         if (!err_valid) begin
           fail($sformatf("response record kind %0d missing", err_model.kind));
@@ -759,19 +764,29 @@ module tb_mem_arbiter;
           fail($sformatf("response record %p, expected %p", err_rec, err_model));
         end
       end else if (err_valid) begin
-        if (fail_q.size() == 0) begin
-          fail($sformatf("unexpected error record %p", err_rec));
-        end else begin
-          err_rec_t failure;
-          failure = fail_q.pop_front();
-          if (err_rec != failure) fail($sformatf("failure record %p, expected %p", err_rec, failure));
-          fails_logged++;
-        end
+        fail($sformatf("unexpected error record %p", err_rec));
       end
       err_expect = 1'b0;
-      if (dut.u_resp.fail_event && dut.u_resp.rsp_event) fail_collisions++;
-      if (int'(dut.u_resp.fail_count) > fail_queued_peak) begin
-        fail_queued_peak = int'(dut.u_resp.fail_count);
+
+      // Failure record two cycles after the response that reached the limit,
+      // beside the record of the next response
+      if (fail_valid) begin
+        if (fail_q.size() == 0 || fail_due[0] != cycle) begin
+          fail($sformatf("failure record %p not due in this cycle", fail_rec));
+        end else begin
+          if (fail_rec != fail_q[0]) begin
+            fail($sformatf("failure record %p, expected %p", fail_rec, fail_q[0]));
+          end
+          void'(fail_q.pop_front());
+          void'(fail_due.pop_front());
+          fails_logged++;
+          if (err_valid) fail_collisions++;
+        end
+      end
+      if (fail_q.size() != 0 && fail_due[0] < cycle) begin
+        fail($sformatf("failure record %p missing", fail_q[0]));
+        void'(fail_q.pop_front());
+        void'(fail_due.pop_front());
       end
 
       // responses, with the one-cycle clean latency
@@ -965,6 +980,7 @@ module tb_mem_arbiter;
     last_issue_valid = 1'b0;
     bg_window.delete();
     fail_q.delete();
+    fail_due.delete();
     corr_count.delete();
     failed_model.delete();
     for (int r = 0; r < REQ; r++) make_request(r, r[0]);
@@ -1009,7 +1025,6 @@ module tb_mem_arbiter;
     window_checked  = 0;
     fails_logged    = 0;
     fail_collisions = 0;
-    fail_queued_peak = 0;
     recomp_mix      = 1'b0;
     fixed_device    = 1'b0;
     corr_limit      = 16'd0;
@@ -1122,7 +1137,7 @@ module tb_mem_arbiter;
     drain();
 
     // device failures among back-to-back faulty reads: each failure record
-    // waits for a cycle without a response record and none is lost
+    // comes beside the record of the next response and none is lost
     corr_limit     = 16'd4;
     fixed_device   = 1'b1;
     fault_percent  = 100;
@@ -1137,8 +1152,8 @@ module tb_mem_arbiter;
     drain();
     fixed_device   = 1'b0;
     corr_limit     = 16'd0;
-    $display("device failures logged %0d, in a cycle with a response record %0d, most queued %0d",
-             fails_logged, fail_collisions, fail_queued_peak);
+    $display("device failures logged %0d, in a cycle with a response record %0d",
+             fails_logged, fail_collisions);
     if (fails_logged < 4 * FAIL_ROUNDS) fail("fewer device failures than rounds and rank sets");
     if (fail_collisions == 0) fail("no device failure met a response record");
 
@@ -1156,6 +1171,7 @@ module tb_mem_arbiter;
     last_issue_valid = 1'b0;
     bg_window.delete();
     fail_q.delete();
+    fail_due.delete();
     corr_count.delete();
     failed_model.delete();
     row_count.delete();

@@ -87,41 +87,45 @@ module tb_regfile;
   logic     [  ERR_SOURCES-1:0]       err_ready;
   err_rec_t [  ERR_SOURCES-1:0]       err_rec;
   logic     [  ERR_SOURCES-1:0]       err_lost;
+  logic                               fail_valid;
+  err_rec_t                           fail_rec;
   logic                               irq;
 
   mcc_regfile #(
       .ERR_SOURCES(ERR_SOURCES)
   ) u_dut (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_awvalid  (awvalid),
-      .o_awready  (awready),
-      .i_awaddr   (awaddr),
-      .i_wvalid   (wvalid),
-      .o_wready   (wready),
-      .i_wdata    (wdata),
-      .i_wstrb    (wstrb),
-      .o_bvalid   (bvalid),
-      .i_bready   (bready),
-      .o_bresp    (bresp),
-      .i_arvalid  (arvalid),
-      .o_arready  (arready),
-      .i_araddr   (araddr),
-      .o_rvalid   (rvalid),
-      .i_rready   (rready),
-      .o_rdata    (rdata),
-      .o_rresp    (rresp),
-      .o_cfg      (cfg),
-      .o_cmd      (cmd),
-      .i_status   (status),
-      .i_stat_ev  (stat_ev),
-      .i_dev_count(dev_count),
-      .i_irq_ev   (irq_ev),
-      .i_err_valid(err_valid),
-      .o_err_ready(err_ready),
-      .i_err_rec  (err_rec),
-      .i_err_lost (err_lost),
-      .o_irq      (irq)
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_awvalid   (awvalid),
+      .o_awready   (awready),
+      .i_awaddr    (awaddr),
+      .i_wvalid    (wvalid),
+      .o_wready    (wready),
+      .i_wdata     (wdata),
+      .i_wstrb     (wstrb),
+      .o_bvalid    (bvalid),
+      .i_bready    (bready),
+      .o_bresp     (bresp),
+      .i_arvalid   (arvalid),
+      .o_arready   (arready),
+      .i_araddr    (araddr),
+      .o_rvalid    (rvalid),
+      .i_rready    (rready),
+      .o_rdata     (rdata),
+      .o_rresp     (rresp),
+      .o_cfg       (cfg),
+      .o_cmd       (cmd),
+      .i_status    (status),
+      .i_stat_ev   (stat_ev),
+      .i_dev_count (dev_count),
+      .i_irq_ev    (irq_ev),
+      .i_err_valid (err_valid),
+      .o_err_ready (err_ready),
+      .i_err_rec   (err_rec),
+      .i_err_lost  (err_lost),
+      .i_fail_valid(fail_valid),
+      .i_fail_rec  (fail_rec),
+      .o_irq       (irq)
   );
 
   // ==========================================================================
@@ -403,6 +407,108 @@ module tb_regfile;
     expect_reg(A_LOG_STATUS, 32'h0, "pop clears overflow from a source");
   endtask
 
+  // Records of source 2, one every other cycle
+  task automatic fill_log(input int count, input int first);
+    for (int n = 0; n < count; n++) begin
+      @(negedge clk);
+      err_rec[2]   = make_rec(first + n);
+      err_valid[2] = 1'b1;
+      @(negedge clk);
+      err_valid[2] = 1'b0;
+    end
+  endtask
+
+  // Offer a record of one source and a failure record for exactly one
+  // cycle, with LOG_POP taken in that cycle when pop is set and a drop
+  // inside source 1 when lost is set
+  task automatic offer(input int source, input int n, input bit failure, input int fail_n,
+                       input bit pop, input bit lost = 1'b0);
+    @(negedge clk);
+    err_lost[1] = lost;
+    if (pop) begin
+      awvalid = 1'b1;
+      awaddr  = A_LOG_POP;
+      wvalid  = 1'b1;
+      wdata   = '0;
+      wstrb   = 4'hF;
+      bready  = 1'b0;
+    end
+    if (source >= 0) begin
+      err_rec[source]   = make_rec(n);
+      err_valid[source] = 1'b1;
+    end
+    fail_rec   = make_rec(fail_n);
+    fail_valid = failure;
+    @(posedge clk);
+    if (pop && !(awready && wready)) fail("LOG_POP not taken in the cycle of the records");
+    if (source >= 0 && !err_ready[source]) fail("record not taken in the cycle offered");
+    @(negedge clk);
+    awvalid    = 1'b0;
+    wvalid     = 1'b0;
+    err_valid  = '0;
+    err_lost   = '0;
+    fail_valid = 1'b0;
+    if (pop) begin
+      bready = 1'b1;
+      do @(posedge clk); while (!bvalid);
+      @(negedge clk);
+      bready = 1'b0;
+    end
+  endtask
+
+  task automatic pop_heads(input int first, input int count, input int source, input string what);
+    for (int n = first; n < first + count; n++) begin
+      expect_head(n, source, what);
+      write_reg(A_LOG_POP, 32'h0);
+    end
+  endtask
+
+  task automatic test_log_same_cycle();
+    // A pop frees its place before the record of the same cycle is taken
+    write_reg(A_IRQ_STATUS, 32'h0000_00FF);
+    fill_log(16, 200);
+    expect_reg(A_LOG_STATUS, 32'h0000_0010, "full log");
+    offer(1, 300, 1'b0, 0, 1'b1);
+    expect_reg(A_LOG_STATUS, 32'h0000_0010, "record beside a pop into a full log");
+    expect_reg(A_IRQ_STATUS, 32'h0, "no overflow interrupt for a record beside a pop");
+    pop_heads(201, 15, 2, "records behind the popped one");
+    pop_heads(300, 1, 1, "record taken beside the pop");
+    expect_reg(A_LOG_STATUS, 32'h0, "log drained after the pop case");
+
+    // A drop inside a source in the cycle of a pop stays flagged
+    fill_log(2, 900);
+    offer(-1, 0, 1'b0, 0, 1'b1, 1'b1);
+    expect_reg(A_LOG_STATUS, 32'h8000_0001, "drop in the cycle of a pop");
+    pop_heads(901, 1, 2, "record after a pop beside a drop");
+    write_reg(A_IRQ_STATUS, 32'h0000_00FF);
+
+    // A failure record goes in ahead of the record of the same cycle
+    offer(0, 400, 1'b1, 401, 1'b0);
+    expect_reg(A_LOG_STATUS, 32'h0000_0002, "failure and record in one cycle");
+    pop_heads(401, 1, 0, "failure first");
+    pop_heads(400, 1, 0, "record after the failure");
+
+    // With one place left, the failure is kept and the record is dropped
+    fill_log(15, 500);
+    offer(0, 600, 1'b1, 601, 1'b0);
+    expect_reg(A_LOG_STATUS, 32'h8000_0010, "failure into the last place");
+    expect_reg(A_IRQ_STATUS, 32'h0000_0080, "overflow interrupt for the dropped record");
+    pop_heads(500, 15, 2, "records ahead of the failure");
+    pop_heads(601, 1, 0, "failure in the last place");
+    expect_reg(A_LOG_STATUS, 32'h0, "log drained after the last-place case");
+
+    // A full log and a pop: the failure takes the freed place
+    write_reg(A_IRQ_STATUS, 32'h0000_00FF);
+    fill_log(16, 700);
+    offer(0, 800, 1'b1, 801, 1'b1);
+    expect_reg(A_LOG_STATUS, 32'h8000_0010, "failure beside a pop into a full log");
+    expect_reg(A_IRQ_STATUS, 32'h0000_0080, "overflow interrupt beside a pop");
+    pop_heads(701, 15, 2, "records behind the popped one");
+    pop_heads(801, 1, 0, "failure in the freed place");
+    expect_reg(A_LOG_STATUS, 32'h0, "log drained");
+    write_reg(A_IRQ_STATUS, 32'h0000_00FF);
+  endtask
+
   task automatic test_stats();
     int counts[10];
     write_reg(A_STAT_CLEAR, 32'h0);
@@ -442,6 +548,8 @@ module tb_regfile;
     err_valid = '0;
     err_rec   = '0;
     err_lost  = '0;
+    fail_valid = 1'b0;
+    fail_rec   = '0;
     setup_map();
 
     // Nothing is accepted in reset
@@ -458,6 +566,7 @@ module tb_regfile;
     test_status();
     test_irq();
     test_log();
+    test_log_same_cycle();
     test_stats();
 
     if (errors == 0) begin
