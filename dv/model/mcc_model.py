@@ -1022,8 +1022,10 @@ class Model:
             else:
                 self.error(f"{text}: unknown source")
         if overflow:
-            self.notes.append("error log overflowed, so record completeness is not checked")
+            self.notes.append("error log overflowed, so record completeness and order are not "
+                              "checked")
             return
+        self.check_failure_order()
         # A reset empties the log, so what was owed before it is gone
         def cleared(when):
             return any(when < reset <= last_drain for reset in self.resets)
@@ -1040,6 +1042,24 @@ class Model:
             if not host_used[index] and when + 40 < last_drain and not cleared(when):
                 self.error(f"host error on line {line << 6:010x} at {when} has no log record "
                            f"of kind {' or '.join(str(kind) for kind in sorted(kinds))}")
+
+    def check_failure_order(self):
+        """A DEV_FAILED record comes right after the CORRECTED record of its burst.
+
+        The burst that takes a device to CORR_LIMIT is the one the failure
+        record names, and the log writes the failure ahead of any later record.
+        """
+        previous = None
+        for record in self.records:
+            cycle, word, _, dram, syndrome, _ = record
+            kind, source, device = word & 0xF, (word >> 8) & 7, (word >> 16) & 0x3F
+            if source == 0 and kind == KIND_DEV_FAILED:
+                self.checked["failure record order"] += 1
+                if previous is None or previous[:4] != (KIND_CORRECTED, 0, dram, device) \
+                        or previous[4] != syndrome & 0xFFFF:
+                    self.error(f"DEV_FAILED record at {cycle} (device {device} DRAM {dram:010x}) "
+                               f"does not directly follow the CORRECTED record of its burst")
+            previous = (kind, source, dram, device, syndrome & 0xFFFF)
 
     # ------------------------------------------------------------------------
     # Chunk conservation at the testbench's audit points

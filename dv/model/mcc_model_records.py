@@ -87,6 +87,30 @@ def uncorrectable_case(record):
     return lines + record
 
 
+def failure_case(order):
+    """Three reads corrected on device 4 with CORR_LIMIT 2, then the records.
+
+    Each read has its own error value, so its CORRECTED record has its own
+    syndrome, and the second read takes the device to the limit.
+    """
+    line_hex = LINE_DATA[::-1].hex()
+    lines = header() + [f"LW 230 {mcc_model.REG_CORR_LIMIT:03x} 00000002 0"]
+    syndromes = []
+    for index, error in enumerate((0x21, 0x22, 0x23)):
+        flip_data, flip_user = mcc_ecc.symbol_error(0, 0, 2, 4, error)
+        syndromes.append((error << 8) | mcc_ecc.gf_mul(error, mcc_ecc.locator(4)))
+        lines.append(f"DR {240 + index} {BURST:08x} 0 {hex_line(flip_data)} {flip_user:032x}")
+    lines += [f"R 0 0 245 0 {line_hex}", "LOGDRAIN 400"]
+    dram = BURST << 6
+    records = {name: (kind, syndromes[index]) for name, kind, index in
+               (("X", "00040001", 1), ("W", "00040001", 0), ("Y", "00040001", 2),
+                ("F", "00040009", 1))}
+    for number, name in enumerate(order):
+        kind, syndrome = records[name]
+        lines.append(f"ELOG {401 + number} {kind} 0000000000 {dram:010x} {syndrome:08x} 0")
+    return lines
+
+
 def main():
     dram = BURST << 6
     uncorr = 0x3F
@@ -108,6 +132,9 @@ def main():
         ("tracker record of the wrong kind", uncorrectable_case(
             [f"ELOG 401 00000002 0000000000 {dram:010x} {uncorr:08x} 0",
              f"ELOG 402 00000105 0000000000 {dram:010x} 00000000 0"]), 2),
+        ("device failure right after the record that reached the limit",
+         failure_case("WXFY"), 0),
+        ("device failure behind a later corrected record", failure_case("WXYF"), 1),
         ("codec record with a wrong syndrome", uncorrectable_case(
             [f"ELOG 401 00000002 0000000000 {dram:010x} 00000011 0",
              f"ELOG 402 00000102 0000000000 {dram:010x} 00000000 0"]), 2),
