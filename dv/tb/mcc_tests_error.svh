@@ -326,6 +326,7 @@
       "err_poison_ignore":       t_err_poison_ignore();
       "err_log_burst":           t_err_log_burst();
       "err_log_fields":          t_err_log_fields();
+      "err_log_fail_order":      t_err_log_fail_order();
       "cmd_dealloc_complete":    t_cmd_dealloc_complete();
       "recomp_candidate_busy":   t_recomp_candidate_busy();
       "recomp_candidate_enable": t_recomp_candidate_enable();
