@@ -144,8 +144,8 @@ The later changes to the architecture were reviewed in the same way. They are
 the held misses of the descriptor cache, the poison marks, reads granted at
 arrival at the burst check, the recompaction candidate set and the retry of a
 write that starts a recompaction, deallocate completion by retirements, and
-the error log sources. The findings are listed in the following table. None of
-them is fixed in the design yet.
+the error log sources. The findings are listed in the following table.
+Findings 26 and 27 are fixed in the design, and the others are not yet.
 
 .. list-table::
    :header-rows: 1
@@ -200,12 +200,12 @@ them is fixed in the design yet.
      - Device 3 of one subchannel and rank has a whole-device fault, so every burst read on that rank is corrected. Burst X takes the device's count to CORR_LIMIT and bursts Y and Z of the rank follow back to back. The failure is seen in the cycle of X's record and queued, and the records of Y and Z take the next two cycles. The log holds CORRECTED X, Y and Z before DEV_FAILED, although records of one source keep their order, and a steady stream of corrected bursts on that rank delays DEV_FAILED without bound.
      - low
      - The log takes a device-failure record in the same cycle as a response record, as a second write into its flops, so the queue and the reordering go away.
-     - no test yet
+     - ``verif_err_log_fail_order``, ``mem_arbiter``, ``regfile``
    * - 27
      - The log holds 16 records, and software writes LOG_POP in the cycle in which a record of source 0 arrives. The specification says neither whether that record takes the freed place or is dropped, nor whether LOG_STATUS.OVERFLOW ends set. A model cannot check the log in this cycle, and a drop whose bit is cleared by the same pop is lost from LOG_STATUS.
      - low
      - A pop frees its place before a record of the same cycle is taken, so that record is kept and OVERFLOW stays clear. The error log section states it.
-     - no test yet
+     - ``regfile`` (the earlier RTL already kept the record, so the case passes on it too)
 
 The review recomputed the two bounds that the changes rest on. The device
 failure queue needs at most 12 entries against its 16, since each of the four

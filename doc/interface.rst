@@ -754,15 +754,22 @@ the bit changes. The sources are the IRQ_STATUS fields in section 5.3.
 
 The error log is a FIFO of 16 records. The LOG registers show the record at
 its head, and a write to LOG_POP removes it. Reading an empty log gives
-zeros. The log takes one record per cycle. Source 0 is taken in the cycle it
-reports, because the codec cannot hold a record back, and sources 1 to 4 take
-turns in the cycles that source 0 leaves free. A record that finds the log full
-is dropped, which sets LOG_STATUS.OVERFLOW and the LOG_OVERFLOW interrupt, so no
-unit ever waits for software to pop a record. A source that drops a record of its
-own, because its queue toward the log is full, sets LOG_STATUS.OVERFLOW and
-the LOG_OVERFLOW interrupt in the same way. Records of one source keep their
-order, and the order between sources is free. The sources are listed in the
-following table.
+zeros. The log takes one record per cycle, and a DEV_FAILED record beside it.
+Source 0 is taken in the cycle it reports, because the codec cannot hold a
+record back, and sources 1 to 4 take turns in the cycles that source 0 leaves
+free. Records of one source keep their order, and the order between sources is
+free. A DEV_FAILED record is written ahead of the other record of its cycle, so
+it directly follows the CORRECTED record of the burst that took the device
+count to CORR_LIMIT, and no later record of source 0 comes between them.
+
+A record that finds the log full is dropped, which sets LOG_STATUS.OVERFLOW and
+the LOG_OVERFLOW interrupt, so no unit ever waits for software to pop a record.
+A source that drops a record of its own, because its queue toward the log is
+full, sets LOG_STATUS.OVERFLOW and the LOG_OVERFLOW interrupt in the same way.
+A LOG_POP write frees its place before the records of the same cycle are
+taken. A record that arrives in the cycle in which a full log is popped is
+therefore kept and LOG_STATUS.OVERFLOW ends clear, while a record dropped in
+that cycle leaves it set. The sources are listed in the following table.
 
 ======  ============================  =============================================================
 Source  Unit                          Reports

@@ -120,10 +120,6 @@ or are confirmed by a test that is listed in ``dv/known_issues.txt``. Findings
    * - Candidate set held by busy segments (finding 25)
      - The overflow sweep starts only when the 16-entry candidate set is
        empty, so candidates whose segments stay busy can hold it off.
-   * - Error log order (findings 26 and 27)
-     - A device-failure record waits behind the response records of its own
-       source, and a pop in the cycle that a full log takes a record is not
-       specified.
 
 4 Verification limits
 =====================

@@ -363,7 +363,9 @@ through token FIFOs that could fill. The merge takes the oldest slot whose old
 line has been captured (o_mrg_pend), reads the old line from the read buffer
 and the new bytes and strobes from the write buffer, and returns the merged
 line to the tracker pool, which compresses it into the write buffer and sends
-OP_PWRITE.
+OP_PWRITE. The merged line leaves the burst writer from a register with a
+valid and ready handshake, because the entry select and byte merge together
+with the compressor's first stage do not fit in one cycle.
 
 7 Space Manager
 ===============
@@ -470,15 +472,14 @@ and holds commands to rows with a pending refresh request aside. When the spill
 counter of a bank is at the threshold, an untracked row's estimate is the
 threshold, so its command raises a refresh request for that row.
 
-The response path reports one record per cycle to the error log, which takes
-it in the same cycle. A response record (bus error, uncorrectable or
-corrected burst) goes out the cycle after its response. A device failure is
-seen the cycle after the corrected burst that reached CORR_LIMIT, and its
-record, with that burst's address and syndrome, waits in a 16-entry queue for
-a cycle without a response record. Once a subchannel and rank erase a device,
-only the two bursts already past the locate stage can take another of its
-devices to the limit, so at most 12 failures occur between resets and the
-queue never overflows. The data of a read with a bus error is decoded as
+The response path reports a response record and a failure record to the
+error log, which takes both in the same cycle. A response record (bus error,
+uncorrectable or corrected burst) goes out the cycle after its response. A
+device failure is seen the cycle after the corrected burst that reached
+CORR_LIMIT, and its record, with that burst's address and syndrome, goes out
+one cycle later, beside the response record of the next burst. The log writes
+the failure record first. At most one device fails per cycle, so the failure
+record needs no queue. The data of a read with a bus error is decoded as
 zero, so it is never counted as a correction.
 
 9 Physical Design

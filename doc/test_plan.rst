@@ -109,7 +109,9 @@ checks the following:
   before a drain has one.
 * Device failures are replayed from the downstream reads, leaving marked
   codewords out of the device check, and each DEV_FAILED record names the burst
-  that reached CORR_LIMIT.
+  that reached CORR_LIMIT. Unless the log overflowed, the record before each
+  DEV_FAILED record is the CORRECTED record of that burst, with the same
+  device and syndrome.
 * At every chunk audit of the testbench the descriptor table as written to DRAM
   up to that cycle holds each chunk in one segment, inside the range, and the
   FREE_CHUNKS reading plus the chunks held equals the range.
@@ -220,6 +222,10 @@ err_log_fields             One case per record kind (NOT_INIT, DECODE, CORRECTED
                            DS_RESP on R and B, the write beside an uncorrectable line, POISON_READ, BAD_DESC of
                            both sources, SCRUB_UNCORR, DEV_FAILED, STACK_EMPTY), drained on its own, every field
                            compared. The DRAM field of the tracker pool's records tells mutant m29 apart
+err_log_fail_order         Device 3 of one subchannel and rank fails whole. Four raw reads of that rank are held
+                           in the DDR5 model and let go back to back, and CORR_LIMIT is set so that the second
+                           reaches it. The DEV_FAILED record follows the second CORRECTED record directly, with
+                           its burst, device and syndrome, and the other two CORRECTED records come after it
 cmd_dealloc_complete       64 segments of two chunks pushed out of the cache by set-mates, deallocated with DRAM
                            read latency 250 to 350. FREE_CHUNKS at completion rises by 128, all free chunks are
                            taken at once by writes to empty segments with none parked, one more such write parks,
@@ -236,6 +242,15 @@ recomp_grow_starve         Two growing writes on that segment, the second 0 to 1
                            room for both, both complete. With room for one, exactly one completes, the other stays
                            parked without DRAM traffic repeating, and both complete after a deallocate
 =========================  ======================================================================================
+
+The same-cycle cases of the error log are checked cycle by cycle in the
+register file unit test (``regfile``). A failure record offered beside a
+record of source 0 is written first, and with one place left only the failure
+is kept. A full log popped in the cycle in which a record arrives keeps that
+record with LOG_STATUS.OVERFLOW clear, and a pop in the cycle in which a
+source drops a record leaves OVERFLOW set. The downstream arbiter unit test
+(``mem_arbiter``) checks that each failure record comes two cycles after the
+response that reached CORR_LIMIT.
 
 The test protocol_flush_recomp_lock also counts the runs in which burst 0 of
 its segment is written while the flush runs, and fails when no run reaches that
