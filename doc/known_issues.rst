@@ -125,11 +125,6 @@ or are confirmed by a test that is listed in ``dv/known_issues.txt``. Findings
      - The overflow sweep starts only when the 16-entry candidate set is
        empty, so candidates whose segments stay busy can hold it off
        (``verif_live_candidate_sweep``).
-   * - Error log order (findings 26 and 27)
-     - A device-failure record waits behind the response records of its own
-       source (``verif_live_log_dev_failed``). A pop in the cycle that a full
-       log takes a record is not specified, and ``verif_live_log_pop_full``
-       shows that the record is kept, as the review's fix proposes.
 
 4 Verification limits
 =====================
