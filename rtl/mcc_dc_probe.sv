@@ -120,9 +120,11 @@ module mcc_dc_probe
     logic write;
     assign write = i_tag_we && (i_tag_way == WAY_W'(w));
 
+    // Macros at every size, as for the tags of the cache
     mcc_ram_1rw #(
-      .DEPTH (SETS),
-      .WIDTH (TAG_W)
+      .DEPTH       (SETS),
+      .WIDTH       (TAG_W),
+      .FORCE_MACRO (1'b1)
     ) u_dup_tag (
       .i_clk   (i_clk),
       .i_en    (write || probe_read),

@@ -667,9 +667,12 @@ module mcc_desc_cache
     assign wdata      = fill_write ? DESC_W'(mark_fill_apply ? mark_fill_desc : fill_head.desc)
                                    : DESC_W'(wb_drain_desc);
 
+    // Tags map to macros in the layout build as they do at full size, so the
+    // lookup reads a macro and not a multiplexer over 64 sets of flops
     mcc_ram_1rw #(
-      .DEPTH (SETS),
-      .WIDTH (TAG_W)
+      .DEPTH       (SETS),
+      .WIDTH       (TAG_W),
+      .FORCE_MACRO (1'b1)
     ) u_tag (
       .i_clk   (i_clk),
       .i_en    (a_lookup || tag_write),

@@ -5,6 +5,9 @@
 module mcc_ram_1rw #(
   parameter int DEPTH = 256,
   parameter int WIDTH = 256,
+  /* verilator lint_off UNUSEDPARAM */
+  parameter bit FORCE_MACRO = 1'b0,  // macros whatever the size
+  /* verilator lint_on UNUSEDPARAM */
   localparam int ADDR_W = $clog2(DEPTH)
 ) (
   input  logic              i_clk,
@@ -17,7 +20,7 @@ module mcc_ram_1rw #(
 
   // Synthesis and layout map arrays over 4,096 bits to PDK macros
 `ifdef MCC_RAM_MACROS
-  localparam bit MAPPED = (DEPTH * WIDTH > 4096);
+  localparam bit MAPPED = FORCE_MACRO || (DEPTH * WIDTH > 4096);
 `else
   localparam bit MAPPED = 1'b0;
 `endif

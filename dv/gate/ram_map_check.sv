@@ -7,6 +7,7 @@ module ram_map_check #(
   parameter int  WIDTH       = 256,
   parameter bit  SINGLE_PORT = 1'b1,
   parameter int  LANES       = 1,
+  parameter bit  FORCE_MACRO = 1'b0,
   parameter int  CYCLES      = 4000,
   localparam int ADDR_W      = $clog2(DEPTH),
   localparam int LANE_W      = WIDTH / LANES
@@ -56,8 +57,9 @@ module ram_map_check #(
     );
   end else if (SINGLE_PORT) begin : g_1rw
     mcc_ram_1rw #(
-      .DEPTH (DEPTH),
-      .WIDTH (WIDTH)
+      .DEPTH       (DEPTH),
+      .WIDTH       (WIDTH),
+      .FORCE_MACRO (FORCE_MACRO)
     ) u_dut (
       .i_clk   (i_clk),
       .i_en    (en),

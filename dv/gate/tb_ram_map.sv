@@ -4,7 +4,7 @@
 
 module tb_ram_map;
 
-  localparam int SHAPES = 10;
+  localparam int SHAPES = 11;
 
   logic clk = 1'b0;
   logic [SHAPES-1:0] done;
@@ -25,6 +25,9 @@ module tb_ram_map;
   ram_map_check #(.DEPTH (64),  .WIDTH (512),  .SINGLE_PORT (1'b1), .LANES (64)) u_1rw_64x512_bytes  (.i_clk (clk), .o_done (done[7]), .o_errors (errors[7]));
   ram_map_check #(.DEPTH (128), .WIDTH (256),  .SINGLE_PORT (1'b0), .LANES (4))  u_1r1w_128x256_words (.i_clk (clk), .o_done (done[8]), .o_errors (errors[8]));
   ram_map_check #(.DEPTH (96),  .WIDTH (120),  .SINGLE_PORT (1'b1), .LANES (3))  u_1rw_96x120_lanes   (.i_clk (clk), .o_done (done[9]), .o_errors (errors[9]));
+
+  // Tags of the layout build, below the size limit but mapped by FORCE_MACRO
+  ram_map_check #(.DEPTH (64),  .WIDTH (23),   .SINGLE_PORT (1'b1), .FORCE_MACRO (1'b1)) u_1rw_64x23 (.i_clk (clk), .o_done (done[10]), .o_errors (errors[10]));
 
   initial begin
     int total;
