@@ -8,7 +8,20 @@
 
 set clock_period 1876
 
-create_clock -name core_clock -period $clock_period [get_ports i_clk]
+# Units without registers have no clock port and are timed port to port
+# against a virtual clock of the same period
+set clock_ports {}
+foreach port [all_inputs] {
+  if {[get_name $port] eq "i_clk"} {
+    lappend clock_ports $port
+  }
+}
+
+if {[llength $clock_ports] > 0} {
+  create_clock -name core_clock -period $clock_period $clock_ports
+} else {
+  create_clock -name core_clock -period $clock_period
+}
 
 # -----------------------------------------------------------------------------
 # Ports
@@ -22,7 +35,7 @@ set output_delay_min 20
 
 set data_inputs {}
 foreach port [all_inputs -no_clocks] {
-  if {[get_name $port] ne "i_rst_n"} {
+  if {[get_name $port] ni {i_clk i_rst_n}} {
     lappend data_inputs $port
   }
 }
