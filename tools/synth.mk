@@ -22,11 +22,21 @@ LAYOUT_TRACKERS     ?= 32
 FULL_PARAMS   := DESC_ENTRIES=2048 TRACKERS=128
 LAYOUT_PARAMS := DESC_ENTRIES=$(LAYOUT_DESC_ENTRIES) TRACKERS=$(LAYOUT_TRACKERS)
 
-# Units laid out one by one, and their parameters in the layout build
-PNR_UNITS ?= mcc_regfile mcc_host_port mcc_tracker_pool mcc_desc_cache \
-             mcc_burst_writer mcc_space_mgr mcc_mem_arbiter mcc_scrubber \
+# Units laid out whole, and units above the cell limit that are laid out as
+# their sub-units and their own logic (the glue)
+PNR_WHOLE ?= mcc_regfile mcc_host_port mcc_burst_writer mcc_space_mgr mcc_scrubber \
              mcc_desc_prefetch
+PNR_SPLIT ?= mcc_desc_cache mcc_mem_arbiter mcc_tracker_pool
 PNR_MAX_CELLS ?= 40000
+
+SUBUNITS_mcc_desc_cache   := mcc_dc_place mcc_dc_mshr mcc_dc_wbuf mcc_dc_wbq mcc_dc_probe \
+                             mcc_dc_outq mcc_dc_mark mcc_dc_flush
+SUBUNITS_mcc_mem_arbiter  := mcc_addr_map mcc_ma_select mcc_ma_idpool mcc_ck_encode mcc_ma_resp
+SUBUNITS_mcc_tracker_pool := mcc_tp_alloc mcc_compressor mcc_tp_line_check mcc_tp_burst_check \
+                             mcc_decompressor mcc_tp_oldest mcc_tp_slot
+
+SUBUNITS  := $(foreach unit,$(PNR_SPLIT),$(SUBUNITS_$(unit)))
+PNR_UNITS := $(PNR_WHOLE) $(SUBUNITS) $(addsuffix _glue,$(PNR_SPLIT))
 
 UNIT_PARAMS_mcc_regfile       := ERR_SOURCES=5
 UNIT_PARAMS_mcc_host_port     := TRACKERS=$(LAYOUT_TRACKERS)
@@ -38,6 +48,30 @@ UNIT_PARAMS_mcc_space_mgr     := TRACKERS=$(LAYOUT_TRACKERS)
 UNIT_PARAMS_mcc_mem_arbiter   := ROWHAMMER_EN=1 REQUESTERS=5
 UNIT_PARAMS_mcc_scrubber      :=
 UNIT_PARAMS_mcc_desc_prefetch :=
+
+# Sub-unit parameters as their parents set them in the layout build (512
+# descriptor entries in 64 sets, 32 trackers); a value that differs from the
+# parent's fails the equivalence proof of that sub-unit
+UNIT_PARAMS_mcc_dc_place       :=
+UNIT_PARAMS_mcc_dc_mshr        := ENTRIES=38 SET_W=6 SLOTS=36 WBQ=4
+UNIT_PARAMS_mcc_dc_wbuf        := ENTRIES=16 SET_W=6
+UNIT_PARAMS_mcc_dc_wbq         := ENTRIES=4
+UNIT_PARAMS_mcc_dc_probe       := ENTRIES=16 ID_W=6 SETS=64
+UNIT_PARAMS_mcc_dc_outq        :=
+UNIT_PARAMS_mcc_dc_mark        := WBQ=4
+UNIT_PARAMS_mcc_dc_flush       := SETS=64
+UNIT_PARAMS_mcc_addr_map       := CHECKS=9 ROWHAMMER_EN=1
+UNIT_PARAMS_mcc_ma_select      := CANDIDATES=9 SHARE=8
+UNIT_PARAMS_mcc_ma_idpool      := IDS=256
+UNIT_PARAMS_mcc_ck_encode      :=
+UNIT_PARAMS_mcc_ma_resp        :=
+UNIT_PARAMS_mcc_tp_alloc       := TRACKERS=32 WRITE_CAP=24
+UNIT_PARAMS_mcc_compressor     := META_W=6
+UNIT_PARAMS_mcc_tp_line_check  := TRACKERS=32
+UNIT_PARAMS_mcc_tp_burst_check := GROUPS=16 TRACKERS=32
+UNIT_PARAMS_mcc_decompressor   := META_W=12
+UNIT_PARAMS_mcc_tp_oldest      := ENTRIES=32 PORTS=2
+UNIT_PARAMS_mcc_tp_slot        :=
 
 # -----------------------------------------------------------------------------
 # Libraries
@@ -63,7 +97,7 @@ CELL_MODELS    := $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) \
 # Synthesis
 # -----------------------------------------------------------------------------
 
-SYN_THREADS ?= 8
+SYN_THREADS ?= 4
 
 export SYN_TOP             := $(TOP)
 export SYN_FILE_LIST        = $(RTL_F)
@@ -110,7 +144,8 @@ synth-layout:
 	mkdir -p $(SYN_BUILD) $(SNAPSHOT)
 	tar -cf - $(RTL_F) $$(grep -v '^[+-]' $(RTL_F)) $(SYN_EXTRA_RTL) | tar -xf - -C $(SNAPSHOT)
 	sed -e '/^[+-]/!s|^\([^ /]\)|$(SNAPSHOT)/\1|' $(RTL_F) > $(SNAPSHOT_F)
-	SYN_OUT=$(LAYOUT_DIR) SYN_PARAMS="$(LAYOUT_PARAMS)" SYN_KEEP_UNITS="$(PNR_UNITS)" \
+	SYN_OUT=$(LAYOUT_DIR) SYN_PARAMS="$(LAYOUT_PARAMS)" \
+	  SYN_KEEP_UNITS="$(PNR_WHOLE) $(PNR_SPLIT) $(SUBUNITS)" \
 	  SYN_FILE_LIST=$(SNAPSHOT_F) SYN_EXTRA_RTL="$(SNAPSHOT_EXTRA)" \
 	  $(SYNTH) $(SYNTH_SCRIPT) > $(SYN_BUILD)/layout.log 2>&1 \
 	  || { tail -20 $(SYN_BUILD)/layout.log; exit 1; }
@@ -124,7 +159,7 @@ $(LAYOUT_DIR)/$(TOP).v:
 # -----------------------------------------------------------------------------
 
 PNR_DIR  := $(SYN_BUILD)/pnr
-PNR_JOBS ?= 8
+PNR_JOBS ?= 4
 
 unit_dir     = $(PNR_DIR)/$(1)
 unit_results = $(PNR_DIR)/$(1)/results/asap7/mcc/$(1)
@@ -136,6 +171,29 @@ $(PNR_DIR)/%/netlist.v: $(LAYOUT_DIR)/$(TOP).v
 	mkdir -p $(dir $@)
 	awk '/^module $*[ (]/ {keep = 1} keep {print} keep && /^endmodule/ {keep = 0}' $< > $@
 	test -s $@ || { echo "$*: module missing from the layout netlist"; exit 1; }
+
+# The glue of a split unit: its own cells, with a port for every net that
+# crosses to a sub-unit. The parent is written beside it, holding the glue and
+# the sub-units, for the equivalence check.
+YOSYS     ?= yosys
+GLUE_LIBS := $(SLOW_CELL_LIBS) $(MACRO_LIBS)
+
+$(PNR_DIR)/%_glue/netlist.v: $(LAYOUT_DIR)/$(TOP).v syn/split_glue.tcl
+	rm -rf $(dir $@)
+	mkdir -p $(dir $@)
+	awk -v names="$*" '$(MODULE_AWK)' $< > $(dir $@)parent_in.v
+	awk -v names="$(SUBUNITS_$*)" '$(MODULE_AWK)' $< > $(dir $@)subunits_in.v
+	test -s $(dir $@)parent_in.v && test -s $(dir $@)subunits_in.v
+	cd $(dir $@) && GLUE_PARENT=$* GLUE_NAME=$*_glue GLUE_CUT="$(SUBUNITS_$*)" \
+	  GLUE_OUT=. GLUE_LIBS="$(GLUE_LIBS)" GLUE_CUT_NETLIST=subunits_in.v \
+	  GLUE_NETLIST=parent_in.v $(YOSYS) -q -l split.log -c $(ROOT)/syn/split_glue.tcl \
+	  > /dev/null 2>&1 || { tail -20 split.log; exit 1; }
+	grep -q '^module $*_glue[ (]' $@ && grep -q '^module $*[ (]' $(dir $@)parent.v
+
+# Modules named in the awk variable names, whole
+MODULE_AWK = BEGIN {split(names, list, " "); for (i in list) wanted[list[i]] = 1} \
+             /^module / {name = $$2; sub(/[ (].*/, "", name); keep = (name in wanted)} \
+             keep {print} keep && /^endmodule/ {keep = 0}
 
 $(PNR_DIR)/%/cells.txt: $(PNR_DIR)/%/netlist.v
 	awk '/^ *[A-Za-z0-9_]+ +[^ ]+ *\(/ && $$1 != "module" {cells++} END {print cells + 0}' $< > $@
@@ -185,6 +243,33 @@ $(EQ_DIR)/%/eq.done: $(PNR_DIR)/%/check.done $(EQ_TEMPLATE)
 	  status=$$?; tail -5 $(EQ_DIR)/$*/eq.log; \
 	  echo "$*: $(EQCHECK) exit $$status"; test $$status -eq 0
 	touch $@
+
+# The glue, with the routed glue in the parent and the sub-units left as boxes
+# on both sides; each sub-unit has its own proof above
+$(EQ_DIR)/%_glue/eq.done: $(PNR_DIR)/%_glue/check.done $(EQ_TEMPLATE)
+	rm -rf $(EQ_DIR)/$*_glue
+	mkdir -p $(EQ_DIR)/$*_glue/in
+	$(SYNTH) ref --top $* -D MCC_RAM_MACROS=1 $(addprefix -G ,$(UNIT_PARAMS_$*)) \
+	  $(addprefix --blackbox ,$(SUBUNITS_$*)) \
+	  $(addprefix --lib ,$(EQ_CELL_LIBS)) -o $(EQ_DIR)/$*_glue/in/ref.v \
+	  --findings $(EQ_DIR)/$*_glue/ref.found -f $(SNAPSHOT_F) $(SNAPSHOT_EXTRA) \
+	  > $(EQ_DIR)/$*_glue/ref.log 2>&1 \
+	  || { tail -20 $(EQ_DIR)/$*_glue/ref.log; exit 1; }
+	test -s $(EQ_DIR)/$*_glue/in/ref.v.boxes
+	cat $(PNR_DIR)/$*_glue/parent.v $(call unit_results,$*_glue)/6_final.v \
+	  > $(EQ_DIR)/$*_glue/in/routed.v
+	sed -e 's|@TOP@|$*|g' -e 's|@LIBS@|$(subst $(space),$(comma) ,$(strip $(EQ_CELL_LIBS)))|g' \
+	  $(EQ_TEMPLATE) > $(EQ_DIR)/$*_glue/job.yaml
+	cd $(EQ_DIR)/$*_glue && $(EQCHECK) --config job.yaml > eq.log 2>&1; \
+	  status=$$?; tail -5 $(EQ_DIR)/$*_glue/eq.log; \
+	  echo "$*_glue: $(EQCHECK) exit $$status"; test $$status -eq 0
+	touch $@
+
+# Slacks, unrouted nets and DRC count from check_reports.py, a dash where absent
+SUMMARY_AWK = BEGIN {ws = wh = bs = bh = un = drc = "-"} \
+              /^corner WC / {ws = $$5; wh = $$9} /^corner BC / {bs = $$5; bh = $$9} \
+              /^signal nets/ {un = $$5} /^router DRC violations/ {drc = $$4} \
+              END {print ws, wh, bs, bh, un, drc}
 
 comma := ,
 space := $(empty) $(empty)
@@ -257,12 +342,16 @@ pnr: synth-layout
 	  status=$$?; $(MAKE) -f tools/synth.mk pnr-summary; exit $$status
 
 pnr-summary:
+	@printf '%-22s %7s %9s %9s %9s %9s %8s %4s %-10s %s\n' unit cells "WC setup" "WC hold" \
+	  "BC setup" "BC hold" unrouted DRC proof result
 	@for unit in $(PNR_UNITS); do \
-	  printf '%-18s cells %-7s layout %-4s check %-4s eqcheck %s\n' $$unit \
-	    "$$(cat $(PNR_DIR)/$$unit/cells.txt 2>/dev/null || echo -)" \
-	    "$$(test -f $(PNR_DIR)/$$unit/layout.done && echo ok || echo FAIL)" \
-	    "$$(test -f $(PNR_DIR)/$$unit/check.done && echo ok || echo FAIL)" \
-	    "$$(test -f $(EQ_DIR)/$$unit/eq.done && echo ok || echo FAIL)"; \
+	  check=$(PNR_DIR)/$$unit/check.txt; \
+	  figures=$$(awk '$(SUMMARY_AWK)' $$check 2>/dev/null || echo "- - - - - -"); \
+	  proof=$$(test -f $(EQ_DIR)/$$unit/eq.done && echo EQUIVALENT || echo none); \
+	  result=$$(test -f $(PNR_DIR)/$$unit/check.done && test -f $(EQ_DIR)/$$unit/eq.done \
+	            && echo PASS || echo FAIL); \
+	  printf '%-22s %7s %9s %9s %9s %9s %8s %4s %-10s %s\n' $$unit \
+	    "$$(cat $(PNR_DIR)/$$unit/cells.txt 2>/dev/null || echo -)" $$figures $$proof $$result; \
 	done
 	@printf 'RAM macro mapping %s\n' "$$(test -f $(GATE_DIR)/ram_map.done && echo ok || echo FAIL)"
 	@printf 'gate-level reset from X %s\n' "$$(test -f $(GATE_DIR)/reset.done && echo ok || echo FAIL)"
