@@ -417,10 +417,11 @@ live_log_dev_failed     Finding 26. Device 3 of subchannel 0, rank 0 fails on ev
                         corrected bursts return within two cycles after the one that reached the limit
 live_log_pop_full       Finding 27. Sixteen corrected reads fill the log, and a seventeenth is held in the DDR5
                         model and let go from 16 cycles before to 8 cycles after the LOG_POP write starts, one
-                        run per cycle. A record offered in or after the cycle in which the pop is accepted is
-                        kept (16 records, OVERFLOW clear, no LOG_OVERFLOW interrupt), and one offered before it
-                        is dropped (15 records and the interrupt). The case is reached when a record is offered
-                        in the cycle in which the pop is accepted
+                        run per cycle. Every run either keeps the record (16 records, OVERFLOW clear, no
+                        LOG_OVERFLOW interrupt, the record drained last) or drops it with the interrupt (15
+                        records). No run drops it after an earlier run kept it, and the run whose record is
+                        offered in the cycle in which the pop is accepted keeps it. The case is reached when
+                        such a run exists
 ======================  ==========================================================================================
 
 The deallocate bound covers 16 range fills and 64 host fills served one after
@@ -435,29 +436,30 @@ segments below CAPACITY a descriptor fill at 200 cycles and such a repack
 The Interface specification does not yet state the outcome of four of these
 cases, so those tests check what the review's fixes propose:
 
-* live_park_no_holes: section 4.4 lets a write that does not fit after its
+* For live_park_no_holes, section 4.4 lets a write that does not fit after its
   repack stay parked until a chunk is freed. The test expects the retry that
   the fix of finding 24 adds when an update frees granules of a segment whose
   recompaction found no holes.
-* live_recomp_retry: section 4.4 lets requests that arrived during the repack
+* For live_recomp_retry, section 4.4 lets requests that arrived during the repack
   go first, so the write can wait as long as other lines keep growing. The
   test expects the write that started the repack to be placed first, which
   closes the Known Issues entry.
-* live_log_dev_failed: section 5.5 keeps the order of one source's records
+* For live_log_dev_failed, section 5.5 keeps the order of one source's records
   but does not place a device-failure record among response records. The test
   expects the log to take it in the cycle of the CORRECTED record that reached
   CORR_LIMIT, right after that record, as the fix of finding 26 proposes.
-* live_log_pop_full: section 5.5 does not say what a pop does in the cycle a
+* For live_log_pop_full, section 5.5 does not say what a pop does in the cycle a
   record arrives into a full log. The test expects the pop to free its place
   first, as the fix of finding 27 proposes.
 
-Two reach checks read internal state, and neither decides an outcome.
-live_dealloc_busy counts the busy host slots through the tracker pool's slot
-phases, which the progress checker already connects. live_log_pop_full takes
-the cycle in which the codec offers a record from a read-only probe bound into
-mcc_regfile (``dv/tb/mcc_tb_probe.sv``). Its sweep moves the offer one cycle at
-a time from 12 cycles before to 11 cycles after the pop's handshake, so it
-contains the cycle in which the pop takes effect inside the register file.
+Two reach checks read internal state. live_dealloc_busy counts the busy host
+slots through the tracker pool's slot phases, which the progress checker
+already connects. live_log_pop_full takes the cycle in which the codec offers
+a record from a read-only probe bound into mcc_regfile
+(``dv/tb/mcc_tb_probe.sv``), which only marks the run of the case. Its sweep
+moves the offer one cycle at a time from 12 cycles before to 11 cycles after
+the pop's handshake, so it also contains the cycle in which the pop takes
+effect inside the register file, whatever that latency is.
 
 3 Fault Mix
 ===========

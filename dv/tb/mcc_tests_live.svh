@@ -62,14 +62,14 @@
   end
 
   task automatic arm_watch(bit [27:0] chunk, bit [7:0] mask);
-    watch_chunk      = chunk;
-    watch_mask       = mask;
-    watch_reads      = 0;
-    watch_writes     = 0;
+    watch_chunk       = chunk;
+    watch_mask        = mask;
+    watch_reads       = 0;
+    watch_writes      = 0;
     watch_written     = '0;
     watch_first_read  = 0;
     watch_all_written = 0;
-    watch_on         = 1'b1;
+    watch_on          = 1'b1;
   endtask
 
   // Host slots in use, from the tracker pool's slot phases. Reach checks only.
@@ -632,10 +632,11 @@
   endtask
 
   // Sixteen corrected reads fill the log. A seventeenth corrected read is
-  // held in the DDR5 model and let go a swept number of cycles after the
-  // LOG_POP write starts. The probe bound into the register file gives the
-  // cycle in which the codec offers the record, for the reach check and to
-  // tell a record offered before the pop from one offered with or after it.
+  // held in the DDR5 model and let go from 16 cycles before to 8 cycles
+  // after the LOG_POP write starts. Every run must either keep the record or
+  // drop it with the interrupt, and once a run keeps it every later run
+  // must. The probe bound into the register file only marks the run whose
+  // record is offered in the cycle the pop is accepted, which must keep it.
   task automatic t_live_log_pop_full();
     localparam bit [28:0] SEGMENT = 29'd4;
     localparam int        DEVICE  = 4;
@@ -644,6 +645,7 @@
     bit [511:0]      line;
     bit [1:0]        resp;
     int              gran, code, records, same_cycle;
+    bit              kept, kept_before;
     longint unsigned pop_cycle, offer_cycle;
     int              offset;
     mcc_axi_txn      held;
@@ -653,7 +655,8 @@
     fill_segments(SEGMENT, 1, 1'b1);
     burst = image_burst({SEGMENT, 5'd1, 6'd0}, gran, code);
     u_dram.add_burst_fault(burst, DEVICE, 2, symbol_pattern(2, 8'h21), 1'b1, 0);
-    same_cycle = 0;
+    same_cycle  = 0;
+    kept_before = 1'b0;
 
     for (int delay = -16; delay <= 8; delay++) begin
       drain_error_log(records);
@@ -697,17 +700,23 @@
 
       u_lite.rd(REG_LOG_STATUS, status);
       u_lite.rd(REG_IRQ_STATUS, irq);
+      kept = status[4:0] == 16 && !status[31] && !irq[IRQ_STATUS_LOG_OVERFLOW_LSB];
       $display("live_log_pop_full: delay %0d, record offered %0d cycles after the pop, LOG_STATUS %08x, LOG_OVERFLOW %0d",
                delay, offset, status, irq[IRQ_STATUS_LOG_OVERFLOW_LSB]);
-      if (offset >= 0) begin
-        if (status[4:0] != 16 || status[31] || irq[IRQ_STATUS_LOG_OVERFLOW_LSB])
-          fail($sformatf("delay %0d: record offered %0d cycles after the pop of a full log: LOG_STATUS %08x, LOG_OVERFLOW %0d, expected 16 records and no overflow",
-                         delay, offset, status, irq[IRQ_STATUS_LOG_OVERFLOW_LSB]));
-      end else begin
-        if (status[4:0] != 15 || status[31] || !irq[IRQ_STATUS_LOG_OVERFLOW_LSB])
-          fail($sformatf("delay %0d: record offered %0d cycles before the pop of a full log: LOG_STATUS %08x, LOG_OVERFLOW %0d, expected 15 records and the interrupt",
-                         delay, -offset, status, irq[IRQ_STATUS_LOG_OVERFLOW_LSB]));
-      end
+      if (!kept && (status[4:0] != 15 || status[31] || !irq[IRQ_STATUS_LOG_OVERFLOW_LSB]))
+        fail($sformatf("delay %0d: LOG_STATUS %08x and LOG_OVERFLOW %0d after a pop of a full log and one record, neither kept nor dropped",
+                       delay, status, irq[IRQ_STATUS_LOG_OVERFLOW_LSB]));
+      if (!kept && kept_before)
+        fail($sformatf("delay %0d: record dropped although a record let go earlier was kept", delay));
+      if (!kept && offset == 0)
+        fail($sformatf("delay %0d: record offered in the cycle the pop was accepted is dropped (LOG_STATUS %08x)",
+                       delay, status));
+      kept_before |= kept;
+
+      drain_error_log(records);
+      if (kept && (log_kinds.size() == 0 || log_kinds[log_kinds.size()-1][3:0] != KIND_CORRECTED
+                   || log_drams[log_drams.size()-1] != {burst, 6'd0}))
+        fail($sformatf("delay %0d: the kept record is not the held read's CORRECTED record", delay));
     end
     u_dram.clear_faults();
     if (same_cycle == 0) fail("reach: no run offered the record in the cycle of the pop");
