@@ -138,10 +138,18 @@ later operations on its segment merge into it as into an MSHR. Held misses are
 started in the order in which they were held, each by a lookup of its own that
 is granted only when an MSHR, a write-back entry and a victim way in its set
 are free, counting what the compare stage may take in the same cycle. A new
-miss is held while older misses are held, so none of them starves. There are
-TRACKERS + 6 list entries, one for every slot and two to spare, so an operation
-always finds an entry. The lookup that starts a held miss can find the segment
-cached by a prefetch fill, and the list then replays at once.
+miss is held while older misses are held, so none of them starves. The lookup
+that starts a held miss can find the segment cached by a prefetch fill, and the
+list then replays at once.
+
+There are TRACKERS + 6 list entries. Every slot has at most one operation
+waiting, except the deallocate, which keeps at most two operations unretired
+(section 7.3). At most TRACKERS + 5 entries are then in use, counting the one
+that the compare stage may take, so an operation always finds an entry. Each
+waiting operation is one element of its list. An operation of a host or
+reserved slot uses the element of its slot, and the deallocate's operations
+use two elements of their own, because both can wait in different lists at
+once.
 
 Prefetch probes look up a duplicate copy of the tags, written with every tag
 write, so they cost no pipeline cycle. A probe that misses takes one of 16
@@ -440,7 +448,9 @@ descriptor, so the flush need not wait for them. The descriptor cache then
 writes back every dirty entry, found through the dirty flops, waits for the B
 responses and pulses o_flush_done. A deallocate sends OP_DEALLOC on the
 reserved slot for each segment of the range, which zeroes the descriptor and
-frees its chunks. The descriptor cache pulses o_dealloc_retired once for each
+frees its chunks. It keeps at most two operations unretired, because each
+operation that misses waits in a descriptor list and the lists hold two
+elements for the deallocate. The descriptor cache pulses o_dealloc_retired once for each
 OP_DEALLOC, in order, after the last of its chunks has been taken on o_free, or
 as soon as it leaves the pipeline when it has none. An operation that misses
 retires after its fill and replay, so the space manager can count retirements

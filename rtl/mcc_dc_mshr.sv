@@ -5,14 +5,16 @@
 module mcc_dc_mshr
   import mcc_pkg::*;
 #(
-  parameter int SLOTS      = 132,
-  parameter int ENTRIES    = SLOTS + 2,
-  parameter int WBQ        = 4,
-  parameter int SET_W      = 8,
-  localparam int SIDX_W    = $clog2(SLOTS),
-  localparam int ID_W      = $clog2(ENTRIES),
-  localparam int WAY_W     = $clog2(DESC_WAYS),
-  localparam int CNT_W     = $clog2(ENTRIES + 1)
+  parameter int SLOTS        = 132,
+  parameter int ENTRIES      = SLOTS + 2,
+  parameter int WBQ          = 4,
+  parameter int SET_W        = 8,
+  parameter int DEALLOC_SLOT = SLOTS - RESERVED_SLOTS + RSV_DEALLOC,
+  localparam int ELEMENTS    = SLOTS + DEALLOC_OPEN,
+  localparam int SIDX_W      = $clog2(ELEMENTS),
+  localparam int ID_W        = $clog2(ENTRIES),
+  localparam int WAY_W       = $clog2(DESC_WAYS),
+  localparam int CNT_W       = $clog2(ENTRIES + 1)
 ) (
   input  logic                  i_clk,
   input  logic                  i_rst_n,
@@ -118,8 +120,8 @@ module mcc_dc_mshr
   logic [ENTRIES-1:0]                   busy_r;
   logic [ENTRIES-1:0][SIDX_W-1:0]       head_r;
   logic [ENTRIES-1:0][SIDX_W-1:0]       tail_r;
-  entry_t                             entry_r [SLOTS];
-  logic [SIDX_W-1:0]                  next_r [SLOTS];
+  entry_t                             entry_r [ELEMENTS];
+  logic [SIDX_W-1:0]                  next_r [ELEMENTS];
 
   // ==========================================================================
   // Lookups
@@ -210,26 +212,28 @@ module mcc_dc_mshr
     end
   end
 
-  logic [SLOTS-1:0]           head_hot;
+  logic [ELEMENTS-1:0]       head_hot;
   logic [$bits(entry_t)-1:0] head_bits;
-  entry_t                     head;
-  logic [SIDX_W-1:0]          head_next;
+  entry_t                    head;
+  logic [SIDX_W-1:0]         head_next;
+  logic                      head_dealloc;
 
   always_comb begin
     head_bits = '0;
     head_next = '0;
-    for (int k = 0; k < SLOTS; k++) begin
+    for (int k = 0; k < ELEMENTS; k++) begin
       head_hot[k] = (replay_head == SIDX_W'(k));
       head_bits |= entry_r[k] & {$bits(entry_t){head_hot[k]}};
       head_next |= next_r[k] & {SIDX_W{head_hot[k]}};
     end
-    head = entry_t'(head_bits);
+    head         = entry_t'(head_bits);
+    head_dealloc = (head_hot[ELEMENTS-1:SLOTS] != '0);
   end
 
   always_comb begin
     o_replay_req      = '0;
     o_replay_req.op   = head.op;
-    o_replay_req.slot = SLOT_W'(replay_head);
+    o_replay_req.slot = head_dealloc ? SLOT_W'(DEALLOC_SLOT) : SLOT_W'(replay_head);
     o_replay_req.seg  = replay_seg;
     o_replay_req.line = head.line;
     o_replay_req.code = head.code;
@@ -428,13 +432,35 @@ module mcc_dc_mshr
   // Replay lists
   // ==========================================================================
 
-  logic [SIDX_W-1:0]  append_slot;
-  logic [ENTRIES-1:0] append_hot;
-  logic               append_busy;
-  logic [SIDX_W-1:0]  append_tail;
-  logic               take_single;
+  logic [SIDX_W-1:0]       append_slot;
+  logic [ENTRIES-1:0]      append_hot;
+  logic                    append_busy;
+  logic [SIDX_W-1:0]       append_tail;
+  logic                    take_single;
+  logic [DEALLOC_OPEN-1:0] dl_used_r;
+  logic [DEALLOC_OPEN-1:0] dl_pick;
+  logic [DEALLOC_OPEN-1:0] dl_take;
 
-  assign append_slot = SIDX_W'(i_append_req.slot);
+  // Deallocate operations take one of their own elements, the lowest free
+  // one, because up to DEALLOC_OPEN of them wait in different lists at once
+  always_comb begin
+    dl_pick = '0;
+    for (int d = DEALLOC_OPEN - 1; d >= 0; d--) begin
+      if (!dl_used_r[d]) begin
+        dl_pick = DEALLOC_OPEN'(1) << d;
+      end
+    end
+    append_slot = SIDX_W'(i_append_req.slot);
+    if (i_append_req.op == OP_DEALLOC) begin
+      for (int d = 0; d < DEALLOC_OPEN; d++) begin
+        if (dl_pick[d]) begin
+          append_slot = SIDX_W'(SLOTS + d);
+        end
+      end
+    end
+  end
+
+  assign dl_take     = i_replay_take ? head_hot[ELEMENTS-1:SLOTS] : '0;
   assign take_single = i_replay_take && (replay_head == replay_tail);
 
   always_comb begin
@@ -443,6 +469,16 @@ module mcc_dc_mshr
     append_tail = '0;
     for (int m = 0; m < ENTRIES; m++) begin
       append_tail |= tail_r[m] & {SIDX_W{append_hot[m]}};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      dl_used_r <= '0;
+    end else if (i_append && i_append_req.op == OP_DEALLOC) begin
+      dl_used_r <= (dl_used_r & ~dl_take) | dl_pick;
+    end else begin
+      dl_used_r <= dl_used_r & ~dl_take;
     end
   end
 
@@ -523,6 +559,23 @@ module mcc_dc_mshr
     i_replay_take |-> o_replay_valid);
   a_filled_list_nonempty : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_fill |-> busy_r[i_fill_id]);
+
+  // Elements waiting in some list, to show that none is appended twice
+  logic [ELEMENTS-1:0] queued_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      queued_r <= '0;
+    end else begin
+      queued_r <= (queued_r & ~(i_replay_take ? head_hot : '0))
+                | (i_append ? ELEMENTS'(1) << append_slot : '0);
+    end
+  end
+
+  a_dealloc_element_free : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_append && i_append_req.op == OP_DEALLOC |-> dl_pick != '0);
+  a_element_not_queued : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_append |-> !queued_r[append_slot]);
 `endif
 
 endmodule

@@ -989,10 +989,11 @@ module mcc_desc_cache
   // ==========================================================================
 
   mcc_dc_mshr #(
-    .SLOTS   (SLOTS),
-    .ENTRIES (ENTRIES),
-    .WBQ   (WBQ_ENTRIES),
-    .SET_W (SET_W)
+    .SLOTS        (SLOTS),
+    .ENTRIES      (ENTRIES),
+    .WBQ          (WBQ_ENTRIES),
+    .SET_W        (SET_W),
+    .DEALLOC_SLOT (TRACKERS + RSV_DEALLOC)
   ) u_mshr (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
@@ -1541,6 +1542,8 @@ module mcc_desc_cache
                                           && (!victim_dirty || wbq_free_count != '0));
   a_entry_room : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
     mshr_alloc && mshr_alloc_new |-> mshr_free_count != '0);
+  a_list_room : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    i_req_valid || (i_bg_valid != '0) |-> room_entry);
   a_dirty_never_dropped : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
     (miss || promote) && valid_r[b_set][victim] && dirty_r[b_set][victim] |-> wbq_push);
   a_pf_fill_clean : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)

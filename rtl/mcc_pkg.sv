@@ -164,6 +164,10 @@ package mcc_pkg;
   localparam int RSV_DEALLOC  = 2;
   localparam int RSV_SPARE    = 3;
 
+  // The deallocate keeps this many operations unretired, and the descriptor
+  // lists hold one element for each of them beside the one of every slot
+  localparam int DEALLOC_OPEN = 2;
+
   localparam int AGE_W        = 10;   // wrap-safe age stamps
   localparam int MSHRS        = 32;
   localparam int MSHR_W       = 5;

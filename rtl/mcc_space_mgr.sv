@@ -80,7 +80,7 @@ module mcc_space_mgr
   localparam int DEPTH_W     = $clog2(STACK_DEPTH + 1);
   localparam int PTR_BITS    = 32;
   localparam int OUT_W       = 16;
-  localparam int DL_OPEN_W   = 8;
+  localparam int DL_OPEN_W   = $clog2(DEALLOC_OPEN + 1);
 
   localparam logic [TAG_IDX_W-1:0] TAG_XFER = TAG_IDX_W'(0);
   localparam logic [TAG_IDX_W-1:0] TAG_INIT = TAG_IDX_W'(1);
@@ -421,12 +421,14 @@ module mcc_space_mgr
   logic             dl_retired_r;
   logic [DL_OPEN_W-1:0] dl_open_r;
 
-  // The deallocate ends once every operation it issued has retired in the
-  // descriptor cache and the release queue into the stack is empty. Misses
-  // retire after their fill, long after the last handoff. The queue is
-  // checked from the cycle after the last retirement, because the retire
+  // At most DEALLOC_OPEN operations are out at once, because each one that
+  // misses waits in a descriptor list and the lists hold no more for this
+  // slot. The deallocate ends once every operation it issued has retired in
+  // the descriptor cache and the release queue into the stack is empty.
+  // Misses retire after their fill, long after the last handoff. The queue
+  // is checked from the cycle after the last retirement, because the retire
   // pulse and the queue push of its chunks may land in the same cycle.
-  assign dl_valid  = dl_busy_r && (dl_left_r != '0);
+  assign dl_valid  = dl_busy_r && (dl_left_r != '0) && (32'(dl_open_r) < DEALLOC_OPEN);
   assign dl_issue  = dl_valid && dl_ready;
   assign dl_finish = dl_busy_r && (dl_left_r == '0) && (dl_open_r == '0) && !dl_retired_r
                      && !i_free_valid;
@@ -677,7 +679,7 @@ module mcc_space_mgr
     o_stack_depth <= 7'(STACK_DEPTH));
 
   a_dealloc_open_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(dl_issue && dl_open_r == '1) && !(i_dealloc_retired && !dl_issue && dl_open_r == '0));
+    32'(dl_open_r) <= DEALLOC_OPEN && !(i_dealloc_retired && !dl_issue && dl_open_r == '0));
 
   a_no_alloc_in_recomp : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rc_bg_valid |-> !(rc_bg_done && rc_push_valid));
