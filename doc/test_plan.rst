@@ -315,6 +315,11 @@ err_poison_partial     Partial write beside an uncorrectable neighbour
 fault_dev_failed       Device marked failed while rewrites are in flight
 corner_rh_writeback    Descriptor write-backs to a row at RH_THRESHOLD while the refresh port is held off
 corner_flush_traffic   Six flushes under random traffic
+dc_dealloc_lists       Finding 23: every host slot holds a read or write of a fresh segment, each a miss at a
+                       read latency of 300 cycles, while 16 uncached segments of two chunks are deallocated.
+                       The lists must hold more than TRACKERS entries during the deallocate, which must end
+                       within 20,000 cycles. Every host request answers OKAY, FREE_CHUNKS rises by 32 less
+                       the 64 writes, the lines and the deallocated segments read back, and the chunks audit
 =====================  ==========================================================================================
 
 The requirements give no write-stream rate, so perf_write_streams checks the

@@ -370,6 +370,7 @@ module tb_top;
   `include "mcc_tests_poison.svh"
   `include "mcc_tests_space.svh"
   `include "mcc_tests_log.svh"
+  `include "mcc_tests_dc.svh"
 
   function automatic void finish_run();
     if (finishing) return;
