@@ -355,9 +355,13 @@ protocol_recomp_grant_order       Line 0 grows from burst 0 to burst 2 with RECO
                                   0 to 12 cycles after its B with downstream AR held for 8 cycles. The read
                                   returns the written data, so does a read after the repack, and A is repacked
                                   in at least one run
-protocol_desc_victim_update       A cached and clean, seven set-mates filling, then a shrinking write of A line 1
-                                  and a miss of B in the same set, 0 to 10 cycles apart. Reads of A return the
-                                  written data and A's stored descriptor has the new code
+protocol_desc_victim_update       A flushed and read, so that it is the one valid way of its set, then seven
+                                  set-mates filling at a read latency of 160 cycles, then a shrinking write of A
+                                  line 1 after the last mate's AR and a read of B (miss) 0 to 15 cycles after it.
+                                  Sets are taken as in protocol_desc_stale_hit. Line 1 of A reads the written
+                                  data and A's stored descriptor has the new code. A probe of the pipeline must
+                                  find, in at least one run, B's miss at the compare stage in the cycle after A's
+                                  update with the mates owning every other way
 protocol_desc_stale_hit           A flushed and read, so that it is the one valid way of its set, then seven
                                   set-mates filling at a read latency of 160 cycles, then a write of B (miss) and
                                   a zero write of A line 0 back to back, 0 to 15 cycles after the last mate's AR.
@@ -366,6 +370,15 @@ protocol_desc_stale_hit           A flushed and read, so that it is the one vali
                                   must find it cached. Line 0 reads zero, line 1 keeps its data, A's stored line
                                   0 is zero, and B takes A's way in at least one run
 ================================  ==================================================================================
+
+The two descriptor victim tests were run on copies of the RTL that carry the
+fault of their rule in the Protocol Models document (section 6.1). With the
+updated way kept out of the write buffer for one cycle after the update stage
+is loaded (rule 4), protocol_desc_victim_update fails in the run that reaches
+its case, because A's stored line 1 keeps code 7, and the descriptor cache's
+victim assertion fires. With a way taken by a miss still counted as valid by
+the compare stage in the next cycle (rule 5), protocol_desc_stale_hit fails in
+all 16 runs, because A's stored line 0 keeps its old code.
 
 Where the case text places raw lines two to a burst, which the storage format
 does not allow, the tests use lines of two granules (code 2) instead, and the

@@ -214,43 +214,6 @@
     return last;
   endfunction
 
-  // A write that shrinks A's line 1 hits while B misses beside it
-  task automatic t_protocol_desc_victim_update();
-    localparam int RUNS = 11;
-    bit [28:0]  seg_a, seg_b;
-    mcc_axi_txn update, miss;
-    bit [511:0]  data;
-    bit [1:0]    resp;
-    int unsigned fills;
-    int          refilled;
-    init_block(SETS * 9, 1024);
-    for (int shift = 0; shift < RUNS; shift++) begin
-      seg_a = 29'(1 + shift);
-      seg_b = seg_a + 29'(SETS * 8);
-      write_codes(seg_a, '{0, 7});
-      repeat (300) @(posedge clk);
-      fills = u_dram.reads_of(desc_burst(seg_a));
-      void'(start_mate_fills(seg_a));
-      miss = read_line(8'd1, {seg_b, 5'd1, 6'd0});
-      repeat (shift) @(posedge clk);
-      update = write_line(8'd0, {seg_a, 5'd1, 6'd0}, make_line(1));
-      expect_okay(update, $sformatf("shift %0d: update of A", shift));
-      expect_okay(miss, $sformatf("shift %0d: read of B", shift));
-      wait_all();
-      repeat (200) @(posedge clk);
-      read_wait({seg_a, 5'd1, 6'd0}, data, resp);
-      if (resp != RESP_OKAY) fail($sformatf("shift %0d: read of A answered %0d", shift, resp));
-      if (u_dram.reads_of(desc_burst(seg_a)) != fills) refilled++;
-    end
-    flush_block();
-    for (int shift = 0; shift < RUNS; shift++)
-      if (image_desc(29'(1 + shift)).code[1] != 1)
-        fail($sformatf("shift %0d: A's stored descriptor has code %0d for line 1", shift,
-                       image_desc(29'(1 + shift)).code[1]));
-    $display("desc_victim_update: A's descriptor filled again in %0d of %0d runs", refilled,
-             RUNS);
-  endtask
-
   // A is written, flushed and read, so that it is cached, clean and the one
   // valid way of its set. A descriptor left dirty by the set-up writes was
   // never taken as a victim while the mates filled, hence the flush.
@@ -262,6 +225,94 @@
     if (resp != RESP_OKAY) fail($sformatf("%s: set-up read of A answered %0d", what, resp));
     repeat (50) @(posedge clk);
   endtask
+
+  // A write that shrinks A's line 1 hits, and B's read is compared in the
+  // next cycle, while A's update is in the update stage. The runs are set up
+  // as in the stale-hit test below, and the read of B follows the write of A
+  // by a gap that grows by one cycle from run to run. A probe of the pipeline
+  // marks a run as reaching the case when B's miss is compared in the cycle
+  // after A's update with every other way of the set owned by a mate fill.
+  task automatic t_protocol_desc_victim_update();
+    localparam int RUNS         = 16;
+    localparam int FILL_LATENCY = 160;
+    bit [28:0]   seg_a, seg_b;
+    bit [28:0]   segments[RUNS];
+    mcc_axi_txn  last_mate, update, miss;
+    bit [511:0]  data, line_one, line_new;
+    bit [1:0]    resp;
+    int unsigned fills, latency_min, latency_max;
+    int          refilled, reached;
+    string       reached_gaps;
+    bit          watching, seen;
+    init_block(SETS * 9, 1024);
+    latency_min = u_dram.rd_latency_min;
+    latency_max = u_dram.rd_latency_max;
+
+    for (int gap = 0; gap < RUNS; gap++) begin
+      seg_a = 29'(1 + gap * (gap + 1) / 2);
+      seg_b = seg_a + 29'(SETS * 8);
+      segments[gap] = seg_a;
+      settle_alone(seg_a, $sformatf("gap %0d", gap), line_one);
+      fills = u_dram.reads_of(desc_burst(seg_a));
+
+      // B's miss beside A's update
+      seen     = 1'b0;
+      watching = 1'b1;
+      fork
+        while (watching) begin
+          @(posedge clk);
+          if (victim_case(seg_a, seg_b)) seen = 1'b1;
+        end
+      join_none
+      u_dram.rd_latency_min = FILL_LATENCY;
+      u_dram.rd_latency_max = FILL_LATENCY;
+      last_mate = start_mate_fills(seg_a);
+      while (!last_mate.addr_done) @(posedge clk);
+      line_new = make_line(1);
+      update   = write_line(8'd0, {seg_a, 5'd1, 6'd0}, line_new);
+      repeat (gap) @(posedge clk);
+      miss = read_line(8'd1, {seg_b, 5'd1, 6'd0});
+      expect_okay(update, $sformatf("gap %0d: update of A", gap));
+      expect_okay(miss, $sformatf("gap %0d: read of B", gap));
+      wait_all();
+      watching = 1'b0;
+      u_dram.rd_latency_min = latency_min;
+      u_dram.rd_latency_max = latency_max;
+      if (seen) begin
+        reached++;
+        reached_gaps = {reached_gaps, $sformatf(" %0d", gap)};
+      end
+
+      // checks of A after the race
+      repeat (200) @(posedge clk);
+      read_wait({seg_a, 5'd1, 6'd0}, data, resp);
+      if (resp != RESP_OKAY || data != line_new)
+        fail($sformatf("gap %0d: line 1 of A answered %0d, %0s the written data", gap, resp,
+                       data == line_new ? "with" : "without"));
+      if (u_dram.reads_of(desc_burst(seg_a)) != fills) refilled++;
+    end
+    flush_block();
+    foreach (segments[gap])
+      if (image_desc(segments[gap]).code[1] != 1)
+        fail($sformatf("gap %0d: A's stored descriptor has code %0d for line 1", gap,
+                       image_desc(segments[gap]).code[1]));
+    $display("desc_victim_update: case reached in %0d of %0d runs (gaps%s), A's descriptor filled again in %0d",
+             reached, RUNS, reached_gaps, refilled);
+    if (reached == 0)
+      fail("B's miss was never compared right after A's update with only A's way left, so the case was not reached");
+  endtask
+
+  // The compare stage holds a new lookup of B that misses, the update stage
+  // holds A's update, and the mates own every way of the set but one
+  function automatic bit victim_case(bit [28:0] seg_a, bit [28:0] seg_b);
+    bit [7:0] taken;
+    taken = u_dut.u_desc_cache.lock_r[u_dut.u_desc_cache.b_set]
+          | u_dut.u_desc_cache.own_r[u_dut.u_desc_cache.b_set];
+    return u_dut.u_desc_cache.want_fill && !u_dut.u_desc_cache.from_promote
+           && u_dut.u_desc_cache.b_req_r.seg == seg_b
+           && u_dut.u_desc_cache.fwd_valid_r && u_dut.u_desc_cache.fwd_seg_r == seg_a
+           && $countones(taken) == 7;
+  endfunction
 
   // A zero write of A's line 0 is looked up while B's miss takes A's way.
   // Each run uses a fresh set, and the set steps grow by one from run to run,
