@@ -103,11 +103,6 @@ or are confirmed by a test that is listed in ``dv/known_issues.txt``. Findings
    * - Several marks on one fill (finding 20)
      - Marks that find a fill under way are applied when it is installed, and
        the descriptor cache holds one such mark per fill.
-   * - List entries under a deallocate (finding 23)
-     - The descriptor cache's list has one entry per slot and two spares. A
-       deallocate of uncached segments issues one missing operation per
-       cycle on one reserved slot, so with the host slots waiting too an
-       operation can find no entry.
    * - Retry of a write that starts a recompaction
      - The write is retried after the repack. Writes that merged into the
        recompaction's lock replay first and can take the room it made, and
@@ -151,15 +146,6 @@ The following checks are weaker than the plan asks for.
        fault is injected elsewhere in its burst, so the test plan's cover
        point for a poisoned decode is excluded from the top-level coverage
        check and covered only by the codec's unit tests.
-   * - Victim-update directed test
-     - ``verif_protocol_desc_victim_update`` reaches its case (B's miss takes
-       A's way beside an update of A) in none of its runs and has no check
-       that it does, so it passes without testing the case.
-   * - Stale-hit directed test
-     - ``verif_protocol_desc_stale_hit`` was shown to fail on a copy of the
-       RTL whose victim way keeps its valid flag for the whole fill. The
-       narrower fault of the pipeline model (the compare stage trusting the
-       lookup's hit for one cycle) was not applied.
    * - Equivalence of routed units
      - The equivalence checker proves each routed netlist in replace mode,
        with registers not paired one to one, so the claim is that every
@@ -168,10 +154,6 @@ The following checks are weaker than the plan asks for.
      - Synthesis admits flop arrays up to 8,192 bits, although the wrapper
        rule is 4,096 bits. The descriptor write buffer, which needed the
        higher limit, now sits behind a RAM wrapper.
-   * - Index ranges in the descriptor cache's lists
-     - The list structures have TRACKERS + 6 entries, not a power of two,
-       and the elaboration check warns that reads indexed by a list pointer
-       can pass the end of the array.
    * - Netlist test
      - ``make gate-test`` writes and reads back lines through every unit of
        the synthesized layout netlist, but gives the prefetcher and the
