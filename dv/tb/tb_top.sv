@@ -372,6 +372,7 @@ module tb_top;
   `include "mcc_tests_log.svh"
   `include "mcc_tests_live.svh"
   `include "mcc_tests_log2.svh"
+  `include "mcc_tests_dc.svh"
 
   function automatic void finish_run();
     if (finishing) return;
