@@ -46,6 +46,7 @@ module mcc_burst_writer
   output logic [SEG_W-1:0]        o_mark_seg,
   output logic [SBURST_W-1:0]     o_mark_sburst,
   output logic [GRANULES-1:0]     o_mark_gran,
+  output logic [BURST_ADDR_W-1:0] o_mark_burst,
   input  logic                    i_mark_done,
 
   // Partial-write merge
@@ -414,6 +415,7 @@ module mcc_burst_writer
   assign o_mark_seg    = seg_r[mark_ctx];
   assign o_mark_sburst = sburst_r[mark_ctx];
   assign o_mark_gran   = mark_gran_r[mark_ctx];
+  assign o_mark_burst  = burst_r[mark_ctx];
   assign mark_fire     = o_mark_valid && i_mark_ready;
 
   always_ff @(posedge i_clk) begin
@@ -669,7 +671,8 @@ module mcc_burst_writer
 
   a_mark_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_mark_valid && !i_mark_ready |=> o_mark_valid && $stable(o_mark_seg)
-                                      && $stable(o_mark_sburst) && $stable(o_mark_gran));
+                                      && $stable(o_mark_sburst) && $stable(o_mark_gran)
+                                      && $stable(o_mark_burst));
 
   a_mark_done_owed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_mark_done |-> mark_used_r != mark_wait_r);

@@ -56,7 +56,13 @@ module mcc_dc_probe
   input  logic [IDX_W-1:0]      i_info_id,
   output logic [SEG_W-1:0]      o_info_seg,
   output logic                  o_info_promoted,
+  output logic                  o_info_stale,
   output logic [ID_W-1:0]     o_info_mshr,
+
+  // Entry whose fill may miss a poison mark
+  input  logic                  i_drop,
+  input  logic [IDX_W-1:0]      i_drop_id,
+
   input  logic                  i_done,
   input  logic [IDX_W-1:0]      i_done_id
 );
@@ -70,6 +76,7 @@ module mcc_dc_probe
   pf_state_e [ENTRIES-1:0]             state_r;
   logic [ENTRIES-1:0][SEG_W-1:0]       seg_r;
   logic [ENTRIES-1:0]                  promoted_r;
+  logic [ENTRIES-1:0]                  stale_r;
   logic [ENTRIES-1:0][ID_W-1:0]      mshr_r;
   logic [ENTRIES-1:0][AGE_W-1:0]       age_r;
 
@@ -146,7 +153,7 @@ module mcc_dc_probe
     o_look_hit = 1'b0;
     o_look_id  = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      look_match[e]  = (state_r[e] != P_FREE) && (seg_r[e] == i_look_seg);
+      look_match[e]  = (state_r[e] != P_FREE) && !stale_r[e] && (seg_r[e] == i_look_seg);
       check_match[e] = (state_r[e] != P_FREE) && (seg_r[e] == check_seg_r);
       if (look_match[e]) begin
         o_look_hit = 1'b1;
@@ -189,6 +196,7 @@ module mcc_dc_probe
         state_r[e] <= P_FREE;
       end
       promoted_r <= '0;
+      stale_r    <= '0;
     end else begin
       if (i_req_take) begin
         state_r[o_req_id] <= P_WAIT;
@@ -196,13 +204,18 @@ module mcc_dc_probe
       if (i_promote) begin
         promoted_r[i_promote_id] <= 1'b1;
       end
+      if (i_drop) begin
+        stale_r[i_drop_id] <= 1'b1;
+      end
       if (i_done) begin
         state_r[i_done_id]    <= P_FREE;
         promoted_r[i_done_id] <= 1'b0;
+        stale_r[i_done_id]    <= 1'b0;
       end
       if (alloc) begin
         state_r[free_id]    <= P_REQ;
         promoted_r[free_id] <= 1'b0;
+        stale_r[free_id]    <= 1'b0;
       end
     end
   end
@@ -222,6 +235,7 @@ module mcc_dc_probe
   assign o_req_age       = age_r[o_req_id];
   assign o_info_seg      = seg_r[i_info_id];
   assign o_info_promoted = promoted_r[i_info_id];
+  assign o_info_stale    = stale_r[i_info_id];
   assign o_info_mshr     = mshr_r[i_info_id];
 
   // ==========================================================================
@@ -235,6 +249,10 @@ module mcc_dc_probe
     !(i_tag_we && probe_read));
   a_promote_live : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_promote |-> state_r[i_promote_id] != P_FREE && !promoted_r[i_promote_id]);
+  a_drop_unpromoted : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_drop |-> state_r[i_drop_id] != P_FREE && !promoted_r[i_drop_id]);
+  a_stale_never_promoted : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    (stale_r & promoted_r) == '0);
   a_done_live : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_done |-> state_r[i_done_id] == P_WAIT);
 `endif

@@ -42,7 +42,13 @@ module mcc_desc_cache
   input  logic [SEG_W-1:0]           i_mark_seg,
   input  logic [SBURST_W-1:0]        i_mark_sburst,
   input  logic [GRANULES-1:0]        i_mark_gran,
+  input  logic [BURST_ADDR_W-1:0]    i_mark_burst,
   output logic                       o_mark_done,
+
+  // Granules of host writes placed in the marked burst and not yet done
+  output logic [SEG_W-1:0]           o_mark_busy_seg,
+  output logic [SBURST_W-1:0]        o_mark_busy_sburst,
+  input  logic [GRANULES-1:0]        i_mark_busy_gran,
 
   // Results towards the burst check
   output logic                       o_bop_valid,
@@ -344,6 +350,7 @@ module mcc_desc_cache
   logic                      pf_take;
   logic [SEG_W-1:0]          pf_info_seg;
   logic                      pf_info_promoted;
+  logic                      pf_info_stale;
   logic [ENT_W-1:0]         pf_info_mshr;
   logic                      pf_done;
 
@@ -369,6 +376,7 @@ module mcc_desc_cache
   desc_t                     mark_cmp_desc;
   logic                      mark_fill_apply;
   desc_t                     mark_fill_desc;
+  logic                      mark_pf_drop;
   logic                      mark_block;
   logic [SEG_W-1:0]          mark_block_seg;
   logic                      mark_rd_valid;
@@ -449,12 +457,12 @@ module mcc_desc_cache
   assign fill_pop     = !fill_empty && !fill_defer;
 
   // The mark's own read is not installed, and a prefetch of a segment whose
-  // mark is being written back is dropped
+  // mark is being written back, or that a mark found in flight, is dropped
   assign fill_own     = !fill_head.pf && (32'(fill_head.id) == MARK_ID);
   assign mark_rd_data = fill_pop && fill_own;
   assign fill_write   = fill_pop && !fill_own
                       && (fill_demand
-                          || (!fill_head.bad && (fill_clean != '0)
+                          || (!fill_head.bad && (fill_clean != '0) && !pf_info_stale
                               && !(mark_block && fill_seg == mark_block_seg)));
   assign fill_mshr_go = fill_pop && fill_demand && !fill_own;
   assign pf_done      = fill_pop && fill_head.pf;
@@ -1158,7 +1166,10 @@ module mcc_desc_cache
       .i_info_id       (PF_IDX_W'(fill_head.id)),
       .o_info_seg      (pf_info_seg),
       .o_info_promoted (pf_info_promoted),
+      .o_info_stale    (pf_info_stale),
       .o_info_mshr     (pf_info_mshr),
+      .i_drop          (mark_pf_drop && pf_look_hit),
+      .i_drop_id       (pf_look_id),
       .i_done          (pf_done),
       .i_done_id       (PF_IDX_W'(fill_head.id))
     );
@@ -1167,7 +1178,7 @@ module mcc_desc_cache
     /* verilator lint_off UNUSEDSIGNAL */
     logic probe_unused;
     assign probe_unused = i_pf_valid ^ (^i_pf_seg) ^ (^probe_check_set) ^ probe_busy
-                        ^ (^pf_look_id) ^ pf_promote ^ pf_done;
+                        ^ (^pf_look_id) ^ pf_promote ^ pf_done ^ mark_pf_drop;
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign o_pf_ready        = 1'b0;
@@ -1181,6 +1192,7 @@ module mcc_desc_cache
     assign pf_req_age        = '0;
     assign pf_info_seg       = '0;
     assign pf_info_promoted  = 1'b0;
+    assign pf_info_stale     = 1'b0;
     assign pf_info_mshr      = '0;
   end
 
@@ -1378,7 +1390,8 @@ module mcc_desc_cache
   // ==========================================================================
 
   mcc_dc_mark #(
-    .WBQ (WBQ_ENTRIES)
+    .WBQ  (WBQ_ENTRIES),
+    .BOPQ (BOPQ_DEPTH)
   ) u_mark (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
@@ -1389,7 +1402,18 @@ module mcc_desc_cache
     .i_mark_seg     (i_mark_seg),
     .i_mark_sburst  (i_mark_sburst),
     .i_mark_gran    (i_mark_gran),
+    .i_mark_burst   (i_mark_burst),
     .o_mark_done    (o_mark_done),
+    .o_busy_seg     (o_mark_busy_seg),
+    .o_busy_sburst  (o_mark_busy_sburst),
+    .i_busy_gran    (i_mark_busy_gran),
+    .i_bop_push     (bop_push),
+    .i_bop_write    (bop_in.kind == BOP_WRITE),
+    .i_bop_seg      (bop_in.seg),
+    .i_bop_sburst   (bop_in.sburst),
+    .i_bop_gran     (bop_in.gran),
+    .i_bop_size     (bop_in.size),
+    .i_bop_pop      (i_bop_ready && !bop_empty),
     .o_look_valid   (mark_look_valid),
     .o_look_seg     (mark_look_seg),
     .o_look_age     (mark_look_age),
@@ -1400,6 +1424,7 @@ module mcc_desc_cache
     .i_cmp_wbq_wait (wbq_look_mask),
     .i_cmp_desc     (desc_cur),
     .o_cmp_desc     (mark_cmp_desc),
+    .o_pf_drop      (mark_pf_drop),
     .i_fill_install (fill_write),
     .i_fill_seg     (fill_seg),
     .i_fill_desc    (fill_head.desc),

@@ -209,7 +209,11 @@ module mcc_top
   logic [SEG_W-1:0]           mark_seg;
   logic [SBURST_W-1:0]        mark_sburst;
   logic [GRANULES-1:0]        mark_gran;
+  logic [BURST_ADDR_W-1:0]    mark_burst;
   logic                       mark_done;
+  logic [SEG_W-1:0]           mark_busy_seg;
+  logic [SBURST_W-1:0]        mark_busy_sburst;
+  logic [GRANULES-1:0]        mark_busy_gran;
   logic                       mrg_pend_valid;
   logic [HSLOT_W-1:0]         mrg_pend_slot;
   logic                       mrg_take;
@@ -486,6 +490,9 @@ module mcc_top
     .i_bw_done_resp   (bw_done_resp),
     .i_bw_brel_valid  (bw_brel_valid),
     .i_bw_brel_slot   (bw_brel_slot),
+    .i_mark_seg       (mark_busy_seg),
+    .i_mark_sburst    (mark_busy_sburst),
+    .o_mark_busy_gran (mark_busy_gran),
     .o_mrg_pend_valid (mrg_pend_valid),
     .o_mrg_pend_slot  (mrg_pend_slot),
     .i_mrg_take       (mrg_take),
@@ -558,7 +565,11 @@ module mcc_top
     .i_mark_seg       (mark_seg),
     .i_mark_sburst    (mark_sburst),
     .i_mark_gran      (mark_gran),
+    .i_mark_burst     (mark_burst),
     .o_mark_done      (mark_done),
+    .o_mark_busy_seg  (mark_busy_seg),
+    .o_mark_busy_sburst(mark_busy_sburst),
+    .i_mark_busy_gran (mark_busy_gran),
     .i_stk_valid      (stk_valid),
     .i_stk_chunk      (stk_chunk),
     .o_stk_pop        (stk_pop),
@@ -621,6 +632,7 @@ module mcc_top
     .o_mark_seg       (mark_seg),
     .o_mark_sburst    (mark_sburst),
     .o_mark_gran      (mark_gran),
+    .o_mark_burst     (mark_burst),
     .i_mark_done      (mark_done),
     .i_mrg_pend_valid (mrg_pend_valid),
     .i_mrg_pend_slot  (mrg_pend_slot),

@@ -68,6 +68,11 @@ module mcc_tracker_pool
     input  logic              i_bw_brel_valid,
     input  logic [SLOT_W-1:0] i_bw_brel_slot,
 
+    // Granules of host writes placed in a burst and not yet done
+    input  logic [   SEG_W-1:0] i_mark_seg,
+    input  logic [SBURST_W-1:0] i_mark_sburst,
+    output logic [GRANULES-1:0] o_mark_busy_gran,
+
     // Partial-write merge: oldest slot with its old line captured
     output logic                   o_mrg_pend_valid,
     output logic [    HSLOT_W-1:0] o_mrg_pend_slot,
@@ -433,6 +438,45 @@ module mcc_tracker_pool
       .o_burst         (bt_burst),
       .o_wait          (bt_wait)
   );
+
+  // ==========================================================================
+  // Writes waiting on a marked burst
+  // ==========================================================================
+
+  // A write placed after a group in its burst waits for that group, so its
+  // line must not take the group's poison mark. The bop taken in this cycle
+  // counts as well. The burst check keeps the burst of group leaders only,
+  // so each write keeps the burst within its segment here.
+  logic [TRACKERS-1:0][SBURST_W-1:0] write_sburst_r;
+  logic [GRANULES-1:0]               mark_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (bop_host && i_bop.kind == BOP_WRITE) begin
+      write_sburst_r[HSLOT_W'(i_bop.slot)] <= i_bop.sburst;
+    end
+  end
+
+  always_comb begin
+    mark_busy = '0;
+    for (int s = 0; s < TRACKERS; s++) begin
+      if (phase[s] == PH_GROUP && write_sburst_r[s] == i_mark_sburst
+          && line_addr_r[s][LINE_ADDR_W-1:LINE_IDX_W] == i_mark_seg) begin
+        mark_busy = mark_busy | gran_mask(slot_gran[s], slot_size[s]);
+      end
+    end
+    if (bop_host && i_bop.kind == BOP_WRITE && i_bop.seg == i_mark_seg
+        && i_bop.sburst == i_mark_sburst) begin
+      mark_busy = mark_busy | gran_mask(i_bop.gran, i_bop.size);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_mark_busy_gran <= '0;
+    end else begin
+      o_mark_busy_gran <= mark_busy;
+    end
+  end
 
   // ==========================================================================
   // Return path

@@ -44,6 +44,7 @@ module tb_burst_writer;
   logic [SEG_W-1:0]       mark_seg;
   logic [SBURST_W-1:0]    mark_sburst;
   logic [GRANULES-1:0]    mark_gran;
+  logic [BURST_ADDR_W-1:0] mark_burst;
   logic                   mark_done;
   logic                   mrg_pend_valid;
   logic [HSLOT_W-1:0]     mrg_pend_slot;
@@ -88,6 +89,7 @@ module tb_burst_writer;
     .o_mark_seg       (mark_seg),
     .o_mark_sburst    (mark_sburst),
     .o_mark_gran      (mark_gran),
+    .o_mark_burst     (mark_burst),
     .i_mark_done      (mark_done),
     .i_mrg_pend_valid (mrg_pend_valid),
     .i_mrg_pend_slot  (mrg_pend_slot),
@@ -456,6 +458,9 @@ module tb_burst_writer;
           end
           if (mark_gran != exp_q[b].mark) begin
             fail($sformatf("burst %0h mark %02h, expected %02h", b, mark_gran, exp_q[b].mark));
+          end
+          if (mark_burst != b) begin
+            fail($sformatf("burst %0h mark names burst %0h", b, mark_burst));
           end
           if (!exp_q[b].read_seen) begin
             fail($sformatf("burst %0h marked before its read", b));

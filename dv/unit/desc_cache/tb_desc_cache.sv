@@ -90,7 +90,11 @@ module tb_desc_cache;
   logic [SEG_W-1:0]     mark_seg;
   logic [SBURST_W-1:0]  mark_sburst;
   logic [GRANULES-1:0]  mark_gran;
+  logic [BURST_ADDR_W-1:0] mark_burst;
   logic                 mark_done;
+  logic [SEG_W-1:0]     mark_busy_seg;
+  logic [SBURST_W-1:0]  mark_busy_sburst;
+  logic [GRANULES-1:0]  mark_busy_gran;
   logic                 recomp_demand;
   logic [AGE_W-1:0]     recomp_demand_age;
   logic                 dealloc_retired;
@@ -130,7 +134,11 @@ module tb_desc_cache;
     .i_mark_seg       (mark_seg),
     .i_mark_sburst    (mark_sburst),
     .i_mark_gran      (mark_gran),
+    .i_mark_burst     (mark_burst),
     .o_mark_done      (mark_done),
+    .o_mark_busy_seg  (mark_busy_seg),
+    .o_mark_busy_sburst(mark_busy_sburst),
+    .i_mark_busy_gran (mark_busy_gran),
     .o_rc_valid       (rc_valid),
     .i_rc_ready       (rc_ready),
     .o_rc_seg         (rc_seg),
@@ -192,6 +200,7 @@ module tb_desc_cache;
   int                   writebacks = 0;
   int                   pf_fills = 0;
   int                   outstanding_wb [int];
+  int                   pf_extra = 0;
 
   function automatic logic [DS_DATA_W-1:0] mem_read(input int seg);
     if (mem.exists(seg)) begin
@@ -213,6 +222,9 @@ module tb_desc_cache;
       if (ds_valid && ds_ready) begin
         seg               = int'(ds_req.burst - DESC_BASE);
         entry.due         = cycle + $urandom_range(lat_max, lat_min);
+        if (ds_req.tag.kind == TAG_PF) begin
+          entry.due += pf_extra;
+        end
         entry.rsp         = '0;
         entry.rsp.tag     = ds_req.tag;
         entry.rsp.write   = ds_req.write;
@@ -1193,8 +1205,24 @@ module tb_desc_cache;
   // Poison marks
   // ==========================================================================
 
-  task automatic mark(input int seg, input int sburst, input logic [GRANULES-1:0] gran,
-                      input int limit);
+  // Writes that the tracker pool would report as placed and waiting on a burst
+  int                  busy_seg    = -1;
+  int                  busy_sburst = 0;
+  logic [GRANULES-1:0] busy_gran   = '0;
+
+  always @(posedge clk) begin
+    mark_busy_gran <= (int'(mark_busy_seg) == busy_seg && int'(mark_busy_sburst) == busy_sburst)
+                    ? busy_gran : '0;
+  end
+
+  function automatic logic [BURST_ADDR_W-1:0] burst_of(input int seg, input int sburst);
+    desc_t d;
+    d = desc_t'(mem_read(seg));
+    return {d.chunk[sburst / 8], 3'(sburst % 8)};
+  endfunction
+
+  task automatic mark_at(input int seg, input int sburst, input logic [BURST_ADDR_W-1:0] burst,
+                         input logic [GRANULES-1:0] gran, input int limit);
     int done_before;
     int start;
     done_before = marks_done;
@@ -1203,6 +1231,7 @@ module tb_desc_cache;
     mark_seg    <= SEG_W'(seg);
     mark_sburst <= SBURST_W'(sburst);
     mark_gran   <= gran;
+    mark_burst  <= burst;
     @(posedge clk);
     while (!mark_ready) begin
       @(posedge clk);
@@ -1213,6 +1242,11 @@ module tb_desc_cache;
     end
     `CHECK(marks_done == done_before + 1,
            $sformatf("mark on segment %0d not done in %0d cycles", seg, limit))
+  endtask
+
+  task automatic mark(input int seg, input int sburst, input logic [GRANULES-1:0] gran,
+                      input int limit);
+    mark_at(seg, sburst, burst_of(seg, sburst), gran, limit);
   endtask
 
   // Segment 60: line 0 one granule at 0, line 1 two at 1, line 2 one at 8
@@ -1258,7 +1292,7 @@ module tb_desc_cache;
     run(OP_READ, 60, 2, 0, b);
     expect_kind(b, BOP_READ, "read after the full write");
 
-    // Fill under way: done before the fill returns, applied as it is installed
+    // Fill under way: applied as the fill is installed, and done then
     lat_min = 80;
     lat_max = 80;
     get_slot(slot);
@@ -1266,7 +1300,8 @@ module tb_desc_cache;
     got_flag[slot] = 1'b0;
     req_q.push_back(r);
     repeat (10) @(posedge clk);
-    mark(62, 1, 8'b0000_0001, 10);
+    mark(62, 1, 8'b0000_0001, 100);
+    `CHECK(cycle - hs_cycle[slot] >= 70, "mark on a fill under way done before the fill")
     while (!got_flag[slot]) begin
       @(posedge clk);
     end
@@ -1279,6 +1314,101 @@ module tb_desc_cache;
     d.poison[2] = 1'b1;
     d = line_set(d, 2, 1, 8);
     check_mem(62, d, "marked on its fill");
+  endtask
+
+  // Burst 0 of each segment: line 0 at granules 0-1, line 1 at 2-4, line 2 at 5-7
+  function automatic desc_t three_lines(input logic [CHUNK_W-1:0] chunk);
+    desc_t d;
+    d          = '0;
+    d          = line_set(d, 0, 2, 0);
+    d          = line_set(d, 1, 3, 2);
+    d          = line_set(d, 2, 3, 5);
+    d.tail     = 9'd8;
+    d.chunk[0] = chunk;
+    return d;
+  endfunction
+
+  // Lines whose granules a later write holds, or that left the burst, keep their bit clear
+  task automatic test_mark_scope();
+    desc_t     d;
+    burst_op_t b;
+    int        slot;
+    int        fills_before;
+    int        written;
+    pipe_req_t r;
+
+    for (int k = 0; k < 4; k++) begin
+      mem[64 + k] = three_lines(28'hA00 + 28'(16 * k));
+    end
+
+    // Line 1 held by a write that waits at the burst check
+    run(OP_READ, 64, 2, 0, b);
+    busy_seg   = 64;
+    busy_sburst = 0;
+    busy_gran  = 8'b0001_1100;
+    mark(64, 0, 8'b0001_1111, 20);
+    busy_gran  = '0;
+    run(OP_READ, 64, 0, 0, b);
+    expect_kind(b, BOP_ERROR, "line outside the busy granules");
+    run(OP_READ, 64, 1, 0, b);
+    expect_kind(b, BOP_READ, "line held by a later write");
+
+    // Line 1 rewritten in place, its result still in the queue
+    run(OP_READ, 65, 2, 0, b);
+    bop_ready_pct = 0;
+    repeat (4) @(posedge clk);
+    get_slot(slot);
+    r = make_req(OP_WRITE, slot, 65, 1, 3);
+    got_flag[slot] = 1'b0;
+    req_q.push_back(r);
+    repeat (6) @(posedge clk);
+    `CHECK(!got_flag[slot], "rewrite of line 1 left the queue early")
+    mark(65, 0, 8'b0001_1100, 20);
+    bop_ready_pct = 100;
+    while (!got_flag[slot]) begin
+      @(posedge clk);
+    end
+    expect_place(got[slot], BOP_WRITE, 28'hA10, 0, 2, 3, 8'b1110_0011, "rewrite in place");
+    slot_busy[slot] = 1'b0;
+    run(OP_READ, 65, 1, 0, b);
+    expect_kind(b, BOP_READ, "line rewritten while its result was queued");
+
+    // The segment no longer maps the marked burst
+    run(OP_READ, 66, 2, 0, b);
+    mark_at(66, 0, {28'hBAD, 3'd0}, 8'b0001_1100, 20);
+    run(OP_READ, 66, 1, 0, b);
+    expect_kind(b, BOP_READ, "mark of a burst the segment left");
+
+    // A prefetch read of the segment in flight when the mark reads it itself
+    lat_min  = 10;
+    lat_max  = 10;
+    pf_extra = 60;
+    fills_before = pf_fills;
+    while (!pf_ready) begin
+      @(posedge clk);
+    end
+    pf_valid <= 1'b1;
+    pf_seg   <= SEG_W'(67);
+    @(posedge clk);
+    pf_valid <= 1'b0;
+    while (pf_fills == fills_before) begin
+      @(posedge clk);
+    end
+    mark(67, 0, 8'b0001_1100, 200);
+    repeat (120) @(posedge clk);
+    pf_extra = 0;
+    lat_min  = 4;
+    lat_max  = 12;
+    run(OP_READ, 67, 1, 0, b);
+    expect_kind(b, BOP_ERROR, "read after a prefetch that raced the mark");
+
+    do_flush(written);
+    d = three_lines(28'hA00);
+    d.poison[0] = 1'b1;
+    check_mem(64, d, "mark beside a busy line");
+    d = three_lines(28'hA30);
+    d.poison[1] = 1'b1;
+    check_mem(67, d, "mark that raced a prefetch");
   endtask
 
   // Marks that meet the fill of their segment at every offset around its return
@@ -1497,6 +1627,7 @@ module tb_desc_cache;
     mark_seg    = '0;
     mark_sburst = '0;
     mark_gran   = '0;
+    mark_burst  = '0;
     for (int s = 0; s < SLOTS; s++) begin
       slot_busy[s] = 1'b0;
       got_flag[s]  = 1'b0;
@@ -1521,6 +1652,7 @@ module tb_desc_cache;
     test_nonblocking();
     test_mark();
     test_mark_race();
+    test_mark_scope();
     test_init();
     test_random();
 

@@ -75,6 +75,9 @@ module tb_tracker_pool;
   logic      [            1:0] bw_done_resp;
   logic                        bw_brel_valid;
   logic      [     SLOT_W-1:0] bw_brel_slot;
+  logic      [       SEG_W-1:0] mark_seg = '0;
+  logic      [    SBURST_W-1:0] mark_sburst = '0;
+  logic      [    GRANULES-1:0] mark_busy_gran;
   logic                        mrg_pend_valid;
   logic      [    HSLOT_W-1:0] mrg_pend_slot;
   logic                        mrg_take;
@@ -142,6 +145,9 @@ module tb_tracker_pool;
       .i_bw_done_resp  (bw_done_resp),
       .i_bw_brel_valid (bw_brel_valid),
       .i_bw_brel_slot  (bw_brel_slot),
+      .i_mark_seg      (mark_seg),
+      .i_mark_sburst   (mark_sburst),
+      .o_mark_busy_gran(mark_busy_gran),
       .o_mrg_pend_valid(mrg_pend_valid),
       .o_mrg_pend_slot (mrg_pend_slot),
       .i_mrg_take      (mrg_take),
@@ -537,7 +543,9 @@ module tb_tracker_pool;
       compact = small_line[n];
       size = compact ? 2 : 8;
     end
-    bop.burst = burst_of(r.line_addr, compact);
+    bop.burst  = burst_of(r.line_addr, compact);
+    bop.seg    = r.line_addr[LINE_ADDR_W-1:LINE_IDX_W];
+    bop.sburst = SBURST_W'(bop.burst);
     bop.gran  = compact ? 3'(2 * (n % 4)) : 3'd0;
     bop.size  = GRAN_W'(size);
     bop.code  = compact ? 3'd2 : 3'd7;
@@ -562,6 +570,57 @@ module tb_tracker_pool;
   int lat_rsp = -1;
   int lat_ret = -1;
 
+  // Writes placed and not yet done, as the mark's burst query must report them
+  logic [SEG_W+SBURST_W-1:0] placed_burst [int];
+  logic [GRANULES-1:0]     placed_gran  [int];
+  logic [GRANULES-1:0]     busy_expect = '0;
+  int                      busy_checks = 0;
+
+  always @(negedge clk) begin
+    int pick;
+    if (placed_burst.num() != 0 && $urandom % 4 != 0) begin
+      pick = $urandom % placed_burst.num();
+      foreach (placed_burst[s]) begin
+        if (pick == 0) begin
+          {mark_seg, mark_sburst} = placed_burst[s];
+        end
+        pick--;
+      end
+    end else if (bop_valid) begin
+      mark_seg    = bop.seg;
+      mark_sburst = bop.sburst;
+    end
+  end
+
+  task automatic on_mark_query();
+    int slot;
+    if (mark_busy_gran !== busy_expect) begin
+      fail($sformatf("busy granules %b for the marked burst, expected %b", mark_busy_gran,
+                     busy_expect));
+    end
+    busy_checks += int'(busy_expect != '0);
+    busy_expect = '0;
+    foreach (placed_burst[s]) begin
+      if (placed_burst[s] == {mark_seg, mark_sburst}) begin
+        busy_expect |= placed_gran[s];
+      end
+    end
+    if (bop_fire && bop.kind == BOP_WRITE && int'(bop.slot) < TRACKERS) begin
+      slot = int'(bop.slot);
+      // The pipeline model here sizes a write by its data, not by the
+      // compressor, so the slot's own size is taken once it waits
+      placed_burst[slot] = {bop.seg, bop.sburst};
+      placed_gran[slot]  = gran_mask(int'(bop.gran), int'(u_dut.slot_size[slot]));
+      if ({bop.seg, bop.sburst} == {mark_seg, mark_sburst}) begin
+        busy_expect |= gran_mask(int'(bop.gran), int'(bop.size));
+      end
+    end
+    if (bw_done_valid) begin
+      placed_burst.delete(int'(bw_done_slot));
+      placed_gran.delete(int'(bw_done_slot));
+    end
+  endtask
+
   always @(posedge clk) begin
     req_fire  = rst_n && req_valid && req_ready;
     pipe_fire = rst_n && pipe_valid && pipe_ready;
@@ -574,6 +633,7 @@ module tb_tracker_pool;
       if (parked !== 8'(parked_count)) begin
         fail($sformatf("parked count %0d, expected %0d", parked, parked_count));
       end
+      on_mark_query();
       on_request();
       on_pipe();
       on_bop();
@@ -1140,9 +1200,10 @@ module tb_tracker_pool;
     if (err_records != host_errors) begin
       fail($sformatf("%0d error records for %0d error responses", err_records, host_errors));
     end
-    if (multi_groups == 0 || merges == 0 || parks_seen == 0) begin
+    if (multi_groups == 0 || merges == 0 || parks_seen == 0 || busy_checks == 0) begin
       fail($sformatf(
-           "coverage: %0d shared groups, %0d merges, %0d parks", multi_groups, merges, parks_seen));
+           "coverage: %0d shared groups, %0d merges, %0d parks, %0d busy-granule checks",
+           multi_groups, merges, parks_seen, busy_checks));
     end
     $display(
         "tracker pool: %0d requests, %0d groups (%0d shared), %0d merges, %0d parks, %0d errors",
