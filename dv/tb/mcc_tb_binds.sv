@@ -1,5 +1,5 @@
 // ============================================================================
-// mcc_tb_binds.sv : proved properties bound into the design's instances
+// mcc_tb_binds.sv : checkers bound into the design's instances
 // ============================================================================
 
 bind mcc_sm_stack mcc_chunk_check #(
@@ -52,4 +52,25 @@ bind mcc_rowhammer mcc_rh_bound_check #(
   .i_obs_row          (o_obs_row),
   .i_obs_request      (o_obs_request),
   .i_obs_table        (o_obs_table)
+);
+
+bind mcc_top mcc_mark_check #(
+  .TRACKERS (TRACKERS)
+) u_mark_check (
+  .i_clk         (i_clk),
+  .i_rst_n       (i_rst_n),
+  .i_cmp_valid   (u_desc_cache.mark_upd),
+  .i_cmp_seg     (u_desc_cache.b_req_r.seg),
+  .i_cmp_before  (u_desc_cache.desc_cur.poison),
+  .i_cmp_after   (u_desc_cache.mark_cmp_desc.poison),
+  .i_fill_valid  (u_desc_cache.fill_write && u_desc_cache.mark_fill_apply),
+  .i_fill_seg    (u_desc_cache.fill_seg),
+  .i_fill_before (u_desc_cache.fill_head.desc.poison),
+  .i_fill_after  (u_desc_cache.mark_fill_desc.poison),
+  .i_own_valid   (u_desc_cache.mark_rd_data && !u_desc_cache.fill_head.bad),
+  .i_own_seg     (u_desc_cache.u_mark.seg_r),
+  .i_own_before  (u_desc_cache.fill_head.desc.poison),
+  .i_own_after   (u_desc_cache.mark_fill_desc.poison),
+  .i_phase       (u_tracker_pool.phase),
+  .i_line_addr   (u_tracker_pool.line_addr_r)
 );

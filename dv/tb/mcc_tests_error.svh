@@ -324,6 +324,8 @@
     case (name)
       "err_poison_mark":         t_err_poison_mark();
       "err_poison_ignore":       t_err_poison_ignore();
+      "mark_rewrite":            t_mark_rewrite();
+      "mark_moved":              t_mark_moved();
       "err_log_burst":           t_err_log_burst();
       "err_log_fields":          t_err_log_fields();
       "cmd_dealloc_complete":    t_cmd_dealloc_complete();

@@ -7,5 +7,6 @@ dv/tb/mcc_ddr5_model.sv
 dv/tb/mcc_tb_progress.sv
 dv/tb/mcc_chunk_check.sv
 dv/tb/mcc_rh_bound_check.sv
+dv/tb/mcc_mark_check.sv
 dv/tb/mcc_tb_binds.sv
 dv/tb/tb_top.sv
