@@ -159,23 +159,23 @@ them is fixed in the design yet.
    * - 18
      - A write group owns a burst and its read finds the neighbour N uncorrectable. Before the read lands, a full-line write of N at its old size is placed in the pipeline, so N keeps its offset and clears its poison bit, and its own group waits for the burst. The mark then sets N's bit again. N's group writes good data, but every later read of N returns SLVERR without a DRAM access until N is written again.
      - high
-     - The mark names the lines found live in its granules and carries the pipeline sequence number of the group's last member. The pipeline skips a named line that was placed after that number.
-     - no test yet
+     - Fixed differently. A line placed after the group's last member belongs to a write that waits for the group at the burst check, so the mark leaves out every granule held by a host write that is placed in its segment and burst and not yet done, as the tracker pool and the result queue report at the mark's grant. The mark also carries the physical burst and changes nothing when the segment no longer maps it.
+     - ``verif_mark_rewrite``, ``desc_cache_unit``
    * - 19
      - Burst 2 of a segment holds lines K (granules 0 and 1), N (2 to 4) and L (5 to 7). A write of L forms a group whose read finds N uncorrectable. Before the read lands, N is rewritten raw and moves to the tail, and K is rewritten at 5 granules, which it takes in place because granules 2 to 4 are now free. The mark for granules 2 to 4 meets K, so K, written good by its own group, reads SLVERR. A deallocate of the segment that ends before the group's read lands does the same to the next line placed in burst 2.
      - high
-     - The fix of finding 18 covers this case, because granule overlap alone cannot tell the line that was read from a line placed there later.
-     - no test yet
+     - The fix of finding 18 covers this case. K's write is pending on granules 0 to 4, and after a deallocate the burst is either held by pending writes or no longer mapped.
+     - ``verif_mark_moved``, ``desc_cache_unit``
    * - 20
      - Segment A is evicted while write groups on its bursts 0 and 1 are in flight, and a read of A starts a fill. Both group reads find an uncorrectable neighbour and land during the fill (for example a second fault on a rank in erasure mode). Each mark finds the fill under way and is done at the compare stage, so two marks wait on one fill, and up to eight with the burst writer's eight contexts. The specification handles one mark at a time and gives no storage for more than one per fill, and a mark that is not applied leaves a poisoned line unmarked.
      - medium
-     - A mark that finds a fill under way pulses o_mark_done when the fill is installed. A fill waits for nothing that waits for a burst, so the mark still cannot deadlock, and only one mark is ever pending.
-     - no test yet
+     - A mark that finds a fill under way pulses o_mark_done when the fill is installed. A fill waits for nothing that waits for a burst, so the mark still cannot deadlock, and only one mark is ever pending (assertion a_one_mark_pending). The descriptor cache already refused a second mark until the install, so no mark was lost, but the early done pulse left the burst writer with no record of the mark in flight.
+     - ``desc_cache_unit``
    * - 21
      - A mark finds segment A with no copy and no fill and reads A's descriptor with a tag of its own. In the next cycle a prefetch probe of A misses in the duplicate tags and issues its fill. The mark's read returns first and its marked copy is queued for write-back. The prefetch read returns a few cycles later with the unmarked copy and is installed, because fills are dropped only until the marked copy is queued. A later write-back of that entry overwrites the marked copy, and a device failure on the rank then spoils the good lines of the burst as in finding 14.
      - high
-     - A prefetch fill of the segment whose read was issued before the marked copy's B has returned is dropped, and a probe of a segment with a queued write-back waits like a demand miss.
-     - no test yet
+     - A prefetch entry of the segment that the mark's compare stage finds is flagged and its fill dropped, since every prefetch read issued before the marked copy's B belongs to such an entry. Probes of a segment with a queued write-back are refused like a demand miss.
+     - ``desc_cache_unit``
    * - 22
      - Burst 2 holds lines M (granules 0 to 2), N (3 to 5) and L (6 and 7), and N is uncorrectable. A write of L forms a group that writes N poisoned. A read of M looked up before the mark has no bit for N in its ignore mask, is granted at arrival while the group owns the burst and is served after the group's write. Device 2 of that rank has a fault that has not reached CORR_LIMIT. M's codewords are corrected on device 2, but N's poisoned codewords with the device-2 error no longer decode as poison and are uncorrectable, so the device check fails and M returns SLVERR for a single-device fault. The interface rule that a read never finds the poisoned codewords of a line whose bit is clear does not hold for this read.
      - high

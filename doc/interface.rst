@@ -280,6 +280,7 @@ Read and write of one line outstanding together     Order free. The read returns
 Two reads of one line                               Return the same data unless a write to the line is carried out between them.
 Different lines in one storage burst                Never change each other's data. Order free. Writes may be combined into one DRAM write.
 Read of a line whose burst is being rewritten       Not held back. The rewrite leaves the line unchanged, also when it writes a neighbour poisoned.
+Write of a line that a rewrite writes poisoned      Carried out after the rewrite. The line reads back as written and is not marked poisoned.
 Same ID, different lines                            Responses in request order on each channel. Data is ordered per line only.
 Read and write with the same ID                     Order free, because AXI keeps the two channels apart.
 Bursts that overlap on several lines                Ordered line by line. A read burst can see some lines before and some after an overlapping write burst.
@@ -528,10 +529,12 @@ a burst leaves the codewords of its marked lines out of the same-device check
 (section 4.9). A single-device error in a burst that holds a poisoned line is
 therefore still corrected. The poison bit of a line is set when the burst
 writer writes the line poisoned, and it is cleared when the host writes the
-whole line or the segment is deallocated. The bit is set before the rewritten
-burst can be read or written by another request, so a read never finds the
-poisoned codewords of a line whose bit is clear. A partial write of a marked
-line leaves it marked and gets SLVERR.
+whole line or the segment is deallocated. A line that is placed again while the
+rewrite still holds its burst keeps its bit clear, because its new placement is
+written after the rewrite. The bit is set before the rewritten burst can be
+read or written by another request, so a read never finds the poisoned
+codewords of a line whose bit is clear. A partial write of a marked line leaves
+it marked and gets SLVERR.
 
 4.9 Decoding
 ------------

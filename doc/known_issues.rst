@@ -85,24 +85,11 @@ or are confirmed by a test that is listed in ``dv/known_issues.txt``. Findings
 
    * - Item
      - Reason
-   * - Poison mark on a rewritten line (findings 18 and 19)
-     - The burst writer's mark is applied by granule overlap. A full write
-       of the poisoned neighbour, or of another line placed into its
-       granules, that passes the descriptor pipeline while the group holds
-       the burst is marked too, so good data reads SLVERR until the line is
-       written again.
-   * - Mark erased by a prefetch fill (finding 21)
-     - A mark that finds no copy of the descriptor writes its own marked
-       copy back. A prefetch fill issued just before can install the unmarked
-       copy afterwards, whose write-back removes the mark.
    * - Ignore mask of a read granted beside a rewrite (finding 22)
      - A read looked up before a mark can meet the neighbour's poisoned
        codewords outside its ignore mask. With a second device fault below
        the correction limit the burst is then reported uncorrectable, and
        the read returns SLVERR for what is a single-device fault.
-   * - Several marks on one fill (finding 20)
-     - Marks that find a fill under way are applied when it is installed, and
-       the descriptor cache holds one such mark per fill.
    * - List entries under a deallocate (finding 23)
      - The descriptor cache's list has one entry per slot and two spares. A
        deallocate of uncached segments issues one missing operation per

@@ -167,34 +167,57 @@ them must not stop the live stream.
 ----------------
 
 When the burst writer rewrites a burst with a live neighbour written poisoned,
-it sends a mark (segment, burst within the segment and the granules written
-poisoned) while it still holds the burst. The mark sets the poison bit of every
-live line in that burst whose granules meet the mark and makes the entry dirty.
-o_mark_done pulses once the mark is visible to every later lookup, and the
-burst writer releases the burst only after it. The mark must not wait for
-anything that waits for that burst, so it takes the pipeline ahead of every
-lookup but fills, needs only a place in the descriptor write buffer, and is
-handled in one of three ways by what the compare stage finds.
+it sends a mark (segment, burst within the segment, physical burst and the
+granules written poisoned) while it still holds the burst. The mark sets the
+poison bit of the live lines in that burst whose granules meet the marked
+granules and makes the entry dirty. o_mark_done pulses once the mark is
+visible to every later lookup, and the burst writer releases the burst only
+after it. The mark must not wait for anything that waits for that burst, so it
+takes the pipeline ahead of every lookup but fills, needs only a place in the
+descriptor write buffer, and is handled in one of three ways by what the
+compare stage finds.
 
 =============================  ========================================================  =================================
 Compare stage finds            Action                                                    o_mark_done
 =============================  ========================================================  =================================
 Segment cached                 Mark written through the write buffer, entry dirty,       at the compare stage
                                also under a recompaction lock and during a replay
-Fill of the segment under way  Mark applied to the fill as it is installed, entry dirty  at the compare stage
+Fill of the segment under way  Mark applied to the fill as it is installed, entry dirty  when the fill is installed
 No copy and no fill            Descriptor read with a tag of its own, marked and         when queued for write-back
                                queued for write-back
 =============================  ========================================================  =================================
 
+A line that was placed in the burst after the group's last member must keep
+its bit clear, because its own group writes it good after the mark. Granule
+overlap alone cannot tell such a line from the one that was read, so the mark
+leaves out every granule held by a host write that is placed in the same
+segment and burst and not yet done. Such a write arrived at the burst check
+after the group and waits for it, so it is still pending when the mark is
+applied. The tracker pool reports these granules for the segment and burst of
+the mark in flight (slots in PH_GROUP, by their burst within the segment), and
+the pipeline adds the writes still in its result queue. Both answers are
+registered in the cycle of the mark's grant, so they cover every placement
+ahead of the mark. A mark whose segment no longer maps that burst number to
+the physical burst that was written changes nothing, because every line that
+was read has since been removed with the segment's chunks. The granules of the group's own members
+never meet the mark, so leaving out pending granules removes no line that
+was read.
+
 In the third case the mark first waits for any write-back of the segment in
 the queue, and until its marked copy is queued, misses to the segment are held
-and a prefetch fill of it is dropped. Eviction therefore needs no pinning of
-entries with a write group in flight, and the mark waits only on downstream
+and a prefetch fill of it is dropped. A prefetch entry of the segment that the
+compare stage finds is flagged, so that its fill is dropped whenever it
+returns and no demand miss merges into it, because its read may have been
+issued before the marked copy was written back. From the compare stage on,
+probes of the segment are refused while the mark is busy and then while the
+write-back is queued, like a demand miss. Eviction therefore needs no pinning
+of entries with a write group in flight, and the mark waits only on downstream
 responses and the write-back queue, none of which waits for a burst. A mark is
-skipped for a bad descriptor and for an uncorrectable read of its own. One mark
-is handled at a time. A mark under a recompaction lock is overwritten by the
-descriptor that OP_RECOMP_DONE installs, so the repack must mark every line it
-reads poisoned.
+skipped for a bad descriptor and for an uncorrectable read of its own. One
+mark is pending at a time, also while it waits for a fill, so a second mark
+is accepted only after the first one's o_mark_done. A mark under a
+recompaction lock is overwritten by the descriptor that OP_RECOMP_DONE
+installs, so the repack must mark every line it reads poisoned.
 
 4.4 Write path
 --------------
@@ -330,24 +353,26 @@ for the leader. A scrub rewrite is a group of no members that always reads.
 
 When the read leaves live granules to be written poisoned that are not yet
 marked, the burst writer asks the descriptor pipeline to mark their lines as
-soon as the read lands. The request names the segment, the burst within it and
-the new granules, and the pipeline answers every accepted request with one
-done pulse, in request order, once later lookups see the mark. The members'
+soon as the read lands. The request names the segment, the burst within it,
+the physical burst and the new granules, and the pipeline answers every
+accepted request with one done pulse, in request order, once later lookups
+see the mark. The members'
 dones and the release of the burst wait for that pulse, so no request can
 reach the burst between the poisoned write and the mark. The mark is normally
 done long before the B returns. The mark port is listed in the following
 table.
 
-=============  ===  ========  =====================================================
-Port           Dir  Width     Description
-=============  ===  ========  =====================================================
-o_mark_valid   out  1         Mark request valid, held until accepted
-i_mark_ready   in   1         Request accepted
-o_mark_seg     out  SEG_W     Segment that owns the burst
-o_mark_sburst  out  SBURST_W  Burst within the segment (offset bits [7:3])
-o_mark_gran    out  GRANULES  Granules newly written poisoned, never zero
-i_mark_done    in   1         One pulse per accepted request, in request order
-=============  ===  ========  =====================================================
+=============  ===  ============  =====================================================
+Port           Dir  Width         Description
+=============  ===  ============  =====================================================
+o_mark_valid   out  1             Mark request valid, held until accepted
+i_mark_ready   in   1             Request accepted
+o_mark_seg     out  SEG_W         Segment that owns the burst
+o_mark_sburst  out  SBURST_W      Burst within the segment (offset bits [7:3])
+o_mark_gran    out  GRANULES      Granules newly written poisoned, never zero
+o_mark_burst   out  BURST_ADDR_W  Physical burst that was read
+i_mark_done    in   1             One pulse per accepted request, in request order
+=============  ===  ============  =====================================================
 
 6.4 Return path
 ---------------

@@ -211,6 +211,15 @@ err_poison_ignore          The same marked line with device 3 faulty: confined t
                            7), failing on the whole burst, and marked failed through a correction of a raw line
                            on the same subchannel and rank (erasure mode). Line 0 answers SLVERR without a DRAM
                            read, lines 1 to 3 return their data with OKAY, and device 7 counts no correction
+mark_rewrite               Lines of codes 1, 2, 2 and 3 fill one burst, granule 0 is uncorrectable, and a full
+                           write of line 3 reads the burst with 400-cycle reads. 0 to 24 cycles after that read is
+                           issued, line 0 is written again at its old size (even runs) or line 1 is (odd runs).
+                           Line 0 reads back as written with its bit clear in even runs and answers SLVERR with
+                           only its bit set in odd runs, and the other lines return their data
+mark_moved                 Lines of codes 2, 3 and 3 fill one burst and granule 2 (line 1) is uncorrectable. While
+                           a full write of line 2 waits 600 cycles for its read, line 1 is written raw, which
+                           moves it to the tail, and line 0 grows to five granules in place over granules 2 to 4.
+                           All three lines read back as written and the stored poison mask is zero
 err_log_burst              Four and then twelve uncorrectable reads whose R beats are held in the DDR5 model and
                            let go together with the erroneous B of a raw write, so the R beats return back to
                            back and the first is offered in the same cycle as the B. Ten records fit and all are
@@ -236,6 +245,18 @@ recomp_grow_starve         Two growing writes on that segment, the second 0 to 1
                            room for both, both complete. With room for one, exactly one completes, the other stays
                            parked without DRAM traffic repeating, and both complete after a deallocate
 =========================  ======================================================================================
+
+The descriptor cache's unit test (desc_cache_unit) drives the mark rules
+that the top level cannot time exactly. A mark leaves out a line whose
+granules the tracker pool reports as held by a later write, and a line whose
+in-place rewrite still waits in the result queue. A mark of a physical burst
+that the segment no longer maps changes nothing. A mark that waits for a
+fill is done only when the fill is installed. A prefetch read of the segment
+that is in flight when a mark reads the descriptor itself, and returns after
+the marked copy is queued, is dropped, so a read of the marked line answers
+with an error. The tracker pool's unit test (tracker_pool) checks the granules
+it reports for the marked burst in every cycle against its own list of
+placed writes.
 
 The test protocol_flush_recomp_lock also counts the runs in which burst 0 of
 its segment is written while the flush runs, and fails when no run reaches that
@@ -544,15 +565,20 @@ stored table, and simulation on each table as it is written.
 
 Both properties also run as concurrent assertions in every top-level test.
 ``dv/tb/mcc_tb_binds.sv`` binds a checker into every instance of the stack
-and of the tracker at full size, and the checkers are listed in the
-following table.
+and of the tracker at full size, and one for poison marks into the top level.
+The checkers are listed in the following table.
 
 ======================  ==============  ====================================================================
 Checker                 Bound into      Assertions
 ======================  ==============  ====================================================================
 mcc_chunk_check         mcc_sm_stack    a_conserved, a_pop_free, a_push_fresh, a_land_match
 mcc_rh_bound_check      mcc_rowhammer   a_bound
+mcc_mark_check          mcc_top         a_cmp_spares_grouped, a_fill_spares_grouped, a_own_spares_grouped
 ======================  ==============  ====================================================================
+
+The mark checker is not proved. It fails when a poison mark sets the bit of
+a line whose write has reached the burst check and waits in a group, on a
+cached copy, on a fill or on the mark's own read.
 
 The chunk checker cannot see the chunks that init writes straight to DRAM,
 so it counts those blocks as unseen and adds their chunks to its free set
