@@ -368,7 +368,7 @@ module tb_top;
   `include "mcc_tests_review.svh"
   `include "mcc_tests_protocol.svh"
   `include "mcc_tests_poison.svh"
-  `include "mcc_tests_mark.svh"
+  `include "mcc_tests_remark.svh"
   `include "mcc_tests_space.svh"
   `include "mcc_tests_log.svh"
 
