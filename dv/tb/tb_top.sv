@@ -371,6 +371,8 @@ module tb_top;
   `include "mcc_tests_remark.svh"
   `include "mcc_tests_space.svh"
   `include "mcc_tests_log.svh"
+  `include "mcc_tests_live.svh"
+  `include "mcc_tests_log2.svh"
 
   function automatic void finish_run();
     if (finishing) return;
