@@ -368,6 +368,7 @@ module tb_top;
   `include "mcc_tests_review.svh"
   `include "mcc_tests_protocol.svh"
   `include "mcc_tests_poison.svh"
+  `include "mcc_tests_remark.svh"
   `include "mcc_tests_space.svh"
   `include "mcc_tests_log.svh"
   `include "mcc_tests_live.svh"
