@@ -77,6 +77,12 @@ module mcc_ddr5_model
     longint unsigned seq;
   } pending_t;
 
+  typedef struct {
+    longint unsigned cycle;
+    bit [511:0]      data;
+    bit [127:0]      user;
+  } write_t;
+
   // ==========================================================================
   // Knobs
   // ==========================================================================
@@ -127,9 +133,16 @@ module mcc_ddr5_model
   int unsigned     faults_applied;
   int unsigned     nrr_count;
 
-  // Cycle of every R, per burst, kept only when a test asks for it
+  // Cycle of every R and AR and every written burst, kept only when a test
+  // asks for it
   bit              track_returns;
   longint unsigned returns[bit [30:0]][$];
+  longint unsigned issues[bit [30:0]][$];
+  write_t          written[bit [30:0]][$];
+
+  // Latencies for the next reads of one burst, each taken by one AR
+  int unsigned     read_delays[bit [30:0]][$];
+  int unsigned     read_delay_max;
 
   function automatic bit draw(int unsigned pct);
     return $urandom_range(99) < pct;
@@ -202,6 +215,12 @@ module mcc_ddr5_model
     mcc_pkg::dram_loc_t loc = mcc_pkg::dram_decode({burst, 6'd0});
     add_fault_pattern(loc.subch, loc.rank, device, kind, pattern == 0 ? make_pattern(kind) : pattern,
                       permanent, count, 1'b0, burst);
+  endfunction
+
+  function automatic void delay_read(bit [30:0] burst, int unsigned cycles);
+    read_delays[burst].push_back(cycles);
+    if (cycles > read_delay_max) read_delay_max = cycles;
+    note($sformatf("DELAY %0d %08x %0d", cycle, burst, cycles));
   endfunction
 
   function automatic void clear_faults();
@@ -343,6 +362,7 @@ module mcc_ddr5_model
             mem_data[burst] = i_wdata;
             mem_user[burst] = i_wuser;
           end
+          if (track_returns) written[burst].push_back('{cycle, i_wdata, i_wuser});
           writes++;
           burst_writes[burst] = burst_writes.exists(burst) ? burst_writes[burst] + 1 : 1;
           note($sformatf("DW %0d %08x %0d %s %032x", cycle, burst, resp, hex512(i_wdata), i_wuser));
@@ -407,7 +427,10 @@ module mcc_ddr5_model
         entry.id    = i_arid;
         entry.burst = i_araddr[36:6];
         entry.ready = cycle + latency(rd_latency_min, rd_latency_max);
+        if (read_delays.exists(entry.burst) && read_delays[entry.burst].size() != 0)
+          entry.ready = cycle + read_delays[entry.burst].pop_front();
         if (entry.ready <= rd_id_ready[i_arid]) entry.ready = rd_id_ready[i_arid] + 1;
+        if (track_returns) issues[entry.burst].push_back(cycle);
         rd_id_ready[i_arid] = entry.ready;
         entry.seq = seq++;
         rd_pending.push_back(entry);
