@@ -331,6 +331,6 @@
       "recomp_candidate_enable": t_recomp_candidate_enable();
       "recomp_grow_empty":       t_recomp_grow_empty();
       "recomp_grow_starve":      t_recomp_grow_starve();
-      default:                   found = 1'b0;
+      default:                   run_mark_test(name, found);
     endcase
   endtask

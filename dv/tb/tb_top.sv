@@ -370,6 +370,7 @@ module tb_top;
   `include "mcc_tests_poison.svh"
   `include "mcc_tests_space.svh"
   `include "mcc_tests_log.svh"
+  `include "mcc_tests_mark.svh"
 
   function automatic void finish_run();
     if (finishing) return;
@@ -407,6 +408,7 @@ module tb_top;
   function automatic longint unsigned progress_bound();
     int unsigned latency = u_dram.rd_latency_max > u_dram.wr_latency_max
                            ? u_dram.rd_latency_max : u_dram.wr_latency_max;
+    if (u_dram.read_delay_max > latency) latency = u_dram.read_delay_max;
     return progress_slack + latency;
   endfunction
 
