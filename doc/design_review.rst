@@ -160,27 +160,27 @@ them is fixed in the design yet.
      - A write group owns a burst and its read finds the neighbour N uncorrectable. Before the read lands, a full-line write of N at its old size is placed in the pipeline, so N keeps its offset and clears its poison bit, and its own group waits for the burst. The mark then sets N's bit again. N's group writes good data, but every later read of N returns SLVERR without a DRAM access until N is written again.
      - high
      - The mark names the lines found live in its granules and carries the pipeline sequence number of the group's last member. The pipeline skips a named line that was placed after that number.
-     - no test yet
+     - ``verif_poison_mark_rewrite`` (fails, listed in Known Issues)
    * - 19
      - Burst 2 of a segment holds lines K (granules 0 and 1), N (2 to 4) and L (5 to 7). A write of L forms a group whose read finds N uncorrectable. Before the read lands, N is rewritten raw and moves to the tail, and K is rewritten at 5 granules, which it takes in place because granules 2 to 4 are now free. The mark for granules 2 to 4 meets K, so K, written good by its own group, reads SLVERR. A deallocate of the segment that ends before the group's read lands does the same to the next line placed in burst 2.
      - high
      - The fix of finding 18 covers this case, because granule overlap alone cannot tell the line that was read from a line placed there later.
-     - no test yet
+     - ``verif_poison_mark_grow`` (fails, listed in Known Issues)
    * - 20
      - Segment A is evicted while write groups on its bursts 0 and 1 are in flight, and a read of A starts a fill. Both group reads find an uncorrectable neighbour and land during the fill (for example a second fault on a rank in erasure mode). Each mark finds the fill under way and is done at the compare stage, so two marks wait on one fill, and up to eight with the burst writer's eight contexts. The specification handles one mark at a time and gives no storage for more than one per fill, and a mark that is not applied leaves a poisoned line unmarked.
      - medium
      - A mark that finds a fill under way pulses o_mark_done when the fill is installed. A fill waits for nothing that waits for a burst, so the mark still cannot deadlock, and only one mark is ever pending.
-     - no test yet
+     - ``verif_poison_mark_fill`` (passes with four marks on one fill)
    * - 21
      - A mark finds segment A with no copy and no fill and reads A's descriptor with a tag of its own. In the next cycle a prefetch probe of A misses in the duplicate tags and issues its fill. The mark's read returns first and its marked copy is queued for write-back. The prefetch read returns a few cycles later with the unmarked copy and is installed, because fills are dropped only until the marked copy is queued. A later write-back of that entry overwrites the marked copy, and a device failure on the rank then spoils the good lines of the burst as in finding 14.
      - high
      - A prefetch fill of the segment whose read was issued before the marked copy's B has returned is dropped, and a probe of a segment with a queued write-back waits like a demand miss.
-     - no test yet
+     - ``verif_poison_mark_prefetch`` (passes)
    * - 22
      - Burst 2 holds lines M (granules 0 to 2), N (3 to 5) and L (6 and 7), and N is uncorrectable. A write of L forms a group that writes N poisoned. A read of M looked up before the mark has no bit for N in its ignore mask, is granted at arrival while the group owns the burst and is served after the group's write. Device 2 of that rank has a fault that has not reached CORR_LIMIT. M's codewords are corrected on device 2, but N's poisoned codewords with the device-2 error no longer decode as poison and are uncorrectable, so the device check fails and M returns SLVERR for a single-device fault. The interface rule that a read never finds the poisoned codewords of a line whose bit is clear does not hold for this read.
      - high
      - A read that arrives at the burst check while a writer of its burst waits or owns it is issued with every granule outside its own line in its ignore mask. Codeword j covers granule j only, so the read's own line is still checked on its own codewords.
-     - no test yet
+     - ``verif_poison_read_unmarked`` (fails, listed in Known Issues)
    * - 23
      - The list has TRACKERS + 6 entries on the assumption that each slot has at most one operation waiting. A deallocate of eight segments that are not cached sends OP_DEALLOC on its one reserved slot every cycle, because only retirements are counted, and all eight miss and wait for their fills. Several waiting operations of one slot need more entries than its own and the two spares, so with the host slots also waiting in lists an operation finds no entry. The deallocate then never ends, and the host port accepts no AR or AW while DEALLOC_BUSY is set.
      - high

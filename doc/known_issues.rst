@@ -90,19 +90,29 @@ or are confirmed by a test that is listed in ``dv/known_issues.txt``. Findings
        of the poisoned neighbour, or of another line placed into its
        granules, that passes the descriptor pipeline while the group holds
        the burst is marked too, so good data reads SLVERR until the line is
-       written again.
+       written again. ``verif_poison_mark_rewrite`` and
+       ``verif_poison_mark_grow`` confirm both cases.
    * - Mark erased by a prefetch fill (finding 21)
      - A mark that finds no copy of the descriptor writes its own marked
        copy back. A prefetch fill issued just before can install the unmarked
-       copy afterwards, whose write-back removes the mark.
+       copy afterwards, whose write-back removes the mark. Not reproduced:
+       in ``verif_poison_mark_prefetch`` a prefetch read of the segment that
+       lands after the marked copy's write-back leaves the line marked, and
+       a probe made after the mark's own read issues no fill.
    * - Ignore mask of a read granted beside a rewrite (finding 22)
      - A read looked up before a mark can meet the neighbour's poisoned
        codewords outside its ignore mask. With a second device fault below
        the correction limit the burst is then reported uncorrectable, and
        the read returns SLVERR for what is a single-device fault.
+       ``verif_poison_read_unmarked`` confirms it in 24 of its 26 runs. In
+       those runs the read and the group's write to its burst are also
+       outstanding downstream together, which the Interface specification
+       (section 2.5) allows only for scrub reads.
    * - Several marks on one fill (finding 20)
      - Marks that find a fill under way are applied when it is installed, and
-       the descriptor cache holds one such mark per fill.
+       the descriptor cache holds one such mark per fill. Not reproduced:
+       ``verif_poison_mark_fill`` lands four group reads during one fill and
+       all four lines end marked.
    * - List entries under a deallocate (finding 23)
      - The descriptor cache's list has one entry per slot and two spares. A
        deallocate of uncached segments issues one missing operation per
@@ -151,6 +161,12 @@ The following checks are weaker than the plan asks for.
        fault is injected elsewhere in its burst, so the test plan's cover
        point for a poisoned decode is excluded from the top-level coverage
        check and covered only by the codec's unit tests.
+   * - Poison marks in the reference model
+     - The model takes the poison mask from the last flushed descriptor and
+       allows SLVERR on a read whose window holds an uncorrectable read of
+       its burst. A wrong mark on a good line is therefore found by the image
+       check, and a wrong SLVERR beside a rewrite only by the test's own
+       read checks, which the poison-mark tests make.
    * - Victim-update directed test
      - ``verif_protocol_desc_victim_update`` reaches its case (B's miss takes
        A's way beside an update of A) in none of its runs and has no check

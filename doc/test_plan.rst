@@ -56,6 +56,8 @@ that is not a codeword. The read latency, counted from the AR handshake to
 RVALID, is fixed or drawn per command from a range, and responses of different
 IDs return out of order. AW, W and AR ready and R and B valid are throttled at
 programmable rates, and SLVERR or DECERR can be returned on chosen bursts.
+The next reads of a chosen burst can be given latencies of their own, and the
+model can record the cycle of every AR and R and every written burst.
 
 Device faults are injected on read, per subchannel, rank and device (0 to 9),
 on every burst of that rank or on one burst. A fault is a whole-device pattern
@@ -235,11 +237,66 @@ recomp_grow_empty          Free stack empty, lines 0 to 7 raw in one chunk, line
 recomp_grow_starve         Two growing writes on that segment, the second 0 to 120 cycles after the first. With
                            room for both, both complete. With room for one, exactly one completes, the other stays
                            parked without DRAM traffic repeating, and both complete after a deallocate
+poison_mark_rewrite        Lines of codes 1, 2, 2 and 3 fill one burst. A write of line 3 forms a group whose read
+                           is held 400 cycles and finds line 1 (N) uncorrectable, and N is written whole at its old
+                           size 20, 150 or 250 cycles after the group's AR. Every line reads back as last written
+                           with OKAY, and N's stored poison bit stays clear
+poison_mark_grow           Raw lines 0 and 1, then K (code 2), N (code 3) and L (code 3) in burst 2. A write of L
+                           forms a group whose read is held 500 cycles and finds N uncorrectable. Meanwhile N is
+                           written raw and moves to the tail, and K grows to code 4 in place. Every line reads back
+                           as last written, K is stored at granule 0 of burst 2, and no poison bit is set
+poison_mark_fill           Bursts 0 to 3 of segment A each hold M, N and L (codes 3, 3 and 2). Writes of every L
+                           form groups whose reads are held 900 cycles and find every N uncorrectable. A's
+                           descriptor is pushed out by writes to 20 other segments and 12 set-mates, and a read of
+                           A starts a fill held until 150 cycles after the last group read. Every N reads SLVERR
+                           without a DRAM read, M and L are corrected with device 4 wrong in every codeword, and
+                           the stored poison mask holds the four N
+poison_mark_prefetch       Burst 0 of A holds M, N and L. A write of L forms a group whose read is held 1,000
+                           cycles and finds N uncorrectable, and A's descriptor is pushed out as above. Reads of
+                           A - 3 and A - 2 train a stream, and the read of A - 1 that probes A is swept from 7
+                           cycles before to 3 after the group read lands. The first read of A's descriptor after
+                           that is held 200 cycles and the second 120. N reads SLVERR without a DRAM read, M and L
+                           are corrected with device 4 wrong, and N is still marked after a write of line 9 and a
+                           flush
+poison_read_unmarked       M, N and L (codes 3, 3 and 2) in one burst, N uncorrectable until the group of a write
+                           of L has read it, and that read held 300 cycles. A read of M is issued from 20 cycles
+                           before to 4 cycles after the group read lands, with the downstream AR channel free and
+                           90 % stalled. Device 2 is wrong in every codeword of the next read after the group's.
+                           M reads its data with OKAY
+poison_decode              N written poisoned and marked beside M and L. For each of the ten devices, reads of M and
+                           of L with that device wrong in their own codewords bring N's poisoned codewords back
+                           from DRAM. M and L are corrected, and N reads SLVERR without a DRAM read
 =========================  ======================================================================================
 
 The test protocol_flush_recomp_lock also counts the runs in which burst 0 of
 its segment is written while the flush runs, and fails when no run reaches that
 race.
+
+The five poison-mark race tests (poison_mark_rewrite to poison_read_unmarked)
+cover findings 18 to 22 of the third review. They slow single reads in the
+DDR5 model and read the model's record of every AR, R and written burst, and
+each fails when its race was not reached. The conditions are listed in the
+following table.
+
+======================  ===========================================================================================
+Test                    Race reached when
+======================  ===========================================================================================
+poison_mark_rewrite     N's AW came at least 100 cycles before the group's read landed, the group then wrote N
+                        poisoned and N's own group wrote it clean, in every run
+poison_mark_grow        N's B and K's AW came before the group's read landed, the group wrote granules 2 to 4
+                        poisoned and K's group then wrote granules 0 to 4 clean, in every run
+poison_mark_fill        Every group read landed while the one fill of A was out, with no other read of A's
+                        descriptor, and every group wrote its N poisoned
+poison_mark_prefetch    In at least one run, a prefetch read of A was issued before the marked copy of A was
+                        written back and landed after the mark's own read of A
+poison_read_unmarked    In at least one run, M's AR came no later than the group's read landed and the read that
+                        served M landed after the group wrote N poisoned
+======================  ===========================================================================================
+
+The reference model takes the poison mask from the last flushed descriptor
+and allows SLVERR on a read whose window holds an uncorrectable read of its
+burst, so these tests also check the response and data of each of their reads
+against the specified outcome.
 
 2.5 Targets
 -----------
