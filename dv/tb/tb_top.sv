@@ -370,6 +370,8 @@ module tb_top;
   `include "mcc_tests_poison.svh"
   `include "mcc_tests_space.svh"
   `include "mcc_tests_log.svh"
+  `include "mcc_tests_live.svh"
+  `include "mcc_tests_log2.svh"
   `include "mcc_tests_mark.svh"
 
   function automatic void finish_run();
