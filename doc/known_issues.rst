@@ -90,6 +90,10 @@ or are confirmed by a test that is listed in ``dv/known_issues.txt``. Findings
        codewords outside its ignore mask. With a second device fault below
        the correction limit the burst is then reported uncorrectable, and
        the read returns SLVERR for what is a single-device fault.
+       ``verif_poison_read_unmarked`` confirms it in 24 of its 26 runs. In
+       those runs the read and the group's write to its burst are also
+       outstanding downstream together, which the Interface specification
+       (section 2.5) allows only for scrub reads.
    * - Retry of a write that starts a recompaction
      - The write is retried after the repack. Writes that merged into the
        recompaction's lock replay first and can take the room it made, and
@@ -132,6 +136,12 @@ The following checks are weaker than the plan asks for.
        fault is injected elsewhere in its burst, so the test plan's cover
        point for a poisoned decode is excluded from the top-level coverage
        check and covered only by the codec's unit tests.
+   * - Poison marks in the reference model
+     - The model takes the poison mask from the last flushed descriptor and
+       allows SLVERR on a read whose window holds an uncorrectable read of
+       its burst. A wrong mark on a good line is therefore found by the image
+       check, and a wrong SLVERR beside a rewrite only by the test's own
+       read checks, which the poison-mark tests make.
    * - Equivalence of routed units
      - The equivalence checker proves each routed netlist in replace mode,
        with registers not paired one to one, so the claim is that every

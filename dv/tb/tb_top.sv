@@ -374,6 +374,7 @@ module tb_top;
   `include "mcc_tests_live.svh"
   `include "mcc_tests_log2.svh"
   `include "mcc_tests_dc.svh"
+  `include "mcc_tests_mark.svh"
 
   function automatic void finish_run();
     if (finishing) return;
@@ -411,6 +412,7 @@ module tb_top;
   function automatic longint unsigned progress_bound();
     int unsigned latency = u_dram.rd_latency_max > u_dram.wr_latency_max
                            ? u_dram.rd_latency_max : u_dram.wr_latency_max;
+    if (u_dram.read_delay_max > latency) latency = u_dram.read_delay_max;
     return progress_slack + latency;
   endfunction
 
