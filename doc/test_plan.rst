@@ -448,24 +448,20 @@ lines needs at DRAM latency 40. The sweep bound allows each of the 64
 segments below CAPACITY a descriptor fill at 200 cycles and such a repack
 (33,280 cycles).
 
-The Interface specification does not yet state the outcome of four of these
-cases, so those tests check what the review's fixes propose:
+The Interface specification does not yet state the outcome of two of these
+cases, so those tests check what the review proposes:
 
 * For live_park_no_holes, section 4.4 lets a write that does not fit after its
   repack stay parked until a chunk is freed. The test expects the retry that
   the fix of finding 24 adds when an update frees granules of a segment whose
   recompaction found no holes.
-* For live_recomp_retry, section 4.4 lets requests that arrived during the repack
-  go first, so the write can wait as long as other lines keep growing. The
-  test expects the write that started the repack to be placed first, which
+* For live_recomp_retry, section 4.4 lets requests that arrived during the
+  repack go first, so the write can wait as long as other lines keep growing.
+  The test expects the write that started the repack to be placed first, which
   closes the Known Issues entry.
-* For live_log_dev_failed, section 5.5 keeps the order of one source's records
-  but does not place a device-failure record among response records. The test
-  expects the log to take it in the cycle of the CORRECTED record that reached
-  CORR_LIMIT, right after that record, as the fix of finding 26 proposes.
-* For live_log_pop_full, section 5.5 does not say what a pop does in the cycle a
-  record arrives into a full log. The test expects the pop to free its place
-  first, as the fix of finding 27 proposes.
+
+The outcomes of live_log_dev_failed and live_log_pop_full are those of the
+error log section (5.5) of the Interface specification.
 
 Two reach checks read internal state. live_dealloc_busy counts the busy host
 slots through the tracker pool's slot phases, which the progress checker
