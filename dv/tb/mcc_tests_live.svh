@@ -9,13 +9,17 @@
   task automatic run_live_test(string name, output bit found);
     found = 1'b1;
     case (name)
-      "live_dealloc_busy":    t_live_dealloc_busy();
-      "live_park_no_holes":   t_live_park_no_holes();
-      "live_candidate_sweep": t_live_candidate_sweep();
-      "live_recomp_retry":    t_live_recomp_retry();
-      "live_log_dev_failed":  t_live_log_dev_failed();
-      "live_log_pop_full":    t_live_log_pop_full();
-      default:                found = 1'b0;
+      "live_dealloc_busy":      t_live_dealloc_busy();
+      "live_park_no_holes":     t_live_park_no_holes();
+      "live_candidate_sweep":   t_live_candidate_sweep();
+      "live_recomp_retry":      t_live_recomp_retry();
+      "live_log_dev_failed":    t_live_log_dev_failed();
+      "live_log_pop_full":      t_live_log_pop_full();
+      "live_cmd_flush_twice":   t_live_cmd_flush_twice();
+      "live_cmd_dealloc_twice": t_live_cmd_dealloc_twice();
+      "live_cmd_dealloc_regs":  t_live_cmd_dealloc_regs();
+      "live_cmd_flush_dealloc": t_live_cmd_flush_dealloc();
+      default:                  found = 1'b0;
     endcase
   endtask
 
@@ -720,4 +724,301 @@
     end
     u_dram.clear_faults();
     if (same_cycle == 0) fail("reach: no run offered the record in the cycle of the pop");
+  endtask
+
+  // ==========================================================================
+  // Commands that meet
+  // ==========================================================================
+
+  // Segments 0 to 23 hold nine raw lines in two chunks each and are pushed
+  // out of the cache by eight set-mates per set. Segments 64 to 127 hold one
+  // raw line each, and rewriting it at another size dirties their descriptors
+  // without taking a chunk, so a flush has 64 write-backs to wait for.
+  localparam int CMD_RANGES = 24;
+  localparam int CMD_DIRTY  = 64;
+  localparam int CMD_CHUNKS = 2 * CMD_RANGES + CMD_DIRTY + 64;
+  localparam int CMD_WAIT   = 50_000;
+
+  int unsigned flush_dones;
+  int unsigned dealloc_dones;
+  bit          dones_on;
+  bit          dones_running;
+  int          dirty_round;
+
+  task automatic cmd_setup();
+    int unsigned used;
+    init_block(9 * SETS, CMD_CHUNKS);
+    for (int segment = 0; segment < CMD_RANGES; segment++)
+      void'(u_host.write(8'(segment), {29'(segment), 11'd0}, 8'd8, 3'd6, BURST_INCR,
+                         raw_beats(9), full_strobes(9)));
+    for (int segment = 64; segment < 64 + CMD_DIRTY; segment++)
+      void'(write_line(8'(segment), {29'(segment), 11'd0}, make_line(7)));
+    wait_all();
+    for (int mate = 1; mate <= 8; mate++)
+      for (int segment = 0; segment < CMD_RANGES; segment++)
+        void'(read_line(8'(segment), {29'(segment + SETS * mate), 5'd3, 6'd0}));
+    wait_all();
+    flush_block();
+    audit_chunks("after the set-up", used);
+    dirty_round = 0;
+  endtask
+
+  // Line 0 of each dirty segment alternates between codes 1 and 2
+  task automatic dirty_descriptors();
+    dirty_round++;
+    for (int segment = 64; segment < 64 + CMD_DIRTY; segment++)
+      void'(write_line(8'(segment), {29'(segment), 11'd0}, make_line(dirty_round % 2 ? 1 : 2)));
+    wait_all();
+  endtask
+
+  function automatic bit dirty_stored();
+    for (int segment = 64; segment < 64 + CMD_DIRTY; segment++)
+      if (image_desc(29'(segment)).code[0] != (dirty_round % 2 ? 1 : 2)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic slow_dram(bit slow);
+    u_dram.rd_latency_min = slow ? 300 : 40;
+    u_dram.rd_latency_max = slow ? 400 : 40;
+    u_dram.wr_latency_min = slow ? 300 : 20;
+    u_dram.wr_latency_max = slow ? 300 : 20;
+  endtask
+
+  // Counts every FLUSH_DONE and DEALLOC_DONE interrupt, clearing each one it
+  // reads. Two events of one kind closer than one read and one write of the
+  // register port count once.
+  task automatic count_dones();
+    bit [31:0] value;
+    bit [31:0] done_bits = (1 << IRQ_STATUS_FLUSH_DONE_LSB) | (1 << IRQ_STATUS_DEALLOC_DONE_LSB);
+    dones_running = 1'b1;
+    while (dones_on) begin
+      // a cycle between reads lets the test's own accesses in
+      @(posedge clk);
+      u_lite.rd(REG_IRQ_STATUS, value);
+      value &= done_bits;
+      if (value == 0) continue;
+      u_lite.wr(REG_IRQ_STATUS, value);
+      if (value[IRQ_STATUS_FLUSH_DONE_LSB]) begin
+        flush_dones++;
+        note($sformatf("FLUSHDONE %0d", cycle));
+      end
+      if (value[IRQ_STATUS_DEALLOC_DONE_LSB]) begin
+        dealloc_dones++;
+        note($sformatf("DEALLOCDONE %0d", cycle));
+      end
+    end
+    dones_running = 1'b0;
+  endtask
+
+  task automatic start_counting();
+    u_lite.wr(REG_IRQ_STATUS, (1 << IRQ_STATUS_FLUSH_DONE_LSB) | (1 << IRQ_STATUS_DEALLOC_DONE_LSB));
+    flush_dones   = 0;
+    dealloc_dones = 0;
+    dones_on      = 1'b1;
+    fork
+      count_dones();
+    join_none
+    wait (dones_running);
+  endtask
+
+  task automatic wait_dones(string label, int flushes, int deallocs);
+    longint unsigned start = cycle;
+    while ((flush_dones < flushes || dealloc_dones < deallocs) && cycle - start < CMD_WAIT)
+      @(posedge clk);
+    if (flush_dones < flushes || dealloc_dones < deallocs) begin
+      fail($sformatf("%s: %0d FLUSH_DONE and %0d DEALLOC_DONE %0d cycles on, expected %0d and %0d",
+                     label, flush_dones, dealloc_dones, CMD_WAIT, flushes, deallocs));
+      finish_run();
+    end
+  endtask
+
+  // No command may still be busy or complete again, then the counter stops
+  task automatic settle_dones(string label, int flushes, int deallocs);
+    bit [31:0]       value;
+    longint unsigned start = cycle;
+    while (cycle - start < 3_000) begin
+      read_reg(REG_STATUS, value);
+      if (value[STATUS_FLUSH_BUSY_LSB] || value[STATUS_DEALLOC_BUSY_LSB]) begin
+        fail($sformatf("%s: STATUS %08x after every command completed", label, value));
+        break;
+      end
+    end
+    dones_on = 1'b0;
+    wait (!dones_running);
+    if (flush_dones != flushes || dealloc_dones != deallocs)
+      fail($sformatf("%s: %0d FLUSH_DONE and %0d DEALLOC_DONE, expected %0d and %0d", label,
+                     flush_dones, dealloc_dones, flushes, deallocs));
+  endtask
+
+  task automatic write_command(bit flush, bit dealloc, int first = 0, int count = 0);
+    if (flush) note($sformatf("FLUSH %0d", cycle));
+    if (dealloc) begin
+      note($sformatf("DEALLOCRANGE %0d %0d %0d", cycle, first, count));
+      note($sformatf("DEALLOC %0d", cycle));
+    end
+    u_lite.wr(REG_CTRL, ctrl_shadow | (flush << CTRL_FLUSH_LSB) | (dealloc << CTRL_DEALLOC_LSB));
+  endtask
+
+  task automatic expect_busy(string label, bit flush, bit dealloc);
+    bit [31:0] value;
+    read_reg(REG_STATUS, value);
+    if ((flush && !value[STATUS_FLUSH_BUSY_LSB]) || (dealloc && !value[STATUS_DEALLOC_BUSY_LSB]))
+      fail($sformatf("%s: reach: STATUS %08x after the second command was written", label, value));
+  endtask
+
+  task automatic expect_free(string label, bit [31:0] want);
+    bit [31:0] value;
+    read_reg(REG_FREE_CHUNKS, value);
+    if (value != want) fail($sformatf("%s: FREE_CHUNKS %0d, expected %0d", label, value, want));
+  endtask
+
+  // Lines 0, 4 and 8 of each segment read zero, or back as written
+  task automatic check_range(string label, int first, int count, bit zero);
+    bit [511:0] line;
+    bit [1:0]   resp;
+    for (int segment = first; segment < first + count; segment++)
+      for (int index = 0; index < 9; index += 4) begin
+        read_wait({29'(segment), 5'(index), 6'd0}, line, resp);
+        if (resp != RESP_OKAY || (zero && line != '0) || (!zero && line == '0))
+          fail($sformatf("%s: segment %0d line %0d answers %0d, %s", label, segment, index, resp,
+                         zero ? "expected zero" : "expected its data"));
+      end
+  endtask
+
+  function automatic bit range_cleared(int first, int count);
+    mcc_pkg::desc_t desc;
+    for (int segment = first; segment < first + count; segment++) begin
+      desc = image_desc(29'(segment));
+      if (desc.chunk[0] != 0 || desc.chunk[1] != 0 || desc.code[0] != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // FLUSH written again at once and 200 cycles into a flush
+  task automatic t_live_cmd_flush_twice();
+    int delays[2] = '{0, 200};
+    int unsigned used;
+    string       label;
+    max_cycles = 400_000;
+    cmd_setup();
+    foreach (delays[run]) begin
+      label = $sformatf("second FLUSH %0d cycles in", delays[run]);
+      dirty_descriptors();
+      slow_dram(1'b1);
+      start_counting();
+      write_command(1'b1, 1'b0);
+      repeat (delays[run]) @(posedge clk);
+      u_lite.wr(REG_CTRL, ctrl_shadow | (1 << CTRL_FLUSH_LSB));
+      expect_busy(label, 1'b1, 1'b0);
+      wait_dones(label, 1, 0);
+      if (!dirty_stored()) fail({label, ": dirty descriptors not in DRAM when FLUSH_DONE was raised"});
+      settle_dones(label, 1, 0);
+      slow_dram(1'b0);
+      audit_chunks(label, used);
+    end
+  endtask
+
+  // DEALLOC written again while the deallocate of segments 0 to 15 runs
+  task automatic t_live_cmd_dealloc_twice();
+    bit [31:0]   free;
+    bit [1:0]    resp;
+    int unsigned used;
+    string       label = "second DEALLOC";
+    max_cycles = 400_000;
+    cmd_setup();
+    read_reg(REG_FREE_CHUNKS, free);
+    u_lite.wr(REG_DEALLOC_FIRST, 0);
+    u_lite.wr(REG_DEALLOC_COUNT, 16);
+    slow_dram(1'b1);
+    start_counting();
+    write_command(1'b0, 1'b1, 0, 16);
+    u_lite.wr(REG_CTRL, ctrl_shadow | (1 << CTRL_DEALLOC_LSB));
+    expect_busy(label, 1'b0, 1'b1);
+    wait_dones(label, 0, 1);
+    expect_free(label, free + 32);
+    settle_dones(label, 0, 1);
+    slow_dram(1'b0);
+    check_range(label, 0, 16, 1'b1);
+    check_range(label, 16, 8, 1'b0);
+
+    // writes after the deallocate stay
+    for (int segment = 0; segment < 16; segment += 3)
+      write_wait({29'(segment), 5'd2, 6'd0}, make_line(7), '1, resp);
+    repeat (2_000) @(posedge clk);
+    for (int segment = 0; segment < 16; segment += 3)
+      expect_okay(read_line(8'(segment), {29'(segment), 5'd2, 6'd0}), "read after the deallocate");
+    flush_block();
+    audit_chunks(label, used);
+  endtask
+
+  // DEALLOC_FIRST and DEALLOC_COUNT rewritten while segments 0 to 15 are
+  // deallocated; the next deallocate takes segments 16 to 23
+  task automatic t_live_cmd_dealloc_regs();
+    bit [31:0]   free;
+    int unsigned used;
+    string       label = "range written while busy";
+    max_cycles = 400_000;
+    cmd_setup();
+    read_reg(REG_FREE_CHUNKS, free);
+    u_lite.wr(REG_DEALLOC_FIRST, 0);
+    u_lite.wr(REG_DEALLOC_COUNT, 16);
+    slow_dram(1'b1);
+    start_counting();
+    write_command(1'b0, 1'b1, 0, 16);
+    u_lite.wr(REG_DEALLOC_FIRST, 16);
+    u_lite.wr(REG_DEALLOC_COUNT, 8);
+    expect_busy(label, 1'b0, 1'b1);
+    wait_dones(label, 0, 1);
+    expect_free(label, free + 32);
+    slow_dram(1'b0);
+    check_range(label, 0, 16, 1'b1);
+    check_range(label, 16, 8, 1'b0);
+
+    write_command(1'b0, 1'b1, 16, 8);
+    wait_dones(label, 0, 2);
+    expect_free(label, free + 48);
+    settle_dones(label, 0, 2);
+    check_range(label, 16, 8, 1'b1);
+    flush_block();
+    if (!range_cleared(0, 24)) fail({label, ": a deallocated descriptor still holds a line or chunk"});
+    audit_chunks(label, used);
+  endtask
+
+  // FLUSH and DEALLOC in one write, DEALLOC first, and FLUSH first
+  task automatic t_live_cmd_flush_dealloc();
+    bit [31:0]   free;
+    int unsigned used;
+    string       label;
+    max_cycles = 600_000;
+    cmd_setup();
+    for (int run = 0; run < 3; run++) begin
+      label = run == 0 ? "one write" : run == 1 ? "FLUSH while DEALLOC_BUSY" : "DEALLOC while FLUSH_BUSY";
+      dirty_descriptors();
+      read_reg(REG_FREE_CHUNKS, free);
+      u_lite.wr(REG_DEALLOC_FIRST, 8 * run);
+      u_lite.wr(REG_DEALLOC_COUNT, 8);
+      slow_dram(1'b1);
+      start_counting();
+      case (run)
+        0: write_command(1'b1, 1'b1, 8 * run, 8);
+        1: begin
+          write_command(1'b0, 1'b1, 8 * run, 8);
+          write_command(1'b1, 1'b0);
+        end
+        default: begin
+          write_command(1'b1, 1'b0);
+          write_command(1'b0, 1'b1, 8 * run, 8);
+        end
+      endcase
+      expect_busy(label, run != 1, run != 2);
+      wait_dones(label, 1, 1);
+      expect_free(label, free + 16);
+      settle_dones(label, 1, 1);
+      slow_dram(1'b0);
+      check_range(label, 8 * run, 8, 1'b1);
+      if (!dirty_stored()) fail({label, ": dirty descriptors not in DRAM after the flush"});
+      flush_block();
+      if (!range_cleared(8 * run, 8)) fail({label, ": a deallocated descriptor still holds a line or chunk"});
+      audit_chunks(label, used);
+    end
   endtask
