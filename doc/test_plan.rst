@@ -472,6 +472,49 @@ moves the offer one cycle at a time from 12 cycles before to 11 cycles after
 the pop's handshake, so it also contains the cycle in which the pop takes
 effect inside the register file, whatever that latency is.
 
+2.9 Commands that meet
+----------------------
+
+Each case of the Interface specification's commands that meet (section 6.6)
+that has an outcome has one test, listed in the following table. The tests
+share one set-up. Segments 0 to 23 hold nine raw lines in two chunks each and
+are pushed out of the cache by eight set-mates per set, and segments 64 to 127
+hold one raw line each. Before a flush, line 0 of each of segments 64 to 127 is
+rewritten at another size, which dirties 64 descriptors without taking a
+chunk. The commands run with DRAM read latency 300 to 400 and write latency
+300, so each lasts several hundred cycles, and each wait is bounded at 50,000
+cycles. A reader of IRQ_STATUS clears every FLUSH_DONE and DEALLOC_DONE it sees
+and counts them, and 3,000 cycles after the last expected one STATUS must show
+no command busy and the counts must be exact. Two events of one kind less than
+one register read and write apart would count once. The reference model checks
+the data of every read and FREE_CHUNKS at every chunk audit.
+
+======================  ==========================================================================================
+Test                    Stimulus and checks
+======================  ==========================================================================================
+live_cmd_flush_twice    A flush, and FLUSH written again at once and 200 cycles later. One FLUSH_DONE per flush,
+                        the dirty descriptors in DRAM when it is raised, and a chunk audit. The case is reached
+                        when STATUS read after the second write shows FLUSH_BUSY
+live_cmd_dealloc_twice  A deallocate of segments 0 to 15, and DEALLOC written again at once. One DEALLOC_DONE,
+                        FREE_CHUNKS 32 higher at completion, segments 0 to 15 read zero and 16 to 23 their
+                        data, and lines written into the range afterwards stay. The case is reached when STATUS
+                        read after the second write shows DEALLOC_BUSY
+live_cmd_dealloc_regs   A deallocate of segments 0 to 15, with DEALLOC_FIRST and DEALLOC_COUNT rewritten to 16
+                        and 8 while it runs. It frees 32 chunks and segments 16 to 23 keep their data. A second
+                        DEALLOC then frees segments 16 to 23 (16 more chunks), with one DEALLOC_DONE each and
+                        every stored descriptor of segments 0 to 23 empty after a flush. The case is reached
+                        when STATUS read after the register writes shows DEALLOC_BUSY
+live_cmd_flush_dealloc  Three runs, each with 64 dirty descriptors and a deallocate of eight segments: FLUSH and
+                        DEALLOC in one write, FLUSH written while DEALLOC_BUSY, and DEALLOC written while
+                        FLUSH_BUSY. One FLUSH_DONE and one DEALLOC_DONE per run, FREE_CHUNKS 16 higher, the
+                        range reads zero, the dirty descriptors are in DRAM, and after one more flush the
+                        range's stored descriptors are empty. The case is reached when STATUS read after the
+                        second write shows the first command busy, and after the single write both
+======================  ==========================================================================================
+
+INIT written while another command runs has no specified outcome and has no
+test.
+
 3 Fault Mix
 ===========
 
