@@ -508,8 +508,9 @@ live_cmd_flush_dealloc  Three runs, each with 64 dirty descriptors and a dealloc
                         DEALLOC in one write, FLUSH written while DEALLOC_BUSY, and DEALLOC written while
                         FLUSH_BUSY. One FLUSH_DONE and one DEALLOC_DONE per run, FREE_CHUNKS 16 higher, the
                         range reads zero, the dirty descriptors are in DRAM, and after one more flush the
-                        range's stored descriptors are empty. The case is reached when STATUS read after the
-                        second write shows the first command busy, and after the single write both
+                        range's stored descriptors are empty. The case is reached when STATUS, read after the
+                        last command write, shows the command written first still busy, or both after the
+                        single write
 ======================  ==========================================================================================
 
 INIT written while another command runs has no specified outcome and has no
