@@ -544,24 +544,20 @@ lines needs at DRAM latency 40. The sweep bound allows each of the 64
 segments below CAPACITY a descriptor fill at 200 cycles and such a repack
 (33,280 cycles).
 
-The Interface specification does not yet state the outcome of four of these
-cases, so those tests check what the review's fixes propose:
+The Interface specification does not yet state the outcome of two of these
+cases, so those tests check what the review proposes:
 
 * For live_park_no_holes, section 4.4 lets a write that does not fit after its
   repack stay parked until a chunk is freed. The test expects the retry that
   the fix of finding 24 adds when an update frees granules of a segment whose
   recompaction found no holes.
-* For live_recomp_retry, section 4.4 lets requests that arrived during the repack
-  go first, so the write can wait as long as other lines keep growing. The
-  test expects the write that started the repack to be placed first, which
+* For live_recomp_retry, section 4.4 lets requests that arrived during the
+  repack go first, so the write can wait as long as other lines keep growing.
+  The test expects the write that started the repack to be placed first, which
   closes the Known Issues entry.
-* For live_log_dev_failed, section 5.5 keeps the order of one source's records
-  but does not place a device-failure record among response records. The test
-  expects the log to take it in the cycle of the CORRECTED record that reached
-  CORR_LIMIT, right after that record, as the fix of finding 26 proposes.
-* For live_log_pop_full, section 5.5 does not say what a pop does in the cycle a
-  record arrives into a full log. The test expects the pop to free its place
-  first, as the fix of finding 27 proposes.
+
+The outcomes of live_log_dev_failed and live_log_pop_full are those of the
+error log section (5.5) of the Interface specification.
 
 Two reach checks read internal state. live_dealloc_busy counts the busy host
 slots through the tracker pool's slot phases, which the progress checker
@@ -571,6 +567,50 @@ a record from a read-only probe bound into mcc_regfile
 moves the offer one cycle at a time from 12 cycles before to 11 cycles after
 the pop's handshake, so it also contains the cycle in which the pop takes
 effect inside the register file, whatever that latency is.
+
+2.9 Commands that meet
+----------------------
+
+Each case of the Interface specification's commands that meet (section 6.6)
+that has an outcome has one test, listed in the following table. The tests
+share one set-up. Segments 0 to 23 hold nine raw lines in two chunks each and
+are pushed out of the cache by eight set-mates per set, and segments 64 to 127
+hold one raw line each. Before a flush, line 0 of each of segments 64 to 127 is
+rewritten at another size, which dirties 64 descriptors without taking a
+chunk. The commands run with DRAM read latency 300 to 400 and write latency
+300, so each lasts several hundred cycles, and each wait is bounded at 50,000
+cycles. A reader of IRQ_STATUS clears every FLUSH_DONE and DEALLOC_DONE it sees
+and counts them, and 3,000 cycles after the last expected one STATUS must show
+no command busy and the counts must be exact. Two events of one kind less than
+one register read and write apart would count once. The reference model checks
+the data of every read and FREE_CHUNKS at every chunk audit.
+
+======================  ==========================================================================================
+Test                    Stimulus and checks
+======================  ==========================================================================================
+live_cmd_flush_twice    A flush, and FLUSH written again at once and 200 cycles later. One FLUSH_DONE per flush,
+                        the dirty descriptors in DRAM when it is raised, and a chunk audit. The case is reached
+                        when STATUS read after the second write shows FLUSH_BUSY
+live_cmd_dealloc_twice  A deallocate of segments 0 to 15, and DEALLOC written again at once. One DEALLOC_DONE,
+                        FREE_CHUNKS 32 higher at completion, segments 0 to 15 read zero and 16 to 23 their
+                        data, and lines written into the range afterwards stay. The case is reached when STATUS
+                        read after the second write shows DEALLOC_BUSY
+live_cmd_dealloc_regs   A deallocate of segments 0 to 15, with DEALLOC_FIRST and DEALLOC_COUNT rewritten to 16
+                        and 8 while it runs. It frees 32 chunks and segments 16 to 23 keep their data. A second
+                        DEALLOC then frees segments 16 to 23 (16 more chunks), with one DEALLOC_DONE each and
+                        every stored descriptor of segments 0 to 23 empty after a flush. The case is reached
+                        when STATUS read after the register writes shows DEALLOC_BUSY
+live_cmd_flush_dealloc  Three runs, each with 64 dirty descriptors and a deallocate of eight segments: FLUSH and
+                        DEALLOC in one write, FLUSH written while DEALLOC_BUSY, and DEALLOC written while
+                        FLUSH_BUSY. One FLUSH_DONE and one DEALLOC_DONE per run, FREE_CHUNKS 16 higher, the
+                        range reads zero, the dirty descriptors are in DRAM, and after one more flush the
+                        range's stored descriptors are empty. The case is reached when STATUS, read after the
+                        last command write, shows the command written first still busy, or both after the
+                        single write
+======================  ==========================================================================================
+
+INIT written while another command runs has no specified outcome and has no
+test.
 
 3 Fault Mix
 ===========
