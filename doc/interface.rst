@@ -280,6 +280,7 @@ Read and write of one line outstanding together     Order free. The read returns
 Two reads of one line                               Return the same data unless a write to the line is carried out between them.
 Different lines in one storage burst                Never change each other's data. Order free. Writes may be combined into one DRAM write.
 Read of a line whose burst is being rewritten       Not held back. The rewrite leaves the line unchanged, also when it writes a neighbour poisoned.
+Write of a line that a rewrite writes poisoned      Carried out after the rewrite. The line reads back as written and is not marked poisoned.
 Same ID, different lines                            Responses in request order on each channel. Data is ordered per line only.
 Read and write with the same ID                     Order free, because AXI keeps the two channels apart.
 Bursts that overlap on several lines                Ordered line by line. A read burst can see some lines before and some after an overlapping write burst.
@@ -532,10 +533,12 @@ a burst leaves the codewords of its marked lines out of the same-device check
 (section 4.9). A single-device error in a burst that holds a poisoned line is
 therefore still corrected. The poison bit of a line is set when the burst
 writer writes the line poisoned, and it is cleared when the host writes the
-whole line or the segment is deallocated. The bit is set before the rewritten
-burst can be read or written by another request, so a read never finds the
-poisoned codewords of a line whose bit is clear. A partial write of a marked
-line leaves it marked and gets SLVERR.
+whole line or the segment is deallocated. A line that is placed again while the
+rewrite still holds its burst keeps its bit clear, because its new placement is
+written after the rewrite. The bit is set before the rewritten burst can be
+read or written by another request, so a read never finds the poisoned
+codewords of a line whose bit is clear. A partial write of a marked line leaves
+it marked and gets SLVERR.
 
 4.9 Decoding
 ------------
@@ -758,15 +761,22 @@ the bit changes. The sources are the IRQ_STATUS fields in section 5.3.
 
 The error log is a FIFO of 16 records. The LOG registers show the record at
 its head, and a write to LOG_POP removes it. Reading an empty log gives
-zeros. The log takes one record per cycle. Source 0 is taken in the cycle it
-reports, because the codec cannot hold a record back, and sources 1 to 4 take
-turns in the cycles that source 0 leaves free. A record that finds the log full
-is dropped, which sets LOG_STATUS.OVERFLOW and the LOG_OVERFLOW interrupt, so no
-unit ever waits for software to pop a record. A source that drops a record of its
-own, because its queue toward the log is full, sets LOG_STATUS.OVERFLOW and
-the LOG_OVERFLOW interrupt in the same way. Records of one source keep their
-order, and the order between sources is free. The sources are listed in the
-following table.
+zeros. The log takes one record per cycle, and a DEV_FAILED record beside it.
+Source 0 is taken in the cycle it reports, because the codec cannot hold a
+record back, and sources 1 to 4 take turns in the cycles that source 0 leaves
+free. Records of one source keep their order, and the order between sources is
+free. A DEV_FAILED record is written ahead of the other record of its cycle, so
+it directly follows the CORRECTED record of the burst that took the device
+count to CORR_LIMIT, and no later record of source 0 comes between them.
+
+A record that finds the log full is dropped, which sets LOG_STATUS.OVERFLOW and
+the LOG_OVERFLOW interrupt, so no unit ever waits for software to pop a record.
+A source that drops a record of its own, because its queue toward the log is
+full, sets LOG_STATUS.OVERFLOW and the LOG_OVERFLOW interrupt in the same way.
+A LOG_POP write frees its place before the records of the same cycle are
+taken. A record that arrives in the cycle in which a full log is popped is
+therefore kept and LOG_STATUS.OVERFLOW ends clear, while a record dropped in
+that cycle leaves it set. The sources are listed in the following table.
 
 ======  ============================  =============================================================
 Source  Unit                          Reports
@@ -968,6 +978,34 @@ corrected through the descriptor cache, which marks its entry dirty so that the
 next write-back stores it corrected. An uncorrectable burst is logged and left
 as it is. Scrub never changes the data of a line, and it pauses during init,
 flush and deallocate.
+
+6.6 Commands that meet
+----------------------
+
+Init, flush and deallocate are started by CTRL writes and can meet each other.
+The outcome of each case is given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - FLUSH written while FLUSH_BUSY is set
+     - Ignored. The running flush completes once and raises one FLUSH_DONE.
+   * - DEALLOC written while DEALLOC_BUSY is set
+     - Ignored. The running deallocate keeps the range it latched when it
+       started.
+   * - DEALLOC_FIRST or DEALLOC_COUNT written while DEALLOC_BUSY is set
+     - Used by the next deallocate. The running one is unchanged.
+   * - FLUSH and DEALLOC in one write, or one started while the other is busy
+     - Both run, and each completes with its own interrupt. A descriptor that
+       the deallocate changes after the flush has passed it stays dirty when
+       FLUSH_BUSY clears, so whether the all-zero descriptors of the range are
+       in DRAM at that point is free.
+   * - INIT written while IDLE is clear or a command is busy, or together with
+       another command bit
+     - Not specified. Software starts init only as section 6.1 gives.
 
 7 Row-Hammer Tracking
 =====================

@@ -146,6 +146,8 @@ module mcc_top
   err_rec_t [ERR_SOURCES-1:0] err_rec;
   logic [ERR_SOURCES-1:0]     err_lost;
   logic                       tp_err_lost;
+  logic                       fail_valid;
+  err_rec_t                   fail_rec;
 
   // Source 0 is never refused by the register file, and source 4 is idle
   // without the scrubber
@@ -209,7 +211,11 @@ module mcc_top
   logic [SEG_W-1:0]           mark_seg;
   logic [SBURST_W-1:0]        mark_sburst;
   logic [GRANULES-1:0]        mark_gran;
+  logic [BURST_ADDR_W-1:0]    mark_burst;
   logic                       mark_done;
+  logic [SEG_W-1:0]           mark_busy_seg;
+  logic [SBURST_W-1:0]        mark_busy_sburst;
+  logic [GRANULES-1:0]        mark_busy_gran;
   logic                       mrg_pend_valid;
   logic [HSLOT_W-1:0]         mrg_pend_slot;
   logic                       mrg_take;
@@ -335,6 +341,8 @@ module mcc_top
     .o_err_ready (err_ready),
     .i_err_rec   (err_rec),
     .i_err_lost  (err_lost),
+    .i_fail_valid(fail_valid),
+    .i_fail_rec  (fail_rec),
     .o_irq       (o_irq)
   );
 
@@ -488,6 +496,9 @@ module mcc_top
     .i_bw_done_resp   (bw_done_resp),
     .i_bw_brel_valid  (bw_brel_valid),
     .i_bw_brel_slot   (bw_brel_slot),
+    .i_mark_seg       (mark_busy_seg),
+    .i_mark_sburst    (mark_busy_sburst),
+    .o_mark_busy_gran (mark_busy_gran),
     .o_mrg_pend_valid (mrg_pend_valid),
     .o_mrg_pend_slot  (mrg_pend_slot),
     .i_mrg_take       (mrg_take),
@@ -562,7 +573,11 @@ module mcc_top
     .i_mark_seg       (mark_seg),
     .i_mark_sburst    (mark_sburst),
     .i_mark_gran      (mark_gran),
+    .i_mark_burst     (mark_burst),
     .o_mark_done      (mark_done),
+    .o_mark_busy_seg  (mark_busy_seg),
+    .o_mark_busy_sburst(mark_busy_sburst),
+    .i_mark_busy_gran (mark_busy_gran),
     .i_stk_valid      (stk_valid),
     .i_stk_chunk      (stk_chunk),
     .o_stk_pop        (stk_pop),
@@ -625,6 +640,7 @@ module mcc_top
     .o_mark_seg       (mark_seg),
     .o_mark_sburst    (mark_sburst),
     .o_mark_gran      (mark_gran),
+    .o_mark_burst     (mark_burst),
     .i_mark_done      (mark_done),
     .i_mrg_pend_valid (mrg_pend_valid),
     .i_mrg_pend_slot  (mrg_pend_slot),
@@ -764,6 +780,8 @@ module mcc_top
     .o_ev_uncorr       (ev_uncorr),
     .o_err_valid       (err_valid[0]),
     .o_err_rec         (err_rec[0]),
+    .o_fail_valid      (fail_valid),
+    .o_fail_rec        (fail_rec),
     .o_stat_bg_slot    (stat_bg_slot),
     .o_stat_rh_request (stat_rh_request)
   );

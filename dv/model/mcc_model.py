@@ -23,6 +23,8 @@ ALL_BYTES = (1 << 64) - 1
 CHUNK_MASK = (1 << 28) - 1
 REG_CTRL = 0x004
 REG_CORR_LIMIT = 0x04C
+REG_IRQ_STATUS = 0x060
+IRQ_LOG_OVERFLOW = 1 << 7
 CTRL_ENABLE = 1 << 0
 CTRL_SCRUB_EN = 1 << 4
 CTRL_RECOMP_EN = 1 << 5
@@ -137,6 +139,7 @@ class Model:
         self.command_cycles = []
         self.free_checks = []
         self.drains = []
+        self.log_dropped = False
         self.poison_maps = {}
 
     def error(self, text):
@@ -224,6 +227,10 @@ class Model:
                 self.ctrl.append((cycle, value))
             elif addr == REG_CORR_LIMIT:
                 self.corr_limit.append((cycle, value & 0xFFFF))
+        elif kind == "LR":
+            # A pop can clear OVERFLOW before the drain, but not the interrupt
+            if int(fields[2], 16) == REG_IRQ_STATUS and int(fields[3], 16) & IRQ_LOG_OVERFLOW:
+                self.log_dropped = True
         elif kind == "FLUSHDONE":
             self.flushes.append(int(fields[1]))
         elif kind == "ELOG":
@@ -956,7 +963,7 @@ class Model:
     def check_records(self):
         if not self.records:
             return
-        overflow = any(record[5] for record in self.records)
+        overflow = self.log_dropped or any(record[5] for record in self.records)
         codec = self.codec_events()
         codec_used = [False] * len(codec)
         host_used = [False] * len(self.host_errors)
@@ -1022,8 +1029,10 @@ class Model:
             else:
                 self.error(f"{text}: unknown source")
         if overflow:
-            self.notes.append("error log overflowed, so record completeness is not checked")
+            self.notes.append("error log overflowed, so record completeness and order are not "
+                              "checked")
             return
+        self.check_failure_order()
         # A reset empties the log, so what was owed before it is gone
         def cleared(when):
             return any(when < reset <= last_drain for reset in self.resets)
@@ -1040,6 +1049,24 @@ class Model:
             if not host_used[index] and when + 40 < last_drain and not cleared(when):
                 self.error(f"host error on line {line << 6:010x} at {when} has no log record "
                            f"of kind {' or '.join(str(kind) for kind in sorted(kinds))}")
+
+    def check_failure_order(self):
+        """A DEV_FAILED record comes right after the CORRECTED record of its burst.
+
+        The burst that takes a device to CORR_LIMIT is the one the failure
+        record names, and the log writes the failure ahead of any later record.
+        """
+        previous = None
+        for record in self.records:
+            cycle, word, _, dram, syndrome, _ = record
+            kind, source, device = word & 0xF, (word >> 8) & 7, (word >> 16) & 0x3F
+            if source == 0 and kind == KIND_DEV_FAILED:
+                self.checked["failure record order"] += 1
+                if previous is None or previous[:4] != (KIND_CORRECTED, 0, dram, device) \
+                        or previous[4] != syndrome & 0xFFFF:
+                    self.error(f"DEV_FAILED record at {cycle} (device {device} DRAM {dram:010x}) "
+                               f"does not directly follow the CORRECTED record of its burst")
+            previous = (kind, source, dram, device, syndrome & 0xFFFF)
 
     # ------------------------------------------------------------------------
     # Chunk conservation at the testbench's audit points
