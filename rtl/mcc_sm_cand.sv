@@ -268,8 +268,7 @@ module mcc_sm_cand
     end
   end
 
-  // A candidate given back during a sweep leaves the set, and a segment that
-  // left the set lies ahead of the sweep
+  // Handed back during a sweep
   a_retry_leaves : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     retry_drop |=> (valid_r & held_mask($past(i_retry_seg))) == '0);
 

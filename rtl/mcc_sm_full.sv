@@ -27,10 +27,9 @@ module mcc_sm_full
   // Hole events
   // ==========================================================================
 
-  // Events come straight from the hole count of the descriptor cache and are
-  // registered before the compare. A late event can only cause a spurious
-  // retry. A segment is added before its recompaction installs the
-  // descriptor, and every later update of the segment waits for that install.
+  // Events are registered before the compare. A late event can only cause a
+  // spurious retry, because a segment is added before its recompaction
+  // installs the descriptor and later updates of it wait for that install.
   logic             hole_r;
   logic [SEG_W-1:0] hole_seg_r;
 
@@ -127,8 +126,7 @@ module mcc_sm_full
     end
   end
 
-  // A hole in a listed segment retries the parked writes in the next cycle
-  // and takes the segment off the list
+  // Hole in a listed segment
   a_hole_unparks : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     hit != '0 |=> o_unpark);
 
@@ -136,7 +134,7 @@ module mcc_sm_full
     hit != '0 && !(i_add && i_add_seg == hole_seg_r)
     |=> (valid_r & hit_mask($past(hole_seg_r))) == '0);
 
-  // A segment that was added is listed, or the overflow flag stands for it
+  // Added segment listed or covered by the overflow
   a_add_kept : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_add |=> overflow_r || ((valid_r & hit_mask($past(i_add_seg))) != '0));
 

@@ -608,7 +608,7 @@ module mcc_sm_recomp
   a_tail_shrinks : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == RC_WAIT_B |-> tail_r <= desc_r.tail);
 
-  // Only a write candidate on a segment without holes is reported full
+  // Full report only for a write without holes
   a_full_no_holes : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_full |-> $past(write_r && holes_r == '0) && state_r == RC_INSTALL);
 

@@ -411,7 +411,7 @@ module mcc_space_mgr
     .o_busy         (o_recomp_busy)
   );
 
-  // Parked writes whose recompaction found no holes wait for freed granules
+  // Full segments with parked writes
   mcc_sm_full u_full (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
