@@ -460,10 +460,10 @@ kept.
 
 While a sweep is pending, an entry that is handed back also leaves the set,
 because the sweep will reach its segment. Busy entries therefore cannot keep
-the set full and the sweep waiting. An entry that leaves behind the sweep's
-position, which only a candidate taken after the sweep started can do,
-restarts the sweep's count as a full-set candidate would. A segment that the
-sweep itself finds busy counts as visited and does not enter the set.
+the set full and the sweep waiting. An entry added after the sweep started
+can leave behind the sweep's position, and it then restarts the sweep's count
+as a full-set candidate would. A segment that the sweep itself finds busy
+counts as visited and does not enter the set.
 
 A recompaction counts the holes of the locked descriptor and installs it
 unchanged, without reading a burst, when there are none, or when a threshold or
