@@ -51,16 +51,13 @@ make target that measured it and what limits it.
        24 bursts are still rewritten after the read arrives, and commands
        registered before the read keep the background class.
    * - Timing at 533 MHz, full size (``make synth``)
-     - The synthesis estimate misses the clock by 729 ps (870,095 cells) on
-       the burst writer's merge output pointer into the compressor's first
-       stage (-729 ps) and on the codec's response valid into the space
-       manager's stack block registers (-723 ps). Both cross a unit boundary
-       without a register. The space manager now registers its responses at
-       its input. A run with that register and without the merge output
-       register misses by 953 ps (826,015 cells) on the descriptor cache's
-       flush way selection from its dirty flops, and no space manager path is
-       among its latest paths. The best figure is a miss of 251 ps, on an
-       earlier state of the RTL, on the prefetcher's 29-bit step subtraction.
+     - The synthesis estimate misses the clock by 1,014 ps (849,441 cells) on
+       the descriptor cache's flush way selection from its dirty flops. The
+       burst writer's merge output (-729 ps before) and the space manager's
+       responses (-723 ps before) are now registered, and no path of the burst
+       writer, the compressor or the space manager is among the latest. The
+       best figure is a miss of 251 ps, on an earlier state of the RTL, on the
+       prefetcher's 29-bit step subtraction.
        The register file's read path and the host AR, AW and W ready paths
        now meet the clock.
    * - Layout (``make pnr``)
