@@ -134,6 +134,47 @@
   endtask
 
   // ==========================================================================
+  // Parked writes beyond the candidate queues
+  // ==========================================================================
+
+  // Segments 1 to 20 each hold raw lines 0 to 7 in one chunk of a range of
+  // 20, so the stack is empty. Segment 10 then loses line 0, so its repack
+  // makes room for one raw line. Growing writes of line 8 of segments 1 to 10
+  // are issued back to back with RECOMP_EN clear. Segments 1 to 9 have no
+  // holes, and their write candidates fill the space manager's queue and the
+  // descriptor cache's candidate queue ahead of segment 10's. Segment 10 must
+  // still be recompacted, and its write must complete.
+  task automatic t_sm_dropped_candidate();
+    bit [511:0]  data;
+    bit [511:0]  line;
+    bit [1:0]    resp;
+    bit [31:0]   value;
+    mcc_axi_txn  grows[10];
+    init_block(32, 20);
+    for (int segment = 1; segment <= 20; segment++)
+      write_codes(29'(segment), '{7, 7, 7, 7, 7, 7, 7, 7});
+    write_wait({29'd10, 5'd0, 6'd0}, '0, '1, resp);
+    read_reg(REG_FREE_CHUNKS, value);
+    if (value != 0) fail($sformatf("set-up leaves %0d free chunks, expected none", value));
+
+    data = make_line(7);
+    for (int segment = 1; segment <= 10; segment++)
+      grows[segment - 1] = write_line(8'(segment), {29'(segment), 5'd8, 6'd0},
+                                      (segment == 10) ? data : make_line(7));
+    for (int waited = 0; waited < 5_000 && !grows[9].done; waited++) @(posedge clk);
+    if (!grows[9].done)
+      fail("write of segment 10 still parked 5,000 cycles after the growing writes");
+    read_reg(REG_OCCUPANCY, value);
+    note($sformatf("SMDROP %0d parked %0d", cycle, value[7:0]));
+
+    // A deallocate of segments 11 to 20 frees a chunk for every write
+    dealloc_block(11, 10);
+    foreach (grows[index]) expect_okay(grows[index], $sformatf("growing write of segment %0d", index + 1));
+    read_wait({29'd10, 5'd8, 6'd0}, line, resp);
+    if (resp != RESP_OKAY || line != data) fail("line 8 of segment 10 does not read back");
+  endtask
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
@@ -142,6 +183,7 @@
     case (name)
       "sm_full_free":       t_sm_full_free();
       "sm_sweep_busy_set":  t_sm_sweep_busy_set();
+      "sm_dropped_candidate": t_sm_dropped_candidate();
       default:              found = 1'b0;
     endcase
   endtask
