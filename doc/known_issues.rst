@@ -102,6 +102,14 @@ or are confirmed by a test that is listed in ``dv/known_issues.txt``. Findings
        as other lines of its segment keep growing. With the free stack empty
        it then stays parked until a chunk is freed
        (``verif_live_recomp_retry``).
+   * - Write candidate dropped on a full candidate queue
+     - The descriptor cache drops the recompaction candidate of a parked
+       write when its four-entry candidate queue is full, and the write waits
+       for the unpark of a queued recompaction. When every queued segment has
+       no holes, none of them unparks, so the dropped write's segment is never
+       recompacted and the write stays parked until a chunk is freed, although
+       its repack would make room. Nine parked writes on full segments ahead
+       of it are enough (``verif_sm_dropped_candidate``).
 
 4 Verification limits
 =====================

@@ -259,6 +259,10 @@ sm_full_free               Free stack empty and RECOMP_EN clear, lines 0 to 15 r
 sm_sweep_busy_set          RECOMP_EN clear, segments 1 to 16 and then 17 reach threshold 8, so 17 finds the set
                            full. Segments 1 to 16 are kept busy by overlapping 400-cycle reads, RECOMP_EN is set,
                            and segment 17 is repacked within 30,000 cycles while the reads go on
+sm_dropped_candidate       Free stack empty and RECOMP_EN clear, segments 1 to 20 with raw lines 0 to 7 in one chunk
+                           each, and line 0 of segment 10 zeroed. Growing writes of line 8 of segments 1 to 10
+                           are issued back to back. The write of segment 10 completes within 5,000 cycles, and
+                           every write completes after a deallocate of segments 11 to 20
 poison_mark_rewrite        Lines of codes 1, 2, 2 and 3 fill one burst. A write of line 3 forms a group whose read
                            is held 400 cycles and finds line 1 (N) uncorrectable, and N is written whole at its old
                            size 20, 150 or 250 cycles after the group's AR. Every line reads back as last written
