@@ -203,6 +203,7 @@ module mcc_space_mgr
   logic [CHUNK_W:0]   fill_left_r;
   logic [OUT_W-1:0]   init_out_r;
   logic [AGE_W-1:0]   init_age_r;
+  logic [BURST_ADDR_W-1:0] init_burst_r;
 
   logic               init_valid;
   logic               init_ready;
@@ -240,11 +241,7 @@ module mcc_space_mgr
     init_req.tag.index  = TAG_INIT;
     init_req.background = 1'b0;
     init_req.age        = init_age_r;
-    if (init_state_r == IN_STACK) begin
-      init_req.burst = i_cfg.stack_base + BURST_ADDR_W'(blk_idx_r);
-    end else begin
-      init_req.burst = i_cfg.desc_base + BURST_ADDR_W'(desc_idx_r);
-    end
+    init_req.burst      = init_burst_r;
   end
 
   always_comb begin
@@ -276,18 +273,22 @@ module mcc_space_mgr
         init_blocks_r <= dram_blocks;
         fill_left_r   <= total_chunks - {1'b0, dram_blocks[CHUNK_W-5:0], 4'b0000};
         init_age_r    <= i_now;
+        init_burst_r  <= i_cfg.desc_base;
       end else begin
         case (init_state_r)
           IN_DESC: begin
             if (init_fire) begin
-              desc_idx_r <= desc_idx_r + 1'b1;
+              desc_idx_r   <= desc_idx_r + 1'b1;
+              init_burst_r <= init_burst_r + 1'b1;
             end else if (desc_idx_r == i_cfg.capacity) begin
               init_state_r <= IN_STACK;
+              init_burst_r <= i_cfg.stack_base;
             end
           end
           IN_STACK: begin
             if (init_fire) begin
               blk_idx_r    <= blk_idx_r + 1'b1;
+              init_burst_r <= init_burst_r + 1'b1;
               next_chunk_r <= next_chunk_r + CHUNK_W'(STACK_BLOCK);
             end else if (set_blocks) begin
               init_state_r <= IN_FILL;
@@ -557,11 +558,31 @@ module mcc_space_mgr
   logic [AGE_W-1:0] xfer_age_r;
   ds_req_t          xfer_req;
   logic [DS_DATA_W-1:0] xfer_wdata;
+  logic [BURST_ADDR_W-1:0] xfer_burst_r;
+  logic             xfer_armed_r;
+  logic             xfer_offer;
+
+  // Burst addresses leave from registers, because the arbiter's own path from
+  // its request input is long. A stack transfer is offered one cycle after
+  // it is raised, once its address has been added up.
+  always_ff @(posedge i_clk) begin
+    xfer_burst_r <= i_cfg.stack_base + BURST_ADDR_W'(xfer_block);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      xfer_armed_r <= 1'b0;
+    end else begin
+      xfer_armed_r <= xfer_valid;
+    end
+  end
+
+  assign xfer_offer = xfer_valid && xfer_armed_r;
 
   always_comb begin
     xfer_req            = '0;
     xfer_req.write      = xfer_write;
-    xfer_req.burst      = i_cfg.stack_base + BURST_ADDR_W'(xfer_block);
+    xfer_req.burst      = xfer_burst_r;
     xfer_req.tag.kind   = TAG_STACK;
     xfer_req.tag.index  = TAG_XFER;
     xfer_req.background = 1'b0;
@@ -577,7 +598,7 @@ module mcc_space_mgr
       ds_sel = ds_sel_r;
     end else if (init_valid) begin
       ds_sel = DS_INIT;
-    end else if (xfer_valid) begin
+    end else if (xfer_offer) begin
       ds_sel = DS_XFER;
     end else begin
       ds_sel = DS_RECOMP;
@@ -596,7 +617,7 @@ module mcc_space_mgr
         init_ready = i_ds_ready;
       end
       DS_XFER: begin
-        o_ds_valid = xfer_valid;
+        o_ds_valid = xfer_offer;
         o_ds_req   = xfer_req;
         o_ds_wdata = xfer_wdata;
         xfer_ready = i_ds_ready;
