@@ -414,7 +414,10 @@ has returned, so a refill never reads DRAM entries that a spill has not yet
 written. Downstream responses are registered at the space manager's input,
 because the response valid arrives late in the cycle from the codec through
 the downstream arbiter. Stack transfers, init writes and recompaction reads
-therefore see their responses one cycle after the arbiter.
+therefore see their responses one cycle after the arbiter. Requests leave with
+their burst addresses in registers. Init steps its address from DESC_BASE and
+then from STACK_BASE, and a stack transfer is offered one cycle after the stack
+raises it, once the sum of STACK_BASE and its block number is registered.
 
 7.2 Recompaction
 ----------------
