@@ -46,7 +46,7 @@ make target that measured it and what limits it.
        while a context waits for its B, are the next step.
    * - Read meeting a recompaction (``verif_perf_recomp_read``)
      - The target is 400 cycles. A read issued as its segment's recompaction
-       makes its first burst read takes 456 cycles (``make test``). The
+       makes its first burst read takes 433 cycles (``make test``). The
        recompaction's commands take the demand class at the read's age, but
        24 bursts are still rewritten after the read arrives, and commands
        registered before the read keep the background class.
@@ -55,7 +55,11 @@ make target that measured it and what limits it.
        the burst writer's merge output pointer into the compressor's first
        stage (-729 ps) and on the codec's response valid into the space
        manager's stack block registers (-723 ps). Both cross a unit boundary
-       without a register. The best figure is a miss of 251 ps, on an
+       without a register. The space manager now registers its responses at
+       its input. A run with that register and without the merge output
+       register misses by 953 ps (826,015 cells) on the descriptor cache's
+       flush way selection from its dirty flops, and no space manager path is
+       among its latest paths. The best figure is a miss of 251 ps, on an
        earlier state of the RTL, on the prefetcher's 29-bit step subtraction.
        The register file's read path and the host AR, AW and W ready paths
        now meet the clock.
@@ -101,14 +105,6 @@ or are confirmed by a test that is listed in ``dv/known_issues.txt``. Findings
        as other lines of its segment keep growing. With the free stack empty
        it then stays parked until a chunk is freed
        (``verif_live_recomp_retry``).
-   * - Parked write on a segment without holes (finding 24)
-     - A recompaction that finds no holes unparks nothing, so a later update
-       that frees granules of that segment does not retry the parked write
-       until a chunk is pushed (``verif_live_park_no_holes``).
-   * - Candidate set held by busy segments (finding 25)
-     - The overflow sweep starts only when the 16-entry candidate set is
-       empty, so candidates whose segments stay busy can hold it off
-       (``verif_live_candidate_sweep``).
 
 4 Verification limits
 =====================

@@ -253,6 +253,12 @@ recomp_grow_empty          Free stack empty, lines 0 to 7 raw in one chunk, line
 recomp_grow_starve         Two growing writes on that segment, the second 0 to 120 cycles after the first. With
                            room for both, both complete. With room for one, exactly one completes, the other stays
                            parked without DRAM traffic repeating, and both complete after a deallocate
+sm_full_free               Free stack empty and RECOMP_EN clear, lines 0 to 15 raw in the segment's two chunks,
+                           then line 16 at five granules parks. A zero write of line 0 retries it within 5,000
+                           cycles, and it completes OKAY at granule 120 with every line reading back
+sm_sweep_busy_set          RECOMP_EN clear, segments 1 to 16 and then 17 reach threshold 8, so 17 finds the set
+                           full. Segments 1 to 16 are kept busy by overlapping 400-cycle reads, RECOMP_EN is set,
+                           and segment 17 is repacked within 30,000 cycles while the reads go on
 poison_mark_rewrite        Lines of codes 1, 2, 2 and 3 fill one burst. A write of line 3 forms a group whose read
                            is held 400 cycles and finds line 1 (N) uncorrectable, and N is written whole at its old
                            size 20, 150 or 250 cycles after the group's AR. Every line reads back as last written
@@ -544,17 +550,11 @@ lines needs at DRAM latency 40. The sweep bound allows each of the 64
 segments below CAPACITY a descriptor fill at 200 cycles and such a repack
 (33,280 cycles).
 
-The Interface specification does not yet state the outcome of two of these
-cases, so those tests check what the review proposes:
-
-* For live_park_no_holes, section 4.4 lets a write that does not fit after its
-  repack stay parked until a chunk is freed. The test expects the retry that
-  the fix of finding 24 adds when an update frees granules of a segment whose
-  recompaction found no holes.
-* For live_recomp_retry, section 4.4 lets requests that arrived during the
-  repack go first, so the write can wait as long as other lines keep growing.
-  The test expects the write that started the repack to be placed first, which
-  closes the Known Issues entry.
+The Interface specification does not yet state the outcome of
+live_recomp_retry, so that test checks what the review proposes. Section 4.4
+lets requests that arrived during the repack go first, so the write can wait
+as long as other lines keep growing. The test expects the write that started
+the repack to be placed first, which closes the Known Issues entry.
 
 The outcomes of live_log_dev_failed and live_log_pop_full are those of the
 error log section (5.5) of the Interface specification.
