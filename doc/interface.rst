@@ -529,9 +529,12 @@ a burst leaves the codewords of its marked lines out of the same-device check
 therefore still corrected. The poison bit of a line is set when the burst
 writer writes the line poisoned, and it is cleared when the host writes the
 whole line or the segment is deallocated. The bit is set before the rewritten
-burst can be read or written by another request, so a read never finds the
-poisoned codewords of a line whose bit is clear. A partial write of a marked
-line leaves it marked and gets SLVERR.
+burst can be read or written by another request. A read that was looked up
+before the bit was set can still find the poisoned codewords, when it reaches
+the burst while the rewrite waits for the burst or holds it. Such a read
+leaves every codeword outside its own line out of the device check, so it is
+judged on its own codewords alone. A partial write of a marked line leaves it
+marked and gets SLVERR.
 
 4.9 Decoding
 ------------
@@ -549,8 +552,10 @@ not 0  S1 / S0 = α^(9-k) for a k in 0 to 9  corrected, cw[k] XOR S0, names devi
 not 0  any other                            uncorrectable
 =====  ===================================  =======================================
 
-Codewords in the read's ignore mask (the granules of lines marked poisoned) are
-decoded on their own but left out of the device check. An ignored codeword is
+Codewords in the read's ignore mask are decoded on their own but left out of
+the device check. The mask holds the granules of lines marked poisoned, or
+every granule outside the read's own line for a read that meets a rewrite of
+its burst (section 4.8). An ignored codeword is
 never corrected. It is returned as clean, poisoned or uncorrectable, and it adds
 no DEV_CORR count, no CORRECTED or UNCORRECTABLE record and no interrupt. The device check fails
 when the corrected codewords outside the ignore mask name more than one

@@ -300,11 +300,18 @@ burst. A rewrite leaves the granules of every live line outside the group
 unchanged, and codeword j covers granule j only, so the read gets its line
 whole from before or after the rewrite. Reads of one line are ordered against
 its writes by the line check, and recompaction, which moves lines, waits for
-every read of its segment. A neighbour that the rewrite writes poisoned decodes
-as poison outside the read's ignore mask, which the decoder neither corrects
-nor counts as a stray error, so the read's own codewords are judged as before.
-A read releases its burst when its TAG_LINE response arrives, and a write group
-when the burst writer sends o_brel.
+every read of its segment. A read releases its burst when its TAG_LINE
+response arrives, and a write group when the burst writer sends o_brel.
+
+A read normally leaves the granules of marked lines out of the device check.
+A read that arrives while a writer holds its burst, waiting or granted, is
+issued with every granule outside its own line in its ignore mask instead.
+Such a read can be served after the rewrite, and the rewrite may write a
+neighbour poisoned that the read's lookup found unmarked. A poisoned codeword
+that also carries a device error below CORR_LIMIT decodes as uncorrectable,
+and outside the ignore mask it would fail the device check of the whole burst.
+The read's own line keeps its own codewords in the check, so a single-device
+error in it is still corrected.
 
 6.3 Write groups
 ----------------

@@ -89,11 +89,14 @@ module mcc_tp_burst_check
   // order comes from the line check, and recompaction waits for the reads
   // of its segment.
   logic [ENTRIES-1:0] same_burst;
+  logic               beside_writer;
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_match
     assign same_burst[e] = hold_r[e] && (burst_r[e] == i_bop.burst);
     assign match[e]      = arrive_writer && same_burst[e];
   end
+
+  assign beside_writer = (same_burst & writer_r) != '0;
 
   mcc_hazard_chain #(
       .ENTRIES(ENTRIES)
@@ -200,6 +203,13 @@ module mcc_tp_burst_check
   assign kind_read = bop_take && (i_bop.kind == BOP_READ);
 
   assign bop_mask = gran_mask(i_bop.gran, i_bop.size);
+
+  // Read ignore mask. A read that meets a writer of its burst can be served
+  // after the rewrite, which may poison a neighbour that its lookup saw
+  // unmarked, so every granule outside its own line leaves the device check.
+  logic [GRANULES-1:0] read_ignore;
+
+  assign read_ignore = beside_writer ? ~bop_mask : i_bop.poison;
   assign join_group = kind_write && og_valid_r && (gt_grp_r[og_idx_r].burst == i_bop.burst);
   assign new_group = (kind_write && !join_group) || kind_scrub;
   assign join_mask = gt_mask_r[og_idx_r] | bop_mask;
@@ -286,7 +296,7 @@ module mcc_tp_burst_check
     always_ff @(posedge i_clk) begin
       if (arrive && bop_entry == ENT_W'(e)) begin
         burst_r[e]  <= i_bop.burst;
-        ignore_r[e] <= i_bop.poison;
+        ignore_r[e] <= read_ignore;
         age_r[e]    <= i_bop.age;
       end
     end
@@ -329,7 +339,7 @@ module mcc_tp_burst_check
       ds_req_nxt.burst     = i_bop.burst;
       ds_req_nxt.tag.index = TAG_IDX_W'(i_bop.slot);
       ds_req_nxt.age       = i_bop.age;
-      ds_req_nxt.ignore    = i_bop.poison;
+      ds_req_nxt.ignore    = read_ignore;
     end
   end
 
@@ -500,6 +510,36 @@ module mcc_tp_burst_check
   a_open_group_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     og_valid_r |-> gt_valid_r[og_idx_r] && !gt_sealed_r[og_idx_r]);
+
+  // Reads that can land after a rewrite of their burst
+  logic [ENTRIES-1:0][GRANULES-1:0] own_r;
+  logic [ENTRIES-1:0]               after_writer;
+  logic [ENTRIES-1:0]               ignore_short;
+
+  always_ff @(posedge i_clk) begin
+    if (arrive) begin
+      own_r[bop_entry] <= bop_mask;
+    end
+  end
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_after_writer
+    always_comb begin
+      after_writer[e] = 1'b0;
+      for (int w = 0; w < ENTRIES; w++) begin
+        if (w != e && hold_r[w] && writer_r[w] && burst_r[w] == burst_r[e] && !o_wait[w][e]) begin
+          after_writer[e] = 1'b1;
+        end
+      end
+    end
+    assign ignore_short[e] = hold_r[e] && !writer_r[e] && after_writer[e]
+                          && ((ignore_r[e] | own_r[e]) != '1);
+  end
+
+  a_read_beside_writer_ignore :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ignore_short == '0);
+  a_ds_ignore_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ds_valid |-> o_ds_req.ignore == ignore_r[ENT_W'(o_ds_req.tag.index)]);
 `endif
 
 endmodule
