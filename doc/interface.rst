@@ -392,11 +392,13 @@ Chunks above the new tail return to the stack and their pointers become zero.
 
 A growing write that started the recompaction keeps its old line during the
 repack and is retried after it, at its new size, with the placement rules of
-section 4.3. Its B is sent after that retry. Requests to the segment that
-arrived during the recompaction are carried out first. When they take the room
-that the repack made, the write starts another recompaction, so its B can be
-delayed for as long as other lines of the segment keep growing. When the write
-does not fit after the repack, it stays parked until a chunk is freed.
+section 4.3. Its B is sent after that retry. The retry is placed before the
+requests to the segment that arrived during the recompaction, so the room that
+the repack made goes to it first. Several writes parked on the segment are
+retried in the order in which they were accepted, all of them ahead of those
+requests. The chunks above the new tail are on the free stack before the
+retry. When the write does not fit after the repack, it stays parked until a
+chunk is freed.
 
 A segment whose holes reach RECOMP_THRESHOLD becomes a candidate, whatever
 CTRL.RECOMP_EN says. Up to 16 candidates are held, and they are recompacted
@@ -947,7 +949,9 @@ needs a chunk is then parked, and OCCUPANCY.PARKED counts it. Its B waits, and
 a later request to its line waits behind it. Reads, writes that need no chunk
 and zero writes go on. A parked write is retried every time a chunk returns to
 the stack (a segment becoming all zero, a recompaction freeing chunks, or a
-deallocate) and after its segment has been recompacted.
+deallocate) and after its segment has been recompacted. In the last case it is
+placed ahead of the requests that reached its segment during the
+recompaction (section 4.4).
 
 Parked writes can hold every write slot (three quarters of TRACKERS), after
 which the host port accepts no write at all. Software then frees chunks with a

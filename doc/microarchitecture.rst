@@ -393,8 +393,8 @@ and wait, and it waits until no slot holds a burst of the segment. It then
 reads every live burst into its 2 KiB buffer and repacks the lines in ascending
 order of their stored offsets, each at the current position, which moves to the
 next burst when the line would cross one. The repacked bursts are written back,
-the new descriptor is installed with OP_RECOMP_DONE, chunks above the new tail
-are freed, and the segment is unlocked. Every line moves down or stays, so
+chunks above the new tail are freed, and the new descriptor is installed with
+OP_RECOMP_DONE, which unlocks the segment. Every line moves down or stays, so
 recompaction never allocates.
 
 A threshold recompaction picks a segment with no slot in flight. While a
@@ -408,11 +408,22 @@ whatever RECOMP_EN says, while two places of its four-entry candidate queue
 are free.
 
 A growing write that starts a recompaction is not placed by it. The write stays
-parked at its old size during the repack and is retried by o_unpark after the
-chunks have been freed, and it is then placed by the descriptor pipeline like
-any other write. Operations that merged into the lock replay first. When they
-use the room that the repack made, the write starts another recompaction, so it
-can be delayed for as long as other lines of its segment keep growing.
+parked at its old size until the drain has ended and the engine knows that the
+repack will move lines. The engine then pulses o_unpark_seg, which returns the
+writes parked on the segment named on o_seg_query to the tracker pool's queue,
+each flagged as a retry. A retry finds the segment locked and is linked into
+the lock's list ahead of the operations that merged without the flag and
+behind earlier retries, so at the unlock it replays first, in age order among
+the retries, and takes the room that the repack made. Other operations can
+then no longer starve it by growing lines of the same segment.
+
+Two orderings keep the retry ahead. The chunks above the new tail are pushed
+before the install, so a retry that needs a new chunk finds one on the stack.
+The install waits until o_seg_busy shows no retry of the segment still queued
+in the tracker pool or waiting on o_pipe_req, so every retry has merged into
+the lock before it. A recompaction that installs its descriptor unchanged
+unparks nothing. OCCUPANCY.PARKED is counted from the slot phases, because
+o_unpark_seg leaves the writes parked on other segments in place.
 
 Candidates reach the space manager from the descriptor cache's queue, which it
 empties every cycle. Write candidates wait in a queue of 4 and go first.

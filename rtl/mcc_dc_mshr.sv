@@ -118,6 +118,8 @@ module mcc_dc_mshr
   logic [ENTRIES-1:0]                   busy_r;
   logic [ENTRIES-1:0][SIDX_W-1:0]       head_r;
   logic [ENTRIES-1:0][SIDX_W-1:0]       tail_r;
+  logic [ENTRIES-1:0]                   front_r;
+  logic [ENTRIES-1:0][SIDX_W-1:0]       front_tail_r;
   entry_t                             entry_r [SLOTS];
   logic [SIDX_W-1:0]                  next_r [SLOTS];
 
@@ -354,15 +356,24 @@ module mcc_dc_mshr
   // Replay lists
   // ==========================================================================
 
+  // A parked write sent again while its segment is locked for recompaction
+  // goes ahead of the writes that merged into the lock, behind earlier
+  // retries, so the room that the repack makes is offered to it first
   logic [SIDX_W-1:0] append_slot;
   logic              take_single;
+  logic              append_front;
+  logic [SIDX_W-1:0] append_after;
 
-  assign append_slot = SIDX_W'(i_append_req.slot);
-  assign take_single = i_replay_take && (head_r[o_replay_id] == tail_r[o_replay_id]);
+  assign append_slot  = SIDX_W'(i_append_req.slot);
+  assign take_single  = i_replay_take && (head_r[o_replay_id] == tail_r[o_replay_id]);
+  assign append_front = i_append && i_append_req.retry && (state_r[i_append_id] == M_LOCKED)
+                     && busy_r[i_append_id];
+  assign append_after = front_tail_r[i_append_id];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      busy_r <= '0;
+      busy_r  <= '0;
+      front_r <= '0;
     end else begin
       if (i_replay_take) begin
         if (take_single) begin
@@ -371,7 +382,17 @@ module mcc_dc_mshr
           head_r[o_replay_id] <= next_r[head_r[o_replay_id]];
         end
       end
-      if (i_append) begin
+
+      if (append_front && !front_r[i_append_id]) begin
+        next_r[append_slot] <= head_r[i_append_id];
+        head_r[i_append_id] <= append_slot;
+      end else if (append_front) begin
+        next_r[append_slot]  <= next_r[append_after];
+        next_r[append_after] <= append_slot;
+        if (append_after == tail_r[i_append_id]) begin
+          tail_r[i_append_id] <= append_slot;
+        end
+      end else if (i_append) begin
         if (!busy_r[i_append_id]
             || (take_single && o_replay_id == i_append_id)) begin
           busy_r[i_append_id] <= 1'b1;
@@ -380,6 +401,18 @@ module mcc_dc_mshr
           next_r[tail_r[i_append_id]] <= append_slot;
         end
         tail_r[i_append_id] <= append_slot;
+      end
+
+      // Retries are only ordered while the entry is locked
+      if (i_lock) begin
+        front_r[i_lock_id] <= 1'b0;
+      end
+      if (i_alloc && i_alloc_locked) begin
+        front_r[i_alloc_id] <= 1'b0;
+      end
+      if (i_append && i_append_req.retry && state_r[i_append_id] == M_LOCKED) begin
+        front_r[i_append_id]      <= 1'b1;
+        front_tail_r[i_append_id] <= append_slot;
       end
     end
   end

@@ -211,6 +211,7 @@ package mcc_pkg;
     logic [2:0]             code;        // new code for writes
     logic [GRAN_W-1:0]      size;        // new size in granules for writes
     logic [AGE_W-1:0]       age;
+    logic                   retry;       // parked write sent again after an unpark
   } pipe_req_t;
 
   // Descriptor pipeline result for one slot, towards the burst check

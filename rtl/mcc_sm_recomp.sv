@@ -55,6 +55,7 @@ module mcc_sm_recomp
   output logic [CHUNK_W-1:0]   o_push_chunk,
 
   output logic                 o_unpark,
+  output logic                 o_unpark_seg,
   output logic                 o_busy
 );
 
@@ -334,14 +335,16 @@ module mcc_sm_recomp
       ds_valid_r   <= 1'b0;
       asm_any_r    <= 1'b0;
       o_unpark     <= 1'b0;
+      o_unpark_seg <= 1'b0;
       o_retry      <= 1'b0;
       o_done       <= 1'b0;
       skip_r       <= 1'b0;
       free_idx_r   <= '0;
     end else begin
-      o_unpark <= 1'b0;
-      o_retry  <= 1'b0;
-      o_done   <= 1'b0;
+      o_unpark     <= 1'b0;
+      o_unpark_seg <= 1'b0;
+      o_retry      <= 1'b0;
+      o_done       <= 1'b0;
       if (ds_fire) begin
         ds_valid_r <= 1'b0;
       end
@@ -416,8 +419,9 @@ module mcc_sm_recomp
             if (skip) begin
               state_r <= RC_INSTALL;
             end else begin
-              state_r   <= RC_READ;
-              rd_left_r <= live_burst;
+              state_r      <= RC_READ;
+              rd_left_r    <= live_burst;
+              o_unpark_seg <= 1'b1;
             end
           end
         end
@@ -478,7 +482,7 @@ module mcc_sm_recomp
 
         RC_WAIT_B: begin
           if (wr_out_r == '0 && !ds_valid_r) begin
-            state_r <= RC_INSTALL;
+            state_r <= RC_FREE;
             desc_r.tail <= tail_r;
             for (int l = 0; l < LINES_PER_SEG; l++) begin
               if (!live_line[l]) begin
@@ -495,19 +499,18 @@ module mcc_sm_recomp
         end
 
         RC_INSTALL: begin
-          if (i_bg_ready && skip_r) begin
-            state_r <= RC_IDLE;
-            o_done  <= 1'b1;
-          end else if (i_bg_ready) begin
-            state_r <= RC_FREE;
+          if (i_bg_ready) begin
+            state_r  <= RC_IDLE;
+            o_unpark <= !skip_r;
+            o_done   <= 1'b1;
           end
         end
 
         RC_FREE: begin
           if (free_idx_r == 3'(CHUNKS_PER_SEG)) begin
-            state_r  <= RC_IDLE;
-            o_unpark <= 1'b1;
-            o_done   <= 1'b1;
+            if (!i_seg_busy) begin
+              state_r <= RC_INSTALL;
+            end
           end else if (!o_push_valid || i_push_ready) begin
             free_idx_r <= free_idx_r + 1'b1;
           end

@@ -45,6 +45,7 @@ module mcc_space_mgr
   input  logic                    i_recomp_demand,
   input  logic [AGE_W-1:0]        i_recomp_demand_age,
   output logic                    o_unpark,
+  output logic                    o_unpark_seg,     // writes parked on o_seg_query only
 
   // Downstream (TAG_STACK and TAG_RECOMP)
   output logic                    o_ds_valid,
@@ -380,6 +381,7 @@ module mcc_space_mgr
     .i_push_ready   (rc_push_ready),
     .o_push_chunk   (rc_push_chunk),
     .o_unpark       (rc_unpark),
+    .o_unpark_seg   (o_unpark_seg),
     .o_busy         (o_recomp_busy)
   );
 

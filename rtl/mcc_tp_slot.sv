@@ -63,6 +63,7 @@ module mcc_tp_slot
     output logic                     o_in_check,  // holds its line in the line check
     output logic                     o_leave,     // leaves the line check this cycle
     output logic                     o_park,      // parked this cycle
+    output logic                     o_retry,     // queued again by an unpark
     output logic                     o_release
 );
 
@@ -82,6 +83,7 @@ module mcc_tp_slot
   logic                     wbuf_ok_r;
   logic                     check_r;
   logic                     unpark_seen_r;
+  logic                     retry_r;
 
   function automatic err_type_e alloc_kind(input logic [1:0] err);
     alloc_kind = (err == RESP_DECERR) ? ERR_DECODE : ERR_NOT_INIT;
@@ -236,12 +238,19 @@ module mcc_tp_slot
       check_r       <= 1'b0;
       wbuf_ok_r     <= 1'b0;
       unpark_seen_r <= 1'b0;
+      retry_r       <= 1'b0;
     end else begin
       phase_r <= phase_nxt;
 
       // An unpark seen in PH_PIPE turns a later park result into a retry,
       // because that result can wait in the pipeline's output queue past it
       unpark_seen_r <= (phase_r == PH_PIPE) && !i_bop && (unpark_seen_r || i_unpark);
+
+      if (phase_nxt == PH_QUEUE && (phase_r == PH_PARK || phase_r == PH_PIPE)) begin
+        retry_r <= 1'b1;
+      end else if (i_pipe_take) begin
+        retry_r <= 1'b0;
+      end
 
       if (i_alloc && phase_r == PH_FREE) begin
         check_r   <= (i_alloc_err == RESP_OKAY);
@@ -298,6 +307,7 @@ module mcc_tp_slot
   assign o_err_kind = kind_r;
   assign o_wbuf_ok  = wbuf_ok_r;
   assign o_in_check = check_r;
+  assign o_retry    = retry_r;
 
   // ==========================================================================
   // Assertions
@@ -324,6 +334,9 @@ module mcc_tp_slot
   a_read_no_park :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_bop && i_bop_kind == BOP_PARK |-> write_r);
+  a_retry_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    retry_r |-> write_r && phase_r == PH_QUEUE);
   a_mrg_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mrg_in |-> phase_r == PH_MERGING);
 `endif

@@ -86,6 +86,7 @@ module mcc_tracker_pool
 
     // Space manager
     input  logic             i_unpark,
+    input  logic             i_unpark_seg,  // only the writes parked on i_seg_query
     output logic [      7:0] o_parked,
     input  logic [SEG_W-1:0] i_seg_query,
     output logic             o_seg_busy,
@@ -137,6 +138,8 @@ module mcc_tracker_pool
   logic        [   TRACKERS-1:0]                   in_check;
   logic        [   TRACKERS-1:0]                   leave;
   logic        [   TRACKERS-1:0]                   park;
+  logic        [   TRACKERS-1:0]                   retry;
+  logic        [   TRACKERS-1:0]                   seg_match;
   logic        [   TRACKERS-1:0]                   release_vec;
 
   logic        [   TRACKERS-1:0][ LINE_ADDR_W-1:0] line_addr_r;
@@ -360,6 +363,7 @@ module mcc_tracker_pool
     sched_req.code = slot_code[sched_idx_r];
     sched_req.size = slot_size[sched_idx_r];
     sched_req.age  = age_r[sched_idx_r];
+    sched_req.retry = retry[sched_idx_r];
     if (!pipe_take) begin
       sched_req.op   = i_req.write ? OP_PREAD : OP_READ;
       sched_req.slot = SLOT_W'(free_slot);
@@ -368,6 +372,7 @@ module mcc_tracker_pool
       sched_req.code = '0;
       sched_req.size = '0;
       sched_req.age  = i_now;
+      sched_req.retry = 1'b0;
     end
   end
 
@@ -668,7 +673,7 @@ module mcc_tracker_pool
         .i_bw_done_resp (i_bw_done_resp),
         .i_wdone_emit   (o_wdone_valid && o_wdone_slot == HSLOT_W'(s)),
         .i_rsent        (i_rsent_valid && i_rsent_slot == HSLOT_W'(s)),
-        .i_unpark       (i_unpark),
+        .i_unpark       (i_unpark || (i_unpark_seg && seg_match[s])),
         .i_burst_hold   (bt_hold[s]),
         .o_phase        (phase[s]),
         .o_write        (is_write[s]),
@@ -683,6 +688,7 @@ module mcc_tracker_pool
         .o_in_check     (in_check[s]),
         .o_leave        (leave[s]),
         .o_park         (park[s]),
+        .o_retry        (retry[s]),
         .o_release      (release_vec[s])
     );
 
@@ -702,25 +708,38 @@ module mcc_tracker_pool
   logic                idle_r;
   logic                quiesced_r;
 
+  // An unpark of one segment leaves the other parked writes in place, so the
+  // count is taken from the phases
+  logic [TRACKERS-1:0] stay_parked;
+
+  assign stay_parked = parked_vec & ~({TRACKERS{i_unpark_seg}} & seg_match);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       parked_r <= '0;
     end else if (i_unpark) begin
       parked_r <= '0;
-    end else if (park != '0) begin
-      parked_r <= parked_r + 1'b1;
+    end else begin
+      parked_r <= 8'($countones(stay_parked)) + 8'(park != '0);
     end
   end
 
   assign o_parked = parked_r;
 
   // A bop taken in the query cycle counts, so a burst can never be taken
-  // unseen between two queries
+  // unseen between two queries. A write queued again by an unpark counts until
+  // the pipeline has taken it, so a recompaction can let it merge into its
+  // lock before the install.
+  logic pipe_retry_hit;
+
+  assign pipe_retry_hit = o_pipe_valid && o_pipe_req.retry && (o_pipe_req.seg == i_seg_query);
+
   for (genvar s = 0; s < TRACKERS; s++) begin : g_seg
-    assign seg_hit[s] = (line_addr_r[s][LINE_ADDR_W-1:LINE_IDX_W] == i_seg_query)
-                     && (bt_hold[s] || phase[s] == PH_GROUP
-                      || (bop_host && i_bop.slot == SLOT_W'(s)
-                          && (i_bop.kind == BOP_READ || i_bop.kind == BOP_WRITE)));
+    assign seg_match[s] = (line_addr_r[s][LINE_ADDR_W-1:LINE_IDX_W] == i_seg_query);
+    assign seg_hit[s]   = seg_match[s]
+                       && (bt_hold[s] || phase[s] == PH_GROUP || retry[s]
+                        || (bop_host && i_bop.slot == SLOT_W'(s)
+                            && (i_bop.kind == BOP_READ || i_bop.kind == BOP_WRITE)));
   end
 
   // Flush may proceed past parked writes, slots waiting in the line check
@@ -738,7 +757,7 @@ module mcc_tracker_pool
       idle_r     <= 1'b0;
       quiesced_r <= 1'b0;
     end else begin
-      seg_busy_r <= (seg_hit != '0);
+      seg_busy_r <= (seg_hit != '0) || pipe_retry_hit;
       idle_r     <= (busy == '0) && (bt_hold == '0) && !o_pipe_valid && !o_ds_valid && !o_grp_valid;
       quiesced_r <= (quiet == '1) && (bt_hold[ENTRIES-1:TRACKERS] == '0);
     end

@@ -107,6 +107,7 @@ module fv_tracker_release
         .o_in_check     (),
         .o_leave        (),
         .o_park         (),
+        .o_retry        (),
         .o_release      (release_vec[s])
     );
     /* verilator lint_on PINCONNECTEMPTY */

@@ -48,6 +48,7 @@ module tb_space_mgr;
   logic [SEG_W-1:0]     seg_query;
   logic                 seg_busy;
   logic                 unpark;
+  logic                 unpark_seg;
   logic                 ds_valid;
   logic                 ds_ready;
   ds_req_t              ds_req;
@@ -102,6 +103,7 @@ module tb_space_mgr;
     .i_recomp_demand     (recomp_demand),
     .i_recomp_demand_age (recomp_demand_age),
     .o_unpark          (unpark),
+    .o_unpark_seg      (unpark_seg),
     .o_ds_valid        (ds_valid),
     .i_ds_ready        (ds_ready),
     .o_ds_req          (ds_req),

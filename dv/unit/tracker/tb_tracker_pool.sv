@@ -88,6 +88,7 @@ module tb_tracker_pool;
   logic      [    HSLOT_W-1:0] wdone_slot;
   logic      [            1:0] wdone_resp;
   logic                        unpark;
+  logic                        unpark_seg;
   logic      [            7:0] parked;
   logic      [      SEG_W-1:0] seg_query;
   logic                        seg_busy;
@@ -155,6 +156,7 @@ module tb_tracker_pool;
       .o_wdone_slot    (wdone_slot),
       .o_wdone_resp    (wdone_resp),
       .i_unpark        (unpark),
+      .i_unpark_seg    (unpark_seg),
       .o_parked        (parked),
       .i_seg_query     (seg_query),
       .o_seg_busy      (seg_busy),
@@ -197,6 +199,7 @@ module tb_tracker_pool;
     int                     parks;
     logic                   in_pipe;     // on o_pipe or waiting for its result
     logic                   unpark_seen; // unpark while in_pipe
+    logic                   parked;
   } rq_t;
 
   rq_t rqs[$];
@@ -409,6 +412,7 @@ module tb_tracker_pool;
       mrg_valid     = 1'b0;
       wbuf_re       = 1'b0;
       unpark        = 1'b0;
+      unpark_seg    = 1'b0;
       err_ready     = 1'b0;
     end else begin
       pipe_ready = ($urandom % 5 != 0);
@@ -515,6 +519,7 @@ module tb_tracker_pool;
       end
 
       unpark = (parked_count != 0) && ($urandom % 40 == 0);
+      unpark_seg = !unpark && (parked_count != 0) && ($urandom % 20 == 0);
       seg_query = SEG_W'($urandom % 4) + SEG_W'(2);
     end
   end
@@ -596,8 +601,17 @@ module tb_tracker_pool;
       if (unpark) begin
         foreach (rqs[i]) begin
           if (rqs[i].in_pipe) rqs[i].unpark_seen = 1'b1;
+          rqs[i].parked = 1'b0;
         end
         parked_count = 0;
+      end
+      if (unpark_seg) begin
+        foreach (rqs[i]) begin
+          if (rqs[i].line_addr[LINE_ADDR_W-1:LINE_IDX_W] != seg_query) continue;
+          if (rqs[i].in_pipe) rqs[i].unpark_seen = 1'b1;
+          if (rqs[i].parked) parked_count--;
+          rqs[i].parked = 1'b0;
+        end
       end
       if (err_valid && err_ready) begin
         err_records++;
@@ -632,6 +646,7 @@ module tb_tracker_pool;
     r.parks      = 0;
     r.in_pipe     = 1'b0;
     r.unpark_seen = 1'b0;
+    r.parked      = 1'b0;
     rqs.push_back(r);
     owner[s] = rqs.size() - 1;
     rq_made++;
@@ -770,7 +785,11 @@ module tb_tracker_pool;
         rqs[rq].next_op = bop_item.op;
         rqs[rq].parks++;
         parks_seen++;
-        if (!unpark && !rqs[rq].unpark_seen) parked_count++;
+        if (!unpark && !rqs[rq].unpark_seen
+            && !(unpark_seg && rqs[rq].line_addr[LINE_ADDR_W-1:LINE_IDX_W] == seg_query)) begin
+          parked_count++;
+          rqs[rq].parked = 1'b1;
+        end
       end
       default: begin
       end
