@@ -235,6 +235,12 @@ recomp_grow_empty          Free stack empty, lines 0 to 7 raw in one chunk, line
 recomp_grow_starve         Two growing writes on that segment, the second 0 to 120 cycles after the first. With
                            room for both, both complete. With room for one, exactly one completes, the other stays
                            parked without DRAM traffic repeating, and both complete after a deallocate
+retry_first                Free stack empty, lines 0 to 3 of segment 0 at two granules in burst 0 and lines 4 to 7
+                           raw. Line 8 grows from zero and starts the repack, and lines 9 to 11 grow from zero
+                           once the repack reads the chunk, so they merge into its lock. The write of line 8
+                           completes OKAY within 400 cycles of being sent and is placed at granule 40.
+                           Two of the other three complete, one stays parked until a deallocate frees a chunk,
+                           and all four lines read back
 =========================  ======================================================================================
 
 The test protocol_flush_recomp_lock also counts the runs in which burst 0 of

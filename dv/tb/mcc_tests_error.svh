@@ -331,6 +331,7 @@
       "recomp_candidate_enable": t_recomp_candidate_enable();
       "recomp_grow_empty":       t_recomp_grow_empty();
       "recomp_grow_starve":      t_recomp_grow_starve();
+      "retry_first":             t_retry_first();
       default:                   found = 1'b0;
     endcase
   endtask

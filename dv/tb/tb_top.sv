@@ -369,6 +369,7 @@ module tb_top;
   `include "mcc_tests_protocol.svh"
   `include "mcc_tests_poison.svh"
   `include "mcc_tests_space.svh"
+  `include "mcc_tests_retry.svh"
   `include "mcc_tests_log.svh"
 
   function automatic void finish_run();
