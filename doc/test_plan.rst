@@ -9,8 +9,9 @@ Mobridge-MCC Test Plan
 1 Environment
 =============
 
-The top-level testbench (``tb_top``) drives mcc_top through its ports only,
-and one checker observes the tracker pool's slot state. It is written in plain
+The top-level testbench (``tb_top``) drives mcc_top through its ports only.
+One checker observes the tracker pool's slot state, and one probe observes the
+codec's record offers to the register file for a reach check (section 2.8). It is written in plain
 SystemVerilog classes, tasks and mailboxes and builds in the team simulator
 and in Verilator (``--binary --timing --assert``). Every test runs with
 assertions on, on a fixed seed, and ends
@@ -56,6 +57,8 @@ that is not a codeword. The read latency, counted from the AR handshake to
 RVALID, is fixed or drawn per command from a range, and responses of different
 IDs return out of order. AW, W and AR ready and R and B valid are throttled at
 programmable rates, and SLVERR or DECERR can be returned on chosen bursts.
+The next reads of a chosen burst can be given latencies of their own, and the
+model can record the cycle of every AR and R and every written burst.
 
 Device faults are injected on read, per subchannel, rank and device (0 to 9),
 on every burst of that rank or on one burst. A fault is a whole-device pattern
@@ -109,7 +112,9 @@ checks the following:
   before a drain has one.
 * Device failures are replayed from the downstream reads, leaving marked
   codewords out of the device check, and each DEV_FAILED record names the burst
-  that reached CORR_LIMIT.
+  that reached CORR_LIMIT. Unless the log overflowed, the record before each
+  DEV_FAILED record is the CORRECTED record of that burst, with the same
+  device and syndrome.
 * At every chunk audit of the testbench the descriptor table as written to DRAM
   up to that cycle holds each chunk in one segment, inside the range, and the
   FREE_CHUNKS reading plus the chunks held equals the range.
@@ -211,6 +216,15 @@ err_poison_ignore          The same marked line with device 3 faulty: confined t
                            7), failing on the whole burst, and marked failed through a correction of a raw line
                            on the same subchannel and rank (erasure mode). Line 0 answers SLVERR without a DRAM
                            read, lines 1 to 3 return their data with OKAY, and device 7 counts no correction
+mark_rewrite               Lines of codes 1, 2, 2 and 3 fill one burst, granule 0 is uncorrectable, and a full
+                           write of line 3 reads the burst with 400-cycle reads. 0 to 24 cycles after that read is
+                           issued, line 0 is written again at its old size (even runs) or line 1 is (odd runs).
+                           Line 0 reads back as written with its bit clear in even runs and answers SLVERR with
+                           only its bit set in odd runs, and the other lines return their data
+mark_moved                 Lines of codes 2, 3 and 3 fill one burst and granule 2 (line 1) is uncorrectable. While
+                           a full write of line 2 waits 600 cycles for its read, line 1 is written raw, which
+                           moves it to the tail, and line 0 grows to five granules in place over granules 2 to 4.
+                           All three lines read back as written and the stored poison mask is zero
 err_log_burst              Four and then twelve uncorrectable reads whose R beats are held in the DDR5 model and
                            let go together with the erroneous B of a raw write, so the R beats return back to
                            back and the first is offered in the same cycle as the B. Ten records fit and all are
@@ -220,6 +234,10 @@ err_log_fields             One case per record kind (NOT_INIT, DECODE, CORRECTED
                            DS_RESP on R and B, the write beside an uncorrectable line, POISON_READ, BAD_DESC of
                            both sources, SCRUB_UNCORR, DEV_FAILED, STACK_EMPTY), drained on its own, every field
                            compared. The DRAM field of the tracker pool's records tells mutant m29 apart
+err_log_fail_order         Device 3 of one subchannel and rank fails whole. Four raw reads of that rank are held
+                           in the DDR5 model and let go back to back, and CORR_LIMIT is set so that the second
+                           reaches it. The DEV_FAILED record follows the second CORRECTED record directly, with
+                           its burst, device and syndrome, and the other two CORRECTED records come after it
 cmd_dealloc_complete       64 segments of two chunks pushed out of the cache by set-mates, deallocated with DRAM
                            read latency 250 to 350. FREE_CHUNKS at completion rises by 128, all free chunks are
                            taken at once by writes to empty segments with none parked, one more such write parks,
@@ -241,11 +259,87 @@ retry_first                Free stack empty, lines 0 to 3 of segment 0 at two gr
                            completes OKAY within 400 cycles of being sent and is placed at granule 40.
                            Two of the other three complete, one stays parked until a deallocate frees a chunk,
                            and all four lines read back
+poison_mark_rewrite        Lines of codes 1, 2, 2 and 3 fill one burst. A write of line 3 forms a group whose read
+                           is held 400 cycles and finds line 1 (N) uncorrectable, and N is written whole at its old
+                           size 20, 150 or 250 cycles after the group's AR. Every line reads back as last written
+                           with OKAY, and N's stored poison bit stays clear
+poison_mark_grow           Raw lines 0 and 1, then K (code 2), N (code 3) and L (code 3) in burst 2. A write of L
+                           forms a group whose read is held 500 cycles and finds N uncorrectable. Meanwhile N is
+                           written raw and moves to the tail, and K grows to code 4 in place. Every line reads back
+                           as last written, K is stored at granule 0 of burst 2, and no poison bit is set
+poison_mark_fill           Bursts 0 to 3 of segment A each hold M, N and L (codes 3, 3 and 2). Writes of every L
+                           form groups whose reads are held 900 cycles and find every N uncorrectable. A's
+                           descriptor is pushed out by writes to 20 other segments and 12 set-mates, and a read of
+                           A starts a fill held until 150 cycles after the last group read. Every N reads SLVERR
+                           without a DRAM read, M and L are corrected with device 4 wrong in every codeword, and
+                           the stored poison mask holds the four N
+poison_mark_prefetch       Burst 0 of A holds M, N and L. A write of L forms a group whose read is held 1,000
+                           cycles and finds N uncorrectable, and A's descriptor is pushed out as above. Reads of
+                           A - 3 and A - 2 train a stream, and the read of A - 1 that probes A is swept from 7
+                           cycles before to 3 after the group read lands. The first read of A's descriptor after
+                           that is held 200 cycles and the second 120. N reads SLVERR without a DRAM read, M and L
+                           are corrected with device 4 wrong, and N is still marked after a write of line 9 and a
+                           flush
+poison_read_unmarked       M, N and L (codes 3, 3 and 2) in one burst, N uncorrectable until the group of a write
+                           of L has read it, and that read held 300 cycles. A read of M is issued from 20 cycles
+                           before to 4 cycles after the group read lands, with the downstream AR channel free and
+                           90 % stalled. Device 2 is wrong in every codeword of the next read after the group's.
+                           M reads its data with OKAY
+poison_decode              N written poisoned and marked beside M and L. For each of the ten devices, reads of M and
+                           of L with that device wrong in their own codewords bring N's poisoned codewords back
+                           from DRAM. M and L are corrected, and N reads SLVERR without a DRAM read
 =========================  ======================================================================================
+
+The descriptor cache's unit test (desc_cache_unit) drives the mark rules
+that the top level cannot time exactly. A mark leaves out a line whose
+granules the tracker pool reports as held by a later write, and a line whose
+in-place rewrite still waits in the result queue. A mark of a physical burst
+that the segment no longer maps changes nothing. A mark that waits for a
+fill is done only when the fill is installed. A prefetch read of the segment
+that is in flight when a mark reads the descriptor itself, and returns after
+the marked copy is queued, is dropped, so a read of the marked line answers
+with an error. The tracker pool's unit test (tracker_pool) checks the granules
+it reports for the marked burst in every cycle against its own list of
+placed writes.
+
+The same-cycle cases of the error log are checked cycle by cycle in the
+register file unit test (``regfile``). A failure record offered beside a
+record of source 0 is written first, and with one place left only the failure
+is kept. A full log popped in the cycle in which a record arrives keeps that
+record with LOG_STATUS.OVERFLOW clear, and a pop in the cycle in which a
+source drops a record leaves OVERFLOW set. The downstream arbiter unit test
+(``mem_arbiter``) checks that each failure record comes two cycles after the
+response that reached CORR_LIMIT.
 
 The test protocol_flush_recomp_lock also counts the runs in which burst 0 of
 its segment is written while the flush runs, and fails when no run reaches that
 race.
+
+The five poison-mark race tests (poison_mark_rewrite to poison_read_unmarked)
+cover findings 18 to 22 of the third review. They slow single reads in the
+DDR5 model and read the model's record of every AR, R and written burst, and
+each fails when its race was not reached. The conditions are listed in the
+following table.
+
+======================  ===========================================================================================
+Test                    Race reached when
+======================  ===========================================================================================
+poison_mark_rewrite     N's AW came at least 100 cycles before the group's read landed, the group then wrote N
+                        poisoned and N's own group wrote it clean, in every run
+poison_mark_grow        N's B and K's AW came before the group's read landed, the group wrote granules 2 to 4
+                        poisoned and K's group then wrote granules 0 to 4 clean, in every run
+poison_mark_fill        Every group read landed while the one fill of A was out, with no other read of A's
+                        descriptor, and every group wrote its N poisoned
+poison_mark_prefetch    In at least one run, a prefetch read of A was issued before the marked copy of A was
+                        written back and landed after the mark's own read of A
+poison_read_unmarked    In at least one run, M's AR came no later than the group's read landed and the read that
+                        served M landed after the group wrote N poisoned
+======================  ===========================================================================================
+
+The reference model takes the poison mask from the last flushed descriptor
+and allows SLVERR on a read whose window holds an uncorrectable read of its
+burst, so these tests also check the response and data of each of their reads
+against the specified outcome.
 
 2.5 Targets
 -----------
@@ -321,6 +415,11 @@ err_poison_partial     Partial write beside an uncorrectable neighbour
 fault_dev_failed       Device marked failed while rewrites are in flight
 corner_rh_writeback    Descriptor write-backs to a row at RH_THRESHOLD while the refresh port is held off
 corner_flush_traffic   Six flushes under random traffic
+dc_dealloc_lists       Finding 23: every host slot holds a read or write of a fresh segment, each a miss at a
+                       read latency of 300 cycles, while 16 uncached segments of two chunks are deallocated.
+                       The lists must hold more than TRACKERS entries during the deallocate, which must end
+                       within 20,000 cycles. Every host request answers OKAY, FREE_CHUNKS rises by 32 less
+                       the 64 writes, the lines and the deallocated segments read back, and the chunks audit
 =====================  ==========================================================================================
 
 The requirements give no write-stream rate, so perf_write_streams checks the
@@ -356,9 +455,13 @@ protocol_recomp_grant_order       Line 0 grows from burst 0 to burst 2 with RECO
                                   0 to 12 cycles after its B with downstream AR held for 8 cycles. The read
                                   returns the written data, so does a read after the repack, and A is repacked
                                   in at least one run
-protocol_desc_victim_update       A cached and clean, seven set-mates filling, then a shrinking write of A line 1
-                                  and a miss of B in the same set, 0 to 10 cycles apart. Reads of A return the
-                                  written data and A's stored descriptor has the new code
+protocol_desc_victim_update       A flushed and read, so that it is the one valid way of its set, then seven
+                                  set-mates filling at a read latency of 160 cycles, then a shrinking write of A
+                                  line 1 after the last mate's AR and a read of B (miss) 0 to 15 cycles after it.
+                                  Sets are taken as in protocol_desc_stale_hit. Line 1 of A reads the written
+                                  data and A's stored descriptor has the new code. A probe of the pipeline must
+                                  find, in at least one run, B's miss at the compare stage in the cycle after A's
+                                  update with the mates owning every other way
 protocol_desc_stale_hit           A flushed and read, so that it is the one valid way of its set, then seven
                                   set-mates filling at a read latency of 160 cycles, then a write of B (miss) and
                                   a zero write of A line 0 back to back, 0 to 15 cycles after the last mate's AR.
@@ -368,10 +471,152 @@ protocol_desc_stale_hit           A flushed and read, so that it is the one vali
                                   0 is zero, and B takes A's way in at least one run
 ================================  ==================================================================================
 
+The two descriptor victim tests were run on copies of the RTL that carry the
+fault of their rule in the Protocol Models document (section 6.1). With the
+updated way kept out of the write buffer for one cycle after the update stage
+is loaded (rule 4), protocol_desc_victim_update fails in the run that reaches
+its case, because A's stored line 1 keeps code 7, and the descriptor cache's
+victim assertion fires. With a way taken by a miss still counted as valid by
+the compare stage in the next cycle (rule 5), protocol_desc_stale_hit fails in
+all 16 runs, because A's stored line 0 keeps its old code.
+
 Where the case text places raw lines two to a burst, which the storage format
 does not allow, the tests use lines of two granules (code 2) instead, and the
 recompaction cases use layouts whose repack changes the tail, so that the
 image shows that recompaction ran.
+
+2.8 Liveness cases
+------------------
+
+The liveness cases of the third design review and the retry of a write that
+starts a recompaction each have one directed test, listed in the following
+table. Every test has a reach check, which fails the test when the case it was
+written for did not occur, and every wait in it is bounded in cycles.
+
+======================  ==========================================================================================
+Test                    Stimulus and checks
+======================  ==========================================================================================
+live_dealloc_busy       Finding 23. Two ranges of 16 segments hold two chunks each and two sets of 64 segments
+                        one chunk each, all pushed out of the cache by eight set-mates per set. In each of two
+                        waves, with DRAM read latency 300 to 400, 384 reads and same-size writes of one set
+                        are issued, and a deallocate of one range is written as soon as every host slot is
+                        busy, or 250 cycles later. Each deallocate completes within 50,000 cycles, FREE_CHUNKS
+                        rises by 32 at completion, every host request answers OKAY with the data the model
+                        expects, and a chunk audit follows. The case is reached when every slot is busy and a
+                        host descriptor fill is pending at the deallocate, and at least 8 of the 16 range
+                        descriptors are read from DRAM for it
+live_park_no_holes      Finding 24. A range of 4 chunks, segment A with raw lines 0 to 15 in two chunks (tail
+                        128, no hole), B and C with one raw line each, RECOMP_EN clear. Line 16 of A is written
+                        at five granules, parks and starts a recompaction. A zero write of line 0 then frees
+                        burst 0. The parked write completes within 1,000 cycles of the zero write's B, line 16
+                        reads back and lies at granule 120 with no third chunk. The case is reached when the
+                        stack is empty, A's stored tail is 128 with two chunks, and the write is still parked
+                        after RECOMP_BUSY has cleared
+live_candidate_sweep    Finding 25. CAPACITY 64, threshold 16. Segments 8 to 23 hold six raw lines and 16
+                        holes in one chunk, and a read of each is issued every 48 cycles at DRAM latency 200.
+                        RECOMP_EN is set, and 2,000 cycles later zero writes of lines 0 to 3 give segment 2
+                        (nine raw lines in two chunks) 32 holes. FREE_CHUNKS must rise by one, from segment
+                        2's second chunk, within 40,000 cycles, and its stored tail must then be 40. The case
+                        is reached when each busy segment has a read in flight in every cycle of the window
+                        and none of their first two bursts is rewritten
+live_recomp_retry       Write retry (Known Issues). Free stack empty, segment 0 with lines 0 to 3 at one granule
+                        and lines 4 to 7 raw in its one chunk. Line 8 grows from zero to raw and starts the
+                        repack, which leaves room for three raw lines. Lines 9 to 11 grow the same way 0, 4, 12
+                        or 30 cycles after the repack's first DRAM read. Line 8 completes OKAY within 1,000
+                        cycles of its AW. A deallocate of one segment then releases the write left parked, and
+                        all four lines read back. The case is reached when, in at least one run, a write of
+                        lines 9 to 11 is accepted between the repack's first read and its rewrite of bursts
+                        0 to 4
+live_log_dev_failed     Finding 26. Device 3 of subchannel 0, rank 0 fails on every burst, CORR_LIMIT is the
+                        device's count plus 4, and six raw lines of that rank are read with their R beats held
+                        and let go together. The DEV_FAILED record directly follows the CORRECTED record of
+                        its burst, and the log holds seven codec records. The case is reached when two more
+                        corrected bursts return within two cycles after the one that reached the limit
+live_log_pop_full       Finding 27. Sixteen corrected reads fill the log, and a seventeenth is held in the DDR5
+                        model and let go from 16 cycles before to 8 cycles after the LOG_POP write starts, one
+                        run per cycle. Every run either keeps the record (16 records, OVERFLOW clear, no
+                        LOG_OVERFLOW interrupt, the record drained last) or drops it with the interrupt (15
+                        records). No run drops it after an earlier run kept it, and the run whose record is
+                        offered in the cycle in which the pop is accepted keeps it. The case is reached when
+                        such a run exists
+======================  ==========================================================================================
+
+The deallocate bound covers 16 range fills and 64 host fills served one after
+another at 400 cycles, with one write-back of 150 cycles per range segment
+(34,400 cycles). The retry bounds of live_park_no_holes and live_recomp_retry
+allow three times the 320 cycles that the Design Review (section 3) gives for
+the repack of a full segment, which is more than a segment of 15 or 8 live
+lines needs at DRAM latency 40. The sweep bound allows each of the 64
+segments below CAPACITY a descriptor fill at 200 cycles and such a repack
+(33,280 cycles).
+
+The Interface specification does not yet state the outcome of two of these
+cases, so those tests check what the review proposes:
+
+* For live_park_no_holes, section 4.4 lets a write that does not fit after its
+  repack stay parked until a chunk is freed. The test expects the retry that
+  the fix of finding 24 adds when an update frees granules of a segment whose
+  recompaction found no holes.
+* For live_recomp_retry, section 4.4 lets requests that arrived during the
+  repack go first, so the write can wait as long as other lines keep growing.
+  The test expects the write that started the repack to be placed first, which
+  closes the Known Issues entry.
+
+The outcomes of live_log_dev_failed and live_log_pop_full are those of the
+error log section (5.5) of the Interface specification.
+
+Two reach checks read internal state. live_dealloc_busy counts the busy host
+slots through the tracker pool's slot phases, which the progress checker
+already connects. live_log_pop_full takes the cycle in which the codec offers
+a record from a read-only probe bound into mcc_regfile
+(``dv/tb/mcc_tb_probe.sv``), which only marks the run of the case. Its sweep
+moves the offer one cycle at a time from 12 cycles before to 11 cycles after
+the pop's handshake, so it also contains the cycle in which the pop takes
+effect inside the register file, whatever that latency is.
+
+2.9 Commands that meet
+----------------------
+
+Each case of the Interface specification's commands that meet (section 6.6)
+that has an outcome has one test, listed in the following table. The tests
+share one set-up. Segments 0 to 23 hold nine raw lines in two chunks each and
+are pushed out of the cache by eight set-mates per set, and segments 64 to 127
+hold one raw line each. Before a flush, line 0 of each of segments 64 to 127 is
+rewritten at another size, which dirties 64 descriptors without taking a
+chunk. The commands run with DRAM read latency 300 to 400 and write latency
+300, so each lasts several hundred cycles, and each wait is bounded at 50,000
+cycles. A reader of IRQ_STATUS clears every FLUSH_DONE and DEALLOC_DONE it sees
+and counts them, and 3,000 cycles after the last expected one STATUS must show
+no command busy and the counts must be exact. Two events of one kind less than
+one register read and write apart would count once. The reference model checks
+the data of every read and FREE_CHUNKS at every chunk audit.
+
+======================  ==========================================================================================
+Test                    Stimulus and checks
+======================  ==========================================================================================
+live_cmd_flush_twice    A flush, and FLUSH written again at once and 200 cycles later. One FLUSH_DONE per flush,
+                        the dirty descriptors in DRAM when it is raised, and a chunk audit. The case is reached
+                        when STATUS read after the second write shows FLUSH_BUSY
+live_cmd_dealloc_twice  A deallocate of segments 0 to 15, and DEALLOC written again at once. One DEALLOC_DONE,
+                        FREE_CHUNKS 32 higher at completion, segments 0 to 15 read zero and 16 to 23 their
+                        data, and lines written into the range afterwards stay. The case is reached when STATUS
+                        read after the second write shows DEALLOC_BUSY
+live_cmd_dealloc_regs   A deallocate of segments 0 to 15, with DEALLOC_FIRST and DEALLOC_COUNT rewritten to 16
+                        and 8 while it runs. It frees 32 chunks and segments 16 to 23 keep their data. A second
+                        DEALLOC then frees segments 16 to 23 (16 more chunks), with one DEALLOC_DONE each and
+                        every stored descriptor of segments 0 to 23 empty after a flush. The case is reached
+                        when STATUS read after the register writes shows DEALLOC_BUSY
+live_cmd_flush_dealloc  Three runs, each with 64 dirty descriptors and a deallocate of eight segments: FLUSH and
+                        DEALLOC in one write, FLUSH written while DEALLOC_BUSY, and DEALLOC written while
+                        FLUSH_BUSY. One FLUSH_DONE and one DEALLOC_DONE per run, FREE_CHUNKS 16 higher, the
+                        range reads zero, the dirty descriptors are in DRAM, and after one more flush the
+                        range's stored descriptors are empty. The case is reached when STATUS, read after the
+                        last command write, shows the command written first still busy, or both after the
+                        single write
+======================  ==========================================================================================
+
+INIT written while another command runs has no specified outcome and has no
+test.
 
 3 Fault Mix
 ===========
@@ -550,15 +795,20 @@ stored table, and simulation on each table as it is written.
 
 Both properties also run as concurrent assertions in every top-level test.
 ``dv/tb/mcc_tb_binds.sv`` binds a checker into every instance of the stack
-and of the tracker at full size, and the checkers are listed in the
-following table.
+and of the tracker at full size, and one for poison marks into the top level.
+The checkers are listed in the following table.
 
 ======================  ==============  ====================================================================
 Checker                 Bound into      Assertions
 ======================  ==============  ====================================================================
 mcc_chunk_check         mcc_sm_stack    a_conserved, a_pop_free, a_push_fresh, a_land_match
 mcc_rh_bound_check      mcc_rowhammer   a_bound
+mcc_mark_check          mcc_top         a_cmp_spares_grouped, a_fill_spares_grouped, a_own_spares_grouped
 ======================  ==============  ====================================================================
+
+The mark checker is not proved. It fails when a poison mark sets the bit of
+a line whose write has reached the burst check and waits in a group, on a
+cached copy, on a fill or on the mark's own read.
 
 The chunk checker cannot see the chunks that init writes straight to DRAM,
 so it counts those blocks as unseen and adds their chunks to its free set

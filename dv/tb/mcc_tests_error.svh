@@ -324,14 +324,17 @@
     case (name)
       "err_poison_mark":         t_err_poison_mark();
       "err_poison_ignore":       t_err_poison_ignore();
+      "mark_rewrite":            t_mark_rewrite();
+      "mark_moved":              t_mark_moved();
       "err_log_burst":           t_err_log_burst();
       "err_log_fields":          t_err_log_fields();
+      "err_log_fail_order":      t_err_log_fail_order();
       "cmd_dealloc_complete":    t_cmd_dealloc_complete();
       "recomp_candidate_busy":   t_recomp_candidate_busy();
       "recomp_candidate_enable": t_recomp_candidate_enable();
       "recomp_grow_empty":       t_recomp_grow_empty();
       "recomp_grow_starve":      t_recomp_grow_starve();
       "retry_first":             t_retry_first();
-      default:                   found = 1'b0;
+      default:                   run_dc_test(name, found);
     endcase
   endtask
