@@ -331,11 +331,18 @@ burst. A rewrite leaves the granules of every live line outside the group
 unchanged, and codeword j covers granule j only, so the read gets its line
 whole from before or after the rewrite. Reads of one line are ordered against
 its writes by the line check, and recompaction, which moves lines, waits for
-every read of its segment. A neighbour that the rewrite writes poisoned decodes
-as poison outside the read's ignore mask, which the decoder neither corrects
-nor counts as a stray error, so the read's own codewords are judged as before.
-A read releases its burst when its TAG_LINE response arrives, and a write group
-when the burst writer sends o_brel.
+every read of its segment. A read releases its burst when its TAG_LINE
+response arrives, and a write group when the burst writer sends o_brel.
+
+A read normally leaves the granules of marked lines out of the device check.
+A read that arrives while a writer holds its burst, waiting or granted, is
+issued with every granule outside its own line in its ignore mask instead.
+Such a read can be served after the rewrite, and the rewrite may write a
+neighbour poisoned that the read's lookup found unmarked. A poisoned codeword
+that also carries a device error below CORR_LIMIT decodes as uncorrectable,
+and outside the ignore mask it would fail the device check of the whole burst.
+The read's own line keeps its own codewords in the check, so a single-device
+error in it is still corrected.
 
 6.3 Write groups
 ----------------
@@ -424,8 +431,8 @@ and wait, and it waits until no slot holds a burst of the segment. It then
 reads every live burst into its 2 KiB buffer and repacks the lines in ascending
 order of their stored offsets, each at the current position, which moves to the
 next burst when the line would cross one. The repacked bursts are written back,
-the new descriptor is installed with OP_RECOMP_DONE, chunks above the new tail
-are freed, and the segment is unlocked. Every line moves down or stays, so
+chunks above the new tail are freed, and the new descriptor is installed with
+OP_RECOMP_DONE, which unlocks the segment. Every line moves down or stays, so
 recompaction never allocates.
 
 A threshold recompaction picks a segment with no slot in flight. While a
@@ -439,11 +446,22 @@ whatever RECOMP_EN says, while two places of its four-entry candidate queue
 are free.
 
 A growing write that starts a recompaction is not placed by it. The write stays
-parked at its old size during the repack and is retried by o_unpark after the
-chunks have been freed, and it is then placed by the descriptor pipeline like
-any other write. Operations that merged into the lock replay first. When they
-use the room that the repack made, the write starts another recompaction, so it
-can be delayed for as long as other lines of its segment keep growing.
+parked at its old size until the drain has ended and the engine knows that the
+repack will move lines. The engine then pulses o_unpark_seg, which returns the
+writes parked on the segment named on o_seg_query to the tracker pool's queue,
+each flagged as a retry. A retry finds the segment locked and is linked into
+the lock's list ahead of the operations that merged without the flag and
+behind earlier retries, so at the unlock it replays first, in age order among
+the retries, and takes the room that the repack made. Other operations can
+then no longer starve it by growing lines of the same segment.
+
+Two orderings keep the retry ahead. The chunks above the new tail are pushed
+before the install, so a retry that needs a new chunk finds one on the stack.
+The install waits until o_seg_busy shows no retry of the segment still queued
+in the tracker pool or waiting on o_pipe_req, so every retry has merged into
+the lock before it. A recompaction that installs its descriptor unchanged
+unparks nothing. OCCUPANCY.PARKED is counted from the slot phases, because
+o_unpark_seg leaves the writes parked on other segments in place.
 
 Candidates reach the space manager from the descriptor cache's queue, which it
 empties every cycle. Write candidates wait in a queue of 4 and go first.

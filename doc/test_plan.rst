@@ -259,6 +259,12 @@ sm_full_free               Free stack empty and RECOMP_EN clear, lines 0 to 15 r
 sm_sweep_busy_set          RECOMP_EN clear, segments 1 to 16 and then 17 reach threshold 8, so 17 finds the set
                            full. Segments 1 to 16 are kept busy by overlapping 400-cycle reads, RECOMP_EN is set,
                            and segment 17 is repacked within 30,000 cycles while the reads go on
+retry_first                Free stack empty, lines 0 to 3 of segment 0 at two granules in burst 0 and lines 4 to 7
+                           raw. Line 8 grows from zero and starts the repack, and lines 9 to 11 grow from zero
+                           once the repack reads the chunk, so they merge into its lock. The write of line 8
+                           completes OKAY within 400 cycles of being sent and is placed at granule 40.
+                           Two of the other three complete, one stays parked until a deallocate frees a chunk,
+                           and all four lines read back
 poison_mark_rewrite        Lines of codes 1, 2, 2 and 3 fill one burst. A write of line 3 forms a group whose read
                            is held 400 cycles and finds line 1 (N) uncorrectable, and N is written whole at its old
                            size 20, 150 or 250 cycles after the group's AR. Every line reads back as last written

@@ -47,6 +47,7 @@ module mcc_space_mgr
   input  logic                    i_hole_valid,
   input  logic [SEG_W-1:0]        i_hole_seg,
   output logic                    o_unpark,
+  output logic                    o_unpark_seg,     // writes parked on o_seg_query only
 
   // Downstream (TAG_STACK and TAG_RECOMP)
   output logic                    o_ds_valid,
@@ -408,6 +409,7 @@ module mcc_space_mgr
     .o_push_chunk   (rc_push_chunk),
     .o_unpark       (rc_unpark),
     .o_full         (rc_full),
+    .o_unpark_seg   (o_unpark_seg),
     .o_busy         (o_recomp_busy)
   );
 
