@@ -145,7 +145,7 @@ the held misses of the descriptor cache, the poison marks, reads granted at
 arrival at the burst check, the recompaction candidate set and the retry of a
 write that starts a recompaction, deallocate completion by retirements, and
 the error log sources. The findings are listed in the following table.
-Findings 26 and 27 are fixed in the design, and the others are not yet.
+Findings 18 to 21, 26 and 27 are fixed in the design, and the others are not yet.
 
 .. list-table::
    :header-rows: 1
