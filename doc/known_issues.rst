@@ -107,18 +107,17 @@ or are confirmed by a test that is listed in ``dv/known_issues.txt``. Findings
      - The write is retried after the repack. Writes that merged into the
        recompaction's lock replay first and can take the room it made, and
        the write then starts another recompaction, so it can wait for as long
-       as other lines of its segment keep growing.
+       as other lines of its segment keep growing. With the free stack empty
+       it then stays parked until a chunk is freed
+       (``verif_live_recomp_retry``).
    * - Parked write on a segment without holes (finding 24)
      - A recompaction that finds no holes unparks nothing, so a later update
        that frees granules of that segment does not retry the parked write
-       until a chunk is pushed.
+       until a chunk is pushed (``verif_live_park_no_holes``).
    * - Candidate set held by busy segments (finding 25)
      - The overflow sweep starts only when the 16-entry candidate set is
-       empty, so candidates whose segments stay busy can hold it off.
-   * - Error log order (findings 26 and 27)
-     - A device-failure record waits behind the response records of its own
-       source, and a pop in the cycle that a full log takes a record is not
-       specified.
+       empty, so candidates whose segments stay busy can hold it off
+       (``verif_live_candidate_sweep``).
 
 4 Verification limits
 =====================
