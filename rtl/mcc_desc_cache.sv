@@ -165,14 +165,6 @@ module mcc_desc_cache
     plru_way = {half, quarter, bits[3 + int'({half, quarter})]};
   endfunction
 
-  function automatic logic [DESC_WAYS-2:0] plru_touch(input logic [DESC_WAYS-2:0] bits,
-                                                      input logic [WAY_W-1:0]     way);
-    plru_touch                         = bits;
-    plru_touch[0]                      = !way[2];
-    plru_touch[1 + int'(way[2])]       = !way[1];
-    plru_touch[3 + int'(way[2:1])]     = !way[0];
-  endfunction
-
   function automatic logic [WAY_W-1:0] pick_victim(input logic [DESC_WAYS-1:0] allowed,
                                                    input logic [DESC_WAYS-1:0] valid,
                                                    input logic [DESC_WAYS-2:0] bits);
@@ -192,25 +184,21 @@ module mcc_desc_cache
   endfunction
 
   // ==========================================================================
-  // Entry state in flops
+  // Entry state rows
   // ==========================================================================
 
-  logic [SETS-1:0][DESC_WAYS-1:0] valid_r;
-  logic [SETS-1:0][DESC_WAYS-1:0] dirty_r;
-  logic [SETS-1:0][DESC_WAYS-1:0] lock_r;
-  logic [SETS-1:0][DESC_WAYS-1:0] own_r;
-  logic [SETS-1:0][DESC_WAYS-1:0] inwb_r;
-  logic [SETS-1:0][DESC_WAYS-1:0] bad_r;
-  logic [SETS-1:0][DESC_WAYS-1:0] pref_r;
-  logic [SETS-1:0][DESC_WAYS-2:0] plru_r;
-
-  function automatic logic [DESC_WAYS-1:0] allowed_ways(
-      input logic [SETS-1:0][DESC_WAYS-1:0] lock,
-      input logic [SETS-1:0][DESC_WAYS-1:0] own,
-      input logic [SETS-1:0][DESC_WAYS-1:0] inwb,
-      input logic [SET_W-1:0]               set);
-    allowed_ways = ~(lock[set] | own[set] | inwb[set]);
-  endfunction
+  logic [DESC_WAYS-1:0]           b_valid_row;
+  logic [DESC_WAYS-1:0]           b_dirty_row;
+  logic [DESC_WAYS-1:0]           b_bad_row;
+  logic [DESC_WAYS-1:0]           b_pref_row;
+  logic [DESC_WAYS-2:0]           b_plru_row;
+  logic [DESC_WAYS-1:0]           fill_valid_row;
+  logic [DESC_WAYS-1:0]           fill_dirty_row;
+  logic [DESC_WAYS-1:0]           fill_allowed;
+  logic [DESC_WAYS-2:0]           fill_plru_row;
+  logic [DESC_WAYS-1:0]           hold_allowed;
+  logic [DESC_WAYS-1:0]           probe_valid_row;
+  logic [SETS-1:0][DESC_WAYS-1:0] dirty_all;
 
   // ==========================================================================
   // Declarations
@@ -440,9 +428,9 @@ module mcc_desc_cache
   assign fill_mshr_id = fill_head.pf ? pf_info_mshr : ENT_W'(fill_head.id);
   assign fill_seg     = fill_demand ? mshr_info_seg : pf_info_seg;
   assign fill_set     = fill_seg[SET_W-1:0];
-  assign fill_clean   = allowed_ways(lock_r, own_r, inwb_r, fill_set) & ~dirty_r[fill_set];
+  assign fill_clean   = fill_allowed & ~fill_dirty_row;
   assign fill_way     = fill_demand ? mshr_info_way
-                                    : pick_victim(fill_clean, valid_r[fill_set], plru_r[fill_set]);
+                                    : pick_victim(fill_clean, fill_valid_row, fill_plru_row);
 
   // A prefetch fill picks its way here, so the compare stage must not be in the same set
   assign fill_defer   = !fill_empty && !fill_demand && b_valid_r && (b_set == fill_set);
@@ -521,8 +509,7 @@ module mcc_desc_cache
 
   assign hold_set   = hold_seg[SET_W-1:0];
   assign promote_ok = hold_valid && room_fill && !(mark_block && hold_seg == mark_block_seg)
-                    && victim_room(allowed_ways(lock_r, own_r, inwb_r, hold_set),
-                                   b_valid_r && b_set == hold_set);
+                    && victim_room(hold_allowed, b_valid_r && b_set == hold_set);
 
   always_comb begin
     req_ok = op_room[i_req.op] && room_entry && !flush_block;
@@ -749,7 +736,7 @@ module mcc_desc_cache
 
   always_comb begin
     for (int w = 0; w < DESC_WAYS; w++) begin
-      way_match[w] = valid_r[b_set][w] && (tag_rd[w] == b_tag);
+      way_match[w] = b_valid_row[w] && (tag_rd[w] == b_tag);
     end
   end
 
@@ -768,9 +755,8 @@ module mcc_desc_cache
     end
   end
 
-  assign b_allowed    = allowed_ways(lock_r, own_r, inwb_r, b_set);
-  assign victim       = pick_victim(b_allowed, valid_r[b_set], plru_r[b_set]);
-  assign victim_dirty = valid_r[b_set][victim] && dirty_r[b_set][victim];
+  assign victim       = pick_victim(b_allowed, b_valid_row, b_plru_row);
+  assign victim_dirty = b_valid_row[victim] && b_dirty_row[victim];
 
   // Lookup outcome. A miss without a free MSHR, a write-back entry or a victim
   // way is held in an entry of its own that later lookups of the segment merge
@@ -788,7 +774,7 @@ module mcc_desc_cache
   assign promote   = want_fill && fill_ready && pf_look_hit;
   assign miss      = want_fill && fill_ready && !pf_look_hit;
   assign hold      = want_fill && !fill_ready;
-  assign entry_bad = bad_r[b_set][hit_way];
+  assign entry_bad = b_bad_row[hit_way];
 
   // Placement
   logic                      place_bop_valid;
@@ -860,7 +846,7 @@ module mcc_desc_cache
   assign free_push     = (good_hit && (place_free != '0)) || dealloc_done;
 
   // Victim write-back and flush write-back
-  assign wbq_push      = (from_flush && b_valid_r && valid_r[b_set][way_sel] && dirty_r[b_set][way_sel])
+  assign wbq_push      = (from_flush && b_valid_r && b_valid_row[way_sel] && b_dirty_row[way_sel])
                        || ((miss || promote) && victim_dirty);
   assign wbq_push_seg  = from_flush ? {tag_rd[way_sel], b_set} : {tag_rd[victim], b_set};
   assign wbq_push_desc = from_flush ? desc_cur
@@ -904,88 +890,58 @@ module mcc_desc_cache
   end
 
   // ==========================================================================
-  // Entry state updates
+  // Entry state
   // ==========================================================================
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_init) begin
-      valid_r <= '0;
-      dirty_r <= '0;
-      lock_r  <= '0;
-      own_r   <= '0;
-      inwb_r  <= '0;
-      bad_r   <= '0;
-      pref_r  <= '0;
-      plru_r  <= '0;
-    end else begin
-      // MSHR released
-      if (release_valid) begin
-        own_r[release_set][release_way] <= 1'b0;
-      end
-
-      // Write buffer drained
-      if (drain) begin
-        inwb_r[wb_drain_set][wb_drain_way] <= 1'b0;
-      end
-
-      // Fill installed, dirty when a mark was applied on the way in
-      if (fill_write) begin
-        valid_r[fill_set][fill_way] <= 1'b1;
-        dirty_r[fill_set][fill_way] <= mark_fill_apply && !fill_head.bad;
-        bad_r[fill_set][fill_way]   <= fill_demand && fill_head.bad;
-        pref_r[fill_set][fill_way]  <= !fill_demand;
-        plru_r[fill_set]            <= plru_touch(plru_r[fill_set], fill_way);
-      end
-
-      // Mark on a cached copy
-      if (mark_upd) begin
-        inwb_r[b_set][hit_way]  <= 1'b1;
-        dirty_r[b_set][hit_way] <= 1'b1;
-      end
-
-      // Held miss found its segment cached
-      if (hold_hit) begin
-        own_r[b_set][hit_way] <= 1'b1;
-      end
-
-      // Victim taken by a miss
-      if (miss || promote) begin
-        valid_r[b_set][victim] <= 1'b0;
-        dirty_r[b_set][victim] <= 1'b0;
-        own_r[b_set][victim]   <= 1'b1;
-        pref_r[b_set][victim]  <= 1'b0;
-      end
-
-      // Hit
-      if (do_hit) begin
-        if (host_op) begin
-          plru_r[b_set]         <= plru_touch(plru_r[b_set], hit_way);
-          pref_r[b_set][hit_way] <= 1'b0;
-        end
-        if (upd) begin
-          inwb_r[b_set][hit_way] <= 1'b1;
-        end
-        if (set_dirty) begin
-          dirty_r[b_set][hit_way] <= 1'b1;
-        end
-        if (upd && (is_done || b_req_r.op == OP_DEALLOC)) begin
-          bad_r[b_set][hit_way] <= 1'b0;
-        end
-        if (lock_hit) begin
-          lock_r[b_set][hit_way] <= 1'b1;
-          own_r[b_set][hit_way]  <= 1'b1;
-        end
-        if (is_done) begin
-          lock_r[b_set][hit_way] <= 1'b0;
-        end
-      end
-
-      // Flush write-back
-      if (wbq_push && from_flush) begin
-        dirty_r[b_set][way_sel] <= 1'b0;
-      end
-    end
-  end
+  mcc_dc_state #(
+    .SETS (SETS)
+  ) u_state (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_clear        (i_init),
+    .i_release      (release_valid),
+    .i_release_set  (release_set),
+    .i_release_way  (release_way),
+    .i_drain        (drain),
+    .i_drain_set    (wb_drain_set),
+    .i_drain_way    (wb_drain_way),
+    .i_fill         (fill_write),
+    .i_fill_set     (fill_set),
+    .i_fill_way     (fill_way),
+    .i_fill_dirty   (mark_fill_apply && !fill_head.bad),
+    .i_fill_bad     (fill_demand && fill_head.bad),
+    .i_fill_pref    (!fill_demand),
+    .i_set          (b_set),
+    .i_hit_way      (hit_way),
+    .i_victim       (victim),
+    .i_flush_way    (way_sel),
+    .i_mark_upd     (mark_upd),
+    .i_hold_hit     (hold_hit),
+    .i_take         (miss || promote),
+    .i_hit          (do_hit),
+    .i_touch        (host_op),
+    .i_upd          (upd),
+    .i_set_dirty    (set_dirty),
+    .i_clear_bad    (upd && (is_done || b_req_r.op == OP_DEALLOC)),
+    .i_lock         (lock_hit),
+    .i_unlock       (is_done),
+    .i_clean        (wbq_push && from_flush),
+    .o_valid        (b_valid_row),
+    .o_dirty        (b_dirty_row),
+    .o_allowed      (b_allowed),
+    .o_bad          (b_bad_row),
+    .o_pref         (b_pref_row),
+    .o_plru         (b_plru_row),
+    .o_fill_valid   (fill_valid_row),
+    .o_fill_dirty   (fill_dirty_row),
+    .o_fill_allowed (fill_allowed),
+    .o_fill_plru    (fill_plru_row),
+    .i_hold_set     (hold_set),
+    .o_hold_allowed (hold_allowed),
+    .i_probe_set    (probe_check_set),
+    .o_probe_valid  (probe_valid_row),
+    .o_dirty_all    (dirty_all)
+  );
 
   // ==========================================================================
   // Submodules
@@ -1144,7 +1100,7 @@ module mcc_desc_cache
       .i_tag_way       (fill_way),
       .i_tag           (fill_seg[SEG_W-1:SET_W]),
       .o_check_seg     (probe_check_seg),
-      .i_check_ways    (valid_r[probe_check_set]),
+      .i_check_ways    (probe_valid_row),
       .i_check_busy    (probe_busy),
       .i_look_seg      (b_req_r.seg),
       .o_look_hit      (pf_look_hit),
@@ -1171,7 +1127,7 @@ module mcc_desc_cache
     /* verilator lint_off UNUSEDSIGNAL */
     logic probe_unused;
     assign probe_unused = i_pf_valid ^ (^i_pf_seg) ^ (^probe_check_set) ^ probe_busy
-                        ^ (^pf_look_id) ^ pf_promote ^ pf_done;
+                        ^ (^pf_look_id) ^ pf_promote ^ pf_done ^ (^probe_valid_row);
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign o_pf_ready        = 1'b0;
@@ -1351,7 +1307,7 @@ module mcc_desc_cache
       stat_hit_r       <= first_pass && do_hit;
       stat_miss_r      <= first_pass && !do_hit;
       stat_pf_issued_r <= pf_take;
-      stat_pf_useful_r <= first_pass && do_hit && pref_r[b_set][hit_way];
+      stat_pf_useful_r <= first_pass && do_hit && b_pref_row[hit_way];
       pf_late_r        <= promote;
     end
   end
@@ -1500,7 +1456,7 @@ module mcc_desc_cache
     .i_clear       (i_init),
     .i_flush       (i_flush),
     .i_quiesced    (i_quiesced),
-    .i_dirty       (dirty_r),
+    .i_dirty       (dirty_all),
     .i_pipe_idle   ((wb_count == '0) && !b_valid_r && mark_idle),
     .i_issue_ok    ((wbq_free_count >= WBQ_CNT_W'(2)) && !replay_valid),
     .i_taken       (grant_flush),
@@ -1536,8 +1492,6 @@ module mcc_desc_cache
     o_rc_valid && !i_rc_ready |=> o_rc_valid && $stable(o_rc_seg) && $stable(o_rc_write));
   a_one_way_per_segment : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
     b_valid_r |-> $onehot0(way_match));
-  a_locked_never_victim : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
-    miss || promote |-> !lock_r[b_set][victim] && !own_r[b_set][victim] && !inwb_r[b_set][victim]);
   a_victim_exists : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
     miss || promote |-> b_allowed != '0);
   a_held_fill_ready : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
@@ -1548,9 +1502,7 @@ module mcc_desc_cache
   a_list_room : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
     i_req_valid || (i_bg_valid != '0) |-> room_entry);
   a_dirty_never_dropped : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
-    (miss || promote) && valid_r[b_set][victim] && dirty_r[b_set][victim] |-> wbq_push);
-  a_pf_fill_clean : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
-    fill_write && !fill_demand |-> !dirty_r[fill_set][fill_way] && !own_r[fill_set][fill_way]);
+    (miss || promote) && b_valid_row[victim] && b_dirty_row[victim] |-> wbq_push);
   a_replay_hits : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
     b_valid_r && (from_replay || is_done) |-> hit);
   a_done_locked : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)

@@ -306,8 +306,8 @@
   // holds A's update, and the mates own every way of the set but one
   function automatic bit victim_case(bit [28:0] seg_a, bit [28:0] seg_b);
     bit [7:0] taken;
-    taken = u_dut.u_desc_cache.lock_r[u_dut.u_desc_cache.b_set]
-          | u_dut.u_desc_cache.own_r[u_dut.u_desc_cache.b_set];
+    taken = u_dut.u_desc_cache.u_state.lock_r[u_dut.u_desc_cache.b_set]
+          | u_dut.u_desc_cache.u_state.own_r[u_dut.u_desc_cache.b_set];
     return u_dut.u_desc_cache.want_fill && !u_dut.u_desc_cache.from_promote
            && u_dut.u_desc_cache.b_req_r.seg == seg_b
            && u_dut.u_desc_cache.fwd_valid_r && u_dut.u_desc_cache.fwd_seg_r == seg_a

@@ -51,7 +51,7 @@ module mcc_stream_monitor;
         note(int'(tb_top.u_dut.u_desc_cache.fill_seg), "fill");
       end
       if ((tb_top.u_dut.u_desc_cache.miss || tb_top.u_dut.u_desc_cache.promote)
-          && tb_top.u_dut.u_desc_cache.valid_r[tb_top.u_dut.u_desc_cache.b_set][tb_top.u_dut.u_desc_cache.victim]) begin
+          && tb_top.u_dut.u_desc_cache.b_valid_row[tb_top.u_dut.u_desc_cache.victim]) begin
         note(int'({tb_top.u_dut.u_desc_cache.tag_rd[tb_top.u_dut.u_desc_cache.victim],
                    tb_top.u_dut.u_desc_cache.b_set}), "evicted");
       end

@@ -1,0 +1,204 @@
+// ============================================================================
+// mcc_dc_state.sv : descriptor cache entry state flops
+// ============================================================================
+
+module mcc_dc_state
+  import mcc_pkg::*;
+#(
+  parameter int  SETS  = 256,
+  localparam int SET_W = $clog2(SETS),
+  localparam int WAY_W = $clog2(DESC_WAYS)
+) (
+  input  logic                            i_clk,
+  input  logic                            i_rst_n,
+  input  logic                            i_clear,
+
+  // MSHR released and write buffer drained
+  input  logic                            i_release,
+  input  logic [SET_W-1:0]                i_release_set,
+  input  logic [WAY_W-1:0]                i_release_way,
+  input  logic                            i_drain,
+  input  logic [SET_W-1:0]                i_drain_set,
+  input  logic [WAY_W-1:0]                i_drain_way,
+
+  // Fill installed
+  input  logic                            i_fill,
+  input  logic [SET_W-1:0]                i_fill_set,
+  input  logic [WAY_W-1:0]                i_fill_way,
+  input  logic                            i_fill_dirty,
+  input  logic                            i_fill_bad,
+  input  logic                            i_fill_pref,
+
+  // Compare stage outcome in its set
+  input  logic [SET_W-1:0]                i_set,
+  input  logic [WAY_W-1:0]                i_hit_way,
+  input  logic [WAY_W-1:0]                i_victim,
+  input  logic [WAY_W-1:0]                i_flush_way,
+  input  logic                            i_mark_upd,
+  input  logic                            i_hold_hit,
+  input  logic                            i_take,
+  input  logic                            i_hit,
+  input  logic                            i_touch,
+  input  logic                            i_upd,
+  input  logic                            i_set_dirty,
+  input  logic                            i_clear_bad,
+  input  logic                            i_lock,
+  input  logic                            i_unlock,
+  input  logic                            i_clean,
+
+  // Rows of the compare stage's set
+  output logic [DESC_WAYS-1:0]            o_valid,
+  output logic [DESC_WAYS-1:0]            o_dirty,
+  output logic [DESC_WAYS-1:0]            o_allowed,
+  output logic [DESC_WAYS-1:0]            o_bad,
+  output logic [DESC_WAYS-1:0]            o_pref,
+  output logic [DESC_WAYS-2:0]            o_plru,
+
+  // Rows of the fill's, the oldest held miss's and the probe's sets
+  output logic [DESC_WAYS-1:0]            o_fill_valid,
+  output logic [DESC_WAYS-1:0]            o_fill_dirty,
+  output logic [DESC_WAYS-1:0]            o_fill_allowed,
+  output logic [DESC_WAYS-2:0]            o_fill_plru,
+  input  logic [SET_W-1:0]                i_hold_set,
+  output logic [DESC_WAYS-1:0]            o_hold_allowed,
+  input  logic [SET_W-1:0]                i_probe_set,
+  output logic [DESC_WAYS-1:0]            o_probe_valid,
+
+  // Every dirty flop, for the flush
+  output logic [SETS-1:0][DESC_WAYS-1:0]  o_dirty_all
+);
+
+  logic [SETS-1:0][DESC_WAYS-1:0] valid_r;
+  logic [SETS-1:0][DESC_WAYS-1:0] dirty_r;
+  logic [SETS-1:0][DESC_WAYS-1:0] lock_r;
+  logic [SETS-1:0][DESC_WAYS-1:0] own_r;
+  logic [SETS-1:0][DESC_WAYS-1:0] inwb_r;
+  logic [SETS-1:0][DESC_WAYS-1:0] bad_r;
+  logic [SETS-1:0][DESC_WAYS-1:0] pref_r;
+  logic [SETS-1:0][DESC_WAYS-2:0] plru_r;
+
+  // Tree pseudo-LRU: node 0 is the root, node 1+h the halves, node 3+q the quarters
+  function automatic logic [DESC_WAYS-2:0] plru_touch(input logic [DESC_WAYS-2:0] bits,
+                                                      input logic [WAY_W-1:0]     way);
+    plru_touch                         = bits;
+    plru_touch[0]                      = !way[2];
+    plru_touch[1 + int'(way[2])]       = !way[1];
+    plru_touch[3 + int'(way[2:1])]     = !way[0];
+  endfunction
+
+  // ==========================================================================
+  // Reads
+  // ==========================================================================
+
+  assign o_valid        = valid_r[i_set];
+  assign o_dirty        = dirty_r[i_set];
+  assign o_allowed      = ~(lock_r[i_set] | own_r[i_set] | inwb_r[i_set]);
+  assign o_bad          = bad_r[i_set];
+  assign o_pref         = pref_r[i_set];
+  assign o_plru         = plru_r[i_set];
+
+  assign o_fill_valid   = valid_r[i_fill_set];
+  assign o_fill_dirty   = dirty_r[i_fill_set];
+  assign o_fill_allowed = ~(lock_r[i_fill_set] | own_r[i_fill_set] | inwb_r[i_fill_set]);
+  assign o_fill_plru    = plru_r[i_fill_set];
+  assign o_hold_allowed = ~(lock_r[i_hold_set] | own_r[i_hold_set] | inwb_r[i_hold_set]);
+  assign o_probe_valid  = valid_r[i_probe_set];
+
+  assign o_dirty_all    = dirty_r;
+
+  // ==========================================================================
+  // Updates
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      valid_r <= '0;
+      dirty_r <= '0;
+      lock_r  <= '0;
+      own_r   <= '0;
+      inwb_r  <= '0;
+      bad_r   <= '0;
+      pref_r  <= '0;
+      plru_r  <= '0;
+    end else begin
+      // MSHR released
+      if (i_release) begin
+        own_r[i_release_set][i_release_way] <= 1'b0;
+      end
+
+      // Write buffer drained
+      if (i_drain) begin
+        inwb_r[i_drain_set][i_drain_way] <= 1'b0;
+      end
+
+      // Fill installed, dirty when a mark was applied on the way in
+      if (i_fill) begin
+        valid_r[i_fill_set][i_fill_way] <= 1'b1;
+        dirty_r[i_fill_set][i_fill_way] <= i_fill_dirty;
+        bad_r[i_fill_set][i_fill_way]   <= i_fill_bad;
+        pref_r[i_fill_set][i_fill_way]  <= i_fill_pref;
+        plru_r[i_fill_set]              <= plru_touch(plru_r[i_fill_set], i_fill_way);
+      end
+
+      // Mark on a cached copy
+      if (i_mark_upd) begin
+        inwb_r[i_set][i_hit_way]  <= 1'b1;
+        dirty_r[i_set][i_hit_way] <= 1'b1;
+      end
+
+      // Held miss found its segment cached
+      if (i_hold_hit) begin
+        own_r[i_set][i_hit_way] <= 1'b1;
+      end
+
+      // Victim taken by a miss
+      if (i_take) begin
+        valid_r[i_set][i_victim] <= 1'b0;
+        dirty_r[i_set][i_victim] <= 1'b0;
+        own_r[i_set][i_victim]   <= 1'b1;
+        pref_r[i_set][i_victim]  <= 1'b0;
+      end
+
+      // Hit
+      if (i_hit) begin
+        if (i_touch) begin
+          plru_r[i_set]            <= plru_touch(plru_r[i_set], i_hit_way);
+          pref_r[i_set][i_hit_way] <= 1'b0;
+        end
+        if (i_upd) begin
+          inwb_r[i_set][i_hit_way] <= 1'b1;
+        end
+        if (i_set_dirty) begin
+          dirty_r[i_set][i_hit_way] <= 1'b1;
+        end
+        if (i_clear_bad) begin
+          bad_r[i_set][i_hit_way] <= 1'b0;
+        end
+        if (i_lock) begin
+          lock_r[i_set][i_hit_way] <= 1'b1;
+          own_r[i_set][i_hit_way]  <= 1'b1;
+        end
+        if (i_unlock) begin
+          lock_r[i_set][i_hit_way] <= 1'b0;
+        end
+      end
+
+      // Flush write-back
+      if (i_clean) begin
+        dirty_r[i_set][i_flush_way] <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_locked_never_victim : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_take |-> !lock_r[i_set][i_victim] && !own_r[i_set][i_victim] && !inwb_r[i_set][i_victim]);
+  a_pf_fill_clean : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_fill && i_fill_pref |-> !dirty_r[i_fill_set][i_fill_way] && !own_r[i_fill_set][i_fill_way]);
+`endif
+
+endmodule
