@@ -255,10 +255,13 @@ written in the same cycle returns the old contents.
 
 Valid, dirty, lock and pseudo-LRU bits, the MSHR list entries, the prefetch
 entries, the slot state, the 64-entry on-chip stack, the spill counters, the
-burst writer's eight contexts and the error log are flops. The side data of a
-downstream read (tag, burst and ignore mask) are read from their RAM when R is
-taken and reach the decoder with the burst in its first stage, so the arbiter
-keeps no per-ID flops beyond the busy map from which free IDs are chosen.
+burst writer's eight contexts and the error log are flops. The error log has
+two places beyond its 16, so the records of a cycle are written before the
+LOG_POP write of that cycle is decoded, and the pop reaches only the pointers
+and the count. The side data of a downstream read (tag, burst and ignore
+mask) are read from their RAM when R is taken and reach the decoder with the
+burst in its first stage, so the arbiter keeps no per-ID flops beyond the busy
+map from which free IDs are chosen.
 
 The tracker pool keeps three order matrices in flops, because every row is
 read and cleared in every cycle. They are listed in the following table.

@@ -9,7 +9,8 @@ module mcc_rf_log
     parameter  int DEPTH   = 16,
     localparam int SRC_W   = 3,
     localparam int CNT_W   = $clog2(DEPTH + 1),
-    localparam int PTR_W   = $clog2(DEPTH)
+    localparam int PLACES  = DEPTH + 2,
+    localparam int PLACE_W = $clog2(PLACES)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -104,16 +105,16 @@ module mcc_rf_log
   // Storage, two writes a cycle
   // --------------------------------------------------------------------------
 
-  logic [REC_W-1:0] mem_r     [DEPTH];
-  logic [PTR_W-1:0] rd_ptr_r;
-  logic [PTR_W-1:0] wr_ptr_r;
-  logic [CNT_W-1:0] count_r;
-  logic [CNT_W-1:0] room;
-  logic             pop;
-  logic             fail_push;
-  logic             fail_take;
-  logic             rec_take;
-  logic [PTR_W-1:0] rec_ptr;
+  logic [  REC_W-1:0] mem_r      [PLACES];
+  logic [PLACE_W-1:0] rd_ptr_r;
+  logic [ PLACES-1:0] wr_place_r;
+  logic [  CNT_W-1:0] count_r;
+  logic [  CNT_W-1:0] room;
+  logic               pop;
+  logic               fail_push;
+  logic               fail_take;
+  logic               rec_take;
+  logic [ PLACES-1:0] rec_place;
 
   // The pop frees its place first, then the failure record is taken ahead
   // of the granted record, which belongs to a later burst when both come
@@ -123,26 +124,50 @@ module mcc_rf_log
   assign room      = CNT_W'(DEPTH) - count_r + CNT_W'(pop);
   assign fail_take = fail_push && (room != '0);
   assign rec_take  = push && (room > CNT_W'(fail_take));
-  assign rec_ptr   = wr_ptr_r + PTR_W'(fail_take);
+  assign rec_place = fail_push ? {wr_place_r[PLACES-2:0], wr_place_r[PLACES-1]} : wr_place_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_ptr_r <= '0;
-      wr_ptr_r <= '0;
-      count_r  <= '0;
+      wr_place_r <= PLACES'(1);
+      count_r <= '0;
     end else begin
-      rd_ptr_r <= rd_ptr_r + PTR_W'(pop);
-      wr_ptr_r <= wr_ptr_r + PTR_W'(fail_take) + PTR_W'(rec_take);
-      count_r  <= count_r + CNT_W'(fail_take) + CNT_W'(rec_take) - CNT_W'(pop);
+      if (pop) begin
+        rd_ptr_r <= (rd_ptr_r == PLACE_W'(PLACES - 1)) ? '0 : rd_ptr_r + 1'b1;
+      end
+      if (fail_take && rec_take) begin
+        wr_place_r <= {wr_place_r[PLACES-3:0], wr_place_r[PLACES-1:PLACES-2]};
+      end else if (fail_take || rec_take) begin
+        wr_place_r <= {wr_place_r[PLACES-2:0], wr_place_r[PLACES-1]};
+      end
+      count_r <= count_r + CNT_W'(fail_take) + CNT_W'(rec_take) - CNT_W'(pop);
     end
   end
 
+  // Two places beyond DEPTH are never live, so each offered record is
+  // written before the pop of the same cycle is known, and the pop reaches
+  // only the pointers and the count. This keeps the register port off the
+  // write path of the storage. A record that is not taken stays in a free
+  // place.
   always_ff @(posedge i_clk) begin
-    if (fail_take) begin
-      mem_r[wr_ptr_r] <= fail_data;
+    for (int e = 0; e < PLACES; e++) begin
+      if (fail_push && wr_place_r[e]) begin
+        mem_r[e] <= fail_data;
+      end else if (push && rec_place[e]) begin
+        mem_r[e] <= push_data;
+      end
     end
-    if (rec_take) begin
-      mem_r[rec_ptr] <= push_data;
+  end
+
+  // Head read through a decode, so no pointer value reads past the storage
+  logic [REC_W-1:0] head_data;
+
+  always_comb begin
+    head_data = '0;
+    for (int e = 0; e < PLACES; e++) begin
+      if (rd_ptr_r == PLACE_W'(e)) begin
+        head_data = mem_r[e];
+      end
     end
   end
 
@@ -173,19 +198,14 @@ module mcc_rf_log
 
   assign o_overflow    = overflow_r;
   assign o_lost        = lost_r;
-  assign o_head_source = o_empty ? '0 : mem_r[rd_ptr_r][REC_W-1:$bits(err_rec_t)];
-  assign o_head        = o_empty ? '0 : err_rec_t'(mem_r[rd_ptr_r][$bits(err_rec_t)-1:0]);
+  assign o_head_source = o_empty ? '0 : head_data[REC_W-1:$bits(err_rec_t)];
+  assign o_head        = o_empty ? '0 : err_rec_t'(head_data[$bits(err_rec_t)-1:0]);
 
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  initial begin
-    assert (DEPTH >= 2 && (DEPTH & (DEPTH - 1)) == 0)
-    else $error("mcc_rf_log: DEPTH must be a power of two");
-  end
-
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
   a_source0_taken :
@@ -196,6 +216,8 @@ module mcc_rf_log
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
   a_pop_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop && push && !fail_push |-> rec_take);
+  a_write_place :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(wr_place_r));
   a_failure_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_take && fail_push |-> fail_take);
 `endif
