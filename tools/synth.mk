@@ -73,10 +73,9 @@ export SYN_CELL_LIBS       := $(SLOW_CELL_LIBS)
 export SYN_MACRO_LIBS      := $(MACRO_LIBS)
 export SYN_LEFS            := $(SYN_LEF_FILES)
 export SYN_DONT_USE        := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
-# The descriptor write buffer (16 entries of 512 bits, read in parallel by
-# every lookup) is the one register array over 4,096 bits; RAMs above that
-# size go through the RAM wrappers to macros.
-export SYN_MEMORY_MAX_BITS ?= 8192
+# The wrapper rule: arrays over 4,096 bits go through the RAM wrappers to
+# macros, and no register array may pass it
+export SYN_MEMORY_MAX_BITS ?= 4096
 export SYN_EFFORT          ?= medium
 export SYN_THREADS
 
