@@ -165,10 +165,6 @@ The following checks are weaker than the plan asks for.
      - The equivalence checker proves each routed netlist in replace mode,
        with registers not paired one to one, so the claim is that every
        power-up of the netlist behaves as some power-up of the RTL.
-   * - Array size limit in synthesis
-     - Synthesis admits flop arrays up to 8,192 bits, although the wrapper
-       rule is 4,096 bits. The descriptor write buffer, which needed the
-       higher limit, now sits behind a RAM wrapper.
    * - Index ranges in the descriptor cache's lists
      - The list structures have TRACKERS + 6 entries, not a power of two,
        and the elaboration check warns that reads indexed by a list pointer
