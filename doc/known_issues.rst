@@ -142,10 +142,6 @@ The following checks are weaker than the plan asks for.
      - The equivalence checker proves each routed netlist in replace mode,
        with registers not paired one to one, so the claim is that every
        power-up of the netlist behaves as some power-up of the RTL.
-   * - Array size limit in synthesis
-     - Synthesis admits flop arrays up to 8,192 bits, although the wrapper
-       rule is 4,096 bits. The descriptor write buffer, which needed the
-       higher limit, now sits behind a RAM wrapper.
    * - Netlist test
      - ``make gate-test`` writes and reads back lines through every unit of
        the synthesized layout netlist, but gives the prefetcher and the
