@@ -157,11 +157,6 @@ The following checks are weaker than the plan asks for.
      - The Verilator runs of ``make test`` are the coverage runs, and CI
        checks their merged figure and cover bins (``make coverage-report``).
        Tests that run only in the simulator add no coverage.
-   * - Poisoned decode at the top level
-     - No top-level test reads a poisoned codeword back from DRAM while a
-       fault is injected elsewhere in its burst, so the test plan's cover
-       point for a poisoned decode is excluded from the top-level coverage
-       check and covered only by the codec's unit tests.
    * - Poison marks in the reference model
      - The model takes the poison mask from the last flushed descriptor and
        allows SLVERR on a read whose window holds an uncorrectable read of
