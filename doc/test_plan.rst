@@ -251,7 +251,10 @@ poison_mark_rewrite        Lines of codes 1, 2, 2 and 3 fill one burst. A write 
 poison_mark_grow           Raw lines 0 and 1, then K (code 2), N (code 3) and L (code 3) in burst 2. A write of L
                            forms a group whose read is held 500 cycles and finds N uncorrectable. Meanwhile N is
                            written raw and moves to the tail, and K grows to code 4 in place. Every line reads back
-                           as last written, K is stored at granule 0 of burst 2, and no poison bit is set
+                           as last written, K is stored at granule 0 of burst 2, and no poison bit is set. In two
+                           further runs the read is held 1,500 cycles, the segment is deallocated, and raw lines 0
+                           and 1 and a code-3 line X are written again, so X lands in granules 0 to 2 of the freed
+                           burst. X and lines 0 and 1 read back, K and N read zero, and no poison bit is set
 poison_mark_fill           Bursts 0 to 3 of segment A each hold M, N and L (codes 3, 3 and 2). Writes of every L
                            form groups whose reads are held 900 cycles and find every N uncorrectable. A's
                            descriptor is pushed out by writes to 20 other segments and 12 set-mates, and a read of
@@ -299,8 +302,9 @@ Test                    Race reached when
 ======================  ===========================================================================================
 poison_mark_rewrite     N's AW came at least 100 cycles before the group's read landed, the group then wrote N
                         poisoned and N's own group wrote it clean, in every run
-poison_mark_grow        N's B and K's AW came before the group's read landed, the group wrote granules 2 to 4
-                        poisoned and K's group then wrote granules 0 to 4 clean, in every run
+poison_mark_grow        N's B and K's AW (or the end of the deallocate and X's AW) came before the group's read
+                        landed, the group wrote granules 2 to 4 poisoned and the group of K (or X) then wrote its
+                        granules clean, in every run
 poison_mark_fill        Every group read landed while the one fill of A was out, with no other read of A's
                         descriptor, and every group wrote its N poisoned
 poison_mark_prefetch    In at least one run, a prefetch read of A was issued before the marked copy of A was

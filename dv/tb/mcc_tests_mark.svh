@@ -307,16 +307,21 @@
   // code 3, granules 5 to 7). A write of L forms a group whose slowed read
   // finds N uncorrectable. While the read is out, N is written raw and moves
   // to the tail, and K grows to code 4 in place over N's old granules. The
-  // mark of granules 2 to 4 must not mark K.
+  // mark of granules 2 to 4 must not mark K. The last runs deallocate the
+  // segment instead, and the mark must not mark the line placed next in the
+  // freed burst.
   task automatic t_poison_mark_grow();
-    localparam int GROUP_LATENCY = 500;
+    localparam int GROUP_LATENCY   = 500;
+    localparam int DEALLOC_LATENCY = 1500;
     int              delays[MARK_RUNS] = '{20, 120, 240};
     bit [28:0]       segment;
     bit [30:0]       burst, moved;
     bit [511:0]      data[];
     mcc_axi_txn      group, move, grow;
-    longint unsigned start, group_ar, group_r;
+    longint unsigned start, group_ar, group_r, freed;
     int              gran, code, poisoned, healed, reached;
+    bit [511:0]      line_x;
+    bit [1:0]        resp;
     string           what;
     init_block(256, 1024);
     u_lite.wr(REG_CORR_LIMIT, 16'hffff);
@@ -377,6 +382,69 @@
       expect_poison_mask(segment, '0, what);
     end
     $display("poison_mark_grow: race reached in %0d of %0d runs", reached, MARK_RUNS);
+
+    // Deallocate: the same layout, then the segment is deallocated while the
+    // group's read is out, raw lines 0 and 1 and a code-3 line X are written
+    // to it again, and X lands in granules 0 to 2 of the freed burst 2.
+    for (int run = 0; run < 2; run++) begin
+      what    = $sformatf("deallocate run %0d", run);
+      segment = 29'(12 + run);
+      place_lines(segment, 0, '{7, 7, 2, 3, 3}, data);
+      flush_block();
+      burst = placed(segment, 2, 2, 0, what);
+      if (placed(segment, 3, 3, 2, what) != burst || placed(segment, 4, 3, 5, what) != burst)
+        fail($sformatf("%s: lines 2, 3 and 4 are not stored in one burst", what));
+
+      // group of L with a slow read that finds N uncorrectable
+      break_granules(burst, 2, 3, 1'b0);
+      u_dram.delay_read(burst, DEALLOC_LATENCY);
+      start = cycle;
+      group = write_line(8'd1, {segment, 5'd4, 6'd0}, make_line(3));
+      wait_read_issue(burst, start, what, group_ar);
+
+      // deallocate, then new lines placed from granule 0 of a free chunk
+      repeat (20 + 100 * run) @(posedge clk);
+      dealloc_block(32'(segment), 1);
+      freed = cycle;
+      for (int line = 0; line < 2; line++) begin
+        data[line] = make_line(7);
+        write_wait({segment, 5'(line), 6'd0}, data[line], '1, resp);
+        if (resp != RESP_OKAY)
+          fail($sformatf("%s: raw write of line %0d after the deallocate answered %0d", what, line,
+                         resp));
+      end
+      line_x  = make_line(3);
+      grow    = write_line(8'd3, {segment, 5'd5, 6'd0}, line_x);
+      expect_okay(grow, $sformatf("%s: write of X", what));
+      u_host.wait_txn(group);
+
+      // Reach: the deallocate ended and X's write was in the block long
+      // before the group's read landed, the group wrote granules 2 to 4
+      // poisoned, and X's group then wrote granules 0 to 2 of the same burst
+      // clean.
+      group_r  = read_return(burst, group_ar + 1);
+      poisoned = burst_write(burst, group_r);
+      healed   = poisoned < 0 ? -1 : burst_write(burst, u_dram.written[burst][poisoned].cycle + 1);
+      if (group_r == 0 || freed > group_r || !grow.addr_done || grow.t_addr + 100 > group_r)
+        fail($sformatf({"%s: race not reached, deallocate done at %0d, X's AW at %0d and the",
+                        " group's read back at %0d"}, what, freed, grow.t_addr, group_r));
+      else if (poisoned < 0 || !granules_poisoned(u_dram.written[burst][poisoned].data,
+                                                  u_dram.written[burst][poisoned].user, 2, 3))
+        fail($sformatf("%s: race not reached, the group did not write granules 2 to 4 poisoned",
+                       what));
+      else if (healed < 0 || !granules_clean(u_dram.written[burst][healed].data,
+                                             u_dram.written[burst][healed].user, 0, 3))
+        fail($sformatf("%s: race not reached, X was not written to the freed burst", what));
+
+      // X and the rewritten lines read back, the others are zero
+      expect_line(segment, 5, line_x, what);
+      for (int line = 0; line < 2; line++) expect_line(segment, line, data[line], what);
+      for (int line = 2; line < 4; line++) expect_line(segment, line, '0, what);
+      flush_block();
+      if (placed(segment, 5, 3, 0, what) != burst)
+        fail($sformatf("%s: race not reached, X is not stored in the freed burst", what));
+      expect_poison_mask(segment, '0, what);
+    end
   endtask
 
   // ==========================================================================
