@@ -216,6 +216,15 @@ err_poison_ignore          The same marked line with device 3 faulty: confined t
                            7), failing on the whole burst, and marked failed through a correction of a raw line
                            on the same subchannel and rank (erasure mode). Line 0 answers SLVERR without a DRAM
                            read, lines 1 to 3 return their data with OKAY, and device 7 counts no correction
+mark_rewrite               Lines of codes 1, 2, 2 and 3 fill one burst, granule 0 is uncorrectable, and a full
+                           write of line 3 reads the burst with 400-cycle reads. 0 to 24 cycles after that read is
+                           issued, line 0 is written again at its old size (even runs) or line 1 is (odd runs).
+                           Line 0 reads back as written with its bit clear in even runs and answers SLVERR with
+                           only its bit set in odd runs, and the other lines return their data
+mark_moved                 Lines of codes 2, 3 and 3 fill one burst and granule 2 (line 1) is uncorrectable. While
+                           a full write of line 2 waits 600 cycles for its read, line 1 is written raw, which
+                           moves it to the tail, and line 0 grows to five granules in place over granules 2 to 4.
+                           All three lines read back as written and the stored poison mask is zero
 err_log_burst              Four and then twelve uncorrectable reads whose R beats are held in the DDR5 model and
                            let go together with the erroneous B of a raw write, so the R beats return back to
                            back and the first is offered in the same cycle as the B. Ten records fit and all are
@@ -277,6 +286,18 @@ poison_decode              N written poisoned and marked beside M and L. For eac
                            of L with that device wrong in their own codewords bring N's poisoned codewords back
                            from DRAM. M and L are corrected, and N reads SLVERR without a DRAM read
 =========================  ======================================================================================
+
+The descriptor cache's unit test (desc_cache_unit) drives the mark rules
+that the top level cannot time exactly. A mark leaves out a line whose
+granules the tracker pool reports as held by a later write, and a line whose
+in-place rewrite still waits in the result queue. A mark of a physical burst
+that the segment no longer maps changes nothing. A mark that waits for a
+fill is done only when the fill is installed. A prefetch read of the segment
+that is in flight when a mark reads the descriptor itself, and returns after
+the marked copy is queued, is dropped, so a read of the marked line answers
+with an error. The tracker pool's unit test (tracker_pool) checks the granules
+it reports for the marked burst in every cycle against its own list of
+placed writes.
 
 The same-cycle cases of the error log are checked cycle by cycle in the
 register file unit test (``regfile``). A failure record offered beside a
@@ -392,6 +413,11 @@ err_poison_partial     Partial write beside an uncorrectable neighbour
 fault_dev_failed       Device marked failed while rewrites are in flight
 corner_rh_writeback    Descriptor write-backs to a row at RH_THRESHOLD while the refresh port is held off
 corner_flush_traffic   Six flushes under random traffic
+dc_dealloc_lists       Finding 23: every host slot holds a read or write of a fresh segment, each a miss at a
+                       read latency of 300 cycles, while 16 uncached segments of two chunks are deallocated.
+                       The lists must hold more than TRACKERS entries during the deallocate, which must end
+                       within 20,000 cycles. Every host request answers OKAY, FREE_CHUNKS rises by 32 less
+                       the 64 writes, the lines and the deallocated segments read back, and the chunks audit
 =====================  ==========================================================================================
 
 The requirements give no write-stream rate, so perf_write_streams checks the
@@ -427,9 +453,13 @@ protocol_recomp_grant_order       Line 0 grows from burst 0 to burst 2 with RECO
                                   0 to 12 cycles after its B with downstream AR held for 8 cycles. The read
                                   returns the written data, so does a read after the repack, and A is repacked
                                   in at least one run
-protocol_desc_victim_update       A cached and clean, seven set-mates filling, then a shrinking write of A line 1
-                                  and a miss of B in the same set, 0 to 10 cycles apart. Reads of A return the
-                                  written data and A's stored descriptor has the new code
+protocol_desc_victim_update       A flushed and read, so that it is the one valid way of its set, then seven
+                                  set-mates filling at a read latency of 160 cycles, then a shrinking write of A
+                                  line 1 after the last mate's AR and a read of B (miss) 0 to 15 cycles after it.
+                                  Sets are taken as in protocol_desc_stale_hit. Line 1 of A reads the written
+                                  data and A's stored descriptor has the new code. A probe of the pipeline must
+                                  find, in at least one run, B's miss at the compare stage in the cycle after A's
+                                  update with the mates owning every other way
 protocol_desc_stale_hit           A flushed and read, so that it is the one valid way of its set, then seven
                                   set-mates filling at a read latency of 160 cycles, then a write of B (miss) and
                                   a zero write of A line 0 back to back, 0 to 15 cycles after the last mate's AR.
@@ -438,6 +468,15 @@ protocol_desc_stale_hit           A flushed and read, so that it is the one vali
                                   must find it cached. Line 0 reads zero, line 1 keeps its data, A's stored line
                                   0 is zero, and B takes A's way in at least one run
 ================================  ==================================================================================
+
+The two descriptor victim tests were run on copies of the RTL that carry the
+fault of their rule in the Protocol Models document (section 6.1). With the
+updated way kept out of the write buffer for one cycle after the update stage
+is loaded (rule 4), protocol_desc_victim_update fails in the run that reaches
+its case, because A's stored line 1 keeps code 7, and the descriptor cache's
+victim assertion fires. With a way taken by a miss still counted as valid by
+the compare stage in the next cycle (rule 5), protocol_desc_stale_hit fails in
+all 16 runs, because A's stored line 0 keeps its old code.
 
 Where the case text places raw lines two to a burst, which the storage format
 does not allow, the tests use lines of two granules (code 2) instead, and the
@@ -509,24 +548,20 @@ lines needs at DRAM latency 40. The sweep bound allows each of the 64
 segments below CAPACITY a descriptor fill at 200 cycles and such a repack
 (33,280 cycles).
 
-The Interface specification does not yet state the outcome of four of these
-cases, so those tests check what the review's fixes propose:
+The Interface specification does not yet state the outcome of two of these
+cases, so those tests check what the review proposes:
 
 * For live_park_no_holes, section 4.4 lets a write that does not fit after its
   repack stay parked until a chunk is freed. The test expects the retry that
   the fix of finding 24 adds when an update frees granules of a segment whose
   recompaction found no holes.
-* For live_recomp_retry, section 4.4 lets requests that arrived during the repack
-  go first, so the write can wait as long as other lines keep growing. The
-  test expects the write that started the repack to be placed first, which
+* For live_recomp_retry, section 4.4 lets requests that arrived during the
+  repack go first, so the write can wait as long as other lines keep growing.
+  The test expects the write that started the repack to be placed first, which
   closes the Known Issues entry.
-* For live_log_dev_failed, section 5.5 keeps the order of one source's records
-  but does not place a device-failure record among response records. The test
-  expects the log to take it in the cycle of the CORRECTED record that reached
-  CORR_LIMIT, right after that record, as the fix of finding 26 proposes.
-* For live_log_pop_full, section 5.5 does not say what a pop does in the cycle a
-  record arrives into a full log. The test expects the pop to free its place
-  first, as the fix of finding 27 proposes.
+
+The outcomes of live_log_dev_failed and live_log_pop_full are those of the
+error log section (5.5) of the Interface specification.
 
 Two reach checks read internal state. live_dealloc_busy counts the busy host
 slots through the tracker pool's slot phases, which the progress checker
@@ -536,6 +571,50 @@ a record from a read-only probe bound into mcc_regfile
 moves the offer one cycle at a time from 12 cycles before to 11 cycles after
 the pop's handshake, so it also contains the cycle in which the pop takes
 effect inside the register file, whatever that latency is.
+
+2.9 Commands that meet
+----------------------
+
+Each case of the Interface specification's commands that meet (section 6.6)
+that has an outcome has one test, listed in the following table. The tests
+share one set-up. Segments 0 to 23 hold nine raw lines in two chunks each and
+are pushed out of the cache by eight set-mates per set, and segments 64 to 127
+hold one raw line each. Before a flush, line 0 of each of segments 64 to 127 is
+rewritten at another size, which dirties 64 descriptors without taking a
+chunk. The commands run with DRAM read latency 300 to 400 and write latency
+300, so each lasts several hundred cycles, and each wait is bounded at 50,000
+cycles. A reader of IRQ_STATUS clears every FLUSH_DONE and DEALLOC_DONE it sees
+and counts them, and 3,000 cycles after the last expected one STATUS must show
+no command busy and the counts must be exact. Two events of one kind less than
+one register read and write apart would count once. The reference model checks
+the data of every read and FREE_CHUNKS at every chunk audit.
+
+======================  ==========================================================================================
+Test                    Stimulus and checks
+======================  ==========================================================================================
+live_cmd_flush_twice    A flush, and FLUSH written again at once and 200 cycles later. One FLUSH_DONE per flush,
+                        the dirty descriptors in DRAM when it is raised, and a chunk audit. The case is reached
+                        when STATUS read after the second write shows FLUSH_BUSY
+live_cmd_dealloc_twice  A deallocate of segments 0 to 15, and DEALLOC written again at once. One DEALLOC_DONE,
+                        FREE_CHUNKS 32 higher at completion, segments 0 to 15 read zero and 16 to 23 their
+                        data, and lines written into the range afterwards stay. The case is reached when STATUS
+                        read after the second write shows DEALLOC_BUSY
+live_cmd_dealloc_regs   A deallocate of segments 0 to 15, with DEALLOC_FIRST and DEALLOC_COUNT rewritten to 16
+                        and 8 while it runs. It frees 32 chunks and segments 16 to 23 keep their data. A second
+                        DEALLOC then frees segments 16 to 23 (16 more chunks), with one DEALLOC_DONE each and
+                        every stored descriptor of segments 0 to 23 empty after a flush. The case is reached
+                        when STATUS read after the register writes shows DEALLOC_BUSY
+live_cmd_flush_dealloc  Three runs, each with 64 dirty descriptors and a deallocate of eight segments: FLUSH and
+                        DEALLOC in one write, FLUSH written while DEALLOC_BUSY, and DEALLOC written while
+                        FLUSH_BUSY. One FLUSH_DONE and one DEALLOC_DONE per run, FREE_CHUNKS 16 higher, the
+                        range reads zero, the dirty descriptors are in DRAM, and after one more flush the
+                        range's stored descriptors are empty. The case is reached when STATUS, read after the
+                        last command write, shows the command written first still busy, or both after the
+                        single write
+======================  ==========================================================================================
+
+INIT written while another command runs has no specified outcome and has no
+test.
 
 3 Fault Mix
 ===========
@@ -714,15 +793,20 @@ stored table, and simulation on each table as it is written.
 
 Both properties also run as concurrent assertions in every top-level test.
 ``dv/tb/mcc_tb_binds.sv`` binds a checker into every instance of the stack
-and of the tracker at full size, and the checkers are listed in the
-following table.
+and of the tracker at full size, and one for poison marks into the top level.
+The checkers are listed in the following table.
 
 ======================  ==============  ====================================================================
 Checker                 Bound into      Assertions
 ======================  ==============  ====================================================================
 mcc_chunk_check         mcc_sm_stack    a_conserved, a_pop_free, a_push_fresh, a_land_match
 mcc_rh_bound_check      mcc_rowhammer   a_bound
+mcc_mark_check          mcc_top         a_cmp_spares_grouped, a_fill_spares_grouped, a_own_spares_grouped
 ======================  ==============  ====================================================================
+
+The mark checker is not proved. It fails when a poison mark sets the bit of
+a line whose write has reached the burst check and waits in a group, on a
+cached copy, on a fill or on the mark's own read.
 
 The chunk checker cannot see the chunks that init writes straight to DRAM,
 so it counts those blocks as unseen and adds their chunks to its free set
