@@ -113,6 +113,9 @@ checks the following:
   that reached CORR_LIMIT. Unless the log overflowed, the record before each
   DEV_FAILED record is the CORRECTED record of that burst, with the same
   device and syndrome.
+* Every FLUSH_DONE and DEALLOC_DONE that the testbench notes answers one flush
+  or deallocate that was started and has not completed, so a command that
+  completes twice is reported.
 * At every chunk audit of the testbench the descriptor table as written to DRAM
   up to that cycle holds each chunk in one segment, inside the range, and the
   FREE_CHUNKS reading plus the chunks held equals the range.
@@ -487,7 +490,8 @@ cycles. A reader of IRQ_STATUS clears every FLUSH_DONE and DEALLOC_DONE it sees
 and counts them, and 3,000 cycles after the last expected one STATUS must show
 no command busy and the counts must be exact. Two events of one kind less than
 one register read and write apart would count once. The reference model checks
-the data of every read and FREE_CHUNKS at every chunk audit.
+the data of every read, FREE_CHUNKS at every chunk audit and that each counted
+interrupt answers one command.
 
 ======================  ==========================================================================================
 Test                    Stimulus and checks

@@ -158,6 +158,9 @@ class Model:
             return False
         pending_init = None
         pending_dealloc = None
+        start = None
+        # Each done interrupt answers one command started and not yet done
+        open_commands = {"FLUSH": 0, "DEALLOC": 0}
         for number, line in enumerate(path.read_text().splitlines(), 1):
             fields = line.split()
             if not fields:
@@ -177,12 +180,21 @@ class Model:
             elif kind == "RESET":
                 self.close_epoch(int(fields[1]))
                 self.resets.append(int(fields[1]))
+                open_commands = dict.fromkeys(open_commands, 0)
             elif kind == "DEALLOCRANGE":
                 pending_dealloc = (int(fields[2]), int(fields[3]))
             elif kind == "DEALLOC":
                 start = int(fields[1])
-            elif kind == "DEALLOCDONE":
+            elif kind == "DEALLOCDONE" and start is not None and pending_dealloc is not None:
                 self.deallocs.append((start, int(fields[1])) + pending_dealloc)
+            if kind in open_commands:
+                open_commands[kind] += 1
+            elif kind.endswith("DONE") and kind[:-4] in open_commands:
+                if open_commands[kind[:-4]] == 0:
+                    self.error(f"txn.log:{number}: {kind} with no {kind[:-4]} command running")
+                else:
+                    open_commands[kind[:-4]] -= 1
+                    self.checked["command completions"] += 1
         return True
 
     def close_epoch(self, cycle):

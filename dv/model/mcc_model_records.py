@@ -41,6 +41,7 @@ def header():
         "LW 101 004 00000001 0",
         f"DW 120 {(DESC_BASE >> 6):08x} 0 {hex_line(desc)} {mcc_ecc.encode_user(desc):032x}",
         f"DW 150 {BURST:08x} 0 {hex_line(data)} {mcc_ecc.encode_user(data):032x}",
+        "FLUSH 155",
         "FLUSHDONE 160",
         "AR 0 200 01 0000000000 0 6 1",
     ]
@@ -138,6 +139,16 @@ def main():
         ("codec record with a wrong syndrome", uncorrectable_case(
             [f"ELOG 401 00000002 0000000000 {dram:010x} 00000011 0",
              f"ELOG 402 00000102 0000000000 {dram:010x} 00000000 0"]), 2),
+        ("one done interrupt per command", corrected_case(
+            [f"ELOG 401 00040001 0000000000 {dram:010x} {{syndrome:08x}} 0",
+             "DEALLOCRANGE 500 1 1", "DEALLOC 500", "FLUSH 500", "FLUSHDONE 520",
+             "DEALLOCDONE 530"]), 0),
+        ("a second FLUSH_DONE for one flush", corrected_case(
+            [f"ELOG 401 00040001 0000000000 {dram:010x} {{syndrome:08x}} 0",
+             "FLUSH 500", "FLUSHDONE 520", "FLUSHDONE 540"]), 1),
+        ("a DEALLOC_DONE with no deallocate", corrected_case(
+            [f"ELOG 401 00040001 0000000000 {dram:010x} {{syndrome:08x}} 0",
+             "DEALLOCRANGE 500 1 1", "DEALLOCDONE 520"]), 1),
     ]
     failures = 0
     for name, lines, expected in cases:
