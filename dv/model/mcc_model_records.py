@@ -139,6 +139,8 @@ def main():
         ("codec record with a wrong syndrome", uncorrectable_case(
             [f"ELOG 401 00000002 0000000000 {dram:010x} 00000011 0",
              f"ELOG 402 00000102 0000000000 {dram:010x} 00000000 0"]), 2),
+        ("record dropped with the LOG_OVERFLOW interrupt read", corrected_case(
+            [f"LR 390 {mcc_model.REG_IRQ_STATUS:03x} {mcc_model.IRQ_LOG_OVERFLOW:08x} 0"]), 0),
         ("one done interrupt per command", corrected_case(
             [f"ELOG 401 00040001 0000000000 {dram:010x} {{syndrome:08x}} 0",
              "DEALLOCRANGE 500 1 1", "DEALLOC 500", "FLUSH 500", "FLUSHDONE 520",
