@@ -107,7 +107,9 @@ checks the following:
   made no access). Descriptor cache, space manager and scrubber records are
   checked against the descriptor reads, the burst reads and their own fields.
   Unless the log overflowed, every response and host line that owes a record
-  before a drain has one.
+  before a drain has one. The log counts as overflowed when a drained record
+  shows LOG_STATUS.OVERFLOW or a read of IRQ_STATUS shows LOG_OVERFLOW, because
+  a pop clears the first.
 * Device failures are replayed from the downstream reads, leaving marked
   codewords out of the device check, and each DEV_FAILED record names the burst
   that reached CORR_LIMIT. Unless the log overflowed, the record before each
