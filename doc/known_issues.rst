@@ -85,31 +85,15 @@ or are confirmed by a test that is listed in ``dv/known_issues.txt``. Findings
 
    * - Item
      - Reason
-   * - Poison mark on a rewritten line (findings 18 and 19)
-     - The burst writer's mark is applied by granule overlap. A full write
-       of the poisoned neighbour, or of another line placed into its
-       granules, that passes the descriptor pipeline while the group holds
-       the burst is marked too, so good data reads SLVERR until the line is
-       written again.
-   * - Mark erased by a prefetch fill (finding 21)
-     - A mark that finds no copy of the descriptor writes its own marked
-       copy back. A prefetch fill issued just before can install the unmarked
-       copy afterwards, whose write-back removes the mark.
    * - Ignore mask of a read granted beside a rewrite (finding 22)
      - A read looked up before a mark can meet the neighbour's poisoned
        codewords outside its ignore mask. With a second device fault below
        the correction limit the burst is then reported uncorrectable, and
        the read returns SLVERR for what is a single-device fault.
-   * - Several marks on one fill (finding 20)
-     - Marks that find a fill under way are applied when it is installed, and
-       the descriptor cache holds one such mark per fill.
-   * - List entries under a deallocate (finding 23)
-     - The descriptor cache's list has one entry per slot and two spares. A
-       deallocate of uncached segments issues one missing operation per
-       cycle on one reserved slot, so with the host slots waiting too an
-       operation can find no entry. ``verif_live_dealloc_busy`` deallocates
-       16 such segments with every host slot busy and host fills pending,
-       and passes, so the top level has not shown the fault.
+       ``verif_poison_read_unmarked`` confirms it in 24 of its 26 runs. In
+       those runs the read and the group's write to its burst are also
+       outstanding downstream together, which the Interface specification
+       (section 2.5) allows only for scrub reads.
    * - Retry of a write that starts a recompaction
      - The write is retried after the repack. Writes that merged into the
        recompaction's lock replay first and can take the room it made, and
@@ -152,15 +136,12 @@ The following checks are weaker than the plan asks for.
        fault is injected elsewhere in its burst, so the test plan's cover
        point for a poisoned decode is excluded from the top-level coverage
        check and covered only by the codec's unit tests.
-   * - Victim-update directed test
-     - ``verif_protocol_desc_victim_update`` reaches its case (B's miss takes
-       A's way beside an update of A) in none of its runs and has no check
-       that it does, so it passes without testing the case.
-   * - Stale-hit directed test
-     - ``verif_protocol_desc_stale_hit`` was shown to fail on a copy of the
-       RTL whose victim way keeps its valid flag for the whole fill. The
-       narrower fault of the pipeline model (the compare stage trusting the
-       lookup's hit for one cycle) was not applied.
+   * - Poison marks in the reference model
+     - The model takes the poison mask from the last flushed descriptor and
+       allows SLVERR on a read whose window holds an uncorrectable read of
+       its burst. A wrong mark on a good line is therefore found by the image
+       check, and a wrong SLVERR beside a rewrite only by the test's own
+       read checks, which the poison-mark tests make.
    * - Equivalence of routed units
      - The equivalence checker proves each routed netlist in replace mode,
        with registers not paired one to one, so the claim is that every
@@ -169,10 +150,6 @@ The following checks are weaker than the plan asks for.
      - Synthesis admits flop arrays up to 8,192 bits, although the wrapper
        rule is 4,096 bits. The descriptor write buffer, which needed the
        higher limit, now sits behind a RAM wrapper.
-   * - Index ranges in the descriptor cache's lists
-     - The list structures have TRACKERS + 6 entries, not a power of two,
-       and the elaboration check warns that reads indexed by a list pointer
-       can pass the end of the array.
    * - Netlist test
      - ``make gate-test`` writes and reads back lines through every unit of
        the synthesized layout netlist, but gives the prefetcher and the

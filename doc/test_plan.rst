@@ -57,6 +57,8 @@ that is not a codeword. The read latency, counted from the AR handshake to
 RVALID, is fixed or drawn per command from a range, and responses of different
 IDs return out of order. AW, W and AR ready and R and B valid are throttled at
 programmable rates, and SLVERR or DECERR can be returned on chosen bursts.
+The next reads of a chosen burst can be given latencies of their own, and the
+model can record the cycle of every AR and R and every written burst.
 
 Device faults are injected on read, per subchannel, rank and device (0 to 9),
 on every burst of that rank or on one burst. A fault is a whole-device pattern
@@ -219,6 +221,15 @@ err_poison_ignore          The same marked line with device 3 faulty: confined t
                            7), failing on the whole burst, and marked failed through a correction of a raw line
                            on the same subchannel and rank (erasure mode). Line 0 answers SLVERR without a DRAM
                            read, lines 1 to 3 return their data with OKAY, and device 7 counts no correction
+mark_rewrite               Lines of codes 1, 2, 2 and 3 fill one burst, granule 0 is uncorrectable, and a full
+                           write of line 3 reads the burst with 400-cycle reads. 0 to 24 cycles after that read is
+                           issued, line 0 is written again at its old size (even runs) or line 1 is (odd runs).
+                           Line 0 reads back as written with its bit clear in even runs and answers SLVERR with
+                           only its bit set in odd runs, and the other lines return their data
+mark_moved                 Lines of codes 2, 3 and 3 fill one burst and granule 2 (line 1) is uncorrectable. While
+                           a full write of line 2 waits 600 cycles for its read, line 1 is written raw, which
+                           moves it to the tail, and line 0 grows to five granules in place over granules 2 to 4.
+                           All three lines read back as written and the stored poison mask is zero
 err_log_burst              Four and then twelve uncorrectable reads whose R beats are held in the DDR5 model and
                            let go together with the erroneous B of a raw write, so the R beats return back to
                            back and the first is offered in the same cycle as the B. Ten records fit and all are
@@ -247,7 +258,48 @@ recomp_grow_empty          Free stack empty, lines 0 to 7 raw in one chunk, line
 recomp_grow_starve         Two growing writes on that segment, the second 0 to 120 cycles after the first. With
                            room for both, both complete. With room for one, exactly one completes, the other stays
                            parked without DRAM traffic repeating, and both complete after a deallocate
+poison_mark_rewrite        Lines of codes 1, 2, 2 and 3 fill one burst. A write of line 3 forms a group whose read
+                           is held 400 cycles and finds line 1 (N) uncorrectable, and N is written whole at its old
+                           size 20, 150 or 250 cycles after the group's AR. Every line reads back as last written
+                           with OKAY, and N's stored poison bit stays clear
+poison_mark_grow           Raw lines 0 and 1, then K (code 2), N (code 3) and L (code 3) in burst 2. A write of L
+                           forms a group whose read is held 500 cycles and finds N uncorrectable. Meanwhile N is
+                           written raw and moves to the tail, and K grows to code 4 in place. Every line reads back
+                           as last written, K is stored at granule 0 of burst 2, and no poison bit is set
+poison_mark_fill           Bursts 0 to 3 of segment A each hold M, N and L (codes 3, 3 and 2). Writes of every L
+                           form groups whose reads are held 900 cycles and find every N uncorrectable. A's
+                           descriptor is pushed out by writes to 20 other segments and 12 set-mates, and a read of
+                           A starts a fill held until 150 cycles after the last group read. Every N reads SLVERR
+                           without a DRAM read, M and L are corrected with device 4 wrong in every codeword, and
+                           the stored poison mask holds the four N
+poison_mark_prefetch       Burst 0 of A holds M, N and L. A write of L forms a group whose read is held 1,000
+                           cycles and finds N uncorrectable, and A's descriptor is pushed out as above. Reads of
+                           A - 3 and A - 2 train a stream, and the read of A - 1 that probes A is swept from 7
+                           cycles before to 3 after the group read lands. The first read of A's descriptor after
+                           that is held 200 cycles and the second 120. N reads SLVERR without a DRAM read, M and L
+                           are corrected with device 4 wrong, and N is still marked after a write of line 9 and a
+                           flush
+poison_read_unmarked       M, N and L (codes 3, 3 and 2) in one burst, N uncorrectable until the group of a write
+                           of L has read it, and that read held 300 cycles. A read of M is issued from 20 cycles
+                           before to 4 cycles after the group read lands, with the downstream AR channel free and
+                           90 % stalled. Device 2 is wrong in every codeword of the next read after the group's.
+                           M reads its data with OKAY
+poison_decode              N written poisoned and marked beside M and L. For each of the ten devices, reads of M and
+                           of L with that device wrong in their own codewords bring N's poisoned codewords back
+                           from DRAM. M and L are corrected, and N reads SLVERR without a DRAM read
 =========================  ======================================================================================
+
+The descriptor cache's unit test (desc_cache_unit) drives the mark rules
+that the top level cannot time exactly. A mark leaves out a line whose
+granules the tracker pool reports as held by a later write, and a line whose
+in-place rewrite still waits in the result queue. A mark of a physical burst
+that the segment no longer maps changes nothing. A mark that waits for a
+fill is done only when the fill is installed. A prefetch read of the segment
+that is in flight when a mark reads the descriptor itself, and returns after
+the marked copy is queued, is dropped, so a read of the marked line answers
+with an error. The tracker pool's unit test (tracker_pool) checks the granules
+it reports for the marked burst in every cycle against its own list of
+placed writes.
 
 The same-cycle cases of the error log are checked cycle by cycle in the
 register file unit test (``regfile``). A failure record offered beside a
@@ -261,6 +313,32 @@ response that reached CORR_LIMIT.
 The test protocol_flush_recomp_lock also counts the runs in which burst 0 of
 its segment is written while the flush runs, and fails when no run reaches that
 race.
+
+The five poison-mark race tests (poison_mark_rewrite to poison_read_unmarked)
+cover findings 18 to 22 of the third review. They slow single reads in the
+DDR5 model and read the model's record of every AR, R and written burst, and
+each fails when its race was not reached. The conditions are listed in the
+following table.
+
+======================  ===========================================================================================
+Test                    Race reached when
+======================  ===========================================================================================
+poison_mark_rewrite     N's AW came at least 100 cycles before the group's read landed, the group then wrote N
+                        poisoned and N's own group wrote it clean, in every run
+poison_mark_grow        N's B and K's AW came before the group's read landed, the group wrote granules 2 to 4
+                        poisoned and K's group then wrote granules 0 to 4 clean, in every run
+poison_mark_fill        Every group read landed while the one fill of A was out, with no other read of A's
+                        descriptor, and every group wrote its N poisoned
+poison_mark_prefetch    In at least one run, a prefetch read of A was issued before the marked copy of A was
+                        written back and landed after the mark's own read of A
+poison_read_unmarked    In at least one run, M's AR came no later than the group's read landed and the read that
+                        served M landed after the group wrote N poisoned
+======================  ===========================================================================================
+
+The reference model takes the poison mask from the last flushed descriptor
+and allows SLVERR on a read whose window holds an uncorrectable read of its
+burst, so these tests also check the response and data of each of their reads
+against the specified outcome.
 
 2.5 Targets
 -----------
@@ -336,6 +414,11 @@ err_poison_partial     Partial write beside an uncorrectable neighbour
 fault_dev_failed       Device marked failed while rewrites are in flight
 corner_rh_writeback    Descriptor write-backs to a row at RH_THRESHOLD while the refresh port is held off
 corner_flush_traffic   Six flushes under random traffic
+dc_dealloc_lists       Finding 23: every host slot holds a read or write of a fresh segment, each a miss at a
+                       read latency of 300 cycles, while 16 uncached segments of two chunks are deallocated.
+                       The lists must hold more than TRACKERS entries during the deallocate, which must end
+                       within 20,000 cycles. Every host request answers OKAY, FREE_CHUNKS rises by 32 less
+                       the 64 writes, the lines and the deallocated segments read back, and the chunks audit
 =====================  ==========================================================================================
 
 The requirements give no write-stream rate, so perf_write_streams checks the
@@ -371,9 +454,13 @@ protocol_recomp_grant_order       Line 0 grows from burst 0 to burst 2 with RECO
                                   0 to 12 cycles after its B with downstream AR held for 8 cycles. The read
                                   returns the written data, so does a read after the repack, and A is repacked
                                   in at least one run
-protocol_desc_victim_update       A cached and clean, seven set-mates filling, then a shrinking write of A line 1
-                                  and a miss of B in the same set, 0 to 10 cycles apart. Reads of A return the
-                                  written data and A's stored descriptor has the new code
+protocol_desc_victim_update       A flushed and read, so that it is the one valid way of its set, then seven
+                                  set-mates filling at a read latency of 160 cycles, then a shrinking write of A
+                                  line 1 after the last mate's AR and a read of B (miss) 0 to 15 cycles after it.
+                                  Sets are taken as in protocol_desc_stale_hit. Line 1 of A reads the written
+                                  data and A's stored descriptor has the new code. A probe of the pipeline must
+                                  find, in at least one run, B's miss at the compare stage in the cycle after A's
+                                  update with the mates owning every other way
 protocol_desc_stale_hit           A flushed and read, so that it is the one valid way of its set, then seven
                                   set-mates filling at a read latency of 160 cycles, then a write of B (miss) and
                                   a zero write of A line 0 back to back, 0 to 15 cycles after the last mate's AR.
@@ -382,6 +469,15 @@ protocol_desc_stale_hit           A flushed and read, so that it is the one vali
                                   must find it cached. Line 0 reads zero, line 1 keeps its data, A's stored line
                                   0 is zero, and B takes A's way in at least one run
 ================================  ==================================================================================
+
+The two descriptor victim tests were run on copies of the RTL that carry the
+fault of their rule in the Protocol Models document (section 6.1). With the
+updated way kept out of the write buffer for one cycle after the update stage
+is loaded (rule 4), protocol_desc_victim_update fails in the run that reaches
+its case, because A's stored line 1 keeps code 7, and the descriptor cache's
+victim assertion fires. With a way taken by a miss still counted as valid by
+the compare stage in the next cycle (rule 5), protocol_desc_stale_hit fails in
+all 16 runs, because A's stored line 0 keeps its old code.
 
 Where the case text places raw lines two to a burst, which the storage format
 does not allow, the tests use lines of two granules (code 2) instead, and the
@@ -699,15 +795,20 @@ stored table, and simulation on each table as it is written.
 
 Both properties also run as concurrent assertions in every top-level test.
 ``dv/tb/mcc_tb_binds.sv`` binds a checker into every instance of the stack
-and of the tracker at full size, and the checkers are listed in the
-following table.
+and of the tracker at full size, and one for poison marks into the top level.
+The checkers are listed in the following table.
 
 ======================  ==============  ====================================================================
 Checker                 Bound into      Assertions
 ======================  ==============  ====================================================================
 mcc_chunk_check         mcc_sm_stack    a_conserved, a_pop_free, a_push_fresh, a_land_match
 mcc_rh_bound_check      mcc_rowhammer   a_bound
+mcc_mark_check          mcc_top         a_cmp_spares_grouped, a_fill_spares_grouped, a_own_spares_grouped
 ======================  ==============  ====================================================================
+
+The mark checker is not proved. It fails when a poison mark sets the bit of
+a line whose write has reached the burst check and waits in a group, on a
+cached copy, on a fill or on the mark's own read.
 
 The chunk checker cannot see the chunks that init writes straight to DRAM,
 so it counts those blocks as unseen and adds their chunks to its free set
