@@ -314,10 +314,10 @@
 
   // Segments 8 to 23 have six raw lines in one chunk and 16 holes, the
   // threshold, so they fill the candidate set. A read of each every 48
-  // cycles at DRAM latency 200 keeps about four in flight on each. Z holds lines 0 to 8 raw in two chunks,
-  // and zero writes of its lines 0 to 3 make 32 holes. Its repack puts lines
-  // 4 to 8 at granules 0 to 39 and returns the second chunk, which
-  // FREE_CHUNKS shows.
+  // cycles at DRAM latency 200 keeps about four in flight on each. Z holds
+  // lines 0 to 8 raw in two chunks, and zero writes of its lines 0 to 3 make
+  // 32 holes. Its repack puts lines 4 to 8 at granules 0 to 39 and returns
+  // the second chunk, which FREE_CHUNKS shows.
   localparam int SWEEP_CAPACITY = 64;
   localparam int SWEEP_BOUND    = 40_000;
 
