@@ -503,7 +503,8 @@ live_dealloc_busy       Finding 23. Two ranges of 16 segments hold two chunks ea
                         rises by 32 at completion, every host request answers OKAY with the data the model
                         expects, and a chunk audit follows. The case is reached when every slot is busy and a
                         host descriptor fill is pending at the deallocate, and at least 8 of the 16 range
-                        descriptors are read from DRAM for it
+                        descriptors are read from DRAM for it. It runs in both builds (row with suffix
+                        ``_32`` for the layout build)
 live_park_no_holes      Finding 24. A range of 4 chunks, segment A with raw lines 0 to 15 in two chunks (tail
                         128, no hole), B and C with one raw line each, RECOMP_EN clear. Line 16 of A is written
                         at five granules, parks and starts a recompaction. A zero write of line 0 then frees

@@ -209,11 +209,15 @@
     audit_chunks({label, ": after the deallocate"}, used);
   endtask
 
+  // Set-mates start at the first multiple of SETS above the test's segments,
+  // so they never meet them in the smaller cache of the layout build
   task automatic t_live_dealloc_busy();
     localparam int SEGMENTS = 2 * DEALLOC_RANGE + 2 * DEALLOC_HOSTS;
+    localparam int MATES    = (SEGMENTS + SETS - 1) / SETS * SETS;
+    localparam int SETS_HIT = SEGMENTS < SETS ? SEGMENTS : SETS;
     int unsigned used;
     max_cycles = 800_000;
-    init_block(9 * SETS, 4 * DEALLOC_RANGE + 2 * DEALLOC_HOSTS + 64);
+    init_block(MATES + 8 * SETS, 4 * DEALLOC_RANGE + 2 * DEALLOC_HOSTS + 64);
     for (int segment = 0; segment < 2 * DEALLOC_RANGE; segment++)
       void'(u_host.write(8'(segment), {29'(segment), 11'd0}, 8'd8, 3'd6, BURST_INCR,
                          raw_beats(9), full_strobes(9)));
@@ -221,9 +225,9 @@
       void'(u_host.write(8'(segment), {29'(segment), 11'd0}, 8'(DEALLOC_LINES - 1), 3'd6,
                          BURST_INCR, raw_beats(DEALLOC_LINES), full_strobes(DEALLOC_LINES)));
     wait_all();
-    for (int mate = 1; mate <= 8; mate++)
-      for (int segment = 0; segment < SEGMENTS; segment++)
-        void'(read_line(8'(segment), {29'(segment + SETS * mate), 5'd3, 6'd0}));
+    for (int mate = 0; mate < 8; mate++)
+      for (int set = 0; set < SETS_HIT; set++)
+        void'(read_line(8'(set), {29'(MATES + set + SETS * mate), 5'd3, 6'd0}));
     wait_all();
     flush_block();
     audit_chunks("before the deallocates", used);
