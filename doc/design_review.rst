@@ -185,7 +185,7 @@ with the tests that cover those fixed in the design.
      - The list has TRACKERS + 6 entries on the assumption that each slot has at most one operation waiting. A deallocate of eight segments that are not cached sends OP_DEALLOC on its one reserved slot every cycle, because only retirements are counted, and all eight miss and wait for their fills. Several waiting operations of one slot need more entries than its own and the two spares, so with the host slots also waiting in lists an operation finds no entry. The deallocate then never ends, and the host port accepts no AR or AW while DEALLOC_BUSY is set.
      - high
      - The deallocate keeps at most two operations unretired, counted with o_dealloc_retired, and the list gets two entries for them beside the one of each slot.
-     - ``verif_dc_dealloc_lists`` and ``verif_live_dealloc_busy`` (both pass) and ``verif_cmd_dealloc_complete``, which deallocates 64 segments that are not cached with the host slots idle
+     - ``verif_dc_dealloc_lists``, ``verif_live_dealloc_busy`` and ``verif_live_dealloc_busy_32`` (all pass) and ``verif_cmd_dealloc_complete``, which deallocates 64 segments that are not cached with the host slots idle
    * - 24
      - The free stack is empty and RECOMP_EN is clear, its reset value. Segment A has two chunks filled by raw lines 0 to 15, so it has no holes. A write of line 16 at 5 granules needs a third chunk, parks and starts a recompaction, which finds no holes, installs the descriptor unchanged and sends no o_unpark. A zero write of line 0 then frees burst 0, which would make room for line 16 after a repack. Nothing retries the parked write, because no chunk is pushed and threshold recompaction is off, so its B waits until another segment frees a chunk.
      - medium
