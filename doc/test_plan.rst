@@ -109,12 +109,17 @@ checks the following:
   made no access). Descriptor cache, space manager and scrubber records are
   checked against the descriptor reads, the burst reads and their own fields.
   Unless the log overflowed, every response and host line that owes a record
-  before a drain has one.
+  before a drain has one. The log counts as overflowed when a drained record
+  shows LOG_STATUS.OVERFLOW or a read of IRQ_STATUS shows LOG_OVERFLOW, because
+  a pop clears the first.
 * Device failures are replayed from the downstream reads, leaving marked
   codewords out of the device check, and each DEV_FAILED record names the burst
   that reached CORR_LIMIT. Unless the log overflowed, the record before each
   DEV_FAILED record is the CORRECTED record of that burst, with the same
   device and syndrome.
+* Every FLUSH_DONE and DEALLOC_DONE that the testbench notes answers one flush
+  or deallocate that was started and has not completed, so a command that
+  completes twice is reported.
 * At every chunk audit of the testbench the descriptor table as written to DRAM
   up to that cycle holds each chunk in one segment, inside the range, and the
   FREE_CHUNKS reading plus the chunks held equals the range.
@@ -514,7 +519,8 @@ live_dealloc_busy       Finding 23. Two ranges of 16 segments hold two chunks ea
                         rises by 32 at completion, every host request answers OKAY with the data the model
                         expects, and a chunk audit follows. The case is reached when every slot is busy and a
                         host descriptor fill is pending at the deallocate, and at least 8 of the 16 range
-                        descriptors are read from DRAM for it
+                        descriptors are read from DRAM for it. It runs in both builds (row with suffix
+                        ``_32`` for the layout build)
 live_park_no_holes      Finding 24. A range of 4 chunks, segment A with raw lines 0 to 15 in two chunks (tail
                         128, no hole), B and C with one raw line each, RECOMP_EN clear. Line 16 of A is written
                         at five granules, parks and starts a recompaction. A zero write of line 0 then frees
@@ -593,7 +599,8 @@ cycles. A reader of IRQ_STATUS clears every FLUSH_DONE and DEALLOC_DONE it sees
 and counts them, and 3,000 cycles after the last expected one STATUS must show
 no command busy and the counts must be exact. Two events of one kind less than
 one register read and write apart would count once. The reference model checks
-the data of every read and FREE_CHUNKS at every chunk audit.
+the data of every read, FREE_CHUNKS at every chunk audit and that each counted
+interrupt answers one command.
 
 ======================  ==========================================================================================
 Test                    Stimulus and checks
