@@ -53,6 +53,7 @@ export PRE_RESIZE_TCL                   = $(SYN_CONFIG_DIR)/reset_timing.tcl
 export PRE_DETAIL_PLACE_TCL             = $(SYN_CONFIG_DIR)/reset_timing.tcl
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(SYN_CONFIG_DIR)/reset_timing.tcl
 export PRE_CTS_TCL                      = $(SYN_CONFIG_DIR)/reset_timing.tcl
+export POST_CTS_TCL                     = $(SYN_CONFIG_DIR)/hold_repair.tcl
 
 # -----------------------------------------------------------------------------
 # Reports

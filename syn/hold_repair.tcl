@@ -1,0 +1,13 @@
+# =============================================================================
+# hold_repair.tcl : second hold repair after clock tree synthesis
+# =============================================================================
+
+# Wide input buses reach registers and RAM macros through their input buffers
+# alone, and the minimum input delay is shorter than the clock tree latency,
+# so a unit can need more hold buffers than the flow's repair allows. The
+# repair is run again with a larger allowance and the placement legalized.
+if {[worst_slack -min] < 0} {
+  repair_timing -hold -hold_margin 0 -max_buffer_percent 50 -verbose
+  detailed_placement
+  check_placement -verbose
+}
