@@ -89,15 +89,16 @@ or are confirmed by a test that is listed in ``dv/known_issues.txt``. Findings
 
    * - Item
      - Reason
-   * - Ignore mask of a read granted beside a rewrite (finding 22)
-     - A read looked up before a mark can meet the neighbour's poisoned
-       codewords outside its ignore mask. With a second device fault below
-       the correction limit the burst is then reported uncorrectable, and
-       the read returns SLVERR for what is a single-device fault.
-       ``verif_poison_read_unmarked`` confirms it in 24 of its 26 runs. In
-       those runs the read and the group's write to its burst are also
-       outstanding downstream together, which the Interface specification
-       (section 2.5) allows only for scrub reads.
+   * - Read and rewrite of one burst outstanding together
+     - A read granted at the burst check while a write group owns its burst
+       can be issued downstream before the group's write and return after
+       it. In every run of ``verif_poison_read_unmarked`` the read and the
+       group's write to the same burst are outstanding together, which the
+       Interface specification (section 2.5) allows only for scrub reads.
+       The read's own line is the same before and after the rewrite, and its
+       ignore mask covers the rest of the burst, so its outcome is right,
+       but a controller that relies on the rule is not protected. No test
+       checks the rule.
    * - Retry of a write that starts a recompaction
      - The write is retried after the repack. Writes that merged into the
        recompaction's lock replay first and can take the room it made, and
