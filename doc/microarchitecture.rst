@@ -189,19 +189,19 @@ No copy and no fill            Descriptor read with a tag of its own, marked and
 
 A line that was placed in the burst after the group's last member must keep
 its bit clear, because its own group writes it good after the mark. Granule
-overlap alone cannot tell such a line from the one that was read, so the mark
-leaves out every granule held by a host write that is placed in the same
-segment and burst and not yet done. Such a write arrived at the burst check
-after the group and waits for it, so it is still pending when the mark is
-applied. The tracker pool reports these granules for the segment and burst of
-the mark in flight (slots in PH_GROUP, by their burst within the segment), and
-the pipeline adds the writes still in its result queue. Both answers are
-registered in the cycle of the mark's grant, so they cover every placement
-ahead of the mark. A mark whose segment no longer maps that burst number to
-the physical burst that was written changes nothing, because every line that
-was read has since been removed with the segment's chunks. The granules of the group's own members
-never meet the mark, so leaving out pending granules removes no line that
-was read.
+overlap alone cannot tell such a line from the one that was read. Its write,
+however, arrived at the burst check after the group and waits for it, and is
+therefore still pending when the mark is applied. The mark leaves out every
+granule held by a host write that is placed in the same segment and burst and
+not yet done. The tracker pool reports these granules for the segment and
+burst of the mark in flight (slots in PH_GROUP, by their burst within the
+segment), and the pipeline adds the writes still in its result queue. Both
+answers are registered in the cycle of the mark's grant and cover every
+placement ahead of the mark. The group's own members never meet the marked
+granules, so no line that was read is left out. A mark whose segment no longer
+maps that burst number to the physical burst that was written changes nothing,
+because every line that was read has since been removed with the segment's
+chunks.
 
 In the third case the mark first waits for any write-back of the segment in
 the queue, and until its marked copy is queued, misses to the segment are held
