@@ -255,8 +255,9 @@ recomp_grow_starve         Two growing writes on that segment, the second 0 to 1
 
 The descriptor cache's unit test (desc_cache_unit) drives the mark rules
 that the top level cannot time exactly. A mark leaves out a line whose
-granules the tracker pool reports as held by a later write, and a line whose
-in-place rewrite still waits in the result queue. A mark of a physical burst
+granules the tracker pool reports as held by a later write, also when the
+mark is applied later to a fill or to its own read, and a line whose in-place
+rewrite still waits in the result queue. A mark of a physical burst
 that the segment no longer maps changes nothing. A mark that waits for a
 fill is done only when the fill is installed. A prefetch read of the segment
 that is in flight when a mark reads the descriptor itself, and returns after

@@ -1373,6 +1373,42 @@ module tb_desc_cache;
     run(OP_READ, 65, 1, 0, b);
     expect_kind(b, BOP_READ, "line rewritten while its result was queued");
 
+    // Busy granules taken at the compare stage hold for a fill and for the
+    // mark's own read, which come later
+    mem[68] = three_lines(28'hA40);
+    mem[69] = three_lines(28'hA50);
+    lat_min = 80;
+    lat_max = 80;
+    get_slot(slot);
+    r = make_req(OP_READ, slot, 68, 2, 0);
+    got_flag[slot] = 1'b0;
+    req_q.push_back(r);
+    repeat (10) @(posedge clk);
+    for (int k = 0; k < 2; k++) begin
+      busy_seg    = 68 + k;
+      busy_sburst = 0;
+      busy_gran   = 8'b0001_1100;
+      fork
+        mark(68 + k, 0, 8'b0001_1111, 200);
+        begin
+          repeat (12) @(posedge clk);
+          busy_gran = '0;
+        end
+      join
+    end
+    while (!got_flag[slot]) begin
+      @(posedge clk);
+    end
+    slot_busy[slot] = 1'b0;
+    lat_min = 4;
+    lat_max = 12;
+    for (int k = 0; k < 2; k++) begin
+      run(OP_READ, 68 + k, 0, 0, b);
+      expect_kind(b, BOP_ERROR, $sformatf("segment %0d: line outside the busy granules", 68 + k));
+      run(OP_READ, 68 + k, 1, 0, b);
+      expect_kind(b, BOP_READ, $sformatf("segment %0d: line held by a later write", 68 + k));
+    end
+
     // The segment no longer maps the marked burst
     run(OP_READ, 66, 2, 0, b);
     mark_at(66, 0, {28'hBAD, 3'd0}, 8'b0001_1100, 20);
