@@ -724,6 +724,9 @@ module mcc_desc_cache
   logic [WAY_W-1:0]          victim;
   logic                      victim_dirty;
   logic [WAY_W-1:0]          way_sel;
+  logic [TAG_W-1:0]          sel_tag;
+  logic [TAG_W-1:0]          victim_tag;
+  desc_t                     victim_desc;
 
   assign b_set       = b_req_r.seg[SET_W-1:0];
   assign b_tag       = b_req_r.seg[SEG_W-1:SET_W];
@@ -734,26 +737,32 @@ module mcc_desc_cache
   assign from_mark    = (b_src_r == SRC_MARK);
   assign is_done     = (b_req_r.op == OP_RECOMP_DONE) && !from_flush && !from_replay;
 
-  always_comb begin
-    for (int w = 0; w < DESC_WAYS; w++) begin
-      way_match[w] = b_valid_row[w] && (tag_rd[w] == b_tag);
-    end
-  end
+  assign fwd = fwd_valid_r && (fwd_seg_r == b_req_r.seg);
 
-  assign hit     = (way_match != '0);
-  assign hit_way = first_way(way_match);
-  assign way_sel = from_flush ? b_flush_way_r : hit_way;
-  assign fwd     = fwd_valid_r && (fwd_seg_r == b_req_r.seg);
-
-  always_comb begin
-    if (fwd) begin
-      desc_cur = fwd_desc_r;
-    end else if (b_wb_hit_r) begin
-      desc_cur = wb_look_desc;
-    end else begin
-      desc_cur = desc_t'({data_hi_rd[way_sel], data_lo_rd[way_sel]});
-    end
-  end
+  mcc_dc_select #(
+    .SET_W (SET_W)
+  ) u_select (
+    .i_tag_rd      (tag_rd),
+    .i_data_lo     (data_lo_rd),
+    .i_data_hi     (data_hi_rd),
+    .i_valid       (b_valid_row),
+    .i_tag         (b_tag),
+    .i_flush       (from_flush),
+    .i_flush_way   (b_flush_way_r),
+    .i_fwd         (fwd),
+    .i_fwd_desc    (fwd_desc_r),
+    .i_wb_hit      (b_wb_hit_r),
+    .i_wb_desc     (wb_look_desc),
+    .o_way_match   (way_match),
+    .o_hit         (hit),
+    .o_hit_way     (hit_way),
+    .o_way_sel     (way_sel),
+    .o_sel_tag     (sel_tag),
+    .o_desc        (desc_cur),
+    .i_victim      (victim),
+    .o_victim_tag  (victim_tag),
+    .o_victim_desc (victim_desc)
+  );
 
   assign victim       = pick_victim(b_allowed, b_valid_row, b_plru_row);
   assign victim_dirty = b_valid_row[victim] && b_dirty_row[victim];
@@ -848,9 +857,8 @@ module mcc_desc_cache
   // Victim write-back and flush write-back
   assign wbq_push      = (from_flush && b_valid_r && b_valid_row[way_sel] && b_dirty_row[way_sel])
                        || ((miss || promote) && victim_dirty);
-  assign wbq_push_seg  = from_flush ? {tag_rd[way_sel], b_set} : {tag_rd[victim], b_set};
-  assign wbq_push_desc = from_flush ? desc_cur
-                                    : desc_t'({data_hi_rd[victim], data_lo_rd[victim]});
+  assign wbq_push_seg  = from_flush ? {sel_tag, b_set} : {victim_tag, b_set};
+  assign wbq_push_desc = from_flush ? desc_cur : victim_desc;
 
   // MSHR events
   assign mshr_alloc        = miss || promote || hold || hold_hit || (lock_hit && !from_replay);

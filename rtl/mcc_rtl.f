@@ -17,6 +17,7 @@ rtl/mcc_dc_mshr.sv
 rtl/mcc_dc_outq.sv
 rtl/mcc_dc_place.sv
 rtl/mcc_dc_probe.sv
+rtl/mcc_dc_select.sv
 rtl/mcc_dc_state.sv
 rtl/mcc_dc_wbq.sv
 rtl/mcc_dc_wbuf.sv

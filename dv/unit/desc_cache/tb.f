@@ -7,6 +7,7 @@ rtl/mcc_dc_wbuf.sv
 rtl/mcc_dc_wbq.sv
 rtl/mcc_dc_mshr.sv
 rtl/mcc_dc_probe.sv
+rtl/mcc_dc_select.sv
 rtl/mcc_dc_state.sv
 rtl/mcc_dc_outq.sv
 rtl/mcc_dc_flush.sv
