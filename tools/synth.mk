@@ -30,7 +30,7 @@ PNR_SPLIT ?= mcc_desc_cache mcc_mem_arbiter mcc_tracker_pool
 PNR_MAX_CELLS ?= 40000
 
 SUBUNITS_mcc_desc_cache   := mcc_dc_place mcc_dc_mshr mcc_dc_wbuf mcc_dc_wbq mcc_dc_probe \
-                             mcc_dc_outq mcc_dc_mark mcc_dc_flush mcc_dc_state
+                             mcc_dc_outq mcc_dc_mark mcc_dc_flush mcc_dc_state mcc_dc_select
 SUBUNITS_mcc_mem_arbiter  := mcc_addr_map mcc_ma_select mcc_ma_idpool mcc_ck_encode mcc_ma_resp
 SUBUNITS_mcc_tracker_pool := mcc_tp_alloc mcc_compressor mcc_tp_line_check mcc_tp_burst_check \
                              mcc_decompressor mcc_tp_oldest mcc_tp_slot
@@ -61,6 +61,7 @@ UNIT_PARAMS_mcc_dc_outq        :=
 UNIT_PARAMS_mcc_dc_mark        := WBQ=4
 UNIT_PARAMS_mcc_dc_flush       := SETS=64
 UNIT_PARAMS_mcc_dc_state       := SETS=64
+UNIT_PARAMS_mcc_dc_select      := SET_W=6
 UNIT_PARAMS_mcc_addr_map       := CHECKS=9 ROWHAMMER_EN=1
 UNIT_PARAMS_mcc_ma_select      := CANDIDATES=9 SHARE=8
 UNIT_PARAMS_mcc_ma_idpool      := IDS=256
