@@ -175,34 +175,57 @@ them must not stop the live stream.
 ----------------
 
 When the burst writer rewrites a burst with a live neighbour written poisoned,
-it sends a mark (segment, burst within the segment and the granules written
-poisoned) while it still holds the burst. The mark sets the poison bit of every
-live line in that burst whose granules meet the mark and makes the entry dirty.
-o_mark_done pulses once the mark is visible to every later lookup, and the
-burst writer releases the burst only after it. The mark must not wait for
-anything that waits for that burst, so it takes the pipeline ahead of every
-lookup but fills, needs only a place in the descriptor write buffer, and is
-handled in one of three ways by what the compare stage finds.
+it sends a mark (segment, burst within the segment, physical burst and the
+granules written poisoned) while it still holds the burst. The mark sets the
+poison bit of the live lines in that burst whose granules meet the marked
+granules and makes the entry dirty. o_mark_done pulses once the mark is
+visible to every later lookup, and the burst writer releases the burst only
+after it. The mark must not wait for anything that waits for that burst, so it
+takes the pipeline ahead of every lookup but fills, needs only a place in the
+descriptor write buffer, and is handled in one of three ways by what the
+compare stage finds.
 
 =============================  ========================================================  =================================
 Compare stage finds            Action                                                    o_mark_done
 =============================  ========================================================  =================================
 Segment cached                 Mark written through the write buffer, entry dirty,       at the compare stage
                                also under a recompaction lock and during a replay
-Fill of the segment under way  Mark applied to the fill as it is installed, entry dirty  at the compare stage
+Fill of the segment under way  Mark applied to the fill as it is installed, entry dirty  when the fill is installed
 No copy and no fill            Descriptor read with a tag of its own, marked and         when queued for write-back
                                queued for write-back
 =============================  ========================================================  =================================
 
+A line that was placed in the burst after the group's last member must keep
+its bit clear, because its own group writes it good after the mark. Granule
+overlap alone cannot tell such a line from the one that was read, so the mark
+leaves out every granule held by a host write that is placed in the same
+segment and burst and not yet done. Such a write arrived at the burst check
+after the group and waits for it, so it is still pending when the mark is
+applied. The tracker pool reports these granules for the segment and burst of
+the mark in flight (slots in PH_GROUP, by their burst within the segment), and
+the pipeline adds the writes still in its result queue. Both answers are
+registered in the cycle of the mark's grant, so they cover every placement
+ahead of the mark. A mark whose segment no longer maps that burst number to
+the physical burst that was written changes nothing, because every line that
+was read has since been removed with the segment's chunks. The granules of the group's own members
+never meet the mark, so leaving out pending granules removes no line that
+was read.
+
 In the third case the mark first waits for any write-back of the segment in
 the queue, and until its marked copy is queued, misses to the segment are held
-and a prefetch fill of it is dropped. Eviction therefore needs no pinning of
-entries with a write group in flight, and the mark waits only on downstream
+and a prefetch fill of it is dropped. A prefetch entry of the segment that the
+compare stage finds is flagged, so that its fill is dropped whenever it
+returns and no demand miss merges into it, because its read may have been
+issued before the marked copy was written back. From the compare stage on,
+probes of the segment are refused while the mark is busy and then while the
+write-back is queued, like a demand miss. Eviction therefore needs no pinning
+of entries with a write group in flight, and the mark waits only on downstream
 responses and the write-back queue, none of which waits for a burst. A mark is
-skipped for a bad descriptor and for an uncorrectable read of its own. One mark
-is handled at a time. A mark under a recompaction lock is overwritten by the
-descriptor that OP_RECOMP_DONE installs, so the repack must mark every line it
-reads poisoned.
+skipped for a bad descriptor and for an uncorrectable read of its own. One
+mark is pending at a time, also while it waits for a fill, so a second mark
+is accepted only after the first one's o_mark_done. A mark under a
+recompaction lock is overwritten by the descriptor that OP_RECOMP_DONE
+installs, so the repack must mark every line it reads poisoned.
 
 4.4 Write path
 --------------
@@ -263,10 +286,13 @@ written in the same cycle returns the old contents.
 
 Valid, dirty, lock and pseudo-LRU bits, the MSHR list entries, the prefetch
 entries, the slot state, the 64-entry on-chip stack, the spill counters, the
-burst writer's eight contexts and the error log are flops. The side data of a
-downstream read (tag, burst and ignore mask) are read from their RAM when R is
-taken and reach the decoder with the burst in its first stage, so the arbiter
-keeps no per-ID flops beyond the busy map from which free IDs are chosen.
+burst writer's eight contexts and the error log are flops. The error log has
+two places beyond its 16, so the records of a cycle are written before the
+LOG_POP write of that cycle is decoded, and the pop reaches only the pointers
+and the count. The side data of a downstream read (tag, burst and ignore
+mask) are read from their RAM when R is taken and reach the decoder with the
+burst in its first stage, so the arbiter keeps no per-ID flops beyond the busy
+map from which free IDs are chosen.
 
 The tracker pool keeps three order matrices in flops, because every row is
 read and cleared in every cycle. They are listed in the following table.
@@ -308,11 +334,18 @@ burst. A rewrite leaves the granules of every live line outside the group
 unchanged, and codeword j covers granule j only, so the read gets its line
 whole from before or after the rewrite. Reads of one line are ordered against
 its writes by the line check, and recompaction, which moves lines, waits for
-every read of its segment. A neighbour that the rewrite writes poisoned decodes
-as poison outside the read's ignore mask, which the decoder neither corrects
-nor counts as a stray error, so the read's own codewords are judged as before.
-A read releases its burst when its TAG_LINE response arrives, and a write group
-when the burst writer sends o_brel.
+every read of its segment. A read releases its burst when its TAG_LINE
+response arrives, and a write group when the burst writer sends o_brel.
+
+A read normally leaves the granules of marked lines out of the device check.
+A read that arrives while a writer holds its burst, waiting or granted, is
+issued with every granule outside its own line in its ignore mask instead.
+Such a read can be served after the rewrite, and the rewrite may write a
+neighbour poisoned that the read's lookup found unmarked. A poisoned codeword
+that also carries a device error below CORR_LIMIT decodes as uncorrectable,
+and outside the ignore mask it would fail the device check of the whole burst.
+The read's own line keeps its own codewords in the check, so a single-device
+error in it is still corrected.
 
 6.3 Write groups
 ----------------
@@ -338,24 +371,26 @@ for the leader. A scrub rewrite is a group of no members that always reads.
 
 When the read leaves live granules to be written poisoned that are not yet
 marked, the burst writer asks the descriptor pipeline to mark their lines as
-soon as the read lands. The request names the segment, the burst within it and
-the new granules, and the pipeline answers every accepted request with one
-done pulse, in request order, once later lookups see the mark. The members'
+soon as the read lands. The request names the segment, the burst within it,
+the physical burst and the new granules, and the pipeline answers every
+accepted request with one done pulse, in request order, once later lookups
+see the mark. The members'
 dones and the release of the burst wait for that pulse, so no request can
 reach the burst between the poisoned write and the mark. The mark is normally
 done long before the B returns. The mark port is listed in the following
 table.
 
-=============  ===  ========  =====================================================
-Port           Dir  Width     Description
-=============  ===  ========  =====================================================
-o_mark_valid   out  1         Mark request valid, held until accepted
-i_mark_ready   in   1         Request accepted
-o_mark_seg     out  SEG_W     Segment that owns the burst
-o_mark_sburst  out  SBURST_W  Burst within the segment (offset bits [7:3])
-o_mark_gran    out  GRANULES  Granules newly written poisoned, never zero
-i_mark_done    in   1         One pulse per accepted request, in request order
-=============  ===  ========  =====================================================
+=============  ===  ============  =====================================================
+Port           Dir  Width         Description
+=============  ===  ============  =====================================================
+o_mark_valid   out  1             Mark request valid, held until accepted
+i_mark_ready   in   1             Request accepted
+o_mark_seg     out  SEG_W         Segment that owns the burst
+o_mark_sburst  out  SBURST_W      Burst within the segment (offset bits [7:3])
+o_mark_gran    out  GRANULES      Granules newly written poisoned, never zero
+o_mark_burst   out  BURST_ADDR_W  Physical burst that was read
+i_mark_done    in   1             One pulse per accepted request, in request order
+=============  ===  ============  =====================================================
 
 6.4 Return path
 ---------------
@@ -386,7 +421,10 @@ pipeline in the same cycle. The space manager refills 16 pointers from DRAM
 when the stack holds fewer than 16 and spills 16 when it holds more than 48. A
 refill or spill starts only after the response of the previous stack transfer
 has returned, so a refill never reads DRAM entries that a spill has not yet
-written.
+written. Downstream responses are registered at the space manager's input,
+because the response valid arrives late in the cycle from the codec through
+the downstream arbiter. Stack transfers, init writes and recompaction reads
+therefore see their responses one cycle after the arbiter.
 
 7.2 Recompaction
 ----------------
@@ -396,8 +434,8 @@ and wait, and it waits until no slot holds a burst of the segment. It then
 reads every live burst into its 2 KiB buffer and repacks the lines in ascending
 order of their stored offsets, each at the current position, which moves to the
 next burst when the line would cross one. The repacked bursts are written back,
-the new descriptor is installed with OP_RECOMP_DONE, chunks above the new tail
-are freed, and the segment is unlocked. Every line moves down or stays, so
+chunks above the new tail are freed, and the new descriptor is installed with
+OP_RECOMP_DONE, which unlocks the segment. Every line moves down or stays, so
 recompaction never allocates.
 
 A threshold recompaction picks a segment with no slot in flight. While a
@@ -411,11 +449,22 @@ whatever RECOMP_EN says, while two places of its four-entry candidate queue
 are free.
 
 A growing write that starts a recompaction is not placed by it. The write stays
-parked at its old size during the repack and is retried by o_unpark after the
-chunks have been freed, and it is then placed by the descriptor pipeline like
-any other write. Operations that merged into the lock replay first. When they
-use the room that the repack made, the write starts another recompaction, so it
-can be delayed for as long as other lines of its segment keep growing.
+parked at its old size until the drain has ended and the engine knows that the
+repack will move lines. The engine then pulses o_unpark_seg, which returns the
+writes parked on the segment named on o_seg_query to the tracker pool's queue,
+each flagged as a retry. A retry finds the segment locked and is linked into
+the lock's list ahead of the operations that merged without the flag and
+behind earlier retries, so at the unlock it replays first, in age order among
+the retries, and takes the room that the repack made. Other operations can
+then no longer starve it by growing lines of the same segment.
+
+Two orderings keep the retry ahead. The chunks above the new tail are pushed
+before the install, so a retry that needs a new chunk finds one on the stack.
+The install waits until o_seg_busy shows no retry of the segment still queued
+in the tracker pool or waiting on o_pipe_req, so every retry has merged into
+the lock before it. A recompaction that installs its descriptor unchanged
+unparks nothing. OCCUPANCY.PARKED is counted from the slot phases, because
+o_unpark_seg leaves the writes parked on other segments in place.
 
 Candidates reach the space manager from the descriptor cache's queue, which it
 empties every cycle. Write candidates wait in a queue of 4 and go first.
@@ -423,16 +472,32 @@ Threshold candidates are raised whatever CTRL.RECOMP_EN says and are kept in a
 set of 16 segments, one entry per segment. While RECOMP_EN is set, the engine
 takes the set's entries in turn. An entry whose segment still has a slot in
 flight after 512 cycles of query, or when a write candidate arrives, is handed
-back and tried again later. An entry leaves the set only when a recompaction of
-its segment ends. A threshold candidate that finds the set full is not kept, so
+back and tried again later. An entry leaves the set when a recompaction of its
+segment ends. A threshold candidate that finds the set full is not kept, so
 the space manager starts a sweep over segments 0 to CAPACITY - 1 that runs
 after the set is empty. Another full-set candidate during the sweep restarts
 its count, so every segment is reached after the last candidate that was not
-kept. A recompaction counts the holes of the locked descriptor and installs it
+kept.
+
+While a sweep is pending, an entry that is handed back also leaves the set,
+because the sweep will reach its segment. Busy entries therefore cannot keep
+the set full and the sweep waiting. An entry that leaves behind the sweep's
+position, which only a candidate taken after the sweep started can do,
+restarts the sweep's count as a full-set candidate would. A segment that the
+sweep itself finds busy counts as visited and does not enter the set.
+
+A recompaction counts the holes of the locked descriptor and installs it
 unchanged, without reading a burst, when there are none, or when a threshold or
 sweep recompaction finds them below RECOMP_THRESHOLD. It then sends no
-o_unpark, so a parked write whose segment has no holes waits for a freed chunk
-instead of starting the same recompaction again.
+o_unpark, so a parked write whose segment has no holes waits instead of
+starting the same recompaction again. A write recompaction that finds no holes
+lists its segment in a set of 8. The descriptor cache reports every update
+that leaves holes in its segment (o_hole_valid and o_hole_seg, from the hole
+count one stage after placement), and such an update of a listed segment
+pulses o_unpark and takes the segment off the list. When a ninth segment
+finds the list full, the next update that leaves holes in any segment pulses
+o_unpark and empties the list. Each parked write that still does not fit then
+starts a recompaction again and lists its segment anew.
 
 While o_recomp_demand is asserted, each downstream command of the
 recompaction is registered in the demand class at the age given by

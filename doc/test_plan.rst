@@ -57,6 +57,8 @@ that is not a codeword. The read latency, counted from the AR handshake to
 RVALID, is fixed or drawn per command from a range, and responses of different
 IDs return out of order. AW, W and AR ready and R and B valid are throttled at
 programmable rates, and SLVERR or DECERR can be returned on chosen bursts.
+The next reads of a chosen burst can be given latencies of their own, and the
+model can record the cycle of every AR and R and every written burst.
 
 Device faults are injected on read, per subchannel, rank and device (0 to 9),
 on every burst of that rank or on one burst. A fault is a whole-device pattern
@@ -107,12 +109,17 @@ checks the following:
   made no access). Descriptor cache, space manager and scrubber records are
   checked against the descriptor reads, the burst reads and their own fields.
   Unless the log overflowed, every response and host line that owes a record
-  before a drain has one.
+  before a drain has one. The log counts as overflowed when a drained record
+  shows LOG_STATUS.OVERFLOW or a read of IRQ_STATUS shows LOG_OVERFLOW, because
+  a pop clears the first.
 * Device failures are replayed from the downstream reads, leaving marked
   codewords out of the device check, and each DEV_FAILED record names the burst
   that reached CORR_LIMIT. Unless the log overflowed, the record before each
   DEV_FAILED record is the CORRECTED record of that burst, with the same
   device and syndrome.
+* Every FLUSH_DONE and DEALLOC_DONE that the testbench notes answers one flush
+  or deallocate that was started and has not completed, so a command that
+  completes twice is reported.
 * At every chunk audit of the testbench the descriptor table as written to DRAM
   up to that cycle holds each chunk in one segment, inside the range, and the
   FREE_CHUNKS reading plus the chunks held equals the range.
@@ -214,6 +221,15 @@ err_poison_ignore          The same marked line with device 3 faulty: confined t
                            7), failing on the whole burst, and marked failed through a correction of a raw line
                            on the same subchannel and rank (erasure mode). Line 0 answers SLVERR without a DRAM
                            read, lines 1 to 3 return their data with OKAY, and device 7 counts no correction
+mark_rewrite               Lines of codes 1, 2, 2 and 3 fill one burst, granule 0 is uncorrectable, and a full
+                           write of line 3 reads the burst with 400-cycle reads. 0 to 24 cycles after that read is
+                           issued, line 0 is written again at its old size (even runs) or line 1 is (odd runs).
+                           Line 0 reads back as written with its bit clear in even runs and answers SLVERR with
+                           only its bit set in odd runs, and the other lines return their data
+mark_moved                 Lines of codes 2, 3 and 3 fill one burst and granule 2 (line 1) is uncorrectable. While
+                           a full write of line 2 waits 600 cycles for its read, line 1 is written raw, which
+                           moves it to the tail, and line 0 grows to five granules in place over granules 2 to 4.
+                           All three lines read back as written and the stored poison mask is zero
 err_log_burst              Four and then twelve uncorrectable reads whose R beats are held in the DDR5 model and
                            let go together with the erroneous B of a raw write, so the R beats return back to
                            back and the first is offered in the same cycle as the B. Ten records fit and all are
@@ -242,7 +258,63 @@ recomp_grow_empty          Free stack empty, lines 0 to 7 raw in one chunk, line
 recomp_grow_starve         Two growing writes on that segment, the second 0 to 120 cycles after the first. With
                            room for both, both complete. With room for one, exactly one completes, the other stays
                            parked without DRAM traffic repeating, and both complete after a deallocate
+sm_full_free               Free stack empty and RECOMP_EN clear, lines 0 to 15 raw in the segment's two chunks,
+                           then line 16 at five granules parks. A zero write of line 0 retries it within 5,000
+                           cycles, and it completes OKAY at granule 120 with every line reading back
+sm_sweep_busy_set          RECOMP_EN clear, segments 1 to 16 and then 17 reach threshold 8, so 17 finds the set
+                           full. Segments 1 to 16 are kept busy by overlapping 400-cycle reads, RECOMP_EN is set,
+                           and segment 17 is repacked within 30,000 cycles while the reads go on
+retry_first                Free stack empty, lines 0 to 3 of segment 0 at two granules in burst 0 and lines 4 to 7
+                           raw. Line 8 grows from zero and starts the repack, and lines 9 to 11 grow from zero
+                           once the repack reads the chunk, so they merge into its lock. The write of line 8
+                           completes OKAY within 400 cycles of being sent and is placed at granule 40.
+                           Two of the other three complete, one stays parked until a deallocate frees a chunk,
+                           and all four lines read back
+poison_mark_rewrite        Lines of codes 1, 2, 2 and 3 fill one burst. A write of line 3 forms a group whose read
+                           is held 400 cycles and finds line 1 (N) uncorrectable, and N is written whole at its old
+                           size 20, 150 or 250 cycles after the group's AR. Every line reads back as last written
+                           with OKAY, and N's stored poison bit stays clear
+poison_mark_grow           Raw lines 0 and 1, then K (code 2), N (code 3) and L (code 3) in burst 2. A write of L
+                           forms a group whose read is held 500 cycles and finds N uncorrectable. Meanwhile N is
+                           written raw and moves to the tail, and K grows to code 4 in place. Every line reads back
+                           as last written, K is stored at granule 0 of burst 2, and no poison bit is set. In two
+                           further runs the read is held 1,500 cycles, the segment is deallocated, and raw lines 0
+                           and 1 and a code-3 line X are written again, so X lands in granules 0 to 2 of the freed
+                           burst. X and lines 0 and 1 read back, K and N read zero, and no poison bit is set
+poison_mark_fill           Bursts 0 to 3 of segment A each hold M, N and L (codes 3, 3 and 2). Writes of every L
+                           form groups whose reads are held 900 cycles and find every N uncorrectable. A's
+                           descriptor is pushed out by writes to 20 other segments and 12 set-mates, and a read of
+                           A starts a fill held until 150 cycles after the last group read. Every N reads SLVERR
+                           without a DRAM read, M and L are corrected with device 4 wrong in every codeword, and
+                           the stored poison mask holds the four N
+poison_mark_prefetch       Burst 0 of A holds M, N and L. A write of L forms a group whose read is held 1,000
+                           cycles and finds N uncorrectable, and A's descriptor is pushed out as above. Reads of
+                           A - 3 and A - 2 train a stream, and the read of A - 1 that probes A is swept from 7
+                           cycles before to 3 after the group read lands. The first read of A's descriptor after
+                           that is held 200 cycles and the second 120. N reads SLVERR without a DRAM read, M and L
+                           are corrected with device 4 wrong, and N is still marked after a write of line 9 and a
+                           flush
+poison_read_unmarked       M, N and L (codes 3, 3 and 2) in one burst, N uncorrectable until the group of a write
+                           of L has read it, and that read held 300 cycles. A read of M is issued from 20 cycles
+                           before to 4 cycles after the group read lands, with the downstream AR channel free and
+                           90 % stalled. Device 2 is wrong in every codeword of the next read after the group's.
+                           M reads its data with OKAY
+poison_decode              N written poisoned and marked beside M and L. For each of the ten devices, reads of M and
+                           of L with that device wrong in their own codewords bring N's poisoned codewords back
+                           from DRAM. M and L are corrected, and N reads SLVERR without a DRAM read
 =========================  ======================================================================================
+
+The descriptor cache's unit test (desc_cache_unit) drives the mark rules
+that the top level cannot time exactly. A mark leaves out a line whose
+granules the tracker pool reports as held by a later write, and a line whose
+in-place rewrite still waits in the result queue. A mark of a physical burst
+that the segment no longer maps changes nothing. A mark that waits for a
+fill is done only when the fill is installed. A prefetch read of the segment
+that is in flight when a mark reads the descriptor itself, and returns after
+the marked copy is queued, is dropped, so a read of the marked line answers
+with an error. The tracker pool's unit test (tracker_pool) checks the granules
+it reports for the marked burst in every cycle against its own list of
+placed writes.
 
 The same-cycle cases of the error log are checked cycle by cycle in the
 register file unit test (``regfile``). A failure record offered beside a
@@ -256,6 +328,33 @@ response that reached CORR_LIMIT.
 The test protocol_flush_recomp_lock also counts the runs in which burst 0 of
 its segment is written while the flush runs, and fails when no run reaches that
 race.
+
+The five poison-mark race tests (poison_mark_rewrite to poison_read_unmarked)
+cover findings 18 to 22 of the third review. They slow single reads in the
+DDR5 model and read the model's record of every AR, R and written burst, and
+each fails when its race was not reached. The conditions are listed in the
+following table.
+
+======================  ===========================================================================================
+Test                    Race reached when
+======================  ===========================================================================================
+poison_mark_rewrite     N's AW came at least 100 cycles before the group's read landed, the group then wrote N
+                        poisoned and N's own group wrote it clean, in every run
+poison_mark_grow        N's B and K's AW (or the end of the deallocate and X's AW) came before the group's read
+                        landed, the group wrote granules 2 to 4 poisoned and the group of K (or X) then wrote its
+                        granules clean, in every run
+poison_mark_fill        Every group read landed while the one fill of A was out, with no other read of A's
+                        descriptor, and every group wrote its N poisoned
+poison_mark_prefetch    In at least one run, a prefetch read of A was issued before the marked copy of A was
+                        written back and landed after the mark's own read of A
+poison_read_unmarked    In at least one run, M's AR came no later than the group's read landed and the read that
+                        served M landed after the group wrote N poisoned
+======================  ===========================================================================================
+
+The reference model takes the poison mask from the last flushed descriptor
+and allows SLVERR on a read whose window holds an uncorrectable read of its
+burst, so these tests also check the response and data of each of their reads
+against the specified outcome.
 
 2.5 Targets
 -----------
@@ -420,7 +519,8 @@ live_dealloc_busy       Finding 23. Two ranges of 16 segments hold two chunks ea
                         rises by 32 at completion, every host request answers OKAY with the data the model
                         expects, and a chunk audit follows. The case is reached when every slot is busy and a
                         host descriptor fill is pending at the deallocate, and at least 8 of the 16 range
-                        descriptors are read from DRAM for it
+                        descriptors are read from DRAM for it. It runs in both builds (row with suffix
+                        ``_32`` for the layout build)
 live_park_no_holes      Finding 24. A range of 4 chunks, segment A with raw lines 0 to 15 in two chunks (tail
                         128, no hole), B and C with one raw line each, RECOMP_EN clear. Line 16 of A is written
                         at five granules, parks and starts a recompaction. A zero write of line 0 then frees
@@ -466,24 +566,14 @@ lines needs at DRAM latency 40. The sweep bound allows each of the 64
 segments below CAPACITY a descriptor fill at 200 cycles and such a repack
 (33,280 cycles).
 
-The Interface specification does not yet state the outcome of four of these
-cases, so those tests check what the review's fixes propose:
+The Interface specification does not yet state the outcome of
+live_recomp_retry, so that test checks what the review proposes. Section 4.4
+lets requests that arrived during the repack go first, so the write can wait
+as long as other lines keep growing. The test expects the write that started
+the repack to be placed first, which closes the Known Issues entry.
 
-* For live_park_no_holes, section 4.4 lets a write that does not fit after its
-  repack stay parked until a chunk is freed. The test expects the retry that
-  the fix of finding 24 adds when an update frees granules of a segment whose
-  recompaction found no holes.
-* For live_recomp_retry, section 4.4 lets requests that arrived during the repack
-  go first, so the write can wait as long as other lines keep growing. The
-  test expects the write that started the repack to be placed first, which
-  closes the Known Issues entry.
-* For live_log_dev_failed, section 5.5 keeps the order of one source's records
-  but does not place a device-failure record among response records. The test
-  expects the log to take it in the cycle of the CORRECTED record that reached
-  CORR_LIMIT, right after that record, as the fix of finding 26 proposes.
-* For live_log_pop_full, section 5.5 does not say what a pop does in the cycle a
-  record arrives into a full log. The test expects the pop to free its place
-  first, as the fix of finding 27 proposes.
+The outcomes of live_log_dev_failed and live_log_pop_full are those of the
+error log section (5.5) of the Interface specification.
 
 Two reach checks read internal state. live_dealloc_busy counts the busy host
 slots through the tracker pool's slot phases, which the progress checker
@@ -493,6 +583,51 @@ a record from a read-only probe bound into mcc_regfile
 moves the offer one cycle at a time from 12 cycles before to 11 cycles after
 the pop's handshake, so it also contains the cycle in which the pop takes
 effect inside the register file, whatever that latency is.
+
+2.9 Commands that meet
+----------------------
+
+Each case of the Interface specification's commands that meet (section 6.6)
+that has an outcome has one test, listed in the following table. The tests
+share one set-up. Segments 0 to 23 hold nine raw lines in two chunks each and
+are pushed out of the cache by eight set-mates per set, and segments 64 to 127
+hold one raw line each. Before a flush, line 0 of each of segments 64 to 127 is
+rewritten at another size, which dirties 64 descriptors without taking a
+chunk. The commands run with DRAM read latency 300 to 400 and write latency
+300, so each lasts several hundred cycles, and each wait is bounded at 50,000
+cycles. A reader of IRQ_STATUS clears every FLUSH_DONE and DEALLOC_DONE it sees
+and counts them, and 3,000 cycles after the last expected one STATUS must show
+no command busy and the counts must be exact. Two events of one kind less than
+one register read and write apart would count once. The reference model checks
+the data of every read, FREE_CHUNKS at every chunk audit and that each counted
+interrupt answers one command.
+
+======================  ==========================================================================================
+Test                    Stimulus and checks
+======================  ==========================================================================================
+live_cmd_flush_twice    A flush, and FLUSH written again at once and 200 cycles later. One FLUSH_DONE per flush,
+                        the dirty descriptors in DRAM when it is raised, and a chunk audit. The case is reached
+                        when STATUS read after the second write shows FLUSH_BUSY
+live_cmd_dealloc_twice  A deallocate of segments 0 to 15, and DEALLOC written again at once. One DEALLOC_DONE,
+                        FREE_CHUNKS 32 higher at completion, segments 0 to 15 read zero and 16 to 23 their
+                        data, and lines written into the range afterwards stay. The case is reached when STATUS
+                        read after the second write shows DEALLOC_BUSY
+live_cmd_dealloc_regs   A deallocate of segments 0 to 15, with DEALLOC_FIRST and DEALLOC_COUNT rewritten to 16
+                        and 8 while it runs. It frees 32 chunks and segments 16 to 23 keep their data. A second
+                        DEALLOC then frees segments 16 to 23 (16 more chunks), with one DEALLOC_DONE each and
+                        every stored descriptor of segments 0 to 23 empty after a flush. The case is reached
+                        when STATUS read after the register writes shows DEALLOC_BUSY
+live_cmd_flush_dealloc  Three runs, each with 64 dirty descriptors and a deallocate of eight segments: FLUSH and
+                        DEALLOC in one write, FLUSH written while DEALLOC_BUSY, and DEALLOC written while
+                        FLUSH_BUSY. One FLUSH_DONE and one DEALLOC_DONE per run, FREE_CHUNKS 16 higher, the
+                        range reads zero, the dirty descriptors are in DRAM, and after one more flush the
+                        range's stored descriptors are empty. The case is reached when STATUS, read after the
+                        last command write, shows the command written first still busy, or both after the
+                        single write
+======================  ==========================================================================================
+
+INIT written while another command runs has no specified outcome and has no
+test.
 
 3 Fault Mix
 ===========
@@ -671,15 +806,20 @@ stored table, and simulation on each table as it is written.
 
 Both properties also run as concurrent assertions in every top-level test.
 ``dv/tb/mcc_tb_binds.sv`` binds a checker into every instance of the stack
-and of the tracker at full size, and the checkers are listed in the
-following table.
+and of the tracker at full size, and one for poison marks into the top level.
+The checkers are listed in the following table.
 
 ======================  ==============  ====================================================================
 Checker                 Bound into      Assertions
 ======================  ==============  ====================================================================
 mcc_chunk_check         mcc_sm_stack    a_conserved, a_pop_free, a_push_fresh, a_land_match
 mcc_rh_bound_check      mcc_rowhammer   a_bound
+mcc_mark_check          mcc_top         a_cmp_spares_grouped, a_fill_spares_grouped, a_own_spares_grouped
 ======================  ==============  ====================================================================
+
+The mark checker is not proved. It fails when a poison mark sets the bit of
+a line whose write has reached the burst check and waits in a group, on a
+cached copy, on a fill or on the mark's own read.
 
 The chunk checker cannot see the chunks that init writes straight to DRAM,
 so it counts those blocks as unseen and adds their chunks to its free set

@@ -120,6 +120,8 @@ module mcc_dc_mshr
   logic [ENTRIES-1:0]                   busy_r;
   logic [ENTRIES-1:0][SIDX_W-1:0]       head_r;
   logic [ENTRIES-1:0][SIDX_W-1:0]       tail_r;
+  logic [ENTRIES-1:0]                   front_r;
+  logic [ENTRIES-1:0][SIDX_W-1:0]       front_tail_r;
   entry_t                             entry_r [ELEMENTS];
   logic [SIDX_W-1:0]                  next_r [ELEMENTS];
 
@@ -436,6 +438,13 @@ module mcc_dc_mshr
   logic [ENTRIES-1:0]      append_hot;
   logic                    append_busy;
   logic [SIDX_W-1:0]       append_tail;
+  logic [SIDX_W-1:0]       append_head;
+  logic                    append_locked;
+  logic                    append_has_front;
+  logic [SIDX_W-1:0]       append_after;
+  logic [SIDX_W-1:0]       after_next;
+  logic                    append_retry;
+  logic                    append_front;
   logic                    take_single;
   logic [DEALLOC_OPEN-1:0] dl_used_r;
   logic [DEALLOC_OPEN-1:0] dl_pick;
@@ -464,13 +473,30 @@ module mcc_dc_mshr
   assign take_single = i_replay_take && (replay_head == replay_tail);
 
   always_comb begin
-    append_hot  = id_hot(i_append_id);
-    append_busy = (busy_r & append_hot) != '0;
-    append_tail = '0;
+    append_hot       = id_hot(i_append_id);
+    append_busy      = (busy_r & append_hot) != '0;
+    append_has_front = (front_r & append_hot) != '0;
+    append_locked    = 1'b0;
+    append_head      = '0;
+    append_tail      = '0;
+    append_after     = '0;
     for (int m = 0; m < ENTRIES; m++) begin
-      append_tail |= tail_r[m] & {SIDX_W{append_hot[m]}};
+      append_locked |= append_hot[m] && (state_r[m] == M_LOCKED);
+      append_head   |= head_r[m] & {SIDX_W{append_hot[m]}};
+      append_tail   |= tail_r[m] & {SIDX_W{append_hot[m]}};
+      append_after  |= front_tail_r[m] & {SIDX_W{append_hot[m]}};
+    end
+    after_next = '0;
+    for (int k = 0; k < ELEMENTS; k++) begin
+      after_next |= next_r[k] & {SIDX_W{append_after == SIDX_W'(k)}};
     end
   end
+
+  // A parked write sent again while its segment is locked for recompaction
+  // goes ahead of the writes that merged into the lock, behind earlier
+  // retries, so the room that the repack makes is offered to it first
+  assign append_retry = i_append && i_append_req.retry && append_locked;
+  assign append_front = append_retry && append_busy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -484,7 +510,8 @@ module mcc_dc_mshr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      busy_r <= '0;
+      busy_r  <= '0;
+      front_r <= '0;
     end else begin
       if (i_replay_take) begin
         if (take_single) begin
@@ -493,7 +520,17 @@ module mcc_dc_mshr
           head_r[o_replay_id] <= head_next;
         end
       end
-      if (i_append) begin
+
+      if (append_front && !append_has_front) begin
+        next_r[append_slot] <= append_head;
+        head_r[i_append_id] <= append_slot;
+      end else if (append_front) begin
+        next_r[append_slot]  <= after_next;
+        next_r[append_after] <= append_slot;
+        if (append_after == append_tail) begin
+          tail_r[i_append_id] <= append_slot;
+        end
+      end else if (i_append) begin
         if (!append_busy
             || (take_single && o_replay_id == i_append_id)) begin
           busy_r[i_append_id] <= 1'b1;
@@ -502,6 +539,18 @@ module mcc_dc_mshr
           next_r[append_tail] <= append_slot;
         end
         tail_r[i_append_id] <= append_slot;
+      end
+
+      // Retries are only ordered while the entry is locked
+      if (i_lock) begin
+        front_r[i_lock_id] <= 1'b0;
+      end
+      if (i_alloc && i_alloc_locked) begin
+        front_r[i_alloc_id] <= 1'b0;
+      end
+      if (append_retry) begin
+        front_r[i_append_id]      <= 1'b1;
+        front_tail_r[i_append_id] <= append_slot;
       end
     end
   end

@@ -68,6 +68,11 @@ module mcc_tracker_pool
     input  logic              i_bw_brel_valid,
     input  logic [SLOT_W-1:0] i_bw_brel_slot,
 
+    // Granules of host writes placed in a burst and not yet done
+    input  logic [   SEG_W-1:0] i_mark_seg,
+    input  logic [SBURST_W-1:0] i_mark_sburst,
+    output logic [GRANULES-1:0] o_mark_busy_gran,
+
     // Partial-write merge: oldest slot with its old line captured
     output logic                   o_mrg_pend_valid,
     output logic [    HSLOT_W-1:0] o_mrg_pend_slot,
@@ -86,6 +91,7 @@ module mcc_tracker_pool
 
     // Space manager
     input  logic             i_unpark,
+    input  logic             i_unpark_seg,  // only the writes parked on i_seg_query
     output logic [      7:0] o_parked,
     input  logic [SEG_W-1:0] i_seg_query,
     output logic             o_seg_busy,
@@ -137,6 +143,8 @@ module mcc_tracker_pool
   logic        [   TRACKERS-1:0]                   in_check;
   logic        [   TRACKERS-1:0]                   leave;
   logic        [   TRACKERS-1:0]                   park;
+  logic        [   TRACKERS-1:0]                   retry;
+  logic        [   TRACKERS-1:0]                   seg_match;
   logic        [   TRACKERS-1:0]                   release_vec;
 
   logic        [   TRACKERS-1:0][ LINE_ADDR_W-1:0] line_addr_r;
@@ -360,6 +368,7 @@ module mcc_tracker_pool
     sched_req.code = slot_code[sched_idx_r];
     sched_req.size = slot_size[sched_idx_r];
     sched_req.age  = age_r[sched_idx_r];
+    sched_req.retry = retry[sched_idx_r];
     if (!pipe_take) begin
       sched_req.op   = i_req.write ? OP_PREAD : OP_READ;
       sched_req.slot = SLOT_W'(free_slot);
@@ -368,6 +377,7 @@ module mcc_tracker_pool
       sched_req.code = '0;
       sched_req.size = '0;
       sched_req.age  = i_now;
+      sched_req.retry = 1'b0;
     end
   end
 
@@ -433,6 +443,45 @@ module mcc_tracker_pool
       .o_burst         (bt_burst),
       .o_wait          (bt_wait)
   );
+
+  // ==========================================================================
+  // Writes waiting on a marked burst
+  // ==========================================================================
+
+  // A write placed after a group in its burst waits for that group, so its
+  // line must not take the group's poison mark. The bop taken in this cycle
+  // counts as well. The burst check keeps the burst of group leaders only,
+  // so each write keeps the burst within its segment here.
+  logic [TRACKERS-1:0][SBURST_W-1:0] write_sburst_r;
+  logic [GRANULES-1:0]               mark_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (bop_host && i_bop.kind == BOP_WRITE) begin
+      write_sburst_r[HSLOT_W'(i_bop.slot)] <= i_bop.sburst;
+    end
+  end
+
+  always_comb begin
+    mark_busy = '0;
+    for (int s = 0; s < TRACKERS; s++) begin
+      if (phase[s] == PH_GROUP && write_sburst_r[s] == i_mark_sburst
+          && line_addr_r[s][LINE_ADDR_W-1:LINE_IDX_W] == i_mark_seg) begin
+        mark_busy = mark_busy | gran_mask(slot_gran[s], slot_size[s]);
+      end
+    end
+    if (bop_host && i_bop.kind == BOP_WRITE && i_bop.seg == i_mark_seg
+        && i_bop.sburst == i_mark_sburst) begin
+      mark_busy = mark_busy | gran_mask(i_bop.gran, i_bop.size);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_mark_busy_gran <= '0;
+    end else begin
+      o_mark_busy_gran <= mark_busy;
+    end
+  end
 
   // ==========================================================================
   // Return path
@@ -668,7 +717,7 @@ module mcc_tracker_pool
         .i_bw_done_resp (i_bw_done_resp),
         .i_wdone_emit   (o_wdone_valid && o_wdone_slot == HSLOT_W'(s)),
         .i_rsent        (i_rsent_valid && i_rsent_slot == HSLOT_W'(s)),
-        .i_unpark       (i_unpark),
+        .i_unpark       (i_unpark || (i_unpark_seg && seg_match[s])),
         .i_burst_hold   (bt_hold[s]),
         .o_phase        (phase[s]),
         .o_write        (is_write[s]),
@@ -683,6 +732,7 @@ module mcc_tracker_pool
         .o_in_check     (in_check[s]),
         .o_leave        (leave[s]),
         .o_park         (park[s]),
+        .o_retry        (retry[s]),
         .o_release      (release_vec[s])
     );
 
@@ -702,25 +752,38 @@ module mcc_tracker_pool
   logic                idle_r;
   logic                quiesced_r;
 
+  // An unpark of one segment leaves the other parked writes in place, so the
+  // count is taken from the phases
+  logic [TRACKERS-1:0] stay_parked;
+
+  assign stay_parked = parked_vec & ~({TRACKERS{i_unpark_seg}} & seg_match);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       parked_r <= '0;
     end else if (i_unpark) begin
       parked_r <= '0;
-    end else if (park != '0) begin
-      parked_r <= parked_r + 1'b1;
+    end else begin
+      parked_r <= 8'($countones(stay_parked)) + 8'(park != '0);
     end
   end
 
   assign o_parked = parked_r;
 
   // A bop taken in the query cycle counts, so a burst can never be taken
-  // unseen between two queries
+  // unseen between two queries. A write queued again by an unpark counts until
+  // the pipeline has taken it, so a recompaction can let it merge into its
+  // lock before the install.
+  logic pipe_retry_hit;
+
+  assign pipe_retry_hit = o_pipe_valid && o_pipe_req.retry && (o_pipe_req.seg == i_seg_query);
+
   for (genvar s = 0; s < TRACKERS; s++) begin : g_seg
-    assign seg_hit[s] = (line_addr_r[s][LINE_ADDR_W-1:LINE_IDX_W] == i_seg_query)
-                     && (bt_hold[s] || phase[s] == PH_GROUP
-                      || (bop_host && i_bop.slot == SLOT_W'(s)
-                          && (i_bop.kind == BOP_READ || i_bop.kind == BOP_WRITE)));
+    assign seg_match[s] = (line_addr_r[s][LINE_ADDR_W-1:LINE_IDX_W] == i_seg_query);
+    assign seg_hit[s]   = seg_match[s]
+                       && (bt_hold[s] || phase[s] == PH_GROUP || retry[s]
+                        || (bop_host && i_bop.slot == SLOT_W'(s)
+                            && (i_bop.kind == BOP_READ || i_bop.kind == BOP_WRITE)));
   end
 
   // Flush may proceed past parked writes, slots waiting in the line check
@@ -738,7 +801,7 @@ module mcc_tracker_pool
       idle_r     <= 1'b0;
       quiesced_r <= 1'b0;
     end else begin
-      seg_busy_r <= (seg_hit != '0);
+      seg_busy_r <= (seg_hit != '0) || pipe_retry_hit;
       idle_r     <= (busy == '0) && (bt_hold == '0) && !o_pipe_valid && !o_ds_valid && !o_grp_valid;
       quiesced_r <= (quiet == '1) && (bt_hold[ENTRIES-1:TRACKERS] == '0);
     end

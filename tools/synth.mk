@@ -109,10 +109,9 @@ export SYN_CELL_LIBS       := $(SLOW_CELL_LIBS)
 export SYN_MACRO_LIBS      := $(MACRO_LIBS)
 export SYN_LEFS            := $(SYN_LEF_FILES)
 export SYN_DONT_USE        := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
-# The descriptor write buffer (16 entries of 512 bits, read in parallel by
-# every lookup) is the one register array over 4,096 bits; RAMs above that
-# size go through the RAM wrappers to macros.
-export SYN_MEMORY_MAX_BITS ?= 8192
+# The wrapper rule: arrays over 4,096 bits go through the RAM wrappers to
+# macros, and no register array may pass it
+export SYN_MEMORY_MAX_BITS ?= 4096
 export SYN_EFFORT          ?= medium
 export SYN_THREADS
 
@@ -202,7 +201,8 @@ $(PNR_DIR)/%/cells.txt: $(PNR_DIR)/%/netlist.v
 
 # Stock flow with the router as its OpenROAD
 $(PNR_DIR)/%/layout.done: $(PNR_DIR)/%/netlist.v $(PNR_DIR)/%/cells.txt syn/config.mk \
-                          syn/constraints.sdc syn/reset_timing.tcl syn/signoff_report.tcl
+                          syn/constraints.sdc syn/reset_timing.tcl syn/hold_repair.tcl \
+                          syn/signoff_report.tcl
 	@cells=$$(cat $(PNR_DIR)/$*/cells.txt); \
 	if [ $$cells -gt $(PNR_MAX_CELLS) ]; then \
 	  echo "$*: $$cells cells, over $(PNR_MAX_CELLS); not laid out"; exit 1; fi

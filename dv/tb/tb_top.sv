@@ -368,11 +368,15 @@ module tb_top;
   `include "mcc_tests_review.svh"
   `include "mcc_tests_protocol.svh"
   `include "mcc_tests_poison.svh"
+  `include "mcc_tests_remark.svh"
   `include "mcc_tests_space.svh"
+  `include "mcc_tests_retry.svh"
   `include "mcc_tests_log.svh"
   `include "mcc_tests_live.svh"
   `include "mcc_tests_log2.svh"
   `include "mcc_tests_dc.svh"
+  `include "mcc_tests_mark.svh"
+  `include "mcc_tests_sm.svh"
 
   function automatic void finish_run();
     if (finishing) return;
@@ -410,6 +414,7 @@ module tb_top;
   function automatic longint unsigned progress_bound();
     int unsigned latency = u_dram.rd_latency_max > u_dram.wr_latency_max
                            ? u_dram.rd_latency_max : u_dram.wr_latency_max;
+    if (u_dram.read_delay_max > latency) latency = u_dram.read_delay_max;
     return progress_slack + latency;
   endfunction
 
