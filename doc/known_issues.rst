@@ -46,21 +46,18 @@ make target that measured it and what limits it.
        while a context waits for its B, are the next step.
    * - Read meeting a recompaction (``verif_perf_recomp_read``)
      - The target is 400 cycles. A read issued as its segment's recompaction
-       makes its first burst read takes 433 cycles (``make test``). The
+       makes its first burst read takes 470 cycles (``make test``). The
        recompaction's commands take the demand class at the read's age, but
        24 bursts are still rewritten after the read arrives, and commands
        registered before the read keep the background class.
    * - Timing at 533 MHz, full size (``make synth``)
-     - The synthesis estimate misses the clock by 729 ps (870,095 cells) on
-       the burst writer's merge output pointer into the compressor's first
-       stage (-729 ps) and on the codec's response valid into the space
-       manager's stack block registers (-723 ps). Both cross a unit boundary
-       without a register. The space manager now registers its responses at
-       its input. A run with that register and without the merge output
-       register misses by 953 ps (826,015 cells) on the descriptor cache's
-       flush way selection from its dirty flops, and no space manager path is
-       among its latest paths. The best figure is a miss of 251 ps, on an
-       earlier state of the RTL, on the prefetcher's 29-bit step subtraction.
+     - The synthesis estimate misses the clock by 1,014 ps (849,441 cells) on
+       the descriptor cache's flush way selection from its dirty flops. The
+       burst writer's merge output (-729 ps before) and the space manager's
+       responses (-723 ps before) are now registered, and no path of the burst
+       writer, the compressor or the space manager is among the latest. The
+       best figure is a miss of 251 ps, on an earlier state of the RTL, on the
+       prefetcher's 29-bit step subtraction.
        The register file's read path and the host AR, AW and W ready paths
        now meet the clock.
    * - Layout (``make pnr``)
@@ -106,6 +103,14 @@ or are confirmed by a test that is listed in ``dv/known_issues.txt``. Findings
        as other lines of its segment keep growing. With the free stack empty
        it then stays parked until a chunk is freed
        (``verif_live_recomp_retry``).
+   * - Write candidate dropped on a full candidate queue
+     - The descriptor cache drops the recompaction candidate of a parked
+       write when its four-entry candidate queue is full, and the write waits
+       for the unpark of a queued recompaction. When every queued segment has
+       no holes, none of them unparks, so the dropped write's segment is never
+       recompacted and the write stays parked until a chunk is freed, although
+       its repack would make room. Nine parked writes on full segments ahead
+       of it are enough (``verif_sm_dropped_candidate``).
 
 4 Verification limits
 =====================

@@ -270,6 +270,10 @@ retry_first                Free stack empty, lines 0 to 3 of segment 0 at two gr
                            completes OKAY within 400 cycles of being sent and is placed at granule 40.
                            Two of the other three complete, one stays parked until a deallocate frees a chunk,
                            and all four lines read back
+sm_dropped_candidate       Free stack empty and RECOMP_EN clear, segments 1 to 20 with raw lines 0 to 7 in one chunk
+                           each, and line 0 of segment 10 zeroed. Growing writes of line 8 of segments 1 to 10
+                           are issued back to back. The write of segment 10 completes within 5,000 cycles, and
+                           every write completes after a deallocate of segments 11 to 20
 poison_mark_rewrite        Lines of codes 1, 2, 2 and 3 fill one burst. A write of line 3 forms a group whose read
                            is held 400 cycles and finds line 1 (N) uncorrectable, and N is written whole at its old
                            size 20, 150 or 250 cycles after the group's AR. Every line reads back as last written
