@@ -121,6 +121,7 @@ module mcc_scrubber
   logic                 offer_r;
   logic                 take;
   logic [AGE_W-1:0]     age_r;
+  logic [BURST_ADDR_W-1:0] req_burst_r;
 
   assign take = offer_r && i_ds_ready;
 
@@ -207,16 +208,17 @@ module mcc_scrubber
     o_ds_req.tag.kind   = TAG_SCRUB;
     o_ds_req.background = 1'b1;
     o_ds_req.age        = age_r;
+    o_ds_req.burst      = req_burst_r;
     if (state_r == ST_DESC) begin
-      o_ds_req.burst     = i_cfg.desc_base + BURST_ADDR_W'(seg_r);
       o_ds_req.tag.index = INDEX_DESC;
     end else begin
-      o_ds_req.burst     = {chunk_r[next_idx[4:3]], next_idx[2:0]};
       o_ds_req.tag.index = INDEX_DATA;
     end
   end
 
-  // A read is offered once its slot is due and stays offered until taken
+  // A read is offered once its slot is due and stays offered until taken.
+  // Its burst is registered with the offer, so the descriptor base addition
+  // stays off the arbiter's request path into its side table.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       offer_r <= 1'b0;
@@ -225,8 +227,10 @@ module mcc_scrubber
     end else if (!offer_r && go
                  && ((state_r == ST_DESC && seg_r < i_cfg.capacity)
                      || (state_r == ST_BURST && live_r != '0))) begin
-      offer_r <= 1'b1;
-      age_r   <= i_now;
+      offer_r     <= 1'b1;
+      age_r       <= i_now;
+      req_burst_r <= (state_r == ST_DESC) ? i_cfg.desc_base + BURST_ADDR_W'(seg_r)
+                                          : {chunk_r[next_idx[4:3]], next_idx[2:0]};
     end
   end
 
