@@ -42,7 +42,13 @@ module mcc_desc_cache
   input  logic [SEG_W-1:0]           i_mark_seg,
   input  logic [SBURST_W-1:0]        i_mark_sburst,
   input  logic [GRANULES-1:0]        i_mark_gran,
+  input  logic [BURST_ADDR_W-1:0]    i_mark_burst,
   output logic                       o_mark_done,
+
+  // Granules of host writes placed in the marked burst and not yet done
+  output logic [SEG_W-1:0]           o_mark_busy_seg,
+  output logic [SBURST_W-1:0]        o_mark_busy_sburst,
+  input  logic [GRANULES-1:0]        i_mark_busy_gran,
 
   // Results towards the burst check
   output logic                       o_bop_valid,
@@ -63,6 +69,8 @@ module mcc_desc_cache
   input  logic                       i_rc_ready,
   output logic [SEG_W-1:0]           o_rc_seg,
   output logic                       o_rc_write,
+  output logic                       o_hole_valid,
+  output logic [SEG_W-1:0]           o_hole_seg,
 
   // Free stack top and chunk release
   input  logic                       i_stk_valid,
@@ -165,14 +173,6 @@ module mcc_desc_cache
     plru_way = {half, quarter, bits[3 + int'({half, quarter})]};
   endfunction
 
-  function automatic logic [DESC_WAYS-2:0] plru_touch(input logic [DESC_WAYS-2:0] bits,
-                                                      input logic [WAY_W-1:0]     way);
-    plru_touch                         = bits;
-    plru_touch[0]                      = !way[2];
-    plru_touch[1 + int'(way[2])]       = !way[1];
-    plru_touch[3 + int'(way[2:1])]     = !way[0];
-  endfunction
-
   function automatic logic [WAY_W-1:0] pick_victim(input logic [DESC_WAYS-1:0] allowed,
                                                    input logic [DESC_WAYS-1:0] valid,
                                                    input logic [DESC_WAYS-2:0] bits);
@@ -192,25 +192,21 @@ module mcc_desc_cache
   endfunction
 
   // ==========================================================================
-  // Entry state in flops
+  // Entry state rows
   // ==========================================================================
 
-  logic [SETS-1:0][DESC_WAYS-1:0] valid_r;
-  logic [SETS-1:0][DESC_WAYS-1:0] dirty_r;
-  logic [SETS-1:0][DESC_WAYS-1:0] lock_r;
-  logic [SETS-1:0][DESC_WAYS-1:0] own_r;
-  logic [SETS-1:0][DESC_WAYS-1:0] inwb_r;
-  logic [SETS-1:0][DESC_WAYS-1:0] bad_r;
-  logic [SETS-1:0][DESC_WAYS-1:0] pref_r;
-  logic [SETS-1:0][DESC_WAYS-2:0] plru_r;
-
-  function automatic logic [DESC_WAYS-1:0] allowed_ways(
-      input logic [SETS-1:0][DESC_WAYS-1:0] lock,
-      input logic [SETS-1:0][DESC_WAYS-1:0] own,
-      input logic [SETS-1:0][DESC_WAYS-1:0] inwb,
-      input logic [SET_W-1:0]               set);
-    allowed_ways = ~(lock[set] | own[set] | inwb[set]);
-  endfunction
+  logic [DESC_WAYS-1:0]           b_valid_row;
+  logic [DESC_WAYS-1:0]           b_dirty_row;
+  logic [DESC_WAYS-1:0]           b_bad_row;
+  logic [DESC_WAYS-1:0]           b_pref_row;
+  logic [DESC_WAYS-2:0]           b_plru_row;
+  logic [DESC_WAYS-1:0]           fill_valid_row;
+  logic [DESC_WAYS-1:0]           fill_dirty_row;
+  logic [DESC_WAYS-1:0]           fill_allowed;
+  logic [DESC_WAYS-2:0]           fill_plru_row;
+  logic [DESC_WAYS-1:0]           hold_allowed;
+  logic [DESC_WAYS-1:0]           probe_valid_row;
+  logic [SETS-1:0][DESC_WAYS-1:0] dirty_all;
 
   // ==========================================================================
   // Declarations
@@ -344,6 +340,7 @@ module mcc_desc_cache
   logic                      pf_take;
   logic [SEG_W-1:0]          pf_info_seg;
   logic                      pf_info_promoted;
+  logic                      pf_info_stale;
   logic [ENT_W-1:0]         pf_info_mshr;
   logic                      pf_done;
 
@@ -369,6 +366,7 @@ module mcc_desc_cache
   desc_t                     mark_cmp_desc;
   logic                      mark_fill_apply;
   desc_t                     mark_fill_desc;
+  logic                      mark_pf_drop;
   logic                      mark_block;
   logic [SEG_W-1:0]          mark_block_seg;
   logic                      mark_rd_valid;
@@ -440,21 +438,21 @@ module mcc_desc_cache
   assign fill_mshr_id = fill_head.pf ? pf_info_mshr : ENT_W'(fill_head.id);
   assign fill_seg     = fill_demand ? mshr_info_seg : pf_info_seg;
   assign fill_set     = fill_seg[SET_W-1:0];
-  assign fill_clean   = allowed_ways(lock_r, own_r, inwb_r, fill_set) & ~dirty_r[fill_set];
+  assign fill_clean   = fill_allowed & ~fill_dirty_row;
   assign fill_way     = fill_demand ? mshr_info_way
-                                    : pick_victim(fill_clean, valid_r[fill_set], plru_r[fill_set]);
+                                    : pick_victim(fill_clean, fill_valid_row, fill_plru_row);
 
   // A prefetch fill picks its way here, so the compare stage must not be in the same set
   assign fill_defer   = !fill_empty && !fill_demand && b_valid_r && (b_set == fill_set);
   assign fill_pop     = !fill_empty && !fill_defer;
 
   // The mark's own read is not installed, and a prefetch of a segment whose
-  // mark is being written back is dropped
+  // mark is being written back, or that a mark found in flight, is dropped
   assign fill_own     = !fill_head.pf && (32'(fill_head.id) == MARK_ID);
   assign mark_rd_data = fill_pop && fill_own;
   assign fill_write   = fill_pop && !fill_own
                       && (fill_demand
-                          || (!fill_head.bad && (fill_clean != '0)
+                          || (!fill_head.bad && (fill_clean != '0) && !pf_info_stale
                               && !(mark_block && fill_seg == mark_block_seg)));
   assign fill_mshr_go = fill_pop && fill_demand && !fill_own;
   assign pf_done      = fill_pop && fill_head.pf;
@@ -521,8 +519,7 @@ module mcc_desc_cache
 
   assign hold_set   = hold_seg[SET_W-1:0];
   assign promote_ok = hold_valid && room_fill && !(mark_block && hold_seg == mark_block_seg)
-                    && victim_room(allowed_ways(lock_r, own_r, inwb_r, hold_set),
-                                   b_valid_r && b_set == hold_set);
+                    && victim_room(hold_allowed, b_valid_r && b_set == hold_set);
 
   always_comb begin
     req_ok = op_room[i_req.op] && room_entry && !flush_block;
@@ -667,9 +664,12 @@ module mcc_desc_cache
     assign wdata      = fill_write ? DESC_W'(mark_fill_apply ? mark_fill_desc : fill_head.desc)
                                    : DESC_W'(wb_drain_desc);
 
+    // Tags map to macros in the layout build as they do at full size, so the
+    // lookup reads a macro and not a multiplexer over 64 sets of flops
     mcc_ram_1rw #(
-      .DEPTH (SETS),
-      .WIDTH (TAG_W)
+      .DEPTH       (SETS),
+      .WIDTH       (TAG_W),
+      .FORCE_MACRO (1'b1)
     ) u_tag (
       .i_clk   (i_clk),
       .i_en    (a_lookup || tag_write),
@@ -746,7 +746,7 @@ module mcc_desc_cache
 
   always_comb begin
     for (int w = 0; w < DESC_WAYS; w++) begin
-      way_match[w] = valid_r[b_set][w] && (tag_rd[w] == b_tag);
+      way_match[w] = b_valid_row[w] && (tag_rd[w] == b_tag);
     end
   end
 
@@ -765,9 +765,8 @@ module mcc_desc_cache
     end
   end
 
-  assign b_allowed    = allowed_ways(lock_r, own_r, inwb_r, b_set);
-  assign victim       = pick_victim(b_allowed, valid_r[b_set], plru_r[b_set]);
-  assign victim_dirty = valid_r[b_set][victim] && dirty_r[b_set][victim];
+  assign victim       = pick_victim(b_allowed, b_valid_row, b_plru_row);
+  assign victim_dirty = b_valid_row[victim] && b_dirty_row[victim];
 
   // Lookup outcome. A miss without a free MSHR, a write-back entry or a victim
   // way is held in an entry of its own that later lookups of the segment merge
@@ -785,7 +784,7 @@ module mcc_desc_cache
   assign promote   = want_fill && fill_ready && pf_look_hit;
   assign miss      = want_fill && fill_ready && !pf_look_hit;
   assign hold      = want_fill && !fill_ready;
-  assign entry_bad = bad_r[b_set][hit_way];
+  assign entry_bad = b_bad_row[hit_way];
 
   // Placement
   logic                      place_bop_valid;
@@ -857,7 +856,7 @@ module mcc_desc_cache
   assign free_push     = (good_hit && (place_free != '0)) || dealloc_done;
 
   // Victim write-back and flush write-back
-  assign wbq_push      = (from_flush && b_valid_r && valid_r[b_set][way_sel] && dirty_r[b_set][way_sel])
+  assign wbq_push      = (from_flush && b_valid_r && b_valid_row[way_sel] && b_dirty_row[way_sel])
                        || ((miss || promote) && victim_dirty);
   assign wbq_push_seg  = from_flush ? {tag_rd[way_sel], b_set} : {tag_rd[victim], b_set};
   assign wbq_push_desc = from_flush ? desc_cur
@@ -901,98 +900,69 @@ module mcc_desc_cache
   end
 
   // ==========================================================================
-  // Entry state updates
+  // Entry state
   // ==========================================================================
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_init) begin
-      valid_r <= '0;
-      dirty_r <= '0;
-      lock_r  <= '0;
-      own_r   <= '0;
-      inwb_r  <= '0;
-      bad_r   <= '0;
-      pref_r  <= '0;
-      plru_r  <= '0;
-    end else begin
-      // MSHR released
-      if (release_valid) begin
-        own_r[release_set][release_way] <= 1'b0;
-      end
-
-      // Write buffer drained
-      if (drain) begin
-        inwb_r[wb_drain_set][wb_drain_way] <= 1'b0;
-      end
-
-      // Fill installed, dirty when a mark was applied on the way in
-      if (fill_write) begin
-        valid_r[fill_set][fill_way] <= 1'b1;
-        dirty_r[fill_set][fill_way] <= mark_fill_apply && !fill_head.bad;
-        bad_r[fill_set][fill_way]   <= fill_demand && fill_head.bad;
-        pref_r[fill_set][fill_way]  <= !fill_demand;
-        plru_r[fill_set]            <= plru_touch(plru_r[fill_set], fill_way);
-      end
-
-      // Mark on a cached copy
-      if (mark_upd) begin
-        inwb_r[b_set][hit_way]  <= 1'b1;
-        dirty_r[b_set][hit_way] <= 1'b1;
-      end
-
-      // Held miss found its segment cached
-      if (hold_hit) begin
-        own_r[b_set][hit_way] <= 1'b1;
-      end
-
-      // Victim taken by a miss
-      if (miss || promote) begin
-        valid_r[b_set][victim] <= 1'b0;
-        dirty_r[b_set][victim] <= 1'b0;
-        own_r[b_set][victim]   <= 1'b1;
-        pref_r[b_set][victim]  <= 1'b0;
-      end
-
-      // Hit
-      if (do_hit) begin
-        if (host_op) begin
-          plru_r[b_set]         <= plru_touch(plru_r[b_set], hit_way);
-          pref_r[b_set][hit_way] <= 1'b0;
-        end
-        if (upd) begin
-          inwb_r[b_set][hit_way] <= 1'b1;
-        end
-        if (set_dirty) begin
-          dirty_r[b_set][hit_way] <= 1'b1;
-        end
-        if (upd && (is_done || b_req_r.op == OP_DEALLOC)) begin
-          bad_r[b_set][hit_way] <= 1'b0;
-        end
-        if (lock_hit) begin
-          lock_r[b_set][hit_way] <= 1'b1;
-          own_r[b_set][hit_way]  <= 1'b1;
-        end
-        if (is_done) begin
-          lock_r[b_set][hit_way] <= 1'b0;
-        end
-      end
-
-      // Flush write-back
-      if (wbq_push && from_flush) begin
-        dirty_r[b_set][way_sel] <= 1'b0;
-      end
-    end
-  end
+  mcc_dc_state #(
+    .SETS (SETS)
+  ) u_state (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_clear        (i_init),
+    .i_release      (release_valid),
+    .i_release_set  (release_set),
+    .i_release_way  (release_way),
+    .i_drain        (drain),
+    .i_drain_set    (wb_drain_set),
+    .i_drain_way    (wb_drain_way),
+    .i_fill         (fill_write),
+    .i_fill_set     (fill_set),
+    .i_fill_way     (fill_way),
+    .i_fill_dirty   (mark_fill_apply && !fill_head.bad),
+    .i_fill_bad     (fill_demand && fill_head.bad),
+    .i_fill_pref    (!fill_demand),
+    .i_set          (b_set),
+    .i_hit_way      (hit_way),
+    .i_victim       (victim),
+    .i_flush_way    (way_sel),
+    .i_mark_upd     (mark_upd),
+    .i_hold_hit     (hold_hit),
+    .i_take         (miss || promote),
+    .i_hit          (do_hit),
+    .i_touch        (host_op),
+    .i_upd          (upd),
+    .i_set_dirty    (set_dirty),
+    .i_clear_bad    (upd && (is_done || b_req_r.op == OP_DEALLOC)),
+    .i_lock         (lock_hit),
+    .i_unlock       (is_done),
+    .i_clean        (wbq_push && from_flush),
+    .o_valid        (b_valid_row),
+    .o_dirty        (b_dirty_row),
+    .o_allowed      (b_allowed),
+    .o_bad          (b_bad_row),
+    .o_pref         (b_pref_row),
+    .o_plru         (b_plru_row),
+    .o_fill_valid   (fill_valid_row),
+    .o_fill_dirty   (fill_dirty_row),
+    .o_fill_allowed (fill_allowed),
+    .o_fill_plru    (fill_plru_row),
+    .i_hold_set     (hold_set),
+    .o_hold_allowed (hold_allowed),
+    .i_probe_set    (probe_check_set),
+    .o_probe_valid  (probe_valid_row),
+    .o_dirty_all    (dirty_all)
+  );
 
   // ==========================================================================
   // Submodules
   // ==========================================================================
 
   mcc_dc_mshr #(
-    .SLOTS   (SLOTS),
-    .ENTRIES (ENTRIES),
-    .WBQ   (WBQ_ENTRIES),
-    .SET_W (SET_W)
+    .SLOTS        (SLOTS),
+    .ENTRIES      (ENTRIES),
+    .WBQ          (WBQ_ENTRIES),
+    .SET_W        (SET_W),
+    .DEALLOC_SLOT (TRACKERS + RSV_DEALLOC)
   ) u_mshr (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
@@ -1140,7 +1110,7 @@ module mcc_desc_cache
       .i_tag_way       (fill_way),
       .i_tag           (fill_seg[SEG_W-1:SET_W]),
       .o_check_seg     (probe_check_seg),
-      .i_check_ways    (valid_r[probe_check_set]),
+      .i_check_ways    (probe_valid_row),
       .i_check_busy    (probe_busy),
       .i_look_seg      (b_req_r.seg),
       .o_look_hit      (pf_look_hit),
@@ -1158,7 +1128,10 @@ module mcc_desc_cache
       .i_info_id       (PF_IDX_W'(fill_head.id)),
       .o_info_seg      (pf_info_seg),
       .o_info_promoted (pf_info_promoted),
+      .o_info_stale    (pf_info_stale),
       .o_info_mshr     (pf_info_mshr),
+      .i_drop          (mark_pf_drop && pf_look_hit),
+      .i_drop_id       (pf_look_id),
       .i_done          (pf_done),
       .i_done_id       (PF_IDX_W'(fill_head.id))
     );
@@ -1167,7 +1140,7 @@ module mcc_desc_cache
     /* verilator lint_off UNUSEDSIGNAL */
     logic probe_unused;
     assign probe_unused = i_pf_valid ^ (^i_pf_seg) ^ (^probe_check_set) ^ probe_busy
-                        ^ (^pf_look_id) ^ pf_promote ^ pf_done;
+                        ^ (^pf_look_id) ^ pf_promote ^ pf_done ^ mark_pf_drop ^ (^probe_valid_row);
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign o_pf_ready        = 1'b0;
@@ -1181,6 +1154,7 @@ module mcc_desc_cache
     assign pf_req_age        = '0;
     assign pf_info_seg       = '0;
     assign pf_info_promoted  = 1'b0;
+    assign pf_info_stale     = 1'b0;
     assign pf_info_mshr      = '0;
   end
 
@@ -1278,6 +1252,8 @@ module mcc_desc_cache
     .i_tail             (upd_desc.tail),
     .o_stage_valid      (c_valid),
     .o_rc_count         (rc_count),
+    .o_hole_valid       (o_hole_valid),
+    .o_hole_seg         (o_hole_seg),
     .o_rc_valid         (o_rc_valid),
     .i_rc_ready         (i_rc_ready),
     .o_rc_seg           (o_rc_seg),
@@ -1347,7 +1323,7 @@ module mcc_desc_cache
       stat_hit_r       <= first_pass && do_hit;
       stat_miss_r      <= first_pass && !do_hit;
       stat_pf_issued_r <= pf_take;
-      stat_pf_useful_r <= first_pass && do_hit && pref_r[b_set][hit_way];
+      stat_pf_useful_r <= first_pass && do_hit && b_pref_row[hit_way];
       pf_late_r        <= promote;
     end
   end
@@ -1378,7 +1354,8 @@ module mcc_desc_cache
   // ==========================================================================
 
   mcc_dc_mark #(
-    .WBQ (WBQ_ENTRIES)
+    .WBQ  (WBQ_ENTRIES),
+    .BOPQ (BOPQ_DEPTH)
   ) u_mark (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
@@ -1389,7 +1366,18 @@ module mcc_desc_cache
     .i_mark_seg     (i_mark_seg),
     .i_mark_sburst  (i_mark_sburst),
     .i_mark_gran    (i_mark_gran),
+    .i_mark_burst   (i_mark_burst),
     .o_mark_done    (o_mark_done),
+    .o_busy_seg     (o_mark_busy_seg),
+    .o_busy_sburst  (o_mark_busy_sburst),
+    .i_busy_gran    (i_mark_busy_gran),
+    .i_bop_push     (bop_push),
+    .i_bop_write    (bop_in.kind == BOP_WRITE),
+    .i_bop_seg      (bop_in.seg),
+    .i_bop_sburst   (bop_in.sburst),
+    .i_bop_gran     (bop_in.gran),
+    .i_bop_size     (bop_in.size),
+    .i_bop_pop      (i_bop_ready && !bop_empty),
     .o_look_valid   (mark_look_valid),
     .o_look_seg     (mark_look_seg),
     .o_look_age     (mark_look_age),
@@ -1400,6 +1388,7 @@ module mcc_desc_cache
     .i_cmp_wbq_wait (wbq_look_mask),
     .i_cmp_desc     (desc_cur),
     .o_cmp_desc     (mark_cmp_desc),
+    .o_pf_drop      (mark_pf_drop),
     .i_fill_install (fill_write),
     .i_fill_seg     (fill_seg),
     .i_fill_desc    (fill_head.desc),
@@ -1496,7 +1485,7 @@ module mcc_desc_cache
     .i_clear       (i_init),
     .i_flush       (i_flush),
     .i_quiesced    (i_quiesced),
-    .i_dirty       (dirty_r),
+    .i_dirty       (dirty_all),
     .i_pipe_idle   ((wb_count == '0) && !b_valid_r && mark_idle),
     .i_issue_ok    ((wbq_free_count >= WBQ_CNT_W'(2)) && !replay_valid),
     .i_taken       (grant_flush),
@@ -1532,8 +1521,6 @@ module mcc_desc_cache
     o_rc_valid && !i_rc_ready |=> o_rc_valid && $stable(o_rc_seg) && $stable(o_rc_write));
   a_one_way_per_segment : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
     b_valid_r |-> $onehot0(way_match));
-  a_locked_never_victim : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
-    miss || promote |-> !lock_r[b_set][victim] && !own_r[b_set][victim] && !inwb_r[b_set][victim]);
   a_victim_exists : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
     miss || promote |-> b_allowed != '0);
   a_held_fill_ready : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
@@ -1541,10 +1528,10 @@ module mcc_desc_cache
                                           && (!victim_dirty || wbq_free_count != '0));
   a_entry_room : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
     mshr_alloc && mshr_alloc_new |-> mshr_free_count != '0);
+  a_list_room : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    i_req_valid || (i_bg_valid != '0) |-> room_entry);
   a_dirty_never_dropped : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
-    (miss || promote) && valid_r[b_set][victim] && dirty_r[b_set][victim] |-> wbq_push);
-  a_pf_fill_clean : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
-    fill_write && !fill_demand |-> !dirty_r[fill_set][fill_way] && !own_r[fill_set][fill_way]);
+    (miss || promote) && b_valid_row[victim] && b_dirty_row[victim] |-> wbq_push);
   a_replay_hits : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
     b_valid_r && (from_replay || is_done) |-> hit);
   a_done_locked : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)

@@ -17,6 +17,7 @@ rtl/mcc_dc_mshr.sv
 rtl/mcc_dc_outq.sv
 rtl/mcc_dc_place.sv
 rtl/mcc_dc_probe.sv
+rtl/mcc_dc_state.sv
 rtl/mcc_dc_wbq.sv
 rtl/mcc_dc_wbuf.sv
 rtl/mcc_decompressor.sv
@@ -45,6 +46,7 @@ rtl/mcc_rh_table.sv
 rtl/mcc_rowhammer.sv
 rtl/mcc_scrubber.sv
 rtl/mcc_sm_cand.sv
+rtl/mcc_sm_full.sv
 rtl/mcc_sm_recomp.sv
 rtl/mcc_sm_stack.sv
 rtl/mcc_space_mgr.sv

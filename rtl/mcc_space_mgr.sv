@@ -44,7 +44,10 @@ module mcc_space_mgr
   input  logic                    i_seg_busy,
   input  logic                    i_recomp_demand,
   input  logic [AGE_W-1:0]        i_recomp_demand_age,
+  input  logic                    i_hole_valid,
+  input  logic [SEG_W-1:0]        i_hole_seg,
   output logic                    o_unpark,
+  output logic                    o_unpark_seg,     // writes parked on o_seg_query only
 
   // Downstream (TAG_STACK and TAG_RECOMP)
   output logic                    o_ds_valid,
@@ -80,13 +83,36 @@ module mcc_space_mgr
   localparam int DEPTH_W     = $clog2(STACK_DEPTH + 1);
   localparam int PTR_BITS    = 32;
   localparam int OUT_W       = 16;
-  localparam int DL_OPEN_W   = 8;
+  localparam int DL_OPEN_W   = $clog2(DEALLOC_OPEN + 1);
 
   localparam logic [TAG_IDX_W-1:0] TAG_XFER = TAG_IDX_W'(0);
   localparam logic [TAG_IDX_W-1:0] TAG_INIT = TAG_IDX_W'(1);
 
   localparam logic [SLOT_W-1:0] SLOT_RECOMP  = SLOT_W'(TRACKERS + RSV_RECOMP);
   localparam logic [SLOT_W-1:0] SLOT_DEALLOC = SLOT_W'(TRACKERS + RSV_DEALLOC);
+
+  // ==========================================================================
+  // Response register
+  // ==========================================================================
+
+  // The response valid reaches this unit late in the cycle, after the codec
+  // and the downstream arbiter, so every response is taken a cycle later.
+  logic                 rsp_valid_r;
+  ds_rsp_t              rsp_r;
+  logic [DS_DATA_W-1:0] rsp_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_valid_r <= 1'b0;
+    end else begin
+      rsp_valid_r <= i_rsp_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rsp_r      <= i_rsp;
+    rsp_data_r <= i_rsp_data;
+  end
 
   // ==========================================================================
   // Free-chunk stack
@@ -114,11 +140,11 @@ module mcc_space_mgr
   logic                                   refill_pending;
 
   assign stk_clear = i_init;
-  assign xfer_done = i_rsp_valid && (i_rsp.tag.kind == TAG_STACK) && (i_rsp.tag.index == TAG_XFER);
+  assign xfer_done = rsp_valid_r && (rsp_r.tag.kind == TAG_STACK) && (rsp_r.tag.index == TAG_XFER);
 
   always_comb begin
     for (int j = 0; j < STACK_BLOCK; j++) begin
-      xfer_rdata[j] = i_rsp_data[PTR_BITS*j+:CHUNK_W];
+      xfer_rdata[j] = rsp_data_r[PTR_BITS*j+:CHUNK_W];
     end
   end
 
@@ -148,7 +174,7 @@ module mcc_space_mgr
     .o_xfer_block     (xfer_block),
     .o_xfer_data      (xfer_data),
     .i_xfer_done      (xfer_done),
-    .i_xfer_error     (i_rsp.bus_error),
+    .i_xfer_error     (rsp_r.bus_error),
     .i_xfer_data      (xfer_rdata),
     .o_empty          (stk_empty),
     .o_depth          (stk_depth),
@@ -203,8 +229,8 @@ module mcc_space_mgr
   assign init_valid = (init_state_r == IN_DESC && desc_idx_r != i_cfg.capacity)
                       || (init_state_r == IN_STACK && blk_idx_r != init_blocks_r);
   assign init_fire  = init_valid && init_ready;
-  assign init_b     = i_rsp_valid && i_rsp.write && (i_rsp.tag.kind == TAG_STACK)
-                      && (i_rsp.tag.index == TAG_INIT);
+  assign init_b     = rsp_valid_r && rsp_r.write && (rsp_r.tag.kind == TAG_STACK)
+                      && (rsp_r.tag.index == TAG_INIT);
   assign fill_push  = (init_state_r == IN_FILL) && (fill_left_r != '0);
   assign set_blocks = (init_state_r == IN_STACK) && (blk_idx_r == init_blocks_r);
 
@@ -339,6 +365,8 @@ module mcc_space_mgr
   logic                 rc_push_ready;
   logic [CHUNK_W-1:0]   rc_push_chunk;
   logic                 rc_unpark;
+  logic                 rc_full;
+  logic                 full_unpark;
 
   mcc_sm_recomp u_recomp (
     .i_clk          (i_clk),
@@ -373,14 +401,28 @@ module mcc_space_mgr
     .i_ds_ready     (rc_ds_ready),
     .o_ds_req       (rc_ds_req),
     .o_ds_wdata     (rc_ds_wdata),
-    .i_rsp_valid    (i_rsp_valid),
-    .i_rsp          (i_rsp),
-    .i_rsp_data     (i_rsp_data),
+    .i_rsp_valid    (rsp_valid_r),
+    .i_rsp          (rsp_r),
+    .i_rsp_data     (rsp_data_r),
     .o_push_valid   (rc_push_valid),
     .i_push_ready   (rc_push_ready),
     .o_push_chunk   (rc_push_chunk),
     .o_unpark       (rc_unpark),
+    .o_full         (rc_full),
+    .o_unpark_seg   (o_unpark_seg),
     .o_busy         (o_recomp_busy)
+  );
+
+  // Parked writes whose recompaction found no holes wait for freed granules
+  mcc_sm_full u_full (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_clear    (i_init),
+    .i_add      (rc_full),
+    .i_add_seg  (rc_seg),
+    .i_hole     (i_hole_valid),
+    .i_hole_seg (i_hole_seg),
+    .o_unpark   (full_unpark)
   );
 
   // ==========================================================================
@@ -421,12 +463,14 @@ module mcc_space_mgr
   logic             dl_retired_r;
   logic [DL_OPEN_W-1:0] dl_open_r;
 
-  // The deallocate ends once every operation it issued has retired in the
-  // descriptor cache and the release queue into the stack is empty. Misses
-  // retire after their fill, long after the last handoff. The queue is
-  // checked from the cycle after the last retirement, because the retire
+  // At most DEALLOC_OPEN operations are out at once, because each one that
+  // misses waits in a descriptor list and the lists hold no more for this
+  // slot. The deallocate ends once every operation it issued has retired in
+  // the descriptor cache and the release queue into the stack is empty.
+  // Misses retire after their fill, long after the last handoff. The queue
+  // is checked from the cycle after the last retirement, because the retire
   // pulse and the queue push of its chunks may land in the same cycle.
-  assign dl_valid  = dl_busy_r && (dl_left_r != '0);
+  assign dl_valid  = dl_busy_r && (dl_left_r != '0) && (32'(dl_open_r) < DEALLOC_OPEN);
   assign dl_issue  = dl_valid && dl_ready;
   assign dl_finish = dl_busy_r && (dl_left_r == '0) && (dl_open_r == '0) && !dl_retired_r
                      && !i_free_valid;
@@ -648,7 +692,7 @@ module mcc_space_mgr
   assign o_free_chunks    = free_chunks_r;
   assign o_ev_stack_empty = ev_empty_r;
   assign o_ev_init_done   = (init_state_r == IN_WAIT) && (init_out_r == '0) && !i_init;
-  assign o_unpark         = refill_unpark_r || rc_unpark || dl_done_r;
+  assign o_unpark         = refill_unpark_r || rc_unpark || full_unpark || dl_done_r;
 
   // ==========================================================================
   // Assertions
@@ -677,7 +721,7 @@ module mcc_space_mgr
     o_stack_depth <= 7'(STACK_DEPTH));
 
   a_dealloc_open_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(dl_issue && dl_open_r == '1) && !(i_dealloc_retired && !dl_issue && dl_open_r == '0));
+    32'(dl_open_r) <= DEALLOC_OPEN && !(i_dealloc_retired && !dl_issue && dl_open_r == '0));
 
   a_no_alloc_in_recomp : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rc_bg_valid |-> !(rc_bg_done && rc_push_valid));

@@ -211,7 +211,11 @@ module mcc_top
   logic [SEG_W-1:0]           mark_seg;
   logic [SBURST_W-1:0]        mark_sburst;
   logic [GRANULES-1:0]        mark_gran;
+  logic [BURST_ADDR_W-1:0]    mark_burst;
   logic                       mark_done;
+  logic [SEG_W-1:0]           mark_busy_seg;
+  logic [SBURST_W-1:0]        mark_busy_sburst;
+  logic [GRANULES-1:0]        mark_busy_gran;
   logic                       mrg_pend_valid;
   logic [HSLOT_W-1:0]         mrg_pend_slot;
   logic                       mrg_take;
@@ -239,9 +243,12 @@ module mcc_top
   logic                       rc_ready;
   logic [SEG_W-1:0]           rc_seg;
   logic                       rc_write;
+  logic                       hole_valid;
+  logic [SEG_W-1:0]           hole_seg;
   logic [SEG_W-1:0]           seg_query;
   logic                       seg_busy;
   logic                       unpark;
+  logic                       unpark_seg;
   logic [7:0]                 parked;
   logic                       dealloc_retired;
   logic                       recomp_demand;
@@ -490,6 +497,9 @@ module mcc_top
     .i_bw_done_resp   (bw_done_resp),
     .i_bw_brel_valid  (bw_brel_valid),
     .i_bw_brel_slot   (bw_brel_slot),
+    .i_mark_seg       (mark_busy_seg),
+    .i_mark_sburst    (mark_busy_sburst),
+    .o_mark_busy_gran (mark_busy_gran),
     .o_mrg_pend_valid (mrg_pend_valid),
     .o_mrg_pend_slot  (mrg_pend_slot),
     .i_mrg_take       (mrg_take),
@@ -503,6 +513,7 @@ module mcc_top
     .o_wdone_slot     (wdone_slot),
     .o_wdone_resp     (wdone_resp),
     .i_unpark         (unpark),
+    .i_unpark_seg     (unpark_seg),
     .o_parked         (parked),
     .i_seg_query      (seg_query),
     .o_seg_busy       (seg_busy),
@@ -554,6 +565,8 @@ module mcc_top
     .i_rc_ready       (rc_ready),
     .o_rc_seg         (rc_seg),
     .o_rc_write       (rc_write),
+    .o_hole_valid     (hole_valid),
+    .o_hole_seg       (hole_seg),
     .o_dealloc_retired   (dealloc_retired),
     .o_recomp_demand     (recomp_demand),
     .o_recomp_demand_age (recomp_demand_age),
@@ -562,7 +575,11 @@ module mcc_top
     .i_mark_seg       (mark_seg),
     .i_mark_sburst    (mark_sburst),
     .i_mark_gran      (mark_gran),
+    .i_mark_burst     (mark_burst),
     .o_mark_done      (mark_done),
+    .o_mark_busy_seg  (mark_busy_seg),
+    .o_mark_busy_sburst(mark_busy_sburst),
+    .i_mark_busy_gran (mark_busy_gran),
     .i_stk_valid      (stk_valid),
     .i_stk_chunk      (stk_chunk),
     .o_stk_pop        (stk_pop),
@@ -625,6 +642,7 @@ module mcc_top
     .o_mark_seg       (mark_seg),
     .o_mark_sburst    (mark_sburst),
     .o_mark_gran      (mark_gran),
+    .o_mark_burst     (mark_burst),
     .i_mark_done      (mark_done),
     .i_mrg_pend_valid (mrg_pend_valid),
     .i_mrg_pend_slot  (mrg_pend_slot),
@@ -676,7 +694,10 @@ module mcc_top
     .i_seg_busy        (seg_busy),
     .i_recomp_demand     (recomp_demand),
     .i_recomp_demand_age (recomp_demand_age),
+    .i_hole_valid      (hole_valid),
+    .i_hole_seg        (hole_seg),
     .o_unpark          (unpark),
+    .o_unpark_seg      (unpark_seg),
     .o_ds_valid        (ds_valid[REQ_SPACE]),
     .i_ds_ready        (ds_ready[REQ_SPACE]),
     .o_ds_req          (ds_req[REQ_SPACE]),
