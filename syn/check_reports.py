@@ -16,7 +16,7 @@ COUNT_LINE = re.compile(r"^(signal_nets|unrouted_nets) (\d+)$")
 UNROUTED_LINE = re.compile(r"^unrouted_net \S+$")
 VIOLATION_LINE = re.compile(r"^\s*violation type\s*:", re.IGNORECASE)
 DRC_DETAIL_LINE = re.compile(
-    r"^\s*(srcs|bbox|layer|comment|type)\s*:|^\s*$", re.IGNORECASE)
+    r"^\s*(srcs|bbox|layer|comment|type)\s*[:=]|^\s*$", re.IGNORECASE)
 
 
 def read_signoff(path, corners, failures):
