@@ -46,6 +46,24 @@ export TNS_END_PERCENT   = 100
 # Units have wide buses on small dies, so pins take every track
 export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 
+# The tracker pool's glue has about 7,800 port bits on 22,000 cells, so its die
+# is sized for its pins rather than its cells
+ifeq ($(DESIGN_NAME),mcc_tracker_pool_glue)
+export CORE_UTILIZATION = 20
+endif
+
+# The 128x64 register files of the row-hammer tables and of the response
+# side data have 210 pins each on one edge, three M4 tracks apart. With the
+# common halo the macro placer puts two pin edges face to face in a 5 um
+# channel and the router leaves spacing faults and shorts there, so these
+# units get wider channels, and the 35 tables a larger die.
+ifneq ($(filter $(DESIGN_NAME),mcc_addr_map mcc_ma_resp),)
+export MACRO_PLACE_HALO = 6 2
+endif
+ifeq ($(DESIGN_NAME),mcc_addr_map)
+export CORE_UTILIZATION = 30
+endif
+
 # The reset port is timed from placement on, after its net is buffered; the
 # flow reloads the floorplan constraints at each placement step, and writes
 # them out with the reset delays from clock tree synthesis on.
