@@ -33,9 +33,14 @@ SUBUNITS_mcc_desc_cache   := mcc_dc_place mcc_dc_mshr mcc_dc_wbuf mcc_dc_wbq mcc
                              mcc_dc_outq mcc_dc_mark mcc_dc_flush
 SUBUNITS_mcc_mem_arbiter  := mcc_addr_map mcc_ma_select mcc_ma_idpool mcc_ck_encode mcc_ma_resp
 SUBUNITS_mcc_tracker_pool := mcc_tp_alloc mcc_compressor mcc_tp_line_check mcc_tp_burst_check \
-                             mcc_decompressor mcc_tp_oldest mcc_tp_slot
+                             mcc_decompressor mcc_tp_oldest
+
+# Kept apart in synthesis but laid out inside the glue. The 32 slots would add
+# 2,560 port bits to the tracker pool's glue, more than its edge holds.
+GLUE_KEEP_mcc_tracker_pool := mcc_tp_slot
 
 SUBUNITS  := $(foreach unit,$(PNR_SPLIT),$(SUBUNITS_$(unit)))
+GLUE_KEEP := $(foreach unit,$(PNR_SPLIT),$(GLUE_KEEP_$(unit)))
 PNR_UNITS := $(PNR_WHOLE) $(SUBUNITS) $(addsuffix _glue,$(PNR_SPLIT))
 
 UNIT_PARAMS_mcc_regfile       := ERR_SOURCES=5
@@ -71,7 +76,6 @@ UNIT_PARAMS_mcc_tp_line_check  := TRACKERS=32
 UNIT_PARAMS_mcc_tp_burst_check := GROUPS=16 TRACKERS=32
 UNIT_PARAMS_mcc_decompressor   := META_W=12
 UNIT_PARAMS_mcc_tp_oldest      := ENTRIES=32 PORTS=2
-UNIT_PARAMS_mcc_tp_slot        :=
 
 # -----------------------------------------------------------------------------
 # Libraries
@@ -145,7 +149,7 @@ synth-layout:
 	tar -cf - $(RTL_F) $$(grep -v '^[+-]' $(RTL_F)) $(SYN_EXTRA_RTL) | tar -xf - -C $(SNAPSHOT)
 	sed -e '/^[+-]/!s|^\([^ /]\)|$(SNAPSHOT)/\1|' $(RTL_F) > $(SNAPSHOT_F)
 	SYN_OUT=$(LAYOUT_DIR) SYN_PARAMS="$(LAYOUT_PARAMS)" \
-	  SYN_KEEP_UNITS="$(PNR_WHOLE) $(PNR_SPLIT) $(SUBUNITS)" \
+	  SYN_KEEP_UNITS="$(PNR_WHOLE) $(PNR_SPLIT) $(SUBUNITS) $(GLUE_KEEP)" \
 	  SYN_FILE_LIST=$(SNAPSHOT_F) SYN_EXTRA_RTL="$(SNAPSHOT_EXTRA)" \
 	  $(SYNTH) $(SYNTH_SCRIPT) > $(SYN_BUILD)/layout.log 2>&1 \
 	  || { tail -20 $(SYN_BUILD)/layout.log; exit 1; }
@@ -181,7 +185,7 @@ GLUE_LIBS := $(SLOW_CELL_LIBS) $(MACRO_LIBS)
 $(PNR_DIR)/%_glue/netlist.v: $(LAYOUT_DIR)/$(TOP).v syn/split_glue.tcl
 	rm -rf $(dir $@)
 	mkdir -p $(dir $@)
-	awk -v names="$*" '$(MODULE_AWK)' $< > $(dir $@)parent_in.v
+	awk -v names="$* $(GLUE_KEEP_$*)" '$(MODULE_AWK)' $< > $(dir $@)parent_in.v
 	awk -v names="$(SUBUNITS_$*)" '$(MODULE_AWK)' $< > $(dir $@)subunits_in.v
 	test -s $(dir $@)parent_in.v && test -s $(dir $@)subunits_in.v
 	cd $(dir $@) && GLUE_PARENT=$* GLUE_NAME=$*_glue GLUE_CUT="$(SUBUNITS_$*)" \
