@@ -458,7 +458,7 @@
   // starts the repack, which leaves bursts 5 to 7 free. Lines 9 to 11 grow
   // the same way while the repack runs, so one of the four must wait for a
   // freed chunk, and it must not be line 8.
-  localparam int RETRY_BOUND = 1_000;
+  localparam int LIVE_RETRY_BOUND = 1_000;
 
   task automatic retry_run(int delay, output bit reached);
     bit [511:0]      data[4];
@@ -484,10 +484,10 @@
     for (int index = 1; index < 4; index++)
       writes[index] = write_line(8'(8 + index), {29'd0, 5'(8 + index), 6'd0}, data[index]);
 
-    while (!writes[0].done && cycle - writes[0].t_addr < RETRY_BOUND) @(posedge clk);
+    while (!writes[0].done && cycle - writes[0].t_addr < LIVE_RETRY_BOUND) @(posedge clk);
     if (!writes[0].done)
       fail($sformatf("%s: write that started the recompaction not done %0d cycles after its AW",
-                     label, RETRY_BOUND));
+                     label, LIVE_RETRY_BOUND));
     else
       $display("live_recomp_retry: %s: triggering write done after %0d cycles", label,
                writes[0].t_done - writes[0].t_addr);
