@@ -99,12 +99,12 @@ or are confirmed by a test that is listed in ``dv/known_issues.txt``. Findings
        outstanding downstream together, which the Interface specification
        (section 2.5) allows only for scrub reads.
    * - Retry of a write that starts a recompaction
-     - The write is retried after the repack. Writes that merged into the
-       recompaction's lock replay first and can take the room it made, and
-       the write then starts another recompaction, so it can wait for as long
-       as other lines of its segment keep growing. With the free stack empty
-       it then stays parked until a chunk is freed
-       (``verif_live_recomp_retry``).
+     - The write that starts the repack is now placed ahead of the writes
+       that merged into its lock. A growing write of the lock that then finds
+       no room is not parked (OCCUPANCY.PARKED reads 0), and its segment is
+       repacked about every 140 cycles until a chunk is freed, where the
+       Interface specification (section 4.4) has it stay parked without a
+       further repack (``verif_live_recomp_retry``).
 
 4 Verification limits
 =====================

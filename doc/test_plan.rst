@@ -539,8 +539,9 @@ live_recomp_retry       Write retry (Known Issues). Free stack empty, segment 0 
                         and lines 4 to 7 raw in its one chunk. Line 8 grows from zero to raw and starts the
                         repack, which leaves room for three raw lines. Lines 9 to 11 grow the same way 0, 4, 12
                         or 30 cycles after the repack's first DRAM read. Line 8 completes OKAY within 1,000
-                        cycles of its AW. A deallocate of one segment then releases the write left parked, and
-                        all four lines read back. The case is reached when, in at least one run, a write of
+                        cycles of its AW. The write left without room must be parked, with at most 8 DRAM
+                        writes in the next 2,000 cycles, and a deallocate of one segment then releases it
+                        within 5,000 cycles. All four lines read back. The case is reached when, in at least one run, a write of
                         lines 9 to 11 is accepted between the repack's first read and its rewrite of bursts
                         0 to 4
 live_log_dev_failed     Finding 26. Device 3 of subchannel 0, rank 0 fails on every burst, CORR_LIMIT is the
@@ -566,14 +567,10 @@ lines needs at DRAM latency 40. The sweep bound allows each of the 64
 segments below CAPACITY a descriptor fill at 200 cycles and such a repack
 (33,280 cycles).
 
-The Interface specification does not yet state the outcome of
-live_recomp_retry, so that test checks what the review proposes. Section 4.4
-lets requests that arrived during the repack go first, so the write can wait
-as long as other lines keep growing. The test expects the write that started
-the repack to be placed first, which closes the Known Issues entry.
-
-The outcomes of live_log_dev_failed and live_log_pop_full are those of the
-error log section (5.5) of the Interface specification.
+The outcomes checked are those of the Interface specification: section 4.4
+for the retry placed ahead of the requests that arrived during the repack,
+section 6.4 for a write that waits for a chunk being parked and counted in
+OCCUPANCY.PARKED, and section 5.5 for the error log.
 
 Two reach checks read internal state. live_dealloc_busy counts the busy host
 slots through the tracker pool's slot phases, which the progress checker

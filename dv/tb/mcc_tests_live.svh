@@ -468,6 +468,7 @@
     int unsigned     used;
     mcc_axi_txn      writes[4];
     longint unsigned start;
+    int unsigned     waiting, rewrites;
     string           label = $sformatf("delay %0d", delay);
     fill_one_chunk_each();
     for (int index = 0; index < 4; index++)
@@ -505,9 +506,29 @@
              label, watch_first_read, watch_all_written, writes[1].t_addr, writes[2].t_addr,
              writes[3].t_addr);
 
-    // one chunk freed releases whatever is parked
+    // A write left over must be parked, and its segment not repacked again
+    // and again. One chunk freed then releases it.
+    waiting = 0;
+    foreach (writes[index]) if (!writes[index].done) waiting++;
     read_reg(REG_OCCUPANCY, value);
-    if (parked_count(value) != 0) dealloc_block(7, 1);
+    if (parked_count(value) != waiting)
+      fail($sformatf("%s: %0d growing writes not done and PARKED %0d", label, waiting,
+                     parked_count(value)));
+    rewrites = u_dram.writes;
+    repeat (2_000) @(posedge clk);
+    if (u_dram.writes - rewrites > 8)
+      fail($sformatf("%s: %0d DRAM writes in 2,000 cycles with %0d growing writes waiting", label,
+                     u_dram.writes - rewrites, waiting));
+    if (waiting != 0) dealloc_block(7, 1);
+    start = cycle;
+    foreach (writes[index])
+      while (!writes[index].done && cycle - start < 5_000) @(posedge clk);
+    foreach (writes[index])
+      if (!writes[index].done) begin
+        fail($sformatf("%s: write of line %0d not done 5,000 cycles after a chunk was freed", label,
+                       8 + index));
+        finish_run();
+      end
     foreach (writes[index]) expect_okay(writes[index], $sformatf("%s: write of line %0d", label, 8 + index));
     foreach (writes[index]) begin
       read_wait({29'd0, 5'(8 + index), 6'd0}, line, resp);
