@@ -535,15 +535,15 @@ live_candidate_sweep    Finding 25. CAPACITY 64, threshold 16. Segments 8 to 23 
                         2's second chunk, within 40,000 cycles, and its stored tail must then be 40. The case
                         is reached when each busy segment has a read in flight in every cycle of the window
                         and none of their first two bursts is rewritten
-live_recomp_retry       Write retry (Known Issues). Free stack empty, segment 0 with lines 0 to 3 at one granule
+live_recomp_retry       Write retry (Interface 4.4). Free stack empty, segment 0 with lines 0 to 3 at one granule
                         and lines 4 to 7 raw in its one chunk. Line 8 grows from zero to raw and starts the
                         repack, which leaves room for three raw lines. Lines 9 to 11 grow the same way 0, 4, 12
                         or 30 cycles after the repack's first DRAM read. Line 8 completes OKAY within 1,000
                         cycles of its AW. The write left without room must be parked, with at most 8 DRAM
                         writes in the next 2,000 cycles, and a deallocate of one segment then releases it
-                        within 5,000 cycles. All four lines read back. The case is reached when, in at least one run, a write of
-                        lines 9 to 11 is accepted between the repack's first read and its rewrite of bursts
-                        0 to 4
+                        within 5,000 cycles. All four lines read back. The case is reached when, in at least
+                        one run, a write of lines 9 to 11 is accepted between the repack's first read and
+                        its rewrite of bursts 0 to 4
 live_log_dev_failed     Finding 26. Device 3 of subchannel 0, rank 0 fails on every burst, CORR_LIMIT is the
                         device's count plus 4, and six raw lines of that rank are read with their R beats held
                         and let go together. The DEV_FAILED record directly follows the CORRECTED record of
@@ -721,14 +721,14 @@ harness.
 The proofs of the conservation and the row-hammer bound, with their
 sizes and engines, are listed in the following table.
 
-================================  =========================================================  ===========================  ==========
-Proof                             Size in the harness                                        Method                       Depth
-================================  =========================================================  ===========================  ==========
-chunk_conservation                12 chunks, 8 on-chip entries, blocks of 2, any DRAM delay  k-induction, smtbmc bitwuzla  2
-chunk_conservation_cover          as above                                                   cover, smtbmc bitwuzla       20
-rowhammer_bound                   2 banks of 4 rows, 2 entries, 3-bit counts, 2 requests     k-induction, smtbmc yices    3
-rowhammer_cover                   as above                                                   cover, smtbmc yices          20
-================================  =========================================================  ===========================  ==========
+================================  =========================================================  ============================  ==========
+Proof                             Size in the harness                                        Method                        Depth
+================================  =========================================================  ============================  ==========
+chunk_conservation                12 chunks, 8 on-chip entries, blocks of 2, any DRAM delay  k-induction, smtbmc bitwuzla   2
+chunk_conservation_cover          as above                                                   cover, smtbmc bitwuzla        20
+rowhammer_bound                   2 banks of 4 rows, 2 entries, 3-bit counts, 2 requests     k-induction, smtbmc yices     3
+rowhammer_cover                   as above                                                   cover, smtbmc yices           20
+================================  =========================================================  ============================  ==========
 
 Both proofs are unbounded. The cover proofs show that the harnesses are not
 vacuous: a spill written back and a refill of that block landing on chip
