@@ -86,22 +86,23 @@ or are confirmed by a test that is listed in ``dv/known_issues.txt``. Findings
 
    * - Item
      - Reason
-   * - Ignore mask of a read granted beside a rewrite (finding 22)
-     - A read looked up before a mark can meet the neighbour's poisoned
-       codewords outside its ignore mask. With a second device fault below
-       the correction limit the burst is then reported uncorrectable, and
-       the read returns SLVERR for what is a single-device fault.
-       ``verif_poison_read_unmarked`` confirms it in 24 of its 26 runs. In
-       those runs the read and the group's write to its burst are also
-       outstanding downstream together, which the Interface specification
-       (section 2.5) allows only for scrub reads.
+   * - Read and rewrite of one burst outstanding together
+     - A read granted at the burst check while a write group owns its burst
+       can be issued downstream before the group's write and return after
+       it. In every run of ``verif_poison_read_unmarked`` the read and the
+       group's write to the same burst are outstanding together, which the
+       Interface specification (section 2.5) allows only for scrub reads.
+       The read's own line is the same before and after the rewrite, and its
+       ignore mask covers the rest of the burst, so its outcome is right,
+       but a controller that relies on the rule is not protected. No test
+       checks the rule.
    * - Retry of a write that starts a recompaction
-     - The write is retried after the repack. Writes that merged into the
-       recompaction's lock replay first and can take the room it made, and
-       the write then starts another recompaction, so it can wait for as long
-       as other lines of its segment keep growing. With the free stack empty
-       it then stays parked until a chunk is freed
-       (``verif_live_recomp_retry``).
+     - The write that starts the repack is now placed ahead of the writes
+       that merged into its lock. A growing write of the lock that then finds
+       no room is not parked (OCCUPANCY.PARKED reads 0), and its segment is
+       repacked about every 140 cycles until a chunk is freed, where the
+       Interface specification (section 4.4) has it stay parked without a
+       further repack (``verif_live_recomp_retry``).
    * - Write candidate dropped on a full candidate queue
      - The descriptor cache drops the recompaction candidate of a parked
        write when its four-entry candidate queue is full, and the write waits
@@ -132,11 +133,6 @@ The following checks are weaker than the plan asks for.
      - The Verilator runs of ``make test`` are the coverage runs, and CI
        checks their merged figure and cover bins (``make coverage-report``).
        Tests that run only in the simulator add no coverage.
-   * - Poisoned decode at the top level
-     - No top-level test reads a poisoned codeword back from DRAM while a
-       fault is injected elsewhere in its burst, so the test plan's cover
-       point for a poisoned decode is excluded from the top-level coverage
-       check and covered only by the codec's unit tests.
    * - Poison marks in the reference model
      - The model takes the poison mask from the last flushed descriptor and
        allows SLVERR on a read whose window holds an uncorrectable read of
@@ -147,10 +143,6 @@ The following checks are weaker than the plan asks for.
      - The equivalence checker proves each routed netlist in replace mode,
        with registers not paired one to one, so the claim is that every
        power-up of the netlist behaves as some power-up of the RTL.
-   * - Array size limit in synthesis
-     - Synthesis admits flop arrays up to 8,192 bits, although the wrapper
-       rule is 4,096 bits. The descriptor write buffer, which needed the
-       higher limit, now sits behind a RAM wrapper.
    * - Netlist test
      - ``make gate-test`` writes and reads back lines through every unit of
        the synthesized layout netlist, but gives the prefetcher and the

@@ -197,19 +197,19 @@ No copy and no fill            Descriptor read with a tag of its own, marked and
 
 A line that was placed in the burst after the group's last member must keep
 its bit clear, because its own group writes it good after the mark. Granule
-overlap alone cannot tell such a line from the one that was read, so the mark
-leaves out every granule held by a host write that is placed in the same
-segment and burst and not yet done. Such a write arrived at the burst check
-after the group and waits for it, so it is still pending when the mark is
-applied. The tracker pool reports these granules for the segment and burst of
-the mark in flight (slots in PH_GROUP, by their burst within the segment), and
-the pipeline adds the writes still in its result queue. Both answers are
-registered in the cycle of the mark's grant, so they cover every placement
-ahead of the mark. A mark whose segment no longer maps that burst number to
-the physical burst that was written changes nothing, because every line that
-was read has since been removed with the segment's chunks. The granules of the group's own members
-never meet the mark, so leaving out pending granules removes no line that
-was read.
+overlap alone cannot tell such a line from the one that was read. Its write,
+however, arrived at the burst check after the group and waits for it, and is
+therefore still pending when the mark is applied. The mark leaves out every
+granule held by a host write that is placed in the same segment and burst and
+not yet done. The tracker pool reports these granules for the segment and
+burst of the mark in flight (slots in PH_GROUP, by their burst within the
+segment), and the pipeline adds the writes still in its result queue. Both
+answers are registered in the cycle of the mark's grant and cover every
+placement ahead of the mark. The group's own members never meet the marked
+granules, so no line that was read is left out. A mark whose segment no longer
+maps that burst number to the physical burst that was written changes nothing,
+because every line that was read has since been removed with the segment's
+chunks.
 
 In the third case the mark first waits for any write-back of the segment in
 the queue, and until its marked copy is queued, misses to the segment are held
@@ -286,10 +286,13 @@ written in the same cycle returns the old contents.
 
 Valid, dirty, lock and pseudo-LRU bits, the MSHR list entries, the prefetch
 entries, the slot state, the 64-entry on-chip stack, the spill counters, the
-burst writer's eight contexts and the error log are flops. The side data of a
-downstream read (tag, burst and ignore mask) are read from their RAM when R is
-taken and reach the decoder with the burst in its first stage, so the arbiter
-keeps no per-ID flops beyond the busy map from which free IDs are chosen.
+burst writer's eight contexts and the error log are flops. The error log has
+two places beyond its 16, so the records of a cycle are written before the
+LOG_POP write of that cycle is decoded, and the pop reaches only the pointers
+and the count. The side data of a downstream read (tag, burst and ignore
+mask) are read from their RAM when R is taken and reach the decoder with the
+burst in its first stage, so the arbiter keeps no per-ID flops beyond the busy
+map from which free IDs are chosen.
 
 The tracker pool keeps three order matrices in flops, because every row is
 read and cleared in every cycle. They are listed in the following table.
@@ -331,11 +334,18 @@ burst. A rewrite leaves the granules of every live line outside the group
 unchanged, and codeword j covers granule j only, so the read gets its line
 whole from before or after the rewrite. Reads of one line are ordered against
 its writes by the line check, and recompaction, which moves lines, waits for
-every read of its segment. A neighbour that the rewrite writes poisoned decodes
-as poison outside the read's ignore mask, which the decoder neither corrects
-nor counts as a stray error, so the read's own codewords are judged as before.
-A read releases its burst when its TAG_LINE response arrives, and a write group
-when the burst writer sends o_brel.
+every read of its segment. A read releases its burst when its TAG_LINE
+response arrives, and a write group when the burst writer sends o_brel.
+
+A read normally leaves the granules of marked lines out of the device check.
+A read that arrives while a writer holds its burst, waiting or granted, is
+issued with every granule outside its own line in its ignore mask instead.
+Such a read can be served after the rewrite, and the rewrite may write a
+neighbour poisoned that the read's lookup found unmarked. A poisoned codeword
+that also carries a device error below CORR_LIMIT decodes as uncorrectable,
+and outside the ignore mask it would fail the device check of the whole burst.
+The read's own line keeps its own codewords in the check, so a single-device
+error in it is still corrected.
 
 6.3 Write groups
 ----------------
@@ -427,8 +437,8 @@ and wait, and it waits until no slot holds a burst of the segment. It then
 reads every live burst into its 2 KiB buffer and repacks the lines in ascending
 order of their stored offsets, each at the current position, which moves to the
 next burst when the line would cross one. The repacked bursts are written back,
-the new descriptor is installed with OP_RECOMP_DONE, chunks above the new tail
-are freed, and the segment is unlocked. Every line moves down or stays, so
+chunks above the new tail are freed, and the new descriptor is installed with
+OP_RECOMP_DONE, which unlocks the segment. Every line moves down or stays, so
 recompaction never allocates.
 
 A threshold recompaction picks a segment with no slot in flight. While a
@@ -442,11 +452,22 @@ whatever RECOMP_EN says, while two places of its four-entry candidate queue
 are free.
 
 A growing write that starts a recompaction is not placed by it. The write stays
-parked at its old size during the repack and is retried by o_unpark after the
-chunks have been freed, and it is then placed by the descriptor pipeline like
-any other write. Operations that merged into the lock replay first. When they
-use the room that the repack made, the write starts another recompaction, so it
-can be delayed for as long as other lines of its segment keep growing.
+parked at its old size until the drain has ended and the engine knows that the
+repack will move lines. The engine then pulses o_unpark_seg, which returns the
+writes parked on the segment named on o_seg_query to the tracker pool's queue,
+each flagged as a retry. A retry finds the segment locked and is linked into
+the lock's list ahead of the operations that merged without the flag and
+behind earlier retries, so at the unlock it replays first, in age order among
+the retries, and takes the room that the repack made. Other operations can
+then no longer starve it by growing lines of the same segment.
+
+Two orderings keep the retry ahead. The chunks above the new tail are pushed
+before the install, so a retry that needs a new chunk finds one on the stack.
+The install waits until o_seg_busy shows no retry of the segment still queued
+in the tracker pool or waiting on o_pipe_req, so every retry has merged into
+the lock before it. A recompaction that installs its descriptor unchanged
+unparks nothing. OCCUPANCY.PARKED is counted from the slot phases, because
+o_unpark_seg leaves the writes parked on other segments in place.
 
 Candidates reach the space manager from the descriptor cache's queue, which it
 empties every cycle. Write candidates wait in a queue of 4 and go first.

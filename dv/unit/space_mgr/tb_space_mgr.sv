@@ -52,6 +52,7 @@ module tb_space_mgr;
   logic                 hole_valid;
   logic [SEG_W-1:0]     hole_seg;
   logic                 unpark;
+  logic                 unpark_seg;
   logic                 ds_valid;
   logic                 ds_ready;
   ds_req_t              ds_req;
@@ -108,6 +109,7 @@ module tb_space_mgr;
     .i_hole_valid      (hole_valid),
     .i_hole_seg        (hole_seg),
     .o_unpark          (unpark),
+    .o_unpark_seg      (unpark_seg),
     .o_ds_valid        (ds_valid),
     .i_ds_ready        (ds_ready),
     .o_ds_req          (ds_req),
