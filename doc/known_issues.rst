@@ -46,7 +46,7 @@ make target that measured it and what limits it.
        while a context waits for its B, are the next step.
    * - Read meeting a recompaction (``verif_perf_recomp_read``)
      - The target is 400 cycles. A read issued as its segment's recompaction
-       makes its first burst read takes 470 cycles (``make test``). The
+       makes its first burst read takes 431 cycles (``make test``). The
        recompaction's commands take the demand class at the read's age, but
        24 bursts are still rewritten after the read arrives, and commands
        registered before the read keep the background class.
