@@ -494,7 +494,7 @@ unchanged, without reading a burst, when there are none, or when a threshold or
 sweep recompaction finds them below RECOMP_THRESHOLD. It then sends no
 o_unpark, so a parked write whose segment has no holes waits instead of
 starting the same recompaction again. A write recompaction that finds no holes
-lists its segment in a set of 8. The descriptor cache reports every update
+puts its segment on a list of 8 (mcc_sm_full). The descriptor cache reports every update
 that leaves holes in its segment (o_hole_valid and o_hole_seg, from the hole
 count one stage after placement), and such an update of a listed segment
 pulses o_unpark and takes the segment off the list. When a ninth segment
