@@ -110,7 +110,13 @@ or are confirmed by a test that is listed in ``dv/known_issues.txt``. Findings
        no holes, none of them unparks, so the dropped write's segment is never
        recompacted and the write stays parked until a chunk is freed, although
        its repack would make room. Nine parked writes on full segments ahead
-       of it are enough (``verif_sm_dropped_candidate``).
+       of it are enough (``verif_sm_dropped_candidate``). Retrying the parked
+       writes at the end of every recompaction after a drop was tried and not
+       kept. The writes of the full segments then take the queue again at
+       each retry, so the dropped write is still starved, and the test's
+       progress check saw no host response or DRAM transfer for 1,044
+       cycles. A parked write whose segment is known to have no holes must
+       not queue a candidate again until its segment gets holes.
 
 4 Verification limits
 =====================
