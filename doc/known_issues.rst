@@ -51,15 +51,20 @@ make target that measured it and what limits it.
        24 bursts are still rewritten after the read arrives, and commands
        registered before the read keep the background class.
    * - Timing at 533 MHz, full size (``make synth``)
-     - The synthesis estimate misses the clock by 1,014 ps (849,441 cells) on
-       the descriptor cache's flush way selection from its dirty flops. The
-       burst writer's merge output (-729 ps before) and the space manager's
-       responses (-723 ps before) are now registered, and no path of the burst
-       writer, the compressor or the space manager is among the latest. The
-       best figure is a miss of 251 ps, on an earlier state of the RTL, on the
-       prefetcher's 29-bit step subtraction.
-       The register file's read path and the host AR, AW and W ready paths
-       now meet the clock.
+     - The synthesis estimate misses the clock by 941 ps (855,142 cells). The
+       latest paths are in the descriptor cache, from its fill queue's read
+       pointer into the error record queue (-941 ps) and from its stage B
+       source into the write buffer RAM's read address (-935 ps). Synthesized
+       alone, the descriptor cache misses by 839 ps, from its stage B request
+       through the placement to o_stk_pop, while the arbiter (+26 ps), the
+       burst writer (+39 ps), the tracker pool (+9 ps) and the register file
+       (+281 ps) meet the clock on their own. The burst writer's merge output
+       and the space manager's responses, the two misses of the previous
+       figure (-729 and -723 ps), are now registered. The best figure is a
+       miss of 251 ps, on an earlier state of the RTL, on the prefetcher's
+       29-bit step subtraction. The descriptor cache's compare stage, which
+       selects the way, forwards, places and updates the entry state in one
+       cycle, needs a pipeline stage of its own.
    * - Layout (``make pnr``)
      - The layout build is 540,382 cells with 116,180 registers. Five units
        are laid out from one configuration and constraint file, with every
