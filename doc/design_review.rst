@@ -165,7 +165,7 @@ Findings 18 to 21, 26 and 27 are fixed in the design, and the others are not yet
      - Burst 2 of a segment holds lines K (granules 0 and 1), N (2 to 4) and L (5 to 7). A write of L forms a group whose read finds N uncorrectable. Before the read lands, N is rewritten raw and moves to the tail, and K is rewritten at 5 granules, which it takes in place because granules 2 to 4 are now free. The mark for granules 2 to 4 meets K, so K, written good by its own group, reads SLVERR. A deallocate of the segment that ends before the group's read lands does the same to the next line placed in burst 2.
      - high
      - The fix of finding 18 covers this case. K's write is pending on granules 0 to 4, and after a deallocate the burst is either held by pending writes or no longer mapped.
-     - ``verif_mark_moved``, ``desc_cache_unit``
+     - ``verif_mark_moved``, ``verif_mark_dealloc``, ``desc_cache_unit``
    * - 20
      - Segment A is evicted while write groups on its bursts 0 and 1 are in flight, and a read of A starts a fill. Both group reads find an uncorrectable neighbour and land during the fill (for example a second fault on a rank in erasure mode). Each mark finds the fill under way and is done at the compare stage, so two marks wait on one fill, and up to eight with the burst writer's eight contexts. The specification handles one mark at a time and gives no storage for more than one per fill, and a mark that is not applied leaves a poisoned line unmarked.
      - medium

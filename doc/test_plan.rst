@@ -223,6 +223,10 @@ mark_moved                 Lines of codes 2, 3 and 3 fill one burst and granule 
                            a full write of line 2 waits 600 cycles for its read, line 1 is written raw, which
                            moves it to the tail, and line 0 grows to five granules in place over granules 2 to 4.
                            All three lines read back as written and the stored poison mask is zero
+mark_dealloc               The layout of mark_rewrite with 800-cycle reads. While the group's read is out, the
+                           segment is deallocated and line 0 is written at one granule, into the freed chunk in
+                           even runs and, after a write of another segment takes that chunk, into a new one in odd
+                           runs. Line 0 reads back as written, lines 1 to 3 read zero and the poison mask is zero
 err_log_burst              Four and then twelve uncorrectable reads whose R beats are held in the DDR5 model and
                            let go together with the erroneous B of a raw write, so the R beats return back to
                            back and the first is offered in the same cycle as the B. Ten records fit and all are

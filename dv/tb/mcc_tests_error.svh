@@ -326,6 +326,7 @@
       "err_poison_ignore":       t_err_poison_ignore();
       "mark_rewrite":            t_mark_rewrite();
       "mark_moved":              t_mark_moved();
+      "mark_dealloc":            t_mark_dealloc();
       "err_log_burst":           t_err_log_burst();
       "err_log_fields":          t_err_log_fields();
       "err_log_fail_order":      t_err_log_fail_order();

@@ -185,3 +185,75 @@
                        desc.poison));
     end
   endtask
+
+  // ==========================================================================
+  // Segment deallocated under a group
+  // ==========================================================================
+
+  // Lines 0 to 3 of codes 1, 2, 2 and 3 fill one burst and granule 0 reads
+  // uncorrectable. While a full write of line 3 waits 800 cycles for its read,
+  // the segment is deallocated and line 0 is written again at one granule, so
+  // it takes granule 0 of the first burst of the chunk the stack gives. In
+  // even runs that is the freed chunk, and in odd runs a write to another
+  // segment takes the freed chunk first. Line 0 reads back as written, the
+  // other lines read zero, and the stored poison mask stays zero.
+  task automatic t_mark_dealloc();
+    localparam int RUNS = 4;
+    bit [28:0]   segment;
+    bit [30:0]   burst;
+    bit [511:0]  data[4];
+    bit [511:0]  line, other;
+    bit [1:0]    resp;
+    int          gran, code;
+    int unsigned writes_before, saved_min, saved_max;
+    mcc_axi_txn  group, rewrite, taker;
+    init_block(256, 1024);
+    u_lite.wr(REG_CORR_LIMIT, 16'hffff);
+    for (int run = 0; run < RUNS; run++) begin
+      segment = 29'(80 + run);
+      layout_poison_segment(segment, data);
+      flush_block();
+      burst = image_burst({segment, 5'd0, 6'd0}, gran, code);
+      if (code != 1 || gran != 0) begin
+        fail($sformatf("run %0d: line 0 stored as code %0d at granule %0d", run, code, gran));
+        continue;
+      end
+
+      // the other segment's descriptor is cached, so its write is placed first
+      if (run % 2 == 1) read_wait({segment + 29'd100, 5'd1, 6'd0}, line, resp);
+      fault_granule(burst, 0);
+      slow_reads(800, saved_min, saved_max);
+      writes_before = u_dram.writes_of(burst);
+      group = write_line(8'd1, {segment, 5'd3, 6'd0}, make_line(3));
+      wait_read_issued(burst, $sformatf("run %0d", run));
+      repeat (10 * run) @(posedge clk);
+      dealloc_block(32'(segment), 1);
+      other = make_line(7);
+      if (run % 2 == 1) taker = write_line(8'd3, {segment + 29'd100, 5'd0, 6'd0}, other);
+      line    = make_line(1);
+      rewrite = write_line(8'd2, {segment, 5'd0, 6'd0}, line);
+      while (!rewrite.addr_done) @(posedge clk);
+      if (group.done) fail($sformatf("run %0d: the group ended before line 0 was written", run));
+      clear_after_write(burst, writes_before);
+      u_host.wait_txn(group);
+      u_host.wait_txn(rewrite);
+      if (run % 2 == 1) u_host.wait_txn(taker);
+      u_dram.rd_latency_min = saved_min;
+      u_dram.rd_latency_max = saved_max;
+      if (rewrite.resp[0] != RESP_OKAY)
+        fail($sformatf("run %0d: write of line 0 after the deallocate answered %0d", run,
+                       rewrite.resp[0]));
+
+      check_line(segment, 0, line, $sformatf("run %0d", run));
+      for (int index = 1; index < 4; index++)
+        check_line(segment, index, '0, $sformatf("run %0d, deallocated", run));
+      if (run % 2 == 1) check_line(segment + 29'd100, 0, other, $sformatf("run %0d", run));
+      flush_block();
+      if ((image_burst({segment, 5'd0, 6'd0}, gran, code) == burst) != (run % 2 == 0))
+        fail($sformatf("run %0d: line 0 placed in burst %08x, the freed one was %08x", run,
+                       image_burst({segment, 5'd0, 6'd0}, gran, code), burst));
+      if (image_desc(segment).poison != '0)
+        fail($sformatf("run %0d: poison mask %08x after the deallocate", run,
+                       image_desc(segment).poison));
+    end
+  endtask
