@@ -393,11 +393,13 @@ Chunks above the new tail return to the stack and their pointers become zero.
 
 A growing write that started the recompaction keeps its old line during the
 repack and is retried after it, at its new size, with the placement rules of
-section 4.3. Its B is sent after that retry. Requests to the segment that
-arrived during the recompaction are carried out first. When they take the room
-that the repack made, the write starts another recompaction, so its B can be
-delayed for as long as other lines of the segment keep growing. When the write
-does not fit after the repack, it stays parked until a chunk is freed.
+section 4.3. Its B is sent after that retry. The retry is placed before the
+requests to the segment that arrived during the recompaction, so the room that
+the repack made goes to it first. Several writes parked on the segment are
+retried in the order in which they were accepted, all of them ahead of those
+requests. The chunks above the new tail are on the free stack before the
+retry. When the write does not fit after the repack, it stays parked until a
+chunk is freed or granules of its segment are freed (section 6.4).
 
 A segment whose holes reach RECOMP_THRESHOLD becomes a candidate, whatever
 CTRL.RECOMP_EN says. Up to 16 candidates are held, and they are recompacted
@@ -405,9 +407,12 @@ while RECOMP_EN is set, each when no host request is in flight on it. A
 candidate is held until it has been recompacted, however long its segment stays
 busy or RECOMP_EN stays clear. When a candidate finds all 16 places taken,
 every segment below CAPACITY is visited in the background once RECOMP_EN is
-set, and those whose holes have reached RECOMP_THRESHOLD are recompacted. A
-segment whose holes are below RECOMP_THRESHOLD when its turn comes is left as
-it is. A recompaction started by a write runs whatever RECOMP_EN says.
+set, and those whose holes have reached RECOMP_THRESHOLD are recompacted. While
+that visit is pending, a held candidate whose segment is still busy at its turn
+is released, because the visit will reach its segment. A segment whose holes
+are below RECOMP_THRESHOLD, or that has a host request in flight, when the
+visit reaches it is left as it is. A recompaction started by a write runs
+whatever RECOMP_EN says.
 Recompaction never changes the data of a line, and a poisoned line stays
 poisoned at its new place.
 
@@ -532,9 +537,12 @@ writer writes the line poisoned, and it is cleared when the host writes the
 whole line or the segment is deallocated. A line that is placed again while the
 rewrite still holds its burst keeps its bit clear, because its new placement is
 written after the rewrite. The bit is set before the rewritten burst can be
-read or written by another request, so a read never finds the poisoned
-codewords of a line whose bit is clear. A partial write of a marked line leaves
-it marked and gets SLVERR.
+read or written by another request. A read that was looked up before the bit
+was set can still find the poisoned codewords, when it reaches the burst while
+the rewrite waits for the burst or holds it. Such a read leaves every codeword
+outside its own line out of the device check, so it is judged on its own
+codewords alone. A partial write of a marked line leaves it marked and gets
+SLVERR.
 
 4.9 Decoding
 ------------
@@ -552,8 +560,10 @@ not 0  S1 / S0 = α^(9-k) for a k in 0 to 9  corrected, cw[k] XOR S0, names devi
 not 0  any other                            uncorrectable
 =====  ===================================  =======================================
 
-Codewords in the read's ignore mask (the granules of lines marked poisoned) are
-decoded on their own but left out of the device check. An ignored codeword is
+Codewords in the read's ignore mask are decoded on their own but left out of
+the device check. The mask holds the granules of lines marked poisoned, or
+every granule outside the read's own line for a read that meets a rewrite of
+its burst (section 4.8). An ignored codeword is
 never corrected. It is returned as clean, poisoned or uncorrectable, and it adds
 no DEV_CORR count, no CORRECTED or UNCORRECTABLE record and no interrupt. The device check fails
 when the corrected codewords outside the ignore mask name more than one
@@ -952,7 +962,11 @@ needs a chunk is then parked, and OCCUPANCY.PARKED counts it. Its B waits, and
 a later request to its line waits behind it. Reads, writes that need no chunk
 and zero writes go on. A parked write is retried every time a chunk returns to
 the stack (a segment becoming all zero, a recompaction freeing chunks, or a
-deallocate) and after its segment has been recompacted.
+deallocate) and after its segment has been recompacted. When the recompaction
+of its segment found no holes, the write is also retried after the next update
+that frees granules of that segment, such as a zero write or a shrinking
+rewrite of another of its lines. After a recompaction it is placed ahead of
+the requests that reached its segment during the recompaction (section 4.4).
 
 Parked writes can hold every write slot (three quarters of TRACKERS), after
 which the host port accepts no write at all. Software then frees chunks with a

@@ -46,17 +46,18 @@ make target that measured it and what limits it.
        while a context waits for its B, are the next step.
    * - Read meeting a recompaction (``verif_perf_recomp_read``)
      - The target is 400 cycles. A read issued as its segment's recompaction
-       makes its first burst read takes 456 cycles (``make test``). The
+       makes its first burst read takes 470 cycles (``make test``). The
        recompaction's commands take the demand class at the read's age, but
        24 bursts are still rewritten after the read arrives, and commands
        registered before the read keep the background class.
    * - Timing at 533 MHz, full size (``make synth``)
-     - The synthesis estimate misses the clock by 729 ps (870,095 cells) on
-       the burst writer's merge output pointer into the compressor's first
-       stage (-729 ps) and on the codec's response valid into the space
-       manager's stack block registers (-723 ps). Both cross a unit boundary
-       without a register. The best figure is a miss of 251 ps, on an
-       earlier state of the RTL, on the prefetcher's 29-bit step subtraction.
+     - The synthesis estimate misses the clock by 1,014 ps (849,441 cells) on
+       the descriptor cache's flush way selection from its dirty flops. The
+       burst writer's merge output (-729 ps before) and the space manager's
+       responses (-723 ps before) are now registered, and no path of the burst
+       writer, the compressor or the space manager is among the latest. The
+       best figure is a miss of 251 ps, on an earlier state of the RTL, on the
+       prefetcher's 29-bit step subtraction.
        The register file's read path and the host AR, AW and W ready paths
        now meet the clock.
    * - Layout (``make pnr``)
@@ -85,33 +86,31 @@ or are confirmed by a test that is listed in ``dv/known_issues.txt``. Findings
 
    * - Item
      - Reason
-   * - Ignore mask of a read granted beside a rewrite (finding 22)
-     - A read looked up before a mark can meet the neighbour's poisoned
-       codewords outside its ignore mask. With a second device fault below
-       the correction limit the burst is then reported uncorrectable, and
-       the read returns SLVERR for what is a single-device fault.
-   * - List entries under a deallocate (finding 23)
-     - The descriptor cache's list has one entry per slot and two spares. A
-       deallocate of uncached segments issues one missing operation per
-       cycle on one reserved slot, so with the host slots waiting too an
-       operation can find no entry. ``verif_live_dealloc_busy`` deallocates
-       16 such segments with every host slot busy and host fills pending,
-       and passes, so the top level has not shown the fault.
+   * - Read and rewrite of one burst outstanding together
+     - A read granted at the burst check while a write group owns its burst
+       can be issued downstream before the group's write and return after
+       it. In every run of ``verif_poison_read_unmarked`` the read and the
+       group's write to the same burst are outstanding together, which the
+       Interface specification (section 2.5) allows only for scrub reads.
+       The read's own line is the same before and after the rewrite, and its
+       ignore mask covers the rest of the burst, so its outcome is right,
+       but a controller that relies on the rule is not protected. No test
+       checks the rule.
    * - Retry of a write that starts a recompaction
-     - The write is retried after the repack. Writes that merged into the
-       recompaction's lock replay first and can take the room it made, and
-       the write then starts another recompaction, so it can wait for as long
-       as other lines of its segment keep growing. With the free stack empty
-       it then stays parked until a chunk is freed
-       (``verif_live_recomp_retry``).
-   * - Parked write on a segment without holes (finding 24)
-     - A recompaction that finds no holes unparks nothing, so a later update
-       that frees granules of that segment does not retry the parked write
-       until a chunk is pushed (``verif_live_park_no_holes``).
-   * - Candidate set held by busy segments (finding 25)
-     - The overflow sweep starts only when the 16-entry candidate set is
-       empty, so candidates whose segments stay busy can hold it off
-       (``verif_live_candidate_sweep``).
+     - The write that starts the repack is now placed ahead of the writes
+       that merged into its lock. A growing write of the lock that then finds
+       no room is not parked (OCCUPANCY.PARKED reads 0), and its segment is
+       repacked about every 140 cycles until a chunk is freed, where the
+       Interface specification (section 4.4) has it stay parked without a
+       further repack (``verif_live_recomp_retry``).
+   * - Write candidate dropped on a full candidate queue
+     - The descriptor cache drops the recompaction candidate of a parked
+       write when its four-entry candidate queue is full, and the write waits
+       for the unpark of a queued recompaction. When every queued segment has
+       no holes, none of them unparks, so the dropped write's segment is never
+       recompacted and the write stays parked until a chunk is freed, although
+       its repack would make room. Nine parked writes on full segments ahead
+       of it are enough (``verif_sm_dropped_candidate``).
 
 4 Verification limits
 =====================
@@ -134,32 +133,16 @@ The following checks are weaker than the plan asks for.
      - The Verilator runs of ``make test`` are the coverage runs, and CI
        checks their merged figure and cover bins (``make coverage-report``).
        Tests that run only in the simulator add no coverage.
-   * - Poisoned decode at the top level
-     - No top-level test reads a poisoned codeword back from DRAM while a
-       fault is injected elsewhere in its burst, so the test plan's cover
-       point for a poisoned decode is excluded from the top-level coverage
-       check and covered only by the codec's unit tests.
-   * - Victim-update directed test
-     - ``verif_protocol_desc_victim_update`` reaches its case (B's miss takes
-       A's way beside an update of A) in none of its runs and has no check
-       that it does, so it passes without testing the case.
-   * - Stale-hit directed test
-     - ``verif_protocol_desc_stale_hit`` was shown to fail on a copy of the
-       RTL whose victim way keeps its valid flag for the whole fill. The
-       narrower fault of the pipeline model (the compare stage trusting the
-       lookup's hit for one cycle) was not applied.
+   * - Poison marks in the reference model
+     - The model takes the poison mask from the last flushed descriptor and
+       allows SLVERR on a read whose window holds an uncorrectable read of
+       its burst. A wrong mark on a good line is therefore found by the image
+       check, and a wrong SLVERR beside a rewrite only by the test's own
+       read checks, which the poison-mark tests make.
    * - Equivalence of routed units
      - The equivalence checker proves each routed netlist in replace mode,
        with registers not paired one to one, so the claim is that every
        power-up of the netlist behaves as some power-up of the RTL.
-   * - Array size limit in synthesis
-     - Synthesis admits flop arrays up to 8,192 bits, although the wrapper
-       rule is 4,096 bits. The descriptor write buffer, which needed the
-       higher limit, now sits behind a RAM wrapper.
-   * - Index ranges in the descriptor cache's lists
-     - The list structures have TRACKERS + 6 entries, not a power of two,
-       and the elaboration check warns that reads indexed by a list pointer
-       can pass the end of the array.
    * - Netlist test
      - ``make gate-test`` writes and reads back lines through every unit of
        the synthesized layout netlist, but gives the prefetcher and the

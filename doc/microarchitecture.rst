@@ -138,10 +138,18 @@ later operations on its segment merge into it as into an MSHR. Held misses are
 started in the order in which they were held, each by a lookup of its own that
 is granted only when an MSHR, a write-back entry and a victim way in its set
 are free, counting what the compare stage may take in the same cycle. A new
-miss is held while older misses are held, so none of them starves. There are
-TRACKERS + 6 list entries, one for every slot and two to spare, so an operation
-always finds an entry. The lookup that starts a held miss can find the segment
-cached by a prefetch fill, and the list then replays at once.
+miss is held while older misses are held, so none of them starves. The lookup
+that starts a held miss can find the segment cached by a prefetch fill, and the
+list then replays at once.
+
+There are TRACKERS + 6 list entries. Every slot has at most one operation
+waiting, except the deallocate, which keeps at most two operations unretired
+(section 7.3). At most TRACKERS + 5 entries are then in use, counting the one
+that the compare stage may take, so an operation always finds an entry. Each
+waiting operation is one element of its list. An operation of a host or
+reserved slot uses the element of its slot, and the deallocate's operations
+use two elements of their own, because both can wait in different lists at
+once.
 
 Prefetch probes look up a duplicate copy of the tags, written with every tag
 write, so they cost no pipeline cycle. A probe that misses takes one of 16
@@ -278,10 +286,13 @@ written in the same cycle returns the old contents.
 
 Valid, dirty, lock and pseudo-LRU bits, the MSHR list entries, the prefetch
 entries, the slot state, the 64-entry on-chip stack, the spill counters, the
-burst writer's eight contexts and the error log are flops. The side data of a
-downstream read (tag, burst and ignore mask) are read from their RAM when R is
-taken and reach the decoder with the burst in its first stage, so the arbiter
-keeps no per-ID flops beyond the busy map from which free IDs are chosen.
+burst writer's eight contexts and the error log are flops. The error log has
+two places beyond its 16, so the records of a cycle are written before the
+LOG_POP write of that cycle is decoded, and the pop reaches only the pointers
+and the count. The side data of a downstream read (tag, burst and ignore
+mask) are read from their RAM when R is taken and reach the decoder with the
+burst in its first stage, so the arbiter keeps no per-ID flops beyond the busy
+map from which free IDs are chosen.
 
 The tracker pool keeps three order matrices in flops, because every row is
 read and cleared in every cycle. They are listed in the following table.
@@ -323,11 +334,18 @@ burst. A rewrite leaves the granules of every live line outside the group
 unchanged, and codeword j covers granule j only, so the read gets its line
 whole from before or after the rewrite. Reads of one line are ordered against
 its writes by the line check, and recompaction, which moves lines, waits for
-every read of its segment. A neighbour that the rewrite writes poisoned decodes
-as poison outside the read's ignore mask, which the decoder neither corrects
-nor counts as a stray error, so the read's own codewords are judged as before.
-A read releases its burst when its TAG_LINE response arrives, and a write group
-when the burst writer sends o_brel.
+every read of its segment. A read releases its burst when its TAG_LINE
+response arrives, and a write group when the burst writer sends o_brel.
+
+A read normally leaves the granules of marked lines out of the device check.
+A read that arrives while a writer holds its burst, waiting or granted, is
+issued with every granule outside its own line in its ignore mask instead.
+Such a read can be served after the rewrite, and the rewrite may write a
+neighbour poisoned that the read's lookup found unmarked. A poisoned codeword
+that also carries a device error below CORR_LIMIT decodes as uncorrectable,
+and outside the ignore mask it would fail the device check of the whole burst.
+The read's own line keeps its own codewords in the check, so a single-device
+error in it is still corrected.
 
 6.3 Write groups
 ----------------
@@ -403,7 +421,10 @@ pipeline in the same cycle. The space manager refills 16 pointers from DRAM
 when the stack holds fewer than 16 and spills 16 when it holds more than 48. A
 refill or spill starts only after the response of the previous stack transfer
 has returned, so a refill never reads DRAM entries that a spill has not yet
-written.
+written. Downstream responses are registered at the space manager's input,
+because the response valid arrives late in the cycle from the codec through
+the downstream arbiter. Stack transfers, init writes and recompaction reads
+therefore see their responses one cycle after the arbiter.
 
 7.2 Recompaction
 ----------------
@@ -413,8 +434,8 @@ and wait, and it waits until no slot holds a burst of the segment. It then
 reads every live burst into its 2 KiB buffer and repacks the lines in ascending
 order of their stored offsets, each at the current position, which moves to the
 next burst when the line would cross one. The repacked bursts are written back,
-the new descriptor is installed with OP_RECOMP_DONE, chunks above the new tail
-are freed, and the segment is unlocked. Every line moves down or stays, so
+chunks above the new tail are freed, and the new descriptor is installed with
+OP_RECOMP_DONE, which unlocks the segment. Every line moves down or stays, so
 recompaction never allocates.
 
 A threshold recompaction picks a segment with no slot in flight. While a
@@ -428,11 +449,22 @@ whatever RECOMP_EN says, while two places of its four-entry candidate queue
 are free.
 
 A growing write that starts a recompaction is not placed by it. The write stays
-parked at its old size during the repack and is retried by o_unpark after the
-chunks have been freed, and it is then placed by the descriptor pipeline like
-any other write. Operations that merged into the lock replay first. When they
-use the room that the repack made, the write starts another recompaction, so it
-can be delayed for as long as other lines of its segment keep growing.
+parked at its old size until the drain has ended and the engine knows that the
+repack will move lines. The engine then pulses o_unpark_seg, which returns the
+writes parked on the segment named on o_seg_query to the tracker pool's queue,
+each flagged as a retry. A retry finds the segment locked and is linked into
+the lock's list ahead of the operations that merged without the flag and
+behind earlier retries, so at the unlock it replays first, in age order among
+the retries, and takes the room that the repack made. Other operations can
+then no longer starve it by growing lines of the same segment.
+
+Two orderings keep the retry ahead. The chunks above the new tail are pushed
+before the install, so a retry that needs a new chunk finds one on the stack.
+The install waits until o_seg_busy shows no retry of the segment still queued
+in the tracker pool or waiting on o_pipe_req, so every retry has merged into
+the lock before it. A recompaction that installs its descriptor unchanged
+unparks nothing. OCCUPANCY.PARKED is counted from the slot phases, because
+o_unpark_seg leaves the writes parked on other segments in place.
 
 Candidates reach the space manager from the descriptor cache's queue, which it
 empties every cycle. Write candidates wait in a queue of 4 and go first.
@@ -440,16 +472,32 @@ Threshold candidates are raised whatever CTRL.RECOMP_EN says and are kept in a
 set of 16 segments, one entry per segment. While RECOMP_EN is set, the engine
 takes the set's entries in turn. An entry whose segment still has a slot in
 flight after 512 cycles of query, or when a write candidate arrives, is handed
-back and tried again later. An entry leaves the set only when a recompaction of
-its segment ends. A threshold candidate that finds the set full is not kept, so
+back and tried again later. An entry leaves the set when a recompaction of its
+segment ends. A threshold candidate that finds the set full is not kept, so
 the space manager starts a sweep over segments 0 to CAPACITY - 1 that runs
 after the set is empty. Another full-set candidate during the sweep restarts
 its count, so every segment is reached after the last candidate that was not
-kept. A recompaction counts the holes of the locked descriptor and installs it
+kept.
+
+While a sweep is pending, an entry that is handed back also leaves the set,
+because the sweep will reach its segment. Busy entries therefore cannot keep
+the set full and the sweep waiting. An entry added after the sweep started
+can leave behind the sweep's position, and it then restarts the sweep's count
+as a full-set candidate would. A segment that the sweep itself finds busy
+counts as visited and does not enter the set.
+
+A recompaction counts the holes of the locked descriptor and installs it
 unchanged, without reading a burst, when there are none, or when a threshold or
 sweep recompaction finds them below RECOMP_THRESHOLD. It then sends no
-o_unpark, so a parked write whose segment has no holes waits for a freed chunk
-instead of starting the same recompaction again.
+o_unpark, so a parked write whose segment has no holes waits instead of
+starting the same recompaction again. A write recompaction that finds no holes
+lists its segment in a set of 8. The descriptor cache reports every update
+that leaves holes in its segment (o_hole_valid and o_hole_seg, from the hole
+count one stage after placement), and such an update of a listed segment
+pulses o_unpark and takes the segment off the list. When a ninth segment
+finds the list full, the next update that leaves holes in any segment pulses
+o_unpark and empties the list. Each parked write that still does not fit then
+starts a recompaction again and lists its segment anew.
 
 While o_recomp_demand is asserted, each downstream command of the
 recompaction is registered in the demand class at the age given by
@@ -467,7 +515,9 @@ descriptor, so the flush need not wait for them. The descriptor cache then
 writes back every dirty entry, found through the dirty flops, waits for the B
 responses and pulses o_flush_done. A deallocate sends OP_DEALLOC on the
 reserved slot for each segment of the range, which zeroes the descriptor and
-frees its chunks. The descriptor cache pulses o_dealloc_retired once for each
+frees its chunks. It keeps at most two operations unretired, because each
+operation that misses waits in a descriptor list and the lists hold two
+elements for the deallocate. The descriptor cache pulses o_dealloc_retired once for each
 OP_DEALLOC, in order, after the last of its chunks has been taken on o_free, or
 as soon as it leaves the pipeline when it has none. An operation that misses
 retires after its fill and replay, so the space manager can count retirements

@@ -243,9 +243,12 @@ module mcc_top
   logic                       rc_ready;
   logic [SEG_W-1:0]           rc_seg;
   logic                       rc_write;
+  logic                       hole_valid;
+  logic [SEG_W-1:0]           hole_seg;
   logic [SEG_W-1:0]           seg_query;
   logic                       seg_busy;
   logic                       unpark;
+  logic                       unpark_seg;
   logic [7:0]                 parked;
   logic                       dealloc_retired;
   logic                       recomp_demand;
@@ -510,6 +513,7 @@ module mcc_top
     .o_wdone_slot     (wdone_slot),
     .o_wdone_resp     (wdone_resp),
     .i_unpark         (unpark),
+    .i_unpark_seg     (unpark_seg),
     .o_parked         (parked),
     .i_seg_query      (seg_query),
     .o_seg_busy       (seg_busy),
@@ -561,6 +565,8 @@ module mcc_top
     .i_rc_ready       (rc_ready),
     .o_rc_seg         (rc_seg),
     .o_rc_write       (rc_write),
+    .o_hole_valid     (hole_valid),
+    .o_hole_seg       (hole_seg),
     .o_dealloc_retired   (dealloc_retired),
     .o_recomp_demand     (recomp_demand),
     .o_recomp_demand_age (recomp_demand_age),
@@ -688,7 +694,10 @@ module mcc_top
     .i_seg_busy        (seg_busy),
     .i_recomp_demand     (recomp_demand),
     .i_recomp_demand_age (recomp_demand_age),
+    .i_hole_valid      (hole_valid),
+    .i_hole_seg        (hole_seg),
     .o_unpark          (unpark),
+    .o_unpark_seg      (unpark_seg),
     .o_ds_valid        (ds_valid[REQ_SPACE]),
     .i_ds_ready        (ds_ready[REQ_SPACE]),
     .o_ds_req          (ds_req[REQ_SPACE]),
