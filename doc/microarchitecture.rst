@@ -424,7 +424,10 @@ has returned, so a refill never reads DRAM entries that a spill has not yet
 written. Downstream responses are registered at the space manager's input,
 because the response valid arrives late in the cycle from the codec through
 the downstream arbiter. Stack transfers, init writes and recompaction reads
-therefore see their responses one cycle after the arbiter.
+therefore see their responses one cycle after the arbiter. Requests leave with
+their burst addresses in registers. Init steps its address from DESC_BASE and
+then from STACK_BASE, and a stack transfer is offered one cycle after the stack
+raises it, once the sum of STACK_BASE and its block number is registered.
 
 7.2 Recompaction
 ----------------
@@ -491,7 +494,7 @@ unchanged, without reading a burst, when there are none, or when a threshold or
 sweep recompaction finds them below RECOMP_THRESHOLD. It then sends no
 o_unpark, so a parked write whose segment has no holes waits instead of
 starting the same recompaction again. A write recompaction that finds no holes
-lists its segment in a set of 8. The descriptor cache reports every update
+puts its segment on a list of 8 (mcc_sm_full). The descriptor cache reports every update
 that leaves holes in its segment (o_hole_valid and o_hole_seg, from the hole
 count one stage after placement), and such an update of a listed segment
 pulses o_unpark and takes the segment off the list. When a ninth segment
