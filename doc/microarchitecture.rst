@@ -443,22 +443,29 @@ whatever RECOMP_EN says, while two places of its four-entry candidate queue
 are free.
 
 A growing write that starts a recompaction is not placed by it. The write stays
-parked at its old size until the drain has ended and the engine knows that the
-repack will move lines. The engine then pulses o_unpark_seg, which returns the
-writes parked on the segment named on o_seg_query to the tracker pool's queue,
-each flagged as a retry. A retry finds the segment locked and is linked into
-the lock's list ahead of the operations that merged without the flag and
-behind earlier retries, so at the unlock it replays first, in age order among
-the retries, and takes the room that the repack made. Other operations can
-then no longer starve it by growing lines of the same segment.
+parked at its old size, and counted in OCCUPANCY.PARKED, until the repacked
+bursts have been written. The engine then pulses o_unpark_seg, which returns
+the writes parked on the segment named on o_seg_query to the tracker pool's
+queue, each flagged as a retry. A retry finds the segment locked and is
+linked into the lock's list ahead of the operations that merged without the
+flag and behind earlier retries. At the unlock the retries replay first, in
+age order, and take the room that the repack made, so growing lines of the
+same segment can no longer starve them.
 
 Two orderings keep the retry ahead. The chunks above the new tail are pushed
-before the install, so a retry that needs a new chunk finds one on the stack.
+before the install, so a retry that needs a new chunk can take one of them.
 The install waits until o_seg_busy shows no retry of the segment still queued
 in the tracker pool or waiting on o_pipe_req, so every retry has merged into
-the lock before it. A recompaction that installs its descriptor unchanged
-unparks nothing. OCCUPANCY.PARKED is counted from the slot phases, because
-o_unpark_seg leaves the writes parked on other segments in place.
+the lock before it.
+
+o_unpark_seg reaches only slots that are parked. A write of the segment that
+waits in the lock replays after the repack in any case, and an unpark seen in
+the pipeline would turn its park result into an immediate retry. At the
+install, o_unpark_other retries the writes parked on every other segment,
+among them those whose write candidate found the candidate queue full. The
+writes of the recompacted segment are left parked, because the replay has
+placed them against the new descriptor. OCCUPANCY.PARKED is counted from the
+slot phases, because neither pulse clears every parked write.
 
 Candidates reach the space manager from the descriptor cache's queue, which it
 empties every cycle. Write candidates wait in a queue of 4 and go first.
@@ -473,9 +480,9 @@ after the set is empty. Another full-set candidate during the sweep restarts
 its count, so every segment is reached after the last candidate that was not
 kept. A recompaction counts the holes of the locked descriptor and installs it
 unchanged, without reading a burst, when there are none, or when a threshold or
-sweep recompaction finds them below RECOMP_THRESHOLD. It then sends no
-o_unpark, so a parked write whose segment has no holes waits for a freed chunk
-instead of starting the same recompaction again.
+sweep recompaction finds them below RECOMP_THRESHOLD. It then sends neither
+o_unpark_seg nor o_unpark_other, so a parked write whose segment has no holes
+waits for a freed chunk instead of starting the same recompaction again.
 
 While o_recomp_demand is asserted, each downstream command of the
 recompaction is registered in the demand class at the age given by

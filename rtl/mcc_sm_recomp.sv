@@ -54,8 +54,8 @@ module mcc_sm_recomp
   input  logic                 i_push_ready,
   output logic [CHUNK_W-1:0]   o_push_chunk,
 
-  output logic                 o_unpark,
   output logic                 o_unpark_seg,
+  output logic                 o_unpark_other,
   output logic                 o_busy
 );
 
@@ -334,17 +334,17 @@ module mcc_sm_recomp
       wr_out_r     <= '0;
       ds_valid_r   <= 1'b0;
       asm_any_r    <= 1'b0;
-      o_unpark     <= 1'b0;
-      o_unpark_seg <= 1'b0;
-      o_retry      <= 1'b0;
-      o_done       <= 1'b0;
-      skip_r       <= 1'b0;
-      free_idx_r   <= '0;
+      o_unpark_seg   <= 1'b0;
+      o_unpark_other <= 1'b0;
+      o_retry        <= 1'b0;
+      o_done         <= 1'b0;
+      skip_r         <= 1'b0;
+      free_idx_r     <= '0;
     end else begin
-      o_unpark     <= 1'b0;
-      o_unpark_seg <= 1'b0;
-      o_retry      <= 1'b0;
-      o_done       <= 1'b0;
+      o_unpark_seg   <= 1'b0;
+      o_unpark_other <= 1'b0;
+      o_retry        <= 1'b0;
+      o_done         <= 1'b0;
       if (ds_fire) begin
         ds_valid_r <= 1'b0;
       end
@@ -419,9 +419,8 @@ module mcc_sm_recomp
             if (skip) begin
               state_r <= RC_INSTALL;
             end else begin
-              state_r      <= RC_READ;
-              rd_left_r    <= live_burst;
-              o_unpark_seg <= 1'b1;
+              state_r   <= RC_READ;
+              rd_left_r <= live_burst;
             end
           end
         end
@@ -480,9 +479,13 @@ module mcc_sm_recomp
           end
         end
 
+        // Writes parked on the segment go back only now, so they stay parked
+        // and counted for most of the repack. They merge into the lock and
+        // replay first at the unlock.
         RC_WAIT_B: begin
           if (wr_out_r == '0 && !ds_valid_r) begin
-            state_r <= RC_FREE;
+            state_r      <= RC_FREE;
+            o_unpark_seg <= 1'b1;
             desc_r.tail <= tail_r;
             for (int l = 0; l < LINES_PER_SEG; l++) begin
               if (!live_line[l]) begin
@@ -498,11 +501,14 @@ module mcc_sm_recomp
           end
         end
 
+        // Writes of other segments retry too, since a write candidate that
+        // found the candidate queue full waits for the next repack. Those of
+        // this segment were placed by the replay and stay as they are.
         RC_INSTALL: begin
           if (i_bg_ready) begin
-            state_r  <= RC_IDLE;
-            o_unpark <= !skip_r;
-            o_done   <= 1'b1;
+            state_r        <= RC_IDLE;
+            o_unpark_other <= !skip_r;
+            o_done         <= 1'b1;
           end
         end
 

@@ -46,6 +46,7 @@ module mcc_space_mgr
   input  logic [AGE_W-1:0]        i_recomp_demand_age,
   output logic                    o_unpark,
   output logic                    o_unpark_seg,     // writes parked on o_seg_query only
+  output logic                    o_unpark_other,   // writes of every other segment
 
   // Downstream (TAG_STACK and TAG_RECOMP)
   output logic                    o_ds_valid,
@@ -339,7 +340,6 @@ module mcc_space_mgr
   logic                 rc_push_valid;
   logic                 rc_push_ready;
   logic [CHUNK_W-1:0]   rc_push_chunk;
-  logic                 rc_unpark;
 
   mcc_sm_recomp u_recomp (
     .i_clk          (i_clk),
@@ -380,8 +380,8 @@ module mcc_space_mgr
     .o_push_valid   (rc_push_valid),
     .i_push_ready   (rc_push_ready),
     .o_push_chunk   (rc_push_chunk),
-    .o_unpark       (rc_unpark),
     .o_unpark_seg   (o_unpark_seg),
+    .o_unpark_other (o_unpark_other),
     .o_busy         (o_recomp_busy)
   );
 
@@ -652,7 +652,7 @@ module mcc_space_mgr
   assign o_free_chunks    = free_chunks_r;
   assign o_ev_stack_empty = ev_empty_r;
   assign o_ev_init_done   = (init_state_r == IN_WAIT) && (init_out_r == '0) && !i_init;
-  assign o_unpark         = refill_unpark_r || rc_unpark || dl_done_r;
+  assign o_unpark         = refill_unpark_r || dl_done_r;
 
   // ==========================================================================
   // Assertions

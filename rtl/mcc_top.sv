@@ -247,6 +247,7 @@ module mcc_top
   logic                       seg_busy;
   logic                       unpark;
   logic                       unpark_seg;
+  logic                       unpark_other;
   logic [7:0]                 parked;
   logic                       dealloc_retired;
   logic                       recomp_demand;
@@ -512,6 +513,7 @@ module mcc_top
     .o_wdone_resp     (wdone_resp),
     .i_unpark         (unpark),
     .i_unpark_seg     (unpark_seg),
+    .i_unpark_other   (unpark_other),
     .o_parked         (parked),
     .i_seg_query      (seg_query),
     .o_seg_busy       (seg_busy),
@@ -692,6 +694,7 @@ module mcc_top
     .i_recomp_demand_age (recomp_demand_age),
     .o_unpark          (unpark),
     .o_unpark_seg      (unpark_seg),
+    .o_unpark_other    (unpark_other),
     .o_ds_valid        (ds_valid[REQ_SPACE]),
     .i_ds_ready        (ds_ready[REQ_SPACE]),
     .o_ds_req          (ds_req[REQ_SPACE]),

@@ -48,6 +48,7 @@ module mcc_tp_slot
     input logic       i_wdone_emit,
     input logic       i_rsent,
     input logic       i_unpark,
+    input logic       i_unpark_parked,  // reaches a slot that is parked already
     input logic       i_burst_hold,
 
     output slot_phase_e              o_phase,
@@ -196,7 +197,7 @@ module mcc_tp_slot
       end
 
       PH_PARK: begin
-        if (i_unpark) begin
+        if (i_unpark || i_unpark_parked) begin
           phase_nxt = PH_QUEUE;
         end
       end

@@ -91,7 +91,8 @@ module mcc_tracker_pool
 
     // Space manager
     input  logic             i_unpark,
-    input  logic             i_unpark_seg,  // only the writes parked on i_seg_query
+    input  logic             i_unpark_seg,    // only the writes parked on i_seg_query
+    input  logic             i_unpark_other,  // every write but those of i_seg_query
     output logic [      7:0] o_parked,
     input  logic [SEG_W-1:0] i_seg_query,
     output logic             o_seg_busy,
@@ -717,7 +718,8 @@ module mcc_tracker_pool
         .i_bw_done_resp (i_bw_done_resp),
         .i_wdone_emit   (o_wdone_valid && o_wdone_slot == HSLOT_W'(s)),
         .i_rsent        (i_rsent_valid && i_rsent_slot == HSLOT_W'(s)),
-        .i_unpark       (i_unpark || (i_unpark_seg && seg_match[s])),
+        .i_unpark       (i_unpark || (i_unpark_other && !seg_match[s])),
+        .i_unpark_parked(i_unpark_seg && seg_match[s]),
         .i_burst_hold   (bt_hold[s]),
         .o_phase        (phase[s]),
         .o_write        (is_write[s]),
@@ -756,7 +758,8 @@ module mcc_tracker_pool
   // count is taken from the phases
   logic [TRACKERS-1:0] stay_parked;
 
-  assign stay_parked = parked_vec & ~({TRACKERS{i_unpark_seg}} & seg_match);
+  assign stay_parked = parked_vec & ~({TRACKERS{i_unpark_seg}} & seg_match)
+                     & ~({TRACKERS{i_unpark_other}} & ~seg_match);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -93,6 +93,7 @@ module fv_tracker_release
         .i_wdone_emit   (i_wdone_emit[s]),
         .i_rsent        (i_rsent[s]),
         .i_unpark       (i_unpark),
+        .i_unpark_parked(1'b0),
         .i_burst_hold   (i_burst_hold[s]),
         .o_phase        (phase[s]),
         .o_write        (is_write[s]),

@@ -49,6 +49,7 @@ module tb_space_mgr;
   logic                 seg_busy;
   logic                 unpark;
   logic                 unpark_seg;
+  logic                 unpark_other;
   logic                 ds_valid;
   logic                 ds_ready;
   ds_req_t              ds_req;
@@ -104,6 +105,7 @@ module tb_space_mgr;
     .i_recomp_demand_age (recomp_demand_age),
     .o_unpark          (unpark),
     .o_unpark_seg      (unpark_seg),
+    .o_unpark_other    (unpark_other),
     .o_ds_valid        (ds_valid),
     .i_ds_ready        (ds_ready),
     .o_ds_req          (ds_req),
@@ -382,7 +384,12 @@ module tb_space_mgr;
         fail($sformatf("deallocate done with %0d operations and %0d chunks still to come",
                        retire_due_q.size(), to_push_q.size() + int'(free_valid)));
       end
-      if (unpark) unparks++;
+      if (unpark || unpark_other) unparks++;
+      // A recompaction retries the writes parked on its own segment only
+      if (unpark_seg) begin
+        unparks++;
+        if (!recomp_busy) fail("segment unpark outside a recompaction");
+      end
       if (ev_stack_empty) empty_events++;
       if (ev_init_done) init_events++;
       if (ev_dealloc_done) dealloc_events++;

@@ -92,6 +92,7 @@ module tb_tracker_pool;
   logic      [            1:0] wdone_resp;
   logic                        unpark;
   logic                        unpark_seg;
+  logic                        unpark_other;
   logic      [            7:0] parked;
   logic      [      SEG_W-1:0] seg_query;
   logic                        seg_busy;
@@ -163,6 +164,7 @@ module tb_tracker_pool;
       .o_wdone_resp    (wdone_resp),
       .i_unpark        (unpark),
       .i_unpark_seg    (unpark_seg),
+      .i_unpark_other  (unpark_other),
       .o_parked        (parked),
       .i_seg_query     (seg_query),
       .o_seg_busy      (seg_busy),
@@ -419,6 +421,7 @@ module tb_tracker_pool;
       wbuf_re       = 1'b0;
       unpark        = 1'b0;
       unpark_seg    = 1'b0;
+      unpark_other  = 1'b0;
       err_ready     = 1'b0;
     end else begin
       pipe_ready = ($urandom % 5 != 0);
@@ -526,6 +529,7 @@ module tb_tracker_pool;
 
       unpark = (parked_count != 0) && ($urandom % 40 == 0);
       unpark_seg = !unpark && (parked_count != 0) && ($urandom % 20 == 0);
+      unpark_other = !unpark && !unpark_seg && (parked_count != 0) && ($urandom % 40 == 0);
       seg_query = SEG_W'($urandom % 4) + SEG_W'(2);
     end
   end
@@ -638,6 +642,14 @@ module tb_tracker_pool;
       if (parked !== 8'(parked_count)) begin
         fail($sformatf("parked count %0d, expected %0d", parked, parked_count));
       end
+      // A segment unpark takes the writes already parked, not one parking now
+      if (unpark_seg) begin
+        foreach (rqs[i]) begin
+          if (rqs[i].line_addr[LINE_ADDR_W-1:LINE_IDX_W] != seg_query) continue;
+          if (rqs[i].parked) parked_count--;
+          rqs[i].parked = 1'b0;
+        end
+      end
       on_mark_query();
       on_request();
       on_pipe();
@@ -665,9 +677,9 @@ module tb_tracker_pool;
         end
         parked_count = 0;
       end
-      if (unpark_seg) begin
+      if (unpark_other) begin
         foreach (rqs[i]) begin
-          if (rqs[i].line_addr[LINE_ADDR_W-1:LINE_IDX_W] != seg_query) continue;
+          if (rqs[i].line_addr[LINE_ADDR_W-1:LINE_IDX_W] == seg_query) continue;
           if (rqs[i].in_pipe) rqs[i].unpark_seen = 1'b1;
           if (rqs[i].parked) parked_count--;
           rqs[i].parked = 1'b0;
@@ -846,7 +858,7 @@ module tb_tracker_pool;
         rqs[rq].parks++;
         parks_seen++;
         if (!unpark && !rqs[rq].unpark_seen
-            && !(unpark_seg && rqs[rq].line_addr[LINE_ADDR_W-1:LINE_IDX_W] == seg_query)) begin
+            && !(unpark_other && rqs[rq].line_addr[LINE_ADDR_W-1:LINE_IDX_W] != seg_query)) begin
           parked_count++;
           rqs[rq].parked = 1'b1;
         end
@@ -1186,7 +1198,8 @@ module tb_tracker_pool;
 
   task automatic drain();
     hold_requests = 1'b1;
-    while (closed != rqs.size()) begin
+    // A leader's release can be due up to 32 cycles after its members' dones
+    while (closed != rqs.size() || brel_items.size() != 0) begin
       @(posedge clk);
     end
     repeat (20) @(posedge clk);
