@@ -180,7 +180,7 @@ with the tests that cover those fixed in the design.
      - Burst 2 holds lines M (granules 0 to 2), N (3 to 5) and L (6 and 7), and N is uncorrectable. A write of L forms a group that writes N poisoned. A read of M looked up before the mark has no bit for N in its ignore mask, is granted at arrival while the group owns the burst and is served after the group's write. Device 2 of that rank has a fault that has not reached CORR_LIMIT. M's codewords are corrected on device 2, but N's poisoned codewords with the device-2 error no longer decode as poison and are uncorrectable, so the device check fails and M returns SLVERR for a single-device fault. The interface rule that a read never finds the poisoned codewords of a line whose bit is clear does not hold for this read.
      - high
      - A read that arrives at the burst check while a writer of its burst waits or owns it is issued with every granule outside its own line in its ignore mask. Codeword j covers granule j only, so the read's own line is still checked on its own codewords.
-     - ``verif_poison_read_unmarked`` (fails, listed in Known Issues)
+     - ``verif_poison_read_unmarked``
    * - 23
      - The list has TRACKERS + 6 entries on the assumption that each slot has at most one operation waiting. A deallocate of eight segments that are not cached sends OP_DEALLOC on its one reserved slot every cycle, because only retirements are counted, and all eight miss and wait for their fills. Several waiting operations of one slot need more entries than its own and the two spares, so with the host slots also waiting in lists an operation finds no entry. The deallocate then never ends, and the host port accepts no AR or AW while DEALLOC_BUSY is set.
      - high

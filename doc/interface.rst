@@ -181,10 +181,13 @@ i_mem_rlast    in   1      Last beat, expected high
 The block issues at most one command (an AR, or an AW with its W beat) per
 cycle. The DDR5 controller must return every R and B with the ID of its command
 and may reorder responses of different IDs. The IDs are the block's own
-choice. Apart from scrub reads, the block never has a write outstanding to a
-burst together with any other command to that burst, so the controller needs
-no ordering of its own across IDs. A scrub read that overlaps a write may
-return the old or the new burst.
+choice. Apart from scrub reads and the line reads of section 4.8 that meet a
+rewrite of their burst, the block never has a write outstanding to a burst
+together with any other command to that burst, so the controller needs no
+ordering of its own across IDs. A read that overlaps a write may return the
+old or the new burst. The rewrite leaves the granules of a line read
+unchanged, and a scrub read that finds an error is checked again under
+ownership of the burst.
 
 2.6 Neighbour-refresh request port
 ----------------------------------

@@ -20,8 +20,8 @@ layout that was not run.
 2 Missed targets
 ================
 
-Each target below was attempted twice and is listed with its best figure, the
-make target that measured it and what limits it.
+Each target below was attempted at least twice and is listed with its best
+figure, the make target that measured it and what limits it.
 
 .. list-table::
    :header-rows: 1
@@ -31,7 +31,7 @@ make target that measured it and what limits it.
      - Reason
    * - Worst read under load (``verif_perf_worst_read``)
      - The target is 400 cycles. The best figure is 590 cycles, and the
-       current design gives 751 cycles (``make test``, seed 1). A bind
+       current design gives 794 cycles on seed 1 and 716 on seed 2. A bind
        monitor of the read waits (``dv/perf/mcc_tp_waits.sv``, plusarg
        ``+tp_waits``) shows that the wait at the burst check averages 0.2
        cycles. Reads wait 171 cycles on average before the descriptor
@@ -42,8 +42,11 @@ make target that measured it and what limits it.
        of about two DRAM latencies. The two attempts were write groups that
        pass reads of other bursts (1,611 to 590 cycles) and reads granted at
        arrival at the burst check with a 16-entry group table (592 cycles).
-       More burst-writer contexts, or the read of the next group issued
-       while a context waits for its B, are the next step.
+       A third attempt, 16 and 32 burst-writer contexts, gave 694 and 873
+       cycles on seed 1 and 719 cycles with 16 contexts on seed 2, so more
+       contexts alone do not bring the figure down and were not kept. The
+       read of the next group issued while a context waits for its B is the
+       next step.
    * - Read meeting a recompaction (``verif_perf_recomp_read``)
      - The target is 400 cycles. A read issued as its segment's recompaction
        makes its first burst read takes 456 cycles (``make test``). The
@@ -85,21 +88,21 @@ or are confirmed by a test that is listed in ``dv/known_issues.txt``. Findings
 
    * - Item
      - Reason
-   * - Ignore mask of a read granted beside a rewrite (finding 22)
-     - A read looked up before a mark can meet the neighbour's poisoned
-       codewords outside its ignore mask. With a second device fault below
-       the correction limit the burst is then reported uncorrectable, and
-       the read returns SLVERR for what is a single-device fault.
-       ``verif_poison_read_unmarked`` confirms it in 24 of its 26 runs. In
-       those runs the read and the group's write to its burst are also
-       outstanding downstream together, which the Interface specification
-       (section 2.5) allows only for scrub reads.
-   * - Retry of a write that starts a recompaction
-     - The write is retried after the repack. Writes that merged into the
-       recompaction's lock replay first and can take the room it made, and
-       the write then starts another recompaction, so it can wait for as long
-       as other lines of its segment keep growing. With the free stack empty
-       it then stays parked until a chunk is freed
+   * - Read that reaches its burst after the rewrite (finding 22)
+     - A read that meets a writer of its burst at the burst check leaves
+       every granule outside its own line out of the device check. A read
+       looked up before a mark that waits in the burst-op queue until the
+       group has released the burst is issued with the marked lines of its
+       lookup only. It can then meet the neighbour's poisoned codewords, and
+       with a second device fault below CORR_LIMIT it returns SLVERR. The
+       queue holds a read that long only while it is full of write groups
+       (section 2), and no test reaches the case.
+   * - Repack that leaves only alignment holes
+     - A parked write whose segment has holes that no repack can close, such
+       as the granules left free when a raw line moves to the next burst,
+       starts a recompaction that rebuilds the same layout, parks again and
+       starts the next one. The loop rereads and rewrites the segment until a
+       chunk is freed, and the write stays parked for most of each round
        (``verif_live_recomp_retry``).
    * - Parked write on a segment without holes (finding 24)
      - A recompaction that finds no holes unparks nothing, so a later update

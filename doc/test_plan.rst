@@ -519,9 +519,9 @@ live_candidate_sweep    Finding 25. CAPACITY 64, threshold 16. Segments 8 to 23 
                         2's second chunk, within 40,000 cycles, and its stored tail must then be 40. The case
                         is reached when each busy segment has a read in flight in every cycle of the window
                         and none of their first two bursts is rewritten
-live_recomp_retry       Write retry (Known Issues). Free stack empty, segment 0 with lines 0 to 3 at one granule
-                        and lines 4 to 7 raw in its one chunk. Line 8 grows from zero to raw and starts the
-                        repack, which leaves room for three raw lines. Lines 9 to 11 grow the same way 0, 4, 12
+live_recomp_retry       Write retry. Free stack empty, segment 0 with lines 0 to 3 at one granule and lines 4
+                        to 7 raw in its one chunk. Line 8 grows from zero to raw and starts the repack, which
+                        leaves room for three raw lines. Lines 9 to 11 grow the same way 0, 4, 12
                         or 30 cycles after the repack's first DRAM read. Line 8 completes OKAY within 1,000
                         cycles of its AW. A deallocate of one segment then releases the write left parked, and
                         all four lines read back. The case is reached when, in at least one run, a write of
@@ -550,17 +550,11 @@ lines needs at DRAM latency 40. The sweep bound allows each of the 64
 segments below CAPACITY a descriptor fill at 200 cycles and such a repack
 (33,280 cycles).
 
-The Interface specification does not yet state the outcome of two of these
-cases, so those tests check what the review proposes:
-
-* For live_park_no_holes, section 4.4 lets a write that does not fit after its
-  repack stay parked until a chunk is freed. The test expects the retry that
-  the fix of finding 24 adds when an update frees granules of a segment whose
-  recompaction found no holes.
-* For live_recomp_retry, section 4.4 lets requests that arrived during the
-  repack go first, so the write can wait as long as other lines keep growing.
-  The test expects the write that started the repack to be placed first, which
-  closes the Known Issues entry.
+The Interface specification does not yet state the outcome of
+live_park_no_holes. Section 4.4 lets a write that does not fit after its repack
+stay parked until a chunk is freed, and the test expects the retry that the
+fix of finding 24 adds when an update frees granules of a segment whose
+recompaction found no holes.
 
 The outcomes of live_log_dev_failed and live_log_pop_full are those of the
 error log section (5.5) of the Interface specification.

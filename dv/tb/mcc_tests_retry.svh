@@ -6,7 +6,7 @@
   // Retry ahead of the writes merged into the lock
   // ==========================================================================
 
-  localparam int RETRY_BOUND = 400;
+  localparam int RETRY_FIRST_BOUND = 400;
 
   function automatic int unsigned chunk_reads(bit [27:0] chunk);
     int unsigned count = 0;
@@ -54,7 +54,7 @@
       grow[n] = write_line(8'(n + 1), {29'd0, 5'(8 + n), 6'd0}, data[n]);
 
     // Line 8 completes within the bound
-    while (!grow[0].done && cycle - start < RETRY_BOUND) @(posedge clk);
+    while (!grow[0].done && cycle - start < RETRY_FIRST_BOUND) @(posedge clk);
     took = cycle - start;
     if (!grow[0].done)
       fail($sformatf("write of line 8 still open %0d cycles after it was sent", took));
