@@ -402,7 +402,7 @@ the repack made goes to it first. Several writes parked on the segment are
 retried in the order in which they were accepted, all of them ahead of those
 requests. The chunks above the new tail are on the free stack before the
 retry. When the write does not fit after the repack, it stays parked until a
-chunk is freed.
+chunk is freed or granules of its segment are freed (section 6.4).
 
 A segment whose holes reach RECOMP_THRESHOLD becomes a candidate, whatever
 CTRL.RECOMP_EN says. Up to 16 candidates are held, and they are recompacted
@@ -410,9 +410,12 @@ while RECOMP_EN is set, each when no host request is in flight on it. A
 candidate is held until it has been recompacted, however long its segment stays
 busy or RECOMP_EN stays clear. When a candidate finds all 16 places taken,
 every segment below CAPACITY is visited in the background once RECOMP_EN is
-set, and those whose holes have reached RECOMP_THRESHOLD are recompacted. A
-segment whose holes are below RECOMP_THRESHOLD when its turn comes is left as
-it is. A recompaction started by a write runs whatever RECOMP_EN says.
+set, and those whose holes have reached RECOMP_THRESHOLD are recompacted. While
+that visit is pending, a held candidate whose segment is still busy at its turn
+is released, because the visit will reach its segment. A segment whose holes
+are below RECOMP_THRESHOLD, or that has a host request in flight, when the
+visit reaches it is left as it is. A recompaction started by a write runs
+whatever RECOMP_EN says.
 Recompaction never changes the data of a line, and a poisoned line stays
 poisoned at its new place.
 
@@ -962,9 +965,11 @@ needs a chunk is then parked, and OCCUPANCY.PARKED counts it. Its B waits, and
 a later request to its line waits behind it. Reads, writes that need no chunk
 and zero writes go on. A parked write is retried every time a chunk returns to
 the stack (a segment becoming all zero, a recompaction freeing chunks, or a
-deallocate) and after its segment has been recompacted. In the last case it is
-placed ahead of the requests that reached its segment during the
-recompaction (section 4.4).
+deallocate) and after its segment has been recompacted. When the recompaction
+of its segment found no holes, the write is also retried after the next update
+that frees granules of that segment, such as a zero write or a shrinking
+rewrite of another of its lines. After a recompaction it is placed ahead of
+the requests that reached its segment during the recompaction (section 4.4).
 
 Parked writes can hold every write slot (three quarters of TRACKERS), after
 which the host port accepts no write at all. Software then frees chunks with a

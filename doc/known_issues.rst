@@ -49,17 +49,18 @@ figure, the make target that measured it and what limits it.
        next step.
    * - Read meeting a recompaction (``verif_perf_recomp_read``)
      - The target is 400 cycles. A read issued as its segment's recompaction
-       makes its first burst read takes 456 cycles (``make test``). The
+       makes its first burst read takes 431 cycles (``make test``). The
        recompaction's commands take the demand class at the read's age, but
        24 bursts are still rewritten after the read arrives, and commands
        registered before the read keep the background class.
    * - Timing at 533 MHz, full size (``make synth``)
-     - The synthesis estimate misses the clock by 729 ps (870,095 cells) on
-       the burst writer's merge output pointer into the compressor's first
-       stage (-729 ps) and on the codec's response valid into the space
-       manager's stack block registers (-723 ps). Both cross a unit boundary
-       without a register. The best figure is a miss of 251 ps, on an
-       earlier state of the RTL, on the prefetcher's 29-bit step subtraction.
+     - The synthesis estimate misses the clock by 1,014 ps (849,441 cells) on
+       the descriptor cache's flush way selection from its dirty flops. The
+       burst writer's merge output (-729 ps before) and the space manager's
+       responses (-723 ps before) are now registered, and no path of the burst
+       writer, the compressor or the space manager is among the latest. The
+       best figure is a miss of 251 ps, on an earlier state of the RTL, on the
+       prefetcher's 29-bit step subtraction.
        The register file's read path and the host AR, AW and W ready paths
        now meet the clock.
    * - Layout (``make pnr``)
@@ -104,14 +105,20 @@ or are confirmed by a test that is listed in ``dv/known_issues.txt``. Findings
        starts the next one. The loop rereads and rewrites the segment until a
        chunk is freed, and the write stays parked for most of each round
        (``verif_live_recomp_retry``).
-   * - Parked write on a segment without holes (finding 24)
-     - A recompaction that finds no holes unparks nothing, so a later update
-       that frees granules of that segment does not retry the parked write
-       until a chunk is pushed (``verif_live_park_no_holes``).
-   * - Candidate set held by busy segments (finding 25)
-     - The overflow sweep starts only when the 16-entry candidate set is
-       empty, so candidates whose segments stay busy can hold it off
-       (``verif_live_candidate_sweep``).
+   * - Write candidate dropped on a full candidate queue
+     - The descriptor cache drops the recompaction candidate of a parked
+       write when its four-entry candidate queue is full, and the write waits
+       for the unpark of a queued recompaction. When every queued segment has
+       no holes, none of them unparks, so the dropped write's segment is never
+       recompacted and the write stays parked until a chunk is freed, although
+       its repack would make room. Nine parked writes on full segments ahead
+       of it are enough (``verif_sm_dropped_candidate``). Retrying the parked
+       writes at the end of every recompaction after a drop was tried and not
+       kept. The writes of the full segments then take the queue again at
+       each retry, so the dropped write is still starved, and the test's
+       progress check saw no host response or DRAM transfer for 1,044
+       cycles. A parked write whose segment is known to have no holes must
+       not queue a candidate again until its segment gets holes.
 
 4 Verification limits
 =====================
@@ -134,11 +141,6 @@ The following checks are weaker than the plan asks for.
      - The Verilator runs of ``make test`` are the coverage runs, and CI
        checks their merged figure and cover bins (``make coverage-report``).
        Tests that run only in the simulator add no coverage.
-   * - Poisoned decode at the top level
-     - No top-level test reads a poisoned codeword back from DRAM while a
-       fault is injected elsewhere in its burst, so the test plan's cover
-       point for a poisoned decode is excluded from the top-level coverage
-       check and covered only by the codec's unit tests.
    * - Poison marks in the reference model
      - The model takes the poison mask from the last flushed descriptor and
        allows SLVERR on a read whose window holds an uncorrectable read of
@@ -149,10 +151,6 @@ The following checks are weaker than the plan asks for.
      - The equivalence checker proves each routed netlist in replace mode,
        with registers not paired one to one, so the claim is that every
        power-up of the netlist behaves as some power-up of the RTL.
-   * - Array size limit in synthesis
-     - Synthesis admits flop arrays up to 8,192 bits, although the wrapper
-       rule is 4,096 bits. The descriptor write buffer, which needed the
-       higher limit, now sits behind a RAM wrapper.
    * - Netlist test
      - ``make gate-test`` writes and reads back lines through every unit of
        the synthesized layout netlist, but gives the prefetcher and the

@@ -197,19 +197,19 @@ No copy and no fill            Descriptor read with a tag of its own, marked and
 
 A line that was placed in the burst after the group's last member must keep
 its bit clear, because its own group writes it good after the mark. Granule
-overlap alone cannot tell such a line from the one that was read, so the mark
-leaves out every granule held by a host write that is placed in the same
-segment and burst and not yet done. Such a write arrived at the burst check
-after the group and waits for it, so it is still pending when the mark is
-applied. The tracker pool reports these granules for the segment and burst of
-the mark in flight (slots in PH_GROUP, by their burst within the segment), and
-the pipeline adds the writes still in its result queue. Both answers are
-registered in the cycle of the mark's grant, so they cover every placement
-ahead of the mark. A mark whose segment no longer maps that burst number to
-the physical burst that was written changes nothing, because every line that
-was read has since been removed with the segment's chunks. The granules of the group's own members
-never meet the mark, so leaving out pending granules removes no line that
-was read.
+overlap alone cannot tell such a line from the one that was read. Its write,
+however, arrived at the burst check after the group and waits for it, and is
+therefore still pending when the mark is applied. The mark leaves out every
+granule held by a host write that is placed in the same segment and burst and
+not yet done. The tracker pool reports these granules for the segment and
+burst of the mark in flight (slots in PH_GROUP, by their burst within the
+segment), and the pipeline adds the writes still in its result queue. Both
+answers are registered in the cycle of the mark's grant and cover every
+placement ahead of the mark. The group's own members never meet the marked
+granules, so no line that was read is left out. A mark whose segment no longer
+maps that burst number to the physical burst that was written changes nothing,
+because every line that was read has since been removed with the segment's
+chunks.
 
 In the third case the mark first waits for any write-back of the segment in
 the queue, and until its marked copy is queued, misses to the segment are held
@@ -286,10 +286,13 @@ written in the same cycle returns the old contents.
 
 Valid, dirty, lock and pseudo-LRU bits, the MSHR list entries, the prefetch
 entries, the slot state, the 64-entry on-chip stack, the spill counters, the
-burst writer's eight contexts and the error log are flops. The side data of a
-downstream read (tag, burst and ignore mask) are read from their RAM when R is
-taken and reach the decoder with the burst in its first stage, so the arbiter
-keeps no per-ID flops beyond the busy map from which free IDs are chosen.
+burst writer's eight contexts and the error log are flops. The error log has
+two places beyond its 16, so the records of a cycle are written before the
+LOG_POP write of that cycle is decoded, and the pop reaches only the pointers
+and the count. The side data of a downstream read (tag, burst and ignore
+mask) are read from their RAM when R is taken and reach the decoder with the
+burst in its first stage, so the arbiter keeps no per-ID flops beyond the busy
+map from which free IDs are chosen.
 
 The tracker pool keeps three order matrices in flops, because every row is
 read and cleared in every cycle. They are listed in the following table.
@@ -418,7 +421,13 @@ pipeline in the same cycle. The space manager refills 16 pointers from DRAM
 when the stack holds fewer than 16 and spills 16 when it holds more than 48. A
 refill or spill starts only after the response of the previous stack transfer
 has returned, so a refill never reads DRAM entries that a spill has not yet
-written.
+written. Downstream responses are registered at the space manager's input,
+because the response valid arrives late in the cycle from the codec through
+the downstream arbiter. Stack transfers, init writes and recompaction reads
+therefore see their responses one cycle after the arbiter. Requests leave with
+their burst addresses in registers. Init steps its address from DESC_BASE and
+then from STACK_BASE, and a stack transfer is offered one cycle after the stack
+raises it, once the sum of STACK_BASE and its block number is registered.
 
 7.2 Recompaction
 ----------------
@@ -473,16 +482,33 @@ Threshold candidates are raised whatever CTRL.RECOMP_EN says and are kept in a
 set of 16 segments, one entry per segment. While RECOMP_EN is set, the engine
 takes the set's entries in turn. An entry whose segment still has a slot in
 flight after 512 cycles of query, or when a write candidate arrives, is handed
-back and tried again later. An entry leaves the set only when a recompaction of
-its segment ends. A threshold candidate that finds the set full is not kept, so
+back and tried again later. An entry leaves the set when a recompaction of its
+segment ends. A threshold candidate that finds the set full is not kept, so
 the space manager starts a sweep over segments 0 to CAPACITY - 1 that runs
 after the set is empty. Another full-set candidate during the sweep restarts
 its count, so every segment is reached after the last candidate that was not
-kept. A recompaction counts the holes of the locked descriptor and installs it
+kept.
+
+While a sweep is pending, an entry that is handed back also leaves the set,
+because the sweep will reach its segment. Busy entries therefore cannot keep
+the set full and the sweep waiting. An entry added after the sweep started
+can leave behind the sweep's position, and it then restarts the sweep's count
+as a full-set candidate would. A segment that the sweep itself finds busy
+counts as visited and does not enter the set.
+
+A recompaction counts the holes of the locked descriptor and installs it
 unchanged, without reading a burst, when there are none, or when a threshold or
 sweep recompaction finds them below RECOMP_THRESHOLD. It then sends neither
 o_unpark_seg nor o_unpark_other, so a parked write whose segment has no holes
-waits for a freed chunk instead of starting the same recompaction again.
+waits instead of starting the same recompaction again. A write recompaction
+that finds no holes puts its segment on a list of 8 (mcc_sm_full). The
+descriptor cache reports every update that leaves holes in its segment
+(o_hole_valid and o_hole_seg, from the hole count one stage after placement),
+and such an update of a listed segment pulses o_unpark and takes the segment
+off the list. When a ninth segment finds the list full, the next update that
+leaves holes in any segment pulses o_unpark and empties the list. Each parked
+write that still does not fit then starts a recompaction again and lists its
+segment anew.
 
 While o_recomp_demand is asserted, each downstream command of the
 recompaction is registered in the demand class at the age given by

@@ -109,12 +109,17 @@ checks the following:
   made no access). Descriptor cache, space manager and scrubber records are
   checked against the descriptor reads, the burst reads and their own fields.
   Unless the log overflowed, every response and host line that owes a record
-  before a drain has one.
+  before a drain has one. The log counts as overflowed when a drained record
+  shows LOG_STATUS.OVERFLOW or a read of IRQ_STATUS shows LOG_OVERFLOW, because
+  a pop clears the first.
 * Device failures are replayed from the downstream reads, leaving marked
   codewords out of the device check, and each DEV_FAILED record names the burst
   that reached CORR_LIMIT. Unless the log overflowed, the record before each
   DEV_FAILED record is the CORRECTED record of that burst, with the same
   device and syndrome.
+* Every FLUSH_DONE and DEALLOC_DONE that the testbench notes answers one flush
+  or deallocate that was started and has not completed, so a command that
+  completes twice is reported.
 * At every chunk audit of the testbench the descriptor table as written to DRAM
   up to that cycle holds each chunk in one segment, inside the range, and the
   FREE_CHUNKS reading plus the chunks held equals the range.
@@ -253,12 +258,22 @@ recomp_grow_empty          Free stack empty, lines 0 to 7 raw in one chunk, line
 recomp_grow_starve         Two growing writes on that segment, the second 0 to 120 cycles after the first. With
                            room for both, both complete. With room for one, exactly one completes, the other stays
                            parked without DRAM traffic repeating, and both complete after a deallocate
+sm_full_free               Free stack empty and RECOMP_EN clear, lines 0 to 15 raw in the segment's two chunks,
+                           then line 16 at five granules parks. A zero write of line 0 retries it within 5,000
+                           cycles, and it completes OKAY at granule 120 with every line reading back
+sm_sweep_busy_set          RECOMP_EN clear, segments 1 to 16 and then 17 reach threshold 8, so 17 finds the set
+                           full. Segments 1 to 16 are kept busy by overlapping 400-cycle reads, RECOMP_EN is set,
+                           and segment 17 is repacked within 30,000 cycles while the reads go on
 retry_first                Free stack empty, lines 0 to 3 of segment 0 at two granules in burst 0 and lines 4 to 7
                            raw. Line 8 grows from zero and starts the repack, and lines 9 to 11 grow from zero
                            once the repack reads the chunk, so they merge into its lock. The write of line 8
                            completes OKAY within 400 cycles of being sent and is placed at granule 40.
                            Two of the other three complete, one stays parked until a deallocate frees a chunk,
                            and all four lines read back
+sm_dropped_candidate       Free stack empty and RECOMP_EN clear, segments 1 to 20 with raw lines 0 to 7 in one chunk
+                           each, and line 0 of segment 10 zeroed. Growing writes of line 8 of segments 1 to 10
+                           are issued back to back. The write of segment 10 completes within 5,000 cycles, and
+                           every write completes after a deallocate of segments 11 to 20
 poison_mark_rewrite        Lines of codes 1, 2, 2 and 3 fill one burst. A write of line 3 forms a group whose read
                            is held 400 cycles and finds line 1 (N) uncorrectable, and N is written whole at its old
                            size 20, 150 or 250 cycles after the group's AR. Every line reads back as last written
@@ -266,7 +281,10 @@ poison_mark_rewrite        Lines of codes 1, 2, 2 and 3 fill one burst. A write 
 poison_mark_grow           Raw lines 0 and 1, then K (code 2), N (code 3) and L (code 3) in burst 2. A write of L
                            forms a group whose read is held 500 cycles and finds N uncorrectable. Meanwhile N is
                            written raw and moves to the tail, and K grows to code 4 in place. Every line reads back
-                           as last written, K is stored at granule 0 of burst 2, and no poison bit is set
+                           as last written, K is stored at granule 0 of burst 2, and no poison bit is set. In two
+                           further runs the read is held 1,500 cycles, the segment is deallocated, and raw lines 0
+                           and 1 and a code-3 line X are written again, so X lands in granules 0 to 2 of the freed
+                           burst. X and lines 0 and 1 read back, K and N read zero, and no poison bit is set
 poison_mark_fill           Bursts 0 to 3 of segment A each hold M, N and L (codes 3, 3 and 2). Writes of every L
                            form groups whose reads are held 900 cycles and find every N uncorrectable. A's
                            descriptor is pushed out by writes to 20 other segments and 12 set-mates, and a read of
@@ -292,8 +310,9 @@ poison_decode              N written poisoned and marked beside M and L. For eac
 
 The descriptor cache's unit test (desc_cache_unit) drives the mark rules
 that the top level cannot time exactly. A mark leaves out a line whose
-granules the tracker pool reports as held by a later write, and a line whose
-in-place rewrite still waits in the result queue. A mark of a physical burst
+granules the tracker pool reports as held by a later write, also when the
+mark is applied later to a fill or to its own read, and a line whose in-place
+rewrite still waits in the result queue. A mark of a physical burst
 that the segment no longer maps changes nothing. A mark that waits for a
 fill is done only when the fill is installed. A prefetch read of the segment
 that is in flight when a mark reads the descriptor itself, and returns after
@@ -326,8 +345,9 @@ Test                    Race reached when
 ======================  ===========================================================================================
 poison_mark_rewrite     N's AW came at least 100 cycles before the group's read landed, the group then wrote N
                         poisoned and N's own group wrote it clean, in every run
-poison_mark_grow        N's B and K's AW came before the group's read landed, the group wrote granules 2 to 4
-                        poisoned and K's group then wrote granules 0 to 4 clean, in every run
+poison_mark_grow        N's B and K's AW (or the end of the deallocate and X's AW) came before the group's read
+                        landed, the group wrote granules 2 to 4 poisoned and the group of K (or X) then wrote its
+                        granules clean, in every run
 poison_mark_fill        Every group read landed while the one fill of A was out, with no other read of A's
                         descriptor, and every group wrote its N poisoned
 poison_mark_prefetch    In at least one run, a prefetch read of A was issued before the marked copy of A was
@@ -504,7 +524,8 @@ live_dealloc_busy       Finding 23. Two ranges of 16 segments hold two chunks ea
                         rises by 32 at completion, every host request answers OKAY with the data the model
                         expects, and a chunk audit follows. The case is reached when every slot is busy and a
                         host descriptor fill is pending at the deallocate, and at least 8 of the 16 range
-                        descriptors are read from DRAM for it
+                        descriptors are read from DRAM for it. It runs in both builds (row with suffix
+                        ``_32`` for the layout build)
 live_park_no_holes      Finding 24. A range of 4 chunks, segment A with raw lines 0 to 15 in two chunks (tail
                         128, no hole), B and C with one raw line each, RECOMP_EN clear. Line 16 of A is written
                         at five granules, parks and starts a recompaction. A zero write of line 0 then frees
@@ -519,14 +540,15 @@ live_candidate_sweep    Finding 25. CAPACITY 64, threshold 16. Segments 8 to 23 
                         2's second chunk, within 40,000 cycles, and its stored tail must then be 40. The case
                         is reached when each busy segment has a read in flight in every cycle of the window
                         and none of their first two bursts is rewritten
-live_recomp_retry       Write retry. Free stack empty, segment 0 with lines 0 to 3 at one granule and lines 4
-                        to 7 raw in its one chunk. Line 8 grows from zero to raw and starts the repack, which
-                        leaves room for three raw lines. Lines 9 to 11 grow the same way 0, 4, 12
+live_recomp_retry       Write retry (Interface 4.4). Free stack empty, segment 0 with lines 0 to 3 at one granule
+                        and lines 4 to 7 raw in its one chunk. Line 8 grows from zero to raw and starts the
+                        repack, which leaves room for three raw lines. Lines 9 to 11 grow the same way 0, 4, 12
                         or 30 cycles after the repack's first DRAM read. Line 8 completes OKAY within 1,000
-                        cycles of its AW. A deallocate of one segment then releases the write left parked, and
-                        all four lines read back. The case is reached when, in at least one run, a write of
-                        lines 9 to 11 is accepted between the repack's first read and its rewrite of bursts
-                        0 to 4
+                        cycles of its AW. The write left without room must be parked, with at most 8 DRAM
+                        writes in the next 2,000 cycles, and a deallocate of one segment then releases it
+                        within 5,000 cycles. All four lines read back. The case is reached when, in at least
+                        one run, a write of lines 9 to 11 is accepted between the repack's first read and
+                        its rewrite of bursts 0 to 4
 live_log_dev_failed     Finding 26. Device 3 of subchannel 0, rank 0 fails on every burst, CORR_LIMIT is the
                         device's count plus 4, and six raw lines of that rank are read with their R beats held
                         and let go together. The DEV_FAILED record directly follows the CORRECTED record of
@@ -550,14 +572,10 @@ lines needs at DRAM latency 40. The sweep bound allows each of the 64
 segments below CAPACITY a descriptor fill at 200 cycles and such a repack
 (33,280 cycles).
 
-The Interface specification does not yet state the outcome of
-live_park_no_holes. Section 4.4 lets a write that does not fit after its repack
-stay parked until a chunk is freed, and the test expects the retry that the
-fix of finding 24 adds when an update frees granules of a segment whose
-recompaction found no holes.
-
-The outcomes of live_log_dev_failed and live_log_pop_full are those of the
-error log section (5.5) of the Interface specification.
+The outcomes checked are those of the Interface specification: section 4.4
+for the retry placed ahead of the requests that arrived during the repack,
+section 6.4 for a write that waits for a chunk being parked and counted in
+OCCUPANCY.PARKED, and section 5.5 for the error log.
 
 Two reach checks read internal state. live_dealloc_busy counts the busy host
 slots through the tracker pool's slot phases, which the progress checker
@@ -583,7 +601,8 @@ cycles. A reader of IRQ_STATUS clears every FLUSH_DONE and DEALLOC_DONE it sees
 and counts them, and 3,000 cycles after the last expected one STATUS must show
 no command busy and the counts must be exact. Two events of one kind less than
 one register read and write apart would count once. The reference model checks
-the data of every read and FREE_CHUNKS at every chunk audit.
+the data of every read, FREE_CHUNKS at every chunk audit and that each counted
+interrupt answers one command.
 
 ======================  ==========================================================================================
 Test                    Stimulus and checks
@@ -707,14 +726,14 @@ harness.
 The proofs of the conservation and the row-hammer bound, with their
 sizes and engines, are listed in the following table.
 
-================================  =========================================================  ===========================  ==========
-Proof                             Size in the harness                                        Method                       Depth
-================================  =========================================================  ===========================  ==========
-chunk_conservation                12 chunks, 8 on-chip entries, blocks of 2, any DRAM delay  k-induction, smtbmc bitwuzla  2
-chunk_conservation_cover          as above                                                   cover, smtbmc bitwuzla       20
-rowhammer_bound                   2 banks of 4 rows, 2 entries, 3-bit counts, 2 requests     k-induction, smtbmc yices    3
-rowhammer_cover                   as above                                                   cover, smtbmc yices          20
-================================  =========================================================  ===========================  ==========
+================================  =========================================================  ============================  ==========
+Proof                             Size in the harness                                        Method                        Depth
+================================  =========================================================  ============================  ==========
+chunk_conservation                12 chunks, 8 on-chip entries, blocks of 2, any DRAM delay  k-induction, smtbmc bitwuzla   2
+chunk_conservation_cover          as above                                                   cover, smtbmc bitwuzla        20
+rowhammer_bound                   2 banks of 4 rows, 2 entries, 3-bit counts, 2 requests     k-induction, smtbmc yices     3
+rowhammer_cover                   as above                                                   cover, smtbmc yices           20
+================================  =========================================================  ============================  ==========
 
 Both proofs are unbounded. The cover proofs show that the harnesses are not
 vacuous: a spill written back and a refill of that block landing on chip

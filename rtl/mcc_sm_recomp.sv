@@ -54,6 +54,7 @@ module mcc_sm_recomp
   input  logic                 i_push_ready,
   output logic [CHUNK_W-1:0]   o_push_chunk,
 
+  output logic                 o_full,
   output logic                 o_unpark_seg,
   output logic                 o_unpark_other,
   output logic                 o_busy
@@ -302,6 +303,8 @@ module mcc_sm_recomp
   // fell below the threshold, installs its descriptor unchanged to unlock and
   // moves no burst. No unpark follows, so a parked write whose repack would
   // gain nothing waits for a chunk instead of starting the same repack again.
+  // A write candidate's segment is reported on o_full instead, and its parked
+  // write is retried once an update leaves holes in it.
   assign skip = (holes_r == '0) || (!write_r && (holes_r < TAIL_W'(i_threshold)));
 
   assign rc_take     = (state_r == RC_IDLE) && i_rc_valid && i_enable && !i_pause;
@@ -334,6 +337,7 @@ module mcc_sm_recomp
       wr_out_r     <= '0;
       ds_valid_r   <= 1'b0;
       asm_any_r    <= 1'b0;
+      o_full         <= 1'b0;
       o_unpark_seg   <= 1'b0;
       o_unpark_other <= 1'b0;
       o_retry        <= 1'b0;
@@ -341,6 +345,7 @@ module mcc_sm_recomp
       skip_r         <= 1'b0;
       free_idx_r     <= '0;
     end else begin
+      o_full         <= 1'b0;
       o_unpark_seg   <= 1'b0;
       o_unpark_other <= 1'b0;
       o_retry        <= 1'b0;
@@ -418,6 +423,7 @@ module mcc_sm_recomp
             skip_r <= skip;
             if (skip) begin
               state_r <= RC_INSTALL;
+              o_full  <= write_r;
             end else begin
               state_r   <= RC_READ;
               rd_left_r <= live_burst;
@@ -610,6 +616,10 @@ module mcc_sm_recomp
 
   a_tail_shrinks : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == RC_WAIT_B |-> tail_r <= desc_r.tail);
+
+  // Full report only for a write without holes
+  a_full_no_holes : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_full |-> $past(write_r && holes_r == '0) && state_r == RC_INSTALL);
 
   a_lock_seg : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == RC_WAIT_LOCK && i_lock_valid |-> i_lock_seg == seg_r);

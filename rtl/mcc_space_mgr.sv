@@ -44,6 +44,8 @@ module mcc_space_mgr
   input  logic                    i_seg_busy,
   input  logic                    i_recomp_demand,
   input  logic [AGE_W-1:0]        i_recomp_demand_age,
+  input  logic                    i_hole_valid,
+  input  logic [SEG_W-1:0]        i_hole_seg,
   output logic                    o_unpark,
   output logic                    o_unpark_seg,     // writes parked on o_seg_query only
   output logic                    o_unpark_other,   // writes of every other segment
@@ -91,6 +93,29 @@ module mcc_space_mgr
   localparam logic [SLOT_W-1:0] SLOT_DEALLOC = SLOT_W'(TRACKERS + RSV_DEALLOC);
 
   // ==========================================================================
+  // Response register
+  // ==========================================================================
+
+  // The response valid reaches this unit late in the cycle, after the codec
+  // and the downstream arbiter, so every response is taken a cycle later.
+  logic                 rsp_valid_r;
+  ds_rsp_t              rsp_r;
+  logic [DS_DATA_W-1:0] rsp_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_valid_r <= 1'b0;
+    end else begin
+      rsp_valid_r <= i_rsp_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rsp_r      <= i_rsp;
+    rsp_data_r <= i_rsp_data;
+  end
+
+  // ==========================================================================
   // Free-chunk stack
   // ==========================================================================
 
@@ -116,11 +141,11 @@ module mcc_space_mgr
   logic                                   refill_pending;
 
   assign stk_clear = i_init;
-  assign xfer_done = i_rsp_valid && (i_rsp.tag.kind == TAG_STACK) && (i_rsp.tag.index == TAG_XFER);
+  assign xfer_done = rsp_valid_r && (rsp_r.tag.kind == TAG_STACK) && (rsp_r.tag.index == TAG_XFER);
 
   always_comb begin
     for (int j = 0; j < STACK_BLOCK; j++) begin
-      xfer_rdata[j] = i_rsp_data[PTR_BITS*j+:CHUNK_W];
+      xfer_rdata[j] = rsp_data_r[PTR_BITS*j+:CHUNK_W];
     end
   end
 
@@ -150,7 +175,7 @@ module mcc_space_mgr
     .o_xfer_block     (xfer_block),
     .o_xfer_data      (xfer_data),
     .i_xfer_done      (xfer_done),
-    .i_xfer_error     (i_rsp.bus_error),
+    .i_xfer_error     (rsp_r.bus_error),
     .i_xfer_data      (xfer_rdata),
     .o_empty          (stk_empty),
     .o_depth          (stk_depth),
@@ -180,6 +205,7 @@ module mcc_space_mgr
   logic [CHUNK_W:0]   fill_left_r;
   logic [OUT_W-1:0]   init_out_r;
   logic [AGE_W-1:0]   init_age_r;
+  logic [BURST_ADDR_W-1:0] init_burst_r;
 
   logic               init_valid;
   logic               init_ready;
@@ -205,8 +231,8 @@ module mcc_space_mgr
   assign init_valid = (init_state_r == IN_DESC && desc_idx_r != i_cfg.capacity)
                       || (init_state_r == IN_STACK && blk_idx_r != init_blocks_r);
   assign init_fire  = init_valid && init_ready;
-  assign init_b     = i_rsp_valid && i_rsp.write && (i_rsp.tag.kind == TAG_STACK)
-                      && (i_rsp.tag.index == TAG_INIT);
+  assign init_b     = rsp_valid_r && rsp_r.write && (rsp_r.tag.kind == TAG_STACK)
+                      && (rsp_r.tag.index == TAG_INIT);
   assign fill_push  = (init_state_r == IN_FILL) && (fill_left_r != '0);
   assign set_blocks = (init_state_r == IN_STACK) && (blk_idx_r == init_blocks_r);
 
@@ -217,11 +243,7 @@ module mcc_space_mgr
     init_req.tag.index  = TAG_INIT;
     init_req.background = 1'b0;
     init_req.age        = init_age_r;
-    if (init_state_r == IN_STACK) begin
-      init_req.burst = i_cfg.stack_base + BURST_ADDR_W'(blk_idx_r);
-    end else begin
-      init_req.burst = i_cfg.desc_base + BURST_ADDR_W'(desc_idx_r);
-    end
+    init_req.burst      = init_burst_r;
   end
 
   always_comb begin
@@ -253,18 +275,22 @@ module mcc_space_mgr
         init_blocks_r <= dram_blocks;
         fill_left_r   <= total_chunks - {1'b0, dram_blocks[CHUNK_W-5:0], 4'b0000};
         init_age_r    <= i_now;
+        init_burst_r  <= i_cfg.desc_base;
       end else begin
         case (init_state_r)
           IN_DESC: begin
             if (init_fire) begin
-              desc_idx_r <= desc_idx_r + 1'b1;
+              desc_idx_r   <= desc_idx_r + 1'b1;
+              init_burst_r <= init_burst_r + 1'b1;
             end else if (desc_idx_r == i_cfg.capacity) begin
               init_state_r <= IN_STACK;
+              init_burst_r <= i_cfg.stack_base;
             end
           end
           IN_STACK: begin
             if (init_fire) begin
               blk_idx_r    <= blk_idx_r + 1'b1;
+              init_burst_r <= init_burst_r + 1'b1;
               next_chunk_r <= next_chunk_r + CHUNK_W'(STACK_BLOCK);
             end else if (set_blocks) begin
               init_state_r <= IN_FILL;
@@ -340,6 +366,8 @@ module mcc_space_mgr
   logic                 rc_push_valid;
   logic                 rc_push_ready;
   logic [CHUNK_W-1:0]   rc_push_chunk;
+  logic                 rc_full;
+  logic                 full_unpark;
 
   mcc_sm_recomp u_recomp (
     .i_clk          (i_clk),
@@ -374,15 +402,28 @@ module mcc_space_mgr
     .i_ds_ready     (rc_ds_ready),
     .o_ds_req       (rc_ds_req),
     .o_ds_wdata     (rc_ds_wdata),
-    .i_rsp_valid    (i_rsp_valid),
-    .i_rsp          (i_rsp),
-    .i_rsp_data     (i_rsp_data),
+    .i_rsp_valid    (rsp_valid_r),
+    .i_rsp          (rsp_r),
+    .i_rsp_data     (rsp_data_r),
     .o_push_valid   (rc_push_valid),
     .i_push_ready   (rc_push_ready),
     .o_push_chunk   (rc_push_chunk),
+    .o_full         (rc_full),
     .o_unpark_seg   (o_unpark_seg),
     .o_unpark_other (o_unpark_other),
     .o_busy         (o_recomp_busy)
+  );
+
+  // Full segments with parked writes
+  mcc_sm_full u_full (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_clear    (i_init),
+    .i_add      (rc_full),
+    .i_add_seg  (rc_seg),
+    .i_hole     (i_hole_valid),
+    .i_hole_seg (i_hole_seg),
+    .o_unpark   (full_unpark)
   );
 
   // ==========================================================================
@@ -519,11 +560,31 @@ module mcc_space_mgr
   logic [AGE_W-1:0] xfer_age_r;
   ds_req_t          xfer_req;
   logic [DS_DATA_W-1:0] xfer_wdata;
+  logic [BURST_ADDR_W-1:0] xfer_burst_r;
+  logic             xfer_armed_r;
+  logic             xfer_offer;
+
+  // Burst addresses leave from registers, because the arbiter's own path from
+  // its request input is long. A stack transfer is offered one cycle after
+  // it is raised, once its address has been added up.
+  always_ff @(posedge i_clk) begin
+    xfer_burst_r <= i_cfg.stack_base + BURST_ADDR_W'(xfer_block);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      xfer_armed_r <= 1'b0;
+    end else begin
+      xfer_armed_r <= xfer_valid;
+    end
+  end
+
+  assign xfer_offer = xfer_valid && xfer_armed_r;
 
   always_comb begin
     xfer_req            = '0;
     xfer_req.write      = xfer_write;
-    xfer_req.burst      = i_cfg.stack_base + BURST_ADDR_W'(xfer_block);
+    xfer_req.burst      = xfer_burst_r;
     xfer_req.tag.kind   = TAG_STACK;
     xfer_req.tag.index  = TAG_XFER;
     xfer_req.background = 1'b0;
@@ -539,7 +600,7 @@ module mcc_space_mgr
       ds_sel = ds_sel_r;
     end else if (init_valid) begin
       ds_sel = DS_INIT;
-    end else if (xfer_valid) begin
+    end else if (xfer_offer) begin
       ds_sel = DS_XFER;
     end else begin
       ds_sel = DS_RECOMP;
@@ -558,7 +619,7 @@ module mcc_space_mgr
         init_ready = i_ds_ready;
       end
       DS_XFER: begin
-        o_ds_valid = xfer_valid;
+        o_ds_valid = xfer_offer;
         o_ds_req   = xfer_req;
         o_ds_wdata = xfer_wdata;
         xfer_ready = i_ds_ready;
@@ -652,7 +713,7 @@ module mcc_space_mgr
   assign o_free_chunks    = free_chunks_r;
   assign o_ev_stack_empty = ev_empty_r;
   assign o_ev_init_done   = (init_state_r == IN_WAIT) && (init_out_r == '0) && !i_init;
-  assign o_unpark         = refill_unpark_r || dl_done_r;
+  assign o_unpark         = refill_unpark_r || full_unpark || dl_done_r;
 
   // ==========================================================================
   // Assertions

@@ -209,11 +209,15 @@
     audit_chunks({label, ": after the deallocate"}, used);
   endtask
 
+  // Set-mates start at the first multiple of SETS above the test's segments,
+  // so they never meet them in the smaller cache of the layout build
   task automatic t_live_dealloc_busy();
     localparam int SEGMENTS = 2 * DEALLOC_RANGE + 2 * DEALLOC_HOSTS;
+    localparam int MATES    = (SEGMENTS + SETS - 1) / SETS * SETS;
+    localparam int SETS_HIT = SEGMENTS < SETS ? SEGMENTS : SETS;
     int unsigned used;
     max_cycles = 800_000;
-    init_block(9 * SETS, 4 * DEALLOC_RANGE + 2 * DEALLOC_HOSTS + 64);
+    init_block(MATES + 8 * SETS, 4 * DEALLOC_RANGE + 2 * DEALLOC_HOSTS + 64);
     for (int segment = 0; segment < 2 * DEALLOC_RANGE; segment++)
       void'(u_host.write(8'(segment), {29'(segment), 11'd0}, 8'd8, 3'd6, BURST_INCR,
                          raw_beats(9), full_strobes(9)));
@@ -221,9 +225,9 @@
       void'(u_host.write(8'(segment), {29'(segment), 11'd0}, 8'(DEALLOC_LINES - 1), 3'd6,
                          BURST_INCR, raw_beats(DEALLOC_LINES), full_strobes(DEALLOC_LINES)));
     wait_all();
-    for (int mate = 1; mate <= 8; mate++)
-      for (int segment = 0; segment < SEGMENTS; segment++)
-        void'(read_line(8'(segment), {29'(segment + SETS * mate), 5'd3, 6'd0}));
+    for (int mate = 0; mate < 8; mate++)
+      for (int set = 0; set < SETS_HIT; set++)
+        void'(read_line(8'(set), {29'(MATES + set + SETS * mate), 5'd3, 6'd0}));
     wait_all();
     flush_block();
     audit_chunks("before the deallocates", used);
@@ -314,10 +318,10 @@
 
   // Segments 8 to 23 have six raw lines in one chunk and 16 holes, the
   // threshold, so they fill the candidate set. A read of each every 48
-  // cycles at DRAM latency 200 keeps about four in flight on each. Z holds lines 0 to 8 raw in two chunks,
-  // and zero writes of its lines 0 to 3 make 32 holes. Its repack puts lines
-  // 4 to 8 at granules 0 to 39 and returns the second chunk, which
-  // FREE_CHUNKS shows.
+  // cycles at DRAM latency 200 keeps about four in flight on each. Z holds
+  // lines 0 to 8 raw in two chunks, and zero writes of its lines 0 to 3 make
+  // 32 holes. Its repack puts lines 4 to 8 at granules 0 to 39 and returns
+  // the second chunk, which FREE_CHUNKS shows.
   localparam int SWEEP_CAPACITY = 64;
   localparam int SWEEP_BOUND    = 40_000;
 
@@ -454,7 +458,7 @@
   // starts the repack, which leaves bursts 5 to 7 free. Lines 9 to 11 grow
   // the same way while the repack runs, so one of the four must wait for a
   // freed chunk, and it must not be line 8.
-  localparam int RETRY_BOUND = 1_000;
+  localparam int LIVE_RETRY_BOUND = 1_000;
 
   task automatic retry_run(int delay, output bit reached);
     bit [511:0]      data[4];
@@ -464,6 +468,7 @@
     int unsigned     used;
     mcc_axi_txn      writes[4];
     longint unsigned start;
+    int unsigned     waiting, rewrites;
     string           label = $sformatf("delay %0d", delay);
     fill_one_chunk_each();
     for (int index = 0; index < 4; index++)
@@ -480,10 +485,10 @@
     for (int index = 1; index < 4; index++)
       writes[index] = write_line(8'(8 + index), {29'd0, 5'(8 + index), 6'd0}, data[index]);
 
-    while (!writes[0].done && cycle - writes[0].t_addr < RETRY_BOUND) @(posedge clk);
+    while (!writes[0].done && cycle - writes[0].t_addr < LIVE_RETRY_BOUND) @(posedge clk);
     if (!writes[0].done)
       fail($sformatf("%s: write that started the recompaction not done %0d cycles after its AW",
-                     label, RETRY_BOUND));
+                     label, LIVE_RETRY_BOUND));
     else
       $display("live_recomp_retry: %s: triggering write done after %0d cycles", label,
                writes[0].t_done - writes[0].t_addr);
@@ -501,9 +506,29 @@
              label, watch_first_read, watch_all_written, writes[1].t_addr, writes[2].t_addr,
              writes[3].t_addr);
 
-    // one chunk freed releases whatever is parked
+    // A write left over must be parked, and its segment not repacked again
+    // and again. One chunk freed then releases it.
+    waiting = 0;
+    foreach (writes[index]) if (!writes[index].done) waiting++;
     read_reg(REG_OCCUPANCY, value);
-    if (parked_count(value) != 0) dealloc_block(7, 1);
+    if (parked_count(value) != waiting)
+      fail($sformatf("%s: %0d growing writes not done and PARKED %0d", label, waiting,
+                     parked_count(value)));
+    rewrites = u_dram.writes;
+    repeat (2_000) @(posedge clk);
+    if (u_dram.writes - rewrites > 8)
+      fail($sformatf("%s: %0d DRAM writes in 2,000 cycles with %0d growing writes waiting", label,
+                     u_dram.writes - rewrites, waiting));
+    if (waiting != 0) dealloc_block(7, 1);
+    start = cycle;
+    foreach (writes[index])
+      while (!writes[index].done && cycle - start < 5_000) @(posedge clk);
+    foreach (writes[index])
+      if (!writes[index].done) begin
+        fail($sformatf("%s: write of line %0d not done 5,000 cycles after a chunk was freed", label,
+                       8 + index));
+        finish_run();
+      end
     foreach (writes[index]) expect_okay(writes[index], $sformatf("%s: write of line %0d", label, 8 + index));
     foreach (writes[index]) begin
       read_wait({29'd0, 5'(8 + index), 6'd0}, line, resp);

@@ -376,6 +376,7 @@ module tb_top;
   `include "mcc_tests_log2.svh"
   `include "mcc_tests_dc.svh"
   `include "mcc_tests_mark.svh"
+  `include "mcc_tests_sm.svh"
 
   function automatic void finish_run();
     if (finishing) return;
