@@ -88,6 +88,7 @@ module mcc_sm_recomp
   logic [AGE_W-1:0] age_r;
   logic             write_r;
   logic             skip_r;
+  logic             moved_r;
   logic [TAIL_W-1:0] holes_r;
   logic [1:0]       settle_r;
   logic [QUERY_W-1:0] query_wait_r;
@@ -343,6 +344,7 @@ module mcc_sm_recomp
       o_retry        <= 1'b0;
       o_done         <= 1'b0;
       skip_r         <= 1'b0;
+      moved_r        <= 1'b0;
       free_idx_r     <= '0;
     end else begin
       o_full         <= 1'b0;
@@ -441,6 +443,7 @@ module mcc_sm_recomp
             walk_r      <= '0;
             tail_r      <= '0;
             asm_any_r   <= 1'b0;
+            moved_r     <= 1'b0;
           end
         end
 
@@ -465,6 +468,9 @@ module mcc_sm_recomp
             end
             asm_any_r   <= 1'b1;
             desc_r.offset[walk_line] <= place[7:0];
+            if (place[7:0] != walk_old) begin
+              moved_r <= 1'b1;
+            end
           end
         end
 
@@ -487,11 +493,14 @@ module mcc_sm_recomp
 
         // Writes parked on the segment go back only now, so they stay parked
         // and counted for most of the repack. They merge into the lock and
-        // replay first at the unlock.
+        // replay first at the unlock. A repack that moved no line made no
+        // room, so its write stays parked and the segment is listed as full,
+        // or the write would start the same repack again.
         RC_WAIT_B: begin
           if (wr_out_r == '0 && !ds_valid_r) begin
             state_r      <= RC_FREE;
-            o_unpark_seg <= 1'b1;
+            o_unpark_seg <= moved_r || !write_r;
+            o_full       <= !moved_r && write_r;
             desc_r.tail <= tail_r;
             for (int l = 0; l < LINES_PER_SEG; l++) begin
               if (!live_line[l]) begin
@@ -617,9 +626,10 @@ module mcc_sm_recomp
   a_tail_shrinks : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == RC_WAIT_B |-> tail_r <= desc_r.tail);
 
-  // Full report only for a write without holes
-  a_full_no_holes : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_full |-> $past(write_r && holes_r == '0) && state_r == RC_INSTALL);
+  // Full report only for a write whose repack can make no room
+  a_full_no_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_full |-> $past(write_r) && (($past(holes_r == '0) && state_r == RC_INSTALL)
+                                  || ($past(!moved_r) && state_r == RC_FREE)));
 
   a_lock_seg : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == RC_WAIT_LOCK && i_lock_valid |-> i_lock_seg == seg_r);
