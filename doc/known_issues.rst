@@ -98,13 +98,6 @@ or are confirmed by a test that is listed in ``dv/known_issues.txt``. Findings
        with a second device fault below CORR_LIMIT it returns SLVERR. The
        queue holds a read that long only while it is full of write groups
        (section 2), and no test reaches the case.
-   * - Repack that leaves only alignment holes
-     - A parked write whose segment has holes that no repack can close, such
-       as the granules left free when a raw line moves to the next burst,
-       starts a recompaction that rebuilds the same layout, parks again and
-       starts the next one. The loop rereads and rewrites the segment until a
-       chunk is freed, and the write stays parked for most of each round
-       (``verif_live_recomp_retry``).
    * - Write candidate dropped on a full candidate queue
      - The descriptor cache drops the recompaction candidate of a parked
        write when its four-entry candidate queue is full, and the write waits
