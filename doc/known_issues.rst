@@ -20,8 +20,8 @@ layout that was not run.
 2 Missed targets
 ================
 
-Each target below was attempted twice and is listed with its best figure, the
-make target that measured it and what limits it.
+Each target below was attempted at least twice and is listed with its best
+figure, the make target that measured it and what limits it.
 
 .. list-table::
    :header-rows: 1
@@ -31,7 +31,7 @@ make target that measured it and what limits it.
      - Reason
    * - Worst read under load (``verif_perf_worst_read``)
      - The target is 400 cycles. The best figure is 590 cycles, and the
-       current design gives 751 cycles (``make test``, seed 1). A bind
+       current design gives 794 cycles on seed 1 and 716 on seed 2. A bind
        monitor of the read waits (``dv/perf/mcc_tp_waits.sv``, plusarg
        ``+tp_waits``) shows that the wait at the burst check averages 0.2
        cycles. Reads wait 171 cycles on average before the descriptor
@@ -42,8 +42,11 @@ make target that measured it and what limits it.
        of about two DRAM latencies. The two attempts were write groups that
        pass reads of other bursts (1,611 to 590 cycles) and reads granted at
        arrival at the burst check with a 16-entry group table (592 cycles).
-       More burst-writer contexts, or the read of the next group issued
-       while a context waits for its B, are the next step.
+       A third attempt, 16 and 32 burst-writer contexts, gave 694 and 873
+       cycles on seed 1 and 719 cycles with 16 contexts on seed 2, so more
+       contexts alone do not bring the figure down and were not kept. The
+       read of the next group issued while a context waits for its B is the
+       next step.
    * - Read meeting a recompaction (``verif_perf_recomp_read``)
      - The target is 400 cycles. A read issued as its segment's recompaction
        makes its first burst read takes 431 cycles (``make test``). The
@@ -91,23 +94,15 @@ or are confirmed by a test that is listed in ``dv/known_issues.txt``. Findings
 
    * - Item
      - Reason
-   * - Read and rewrite of one burst outstanding together
-     - A read granted at the burst check while a write group owns its burst
-       can be issued downstream before the group's write and return after
-       it. In every run of ``verif_poison_read_unmarked`` the read and the
-       group's write to the same burst are outstanding together, which the
-       Interface specification (section 2.5) allows only for scrub reads.
-       The read's own line is the same before and after the rewrite, and its
-       ignore mask covers the rest of the burst, so its outcome is right,
-       but a controller that relies on the rule is not protected. No test
-       checks the rule.
-   * - Retry of a write that starts a recompaction
-     - The write that starts the repack is now placed ahead of the writes
-       that merged into its lock. A growing write of the lock that then finds
-       no room is not parked (OCCUPANCY.PARKED reads 0), and its segment is
-       repacked about every 140 cycles until a chunk is freed, where the
-       Interface specification (section 4.4) has it stay parked without a
-       further repack (``verif_live_recomp_retry``).
+   * - Read that reaches its burst after the rewrite (finding 22)
+     - A read that meets a writer of its burst at the burst check leaves
+       every granule outside its own line out of the device check. A read
+       looked up before a mark that waits in the burst-op queue until the
+       group has released the burst is issued with the marked lines of its
+       lookup only. It can then meet the neighbour's poisoned codewords, and
+       with a second device fault below CORR_LIMIT it returns SLVERR. The
+       queue holds a read that long only while it is full of write groups
+       (section 2), and no test reaches the case.
    * - Write candidate dropped on a full candidate queue
      - The descriptor cache drops the recompaction candidate of a parked
        write when its four-entry candidate queue is full, and the write waits
