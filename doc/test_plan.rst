@@ -439,7 +439,8 @@ dc_dealloc_lists       Finding 23: every host slot holds a read or write of a fr
                        read latency of 300 cycles, while 16 uncached segments of two chunks are deallocated.
                        The lists must hold more than TRACKERS entries during the deallocate, which must end
                        within 20,000 cycles. Every host request answers OKAY, FREE_CHUNKS rises by 32 less
-                       the 64 writes, the lines and the deallocated segments read back, and the chunks audit
+                       one chunk for each write, the lines and the deallocated segments read back, and the
+                       chunks audit, in both builds
 =====================  ==========================================================================================
 
 The requirements give no write-stream rate, so perf_write_streams checks the
