@@ -4,7 +4,9 @@
 
 module mcc_scrubber
   import mcc_pkg::*;
-(
+#(
+  parameter int TRACKERS = 128
+) (
   input  logic                    i_clk,
   input  logic                    i_rst_n,
   input  logic [AGE_W-1:0]        i_now,
@@ -239,7 +241,7 @@ module mcc_scrubber
   always_comb begin
     o_bg_req      = '0;
     o_bg_req.op   = report_op_r;
-    o_bg_req.slot = '0;
+    o_bg_req.slot = SLOT_W'(TRACKERS + RSV_SCRUB);
     o_bg_req.seg  = seg_r;
     o_bg_req.line = (report_op_r == OP_SCRUB_FIX) ? burst_idx_r : '0;
     o_bg_req.age  = age_r;

@@ -794,7 +794,9 @@ module mcc_top
   // ==========================================================================
 
   if (SCRUB_EN) begin : g_scrub
-    mcc_scrubber u_scrubber (
+    mcc_scrubber #(
+      .TRACKERS (TRACKERS)
+    ) u_scrubber (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_now       (now_r),
