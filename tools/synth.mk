@@ -51,7 +51,7 @@ UNIT_PARAMS_mcc_desc_cache    := DESC_ENTRIES=$(LAYOUT_DESC_ENTRIES) TRACKERS=$(
 UNIT_PARAMS_mcc_burst_writer  := TRACKERS=$(LAYOUT_TRACKERS)
 UNIT_PARAMS_mcc_space_mgr     := TRACKERS=$(LAYOUT_TRACKERS)
 UNIT_PARAMS_mcc_mem_arbiter   := ROWHAMMER_EN=1 REQUESTERS=5
-UNIT_PARAMS_mcc_scrubber      :=
+UNIT_PARAMS_mcc_scrubber      := TRACKERS=$(LAYOUT_TRACKERS)
 UNIT_PARAMS_mcc_desc_prefetch :=
 
 # Sub-unit parameters as their parents set them in the layout build (512
