@@ -52,18 +52,6 @@ ifeq ($(DESIGN_NAME),mcc_tracker_pool_glue)
 export CORE_UTILIZATION = 20
 endif
 
-# The 128x64 register files of the row-hammer tables and of the response
-# side data have 210 pins each on one edge, three M4 tracks apart. With the
-# common halo the macro placer puts two pin edges face to face in a 5 um
-# channel and the router leaves spacing faults and shorts there, so these
-# units get wider channels, and the 35 tables a larger die.
-ifneq ($(filter $(DESIGN_NAME),mcc_addr_map mcc_ma_resp),)
-export MACRO_PLACE_HALO = 6 2
-endif
-ifeq ($(DESIGN_NAME),mcc_addr_map)
-export CORE_UTILIZATION = 30
-endif
-
 # The reset port is timed from placement on, after its net is buffered; the
 # flow reloads the floorplan constraints at each placement step, and writes
 # them out with the reset delays from clock tree synthesis on.
