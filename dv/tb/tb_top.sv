@@ -279,6 +279,9 @@ module tb_top;
   // Slot progress
   // ==========================================================================
 
+  // The check reads signals inside the tracker pool, which the synthesized
+  // netlist does not keep, so the gate-level run leaves it out
+`ifndef MCC_NETLIST_TRACKERS
   mcc_tb_progress #(
     .TRACKERS (TRACKERS)
   ) u_progress (
@@ -300,6 +303,7 @@ module tb_top;
     .i_rlast        (mem_rlast),
     .i_nrr_valid    (nrr_valid)
   );
+`endif
 
   // ==========================================================================
   // Reset checks
