@@ -243,15 +243,18 @@ $(EQ_DIR)/%/eq.done: $(PNR_DIR)/%/check.done $(EQ_TEMPLATE)
 	test -f $(EQ_DIR)/$*/in/ref.v.boxes || touch $(EQ_DIR)/$*/in/ref.v.boxes
 	cp $(call unit_results,$*)/6_final.v $(EQ_DIR)/$*/in/routed.v
 	sed -e 's|@TOP@|$*|g' -e 's|@LIBS@|$(subst $(space),$(comma) ,$(strip $(EQ_CELL_LIBS)))|g' \
+	  -e "s|@CLOCKS@|$$(grep -q '^ *input i_clk;' $(PNR_DIR)/$*/netlist.v && echo "'i_clk'")|" \
 	  $(EQ_TEMPLATE) > $(EQ_DIR)/$*/job.yaml
 	cd $(EQ_DIR)/$* && $(EQCHECK) --config job.yaml > eq.log 2>&1; \
 	  status=$$?; tail -5 $(EQ_DIR)/$*/eq.log; \
 	  echo "$*: $(EQCHECK) exit $$status"; test $$status -eq 0
 	touch $@
 
-# The glue, with the routed glue in the parent and the sub-units left as boxes
-# on both sides; each sub-unit has its own proof above
-$(EQ_DIR)/%_glue/eq.done: $(PNR_DIR)/%_glue/check.done $(EQ_TEMPLATE)
+# The glue, with the routed glue flattened into the parent and the sub-units
+# left as boxes on both sides; each sub-unit has its own proof above. Macros
+# in the glue get back the names they have in the parent, so the proof pairs
+# them.
+$(EQ_DIR)/%_glue/eq.done: $(PNR_DIR)/%_glue/check.done $(EQ_TEMPLATE) syn/join_glue.tcl
 	rm -rf $(EQ_DIR)/$*_glue
 	mkdir -p $(EQ_DIR)/$*_glue/in
 	$(SYNTH) ref --top $* -D MCC_RAM_MACROS=1 $(addprefix -G ,$(UNIT_PARAMS_$*)) \
@@ -261,10 +264,15 @@ $(EQ_DIR)/%_glue/eq.done: $(PNR_DIR)/%_glue/check.done $(EQ_TEMPLATE)
 	  > $(EQ_DIR)/$*_glue/ref.log 2>&1 \
 	  || { tail -20 $(EQ_DIR)/$*_glue/ref.log; exit 1; }
 	test -s $(EQ_DIR)/$*_glue/in/ref.v.boxes
-	cat $(PNR_DIR)/$*_glue/parent.v $(call unit_results,$*_glue)/6_final.v \
+	cd $(PNR_DIR)/$*_glue && GLUE_PARENT=$* GLUE_LIBS="$(GLUE_LIBS)" \
+	  GLUE_CUT_NETLIST=subunits_in.v GLUE_PARENT_NETLIST=parent.v \
+	  GLUE_ROUTED=$(call unit_results,$*_glue)/6_final.v GLUE_OUT=joined.v \
+	  $(YOSYS) -q -l join.log -c $(ROOT)/syn/join_glue.tcl > /dev/null 2>&1 \
+	  || { tail -20 join.log; exit 1; }
+	sed -E 's/^( *fake[A-Za-z0-9_]+ )\\$*_glue\./\1\\/' $(PNR_DIR)/$*_glue/joined.v \
 	  > $(EQ_DIR)/$*_glue/in/routed.v
 	sed -e 's|@TOP@|$*|g' -e 's|@LIBS@|$(subst $(space),$(comma) ,$(strip $(EQ_CELL_LIBS)))|g' \
-	  $(EQ_TEMPLATE) > $(EQ_DIR)/$*_glue/job.yaml
+	  -e "s|@CLOCKS@|'i_clk'|" $(EQ_TEMPLATE) > $(EQ_DIR)/$*_glue/job.yaml
 	cd $(EQ_DIR)/$*_glue && $(EQCHECK) --config job.yaml > eq.log 2>&1; \
 	  status=$$?; tail -5 $(EQ_DIR)/$*_glue/eq.log; \
 	  echo "$*_glue: $(EQCHECK) exit $$status"; test $$status -eq 0
