@@ -60,17 +60,35 @@ make target that measured it and what limits it.
        The register file's read path and the host AR, AW and W ready paths
        now meet the clock.
    * - Layout (``make pnr``)
-     - The layout build is 540,382 cells with 116,180 registers. Five units
-       are laid out from one configuration and constraint file, with every
-       net routed, no router DRC violation, no negative setup or hold slack
-       at either corner, and an equivalence proof of the routed netlist:
-       mcc_regfile, mcc_scrubber, mcc_desc_prefetch, mcc_host_port and
-       mcc_space_mgr. mcc_burst_writer (33,684 cells) was not run. The
-       descriptor cache (248,128 cells), the downstream arbiter (93,080) and
-       the tracker pool (70,604) exceed the 40,000-cell limit of a unit
-       layout and were not split, so they were not laid out. The layout build
-       misses the clock by 555 ps in the synthesis estimate, on the
-       descriptor cache's lookup stage.
+     - The layout build is 429,158 cells with 83,766 registers, laid out as
+       28 units from one configuration and constraint file, as the
+       Microarchitecture document, section 9, lists them. 22 of them have
+       every net routed, no router DRC violation, no negative setup or hold
+       slack at either corner and an equivalence proof of the routed netlist.
+       The glue of the descriptor cache, its logic outside its eight
+       sub-units, is 78,795 cells with 13,189 registers, above the
+       40,000-cell limit of a unit layout, so it is not laid out. Most of it
+       is the 512-bit descriptor path of the compare stage and the
+       512-entry valid, dirty, lock, own, write-back, bad and prefetch flops
+       with their reads by set. The placement sub-unit (mcc_dc_place) misses
+       the clock at the slow corner by 72.8 ps, from i_req to o_changed. It
+       is combinational and sits in the compare stage between the way select
+       and the state update. In the synthesis estimate the select alone
+       reaches the placement unit about 1,700 ps after the clock, so the
+       stage needs a register.
+       The router leaves violations at the pin edges of the 128x64
+       register files: 7,362 in mcc_addr_map (35 macros of the row-hammer
+       tables, 822 of them shorts, so extraction refuses the layout and there
+       are no slack figures) and 307 in mcc_ma_resp (4 macros of the
+       response side data), most of them on M4 at the pin edges. A halo of
+       6 um beside the pin edges left more violations (8,055 and 775) and was
+       dropped. The next step is to place these macros by a script, with
+       their pins on the routing grid and facing standard cells. No other
+       unit has this macro. Two proofs have no result. The proof of
+       mcc_dc_mshr was stopped after 6 minutes of its 30-minute budget to
+       leave the machine to the other runs. The proof of the tracker pool's
+       glue ended inconclusive after 6 minutes, finding no relation between
+       the registers of the two sides without a named reset.
 
 3 Open defects
 ==============

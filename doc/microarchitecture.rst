@@ -225,8 +225,10 @@ codec keeps the 40 device counters and the failed-device flags.
 ==========
 
 Arrays above 4,096 bits go through mcc_ram_1rw or mcc_ram_1r1w to the ASAP7
-macros, and smaller arrays are flops. The arrays of the full build and their
-macros are listed in the following table.
+macros, and smaller arrays are flops. The descriptor tags and their duplicate
+copy set FORCE_MACRO of mcc_ram_1rw, which maps them to macros at every size,
+so the 64 sets of the layout build are 64x25 macros as well. The arrays of the
+full build and their macros are listed in the following table.
 
 ==========================  ========================  ====  =============================
 Array                       Size                      Kind  Macros
@@ -486,33 +488,124 @@ zero, so it is never counted as a correction.
 
 The block is synthesized and laid out for ASAP7 at 533 MHz (1,876 ps) on one
 clock. The layout build has 512 descriptor entries, 32 trackers and every
-option. It is synthesized with the units below kept apart, and each unit is
-placed and routed on its own from one configuration and one constraint file
+option, where the full build has 2,048 entries and 128 trackers. It is
+synthesized with the units and sub-units below kept apart, and each is placed
+and routed on its own from one configuration and one constraint file
 (syn/config.mk, syn/constraints.sdc). Every unit port has a maximum input or
-output delay of 20% of the period, a minimum input delay of 40 ps and a minimum
-output delay of 20 ps. The reset input is timed from placement on, after its
-net is buffered. A unit above 40,000 cells is not laid out whole.
+output delay of 20% of the period, a minimum input delay of 40 ps and a
+minimum output delay of 20 ps. A unit without registers is timed from port to
+port against a virtual clock of the same period. The reset input is timed
+from placement on, after its net is buffered. A unit above 40,000 cells is
+not laid out whole.
+
+9.1 Units
+---------
+
+The register file, the host port, the burst writer, the space manager, the
+scrubber and the prefetcher are laid out whole. The descriptor cache, the
+downstream arbiter and the tracker pool are above 40,000 cells and are laid
+out unit by unit. Each module that they instantiate as a sub-unit is laid out
+on its own, and the logic of the parent outside its sub-units (its glue) is
+laid out as one more unit, with a port for every net that crosses to a
+sub-unit. The 32 slots of the tracker pool are kept apart in synthesis and
+laid out inside its glue, whose edge could not hold their ports.
 
 The cells and registers of each unit in the layout build are listed in the
 following table. Cells include the registers and the RAM macros.
 
-=================  =======  =========  ===========================
-Unit               Cells    Registers  RAM macros
-=================  =======  =========  ===========================
-mcc_desc_cache     248,128  54,369     64 x fakeregfile_64x64
-mcc_mem_arbiter     93,080  18,877     39 x fakeregfile_128x64
-mcc_tracker_pool    70,604  14,794     13 x fakeregfile_32x46
-mcc_host_port       35,635   8,864     12 x fakeregfile_32x46
-mcc_burst_writer    33,684   9,116     none
-mcc_space_mgr       33,663   6,130     12 x fakeregfile_32x46
-mcc_desc_prefetch   13,157   1,349     none
-mcc_regfile         10,778   2,420     none
-mcc_scrubber         1,606     251     none
-glue in mcc_top         47      10     none
-total              540,382  116,180    140
-=================  =======  =========  ===========================
+=====================  ============================  =======  =========  =====================
+Unit                   Laid out as                     Cells  Registers  RAM macros
+=====================  ============================  =======  =========  =====================
+mcc_regfile            whole                          10,710      2,420  none
+mcc_host_port          whole                          35,790      8,864  12 x 32x46
+mcc_burst_writer       whole                          35,426      9,561  none
+mcc_space_mgr          whole                          34,139      6,130  12 x 32x46
+mcc_scrubber           whole                           1,596        251  none
+mcc_desc_prefetch      whole                          12,943      1,349  none
+mcc_dc_place           sub-unit of mcc_desc_cache      8,484          0  none
+mcc_dc_mshr            sub-unit of mcc_desc_cache     22,155      3,766  none
+mcc_dc_wbuf            sub-unit of mcc_desc_cache      5,866      1,568  12 x 32x46
+mcc_dc_wbq             sub-unit of mcc_desc_cache      8,817      2,212  none
+mcc_dc_probe           sub-unit of mcc_desc_cache      5,508        990  8 x 64x25
+mcc_dc_outq            sub-unit of mcc_desc_cache      3,507        953  none
+mcc_dc_mark            sub-unit of mcc_desc_cache      5,734        572  none
+mcc_dc_flush           sub-unit of mcc_desc_cache        641         13  none
+mcc_desc_cache glue    glue of mcc_desc_cache         78,795     13,189  8 x 64x25, 64 x 64x64
+mcc_addr_map           sub-unit of mcc_mem_arbiter    35,291      7,348  35 x 128x64
+mcc_ma_select          sub-unit of mcc_mem_arbiter     3,698          3  none
+mcc_ma_idpool          sub-unit of mcc_mem_arbiter     2,117        265  none
+mcc_ck_encode          sub-unit of mcc_mem_arbiter       962          0  none
+mcc_ma_resp            sub-unit of mcc_mem_arbiter    21,243      4,048  4 x 128x64
+mcc_mem_arbiter glue   glue of mcc_mem_arbiter        15,779      3,558  none
+mcc_tp_alloc           sub-unit of mcc_tracker_pool      193          7  none
+mcc_compressor         sub-unit of mcc_tracker_pool   11,733      2,815  none
+mcc_tp_line_check      sub-unit of mcc_tracker_pool    5,357      1,024  none
+mcc_tp_burst_check     sub-unit of mcc_tracker_pool   28,018      7,199  none
+mcc_decompressor       sub-unit of mcc_tracker_pool    9,908      1,605  none
+mcc_tp_oldest          sub-unit of mcc_tracker_pool    2,538        496  none
+mcc_tracker_pool glue  glue of mcc_tracker_pool       22,164      3,550  13 x 32x46
+glue in mcc_top                                           46         10  none
+total                                                429,158     83,766
+=====================  ============================  =======  =========  =====================
 
-The descriptor cache, the downstream arbiter and the tracker pool are above
-40,000 cells and are not laid out. The other six units are laid out one at a
-time.
+Every routed unit is proved equal to its RTL. A glue is proved inside its
+parent, whose RTL and routed netlist both hold the sub-units as black boxes,
+and each sub-unit has its own proof. A path that leaves the glue, crosses a
+sub-unit and returns is timed against the port budgets of each unit, and not
+as one path.
 
+9.2 Results
+-----------
+
+The slack at each corner, the router's DRC count and the equivalence result
+of each unit are listed in the following table. Every net of every routed
+unit is connected. A proof is marked unfinished when it was stopped before its
+time budget ran out, and inconclusive when the checker ended without an
+answer.
+
+=====================  =============  ============  =============  ============  =====  ============  ======
+Unit                   WC setup (ps)  WC hold (ps)  BC setup (ps)  BC hold (ps)    DRC  Proof         Result
+=====================  =============  ============  =============  ============  =====  ============  ======
+mcc_regfile                    570.5          30.4          882.0          13.5      0  equal         pass
+mcc_host_port                  181.7          58.8          718.8          20.3      0  equal         pass
+mcc_burst_writer               449.1          47.2          799.4          22.1      0  equal         pass
+mcc_space_mgr                   78.7          54.2          673.5          15.3      0  equal         pass
+mcc_scrubber                   540.4          26.4          846.9          25.0      0  equal         pass
+mcc_desc_prefetch               83.9          75.8          825.2          35.1      0  equal         pass
+mcc_dc_place                   -72.8          64.0          527.6          61.9      0  none          fail
+mcc_dc_mshr                      9.2          36.5          579.9          23.8      0  unfinished    fail
+mcc_dc_wbuf                    594.8          63.9          867.6          16.0      0  equal         pass
+mcc_dc_wbq                     700.0          30.5          926.4          14.4      0  equal         pass
+mcc_dc_probe                   446.0          54.6          797.4          18.3      0  equal         pass
+mcc_dc_outq                    301.6          19.4         1045.5          16.5      0  equal         pass
+mcc_dc_mark                    516.2          18.4          830.2          16.9      0  equal         pass
+mcc_dc_flush                   270.1          40.2          881.7          38.5      0  equal         pass
+mcc_desc_cache glue                -             -              -             -      -  none          fail
+mcc_addr_map                       -             -              -             -  7,362  none          fail
+mcc_ma_select                   78.2          87.0          619.6          40.1      0  equal         pass
+mcc_ma_idpool                  480.7          73.0         1204.9          45.2      0  equal         pass
+mcc_ck_encode                  236.5         178.7          694.6         118.2      0  equal         pass
+mcc_ma_resp                    129.6          73.6          710.6          18.1    307  none          fail
+mcc_mem_arbiter glue           570.5          29.7          848.7          15.4      0  equal         pass
+mcc_tp_alloc                   728.1          63.9          932.4          48.5      0  equal         pass
+mcc_compressor                 730.9          21.6         1130.6          17.4      0  equal         pass
+mcc_tp_line_check              525.7          44.4          840.9          32.4      0  equal         pass
+mcc_tp_burst_check             542.5          46.4          881.7          22.6      0  equal         pass
+mcc_decompressor               517.4          32.1         1080.5          18.4      0  equal         pass
+mcc_tp_oldest                  553.4          50.9          849.4          37.2      0  equal         pass
+mcc_tracker_pool glue           86.1          43.3          629.8          24.2      0  inconclusive  fail
+=====================  =============  ============  =============  ============  =====  ============  ======
+
+The tracker pool's glue has about 7,800 port bits, so the configuration
+gives it a core utilization of 20% and a die sized for its pins. After clock
+tree synthesis a second hold repair with a larger buffer allowance runs in
+every unit that still fails hold, because wide input buses reach registers and
+macros through their input buffers alone.
+
+The descriptor cache's glue is above 40,000 cells and is not laid out, its
+placement sub-unit misses the clock at the slow corner, and the router leaves
+violations at the pins of the 128x64 register files in mcc_addr_map and
+mcc_ma_resp. mcc_addr_map has no slack figures because extraction refuses a
+layout with shorts. The proofs of mcc_dc_mshr and of the tracker pool's glue
+have no result. These failures are described in the Known Issues document,
+section 2.

@@ -99,20 +99,26 @@ stated otherwise.
 | Mutants | every one killed, at most two waived | 29 killed, 1 proved equivalent, none waived | `make mutants` |
 | Protocol models | pass | both pass, 1.97 and 2.71 million states | `make model` |
 | Full-size synthesis at 533 MHz | no negative slack | 870,095 cells, misses by 729 ps (best 251 ps) | `make synth` |
-| Layout build, unit by unit | routed, no DRC, no negative slack, proved equal | 5 of 9 units met, burst writer not run, 3 units above 40,000 cells not laid out | `make pnr` |
+| Layout build, unit by unit | routed, no DRC, no negative slack, proved equal | 22 of 28 units met; descriptor cache glue above 40,000 cells, one timing miss, two units with router violations, two proofs without result | `make pnr` |
 | Synthesized layout netlist, one line through every unit | pass | pass | `make gate-test` |
 | Synthesized layout netlist from X, control outputs after reset | known | known | `make gate-reset` |
 
-The layout build has 512 descriptor entries and 32 trackers and is laid out
-unit by unit. Its cells and registers per unit are listed in the
-Microarchitecture document, section 9.
+The layout build has 512 descriptor entries and 32 trackers, where the full
+build has 2,048 and 128, so every unit is laid out at that reduced size. The
+register file, host port, burst writer, space manager, scrubber and prefetcher
+are laid out whole. The descriptor cache, the downstream arbiter and the
+tracker pool are above the 40,000-cell limit of a unit layout and are laid out
+unit by unit, as the sub-units they instantiate and their remaining logic
+(glue). The Microarchitecture document, section 9, lists every unit with its
+cells, slacks, DRC count and proof.
 
 ## Release status
 
-This is not release 1.0. The layout of the descriptor cache, the downstream
-arbiter, the tracker pool and the burst writer has not passed `make pnr`, the
-full-size design misses 533 MHz, and the Known Issues document lists open
-defects of the poison marks and of recompaction that a release may not carry.
+This is not release 1.0. `make pnr` fails because the descriptor cache's glue
+is above the 40,000-cell limit and is not laid out, and its placement
+sub-unit misses the clock at the slow corner. The full-size design misses
+533 MHz, and the Known Issues document lists open defects of the poison marks
+and of recompaction that a release may not carry.
 
 ## Known issues
 
