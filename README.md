@@ -114,11 +114,13 @@ cells, slacks, DRC count and proof.
 
 ## Release status
 
-This is not release 1.0. `make pnr` fails because the descriptor cache's glue
-is above the 40,000-cell limit and is not laid out, and its placement
-sub-unit misses the clock at the slow corner. The full-size design misses
-533 MHz, and the Known Issues document lists open defects of the poison marks
-and of recompaction that a release may not carry.
+This is not release 1.0. `make pnr` fails. The descriptor cache's glue is
+above the 40,000-cell limit and is not laid out, its placement sub-unit misses
+the clock at the slow corner, two arbiter sub-units have router violations at
+their register-file pins, and the proofs of the MSHR unit and of the tracker
+pool's glue have no result. The full-size design misses 533 MHz, and the Known
+Issues document lists open defects of the poison marks and of recompaction
+that a release may not carry.
 
 ## Known issues
 
