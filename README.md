@@ -98,7 +98,7 @@ stated otherwise.
 | Proofs | pass | 7 of 7 pass, chunk conservation and row-hammer bound unbounded (k-induction) | `make formal` |
 | Mutants | every one killed, at most two waived | 29 killed, 1 proved equivalent, none waived | `make mutants` |
 | Protocol models | pass | both pass, 1.97 and 2.71 million states | `make model` |
-| Full-size synthesis at 533 MHz | no negative slack | 870,095 cells, misses by 729 ps (best 251 ps) | `make synth` |
+| Full-size synthesis at 533 MHz | no negative slack | 855,142 cells, misses by 941 ps (best 251 ps) | `make synth` |
 | Layout build, unit by unit | routed, no DRC, no negative slack, proved equal | 22 of 28 units met; descriptor cache glue above 40,000 cells, one timing miss, two units with router violations, two proofs without result | `make pnr` |
 | Synthesized layout netlist, one line through every unit | pass | pass | `make gate-test` |
 | Synthesized layout netlist from X, control outputs after reset | known | known | `make gate-reset` |
