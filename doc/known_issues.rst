@@ -85,8 +85,11 @@ make target that measured it and what limits it.
        dropped. The next step is to place these macros by a script, with
        their pins on the routing grid and facing standard cells. No other
        unit has this macro. Two proofs have no result. The proof of
-       mcc_dc_mshr was stopped after 6 minutes of its 30-minute budget to
-       leave the machine to the other runs. The proof of the tracker pool's
+       mcc_dc_mshr had no answer when stopped after 6 minutes, and a second
+       run in which the reference's unknown values may take any value had
+       none after 15 minutes. The reference carries unknown values because
+       the RTL indexes next_r and tail_r with values that can pass the end of
+       those arrays. The proof of the tracker pool's
        glue ended inconclusive after 6 minutes, finding no relation between
        the registers of the two sides without a named reset.
 
