@@ -699,3 +699,9 @@ mcc_ma_resp. mcc_addr_map has no slack figures because extraction refuses a
 layout with shorts. The proofs of mcc_dc_mshr and of the tracker pool's glue
 have no result. These failures are described in the Known Issues document,
 section 2.
+
+The tables above were measured before the descriptor cache's entry state
+flops and its way match and descriptor select were cut into the sub-units
+mcc_dc_state and mcc_dc_select. The synthesis step of ``make pnr`` now gives
+the glue 32,384 cells, mcc_dc_state 31,840 and mcc_dc_select 8,531, all below
+the 40,000-cell limit. These three units have not been laid out yet.
