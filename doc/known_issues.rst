@@ -131,13 +131,17 @@ or are confirmed by a test that is listed in ``dv/known_issues.txt``. Findings
        no holes, none of them unparks, so the dropped write's segment is never
        recompacted and the write stays parked until a chunk is freed, although
        its repack would make room. Nine parked writes on full segments ahead
-       of it are enough (``verif_sm_dropped_candidate``). Retrying the parked
-       writes at the end of every recompaction after a drop was tried and not
-       kept. The writes of the full segments then take the queue again at
-       each retry, so the dropped write is still starved, and the test's
-       progress check saw no host response or DRAM transfer for 1,044
-       cycles. A parked write whose segment is known to have no holes must
-       not queue a candidate again until its segment gets holes.
+       of it are enough (``verif_sm_dropped_candidate``). Two fixes were
+       tried and not kept. Retrying the parked writes at the end of every
+       recompaction after a drop let the writes of the full segments take
+       the queue again at each retry, and the test's progress check saw no
+       host response or DRAM transfer for 1,044 cycles. Adding to that a
+       rule that a write to a segment on the space manager's 8-entry
+       full-segment list queues no candidate made the test pass, but with
+       more full segments than the list holds the writes of the others
+       retried in a loop, so ``verif_review_stack_empty`` found no write
+       parked on the empty stack. The fix needs every parked write's wish
+       for a recompaction kept until the queue has room, not a retry.
 
 4 Verification limits
 =====================
