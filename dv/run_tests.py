@@ -181,7 +181,7 @@ def main():
     parser.add_argument("--kinds", default="sim,py", help="kinds to run (sim, vlt, py)")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=1800)
     options = parser.parse_args()
     # Model builds share the cores with the other rows of the run
     global BUILD_THREADS
