@@ -31,7 +31,7 @@ figure, the make target that measured it and what limits it.
      - Reason
    * - Worst read under load (``verif_perf_worst_read``)
      - The target is 400 cycles. The best figure is 590 cycles, and the
-       current design gives 794 cycles on seed 1 and 716 on seed 2. A bind
+       current design gives 731 cycles (``make test``, seed 1). A bind
        monitor of the read waits (``dv/perf/mcc_tp_waits.sv``, plusarg
        ``+tp_waits``) shows that the wait at the burst check averages 0.2
        cycles. Reads wait 171 cycles on average before the descriptor
