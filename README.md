@@ -76,7 +76,7 @@ alone, `make model` runs the Murphi protocol models (Debian package rumur),
 and `make synth` and `make pnr` run the synthesis and layout flow. A single
 test runs with `python3 dv/run_tests.py --only NAME`. The tools behind each
 target and their versions are listed in `tools/README.rst`.
-The whole CI run took about 33 minutes on 8 cores.
+The whole CI run took about 42 minutes on 8 cores.
 
 ## Measured results
 
@@ -94,7 +94,7 @@ stated otherwise.
 | Stream demand miss rate, eight streams | below 2% | 0.00% (0 of 1,472 segments, every stride) | `make test` (verif_perf_streams) |
 | Single-device faults corrected | every one | every one | `make test` (chipkill, verif_fault_single) |
 | Two-device faults reported uncorrectable | at least 99% | 99.96% of 100,000 | `make test` (chipkill_two_device) |
-| Line and branch coverage of the RTL | 90% | 93.8% of lines and branches, 122 of 124 cover bins hit, 2 excluded with reasons | `make test coverage-report` |
+| Line and branch coverage of the RTL | 90% | 93.8% of lines and branches, 123 of 124 cover bins hit, 1 excluded with its reason | `make test coverage-report` |
 | Proofs | pass | 7 of 7 pass, chunk conservation and row-hammer bound unbounded (k-induction) | `make formal` |
 | Mutants | every one killed, at most two waived | 29 killed, 1 proved equivalent, none waived | `make mutants` |
 | Protocol models | pass | both pass, 1.97 and 2.71 million states | `make model` |
