@@ -76,8 +76,6 @@ module mcc_sm_recomp
     RC_DRAIN,
     RC_READ,
     RC_LINE,
-    RC_MERGE,
-    RC_EMIT,
     RC_WAIT_B,
     RC_INSTALL,
     RC_FREE
@@ -179,7 +177,10 @@ module mcc_sm_recomp
   // ==========================================================================
 
   logic [BURSTS-1:0]        rd_left_r;
+  logic [BURSTS-1:0]        rd_want_r;
+  logic [BURSTS-1:0]        rd_have_r;
   logic [LCNT_W-1:0]        rd_out_r;
+  logic                     rd_issue;
   logic [GRANULES-1:0]      bad_r [BURSTS];
   logic [BIDX_W-1:0]        rd_pick;
   logic [GRANULES-1:0]      rd_ignore;
@@ -205,6 +206,7 @@ module mcc_sm_recomp
     end
   end
 
+  assign rd_issue  = (state_r == RC_READ) && (rd_left_r != '0) && ds_free;
   assign rd_rsp    = i_rsp_valid && (i_rsp.tag.kind == TAG_RECOMP) && !i_rsp.write;
   assign wr_rsp    = i_rsp_valid && (i_rsp.tag.kind == TAG_RECOMP) && i_rsp.write;
   assign rsp_burst = i_rsp.tag.index[BIDX_W-1:0];
@@ -218,9 +220,6 @@ module mcc_sm_recomp
   // Repack buffer
   // ==========================================================================
 
-  logic                 buf_en;
-  logic                 buf_we;
-  logic [BIDX_W-1:0]    buf_addr;
   logic [DS_DATA_W-1:0] buf_rdata;
 
   logic [LCNT_W-1:0]    walk_r;
@@ -241,6 +240,13 @@ module mcc_sm_recomp
   logic                 line_bad;
   logic [GRANULES-1:0]  new_mask;
   logic [DS_DATA_W-1:0] rotated;
+  logic                 merge_r;
+  logic [DS_DATA_W-1:0] merge_data;
+  logic [GRANULES-1:0]  merge_poison;
+  logic                 walk_more;
+  logic                 walk_cross;
+  logic                 step;
+  logic                 emit;
   logic [LCNT_W-1:0]    wr_out_r;
   logic [2:0]           free_idx_r;
   logic [2:0]           keep_chunks;
@@ -258,20 +264,28 @@ module mcc_sm_recomp
     end
   end
 
-  assign buf_en   = rd_rsp || (state_r == RC_LINE && walk_r != live_count_r
-                               && !(asm_any_r && place[7:3] != asm_burst_r));
-  assign buf_we   = rd_rsp;
-  assign buf_addr = rd_rsp ? rsp_burst : walk_old[7:3];
+  // The walk follows the read responses. A line is taken once its old burst
+  // is in the buffer, one line per cycle, and is merged in the next cycle.
+  // AXI does not order a read behind a later write, so a burst is written
+  // only after its own read has returned.
+  assign walk_more = (walk_r != live_count_r);
+  assign walk_cross = asm_any_r && (place[7:3] != asm_burst_r);
+  assign emit       = (state_r == RC_LINE) && asm_any_r && (walk_cross || !walk_more) && ds_free
+                      && (rd_have_r[asm_burst_r] || !rd_want_r[asm_burst_r]);
+  assign step       = (state_r == RC_LINE) && walk_more && (!walk_cross || emit)
+                      && rd_have_r[walk_old[7:3]];
 
-  mcc_ram_1rw #(
+  // Responses write while the walk reads, so the buffer has two ports
+  mcc_ram_1r1w #(
     .DEPTH (BURSTS),
     .WIDTH (DS_DATA_W)
   ) u_buffer (
     .i_clk   (i_clk),
-    .i_en    (buf_en),
-    .i_we    (buf_we),
-    .i_addr  (buf_addr),
+    .i_we    (rd_rsp),
+    .i_waddr (rsp_burst),
     .i_wdata (i_rsp_data),
+    .i_re    (step),
+    .i_raddr (walk_old[7:3]),
     .o_rdata (buf_rdata)
   );
 
@@ -290,6 +304,10 @@ module mcc_sm_recomp
   assign line_bad = desc_r.poison[line_r]
                     || ((bad_r[old_burst_r]
                          & gran_range(old_gran_r, size_r)) != '0);
+
+  // A burst is written in the cycle of its last merge
+  assign merge_data   = merge_r ? (asm_data_r | (rotated & gran_expand(new_mask))) : asm_data_r;
+  assign merge_poison = (merge_r && line_bad) ? (asm_poison_r | new_mask) : asm_poison_r;
 
   assign keep_chunks = 3'((tail_r + 9'd63) >> 6);
 
@@ -336,6 +354,7 @@ module mcc_sm_recomp
       rank_run_r   <= 1'b0;
       rank_s2_r    <= 1'b0;
       rd_left_r    <= '0;
+      rd_want_r    <= '0;
       rd_out_r     <= '0;
       wr_out_r     <= '0;
       ds_valid_r   <= 1'b0;
@@ -431,31 +450,43 @@ module mcc_sm_recomp
             end else begin
               state_r   <= RC_READ;
               rd_left_r <= live_burst;
+              rd_want_r <= live_burst;
             end
           end
         end
 
+        // Reads go back to back. The walk starts once they are all issued
+        // and the ranking is done, and follows their responses.
         RC_READ: begin
-          if (rd_left_r != '0 && ds_free) begin
+          if (rd_issue) begin
             rd_left_r[rd_pick] <= 1'b0;
             ds_valid_r         <= 1'b1;
           end
-          if (rd_left_r == '0 && rd_out_r == '0 && rank_done) begin
+          if (rd_left_r == '0 && rank_done) begin
             state_r     <= RC_LINE;
             walk_r      <= '0;
             tail_r      <= '0;
             asm_any_r   <= 1'b0;
+            merge_r     <= 1'b0;
             moved_r     <= 1'b0;
           end
         end
 
+        // Each burst is written as soon as the walk leaves it
         RC_LINE: begin
-          if (walk_r == live_count_r) begin
-            state_r <= asm_any_r ? RC_EMIT : RC_WAIT_B;
-          end else if (asm_any_r && place[7:3] != asm_burst_r) begin
-            state_r <= RC_EMIT;
-          end else begin
-            state_r     <= RC_MERGE;
+          merge_r <= step;
+          if (merge_r) begin
+            asm_data_r   <= merge_data;
+            asm_poison_r <= merge_poison;
+            if (line_bad) begin
+              desc_r.poison[line_r] <= 1'b1;
+            end
+          end
+          if (emit) begin
+            ds_valid_r <= 1'b1;
+            asm_any_r  <= 1'b0;
+          end
+          if (step) begin
             line_r      <= walk_line;
             old_burst_r <= walk_old[7:3];
             old_gran_r  <= walk_old[2:0];
@@ -464,7 +495,7 @@ module mcc_sm_recomp
             asm_burst_r <= place[7:3];
             tail_r      <= place + 9'(walk_size);
             walk_r      <= walk_r + 1'b1;
-            if (!asm_any_r) begin
+            if (!asm_any_r || emit) begin
               asm_data_r   <= '0;
               asm_poison_r <= '0;
             end
@@ -474,22 +505,8 @@ module mcc_sm_recomp
               moved_r <= 1'b1;
             end
           end
-        end
-
-        RC_MERGE: begin
-          state_r    <= RC_LINE;
-          asm_data_r <= asm_data_r | (rotated & gran_expand(new_mask));
-          if (line_bad) begin
-            asm_poison_r          <= asm_poison_r | new_mask;
-            desc_r.poison[line_r] <= 1'b1;
-          end
-        end
-
-        RC_EMIT: begin
-          if (ds_free) begin
-            ds_valid_r <= 1'b1;
-            asm_any_r  <= 1'b0;
-            state_r    <= (walk_r == live_count_r) ? RC_WAIT_B : RC_LINE;
+          if (!walk_more && (emit || !asm_any_r)) begin
+            state_r <= RC_WAIT_B;
           end
         end
 
@@ -499,7 +516,7 @@ module mcc_sm_recomp
         // room, so its write stays parked and the segment is listed as full,
         // or the write would start the same repack again.
         RC_WAIT_B: begin
-          if (wr_out_r == '0 && !ds_valid_r) begin
+          if (wr_out_r == '0 && rd_out_r == '0 && !ds_valid_r) begin
             state_r      <= RC_FREE;
             o_unpark_seg <= moved_r || !write_r;
             o_full       <= !moved_r && write_r;
@@ -577,7 +594,13 @@ module mcc_sm_recomp
       bad_r[rsp_burst] <= i_rsp.bus_error ? '1 : (i_rsp.uncorr | i_rsp.poisoned);
     end
 
-    if (state_r == RC_READ && rd_left_r != '0 && ds_free) begin
+    if (state_r == RC_DRAIN) begin
+      rd_have_r <= '0;
+    end else if (rd_rsp) begin
+      rd_have_r[rsp_burst] <= 1'b1;
+    end
+
+    if (rd_issue) begin
       ds_req_r            <= '0;
       ds_req_r.write      <= 1'b0;
       ds_req_r.burst      <= {desc_r.chunk[rd_pick[4:3]], rd_pick[2:0]};
@@ -586,7 +609,7 @@ module mcc_sm_recomp
       ds_req_r.background <= !i_demand;
       ds_req_r.age        <= i_demand ? i_demand_age : age_r;
       ds_req_r.ignore     <= rd_ignore;
-    end else if (state_r == RC_EMIT && ds_free) begin
+    end else if (emit) begin
       ds_req_r            <= '0;
       ds_req_r.write      <= 1'b1;
       ds_req_r.burst      <= {desc_r.chunk[asm_burst_r[4:3]], asm_burst_r[2:0]};
@@ -594,8 +617,8 @@ module mcc_sm_recomp
       ds_req_r.tag.index  <= TAG_IDX_W'(asm_burst_r);
       ds_req_r.background <= !i_demand;
       ds_req_r.age        <= i_demand ? i_demand_age : age_r;
-      ds_req_r.poison     <= asm_poison_r;
-      ds_wdata_r          <= asm_data_r;
+      ds_req_r.poison     <= merge_poison;
+      ds_wdata_r          <= merge_data;
     end
   end
 
@@ -615,15 +638,23 @@ module mcc_sm_recomp
     o_push_valid && !i_push_ready |=> o_push_valid && $stable(o_push_chunk));
 
   a_rsp_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rd_rsp |-> state_r == RC_READ && rd_out_r != '0);
+    rd_rsp |-> (state_r == RC_READ || state_r == RC_LINE) && rd_out_r != '0);
+
+  // A line is taken only from a burst whose response is in the buffer
+  a_step_read : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    step |-> live_burst[walk_old[7:3]] && !rd_left_r[walk_old[7:3]]);
+
+  // A burst is written after its old contents have been read
+  a_write_after_read : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ds_fire && ds_req_r.write |-> !rd_want_r[ds_req_r.tag.index[BIDX_W-1:0]]
+                                  || rd_have_r[ds_req_r.tag.index[BIDX_W-1:0]]);
 
   a_wr_rsp_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wr_rsp |-> wr_out_r != '0);
 
   // Repacking in offset order never moves a line up
   a_never_grows : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == RC_LINE && walk_r != live_count_r && !(asm_any_r && place[7:3] != asm_burst_r)
-    |-> place <= 9'(walk_old));
+    step |-> place <= 9'(walk_old));
 
   a_tail_shrinks : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == RC_WAIT_B |-> tail_r <= desc_r.tail);

@@ -1,5 +1,5 @@
 rtl/mcc_pkg.sv
-rtl/mcc_ram_1rw.sv
+rtl/mcc_ram_1r1w.sv
 rtl/mcc_sm_stack.sv
 rtl/mcc_fifo.sv
 rtl/mcc_sm_cand.sv
