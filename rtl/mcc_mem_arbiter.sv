@@ -22,6 +22,12 @@ module mcc_mem_arbiter
   input  ds_req_t [REQUESTERS-1:0]           i_req,
   input  logic [REQUESTERS-1:0][DS_DATA_W-1:0] i_req_wdata,
 
+  // Background work that a demand slot waits on, at that slot's age
+  input  logic                               i_promote_recomp,
+  input  logic [AGE_W-1:0]                   i_promote_recomp_age,
+  input  logic                               i_promote_scrub,
+  input  logic [AGE_W-1:0]                   i_promote_scrub_age,
+
   // Decoded responses, broadcast, never back-pressured
   output logic                               o_rsp_valid,
   output ds_rsp_t                            o_rsp,
@@ -105,6 +111,33 @@ module mcc_mem_arbiter
   logic [CANDIDATES-1:0]                         cand_prefetch;
   logic [CANDIDATES-1:0]                         cand_scrub;
 
+  // Promotion registered here, so that only a flop selects the class and age
+  logic             promote_recomp_r;
+  logic [AGE_W-1:0] promote_recomp_age_r;
+  logic             promote_scrub_r;
+  logic [AGE_W-1:0] promote_scrub_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      promote_recomp_r <= 1'b0;
+      promote_scrub_r  <= 1'b0;
+    end else begin
+      promote_recomp_r <= i_promote_recomp;
+      promote_scrub_r  <= i_promote_scrub;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    promote_recomp_age_r <= i_promote_recomp_age;
+    promote_scrub_age_r  <= i_promote_scrub_age;
+  end
+
+  // Recompaction commands, and scrub rewrites (the burst writer's background
+  // commands), go in the demand class at the waiting slot's age while one
+  // waits, whether at a requester head or held aside
+  logic [CANDIDATES-1:0] cand_promote_recomp;
+  logic [CANDIDATES-1:0] cand_promote_scrub;
+
   always_comb begin
     for (int c = 0; c < CANDIDATES; c++) begin
       if (c < REQUESTERS) begin
@@ -114,9 +147,15 @@ module mcc_mem_arbiter
         cand_valid[c] = hold_valid_r[c-REQUESTERS];
         cand_req[c]   = hold_req_r[c-REQUESTERS];
       end
+      cand_promote_recomp[c] = promote_recomp_r && (cand_req[c].tag.kind == TAG_RECOMP);
+      cand_promote_scrub[c]  = promote_scrub_r && (cand_req[c].tag.kind == TAG_RMW)
+                               && cand_req[c].background;
       cand_burst[c]      = cand_req[c].burst;
-      cand_age[c]        = cand_req[c].age;
-      cand_background[c] = cand_req[c].background;
+      cand_age[c]        = cand_promote_recomp[c] ? promote_recomp_age_r
+                         : cand_promote_scrub[c]  ? promote_scrub_age_r
+                         :                          cand_req[c].age;
+      cand_background[c] = cand_req[c].background
+                           && !cand_promote_recomp[c] && !cand_promote_scrub[c];
       cand_prefetch[c]   = (cand_req[c].tag.kind == TAG_PF);
       cand_scrub[c]      = (cand_req[c].tag.kind == TAG_SCRUB);
     end
@@ -449,6 +488,10 @@ module mcc_mem_arbiter
 
   a_aw_next_cycle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (aw_push && !o_awvalid) |=> o_awvalid && o_awid == $past(id_next));
+
+  // A promoted command is granted in the demand class
+  a_promote_class : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((grant & (cand_promote_recomp | cand_promote_scrub)) != '0) |-> !o_stat_bg_slot);
 
   for (genvar r = 0; r < REQUESTERS; r++) begin : g_req_checks
     a_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)

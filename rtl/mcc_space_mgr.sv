@@ -44,6 +44,10 @@ module mcc_space_mgr
   input  logic                    i_seg_busy,
   input  logic                    i_recomp_demand,
   input  logic [AGE_W-1:0]        i_recomp_demand_age,
+  input  logic                    i_park_wait,      // host slot behind a parked write
+  input  logic [AGE_W-1:0]        i_park_wait_age,
+  output logic                    o_promote,        // recompaction commands in the demand class
+  output logic [AGE_W-1:0]        o_promote_age,
   input  logic                    i_hole_valid,
   input  logic [SEG_W-1:0]        i_hole_seg,
   input  logic                    i_wish_valid,     // parked write whose candidate was dropped
@@ -362,6 +366,36 @@ module mcc_space_mgr
     .i_done_seg     (rc_seg)
   );
 
+  // A slot behind a parked write waits for the recompaction that holds the
+  // buffer, whatever its segment, as a slot merged into the lock waits for
+  // its own segment's. The older of the two ages is taken.
+  logic             demand_r;
+  logic [AGE_W-1:0] demand_age_r;
+  logic [AGE_W-1:0] demand_age_diff;
+  logic             lock_age_older;
+
+  assign demand_age_diff = i_park_wait_age - i_recomp_demand_age;
+  assign lock_age_older  = !demand_age_diff[AGE_W-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      demand_r <= 1'b0;
+    end else begin
+      demand_r <= i_recomp_demand || i_park_wait;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_recomp_demand && (!i_park_wait || lock_age_older)) begin
+      demand_age_r <= i_recomp_demand_age;
+    end else begin
+      demand_age_r <= i_park_wait_age;
+    end
+  end
+
+  assign o_promote     = demand_r;
+  assign o_promote_age = demand_age_r;
+
   logic                 rc_bg_valid;
   logic                 rc_bg_ready;
   logic                 rc_bg_done;
@@ -396,8 +430,8 @@ module mcc_space_mgr
     .o_seg          (rc_seg),
     .o_seg_query    (o_seg_query),
     .i_seg_busy     (i_seg_busy),
-    .i_demand       (i_recomp_demand),
-    .i_demand_age   (i_recomp_demand_age),
+    .i_demand       (demand_r),
+    .i_demand_age   (demand_age_r),
     .o_bg_valid     (rc_bg_valid),
     .i_bg_ready     (rc_bg_ready),
     .o_bg_done      (rc_bg_done),

@@ -263,6 +263,12 @@ module mcc_top
   logic                       dealloc_retired;
   logic                       recomp_demand;
   logic [AGE_W-1:0]           recomp_demand_age;
+  logic                       park_wait;
+  logic [AGE_W-1:0]           park_wait_age;
+  logic                       scrub_wait;
+  logic [AGE_W-1:0]           scrub_wait_age;
+  logic                       promote_recomp;
+  logic [AGE_W-1:0]           promote_recomp_age;
 
   // flush
   logic                       hold;
@@ -538,6 +544,10 @@ module mcc_top
     .o_wish_valid     (wish_valid),
     .i_wish_ready     (wish_ready),
     .o_wish_seg       (wish_seg),
+    .o_park_wait      (park_wait),
+    .o_park_wait_age  (park_wait_age),
+    .o_scrub_wait     (scrub_wait),
+    .o_scrub_wait_age (scrub_wait_age),
     .o_idle           (idle),
     .o_quiesced       (quiesced),
     .o_err_valid      (err_valid[1]),
@@ -724,6 +734,10 @@ module mcc_top
     .i_seg_busy        (seg_busy),
     .i_recomp_demand     (recomp_demand),
     .i_recomp_demand_age (recomp_demand_age),
+    .i_park_wait       (park_wait),
+    .i_park_wait_age   (park_wait_age),
+    .o_promote         (promote_recomp),
+    .o_promote_age     (promote_recomp_age),
     .i_hole_valid      (hole_valid),
     .i_hole_seg        (hole_seg),
     .o_unpark          (unpark),
@@ -767,6 +781,10 @@ module mcc_top
     .o_req_ready       (ds_ready),
     .i_req             (ds_req),
     .i_req_wdata       (ds_wdata),
+    .i_promote_recomp     (promote_recomp),
+    .i_promote_recomp_age (promote_recomp_age),
+    .i_promote_scrub      (scrub_wait),
+    .i_promote_scrub_age  (scrub_wait_age),
     .o_rsp_valid       (rsp_valid),
     .o_rsp             (rsp),
     .o_rsp_data        (rsp_data),

@@ -110,6 +110,12 @@ module mcc_tracker_pool
     input  logic              i_wish_ready,
     output logic [ SEG_W-1:0] o_wish_seg,
 
+    // Oldest host slot waiting on background work
+    output logic             o_park_wait,      // behind a parked write
+    output logic [AGE_W-1:0] o_park_wait_age,
+    output logic             o_scrub_wait,     // on a scrub rewrite's burst
+    output logic [AGE_W-1:0] o_scrub_wait_age,
+
     // Flush support
     output logic o_idle,
     output logic o_quiesced,
@@ -627,12 +633,16 @@ module mcc_tracker_pool
   end
 
   // One allocation-order matrix serves the scheduler and the merge queue
-  logic [1:0][TRACKERS-1:0] oldest_cand;
-  logic [1:0]               oldest_valid;
-  logic [1:0][ HSLOT_W-1:0] oldest_idx;
+  logic [         3:0][TRACKERS-1:0] oldest_cand;
+  logic [         3:0]               oldest_valid;
+  logic [         3:0][ HSLOT_W-1:0] oldest_idx;
+  logic [TRACKERS-1:0]               park_waiter;
+  logic [TRACKERS-1:0]               scrub_waiter;
 
   assign oldest_cand[0]   = queue_cand;
   assign oldest_cand[1]   = merge_cand;
+  assign oldest_cand[2]   = park_waiter;
+  assign oldest_cand[3]   = scrub_waiter;
   assign sched_tree_valid = oldest_valid[0];
   assign sched_tree_idx   = oldest_idx[0];
   assign merge_tree_valid = oldest_valid[1];
@@ -640,7 +650,7 @@ module mcc_tracker_pool
 
   mcc_tp_oldest #(
       .ENTRIES(TRACKERS),
-      .PORTS  (2)
+      .PORTS  (4)
   ) u_oldest (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -830,6 +840,38 @@ module mcc_tracker_pool
   end
 
   assign o_seg_busy = seg_busy_r;
+
+  // Background work a host slot waits on: the recompaction its parked write
+  // waits for, or a scrub rewrite that holds its burst
+  for (genvar s = 0; s < TRACKERS; s++) begin : g_bg_wait
+    assign park_waiter[s]  = stalled_vec[s] && ((line_wait[s] & parked_vec) != '0);
+    assign scrub_waiter[s] = bt_wait[s][TRACKERS+RSV_SCRUB];
+  end
+
+  logic             park_wait_r;
+  logic [AGE_W-1:0] park_wait_age_r;
+  logic             scrub_wait_r;
+  logic [AGE_W-1:0] scrub_wait_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      park_wait_r  <= 1'b0;
+      scrub_wait_r <= 1'b0;
+    end else begin
+      park_wait_r  <= oldest_valid[2];
+      scrub_wait_r <= oldest_valid[3];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    park_wait_age_r  <= age_r[oldest_idx[2]];
+    scrub_wait_age_r <= age_r[oldest_idx[3]];
+  end
+
+  assign o_park_wait      = park_wait_r;
+  assign o_park_wait_age  = park_wait_age_r;
+  assign o_scrub_wait     = scrub_wait_r;
+  assign o_scrub_wait_age = scrub_wait_age_r;
   assign o_idle     = idle_r;
   assign o_quiesced = quiesced_r;
 

@@ -102,6 +102,11 @@ module tb_mem_arbiter;
   logic                           stat_rh_request;
   logic [AGE_W-1:0]               now;
 
+  logic             promote_recomp;
+  logic [AGE_W-1:0] promote_recomp_age;
+  logic             promote_scrub;
+  logic [AGE_W-1:0] promote_scrub_age;
+
   mcc_mem_arbiter #(
     .ROWHAMMER_EN (1'b1),
     .REQUESTERS   (REQ)
@@ -114,6 +119,10 @@ module tb_mem_arbiter;
     .o_req_ready       (req_ready),
     .i_req             (req),
     .i_req_wdata       (req_wdata),
+    .i_promote_recomp     (promote_recomp),
+    .i_promote_recomp_age (promote_recomp_age),
+    .i_promote_scrub      (promote_scrub),
+    .i_promote_scrub_age  (promote_scrub_age),
     .o_rsp_valid       (rsp_valid),
     .o_rsp             (rsp),
     .o_rsp_data        (rsp_data),
@@ -219,6 +228,7 @@ module tb_mem_arbiter;
   int   fault_percent;
   bit   check_order;
   bit   recomp_mix;
+  bit   promote_mix;
   bit   pf_mix;
   bit   stream_mode;
   bit   fixed_device;
@@ -245,6 +255,8 @@ module tb_mem_arbiter;
   int   pf_backlog_peak;
   int   pf_no_entry;
   int   recomp_passed;
+  int   promote_grants;
+  int   promote_passed;
   int   window_checked;
   int   fails_logged;
   int   fail_collisions;
@@ -385,6 +397,17 @@ module tb_mem_arbiter;
       item.req.age        = now_r - AGE_W'(item.req.background ? $urandom_range(40)
                                                                : $urandom_range(300));
     end
+    // Recompaction and scrub rewrites in the background class at their own
+    // age, promoted by the arbiter's inputs
+    if (promote_mix && r == 3) begin
+      item.req.tag.kind   = TAG_RECOMP;
+      item.req.background = 1'b1;
+      item.req.age        = now_r - AGE_W'($urandom_range(40));
+    end
+    if (promote_mix && r == 1) begin
+      item.req.background = $urandom_range(1);
+      item.req.age        = now_r - AGE_W'($urandom_range(40));
+    end
     // Prefetch fills from the descriptor cache, background unless promoted
     if (pf_mix && r == 2 && !write && $urandom_range(99) < 40) begin
       item.req.tag.kind   = TAG_PF;
@@ -436,9 +459,30 @@ module tb_mem_arbiter;
     return (q.tag.kind == TAG_PF) ? 0 : (q.tag.kind == TAG_SCRUB) ? 2 : 1;
   endfunction
 
+  // Promotion inputs as the arbiter's registers hold them: the values seen
+  // at the previous edge
+  bit               promote_recomp_m;
+  logic [AGE_W-1:0] promote_recomp_age_m;
+  bit               promote_scrub_m;
+  logic [AGE_W-1:0] promote_scrub_age_m;
+
+  function automatic ds_req_t effective(input ds_req_t q);
+    ds_req_t e;
+    e = q;
+    if (promote_recomp_m && q.tag.kind == TAG_RECOMP) begin
+      e.background = 1'b0;
+      e.age        = promote_recomp_age_m;
+    end else if (promote_scrub_m && q.tag.kind == TAG_RMW && q.background) begin
+      e.background = 1'b0;
+      e.age        = promote_scrub_age_m;
+    end
+    return e;
+  endfunction
+
   // Eligible: valid, and not in the bank the previous command went to,
   // which the row-hammer count needs two cycles apart
   task automatic check_grant();
+    ds_req_t req[REQ];
     int  granted;
     int  grants;
     int  best_demand;
@@ -450,6 +494,7 @@ module tb_mem_arbiter;
     granted         = -1;
     best_demand     = -1;
     best_background = -1;
+    for (int r = 0; r < REQ; r++) req[r] = effective(tb_mem_arbiter.req[r]);
     for (int r = 0; r < REQ; r++) begin
       if (req_valid[r] && req_ready[r]) begin
         grants++;
@@ -503,6 +548,19 @@ module tb_mem_arbiter;
         end
       end
       if (passed) recomp_passed++;
+    end
+    // A promoted command granted ahead of younger demand
+    if (granted >= 0 && tb_mem_arbiter.req[granted].background && !req[granted].background) begin
+      bit passed;
+      promote_grants++;
+      passed = 1'b0;
+      for (int r = 0; r < REQ; r++) begin
+        if (r != granted && req_valid[r] && !req[r].background
+            && older(req[granted].age, req[r].age)) begin
+          passed = 1'b1;
+        end
+      end
+      if (passed) promote_passed++;
     end
     if (check_order && granted >= 0) begin
       if (demand_any) begin
@@ -745,6 +803,8 @@ module tb_mem_arbiter;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      promote_recomp_m = 1'b0;
+      promote_scrub_m  = 1'b0;
       rvalid          <= 1'b0;
       bvalid          <= 1'b0;
       r_active        <= 1'b0;
@@ -805,6 +865,10 @@ module tb_mem_arbiter;
 
       // request handshakes
       check_grant();
+      promote_recomp_m     = promote_recomp;
+      promote_recomp_age_m = promote_recomp_age;
+      promote_scrub_m      = promote_scrub;
+      promote_scrub_age_m  = promote_scrub_age;
       if (ar_expect_cycle >= 0 && ar_expect_cycle == cycle - 1 && check_order) begin
         if (!arvalid && !awvalid) fail("no AR or AW one cycle after the request handshake");
       end
@@ -946,6 +1010,16 @@ module tb_mem_arbiter;
         end
       end
     end
+    // a waiting slot comes and goes, and its age may be far older
+    if (promote_mix) begin
+      if ($urandom_range(15) == 0) promote_recomp <= !promote_recomp;
+      if ($urandom_range(15) == 0) promote_scrub <= !promote_scrub;
+      if ($urandom_range(7) == 0) promote_recomp_age <= now_r - AGE_W'($urandom_range(300));
+      if ($urandom_range(7) == 0) promote_scrub_age <= now_r - AGE_W'($urandom_range(300));
+    end else begin
+      promote_recomp <= 1'b0;
+      promote_scrub  <= 1'b0;
+    end
     drive_requests();
   end
 
@@ -1022,6 +1096,9 @@ module tb_mem_arbiter;
     pf_backlog_peak = 0;
     pf_no_entry     = 0;
     recomp_passed   = 0;
+    promote_mix     = 1'b0;
+    promote_grants  = 0;
+    promote_passed  = 0;
     window_checked  = 0;
     fails_logged    = 0;
     fail_collisions = 0;
@@ -1057,6 +1134,10 @@ module tb_mem_arbiter;
     check_order    = 1'b1;
     lat_min        = 20;
     lat_max        = 90;
+    promote_recomp     = 1'b0;
+    promote_recomp_age = '0;
+    promote_scrub      = 1'b0;
+    promote_scrub_age  = '0;
 
     rst_n = 1'b0;
     repeat (10) @(posedge clk);
@@ -1091,6 +1172,14 @@ module tb_mem_arbiter;
     arrive_percent = 100;
     repeat (6000) @(posedge clk);
     drain();
+
+    // recompaction commands and scrub rewrites in the background class,
+    // promoted to demand at a waiting slot's age while the inputs say so
+    promote_mix    = 1'b1;
+    arrive_percent = 100;
+    repeat (6000) @(posedge clk);
+    drain();
+    promote_mix    = 1'b0;
 
     // prefetch fills among scrub and recompaction in the background class
     pf_mix         = 1'b1;
@@ -1196,6 +1285,9 @@ module tb_mem_arbiter;
     $display("recompaction demand grants %0d, of them ahead of younger demand %0d, windows of eight %0d",
              recomp_demand, recomp_passed, window_checked);
     if (recomp_demand == 0 || recomp_passed == 0) fail("recompaction never served as demand by age");
+    $display("promoted grants %0d, of them ahead of younger demand %0d", promote_grants,
+             promote_passed);
+    if (promote_grants == 0 || promote_passed == 0) fail("no background command was promoted by age");
     if (window_checked == 0) fail("no window of eight grants under waiting demand");
     $display("prefetch fills taken ahead of older background requests %0d", pf_first);
     if (pf_first == 0) fail("prefetch fills never passed older background requests");

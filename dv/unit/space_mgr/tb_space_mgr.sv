@@ -27,6 +27,10 @@ module tb_space_mgr;
   logic                 dealloc_retired;
   logic                 recomp_demand;
   logic [AGE_W-1:0]     recomp_demand_age;
+  logic                 park_wait;
+  logic [AGE_W-1:0]     park_wait_age;
+  logic                 promote;
+  logic [AGE_W-1:0]     promote_age;
   logic                 pause;
   logic                 stk_valid;
   logic [CHUNK_W-1:0]   stk_chunk;
@@ -115,6 +119,10 @@ module tb_space_mgr;
     .i_seg_busy        (seg_busy),
     .i_recomp_demand     (recomp_demand),
     .i_recomp_demand_age (recomp_demand_age),
+    .i_park_wait         (park_wait),
+    .i_park_wait_age     (park_wait_age),
+    .o_promote           (promote),
+    .o_promote_age       (promote_age),
     .i_hole_valid      (hole_valid),
     .i_hole_seg        (hole_seg),
     .o_unpark          (unpark),
@@ -587,6 +595,8 @@ module tb_space_mgr;
     dealloc_retired   = 1'b0;
     recomp_demand     = 1'b0;
     recomp_demand_age = '0;
+    park_wait         = 1'b0;
+    park_wait_age     = '0;
     pause      = 1'b0;
     rc_valid   = 1'b0;
     rc_seg     = '0;

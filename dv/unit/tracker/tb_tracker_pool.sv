@@ -105,6 +105,10 @@ module tb_tracker_pool;
   logic                        wish_valid;
   logic                        wish_ready;
   logic      [      SEG_W-1:0] wish_seg;
+  logic                        park_wait;
+  logic      [      AGE_W-1:0] park_wait_age;
+  logic                        scrub_wait;
+  logic      [      AGE_W-1:0] scrub_wait_age;
   logic                        idle;
   logic                        quiesced;
   logic                        err_valid;
@@ -187,6 +191,10 @@ module tb_tracker_pool;
       .o_wish_valid    (wish_valid),
       .i_wish_ready    (wish_ready),
       .o_wish_seg      (wish_seg),
+      .o_park_wait     (park_wait),
+      .o_park_wait_age (park_wait_age),
+      .o_scrub_wait    (scrub_wait),
+      .o_scrub_wait_age(scrub_wait_age),
       .o_idle          (idle),
       .o_quiesced      (quiesced),
       .o_err_valid     (err_valid),
