@@ -81,7 +81,7 @@ and ``make model``.
      - A random read that merges into a recompaction lock waits for 32 background commands at one slot in eight and exceeds 400 cycles.
      - high
      - Threshold recompaction picks segments with no slot in flight, and recompaction commands go in the demand class at the age of a waiting demand request.
-     - ``verif_perf_worst_read`` and ``verif_perf_recomp_read`` (both above 400 cycles, listed in Known Issues)
+     - ``verif_perf_recomp_read`` (390 cycles, passes) and ``verif_perf_worst_read`` (above 400 cycles, listed in Known Issues)
 
 The budget part of the review recomputed the idle latency (exactly 10 and 12
 cycles above the DRAM latency), the two-device detection rate (about 99.9%,

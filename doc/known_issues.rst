@@ -47,12 +47,14 @@ figure, the make target that measured it and what limits it.
        contexts alone do not bring the figure down and were not kept. The
        read of the next group issued while a context waits for its B is the
        next step.
-   * - Read meeting a recompaction (``verif_perf_recomp_read``)
-     - The target is 400 cycles. A read issued as its segment's recompaction
-       makes its first burst read takes 431 cycles (``make test``). The
-       recompaction's commands take the demand class at the read's age, but
-       24 bursts are still rewritten after the read arrives, and commands
-       registered before the read keep the background class.
+   * - Read waiting on a recompaction that holds the buffer (``verif_perf_recomp_read_buffer``)
+     - The target is 400 cycles. A read of a line whose growing write parked
+       while another segment's recompaction held the buffer takes 810 cycles
+       (``make test``, seed 1). It waits for the rest of the running
+       recompaction, the whole recompaction of its own segment, and the
+       write, which is placed after the unlock and written before the read
+       may pass it in the line check. The commands of both recompactions are
+       in the demand class at the read's age.
    * - Timing at 533 MHz, full size (``make synth``)
      - The synthesis estimate misses the clock by 1,018 ps (868,981 cells).
        The latest paths run in the arbiter's ID pool, from its next-valid

@@ -461,19 +461,20 @@ The tests that measure the stated targets are listed in the following table.
 Each prints its figure in a line that starts with FIGURE and fails when the
 target is missed.
 
-==================  ================================================================================  =============
-Test                Measurement                                                                       Target
-==================  ================================================================================  =============
-perf_latency        Host AR handshake to first R beat less the DRAM latency, idle, descriptor cached  <= 10 cycles
-perf_latency        The same with one device corrected in the burst                                   <= 12 cycles
-perf_throughput     Hit reads of raw lines, lines per cycle over the steady part of 4,096 lines       1
-perf_nonblocking    Descriptor fills in flight downstream at once                                     >= 32
-perf_nonblocking    Hit latency less the DRAM latency while 32 misses are in flight                   <= 10 cycles
-perf_worst_read     Longest read, 128 in flight, DRAM at 80 cycles, one segment in three cold         <= 400 cycles
-perf_recomp_read    Longest read that arrives while its segment is recompacted, under load            <= 400 cycles
-perf_streams        Demand descriptor misses per segment touched after each stream's first 16         < 2 %
-fault_two_device    Two-device faults reported uncorrectable                                          >= 99 %
-==================  ================================================================================  =============
+=======================  ================================================================================  =============
+Test                     Measurement                                                                       Target
+=======================  ================================================================================  =============
+perf_latency             Host AR handshake to first R beat less the DRAM latency, idle, descriptor cached  <= 10 cycles
+perf_latency             The same with one device corrected in the burst                                   <= 12 cycles
+perf_throughput          Hit reads of raw lines, lines per cycle over the steady part of 4,096 lines       1
+perf_nonblocking         Descriptor fills in flight downstream at once                                     >= 32
+perf_nonblocking         Hit latency less the DRAM latency while 32 misses are in flight                   <= 10 cycles
+perf_worst_read          Longest read, 128 in flight, DRAM at 80 cycles, one segment in three cold         <= 400 cycles
+perf_recomp_read         Longest read that arrives while its segment is recompacted, under load            <= 400 cycles
+perf_recomp_read_buffer  Longest read behind a parked write while another segment holds the buffer         <= 400 cycles
+perf_streams             Demand descriptor misses per segment touched after each stream's first 16         < 2 %
+fault_two_device         Two-device faults reported uncorrectable                                          >= 99 %
+=======================  ================================================================================  =============
 
 In perf_throughput, 4,096 lines are read as 32-beat bursts from 16 segments
 whose descriptors are cached, with the DRAM model at 40 cycles. The steady
@@ -495,6 +496,17 @@ four segments of 32 raw lines gets ten shrinking writes, which leave 70 holes
 against a threshold of 64. When recompaction writes the segment's first burst,
 a read of one of its other lines is issued on an ID of its own. The test fails
 when no read arrives while bursts of the segment are still being rewritten.
+
+In perf_recomp_read_buffer the load, scrub and DRAM model are those of
+perf_recomp_read. Each of six trials takes two segments of 32 raw lines. Two
+lines of the waiting segment first shrink to one granule, which leaves 14
+holes, below the threshold. Ten lines of the holding segment then shrink, and
+when the holding segment's recompaction makes its first burst read, line 0 of
+the waiting segment is written raw. It no longer fits in the segment's four
+chunks, so it parks and its recompaction waits for the buffer. A read of the
+same line follows at once and waits behind the parked write. The read must
+return the grown line, and the test fails when no trial rewrites bursts of
+both segments after the read arrives.
 
 In perf_worst_read the hot set is 1,024 segments and the cold reads go to the
 rest of 64 MiB. Scrub runs every 16 cycles, recompaction is enabled with a
@@ -778,7 +790,7 @@ Bursts that overlap on several lines                ordering
 A WRAP burst that returns to its first line         bursts
 FIXED write burst                                   bursts
 Request to a line behind a parked write             review_flush_parked_line, review_stack_empty
-Request to a segment under recompaction             perf_recomp_read, protocol_recomp_grant_order
+Request to a segment under recompaction             perf_recomp_read, perf_recomp_read_buffer, protocol_recomp_grant_order
 Request to a burst that scrub rewrites              none
 Request whose descriptor a prefetch is fetching     review_prefetch_promote
 Request whose descriptor is being written back      desc_cache_unit, protocol_desc_victim_update
