@@ -316,6 +316,14 @@ clean has its first R beat valid at most 10 + L cycles after the host AR
 handshake. A burst in which the decoder corrects one device adds 2 cycles,
 giving 12 + L. A read of a zero line makes no DRAM access.
 
+A request that waits on background work has that work's downstream commands
+issued as demand traffic at the request's age, oldest first among all demand.
+Such work is the recompaction of the request's segment, the recompaction that
+runs while the request waits behind a parked write of its line, whatever that
+recompaction's segment, and a scrub rewrite of a burst that the request
+writes. The commands already queued when the request arrives are promoted too.
+A recompaction takes about two downstream round trips and a cycle per burst.
+
 4 Storage Format
 ================
 
@@ -980,7 +988,8 @@ A flush writes every dirty cached descriptor back to DRAM. Software writes
 CTRL with FLUSH set and waits until STATUS.FLUSH_BUSY is clear, or for the
 FLUSH_DONE interrupt. While FLUSH_BUSY is set, the host port accepts no AR or
 AW and the scrubber, the prefetcher and threshold recompaction start no new
-work. The flush waits until every host slot is free, parked, or waiting behind
+work. A recompaction that has locked its segment and a scrub rewrite that has
+been submitted run to their end. The flush waits until every host slot is free, parked, or waiting behind
 a parked write, and until a running recompaction has installed its
 descriptor. It then writes back every dirty descriptor and waits for their B
 responses.

@@ -271,7 +271,7 @@ slot write buffer           128 x 576 bits            1R1W  9 x 128x64
 host port read buffer       128 x 512 bits            1R1W  8 x 128x64
 descriptor write buffer     16 x 512 bits             1R1W  register files, tiled by the wrapper
 row-hammer tables           128 banks x 64 x 33 bits  1R1W  register files, one bank per row
-recompaction buffer         32 x 512 bits             1RW   register files, tiled by the wrapper
+recompaction buffer         32 x 512 bits             1R1W  register files, tiled by the wrapper
 downstream read side data   256 IDs x 50 bits         1R1W  2 x 128x64
 downstream write side data  256 IDs x 42 bits         1R1W  2 x 128x64
 ==========================  ========================  ====  =============================
@@ -459,20 +459,38 @@ raises it, once the sum of STACK_BASE and its block number is registered.
 
 A recompaction locks its segment through an MSHR, so new operations on it merge
 and wait, and it waits until no slot holds a burst of the segment. It then
-reads every live burst into its 2 KiB buffer and repacks the lines in ascending
-order of their stored offsets, each at the current position, which moves to the
-next burst when the line would cross one. The repacked bursts are written back,
-chunks above the new tail are freed, and the new descriptor is installed with
-OP_RECOMP_DONE, which unlocks the segment. Every line moves down or stays, so
-recompaction never allocates.
+issues the reads of every live burst back to back into its 2 KiB buffer and
+repacks the lines in ascending order of their stored offsets, each at the
+current position, which moves to the next burst when the line would cross one.
+Chunks above the new tail are then freed, and the new descriptor is installed
+with OP_RECOMP_DONE, which unlocks the segment. Every line moves down or stays,
+so recompaction never allocates.
+
+The repack follows the read responses. Once every read is issued and the lines
+are ranked, the walk takes one line per cycle as soon as the line's old burst
+is in the buffer, and merges it into the assembled burst in the next cycle.
+The buffer has a write port for the responses and a read port for the walk,
+so a response never stalls the walk. A repacked burst is written in the cycle
+in which the walk leaves it, together with its last merge, and the next line
+is taken in the same cycle. Every line moves down, so a burst's old contents
+are read before its new ones are written. One recompaction therefore costs
+about two DRAM round trips and a cycle per burst, and the install waits for
+the B responses of its writes.
 
 A threshold recompaction picks a segment with no slot in flight. While a
-demand request waits on the locked segment, the recompaction's downstream
-commands go in the demand class at that request's age. The descriptor cache
-asserts o_recomp_demand while a host operation is queued behind the lock
-operation in its list entry, with the age of the oldest such operation on
-o_recomp_demand_age. Operations queued ahead of the lock operation replay before
-the lock is taken and are not counted. The cache raises threshold candidates
+demand slot waits on the running recompaction, its downstream commands go in
+the demand class at that slot's age (section 8). A slot waits on it in two
+ways. The descriptor cache asserts o_recomp_demand while a host operation is
+queued behind the lock operation in its list entry, with the age of the oldest
+such operation on o_recomp_demand_age. Operations queued ahead of the lock
+operation replay before the lock is taken and are not counted. The tracker
+pool asserts o_park_wait while a host slot waits in the line check behind a
+parked write, with the oldest such slot's age on o_park_wait_age. A parked
+write waits for a recompaction, of its own segment or of one that returns
+chunks, and only one recompaction holds the buffer at a time, so the running
+recompaction is the one it waits for, whatever its segment. The space manager
+registers the union of the two, with the older age, as o_promote and
+o_promote_age. The cache raises threshold candidates
 whatever RECOMP_EN says, while two places of its four-entry candidate queue
 are free.
 
@@ -557,13 +575,19 @@ leaves holes in any segment pulses o_unpark and empties the list. Each parked
 write that still does not fit then starts a recompaction again and lists its
 segment anew.
 
-While o_recomp_demand is asserted, each downstream command of the
-recompaction is registered in the demand class at the age given by
-o_recomp_demand_age. Commands registered before the request arrived keep the
-background class.
+While o_promote is asserted, each downstream command of the recompaction is
+registered in the demand class at the age given by o_promote_age. The arbiter
+promotes the commands registered before, at the space manager's output or held
+aside, in the same way (section 8).
 
 7.3 Flush and deallocate
 ------------------------
+
+A flush stops only new background jobs. While it runs, the recompaction engine
+takes no candidate, a threshold candidate still in its query does not lock,
+and the scrubber offers no new read. A recompaction that has locked its
+segment, and a scrub rewrite already submitted, run to their end, with their
+commands promoted as in section 8 while a slot waits on them.
 
 A flush raises o_hold and waits for the tracker pool's o_quiesced. Quiesced
 means every host slot is free, parked, waiting in the line check behind a
@@ -589,9 +613,23 @@ on the free stack and counted in FREE_CHUNKS.
 
 The arbiter issues at most one command per cycle. Demand covers host line
 reads, write groups, descriptor fills and write-backs and stack transfers.
-Background covers prefetch fills, recompaction and scrub, except the cases
-promoted to demand above. While demand waits, background gets exactly one slot
-in eight when it has a request, and demand is served oldest first. Within the
+Background covers prefetch fills, recompaction, scrub reads and scrub
+rewrites, except the cases promoted to demand. While demand waits, background
+gets exactly one slot in eight when it has a request, and demand is served
+oldest first.
+
+Background work that a demand slot waits on goes in the demand class at that
+slot's age. The arbiter takes two promotions and registers them at its input.
+i_promote_recomp and i_promote_recomp_age come from the space manager's
+o_promote (section 7.2) and apply to every recompaction command. i_promote_scrub
+and i_promote_scrub_age come from the tracker pool's o_scrub_wait, asserted
+while a host slot's burst-check entry waits on the scrub rewrite's entry, with
+the oldest such slot's age. They apply to the burst writer's background
+commands, which belong to the scrub rewrite alone. A promotion changes the class
+and age of a candidate in the arbitration stage, so it covers a command at a
+requester's head and one held aside for its row as well as commands registered
+later. The tracker pool takes the oldest waiting slot of each kind from its
+allocation-order matrix, through two more select ports. Within the
 background class prefetch fills go first, then recompaction, then scrub, each
 oldest first. Under eight streams the prefetch fills need about one slot in
 nine, nearly the whole background share, and scrub has no deadline. With the
