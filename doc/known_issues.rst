@@ -50,11 +50,22 @@ figure, the make target that measured it and what limits it.
    * - Read waiting on a recompaction that holds the buffer (``verif_perf_recomp_read_buffer``)
      - The target is 400 cycles. A read of a line whose growing write parked
        while another segment's recompaction held the buffer takes 810 cycles
-       (``make test``, seed 1). It waits for the rest of the running
-       recompaction, the whole recompaction of its own segment, and the
-       write, which is placed after the unlock and written before the read
-       may pass it in the line check. The commands of both recompactions are
-       in the demand class at the read's age.
+       (``make test``, seed 1). The design before this work took 1,519
+       cycles. The repack that follows the read responses alone gave 1,148,
+       and the promotion of the running recompaction for a slot behind a
+       parked write, with the commands already queued, gave 810. In the worst
+       trial the read waits 245 cycles for the rest of the running
+       recompaction, 311 for the recompaction of its own segment, 137 for
+       the write, placed after the unlock and written before the read passes
+       it in the line check, and 113 for its own access. The limit is the
+       chain of DRAM round trips and the write responses. Each recompaction
+       waits 121 and 164 cycles for its B responses against a write latency
+       of 80, because a B leaves the arbiter only in a cycle without decoded
+       read data, which under the 96 background reads fills 78% of the
+       cycles. Even with the B responses at 80 cycles, the read waits for
+       the writes of the running recompaction, the reads and writes of its
+       own segment's, the write and its own access. These are five DRAM
+       round trips, which alone take the 400 cycles.
    * - Timing at 533 MHz, full size (``make synth``)
      - The synthesis estimate misses the clock by 1,018 ps (868,981 cells).
        The latest paths run in the arbiter's ID pool, from its next-valid
