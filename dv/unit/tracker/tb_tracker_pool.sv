@@ -235,6 +235,7 @@ module tb_tracker_pool;
     logic                   in_pipe;     // on o_pipe or waiting for its result
     logic                   unpark_seen; // unpark while in_pipe
     logic                   parked;
+    logic [AGE_W-1:0]       age;         // allocation stamp
   } rq_t;
 
   rq_t rqs[$];
@@ -730,8 +731,70 @@ module tb_tracker_pool;
       if (writes_owned > WRITE_CAP) begin
         fail($sformatf("%0d write slots above the cap", writes_owned));
       end
+      check_park_wait();
     end
   end
+
+  // ==========================================================================
+  // Slots waiting on background work
+  // ==========================================================================
+
+  // o_park_wait is registered from the slots in the line check behind a
+  // parked write, so it may follow the model by a few cycles. It may only be
+  // seen while the model has held such a pair recently, with the age of the
+  // oldest waiting request, and it must be seen once a pair has lasted.
+  localparam int PARK_WAIT_SLACK = 4;
+
+  int               park_pair_cycles = 0;
+  int               park_wait_cycles = 0;
+  int               park_pair_last   = -1000;
+  int               park_pair_run    = 0;
+  logic [AGE_W-1:0] park_age_seen[PARK_WAIT_SLACK];
+
+  task automatic check_park_wait();
+    bit               pair;
+    bit               age_known;
+    logic [AGE_W-1:0] oldest_age;
+    pair = 1'b0;
+    for (int j = 0; j < rqs.size() && !pair; j++) begin
+      if (rqs[j].state == RQ_CLOSED || rqs[j].line_done) continue;
+      for (int i = 0; i < j; i++) begin
+        if (rqs[i].parked && rqs[i].state != RQ_CLOSED && rqs[i].line_addr == rqs[j].line_addr) begin
+          pair       = 1'b1;
+          oldest_age = rqs[j].age;
+          break;
+        end
+      end
+    end
+    if (park_wait === 1'b1) begin
+      park_wait_cycles++;
+      if (cycle - park_pair_last > PARK_WAIT_SLACK) begin
+        fail("park wait reported with no request behind a parked write");
+      end
+      age_known = 1'b0;
+      foreach (park_age_seen[k]) begin
+        if (park_age_seen[k] === park_wait_age) age_known = 1'b1;
+      end
+      if (!age_known) begin
+        fail($sformatf("park wait age %0d is not the oldest waiting request's", park_wait_age));
+      end
+    end else if (park_wait === 1'b0) begin
+      if (park_pair_run > PARK_WAIT_SLACK) begin
+        fail("a request waits behind a parked write, but no park wait is reported");
+      end
+    end else begin
+      fail("park wait unknown");
+    end
+    for (int k = PARK_WAIT_SLACK - 1; k > 0; k--) park_age_seen[k] = park_age_seen[k-1];
+    park_age_seen[0] = pair ? oldest_age : 'x;
+    if (pair) begin
+      park_pair_cycles++;
+      park_pair_last = cycle;
+      park_pair_run++;
+    end else begin
+      park_pair_run = 0;
+    end
+  endtask
 
   // ==========================================================================
   // Recompaction wishes
@@ -833,6 +896,7 @@ module tb_tracker_pool;
     r.in_pipe     = 1'b0;
     r.unpark_seen = 1'b0;
     r.parked      = 1'b0;
+    r.age         = AGE_W'(cycle);
     rqs.push_back(r);
     owner[s] = rqs.size() - 1;
     rq_made++;
@@ -1345,6 +1409,11 @@ module tb_tracker_pool;
     end
     if (err_records != host_errors) begin
       fail($sformatf("%0d error records for %0d error responses", err_records, host_errors));
+    end
+    $display("park wait: %0d cycles with a request behind a parked write, %0d reported",
+             park_pair_cycles, park_wait_cycles);
+    if (park_pair_cycles != 0 && park_wait_cycles == 0) begin
+      fail("requests waited behind parked writes, but no park wait was reported");
     end
     if (multi_groups == 0 || merges == 0 || parks_seen == 0 || busy_checks == 0
         || wishes_sent == 0 || wishes_covered == 0) begin
