@@ -404,6 +404,16 @@ must clear it. In space_mgr, a candidate and repeated wishes for segments that
 are queued or in a write recompaction lock each segment once, and a wish
 waits while the write queue is full and is run after it.
 
+The unit tests also check the promotion of background work that a demand
+slot waits on. In mem_arbiter, a saturation phase offers recompaction commands
+and scrub rewrites in the background class while the promotion inputs rise
+and fall with ages up to 300 cycles old. The reference applies each promotion
+one cycle after its input, and every grant must match it. The phase fails when
+no promoted command passes younger demand. In tracker_pool, the park wait
+output must follow the model's requests that wait behind a parked write of
+their line within four cycles, in both directions, with the age of the oldest
+such request. The scrub wait output is not reached by either testbench.
+
 The same-cycle cases of the error log are checked cycle by cycle in the
 register file unit test (``regfile``). A failure record offered beside a
 record of source 0 is written first, and with one place left only the failure
