@@ -472,8 +472,9 @@ is in the buffer, and merges it into the assembled burst in the next cycle.
 The buffer has a write port for the responses and a read port for the walk,
 so a response never stalls the walk. A repacked burst is written in the cycle
 in which the walk leaves it, together with its last merge, and the next line
-is taken in the same cycle. Every line moves down, so a burst's old contents
-are read before its new ones are written. One recompaction therefore costs
+is taken in the same cycle. A burst is written only after its own read has
+returned, because AXI does not order a read behind a later write to the same
+address. One recompaction therefore costs
 about two DRAM round trips and a cycle per burst, and the install waits for
 the B responses of its writes.
 
@@ -629,8 +630,9 @@ commands, which belong to the scrub rewrite alone. A promotion changes the class
 and age of a candidate in the arbitration stage, so it covers a command at a
 requester's head and one held aside for its row as well as commands registered
 later. The tracker pool takes the oldest waiting slot of each kind from its
-allocation-order matrix, through two more select ports. Within the
-background class prefetch fills go first, then recompaction, then scrub, each
+allocation-order matrix, through two more select ports.
+
+Within the background class prefetch fills go first, then recompaction, then scrub, each
 oldest first. Under eight streams the prefetch fills need about one slot in
 nine, nearly the whole background share, and scrub has no deadline. With the
 classes ordered by age alone, scrub reading back to back took every other
