@@ -131,22 +131,23 @@ module mcc_dc_mshr
 
   logic [ENTRIES-1:0] look_match;
   logic [ENTRIES-1:0] probe_match;
+  logic [ENTRIES-1:0] locked_mask;
+  logic [ENTRIES-1:0] held_mask;
 
+  // At most one entry matches (a_one_mshr_per_segment), so the matching
+  // entry is selected by an OR of the matches
   always_comb begin
-    o_look_hit    = 1'b0;
-    o_look_id     = '0;
-    o_look_locked = 1'b0;
-    o_look_held   = 1'b0;
+    o_look_id = '0;
     for (int m = 0; m < ENTRIES; m++) begin
       look_match[m]  = (state_r[m] != M_FREE) && (seg_r[m] == i_look_seg);
       probe_match[m] = (state_r[m] != M_FREE) && (seg_r[m] == i_probe_seg);
-      if (look_match[m]) begin
-        o_look_hit    = 1'b1;
-        o_look_id     = ID_W'(m);
-        o_look_locked = (state_r[m] == M_LOCKED);
-        o_look_held   = (state_r[m] == M_HOLD);
-      end
+      locked_mask[m] = (state_r[m] == M_LOCKED);
+      held_mask[m]   = (state_r[m] == M_HOLD);
+      o_look_id |= ID_W'(m) & {ID_W{look_match[m]}};
     end
+    o_look_hit    = |look_match;
+    o_look_locked = |(look_match & locked_mask);
+    o_look_held   = |(look_match & held_mask);
   end
 
   assign o_probe_hit = |probe_match;
@@ -201,25 +202,52 @@ module mcc_dc_mshr
     end
   end
 
-  logic [SIDX_W-1:0] replay_head;
-  logic [SIDX_W-1:0] replay_tail;
-  logic [SEG_W-1:0]  replay_seg;
+  // The entry that replays is chosen a cycle ahead, lowest first, and held
+  // in a register. It is offered while it still has an element waiting and
+  // is not the entry that the compare stage locks in this cycle. A chosen
+  // entry with one element left is not chosen again for the next cycle, so
+  // another list can follow when that element leaves.
+  logic [ENTRIES-1:0] replay_ready;
+  logic [ENTRIES-1:0] replay_block_hot;
+  logic [ENTRIES-1:0] cand_hot_r;
+  logic [ENTRIES-1:0] cand_hot_nxt;
+  logic [SIDX_W-1:0]  replay_head;
+  logic [SIDX_W-1:0]  replay_tail;
+  logic [SEG_W-1:0]   replay_seg;
 
   always_comb begin
-    o_replay_valid = 1'b0;
+    replay_block_hot = i_replay_block ? id_hot(i_replay_block_id) : '0;
+    for (int m = 0; m < ENTRIES; m++) begin
+      replay_ready[m] = (state_r[m] == M_REPLAY) && busy_r[m];
+    end
+    o_replay_valid = |(cand_hot_r & replay_ready & ~replay_block_hot);
     o_replay_id    = '0;
     replay_head    = '0;
     replay_tail    = '0;
     replay_seg     = '0;
-    for (int m = ENTRIES - 1; m >= 0; m--) begin
-      if (state_r[m] == M_REPLAY && busy_r[m]
-          && !(i_replay_block && i_replay_block_id == ID_W'(m))) begin
-        o_replay_valid = 1'b1;
-        o_replay_id    = ID_W'(m);
-        replay_head    = head_r[m];
-        replay_tail    = tail_r[m];
-        replay_seg     = seg_r[m];
-      end
+    for (int m = 0; m < ENTRIES; m++) begin
+      o_replay_id |= ID_W'(m) & {ID_W{cand_hot_r[m]}};
+      replay_head |= head_r[m] & {SIDX_W{cand_hot_r[m]}};
+      replay_tail |= tail_r[m] & {SIDX_W{cand_hot_r[m]}};
+      replay_seg  |= seg_r[m] & {SEG_W{cand_hot_r[m]}};
+    end
+  end
+
+  logic [ENTRIES-1:0] cand_ok;
+
+  // Lowest eligible entry, as the lowest set bit of the mask
+  always_comb begin
+    for (int m = 0; m < ENTRIES; m++) begin
+      cand_ok[m] = replay_ready[m] && !(cand_hot_r[m] && head_r[m] == tail_r[m]);
+    end
+    cand_hot_nxt = cand_ok & (~cand_ok + ENTRIES'(1));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      cand_hot_r <= '0;
+    end else begin
+      cand_hot_r <= cand_hot_nxt;
     end
   end
 
@@ -401,28 +429,70 @@ module mcc_dc_mshr
     hold_next = (32'(ptr) == ENTRIES - 1) ? '0 : ptr + ID_W'(1);
   endfunction
 
-  logic [ENTRIES-1:0] hold_rd_hot;
-  logic [ENTRIES-1:0] hold_wr_hot;
-  logic [ENTRIES-1:0] hold_hot;
+  // The queue head is kept in registers, so that the held lookup starts from
+  // flops. The entry behind the head is read a cycle ahead for a take.
+  logic [ENTRIES-1:0] hold_second_hot;
+  logic [ID_W-1:0]    hold_second_id;
+  logic [ENTRIES-1:0] hold_second_id_hot;
+  logic [SEG_W-1:0]   hold_second_seg;
+  logic [AGE_W-1:0]   hold_second_age;
+  logic               hold_head_new;
+  logic [ID_W-1:0]    hold_id_r;
+  logic [ID_W-1:0]    hold_id_nxt;
+  logic [SEG_W-1:0]   hold_seg_r;
+  logic [SEG_W-1:0]   hold_seg_nxt;
+  logic [AGE_W-1:0]   hold_age_r;
+  logic [AGE_W-1:0]   hold_age_nxt;
 
   assign hold_push    = i_alloc && i_alloc_hold;
   assign o_hold_valid = (hold_count_r != '0);
+  assign o_hold_id    = hold_id_r;
+  assign o_hold_seg   = hold_seg_r;
+  assign o_hold_age   = hold_age_r;
 
   always_comb begin
-    hold_rd_hot = id_hot(hold_rd_r);
-    o_hold_id   = '0;
+    hold_second_hot = id_hot(hold_next(hold_rd_r));
+    hold_second_id  = '0;
     for (int m = 0; m < ENTRIES; m++) begin
-      o_hold_id |= hold_q_r[m] & {ID_W{hold_rd_hot[m]}};
+      hold_second_id |= hold_q_r[m] & {ID_W{hold_second_hot[m]}};
+    end
+    hold_second_id_hot = id_hot(hold_second_id);
+    hold_second_seg    = '0;
+    hold_second_age    = '0;
+    for (int m = 0; m < ENTRIES; m++) begin
+      hold_second_seg |= seg_r[m] & {SEG_W{hold_second_id_hot[m]}};
+      hold_second_age |= age_r[m] & {AGE_W{hold_second_id_hot[m]}};
     end
   end
 
+  // A push becomes the head when the queue is empty or its one entry leaves
+  assign hold_head_new = (hold_count_r == '0)
+                       || (i_hold_take && hold_count_r == CNT_W'(1));
+
   always_comb begin
-    hold_hot   = id_hot(o_hold_id);
-    o_hold_seg = '0;
-    o_hold_age = '0;
-    for (int m = 0; m < ENTRIES; m++) begin
-      o_hold_seg |= seg_r[m] & {SEG_W{hold_hot[m]}};
-      o_hold_age |= age_r[m] & {AGE_W{hold_hot[m]}};
+    hold_id_nxt  = hold_id_r;
+    hold_seg_nxt = hold_seg_r;
+    hold_age_nxt = hold_age_r;
+    if (hold_push && hold_head_new) begin
+      hold_id_nxt  = i_alloc_id;
+      hold_seg_nxt = i_alloc_seg;
+      hold_age_nxt = i_alloc_age;
+    end else if (i_hold_take) begin
+      hold_id_nxt  = hold_second_id;
+      hold_seg_nxt = hold_second_seg;
+      hold_age_nxt = hold_second_age;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      hold_id_r  <= '0;
+      hold_seg_r <= '0;
+      hold_age_r <= '0;
+    end else begin
+      hold_id_r  <= hold_id_nxt;
+      hold_seg_r <= hold_seg_nxt;
+      hold_age_r <= hold_age_nxt;
     end
   end
 
@@ -441,6 +511,8 @@ module mcc_dc_mshr
       hold_count_r <= hold_count_r + CNT_W'(hold_push) - CNT_W'(i_hold_take);
     end
   end
+
+  logic [ENTRIES-1:0] hold_wr_hot;
 
   assign hold_wr_hot = id_hot(hold_wr_r);
 
@@ -524,7 +596,7 @@ module mcc_dc_mshr
 
   // An append to an empty list, or to one whose last element leaves now,
   // starts the list afresh
-  assign replay_hot    = id_hot(o_replay_id);
+  assign replay_hot    = cand_hot_r;
   assign append_starts = !append_busy || (take_single && o_replay_id == i_append_id);
 
   // A parked write sent again while its segment is locked for recompaction
@@ -623,12 +695,10 @@ module mcc_dc_mshr
 
 `ifndef SYNTHESIS
   logic [ENTRIES-1:0] free_mask;
-  logic [ENTRIES-1:0] held_mask;
 
   always_comb begin
     for (int m = 0; m < ENTRIES; m++) begin
       free_mask[m] = (state_r[m] == M_FREE);
-      held_mask[m] = (state_r[m] == M_HOLD);
     end
   end
 
@@ -656,6 +726,11 @@ module mcc_dc_mshr
     i_fill |-> state_r[i_fill_id] == M_FILL_WAIT);
   a_unlock_locked : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_unlock |-> state_r[i_unlock_id] == M_LOCKED);
+  a_hold_head : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    o_hold_valid |-> hold_id_r == hold_q_r[hold_rd_r] && hold_seg_r == seg_r[hold_id_r]
+                     && hold_age_r == age_r[hold_id_r]);
+  a_replay_choice_one : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    $onehot0(cand_hot_r));
   a_take_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_replay_take |-> o_replay_valid);
   a_filled_list_nonempty : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
