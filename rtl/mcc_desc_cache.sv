@@ -857,13 +857,28 @@ module mcc_desc_cache
   end
 
   // Error record once per uncorrectable demand fill; the host lines that
-  // then get SLVERR are logged by the tracker pool
+  // then get SLVERR are logged by the tracker pool. The record is formed a
+  // cycle after the fill from a registered segment, off the fill queue's
+  // read path.
+  logic                      err_fill_r;
+  logic [SEG_W-1:0]          err_seg_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_init) begin
+      err_fill_r <= 1'b0;
+      err_seg_r  <= '0;
+    end else begin
+      err_fill_r <= fill_write && fill_demand && fill_head.bad;
+      err_seg_r  <= fill_seg;
+    end
+  end
+
   always_comb begin
-    err_push          = fill_write && fill_demand && fill_head.bad && !err_full;
+    err_push          = err_fill_r && !err_full;
     err_in            = '0;
     err_in.kind       = ERR_BAD_DESC;
-    err_in.host_addr  = {fill_seg, 11'd0};
-    err_in.dram_addr  = {i_cfg.desc_base + BURST_ADDR_W'(fill_seg), 6'd0};
+    err_in.host_addr  = {err_seg_r, 11'd0};
+    err_in.dram_addr  = {i_cfg.desc_base + BURST_ADDR_W'(err_seg_r), 6'd0};
   end
 
   // Chunks of a segment that became empty, and every deallocate in order
