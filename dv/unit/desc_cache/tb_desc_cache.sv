@@ -695,8 +695,8 @@ module tb_desc_cache;
   endfunction
 
   // Model-checked request: expectation computed now, in issue order
-  task automatic issue(input pipe_op_e op, input int seg, input int line, input int code);
-    int        slot;
+  task automatic issue_slot(input pipe_op_e op, input int seg, input int line, input int code,
+                            output int slot);
     pipe_req_t r;
     get_slot(slot);
     r                   = make_req(op, slot, seg, line, code);
@@ -704,6 +704,11 @@ module tb_desc_cache;
     expect_bop[slot]    = model_apply(r, expect_holder[slot]);
     expect_on[slot]     = 1'b1;
     req_q.push_back(r);
+  endtask
+
+  task automatic issue(input pipe_op_e op, input int seg, input int line, input int code);
+    int slot;
+    issue_slot(op, seg, line, code, slot);
   endtask
 
   // Directed request: returns the result for hand-worked checks
@@ -1669,6 +1674,110 @@ module tb_desc_cache;
   endtask
 
   // ==========================================================================
+  // Append that meets the replay of another list's last element
+  // ==========================================================================
+
+  // Cycles in which an operation merges into a busy list while the last
+  // element of another segment's list leaves for its replay. The appended
+  // list must keep its earlier elements.
+  int append_meets_last = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_mshr.i_append && u_dut.u_mshr.append_busy
+        && u_dut.u_mshr.take_single && u_dut.u_mshr.o_replay_id != u_dut.u_mshr.i_append_id) begin
+      append_meets_last++;
+    end
+  end
+
+  localparam int MEET_SEG_A  = 3001;  // set 1, one miss with a short fill
+  localparam int MEET_SEG_B  = 3010;  // set 2, a miss with a long fill and a stream of merges
+  localparam int MEET_MERGES = 24;
+
+  task automatic test_append_meets_replay();
+    int b_slots [$];
+    int a_slot;
+    int slot;
+    int fills_before;
+    int met_before;
+    int start;
+    int order [$];
+    bit done;
+    int written;
+
+    wait_idle();
+    stack_fill(16);
+    slot_order.delete();
+    ds_ready_pct = 100;
+    met_before   = append_meets_last;
+    fills_before = fills;
+
+    // Segment B misses first and its fill stays out for 200 cycles
+    lat_min = 200;
+    lat_max = 200;
+    issue_slot(OP_WRITE, MEET_SEG_B, 0, 2, slot);
+    b_slots.push_back(slot);
+    while (fills < fills_before + 1) begin
+      @(posedge clk);
+    end
+
+    // Segment A misses with a 12-cycle fill; its list holds this one element
+    lat_min = 12;
+    lat_max = 12;
+    issue_slot(OP_READ, MEET_SEG_A, 3, 0, a_slot);
+    while (fills < fills_before + 2) begin
+      @(posedge clk);
+    end
+
+    // Merges into B's list, one per cycle, across the fill and replay of A.
+    // The cycle after A's fill, a merge is granted ahead of A's replay, and
+    // it reaches the list of B while A's only element leaves.
+    for (int i = 0; i < MEET_MERGES; i++) begin
+      issue_slot(i % 3 == 0 ? OP_WRITE : OP_READ, MEET_SEG_B, 1 + i % 8,
+                 i % 3 == 0 ? 1 + i % 4 : 0, slot);
+      b_slots.push_back(slot);
+    end
+
+    start = cycle;
+    done  = 1'b0;
+    while (!done && cycle - start < 2000) begin
+      @(posedge clk);
+      done = 1'b1;
+      foreach (b_slots[i]) begin
+        done = done && got_flag[b_slots[i]];
+      end
+      done = done && got_flag[a_slot];
+    end
+    `CHECK(append_meets_last > met_before,
+           "no append met the replay of another list's last element")
+    `CHECK(done, $sformatf("results of segments %0d and %0d missing after 2000 cycles",
+                           MEET_SEG_A, MEET_SEG_B))
+
+    // Segment B's operations leave in the order of their list
+    foreach (slot_order[i]) begin
+      foreach (b_slots[j]) begin
+        if (slot_order[i] == b_slots[j]) begin
+          order.push_back(j);
+        end
+      end
+    end
+    `CHECK(order.size() == b_slots.size(),
+           $sformatf("%0d of %0d results of segment %0d", order.size(), b_slots.size(), MEET_SEG_B))
+    foreach (order[i]) begin
+      `CHECK(order[i] == i, $sformatf("result %0d of segment %0d left as number %0d", order[i],
+                                      MEET_SEG_B, i))
+    end
+    $display("append meets last replay: %0d such cycles, %0d of %0d results of segment %0d",
+             append_meets_last - met_before, order.size(), b_slots.size(), MEET_SEG_B);
+
+    wait_idle();
+    do_flush(written);
+    check_model_mem();
+    lat_min      = 4;
+    lat_max      = 12;
+    ds_ready_pct = 80;
+  endtask
+
+  // ==========================================================================
   // Random traffic checked against the reference placement
   // ==========================================================================
 
@@ -1781,6 +1890,7 @@ module tb_desc_cache;
       test_background();
       test_throughput();
       test_nonblocking();
+      test_append_meets_replay();
       test_mark();
       test_mark_race();
       test_mark_scope();
