@@ -165,28 +165,50 @@ module mcc_dc_mshr
     end
   endfunction
 
+  // Next place of a queue of ENTRIES ids
+  function automatic logic [ID_W-1:0] hold_next(input logic [ID_W-1:0] ptr);
+    hold_next = (32'(ptr) == ENTRIES - 1) ? '0 : ptr + ID_W'(1);
+  endfunction
+
   function automatic logic [ELEMENTS-1:0] slot_hot(input logic [SIDX_W-1:0] slot);
     for (int k = 0; k < ELEMENTS; k++) begin
       slot_hot[k] = (slot == SIDX_W'(k));
     end
   endfunction
 
+  // The entry that requests its fill is chosen a cycle ahead, lowest first,
+  // into a one-hot register, and kept until its request is taken
+  logic [ENTRIES-1:0] fill_req_mask;
+  logic [ENTRIES-1:0] req_other;
+  logic [ENTRIES-1:0] req_hot_r;
+  logic [ENTRIES-1:0] req_hot_nxt;
+
   always_comb begin
-    o_free_id   = '0;
-    o_req_valid = 1'b0;
+    for (int m = 0; m < ENTRIES; m++) begin
+      fill_req_mask[m] = (state_r[m] == M_FILL_REQ);
+    end
+    o_req_valid = |(req_hot_r & fill_req_mask);
     o_req_id    = '0;
     o_req_seg   = '0;
     o_req_age   = '0;
-    for (int m = ENTRIES - 1; m >= 0; m--) begin
-      if (state_r[m] == M_FREE) begin
-        o_free_id = ID_W'(m);
-      end
-      if (state_r[m] == M_FILL_REQ) begin
-        o_req_valid = 1'b1;
-        o_req_id    = ID_W'(m);
-        o_req_seg   = seg_r[m];
-        o_req_age   = age_r[m];
-      end
+    for (int m = 0; m < ENTRIES; m++) begin
+      o_req_id  |= ID_W'(m) & {ID_W{req_hot_r[m]}};
+      o_req_seg |= seg_r[m] & {SEG_W{req_hot_r[m]}};
+      o_req_age |= age_r[m] & {AGE_W{req_hot_r[m]}};
+    end
+  end
+
+  always_comb begin
+    req_other   = fill_req_mask & ~req_hot_r;
+    req_other   = req_other & (~req_other + ENTRIES'(1));
+    req_hot_nxt = (o_req_valid && !i_req_take) ? req_hot_r : req_other;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      req_hot_r <= '0;
+    end else begin
+      req_hot_r <= req_hot_nxt;
     end
   end
 
@@ -316,6 +338,92 @@ module mcc_dc_mshr
   assign o_release = free_now;
 
   // ==========================================================================
+  // Free entries
+  // ==========================================================================
+
+  // The free entry on offer sits in a register in front of a FIFO of free
+  // ids. A released id goes straight to the offer when the offer and the
+  // FIFO are empty. An entry is never taken and released in one cycle
+  // (a_alloc_free_apart).
+  logic [ENTRIES-1:0][ID_W-1:0] free_q_r;
+  logic [ID_W-1:0]              free_rd_r;
+  logic [ID_W-1:0]              free_wr_r;
+  logic [CNT_W-1:0]             free_q_count_r;
+  logic                         free_head_valid_r;
+  logic                         free_head_valid_nxt;
+  logic [ID_W-1:0]              free_head_r;
+  logic [ID_W-1:0]              free_head_nxt;
+  logic [ID_W-1:0]              free_id;
+  logic [ID_W-1:0]              free_q_head;
+  logic [ENTRIES-1:0]           free_rd_hot;
+  logic [ENTRIES-1:0]           free_wr_hot;
+  logic                         free_refill;
+  logic                         free_load;
+  logic                         free_bypass;
+  logic                         free_push;
+
+  always_comb begin
+    free_id     = '0;
+    free_rd_hot = id_hot(free_rd_r);
+    free_wr_hot = id_hot(free_wr_r);
+    free_q_head = '0;
+    for (int m = 0; m < ENTRIES; m++) begin
+      free_id     |= ID_W'(m) & {ID_W{free_hot[m]}};
+      free_q_head |= free_q_r[m] & {ID_W{free_rd_hot[m]}};
+    end
+  end
+
+  assign free_refill = (i_alloc && i_alloc_new) || !free_head_valid_r;
+  assign free_load   = free_refill && (free_q_count_r != '0);
+  assign free_bypass = free_refill && (free_q_count_r == '0) && free_now;
+  assign free_push   = free_now && !free_bypass;
+  assign o_free_id   = free_head_r;
+
+  always_comb begin
+    free_head_valid_nxt = free_head_valid_r;
+    free_head_nxt       = free_head_r;
+    if (free_load) begin
+      free_head_valid_nxt = 1'b1;
+      free_head_nxt       = free_q_head;
+    end else if (free_bypass) begin
+      free_head_valid_nxt = 1'b1;
+      free_head_nxt       = free_id;
+    end else if (free_refill) begin
+      free_head_valid_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      free_head_valid_r <= 1'b1;
+      free_head_r       <= '0;
+      free_rd_r         <= hold_next('0);
+      free_wr_r         <= '0;
+      free_q_count_r    <= CNT_W'(ENTRIES - 1);
+    end else begin
+      free_head_valid_r <= free_head_valid_nxt;
+      free_head_r       <= free_head_nxt;
+      if (free_load) begin
+        free_rd_r <= hold_next(free_rd_r);
+      end
+      if (free_push) begin
+        free_wr_r <= hold_next(free_wr_r);
+      end
+      free_q_count_r <= free_q_count_r + CNT_W'(free_push) - CNT_W'(free_load);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < ENTRIES; m++) begin
+      if (!i_rst_n || i_clear) begin
+        free_q_r[m] <= ID_W'(m);
+      end else if (free_push && free_wr_hot[m]) begin
+        free_q_r[m] <= free_id;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Entry state
   // ==========================================================================
 
@@ -324,7 +432,7 @@ module mcc_dc_mshr
   logic [ENTRIES-1:0] lock_hot;
   logic [ENTRIES-1:0] alloc_hot;
 
-  assign req_hot   = id_hot(o_req_id);
+  assign req_hot   = req_hot_r;
   assign fill_hot  = id_hot(i_fill_id);
   assign lock_hot  = id_hot(i_lock_id);
   assign alloc_hot = id_hot(i_alloc_id);
@@ -424,10 +532,6 @@ module mcc_dc_mshr
   logic [ID_W-1:0]              hold_wr_r;
   logic [CNT_W-1:0]             hold_count_r;
   logic                         hold_push;
-
-  function automatic logic [ID_W-1:0] hold_next(input logic [ID_W-1:0] ptr);
-    hold_next = (32'(ptr) == ENTRIES - 1) ? '0 : ptr + ID_W'(1);
-  endfunction
 
   // The queue head is kept in registers, so that the held lookup starts from
   // flops. The entry behind the head is read a cycle ahead for a take.
@@ -731,6 +835,10 @@ module mcc_dc_mshr
                      && hold_age_r == age_r[hold_id_r]);
   a_replay_choice_one : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     $onehot0(cand_hot_r));
+  a_free_head : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    free_head_valid_r |-> state_r[free_head_r] == M_FREE);
+  a_free_list_count : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    32'(free_count_r) == 32'(free_head_valid_r) + 32'(free_q_count_r));
   a_take_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_replay_take |-> o_replay_valid);
   a_filled_list_nonempty : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
