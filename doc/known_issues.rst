@@ -71,6 +71,41 @@ figure, the make target that measured it and what limits it.
        29-bit step subtraction. The descriptor cache's compare stage, which
        selects the way, forwards, places and updates the entry state in one
        cycle, needs a pipeline stage of its own.
+       Since that run the three latest paths are gone from the RTL. The ID
+       pool takes its next ID from a free list, the MSHR unit keeps the head
+       of its held misses in registers, and the error record of a bad fill
+       is formed a cycle after the fill from a registered segment. The MSHR
+       unit also chooses its replay and its fill request a cycle ahead and
+       offers a free entry from a free list. ``make synth`` has not been run
+       on the whole block since. The units synthesized alone at full size
+       (``make synth TOP=unit FULL_PARAMS=``, two threads) give the slack
+       estimates after layout in the following table.
+
+       .. list-table::
+          :header-rows: 1
+
+          * - Unit
+            - Before
+            - After
+            - Latest path after
+          * - mcc_ma_idpool
+            - +521 ps
+            - +539 ps
+            - i_alloc to the free-list count
+          * - mcc_mem_arbiter
+            - +26 ps
+            - +5 ps
+            - a held request to o_req_ready
+          * - mcc_dc_mshr
+            - -121 ps
+            - +32 ps
+            - i_replay_done_id to o_release_set
+
+       Before layout, the synthesis timing of the MSHR unit alone still
+       misses by 288 ps (503 ps before), from i_append_id into the list
+       heads, and that of the arbiter by 2,333 ps (2,914 ps before), from the
+       row-hammer table into the AR and AW queues. The ID pool has 9,393
+       cells against 2,011, since its free list is 256 IDs of 8 bits in flops.
    * - Layout (``make pnr``)
      - The layout build is 436,279 cells with 85,380 registers, laid out as
        30 units from one configuration and constraint file, as the
@@ -126,12 +161,11 @@ figure, the make target that measured it and what limits it.
        nor after 15 with the reference's unknown values free. The new layout
        misses the clock at the slow corner by 36.5 ps (the earlier layout had
        9.2 ps to spare), from i_look_seg to o_look_locked. The path
-       compares the segment with all 38 entries and picks the state of the
-       matching entry through a priority chain, which the change left as it
-       was. At most one entry matches (a_one_mshr_per_segment), so an OR of
-       the matching entries can replace the chain. In the synthesis estimate
-       of the unit alone that gains 13 ps, and the replay choice, also a
-       priority chain, then becomes the latest path.
+       compared the segment with all 38 entries and picked the state of the
+       matching entry through a priority chain. The lookup now takes an OR
+       of the matching entries, since at most one matches
+       (a_one_mshr_per_segment), and the replay choice is registered. The
+       unit has not been laid out again since.
        The proof of the tracker pool's glue has no result. Run as for the
        other units, it ended inconclusive after 6 minutes, finding no relation
        between the registers without a named reset. The glue was laid out
@@ -190,15 +224,6 @@ The following checks are weaker than the plan asks for.
        earlier form of the model reported no mismatch in
        ``verif_poison_read_queued`` and ``verif_poison_group_queued``, whose
        own reads failed.
-   * - Mutant m31 waived
-     - The fault starts a busy descriptor list of the MSHR unit afresh when
-       an append to it meets, in the same cycle, the replay of the last
-       element of another segment's list. Since the scrub rewrite rules of
-       findings 28 and 29 changed the timing of ``verif_review_desc_scrub``,
-       no test reaches that cycle, so the mutant survives (``make mutants``)
-       and is waived with that reason in its row. Eight other tests were
-       tried against it. A directed case in the descriptor cache's testbench
-       is the next step.
    * - Equivalence of routed units
      - The equivalence checker proves each routed netlist in replace mode,
        with registers not paired one to one, so the claim is that every

@@ -142,6 +142,14 @@ miss is held while older misses are held, so none of them starves. The lookup
 that starts a held miss can find the segment cached by a prefetch fill, and the
 list then replays at once.
 
+The MSHR unit answers the compare stage from registers where it can. A
+segment matches at most one entry, so the lookup takes an OR of the matching
+entries. The list that replays and the entry that requests its fill are each
+chosen a cycle ahead, lowest first, and the oldest held miss and the next
+free entry are kept in registers in front of their queues. A list that has
+one element left is not chosen again for the next cycle, so a replay after a
+fill starts one cycle later than the fill's state change.
+
 There are TRACKERS + 6 list entries. Every slot has at most one operation
 waiting, except the deallocate, which keeps at most two operations unretired
 (section 7.3). At most TRACKERS + 5 entries are then in use, counting the one
@@ -587,8 +595,11 @@ on the free stack and counted in FREE_CHUNKS.
 8 Downstream
 ============
 
-The arbiter issues at most one command per cycle. Demand covers host line
-reads, write groups, descriptor fills and write-backs and stack transfers.
+The arbiter issues at most one command per cycle. Its transaction IDs come
+from a free list. The ID on offer is held in a register, a response pushes
+its ID at the tail, and an issue loads the next ID from the head. Demand
+covers host line reads, write groups, descriptor fills and write-backs and
+stack transfers.
 Background covers prefetch fills, recompaction and scrub, except the cases
 promoted to demand above. While demand waits, background gets exactly one slot
 in eight when it has a request, and demand is served oldest first. Within the

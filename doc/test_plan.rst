@@ -393,6 +393,18 @@ granules outside its own, a group that waits for another burst keeps its
 poison, and a write that enters in the cycle of the mark takes the mark as
 well.
 
+The descriptor cache's unit test (desc_cache_unit) also reaches the cycle
+in which an operation merges into a busy MSHR list while the last element of
+another segment's list leaves for its replay. Segment B misses with its fill
+held out for 200 cycles, segment A then misses with a 12-cycle fill, and 24
+reads and writes of B follow, one per cycle. The cycle after A's fill, one of
+them is granted ahead of A's replay and reaches B's list as A's only element
+leaves. The case counts such cycles and fails when none was reached. It then
+checks that all 26 results return within 2,000 cycles, that B's 25 results
+leave in the order of its list and match the reference placement, and that
+the memory image after a flush matches the model. Mutant m31, which starts
+B's list afresh in that cycle, is killed by this case.
+
 The unit tests also check the recompaction wishes of parked writes. In
 desc_cache_unit, six parks on a full segment with the candidate queue held
 queue four candidates and report the last two on o_rc_drop with their slots.
