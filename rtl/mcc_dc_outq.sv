@@ -1,10 +1,11 @@
 // ============================================================================
-// mcc_dc_outq.sv : recompaction, chunk release and error queues
+// mcc_dc_outq.sv : result masks, recompaction, chunk release and error queues
 // ============================================================================
 
 module mcc_dc_outq
   import mcc_pkg::*;
 #(
+  parameter  int BOPQ_DEPTH  = 4,
   localparam int RCQ_DEPTH   = 4,
   localparam int FREEQ_DEPTH = 4,
   localparam int ERRQ_DEPTH  = 2,
@@ -15,9 +16,23 @@ module mcc_dc_outq
   input  logic                                   i_clear,
   input  logic [7:0]                             i_recomp_threshold,
 
+  // Descriptor as placement found it, and the masks of each result one
+  // cycle after its take
+  input  logic                                   i_mask_load,
+  input  logic                                   i_mask_push,
+  input  mask_mode_e                             i_mask_mode,
+  input  logic [SBURST_W-1:0]                    i_mask_sburst,
+  input  logic [LINE_IDX_W-1:0]                  i_mask_line,
+  input  logic [LINES_PER_SEG-1:0][2:0]          i_mask_code,
+  input  logic [LINES_PER_SEG-1:0][OFFSET_W-1:0] i_mask_offset,
+  input  logic [LINES_PER_SEG-1:0]               i_mask_poison,
+  input  logic                                   i_bop_pop,
+  output bop_mask_t                              o_bop_mask,
+
   // Placement result of the compare stage
   input  logic                                   i_upd,
   input  logic                                   i_rc_write,
+  input  grow_t                                  i_rc_grow,
   input  logic [SEG_W-1:0]                       i_seg,
   input  logic [LINES_PER_SEG-1:0][2:0]          i_code,
   input  logic [TAIL_W-1:0]                      i_tail,
@@ -31,6 +46,7 @@ module mcc_dc_outq
   input  logic                                   i_rc_ready,
   output logic [SEG_W-1:0]                       o_rc_seg,
   output logic                                   o_rc_write,
+  output grow_t                                  o_rc_grow,
 
   // Chunks of emptied segments, released one per cycle. A deallocate retires
   // once its chunks, if any, have all been taken.
@@ -62,7 +78,115 @@ module mcc_dc_outq
   typedef struct packed {
     logic [SEG_W-1:0] seg;
     logic             write;
+    grow_t            grow;
   } rc_t;
+
+  // ==========================================================================
+  // Result masks, one stage after placement
+  // ==========================================================================
+
+  logic                                   mask_valid_r;
+  mask_mode_e                             mask_mode_r;
+  logic [SBURST_W-1:0]                    mask_sburst_r;
+  logic [LINE_IDX_W-1:0]                  mask_line_r;
+  logic [LINES_PER_SEG-1:0][2:0]          mask_code_r;
+  logic [LINES_PER_SEG-1:0][OFFSET_W-1:0] mask_offset_r;
+  logic [LINES_PER_SEG-1:0]               mask_poison_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      mask_valid_r <= 1'b0;
+    end else begin
+      mask_valid_r <= i_mask_push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_mask_load) begin
+      mask_mode_r   <= i_mask_mode;
+      mask_sburst_r <= i_mask_sburst;
+      mask_line_r   <= i_mask_line;
+      mask_code_r   <= i_mask_code;
+      mask_offset_r <= i_mask_offset;
+      mask_poison_r <= i_mask_poison;
+    end
+  end
+
+  function automatic logic [GRANULES-1:0] gran_mask(input logic [2:0]        first,
+                                                    input logic [GRAN_W-1:0] count);
+    logic [2*GRANULES-1:0] ones;
+    ones      = (2*GRANULES)'((16'd1 << count) - 16'd1);
+    ones      = ones << first;
+    gran_mask = ones[GRANULES-1:0];
+  endfunction
+
+  // Granules of the lines in the burst, and of the poisoned ones among them
+  logic [LINES_PER_SEG-1:0][GRANULES-1:0] line_gran;
+  logic [LINES_PER_SEG-1:0]               line_in;
+  bop_mask_t                              mask;
+
+  always_comb begin
+    for (int l = 0; l < LINES_PER_SEG; l++) begin
+      line_gran[l] = gran_mask(mask_offset_r[l][2:0], enc_granules(enc_e'(mask_code_r[l])));
+      line_in[l]   = (mask_code_r[l] != 3'd0)
+                   && (mask_offset_r[l][OFFSET_W-1:3] == mask_sburst_r)
+                   && !(mask_mode_r == MASK_BURST && l == int'(mask_line_r));
+    end
+  end
+
+  always_comb begin
+    mask = '0;
+    case (mask_mode_r)
+      MASK_BURST, MASK_WHOLE: begin
+        for (int l = 0; l < LINES_PER_SEG; l++) begin
+          if (line_in[l]) begin
+            mask.live = mask.live | line_gran[l];
+          end
+          if (line_in[l] && mask_poison_r[l]) begin
+            mask.poison = mask.poison | line_gran[l];
+          end
+        end
+      end
+      MASK_OWN: begin
+        mask.poison = line_gran[mask_line_r];
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Masks wait in step with the burst-op queue. A result taken in the cycle
+  // after its placement takes its masks straight from the stage.
+  bop_mask_t         maskq_head;
+  logic              maskq_empty;
+  logic              maskq_full;
+  logic [Q_CNT_W-1:0] maskq_count;
+  bop_mask_t         bop_mask_r;
+
+  mcc_fifo #(
+    .WIDTH ($bits(bop_mask_t)),
+    .DEPTH (BOPQ_DEPTH)
+  ) u_mask_q (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n && !i_clear),
+    .i_push  (mask_valid_r && !(i_bop_pop && maskq_empty)),
+    .i_data  (mask),
+    .o_full  (maskq_full),
+    .i_pop   (i_bop_pop && !maskq_empty),
+    .o_data  (maskq_head),
+    .o_empty (maskq_empty),
+    .o_count (maskq_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      bop_mask_r <= '0;
+    end else if (i_bop_pop) begin
+      bop_mask_r <= maskq_empty ? mask : maskq_head;
+    end
+  end
+
+  assign o_bop_mask = bop_mask_r;
 
   // ==========================================================================
   // Hole count, one stage after placement
@@ -71,6 +195,7 @@ module mcc_dc_outq
   logic                          valid_r;
   logic                          upd_r;
   logic                          write_r;
+  grow_t                         grow_r;
   logic [SEG_W-1:0]              seg_r;
   logic [LINES_PER_SEG-1:0][2:0] code_r;
   logic [TAIL_W-1:0]             tail_r;
@@ -86,6 +211,7 @@ module mcc_dc_outq
   always_ff @(posedge i_clk) begin
     upd_r   <= i_upd;
     write_r <= i_rc_write;
+    grow_r  <= i_rc_grow;
     seg_r   <= i_seg;
     code_r  <= i_code;
     tail_r  <= i_tail;
@@ -123,7 +249,7 @@ module mcc_dc_outq
   // space manager holds them until it is set. Two places stay free for them,
   // so the queue never blocks a write candidate.
   assign rc_push = valid_r && (write_r || (over_threshold && 32'(o_rc_count) <= RCQ_DEPTH - 2));
-  assign rc_in   = '{seg: seg_r, write: write_r};
+  assign rc_in   = '{seg: seg_r, write: write_r, grow: write_r ? grow_r : '0};
 
   mcc_fifo #(
     .WIDTH ($bits(rc_t)),
@@ -143,6 +269,7 @@ module mcc_dc_outq
   assign o_rc_valid = !rc_empty;
   assign o_rc_seg   = rc_head.seg;
   assign o_rc_write = rc_head.write;
+  assign o_rc_grow  = rc_head.grow;
 
   // ==========================================================================
   // Chunk release
@@ -245,6 +372,12 @@ module mcc_dc_outq
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  a_mask_room : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    mask_valid_r && !(i_bop_pop && maskq_empty) |-> !maskq_full || i_bop_pop);
+  a_mask_ready : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_bop_pop |-> !maskq_empty || mask_valid_r);
+  a_mask_count : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    32'(maskq_count) + 32'(mask_valid_r) <= BOPQ_DEPTH);
   a_free_room : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_free_push |-> !free_full || free_pop);
   a_rc_room : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

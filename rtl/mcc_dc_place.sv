@@ -18,52 +18,14 @@ module mcc_dc_place
   output desc_t               o_desc,
   output logic                o_stk_pop,
   output logic                o_rc_write,
-  output logic [CHUNKS_PER_SEG-1:0] o_free_mask
+  output logic [CHUNKS_PER_SEG-1:0] o_free_mask,
+
+  // Masks of the result, computed a stage later
+  output mask_mode_e          o_mask_mode,
+  output logic [SBURST_W-1:0] o_mask_sburst
 );
 
   localparam int BIDX_W = OFFSET_W - 3;  // burst index in the segment space
-
-  // ==========================================================================
-  // Per-line sizes and burst occupancy
-  // ==========================================================================
-
-  logic [LINES_PER_SEG-1:0][GRAN_W-1:0] line_size;
-  logic [LINES_PER_SEG-1:0]             line_live;
-
-  always_comb begin
-    for (int l = 0; l < LINES_PER_SEG; l++) begin
-      line_size[l] = enc_granules(enc_e'(i_desc.code[l]));
-      line_live[l] = (i_desc.code[l] != 3'd0);
-    end
-  end
-
-  function automatic logic [GRANULES-1:0] gran_mask(input logic [2:0]        first,
-                                                    input logic [GRAN_W-1:0] count);
-    logic [2*GRANULES-1:0] ones;
-    ones      = (2*GRANULES)'((16'd1 << count) - 16'd1);
-    ones      = ones << first;
-    gran_mask = ones[GRANULES-1:0];
-  endfunction
-
-  // Granules held by live lines in one burst, optionally without the line in flight
-  function automatic logic [GRANULES-1:0] occupancy(
-      input logic [LINES_PER_SEG-1:0][OFFSET_W-1:0] offset,
-      input logic [LINES_PER_SEG-1:0]               poison,
-      input logic [LINES_PER_SEG-1:0]               live,
-      input logic [LINES_PER_SEG-1:0][GRAN_W-1:0]   size,
-      input logic [BIDX_W-1:0]                      bidx,
-      input logic [LINE_IDX_W-1:0]                  skip,
-      input logic                                   skip_en,
-      input logic                                   poisoned);
-    occupancy = '0;
-    for (int l = 0; l < LINES_PER_SEG; l++) begin
-      if (live[l] && offset[l][OFFSET_W-1:3] == bidx
-          && !(skip_en && l == int'(skip))
-          && (!poisoned || poison[l])) begin
-        occupancy = occupancy | gran_mask(offset[l][2:0], size[l]);
-      end
-    end
-  endfunction
 
   // ==========================================================================
   // Line being accessed
@@ -74,36 +36,43 @@ module mcc_dc_place
   logic [GRAN_W-1:0]     old_size;
   logic [OFFSET_W-1:0]   old_offset;
   logic [GRAN_W-1:0]     new_size;
+  logic [TAIL_W-1:0]     old_end;
 
   assign line       = i_req.line;
   assign old_code   = i_desc.code[line];
-  assign old_size   = line_size[line];
+  assign old_size   = enc_granules(enc_e'(old_code));
   assign old_offset = i_desc.offset[line];
   assign new_size   = i_req.size;
+  assign old_end    = TAIL_W'(old_offset) + TAIL_W'(old_size);
+
+  // Other live lines, for the empty-segment test
+  logic [LINES_PER_SEG-1:0] line_live;
+  logic                     others_live;
+
+  always_comb begin
+    for (int l = 0; l < LINES_PER_SEG; l++) begin
+      line_live[l] = (i_desc.code[l] != 3'd0);
+    end
+  end
+
+  assign others_live = ((line_live & ~(LINES_PER_SEG'(1) << line)) != '0);
 
   // ==========================================================================
-  // Placement candidates
+  // Placement: no decision looks at the other lines
   // ==========================================================================
 
-  // Current burst of the line: shrink and growth in place
-  logic [GRANULES-1:0]   cur_occ;
-  logic [GRANULES-1:0]   cur_poison;
-  logic [GRANULES-1:0]   grow_need;
-  logic [GRAN_W:0]       grow_end;
+  // A line that is no larger stays. A growing line that ends at the tail
+  // grows in place within its burst.
   logic                  fits_here;
   logic                  grow_here;
+  logic [GRAN_W:0]       grow_end;
   logic [TAIL_W-1:0]     here_end;
 
-  assign cur_occ    = occupancy(i_desc.offset, i_desc.poison, line_live, line_size, old_offset[OFFSET_W-1:3], line,
-                                1'b1, 1'b0);
-  assign cur_poison = occupancy(i_desc.offset, i_desc.poison, line_live, line_size, old_offset[OFFSET_W-1:3], line,
-                                1'b1, 1'b1);
-  assign grow_need  = gran_mask(3'(old_offset[2:0] + old_size[2:0]), GRAN_W'(new_size - old_size));
-  assign grow_end   = (GRAN_W + 1)'(old_offset[2:0]) + (GRAN_W + 1)'(new_size);
-  assign fits_here  = (old_code != 3'd0) && (new_size <= old_size);
-  assign grow_here  = (old_code != 3'd0) && (new_size > old_size)
-                    && (grow_end <= (GRAN_W + 1)'(GRANULES)) && ((cur_occ & grow_need) == '0);
-  assign here_end   = TAIL_W'(old_offset) + TAIL_W'(new_size);
+  assign grow_end  = (GRAN_W + 1)'(old_offset[2:0]) + (GRAN_W + 1)'(new_size);
+  assign here_end  = TAIL_W'(old_offset) + TAIL_W'(new_size);
+  assign fits_here = (old_code != 3'd0) && (new_size <= old_size);
+  assign grow_here = (old_code != 3'd0) && (old_end == i_desc.tail)
+                   && (grow_end <= (GRAN_W + 1)'(GRANULES));
 
   // Tail: round up to the next burst when the line would cross one
   logic [TAIL_W-1:0]     tail_pos;
@@ -111,8 +80,6 @@ module mcc_dc_place
   logic                  tail_full;
   logic [1:0]            tail_chunk;
   logic                  tail_new_chunk;
-  logic [GRANULES-1:0]   tail_occ;
-  logic [GRANULES-1:0]   tail_poison;
 
   assign tail_cross     = ((GRAN_W + 1)'(i_desc.tail[2:0]) + (GRAN_W + 1)'(new_size))
                         > (GRAN_W + 1)'(GRANULES);
@@ -120,25 +87,11 @@ module mcc_dc_place
   assign tail_full      = tail_pos[TAIL_W-1];
   assign tail_chunk     = tail_pos[OFFSET_W-1:OFFSET_W-2];
   assign tail_new_chunk = (i_desc.chunk[tail_chunk] == '0);
-  assign tail_occ       = occupancy(i_desc.offset, i_desc.poison, line_live, line_size, tail_pos[OFFSET_W-1:3], line,
-                                    1'b1, 1'b0);
-  assign tail_poison    = occupancy(i_desc.offset, i_desc.poison, line_live, line_size, tail_pos[OFFSET_W-1:3], line,
-                                    1'b1, 1'b1);
 
   // Scrub rewrite of one burst of the segment space
   logic [BIDX_W-1:0]     scrub_bidx;
-  logic [GRANULES-1:0]   scrub_occ;
-  logic [GRANULES-1:0]   scrub_poison;
 
-  assign scrub_bidx   = i_req.line;
-  assign scrub_occ    = occupancy(i_desc.offset, i_desc.poison, line_live, line_size, scrub_bidx, line, 1'b0, 1'b0);
-  assign scrub_poison = occupancy(i_desc.offset, i_desc.poison, line_live, line_size, scrub_bidx, line, 1'b0, 1'b1);
-
-  // Read side: granules of poisoned lines sharing the burst
-  logic [GRANULES-1:0]   read_poison;
-
-  assign read_poison = occupancy(i_desc.offset, i_desc.poison, line_live, line_size, old_offset[OFFSET_W-1:3], line,
-                                 1'b0, 1'b1);
+  assign scrub_bidx = i_req.line;
 
   // ==========================================================================
   // Result
@@ -155,22 +108,24 @@ module mcc_dc_place
   end
 
   always_comb begin
-    o_bop_valid = 1'b0;
-    o_bop       = '0;
-    o_bop.slot  = i_req.slot;
-    o_bop.age   = i_req.age;
-    o_bop.code  = old_code;
-    o_bop.size  = old_size;
-    o_bop.gran  = old_offset[2:0];
-    o_bop.burst = {i_desc.chunk[old_offset[OFFSET_W-1:OFFSET_W-2]], old_offset[5:3]};
-    o_bop.seg    = i_req.seg;
-    o_bop.sburst = old_offset[OFFSET_W-1:3];
-    o_changed   = 1'b0;
-    o_stk_pop   = 1'b0;
-    o_rc_write  = 1'b0;
-    o_free_mask = '0;
-    next_desc   = i_desc;
-    all_zero    = 1'b0;
+    o_bop_valid   = 1'b0;
+    o_bop         = '0;
+    o_bop.slot    = i_req.slot;
+    o_bop.age     = i_req.age;
+    o_bop.code    = old_code;
+    o_bop.size    = old_size;
+    o_bop.gran    = old_offset[2:0];
+    o_bop.burst   = {i_desc.chunk[old_offset[OFFSET_W-1:OFFSET_W-2]], old_offset[5:3]};
+    o_bop.seg     = i_req.seg;
+    o_bop.sburst  = old_offset[OFFSET_W-1:3];
+    o_mask_mode   = MASK_NONE;
+    o_mask_sburst = old_offset[OFFSET_W-1:3];
+    o_changed     = 1'b0;
+    o_stk_pop     = 1'b0;
+    o_rc_write    = 1'b0;
+    o_free_mask   = '0;
+    next_desc     = i_desc;
+    all_zero      = 1'b0;
 
     case (i_req.op)
 
@@ -180,13 +135,12 @@ module mcc_dc_place
         if (old_code == 3'd0) begin
           o_bop.kind = BOP_DONE_ZERO;
         end else if (i_desc.poison[line]) begin
-          // The line's own granules tell a marked line from a bad descriptor
-          o_bop.kind   = BOP_ERROR;
-          o_bop.poison = gran_mask(old_offset[2:0], old_size);
+          // The line's code and size tell a marked line from a bad descriptor
+          o_bop.kind  = BOP_ERROR;
+          o_mask_mode = MASK_OWN;
         end else begin
-          o_bop.kind   = BOP_READ;
-          o_bop.live   = cur_occ;
-          o_bop.poison = read_poison;
+          o_bop.kind  = BOP_READ;
+          o_mask_mode = MASK_BURST;
         end
       end
 
@@ -201,19 +155,13 @@ module mcc_dc_place
           next_desc.offset[line] = '0;
           next_desc.poison[line] = 1'b0;
           o_changed              = 1'b1;
-          all_zero               = 1'b1;
-          for (int l = 0; l < LINES_PER_SEG; l++) begin
-            if (l != int'(line) && line_live[l]) begin
-              all_zero = 1'b0;
-            end
-          end
+          all_zero               = !others_live;
         end else if (fits_here || grow_here) begin
           o_bop.kind             = BOP_WRITE;
-          o_bop.live             = cur_occ;
-          o_bop.poison           = cur_poison;
+          o_mask_mode            = MASK_BURST;
           next_desc.code[line]   = i_req.code;
           next_desc.poison[line] = 1'b0;
-          if (here_end > i_desc.tail) begin
+          if (grow_here && !fits_here) begin
             next_desc.tail = here_end;
           end
           o_changed = 1'b1;
@@ -223,9 +171,9 @@ module mcc_dc_place
           o_rc_write = 1'b1;
         end else begin
           o_bop.kind             = BOP_WRITE;
+          o_mask_mode            = MASK_BURST;
+          o_mask_sburst          = tail_pos[OFFSET_W-1:3];
           o_bop.gran             = tail_pos[2:0];
-          o_bop.live             = tail_occ;
-          o_bop.poison           = tail_poison;
           next_desc.code[line]   = i_req.code;
           next_desc.offset[line] = tail_pos[OFFSET_W-1:0];
           next_desc.poison[line] = 1'b0;
@@ -245,14 +193,14 @@ module mcc_dc_place
       // since. Chunk 0 would then address the start of DRAM, where the
       // descriptor table or the free stack can lie, so that fix-up is dropped.
       OP_SCRUB_FIX: begin
-        o_bop_valid  = chunk_used[scrub_bidx[BIDX_W-1:BIDX_W-2]];
-        o_bop.kind   = BOP_SCRUB;
-        o_bop.burst  = {i_desc.chunk[scrub_bidx[BIDX_W-1:BIDX_W-2]], scrub_bidx[2:0]};
-        o_bop.sburst = SBURST_W'(scrub_bidx);
-        o_bop.gran   = '0;
-        o_bop.size   = GRAN_W'(GRANULES);
-        o_bop.live   = scrub_occ;
-        o_bop.poison = scrub_poison;
+        o_bop_valid   = chunk_used[scrub_bidx[BIDX_W-1:BIDX_W-2]];
+        o_bop.kind    = BOP_SCRUB;
+        o_bop.burst   = {i_desc.chunk[scrub_bidx[BIDX_W-1:BIDX_W-2]], scrub_bidx[2:0]};
+        o_bop.sburst  = SBURST_W'(scrub_bidx);
+        o_bop.gran    = '0;
+        o_bop.size    = GRAN_W'(GRANULES);
+        o_mask_mode   = MASK_WHOLE;
+        o_mask_sburst = SBURST_W'(scrub_bidx);
       end
 
       // Deallocate

@@ -57,6 +57,7 @@ module mcc_desc_cache
   input  logic                       i_bop_ready,
   output burst_op_t                  o_bop,
   output logic [GRANULES-1:0]        o_bop_widen,
+  output bop_mask_t                  o_bop_mask,  // one cycle after the take
 
   // Recompaction lock grant with the segment's descriptor
   output logic                       o_lock_valid,
@@ -72,6 +73,7 @@ module mcc_desc_cache
   input  logic                       i_rc_ready,
   output logic [SEG_W-1:0]           o_rc_seg,
   output logic                       o_rc_write,
+  output grow_t                      o_rc_grow,
   output logic                       o_rc_drop,
   output logic [SLOT_W-1:0]          o_rc_drop_slot,
   output logic                       o_hole_valid,
@@ -810,6 +812,8 @@ module mcc_desc_cache
   logic                      place_pop;
   logic                      place_rc_write;
   logic [CHUNKS_PER_SEG-1:0] place_free;
+  mask_mode_e                place_mask_mode;
+  logic [SBURST_W-1:0]       place_mask_sburst;
 
   mcc_dc_place u_place (
     .i_desc      (desc_cur),
@@ -822,7 +826,9 @@ module mcc_desc_cache
     .o_desc      (place_desc),
     .o_stk_pop   (place_pop),
     .o_rc_write  (place_rc_write),
-    .o_free_mask (place_free)
+    .o_free_mask   (place_free),
+    .o_mask_mode   (place_mask_mode),
+    .o_mask_sburst (place_mask_sburst)
   );
 
   // Outcome of a hit
@@ -1279,11 +1285,23 @@ module mcc_desc_cache
   assign o_rc_drop      = rc_drop_r;
   assign o_rc_drop_slot = rc_drop_slot_r;
 
-  mcc_dc_outq u_outq (
+  mcc_dc_outq #(
+    .BOPQ_DEPTH (BOPQ_DEPTH)
+  ) u_outq (
     .i_clk              (i_clk),
     .i_rst_n            (i_rst_n),
     .i_clear            (i_init),
     .i_recomp_threshold (i_cfg.recomp_threshold),
+    .i_mask_load        (b_valid_r),
+    .i_mask_push        (bop_push),
+    .i_mask_mode        (entry_bad ? MASK_NONE : place_mask_mode),
+    .i_mask_sburst      (place_mask_sburst),
+    .i_mask_line        (b_req_r.line),
+    .i_mask_code        (desc_cur.code),
+    .i_mask_offset      (desc_cur.offset),
+    .i_mask_poison      (desc_cur.poison),
+    .i_bop_pop          (i_bop_ready && !bop_empty),
+    .o_bop_mask         (o_bop_mask),
     .i_upd              (upd && !is_done),
     .i_rc_write         (good_hit && place_rc_write && rc_space),
     .i_seg              (b_req_r.seg),
@@ -1297,6 +1315,8 @@ module mcc_desc_cache
     .i_rc_ready         (i_rc_ready),
     .o_rc_seg           (o_rc_seg),
     .o_rc_write         (o_rc_write),
+    .i_rc_grow          ('{valid: 1'b1, line: b_req_r.line, size: b_req_r.size}),
+    .o_rc_grow          (o_rc_grow),
     .i_free_push        (free_push),
     .i_free_retire      (dealloc_done),
     .i_free_mask        (good_hit ? place_free : '0),

@@ -223,7 +223,7 @@ package mcc_pkg;
     BOP_READ       = 3'd0,   // read one line from a burst
     BOP_WRITE      = 3'd1,   // write one placed line into a burst
     BOP_DONE_ZERO  = 3'd2,   // read of a zero line or zero write: no DRAM access
-    BOP_ERROR      = 3'd3,   // bad descriptor or poisoned line: SLVERR, no access
+    BOP_ERROR      = 3'd3,   // bad descriptor (size 0) or marked line: SLVERR, no access
     BOP_PARK       = 3'd4,   // growing write parked on an empty stack
     BOP_SCRUB      = 3'd5    // rewrite a whole burst under ownership
   } bop_e;
@@ -235,12 +235,31 @@ package mcc_pkg;
     logic [2:0]             gran;        // first granule of the line
     logic [2:0]             code;
     logic [GRAN_W-1:0]      size;
-    logic [GRANULES-1:0]    live;        // live granules of other lines
-    logic [GRANULES-1:0]    poison;      // granules of poisoned lines
     logic [SEG_W-1:0]       seg;         // owning segment
     logic [SBURST_W-1:0]    sburst;      // burst within the segment, offset[7:3]
     logic [AGE_W-1:0]       age;
   } burst_op_t;
+
+  // Masks that the descriptor pipeline computes after placement
+  typedef enum logic [1:0] {
+    MASK_NONE  = 2'd0,   // no masks
+    MASK_BURST = 2'd1,   // lines of one burst but the line in flight
+    MASK_WHOLE = 2'd2,   // every line of one burst
+    MASK_OWN   = 2'd3    // the line's own granules, poisoned
+  } mask_mode_e;
+
+  // Granule masks of a result, one cycle after its handshake
+  typedef struct packed {
+    logic [GRANULES-1:0]    live;        // live granules of other lines
+    logic [GRANULES-1:0]    poison;      // granules of poisoned lines
+  } bop_mask_t;
+
+  // Growing line of a write recompaction candidate, which the repack places last
+  typedef struct packed {
+    logic                   valid;
+    logic [LINE_IDX_W-1:0]  line;
+    logic [GRAN_W-1:0]      size;        // new size in granules
+  } grow_t;
 
   // Write group from the burst check to the burst writer
   localparam int GROUP_MAX = 8;

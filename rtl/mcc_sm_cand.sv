@@ -19,6 +19,7 @@ module mcc_sm_cand
   output logic             o_rc_ready,
   input  logic [SEG_W-1:0] i_rc_seg,
   input  logic             i_rc_write,
+  input  grow_t            i_rc_grow,
 
   // Wishes of parked writes whose candidate was dropped
   input  logic             i_wish_valid,
@@ -33,6 +34,7 @@ module mcc_sm_cand
   output logic             o_valid,
   output logic [SEG_W-1:0] o_seg,
   output logic             o_write,
+  output grow_t            o_grow,
   output logic             o_write_wait,
   input  logic             i_take,
   input  logic             i_retry,
@@ -53,6 +55,9 @@ module mcc_sm_cand
   logic [WRITES-1:0][SEG_W-1:0] wq_seg_r;
   logic [WRITES-1:0]            wq_valid_nxt;
   logic [WRITES-1:0][SEG_W-1:0] wq_seg_nxt;
+  grow_t [WRITES-1:0]           wq_grow_r;
+  grow_t [WRITES-1:0]           wq_grow_nxt;
+  grow_t                        in_grow;
   logic                         wq_full;
   logic                         wq_empty;
   logic [SEG_W-1:0]             wq_head;
@@ -74,6 +79,8 @@ module mcc_sm_cand
   // the write or lists its segment as full.
   assign in_valid     = (i_rc_valid && i_rc_write) || i_wish_valid;
   assign in_seg       = (i_rc_valid && i_rc_write) ? i_rc_seg : i_wish_seg;
+  // A wish carries no line, so its repack places no line last
+  assign in_grow      = (i_rc_valid && i_rc_write) ? i_rc_grow : '0;
   assign o_wish_ready = !(i_rc_valid && i_rc_write) && !wq_full;
 
   always_comb begin
@@ -90,9 +97,11 @@ module mcc_sm_cand
   always_comb begin
     wq_valid_nxt = wq_valid_r;
     wq_seg_nxt   = wq_seg_r;
+    wq_grow_nxt  = wq_grow_r;
     if (wq_pop) begin
       wq_valid_nxt = wq_valid_r >> 1;
       wq_seg_nxt   = wq_seg_r >> SEG_W;
+      wq_grow_nxt  = wq_grow_r >> $bits(grow_t);
     end
     push_idx = '0;
     for (int e = WRITES - 1; e >= 0; e--) begin
@@ -103,6 +112,7 @@ module mcc_sm_cand
     if (wq_push) begin
       wq_valid_nxt[push_idx] = 1'b1;
       wq_seg_nxt[push_idx]   = in_seg;
+      wq_grow_nxt[push_idx]  = in_grow;
     end
   end
 
@@ -115,7 +125,8 @@ module mcc_sm_cand
   end
 
   always_ff @(posedge i_clk) begin
-    wq_seg_r <= wq_seg_nxt;
+    wq_seg_r  <= wq_seg_nxt;
+    wq_grow_r <= wq_grow_nxt;
   end
 
   // ==========================================================================
@@ -206,6 +217,7 @@ module mcc_sm_cand
 
   assign o_valid      = !wq_empty || sel_set || sel_sweep;
   assign o_write      = !wq_empty;
+  assign o_grow       = wq_empty ? '0 : wq_grow_r[0];
   assign o_write_wait = !wq_empty;
 
   always_comb begin

@@ -18,6 +18,7 @@ module mcc_sm_recomp
   output logic                 o_rc_ready,
   input  logic [SEG_W-1:0]     i_rc_seg,
   input  logic                 i_rc_write,
+  input  grow_t                i_rc_grow,
   input  logic                 i_write_wait,
   output logic                 o_retry,
   output logic                 o_done,
@@ -75,6 +76,7 @@ module mcc_sm_recomp
     RC_WAIT_LOCK,
     RC_DRAIN,
     RC_READ,
+    RC_PLAN,
     RC_LINE,
     RC_MERGE,
     RC_EMIT,
@@ -88,6 +90,9 @@ module mcc_sm_recomp
   logic [SEG_W-1:0] seg_r;
   logic [AGE_W-1:0] age_r;
   logic             write_r;
+  grow_t            grow_r;
+  logic             grow_last_r;
+  logic             plan_fit_r;
   logic             skip_r;
   logic             moved_r;
   logic [TAIL_W-1:0] holes_r;
@@ -162,6 +167,7 @@ module mcc_sm_recomp
   logic                     rank_s2_live_r;
   logic [BIDX_W-1:0]        order_r [LINES_PER_SEG];
   logic [LCNT_W-1:0]        live_count_r;
+  logic [LCNT_W-1:0]        g_rank_r;
   logic                     rank_done;
   logic [LCNT_W-1:0]        rank_value;
 
@@ -245,13 +251,32 @@ module mcc_sm_recomp
   logic [2:0]           free_idx_r;
   logic [2:0]           keep_chunks;
 
-  assign walk_line = order_r[walk_r[BIDX_W-1:0]];
-  assign walk_size = enc_granules(enc_e'(desc_r.code[walk_line]));
-  assign walk_old  = desc_r.offset[walk_line];
+  // A write's growing line goes last, after the others in offset order, and
+  // is placed so that it can grow in place at the tail within its burst
+  logic [BIDX_W-1:0]    walk_idx;
+  logic                 walk_grow;
+  logic [GRAN_W-1:0]    place_size;
+  logic                 grow_try;
+  logic [9:0]           grow_end;
+
+  always_comb begin
+    walk_idx = walk_r[BIDX_W-1:0];
+    if (grow_last_r && walk_r >= g_rank_r) begin
+      walk_idx = (walk_r == live_count_r - 1'b1) ? g_rank_r[BIDX_W-1:0] : walk_r[BIDX_W-1:0] + 1'b1;
+    end
+  end
+
+  assign walk_line  = order_r[walk_idx];
+  assign walk_size  = enc_granules(enc_e'(desc_r.code[walk_line]));
+  assign walk_old   = desc_r.offset[walk_line];
+  assign walk_grow  = grow_last_r && (walk_r == live_count_r - 1'b1);
+  assign place_size = (walk_grow && grow_r.size > walk_size) ? grow_r.size : walk_size;
+  assign grow_try   = write_r && grow_r.valid && live_line[grow_r.line];
+  assign grow_end   = 10'(place) + 10'(grow_r.size);
 
   // Lines never cross a burst, so a line that would is moved to the next one
   always_comb begin
-    if ({1'b0, tail_r[2:0]} + walk_size > GRAN_W'(GRANULES)) begin
+    if ({1'b0, tail_r[2:0]} + place_size > GRAN_W'(GRANULES)) begin
       place = {tail_r[8:3] + 1'b1, 3'b000};
     end else begin
       place = tail_r;
@@ -441,11 +466,30 @@ module mcc_sm_recomp
             ds_valid_r         <= 1'b1;
           end
           if (rd_left_r == '0 && rd_out_r == '0 && rank_done) begin
-            state_r     <= RC_LINE;
+            state_r     <= grow_try ? RC_PLAN : RC_LINE;
+            grow_last_r <= grow_try;
             walk_r      <= '0;
             tail_r      <= '0;
             asm_any_r   <= 1'b0;
             moved_r     <= 1'b0;
+          end
+        end
+
+        // Sizes only: the growing line goes last if it then fits in the
+        // segment's chunks at its new size, and in offset order otherwise
+        RC_PLAN: begin
+          if (walk_r == live_count_r) begin
+            state_r     <= RC_LINE;
+            grow_last_r <= plan_fit_r;
+            walk_r      <= '0;
+            tail_r      <= '0;
+          end else begin
+            tail_r <= place + 9'(walk_size);
+            walk_r <= walk_r + 1'b1;
+            if (walk_grow) begin
+              plan_fit_r <= (grow_end <= 10'(CHUNKS_PER_SEG * 64))
+                            && (desc_r.chunk[2'((grow_end - 10'd1) >> 6)] != '0);
+            end
           end
         end
 
@@ -553,6 +597,7 @@ module mcc_sm_recomp
       seg_r   <= i_rc_seg;
       age_r   <= i_now;
       write_r <= i_rc_write;
+      grow_r  <= i_rc_write ? i_rc_grow : '0;
     end
     if (lock_take) begin
       old_chunk_r <= i_lock_desc.chunk;
@@ -569,6 +614,9 @@ module mcc_sm_recomp
     if (lock_take) begin
       live_count_r <= '0;
     end else if (rank_s2_r && rank_s2_live_r) begin
+      if (rank_s2_line_r == grow_r.line) begin
+        g_rank_r <= rank_value;
+      end
       order_r[rank_value[BIDX_W-1:0]] <= rank_s2_line_r;
       live_count_r                    <= live_count_r + 1'b1;
     end
@@ -623,10 +671,15 @@ module mcc_sm_recomp
   // Repacking in offset order never moves a line up
   a_never_grows : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == RC_LINE && walk_r != live_count_r && !(asm_any_r && place[7:3] != asm_burst_r)
-    |-> place <= 9'(walk_old));
+    && !walk_grow |-> place <= 9'(walk_old));
 
   a_tail_shrinks : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == RC_WAIT_B |-> tail_r <= desc_r.tail);
+    state_r == RC_WAIT_B && !grow_last_r |-> tail_r <= desc_r.tail);
+
+  // The growing line placed last stays within the segment's chunks
+  a_grow_fits : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == RC_LINE && walk_grow && !(asm_any_r && place[7:3] != asm_burst_r)
+    |-> grow_end <= 10'(CHUNKS_PER_SEG * 64) && desc_r.chunk[2'((grow_end - 10'd1) >> 6)] != '0);
 
   // Full report only for a write whose repack can make no room
   a_full_no_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)

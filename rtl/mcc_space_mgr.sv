@@ -40,6 +40,7 @@ module mcc_space_mgr
   output logic                    o_rc_ready,
   input  logic [SEG_W-1:0]        i_rc_seg,
   input  logic                    i_rc_write,
+  input  grow_t                   i_rc_grow,
   output logic [SEG_W-1:0]        o_seg_query,
   input  logic                    i_seg_busy,
   input  logic                    i_recomp_demand,
@@ -331,6 +332,7 @@ module mcc_space_mgr
   logic                 cand_ready;
   logic [SEG_W-1:0]     cand_seg;
   logic                 cand_write;
+  grow_t                cand_grow;
   logic                 cand_write_wait;
   logic                 rc_retry;
   logic                 rc_done;
@@ -346,6 +348,7 @@ module mcc_space_mgr
     .o_rc_ready     (o_rc_ready),
     .i_rc_seg       (i_rc_seg),
     .i_rc_write     (i_rc_write),
+    .i_rc_grow      (i_rc_grow),
     .i_wish_valid   (i_wish_valid),
     .o_wish_ready   (o_wish_ready),
     .i_wish_seg     (i_wish_seg),
@@ -354,6 +357,7 @@ module mcc_space_mgr
     .o_valid        (cand_valid),
     .o_seg          (cand_seg),
     .o_write        (cand_write),
+    .o_grow         (cand_grow),
     .o_write_wait   (cand_write_wait),
     .i_take         (cand_valid && cand_ready),
     .i_retry        (rc_retry),
@@ -390,6 +394,7 @@ module mcc_space_mgr
     .o_rc_ready     (cand_ready),
     .i_rc_seg       (cand_seg),
     .i_rc_write     (cand_write),
+    .i_rc_grow      (cand_grow),
     .i_write_wait   (cand_write_wait),
     .o_retry        (rc_retry),
     .o_done         (rc_done),

@@ -187,6 +187,7 @@ module mcc_top
   logic                       bop_ready;
   burst_op_t                  bop;
   logic [GRANULES-1:0]        bop_widen;
+  bop_mask_t                  bop_mask;
 
   logic [1:0]                 bg_valid;
   logic [1:0]                 bg_ready;
@@ -246,6 +247,7 @@ module mcc_top
   logic                       rc_ready;
   logic [SEG_W-1:0]           rc_seg;
   logic                       rc_write;
+  grow_t                      rc_grow;
   logic                       rc_drop;
   logic [SLOT_W-1:0]          rc_drop_slot;
   logic                       wish_valid;
@@ -484,6 +486,7 @@ module mcc_top
     .o_bop_ready      (bop_ready),
     .i_bop            (bop),
     .i_bop_widen      (bop_widen),
+    .i_bop_mask       (bop_mask),
     .o_ds_valid       (ds_valid[REQ_LINE]),
     .i_ds_ready       (ds_ready[REQ_LINE]),
     .o_ds_req         (ds_req[REQ_LINE]),
@@ -580,6 +583,7 @@ module mcc_top
     .i_bop_ready      (bop_ready),
     .o_bop            (bop),
     .o_bop_widen      (bop_widen),
+    .o_bop_mask       (bop_mask),
     .o_lock_valid     (lock_valid),
     .o_lock_seg       (lock_seg),
     .o_lock_desc      (lock_desc),
@@ -587,6 +591,7 @@ module mcc_top
     .i_rc_ready       (rc_ready),
     .o_rc_seg         (rc_seg),
     .o_rc_write       (rc_write),
+    .o_rc_grow        (rc_grow),
     .o_rc_drop        (rc_drop),
     .o_rc_drop_slot   (rc_drop_slot),
     .o_hole_valid     (hole_valid),
@@ -716,6 +721,7 @@ module mcc_top
     .o_rc_ready        (rc_ready),
     .i_rc_seg          (rc_seg),
     .i_rc_write        (rc_write),
+    .i_rc_grow         (rc_grow),
     .i_wish_valid      (wish_valid),
     .o_wish_ready      (wish_ready),
     .i_wish_seg        (wish_seg),

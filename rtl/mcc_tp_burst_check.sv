@@ -20,6 +20,7 @@ module mcc_tp_burst_check
     output logic      o_bop_ready,
     input  burst_op_t i_bop,
     input  logic [GRANULES-1:0] i_bop_widen,
+    input  bop_mask_t i_bop_mask,  // masks of the result taken in the previous cycle
 
     // Burst releases: line read returned, group written
     input logic              i_line_rel_valid,
@@ -67,6 +68,7 @@ module mcc_tp_burst_check
   logic [ENTRIES-1:0]                   sent_r;
   logic [ENTRIES-1:0][BURST_ADDR_W-1:0] burst_r;
   logic [ENTRIES-1:0][    GRANULES-1:0] ignore_r;
+  logic [ENTRIES-1:0][    GRANULES-1:0] ignore_now;
   logic [ENTRIES-1:0][       AGE_W-1:0] age_r;
 
   logic [ENTRIES-1:0]                   blocked;
@@ -129,6 +131,17 @@ module mcc_tp_burst_check
   logic   [           GROUPS-1:0][GRANULES-1:0] gt_mask_r;
   group_t [           GROUPS-1:0]               gt_grp_r;
 
+  // Masks arrive one cycle after the take. They are joined into the read's
+  // ignore mask and the group's masks then, and a group whose granules leave
+  // room for other lines is not sent in that cycle.
+  logic                                         mpend_read_r;
+  logic                                         mpend_grp_r;
+  logic                                         mpend_scrub_r;
+  logic                                         mpend_fast_r;
+  logic   [            ENT_W-1:0]               mpend_entry_r;
+  logic   [            GRP_W-1:0]               mpend_gidx_r;
+  ds_req_t                                      ds_req_r;
+
   logic                                         og_valid_r;
   logic   [            GRP_W-1:0]               og_idx_r;
   logic   [$clog2(IDLE_SEAL)-1:0]               og_idle_r;
@@ -176,7 +189,8 @@ module mcc_tp_burst_check
   assign granted_pad = (1 << ENT_W)'(granted);
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_ready
-    assign gt_ready[g] = gt_valid_r[g] && gt_sealed_r[g] && granted_pad[gt_leader_r[g]];
+    assign gt_ready[g] = gt_valid_r[g] && gt_sealed_r[g] && granted_pad[gt_leader_r[g]]
+                      && !(mpend_grp_r && mpend_gidx_r == GRP_W'(g) && gt_mask_r[g] != '1);
   end
 
   always_comb begin
@@ -239,8 +253,9 @@ module mcc_tp_burst_check
 
   assign bop_marked = i_mark_done && (i_bop.seg == i_mark_seg) && (i_bop.sburst == i_mark_sburst)
                    && (i_bop.burst == i_mark_burst);
-  assign bop_poison_in = i_bop.poison | i_bop_widen;
+  assign bop_poison_in = i_bop_widen;
   assign bop_poison    = bop_poison_in | (bop_marked ? i_mark_gran : '0);
+
 
   // Read ignore mask. A read that meets a writer of its burst can be served
   // after the rewrite, which may poison a neighbour that its lookup saw
@@ -302,6 +317,26 @@ module mcc_tp_burst_check
   assign ds_fast  = kind_read && !ds_any;
   assign ds_load  = ds_free && (ds_any || ds_fast);
 
+  // Results whose masks arrive in the next cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mpend_read_r  <= 1'b0;
+      mpend_grp_r   <= 1'b0;
+      mpend_scrub_r <= 1'b0;
+      mpend_fast_r  <= 1'b0;
+    end else begin
+      mpend_read_r  <= kind_read && !beside_writer;
+      mpend_grp_r   <= join_group || new_group;
+      mpend_scrub_r <= kind_scrub;
+      mpend_fast_r  <= kind_read && !beside_writer && ds_fast && ds_free;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mpend_entry_r <= bop_entry;
+    mpend_gidx_r  <= join_group ? og_idx_r : gt_free_idx;
+  end
+
   for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -331,11 +366,16 @@ module mcc_tp_burst_check
       end
     end
 
+    assign ignore_now[e] = ignore_r[e]
+                         | ((mpend_read_r && mpend_entry_r == ENT_W'(e)) ? i_bop_mask.poison : '0);
+
     always_ff @(posedge i_clk) begin
       if (arrive && bop_entry == ENT_W'(e)) begin
         burst_r[e]  <= i_bop.burst;
         ignore_r[e] <= read_ignore;
         age_r[e]    <= i_bop.age;
+      end else begin
+        ignore_r[e] <= ignore_now[e];
       end
     end
   end
@@ -358,7 +398,7 @@ module mcc_tp_burst_check
       if (ds_idx == ENT_W'(e)) begin
         ds_burst  = burst_r[e];
         ds_age    = age_r[e];
-        ds_ignore = ignore_r[e];
+        ds_ignore = ignore_now[e];
       end
     end
   end
@@ -391,7 +431,17 @@ module mcc_tp_burst_check
 
   always_ff @(posedge i_clk) begin
     if (ds_load) begin
-      o_ds_req <= ds_req_nxt;
+      ds_req_r <= ds_req_nxt;
+    end else if (mpend_fast_r) begin
+      ds_req_r.ignore <= ds_req_r.ignore | i_bop_mask.poison;
+    end
+  end
+
+  // A read sent on in its own take cycle gets its masks in the next
+  always_comb begin
+    o_ds_req = ds_req_r;
+    if (mpend_fast_r) begin
+      o_ds_req.ignore = ds_req_r.ignore | i_bop_mask.poison;
     end
   end
 
@@ -441,8 +491,15 @@ module mcc_tp_burst_check
 
   always_ff @(posedge i_clk) begin
     for (int g = 0; g < GROUPS; g++) begin
-      if (gt_marked[g]) begin
-        gt_grp_r[g].poison <= gt_grp_r[g].poison | (i_mark_gran & ~gt_mask_r[g]);
+      if (gt_marked[g] || (mpend_grp_r && mpend_gidx_r == GRP_W'(g))) begin
+        gt_grp_r[g].poison <= gt_grp_r[g].poison
+                            | ((gt_marked[g] ? i_mark_gran : '0) & ~gt_mask_r[g])
+                            | ((mpend_grp_r && mpend_gidx_r == GRP_W'(g))
+                               ? (i_bop_mask.poison & ~gt_mask_r[g]) : '0);
+      end
+      if (mpend_grp_r && mpend_gidx_r == GRP_W'(g)) begin
+        gt_grp_r[g].live      <= i_bop_mask.live & ~gt_mask_r[g];
+        gt_grp_r[g].need_read <= mpend_scrub_r || |(i_bop_mask.live & ~gt_mask_r[g]);
       end
     end
     if (new_group) begin
@@ -455,24 +512,21 @@ module mcc_tp_burst_check
       gt_grp_r[gt_free_idx].age   <= i_bop.age;
       if (kind_scrub) begin
         gt_grp_r[gt_free_idx].count     <= '0;
-        gt_grp_r[gt_free_idx].live      <= i_bop.live;
         gt_grp_r[gt_free_idx].poison    <= bop_poison;
         gt_grp_r[gt_free_idx].need_read <= 1'b1;
       end else begin
         gt_grp_r[gt_free_idx].count     <= 4'd1;
         gt_grp_r[gt_free_idx].member[0] <= MEMBER_W'(new_member);
-        gt_grp_r[gt_free_idx].live      <= i_bop.live & ~bop_mask;
         gt_grp_r[gt_free_idx].poison    <= bop_poison & ~bop_mask;
-        gt_grp_r[gt_free_idx].need_read <= |(i_bop.live & ~bop_mask);
       end
     end
     if (join_group) begin
       gt_mask_r[og_idx_r]                                      <= join_mask;
       gt_grp_r[og_idx_r].count                                 <= gt_grp_r[og_idx_r].count + 1'b1;
       gt_grp_r[og_idx_r].member[gt_grp_r[og_idx_r].count[2:0]] <= MEMBER_W'(new_member);
-      gt_grp_r[og_idx_r].live                                  <= i_bop.live & ~join_mask;
+      gt_grp_r[og_idx_r].live                                  <= '0;
       gt_grp_r[og_idx_r].poison                                <= bop_poison & ~join_mask;
-      gt_grp_r[og_idx_r].need_read                             <= |(i_bop.live & ~join_mask);
+      gt_grp_r[og_idx_r].need_read                             <= 1'b0;
     end
   end
 
@@ -588,7 +642,7 @@ module mcc_tp_burst_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ignore_short == '0);
   a_ds_ignore_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ds_valid |-> o_ds_req.ignore == ignore_r[ENT_W'(o_ds_req.tag.index)]);
+    o_ds_valid |-> o_ds_req.ignore == ignore_now[ENT_W'(o_ds_req.tag.index)]);
 `endif
 
 endmodule

@@ -32,6 +32,7 @@ module mcc_tracker_pool
     output logic      o_bop_ready,
     input  burst_op_t i_bop,
     input  logic [GRANULES-1:0] i_bop_widen,
+    input  bop_mask_t i_bop_mask,  // one cycle after the take
 
     // Granted line reads towards the downstream arbiter
     output logic    o_ds_valid,
@@ -440,6 +441,7 @@ module mcc_tracker_pool
       .o_bop_ready     (o_bop_ready),
       .i_bop           (i_bop),
       .i_bop_widen     (i_bop_widen),
+      .i_bop_mask      (i_bop_mask),
       .i_line_rel_valid(rsp_line),
       .i_line_rel_slot (i_rsp.tag.index),
       .i_brel_valid    (i_bw_brel_valid),
@@ -727,7 +729,7 @@ module mcc_tracker_pool
         .i_bop_gran     (i_bop.gran),
         .i_bop_code     (i_bop.code),
         .i_bop_size     (i_bop.size),
-        .i_bop_marked   (i_bop.poison != '0),
+        .i_bop_marked   (i_bop.size != '0),
         .i_ret          (ret_emit && ret_slot == HSLOT_W'(s)),
         .i_ret_resp     (ret_resp),
         .i_ret_kind     (ret_kind),

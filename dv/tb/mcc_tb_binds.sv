@@ -91,8 +91,11 @@ bind mcc_top mcc_park_check #(
   .i_stage_valid   (u_desc_cache.u_outq.valid_r),
   .i_stage_write   (u_desc_cache.u_outq.write_r),
   .i_stage_seg     (u_desc_cache.u_outq.seg_r),
-  .i_rcq_entry     ({u_desc_cache.u_outq.u_rc_q.mem_r[3], u_desc_cache.u_outq.u_rc_q.mem_r[2],
-                     u_desc_cache.u_outq.u_rc_q.mem_r[1], u_desc_cache.u_outq.u_rc_q.mem_r[0]}),
+  // Entries are {seg, write, grow}; the check takes {seg, write}
+  .i_rcq_entry     ({u_desc_cache.u_outq.u_rc_q.mem_r[3][$bits(mcc_pkg::grow_t) +: mcc_pkg::SEG_W + 1],
+                     u_desc_cache.u_outq.u_rc_q.mem_r[2][$bits(mcc_pkg::grow_t) +: mcc_pkg::SEG_W + 1],
+                     u_desc_cache.u_outq.u_rc_q.mem_r[1][$bits(mcc_pkg::grow_t) +: mcc_pkg::SEG_W + 1],
+                     u_desc_cache.u_outq.u_rc_q.mem_r[0][$bits(mcc_pkg::grow_t) +: mcc_pkg::SEG_W + 1]}),
   .i_rcq_head      (u_desc_cache.u_outq.u_rc_q.rd_ptr_r),
   .i_rcq_count     (u_desc_cache.u_outq.u_rc_q.count_r),
   .i_wq_valid      (u_space_mgr.u_cand.wq_valid_r),

@@ -67,9 +67,10 @@ module mcc_tb_lookup_probe
 
   always @(posedge i_clk) begin
     if (i_rst_n && mcc_tb_probe_pkg::bop_track) begin
+      // The masks follow the result after its take, so none is recorded here
       if (i_push)
         mcc_tb_probe_pkg::bop_lookups.push_back('{mcc_tb_pkg::cycle, i_bop.slot, i_bop.kind,
-                                                  i_bop.burst, i_bop.poison});
+                                                  i_bop.burst, '0});
       if (i_mark_done) mcc_tb_probe_pkg::mark_dones.push_back(mcc_tb_pkg::cycle);
     end
   end
@@ -83,17 +84,28 @@ module mcc_tb_burst_probe
   input logic              i_rst_n,
   input logic              i_take,
   input burst_op_t         i_bop,
+  input logic [7:0]        i_bop_widen,
+  input bop_mask_t         i_bop_mask,
   input logic              i_ds_fire,
   input ds_req_t           i_ds_req,
   input logic              i_brel_valid,
   input logic [SLOT_W-1:0] i_brel_slot
 );
 
+  // The poison mask of an arrival is completed one cycle after its take
+  bit mask_due = 1'b0;
+
   always @(posedge i_clk) begin
+    if (i_rst_n && mcc_tb_probe_pkg::bop_track && mask_due
+        && mcc_tb_probe_pkg::bop_arrivals.size() != 0)
+      mcc_tb_probe_pkg::bop_arrivals[$].mask |= i_bop_mask.poison;
+    mask_due = 1'b0;
     if (i_rst_n && mcc_tb_probe_pkg::bop_track) begin
-      if (i_take)
+      if (i_take) begin
         mcc_tb_probe_pkg::bop_arrivals.push_back('{mcc_tb_pkg::cycle, i_bop.slot, i_bop.kind,
-                                                   i_bop.burst, i_bop.poison});
+                                                   i_bop.burst, i_bop_widen});
+        mask_due = 1'b1;
+      end
       if (i_ds_fire)
         mcc_tb_probe_pkg::line_issues.push_back('{mcc_tb_pkg::cycle, i_ds_req.tag.index, BOP_READ,
                                                   i_ds_req.burst, i_ds_req.ignore});
@@ -120,6 +132,8 @@ bind mcc_tp_burst_check mcc_tb_burst_probe u_burst_probe (
   .i_rst_n      (i_rst_n),
   .i_take       (bop_take),
   .i_bop        (i_bop),
+  .i_bop_widen  (i_bop_widen),
+  .i_bop_mask   (i_bop_mask),
   .i_ds_fire    (o_ds_valid && i_ds_ready),
   .i_ds_req     (o_ds_req),
   .i_brel_valid (i_brel_valid),

@@ -306,10 +306,10 @@
   // 2, granules 0 and 1), N (line 3, code 3, granules 2 to 4) and L (line 4,
   // code 3, granules 5 to 7). A write of L forms a group whose slowed read
   // finds N uncorrectable. While the read is out, N is written raw and moves
-  // to the tail, and K grows to code 4 in place over N's old granules. The
-  // mark of granules 2 to 4 must not mark K. The last runs deallocate the
-  // segment instead, and the mark must not mark the line placed next in the
-  // freed burst.
+  // to the tail, and K grows to code 4. K does not end at the tail, so it
+  // moves there too and never takes N's old granules. The mark of granules 2
+  // to 4 must mark neither. The last runs deallocate the segment instead, and
+  // the mark must not mark the line placed next in the freed burst.
   task automatic t_poison_mark_grow();
     localparam int GROUP_LATENCY   = 500;
     localparam int DEALLOC_LATENCY = 1500;
@@ -355,11 +355,10 @@
       expect_okay(grow, $sformatf("%s: growing write of K", what));
 
       // Reach: N had moved and K's write was in the block long before the
-      // group's read landed, the group wrote granules 2 to 4 poisoned, and
-      // K's own group wrote granules 0 to 4 clean after it.
+      // group's read landed, and the group wrote granules 2 to 4 poisoned.
+      // K's own group writes the burst at the tail, so nothing heals them.
       group_r  = read_return(burst, group_ar + 1);
       poisoned = burst_write(burst, group_r);
-      healed   = poisoned < 0 ? -1 : burst_write(burst, u_dram.written[burst][poisoned].cycle + 1);
       if (group_r == 0 || move.t_done > group_r || !grow.addr_done || grow.t_addr + 100 > group_r)
         fail($sformatf({"%s: race not reached, N's B at %0d, K's AW at %0d and the group's read",
                         " back at %0d"}, what, move.t_done, grow.t_addr, group_r));
@@ -367,16 +366,13 @@
                                                   u_dram.written[burst][poisoned].user, 2, 3))
         fail($sformatf("%s: race not reached, the group did not write granules 2 to 4 poisoned",
                        what));
-      else if (healed < 0 || !granules_clean(u_dram.written[burst][healed].data,
-                                             u_dram.written[burst][healed].user, 0, 5))
-        fail($sformatf("%s: K's own group did not write granules 0 to 4 clean", what));
       else
         reached++;
 
       for (int line = 0; line < 5; line++) expect_line(segment, line, data[line], what);
       flush_block();
-      if (placed(segment, 2, 4, 0, what) != burst)
-        fail($sformatf("%s: K did not grow in place", what));
+      if (placed(segment, 2, 4, 0, what) == burst)
+        fail($sformatf("%s: K did not move to the tail", what));
       moved = image_burst({segment, 5'd3, 6'd0}, gran, code);
       if (code != 7 || moved == burst) fail($sformatf("%s: N did not move to another burst", what));
       expect_poison_mask(segment, '0, what);

@@ -123,8 +123,9 @@
   // Line 0 holds granules 0-1, line 1 granules 2-4 and line 2 granules 5-7 of
   // one burst, and granule 2 reads uncorrectable. A full write of line 2
   // forms a group that reads the burst slowly. Meanwhile line 1 is rewritten
-  // raw, which moves it to the tail, and line 0 grows to five granules in
-  // place over the granules line 1 left. Neither line may be marked.
+  // raw, which moves it to the tail, and line 0 grows to five granules. It
+  // does not end at the tail, so it moves there as well and never takes the
+  // granules line 1 left. Neither line may be marked.
   task automatic t_mark_moved();
     localparam int RUNS = 4;
     bit [28:0]   segment;
@@ -177,9 +178,9 @@
       desc  = image_desc(segment);
       moved = image_burst({segment, 5'd1, 6'd0}, gran, code);
       if (moved == burst) fail($sformatf("run %0d: raw line 1 stayed in its burst", run));
-      if (image_burst({segment, 5'd0, 6'd0}, gran, code) != burst || code != 4 || gran != 0)
-        fail($sformatf("run %0d: line 0 did not grow in place (code %0d, granule %0d)", run, code,
-                       gran));
+      if (image_burst({segment, 5'd0, 6'd0}, gran, code) == burst || code != 4 || gran != 0)
+        fail($sformatf("run %0d: line 0 did not move to the tail (code %0d, granule %0d)", run,
+                       code, gran));
       if (desc.poison != '0)
         fail($sformatf("run %0d: poison mask %08x after the lines were written again", run,
                        desc.poison));

@@ -53,6 +53,22 @@ module tb_desc_cache;
   logic                 bop_ready;
   burst_op_t            bop;
   logic [GRANULES-1:0] bop_widen;
+  bop_mask_t            bop_mask;
+
+  // A result with the masks that follow it one cycle after the take
+  typedef struct packed {
+    bop_e                    kind;
+    logic [SLOT_W-1:0]       slot;
+    logic [BURST_ADDR_W-1:0] burst;
+    logic [2:0]              gran;
+    logic [2:0]              code;
+    logic [GRAN_W-1:0]       size;
+    logic [GRANULES-1:0]     live;
+    logic [GRANULES-1:0]     poison;
+    logic [SEG_W-1:0]        seg;
+    logic [SBURST_W-1:0]     sburst;
+    logic [AGE_W-1:0]        age;
+  } tb_bop_t;
   logic                 lock_valid;
   logic [SEG_W-1:0]     lock_seg;
   desc_t                lock_desc;
@@ -128,6 +144,7 @@ module tb_desc_cache;
     .i_bop_ready      (bop_ready),
     .o_bop            (bop),
     .o_bop_widen      (bop_widen),
+    .o_bop_mask       (bop_mask),
     .o_lock_valid     (lock_valid),
     .o_lock_seg       (lock_seg),
     .o_lock_desc      (lock_desc),
@@ -391,8 +408,11 @@ module tb_desc_cache;
     logic             write;
   } rc_t_tb;
 
-  burst_op_t got [SLOTS];
+  tb_bop_t   got [SLOTS];
   bit        got_flag [SLOTS];
+  bit        mask_due = 1'b0;
+  int        mask_slot;
+  logic [GRANULES-1:0] mask_widen;
   int        bop_cycle [SLOTS];
   int        bop_ready_pct = 100;
   int        slot_order [$];
@@ -415,11 +435,21 @@ module tb_desc_cache;
       rc_ready  <= 1'b0;
       err_ready <= 1'b0;
     end else begin
+      // Masks of the result taken in the previous cycle
+      if (mask_due) begin
+        got[mask_slot].live   = bop_mask.live;
+        got[mask_slot].poison = bop_mask.poison | mask_widen;
+        got_flag[mask_slot]   = 1'b1;
+      end
+      mask_due = 1'b0;
       if (bop_valid && bop_ready) begin
         `CHECK(!got_flag[bop.slot], $sformatf("second result for slot %0d", bop.slot))
-        got[bop.slot]        = bop;
-        got[bop.slot].poison = bop.poison | bop_widen;
-        got_flag[bop.slot]  = 1'b1;
+        got[bop.slot]        = '{kind: bop.kind, slot: bop.slot, burst: bop.burst, gran: bop.gran,
+                                 code: bop.code, size: bop.size, live: '0, poison: '0,
+                                 seg: bop.seg, sburst: bop.sburst, age: bop.age};
+        mask_due             = 1'b1;
+        mask_slot            = int'(bop.slot);
+        mask_widen           = bop_widen;
         bop_cycle[bop.slot] = cycle;
         slot_order.push_back(int'(bop.slot));
       end
@@ -456,7 +486,7 @@ module tb_desc_cache;
 
   desc_t              model [int];
   bit                 model_bad [int];
-  burst_op_t          expect_bop [SLOTS];
+  tb_bop_t            expect_bop [SLOTS];
   bit                 expect_on [SLOTS];
   logic [CHUNK_W-1:0] expect_holder [SLOTS];
   logic [CHUNK_W-1:0] holder_map [logic [CHUNK_W-1:0]];
@@ -504,9 +534,9 @@ module tb_desc_cache;
   endfunction
 
   // Apply one request to the model and return the expected result
-  function automatic burst_op_t model_apply(input pipe_req_t r, output logic [CHUNK_W-1:0] holder);
+  function automatic tb_bop_t model_apply(input pipe_req_t r, output logic [CHUNK_W-1:0] holder);
     desc_t     d;
-    burst_op_t e;
+    tb_bop_t   e;
     int        seg;
     int        line;
     int        old_code;
@@ -544,6 +574,7 @@ module tb_desc_cache;
           e.gran   = 3'(old_off % 8);
           e.size   = GRAN_W'(old_size);
           e.code   = 3'(old_code);
+          e.live   = burst_use(d, old_off / 8, line, 1'b0);
           e.poison = burst_use(d, old_off / 8, -1, 1'b1);
         end
       end
@@ -574,19 +605,11 @@ module tb_desc_cache;
           target = old_off;
           if (old_code != 0 && n <= old_size) begin
             placed = 1'b1;
-          end else if (old_code != 0 && old_off % 8 + n <= 8) begin
+          end else if (old_code != 0 && old_off + old_size == int'(d.tail)
+                       && old_off % 8 + n <= 8) begin
+            // A growing line grows in place only where it ends at the tail
             placed = 1'b1;
-            for (int g = old_off + old_size; g < old_off + n; g++) begin
-              for (int j = 0; j < 32; j++) begin
-                if (j != line && d.code[j] != 0 && g >= int'(d.offset[j])
-                    && g < int'(d.offset[j]) + gsize(int'(d.code[j]))) begin
-                  placed = 1'b0;
-                end
-              end
-            end
-            if (placed && old_off + n > int'(d.tail)) begin
-              d.tail = TAIL_W'(old_off + n);
-            end
+            d.tail = TAIL_W'(old_off + n);
           end
           if (!placed) begin
             target = int'(d.tail);
@@ -630,8 +653,8 @@ module tb_desc_cache;
 
   // Compare a result with the expectation, field by field as the kind defines
   task automatic compare(input int slot);
-    burst_op_t e;
-    burst_op_t g;
+    tb_bop_t   e;
+    tb_bop_t   g;
     e = expect_bop[slot];
     g = got[slot];
     if (expect_holder[slot] != '0 && g.kind == BOP_WRITE) begin
@@ -645,9 +668,9 @@ module tb_desc_cache;
            $sformatf("slot %0d: kind %s expected %s", slot, g.kind.name(), e.kind.name()))
     if (e.kind == BOP_READ) begin
       `CHECK(g.burst == e.burst && g.gran == e.gran && g.size == e.size && g.code == e.code
-             && g.poison == e.poison,
-             $sformatf("slot %0d: read burst %h gran %0d size %0d, expected %h %0d %0d", slot,
-                       g.burst, g.gran, g.size, e.burst, e.gran, e.size))
+             && g.live == e.live && g.poison == e.poison,
+             $sformatf("slot %0d: read burst %h gran %0d size %0d live %b, expected %h %0d %0d %b",
+                       slot, g.burst, g.gran, g.size, g.live, e.burst, e.gran, e.size, e.live))
     end
     if (e.kind == BOP_WRITE) begin
       `CHECK(g.burst == e.burst && g.gran == e.gran && g.size == e.size && g.code == e.code
@@ -708,7 +731,7 @@ module tb_desc_cache;
 
   // Directed request: returns the result for hand-worked checks
   task automatic run(input pipe_op_e op, input int seg, input int line, input int code,
-                     output burst_op_t result);
+                     output tb_bop_t result);
     int        slot;
     pipe_req_t r;
     get_slot(slot);
@@ -794,11 +817,11 @@ module tb_desc_cache;
     end
   endtask
 
-  task automatic expect_kind(input burst_op_t b, input bop_e kind, input string what);
+  task automatic expect_kind(input tb_bop_t b, input bop_e kind, input string what);
     `CHECK(b.kind == kind, $sformatf("%s: kind %s, expected %s", what, b.kind.name(), kind.name()))
   endtask
 
-  task automatic expect_place(input burst_op_t b, input bop_e kind, input logic [CHUNK_W-1:0] chunk,
+  task automatic expect_place(input tb_bop_t b, input bop_e kind, input logic [CHUNK_W-1:0] chunk,
                               input int burst_in_chunk, input int gran, input int size,
                               input logic [7:0] live, input string what);
     expect_kind(b, kind, what);
@@ -824,7 +847,7 @@ module tb_desc_cache;
 
   task automatic test_hit_miss();
     desc_t     d;
-    burst_op_t b;
+    tb_bop_t   b;
     int        fills_before;
     int        hs;
 
@@ -855,7 +878,7 @@ module tb_desc_cache;
   endtask
 
   task automatic test_placement();
-    burst_op_t b;
+    tb_bop_t   b;
     desc_t     d;
     int        written;
 
@@ -922,10 +945,28 @@ module tb_desc_cache;
     check_mem(SEG_A, d, "after placement");
     do_flush(written);
     `CHECK(written == 0, $sformatf("second flush wrote %0d entries", written))
+
+    // Line 0 grows 2 -> 3. Granules 2 to 7 are free, but the line does not end
+    // at the tail 65, so it moves there: chunk 1, burst 0, granule 1, beside line 9
+    run(OP_WRITE, SEG_A, 0, 3, b);
+    expect_place(b, BOP_WRITE, 28'h200, 0, 1, 3, 8'b0000_0001, "growth beside free granules");
+
+    // Line 0 now ends at the tail 68 and grows 3 -> 5 in place within its burst
+    run(OP_WRITE, SEG_A, 0, 4, b);
+    expect_place(b, BOP_WRITE, 28'h200, 0, 1, 5, 8'b0000_0001, "growth at the tail in place");
+
+    // Growth to 8 would cross the burst, so the line moves to the tail 70, rounded to 72
+    run(OP_WRITE, SEG_A, 0, 7, b);
+    expect_place(b, BOP_WRITE, 28'h200, 1, 0, 8, 8'b0000_0000, "growth at the tail across a burst");
+
+    d          = line_set(d, 0, 7, 72);
+    d.tail     = 9'd80;
+    do_flush(written);
+    check_mem(SEG_A, d, "after growth to the tail");
   endtask
 
   task automatic test_park();
-    burst_op_t b;
+    tb_bop_t   b;
     desc_t     d;
     int        seg;
     int        pops;
@@ -997,7 +1038,7 @@ module tb_desc_cache;
   endtask
 
   task automatic test_zero_free();
-    burst_op_t b;
+    tb_bop_t   b;
     int        written;
 
     // Zero every live line of segment 5; the last one returns chunks 100 and 200
@@ -1020,7 +1061,7 @@ module tb_desc_cache;
 
   // Nine segments of one set: the ninth miss evicts, a dirty victim is written back
   task automatic test_evict_merge();
-    burst_op_t b;
+    tb_bop_t   b;
     desc_t     d;
     int        written;
     int        fills_before;
@@ -1088,7 +1129,7 @@ module tb_desc_cache;
 
   // Bad descriptor, deallocate, lock and unlock, scrub rewrite, descriptor fix
   task automatic test_background();
-    burst_op_t b;
+    tb_bop_t   b;
     desc_t     d;
     int        written;
     int        slot;
@@ -1198,7 +1239,7 @@ module tb_desc_cache;
 
   // Init drops every entry without a write-back
   task automatic test_init();
-    burst_op_t b;
+    tb_bop_t   b;
     desc_t     d;
     int        wb_start;
 
@@ -1228,7 +1269,7 @@ module tb_desc_cache;
     int last;
     int slot;
     pipe_req_t r;
-    burst_op_t b;
+    tb_bop_t   b;
 
     for (int k = 0; k < 4; k++) begin
       run(OP_READ, 100 + k, 0, 0, b);
@@ -1304,7 +1345,7 @@ module tb_desc_cache;
   // Segment 60: line 0 one granule at 0, line 1 two at 1, line 2 one at 8
   task automatic test_mark();
     desc_t     d;
-    burst_op_t b;
+    tb_bop_t   b;
     int        written;
     int        slot;
     pipe_req_t r;
@@ -1383,7 +1424,7 @@ module tb_desc_cache;
   // Lines whose granules a later write holds, or that left the burst, keep their bit clear
   task automatic test_mark_scope();
     desc_t     d;
-    burst_op_t b;
+    tb_bop_t   b;
     int        slot;
     int        fills_before;
     int        written;
@@ -1503,7 +1544,7 @@ module tb_desc_cache;
   // made leave every granule outside their own line out of the device check.
   // A read of another burst keeps its poison.
   task automatic test_mark_queued_read();
-    burst_op_t b;
+    tb_bop_t   b;
     int        slot;
     int        other;
     pipe_req_t r;
@@ -1602,7 +1643,7 @@ module tb_desc_cache;
     bit        watching;
     int        written;
     pipe_req_t r;
-    burst_op_t b;
+    tb_bop_t   b;
 
     // Idle hit latency from handshake to result
     run(OP_WRITE, HOT_SEG, 0, 1, b);

@@ -45,6 +45,7 @@ module tb_space_mgr;
   logic                 rc_ready;
   logic [SEG_W-1:0]     rc_seg;
   logic                 rc_write;
+  grow_t                rc_grow = '0;  // write candidates carry no growing line here
   logic                 wish_valid;
   logic                 wish_ready;
   logic [SEG_W-1:0]     wish_seg;
@@ -107,6 +108,7 @@ module tb_space_mgr;
     .o_rc_ready        (rc_ready),
     .i_rc_seg          (rc_seg),
     .i_rc_write        (rc_write),
+    .i_rc_grow         (rc_grow),
     .i_wish_valid      (wish_valid),
     .o_wish_ready      (wish_ready),
     .i_wish_seg        (wish_seg),

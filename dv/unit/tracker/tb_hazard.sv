@@ -158,6 +158,8 @@ module tb_hazard;
   logic                                      bop_valid;
   logic                                      bop_ready;
   burst_op_t                                 bop;
+  bop_mask_t                                 bop_mask_next;  // masks of the result offered
+  bop_mask_t                                 bop_mask;       // masks of the result taken last cycle
   logic                                      line_rel_valid;
   logic      [ SLOT_W-1:0]                   line_rel_slot;
   logic                                      brel_valid;
@@ -190,6 +192,7 @@ module tb_hazard;
       .o_bop_ready     (bop_ready),
       .i_bop           (bop),
       .i_bop_widen     ('0),
+      .i_bop_mask      (bop_mask),
       .i_line_rel_valid(line_rel_valid),
       .i_line_rel_slot (line_rel_slot),
       .i_brel_valid    (brel_valid),
@@ -242,6 +245,13 @@ module tb_hazard;
     end
   end
 
+  // The descriptor pipeline gives the masks one cycle after the take
+  always @(posedge clk) begin
+    if (bop_valid && bop_ready) begin
+      bop_mask <= bop_mask_next;
+    end
+  end
+
   task automatic send_bop(input bop_e kind, input int slot, input logic [BURST_ADDR_W-1:0] burst,
                           input int gran, input int size, input logic [7:0] live, input int age);
     @(negedge clk);
@@ -253,8 +263,8 @@ module tb_hazard;
     bop.gran   = 3'(gran);
     bop.code   = (size == 8) ? 3'd7 : 3'd2;
     bop.size   = GRAN_W'(size);
-    bop.live   = live;
-    bop.poison = '0;
+    bop_mask_next.live   = live;
+    bop_mask_next.poison = '0;
     bop.age    = AGE_W'(age);
     do begin
       @(posedge clk);
@@ -475,7 +485,8 @@ module tb_hazard;
     bop.gran   = 3'd2;
     bop.code   = 3'd2;
     bop.size   = GRAN_W'(2);
-    bop.live   = 8'hC3;
+    bop_mask_next.live   = 8'hC3;
+    bop_mask_next.poison = '0;
     bop.age    = AGE_W'(85);
     mark_done  = 1'b1;
     mark_burst = BURST_B;

@@ -51,6 +51,15 @@ module tb_tracker_pool;
   logic                        bop_valid;
   logic                        bop_ready;
   burst_op_t                   bop;
+  bop_mask_t                   bop_mask_next;  // masks of the result offered
+  bop_mask_t                   bop_mask;       // masks of the result taken last cycle
+
+  // The descriptor pipeline gives the masks one cycle after the take
+  always @(posedge clk) begin
+    if (bop_valid && bop_ready) begin
+      bop_mask <= bop_mask_next;
+    end
+  end
   logic                        ds_valid;
   logic                        ds_ready;
   ds_req_t                     ds_req;
@@ -133,6 +142,7 @@ module tb_tracker_pool;
       .o_bop_ready     (bop_ready),
       .i_bop           (bop),
       .i_bop_widen     ('0),
+      .i_bop_mask      (bop_mask),
       .o_ds_valid      (ds_valid),
       .i_ds_ready      (ds_ready),
       .o_ds_req        (ds_req),
@@ -572,6 +582,7 @@ module tb_tracker_pool;
     r        = rqs[item.rq];
     n        = line_index(r.line_addr);
     bop      = '0;
+    bop_mask_next = '0;
     bop.kind = item.kind;
     bop.slot = SLOT_W'(r.slot);
     bop.age  = AGE_W'(item.rq);
@@ -592,7 +603,7 @@ module tb_tracker_pool;
     if (compact) begin
       for (int k = 0; k < 4; k++) begin
         if (k != n % 4 && ($urandom % 2 == 0)) begin
-          bop.live = bop.live | gran_mask(2 * k, 2);
+          bop_mask_next.live = bop_mask_next.live | gran_mask(2 * k, 2);
         end
       end
     end
@@ -936,7 +947,7 @@ module tb_tracker_pool;
         end
         og_members.push_back(rqs[rq].slot);
         og_mask = og_mask | mask;
-        og_live = bop.live & ~og_mask;
+        og_live = bop_mask_next.live & ~og_mask;
         if (og_mask == '1 || og_members.size() == GROUP_MAX) begin
           seal_group();
         end
