@@ -122,7 +122,8 @@ export SYN_THREADS
 FULL_DIR   := $(SYN_BUILD)/full
 LAYOUT_DIR := $(SYN_BUILD)/layout
 
-.PHONY: synth pnr synth-layout layout-units eqcheck gate-reset gate-test ram-map pnr-summary
+.PHONY: synth synth-unit pnr synth-layout layout-units eqcheck gate-reset gate-test ram-map \
+        pnr-summary
 
 # Steps leave their files for the summary and for reruns of single units
 .SECONDARY:
@@ -136,6 +137,22 @@ synth:
 	grep -h "FLOW-040\|FLOW-046" $(SYN_BUILD)/full.log
 	cat $(FULL_DIR)/results.txt
 	grep "^Path from" $(FULL_DIR)/estimate.txt
+
+# One unit alone at full size, for its own timing. Its parameters default to
+# the full build's, which the descriptor cache and the tracker pool take.
+UNIT        ?= mcc_desc_cache
+UNIT_PARAMS ?= $(FULL_PARAMS)
+UNIT_DIR    := $(SYN_BUILD)/unit_$(UNIT)
+
+synth-unit:
+	rm -rf $(UNIT_DIR)
+	mkdir -p $(SYN_BUILD)
+	SYN_TOP=$(UNIT) SYN_OUT=$(UNIT_DIR) SYN_PARAMS="$(UNIT_PARAMS)" SYN_KEEP_UNITS="" \
+	  $(SYNTH) $(SYNTH_SCRIPT) > $(SYN_BUILD)/unit_$(UNIT).log 2>&1 \
+	  || { tail -20 $(SYN_BUILD)/unit_$(UNIT).log; exit 1; }
+	grep -h "FLOW-040\|FLOW-046" $(SYN_BUILD)/unit_$(UNIT).log
+	cat $(UNIT_DIR)/results.txt
+	grep "^Path from" $(UNIT_DIR)/estimate.txt
 
 # The layout build keeps the units apart, with the ports of their text; pnr
 # always builds it anew, and the unit steps take the netlist as it stands
