@@ -21,7 +21,8 @@ BUILD_LAYOUT  := -GDESC_ENTRIES=512 -GTRACKERS=32
 export SIM_RUN SIM_RANDOM_START VERILATOR
 
 .PHONY: all lint lint-verilator lint-slang test test-vlt elab regs model \
-        coverage coverage-report formal mutants synth pnr gate-test gate-reset stage-timing clean
+        coverage coverage-report formal mutants synth synth-unit pnr gate-test gate-reset \
+        stage-timing clean
 
 all: lint elab test
 
@@ -120,6 +121,10 @@ endif
 
 synth:
 	$(MAKE) -f tools/synth.mk synth
+
+# One unit alone at full size, the descriptor cache unless UNIT names another
+synth-unit:
+	$(MAKE) -f tools/synth.mk synth-unit $(if $(UNIT),UNIT=$(UNIT))
 
 pnr:
 	$(MAKE) -f tools/synth.mk pnr

@@ -30,7 +30,7 @@ and ``make model``.
    * - 1
      - A segment whose 32 bursts each hold one 5-granule line gets one line rewritten raw. Recompaction rebuilds the same layout, the line still does not fit, and the write retries forever.
      - high
-     - A growing line stays in place when the next granules of its burst are free. A recompaction started by a write repacks the segment without the growing line, and the parked write is retried after the repack and placed like any other write. A segment without holes is installed unchanged and its parked write waits for a freed chunk, so no repack repeats.
+     - Replaced by the tail placement rule: a growing line moves to the tail unless it ends at the tail and stays within its burst. A recompaction started by a write places the growing line last, where its new size fits in one burst, so the retry grows in place. The parked write is retried after the repack. A segment without holes is installed unchanged and its parked write waits for a freed chunk, so no repack repeats.
      - ``verif_review_grow``, ``verif_recomp_grow_empty`` and ``verif_recomp_grow_starve``
    * - 2
      - Poison made by XORing a constant into one check symbol is a single-symbol error on ECC device 1. It is corrected back to good data or taken for a real device fault, and erasure of that device removes it.
@@ -164,7 +164,7 @@ with the tests that cover those fixed in the design.
    * - 19
      - Burst 2 of a segment holds lines K (granules 0 and 1), N (2 to 4) and L (5 to 7). A write of L forms a group whose read finds N uncorrectable. Before the read lands, N is rewritten raw and moves to the tail, and K is rewritten at 5 granules, which it takes in place because granules 2 to 4 are now free. The mark for granules 2 to 4 meets K, so K, written good by its own group, reads SLVERR. A deallocate of the segment that ends before the group's read lands does the same to the next line placed in burst 2.
      - high
-     - The fix of finding 18 covers this case. K's write is pending on granules 0 to 4, and after a deallocate the burst is either held by pending writes or no longer mapped.
+     - The fix of finding 18 covers this case. K's write is pending on granules 0 to 4, and after a deallocate the burst is either held by pending writes or no longer mapped. Under the tail placement rule K no longer takes N's granules: it does not end at the tail, so it moves there too.
      - ``verif_mark_moved``, ``verif_mark_dealloc``, ``verif_poison_mark_grow``, ``desc_cache_unit``
    * - 20
      - Segment A is evicted while write groups on its bursts 0 and 1 are in flight, and a read of A starts a fill. Both group reads find an uncorrectable neighbour and land during the fill (for example a second fault on a rank in erasure mode). Each mark finds the fill under way and is done at the compare stage, so two marks wait on one fill, and up to eight with the burst writer's eight contexts. The specification handles one mark at a time and gives no storage for more than one per fill, and a mark that is not applied leaves a poisoned line unmarked.

@@ -372,8 +372,10 @@ lines.
 * A zero line occupies no granule and its offset field is zero.
 * A line that does not grow keeps its offset. The granules it no longer needs
   become holes.
-* A line that grows keeps its offset when the extra granules lie in the same
-  burst and are free. A line that was zero has no offset to keep.
+* A line that grows keeps its offset only when it ends at the tail and its
+  new size stays within its burst. The tail then moves to its new end. The
+  granules that follow any other line are not looked at, even when they are
+  free. A line that was zero has no offset to keep.
 * Any other line goes to the tail. The tail first rounds up to the next burst
   when the line would cross one, and when the tail's chunk has no pointer yet
   the top of the free stack becomes that chunk.
@@ -399,6 +401,13 @@ position, which first moves to the next burst when the line would cross one.
 Every line moves down or stays, so the result always fits in the chunks that
 the segment already holds and recompaction never takes a chunk from the stack.
 Chunks above the new tail return to the stack and their pointers become zero.
+
+A recompaction started by a growing write places that write's line last, after
+the others, at a position where its new size stays within one burst. The line
+then ends at the new tail, so its retry grows in place. When the line does not
+fit there in the chunks the segment holds, every line is placed in ascending
+order of its old offset as above. A write that was accepted while the queue of
+candidates was full starts a recompaction in plain offset order.
 
 A growing write that started the recompaction keeps its old line during the
 repack and is retried after it, at its new size, with the placement rules of

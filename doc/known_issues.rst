@@ -61,16 +61,23 @@ figure, the make target that measured it and what limits it.
        address (-985 ps) and from its fill queue's read pointer into the
        error record queue (-981 ps). The previous run, before the recompaction
        wishes and the queued-mark rules, missed by 941 ps. Synthesized
-       alone, the descriptor cache misses by 839 ps, from its stage B request
-       through the placement to o_stk_pop, while the arbiter (+26 ps), the
+       alone on an earlier state of the RTL, the descriptor cache missed by
+       839 ps, from its stage B request through the placement to o_stk_pop,
+       while the arbiter (+26 ps), the
        burst writer (+39 ps), the tracker pool (+9 ps) and the register file
        (+281 ps) meet the clock on their own. The burst writer's merge output
        and the space manager's responses, the two misses of the previous
        figure (-729 and -723 ps), are now registered. The best figure is a
        miss of 251 ps, on an earlier state of the RTL, on the prefetcher's
-       29-bit step subtraction. The descriptor cache's compare stage, which
-       selects the way, forwards, places and updates the entry state in one
-       cycle, needs a pipeline stage of its own.
+       29-bit step subtraction. The descriptor cache's placement no longer
+       scans the 32 lines of the segment, and its masks, hole count and
+       recompaction candidacy are computed a stage later. Synthesized alone
+       (``make synth-unit UNIT=mcc_desc_cache``), the descriptor cache missed
+       by 790 ps before that split and misses by 741 ps after it, both
+       on the path from the compare stage's request register through the
+       placement to o_stk_pop, the free stack's pop in the same cycle
+       (Microarchitecture document, section 9.4). ``make synth`` has not been
+       run on the split.
    * - Layout (``make pnr``)
      - The layout build is 436,279 cells with 85,380 registers, laid out as
        30 units from one configuration and constraint file, as the
@@ -95,16 +102,17 @@ figure, the make target that measured it and what limits it.
        placement and a larger allowance left the figures above with 52,763
        hold buffers. Port budgets that follow the clock tree latency of the
        neighbouring units are the next step.
-       The placement sub-unit (mcc_dc_place) misses the clock at the slow
+       Before its placement lost its scans of the segment's lines, the
+       placement sub-unit (mcc_dc_place) missed the clock at the slow
        corner by 335.0 ps, from i_req to o_rc_write, on about 55 levels of
        logic (unit target of ``make pnr``, on a smaller and denser die). With
-       the common settings it misses by 465.1 ps, where the netlist of the
+       the common settings it missed by 465.1 ps, where the netlist of the
        earlier run missed by 72.8 ps. It is combinational and sits in the
        compare stage between the way select and the state update. Timed
        across the routed glue, select, placement and state units
-       (``make stage-timing``), the descriptor reaches it 1,932 ps after the
-       clock at its launching register, and the stage misses by 3,325 ps, so
-       the stage needs a register.
+       (``make stage-timing``), the descriptor reached it 1,932 ps after the
+       clock at its launching register, and the stage missed by 3,325 ps.
+       Neither target has been run on the placement without scans.
        The router left violations at the pin edges of the 128x64 register
        files, 7,362 in mcc_addr_map and 307 in mcc_ma_resp with the flow's own
        macro placement. The macro abstract has its M4 supply straps 24 nm

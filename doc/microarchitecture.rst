@@ -122,6 +122,45 @@ way that is locked, being filled or held in the write buffer is never chosen as
 a victim. Fills, demand or prefetch, take a pipeline cycle ahead of new
 lookups.
 
+The compare stage selects the way, forwards the last update of the segment
+and places the line (mcc_dc_place). Placement carries from one update to the
+next only the fields that it changes: the line's code, offset and poison bit,
+the tail, a chunk pointer taken from the top of the free stack, and the test
+for an empty segment with the return of every chunk. No decision looks at the
+other lines of the segment, so the placement takes few logic levels after the
+way select. The rules are those of the Interface document, section 4.3.
+
+* A line that is no larger than before stays at its offset.
+* A growing line that ends at the tail grows in place when it stays within its
+  burst, and the tail moves to its new end.
+* Any other growing or new line goes to the tail, which first rounds up to the
+  next burst when the line would cross one. When the tail passes the chunks
+  that the segment holds, the top of the free stack becomes its next chunk in
+  the same cycle.
+* A line that would pass granule 256, or that needs a chunk while the stack is
+  empty, is parked and raises a write candidate for recompaction, which carries
+  the line and its new size (section 7.2).
+
+The empty-segment test reads the live-line vector of the descriptor that the
+compare stage works on, the forwarded copy included, and the returned chunks
+are part of the forwarded update. A zero write that empties a segment and a
+write to another of its lines in the next cycle therefore see each other
+(design review finding 12).
+
+The live and poisoned granule masks of a result's burst, the hole count and
+recompaction candidacy are computed one stage later in mcc_dc_outq, from a
+registered copy of the descriptor as placement found it. The masks wait in a
+queue beside the burst-op queue and leave on o_bop_mask one cycle after the
+result's handshake. A result taken in the cycle after its placement takes
+them straight from the stage. The burst check joins them into the read's
+ignore mask and into the group's live and poison masks in that cycle. A read
+sent downstream in its own take cycle gets them on its registered request in
+the next cycle, so the read path keeps its cycle count. A write group whose
+granules leave room for other lines is not sent in the cycle in which its
+masks arrive. A marked line's error result carries the line's code and size,
+and a bad descriptor's carries zero, so the slot tells the two apart at the
+take.
+
 4.2 Misses and prefetch
 -----------------------
 
@@ -226,6 +265,15 @@ mark is pending at a time, also while it waits for a fill, so a second mark
 is accepted only after the first one's o_mark_done. A mark under a
 recompaction lock is overwritten by the descriptor that OP_RECOMP_DONE
 installs, so the repack must mark every line it reads poisoned.
+
+A mark sets a line's bit only when the line's current offset lies in the
+marked burst, in the copy of the descriptor that it updates (design review
+finding 14). Placement moves a growing line only to the tail. A line moved
+since the group's pass therefore lies in another burst, or in the same burst
+on granules above the tail of that pass, which no live mask of the group
+held. Its write is also still pending, so its granules are left out as above.
+A zeroed line has no live granules. The mark logic needs no change for the
+placement rule of section 4.1.
 
 4.4 Write path
 --------------
@@ -465,6 +513,17 @@ next burst when the line would cross one. The repacked bursts are written back,
 chunks above the new tail are freed, and the new descriptor is installed with
 OP_RECOMP_DONE, which unlocks the segment. Every line moves down or stays, so
 recompaction never allocates.
+
+A write candidate carries its growing line and the line's new size. Its
+repack places that line last, after the others in offset order, at a position
+where the new size stays within one burst. The line then ends at the new tail,
+so its retry grows in place (design review finding 1). A pass over the line
+sizes alone, after the bursts are read and ranked, first checks that the line
+fits there at its new size in the chunks that the segment holds, and
+otherwise every line is placed in plain offset order. The other lines still
+move down or stay and the growing line stays in the segment's chunks, so
+recompaction still never allocates. A candidate sent again as a wish, after
+the candidate queue was full, carries no line and is repacked in offset order.
 
 A threshold recompaction picks a segment with no slot in flight. While a
 demand request waits on the locked segment, the recompaction's downstream
@@ -844,11 +903,46 @@ mcc_ma_resp         4        2  2                  26.63 um               40%   
 The compare stage of the descriptor cache reads the entry state of the set
 (mcc_dc_state), matches the ways and selects the descriptor (mcc_dc_select),
 places the line (mcc_dc_place) and updates the entry state, in one cycle.
+mcc_dc_place decides from the line's own code and offset, the tail and the
+chunk pointers alone (section 4.1). The live and poisoned granule masks, which
+scanned the 32 lines of the segment for several bursts in that cycle, are now
+computed a stage later in mcc_dc_outq, as are the hole count and recompaction
+candidacy.
+
+``make synth-unit UNIT=mcc_desc_cache`` synthesizes the descriptor cache alone
+at full size (2,048 entries, 128 trackers). Its figures before and after the
+split are listed in the following table. The figure before was measured with
+the same steps on the RTL before the split. The estimate adds the wires, the
+clock tree and the port buffers of a layout, and the worst slack with ideal
+wires is taken before any repair.
+
+=====================================  ====================  ====================
+Figure                                 Before the split      After the split
+=====================================  ====================  ====================
+Estimated slack of a layout            -790 ps               -741 ps
+Latest path of the estimate            b_req_r to o_stk_pop  b_req_r to o_stk_pop
+Worst slack with ideal wires           -1,665 ps             -1,870 ps
+Cells                                  314,552               317,447
+Registers                              47,624                48,088
+=====================================  ====================  ====================
+
+The split gains 49 ps and the stage still misses the clock. Its latest path
+runs from the request register through the tag and forwarding compare, the
+way select and the tail and chunk test of the placement to o_stk_pop, which
+must leave the unit within 20% of the period, because the free stack pops in
+the same cycle. A registered pop, with the pipeline holding off a second new
+chunk in the next cycle, is the next step. The worst paths with ideal wires
+end at the address pins of the tag and data RAMs, before the split from the
+fill queue's read pointer and after it from the compare stage's request
+register through the lookup grant, on nets of high fan-out that a layout
+buffers. That figure moves by some 200 ps between runs on nearly the same
+RTL, so the estimate is the one that counts.
+
 ``make stage-timing`` times the routed glue, select, placement and state units
 together at the slow corner in OpenSTA, with the netlists and parasitics that
-``make pnr`` leaves. It shows whether the port budgets of mcc_dc_place match
-what its neighbours leave it. The figures are listed in the following table,
-measured from the clock edge at the launching register.
+``make pnr`` leaves. The figures in the following table were measured on the
+RTL before the split, from the clock edge at the launching register.
+``make pnr`` and ``make stage-timing`` have not been run since.
 
 ==================================  ===========  =============  ==============================================
 Port of mcc_dc_place                Budget (ps)  Measured (ps)  Logic outside mcc_dc_place
@@ -858,13 +952,13 @@ i_desc, arrival                           375.2        1,932.3  state read, way 
 o_changed, to the state register          375.2        1,506.3  update logic of the glue and the state update
 ==================================  ===========  =============  ==============================================
 
-The request arrives within its budget. The descriptor arrives about 1.6 ns
-later than its budget allows, and the state update takes about 1.1 ns more
-than the output budget, so the stage misses the clock by 3,325.0 ps. On its
-worst path the state read takes 762 ps, the select 731 ps, mcc_dc_place
+The request arrived within its budget. The descriptor arrived about 1.6 ns
+later than its budget allowed, and the state update took about 1.1 ns more
+than the output budget, so the stage missed the clock by 3,325.0 ps. On its
+worst path the state read took 762 ps, the select 731 ps, mcc_dc_place
 1,414 ps and the state update 915 ps. Two
-effects of the composition make this figure pessimistic. Each unit keeps its
-own clock tree, so the glue's registers are clocked about 340 ps later than
-those of mcc_dc_state, and the glue's hold buffers at its ports lie on the
-stage's path. Neither comes near the miss, so no port budget closes
-mcc_dc_place, and the stage needs a register.
+effects of the composition made this figure pessimistic. Each unit keeps its
+own clock tree, so the glue's registers were clocked about 340 ps later than
+those of mcc_dc_state, and the glue's hold buffers at its ports lay on the
+stage's path. Neither came near the miss, so no port budget closed
+mcc_dc_place.

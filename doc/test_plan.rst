@@ -256,8 +256,8 @@ mark_rewrite               Lines of codes 1, 2, 2 and 3 fill one burst, granule 
                            only its bit set in odd runs, and the other lines return their data
 mark_moved                 Lines of codes 2, 3 and 3 fill one burst and granule 2 (line 1) is uncorrectable. While
                            a full write of line 2 waits 600 cycles for its read, line 1 is written raw, which
-                           moves it to the tail, and line 0 grows to five granules in place over granules 2 to 4.
-                           All three lines read back as written and the stored poison mask is zero
+                           moves it to the tail, and line 0 grows to five granules, which moves it to the tail as
+                           well. All three lines read back as written and the stored poison mask is zero
 mark_dealloc               The layout of mark_rewrite with 800-cycle reads. While the group's read is out, the
                            segment is deallocated and line 0 is written at one granule, into the freed chunk in
                            even runs and, after a write of another segment takes that chunk, into a new one in odd
@@ -322,8 +322,8 @@ poison_mark_rewrite        Lines of codes 1, 2, 2 and 3 fill one burst. A write 
                            with OKAY, and N's stored poison bit stays clear
 poison_mark_grow           Raw lines 0 and 1, then K (code 2), N (code 3) and L (code 3) in burst 2. A write of L
                            forms a group whose read is held 500 cycles and finds N uncorrectable. Meanwhile N is
-                           written raw and moves to the tail, and K grows to code 4 in place. Every line reads back
-                           as last written, K is stored at granule 0 of burst 2, and no poison bit is set. In two
+                           written raw and moves to the tail, and K grows to code 4 and moves to the tail. Every
+                           line reads back as last written, K is stored outside burst 2, and no poison bit is set. In two
                            further runs the read is held 1,500 cycles, the segment is deallocated, and raw lines 0
                            and 1 and a code-3 line X are written again, so X lands in granules 0 to 2 of the freed
                            burst. X and lines 0 and 1 read back, K and N read zero, and no poison bit is set
@@ -370,7 +370,12 @@ poison_decode              N written poisoned and marked beside M and L. For eac
                            from DRAM. M and L are corrected, and N reads SLVERR without a DRAM read
 =========================  ======================================================================================
 
-The descriptor cache's unit test (desc_cache_unit) drives the mark rules
+The descriptor cache's unit test (desc_cache_unit) checks every result
+against a model of the placement rules, with the live and poison masks that
+follow each result one cycle after its take, reads included. Its directed
+placement case grows a line beside free granules that does not end at the
+tail, which moves it to the tail, then grows it in place at the tail, then
+past its burst, which moves it again. The same test drives the mark rules
 that the top level cannot time exactly. A mark leaves out a line whose
 granules the tracker pool reports as held by a later write, also when the
 mark is applied later to a fill or to its own read, and a line whose in-place
