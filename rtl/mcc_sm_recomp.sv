@@ -686,7 +686,7 @@ module mcc_sm_recomp
     o_push_valid && !i_push_ready |=> o_push_valid && $stable(o_push_chunk));
 
   a_rsp_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rd_rsp |-> (state_r == RC_READ || state_r == RC_LINE) && rd_out_r != '0);
+    rd_rsp |-> (state_r == RC_READ || state_r == RC_PLAN || state_r == RC_LINE) && rd_out_r != '0);
 
   // A line is taken only from a burst whose response is in the buffer
   a_step_read : assert property (@(posedge i_clk) disable iff (!i_rst_n)
