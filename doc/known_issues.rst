@@ -47,6 +47,19 @@ figure, the make target that measured it and what limits it.
        contexts alone do not bring the figure down and were not kept. The
        read of the next group issued while a context waits for its B is the
        next step.
+   * - Reads beside slowed writes (``verif_perf_slow_writes``)
+     - The target is the idle hit budget of 10 cycles above the DRAM model's
+       read latency, for reads of cached segments while write responses take
+       500 cycles. The current design gives 2,694 cycles (``make test``). The
+       reads wait behind write groups that hold the burst writer's eight
+       contexts, and fewer than 96 write lines stay open. This is the case
+       that the redesign's burst writer, which keeps no state across a DRAM
+       round trip, is meant to close.
+   * - Read-modify-writes in flight (``verif_perf_write_rate``)
+     - The peak must reach the write cap of 96 less the slots in the front
+       (Test Plan, section 4), 84 in the last run. The current design keeps
+       at most 8 in flight, one per burst-writer context, and writes 0.046
+       lines per cycle (``make test``).
    * - Read meeting a recompaction (``verif_perf_recomp_read``)
      - The target is 400 cycles. A read issued as its segment's recompaction
        makes its first burst read takes 431 cycles (``make test``). The

@@ -144,6 +144,7 @@ class Model:
         self.drains = []
         self.log_dropped = False
         self.poison_maps = {}
+        self.stored_tables = {}
 
     def error(self, text):
         if len(self.errors) < 30:
@@ -1121,7 +1122,7 @@ class Model:
         self.poison_maps[key] = marks
         return marks
 
-    def ignore_masks(self, burst, cycle):
+    def ignore_masks(self, burst, cycle, own_lines=True):
         """Ignore masks a read of the burst may carry: marks of the flushes around it."""
         epoch = self.epoch_at(cycle)
         if epoch is None:
@@ -1132,12 +1133,30 @@ class Model:
                  if flush > cycle and (epoch.end is None or flush < epoch.end)]
         for checkpoint in before[-1:] + after[:1]:
             masks.add(self.poison_map(epoch, checkpoint).get(burst, 0))
+        if own_lines and len(masks) > 1 and before:
+            # A read looked up before a mark and reaching the burst after it
+            # leaves every codeword outside its own line out of the device check
+            for own in self.line_spans(epoch, before[-1]).get(burst, []):
+                masks.add(0xFF & ~own)
         if not masks:
             masks.add(0)
         return masks
 
+    def line_spans(self, epoch, checkpoint):
+        """Burst -> granule masks of its live lines, as stored at a flush."""
+        key = (id(epoch), checkpoint, "spans")
+        if key not in self.poison_maps:
+            spans = collections.defaultdict(list)
+            for fields in self.stored_table(epoch, checkpoint)[0].values():
+                for index in range(32):
+                    code, place, gran = self.line_place(fields, index)
+                    if code:
+                        spans[place].append(((1 << mcc_line.granules(code)) - 1) << gran)
+            self.poison_maps[key] = spans
+        return self.poison_maps[key]
+
     def ignore_mask(self, burst, cycle):
-        masks = self.ignore_masks(burst, cycle)
+        masks = self.ignore_masks(burst, cycle, own_lines=False)
         return max(masks) if len(masks) == 1 else min(masks)
 
     @staticmethod

@@ -217,6 +217,13 @@ module mcc_ddr5_model
                       permanent, count, 1'b0, burst);
   endfunction
 
+  // Write responses after the given latency, reads unchanged
+  function automatic void slow_writes(int unsigned cycles);
+    wr_latency_min = cycles;
+    wr_latency_max = cycles;
+    note($sformatf("SLOWWRITES %0d %0d", cycle, cycles));
+  endfunction
+
   function automatic void delay_read(bit [30:0] burst, int unsigned cycles);
     read_delays[burst].push_back(cycles);
     if (cycles > read_delay_max) read_delay_max = cycles;
