@@ -230,3 +230,58 @@ waits on the recompaction of a full segment needs about 320 cycles with an
 idle arbiter (32 reads, the DRAM latency, 32 writes and their responses, the
 unlock and replay, and the read itself), so about 80 cycles remain of the
 400-cycle target for older demand commands at 128 reads in flight.
+
+4 Review of the Redesign
+========================
+
+The plan was changed after the block missed the worst-read target and the
+clock. Growing lines go to the tail, only placement fields are carried from
+one update to the next, nothing between the descriptor pipeline and the slots
+can fill, the burst writer keeps no state across a DRAM round trip, and
+recompaction reads back to back. The changed plan was reviewed in the same
+way for deadlock, starvation, lost resources and corruption. That review
+numbered its findings 12 to 16 after the plan's own first eleven, and they
+continue this table's numbering as 31 to 35 in the same order. Each row names
+its test and the result on the design before the redesign.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 36 14
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - 31
+     - A zero write empties segment S, and in the next cycle a write of another line of S is placed at the tail of chunk P0. The later stage sees every code zero on its stale copy, pushes P0 and clears the pointers, so P0 is both free and held by S.
+     - high
+     - The empty-segment test and the return of the chunks are part of the update carried from one placement to the next, and are forwarded like a new chunk pointer.
+     - ``verif_review_empty_segment_loop``, under the chunk-ownership checker and the reference model, in both orders with 0 to 3 idle cycles (passes)
+   * - 32
+     - With the free stack empty, a growing write of line L parks. Reads of L and later reads on the same IDs wait in the line check and take every slot that writes leave free, so all reads stop until software frees a chunk.
+     - high
+     - A read of a line whose write is parked takes the line from the parked write's slot through the decompressor.
+     - The test of 200 reads beside a parked write comes with that change and is not part of this table's tests yet
+   * - 33
+     - Group G1's masks show line N in burst B. N is then rewritten larger, so it moves, or zeroed. G1's read-modify-write finds N's old granules uncorrectable and sets N's poison bit, so N's intact new data reads SLVERR.
+     - high
+     - A mark sets a line's bit only if the line's current offset still lies in the burst, and it is made before the burst is released. Slots queued on the burst take the marked granules from the writer that hands it over.
+     - ``verif_review_mark_moved`` (passes) and ``verif_review_mark_moved_failed``, with device 3 failed and reads of the burst that arrive between G1's look-up and its mark (passes). The reference model decides each mark from the placements between the flushes around it
+   * - 34
+     - A threshold recompaction of S1 holds the recompaction buffer at one slot in eight. A write-triggered lock of S2 waits for the buffer, and a demand read of S2 waits about 950 cycles, since only the locked segment's commands were promoted.
+     - high
+     - Everything a demand slot waits on (the lock, the recompaction that holds the buffer, a scrub rewrite that holds the burst) issues in the demand class at that slot's age. Flush stops only new background jobs.
+     - ``verif_perf_recomp_read`` covers a read of the recompacted segment itself, and a read that waits for another segment's recompaction to free the buffer has no test yet
+   * - 35
+     - At the 400-cycle workload about 32 misses are open on average. A miss that finds no free MSHR holds the compare stage and refuses every hit behind it.
+     - high
+     - A miss that finds every MSHR busy is marked in its slot and replayed oldest first, while hits pass.
+     - ``verif_perf_nonblocking`` (passes) and ``verif_perf_worst_read`` (known issue), which does not yet print the peak MSHR count
+
+The redesign's write targets are measured beside these findings.
+``verif_perf_slow_writes`` checks that reads of cached segments keep the idle
+hit latency while 96 write slots wait on writes answered after 500 cycles, and
+``verif_perf_write_rate`` that read-modify-writes in flight reach the write cap
+less the slots held by other work. Both fail on the design before the
+redesign, as the Known Issues document states.

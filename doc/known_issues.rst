@@ -192,17 +192,26 @@ The following checks are weaker than the plan asks for.
        checks their merged figure and cover bins (``make coverage-report``).
        Tests that run only in the simulator add no coverage.
    * - Poison marks in the reference model
-     - The model follows each line's mark from the downstream writes and
-       host responses that set and clear it, but accepts either answer where
-       it cannot place the mark: a poisoned write before the first flush or
-       into a chunk taken after the last flush, a segment with a growing
-       write since the last flush, a read racing a mark, and any run with
-       RECOMP_EN set, so the random tests gain nothing from it. A wrong mark
-       on a good line after a read of its burst failed the device check is
-       found only by the test's own reads. Before the fix of finding 22 the
-       earlier form of the model reported no mismatch in
-       ``verif_poison_read_queued`` and ``verif_poison_group_queued``, whose
-       own reads failed.
+     - The model decides a line's mark at a poisoned write from the line's
+       place at that cycle, taken from the placements between the flushes
+       around the write, which it checks against the placement rule over
+       every order of the writes in flight and every recompaction that may
+       come between. It still accepts either answer in these cases: a line
+       whose own write is in flight at the mark, because the mark may come
+       before or after the write's placement; a line whose place differs
+       between the orders that reach the stored layout, which happens with
+       RECOMP_EN set when a recompaction may come before or after the mark;
+       a line in a chunk that the segment took or gave back between the
+       flushes under another pointer; a poisoned write after the last flush
+       of an epoch; and a segment left out of the placement check (a partial,
+       failed or unfinished write, a deallocate or an unreadable descriptor
+       between the flushes, or more than 256 layouts reached). In those
+       cases the earlier rule applies: the line is placed as at the last
+       flush, and a line written since that flush or in a segment that may
+       have been repacked leaves its mark open until the next clear. Random
+       tests flush only at their end, so their segments with partial writes
+       still gain nothing. A wrong mark on a good line after a read of its
+       burst failed the device check is found only by the test's own reads.
    * - Mutant m31 waived
      - The fault starts a busy descriptor list of the MSHR unit afresh when
        an append to it meets, in the same cycle, the replay of the last

@@ -60,7 +60,9 @@ RVALID, is fixed or drawn per command from a range, and responses of different
 IDs return out of order. AW, W and AR ready and R and B valid are throttled at
 programmable rates, and SLVERR or DECERR can be returned on chosen bursts.
 The next reads of a chosen burst can be given latencies of their own, and the
-model can record the cycle of every AR and R and every written burst.
+model can record the cycle of every AR and R and every written burst. Write
+responses alone can be slowed to a latency of their own while reads keep
+theirs.
 
 Device faults are injected on read, per subchannel, rank and device (0 to 9),
 on every burst of that rank or on one burst. A fault is a whole-device pattern
@@ -103,16 +105,36 @@ checks the following:
   scrub is enabled, because scrub reads cannot be told from fills. The model
   prints how many requests fell in each class.
 * Every downstream write is made of clean or poisoned codewords.
+* Every placement stored at a flush follows the placement rule from the
+  layout stored at the flush before (all zero after init). The full-line
+  writes of each segment between the two flushes are placed in AW order. A
+  line no larger than before keeps its offset, a growing line goes to the
+  tail, which first rounds up to the next burst when the line would cross one,
+  and a line that ends at the tail grows in place when it stays within its
+  burst. A new chunk is taken when the tail passes the chunks held, and a
+  segment whose lines are all zero returns its chunks. A recompaction started
+  by a write repacks the other lines in ascending order of offset and places
+  the growing line last, and while RECOMP_EN is set a threshold recompaction
+  may come between any two writes. The stored layout must be one that these
+  orders reach. Segments with a partial, failed or unfinished write, a
+  deallocate or an unreadable descriptor between the flushes are left out, and
+  the model prints how many segments each reason left out.
 * The poison mark of every line is followed through the run. A downstream
-  write that stores every granule of a line poisoned sets the line's mark,
-  with the line placed as at the last flush. A full-line write clears the mark
-  at its B, as do a partial write answered OKAY and a deallocate of the
-  segment. A read of a marked line must answer SLVERR with a POISON_READ
-  record that holds no DRAM address, a partial write of it must answer SLVERR,
-  and every flush must store exactly the marks that are set. A line written
-  since the last flush, or in a segment that may have been repacked, may have
-  moved, so a poisoned write over its old place leaves its mark open until the
-  next clear.
+  write that stores every granule of a line poisoned sets the line's mark
+  only if the line's place at that cycle lies in the burst (Architecture, the
+  ordering and hazards section). The place comes from the placements between
+  the flushes around the write, which the check above has matched, over every
+  order of the writes in flight at the mark and every recompaction that may
+  have come between. The mark is decided when all of them agree, and it stays
+  open otherwise, for example for a line whose own write is in flight at the
+  mark. Without a flush after the write, or in a segment whose placements
+  were left out, the line is placed as at the last flush, and a line written
+  since that flush or in a segment that may have been repacked leaves its mark
+  open until the next clear. A full-line write clears the mark at its B, as do
+  a partial write answered OKAY and a deallocate of the segment. A read of a
+  marked line must answer SLVERR with a POISON_READ record that holds no DRAM
+  address, a partial write of it must answer SLVERR, and every flush must
+  store exactly the marks that are set.
 * A line that has not been written since the last flush keeps its place while
   other lines of its segment are written, as long as no recompaction can run
   on the segment. Its reads are predicted through the stored burst, with either
@@ -151,8 +173,9 @@ checks the following:
   the programmed range, and the free count and the chunks in use add up to the
   range.
 
-The model's checks of error records and of poison marks are run on written
-logs by two self-tests (model_records and model_marks). Each case of a
+The placement rule has a self-test of its own (model_place) with a case for
+each rule. The model's checks of error records and of poison marks are run on
+written logs by two self-tests (model_records and model_marks). Each case of a
 self-test must raise exactly the mismatches it was written for, so a check that
 stops firing fails its self-test.
 
@@ -473,7 +496,35 @@ perf_worst_read     Longest read, 128 in flight, DRAM at 80 cycles, one segment 
 perf_recomp_read    Longest read that arrives while its segment is recompacted, under load            <= 400 cycles
 perf_streams        Demand descriptor misses per segment touched after each stream's first 16         < 2 %
 fault_two_device    Two-device faults reported uncorrectable                                          >= 99 %
+perf_slow_writes    Hit latency less the DRAM read latency while 96 write lines wait on slow writes   <= 10 cycles
+perf_write_rate     Read-modify-writes in flight at the DRAM port at the fullest cycle                >= 96 less front
 ==================  ================================================================================  =============
+
+In perf_slow_writes, 64 segments hold 32 code-2 lines each and 8 segments
+hold raw lines, and every descriptor is cached. The DRAM model then answers
+writes after 500 cycles and reads after 40. Random full-line code-2 writes to
+the 64 segments keep a backlog beyond the write cap, and once 96 write lines
+are open at the host port (or after 1,000 cycles), 32 single reads of the raw
+segments follow one another, 20 cycles apart. Each read is checked for its
+data, and the test fails when a read finds fewer than 96 write lines open, so
+the write slots are known to wait on the slowed writes.
+
+In perf_write_rate, 128 segments hold 32 code-2 lines each, four to a burst,
+with the DRAM model at 80 cycles for reads and writes. After a flush gives
+every line's burst, 2,000 random full-line code-2 writes keep their places, so
+each is a read-modify-write of its burst, and no two open writes share a
+burst. A read-modify-write in flight is counted at the DRAM port from the read
+of a burst in the chunk range (the descriptor table and the stack lie outside
+it) to the B of the next write of that burst. Slots held by other work at a
+cycle are the write lines whose AW came within the last 12 cycles, which are
+still on their way to their burst read: 2 for the AW and W beat, 3 for the
+compressor, 5 for the descriptor read, compare, burst check, arbitration and
+AR register of the idle budget, and 2 for the seal of the group by the next
+write. Writes that share a burst would also be held by other work, and the
+test leaves none. The test prints the write rate in lines per cycle, which has
+no target, and the peak of read-modify-writes in flight, and fails unless at
+some cycle the read-modify-writes in flight reach 96 less the slots held by
+other work at that cycle.
 
 In perf_throughput, 4,096 lines are read as 32-beat bursts from 16 segments
 whose descriptors are cached, with the DRAM model at 40 cycles. The steady
@@ -508,39 +559,53 @@ prefetcher runs in the full build.
 The tests of the design-review findings and of the requirements' corner cases
 are listed in the following table.
 
-=====================  ==========================================================================================
-Test                   Case
-=====================  ==========================================================================================
-review_grow            Finding 1: 32 lines of 5 granules, one per burst, then lines rewritten raw
-review_stack_empty     Finding 3: every chunk in use, growing writes parked up to the write cap, reads pass,
-                       deallocate releases every parked write
-review_flush_parked    Finding 4: flush with parked writes and reads in flight
-review_desc_scrub      Finding 5: permanent correctable fault on a dirty descriptor while scrub runs
-scrub_release_walk     Findings 28 and 29: descriptor table at DRAM address 0, a whole-device fault on device 3
-                       of every rank, reads at 300 cycles and SCRUB_INTERVAL 4, while the host empties half of
-                       16 segments, refills others and deallocates two, with a flush after each round. Scrub
-                       reads the descriptors stored before each round. The test counts fix-ups that reach the
-                       descriptor cache after their chunk was released and fails when there is none. It reached
-                       the case 259 times, and on the earlier RTL every one of them rewrote a burst of chunk 0
-review_second_pass     Finding 7: partial write to a line, then a younger full write in its burst
-review_rmw_loop        Finding 8: 60 % partial writes on small lines with heavy downstream backpressure
-review_write_cap       Finding 9: 64-line write burst with a same-line 64-line read burst of another ID at the
-                       write cap, in both builds
-review_long_write_32   Finding 9: 256-beat INCR write of 16-byte beats in the 32-tracker build
-perf_write_streams     Finding 10: eight interleaved write streams against one stream of the same lines
-perf_worst_read        Finding 11: recompaction on the segments being read
-corner_grow_recomp     Growing write with the free stack empty and recompaction of its segment pending
-err_poison_partial     Partial write beside an uncorrectable neighbour
-fault_dev_failed       Device marked failed while rewrites are in flight
-corner_rh_writeback    Descriptor write-backs to a row at RH_THRESHOLD while the refresh port is held off
-corner_flush_traffic   Six flushes under random traffic
-dc_dealloc_lists       Finding 23: every host slot holds a read or write of a fresh segment, each a miss at a
-                       read latency of 300 cycles, while 16 uncached segments of two chunks are deallocated.
-                       The lists must hold more than TRACKERS entries during the deallocate, which must end
-                       within 20,000 cycles. Every host request answers OKAY, FREE_CHUNKS rises by 32 less
-                       one chunk for each write, the lines and the deallocated segments read back, and the
-                       chunks audit, in both builds
-=====================  ==========================================================================================
+==========================  ==========================================================================================
+Test                        Case
+==========================  ==========================================================================================
+review_grow                 Finding 1: 32 lines of 5 granules, one per burst, then lines rewritten raw
+review_stack_empty          Finding 3: every chunk in use, growing writes parked up to the write cap, reads pass,
+                            deallocate releases every parked write
+review_flush_parked         Finding 4: flush with parked writes and reads in flight
+review_desc_scrub           Finding 5: permanent correctable fault on a dirty descriptor while scrub runs
+scrub_release_walk          Findings 28 and 29: descriptor table at DRAM address 0, a whole-device fault on device 3
+                            of every rank, reads at 300 cycles and SCRUB_INTERVAL 4, while the host empties half of
+                            16 segments, refills others and deallocates two, with a flush after each round. Scrub
+                            reads the descriptors stored before each round. The test counts fix-ups that reach the
+                            descriptor cache after their chunk was released and fails when there is none. It reached
+                            the case 259 times, and on the earlier RTL every one of them rewrote a burst of chunk 0
+review_second_pass          Finding 7: partial write to a line, then a younger full write in its burst
+review_rmw_loop             Finding 8: 60 % partial writes on small lines with heavy downstream backpressure
+review_write_cap            Finding 9: 64-line write burst with a same-line 64-line read burst of another ID at the
+                            write cap, in both builds
+review_long_write_32        Finding 9: 256-beat INCR write of 16-byte beats in the 32-tracker build
+perf_write_streams          Finding 10: eight interleaved write streams against one stream of the same lines
+perf_worst_read             Finding 11: recompaction on the segments being read
+review_empty_segment_loop
+                            Redesign finding 12: a zero write that empties a segment and a full write of another line
+                            of it, in both orders, with 0 to 3 idle cycles between their AWs. Raw writes to another
+                            segment then take chunks, and the line must keep its data, its chunk must belong to its
+                            own segment only, and FREE_CHUNKS may fall by the other segment's two chunks at most
+review_mark_moved           Redesign finding 14: a group of line L whose slowed read finds neighbour N uncorrectable.
+                            N is rewritten raw, so it moves to the tail, or zero, after the group's look-up and before
+                            its mark, in four runs with 20 to 240 cycles after the group's read. N must read OKAY with
+                            its new data and its bit must be clear at the next flush
+review_mark_moved_failed
+                            Redesign finding 14 with device 3 of the burst's rank marked failed: in two runs N stays,
+                            and reads of N and of two other lines of the burst reach the block after the group's
+                            look-up and before its mark. N answers SLVERR and is marked, the other lines answer
+                            OKAY with their data. Two more runs move N or zero it, as in review_mark_moved
+corner_grow_recomp          Growing write with the free stack empty and recompaction of its segment pending
+err_poison_partial          Partial write beside an uncorrectable neighbour
+fault_dev_failed            Device marked failed while rewrites are in flight
+corner_rh_writeback         Descriptor write-backs to a row at RH_THRESHOLD while the refresh port is held off
+corner_flush_traffic        Six flushes under random traffic
+dc_dealloc_lists            Finding 23: every host slot holds a read or write of a fresh segment, each a miss at a
+                            read latency of 300 cycles, while 16 uncached segments of two chunks are deallocated.
+                            The lists must hold more than TRACKERS entries during the deallocate, which must end
+                            within 20,000 cycles. Every host request answers OKAY, FREE_CHUNKS rises by 32 less
+                            one chunk for each write, the lines and the deallocated segments read back, and the
+                            chunks audit, in both builds
+==========================  ==========================================================================================
 
 The requirements give no write-stream rate, so perf_write_streams checks the
 finding itself and sets no customer target. It writes 256 fresh segments as one

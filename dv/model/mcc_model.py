@@ -16,6 +16,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import mcc_ecc  # noqa: E402
 import mcc_line  # noqa: E402
+import mcc_model_place as placing  # noqa: E402
 
 OKAY, SLVERR, DECERR = 0, 2, 3
 FIXED, INCR, WRAP = 0, 1, 2
@@ -145,6 +146,7 @@ class Model:
         self.log_dropped = False
         self.poison_maps = {}
         self.stored_tables = {}
+        self.place_sims = {}
 
     def error(self, text):
         if len(self.errors) < 30:
@@ -342,6 +344,234 @@ class Model:
                     self.error(f"DRAM write at {cycle} to burst {burst:08x} has codewords {bad} "
                                f"that are not clean or poisoned")
                 self.checked["dram writes"] += 1
+
+    # ------------------------------------------------------------------------
+    # Placement between flushes
+    # ------------------------------------------------------------------------
+
+    def interval_writes(self):
+        """Line writes of every segment in AW order: (start, done, index, code, txn)."""
+        writes = collections.defaultdict(list)
+        for txn in sorted(self.writes.values(), key=lambda item: (item.cycle, item.number)):
+            for position, (line, beats) in enumerate(line_runs(txn)):
+                mask = 0
+                merged = bytearray(64)
+                for beat in beats:
+                    if beat in txn.beats:
+                        _, strobe, data = txn.beats[beat]
+                        for index in range(64):
+                            if (strobe >> index) & 1:
+                                merged[index] = data[index]
+                        mask |= strobe
+                complete = all(beat in txn.beats for beat in beats)
+                code = mcc_line.encode_line(bytes(merged))[0] \
+                    if mask == ALL_BYTES and complete else None
+                done = txn.done if txn.done is not None else float("inf")
+                writes[line >> 5].append((txn.cycle, done, line & 31, code, txn))
+        return writes
+
+    def checkpoint_layouts(self, epoch, checkpoint):
+        """Segment -> (layout, chunks) at a flush, or at init when checkpoint is None."""
+        if checkpoint is None:
+            return {}
+        return {segment: (placing.from_fields(fields), fields[2])
+                for segment, fields in self.stored_table(epoch, checkpoint)[0].items()}
+
+    def check_placements(self):
+        """Every stored placement follows the placement rule from the flush before it.
+
+        The writes of a segment between two flushes are placed in AW order
+        from the layout stored at the first flush (all zero after init). A
+        recompaction may come between any two writes while RECOMP_EN is set,
+        and a write that needs a chunk may park and be placed last by the
+        recompaction of its segment when the stack can be empty. The stored
+        layout at the second flush must be one of the layouts reached.
+        Segments with a partial, failed or unfinished write, a deallocate or a
+        bad descriptor in the interval are left out, with the reason counted.
+        """
+        self.stored_tables = {}
+        self.place_sims = {}
+        writes = self.interval_writes()
+        for epoch in self.epochs:
+            flushes = [flush for flush in self.flushes
+                       if epoch.done <= flush and (epoch.end is None or flush < epoch.end)]
+            total_chunks = epoch.config["chunk_last"] - epoch.config["chunk_first"] + 1
+            for before, after in zip([None] + flushes, flushes):
+                begun = epoch.done if before is None else self.flush_start(before)
+                ends = self.flush_start(after)
+                old = self.checkpoint_layouts(epoch, before)
+                new = self.checkpoint_layouts(epoch, after)
+                recomp = any(value & CTRL_RECOMP_EN and begun <= when <= after
+                             for when, value in self.ctrl) or \
+                    self.ctrl_at(begun) & CTRL_RECOMP_EN
+                line_count = sum(1 for entries in writes.values() for entry in entries
+                                 if begun <= entry[0] < ends)
+                held = sum(layout[3] for layout, _ in old.values())
+                # the stack can run empty only when the chunks in use may reach the range
+                starved = held + line_count >= total_chunks
+                segments = set(old) | set(new) | {segment for segment, entries in writes.items()
+                                                  if any(begun <= entry[0] < ends
+                                                         for entry in entries)}
+                for segment in sorted(segments):
+                    if segment >= epoch.capacity:
+                        continue
+                    entries = [entry for entry in writes.get(segment, [])
+                               if begun <= entry[0] < ends]
+                    sim = self.simulate_segment(epoch, segment, before, after, begun, ends,
+                                                old.get(segment), new.get(segment), entries,
+                                                recomp, starved, writes.get(segment, []))
+                    if sim is not None:
+                        self.place_sims[(id(epoch), before, segment)] = sim
+
+    def simulate_segment(self, epoch, segment, before, after, begun, ends, old, new, entries,
+                         recomp, starved, every):
+        if any(start < begun <= done for start, done, _, _, _ in every):
+            self.checked["placements not checked: write open across a flush"] += 1
+            return None
+        if any(start <= after and done >= begun and first <= segment < first + count
+               for start, done, first, count in self.deallocs):
+            self.checked["placements not checked: deallocate"] += 1
+            return None
+        if (before is not None and old is None and
+                (epoch.config["desc_base"] >> 6) + segment in self.dram) or \
+                (new is None and (epoch.config["desc_base"] >> 6) + segment in self.dram):
+            self.checked["placements not checked: descriptor unreadable"] += 1
+            return None
+        for _, done, _, code, txn in entries:
+            if code is None or txn.resp != OKAY or done > ends:
+                self.checked["placements not checked: partial, failed or open write"] += 1
+                return None
+        start_layout = old[0] if old else placing.EMPTY
+        stored = new[0] if new else placing.EMPTY
+        if not entries and not recomp and start_layout == stored:
+            return True
+
+        # The writes are placed in AW order first. A write can wait in the line
+        # check, so the pipeline may take a segment's writes in another order:
+        # a write comes after every write whose B came before its AW and every
+        # older write of its own line. When AW order does not give the stored
+        # layout, every such order is tried, as states (writes placed, layout).
+        count = len(entries)
+        layouts = {start_layout}
+        for _, _, index, code, _ in entries:
+            layouts = {result for layout in layouts
+                       for source in ({layout, placing.repack(layout)} if recomp else {layout})
+                       for result, kind in self.allowed(source, index, code, starved)}
+            if len(layouts) > 256:
+                break
+        if any(layout == stored or (recomp and placing.repack(layout) == stored)
+               for layout in layouts):
+            self.checked["segments placed by the rule between flushes"] += 1
+            return True
+        before_of = [frozenset(other for other in range(count) if other != mine and (
+            entries[other][1] < entries[mine][0] or
+            (entries[other][2] == entries[mine][2] and entries[other][0] < entries[mine][0])))
+            for mine in range(count)]
+        states = {(frozenset(), start_layout)}
+        for _ in range(count):
+            following = set()
+            for placed, layout in states:
+                sources = {layout, placing.repack(layout)} if recomp else {layout}
+                for mine in range(count):
+                    if mine in placed or not before_of[mine] <= placed:
+                        continue
+                    _, _, index, code, _ = entries[mine]
+                    for source in sources:
+                        for result, _ in self.allowed(source, index, code, starved):
+                            following.add((placed | {mine}, result))
+            states = following
+            if len(states) > 512:
+                self.checked["placements not checked: too many orders"] += 1
+                return None
+        if any(layout == stored or (recomp and placing.repack(layout) == stored)
+               for _, layout in states):
+            self.checked["segments placed by the rule between flushes"] += 1
+            return True
+        plain = start_layout
+        for _, _, index, code, _ in entries:
+            plain = placing.place(plain, index, code)[0][0]
+        self.error(f"segment {segment}: placement stored at the flush at {after} follows no "
+                   f"order of the placement rule from "
+                   f"{'init' if before is None else f'the flush at {before}'} over "
+                   f"{count} writes ({placing.describe_difference(plain, stored)} in AW order)")
+        return False
+
+    @staticmethod
+    def allowed(layout, index, code, starved):
+        """Placements of one write, without the parked case when the stack cannot run empty."""
+        outcomes = placing.place(layout, index, code)
+        return [(result, kind) for result, kind in outcomes
+                if not (kind == placing.RECOMPACTED and not starved
+                        and outcomes[0][1] == placing.NEW_CHUNK)]
+
+    def line_place_at(self, epoch, segment, index, cycle, before, after):
+        """(code, burst, first granule) of a line at a cycle between two flushes, or None.
+
+        A line keeps its offset until its own write moves it, a recompaction
+        repacks it or its segment empties. With no write of the line in
+        flight at the cycle and none after it but writes no larger than the
+        line, and no recompaction possible, the line's offset at the cycle is
+        the one stored at the later flush, in the chunk stored there.
+        """
+        if self.place_sims.get((id(epoch), before, segment)) is not True:
+            return None
+        line = segment * 32 + index
+        begun = epoch.done if before is None else self.flush_start(before)
+        ends = self.flush_start(after)
+        writes = [entry for entry in self.writes_of_line.get(line, []) if begun <= entry[0] < ends]
+        if any(start <= cycle <= done for start, done, _, _, _ in writes):
+            return None
+        if self.may_repack(epoch, segment, before, after):
+            return None
+        old_fields = self.stored_table(epoch, before)[0].get(segment) if before is not None else None
+        code = old_fields[0][index] if old_fields else 0
+        for start, done, full, data, number in writes:
+            if not full or self.writes[number].resp != OKAY:
+                return None
+            if done < cycle:
+                code = mcc_line.encode_line(data)[0]
+        if code == 0:
+            return 0, None, 0
+        # every later write keeps the line's offset
+        size = mcc_line.granules(code)
+        for start, done, full, data, number in writes:
+            if start > cycle:
+                later = mcc_line.encode_line(data)[0]
+                if later == 0 or mcc_line.granules(later) > size:
+                    return None
+                size = mcc_line.granules(later)
+        if code == 0:
+            return 0, None, 0
+        fields = self.stored_table(epoch, after)[0].get(segment)
+        if fields is None:
+            return None
+        offset = fields[1][index]
+        chunk = fields[2][offset >> 6]
+        if not chunk:
+            return None
+        return code, (chunk << 3) | ((offset >> 3) & 7), offset & 7
+
+    def may_repack(self, epoch, segment, before, after):
+        """A recompaction of the segment may run between two flushes."""
+        key = (id(epoch), before, segment, "repack")
+        if key in self.place_sims:
+            return self.place_sims[key]
+        begun = epoch.done if before is None else self.flush_start(before)
+        threshold = any(value & CTRL_RECOMP_EN and begun <= when <= after
+                        for when, value in self.ctrl) or self.ctrl_at(begun) & CTRL_RECOMP_EN
+        tail = 0
+        if before is not None and segment in self.stored_table(epoch, before)[0]:
+            tail = self.stored_table(epoch, before)[0][segment][3]
+        growth = sum(1 for index in range(32)
+                     for entry in self.writes_of_line.get(segment * 32 + index, [])
+                     if begun <= entry[0] <= after)
+        # a write recompacts when the tail would pass granule 256 or the stack is empty
+        total = epoch.config["chunk_last"] - epoch.config["chunk_first"] + 1
+        used = sum(-(-fields[3] // 64) for fields in self.stored_table(epoch, after)[0].values())
+        result = bool(threshold) or tail + 15 * growth > placing.SEGMENT_GRANULES \
+            or used + len(self.writes) >= total
+        self.place_sims[key] = result
+        return result
 
     # ------------------------------------------------------------------------
     # Failed devices, from every decoded downstream read
@@ -962,6 +1192,8 @@ class Model:
             epoch = self.epoch_at(cycle)
             if epoch is None:
                 continue
+            if self.decide_marks(epoch, cycle, burst, poisoned, resp):
+                continue
             checkpoint = self.checkpoint_at(epoch, cycle)
             segment = None
             if checkpoint is not None:
@@ -987,6 +1219,62 @@ class Model:
                 self.checked["poisoned lines written"] += 1
         for events in self.mark_events.values():
             events.sort(key=lambda event: event[0])
+
+    def decide_marks(self, epoch, cycle, burst, poisoned, resp):
+        """Marks of one poisoned write from the placements between the flushes around it.
+
+        A mark sets a line's bit only if the line's current offset lies in the
+        burst at the mark. The segments that own the burst's chunk at the
+        flushes around the write must each have been placed by the rule, and
+        a line whose place at the mark is not known gets an unknown mark.
+        Returns False when no such placement is known, which leaves the write
+        to the checks from the stored table alone.
+        """
+        before = self.checkpoint_at(epoch, cycle)
+        after = [flush for flush in self.flushes
+                 if flush > cycle and (epoch.end is None or flush < epoch.end)]
+        if not after:
+            return False
+        owners = set()
+        for checkpoint in ([before] if before is not None else []) + after[:1]:
+            owner = self.stored_table(epoch, checkpoint)[1].get(burst >> 3)
+            if owner is not None:
+                owners.add(owner)
+        if not owners or any(self.place_sims.get((id(epoch), before, segment)) is not True
+                             for segment in owners):
+            return False
+        begun = epoch.done if before is None else self.flush_start(before)
+        for segment in sorted(owners):
+            earlier = self.stored_table(epoch, before)[0].get(segment) if before is not None \
+                else None
+            later = self.stored_table(epoch, after[0])[0].get(segment)
+            for index in range(32):
+                line = segment * 32 + index
+                stored_in = any(fields is not None and fields[0][index] and
+                                self.line_place(fields, index)[1] == burst
+                                for fields in (earlier, later))
+                place = self.line_place_at(epoch, segment, index, cycle, before, after[0])
+                if place is None:
+                    written = any(begun <= entry[0] <= cycle
+                                  for entry in self.writes_of_line.get(line, []))
+                    if stored_in or written:
+                        self.mark_events[(id(epoch), line)].append((cycle, "unknown", None))
+                        self.checked["poison marks left open"] += 1
+                    continue
+                code, place_burst, gran = place
+                if code == 0 or place_burst != burst:
+                    if stored_in:
+                        self.checked["poison marks decided clear from placement"] += 1
+                    continue
+                granules = ((1 << mcc_line.granules(code)) - 1) << gran
+                if not granules & poisoned:
+                    continue
+                kind = "set" if granules & poisoned == granules and resp == OKAY else "unknown"
+                self.mark_events[(id(epoch), line)].append((cycle, kind, None))
+                self.checked["poison marks decided set from placement" if kind == "set"
+                             else "poison marks left open"] += 1
+                self.checked["poisoned lines written"] += 1
+        return True
 
     def mark_history(self, epoch, line, cycle):
         """Mark state of a line after every event before a cycle."""
@@ -1715,6 +2003,7 @@ class Model:
         self.find_bad_events()
         self.find_desc_reads()
         self.check_dram_writes()
+        self.check_placements()
         self.build_marks()
         self.check_marks_at_flushes()
         self.build_versions()

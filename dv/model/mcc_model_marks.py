@@ -4,12 +4,14 @@
 # ============================================================================
 
 import sys
+import tempfile
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import mcc_ecc  # noqa: E402
 import mcc_line  # noqa: E402
+import mcc_model  # noqa: E402
 from mcc_model_records import BURST, CHUNK, DESC_BASE, hex_line, run  # noqa: E402
 
 # Segment 0, burst 0 of its chunk: M (code 2, granules 0 and 1), N (code 3,
@@ -100,7 +102,67 @@ def case(read_n=2, read_m=0, partial_n=2, stored_mark=1, n_after=0):
     return lines
 
 
+def moved_case(stored_mark=0, read_n=0):
+    """N is written raw and moves to burst 1 before the group of K writes its old granules poisoned."""
+    desc_base = DESC_BASE >> 6
+    before = burst_value(LINES)
+    raw = [0x0123_4567_89AB_CDEF * (index + 3) & (1 << 64) - 1 for index in range(8)]
+    raw_value = int.from_bytes(line_bytes(raw), "little")
+    moved = descriptor() & ~((7 << 3) | (0xFF << 104) | (0x1FF << 464))
+    moved |= (7 << 3) | (8 << 104) | (16 << 464) | (stored_mark << 474)
+    lines = [
+        "TEST marks 128",
+        f"CFG 10 64 {DESC_BASE:010x} 0180000000 {CHUNK:07x} {CHUNK + 63:07x}",
+        "INIT 20",
+        "INITDONE 100",
+        "LW 101 004 00000001 0",
+    ]
+    for number, name in enumerate(PLACES):
+        lines += host_write(10 + number, 102 + number, 140, PLACES[name][0], LINES[name])
+    lines += [
+        dram_write(120, desc_base, descriptor()),
+        dram_write(150, BURST, before),
+        "FLUSH 155",
+        "FLUSHDONE 160",
+    ]
+    lines += host_write(0, 200, 300, 3, LINES["K"])
+    lines += host_write(1, 220, 250, 1, raw)
+    lines.append(dram_write(240, BURST + 1, raw_value))
+    lines.append(dram_write(290, BURST, before, N_GRANULES))
+    lines += [f"AR 2 400 02 {1 << 6:010x} 0 6 1"]
+    if read_n == 0:
+        lines.append(f"DR 440 {BURST + 1:08x} 0 {hex_line(0)} {0:032x}")
+    lines.append(f"R 2 0 445 {read_n} {hex_line(raw_value if read_n == 0 else 0)}")
+    lines += ["FLUSH 580",
+              dram_write(590, desc_base, moved),
+              "FLUSHDONE 600"]
+    return lines
+
+
+def run_placed(lines):
+    """The self-test run with the placement check, which decides marks from placements."""
+    with tempfile.TemporaryDirectory() as folder:
+        (Path(folder) / "txn.log").write_text("\n".join(lines) + "\n")
+        model = mcc_model.Model(folder)
+        model.parse()
+        model.replay_device_counts()
+        model.find_bad_events()
+        model.find_desc_reads()
+        model.check_dram_writes()
+        model.check_placements()
+        model.build_marks()
+        model.check_marks_at_flushes()
+        model.build_versions()
+        model.check_reads()
+        return model.errors
+
+
 def main():
+    placed = [
+        ("line moved before the mark", moved_case(), 0),
+        ("line moved before the mark stored marked", moved_case(stored_mark=1), 1),
+        ("line moved before the mark read SLVERR", moved_case(read_n=2), 1),
+    ]
     cases = [
         ("marks as specified", case(), 0),
         ("marked line read OKAY", case(read_n=0), 1),
@@ -113,6 +175,13 @@ def main():
     failures = 0
     for name, lines, expected in cases:
         errors = run(lines)
+        if len(errors) != expected:
+            failures += 1
+            print(f"{name}: {len(errors)} mismatches, expected {expected}")
+            for text in errors:
+                print(f"  {text}")
+    for name, lines, expected in placed:
+        errors = run_placed(lines)
         if len(errors) != expected:
             failures += 1
             print(f"{name}: {len(errors)} mismatches, expected {expected}")
