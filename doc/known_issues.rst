@@ -193,25 +193,25 @@ The following checks are weaker than the plan asks for.
        Tests that run only in the simulator add no coverage.
    * - Poison marks in the reference model
      - The model decides a line's mark at a poisoned write from the line's
-       place at that cycle, taken from the placements between the flushes
-       around the write, which it checks against the placement rule over
-       every order of the writes in flight and every recompaction that may
-       come between. It still accepts either answer in these cases: a line
-       whose own write is in flight at the mark, because the mark may come
-       before or after the write's placement; a line whose place differs
-       between the orders that reach the stored layout, which happens with
-       RECOMP_EN set when a recompaction may come before or after the mark;
-       a line in a chunk that the segment took or gave back between the
-       flushes under another pointer; a poisoned write after the last flush
-       of an epoch; and a segment left out of the placement check (a partial,
-       failed or unfinished write, a deallocate or an unreadable descriptor
-       between the flushes, or more than 256 layouts reached). In those
-       cases the earlier rule applies: the line is placed as at the last
+       place at that cycle, which it takes from the flush after the write
+       when the segment's placements between the flushes follow the rule
+       (Test Plan, section 1.3). It still accepts either answer in these
+       cases: a line whose own write is in flight at the mark, because the
+       mark may come before or after the write's placement; a line that a
+       later write before the next flush grows or zeroes, because its place
+       at the mark is then stored nowhere; a segment that a recompaction may
+       repack between the flushes, because the repack may come before or
+       after the mark, which holds with RECOMP_EN set once the holes that the
+       writes can leave reach RECOMP_THRESHOLD, and in tests whose chunk
+       range the writes could use up; a poisoned write after the last flush
+       of an epoch; and a segment left out of the placement check or failing
+       it. The earlier rule then applies: the line is placed as at the last
        flush, and a line written since that flush or in a segment that may
-       have been repacked leaves its mark open until the next clear. Random
-       tests flush only at their end, so their segments with partial writes
-       still gain nothing. A wrong mark on a good line after a read of its
-       burst failed the device check is found only by the test's own reads.
+       have been repacked leaves its mark open until the next clear. The
+       random tests inject no device faults and flush only at their end, so
+       they still check no mark. A wrong mark on a good line after a read of
+       its burst failed the device check is found only by the test's own
+       reads.
    * - Mutant m31 waived
      - The fault starts a busy descriptor list of the MSHR unit afresh when
        an append to it meets, in the same cycle, the replay of the last

@@ -106,32 +106,39 @@ checks the following:
   prints how many requests fell in each class.
 * Every downstream write is made of clean or poisoned codewords.
 * Every placement stored at a flush follows the placement rule from the
-  layout stored at the flush before (all zero after init). The full-line
-  writes of each segment between the two flushes are placed in AW order. A
-  line no larger than before keeps its offset, a growing line goes to the
-  tail, which first rounds up to the next burst when the line would cross one,
-  and a line that ends at the tail grows in place when it stays within its
-  burst. A new chunk is taken when the tail passes the chunks held, and a
-  segment whose lines are all zero returns its chunks. A recompaction started
-  by a write repacks the other lines in ascending order of offset and places
-  the growing line last, and while RECOMP_EN is set a threshold recompaction
-  may come between any two writes. The stored layout must be one that these
+  layout stored at the flush before (all zero after init). A line no larger
+  than before keeps its offset, a growing line goes to the tail, which first
+  rounds up to the next burst when the line would cross one, and a line that
+  ends at the tail grows in place when it stays within its burst. A new chunk
+  is taken when the tail passes the chunks held, and a segment whose lines
+  are all zero returns its chunks. A recompaction started by a write repacks
+  the other lines in ascending order of offset and places the growing line
+  last, and while RECOMP_EN is set a threshold recompaction may come between
+  any two writes. The full-line writes of each segment between the two
+  flushes are placed in AW order first. A write can wait in the line check,
+  so when AW order does not give the stored layout, every order is tried in
+  which each write follows the writes whose B came before its AW and the
+  older writes of its own line. The stored layout must be one that these
   orders reach. Segments with a partial, failed or unfinished write, a
-  deallocate or an unreadable descriptor between the flushes are left out, and
-  the model prints how many segments each reason left out.
+  deallocate or an unreadable descriptor between the flushes, or with more
+  than 512 states, are left out, and the model prints how many segments each
+  reason left out.
 * The poison mark of every line is followed through the run. A downstream
   write that stores every granule of a line poisoned sets the line's mark
-  only if the line's place at that cycle lies in the burst (Architecture, the
-  ordering and hazards section). The place comes from the placements between
-  the flushes around the write, which the check above has matched, over every
-  order of the writes in flight at the mark and every recompaction that may
-  have come between. The mark is decided when all of them agree, and it stays
-  open otherwise, for example for a line whose own write is in flight at the
-  mark. Without a flush after the write, or in a segment whose placements
-  were left out, the line is placed as at the last flush, and a line written
-  since that flush or in a segment that may have been repacked leaves its mark
-  open until the next clear. A full-line write clears the mark at its B, as do
-  a partial write answered OKAY and a deallocate of the segment. A read of a
+  only if the line's place at that cycle lies in the burst. The place is known when the segments that hold the burst's
+  chunk at the flushes around the write passed the check above, no write of
+  the line is in flight at the mark, every later write of the line before the
+  next flush is no larger, and no recompaction can run on the segment between
+  the flushes. The line then sits at its place stored at the next flush. A
+  threshold recompaction is ruled out when RECOMP_EN stays clear or the holes
+  cannot reach RECOMP_THRESHOLD, counting for each write the granules it can
+  leave behind, and a write-triggered one when the tail cannot pass granule
+  256 and the stack cannot run empty. Otherwise the mark stays open, and
+  without a flush after the write, or for a segment that failed the check or
+  was left out, the line is placed as at the last flush and a line written
+  since then or in a segment that may have been repacked leaves its mark open
+  until the next clear. A full-line write clears the mark at its B, as do a
+  partial write answered OKAY and a deallocate of the segment. A read of a
   marked line must answer SLVERR with a POISON_READ record that holds no DRAM
   address, a partial write of it must answer SLVERR, and every flush must
   store exactly the marks that are set.

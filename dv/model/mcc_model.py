@@ -24,6 +24,7 @@ ALL_BYTES = (1 << 64) - 1
 CHUNK_MASK = (1 << 28) - 1
 REG_CTRL = 0x004
 REG_RECOMP_THRESHOLD = 0x03C
+RECOMP_THRESHOLD_RESET = 16
 REG_CORR_LIMIT = 0x04C
 REG_IRQ_STATUS = 0x060
 IRQ_LOG_OVERFLOW = 1 << 7
@@ -552,24 +553,52 @@ class Model:
         return code, (chunk << 3) | ((offset >> 3) & 7), offset & 7
 
     def may_repack(self, epoch, segment, before, after):
-        """A recompaction of the segment may run between two flushes."""
+        """A recompaction of the segment may run between two flushes.
+
+        A threshold recompaction needs RECOMP_EN and holes at RECOMP_THRESHOLD.
+        A write adds at most the granules of the line's largest earlier
+        version plus 7 of rounding to the holes. A write starts one when the
+        tail would pass granule 256, or when it needs a chunk and the stack
+        is empty, which needs every chunk of the range in use.
+        """
         key = (id(epoch), before, segment, "repack")
         if key in self.place_sims:
             return self.place_sims[key]
         begun = epoch.done if before is None else self.flush_start(before)
-        threshold = any(value & CTRL_RECOMP_EN and begun <= when <= after
-                        for when, value in self.ctrl) or self.ctrl_at(begun) & CTRL_RECOMP_EN
-        tail = 0
-        if before is not None and segment in self.stored_table(epoch, before)[0]:
-            tail = self.stored_table(epoch, before)[0][segment][3]
-        growth = sum(1 for index in range(32)
-                     for entry in self.writes_of_line.get(segment * 32 + index, [])
-                     if begun <= entry[0] <= after)
-        # a write recompacts when the tail would pass granule 256 or the stack is empty
+        enabled = any(value & CTRL_RECOMP_EN and begun <= when <= after
+                      for when, value in self.ctrl) or self.ctrl_at(begun) & CTRL_RECOMP_EN
+        at_begin = [value for when, _, value in self.threshold_writes if when <= begun]
+        threshold = min([at_begin[-1] if at_begin else RECOMP_THRESHOLD_RESET]
+                        + [value for when, _, value in self.threshold_writes
+                           if begun < when <= after])
+        earlier = self.stored_table(epoch, before)[0] if before is not None else {}
+        fields = earlier.get(segment)
+        tail, holes, sizes = 0, 0, [0] * 32
+        if fields is not None:
+            sizes = [mcc_line.granules(code) for code in fields[0]]
+            tail = fields[3]
+            holes = tail - sum(sizes)
+        added = 0
+        for index in range(32):
+            previous = sizes[index]
+            for start, _, full, data, _ in self.writes_of_line.get(segment * 32 + index, []):
+                if not begun <= start <= after:
+                    continue
+                added += 1
+                size = mcc_line.granules(mcc_line.encode_line(data)[0]) if full else None
+                # a line no larger leaves the difference, a moved line its old
+                # granules and the rounding of the tail to the next burst
+                if size is not None and size <= previous:
+                    holes += previous - size
+                else:
+                    holes += previous + 7
+                previous = size if size is not None else 8
         total = epoch.config["chunk_last"] - epoch.config["chunk_first"] + 1
-        used = sum(-(-fields[3] // 64) for fields in self.stored_table(epoch, after)[0].values())
-        result = bool(threshold) or tail + 15 * growth > placing.SEGMENT_GRANULES \
-            or used + len(self.writes) >= total
+        held = sum(-(-other[3] // 64) for other in earlier.values())
+        lines = sum(1 for entries in self.writes_of_line.values() for entry in entries
+                    if begun <= entry[0] <= after)
+        result = bool(enabled and holes >= threshold) \
+            or tail + 15 * added > placing.SEGMENT_GRANULES or held + lines >= total
         self.place_sims[key] = result
         return result
 

@@ -102,7 +102,7 @@ def case(read_n=2, read_m=0, partial_n=2, stored_mark=1, n_after=0):
     return lines
 
 
-def moved_case(stored_mark=0, read_n=0):
+def moved_case(stored_mark=0, read_n=0, ctrl=1):
     """N is written raw and moves to burst 1 before the group of K writes its old granules poisoned."""
     desc_base = DESC_BASE >> 6
     before = burst_value(LINES)
@@ -115,7 +115,7 @@ def moved_case(stored_mark=0, read_n=0):
         f"CFG 10 64 {DESC_BASE:010x} 0180000000 {CHUNK:07x} {CHUNK + 63:07x}",
         "INIT 20",
         "INITDONE 100",
-        "LW 101 004 00000001 0",
+        f"LW 101 004 {ctrl:08x} 0",
     ]
     for number, name in enumerate(PLACES):
         lines += host_write(10 + number, 102 + number, 140, PLACES[name][0], LINES[name])
@@ -162,6 +162,9 @@ def main():
         ("line moved before the mark", moved_case(), 0),
         ("line moved before the mark stored marked", moved_case(stored_mark=1), 1),
         ("line moved before the mark read SLVERR", moved_case(read_n=2), 1),
+        # RECOMP_EN set, but the writes leave 10 holes against the threshold of 16
+        ("moved line stored marked, recompaction enabled", moved_case(stored_mark=1, ctrl=0x21),
+         1),
     ]
     cases = [
         ("marks as specified", case(), 0),
