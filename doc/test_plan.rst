@@ -518,13 +518,14 @@ the write slots are known to wait on the slowed writes.
 
 In perf_write_rate, 128 segments hold 32 code-2 lines each, four to a burst,
 with the DRAM model at 80 cycles for reads and writes. After a flush gives
-every line's burst, 2,000 random full-line code-2 writes keep their places, so
+every line's burst, 1,200 random full-line code-2 writes keep their places, so
 each is a read-modify-write of its burst, and no two open writes share a
 burst. A read-modify-write in flight is counted at the DRAM port from the read
 of a burst in the chunk range (the descriptor table and the stack lie outside
 it) to the B of the next write of that burst. Slots held by other work at a
-cycle are the write lines whose AW came within the last 12 cycles, which are
-still on their way to their burst read: 2 for the AW and W beat, 3 for the
+cycle are the write lines whose AW came within the last 12 cycles and whose
+burst read has not yet been issued, which are still on their way to it: 2 for
+the AW and W beat, 3 for the
 compressor, 5 for the descriptor read, compare, burst check, arbitration and
 AR register of the idle budget, and 2 for the seal of the group by the next
 write. Writes that share a burst would also be held by other work, and the

@@ -398,8 +398,8 @@ class Model:
                        if epoch.done <= flush and (epoch.end is None or flush < epoch.end)]
             total_chunks = epoch.config["chunk_last"] - epoch.config["chunk_first"] + 1
             for before, after in zip([None] + flushes, flushes):
-                begun = epoch.done if before is None else self.flush_start(before)
-                ends = self.flush_start(after)
+                begun = epoch.done if before is None else before
+                ends = after
                 old = self.checkpoint_layouts(epoch, before)
                 new = self.checkpoint_layouts(epoch, after)
                 recomp = any(value & CTRL_RECOMP_EN and begun <= when <= after
@@ -517,8 +517,8 @@ class Model:
         if self.place_sims.get((id(epoch), before, segment)) is not True:
             return None
         line = segment * 32 + index
-        begun = epoch.done if before is None else self.flush_start(before)
-        ends = self.flush_start(after)
+        begun = epoch.done if before is None else before
+        ends = after
         writes = [entry for entry in self.writes_of_line.get(line, []) if begun <= entry[0] < ends]
         if any(start <= cycle <= done for start, done, _, _, _ in writes):
             return None
@@ -564,7 +564,7 @@ class Model:
         key = (id(epoch), before, segment, "repack")
         if key in self.place_sims:
             return self.place_sims[key]
-        begun = epoch.done if before is None else self.flush_start(before)
+        begun = epoch.done if before is None else before
         enabled = any(value & CTRL_RECOMP_EN and begun <= when <= after
                       for when, value in self.ctrl) or self.ctrl_at(begun) & CTRL_RECOMP_EN
         at_begin = [value for when, _, value in self.threshold_writes if when <= begun]
@@ -1272,7 +1272,7 @@ class Model:
         if not owners or any(self.place_sims.get((id(epoch), before, segment)) is not True
                              for segment in owners):
             return False
-        begun = epoch.done if before is None else self.flush_start(before)
+        begun = epoch.done if before is None else before
         for segment in sorted(owners):
             earlier = self.stored_table(epoch, before)[0].get(segment) if before is not None \
                 else None

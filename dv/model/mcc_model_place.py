@@ -64,8 +64,17 @@ def place(layout, index, code):
     """Every layout the rule allows after a full-line write of one line, with its kind.
 
     A write that needs a new chunk may also find the stack empty, park and be
-    placed last by the recompaction its segment then runs.
+    placed by the recompaction its segment then runs.
     """
+    normal = place_normally(layout, index, code)
+    outcomes = [normal] if normal is not None else []
+    if normal is None or normal[1] == NEW_CHUNK:
+        outcomes += [(packed, RECOMPACTED) for packed in recompact_for(layout, index, code)]
+    return outcomes
+
+
+def place_normally(layout, index, code):
+    """(layout, kind) of a write placed without recompaction, or None past granule 256."""
     codes, offsets, tail, slots = layout
     new_codes, new_offsets = list(codes), list(offsets)
     old_code, offset = codes[index], offsets[index]
@@ -73,25 +82,21 @@ def place(layout, index, code):
     if code == 0:
         new_offsets[index] = 0
         if not any(new_codes):
-            return [(EMPTY, PLACED)]
-        return [((tuple(new_codes), tuple(new_offsets), tail, slots), PLACED)]
+            return EMPTY, PLACED
+        return (tuple(new_codes), tuple(new_offsets), tail, slots), PLACED
     size = mcc_line.granules(code)
     if old_code and size <= mcc_line.granules(old_code):
-        return [((tuple(new_codes), tuple(new_offsets), tail, slots), PLACED)]
+        return (tuple(new_codes), tuple(new_offsets), tail, slots), PLACED
     if old_code and offset + mcc_line.granules(old_code) == tail \
             and offset // GRANULES_PER_BURST == (offset + size - 1) // GRANULES_PER_BURST:
-        return [((tuple(new_codes), tuple(new_offsets), offset + size, slots), PLACED)]
+        return (tuple(new_codes), tuple(new_offsets), offset + size, slots), PLACED
     start = at_tail(tail, size)
-    outcomes = []
-    if start + size <= SEGMENT_GRANULES:
-        new_offsets[index] = start
-        needed = max(slots, slots_for(start + size))
-        grown = (tuple(new_codes), tuple(new_offsets), start + size, needed)
-        outcomes.append((grown, NEW_CHUNK if needed > slots else PLACED))
-        if needed == slots:
-            return outcomes
-    outcomes += [(packed, RECOMPACTED) for packed in recompact_for(layout, index, code)]
-    return outcomes
+    if start + size > SEGMENT_GRANULES:
+        return None
+    new_offsets[index] = start
+    needed = max(slots, slots_for(start + size))
+    return ((tuple(new_codes), tuple(new_offsets), start + size, needed),
+            NEW_CHUNK if needed > slots else PLACED)
 
 
 def recompact_for(layout, index, code):
@@ -99,7 +104,8 @@ def recompact_for(layout, index, code):
 
     The repack leaves out the growing line or keeps its old copy until the
     retry, and the line is placed at its new size after the other lines in
-    both. A line that does not fit in the chunks the segment holds stays parked.
+    both. A line that does not fit in the chunks the segment holds stays
+    parked after the repack, and is placed by the rule once a chunk is freed.
     """
     size = mcc_line.granules(code)
     results = []
@@ -108,6 +114,9 @@ def recompact_for(layout, index, code):
         codes, offsets, tail, _ = packed
         start = at_tail(tail, size)
         if start + size > layout[3] * GRANULES_PER_CHUNK:
+            retried = place_normally(packed, index, code)
+            if retried is not None:
+                results.append(retried[0])
             continue
         new_codes, new_offsets = list(codes), list(offsets)
         new_codes[index], new_offsets[index] = code, start
@@ -176,10 +185,14 @@ def self_test():
     outcomes = place(full, 8, 7)
     expect("new chunk", outcomes[0], (layout_of({index: (7, 8 * index) for index in range(9)}),
                                       NEW_CHUNK))
-    expect("parked, no room", len(outcomes), 1)
+    # with no holes the repack changes nothing, and the parked write is
+    # placed with a new chunk once one is freed
+    expect("parked, no room", {result for result, _ in outcomes}, {outcomes[0][0]})
     holey = layout_of({index: (7, 8 * index) for index in range(1, 8)} | {8: (1, 0)}, 64)
     expect("parked, placed last", place(holey, 8, 7)[1:],
            [(layout_of({index: (7, 8 * index - 8) for index in range(1, 8)} | {8: (7, 56)}),
+             RECOMPACTED),
+            (layout_of({index: (7, 8 * index) for index in range(1, 8)} | {8: (7, 64)}),
              RECOMPACTED)])
     # zero lines and the empty segment
     expect("zero", place(start, 1, 0)[0], (layout_of({0: (2, 0), 2: (2, 5)}, 7), PLACED))

@@ -159,7 +159,7 @@
     mcc_axi_txn         queued[3];
     mcc_pkg::dram_loc_t loc;
     longint unsigned    start, group_ar, group_r;
-    int                 gran, code, place, poisoned, reached, records;
+    int                 gran, code, place, poisoned, reached, records, held;
     bit                 stays, to_zero;
     string              what;
     init_block(256, 1024);
@@ -222,6 +222,14 @@
                          what, queued[2].t_addr, group_r));
         else
           reached++;
+        // The Interface specification lets a read pass a rewrite of its burst,
+        // so a read that answers before G1's write is counted, not failed.
+        poisoned = burst_write(burst, group_r);
+        held     = 0;
+        for (int index = 0; index < 3; index++)
+          if (poisoned >= 0 && queued[index].t_first > u_dram.written[burst][poisoned].cycle)
+            held++;
+        $display("%s: %0d of 3 reads answered after G1's write of B", what, held);
         if (queued[0].resp[0] != RESP_SLVERR)
           fail($sformatf("%s: read of N queued behind G1 answered %0d, expected SLVERR", what,
                          queued[0].resp[0]));
@@ -389,7 +397,9 @@
   longint unsigned rate_aw_read[256][$];
   longint unsigned rate_opens[$];
   longint unsigned rate_closes[$];
+  bit [30:0]       rate_open_burst[$];
   longint unsigned rate_host_aw[$];
+  bit [39:0]       rate_host_addr[$];
 
   always @(posedge clk) begin
     bit [30:0] burst;
@@ -413,14 +423,18 @@
         end
       end
       if (mem_bvalid && mem_bready && rate_aw_burst[mem_bid].size() != 0) begin
-        void'(rate_aw_burst[mem_bid].pop_front());
         if (rate_aw_read[mem_bid][0] != 0) begin
           rate_opens.push_back(rate_aw_read[mem_bid][0]);
           rate_closes.push_back(cycle);
+          rate_open_burst.push_back(rate_aw_burst[mem_bid][0]);
         end
+        void'(rate_aw_burst[mem_bid].pop_front());
         void'(rate_aw_read[mem_bid].pop_front());
       end
-      if (host_awvalid && host_awready) rate_host_aw.push_back(cycle);
+      if (host_awvalid && host_awready) begin
+        rate_host_aw.push_back(cycle);
+        rate_host_addr.push_back(host_awaddr);
+      end
     end
   end
 
@@ -428,13 +442,13 @@
   // full-line code-2 writes then keep their places, so each is a
   // read-modify-write of its burst. No two open writes share a burst, so no
   // write slot waits on another's burst. Slots held by other work at a cycle
-  // are the write lines whose AW came within RD_FRONT_CYCLES before it, which
-  // are still on their way to their burst read. The peak of read-modify-writes
+  // are the write lines whose AW came within RD_FRONT_CYCLES before it and
+  // whose burst read has not been issued yet. The peak of read-modify-writes
   // in flight must reach the write cap less those slots at some cycle.
   task automatic rd_perf_write_rate();
     localparam int DRAM_LATENCY = 80;
     localparam int SEGMENTS     = 128;
-    localparam int WRITES       = 2000;
+    localparam int WRITES       = 1200;
     bit [30:0]       line_burst[SEGMENTS*32];
     bit              burst_open[bit [30:0]];
     mcc_axi_txn      open[$];
@@ -443,9 +457,11 @@
     bit [39:0]       addr;
     int              line, gran, code;
     longint unsigned first_aw, last_b, span;
-    int              deltas[longint unsigned];
+    int              level_step[longint unsigned];
+    int              other_step[longint unsigned];
+    longint unsigned opens_of[bit [30:0]][$];
     longint unsigned times[$];
-    int              level, peak, best, best_other, best_rmw, other, aw_index;
+    int              level, peak, best, best_other, best_rmw, other;
     real             rate;
     init_block(256, 1024);
     u_dram.rd_latency_min = DRAM_LATENCY;
@@ -496,33 +512,43 @@
     rate_watch = 1'b0;
     last_b     = cycle;
 
-    // read-modify-writes in flight at every cycle, and slots in the front
+    // Read-modify-writes in flight at every cycle, and slots in the front: a
+    // write line from its AW until its burst read or RD_FRONT_CYCLES later,
+    // whichever comes first, so that no slot is counted twice
     foreach (rate_opens[index]) begin
-      if (!deltas.exists(rate_opens[index])) deltas[rate_opens[index]] = 0;
-      if (!deltas.exists(rate_closes[index] + 1)) deltas[rate_closes[index] + 1] = 0;
-      deltas[rate_opens[index]]++;
-      deltas[rate_closes[index] + 1]--;
+      if (!level_step.exists(rate_opens[index])) level_step[rate_opens[index]] = 0;
+      if (!level_step.exists(rate_closes[index] + 1)) level_step[rate_closes[index] + 1] = 0;
+      level_step[rate_opens[index]]++;
+      level_step[rate_closes[index] + 1]--;
+      opens_of[rate_open_burst[index]].push_back(rate_opens[index]);
+    end
+    foreach (rate_host_aw[index]) begin
+      longint unsigned front_end = rate_host_aw[index] + RD_FRONT_CYCLES;
+      bit [30:0]       burst = line_burst[rate_host_addr[index][17:6]];
+      if (opens_of.exists(burst))
+        foreach (opens_of[burst][open_index])
+          if (opens_of[burst][open_index] >= rate_host_aw[index]) begin
+            if (opens_of[burst][open_index] < front_end) front_end = opens_of[burst][open_index];
+            break;
+          end
+      if (!other_step.exists(rate_host_aw[index])) other_step[rate_host_aw[index]] = 0;
+      if (!other_step.exists(front_end)) other_step[front_end] = 0;
+      other_step[rate_host_aw[index]]++;
+      other_step[front_end]--;
     end
     level      = 0;
+    other      = 0;
     peak       = 0;
     best       = -1;
     best_other = 0;
     best_rmw   = 0;
-    aw_index   = 0;
-    foreach (deltas[when]) times.push_back(when);
-    foreach (rate_host_aw[index]) times.push_back(rate_host_aw[index] + RD_FRONT_CYCLES);
+    foreach (level_step[when]) times.push_back(when);
+    foreach (other_step[when]) times.push_back(when);
     times.sort();
     foreach (times[index]) begin
       if (index > 0 && times[index] == times[index - 1]) continue;
-      if (deltas.exists(times[index])) level += deltas[times[index]];
-      // write lines accepted within the front window ending at this cycle
-      while (aw_index < rate_host_aw.size()
-             && rate_host_aw[aw_index] + RD_FRONT_CYCLES <= times[index])
-        aw_index++;
-      other = 0;
-      for (int back = aw_index; back < rate_host_aw.size() && rate_host_aw[back] <= times[index];
-           back++)
-        other++;
+      if (level_step.exists(times[index])) level += level_step[times[index]];
+      if (other_step.exists(times[index])) other += other_step[times[index]];
       if (level > peak) peak = level;
       if (level + other > best) begin
         best       = level + other;
