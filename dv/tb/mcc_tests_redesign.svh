@@ -401,10 +401,14 @@
   longint unsigned rate_host_aw[$];
   bit [39:0]       rate_host_addr[$];
 
-  always @(posedge clk) begin
+  // The monitor is forked by its test alone, so the other tests keep the
+  // random streams of their own processes.
+  task automatic rate_monitor();
     bit [30:0] burst;
     bit [27:0] chunk;
-    if (rate_watch && rst_n) begin
+    while (rate_watch) begin
+      @(posedge clk);
+      if (!rst_n) continue;
       if (mem_arvalid && mem_arready) begin
         burst = mem_araddr[36:6];
         chunk = burst[30:3];
@@ -436,7 +440,7 @@
         rate_host_addr.push_back(host_awaddr);
       end
     end
-  end
+  endtask
 
   // Segments 0 to 127 hold 32 code-2 lines each, four to a burst. Random
   // full-line code-2 writes then keep their places, so each is a
@@ -485,6 +489,9 @@
     // write-only phase
     rate_watch = 1'b1;
     first_aw   = cycle;
+    fork
+      rate_monitor();
+    join_none
     for (int i = 0; i < WRITES; i++) begin
       do line = $urandom_range(SEGMENTS * 32 - 1);
       while (burst_open.exists(line_burst[line]));
@@ -526,7 +533,7 @@
       longint unsigned front_end = rate_host_aw[index] + RD_FRONT_CYCLES;
       bit [30:0]       burst = line_burst[rate_host_addr[index][17:6]];
       if (opens_of.exists(burst))
-        foreach (opens_of[burst][open_index])
+        for (int open_index = 0; open_index < opens_of[burst].size(); open_index++)
           if (opens_of[burst][open_index] >= rate_host_aw[index]) begin
             if (opens_of[burst][open_index] < front_end) front_end = opens_of[burst][open_index];
             break;
