@@ -267,7 +267,7 @@ its test and the result on the design before the redesign.
      - Group G1's masks show line N in burst B. N is then rewritten larger, so it moves, or zeroed. G1's read-modify-write finds N's old granules uncorrectable and sets N's poison bit, so N's intact new data reads SLVERR.
      - high
      - A mark sets a line's bit only if the line's current offset still lies in the burst, and it is made before the burst is released. Slots queued on the burst take the marked granules from the writer that hands it over.
-     - ``verif_review_mark_moved`` (passes) and ``verif_review_mark_moved_failed``, with device 3 failed and reads of the burst that arrive between G1's look-up and its mark (passes). The reference model decides each mark from the placements between the flushes around it
+     - ``verif_review_mark_moved`` (passes) and ``verif_review_mark_moved_failed``, with device 3 failed and reads of the burst that arrive between G1's look-up and its mark (passes). On the current design those reads pass G1 and answer before its write, as the Interface specification allows, so the read queued behind G1 is reached only once reads wait for a writer of their burst. The reference model decides each mark from the line's place at the mark
    * - 34
      - A threshold recompaction of S1 holds the recompaction buffer at one slot in eight. A write-triggered lock of S2 waits for the buffer, and a demand read of S2 waits about 950 cycles, since only the locked segment's commands were promoted.
      - high

@@ -50,7 +50,7 @@ figure, the make target that measured it and what limits it.
    * - Reads beside slowed writes (``verif_perf_slow_writes``)
      - The target is the idle hit budget of 10 cycles above the DRAM model's
        read latency, for reads of cached segments while write responses take
-       500 cycles. The current design gives 2,694 cycles (``make test``). The
+       500 cycles. The current design gives 2,349 cycles (``make test``). The
        reads wait behind write groups that hold the burst writer's eight
        contexts, and fewer than 96 write lines stay open. This is the case
        that the redesign's burst writer, which keeps no state across a DRAM
@@ -166,9 +166,29 @@ figure, the make target that measured it and what limits it.
 3 Open defects
 ==============
 
-No defect found by review, by reasoning or by a test is open. Findings 18
-to 30 of the third review in the Design Review document are fixed, each with
-the test that its row names.
+Findings 18 to 30 of the third review in the Design Review document are
+fixed, each with the test that its row names. The defects below are open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Item
+     - Reason
+   * - Growth in place against the placement rule
+     - The reference model checks every placement stored at a flush against
+       the placement rule of the redesign, in which a growing line moves to
+       the tail unless it ends at the tail. The current descriptor pipeline
+       still grows a line in place when the following granules of its burst
+       are free, so the check fails in ``verif_cmd_flush``,
+       ``verif_corner_flush_traffic``, ``verif_live_cmd_flush_dealloc``,
+       ``verif_live_cmd_flush_twice``, ``verif_mark_moved``,
+       ``verif_poison_mark_grow`` and ``verif_scrub_release_walk``. Every
+       mismatch in these runs is such a placement. ``verif_mark_moved`` and
+       ``verif_poison_mark_grow`` also check growth in place themselves,
+       since their race needs a line that grows over a moved neighbour's
+       granules, so their own checks will fail once the rule is in the
+       design, and their cases must then be built again.
 
 4 Verification limits
 =====================

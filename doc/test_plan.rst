@@ -601,7 +601,9 @@ review_mark_moved_failed
                             Redesign finding 14 with device 3 of the burst's rank marked failed: in two runs N stays,
                             and reads of N and of two other lines of the burst reach the block after the group's
                             look-up and before its mark. N answers SLVERR and is marked, the other lines answer
-                            OKAY with their data. Two more runs move N or zero it, as in review_mark_moved
+                            OKAY with their data. The test prints how many of the reads answered after G1's write,
+                            since a read may pass a rewrite of its burst. Two more runs move N or zero it, as in
+                            review_mark_moved
 corner_grow_recomp          Growing write with the free stack empty and recompaction of its segment pending
 err_poison_partial          Partial write beside an uncorrectable neighbour
 fault_dev_failed            Device marked failed while rewrites are in flight
