@@ -66,6 +66,25 @@ figure, the make target that measured it and what limits it.
        the writes of the running recompaction, the reads and writes of its
        own segment's, the write and its own access. These are five DRAM
        round trips, which alone take the 400 cycles.
+   * - Reads beside slowed writes (``verif_perf_slow_writes``)
+     - The target is the idle hit budget of 10 cycles above the DRAM model's
+       read latency, for reads of cached segments while write responses take
+       500 cycles. The current design gives 2,349 cycles (``make test``). The
+       reads wait behind write groups that hold the burst writer's eight
+       contexts, and fewer than 96 write lines stay open. This is the case
+       that the redesign's burst writer, which keeps no state across a DRAM
+       round trip, is meant to close.
+   * - Read-modify-writes in flight (``verif_perf_write_rate``)
+     - The peak must reach the write cap of 96 less the slots in the front
+       (Test Plan, section 4), 84 in the last run. The current design keeps
+       at most 8 in flight, one per burst-writer context, and writes 0.046
+       lines per cycle (``make test``).
+   * - Read meeting a recompaction (``verif_perf_recomp_read``)
+     - The target is 400 cycles. A read issued as its segment's recompaction
+       makes its first burst read takes 431 cycles (``make test``). The
+       recompaction's commands take the demand class at the read's age, but
+       24 bursts are still rewritten after the read arrives, and commands
+       registered before the read keep the background class.
    * - Timing at 533 MHz, full size (``make synth``)
      - The synthesis estimate misses the clock by 1,018 ps (868,981 cells).
        The latest paths run in the arbiter's ID pool, from its next-valid
@@ -211,9 +230,29 @@ figure, the make target that measured it and what limits it.
 3 Open defects
 ==============
 
-No defect found by review, by reasoning or by a test is open. Findings 18
-to 30 of the third review in the Design Review document are fixed, each with
-the test that its row names.
+Findings 18 to 30 of the third review in the Design Review document are
+fixed, each with the test that its row names. The defects below are open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Item
+     - Reason
+   * - Growth in place against the placement rule
+     - The reference model checks every placement stored at a flush against
+       the placement rule of the redesign, in which a growing line moves to
+       the tail unless it ends at the tail. The current descriptor pipeline
+       still grows a line in place when the following granules of its burst
+       are free, so the check fails in ``verif_cmd_flush``,
+       ``verif_corner_flush_traffic``, ``verif_live_cmd_flush_dealloc``,
+       ``verif_live_cmd_flush_twice``, ``verif_mark_moved``,
+       ``verif_poison_mark_grow`` and ``verif_scrub_release_walk``. Every
+       mismatch in these runs is such a placement. ``verif_mark_moved`` and
+       ``verif_poison_mark_grow`` also check growth in place themselves,
+       since their race needs a line that grows over a moved neighbour's
+       granules, so their own checks will fail once the rule is in the
+       design, and their cases must then be built again.
 
 4 Verification limits
 =====================
@@ -248,6 +287,35 @@ The following checks are weaker than the plan asks for.
        earlier form of the model reported no mismatch in
        ``verif_poison_read_queued`` and ``verif_poison_group_queued``, whose
        own reads failed.
+     - The model decides a line's mark at a poisoned write from the line's
+       place at that cycle, which it takes from the flush after the write
+       when the segment's placements between the flushes follow the rule
+       (Test Plan, section 1.3). It still accepts either answer in these
+       cases: a line whose own write is in flight at the mark, because the
+       mark may come before or after the write's placement; a line that a
+       later write before the next flush grows or zeroes, because its place
+       at the mark is then stored nowhere; a segment that a recompaction may
+       repack between the flushes, because the repack may come before or
+       after the mark, which holds with RECOMP_EN set once the holes that the
+       writes can leave reach RECOMP_THRESHOLD, and in tests whose chunk
+       range the writes could use up; a poisoned write after the last flush
+       of an epoch; and a segment left out of the placement check or failing
+       it. The earlier rule then applies: the line is placed as at the last
+       flush, and a line written since that flush or in a segment that may
+       have been repacked leaves its mark open until the next clear. The
+       random tests inject no device faults and flush only at their end, so
+       they still check no mark. A wrong mark on a good line after a read of
+       its burst failed the device check is found only by the test's own
+       reads.
+   * - Mutant m31 waived
+     - The fault starts a busy descriptor list of the MSHR unit afresh when
+       an append to it meets, in the same cycle, the replay of the last
+       element of another segment's list. Since the scrub rewrite rules of
+       findings 28 and 29 changed the timing of ``verif_review_desc_scrub``,
+       no test reaches that cycle, so the mutant survives (``make mutants``)
+       and is waived with that reason in its row. Eight other tests were
+       tried against it. A directed case in the descriptor cache's testbench
+       is the next step.
    * - Equivalence of routed units
      - The equivalence checker proves each routed netlist in replace mode,
        with registers not paired one to one, so the claim is that every

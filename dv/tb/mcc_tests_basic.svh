@@ -66,6 +66,7 @@
         if (!found) run_queued_read_test(name, found);
         if (!found) run_candidate_test(name, found);
         if (!found) run_bgclass_test(name, found);
+        if (!found) run_redesign_test(name, found);
         if (!found) fail($sformatf("no test named %s", name));
       end
     endcase
