@@ -65,6 +65,11 @@ module mcc_host_port
     input logic [            1:0] i_ret_resp,
     input logic                   i_ret_to_host, // clear for a partial write's old line
 
+    // Read-modify-write bursts into the read buffer entries of write slots
+    input logic                   i_land_valid,
+    input logic [    HSLOT_W-1:0] i_land_slot,
+    input logic [HOST_DATA_W-1:0] i_land_data,
+
     // Old-line reads for the partial-write merge
     input  logic                   i_mrg_rd_valid,
     output logic                   o_mrg_rd_ready,
@@ -394,6 +399,9 @@ module mcc_host_port
       .i_ret_data         (i_ret_data),
       .i_ret_resp         (i_ret_resp),
       .i_ret_to_host      (i_ret_to_host),
+      .i_land_valid       (i_land_valid),
+      .i_land_slot        (i_land_slot),
+      .i_land_data        (i_land_data),
       .i_mrg_rd_valid     (i_mrg_rd_valid),
       .o_mrg_rd_ready     (o_mrg_rd_ready),
       .i_mrg_rd_slot      (i_mrg_rd_slot),

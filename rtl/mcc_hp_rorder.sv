@@ -26,6 +26,11 @@ module mcc_hp_rorder
     input logic [            1:0] i_ret_resp,
     input logic                   i_ret_to_host,
 
+    // Read-modify-write bursts landed in write slots' entries
+    input logic                   i_land_valid,
+    input logic [    HSLOT_W-1:0] i_land_slot,
+    input logic [HOST_DATA_W-1:0] i_land_data,
+
     // Merge reads of old lines
     input  logic                   i_mrg_rd_valid,
     output logic                   o_mrg_rd_ready,
@@ -218,18 +223,53 @@ module mcc_hp_rorder
   // Read buffer
   // ==========================================================================
 
+  // A zero line sets a flag instead of writing the RAM. The only other lines
+  // come from the decompressor, two cycles after their response, so a landed
+  // burst, aligned in the same way, never meets a returned line at the port.
+  logic                   ret_nonzero;
+  logic                   ret_we;
+  logic                   buf_re;
+  logic [    HSLOT_W-1:0] buf_raddr;
+  logic [HOST_DATA_W-1:0] ram_rdata;
+  logic [   TRACKERS-1:0] zero_r;
+  logic                   rd_zero_r;
+
+  assign ret_nonzero = (i_ret_data != '0);
+  assign ret_we      = i_ret_valid && ret_nonzero;
+  assign buf_re      = pick || mrg_read;
+  assign buf_raddr   = mrg_read ? i_mrg_rd_slot : pick_slot;
+
   mcc_ram_1r1w #(
       .DEPTH(TRACKERS),
       .WIDTH(HOST_DATA_W)
   ) u_buffer (
       .i_clk  (i_clk),
-      .i_we   (i_ret_valid),
-      .i_waddr(i_ret_slot),
-      .i_wdata(i_ret_data),
-      .i_re   (pick || mrg_read),
-      .i_raddr(mrg_read ? i_mrg_rd_slot : pick_slot),
-      .o_rdata(buf_rdata)
+      .i_we   (ret_we || i_land_valid),
+      .i_waddr(i_land_valid ? i_land_slot : i_ret_slot),
+      .i_wdata(i_land_valid ? i_land_data : i_ret_data),
+      .i_re   (buf_re),
+      .i_raddr(buf_raddr),
+      .o_rdata(ram_rdata)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      zero_r    <= '0;
+      rd_zero_r <= 1'b0;
+    end else begin
+      if (i_ret_valid) begin
+        zero_r[i_ret_slot] <= !ret_nonzero;
+      end
+      if (i_land_valid) begin
+        zero_r[i_land_slot] <= 1'b0;
+      end
+      if (buf_re) begin
+        rd_zero_r <= zero_r[buf_raddr];
+      end
+    end
+  end
+
+  assign buf_rdata           = rd_zero_r ? '0 : ram_rdata;
 
   assign o_mrg_rd_data_valid = mrg_pend_r;
   assign o_mrg_rd_data       = buf_rdata;
@@ -341,6 +381,10 @@ module mcc_hp_rorder
     pend_valid_r && !rout_free |=> pend_valid_r && $stable(
       buf_rdata
   ));
+  a_land_no_collision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_land_valid && ret_we));
+  a_land_write_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_land_valid |-> !used_r[i_land_slot]);
   a_beats_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rvalid |-> rbeats_r != '0);
 `endif

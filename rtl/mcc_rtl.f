@@ -2,9 +2,12 @@ rtl/mcc_pkg.sv
 rtl/mcc_reg_pkg.sv
 rtl/mcc_gf_pkg.sv
 rtl/mcc_tp_pkg.sv
+rtl/mcc_bw_pkg.sv
 rtl/mcc_addr_map.sv
 rtl/mcc_burst_writer.sv
 rtl/mcc_bw_merge.sv
+rtl/mcc_bw_state.sv
+rtl/mcc_bw_pick.sv
 rtl/mcc_chipkill.sv
 rtl/mcc_ck_check.sv
 rtl/mcc_ck_encode.sv

@@ -172,6 +172,9 @@ module mcc_top
   logic [HOST_DATA_W-1:0]     ret_data;
   logic [1:0]                 ret_resp;
   logic                       ret_to_host;
+  logic                       land_valid;
+  logic [HSLOT_W-1:0]         land_slot;
+  logic [DS_DATA_W-1:0]       land_data;
 
   logic                       wdone_valid;
   logic [HSLOT_W-1:0]         wdone_slot;
@@ -446,6 +449,9 @@ module mcc_top
     .i_ret_data          (ret_data),
     .i_ret_resp          (ret_resp),
     .i_ret_to_host       (ret_to_host),
+    .i_land_valid        (land_valid),
+    .i_land_slot         (land_slot),
+    .i_land_data         (land_data),
     .i_mrg_rd_valid      (rb_valid),
     .o_mrg_rd_ready      (rb_ready),
     .i_mrg_rd_slot       (rb_slot),
@@ -657,6 +663,9 @@ module mcc_top
     .i_rsp_valid      (rsp_valid),
     .i_rsp            (rsp),
     .i_rsp_data       (rsp_data),
+    .o_land_valid     (land_valid),
+    .o_land_slot      (land_slot),
+    .o_land_data      (land_data),
     .o_done_valid     (bw_done_valid),
     .i_done_ready     (bw_done_ready),
     .o_done_slot      (bw_done_slot),

@@ -33,6 +33,9 @@ module tb_burst_writer;
   logic                   rsp_valid;
   ds_rsp_t                rsp;
   logic [DS_DATA_W-1:0]   rsp_data;
+  logic                   land_valid;
+  logic [HSLOT_W-1:0]     land_slot;
+  logic [DS_DATA_W-1:0]   land_data;
   logic                   done_valid;
   logic                   done_ready;
   logic [SLOT_W-1:0]      done_slot;
@@ -78,6 +81,9 @@ module tb_burst_writer;
     .i_rsp_valid      (rsp_valid),
     .i_rsp            (rsp),
     .i_rsp_data       (rsp_data),
+    .o_land_valid     (land_valid),
+    .o_land_slot      (land_slot),
+    .o_land_data      (land_data),
     .o_done_valid     (done_valid),
     .i_done_ready     (done_ready),
     .o_done_slot      (done_slot),
@@ -648,6 +654,51 @@ module tb_burst_writer;
     end
   end
 
+  // Landed bursts enter the read-side buffer model two cycles after their
+  // response, with the first slot's index and the corrected data
+  logic                   land_exp_v [3];
+  logic [SLOT_W-1:0]      land_exp_slot [3];
+  logic [DS_DATA_W-1:0]   land_exp_data [3];
+  int                     lands = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 3; i++) begin
+        land_exp_v[i] = 1'b0;
+      end
+    end else begin
+      land_exp_v[2]    = land_exp_v[1];
+      land_exp_slot[2] = land_exp_slot[1];
+      land_exp_data[2] = land_exp_data[1];
+      land_exp_v[1]    = land_exp_v[0];
+      land_exp_slot[1] = land_exp_slot[0];
+      land_exp_data[1] = land_exp_data[0];
+      land_exp_v[0]    = rsp_valid && !rsp.write && rsp.tag.kind == TAG_RMW;
+      land_exp_slot[0] = rsp.tag.index;
+      land_exp_data[0] = rsp_data;
+      if (land_exp_v[2] && land_exp_slot[2] == SLOT_W'(TRACKERS + RSV_SCRUB)) begin
+        if (land_valid) begin
+          fail("scrub burst landed in the read-side buffer");
+        end
+      end else if (land_exp_v[2]) begin
+        if (!land_valid || SLOT_W'(land_slot) != land_exp_slot[2]
+            || land_data !== land_exp_data[2]) begin
+          fail($sformatf("burst read by slot %0d not landed two cycles after its response",
+                         land_exp_slot[2]));
+        end
+      end else if (land_valid) begin
+        fail($sformatf("landed burst for slot %0d without a response", land_slot));
+      end
+      if (land_valid) begin
+        if (!slot_busy[land_slot] || !leader_burst.exists(SLOT_W'(land_slot))) begin
+          fail($sformatf("burst landed in slot %0d, which leads no group", land_slot));
+        end
+        old_line[land_slot] = land_data;
+        lands++;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     logic [HOST_DATA_W-1:0] expect_line;
     logic [HSLOT_W-1:0]     s;
@@ -871,7 +922,7 @@ module tb_burst_writer;
 
     // Random: groups, scrub rewrites and merges together
     for (int n = 0; n < RANDOM_GROUPS; n++) begin
-      while (exp_q.num() > 10 || mrg_pend_q.size() > 8) begin
+      while (exp_q.num() > 24 || mrg_pend_q.size() > 8) begin
         @(posedge clk);
       end
       make_group(new_burst(), 40 + ($urandom % 50),
@@ -892,6 +943,10 @@ module tb_burst_writer;
     $display("cycles %0d, groups %0d, RMW reads %0d, poisoned bursts %0d, merges %0d", cycle, groups_done,
              rmw_reads, poisoned_out, merges_done);
     $display("marks %0d, of which %0d accepted after the B", marks_done, marks_late);
+    $display("bursts landed in the read-side buffer %0d", lands);
+    if (lands == 0) begin
+      fail("no burst landed in the read-side buffer");
+    end
     if (groups_done != groups_sent || merges_done != merges_sent) begin
       fail("lost groups or merges");
     end
