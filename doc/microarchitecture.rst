@@ -269,6 +269,10 @@ descriptor tags             8 ways x 256 x 21 bits    1RW   8 x 256x32, one per 
 duplicate tags for probes   8 ways x 256 x 21 bits    1RW   8 x 256x32, one per way
 slot write buffer           128 x 576 bits            1R1W  9 x 128x64
 host port read buffer       128 x 512 bits            1R1W  8 x 128x64
+burst writer build state    128 x 190 bits            1R1W  register files, tiled by the wrapper
+burst writer done state     128 x 60 bits             1R1W  register files, tiled by the wrapper
+burst writer mark state     128 x 65 bits             1R1W  register files, tiled by the wrapper
+burst writer read state     128 x 49 bits             1R1W  register files, tiled by the wrapper
 descriptor write buffer     16 x 512 bits             1R1W  register files, tiled by the wrapper
 row-hammer tables           128 banks x 64 x 33 bits  1R1W  register files, one bank per row
 recompaction buffer         32 x 512 bits             1RW   register files, tiled by the wrapper
@@ -286,9 +290,29 @@ read-modify-write. In every wrapper the read data appears one cycle after the
 read and holds until the next read. In a 1R1W wrapper a read of the word
 written in the same cycle returns the old contents.
 
+The host port read buffer also takes the corrected burst of every
+read-modify-write, in the entry of the group's first slot. A write slot never
+holds a host read, and its partial-write merge has read its old line before
+the slot joins a group, so the entry is free. The burst is written two cycles
+after its response, in the cycle in which a line of that response cycle would
+leave the decompressor. A returned zero line sets a flag of its entry instead
+of writing the RAM, so the only lines written there come from the
+decompressor, and a landed burst and a returned line never meet at the write
+port (assertion a_land_no_collision in mcc_hp_rorder). The scrub rewrite has
+no host slot, and its burst lands in a 512-bit register of the burst writer.
+The burst writer's state arrays are indexed by the group's first slot, with
+the scrub rewrite's entry in flops beside each RAM (mcc_bw_state), so every
+RAM keeps a depth of 128.
+
 Valid, dirty, lock and pseudo-LRU bits, the MSHR list entries, the prefetch
 entries, the slot state, the 64-entry on-chip stack, the spill counters, the
-burst writer's eight contexts and the error log are flops. The error log has
+burst writer's group flags and small state and the error log are flops. The
+burst writer keeps five flags for each of its 129 group places (busy, read
+waiting, build ready, B returned and mark busy) and a B error bit, three
+128 x 8-bit arrays (mark scope, bad granules and granules to mark), the scrub
+rewrite's entry of each state array, the 128 x 8-bit order of accepted marks,
+two 512-bit landing stages, the scrub rewrite's 512-bit landing register and
+the 512-bit assembly register of the write it builds. The error log has
 two places beyond its 16, so the records of a cycle are written before the
 LOG_POP write of that cycle is decoded, and the pop reaches only the pointers
 and the count. The side data of a downstream read (tag, burst and ignore
@@ -394,6 +418,34 @@ them after a read bus error, and the granules of marked lines are written
 poisoned. On the B the burst writer sends o_done for every member and o_brel
 for the leader. A scrub rewrite is a group of no members that always reads.
 
+The burst writer holds nothing across a DRAM round trip. It takes a group in
+every cycle after reset, keeps the group's state in arrays indexed by the
+group's first slot (the scrub rewrite by slot TRACKERS + RSV_SCRUB), and tags
+its downstream read and write with that slot. Read-modify-writes in flight are
+therefore limited by the write slots alone. Its stages are listed in the
+following table.
+
+==========  ==========  ==============================================================
+Stage       Holds       Work
+==========  ==========  ==============================================================
+Accept      nothing     Writes the state arrays and flags the group for read or build
+Read issue  one read    Picks a waiting read round robin and sends it with TAG_RMW
+Landing     two bursts  Registers the response twice, writes the burst into the first
+                        slot's read buffer entry, records the bad granules and
+                        requests the mark
+Build       one group   Picks a ready group round robin, reads the landed burst and one
+                        member a cycle into the assembly register and sends the write
+Completion  one group   Picks a group whose B has returned, waits for its mark, sends
+                        o_done for each member and o_brel with the leader's done
+==========  ==========  ==============================================================
+
+The read issue and the build share the downstream request register and take
+turns when both wait. The build reads the landed burst through the read
+buffer port of the partial-write merge, and the two take turns, with the data
+returned in request order. Members and live neighbours never share a granule,
+so the burst and the members enter the assembly register in any order, and
+granules outside the keep mask leave as zero.
+
 When the read leaves live granules to be written poisoned that are not yet
 marked, the burst writer asks the descriptor pipeline to mark their lines as
 soon as the read lands. The request names the segment, the burst within it,
@@ -401,7 +453,9 @@ the physical burst and the new granules, and the pipeline answers every
 accepted request with one done pulse, in request order, once later lookups
 see the mark. The members'
 dones and the release of the burst wait for that pulse, so no request can
-reach the burst between the poisoned write and the mark. The mark is normally
+reach the burst between the poisoned write and the mark. The burst writer
+keeps the accepted marks in request order in a queue of 128 and offers a new
+mark only while that queue has room for it. The mark is normally
 done long before the B returns. The mark port is listed in the following
 table.
 
@@ -648,7 +702,9 @@ part of its glue.
 
 The cells and registers of each of the 30 units are listed in the following
 table, as the synthesis step of ``make pnr`` gives them. Cells include the
-registers and the RAM macros.
+registers and the RAM macros. The rows of mcc_burst_writer and mcc_host_port
+were synthesized before the burst writer's contexts were replaced by state
+by first slot and have not been measured since, here or in section 9.2.
 
 =====================  ============================  =======  =========  =====================
 Unit                   Laid out as                     Cells  Registers  RAM macros
