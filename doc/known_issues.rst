@@ -190,6 +190,24 @@ The following checks are weaker than the plan asks for.
        earlier form of the model reported no mismatch in
        ``verif_poison_read_queued`` and ``verif_poison_group_queued``, whose
        own reads failed.
+   * - Reads queued across a mark (``verif_poison_read_queued``)
+     - The test's set-up holds seven write groups in the burst writer on slow
+       reads, so that 17 further groups fill the group table and a write
+       waits at the head of the burst-op queue while M and K are looked up.
+       The burst writer now takes a group in every cycle and holds none
+       across a DRAM round trip, so the table does not fill, the blocking
+       write finds a free entry and M and K are looked up after the mark.
+       The test's data checks and the reference model pass (0 mismatches),
+       but its four reach checks fail, so the race of a read queued across
+       a mark is not exercised at the top level. A set-up that holds the
+       table's groups at the burst check, for example behind held reads of
+       their bursts, is needed. The test stays in the suite and is listed
+       in ``dv/known_issues.txt``.
+   * - Burst writer mutants m01 and m02
+     - Both lines were rewritten with the burst writer's group state by
+       first slot. m02's line is gone and m01's line now has several copies,
+       so ``make mutants`` reports both as gone until rows are drawn on the
+       new RTL.
    * - Mutant m31 waived
      - The fault starts a busy descriptor list of the MSHR unit afresh when
        an append to it meets, in the same cycle, the replay of the last
