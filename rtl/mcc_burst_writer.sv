@@ -471,7 +471,7 @@ module mcc_burst_writer
   // ==========================================================================
 
   // The build state RAM output holds the group until the next pick, which
-  // waits until the group's write has left.
+  // comes when the group's write is loaded into the request register.
   logic                 w_valid_r;
   logic [GIDX_W-1:0]    w_gidx_r;
   logic                 w_first_r;
@@ -479,9 +479,8 @@ module mcc_burst_writer
   logic [3:0]           w_got_r;
   logic                 w_land_req_r;
   logic                 w_land_have_r;
-  logic                 w_sent_r;
   logic                 w_complete;
-  logic                 w_wr_fire;
+  logic                 w_wr_load;
   logic [DS_DATA_W-1:0] asm_r;
 
   logic                 mrg_wbuf_re;
@@ -501,7 +500,7 @@ module mcc_burst_writer
   assign w_fill     = w_valid_r && (w_issued_r != bs_rdata.count) && !mrg_wbuf_re;
   assign w_complete = w_valid_r && !w_first_r && (w_got_r == bs_rdata.count)
                       && (!bs_rdata.need_read || w_land_have_r);
-  assign w_free     = !w_valid_r || w_wr_fire;
+  assign w_free     = !w_valid_r || w_wr_load;
 
   assign o_wbuf_re   = mrg_wbuf_re || w_fill;
   assign o_wbuf_slot = mrg_wbuf_re ? mrg_wbuf_slot : w_member.slot[HSLOT_W-1:0];
@@ -517,7 +516,6 @@ module mcc_burst_writer
       w_got_r       <= '0;
       w_land_req_r  <= 1'b0;
       w_land_have_r <= 1'b0;
-      w_sent_r      <= 1'b0;
       fdata_r       <= 1'b0;
     end else begin
       fdata_r <= w_fill;
@@ -528,11 +526,9 @@ module mcc_burst_writer
         w_got_r       <= '0;
         w_land_req_r  <= 1'b0;
         w_land_have_r <= 1'b0;
-        w_sent_r      <= 1'b0;
       end else begin
-        if (w_wr_fire) begin
+        if (w_wr_load) begin
           w_valid_r <= 1'b0;
-          w_sent_r  <= 1'b0;
         end
         // First cycle with the group's state: ask for the landed burst
         if (w_first_r) begin
@@ -556,9 +552,6 @@ module mcc_burst_writer
         end
         if (fdata_r) begin
           w_got_r <= w_got_r + 4'd1;
-        end
-        if (ds_load && !load_rd) begin
-          w_sent_r <= 1'b1;
         end
       end
     end
@@ -655,15 +648,15 @@ module mcc_burst_writer
 
   logic                ds_valid_r;
   ds_req_t             ds_req_r;
-  logic [GRANULES-1:0] wmask_r;
+  logic [DS_DATA_W-1:0] ds_wdata_r;
   logic                wr_want;
   logic                ds_turn_r;
 
-  assign wr_want   = w_complete && !w_sent_r;
+  assign wr_want   = w_complete;
   assign ds_load   = (rs_valid_r || wr_want) && (!ds_valid_r || i_ds_ready);
   assign load_rd   = rs_valid_r && (!wr_want || !ds_turn_r);
   assign rs_take   = ds_load && load_rd;
-  assign w_wr_fire = ds_valid_r && i_ds_ready && ds_req_r.write;
+  assign w_wr_load = ds_load && !load_rd;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -690,7 +683,7 @@ module mcc_burst_writer
         ds_req_r.background <= (rs_gidx_r == SCRUB_IDX);
         ds_req_r.age        <= rs_rdata.age;
         ds_req_r.ignore     <= rs_rdata.ignore;
-        wmask_r             <= '0;
+        ds_wdata_r          <= '0;
       end else begin
         ds_req_r.write      <= 1'b1;
         ds_req_r.burst      <= bs_rdata.burst;
@@ -700,15 +693,16 @@ module mcc_burst_writer
         // Live neighbours that failed the read are written poisoned
         ds_req_r.poison     <= bs_rdata.poison
                                | (bs_rdata.need_read ? (bs_rdata.nbr & bad_rdata) : '0);
-        wmask_r             <= bs_rdata.keep;
+        // Granules outside the keep mask are written as zero
+        ds_wdata_r          <= asm_r & gran_expand(bs_rdata.keep);
       end
     end
   end
 
-  // The assembly register holds while its write waits for ready
+  // The write leaves its own register, so the next group builds meanwhile
   assign o_ds_valid = ds_valid_r;
   assign o_ds_req   = ds_req_r;
-  assign o_ds_wdata = asm_r & gran_expand(wmask_r);
+  assign o_ds_wdata = ds_wdata_r;
 
   // ==========================================================================
   // Poison marks
@@ -1055,8 +1049,8 @@ module mcc_burst_writer
   a_land_scrub_owner : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     l2_valid_r |-> busy_r[l2_gidx_r]);
 
-  a_wr_one : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    w_sent_r |-> w_valid_r);
+  a_build_quiet : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    w_complete |-> !fdata_r && !w_rb_data && !w_land_req_r);
 
   a_release_owner : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     release_grp |-> busy_r[d_gidx_r] && !wr_wait_r[d_gidx_r]);
