@@ -311,8 +311,9 @@ burst writer keeps five flags for each of its 129 group places (busy, read
 waiting, build ready, B returned and mark busy) and a B error bit, three
 128 x 8-bit arrays (mark scope, bad granules and granules to mark), the scrub
 rewrite's entry of each state array, the 128 x 8-bit order of accepted marks,
-two 512-bit landing stages, the scrub rewrite's 512-bit landing register and
-the 512-bit assembly register of the write it builds. The error log has
+two 512-bit landing stages, the scrub rewrite's 512-bit landing register, the
+512-bit assembly register of the write it builds and the 512-bit data register
+of the write it sends. The error log has
 two places beyond its 16, so the records of a cycle are written before the
 LOG_POP write of that cycle is decoded, and the pop reaches only the pointers
 and the count. The side data of a downstream read (tag, burst and ignore
@@ -434,13 +435,16 @@ Landing     two bursts  Registers the response twice, writes the burst into the 
                         slot's read buffer entry, records the bad granules and
                         requests the mark
 Build       one group   Picks a ready group round robin, reads the landed burst and one
-                        member a cycle into the assembly register and sends the write
+                        member a cycle into the assembly register and loads the write
+                        into the request register
 Completion  one group   Picks a group whose B has returned, waits for its mark, sends
                         o_done for each member and o_brel with the leader's done
 ==========  ==========  ==============================================================
 
 The read issue and the build share the downstream request register and take
-turns when both wait. The build reads the landed burst through the read
+turns when both wait. The write's data is copied into a register of its own
+when the write is loaded, so the next group is picked in the same cycle and
+a group of n members takes n + 2 cycles of the build. The build reads the landed burst through the read
 buffer port of the partial-write merge, and the two take turns, with the data
 returned in request order. Members and live neighbours never share a granule,
 so the burst and the members enter the assembly register in any order, and
