@@ -203,11 +203,6 @@ The following checks are weaker than the plan asks for.
        table's groups at the burst check, for example behind held reads of
        their bursts, is needed. The test stays in the suite and is listed
        in ``dv/known_issues.txt``.
-   * - Burst writer mutants m01 and m02
-     - Both lines were rewritten with the burst writer's group state by
-       first slot. m02's line is gone and m01's line now has several copies,
-       so ``make mutants`` reports both as gone until rows are drawn on the
-       new RTL.
    * - Mutant m31 waived
      - The fault starts a busy descriptor list of the MSHR unit afresh when
        an append to it meets, in the same cycle, the replay of the last

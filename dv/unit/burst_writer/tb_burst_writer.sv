@@ -325,6 +325,9 @@ module tb_burst_writer;
         fail($sformatf("unexpected read of burst %0h", q.burst));
       end
       exp_q[q.burst].read_seen = 1'b1;
+      if (q.background != (exp_q[q.burst].g.count == 0)) begin
+        fail($sformatf("read of burst %0h background class %0b", q.burst, q.background));
+      end
       return;
     end
     if (exp_q[q.burst].g.need_read && !exp_q[q.burst].read_seen) begin
