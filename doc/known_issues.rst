@@ -30,23 +30,26 @@ figure, the make target that measured it and what limits it.
    * - Item
      - Reason
    * - Worst read under load (``verif_perf_worst_read``)
-     - The target is 400 cycles. The best figure is 590 cycles, and the
-       current design gives 731 cycles (``make test``, seed 1). A bind
-       monitor of the read waits (``dv/perf/mcc_tp_waits.sv``, plusarg
-       ``+tp_waits``) shows that the wait at the burst check averages 0.2
-       cycles. Reads wait 171 cycles on average before the descriptor
-       pipeline takes them, because the pipeline refuses every lookup, hits
-       included, while its burst-op queue is full. The queue fills because
-       every write group of the tracker pool waits for the burst writer, whose
-       eight contexts each hold one group for a read-modify-write round trip
-       of about two DRAM latencies. The two attempts were write groups that
-       pass reads of other bursts (1,611 to 590 cycles) and reads granted at
-       arrival at the burst check with a 16-entry group table (592 cycles).
-       A third attempt, 16 and 32 burst-writer contexts, gave 694 and 873
-       cycles on seed 1 and 719 cycles with 16 contexts on seed 2, so more
-       contexts alone do not bring the figure down and were not kept. The
-       read of the next group issued while a context waits for its B is the
-       next step.
+     - The target is 400 cycles. The current design gives 585 cycles on
+       seed 1 and 716 cycles on seed 2 (the ``make test`` row run on each
+       seed), the best figure so far. The burst writer no longer holds a
+       group across a DRAM round trip and takes a group in every cycle, so
+       write groups no longer fill the burst-op queue. A bind monitor of the
+       read waits (``dv/perf/mcc_tp_waits.sv``, plusarg ``+tp_waits``) now
+       counts no lookup refused for a full burst-op queue on either seed.
+       Reads still wait 128 cycles on average (seed 1) before the descriptor
+       pipeline takes them, and on seed 2 one read waited 627 cycles there.
+       Of the cycles in which the pipeline refused a lookup, 2,508 were
+       taken by fills and 3,032 by replays or flush (seed 1), so the
+       descriptor pipeline's fills and replays are the limit now. The burst
+       writer's monitor (``dv/perf/mcc_bw_inflight.sv``, plusarg
+       ``+bw_inflight``) counts 52 and 61 read-modify-writes in the whole
+       run on seeds 1 and 2, at most 4 and 10 of them in flight, with up to
+       64 groups held. Earlier
+       attempts were write groups that pass reads of other bursts (1,611 to
+       590 cycles), reads granted at arrival at the burst check with a
+       16-entry group table (592 cycles), and 16 and 32 burst-writer
+       contexts (694 and 873 cycles on seed 1), which were not kept.
    * - Read meeting a recompaction (``verif_perf_recomp_read``)
      - The target is 400 cycles. A read issued as its segment's recompaction
        makes its first burst read takes 431 cycles (``make test``). The
