@@ -443,10 +443,11 @@ Completion  one group   Picks a group whose B has returned, waits for its mark, 
 
 The read issue and the build share the downstream request register and take
 turns when both wait. The write's data is copied into a register of its own
-when the write is loaded, so the next group is picked in the same cycle and
-a group of n members takes n + 2 cycles of the build. The build reads the landed burst through the read
-buffer port of the partial-write merge, and the two take turns, with the data
-returned in request order. Members and live neighbours never share a granule,
+when the write is loaded, so the next group is picked in the same cycle, and
+a group of n members without a read takes n + 2 cycles of the build. The
+build reads the landed burst through the read buffer port of the
+partial-write merge, and the two take turns, with the data returned in
+request order. Members and live neighbours never share a granule,
 so the burst and the members enter the assembly register in any order, and
 granules outside the keep mask leave as zero.
 
