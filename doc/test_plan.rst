@@ -393,6 +393,15 @@ granules outside its own, a group that waits for another burst keeps its
 poison, and a write that enters in the cycle of the mark takes the mark as
 well.
 
+The burst writer's unit test (burst_writer) keeps up to 24 groups in flight,
+with random downstream ready and responses in random order. Every
+read-modify-write burst must enter the testbench's read-side buffer two
+cycles after its response, at the group's first slot and with the response's
+data, and the build reads it back from there. A scrub rewrite's burst must
+not enter that buffer. Reads and writes must carry the class of their group,
+and every written burst, poison mask, mark, done and release is checked
+against the group's rules.
+
 The unit tests also check the recompaction wishes of parked writes. In
 desc_cache_unit, six parks on a full segment with the candidate queue held
 queue four candidates and report the last two on o_rc_drop with their slots.
