@@ -79,6 +79,26 @@ figure, the make target that measured it and what limits it.
        (Test Plan, section 4), 84 in the last run. The current design keeps
        at most 8 in flight, one per burst-writer context, and writes 0.046
        lines per cycle (``make test``).
+     - The target is 400 cycles. The current design gives 585 cycles on
+       seed 1 and 716 cycles on seed 2 (the ``make test`` row run on each
+       seed), the best figure so far. The burst writer no longer holds a
+       group across a DRAM round trip and takes a group in every cycle, so
+       write groups no longer fill the burst-op queue. A bind monitor of the
+       read waits (``dv/perf/mcc_tp_waits.sv``, plusarg ``+tp_waits``) now
+       counts no lookup refused for a full burst-op queue on either seed.
+       Reads still wait 128 cycles on average (seed 1) before the descriptor
+       pipeline takes them, and on seed 2 one read waited 627 cycles there.
+       Of the cycles in which the pipeline refused a lookup, 2,508 were
+       taken by fills and 3,032 by replays or flush (seed 1), so the
+       descriptor pipeline's fills and replays are the limit now. The burst
+       writer's monitor (``dv/perf/mcc_bw_inflight.sv``, plusarg
+       ``+bw_inflight``) counts 52 and 61 read-modify-writes in the whole
+       run on seeds 1 and 2, at most 4 and 10 of them in flight, with up to
+       64 groups held. Earlier
+       attempts were write groups that pass reads of other bursts (1,611 to
+       590 cycles), reads granted at arrival at the burst check with a
+       16-entry group table (592 cycles), and 16 and 32 burst-writer
+       contexts (694 and 873 cycles on seed 1), which were not kept.
    * - Read meeting a recompaction (``verif_perf_recomp_read``)
      - The target is 400 cycles. A read issued as its segment's recompaction
        makes its first burst read takes 431 cycles (``make test``). The
@@ -307,6 +327,19 @@ The following checks are weaker than the plan asks for.
        they still check no mark. A wrong mark on a good line after a read of
        its burst failed the device check is found only by the test's own
        reads.
+   * - Reads queued across a mark (``verif_poison_read_queued``)
+     - The test's set-up holds seven write groups in the burst writer on slow
+       reads, so that 17 further groups fill the group table and a write
+       waits at the head of the burst-op queue while M and K are looked up.
+       The burst writer now takes a group in every cycle and holds none
+       across a DRAM round trip, so the table does not fill, the blocking
+       write finds a free entry and M and K are looked up after the mark.
+       The test's data checks and the reference model pass (0 mismatches),
+       but its four reach checks fail, so the race of a read queued across
+       a mark is not exercised at the top level. A set-up that holds the
+       table's groups at the burst check, for example behind held reads of
+       their bursts, is needed. The test stays in the suite and is listed
+       in ``dv/known_issues.txt``.
    * - Mutant m31 waived
      - The fault starts a busy descriptor list of the MSHR unit afresh when
        an append to it meets, in the same cycle, the replay of the last

@@ -439,6 +439,14 @@ checks that all 26 results return within 2,000 cycles, that B's 25 results
 leave in the order of its list and match the reference placement, and that
 the memory image after a flush matches the model. Mutant m31, which starts
 B's list afresh in that cycle, is killed by this case.
+The burst writer's unit test (burst_writer) keeps up to 24 groups in flight,
+with random downstream ready and responses in random order. Every
+read-modify-write burst must enter the testbench's read-side buffer two
+cycles after its response, at the group's first slot and with the response's
+data, and the build reads it back from there. A scrub rewrite's burst must
+not enter that buffer. Reads and writes must carry the class of their group,
+and every written burst, poison mask, mark, done and release is checked
+against the group's rules.
 
 The unit tests also check the recompaction wishes of parked writes. In
 desc_cache_unit, six parks on a full segment with the candidate queue held

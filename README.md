@@ -97,6 +97,8 @@ stated otherwise.
 | Worst read, 128 in flight, DRAM at 80 cycles, background running | at most 400 cycles | 731 cycles, missed (best 590) | `make test` (verif_perf_worst_read) |
 | Read meeting a running recompaction | at most 400 cycles | 390 cycles | `make test` (verif_perf_recomp_read) |
 | Read behind a parked write while another segment's recompaction holds the buffer | at most 400 cycles | 810 cycles, missed | `make test` (verif_perf_recomp_read_buffer) |
+| Worst read, 128 in flight, DRAM at 80 cycles, background running | at most 400 cycles | 585 cycles, missed | `make test` (verif_perf_worst_read) |
+| Read meeting a running recompaction | at most 400 cycles | 431 cycles, missed | `make test` (verif_perf_recomp_read) |
 | Stream demand miss rate, eight streams | below 2% | 0.00% (0 of 1,472 segments, every stride) | `make test` (verif_perf_streams) |
 | Single-device faults corrected | every one | every one | `make test` (chipkill, verif_fault_single) |
 | Two-device faults reported uncorrectable | at least 99% | 99.96% of 100,000 | `make test` (chipkill_two_device) |
