@@ -54,8 +54,10 @@ figure, the make target that measured it and what limits it.
        24 bursts are still rewritten after the read arrives, and commands
        registered before the read keep the background class.
    * - Timing at 533 MHz, full size (``make synth``)
-     - The synthesis estimate misses the clock by 1,018 ps (868,981 cells).
-       The latest paths run in the arbiter's ID pool, from its next-valid
+     - The synthesis estimate misses the clock by 369 ps (887,002 cells),
+       on the paths given at the end of this entry. Before the changes
+       described there, it missed by 1,018 ps (868,981 cells).
+       The latest paths ran in the arbiter's ID pool, from its next-valid
        register into its next-ID register (-1,018 ps), and in the descriptor
        cache, from the MSHR unit's held read into the write buffer RAM's read
        address (-985 ps) and from its fill queue's read pointer into the
@@ -71,13 +73,18 @@ figure, the make target that measured it and what limits it.
        29-bit step subtraction. The descriptor cache's compare stage, which
        selects the way, forwards, places and updates the entry state in one
        cycle, needs a pipeline stage of its own.
-       Since that run the three latest paths are gone from the RTL. The ID
+       The three paths of the 1,018 ps run are gone from the RTL. The ID
        pool takes its next ID from a free list, the MSHR unit keeps the head
        of its held misses in registers, and the error record of a bad fill
        is formed a cycle after the fill from a registered segment. The MSHR
        unit also chooses its replay and its fill request a cycle ahead and
-       offers a free entry from a free list. ``make synth`` has not been run
-       on the whole block since. The units synthesized alone at full size
+       offers a free entry from a free list. With these changes the
+       estimate of ``make synth`` (two threads, 887,002 cells) misses the
+       clock by 369 ps. Its latest paths run from the response path's
+       decoder into the tracker pool's decompressor (-369 ps), from the
+       descriptor cache's stage B request into the free stack depth and the
+       mark's granule registers (-367 and -364 ps) and from the arbiter's W
+       queue to o_mem_wuser (-306 ps). The units synthesized alone at full size
        (``make synth TOP=unit FULL_PARAMS=``, two threads) give the slack
        estimates after layout in the following table.
 
