@@ -226,9 +226,9 @@ module mcc_dc_mshr
 
   // The entry that replays is chosen a cycle ahead, lowest first, and held
   // in a register. It is offered while it still has an element waiting and
-  // is not the entry that the compare stage locks in this cycle. A chosen
-  // entry with one element left is not chosen again for the next cycle, so
-  // another list can follow when that element leaves.
+  // is not the entry that the compare stage locks in this cycle. When its
+  // offer is taken and it had one element left, it is not chosen again for
+  // the next cycle, so another list can follow.
   logic [ENTRIES-1:0] replay_ready;
   logic [ENTRIES-1:0] replay_block_hot;
   logic [ENTRIES-1:0] cand_hot_r;
@@ -256,14 +256,18 @@ module mcc_dc_mshr
   end
 
   logic [ENTRIES-1:0] cand_ok;
+  logic [ENTRIES-1:0] cand_other;
 
-  // Lowest eligible entry, as the lowest set bit of the mask
+  // Lowest eligible entry, as the lowest set bit of the mask. An offer that
+  // is not taken stays, so that a replay waiting for room keeps its place.
   always_comb begin
     for (int m = 0; m < ENTRIES; m++) begin
       cand_ok[m] = replay_ready[m] && !(cand_hot_r[m] && head_r[m] == tail_r[m]);
     end
-    cand_hot_nxt = cand_ok & (~cand_ok + ENTRIES'(1));
+    cand_other = cand_ok & (~cand_ok + ENTRIES'(1));
   end
+
+  assign cand_hot_nxt = (o_replay_valid && !i_replay_take) ? cand_hot_r : cand_other;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
