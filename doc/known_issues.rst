@@ -46,13 +46,21 @@ figure, the make target that measured it and what limits it.
        cycles on seed 1 and 719 cycles with 16 contexts on seed 2, so more
        contexts alone do not bring the figure down and were not kept. The
        read of the next group issued while a context waits for its B is the
-       next step.
+       next step. Run alone with the registered MSHR choices and the ID
+       free list, the row gives 675 cycles on seed 1, where the RTL before
+       those changes gives 677 cycles in the same run.
    * - Read meeting a recompaction (``verif_perf_recomp_read``)
      - The target is 400 cycles. A read issued as its segment's recompaction
        makes its first burst read takes 431 cycles (``make test``). The
        recompaction's commands take the demand class at the read's age, but
        24 bursts are still rewritten after the read arrives, and commands
        registered before the read keep the background class.
+       Since the MSHR unit chooses its replay a cycle ahead, the row run
+       alone gives 473 cycles on seed 1 and 480 on seed 2, where the RTL
+       before that change gives 422 and 433. The ID free list alone gives
+       422 on seed 1, and the later fill request and free entry list leave
+       473 unchanged, so the replay that starts a cycle later is the likely
+       cause. How one cycle grows to about 50 has not been traced.
    * - Timing at 533 MHz, full size (``make synth``)
      - The synthesis estimate misses the clock by 369 ps (887,002 cells),
        on the paths given at the end of this entry. Before the changes

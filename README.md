@@ -95,7 +95,7 @@ stated otherwise.
 | Hits while 32 misses fill, DRAM at 500 cycles | at most 10 cycles above DRAM latency | 10 cycles | `make test` (verif_perf_nonblocking) |
 | Sustained reads on descriptor hits, steady window | 1 line per cycle | 1.00 line per cycle | `make test` (verif_perf_throughput) |
 | Worst read, 128 in flight, DRAM at 80 cycles, background running | at most 400 cycles | 731 cycles, missed (best 590) | `make test` (verif_perf_worst_read) |
-| Read meeting a running recompaction | at most 400 cycles | 431 cycles, missed | `make test` (verif_perf_recomp_read) |
+| Read meeting a running recompaction | at most 400 cycles | 431 cycles in the last full run, 473 cycles run alone since the MSHR replay choice is registered (422 before it), missed | `make test` (verif_perf_recomp_read) |
 | Stream demand miss rate, eight streams | below 2% | 0.00% (0 of 1,472 segments, every stride) | `make test` (verif_perf_streams) |
 | Single-device faults corrected | every one | every one | `make test` (chipkill, verif_fault_single) |
 | Two-device faults reported uncorrectable | at least 99% | 99.96% of 100,000 | `make test` (chipkill_two_device) |
