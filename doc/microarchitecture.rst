@@ -146,10 +146,11 @@ The MSHR unit answers the compare stage from registers where it can. A
 segment matches at most one entry, so the lookup takes an OR of the matching
 entries. The list that replays and the entry that requests its fill are each
 chosen a cycle ahead, lowest first, and the oldest held miss and the next
-free entry are kept in registers in front of their queues. A list with one
-element left is not chosen for the following cycle, so that another list can
-follow it. The first replay after a fill is offered two cycles after the
-fill, one cycle later than a choice in the same cycle would allow.
+free entry are kept in registers in front of their queues. A replay offer
+that is not taken stays chosen. A list whose last element is taken is not
+chosen for the following cycle, so that another list can follow it. The
+first replay after a fill is offered two cycles after the fill, one cycle
+later than a choice in the same cycle would allow.
 
 There are TRACKERS + 6 list entries. Every slot has at most one operation
 waiting, except the deallocate, which keeps at most two operations unretired
