@@ -113,12 +113,14 @@ figure, the make target that measured it and what limits it.
             - a held request to o_req_ready
           * - mcc_dc_mshr
             - -121 ps
-            - +32 ps
+            - +5 ps
             - i_replay_done_id to o_release_set
 
-       Before layout, the synthesis timing of the MSHR unit alone still
-       misses by 288 ps (503 ps before), from i_append_id into the list
-       heads, and that of the arbiter by 2,333 ps (2,914 ps before), from the
+       The MSHR figure is that of the RTL in which an untaken replay offer
+       stays chosen. Without that hold it was +32 ps, and the whole-block
+       figure above was taken without it. Before layout, the synthesis
+       timing of the MSHR unit alone still misses by 101 ps (503 ps
+       before), from i_append_id into the list links, and that of the arbiter by 2,333 ps (2,914 ps before), from the
        row-hammer table into the AR and AW queues. The ID pool has 9,393
        cells against 2,011, since its free list is 256 IDs of 8 bits in flops.
    * - Layout (``make pnr``)
