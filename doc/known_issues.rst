@@ -99,15 +99,26 @@ figure, the make target that measured it and what limits it.
        590 cycles), reads granted at arrival at the burst check with a
        16-entry group table (592 cycles), and 16 and 32 burst-writer
        contexts (694 and 873 cycles on seed 1), which were not kept.
+       next step. Run alone with the registered MSHR choices and the ID
+       free list, the row gives 675 cycles on seed 1, where the RTL before
+       those changes gives 677 cycles in the same run.
    * - Read meeting a recompaction (``verif_perf_recomp_read``)
      - The target is 400 cycles. A read issued as its segment's recompaction
        makes its first burst read takes 431 cycles (``make test``). The
        recompaction's commands take the demand class at the read's age, but
        24 bursts are still rewritten after the read arrives, and commands
        registered before the read keep the background class.
+       Since the MSHR unit chooses its replay a cycle ahead, the row run
+       alone gives 473 cycles on seed 1 and 480 on seed 2, where the RTL
+       before that change gives 422 and 433. The ID free list alone gives
+       422 on seed 1, and the later fill request and free entry list leave
+       473 unchanged, so the replay that starts a cycle later is the likely
+       cause. How one cycle grows to about 50 has not been traced.
    * - Timing at 533 MHz, full size (``make synth``)
-     - The synthesis estimate misses the clock by 1,018 ps (868,981 cells).
-       The latest paths run in the arbiter's ID pool, from its next-valid
+     - The synthesis estimate misses the clock by 369 ps (887,002 cells),
+       on the paths given at the end of this entry. Before the changes
+       described there, it missed by 1,018 ps (868,981 cells).
+       The latest paths ran in the arbiter's ID pool, from its next-valid
        register into its next-ID register (-1,018 ps), and in the descriptor
        cache, from the MSHR unit's held read into the write buffer RAM's read
        address (-985 ps) and from its fill queue's read pointer into the
@@ -124,13 +135,18 @@ figure, the make target that measured it and what limits it.
        29-bit step subtraction. The descriptor cache's compare stage, which
        selects the way, forwards, places and updates the entry state in one
        cycle, needs a pipeline stage of its own.
-       Since that run the three latest paths are gone from the RTL. The ID
+       The three paths of the 1,018 ps run are gone from the RTL. The ID
        pool takes its next ID from a free list, the MSHR unit keeps the head
        of its held misses in registers, and the error record of a bad fill
        is formed a cycle after the fill from a registered segment. The MSHR
        unit also chooses its replay and its fill request a cycle ahead and
-       offers a free entry from a free list. ``make synth`` has not been run
-       on the whole block since. The units synthesized alone at full size
+       offers a free entry from a free list. With these changes the
+       estimate of ``make synth`` (two threads, 887,002 cells) misses the
+       clock by 369 ps. Its latest paths run from the response path's
+       decoder into the tracker pool's decompressor (-369 ps), from the
+       descriptor cache's stage B request into the free stack depth and the
+       mark's granule registers (-367 and -364 ps) and from the arbiter's W
+       queue to o_mem_wuser (-306 ps). The units synthesized alone at full size
        (``make synth TOP=unit FULL_PARAMS=``, two threads) give the slack
        estimates after layout in the following table.
 
@@ -151,12 +167,14 @@ figure, the make target that measured it and what limits it.
             - a held request to o_req_ready
           * - mcc_dc_mshr
             - -121 ps
-            - +32 ps
+            - +5 ps
             - i_replay_done_id to o_release_set
 
-       Before layout, the synthesis timing of the MSHR unit alone still
-       misses by 288 ps (503 ps before), from i_append_id into the list
-       heads, and that of the arbiter by 2,333 ps (2,914 ps before), from the
+       The MSHR figure is that of the RTL in which an untaken replay offer
+       stays chosen. Without that hold it was +32 ps, and the whole-block
+       figure above was taken without it. Before layout, the synthesis
+       timing of the MSHR unit alone still misses by 101 ps (503 ps
+       before), from i_append_id into the list links, and that of the arbiter by 2,333 ps (2,914 ps before), from the
        row-hammer table into the AR and AW queues. The ID pool has 9,393
        cells against 2,011, since its free list is 256 IDs of 8 bits in flops.
        29-bit step subtraction. The descriptor cache's placement no longer
