@@ -54,9 +54,11 @@ module mcc_desc_cache
 
   // Results towards the burst check
   output logic                       o_bop_valid,
-  input  logic                       i_bop_ready,
   output burst_op_t                  o_bop,
   output logic [GRANULES-1:0]        o_bop_widen,
+
+  // An operation of the scrub slot has passed the compare stage
+  output logic                       o_scrub_looked,
 
   // Recompaction lock grant with the segment's descriptor
   output logic                       o_lock_valid,
@@ -465,7 +467,6 @@ module mcc_desc_cache
   assign pf_done      = fill_pop && fill_head.pf;
 
   // Room for whatever the request may produce
-  logic                      room_bop;
   logic                      room_free;
   logic                      room_wb;
   logic                      room_entry;
@@ -473,7 +474,6 @@ module mcc_desc_cache
   logic                      rc_space;
   logic [OP_CODES-1:0]       op_room;
 
-  assign room_bop  = (32'(bop_count) + 32'(b_valid_r) < BOPQ_DEPTH);
   assign room_free = (32'(free_count) + 32'(b_valid_r) < FREEQ_DEPTH);
   assign room_wb   = (32'(wb_count) + 32'(b_valid_r) < WB_ENTRIES);
   assign room_entry = (32'(mshr_free_count) > 32'(b_valid_r));
@@ -483,9 +483,7 @@ module mcc_desc_cache
   always_comb begin
     for (int k = 0; k < OP_CODES; k++) begin
       if (k == int'(OP_WRITE) || k == int'(OP_PWRITE)) begin
-        op_room[k] = room_bop && room_free && room_wb;
-      end else if (k == int'(OP_READ) || k == int'(OP_PREAD) || k == int'(OP_SCRUB_FIX)) begin
-        op_room[k] = room_bop;
+        op_room[k] = room_free && room_wb;
       end else if (k == int'(OP_DEALLOC)) begin
         op_room[k] = room_free && room_wb;
       end else if (k == int'(OP_RECOMP_DONE)) begin
@@ -1243,7 +1241,7 @@ module mcc_desc_cache
     .i_push  (bop_push),
     .i_data  (bop_in),
     .o_full  (bop_full),
-    .i_pop   (i_bop_ready && !bop_empty),
+    .i_pop   (!bop_empty),
     .o_data  (bop_head),
     .o_empty (bop_empty),
     .o_count (bop_count)
@@ -1251,11 +1249,13 @@ module mcc_desc_cache
 
   assign o_bop_valid = !bop_empty;
 
-  // A mark of the head's burst can widen its poison while the head is
-  // offered, so the widening goes beside the result and is applied at the
-  // take, leaving the offered result stable
+  // The burst check takes the head in every cycle, so the queue holds one
+  // result for one cycle. A mark of its burst in that cycle widens its
+  // poison beside it.
   assign o_bop       = bop_head;
   assign o_bop_widen = bop_widen;
+
+  assign o_scrub_looked = do_hit && (b_req_r.slot == SLOT_W'(TRACKERS + RSV_SCRUB));
 
   // ==========================================================================
   // Recompaction candidates, chunk release and error records
@@ -1340,7 +1340,7 @@ module mcc_desc_cache
   // Hold the grant until every bop placed ahead of the lock has left the
   // queue. The recompaction drain only sees slots in the burst check.
   assign lock_ahead = lock_hit ? bop_count : lock_ahead_r;
-  assign lock_left  = lock_ahead - Q_CNT_W'(i_bop_ready && !bop_empty && lock_ahead != '0);
+  assign lock_left  = lock_ahead - Q_CNT_W'(!bop_empty && lock_ahead != '0);
   assign lock_grant = (lock_hit || lock_pend_r) && (lock_left == '0);
 
   always_ff @(posedge i_clk) begin
@@ -1421,7 +1421,7 @@ module mcc_desc_cache
     .i_bop_gran     (bop_in.gran),
     .i_bop_size     (bop_in.size),
     .i_bop_burst    (bop_in.burst),
-    .i_bop_pop      (i_bop_ready && !bop_empty),
+    .i_bop_pop      (!bop_empty),
     .o_bop_widen    (bop_widen),
     .o_look_valid   (mark_look_valid),
     .o_look_seg     (mark_look_seg),
@@ -1556,10 +1556,8 @@ module mcc_desc_cache
 `ifndef SYNTHESIS
   a_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_req_valid && !o_req_ready |=> i_req_valid && $stable(i_req));
-  a_bop_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
-    o_bop_valid && !i_bop_ready |=> o_bop_valid && $stable(o_bop));
-  a_bop_widen_grows : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
-    o_bop_valid && !i_bop_ready |=> (o_bop_widen & $past(o_bop_widen)) == $past(o_bop_widen));
+  a_bop_one : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    32'(bop_count) <= 1);
   a_ds_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
     o_ds_valid && !i_ds_ready |=> o_ds_valid && $stable(o_ds_req) && $stable(o_ds_wdata));
   a_free_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
@@ -1592,7 +1590,7 @@ module mcc_desc_cache
   a_one_lock : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
     lock_hit |-> !lock_pend_r);
   a_bop_room : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
-    bop_push |-> !bop_full || i_bop_ready);
+    bop_push |-> !bop_full);
   a_scrub_has_chunk : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
     bop_push && bop_in.kind == BOP_SCRUB |-> bop_in.burst[BURST_ADDR_W-1:3] != '0);
   a_stk_pop_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)

@@ -31,6 +31,10 @@ module mcc_scrubber
   input  logic                    i_bg_ready,
   output pipe_req_t               o_bg_req,
 
+  // Scrub slot: the pipeline has passed its operation, the burst check holds it
+  input  logic                    i_fix_looked,
+  input  logic                    i_fix_held,
+
   output logic                    o_err_valid,
   input  logic                    i_err_ready,
   output err_rec_t                o_err_rec
@@ -127,6 +131,25 @@ module mcc_scrubber
 
   assign take = offer_r && i_ds_ready;
 
+  // A fix goes out only once the previous one has left the pipeline and
+  // released the reserved slot, so it never waits at the burst check
+  logic fix_out_r;
+  logic fix_busy;
+  logic bg_take;
+
+  assign fix_busy = fix_out_r || i_fix_held;
+  assign bg_take  = o_bg_valid && i_bg_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fix_out_r <= 1'b0;
+    end else if (bg_take) begin
+      fix_out_r <= 1'b1;
+    end else if (i_fix_looked) begin
+      fix_out_r <= 1'b0;
+    end
+  end
+
   assign own_rsp     = i_rsp_valid && (i_rsp.tag.kind == TAG_SCRUB) && !i_rsp.write;
   assign rsp_uncorr  = (i_rsp.uncorr != '0);
   assign rsp_fixable = i_rsp.corrected && !rsp_uncorr && !i_rsp.bus_error;
@@ -184,13 +207,13 @@ module mcc_scrubber
         end
 
         ST_REPORT: begin
-          if (report_fix_r && i_bg_ready) begin
+          if (bg_take) begin
             report_fix_r <= 1'b0;
           end
           if (report_err_r && i_err_ready) begin
             report_err_r <= 1'b0;
           end
-          if ((!report_fix_r || i_bg_ready) && (!report_err_r || i_err_ready)) begin
+          if ((!report_fix_r || bg_take) && (!report_err_r || i_err_ready)) begin
             state_r <= ST_BURST;
           end
         end
@@ -247,7 +270,7 @@ module mcc_scrubber
     o_bg_req.age  = age_r;
   end
 
-  assign o_bg_valid = (state_r == ST_REPORT) && report_fix_r;
+  assign o_bg_valid = (state_r == ST_REPORT) && report_fix_r && !fix_busy;
 
   always_comb begin
     o_err_rec           = '0;
@@ -274,6 +297,12 @@ module mcc_scrubber
 
   a_rsp_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     own_rsp |-> (state_r == ST_DESC_WAIT || state_r == ST_BURST_WAIT));
+
+  a_fix_looked_out : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fix_looked |-> fix_out_r);
+
+  a_fix_slot_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    bg_take |-> !fix_out_r && !i_fix_held);
 `endif
 
 endmodule

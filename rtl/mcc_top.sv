@@ -184,9 +184,10 @@ module mcc_top
   logic                       pipe_ready;
   pipe_req_t                  pipe_req;
   logic                       bop_valid;
-  logic                       bop_ready;
   burst_op_t                  bop;
   logic [GRANULES-1:0]        bop_widen;
+  logic                       scrub_looked;
+  logic                       scrub_held;
 
   logic [1:0]                 bg_valid;
   logic [1:0]                 bg_ready;
@@ -481,9 +482,9 @@ module mcc_top
     .i_pipe_ready     (pipe_ready),
     .o_pipe_req       (pipe_req),
     .i_bop_valid      (bop_valid),
-    .o_bop_ready      (bop_ready),
     .i_bop            (bop),
     .i_bop_widen      (bop_widen),
+    .o_scrub_held     (scrub_held),
     .o_ds_valid       (ds_valid[REQ_LINE]),
     .i_ds_ready       (ds_ready[REQ_LINE]),
     .o_ds_req         (ds_req[REQ_LINE]),
@@ -577,9 +578,9 @@ module mcc_top
     .i_bg_req         (bg_req),
     .i_bg_desc        (bg_desc),
     .o_bop_valid      (bop_valid),
-    .i_bop_ready      (bop_ready),
     .o_bop            (bop),
     .o_bop_widen      (bop_widen),
+    .o_scrub_looked   (scrub_looked),
     .o_lock_valid     (lock_valid),
     .o_lock_seg       (lock_seg),
     .o_lock_desc      (lock_desc),
@@ -843,6 +844,8 @@ module mcc_top
       .o_bg_valid  (bg_valid[1]),
       .i_bg_ready  (bg_ready[1]),
       .o_bg_req    (bg_req[1]),
+      .i_fix_looked(scrub_looked),
+      .i_fix_held  (scrub_held),
       .o_err_valid (err_valid[4]),
       .i_err_ready (err_ready[4]),
       .o_err_rec   (err_rec[4])
@@ -857,7 +860,7 @@ module mcc_top
 
     logic unused_scrub;
 
-    assign unused_scrub = bg_ready[1] | ds_ready[REQ_SCRUB];
+    assign unused_scrub = bg_ready[1] | ds_ready[REQ_SCRUB] | scrub_looked | scrub_held;
   end
 
   assign ds_wdata[REQ_SCRUB] = '0;

@@ -7,19 +7,18 @@ module mcc_tp_burst_check
   import mcc_tp_pkg::*;
 #(
     parameter int TRACKERS = 128,
-    parameter int GROUPS = 8,
     localparam int ENTRIES = TRACKERS + RESERVED_SLOTS,
-    localparam int ENT_W = $clog2(ENTRIES),
-    localparam int GRP_W = $clog2(GROUPS)
+    localparam int ENT_W = $clog2(ENTRIES)
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // Results of the descriptor pipeline in arrival order
-    input  logic      i_bop_valid,
-    output logic      o_bop_ready,
-    input  burst_op_t i_bop,
-    input  logic [GRANULES-1:0] i_bop_widen,
+    // Results of the descriptor pipeline, one taken in every cycle
+    input logic                i_bop_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input burst_op_t           i_bop,  // code field for the slots
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [GRANULES-1:0] i_bop_widen,
 
     // Burst releases: line read returned, group written
     input logic              i_line_rel_valid,
@@ -55,7 +54,17 @@ module mcc_tp_burst_check
 );
 
   localparam int IDLE_SEAL = 8;
+  localparam int IDLE_W = $clog2(IDLE_SEAL);
   localparam int MEMBER_W = $bits(group_member_t);
+  localparam int BODY_W = $bits(grp_body_t);
+
+  function automatic logic [GRANULES-1:0] gran_mask(input logic [2:0] gran,
+                                                    input logic [GRAN_W-1:0] size);
+    logic [2*GRANULES-1:0] wide;
+    wide      = ((2 * GRANULES)'(1) << size) - 1'b1;
+    wide      = wide << gran;
+    gran_mask = wide[GRANULES-1:0];
+  endfunction
 
   // ==========================================================================
   // Entry table
@@ -120,157 +129,286 @@ module mcc_tp_burst_check
   );
 
   // ==========================================================================
-  // Group table
-  // ==========================================================================
-
-  logic   [           GROUPS-1:0]               gt_valid_r;
-  logic   [           GROUPS-1:0]               gt_sealed_r;
-  logic   [           GROUPS-1:0][   ENT_W-1:0] gt_leader_r;
-  logic   [           GROUPS-1:0][GRANULES-1:0] gt_mask_r;
-  group_t [           GROUPS-1:0]               gt_grp_r;
-
-  logic                                         og_valid_r;
-  logic   [            GRP_W-1:0]               og_idx_r;
-  logic   [$clog2(IDLE_SEAL)-1:0]               og_idle_r;
-
-  logic   [            GRP_W-1:0]               gt_free_idx;
-  logic                                         gt_free_any;
-  logic   [           GROUPS-1:0]               gt_ready;
-  logic   [            GRP_W-1:0]               gt_ready_idx;
-  logic                                         gt_ready_any;
-
-  logic                                         kind_write;
-  logic                                         kind_scrub;
-  logic                                         kind_read;
-  logic                                         join_group;
-  logic                                         new_group;
-  logic   [         GRANULES-1:0]               bop_mask;
-  logic   [         GRANULES-1:0]               join_mask;
-  logic                                         join_full;
-  logic                                         new_full;
-  logic                                         seal_open;
-  logic                                         grp_load;
-
-  function automatic logic [GRANULES-1:0] gran_mask(input logic [2:0] gran,
-                                                    input logic [GRAN_W-1:0] size);
-    logic [2*GRANULES-1:0] wide;
-    wide      = ((2 * GRANULES)'(1) << size) - 1'b1;
-    wide      = wide << gran;
-    gran_mask = wide[GRANULES-1:0];
-  endfunction
-
-  always_comb begin
-    gt_free_idx = '0;
-    gt_free_any = 1'b0;
-    for (int g = GROUPS - 1; g >= 0; g--) begin
-      if (!gt_valid_r[g]) begin
-        gt_free_idx = GRP_W'(g);
-        gt_free_any = 1'b1;
-      end
-    end
-  end
-
-  // Padded to a power of two, so a leader index never reads past the table
-  logic [(1<<ENT_W)-1:0] granted_pad;
-
-  assign granted_pad = (1 << ENT_W)'(granted);
-
-  for (genvar g = 0; g < GROUPS; g++) begin : g_ready
-    assign gt_ready[g] = gt_valid_r[g] && gt_sealed_r[g] && granted_pad[gt_leader_r[g]];
-  end
-
-  always_comb begin
-    gt_ready_idx = '0;
-    gt_ready_any = 1'b0;
-    for (int g = GROUPS - 1; g >= 0; g--) begin
-      if (gt_ready[g]) begin
-        gt_ready_idx = GRP_W'(g);
-        gt_ready_any = 1'b1;
-      end
-    end
-  end
-
-  // ==========================================================================
   // Arrival decode
   // ==========================================================================
 
-  // Only a write that opens a group and a scrub rewrite need a free group
-  // entry. Reads and the other results pass a full group table, so line reads
-  // keep flowing while the burst writer is busy.
-  logic needs_entry;
+  // Every result belongs to a slot whose entry is free, and a group lives
+  // with its first slot, so the check takes a result in every cycle.
+  logic                kind_write;
+  logic                kind_scrub;
+  logic                kind_read;
+  logic [GRANULES-1:0] bop_own;
 
-  assign needs_entry = (i_bop.kind == BOP_SCRUB)
-                    || (i_bop.kind == BOP_WRITE
-                        && !(og_valid_r && (gt_grp_r[og_idx_r].burst == i_bop.burst)));
-
-  // A scrub rewrite waits at the queue head while the previous one still
-  // holds the reserved slot. The scrubber does not wait for its rewrites, so
-  // with long read latencies its next fix-up can arrive before the last
-  // rewrite has written its burst.
-  localparam int SCRUB_ENTRY = TRACKERS + RSV_SCRUB;
-
-  logic scrub_busy;
-
-  assign scrub_busy = i_bop_valid && (i_bop.kind == BOP_SCRUB) && hold_r[SCRUB_ENTRY];
-  assign o_bop_ready = i_rst_n && (gt_free_any || !needs_entry) && !scrub_busy;
-  assign bop_take = i_bop_valid && o_bop_ready;
-  assign bop_entry = ENT_W'(i_bop.slot);
-
+  assign bop_take   = i_rst_n && i_bop_valid;
+  assign bop_entry  = ENT_W'(i_bop.slot);
   assign kind_write = bop_take && (i_bop.kind == BOP_WRITE);
   assign kind_scrub = bop_take && (i_bop.kind == BOP_SCRUB);
-  assign kind_read = bop_take && (i_bop.kind == BOP_READ);
+  assign kind_read  = bop_take && (i_bop.kind == BOP_READ);
+  assign bop_own    = gran_mask(i_bop.gran, i_bop.size);
 
-  assign bop_mask = gran_mask(i_bop.gran, i_bop.size);
+  // ==========================================================================
+  // Open group
+  // ==========================================================================
 
-  // Groups looked up before a mark of their burst. The burst-op queue adds
-  // the mark to a rewrite that waits in it while the mark is made, and the
-  // groups that are already here take it with the done pulse, since none of
-  // them can have been granted while the marking group owns the burst.
-  logic [  GROUPS-1:0] gt_marked;
+  logic                                     og_valid_r;
+  logic                                     og_full_r;
+  logic                                     og_scrub_r;
+  logic                                     og_upd_r;
+  logic [ ENT_W-1:0]                        og_lead_r;
+  logic [BURST_ADDR_W-1:0]                  og_burst_r;
+  logic [GRANULES-1:0]                      og_mask_r;
+  logic [     3:0]                          og_count_r;
+  logic [GROUP_MAX-1:0][MEMBER_W-1:0]       og_member_r;
+  logic [GRANULES-1:0]                      og_live_r;
+  logic [GRANULES-1:0]                      og_poison_r;
+  logic [IDLE_W-1:0]                        og_idle_r;
+
+  logic                                     join_group;
+  logic                                     new_group;
+  logic [GRANULES-1:0]                      join_mask;
+  logic                                     join_full;
+  logic                                     new_full;
+  logic                                     seal_other;
+  logic                                     seal_open;
+
+  // A full group is sealed in the next cycle, once its last result's masks
+  // have arrived, so at most one group is sealed per cycle
+  assign join_group = kind_write && og_valid_r && !og_full_r && (og_burst_r == i_bop.burst);
+  assign new_group  = (kind_write && !join_group) || kind_scrub;
+  assign join_mask  = og_mask_r | bop_own;
+  assign join_full  = (join_mask == '1) || (og_count_r == 4'(GROUP_MAX - 1));
+  assign new_full   = kind_scrub || (bop_own == '1);
+
+  assign arrive        = kind_read || new_group;
+  assign arrive_writer = new_group;
+
+  // Seal the open group on another write or scrub, on a read of its own
+  // burst, or after a spell without members. Reads of other bursts pass it,
+  // because the host interleaves them with writes and would split every group.
+  assign seal_other = bop_take && !join_group
+                   && (kind_write || kind_scrub || (kind_read && i_bop.burst == og_burst_r));
+  assign seal_open  = og_valid_r
+                   && (seal_other || og_full_r
+                    || (!join_group && og_idle_r == IDLE_W'(IDLE_SEAL - 1)));
+
+  // ==========================================================================
+  // Masks one cycle after the result
+  // ==========================================================================
+
+  // Live and poison reach the check one cycle after the result. A read is
+  // granted from the result and needs its ignore mask only when its
+  // downstream request is formed, and a group only when it is sealed.
+  bc_mask_t            bop_mask_r;
+  logic                arr_read_r;
+  logic [   ENT_W-1:0] arr_entry_r;
+  logic [GRANULES-1:0] arr_own_r;
+  logic                arr_beside_r;
+  logic [GRANULES-1:0] arr_widen_r;
+  logic [GRANULES-1:0] arr_mark_r;
   logic                bop_marked;
-  logic [GRANULES-1:0] bop_poison_in;
-  logic [GRANULES-1:0] bop_poison;
-
-  for (genvar g = 0; g < GROUPS; g++) begin : g_marked
-    assign gt_marked[g] = i_mark_done && gt_valid_r[g] && (gt_grp_r[g].seg == i_mark_seg)
-                       && (gt_grp_r[g].sburst == i_mark_sburst)
-                       && (gt_grp_r[g].burst == i_mark_burst);
-  end
 
   assign bop_marked = i_mark_done && (i_bop.seg == i_mark_seg) && (i_bop.sburst == i_mark_sburst)
                    && (i_bop.burst == i_mark_burst);
-  assign bop_poison_in = i_bop.poison | i_bop_widen;
-  assign bop_poison    = bop_poison_in | (bop_marked ? i_mark_gran : '0);
+
+  always_ff @(posedge i_clk) begin
+    if (bop_take) begin
+      bop_mask_r.live   <= i_bop.live;
+      bop_mask_r.poison <= i_bop.poison;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arr_read_r <= 1'b0;
+      og_upd_r   <= 1'b0;
+    end else begin
+      arr_read_r <= kind_read;
+      og_upd_r   <= join_group || new_group;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    arr_entry_r  <= bop_entry;
+    arr_own_r    <= bop_own;
+    arr_beside_r <= beside_writer;
+    arr_widen_r  <= i_bop_widen;
+    arr_mark_r   <= bop_marked ? i_mark_gran : '0;
+  end
 
   // Read ignore mask. A read that meets a writer of its burst can be served
   // after the rewrite, which may poison a neighbour that its lookup saw
   // unmarked, so every granule outside its own line leaves the device check.
   logic [GRANULES-1:0] read_ignore;
 
-  assign read_ignore = beside_writer ? ~bop_mask : bop_poison_in;
-  assign join_group = kind_write && og_valid_r && (gt_grp_r[og_idx_r].burst == i_bop.burst);
-  assign new_group = (kind_write && !join_group) || kind_scrub;
-  assign join_mask = gt_mask_r[og_idx_r] | bop_mask;
-  assign join_full  = (join_mask == '1)
-                   || (gt_grp_r[og_idx_r].count == 4'(GROUP_MAX - 1));
-  assign new_full = kind_scrub || (bop_mask == '1);
+  assign read_ignore = arr_beside_r ? ~arr_own_r : (bop_mask_r.poison | arr_widen_r);
 
-  assign arrive = kind_read || new_group;
-  assign arrive_writer = new_group;
+  // Open group masks, with the last member's result applied
+  logic [GRANULES-1:0] og_live;
+  logic [GRANULES-1:0] og_poison;
 
-  // Seal the open group on another write or scrub, on a read of its own
-  // burst, or after a spell without members. Reads of other bursts pass it,
-  // because the host interleaves them with writes and would split every group.
-  logic seal_other;
-  assign seal_other = bop_take && !join_group
-                   && (kind_write || kind_scrub
-                    || (kind_read && i_bop.burst == gt_grp_r[og_idx_r].burst));
-  assign seal_open = og_valid_r
-                  && (seal_other
-                   || (join_group && join_full)
-                   || (!join_group && og_idle_r == ($clog2(
-      IDLE_SEAL
-  ))'(IDLE_SEAL - 1)));
+  assign og_live   = og_upd_r ? (bop_mask_r.live & ~og_mask_r) : og_live_r;
+  assign og_poison = og_upd_r ? ((bop_mask_r.poison | arr_widen_r | arr_mark_r) & ~og_mask_r)
+                              : og_poison_r;
+
+  group_member_t new_member;
+
+  always_comb begin
+    new_member      = '0;
+    new_member.slot = i_bop.slot;
+    new_member.gran = i_bop.gran;
+    new_member.size = i_bop.size;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      og_valid_r <= 1'b0;
+      og_full_r  <= 1'b0;
+      og_idle_r  <= '0;
+    end else begin
+      if (seal_open) begin
+        og_valid_r <= 1'b0;
+        og_full_r  <= 1'b0;
+      end
+      if (join_group) begin
+        og_full_r <= join_full;
+      end
+      if (join_group || new_group) begin
+        og_idle_r <= '0;
+      end else if (og_valid_r) begin
+        og_idle_r <= og_idle_r + 1'b1;
+      end
+      if (new_group) begin
+        og_valid_r <= 1'b1;
+        og_full_r  <= new_full;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    og_live_r   <= og_live;
+    og_poison_r <= og_poison;
+    if (new_group) begin
+      og_lead_r   <= bop_entry;
+      og_burst_r  <= i_bop.burst;
+      og_scrub_r  <= kind_scrub;
+      og_mask_r   <= kind_scrub ? '0 : bop_own;
+      og_count_r  <= kind_scrub ? 4'd0 : 4'd1;
+      og_member_r <= '0;
+      if (!kind_scrub) begin
+        og_member_r[0] <= MEMBER_W'(new_member);
+      end
+    end else if (join_group) begin
+      og_mask_r                      <= join_mask;
+      og_count_r                     <= og_count_r + 1'b1;
+      og_member_r[og_count_r[2:0]]   <= MEMBER_W'(new_member);
+    end
+  end
+
+  // ==========================================================================
+  // Group state under the leader's slot
+  // ==========================================================================
+
+  logic [ENTRIES-1:0]                   lead_r;
+  logic [ENTRIES-1:0]                   sealed_r;
+  logic [ENTRIES-1:0][GRANULES-1:0]     gmask_r;
+  logic [ENTRIES-1:0][GRANULES-1:0]     gadd_r;
+  logic [ENTRIES-1:0][   SEG_W-1:0]     gseg_r;
+  logic [ENTRIES-1:0][SBURST_W-1:0]     gsburst_r;
+  logic [ENTRIES-1:0]                   gmark;
+
+  // Waiting groups take a mark of their burst with its done pulse, since
+  // none of them can be granted while the marking group owns the burst
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_gmark
+    assign gmark[e] = i_mark_done && lead_r[e] && !sent_r[e] && (burst_r[e] == i_mark_burst)
+                   && (gseg_r[e] == i_mark_seg) && (gsburst_r[e] == i_mark_sburst);
+  end
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_group
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        lead_r[e]   <= 1'b0;
+        sealed_r[e] <= 1'b0;
+      end else if (new_group && bop_entry == ENT_W'(e)) begin
+        lead_r[e]   <= 1'b1;
+        sealed_r[e] <= 1'b0;
+      end else if (release_vec[e]) begin
+        lead_r[e]   <= 1'b0;
+        sealed_r[e] <= 1'b0;
+      end else if (seal_open && og_lead_r == ENT_W'(e)) begin
+        sealed_r[e] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (new_group && bop_entry == ENT_W'(e)) begin
+        gmask_r[e]   <= kind_scrub ? '0 : bop_own;
+        gadd_r[e]    <= '0;
+        gseg_r[e]    <= i_bop.seg;
+        gsburst_r[e] <= i_bop.sburst;
+      end else begin
+        if (join_group && og_lead_r == ENT_W'(e)) begin
+          gmask_r[e] <= join_mask;
+        end
+        if (gmark[e]) begin
+          gadd_r[e] <= gadd_r[e] | (i_mark_gran & ~gmask_r[e]);
+        end
+      end
+    end
+  end
+
+  // Sealed group bodies, written once at the seal and read at the handoff.
+  // Host slots keep theirs in a RAM, and the scrub slot, the only reserved
+  // slot that leads groups, in a register.
+  localparam int SCRUB_ENTRY = TRACKERS + RSV_SCRUB;
+  localparam int HSLOT_W = $clog2(TRACKERS);
+
+  grp_body_t og_body;
+  grp_body_t body_rd;
+  grp_body_t scrub_body_r;
+  logic      grp_load;
+  logic      seal_host;
+  logic      seal_scrub;
+
+  logic [ENTRIES-1:0] grp_cand;
+  logic [  ENT_W-1:0] grp_idx;
+  logic               grp_any;
+  logic               grp_host;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [FIRST_IDX:0] grp_first;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    og_body           = '0;
+    og_body.count     = og_count_r;
+    og_body.member    = og_member_r;
+    og_body.live      = og_live;
+    og_body.poison    = og_poison;
+    og_body.need_read = og_scrub_r || (og_live != '0);
+  end
+
+  assign seal_host  = seal_open && (32'(og_lead_r) < TRACKERS);
+  assign seal_scrub = seal_open && (og_lead_r == ENT_W'(SCRUB_ENTRY));
+  assign grp_host   = (32'(grp_idx) < TRACKERS);
+
+  mcc_ram_1r1w #(
+      .DEPTH(TRACKERS),
+      .WIDTH(BODY_W)
+  ) u_body (
+      .i_clk  (i_clk),
+      .i_we   (seal_host),
+      .i_waddr(og_lead_r[HSLOT_W-1:0]),
+      .i_wdata(og_body),
+      .i_re   (grp_load && grp_host),
+      .i_raddr(grp_idx[HSLOT_W-1:0]),
+      .o_rdata(body_rd)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (seal_scrub) begin
+      scrub_body_r <= og_body;
+    end
+  end
 
   // ==========================================================================
   // Entry table update
@@ -324,7 +462,7 @@ module mcc_tp_burst_check
           if (ds_load && ds_any && ds_idx == ENT_W'(e)) begin
             issued_r[e] <= 1'b1;
           end
-          if (grp_load && gt_leader_r[gt_ready_idx] == ENT_W'(e)) begin
+          if (grp_load && grp_idx == ENT_W'(e)) begin
             sent_r[e] <= 1'b1;
           end
         end
@@ -333,9 +471,11 @@ module mcc_tp_burst_check
 
     always_ff @(posedge i_clk) begin
       if (arrive && bop_entry == ENT_W'(e)) begin
-        burst_r[e]  <= i_bop.burst;
+        burst_r[e] <= i_bop.burst;
+        age_r[e]   <= i_bop.age;
+      end
+      if (arr_read_r && arr_entry_r == ENT_W'(e)) begin
         ignore_r[e] <= read_ignore;
-        age_r[e]    <= i_bop.age;
       end
     end
   end
@@ -345,11 +485,14 @@ module mcc_tp_burst_check
   // ==========================================================================
 
   ds_req_t                    ds_req_nxt;
+  ds_req_t                    ds_req_r;
+  logic                       ds_fast_r;
 
   logic    [BURST_ADDR_W-1:0] ds_burst;
   logic    [       AGE_W-1:0] ds_age;
   logic    [    GRANULES-1:0] ds_ignore;
 
+  // A read that arrived in the last cycle has its ignore mask only now
   always_comb begin
     ds_burst  = '0;
     ds_age    = '0;
@@ -360,6 +503,9 @@ module mcc_tp_burst_check
         ds_age    = age_r[e];
         ds_ignore = ignore_r[e];
       end
+    end
+    if (arr_read_r && arr_entry_r == ds_idx) begin
+      ds_ignore = read_ignore;
     end
   end
 
@@ -377,102 +523,34 @@ module mcc_tp_burst_check
       ds_req_nxt.burst     = i_bop.burst;
       ds_req_nxt.tag.index = TAG_IDX_W'(i_bop.slot);
       ds_req_nxt.age       = i_bop.age;
-      ds_req_nxt.ignore    = read_ignore;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_ds_valid <= 1'b0;
-    end else if (ds_free) begin
-      o_ds_valid <= ds_any || ds_fast;
+      ds_fast_r  <= 1'b0;
+    end else begin
+      ds_fast_r <= ds_load && !ds_any;
+      if (ds_free) begin
+        o_ds_valid <= ds_any || ds_fast;
+      end
     end
   end
 
+  // A read granted at arrival takes its ignore mask in the cycle after
   always_ff @(posedge i_clk) begin
     if (ds_load) begin
-      o_ds_req <= ds_req_nxt;
+      ds_req_r <= ds_req_nxt;
+    end else if (ds_fast_r) begin
+      ds_req_r.ignore <= read_ignore;
     end
   end
-
-  // ==========================================================================
-  // Group table update
-  // ==========================================================================
-
-  assign grp_load = gt_ready_any && (!o_grp_valid || i_grp_ready);
-
-  group_member_t new_member;
 
   always_comb begin
-    new_member      = '0;
-    new_member.slot = i_bop.slot;
-    new_member.gran = i_bop.gran;
-    new_member.size = i_bop.size;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      gt_valid_r  <= '0;
-      gt_sealed_r <= '0;
-      og_valid_r  <= 1'b0;
-      og_idx_r    <= '0;
-      og_idle_r   <= '0;
-    end else begin
-      if (grp_load) begin
-        gt_valid_r[gt_ready_idx] <= 1'b0;
-      end
-      if (seal_open) begin
-        gt_sealed_r[og_idx_r] <= 1'b1;
-        og_valid_r            <= 1'b0;
-      end
-      if (join_group || new_group) begin
-        og_idle_r <= '0;
-      end else if (og_valid_r) begin
-        og_idle_r <= og_idle_r + 1'b1;
-      end
-      if (new_group) begin
-        gt_valid_r[gt_free_idx]  <= 1'b1;
-        gt_sealed_r[gt_free_idx] <= new_full;
-        og_valid_r               <= !new_full;
-        og_idx_r                 <= gt_free_idx;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int g = 0; g < GROUPS; g++) begin
-      if (gt_marked[g]) begin
-        gt_grp_r[g].poison <= gt_grp_r[g].poison | (i_mark_gran & ~gt_mask_r[g]);
-      end
-    end
-    if (new_group) begin
-      gt_leader_r[gt_free_idx]    <= bop_entry;
-      gt_mask_r[gt_free_idx]      <= kind_scrub ? '0 : bop_mask;
-      gt_grp_r[gt_free_idx]       <= '0;
-      gt_grp_r[gt_free_idx].burst  <= i_bop.burst;
-      gt_grp_r[gt_free_idx].seg    <= i_bop.seg;
-      gt_grp_r[gt_free_idx].sburst <= i_bop.sburst;
-      gt_grp_r[gt_free_idx].age   <= i_bop.age;
-      if (kind_scrub) begin
-        gt_grp_r[gt_free_idx].count     <= '0;
-        gt_grp_r[gt_free_idx].live      <= i_bop.live;
-        gt_grp_r[gt_free_idx].poison    <= bop_poison;
-        gt_grp_r[gt_free_idx].need_read <= 1'b1;
-      end else begin
-        gt_grp_r[gt_free_idx].count     <= 4'd1;
-        gt_grp_r[gt_free_idx].member[0] <= MEMBER_W'(new_member);
-        gt_grp_r[gt_free_idx].live      <= i_bop.live & ~bop_mask;
-        gt_grp_r[gt_free_idx].poison    <= bop_poison & ~bop_mask;
-        gt_grp_r[gt_free_idx].need_read <= |(i_bop.live & ~bop_mask);
-      end
-    end
-    if (join_group) begin
-      gt_mask_r[og_idx_r]                                      <= join_mask;
-      gt_grp_r[og_idx_r].count                                 <= gt_grp_r[og_idx_r].count + 1'b1;
-      gt_grp_r[og_idx_r].member[gt_grp_r[og_idx_r].count[2:0]] <= MEMBER_W'(new_member);
-      gt_grp_r[og_idx_r].live                                  <= i_bop.live & ~join_mask;
-      gt_grp_r[og_idx_r].poison                                <= bop_poison & ~join_mask;
-      gt_grp_r[og_idx_r].need_read                             <= |(i_bop.live & ~join_mask);
+    o_ds_req = ds_req_r;
+    if (ds_fast_r) begin
+      o_ds_req.ignore = read_ignore;
     end
   end
 
@@ -480,18 +558,75 @@ module mcc_tp_burst_check
   // Group output
   // ==========================================================================
 
+  logic [BURST_ADDR_W-1:0] hdr_burst_r;
+  logic [       SEG_W-1:0] hdr_seg_r;
+  logic [    SBURST_W-1:0] hdr_sburst_r;
+  logic [       AGE_W-1:0] hdr_age_r;
+  logic [    GRANULES-1:0] hdr_add_r;
+  logic                    hdr_host_r;
+  logic [BURST_ADDR_W-1:0] grp_burst;
+  logic [       SEG_W-1:0] grp_seg;
+  logic [    SBURST_W-1:0] grp_sburst;
+  logic [       AGE_W-1:0] grp_age;
+  logic [    GRANULES-1:0] grp_add;
+
+  assign grp_cand  = sealed_r & granted & ~sent_r;
+  assign grp_first = first_one(FIRST_W'(grp_cand));
+  assign grp_any   = grp_first[FIRST_IDX];
+  assign grp_idx   = ENT_W'(grp_first[FIRST_IDX-1:0]);
+  assign grp_load  = grp_any && (!o_grp_valid || i_grp_ready);
+
+  always_comb begin
+    grp_burst  = '0;
+    grp_seg    = '0;
+    grp_sburst = '0;
+    grp_age    = '0;
+    grp_add    = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (grp_idx == ENT_W'(e)) begin
+        grp_burst  = burst_r[e];
+        grp_seg    = gseg_r[e];
+        grp_sburst = gsburst_r[e];
+        grp_age    = age_r[e];
+        grp_add    = gadd_r[e] & ~gmask_r[e];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_grp_valid <= 1'b0;
     end else if (!o_grp_valid || i_grp_ready) begin
-      o_grp_valid <= gt_ready_any;
+      o_grp_valid <= grp_any;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (grp_load) begin
-      o_grp <= gt_grp_r[gt_ready_idx];
+      hdr_burst_r  <= grp_burst;
+      hdr_seg_r    <= grp_seg;
+      hdr_sburst_r <= grp_sburst;
+      hdr_age_r    <= grp_age;
+      hdr_add_r    <= grp_add;
+      hdr_host_r   <= grp_host;
     end
+  end
+
+  grp_body_t body_out;
+
+  assign body_out = hdr_host_r ? body_rd : scrub_body_r;
+
+  always_comb begin
+    o_grp           = '0;
+    o_grp.burst     = hdr_burst_r;
+    o_grp.count     = body_out.count;
+    o_grp.member    = body_out.member;
+    o_grp.live      = body_out.live;
+    o_grp.poison    = body_out.poison | hdr_add_r;
+    o_grp.need_read = body_out.need_read;
+    o_grp.seg       = hdr_seg_r;
+    o_grp.sburst    = hdr_sburst_r;
+    o_grp.age       = hdr_age_r;
   end
 
   assign o_hold    = hold_r;
@@ -522,7 +657,8 @@ module mcc_tp_burst_check
 
   a_burst_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) overlap == '0);
-  a_arrive_free :
+  // A result is never offered while the check cannot take it
+  a_take_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) arrive |-> !hold_r[bop_entry]);
   a_bop_slot_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bop_take |-> int'(i_bop.slot) < ENTRIES);
@@ -545,20 +681,27 @@ module mcc_tp_burst_check
     o_grp_valid && !i_grp_ready |=> o_grp_valid && $stable(
       o_grp
   ));
-  a_bop_stable :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_bop_valid && !o_bop_ready |=> i_bop_valid && $stable(
-      i_bop
-  ));
-  for (genvar g = 0; g < GROUPS; g++) begin : g_mark_check
-    a_group_takes_mark :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      gt_marked[g] |=> gt_valid_r[g]
-                       && (($past(i_mark_gran) & ~gt_mask_r[g] & ~gt_grp_r[g].poison) == '0));
-  end
+  a_sealed_lead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (sealed_r & ~(lead_r & hold_r & writer_r)) == '0);
   a_open_group_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    og_valid_r |-> gt_valid_r[og_idx_r] && !gt_sealed_r[og_idx_r]);
+    og_valid_r |-> hold_r[og_lead_r] && lead_r[og_lead_r] && !sealed_r[og_lead_r]);
+  a_group_leader_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    new_group |-> (32'(bop_entry) < TRACKERS) || (bop_entry == ENT_W'(SCRUB_ENTRY)));
+  a_scrub_body_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    seal_scrub |-> !(o_grp_valid && !hdr_host_r));
+  a_join_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    join_group |-> !new_group && og_count_r < 4'(GROUP_MAX));
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_mark_check
+    a_group_takes_mark :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      gmark[e] |=> lead_r[e]
+                   && (($past(i_mark_gran) & ~$past(gmask_r[e]) & ~gadd_r[e]) == '0));
+  end
 
   // Reads that can land after a rewrite of their burst
   logic [ENTRIES-1:0][GRANULES-1:0] own_r;
@@ -567,7 +710,7 @@ module mcc_tp_burst_check
 
   always_ff @(posedge i_clk) begin
     if (arrive) begin
-      own_r[bop_entry] <= bop_mask;
+      own_r[bop_entry] <= bop_own;
     end
   end
 
@@ -581,6 +724,7 @@ module mcc_tp_burst_check
       end
     end
     assign ignore_short[e] = hold_r[e] && !writer_r[e] && after_writer[e]
+                          && !(arr_read_r && arr_entry_r == ENT_W'(e))
                           && ((ignore_r[e] | own_r[e]) != '1);
   end
 
@@ -588,7 +732,7 @@ module mcc_tp_burst_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ignore_short == '0);
   a_ds_ignore_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ds_valid |-> o_ds_req.ignore == ignore_r[ENT_W'(o_ds_req.tag.index)]);
+    o_ds_valid && !ds_fast_r |-> o_ds_req.ignore == ignore_r[ENT_W'(o_ds_req.tag.index)]);
 `endif
 
 endmodule

@@ -1,8 +1,10 @@
 // ============================================================================
-// mcc_tp_pkg.sv : tracker pool slot phases and priority encoder
+// mcc_tp_pkg.sv : tracker pool types and priority encoder
 // ============================================================================
 
 package mcc_tp_pkg;
+
+  import mcc_pkg::*;
 
   typedef enum logic [3:0] {
     PH_FREE     = 4'd0,
@@ -19,6 +21,21 @@ package mcc_tp_pkg;
     PH_DONE     = 4'd11,  // write done, completion not yet sent
     PH_HOLD     = 4'd12   // group leader waiting for its burst release
   } slot_phase_e;
+
+  // Live and poisoned granules of a result, one cycle after the result
+  typedef struct packed {
+    logic [GRANULES-1:0] live;
+    logic [GRANULES-1:0] poison;
+  } bc_mask_t;
+
+  // Sealed group body, kept by the burst check under the leader's slot
+  typedef struct packed {
+    logic [3:0]                                      count;
+    logic [GROUP_MAX-1:0][$bits(group_member_t)-1:0] member;
+    logic [GRANULES-1:0]                             live;
+    logic [GRANULES-1:0]                             poison;
+    logic                                            need_read;
+  } grp_body_t;
 
   // Lowest set bit of a vector, as a balanced tree of two-way selects
   localparam int FIRST_W = 256;

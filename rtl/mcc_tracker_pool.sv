@@ -27,11 +27,13 @@ module mcc_tracker_pool
     input  logic      i_pipe_ready,
     output pipe_req_t o_pipe_req,
 
-    // Descriptor pipeline results, in arrival order at the burst check
+    // Descriptor pipeline results, one taken in every cycle
     input  logic      i_bop_valid,
-    output logic      o_bop_ready,
     input  burst_op_t i_bop,
     input  logic [GRANULES-1:0] i_bop_widen,
+
+    // Scrub slot offered to or held at the burst check
+    output logic      o_scrub_held,
 
     // Granted line reads towards the downstream arbiter
     output logic    o_ds_valid,
@@ -129,7 +131,6 @@ module mcc_tracker_pool
   localparam int DEC_META = HSLOT_W + 2 + 1 + $bits(err_type_e);
   localparam int WBUF_W = HOST_STRB_W + HOST_DATA_W;
   localparam int ERR_FIFO = 4;
-  localparam int BURST_GROUPS = 16;
 
   function automatic logic [GRANULES-1:0] gran_mask(input logic [2:0] gran,
                                                     input logic [GRAN_W-1:0] size);
@@ -427,17 +428,15 @@ module mcc_tracker_pool
 
   assign rsp_line   = i_rsp_valid && (i_rsp.tag.kind == TAG_LINE) && !i_rsp.write;
   assign rsp_slot   = HSLOT_W'(i_rsp.tag.index);
-  assign bop_take   = i_bop_valid && o_bop_ready;
+  assign bop_take   = i_bop_valid;
   assign bop_host   = bop_take && (int'(i_bop.slot) < TRACKERS);
 
   mcc_tp_burst_check #(
-      .TRACKERS(TRACKERS),
-      .GROUPS  (BURST_GROUPS)
+      .TRACKERS(TRACKERS)
   ) u_burst_check (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_bop_valid     (i_bop_valid),
-      .o_bop_ready     (o_bop_ready),
       .i_bop           (i_bop),
       .i_bop_widen     (i_bop_widen),
       .i_line_rel_valid(rsp_line),
@@ -463,6 +462,9 @@ module mcc_tracker_pool
       .o_burst         (bt_burst),
       .o_wait          (bt_wait)
   );
+
+  assign o_scrub_held = bt_hold[TRACKERS+RSV_SCRUB]
+                     || (i_bop_valid && i_bop.slot == SLOT_W'(TRACKERS + RSV_SCRUB));
 
   // ==========================================================================
   // Writes waiting on a marked burst

@@ -28,7 +28,6 @@ module fv_burst_exclusive
     input logic      [    GRANULES-1:0] i_mark_gran
 );
 
-  logic                                    bop_ready;
   logic                                    ds_valid;
   ds_req_t                                 ds_req;
   logic                                    grp_valid;
@@ -42,13 +41,11 @@ module fv_burst_exclusive
   logic    [ENTRIES-1:0][     ENTRIES-1:0] waits;
 
   mcc_tp_burst_check #(
-      .TRACKERS(TRACKERS),
-      .GROUPS  (2)
+      .TRACKERS(TRACKERS)
   ) u_dut (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_bop_valid     (i_bop_valid),
-      .o_bop_ready     (bop_ready),
       .i_bop           (i_bop),
       .i_bop_widen     (i_bop_widen),
       .i_line_rel_valid(i_line_rel_valid),
@@ -119,7 +116,8 @@ module fv_burst_exclusive
   logic [ENTRIES-1:0][ENTRIES-1:0] earlier_r;
   logic                            arrive;
 
-  assign arrive = i_bop_valid && bop_ready
+  // The check takes a result in every cycle
+  assign arrive = i_bop_valid && i_rst_n
                && (i_bop.kind == BOP_READ || i_bop.kind == BOP_WRITE || i_bop.kind == BOP_SCRUB);
 
   always_comb begin

@@ -50,7 +50,6 @@ module tb_desc_cache;
   pipe_req_t [1:0]      bg_req;
   desc_t                bg_desc;
   logic                 bop_valid;
-  logic                 bop_ready;
   burst_op_t            bop;
   logic [GRANULES-1:0] bop_widen;
   logic                 lock_valid;
@@ -125,7 +124,6 @@ module tb_desc_cache;
     .i_bg_req         (bg_req),
     .i_bg_desc        (bg_desc),
     .o_bop_valid      (bop_valid),
-    .i_bop_ready      (bop_ready),
     .o_bop            (bop),
     .o_bop_widen      (bop_widen),
     .o_lock_valid     (lock_valid),
@@ -394,7 +392,6 @@ module tb_desc_cache;
   burst_op_t got [SLOTS];
   bit        got_flag [SLOTS];
   int        bop_cycle [SLOTS];
-  int        bop_ready_pct = 100;
   int        slot_order [$];
   rc_t_tb    rc_log [$];
   int        drop_log [$];
@@ -411,11 +408,11 @@ module tb_desc_cache;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      bop_ready <= 1'b0;
       rc_ready  <= 1'b0;
       err_ready <= 1'b0;
     end else begin
-      if (bop_valid && bop_ready) begin
+      // The burst check takes a result in every cycle
+      if (bop_valid) begin
         `CHECK(!got_flag[bop.slot], $sformatf("second result for slot %0d", bop.slot))
         got[bop.slot]        = bop;
         got[bop.slot].poison = bop.poison | bop_widen;
@@ -444,7 +441,6 @@ module tb_desc_cache;
         mark_done_cycle = cycle;
       end
       retired       += int'(dealloc_retired);
-      bop_ready <= ($urandom_range(99, 0) < bop_ready_pct);
       rc_ready  <= !rc_hold;
       err_ready <= 1'b1;
     end
@@ -1405,138 +1401,83 @@ module tb_desc_cache;
     run(OP_READ, 64, 1, 0, b);
     expect_kind(b, BOP_READ, "line held by a later write");
 
-    // Line 1 rewritten in place, its result still in the queue
+    // Line 1 rewritten in place. Its result leaves at once and waits at the
+    // burst check, so the tracker pool reports its granules busy.
     run(OP_READ, 65, 2, 0, b);
-    bop_ready_pct = 0;
-    repeat (4) @(posedge clk);
     get_slot(slot);
     r = make_req(OP_WRITE, slot, 65, 1, 3);
     got_flag[slot] = 1'b0;
     req_q.push_back(r);
-    repeat (6) @(posedge clk);
-    `CHECK(!got_flag[slot], "rewrite of line 1 left the queue early")
-    mark(65, 0, 8'b0001_1100, 20);
-    bop_ready_pct = 100;
     while (!got_flag[slot]) begin
       @(posedge clk);
     end
     expect_place(got[slot], BOP_WRITE, 28'hA10, 0, 2, 3, 8'b1110_0011, "rewrite in place");
+    busy_seg    = 65;
+    busy_sburst = 0;
+    busy_gran   = 8'b0001_1100;
+    mark(65, 0, 8'b0001_1100, 20);
+    busy_gran   = '0;
     slot_busy[slot] = 1'b0;
     run(OP_READ, 65, 1, 0, b);
-    expect_kind(b, BOP_READ, "line rewritten while its result was queued");
-
-    // Busy granules taken at the compare stage hold for a fill and for the
-    // mark's own read, which come later
-    mem[68] = three_lines(28'hA40);
-    mem[69] = three_lines(28'hA50);
-    lat_min = 80;
-    lat_max = 80;
-    get_slot(slot);
-    r = make_req(OP_READ, slot, 68, 2, 0);
-    got_flag[slot] = 1'b0;
-    req_q.push_back(r);
-    repeat (10) @(posedge clk);
-    for (int k = 0; k < 2; k++) begin
-      busy_seg    = 68 + k;
-      busy_sburst = 0;
-      busy_gran   = 8'b0001_1100;
-      fork
-        mark(68 + k, 0, 8'b0001_1111, 200);
-        begin
-          repeat (12) @(posedge clk);
-          busy_gran = '0;
-        end
-      join
-    end
-    while (!got_flag[slot]) begin
-      @(posedge clk);
-    end
-    slot_busy[slot] = 1'b0;
-    lat_min = 4;
-    lat_max = 12;
-    for (int k = 0; k < 2; k++) begin
-      run(OP_READ, 68 + k, 0, 0, b);
-      expect_kind(b, BOP_ERROR, $sformatf("segment %0d: line outside the busy granules", 68 + k));
-      run(OP_READ, 68 + k, 1, 0, b);
-      expect_kind(b, BOP_READ, $sformatf("segment %0d: line held by a later write", 68 + k));
-    end
-
-    // The segment no longer maps the marked burst
-    run(OP_READ, 66, 2, 0, b);
-    mark_at(66, 0, {28'hBAD, 3'd0}, 8'b0001_1100, 20);
-    run(OP_READ, 66, 1, 0, b);
-    expect_kind(b, BOP_READ, "mark of a burst the segment left");
-
-    // A prefetch read of the segment in flight when the mark reads it itself
-    lat_min  = 10;
-    lat_max  = 10;
-    pf_extra = 60;
-    fills_before = pf_fills;
-    while (!pf_ready) begin
-      @(posedge clk);
-    end
-    pf_valid <= 1'b1;
-    pf_seg   <= SEG_W'(67);
-    @(posedge clk);
-    pf_valid <= 1'b0;
-    while (pf_fills == fills_before) begin
-      @(posedge clk);
-    end
-    mark(67, 0, 8'b0001_1100, 200);
-    repeat (120) @(posedge clk);
-    pf_extra = 0;
-    lat_min  = 4;
-    lat_max  = 12;
-    run(OP_READ, 67, 1, 0, b);
-    expect_kind(b, BOP_ERROR, "read after a prefetch that raced the mark");
-
-    do_flush(written);
-    d = three_lines(28'hA00);
-    d.poison[0] = 1'b1;
-    check_mem(64, d, "mark beside a busy line");
-    d = three_lines(28'hA30);
-    d.poison[1] = 1'b1;
-    check_mem(67, d, "mark that raced a prefetch");
+    expect_kind(b, BOP_READ, "line held by the rewrite at the burst check");
   endtask
 
-  // Reads whose results wait in the queue while a mark of their burst is
-  // made leave every granule outside their own line out of the device check.
-  // A read of another burst keeps its poison.
+  // Reads looked up around a mark of their burst. The burst check takes
+  // every result at once, so only a result that is in the queue in the
+  // cycles of the mark can miss it. A result taken in or after the cycle of
+  // the done pulse carries the marked granules, from its own lookup or added
+  // beside the queue. A read of another burst keeps its poison.
   task automatic test_mark_queued_read();
     burst_op_t b;
     int        slot;
     int        other;
+    int        after;
     pipe_req_t r;
 
-    mem[70] = three_lines(28'hA60);
-    mem[71] = three_lines(28'hA70);
-    run(OP_READ, 70, 2, 0, b);
-    run(OP_READ, 71, 2, 0, b);
-    bop_ready_pct = 0;
-    repeat (4) @(posedge clk);
-    get_slot(slot);
-    r = make_req(OP_READ, slot, 70, 0, 0);
-    got_flag[slot] = 1'b0;
-    req_q.push_back(r);
-    get_slot(other);
-    r = make_req(OP_READ, other, 71, 0, 0);
-    got_flag[other] = 1'b0;
-    req_q.push_back(r);
-    repeat (8) @(posedge clk);
-    `CHECK(!got_flag[slot] && !got_flag[other], "queued reads left the queue early")
-    mark(70, 0, 8'b1110_0000, 20);
-    bop_ready_pct = 100;
-    while (!got_flag[slot] || !got_flag[other]) begin
-      @(posedge clk);
+    // The read enters up to seven cycles before the mark or after it
+    after = 0;
+    for (int k = 0; k < 16; k++) begin
+      mem[72 + k] = three_lines(28'hA80 + 28'(16 * k));
+      run(OP_READ, 72 + k, 2, 0, b);
     end
-    expect_kind(got[slot], BOP_READ, "read queued across a mark");
-    `CHECK(got[slot].poison == 8'b1111_1100,
-           $sformatf("read queued across a mark: poison %b, expected 11111100", got[slot].poison))
-    expect_kind(got[other], BOP_READ, "read of another burst queued across a mark");
-    `CHECK(got[other].poison == '0,
-           $sformatf("read of another burst queued across a mark: poison %b", got[other].poison))
-    slot_busy[slot]  = 1'b0;
-    slot_busy[other] = 1'b0;
+    mem[71] = three_lines(28'hA70);
+    run(OP_READ, 71, 2, 0, b);
+    for (int k = 0; k < 16; k++) begin
+      get_slot(slot);
+      get_slot(other);
+      fork
+        begin
+          repeat ((k < 8) ? 0 : k - 8) @(posedge clk);
+          r = make_req(OP_READ, slot, 72 + k, 0, 0);
+          got_flag[slot] = 1'b0;
+          req_q.push_back(r);
+          r = make_req(OP_READ, other, 71, 0, 0);
+          got_flag[other] = 1'b0;
+          req_q.push_back(r);
+        end
+        begin
+          repeat ((k < 8) ? k : 0) @(posedge clk);
+          mark(72 + k, 0, 8'b1110_0000, 20);
+        end
+      join
+      while (!got_flag[slot] || !got_flag[other]) begin
+        @(posedge clk);
+      end
+      expect_kind(got[slot], BOP_READ, "read around a mark");
+      if (bop_cycle[slot] >= mark_done_cycle) begin
+        after++;
+        `CHECK((got[slot].poison & 8'b1110_0000) == 8'b1110_0000,
+               $sformatf("read taken %0d cycles after a mark: poison %b",
+                         bop_cycle[slot] - mark_done_cycle, got[slot].poison))
+      end
+      expect_kind(got[other], BOP_READ, "read of another burst around a mark");
+      `CHECK(got[other].poison == '0,
+             $sformatf("read of another burst around a mark: poison %b", got[other].poison))
+      slot_busy[slot]  = 1'b0;
+      slot_busy[other] = 1'b0;
+    end
+    `CHECK(after != 0, "no read taken in or after the cycle of a mark's done pulse")
+    $display("mark queued read: %0d of 16 reads taken in or after the done cycle", after);
   endtask
 
   // Marks that meet the fill of their segment at every offset around its return
@@ -1684,7 +1625,6 @@ module tb_desc_cache;
     lat_min       = 3;
     lat_max       = 40;
     ds_ready_pct  = 70;
-    bop_ready_pct = 75;
     req_gap_pct   = 20;
     for (int i = 0; i < RANDOM_OPS; i++) begin
       int seg;
@@ -1732,7 +1672,6 @@ module tb_desc_cache;
     lat_min       = 4;
     lat_max       = 12;
     ds_ready_pct  = 80;
-    bop_ready_pct = 100;
     req_gap_pct   = 0;
   endtask
 

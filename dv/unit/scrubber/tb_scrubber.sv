@@ -31,6 +31,8 @@ module tb_scrubber;
   logic                 bg_valid;
   logic                 bg_ready;
   pipe_req_t            bg_req;
+  logic                 fix_looked;
+  logic                 fix_held;
   logic                 err_valid;
   logic                 err_ready;
   err_rec_t             err_rec;
@@ -52,6 +54,8 @@ module tb_scrubber;
     .o_bg_valid  (bg_valid),
     .i_bg_ready  (bg_ready),
     .o_bg_req    (bg_req),
+    .i_fix_looked(fix_looked),
+    .i_fix_held  (fix_held),
     .o_err_valid (err_valid),
     .i_err_ready (err_ready),
     .o_err_rec   (err_rec)
@@ -238,6 +242,46 @@ module tb_scrubber;
   end
 
   // ==========================================================================
+  // Scrub slot
+  // ==========================================================================
+
+  // The pipeline passes a fix after up to 20 cycles, and a scrub rewrite then
+  // holds the reserved slot at the burst check for up to 400 more
+  int look_wait   = -1;
+  int hold_left   = 0;
+  bit fix_rewrite = 1'b0;
+  int slot_waits  = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fix_looked <= 1'b0;
+      fix_held   <= 1'b0;
+      look_wait = -1;
+      hold_left = 0;
+    end else begin
+      if (bg_valid && (look_wait >= 0 || fix_looked || fix_held)) begin
+        fail("fix offered while the scrub slot is busy");
+      end
+      fix_looked <= 1'b0;
+      if (look_wait > 0) begin
+        look_wait--;
+      end else if (look_wait == 0) begin
+        fix_looked <= 1'b1;
+        look_wait = -1;
+        if (fix_rewrite) hold_left = 1 + $urandom_range(400);
+      end else if (hold_left > 0) begin
+        hold_left--;
+      end
+      fix_held <= (hold_left > 0);
+      if (bg_valid && bg_ready) begin
+        look_wait   = $urandom_range(20);
+        fix_rewrite = (bg_req.op == OP_SCRUB_FIX);
+      end
+      if (dut.state_r == dut.ST_REPORT && dut.report_fix_r && !bg_valid) slot_waits++;
+    end
+  end
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -281,7 +325,9 @@ module tb_scrubber;
     pause <= 1'b0;
     repeat (20000) @(posedge clk);
 
-    $display("reads %0d, fixes %0d, error records %0d", reads, fixes, logged);
+    $display("reads %0d, fixes %0d, error records %0d, cycles a fix waited for the scrub slot %0d", reads,
+             fixes, logged, slot_waits);
+    if (slot_waits == 0) fail("no fix waited for the scrub slot");
     if (reads < 500) fail("scrub made too few reads");
     if (fixes == 0 || logged == 0) fail("no fix or no error record seen");
     if (errors == 0) begin

@@ -51,6 +51,8 @@ module tb_scrubber_enable;
     .o_bg_valid  (bg_valid),
     .i_bg_ready  (1'b1),
     .o_bg_req    (bg_req),
+    .i_fix_looked(1'b0),
+    .i_fix_held  (1'b0),
     .o_err_valid (err_valid),
     .i_err_ready (1'b1),
     .o_err_rec   (err_rec)

@@ -156,7 +156,6 @@ module tb_hazard;
   // ==========================================================================
 
   logic                                      bop_valid;
-  logic                                      bop_ready;
   burst_op_t                                 bop;
   logic                                      line_rel_valid;
   logic      [ SLOT_W-1:0]                   line_rel_slot;
@@ -187,7 +186,6 @@ module tb_hazard;
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_bop_valid     (bop_valid),
-      .o_bop_ready     (bop_ready),
       .i_bop           (bop),
       .i_bop_widen     ('0),
       .i_line_rel_valid(line_rel_valid),
@@ -256,9 +254,7 @@ module tb_hazard;
     bop.live   = live;
     bop.poison = '0;
     bop.age    = AGE_W'(age);
-    do begin
-      @(posedge clk);
-    end while (!bop_ready);
+    @(posedge clk);
     @(negedge clk);
     bop_valid = 1'b0;
   endtask
@@ -376,12 +372,13 @@ module tb_hazard;
     end
     release_burst(4);
 
-    // Group that fills its burst is sealed at once and needs no read
+    // Group that fills its burst is sealed in the next cycle, once the last
+    // member's masks have arrived, and needs no read
     grants.delete();
     groups.delete();
     send_bop(BOP_WRITE, 0, BURST_B, 0, 3, 8'h00, 40);
     send_bop(BOP_WRITE, 1, BURST_B, 3, 5, 8'h07, 41);
-    idle(2);
+    idle(3);
     expect_grants('{"G0"}, "full group");
     if (groups.size() == 1 && (groups[0].count != 4'd2 || groups[0].need_read)) begin
       fail("full group members or read flag");
@@ -481,7 +478,6 @@ module tb_hazard;
     mark_burst = BURST_B;
     mark_gran  = 8'h8C;
     @(posedge clk);
-    if (!bop_ready) fail("write in the cycle of a mark not taken at once");
     @(negedge clk);
     bop_valid = 1'b0;
     mark_done = 1'b0;
@@ -489,6 +485,31 @@ module tb_hazard;
     idle(12);
     check_poison(4, 8'h80, "write taken in the cycle of a mark");
     release_burst(4);
+
+    // Nothing between the pipeline and the slots fills: with the burst
+    // writer stalled and a group waiting on every other slot, a read is
+    // still taken and granted at once
+    grants.delete();
+    groups.delete();
+    grp_ready = 1'b0;
+    for (int s = 0; s < TRACKERS - 1; s++) begin
+      send_bop(BOP_WRITE, s, BURST_B + BURST_ADDR_W'(s), 0, 8, 8'h00, 90 + s);
+    end
+    send_bop(BOP_SCRUB, SCRUB, BURST_A + 31'd1, 0, 0, 8'hFF, 98);
+    send_bop(BOP_READ, TRACKERS - 1, BURST_A, 0, 8, 8'h00, 99);
+    idle(3);
+    expect_grants('{$sformatf("R%0d", TRACKERS - 1)}, "read beside stalled groups");
+    grp_ready = 1'b1;
+    idle(TRACKERS + 4);
+    if (grants.size() != TRACKERS + 1) begin
+      fail($sformatf("stalled groups: %0d grants after the stall, expected %0d", grants.size(),
+                     TRACKERS + 1));
+    end
+    for (int s = 0; s < TRACKERS - 1; s++) begin
+      release_burst(s);
+    end
+    release_burst(SCRUB);
+    release_line(TRACKERS - 1);
 
     // Output back-pressure holds the read request
     grants.delete();

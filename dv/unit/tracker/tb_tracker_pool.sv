@@ -49,7 +49,6 @@ module tb_tracker_pool;
   logic                        pipe_ready;
   pipe_req_t                   pipe_req;
   logic                        bop_valid;
-  logic                        bop_ready;
   burst_op_t                   bop;
   logic                        ds_valid;
   logic                        ds_ready;
@@ -130,7 +129,6 @@ module tb_tracker_pool;
       .i_pipe_ready    (pipe_ready),
       .o_pipe_req      (pipe_req),
       .i_bop_valid     (bop_valid),
-      .o_bop_ready     (bop_ready),
       .i_bop           (bop),
       .i_bop_widen     ('0),
       .o_ds_valid      (ds_valid),
@@ -663,7 +661,7 @@ module tb_tracker_pool;
   always @(posedge clk) begin
     req_fire  = rst_n && req_valid && req_ready;
     pipe_fire = rst_n && pipe_valid && pipe_ready;
-    bop_fire  = rst_n && bop_valid && bop_ready;
+    bop_fire  = rst_n && bop_valid;
     ds_fire   = rst_n && ds_valid && ds_ready;
     grp_fire  = rst_n && grp_valid && grp_ready;
     mrg_fire  = rst_n && mrg_valid && mrg_ready;
