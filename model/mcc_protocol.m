@@ -729,6 +729,8 @@ ruleset s: slot_t do
   end;
 end;
 
+-- The burst check takes a result in every state: each result belongs to a
+-- slot with room for it, and a group lives with its first slot
 rule "burst op accepted"
   bop_valid
 ==>
@@ -951,6 +953,21 @@ end;
 -- Properties
 -- ============================================================================
 
+-- Burst-check entries of one slot, as reader or group leader
+function entries_of(s: slot_t): 0..BURSTS*SLOTS;
+var n: 0..BURSTS*SLOTS;
+begin
+  n := 0;
+  for b: burst_t do
+    for i: qidx_t do
+      if i < queue[b].count then
+        if queue[b].entry[i].slot = s then n := n + 1; endif;
+      endif;
+    end;
+  end;
+  return n;
+end;
+
 invariant "a burst write leaves the place of every line read in flight"
   forall s: slot_t do
     !(line_msg[s] & rmw_msg.kind = D_WRITE & rmw_msg.burst = slot[s].at.burst)
@@ -966,6 +983,11 @@ invariant "a group is written only at the head of its burst queue"
 
 invariant "write cap"
   write_slots() <= WRITE_CAP;
+
+invariant "a slot holds at most one burst-check entry"
+  forall s: slot_t do
+    entries_of(s) <= 1
+  end;
 
 invariant "written line never on two places"
   forall l: line_t do forall o: line_t do
