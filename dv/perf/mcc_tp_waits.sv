@@ -2,6 +2,17 @@
 // mcc_tp_waits.sv : read wait breakdown in the tracker pool
 // ============================================================================
 
+// Shared by the monitors bound in the tracker pool, the arbiter and the
+// descriptor cache
+package mcc_waits_pkg;
+  longint unsigned ar_time   [256];  // downstream AR handshake of a line read, by slot
+  longint unsigned r_beats;           // downstream R beats taken
+  longint unsigned ar_reads;          // downstream AR handshakes
+  longint unsigned cycles;            // cycles out of reset
+  int unsigned     mshr_peak;         // most MSHRs busy at once
+  bit              measuring;         // past the reads left out
+endpackage
+
 module mcc_tp_waits
   import mcc_pkg::*;
 #(
@@ -33,7 +44,7 @@ module mcc_tp_waits
   localparam int STEPS = 7;
   localparam int BINS = 16;
   localparam int BIN_W = 32;
-  localparam int WORST = 12;
+  localparam int WORST = 10;
 
   typedef struct {
     longint unsigned t[STEPS+1];
@@ -53,11 +64,11 @@ module mcc_tp_waits
   } sample_t;
 
   string step_name[STEPS] = '{
-      "alloc to pipeline",
+      "before pipeline",
       "descriptor pipeline",
-      "burst check wait",
-      "issue to arbiter",
-      "arbiter, DRAM, decode",
+      "burst check",
+      "arbiter",
+      "DRAM and decode",
       "decompress",
       "return to release"
   };
@@ -72,7 +83,16 @@ module mcc_tp_waits
   sample_t         worst[$];
   longint unsigned pipe_stall;
 
-  initial enabled = $test$plusargs("tp_waits");
+  // Reads before the measured phase (the warm-up reads of a test) are left out
+  int unsigned     skip;
+  int unsigned     seen;
+
+  initial begin
+    enabled = $test$plusargs("tp_waits");
+    skip    = 0;
+    seen    = 0;
+    void'($value$plusargs("tp_waits_skip=%d", skip));
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -106,7 +126,10 @@ module mcc_tp_waits
   // Steps without an event of their own (zero lines) take the time of the next
   always @(posedge i_clk) begin
     if (enabled && i_rst_n) begin
-      if (alloc && !i_req.write && i_req.err == RESP_OKAY) begin
+      if (alloc && !i_req.write && i_req.err == RESP_OKAY && seen++ < skip) begin
+        slot[free_slot].read = 1'b0;
+      end else if (alloc && !i_req.write && i_req.err == RESP_OKAY) begin
+        mcc_waits_pkg::measuring = 1'b1;
         slot[free_slot].read   = 1'b1;
         slot[free_slot].access = 1'b0;
         slot[free_slot].blocked = 0;
@@ -129,15 +152,18 @@ module mcc_tp_waits
           if (line_blocked[s]) slot[s].blocked++;
           else if (o_pipe_valid && !i_pipe_ready) slot[s].stalled++;
         end
+        // Burst check: from the result to the line read handed to the arbiter
         if (slot[s].read && slot[s].access) begin
-          if (bt_granted[s] && slot[s].t[3] == slot[s].t[2] && slot[s].t[4] == slot[s].t[2])
+          if (bt_issued[s] && slot[s].t[3] == slot[s].t[2])
             for (int k = 3; k <= STEPS; k++) slot[s].t[k] = now;
-          if (bt_issued[s] && slot[s].t[4] == slot[s].t[3])
-            for (int k = 4; k <= STEPS; k++) slot[s].t[k] = now;
         end
       end
-      if (rsp_line && slot[rsp_slot].read)
+      // Arbiter: up to the downstream AR; DRAM and decode: up to the response
+      if (rsp_line && slot[rsp_slot].read) begin
+        if (mcc_waits_pkg::ar_time[rsp_slot] >= slot[rsp_slot].t[3])
+          slot[rsp_slot].t[4] = mcc_waits_pkg::ar_time[rsp_slot];
         for (int k = 5; k <= STEPS; k++) slot[rsp_slot].t[k] = now;
+      end
       if (ret_emit && slot[ret_slot].read)
         for (int k = 6; k <= STEPS; k++) slot[ret_slot].t[k] = now;
       for (int s = 0; s < TRACKERS; s++) begin
@@ -152,8 +178,8 @@ module mcc_tp_waits
 
   final begin
     if (enabled && reads != 0) begin
-      $display("tp_waits: %0d reads, cycles per step (mean, max, histogram in bins of %0d)",
-               reads, BIN_W);
+      $display("tp_waits: %0d reads after the first %0d, cycles per step (mean, max, histogram in bins of %0d)",
+               reads, skip, BIN_W);
       $display("tp_waits: %0d cycles with a pipeline request refused", pipe_stall);
       for (int k = 0; k < STEPS; k++) begin
         automatic string line = "";
@@ -161,6 +187,7 @@ module mcc_tp_waits
         $display("tp_waits: %-24s %7.1f %5d |%s", step_name[k], real'(step_sum[k]) / real'(reads),
                  step_max[k], line);
       end
+      $display("tp_waits: worst reads, cycles before pipeline, pipeline, burst check, arbiter, DRAM and decode, decompress, return");
       foreach (worst[i]) begin
         automatic string line = "";
         for (int k = 0; k < STEPS; k++) line = {line, $sformatf(" %4d", worst[i].span[k])};
@@ -168,6 +195,10 @@ module mcc_tp_waits
                  i, worst[i].start, worst[i].total, worst[i].access, worst[i].blocked,
                  worst[i].stalled, line);
       end
+      $display("tp_waits: measured phase, downstream read channel %0d R beats in %0d cycles, utilisation %.3f, %0d AR",
+               mcc_waits_pkg::r_beats, mcc_waits_pkg::cycles,
+               real'(mcc_waits_pkg::r_beats) / real'(mcc_waits_pkg::cycles), mcc_waits_pkg::ar_reads);
+      $display("tp_waits: measured phase, peak MSHRs busy %0d", mcc_waits_pkg::mshr_peak);
     end
   end
 
@@ -196,6 +227,58 @@ bind mcc_tracker_pool mcc_tp_waits #(
     .line_blocked(line_blocked)
 );
 
+// Downstream AR of each line read and the read channel's use
+module mcc_ma_waits
+  import mcc_pkg::*;
+(
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input logic               ar_push,
+    input logic [DS_ID_W-1:0] id_next,
+    input ds_req_t            issue_req,
+    input logic               o_arvalid,
+    input logic               i_arready,
+    input logic [DS_ID_W-1:0] o_arid,
+    input logic               i_rvalid,
+    input logic               o_rready
+);
+
+  ds_tag_t         id_tag[1 << DS_ID_W];
+  longint unsigned now;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now = 0;
+    end else begin
+      now++;
+      if (ar_push) id_tag[id_next] = issue_req.tag;
+      if (o_arvalid && i_arready) begin
+        if (id_tag[o_arid].kind == TAG_LINE) mcc_waits_pkg::ar_time[id_tag[o_arid].index] = now;
+      end
+      // Channel use over the measured phase only
+      if (mcc_waits_pkg::measuring) begin
+        mcc_waits_pkg::cycles++;
+        if (o_arvalid && i_arready) mcc_waits_pkg::ar_reads++;
+        if (i_rvalid && o_rready) mcc_waits_pkg::r_beats++;
+      end
+    end
+  end
+
+endmodule
+
+bind mcc_mem_arbiter mcc_ma_waits u_ma_waits (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .ar_push  (ar_push),
+    .id_next  (id_next),
+    .issue_req(issue_req),
+    .o_arvalid(o_arvalid),
+    .i_arready(i_arready),
+    .o_arid   (o_arid),
+    .i_rvalid (i_rvalid),
+    .o_rready (o_rready)
+);
+
 // Why the descriptor pipeline refuses a host request
 module mcc_dc_waits
   import mcc_pkg::*;
@@ -210,20 +293,22 @@ module mcc_dc_waits
     input logic [1:0] grant_bg,
     input logic room_miss,
     input logic req_ok,
-    input logic room_bop,
     input logic flush_block,
+    input int unsigned mshr_busy,
     input logic [15:0] op_room,
     input pipe_req_t i_req
 );
 
   bit              enabled;
   longint unsigned refused, fill, replay, background, no_mshr, other;
-  longint unsigned no_bop, flushing, no_victim, no_op_room, run, longest, longest_at;
+  longint unsigned flushing, no_victim, no_op_room, run, longest, longest_at;
   longint unsigned now;
 
   initial enabled = $test$plusargs("tp_waits");
 
   always @(posedge i_clk) begin
+    if (i_rst_n && mcc_waits_pkg::measuring && mshr_busy > mcc_waits_pkg::mshr_peak)
+      mcc_waits_pkg::mshr_peak = mshr_busy;
     if (enabled && i_rst_n && i_req_valid && !o_req_ready) begin
       refused++;
       if (!fill_empty) fill++;
@@ -231,7 +316,6 @@ module mcc_dc_waits
       else if (grant_bg != '0) background++;
       else if (!room_miss) no_mshr++;
       else if (flush_block) flushing++;
-      else if (!op_room[i_req.op] && !room_bop) no_bop++;
       else if (!op_room[i_req.op]) no_op_room++;
       else if (!req_ok) no_victim++;
       else other++;
@@ -248,8 +332,8 @@ module mcc_dc_waits
 
   final begin
     if (enabled)
-      $display("tp_waits: pipeline refusals %0d: fill %0d, replay or flush %0d, background %0d, no MSHR or write-back room %0d, flush %0d, burst op queue full %0d, other op room %0d, no victim way %0d, other %0d; longest run %0d ending at %0d",
-               refused, fill, replay, background, no_mshr, flushing, no_bop, no_op_room, no_victim, other, longest, longest_at);
+      $display("tp_waits: pipeline refusals %0d: fill %0d, replay or flush %0d, background %0d, no MSHR or write-back room %0d, flush %0d, op room %0d, no victim way %0d, other %0d; longest run %0d ending at %0d",
+               refused, fill, replay, background, no_mshr, flushing, no_op_room, no_victim, other, longest, longest_at);
   end
 
 endmodule
@@ -265,8 +349,8 @@ bind mcc_desc_cache mcc_dc_waits u_dc_waits (
     .grant_bg    (grant_bg),
     .room_miss   (room_miss),
     .req_ok      (req_ok),
-    .room_bop    (room_bop),
     .flush_block (flush_block),
+    .mshr_busy   (int'(mshr_active_count)),
     .op_room     (16'(op_room)),
     .i_req       (i_req)
 );
