@@ -2,7 +2,10 @@
 # =============================================================================
 # run_formal.py : runs every SymbiYosys proof of dv/formal
 # =============================================================================
-"""Runs each dv/formal/*.sby and passes only when every task reports PASS."""
+"""Runs each dv/formal/*.sby and passes only when every task reports PASS.
+
+Usage: run_formal.py [NAME ...]   (default: every proof; a name is a job's
+stem, such as burst_exclusive)"""
 
 import concurrent.futures
 import os
@@ -29,6 +32,8 @@ def task_names(job):
 
 def main():
     jobs = sorted(FORMAL.glob("*.sby"))
+    if len(sys.argv) > 1:
+        jobs = [job for job in jobs if job.stem in sys.argv[1:]]
     if not jobs:
         print("no proof found")
         return 1
@@ -53,7 +58,8 @@ def main():
             lines, code = ["time-out after 1800 s"], 1
         return name, code, lines
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count() or 2) as pool:
+    workers = min(len(runs), os.cpu_count() or 2)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         results = list(pool.map(prove, runs))
     for name, code, lines in results:
         summary = [line for line in lines if "DONE (" in line or "summary:" in line]
