@@ -30,23 +30,24 @@ figure, the make target that measured it and what limits it.
    * - Item
      - Reason
    * - Worst read under load (``verif_perf_worst_read``)
-     - The target is 400 cycles. The best figure is 590 cycles, and the
-       current design gives 731 cycles (``make test``, seed 1). A bind
-       monitor of the read waits (``dv/perf/mcc_tp_waits.sv``, plusarg
-       ``+tp_waits``) shows that the wait at the burst check averages 0.2
-       cycles. Reads wait 171 cycles on average before the descriptor
-       pipeline takes them, because the pipeline refuses every lookup, hits
-       included, while its burst-op queue is full. The queue fills because
-       every write group of the tracker pool waits for the burst writer, whose
-       eight contexts each hold one group for a read-modify-write round trip
-       of about two DRAM latencies. The two attempts were write groups that
-       pass reads of other bursts (1,611 to 590 cycles) and reads granted at
-       arrival at the burst check with a 16-entry group table (592 cycles).
-       A third attempt, 16 and 32 burst-writer contexts, gave 694 and 873
-       cycles on seed 1 and 719 cycles with 16 contexts on seed 2, so more
-       contexts alone do not bring the figure down and were not kept. The
-       read of the next group issued while a context waits for its B is the
-       next step.
+     - The target is 400 cycles. The burst check now takes a result in every
+       cycle and the descriptor pipeline has no room check for its results,
+       and the worst read is 585, 728, 752 and 730 cycles on seeds 1 to 4
+       (the ``verif_perf_worst_read`` row of ``make test``, run with
+       ``--seed``). The row runs the read-wait monitor
+       (``dv/perf/mcc_tp_waits.sv``) over the 6,000 measured reads. Reads
+       wait 0.2 cycles on average at the burst check (at most 3), 0.4 in
+       the arbiter and about 137 before the descriptor pipeline. The worst
+       ten reads of every seed but a few wait 300 to 650 cycles in the line
+       check, behind older writes of the same line, which leave it only once
+       the burst writer has written their burst. The others wait up to 560
+       cycles for their return, behind an older read of the same ID. The
+       downstream read channel carries 0.23 beats per cycle and at most 32
+       MSHRs are busy. The attempts before this one were write groups that
+       pass reads of other bursts (1,611 to 590 cycles), reads granted at
+       arrival with a 16-entry group table (592 cycles) and 16 and 32
+       burst-writer contexts (694 and 873 cycles on seed 1). The burst
+       writer that holds no state across a DRAM round trip is the next step.
    * - Read meeting a recompaction (``verif_perf_recomp_read``)
      - The target is 400 cycles. A read issued as its segment's recompaction
        makes its first burst read takes 431 cycles (``make test``). The
@@ -156,6 +157,18 @@ figure, the make target that measured it and what limits it.
 No defect found by review, by reasoning or by a test is open. Findings 18
 to 30 of the third review in the Design Review document are fixed, each with
 the test that its row names.
+
+``verif_poison_read_queued`` fails and is listed in ``dv/known_issues.txt``.
+Its set-up fills the group table so that a write, a read M and a write K
+wait in the burst-op queue until a mark is done. The burst check now takes a
+result in every cycle and keeps no group table, so the blocking write finds
+room, M and K reach the burst check before the mark, and four of the test's
+checks that its set-up and race were reached fail. Its checks of the outcome pass: M is
+issued with granules 2 to 7 in its ignore mask and reads OKAY, K's write
+answers OKAY, and M, K and L read their data while N is marked. The case of a
+group that waits at the burst check while the mark is made is
+``verif_poison_group_queued``, which passes. The test's race needs a new
+set-up, for the result register alone.
 
 4 Verification limits
 =====================
