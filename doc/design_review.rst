@@ -214,13 +214,13 @@ with the tests that cover those fixed in the design.
    * - 29
      - Scrub is enabled with a short interval and every burst read is corrected. The scrubber sends a fix-up for burst A and goes on to read burst B without waiting for A's rewrite. At a read latency of 300 cycles, the fix-up for B reaches the burst check while A's rewrite still holds the reserved scrub slot. B's arrival overwrites the slot's entry, so later requests of burst A no longer wait for A's write, and A's burst release then frees the entry that B's rewrite still needs.
      - high
-     - A scrub rewrite waits at the head of the burst-op queue while the scrub slot still holds its burst. Rewrites are rare at any normal SCRUB_INTERVAL, so the wait seldom delays the requests queued behind it.
-     - ``verif_scrub_release_walk`` (passes, and fails on the earlier RTL at a_arrive_free and a_brel_sent)
+     - The scrubber submits its next operation on the scrub slot only after the descriptor pipeline has passed the previous one and the burst check neither is offered nor holds the slot. The burst check, which takes a result in every cycle, therefore never meets the slot held (assertion a_take_free), and nothing waits at the burst check for a rewrite.
+     - ``verif_scrub_release_walk`` (passes, and fails on the earlier RTL at a_arrive_free and a_brel_sent), ``scrubber`` (its model of the scrub slot fails a fix offered while the slot is busy)
    * - 30
      - Reads of segments 70 and 71 wait in the burst-op queue while the burst check holds off, and the burst of segment 70 is marked. The fix of finding 22 widens the poison of the queue head in place, so the result offered to the burst check changes while o_bop_valid is held. The widened poison is the one the mark rule asks for, but the offered result is not stable, against the handshake rule of every internal interface (assertion a_bop_stable). The burst check holds off whenever its group table is full and a write needs a group, so the case can arise at the top level.
      - medium
-     - The head's added granules leave the descriptor cache beside the result (o_bop_widen), and the burst check joins them to the poison mask when it takes the result. The result stays stable while offered, and the added granules only grow while it is held (assertion a_bop_widen_grows).
-     - ``desc_cache_mark_queued_read`` (fails on the earlier RTL at a_bop_stable), ``verif_poison_read_queued``, ``verif_poison_group_queued``
+     - The burst check now takes a result in every cycle, so a result is offered for one cycle only and the queue has no handshake left. The added granules still leave the descriptor cache beside the result (o_bop_widen) for the cycle in which a mark can meet it in the result register, and the burst check joins them to the poison mask with the result's own masks.
+     - ``desc_cache_mark_queued_read`` (reads looked up up to seven cycles before or after a mark of their burst, where every result taken in or after the done cycle must carry the marked granules), ``verif_poison_group_queued``, and ``verif_poison_read_queued``, which fails because its race no longer arises (Known Issues, section 3)
 
 The review recomputed the two bounds that the changes rest on. The device
 failure queue needs at most 12 entries against its 16, since each of the four

@@ -107,7 +107,9 @@ replay, in the order in which it processes them. Arbitration grants one
 lookup per cycle in this order: fill, poison mark, flush write-back, replay,
 held miss, background operation and tracker pool request. That order is the arrival
 order at the burst check. Only OP_SCRUB_FIX among the background operations
-produces a burst_op_t.
+produces a burst_op_t. A result leaves the compare stage through a result
+register that the burst check empties in every cycle, so a lookup never waits
+for room behind earlier results, and the pipeline has no room check for them.
 
 The pipeline reads its own state at t2 and writes it at t4, so an update of one
 segment is forwarded from the update stage to the next operation on the same
@@ -203,7 +205,7 @@ therefore still pending when the mark is applied. The mark leaves out every
 granule held by a host write that is placed in the same segment and burst and
 not yet done. The tracker pool reports these granules for the segment and
 burst of the mark in flight (slots in PH_GROUP, by their burst within the
-segment), and the pipeline adds the writes still in its result queue. Both
+segment), and the pipeline adds a write still in its result register. Both
 answers are registered in the cycle of the mark's grant and cover every
 placement ahead of the mark. The group's own members never meet the marked
 granules, so no line that was read is left out. A mark whose segment no longer
@@ -274,6 +276,7 @@ row-hammer tables           128 banks x 64 x 33 bits  1R1W  register files, one 
 recompaction buffer         32 x 512 bits             1RW   register files, tiled by the wrapper
 downstream read side data   256 IDs x 50 bits         1R1W  2 x 128x64
 downstream write side data  256 IDs x 42 bits         1R1W  2 x 128x64
+write group bodies          128 slots x 141 bits      1R1W  register files, tiled by the wrapper
 ==========================  ========================  ====  =============================
 
 mcc_ram_macro_array tiles a mapped array by depth into banks and by width into
@@ -349,50 +352,85 @@ and outside the ignore mask it would fail the device check of the whole burst.
 The read's own line keeps its own codewords in the check, so a single-device
 error in it is still corrected.
 
-A result looked up before a mark can also wait in the burst-op queue until
-the marking group has released the burst, for example behind a write that
-finds the group table full, and then meets no writer at the check. The mark
-unit keeps a shadow of the queue with the segment, burst within the segment
-and physical burst of every entry. While a mark is in progress, up to and
-including the cycle of its done pulse, a queued read of the marked burst is
-flagged to leave the queue with every granule outside its own line added to
-its poison mask, so the burst check issues it as above. A queued rewrite (a
-write or a scrub rewrite) of that burst takes the granules that the mark
-applies, once the compare stage has fixed them. The added granules travel
-beside the queue head (o_bop_widen) and the burst check joins them to the
-poison mask when it takes the result, because a mark can widen the head while
-the check holds it off and the offered result must stay unchanged until it is
-taken. The added granules only grow while the head is offered (assertion
-a_bop_widen_grows). Groups that are already in
-the group table take the same granules, outside their members, with
-o_mark_done, since none of them can be granted while the marking group owns
-the burst. A later group therefore leaves the newly poisoned codewords out of
-its read's device check and writes them poisoned again. Without this, a
-device error below CORR_LIMIT would fail that check and the group would write
-the good lines around the marked one poisoned. The flags and the table update
-are set from registers, so no new path is added to the compare stage.
+The burst check takes one result in every cycle, in every state. Each result
+belongs to a slot whose burst-check entry is free (assertion a_take_free), and
+a group's state lives with the slot of its first member, so nothing between the
+pipeline and the slots can fill. A read, a hit or a write is therefore never
+refused because writes wait for the burst writer or for the downstream port.
+
+The live and poison masks of a result are used only one cycle after the
+result is taken, from a register (bop_mask_r) that stands in for the separate
+mask port of the descriptor pipeline. A read is granted from the result
+itself. Its ignore mask is formed in the next cycle, where its downstream
+request leaves the request register, so a read granted at arrival gains no
+cycle. A read that waits for the downstream port takes the same mask, forwarded
+in that cycle and kept in its entry afterwards.
+
+A result looked up just before a mark can still reach the check in the cycle
+after the marking group has released the burst, and then meets no writer
+there. The mark unit keeps a shadow of the result register with the segment,
+burst within the segment and physical burst. While a mark is in progress, up
+to and including the cycle of its done pulse, a read of the marked burst in
+that register is flagged to leave with every granule outside its own line
+added to its poison mask, so the burst check issues it as above. A rewrite (a
+write or a scrub rewrite) of that burst in the register takes the granules
+that the mark applies, once the compare stage has fixed them. The added
+granules travel beside the result (o_bop_widen) and the burst check joins them
+to the poison mask one cycle after the take, with the result's own masks.
+
+Groups that wait in the burst check take the same granules, outside their
+members, with o_mark_done, since none of them can be granted while the
+marking group owns the burst. Every slot that leads a group compares its
+segment, burst within the segment and physical burst with the mark in
+parallel, and keeps the granules in its own entry. They are joined to the
+group's poison mask when the group is handed to the burst writer. A later
+group therefore leaves the newly poisoned codewords out of its read's device
+check and writes them poisoned again. Without this, a device error below
+CORR_LIMIT would fail that check and the group would write the good lines
+around the marked one poisoned. Reads that wait in slot state need no update:
+a read that arrives while a writer holds or waits for its burst already has
+every granule outside its own line in its ignore mask. The flags and the slot
+update are set from registers, so no new path is added to the compare stage.
 
 6.3 Write groups
 ----------------
 
 BOP_WRITEs to one burst that are not separated by another write form a group,
-held as one entry by its first member in a table of 16 groups. A write that
-opens a group and a scrub rewrite need a free entry, and every other result is
-taken while the table is full, so line reads pass writes that wait for the
-burst writer. A group is sealed by a write to another
-burst, a scrub rewrite or a read of its own burst, after 8 cycles without a new
-member, when its members cover all eight granules, or at 8 members. Reads of
+whose state lives with the slot of its first member. A slot leads at most one
+group, so every write and every scrub rewrite finds room. The open group is
+built in one register. When it is sealed, its members, the live and poisoned
+granules outside them and need_read are written to a RAM of one entry per host
+slot at the leader's index, or to a register for the scrub slot, the only
+reserved slot that leads groups. The burst, segment, burst within
+the segment, member granules and the granules of marks made while the group
+waits stay in flops of the leader's entry, because marks compare them in
+parallel. Reads of other bursts pass groups that wait for the burst writer or
+for their burst.
+
+A group is sealed by a write to another burst, a scrub rewrite or a read of
+its own burst, after 8 cycles without a new member, or in the cycle after its
+members cover all eight granules or reach 8. The one-cycle delay lets the last
+member's masks arrive, and it keeps the RAM at one write per cycle. Reads of
 other bursts pass an open group, because the host port interleaves reads with
 writes and sealing on every read would split each group into single lines,
 each with its own read-modify-write. The group reads the burst first
-(need_read) when live granules lie outside its members. When granted, the group
-goes to the burst writer, which reads with TAG_RMW if needed, merges member
-granules from the write buffer with the other live granules from the corrected
-read data, writes free granules as zero, and writes the burst with TAG_RMW.
-Live granules outside the group that read uncorrectable or poisoned, all of
-them after a read bus error, and the granules of marked lines are written
-poisoned. On the B the burst writer sends o_done for every member and o_brel
-for the leader. A scrub rewrite is a group of no members that always reads.
+(need_read) when live granules lie outside its members. A sealed group whose
+leader is granted is read from the RAM, lowest slot first, and goes to the
+burst writer as group_t through a valid and ready handshake. The burst writer
+takes a group in every cycle, but the handshake is kept. The burst writer reads
+with TAG_RMW if needed, merges member granules from the write buffer with the
+other live granules from the corrected read data, writes free granules as
+zero, and writes the burst with TAG_RMW. Live granules outside the group that
+read uncorrectable or poisoned, all of them after a read bus error, and the
+granules of marked lines are written poisoned. On the B the burst writer sends
+o_done for every member and o_brel for the leader.
+
+A scrub rewrite is a group of no members that always reads, on the reserved
+scrub slot. The scrubber submits its next operation on that slot (a scrub
+rewrite or a descriptor fix) only after the pipeline has passed the previous
+one (o_scrub_looked) and the burst check neither is offered nor holds the
+slot (o_scrub_held). A scrub rewrite therefore never finds its slot held, and
+nothing waits at the burst check for it.
 
 When the read leaves live granules to be written poisoned that are not yet
 marked, the burst writer asks the descriptor pipeline to mark their lines as

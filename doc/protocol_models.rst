@@ -69,7 +69,8 @@ The model contains the following steps:
   growth) or on a new chunk, which parks the write when the stack is empty;
 - MSHR merging of every request to a missing or locked segment, and replay in
   order ahead of new lookups after the fill or the unlock;
-- the result register between the pipeline and the burst check;
+- the result register between the pipeline and the burst check, which the
+  burst check empties in every state;
 - the burst check in arrival order, where a group waits for every entry that
   arrived before it and a read is granted at arrival, also while a group owns
   its burst, and consecutive writes of one burst join the open group;
@@ -179,6 +180,7 @@ order                             message  no response of an ID leaves before an
 no unexpected message             both     each handler rejects a message its receiver's state does not expect
 deadlock                          both     no reachable state other than the finished one without an enabled rule
 write cap                         message  at most 2 write slots
+burst check never fills           message  the burst check takes every result, and a slot holds at most one entry, as reader or group leader
 newest descriptor                 pipe     the descriptor used at compare equals the one left by every earlier update
 chunk handed out once             pipe     no chunk is in two descriptors, or in a descriptor and on the stack
 no chunk lost                     pipe     when idle, every chunk is in a descriptor or on the stack
@@ -189,14 +191,15 @@ write-back                        pipe     when idle, a segment that is not cach
 5 Results
 =========
 
-The following results were measured by ``make model`` on an 8-thread host. Both
-models explore their whole state space and report no error.
+The following results were measured by ``make model`` with the checkers
+built for two threads, on a shared 8-core host. Both models explore their
+whole state space and report no error, within the five-minute limit.
 
 ================  ===========  ============  ==========
 Model             States       Rules fired   Time (s)
 ================  ===========  ============  ==========
-mcc_protocol      1,969,993    5,426,073     246.2
-mcc_desc_pipe     2,714,713    7,107,516     194.4
+mcc_protocol      1,969,993    5,426,073     283.1
+mcc_desc_pipe     2,714,713    7,107,516     276.7
 ================  ===========  ============  ==========
 
 The message model was last run on a host shared with other jobs, which

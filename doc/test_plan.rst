@@ -374,7 +374,7 @@ The descriptor cache's unit test (desc_cache_unit) drives the mark rules
 that the top level cannot time exactly. A mark leaves out a line whose
 granules the tracker pool reports as held by a later write, also when the
 mark is applied later to a fill or to its own read, and a line whose in-place
-rewrite still waits in the result queue. A mark of a physical burst
+rewrite has left for the burst check and is reported busy there. A mark of a physical burst
 that the segment no longer maps changes nothing. A mark that waits for a
 fill is done only when the fill is installed. A prefetch read of the segment
 that is in flight when a mark reads the descriptor itself, and returns after
@@ -383,15 +383,24 @@ with an error. The tracker pool's unit test (tracker_pool) checks the granules
 it reports for the marked burst in every cycle against its own list of
 placed writes.
 
-The descriptor cache's testbench also runs desc_cache_mark_queued_read,
-which holds two read results in the burst-op queue while one burst is
-marked. The read of the marked burst must leave with every granule outside
-its own line in its poison, and the read of the other burst with its poison
+The descriptor cache's testbench also runs desc_cache_mark_queued_read. The
+burst check takes a result in every cycle, so it issues reads of one burst
+from up to seven cycles before a mark of that burst to seven cycles after it.
+Every read result taken in or after the cycle of the done pulse must carry the
+marked granules, from its own lookup or added beside the result register, at
+least one read must fall there, and the read of another burst keeps its poison
 unchanged. The burst check's unit test (hazard) makes marks while a granted
 group owns its burst. A group that waits for the same burst takes the marked
 granules outside its own, a group that waits for another burst keeps its
 poison, and a write that enters in the cycle of the mark takes the mark as
-well.
+well. With the burst writer stalled and a group waiting on every other slot,
+a read is still taken and granted at once, and every group follows once the
+burst writer takes them.
+
+The scrubber's unit test (scrubber) models the reserved scrub slot: the
+pipeline passes a fix after up to 20 cycles and a scrub rewrite then holds the
+slot for up to 400 more. A fix offered while the slot is busy fails the test,
+and at least one fix must have waited for the slot.
 
 The unit tests also check the recompaction wishes of parked writes. In
 desc_cache_unit, six parks on a full segment with the candidate queue held

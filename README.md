@@ -94,7 +94,7 @@ stated otherwise.
 | Idle descriptor hit, one device corrected | at most 12 cycles | 12 cycles | `make test` (verif_perf_latency) |
 | Hits while 32 misses fill, DRAM at 500 cycles | at most 10 cycles above DRAM latency | 10 cycles | `make test` (verif_perf_nonblocking) |
 | Sustained reads on descriptor hits, steady window | 1 line per cycle | 1.00 line per cycle | `make test` (verif_perf_throughput) |
-| Worst read, 128 in flight, DRAM at 80 cycles, background running | at most 400 cycles | 731 cycles, missed (best 590) | `make test` (verif_perf_worst_read) |
+| Worst read, 128 in flight, DRAM at 80 cycles, background running | at most 400 cycles | 585 to 752 cycles on seeds 1 to 4, missed | `make test` (verif_perf_worst_read) |
 | Read meeting a running recompaction | at most 400 cycles | 431 cycles, missed | `make test` (verif_perf_recomp_read) |
 | Stream demand miss rate, eight streams | below 2% | 0.00% (0 of 1,472 segments, every stride) | `make test` (verif_perf_streams) |
 | Single-device faults corrected | every one | every one | `make test` (chipkill, verif_fault_single) |
