@@ -87,6 +87,13 @@ module mcc_tp_waits
   int unsigned     skip;
   int unsigned     seen;
 
+  // Writes of the measured phase: allocation to result, then result to done
+  longint unsigned w_alloc[TRACKERS];
+  longint unsigned w_bop[TRACKERS];
+  bit              w_on[TRACKERS];
+  longint unsigned w_count, w_sum_front, w_sum_back;
+  longint unsigned w_worst_front[$], w_worst_back[$], w_worst_at[$];
+
   initial begin
     enabled = $test$plusargs("tp_waits");
     skip    = 0;
@@ -137,6 +144,25 @@ module mcc_tp_waits
         for (int k = 0; k <= STEPS; k++) slot[free_slot].t[k] = now;
       end else if (alloc) begin
         slot[free_slot].read = 1'b0;
+      end
+      if (alloc) w_on[free_slot] = i_req.write && mcc_waits_pkg::measuring;
+      if (alloc && w_on[free_slot]) begin
+        w_alloc[free_slot] = now;
+        w_bop[free_slot]   = now;
+      end
+      if (bop_take && int'(i_bop.slot) < TRACKERS && w_on[int'(i_bop.slot)]
+          && i_bop.kind == BOP_WRITE)
+        w_bop[int'(i_bop.slot)] = now;
+      for (int s = 0; s < TRACKERS; s++) begin
+        if (release_vec[s] && w_on[s]) begin
+          w_on[s] = 1'b0;
+          w_count++;
+          w_sum_front += w_bop[s] - w_alloc[s];
+          w_sum_back  += now - w_bop[s];
+          w_worst_front.push_back(w_bop[s] - w_alloc[s]);
+          w_worst_back.push_back(now - w_bop[s]);
+          w_worst_at.push_back(w_alloc[s]);
+        end
       end
       if (o_pipe_valid && i_pipe_ready && int'(o_pipe_req.slot) < TRACKERS
           && slot[int'(o_pipe_req.slot)].read) begin
@@ -199,6 +225,16 @@ module mcc_tp_waits
                mcc_waits_pkg::r_beats, mcc_waits_pkg::cycles,
                real'(mcc_waits_pkg::r_beats) / real'(mcc_waits_pkg::cycles), mcc_waits_pkg::ar_reads);
       $display("tp_waits: measured phase, peak MSHRs busy %0d", mcc_waits_pkg::mshr_peak);
+      if (w_count != 0) begin
+        automatic int order[$];
+        for (int i = 0; i < w_worst_front.size(); i++) order.push_back(i);
+        order.rsort with (w_worst_front[item] + w_worst_back[item]);
+        $display("tp_waits: %0d writes, mean %.1f cycles from allocation to the last result, %.1f from it to done",
+                 w_count, real'(w_sum_front) / real'(w_count), real'(w_sum_back) / real'(w_count));
+        for (int i = 0; i < 5 && i < order.size(); i++)
+          $display("tp_waits: worst write %0d at %0d: %0d cycles to the last result, %0d to done", i,
+                   w_worst_at[order[i]], w_worst_front[order[i]], w_worst_back[order[i]]);
+      end
     end
   end
 
