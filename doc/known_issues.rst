@@ -40,7 +40,10 @@ figure, the make target that measured it and what limits it.
        the arbiter and about 137 before the descriptor pipeline. The worst
        ten reads of every seed but a few wait 300 to 650 cycles in the line
        check, behind older writes of the same line, which leave it only once
-       the burst writer has written their burst. The others wait up to 560
+       the burst writer has written their burst. On seed 2 the 1,034 writes
+       of the measured phase take 163 cycles on average from allocation to
+       their last result and 152 from it to done, and the worst five take
+       250 to 270 and then 430 to 460 cycles. The others wait up to 560
        cycles for their return, behind an older read of the same ID. The
        downstream read channel carries 0.23 beats per cycle and at most 32
        MSHRs are busy. The attempts before this one were write groups that
