@@ -416,8 +416,9 @@ writes and sealing on every read would split each group into single lines,
 each with its own read-modify-write. The group reads the burst first
 (need_read) when live granules lie outside its members. A sealed group whose
 leader is granted is read from the RAM, lowest slot first, and goes to the
-burst writer as group_t through a valid and ready handshake. The burst writer
-takes a group in every cycle, but the handshake is kept. The burst writer reads
+burst writer as group_t through a valid and ready handshake. While the burst
+writer holds a group off, the sealed groups behind it wait in their leaders'
+entries and every other result is still taken. The burst writer reads
 with TAG_RMW if needed, merges member granules from the write buffer with the
 other live granules from the corrected read data, writes free granules as
 zero, and writes the burst with TAG_RMW. Live granules outside the group that
