@@ -32,6 +32,8 @@ module mcc_tp_waits
     input burst_op_t                        i_bop,
     input logic               [ENTRIES-1:0] bt_granted,
     input logic               [ENTRIES-1:0] bt_issued,
+    input logic               [ENTRIES-1:0] bt_writer,
+    input logic               [ENTRIES-1:0] bt_sent,
     input logic                             rsp_line,
     input logic               [HSLOT_W-1:0] rsp_slot,
     input logic                             ret_emit,
@@ -94,6 +96,12 @@ module mcc_tp_waits
   longint unsigned w_count, w_sum_front, w_sum_back;
   longint unsigned w_worst_front[$], w_worst_back[$], w_worst_at[$];
 
+  // Write groups of the measured phase by their leader: arrival at the burst
+  // check to the grant, the grant to the handoff, the handoff to the release
+  longint unsigned g_t[TRACKERS][4];
+  bit              g_on[TRACKERS];
+  longint unsigned g_count, g_sum[3], g_max[3];
+
   initial begin
     enabled = $test$plusargs("tp_waits");
     skip    = 0;
@@ -144,6 +152,26 @@ module mcc_tp_waits
         for (int k = 0; k <= STEPS; k++) slot[free_slot].t[k] = now;
       end else if (alloc) begin
         slot[free_slot].read = 1'b0;
+      end
+      for (int s = 0; s < TRACKERS; s++) begin
+        if (bt_writer[s] && !g_on[s] && mcc_waits_pkg::measuring) begin
+          g_on[s] = 1'b1;
+          for (int k = 0; k < 4; k++) g_t[s][k] = now;
+        end else if (g_on[s] && bt_writer[s]) begin
+          if (!bt_granted[s]) begin
+            g_t[s][1] = now;
+            g_t[s][2] = now;
+          end
+          if (!bt_sent[s]) g_t[s][2] = now;
+        end else if (g_on[s]) begin
+          g_on[s] = 1'b0;
+          g_t[s][3] = now;
+          g_count++;
+          for (int k = 0; k < 3; k++) begin
+            g_sum[k] += g_t[s][k+1] - g_t[s][k];
+            if (g_t[s][k+1] - g_t[s][k] > g_max[k]) g_max[k] = g_t[s][k+1] - g_t[s][k];
+          end
+        end
       end
       if (alloc) w_on[free_slot] = i_req.write && mcc_waits_pkg::measuring;
       if (alloc && w_on[free_slot]) begin
@@ -225,6 +253,10 @@ module mcc_tp_waits
                mcc_waits_pkg::r_beats, mcc_waits_pkg::cycles,
                real'(mcc_waits_pkg::r_beats) / real'(mcc_waits_pkg::cycles), mcc_waits_pkg::ar_reads);
       $display("tp_waits: measured phase, peak MSHRs busy %0d", mcc_waits_pkg::mshr_peak);
+      if (g_count != 0)
+        $display("tp_waits: %0d write groups, mean (max) cycles at the burst check %.1f (%0d), to the burst writer %.1f (%0d), in the burst writer %.1f (%0d)",
+                 g_count, real'(g_sum[0]) / real'(g_count), g_max[0], real'(g_sum[1]) / real'(g_count),
+                 g_max[1], real'(g_sum[2]) / real'(g_count), g_max[2]);
       if (w_count != 0) begin
         automatic int order[$];
         for (int i = 0; i < w_worst_front.size(); i++) order.push_back(i);
@@ -255,6 +287,8 @@ bind mcc_tracker_pool mcc_tp_waits #(
     .i_bop       (i_bop),
     .bt_granted  (bt_granted),
     .bt_issued   (bt_issued),
+    .bt_writer   (bt_writer),
+    .bt_sent     (bt_sent),
     .rsp_line    (rsp_line),
     .rsp_slot    (rsp_slot),
     .ret_emit    (ret_emit),
