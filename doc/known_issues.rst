@@ -43,7 +43,11 @@ figure, the make target that measured it and what limits it.
        the burst writer has written their burst. On seed 2 the 1,034 writes
        of the measured phase take 163 cycles on average from allocation to
        their last result and 152 from it to done, and the worst five take
-       250 to 270 and then 430 to 460 cycles. The others wait up to 560
+       250 to 270 and then 430 to 460 cycles. Their 370 groups wait 13.6
+       cycles on average at the burst check (at most 258), 19.8 from the
+       grant to the handoff (at most 164, with the eight burst-writer
+       contexts busy) and 112.6 in the burst writer (at most 319). The
+       others wait up to 560
        cycles for their return, behind an older read of the same ID. The
        downstream read channel carries 0.23 beats per cycle and at most 32
        MSHRs are busy. The attempts before this one were write groups that
