@@ -14,11 +14,11 @@ module mcc_tp_burst_check
     input logic i_rst_n,
 
     // Results of the descriptor pipeline, one taken in every cycle
-    input logic                i_bop_valid,
+    input logic                     i_bop_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input burst_op_t           i_bop,  // code field for the slots
+    input burst_op_t                i_bop,        // code field for the slots
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [GRANULES-1:0] i_bop_widen,
+    input logic      [GRANULES-1:0] i_bop_widen,
 
     // Burst releases: line read returned, group written
     input logic              i_line_rel_valid,
@@ -150,36 +150,36 @@ module mcc_tp_burst_check
   // Open group
   // ==========================================================================
 
-  logic                                     og_valid_r;
-  logic                                     og_full_r;
-  logic                                     og_scrub_r;
-  logic                                     og_upd_r;
-  logic [ ENT_W-1:0]                        og_lead_r;
-  logic [BURST_ADDR_W-1:0]                  og_burst_r;
-  logic [GRANULES-1:0]                      og_mask_r;
-  logic [     3:0]                          og_count_r;
-  logic [GROUP_MAX-1:0][MEMBER_W-1:0]       og_member_r;
-  logic [GRANULES-1:0]                      og_live_r;
-  logic [GRANULES-1:0]                      og_poison_r;
-  logic [IDLE_W-1:0]                        og_idle_r;
+  logic                                  og_valid_r;
+  logic                                  og_full_r;
+  logic                                  og_scrub_r;
+  logic                                  og_upd_r;
+  logic [       ENT_W-1:0]               og_lead_r;
+  logic [BURST_ADDR_W-1:0]               og_burst_r;
+  logic [    GRANULES-1:0]               og_mask_r;
+  logic [             3:0]               og_count_r;
+  logic [   GROUP_MAX-1:0][MEMBER_W-1:0] og_member_r;
+  logic [    GRANULES-1:0]               og_live_r;
+  logic [    GRANULES-1:0]               og_poison_r;
+  logic [      IDLE_W-1:0]               og_idle_r;
 
-  logic                                     join_group;
-  logic                                     new_group;
-  logic [GRANULES-1:0]                      join_mask;
-  logic                                     join_full;
-  logic                                     new_full;
-  logic                                     seal_other;
-  logic                                     seal_open;
+  logic                                  join_group;
+  logic                                  new_group;
+  logic [    GRANULES-1:0]               join_mask;
+  logic                                  join_full;
+  logic                                  new_full;
+  logic                                  seal_other;
+  logic                                  seal_open;
 
   // A full group is sealed in the next cycle, once its last result's masks
   // have arrived, so at most one group is sealed per cycle
   assign join_group = kind_write && og_valid_r && !og_full_r && (og_burst_r == i_bop.burst);
-  assign new_group  = (kind_write && !join_group) || kind_scrub;
-  assign join_mask  = og_mask_r | bop_own;
-  assign join_full  = (join_mask == '1) || (og_count_r == 4'(GROUP_MAX - 1));
-  assign new_full   = kind_scrub || (bop_own == '1);
+  assign new_group = (kind_write && !join_group) || kind_scrub;
+  assign join_mask = og_mask_r | bop_own;
+  assign join_full = (join_mask == '1) || (og_count_r == 4'(GROUP_MAX - 1));
+  assign new_full = kind_scrub || (bop_own == '1);
 
-  assign arrive        = kind_read || new_group;
+  assign arrive = kind_read || new_group;
   assign arrive_writer = new_group;
 
   // Seal the open group on another write or scrub, on a read of its own
@@ -198,14 +198,14 @@ module mcc_tp_burst_check
   // Live and poison reach the check one cycle after the result. A read is
   // granted from the result and needs its ignore mask only when its
   // downstream request is formed, and a group only when it is sealed.
-  bc_mask_t            bop_mask_r;
-  logic                arr_read_r;
-  logic [   ENT_W-1:0] arr_entry_r;
-  logic [GRANULES-1:0] arr_own_r;
-  logic                arr_beside_r;
-  logic [GRANULES-1:0] arr_widen_r;
-  logic [GRANULES-1:0] arr_mark_r;
-  logic                bop_marked;
+  bc_mask_t                bop_mask_r;
+  logic                    arr_read_r;
+  logic     [   ENT_W-1:0] arr_entry_r;
+  logic     [GRANULES-1:0] arr_own_r;
+  logic                    arr_beside_r;
+  logic     [GRANULES-1:0] arr_widen_r;
+  logic     [GRANULES-1:0] arr_mark_r;
+  logic                    bop_marked;
 
   assign bop_marked = i_mark_done && (i_bop.seg == i_mark_seg) && (i_bop.sburst == i_mark_sburst)
                    && (i_bop.burst == i_mark_burst);
@@ -246,7 +246,7 @@ module mcc_tp_burst_check
   logic [GRANULES-1:0] og_live;
   logic [GRANULES-1:0] og_poison;
 
-  assign og_live   = og_upd_r ? (bop_mask_r.live & ~og_mask_r) : og_live_r;
+  assign og_live = og_upd_r ? (bop_mask_r.live & ~og_mask_r) : og_live_r;
   assign og_poison = og_upd_r ? ((bop_mask_r.poison | arr_widen_r | arr_mark_r) & ~og_mask_r)
                               : og_poison_r;
 
@@ -298,9 +298,9 @@ module mcc_tp_burst_check
         og_member_r[0] <= MEMBER_W'(new_member);
       end
     end else if (join_group) begin
-      og_mask_r                      <= join_mask;
-      og_count_r                     <= og_count_r + 1'b1;
-      og_member_r[og_count_r[2:0]]   <= MEMBER_W'(new_member);
+      og_mask_r                    <= join_mask;
+      og_count_r                   <= og_count_r + 1'b1;
+      og_member_r[og_count_r[2:0]] <= MEMBER_W'(new_member);
     end
   end
 
@@ -308,13 +308,13 @@ module mcc_tp_burst_check
   // Group state under the leader's slot
   // ==========================================================================
 
-  logic [ENTRIES-1:0]                   lead_r;
-  logic [ENTRIES-1:0]                   sealed_r;
-  logic [ENTRIES-1:0][GRANULES-1:0]     gmask_r;
-  logic [ENTRIES-1:0][GRANULES-1:0]     gadd_r;
-  logic [ENTRIES-1:0][   SEG_W-1:0]     gseg_r;
-  logic [ENTRIES-1:0][SBURST_W-1:0]     gsburst_r;
-  logic [ENTRIES-1:0]                   gmark;
+  logic [ENTRIES-1:0]               lead_r;
+  logic [ENTRIES-1:0]               sealed_r;
+  logic [ENTRIES-1:0][GRANULES-1:0] gmask_r;
+  logic [ENTRIES-1:0][GRANULES-1:0] gadd_r;
+  logic [ENTRIES-1:0][   SEG_W-1:0] gseg_r;
+  logic [ENTRIES-1:0][SBURST_W-1:0] gsburst_r;
+  logic [ENTRIES-1:0]               gmark;
 
   // Waiting groups take a mark of their burst with its done pulse, since
   // none of them can be granted while the marking group owns the burst
@@ -362,20 +362,20 @@ module mcc_tp_burst_check
   localparam int SCRUB_ENTRY = TRACKERS + RSV_SCRUB;
   localparam int HSLOT_W = $clog2(TRACKERS);
 
-  grp_body_t og_body;
-  grp_body_t body_rd;
-  grp_body_t scrub_body_r;
-  logic      grp_load;
-  logic      seal_host;
-  logic      seal_scrub;
+  grp_body_t               og_body;
+  grp_body_t               body_rd;
+  grp_body_t               scrub_body_r;
+  logic                    grp_load;
+  logic                    seal_host;
+  logic                    seal_scrub;
 
-  logic [ENTRIES-1:0] grp_cand;
-  logic [  ENT_W-1:0] grp_idx;
-  logic               grp_any;
-  logic               grp_host;
+  logic      [ENTRIES-1:0] grp_cand;
+  logic      [  ENT_W-1:0] grp_idx;
+  logic                    grp_any;
+  logic                    grp_host;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [FIRST_IDX:0] grp_first;
+  logic      [FIRST_IDX:0] grp_first;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -698,9 +698,11 @@ module mcc_tp_burst_check
     join_group |-> !new_group && og_count_r < 4'(GROUP_MAX));
   for (genvar e = 0; e < ENTRIES; e++) begin : g_mark_check
     a_group_takes_mark :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      gmark[e] |=> lead_r[e]
-                   && (($past(i_mark_gran) & ~$past(gmask_r[e]) & ~gadd_r[e]) == '0));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) gmark[e] |=> lead_r[e] && (($past(
+        i_mark_gran
+    ) & ~$past(
+        gmask_r[e]
+    ) & ~gadd_r[e]) == '0));
   end
 
   // Reads that can land after a rewrite of their burst
