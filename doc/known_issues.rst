@@ -102,6 +102,31 @@ figure, the make target that measured it and what limits it.
        next step. Run alone with the registered MSHR choices and the ID
        free list, the row gives 675 cycles on seed 1, where the RTL before
        those changes gives 677 cycles in the same run.
+     - The target is 400 cycles. The burst check now takes a result in every
+       cycle and the descriptor pipeline has no room check for its results,
+       and the worst read is 585, 728, 752 and 730 cycles on seeds 1 to 4
+       (the ``verif_perf_worst_read`` row of ``make test``, run with
+       ``--seed``). The row runs the read-wait monitor
+       (``dv/perf/mcc_tp_waits.sv``) over the 6,000 measured reads. Reads
+       wait 0.2 cycles on average at the burst check (at most 3), 0.4 in
+       the arbiter and about 137 before the descriptor pipeline. The worst
+       ten reads of every seed but a few wait 300 to 650 cycles in the line
+       check, behind older writes of the same line, which leave it only once
+       the burst writer has written their burst. On seed 2 the 1,034 writes
+       of the measured phase take 163 cycles on average from allocation to
+       their last result and 152 from it to done, and the worst five take
+       250 to 270 and then 430 to 460 cycles. Their 370 groups wait 13.6
+       cycles on average at the burst check (at most 258), 19.8 from the
+       grant to the handoff (at most 164, with the eight burst-writer
+       contexts busy) and 112.6 in the burst writer (at most 319). The
+       others wait up to 560
+       cycles for their return, behind an older read of the same ID. The
+       downstream read channel carries 0.23 beats per cycle and at most 32
+       MSHRs are busy. The attempts before this one were write groups that
+       pass reads of other bursts (1,611 to 590 cycles), reads granted at
+       arrival with a 16-entry group table (592 cycles) and 16 and 32
+       burst-writer contexts (694 and 873 cycles on seed 1). The burst
+       writer that holds no state across a DRAM round trip is the next step.
    * - Read meeting a recompaction (``verif_perf_recomp_read``)
      - The target is 400 cycles. A read issued as its segment's recompaction
        makes its first burst read takes 431 cycles (``make test``). The
@@ -291,6 +316,18 @@ fixed, each with the test that its row names. The defects below are open.
        since their race needs a line that grows over a moved neighbour's
        granules, so their own checks will fail once the rule is in the
        design, and their cases must then be built again.
+
+``verif_poison_read_queued`` fails and is listed in ``dv/known_issues.txt``.
+Its set-up fills the group table so that a write, a read M and a write K
+wait in the burst-op queue until a mark is done. The burst check now takes a
+result in every cycle and keeps no group table, so the blocking write finds
+room, M and K reach the burst check before the mark, and four of the test's
+checks that its set-up and race were reached fail. Its checks of the outcome pass: M is
+issued with granules 2 to 7 in its ignore mask and reads OKAY, K's write
+answers OKAY, and M, K and L read their data while N is marked. The case of a
+group that waits at the burst check while the mark is made is
+``verif_poison_group_queued``, which passes. The test's race needs a new
+set-up, for the result register alone.
 
 4 Verification limits
 =====================

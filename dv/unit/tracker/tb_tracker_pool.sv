@@ -49,7 +49,6 @@ module tb_tracker_pool;
   logic                        pipe_ready;
   pipe_req_t                   pipe_req;
   logic                        bop_valid;
-  logic                        bop_ready;
   burst_op_t                   bop;
   bop_mask_t                   bop_mask_next;  // masks of the result offered
   bop_mask_t                   bop_mask;       // masks of the result taken last cycle
@@ -143,7 +142,6 @@ module tb_tracker_pool;
       .i_pipe_ready    (pipe_ready),
       .o_pipe_req      (pipe_req),
       .i_bop_valid     (bop_valid),
-      .o_bop_ready     (bop_ready),
       .i_bop           (bop),
       .i_bop_widen     ('0),
       .i_bop_mask      (bop_mask),
@@ -683,7 +681,7 @@ module tb_tracker_pool;
   always @(posedge clk) begin
     req_fire  = rst_n && req_valid && req_ready;
     pipe_fire = rst_n && pipe_valid && pipe_ready;
-    bop_fire  = rst_n && bop_valid && bop_ready;
+    bop_fire  = rst_n && bop_valid;
     ds_fire   = rst_n && ds_valid && ds_ready;
     grp_fire  = rst_n && grp_valid && grp_ready;
     mrg_fire  = rst_n && mrg_valid && mrg_ready;

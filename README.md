@@ -98,6 +98,7 @@ stated otherwise.
 | Read meeting a running recompaction | at most 400 cycles | 390 cycles | `make test` (verif_perf_recomp_read) |
 | Read behind a parked write while another segment's recompaction holds the buffer | at most 400 cycles | 810 cycles, missed | `make test` (verif_perf_recomp_read_buffer) |
 | Worst read, 128 in flight, DRAM at 80 cycles, background running | at most 400 cycles | 585 cycles, missed | `make test` (verif_perf_worst_read) |
+| Worst read, 128 in flight, DRAM at 80 cycles, background running | at most 400 cycles | 585 to 752 cycles on seeds 1 to 4, missed | `make test` (verif_perf_worst_read) |
 | Read meeting a running recompaction | at most 400 cycles | 431 cycles, missed | `make test` (verif_perf_recomp_read) |
 | Read meeting a running recompaction | at most 400 cycles | 431 cycles in the last full run, 473 cycles run alone since the MSHR replay choice is registered (422 before it), missed | `make test` (verif_perf_recomp_read) |
 | Stream demand miss rate, eight streams | below 2% | 0.00% (0 of 1,472 segments, every stride) | `make test` (verif_perf_streams) |
