@@ -79,9 +79,11 @@ module mcc_desc_cache
   output logic                       o_hole_valid,
   output logic [SEG_W-1:0]           o_hole_seg,
 
-  // Free stack top and chunk release
+  // Offered free chunks, the pop a cycle after the take, chunk release
   input  logic                       i_stk_valid,
   input  logic [CHUNK_W-1:0]         i_stk_chunk,
+  input  logic                       i_stk_next_valid,
+  input  logic [CHUNK_W-1:0]         i_stk_next_chunk,
   output logic                       o_stk_pop,
   output logic                       o_free_valid,
   input  logic                       i_free_ready,
@@ -815,11 +817,22 @@ module mcc_desc_cache
   mask_mode_e                place_mask_mode;
   logic [SBURST_W-1:0]       place_mask_sburst;
 
+  // Offer left for this cycle. The pop of last cycle's take reaches the
+  // stack only now, so that take still occupies the first offer.
+  logic                      take_pend_r;
+  logic [CHUNK_W-1:0]        take_chunk_r;
+  logic                      offer_valid;
+  logic [CHUNK_W-1:0]        offer_chunk;
+  logic                      take;
+
+  assign offer_valid = take_pend_r ? i_stk_next_valid : i_stk_valid;
+  assign offer_chunk = take_pend_r ? i_stk_next_chunk : i_stk_chunk;
+
   mcc_dc_place u_place (
     .i_desc      (desc_cur),
     .i_req       (b_req_r),
-    .i_stk_valid (i_stk_valid),
-    .i_stk_chunk (i_stk_chunk),
+    .i_stk_valid (offer_valid),
+    .i_stk_chunk (offer_chunk),
     .o_bop_valid (place_bop_valid),
     .o_bop       (place_bop),
     .o_changed   (place_changed),
@@ -848,7 +861,24 @@ module mcc_desc_cache
   assign upd_desc  = is_done ? b_bg_desc_r : (mark_upd ? mark_cmp_desc : place_desc);
   assign set_dirty = upd || (good_hit && b_req_r.op == OP_DESC_FIX);
 
-  assign o_stk_pop = good_hit && place_pop;
+  // Chunk take, popped from the stack a cycle later
+  assign take = good_hit && place_pop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_init) begin
+      take_pend_r <= 1'b0;
+    end else begin
+      take_pend_r <= take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      take_chunk_r <= offer_chunk;
+    end
+  end
+
+  assign o_stk_pop = take_pend_r;
 
   // Burst operation
   always_comb begin
@@ -1636,6 +1666,20 @@ module mcc_desc_cache
     $onehot0({a_lookup, fill_write, drain}));
   a_flush_done_clean : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
     o_flush_done |-> !dirty_found);
+
+  // A taken chunk was on offer, and the pop removes that chunk
+  a_take_offered : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    take |-> offer_valid && offer_chunk != '0);
+  a_pop_is_take : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    o_stk_pop |-> i_stk_valid && i_stk_chunk == take_chunk_r);
+
+  // No chunk is handed out twice: back-to-back takes get distinct chunks, and
+  // a chunk placed in a descriptor is off the offer until it is freed again
+  a_take_distinct : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    take && take_pend_r |-> offer_chunk != take_chunk_r);
+  a_taken_off_offer : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    take_pend_r |=> !(i_stk_valid && i_stk_chunk == $past(take_chunk_r))
+                    && !(i_stk_next_valid && i_stk_next_chunk == $past(take_chunk_r)));
 `endif
 
 endmodule

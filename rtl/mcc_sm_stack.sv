@@ -16,9 +16,11 @@ module mcc_sm_stack #(
   input  logic                          i_clear,
   input  logic                          i_xfer_en,
 
-  // Top of the stack
+  // Offered chunks, registered; a pop takes the first
   output logic                          o_top_valid,
   output logic [CHUNK_W-1:0]            o_top_chunk,
+  output logic                          o_next_valid,
+  output logic [CHUNK_W-1:0]            o_next_chunk,
   input  logic                          i_pop,
 
   // Pushes
@@ -43,6 +45,7 @@ module mcc_sm_stack #(
   // Counts
   output logic                          o_empty,
   output logic [DEPTH_W-1:0]            o_depth,
+  output logic [1:0]                    o_offered,
   output logic [COUNT_W-1:0]            o_blocks,
   output logic                          o_refill_pending
 );
@@ -72,6 +75,7 @@ module mcc_sm_stack #(
   logic [BLOCK-1:0][CHUNK_W-1:0] xfer_data_r;
 
   logic             pop;
+  logic             take;
   logic             push;
   logic             spill_start;
   logic             refill_start;
@@ -80,9 +84,45 @@ module mcc_sm_stack #(
   logic [IDX_W-1:0] push_idx;
   logic [BLK_W-1:0] land_blk;
 
-  assign o_top_valid  = (depth_r != '0);
-  assign o_top_chunk  = mem_r[top_r];
-  assign pop          = i_pop && o_top_valid;
+  // ==========================================================================
+  // Offer registers
+  // ==========================================================================
+
+  // Two chunks wait in registers above the ring, so that a consumer that
+  // registers its pop can take the second one in the cycle after a take.
+  // A taken offer is refilled from the ring top in the same cycle.
+  logic [1:0]         offer_valid_r;
+  logic [CHUNK_W-1:0] offer_chunk_r [2];
+  logic [1:0]         offer_kept;
+  logic [CHUNK_W-1:0] kept_chunk;
+  logic [CHUNK_W-1:0] ring_top;
+
+  assign take       = i_pop && offer_valid_r[0];
+  assign offer_kept = take ? {1'b0, offer_valid_r[1]} : offer_valid_r;
+  assign kept_chunk = take ? offer_chunk_r[1] : offer_chunk_r[0];
+  assign ring_top   = mem_r[top_r];
+  assign pop        = !i_clear && (depth_r != '0) && !offer_kept[1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      offer_valid_r <= '0;
+    end else begin
+      offer_valid_r <= {offer_kept[1] || (offer_kept[0] && pop), offer_kept[0] || pop};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    offer_chunk_r[0] <= offer_kept[0] ? kept_chunk : ring_top;
+    if (pop) begin
+      offer_chunk_r[1] <= ring_top;
+    end
+  end
+
+  assign o_top_valid  = offer_valid_r[0];
+  assign o_top_chunk  = offer_chunk_r[0];
+  assign o_next_valid = offer_valid_r[1];
+  assign o_next_chunk = offer_chunk_r[1];
+  assign o_offered    = 2'(offer_valid_r[0]) + 2'(offer_valid_r[1]);
 
   // Pushes stop short of the room a pending refill will need
   assign o_push_ready = !i_clear
@@ -176,7 +216,7 @@ module mcc_sm_stack #(
   assign o_xfer_block     = xfer_block_r;
   assign o_xfer_data      = xfer_data_r;
 
-  assign o_empty          = (depth_r == '0) && (blocks_r == '0) && !refill_r;
+  assign o_empty          = (depth_r == '0) && (blocks_r == '0) && !refill_r && !offer_valid_r[0];
   assign o_depth          = depth_r;
   assign o_blocks         = blocks_r;
   assign o_refill_pending = refill_r;
@@ -218,8 +258,22 @@ module mcc_sm_stack #(
   a_room_for_refill : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     refill_r |-> depth_r + DEPTH_W'(BLOCK) <= DEPTH_W'(DEPTH));
 
-  a_pop_nonempty : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_pop_offered : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_pop |-> o_top_valid);
+
+  a_offer_packed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_next_valid |-> o_top_valid);
+
+  // The two offers are distinct chunks and never the chunk 0
+  a_offer_distinct : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_next_valid |-> o_next_chunk != o_top_chunk);
+
+  a_offer_nonzero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_top_valid |-> o_top_chunk != '0) and (o_next_valid |-> o_next_chunk != '0));
+
+  // A refilled offer holds the ring top of the cycle before
+  a_offer_from_top : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    pop |=> (offer_valid_r[1] ? offer_chunk_r[1] : offer_chunk_r[0]) == $past(ring_top));
 
   a_top_position : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     top_r == IDX_W'(int'({bottom_r, OFF_W'(0)}) + int'(depth_r) - 1));
@@ -251,6 +305,12 @@ module mcc_sm_stack #(
           end
         end
       end
+      for (int o = 0; o < 2; o++) begin
+        if (offer_valid_r[o] && !(take && o == 0)) begin
+          a_push_not_offered : assert (offer_chunk_r[o] != i_push_chunk)
+          else $error("mcc_sm_stack: chunk %0h pushed while on offer", i_push_chunk);
+        end
+      end
     end
   end
 `endif
@@ -263,6 +323,7 @@ module mcc_sm_stack #(
       assert (top_r == IDX_W'({bottom_r, OFF_W'(0)} + IDX_W'(depth_r) - 1'b1));
       assert (!xfer_valid_r || busy_r);
       assert (xfer_kind_ok);
+      assert (!offer_valid_r[1] || offer_valid_r[0]);
     end
   end
 `endif

@@ -16,9 +16,12 @@ module mcc_space_mgr
   input  logic                    i_dealloc_retired,
   input  logic                    i_pause,          // flush in progress
 
-  // Stack top to the descriptor pipeline
+  // Offered chunks to the descriptor pipeline; the pop comes a cycle after
+  // the take and removes the first
   output logic                    o_stk_valid,
   output logic [CHUNK_W-1:0]      o_stk_chunk,
+  output logic                    o_stk_next_valid,
+  output logic [CHUNK_W-1:0]      o_stk_next_chunk,
   input  logic                    i_stk_pop,
 
   // Chunks released by the descriptor pipeline
@@ -132,6 +135,10 @@ module mcc_space_mgr
   logic                                   stk_clear;
   logic                                   top_valid;
   logic [CHUNK_W-1:0]                     top_chunk;
+  logic                                   next_valid;
+  logic [CHUNK_W-1:0]                     next_chunk;
+  logic [1:0]                             offered;
+  logic                                   offer_left;
   logic                                   push_valid;
   logic                                   push_ready;
   logic [CHUNK_W-1:0]                     push_chunk;
@@ -172,6 +179,8 @@ module mcc_space_mgr
     .i_xfer_en        (init_done_r),
     .o_top_valid      (top_valid),
     .o_top_chunk      (top_chunk),
+    .o_next_valid     (next_valid),
+    .o_next_chunk     (next_chunk),
     .i_pop            (i_stk_pop),
     .i_push_valid     (push_valid),
     .o_push_ready     (push_ready),
@@ -188,12 +197,18 @@ module mcc_space_mgr
     .i_xfer_data      (xfer_rdata),
     .o_empty          (stk_empty),
     .o_depth          (stk_depth),
+    .o_offered        (offered),
     .o_blocks         (stk_blocks),
     .o_refill_pending (refill_pending)
   );
 
-  assign o_stk_valid = top_valid && init_done_r;
-  assign o_stk_chunk = top_chunk;
+  assign o_stk_valid      = top_valid && init_done_r;
+  assign o_stk_chunk      = top_chunk;
+  assign o_stk_next_valid = next_valid && init_done_r;
+  assign o_stk_next_chunk = next_chunk;
+
+  // An offer the pipeline may take this cycle
+  assign offer_left = i_stk_pop ? next_valid : top_valid;
 
   // ==========================================================================
   // Init sequencer
@@ -731,15 +746,15 @@ module mcc_space_mgr
     end else begin
       empty_r         <= empty_now;
       ev_empty_r      <= empty_now && !empty_r;
-      free_chunks_r   <= CHUNK_W'(stk_depth)
+      free_chunks_r   <= CHUNK_W'(stk_depth) + CHUNK_W'(offered)
                          + {stk_blocks[CHUNK_W-5:0], 4'b0000}
                          + (refill_pending ? CHUNK_W'(STACK_BLOCK) : '0);
 
-      // A write may have parked on any cycle without a top entry
-      refill_unpark_r <= starved_r && top_valid;
-      if (init_done_r && !top_valid) begin
+      // A write may have parked on any cycle without an offer left
+      refill_unpark_r <= starved_r && offer_left;
+      if (init_done_r && !offer_left) begin
         starved_r <= 1'b1;
-      end else if (starved_r && top_valid) begin
+      end else if (starved_r && offer_left) begin
         starved_r <= 1'b0;
       end
 

@@ -236,6 +236,8 @@ module mcc_top
   // space manager
   logic                       stk_valid;
   logic [CHUNK_W-1:0]         stk_chunk;
+  logic                       stk_next_valid;
+  logic [CHUNK_W-1:0]         stk_next_chunk;
   logic                       stk_pop;
   logic                       free_valid;
   logic                       free_ready;
@@ -623,6 +625,8 @@ module mcc_top
     .i_mark_busy_gran (mark_busy_gran),
     .i_stk_valid      (stk_valid),
     .i_stk_chunk      (stk_chunk),
+    .i_stk_next_valid (stk_next_valid),
+    .i_stk_next_chunk (stk_next_chunk),
     .o_stk_pop        (stk_pop),
     .o_free_valid     (free_valid),
     .i_free_ready     (free_ready),
@@ -716,6 +720,8 @@ module mcc_top
     .i_pause           (flush_busy),
     .o_stk_valid       (stk_valid),
     .o_stk_chunk       (stk_chunk),
+    .o_stk_next_valid  (stk_next_valid),
+    .o_stk_next_chunk  (stk_next_chunk),
     .i_stk_pop         (stk_pop),
     .i_free_valid      (free_valid),
     .o_free_ready      (free_ready),

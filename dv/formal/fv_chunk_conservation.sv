@@ -60,6 +60,9 @@ module fv_chunk_conservation #(
 
   logic                          top_valid;
   logic [CHUNK_W-1:0]            top_chunk;
+  logic                          next_valid;
+  logic [CHUNK_W-1:0]            next_chunk;
+  logic [1:0]                    offered;
   logic                          pop;
   logic                          push_valid;
   logic                          push_ready;
@@ -89,6 +92,8 @@ module fv_chunk_conservation #(
     .i_xfer_en        (1'b1),
     .o_top_valid      (top_valid),
     .o_top_chunk      (top_chunk),
+    .o_next_valid     (next_valid),
+    .o_next_chunk     (next_chunk),
     .i_pop            (pop),
     .i_push_valid     (push_valid),
     .o_push_ready     (push_ready),
@@ -105,6 +110,7 @@ module fv_chunk_conservation #(
     .i_xfer_data      (xfer_rdata),
     .o_empty          (empty),
     .o_depth          (depth),
+    .o_offered        (offered),
     .o_blocks         (blocks),
     .o_refill_pending (refill_pending)
   );
@@ -173,10 +179,10 @@ module fv_chunk_conservation #(
   // Where every chunk is
   // ==========================================================================
 
-  // Every place a free chunk can be: on chip, in the DRAM stack, or in a
-  // spill that has not been sent yet. A refill in flight still counts its
-  // DRAM block.
-  localparam int PLACES = DEPTH + BLOCKS * BLOCK + BLOCK;
+  // Every place a free chunk can be: on offer, on chip, in the DRAM stack,
+  // or in a spill that has not been sent yet. A refill in flight still
+  // counts its DRAM block.
+  localparam int PLACES = DEPTH + BLOCKS * BLOCK + BLOCK + 2;
   localparam int SUM_W  = 8;
 
   logic [PLACES-1:0]  place_valid;
@@ -206,6 +212,10 @@ module fv_chunk_conservation #(
       place_valid[DEPTH+BLOCKS*BLOCK+j] = spill_unsent;
       place_chunk[DEPTH+BLOCKS*BLOCK+j] = xfer_data[j];
     end
+    place_valid[PLACES-2] = top_valid;
+    place_chunk[PLACES-2] = top_chunk;
+    place_valid[PLACES-1] = next_valid;
+    place_chunk[PLACES-1] = next_chunk;
   end
 
   always_comb begin
@@ -213,7 +223,7 @@ module fv_chunk_conservation #(
     for (int c = 1; c <= CHUNKS; c++) begin
       stack_owned += SUM_W'(owner_r[c] == OWN_STACK);
     end
-    free_count = SUM_W'(depth) + SUM_W'(BLOCK) * (SUM_W'(blocks) + SUM_W'(refill_pending));
+    free_count = SUM_W'(depth) + SUM_W'(offered) + SUM_W'(BLOCK) * (SUM_W'(blocks) + SUM_W'(refill_pending));
   end
 
   logic conserved;

@@ -11,7 +11,7 @@ bind mcc_sm_stack mcc_chunk_check #(
   .i_clk            (i_clk),
   .i_rst_n          (i_rst_n),
   .i_clear          (i_clear),
-  .i_pop            (pop),
+  .i_pop            (take),
   .i_top_chunk      (o_top_chunk),
   .i_push           (push),
   .i_push_chunk     (i_push_chunk),
@@ -24,7 +24,7 @@ bind mcc_sm_stack mcc_chunk_check #(
   .i_xfer_data      (o_xfer_data),
   .i_land           (land_ok),
   .i_land_data      (i_xfer_data),
-  .i_depth          (depth_r),
+  .i_depth          (depth_r + DEPTH_W'(o_offered)),
   .i_held_blocks    (blocks_r),
   .i_refill_pending (refill_r)
 );

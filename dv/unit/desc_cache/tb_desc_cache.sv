@@ -80,6 +80,8 @@ module tb_desc_cache;
   logic [SLOT_W-1:0]    rc_drop_slot;
   logic                 stk_valid;
   logic [CHUNK_W-1:0]   stk_chunk;
+  logic                 stk_next_valid;
+  logic [CHUNK_W-1:0]   stk_next_chunk;
   logic                 stk_pop;
   logic                 free_valid;
   logic                 free_ready;
@@ -168,6 +170,8 @@ module tb_desc_cache;
     .o_rc_drop_slot   (rc_drop_slot),
     .i_stk_valid      (stk_valid),
     .i_stk_chunk      (stk_chunk),
+    .i_stk_next_valid (stk_next_valid),
+    .i_stk_next_chunk (stk_next_chunk),
     .o_stk_pop        (stk_pop),
     .o_free_valid     (free_valid),
     .i_free_ready     (free_ready),
@@ -318,16 +322,20 @@ module tb_desc_cache;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      stk_valid  <= 1'b0;
-      free_ready <= 1'b0;
+      stk_valid      <= 1'b0;
+      stk_next_valid <= 1'b0;
+      free_ready     <= 1'b0;
     end else begin
       if (stk_pop) begin
         `CHECK(stk_valid && stack.size() > 0, "pop of an empty stack")
         popped[stack[0]] = 1'b1;
         void'(stack.pop_front());
       end
-      stk_valid <= (stack.size() > 0) && !stack_off;
-      stk_chunk <= (stack.size() > 0) ? stack[0] : '0;
+      // Two offers, as the space manager registers them
+      stk_valid      <= (stack.size() > 0) && !stack_off;
+      stk_chunk      <= (stack.size() > 0) ? stack[0] : '0;
+      stk_next_valid <= (stack.size() > 1) && !stack_off;
+      stk_next_chunk <= (stack.size() > 1) ? stack[1] : '0;
 
       if (free_valid && free_ready) begin
         freed.push_back(free_chunk);

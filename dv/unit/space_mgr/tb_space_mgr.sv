@@ -34,6 +34,8 @@ module tb_space_mgr;
   logic                 pause;
   logic                 stk_valid;
   logic [CHUNK_W-1:0]   stk_chunk;
+  logic                 stk_next_valid;
+  logic [CHUNK_W-1:0]   stk_next_chunk;
   logic                 stk_pop;
   logic                 free_valid;
   logic                 free_ready;
@@ -97,6 +99,8 @@ module tb_space_mgr;
     .i_pause           (pause),
     .o_stk_valid       (stk_valid),
     .o_stk_chunk       (stk_chunk),
+    .o_stk_next_valid  (stk_next_valid),
+    .o_stk_next_chunk  (stk_next_chunk),
     .i_stk_pop         (stk_pop),
     .i_free_valid      (free_valid),
     .o_free_ready      (free_ready),
@@ -321,26 +325,46 @@ module tb_space_mgr;
   int           retired = 0;
   int           locks [int];
 
-  // The pipeline pops in the same cycle the top is offered
-  logic pop_roll;
+  // The pipeline takes an offered chunk and pops it a cycle later; while
+  // that pop is on its way, the first offer is still the chunk taken
+  logic               pop_roll;
+  logic               take;
+  logic [CHUNK_W-1:0] take_chunk;
+  logic               take_pend_r;
+  logic [CHUNK_W-1:0] take_chunk_r;
 
   always @(posedge clk) begin
     pop_roll <= ($urandom % 100) < pop_pct;
   end
 
-  assign stk_pop = rst_n && stk_valid && pop_roll;
+  assign take       = rst_n && pop_roll && (take_pend_r ? stk_next_valid : stk_valid);
+  assign take_chunk = take_pend_r ? stk_next_chunk : stk_chunk;
+  assign stk_pop    = take_pend_r;
 
   always @(posedge clk) begin
-    if (rst_n && stk_pop) begin
-      if (!held.exists(stk_chunk)) begin
-        fail($sformatf("popped chunk %0d that the stack does not hold", stk_chunk));
+    if (!rst_n) begin
+      take_pend_r <= 1'b0;
+    end else begin
+      take_pend_r  <= take;
+      take_chunk_r <= take_chunk;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && stk_pop && !(stk_valid && stk_chunk == take_chunk_r)) begin
+      fail($sformatf("pop of chunk %0d, first offer %0d valid %0b", take_chunk_r, stk_chunk,
+                     stk_valid));
+    end
+    if (rst_n && take) begin
+      if (!held.exists(take_chunk)) begin
+        fail($sformatf("took chunk %0d that the stack does not hold", take_chunk));
       end else begin
-        held.delete(stk_chunk);
+        held.delete(take_chunk);
       end
-      if (stk_chunk == '0) begin
-        fail("popped chunk 0");
+      if (take_chunk == '0) begin
+        fail("took chunk 0");
       end
-      popped_q.push_back(stk_chunk);
+      popped_q.push_back(take_chunk);
     end
     if (rst_n && free_valid && free_ready) begin
       if (held.exists(free_chunk)) begin
