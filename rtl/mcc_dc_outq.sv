@@ -232,8 +232,26 @@ module mcc_dc_outq
   assign over_threshold = upd_r && (holes >= TAIL_W'(i_recomp_threshold))
                         && (holes != '0);
   assign o_stage_valid  = valid_r;
-  assign o_hole_valid   = upd_r && valid_r && (holes != '0);
-  assign o_hole_seg     = seg_r;
+
+  // Hole report, registered: the count of 32 lines leaves no time to cross
+  // into the space manager in the same cycle
+  logic             hole_valid_r;
+  logic [SEG_W-1:0] hole_seg_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      hole_valid_r <= 1'b0;
+    end else begin
+      hole_valid_r <= upd_r && valid_r && (holes != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    hole_seg_r <= seg_r;
+  end
+
+  assign o_hole_valid = hole_valid_r;
+  assign o_hole_seg   = hole_seg_r;
 
   // ==========================================================================
   // Recompaction candidates

@@ -898,6 +898,7 @@ module mcc_desc_cache
   // read path.
   logic                      err_fill_r;
   logic [SEG_W-1:0]          err_seg_r;
+  logic [BURST_ADDR_W-1:0]   err_base_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_init) begin
@@ -909,12 +910,17 @@ module mcc_desc_cache
     end
   end
 
+  // The table base is registered so that the address sum starts at a register
+  always_ff @(posedge i_clk) begin
+    err_base_r <= i_cfg.desc_base;
+  end
+
   always_comb begin
     err_push          = err_fill_r && !err_full;
     err_in            = '0;
     err_in.kind       = ERR_BAD_DESC;
     err_in.host_addr  = {err_seg_r, 11'd0};
-    err_in.dram_addr  = {i_cfg.desc_base + BURST_ADDR_W'(err_seg_r), 6'd0};
+    err_in.dram_addr  = {err_base_r + BURST_ADDR_W'(err_seg_r), 6'd0};
   end
 
   // Chunks of a segment that became empty, and every deallocate in order
