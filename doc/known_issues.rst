@@ -120,15 +120,22 @@ figure, the make target that measured it and what limits it.
        heads, and that of the arbiter by 2,333 ps (2,914 ps before), from the
        row-hammer table into the AR and AW queues. The ID pool has 9,393
        cells against 2,011, since its free list is 256 IDs of 8 bits in flops.
-       29-bit step subtraction. The descriptor cache's placement no longer
-       scans the 32 lines of the segment, and its masks, hole count and
-       recompaction candidacy are computed a stage later. Synthesized alone
+       The descriptor cache's placement no longer scans the 32 lines of the
+       segment, and its masks, hole count and recompaction candidacy are
+       computed a stage later. Synthesized alone
        (``make synth-unit UNIT=mcc_desc_cache``), the descriptor cache missed
-       by 790 ps before that split and misses by 741 ps after it, both
-       on the path from the compare stage's request register through the
-       placement to o_stk_pop, the free stack's pop in the same cycle
-       (Microarchitecture document, section 9.4). ``make synth`` has not been
-       run on the split.
+       by 790 ps before that split and by 741 ps after it, both on the path
+       from the compare stage's request register through the placement to
+       o_stk_pop. The free stack now offers two registered chunks and the pop
+       leaves a register a cycle after the take, and the same target then
+       missed by 132 ps, on the hole count to o_hole_valid. With the hole
+       report and the error record's table base registered it misses by
+       144 ps, on the compare stage's request register through the placement
+       to the entry state's dirty bits (-144 ps) and on the MSHR unit's free
+       count through the lookup grant to o_bg_ready (-139 ps). Both need a
+       change of the stage, not of the placement alone (Microarchitecture
+       document, section 9.4). The space manager alone
+       (``make synth-unit UNIT=mcc_space_mgr``) meets the clock by 29 ps.
    * - Layout (``make pnr``)
      - The layout build is 436,279 cells with 85,380 registers, laid out as
        30 units from one configuration and constraint file, as the

@@ -125,7 +125,7 @@ lookups.
 The compare stage selects the way, forwards the last update of the segment
 and places the line (mcc_dc_place). Placement carries from one update to the
 next only the fields that it changes: the line's code, offset and poison bit,
-the tail, a chunk pointer taken from the top of the free stack, and the test
+the tail, a chunk pointer taken from the free stack's offer, and the test
 for an empty segment with the return of every chunk. No decision looks at the
 other lines of the segment, so the placement takes few logic levels after the
 way select. The rules are those of the Interface document, section 4.3.
@@ -135,8 +135,8 @@ way select. The rules are those of the Interface document, section 4.3.
   burst, and the tail moves to its new end.
 * Any other growing or new line goes to the tail, which first rounds up to the
   next burst when the line would cross one. When the tail passes the chunks
-  that the segment holds, the top of the free stack becomes its next chunk in
-  the same cycle.
+  that the segment holds, the chunk on offer from the free stack becomes its
+  next chunk in the same cycle (section 7.1).
 * A line that would pass granule 256, or that needs a chunk while the stack is
   empty, is parked and raises a write candidate for recompaction, which carries
   the line and its new size (section 7.2).
@@ -498,8 +498,20 @@ with the compressor's first stage do not fit in one cycle.
 7.1 Free stack
 --------------
 
-The on-chip stack holds 64 pointers, and its top is offered to the descriptor
-pipeline in the same cycle. The space manager refills 16 pointers from DRAM
+The on-chip stack holds 64 pointers in a ring, and two more wait above it in
+offer registers (mcc_sm_stack). The space manager offers both to the
+descriptor pipeline, the first on o_stk_valid and o_stk_chunk and the second
+on o_stk_next_valid and o_stk_next_chunk. The placement takes a chunk in its
+own cycle, and the descriptor cache sends the pop from a register in the next
+cycle, so the pop no longer depends on the placement's decision. In that next
+cycle the first offer is still the chunk just taken, so a take in that cycle
+uses the second offer. The pop removes the first offer, the second moves up,
+and the ring top refills the free register in the same cycle. A write parks
+only when the offer it may use is empty, and the space manager then unparks
+the writes in the first cycle in which that offer holds a chunk again. Takes
+in consecutive cycles thus get distinct chunks while the ring holds any.
+
+The following rules hold for the ring. The space manager refills 16 pointers from DRAM
 when the stack holds fewer than 16 and spills 16 when it holds more than 48. A
 refill or spill starts only after the response of the previous stack transfer
 has returned, so a refill never reads DRAM entries that a spill has not yet
@@ -510,6 +522,14 @@ therefore see their responses one cycle after the arbiter. Requests leave with
 their burst addresses in registers. Init steps its address from DESC_BASE and
 then from STACK_BASE, and a stack transfer is offered one cycle after the stack
 raises it, once the sum of STACK_BASE and its block number is registered.
+
+FREE_CHUNKS counts the offered chunks with the ring, the DRAM blocks and a
+refill in flight. STACK_DEPTH counts the ring alone, 0 to 64, so up to two
+free chunks on chip are outside it. Assertions check that a taken chunk was
+on offer, that the pop removes the chunk taken, that back-to-back takes get
+distinct chunks, and that a chunk is never pushed while it is on offer. The
+chunk conservation proof counts the two offer registers as places of a free
+chunk.
 
 7.2 Recompaction
 ----------------
@@ -638,7 +658,7 @@ and it raises a new candidate only after it is retried, so parked writes on
 full segments leave the engine idle. A write recompaction that finds no holes
 puts its segment on a list of 8 (mcc_sm_full). The descriptor cache reports
 every update that leaves holes in its segment (o_hole_valid and o_hole_seg,
-from the hole count one stage after placement), and such an update of a listed segment pulses o_unpark and takes the segment
+registered after the hole count, two stages after placement), and such an update of a listed segment pulses o_unpark and takes the segment
 off the list. When a ninth segment finds the list full, the next update that
 leaves holes in any segment pulses o_unpark and empties the list. Each parked
 write that still does not fit then starts a recompaction again and lists its
@@ -961,33 +981,49 @@ computed a stage later in mcc_dc_outq, as are the hole count and recompaction
 candidacy.
 
 ``make synth-unit UNIT=mcc_desc_cache`` synthesizes the descriptor cache alone
-at full size (2,048 entries, 128 trackers). Its figures before and after the
-split are listed in the following table. The figure before was measured with
-the same steps on the RTL before the split. The estimate adds the wires, the
-clock tree and the port buffers of a layout, and the worst slack with ideal
-wires is taken before any repair.
+at full size (2,048 entries, 128 trackers, two threads). Its figures at four
+states of the RTL are listed in the following table: before the split of the
+compare stage, after it, with the registered stack pop (section 7.1), and with
+the registered hole report and error-record base as well. The estimate adds
+the wires, the clock tree and the port buffers of a layout, and the worst
+slack with ideal wires is taken before any repair.
 
-=====================================  ====================  ====================
-Figure                                 Before the split      After the split
-=====================================  ====================  ====================
-Estimated slack of a layout            -790 ps               -741 ps
-Latest path of the estimate            b_req_r to o_stk_pop  b_req_r to o_stk_pop
-Worst slack with ideal wires           -1,665 ps             -1,870 ps
-Cells                                  314,552               317,447
-Registers                              47,624                48,088
-=====================================  ====================  ====================
+=================================  ==============  ==============  ================  ======================
+Figure                             Before split    After split     Registered pop    Registered hole report
+=================================  ==============  ==============  ================  ======================
+Estimated slack of a layout        -790 ps         -741 ps         -132 ps           -144 ps
+Latest path of the estimate        b_req_r to      b_req_r to      u_outq.code_r to  b_req_r to
+                                   o_stk_pop       o_stk_pop       o_hole_valid      u_state.dirty_r
+Worst slack with ideal wires       -1,665 ps       -1,870 ps       -1,528 ps         -1,539 ps
+Cells                              314,552         317,447         331,471           332,099
+Registers                          47,624          48,088          49,538            49,599
+=================================  ==============  ==============  ================  ======================
 
-The split gains 49 ps and the stage still misses the clock. Its latest path
-runs from the request register through the tag and forwarding compare, the
-way select and the tail and chunk test of the placement to o_stk_pop, which
-must leave the unit within 20% of the period, because the free stack pops in
-the same cycle. A registered pop, with the pipeline holding off a second new
-chunk in the next cycle, is the next step. The worst paths with ideal wires
-end at the address pins of the tag and data RAMs, before the split from the
-fill queue's read pointer and after it from the compare stage's request
-register through the lookup grant, on nets of high fan-out that a layout
-buffers. That figure moves by some 200 ps between runs on nearly the same
-RTL, so the estimate is the one that counts.
+The split gained 49 ps. The registered pop gained 609 ps more: the path from
+the request register through the placement to o_stk_pop, which had to leave
+the unit within 20% of the period, is gone, since o_stk_pop now leaves a
+register. The paths that then limited were the hole count of the 32 lines to
+o_hole_valid (-132 ps), the placement's burst granules into the poison mark
+unit's shadow masks (-110 ps), the MSHR unit's free count through the lookup
+grant to o_bg_ready (-75 ps) and the configuration's table base through the
+error record's address sum (-56 ps). The second attempt registered
+o_hole_valid and o_hole_seg in mcc_dc_outq and the table base of the error
+record. Its estimate still misses by 144 ps, on two paths that the first run
+had hidden or placed lower. One runs from the compare stage's request
+register through the placement's result to the entry state's dirty bits in
+mcc_dc_state (-144 ps). The other runs from the MSHR unit's free count
+through the lookup grant to o_bg_ready (-139 ps) and o_req_ready (-61 ps).
+The shadow-mask path is no longer among the latest. The latest figure moves
+by some 10 to 100 ps between runs on nearly the same RTL, so the two misses
+are of one size. The unit therefore still misses the clock after the two
+attempts that this step allowed. The worst paths with ideal wires end at the
+address pins of the data RAM, from the fill queue's read pointer, on nets of
+high fan-out that a layout buffers.
+
+``make synth-unit UNIT=mcc_space_mgr UNIT_PARAMS="TRACKERS=128"`` synthesizes
+the space manager alone. Its estimate meets the clock by 29 ps (37,516 cells,
+7,193 registers), with the latest path in the recompaction engine's line count
+and no path of the free stack among the latest.
 
 ``make stage-timing`` times the routed glue, select, placement and state units
 together at the slow corner in OpenSTA, with the netlists and parasitics that
