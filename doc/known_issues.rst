@@ -67,9 +67,20 @@ figure, the make target that measured it and what limits it.
        own segment's, the write and its own access. These are five DRAM
        round trips, which alone take the 400 cycles.
    * - Timing at 533 MHz, full size (``make synth``)
-     - The synthesis estimate misses the clock by 1,018 ps (868,981 cells).
-       The latest paths run in the arbiter's ID pool, from its next-valid
-       register into its next-ID register (-1,018 ps), and in the descriptor
+     - The synthesis estimate misses the clock by 170 ps (934,710 cells,
+       168,886 registers), measured by ``make synth`` on today's RTL with
+       the free stack's registered pop. All four latest paths start at the
+       descriptor cache's compare-stage request register and end in the
+       entry state's write-buffer bits (-170 ps), the forwarded descriptor
+       (-164 ps) and the write buffer RAM's write enable (-163 ps). Next come
+       the arbiter's W queue entries to o_mem_wuser (-75 to -70 ps). With
+       ideal wires the worst slack is -3,284 ps, and the ten worst ends are
+       the arbiter's AR and AW queue entries and the row-hammer table's
+       first-stage bank register, all from the table's second-stage bank
+       register (-3,284 to -3,199 ps). The run before, described below,
+       missed by 1,018 ps (868,981 cells). Its latest paths ran in the
+       arbiter's ID pool, from its next-valid register into its next-ID
+       register (-1,018 ps), and in the descriptor
        cache, from the MSHR unit's held read into the write buffer RAM's read
        address (-985 ps) and from its fill queue's read pointer into the
        error record queue (-981 ps). The previous run, before the recompaction
@@ -80,8 +91,8 @@ figure, the make target that measured it and what limits it.
        burst writer (+39 ps), the tracker pool (+9 ps) and the register file
        (+281 ps) meet the clock on their own. The burst writer's merge output
        and the space manager's responses, the two misses of the previous
-       figure (-729 and -723 ps), are now registered. The best figure is a
-       miss of 251 ps, on an earlier state of the RTL, on the prefetcher's
+       figure (-729 and -723 ps), are now registered. The best figure before
+       the current one was a miss of 251 ps, on an earlier state of the RTL, on the prefetcher's
        29-bit step subtraction. The descriptor cache's compare stage, which
        selects the way, forwards, places and updates the entry state in one
        cycle, needs a pipeline stage of its own.
@@ -90,8 +101,7 @@ figure, the make target that measured it and what limits it.
        of its held misses in registers, and the error record of a bad fill
        is formed a cycle after the fill from a registered segment. The MSHR
        unit also chooses its replay and its fill request a cycle ahead and
-       offers a free entry from a free list. ``make synth`` has not been run
-       on the whole block since. The units synthesized alone at full size
+       offers a free entry from a free list. The units synthesized alone at full size
        (``make synth TOP=unit FULL_PARAMS=``, two threads) give the slack
        estimates after layout in the following table.
 

@@ -1025,6 +1025,12 @@ the space manager alone. Its estimate meets the clock by 29 ps (37,516 cells,
 7,193 registers), with the latest path in the recompaction engine's line count
 and no path of the free stack among the latest.
 
+``make synth`` on the whole block at full size, with the same RTL, misses by
+170 ps (934,710 cells). Its four latest paths run from the compare stage's
+request register into the entry state's write-buffer bits, the forwarded
+descriptor and the write buffer RAM's write enable (-170 to -163 ps), so the
+compare stage's update of the entry state is the path to shorten next.
+
 ``make stage-timing`` times the routed glue, select, placement and state units
 together at the slow corner in OpenSTA, with the netlists and parasitics that
 ``make pnr`` leaves. The figures in the following table were measured on the
