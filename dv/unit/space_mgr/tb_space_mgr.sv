@@ -332,6 +332,7 @@ module tb_space_mgr;
   logic [CHUNK_W-1:0] take_chunk;
   logic               take_pend_r;
   logic [CHUNK_W-1:0] take_chunk_r;
+  int                 second_takes = 0;
 
   always @(posedge clk) begin
     pop_roll <= ($urandom % 100) < pop_pct;
@@ -356,6 +357,7 @@ module tb_space_mgr;
                      stk_valid));
     end
     if (rst_n && take) begin
+      if (take_pend_r) second_takes++;
       if (!held.exists(take_chunk)) begin
         fail($sformatf("took chunk %0d that the stack does not hold", take_chunk));
       end else begin
@@ -722,6 +724,8 @@ module tb_space_mgr;
     ds_ready_pct = 70;
     wait_for_free(CHUNK_LAST, 20000);
     $display("refills %0d, spills %0d", refills, spills);
+    $display("takes of the second offer %0d", second_takes);
+    if (second_takes == 0) fail("no take of the second offer");
 
     // ------------------------------------------------------------------------
     // Deallocate
