@@ -970,9 +970,10 @@ chipkill proof, and the two induction proofs under half a minute each.
 The harness hands every chunk it holds to the stack, gives each popped chunk
 to one of two segments and may free any chunk that the stack does not hold.
 The DRAM stack is a model that answers each transfer after any delay and may
-fail a refill. Free chunks on chip, in DRAM and in a spill not yet sent,
-together with the chunks held by segments and the harness, must equal the
-total, no chunk may be held twice, and a pop must return a free chunk. The
+fail a refill. Free chunks in the two offer registers, in the ring, in DRAM
+and in a spill not yet sent, together with the chunks held by segments and the harness, must equal the
+total, no chunk may be held twice, and a pop must return a free chunk. A pop
+takes the first offer, as the descriptor cache's registered pop does. The
 clear and the init block count are tied off in the harness and are covered
 by the simulation checker of section 6.4.
 
@@ -983,6 +984,7 @@ Invariant                      Stated in             Content
 =============================  ====================  ======================================================================
 top position and depth         mcc_sm_stack          top is the bottom block plus depth minus one, depth within the ring
 refill room                    mcc_sm_stack          a pending refill leaves room for its block
+offers packed                  mcc_sm_stack          the second offer is valid only with the first
 a_xfer_kind                    mcc_sm_stack          the transfer in flight is a spill of the top DRAM block or a refill
                                                      of the block just above the count
 transfer_ok                    harness               the DRAM model's pending transfer matches the stack's
