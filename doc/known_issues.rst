@@ -145,6 +145,20 @@ figure, the make target that measured it and what limits it.
        described there, it missed by 1,018 ps (868,981 cells).
        The latest paths ran in the arbiter's ID pool, from its next-valid
        register into its next-ID register (-1,018 ps), and in the descriptor
+     - The synthesis estimate misses the clock by 170 ps (934,710 cells,
+       168,886 registers), measured by ``make synth`` on today's RTL with
+       the free stack's registered pop. All four latest paths start at the
+       descriptor cache's compare-stage request register and end in the
+       entry state's write-buffer bits (-170 ps), the forwarded descriptor
+       (-164 ps) and the write buffer RAM's write enable (-163 ps). Next come
+       the arbiter's W queue entries to o_mem_wuser (-75 to -70 ps). With
+       ideal wires the worst slack is -3,284 ps, and the ten worst ends are
+       the arbiter's AR and AW queue entries and the row-hammer table's
+       first-stage bank register, all from the table's second-stage bank
+       register (-3,284 to -3,199 ps). The run before, described below,
+       missed by 1,018 ps (868,981 cells). Its latest paths ran in the
+       arbiter's ID pool, from its next-valid register into its next-ID
+       register (-1,018 ps), and in the descriptor
        cache, from the MSHR unit's held read into the write buffer RAM's read
        address (-985 ps) and from its fill queue's read pointer into the
        error record queue (-981 ps). The previous run, before the recompaction
@@ -155,8 +169,8 @@ figure, the make target that measured it and what limits it.
        burst writer (+39 ps), the tracker pool (+9 ps) and the register file
        (+281 ps) meet the clock on their own. The burst writer's merge output
        and the space manager's responses, the two misses of the previous
-       figure (-729 and -723 ps), are now registered. The best figure is a
-       miss of 251 ps, on an earlier state of the RTL, on the prefetcher's
+       figure (-729 and -723 ps), are now registered. The best figure before
+       the current one was a miss of 251 ps, on an earlier state of the RTL, on the prefetcher's
        29-bit step subtraction. The descriptor cache's compare stage, which
        selects the way, forwards, places and updates the entry state in one
        cycle, needs a pipeline stage of its own.
@@ -172,6 +186,7 @@ figure, the make target that measured it and what limits it.
        descriptor cache's stage B request into the free stack depth and the
        mark's granule registers (-367 and -364 ps) and from the arbiter's W
        queue to o_mem_wuser (-306 ps). The units synthesized alone at full size
+       offers a free entry from a free list. The units synthesized alone at full size
        (``make synth TOP=unit FULL_PARAMS=``, two threads) give the slack
        estimates after layout in the following table.
 
@@ -202,15 +217,22 @@ figure, the make target that measured it and what limits it.
        before), from i_append_id into the list links, and that of the arbiter by 2,333 ps (2,914 ps before), from the
        row-hammer table into the AR and AW queues. The ID pool has 9,393
        cells against 2,011, since its free list is 256 IDs of 8 bits in flops.
-       29-bit step subtraction. The descriptor cache's placement no longer
-       scans the 32 lines of the segment, and its masks, hole count and
-       recompaction candidacy are computed a stage later. Synthesized alone
+       The descriptor cache's placement no longer scans the 32 lines of the
+       segment, and its masks, hole count and recompaction candidacy are
+       computed a stage later. Synthesized alone
        (``make synth-unit UNIT=mcc_desc_cache``), the descriptor cache missed
-       by 790 ps before that split and misses by 741 ps after it, both
-       on the path from the compare stage's request register through the
-       placement to o_stk_pop, the free stack's pop in the same cycle
-       (Microarchitecture document, section 9.4). ``make synth`` has not been
-       run on the split.
+       by 790 ps before that split and by 741 ps after it, both on the path
+       from the compare stage's request register through the placement to
+       o_stk_pop. The free stack now offers two registered chunks and the pop
+       leaves a register a cycle after the take, and the same target then
+       missed by 132 ps, on the hole count to o_hole_valid. With the hole
+       report and the error record's table base registered it misses by
+       144 ps, on the compare stage's request register through the placement
+       to the entry state's dirty bits (-144 ps) and on the MSHR unit's free
+       count through the lookup grant to o_bg_ready (-139 ps). Both need a
+       change of the stage, not of the placement alone (Microarchitecture
+       document, section 9.4). The space manager alone
+       (``make synth-unit UNIT=mcc_space_mgr``) meets the clock by 29 ps.
    * - Layout (``make pnr``)
      - The layout build is 436,279 cells with 85,380 registers, laid out as
        30 units from one configuration and constraint file, as the
