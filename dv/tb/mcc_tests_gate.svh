@@ -6,7 +6,7 @@
   // Every unit at work
   // ==========================================================================
 
-  // The line of bringup_line, then demand reads of a stride of segments that
+  // A line written and read back, as in bringup_line, then demand reads of a stride of segments that
   // trains the prefetcher, then a scrub pass with the host idle. Prefetch
   // fills and scrub reads are counted at the DRAM port, because the
   // synthesized netlist, which this test also runs on, keeps no inner names.
@@ -25,7 +25,11 @@
     int unsigned fills, line_reads, reads_before, scrub_reads, desc_scrubbed;
     int unsigned desc_reads[SEGMENTS];
 
-    t_bringup_line();
+    init_block(256, 1024);
+    write_wait(LINE_ADDR, make_line(7), '1, resp);
+    read_wait(LINE_ADDR, data, resp);
+    read_wait(LINE_ADDR + 40'h40, data, resp);
+    read_wait(LINE_ADDR, data, resp);
 
     // demand reads, one segment apart, each missing the descriptor cache
     for (int step = 0; step < TRAIN; step++) begin

@@ -403,6 +403,17 @@ module tb_top;
 
   `include "mcc_tb_util.svh"
   `include "mcc_tb_cover.svh"
+`ifdef MCC_NETLIST_TRACKERS
+  // The synthesized netlist keeps no inner names, so its run takes only the
+  // tests that watch the ports
+  `include "mcc_tests_gate.svh"
+
+  task automatic run_test(string name);
+    bit found;
+    run_gate_test(name, found);
+    if (!found) fail($sformatf("no gate-level test named %s", name));
+  endtask
+`else
   `include "mcc_tests_basic.svh"
   `include "mcc_tests_error.svh"
   `include "mcc_tests_perf.svh"
@@ -423,6 +434,7 @@ module tb_top;
   `include "mcc_tests_candidate.svh"
   `include "mcc_tests_scrub_release.svh"
   `include "mcc_tests_gate.svh"
+`endif
 
   function automatic void finish_run();
     if (finishing) return;
