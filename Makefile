@@ -21,7 +21,7 @@ BUILD_LAYOUT  := -GDESC_ENTRIES=512 -GTRACKERS=32
 export SIM_RUN SIM_RANDOM_START VERILATOR
 
 .PHONY: all lint lint-verilator lint-slang test test-vlt elab regs model \
-        coverage coverage-report formal mutants synth pnr gate-test gate-reset stage-timing clean
+        coverage coverage-report formal mutants synth pnr gate-test gate-reset clean
 
 all: lint elab test
 
@@ -130,30 +130,6 @@ gate-test:
 
 gate-reset:
 	$(MAKE) -f tools/synth.mk gate-reset
-
-# The descriptor cache's compare stage timed across its routed glue, select,
-# placement and state units in OpenSTA, after their layouts by make pnr
-STA           ?= sta
-STAGE_DIR     := $(BUILD)/syn/stage
-STAGE_ROUTED  := mcc_desc_cache_glue mcc_desc_cache_glue mcc_dc_select u_select \
-                 mcc_dc_place u_place mcc_dc_state u_state
-STAGE_OTHERS  := mcc_dc_mshr mcc_dc_wbuf mcc_dc_wbq mcc_dc_probe mcc_dc_outq \
-                 mcc_dc_mark mcc_dc_flush
-
-stage-timing:
-	mkdir -p $(STAGE_DIR)
-	awk -v names="$(STAGE_OTHERS)" \
-	  'BEGIN {split(names, list, " "); for (i in list) wanted[list[i]] = 1} \
-	   /^module / {name = $$2; sub(/[ (].*/, "", name); keep = (name in wanted)} \
-	   keep {print} keep && /^endmodule/ {keep = 0}' \
-	  $(BUILD)/syn/layout/$(TOP).v > $(STAGE_DIR)/others.v
-	test -s $(STAGE_DIR)/others.v
-	STAGE_PNR_DIR=$(abspath $(BUILD)/syn/pnr) STAGE_PARENT=mcc_desc_cache \
-	  STAGE_ROUTED="$(STAGE_ROUTED)" STAGE_OTHERS=$(STAGE_DIR)/others.v STAGE_THROUGH=u_place \
-	  STAGE_REPORT=$(STAGE_DIR)/summary.txt \
-	  $(STA) -no_init -exit syn/stage_timing.tcl > $(STAGE_DIR)/stage.log 2>&1 \
-	  || { tail -20 $(STAGE_DIR)/stage.log; exit 1; }
-	cat $(STAGE_DIR)/summary.txt
 
 clean:
 	rm -rf $(BUILD)

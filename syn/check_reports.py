@@ -3,7 +3,8 @@
 # check_reports.py : sign-off checks on the layout flow's reports
 # =============================================================================
 """Fail unless every net is routed, the router left no DRC violation, and
-setup and hold slack are non-negative at every corner."""
+setup and hold slack are non-negative at every corner. Also prints the clock
+insertion delay at the register clock pins per corner."""
 
 import argparse
 import re
@@ -61,6 +62,28 @@ def count_drc(path, failures):
     return violations
 
 
+LATENCY_LINE = re.compile(r"^\s*(\S+)\s+(\S+)\s+latency$")
+
+
+def read_latency(path, failures):
+    """Earliest and latest rising-edge arrival at the register clock pins"""
+    if not path.is_file():
+        failures.append(f"{path.name} missing")
+        return None
+    rising = False
+    for line in path.read_text().splitlines():
+        if line.strip() == "rise -> rise":
+            rising = True
+        match = LATENCY_LINE.match(line)
+        if rising and match:
+            try:
+                return float(match.group(1)), float(match.group(2))
+            except ValueError:
+                break
+    failures.append(f"{path.name}: no rising-edge latency line")
+    return None
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--reports", required=True, type=Path)
@@ -71,6 +94,9 @@ def main():
     slacks, counts = read_signoff(args.reports / "6_signoff.rpt",
                                   args.corners, failures)
     violations = count_drc(args.reports / "5_route_drc.rpt", failures)
+    latencies = {corner: read_latency(
+        args.reports / f"6_clock_latency_{corner}.rpt", failures)
+        for corner in args.corners}
 
     # Results
     for corner in args.corners:
@@ -78,6 +104,10 @@ def main():
             setup, hold = slacks[corner]
             print(f"corner {corner:<3} setup slack {setup:10.3f} ps"
                   f"   hold slack {hold:10.3f} ps")
+            if latencies.get(corner):
+                early, late = latencies[corner]
+                print(f"clock insertion {corner:<3} {early:8.1f} to "
+                      f"{late:8.1f} ps")
             if setup < 0:
                 failures.append(f"setup slack {setup} at corner {corner}")
             if hold < 0:

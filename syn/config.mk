@@ -46,48 +46,11 @@ export TNS_END_PERCENT   = 100
 # Units have wide buses on small dies, so pins take every track
 export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 
-# The tracker pool's glue has about 7,800 port bits on 22,000 cells, so its die
-# is sized for its pins rather than its cells
-ifeq ($(DESIGN_NAME),mcc_tracker_pool_glue)
-export CORE_UTILIZATION = 20
-endif
-
-# The 128x64 register files of the address map and the response side are
-# placed by script, in columns whose pin edges face channels of cells, with
-# every pin on a routing track
-ifneq ($(filter $(DESIGN_NAME),mcc_addr_map mcc_ma_resp),)
+# The 128x64 register files of the arbiter's address map and response side
+# are placed by script, in columns whose pin edges face channels of cells,
+# with every pin on a routing track
+ifeq ($(DESIGN_NAME),mcc_mem_arbiter)
 export MACRO_PLACEMENT_TCL = $(SYN_CONFIG_DIR)/macro_place.tcl
-endif
-
-# The address map's 35 register files are two thirds of its area, so its core
-# is made larger and taller, for six columns of six macros with channels of
-# 25 um and more between them
-ifeq ($(DESIGN_NAME),mcc_addr_map)
-export CORE_UTILIZATION  = 30
-export CORE_ASPECT_RATIO = 1.2
-endif
-
-# The descriptor select takes the eight ways' tags and data, 6,429 port bits on
-# 8,500 cells, which need a die perimeter of 309 um
-ifeq ($(DESIGN_NAME),mcc_dc_select)
-export CORE_UTILIZATION = 20
-endif
-
-# The placement sub-unit misses the clock on about 55 levels of logic, of
-# which wires take about an eighth, so it is packed onto a smaller die
-ifeq ($(DESIGN_NAME),mcc_dc_place)
-export CORE_UTILIZATION   = 60
-export PLACE_DENSITY      = 0.80
-export SETUP_SLACK_MARGIN = 20
-endif
-
-# The descriptor cache's glue needs hold buffers on about 13,000 ends, because
-# its clock tree reaches its registers about 510 ps after the clock port. The
-# placement is spread to leave them room, and the second hold repair may add
-# buffers up to the glue's own cell count.
-ifeq ($(DESIGN_NAME),mcc_desc_cache_glue)
-export PLACE_DENSITY              = 0.50
-export HOLD_REPAIR_BUFFER_PERCENT = 100
 endif
 
 # The reset port is timed from placement on, after its net is buffered; the

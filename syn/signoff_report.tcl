@@ -1,5 +1,5 @@
 # =============================================================================
-# signoff_report.tcl : slack per corner and unrouted nets
+# signoff_report.tcl : slack, clock insertion and unrouted nets
 # =============================================================================
 
 set signoff_file [file join $::env(REPORTS_DIR) 6_signoff.rpt]
@@ -31,6 +31,12 @@ foreach net [[ord::get_db_block] getNets] {
 puts $signoff "signal_nets $signal_nets"
 puts $signoff "unrouted_nets $unrouted"
 close $signoff
+
+# Clock insertion at the register clock pins per corner
+foreach corner $::env(CORNERS) {
+  report_clock_latency -corner $corner \
+    > [file join $::env(REPORTS_DIR) 6_clock_latency_$corner.rpt]
+}
 
 # Worst paths per corner for the designers
 foreach corner $::env(CORNERS) {
