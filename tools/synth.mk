@@ -269,18 +269,24 @@ pnr: synth-layout
 	$(MAKE) -f tools/synth.mk -k ram-map layout-units eqcheck gate-reset gate-test; \
 	  status=$$?; $(MAKE) -f tools/synth.mk pnr-summary; exit $$status
 
+# Verdict, seconds and registers on each side from the proof's JSON report
+PROOF_PY = import json, sys; r = json.load(open(sys.argv[1])); \
+           print(r["verdict"], round(r["resources"]["wall_s"]), "/".join(map(str, r["counted"]["stores"])))
+
 pnr-summary:
-	@printf '%-18s %7s %6s %6s %9s %9s %9s %9s %8s %4s %-12s %s\n' unit cells flops macros \
-	  "WC setup" "WC hold" "BC setup" "BC hold" unrouted DRC proof result
+	@printf '%-18s %7s %6s %6s %9s %9s %9s %9s %8s %4s %6s %-12s %6s %11s %s\n' unit cells flops \
+	  macros "WC setup" "WC hold" "BC setup" "BC hold" unrouted DRC "pnr s" proof "eq s" \
+	  "eq regs" result
 	@for unit in $(PNR_UNITS); do \
 	  check=$(PNR_DIR)/$$unit/check.txt; \
 	  figures=$$(awk '$(SUMMARY_AWK)' $$check 2>/dev/null || echo "- - - - - -"); \
 	  counts=$$(cat $(PNR_DIR)/$$unit/cells.txt 2>/dev/null || echo "- - -"); \
-	  proof=$$(sed -n 's/.*Verdict: \([A-Z_]*\).*/\1/p' $(EQ_DIR)/$$unit/eq.log 2>/dev/null | tail -1); \
+	  seconds=$$(cat $(PNR_DIR)/$$unit/seconds.txt 2>/dev/null || echo -); \
+	  proof=$$($(PYTHON) -c '$(PROOF_PY)' $(EQ_DIR)/$$unit/report.json 2>/dev/null || echo "none - -"); \
 	  result=$$(test -f $(PNR_DIR)/$$unit/check.done && test -f $(EQ_DIR)/$$unit/eq.done \
 	            && echo PASS || echo FAIL); \
-	  printf '%-18s %7s %6s %6s %9s %9s %9s %9s %8s %4s %-12s %s\n' $$unit $$counts $$figures \
-	    "$${proof:-none}" $$result; \
+	  printf '%-18s %7s %6s %6s %9s %9s %9s %9s %8s %4s %6s %-12s %6s %11s %s\n' $$unit $$counts \
+	    $$figures $$seconds $$proof $$result; \
 	done
 	@printf 'RAM macro mapping %s\n' "$$(test -f $(GATE_DIR)/ram_map.done && echo ok || echo FAIL)"
 	@printf 'gate-level reset from X %s\n' "$$(test -f $(GATE_DIR)/reset.done && echo ok || echo FAIL)"
