@@ -72,83 +72,29 @@ figure, the make target that measured it and what limits it.
        selects the way, forwards, places and updates the entry state in one
        cycle, needs a pipeline stage of its own.
    * - Layout (``make pnr``)
-     - The layout build is 436,279 cells with 85,380 registers, laid out as
-       30 units from one configuration and constraint file, as the
-       Microarchitecture document, section 9, lists them. A unit is clean
-       when every net is routed, the router leaves no DRC violation, no
-       setup or hold slack is negative at either corner and the routed
-       netlist is proved equal to its RTL. 22 units were clean in the last
-       full run of ``make pnr``, on an earlier state of the RTL. The
-       descriptor cache's entry state flops (mcc_dc_state) and its way match
-       and descriptor select (mcc_dc_select) have since been cut from its
-       glue, and both are clean (their unit targets of ``make pnr``).
-       The other units' cell counts have changed with the RTL since that
-       run, and they have not been laid out again.
-       The glue of the descriptor cache, now 32,939 cells, is routed with no
-       DRC violation and meets setup, but misses hold by 12.1 ps at the slow
-       corner and 26.7 ps at the fast corner (unit target of ``make pnr``),
-       and its routed netlist is proved equal to its RTL. Its clock tree
-       reaches its registers about 510 ps after the clock port, and the
-       minimum input delay of a port is 40 ps, so about 13,000 ends need
-       hold buffers. With the common settings the
-       hold repairs stopped at their limits (-168.4 and -103.9 ps). A spread
-       placement and a larger allowance left the figures above with 52,763
-       hold buffers. Port budgets that follow the clock tree latency of the
-       neighbouring units are the next step.
-       The placement sub-unit (mcc_dc_place) misses the clock at the slow
-       corner by 335.0 ps, from i_req to o_rc_write, on about 55 levels of
-       logic (unit target of ``make pnr``, on a smaller and denser die). With
-       the common settings it misses by 465.1 ps, where the netlist of the
-       earlier run missed by 72.8 ps. It is combinational and sits in the
-       compare stage between the way select and the state update. Timed
-       across the routed glue, select, placement and state units
-       (``make stage-timing``), the descriptor reaches it 1,932 ps after the
-       clock at its launching register, and the stage misses by 3,325 ps, so
-       the stage needs a register.
-       The router left violations at the pin edges of the 128x64 register
-       files, 7,362 in mcc_addr_map and 307 in mcc_ma_resp with the flow's own
-       macro placement. The macro abstract has its M4 supply straps 24 nm
-       behind its signal pins, where M4 wider than 24 nm needs 72 nm of space,
-       so a via on a pin is never clean. These macros are now placed by a
-       script (Microarchitecture document, section 9.3), and mcc_addr_map
-       passes in its own steps of ``make pnr``, with every net routed, no DRC
-       violation, 58.9 ps of setup and 33.2 ps of hold slack at WC and an
-       equal proof. mcc_ma_resp passes its own steps in the same way, with
-       no DRC violation, 338.3 ps of setup and 65.6 ps of hold slack at WC
-       and an equal proof. Two earlier forms of the script, with the columns
-       back to back and then with a track just outside each pin, left 614
-       and 334 violations in mcc_ma_resp.
-       The MSHR unit (mcc_dc_mshr) now writes and reads every array through a
-       decode of its id or slot, so no index can pass the end of an array.
-       Laid out again alone from that RTL, it has 24,407 cells and 4,098
-       registers, and its routed netlist is proved equal to the RTL in 39
-       seconds. Before the change, the proof had no answer after 6 minutes,
-       nor after 15 with the reference's unknown values free. The new layout
-       misses the clock at the slow corner by 36.5 ps (the earlier layout had
-       9.2 ps to spare), from i_look_seg to o_look_locked. The path
-       compares the segment with all 38 entries and picks the state of the
-       matching entry through a priority chain, which the change left as it
-       was. At most one entry matches (a_one_mshr_per_segment), so an OR of
-       the matching entries can replace the chain. In the synthesis estimate
-       of the unit alone that gains 13 ps, and the replay choice, also a
-       priority chain, then becomes the latest path.
-       The proof of the tracker pool's glue has no result. Run as for the
-       other units, it ended inconclusive after 6 minutes, finding no relation
-       between the registers without a named reset. The glue was laid out
-       again (25,720 cells, 3,749 registers) and meets the clock at both
-       corners. Four runs of its proof with the reset named (i_rst_n low for
-       one cycle) ended without an answer, the first on the synthesized glue
-       and the others on the routed glue. With the registers that no reset
-       sets taken as fixed at power-up, 1,614 registers found no partner
-       before the 15-minute budget ran out. With those registers chosen after
-       the reset, 493 found none in 25 minutes. With the stages of a synthesis
-       of the tracker pool alone added as hints, 381 found none and 44 outputs
-       stayed undecided in 25 minutes, and 373 found none in a last run of 44
-       minutes. No run reached a difference. Most registers without a partner
-       are bits that synthesis made constant (221 and 228 in the last two
-       runs), among them upper bits of the slots' op_r, which no reset sets.
-       The stages of the layout synthesis cannot serve as hints, because they
-       hold the whole of mcc_top.
+     - The layout build (436,100 cells, 85,457 flip-flops) is laid out as the
+       nine units of mcc_top, each whole, one at a time, from one
+       configuration and constraint file (Microarchitecture document, section
+       9). A unit is clean when every net is routed, the router leaves no DRC
+       violation, no setup or hold slack is negative at either corner and the
+       routed netlist is proved equal to its RTL. Eight units are clean in
+       the unit steps of ``make pnr``. The descriptor cache (139,676 cells, 92
+       RAM macros) is routed with no DRC violation, meets hold at both corners
+       and setup at the fast corner, and its routed netlist is proved equal
+       to its RTL in 1,052 s. It misses the clock at the slow corner by
+       212.8 ps, with the common settings. A second layout on a smaller die
+       (core utilization 50%, placement density 0.70) missed by 225.0 ps. The
+       limiting path runs from the read pointer of the MSHR unit's hold queue
+       (u_mshr.hold_rd_r) through the held entry's id and segment into the
+       read address of the write buffer's data RAM (u_wbuf), about 58 cells
+       and 2,010 ps of logic. The full-size synthesis estimate names the same
+       path. A register on that path in the RTL is the next step. Port
+       delays now count from the clock's arrival at a register of each unit,
+       so no unit needs more than 957 hold buffers, where the descriptor
+       cache's glue alone needed 52,763 with fixed port delays in an earlier
+       layout. ``make pnr``
+       was not run as one command. Its steps were run unit by unit, with the
+       RAM map check, ``make gate-reset`` and ``make gate-test``, which pass.
 
 3 Open defects
 ==============
@@ -204,6 +150,9 @@ The following checks are weaker than the plan asks for.
        with registers not paired one to one, so the claim is that every
        power-up of the netlist behaves as some power-up of the RTL.
    * - Netlist test
-     - ``make gate-test`` writes and reads back lines through every unit of
-       the synthesized layout netlist, but gives the prefetcher and the
-       scrubber no work.
+     - ``make gate-test`` runs gate_units on the synthesized layout netlist
+       without timing: one line through the data path, a stream of demand
+       reads that the prefetcher follows (3 of the 4 descriptors ahead of it
+       are filled) and a scrub pass of 4,000 cycles (88 scrub reads, among
+       them the written line's burst), counted at the DRAM port. The routed
+       netlists are not simulated.

@@ -621,180 +621,147 @@ zero, so it is never counted as a correction.
 The block is synthesized and laid out for ASAP7 at 533 MHz (1,876 ps) on one
 clock. The layout build has 512 descriptor entries, 32 trackers and every
 option, where the full build has 2,048 entries and 128 trackers. It is
-synthesized with the units and sub-units below kept apart, and each is placed
-and routed on its own from one configuration and one constraint file
-(syn/config.mk, syn/constraints.sdc). Every unit port has a maximum input or
-output delay of 20% of the period, a minimum input delay of 40 ps and a
-minimum output delay of 20 ps. A unit without registers is timed from port to
-port against a virtual clock of the same period. The reset input is timed
-from placement on, after its net is buffered. A unit above 40,000 cells is
-not laid out whole.
+synthesized with the nine units of mcc_top kept apart, and each unit is placed
+and routed whole, one at a time, from one configuration and one constraint
+file (syn/config.mk, syn/constraints.sdc). No unit is cut into sub-units. The
+48 cells of mcc_top outside its units, 10 of them flip-flops, are not laid
+out.
 
-9.1 Units
----------
+9.1 Port Timing
+---------------
 
-The register file, the host port, the burst writer, the space manager, the
-scrubber and the prefetcher are laid out whole. The descriptor cache, the
-downstream arbiter and the tracker pool are above 40,000 cells and are laid
-out unit by unit. Each module that they instantiate as a sub-unit is laid out
-on its own, and the logic of the parent outside its sub-units (its glue) is
-laid out as one more unit, with a port for every net that crosses to a
-sub-unit. The descriptor cache's entry state flops (mcc_dc_state) and its way
-match and descriptor select (mcc_dc_select) are sub-units of their own, which
-bring its glue below the limit. The 32 slots of the tracker pool are kept
-apart in synthesis and laid out inside its glue, whose edge could not hold
-their ports. The tracker pool's wish register (mcc_tp_wish) is synthesized as
-part of its glue.
+Each unit is laid out with its own clock tree from its clock port. On the
+chip the clock tree balances the units, so a register of a neighbouring unit
+sees each clock edge when this unit's registers do. Every port delay is
+therefore counted from the clock's arrival at one register of the unit, its
+first flip-flop by name (the reference pin of the constraint file). While the
+clock is ideal that arrival is zero. From clock tree synthesis on it is the
+insertion delay of the unit's own tree at each corner, so the hold check at
+a unit edge sees the same clock on both sides, as on the chip.
 
-The cells and registers of each of the 30 units are listed in the following
-table, as the synthesis step of ``make pnr`` gives them. Cells include the
-registers and the RAM macros.
+The budgets after that arrival are listed in the following table.
 
-=====================  ============================  =======  =========  =====================
-Unit                   Laid out as                     Cells  Registers  RAM macros
-=====================  ============================  =======  =========  =====================
-mcc_regfile            whole                          11,450      2,647  none
-mcc_host_port          whole                          35,772      8,864  12 x 32x46
-mcc_burst_writer       whole                          37,531     10,079  none
-mcc_space_mgr          whole                          37,858      7,005  12 x 32x46
-mcc_scrubber           whole                           1,604        282  none
-mcc_desc_prefetch      whole                          12,943      1,349  none
-mcc_dc_place           sub-unit of mcc_desc_cache      8,402          0  none
-mcc_dc_mshr            sub-unit of mcc_desc_cache     24,234      4,098  none
-mcc_dc_wbuf            sub-unit of mcc_desc_cache      5,921      1,568  12 x 32x46
-mcc_dc_wbq             sub-unit of mcc_desc_cache      8,283      2,212  none
-mcc_dc_probe           sub-unit of mcc_desc_cache      5,633      1,006  8 x 64x25
-mcc_dc_outq            sub-unit of mcc_desc_cache      4,124        953  none
-mcc_dc_mark            sub-unit of mcc_desc_cache      7,142        795  none
-mcc_dc_flush           sub-unit of mcc_desc_cache        642         13  none
-mcc_dc_state           sub-unit of mcc_desc_cache     32,574      4,032  none
-mcc_dc_select          sub-unit of mcc_desc_cache      8,558          0  none
-mcc_desc_cache glue    glue of mcc_desc_cache         32,939      9,158  8 x 64x25, 64 x 64x64
-mcc_addr_map           sub-unit of mcc_mem_arbiter    35,384      7,348  35 x 128x64
-mcc_ma_select          sub-unit of mcc_mem_arbiter     3,708          3  none
-mcc_ma_idpool          sub-unit of mcc_mem_arbiter     2,110        265  none
-mcc_ck_encode          sub-unit of mcc_mem_arbiter       962          0  none
-mcc_ma_resp            sub-unit of mcc_mem_arbiter    18,857      3,240  4 x 128x64
-mcc_mem_arbiter glue   glue of mcc_mem_arbiter        15,886      3,558  none
-mcc_tp_alloc           sub-unit of mcc_tracker_pool      194          7  none
-mcc_compressor         sub-unit of mcc_tracker_pool   11,731      2,815  none
-mcc_tp_line_check      sub-unit of mcc_tracker_pool    5,333      1,024  none
-mcc_tp_burst_check     sub-unit of mcc_tracker_pool   28,271      7,199  none
-mcc_decompressor       sub-unit of mcc_tracker_pool    9,960      1,605  none
-mcc_tp_oldest          sub-unit of mcc_tracker_pool    2,491        496  none
-mcc_tracker_pool glue  glue of mcc_tracker_pool       25,736      3,749  13 x 32x46
-glue in mcc_top                                           46         10  none
-total                                                436,279     85,380
-=====================  ============================  =======  =========  =====================
+==============================  ===========  ================================================
+Delay                           Value (ps)   Reason
+==============================  ===========  ================================================
+input, maximum                  375.2        a fifth of the period for the neighbour's logic
+input, minimum                  40           fastest flip-flop clock-to-output with its wire
+output, maximum                 375.2        a fifth of the period for the neighbour's logic
+output, minimum                 20           wire ahead of the neighbour's input register
+==============================  ===========  ================================================
 
-Every routed unit is proved equal to its RTL. A glue is proved inside its
-parent, whose RTL and routed netlist both hold the sub-units as black boxes,
-and each sub-unit has its own proof. A path that leaves the glue, crosses a
-sub-unit and returns is timed against the port budgets of each unit, and not
-as one path. Section 9.3 times one such path across the routed units.
+Resets are unbuffered before placement, so the reset input is left untimed
+until then. From placement on it gets the data inputs' budgets with the same
+reference. Inputs are driven by a BUFx4 and outputs load 2 fF.
+
+The clock insertion delay of each unit's own tree, from its clock port to its
+register and macro clock pins, is listed in the following table, as the unit
+steps of ``make pnr`` measured it in the last run. The port delays of each
+unit follow its own figures.
+
+==================  ================  ================
+Unit                WC (ps)           BC (ps)
+==================  ================  ================
+mcc_regfile         116.1 to 135.6    67.1 to 80.8
+mcc_host_port       113.7 to 309.8    74.1 to 179.9
+mcc_tracker_pool    191.5 to 232.2    113.5 to 147.0
+mcc_desc_cache      135.9 to 364.7    85.5 to 221.7
+mcc_desc_prefetch   93.3 to 113.3     58.6 to 72.7
+mcc_burst_writer    161.8 to 193.0    96.3 to 119.8
+mcc_space_mgr       138.5 to 177.5    84.5 to 108.1
+mcc_mem_arbiter     258.4 to 304.3    147.8 to 190.1
+mcc_scrubber        66.4 to 76.8      35.8 to 42.9
+==================  ================  ================
 
 9.2 Results
 -----------
 
-The slack at each corner, the router's DRC count and the equivalence result
-of each unit are listed in the following table, as ``make pnr`` measured them.
-The rows of mcc_addr_map and mcc_ma_resp were measured later, on the layout
-build of ``make pnr`` at this revision, by the unit's own layout, check and
-proof steps of ``make pnr`` (build/syn/pnr/UNIT and build/syn/eq/UNIT) with
-the register-file placement of section 9.3. There mcc_addr_map has 35,384
-cells and mcc_ma_resp 18,857. Every net of every routed unit is connected. A proof is marked unfinished when it was stopped before its
-time budget ran out, and inconclusive when the checker ended without an
-answer. The rows of mcc_dc_place, mcc_dc_state, mcc_dc_select and the
-descriptor cache's glue were measured by their unit targets of ``make pnr``
-(``build/syn/eq/UNIT/eq.done``) on the netlist of section 9.1. The other rows
-come from an earlier run of ``make pnr`` on an earlier state of the RTL, with
-other cell counts, and have not been measured on this netlist.
+The cells, flip-flops and RAM macros of each unit, as synthesis of the layout
+build gives them, are listed in the following table with the slack at each
+corner, the router's DRC count and the equivalence result. The figures come
+from the unit steps of ``make pnr`` (``build/syn/pnr/UNIT/check.done`` and
+``build/syn/eq/UNIT/eq.done``), run one unit at a time on one layout netlist
+of this revision, and the descriptor cache's row from the better of its two
+layouts. ``make pnr`` was not run as one command. Its other steps, the RAM
+map check, ``make gate-reset`` and ``make gate-test``, were run on the same
+netlist and pass. Every net of every unit is routed.
 
-=====================  =============  ============  =============  ============  =====  ============  ======
-Unit                   WC setup (ps)  WC hold (ps)  BC setup (ps)  BC hold (ps)    DRC  Proof         Result
-=====================  =============  ============  =============  ============  =====  ============  ======
-mcc_regfile                    570.5          30.4          882.0          13.5      0  equal         pass
-mcc_host_port                  181.7          58.8          718.8          20.3      0  equal         pass
-mcc_burst_writer               449.1          47.2          799.4          22.1      0  equal         pass
-mcc_space_mgr                   78.7          54.2          673.5          15.3      0  equal         pass
-mcc_scrubber                   540.4          26.4          846.9          25.0      0  equal         pass
-mcc_desc_prefetch               83.9          75.8          825.2          35.1      0  equal         pass
-mcc_dc_place                  -335.0          64.0          402.6          61.8      0  equal         fail
-mcc_dc_mshr                    -36.5          45.5          561.5          24.9      0  equal         fail
-mcc_dc_wbuf                    594.8          63.9          867.6          16.0      0  equal         pass
-mcc_dc_wbq                     700.0          30.5          926.4          14.4      0  equal         pass
-mcc_dc_probe                   446.0          54.6          797.4          18.3      0  equal         pass
-mcc_dc_outq                    301.6          19.4         1045.5          16.5      0  equal         pass
-mcc_dc_mark                    516.2          18.4          830.2          16.9      0  equal         pass
-mcc_dc_flush                   270.1          40.2          881.7          38.5      0  equal         pass
-mcc_dc_state                   356.9          92.1          742.9          42.7      0  equal         pass
-mcc_dc_select                  232.7         141.0          671.9          96.8      0  equal         pass
-mcc_desc_cache glue             28.0         -12.1          598.9         -26.7      0  equal         fail
-mcc_addr_map                    58.9          33.2          666.4          37.5      0  equal         pass
-mcc_ma_select                   78.2          87.0          619.6          40.1      0  equal         pass
-mcc_ma_idpool                  480.7          73.0         1204.9          45.2      0  equal         pass
-mcc_ck_encode                  236.5         178.7          694.6         118.2      0  equal         pass
-mcc_ma_resp                    338.3          65.6          736.6           9.4      0  equal         pass
-mcc_mem_arbiter glue           570.5          29.7          848.7          15.4      0  equal         pass
-mcc_tp_alloc                   728.1          63.9          932.4          48.5      0  equal         pass
-mcc_compressor                 730.9          21.6         1130.6          17.4      0  equal         pass
-mcc_tp_line_check              525.7          44.4          840.9          32.4      0  equal         pass
-mcc_tp_burst_check             542.5          46.4          881.7          22.6      0  equal         pass
-mcc_decompressor               517.4          32.1         1080.5          18.4      0  equal         pass
-mcc_tp_oldest                  553.4          50.9          849.4          37.2      0  equal         pass
-mcc_tracker_pool glue           88.7          42.3          635.1          21.8      0  inconclusive  fail
-=====================  =============  ============  =============  ============  =====  ============  ======
+==================  ========  =======  ======  =============  ============  =============  ============  ===  =========  ======
+Unit                   Cells    Flops  Macros  WC setup (ps)  WC hold (ps)  BC setup (ps)  BC hold (ps)  DRC  Proof      Result
+==================  ========  =======  ======  =============  ============  =============  ============  ===  =========  ======
+mcc_regfile           11,592    2,647    none          511.6          60.4          856.3          33.8    0  equal      pass
+mcc_host_port         35,747    8,864      12          354.3          45.5          824.3          30.4    0  equal      pass
+mcc_tracker_pool      84,717   16,945      13          232.4          52.1          863.6          15.2    0  equal      pass
+mcc_desc_cache       139,676   23,889      92         -212.8          45.6          553.6          19.5    0  equal      fail
+mcc_desc_prefetch     12,854    1,349    none          134.5          55.6          832.7          34.4    0  equal      pass
+mcc_burst_writer      37,417   10,079    none          547.7          43.3          848.2          31.7    0  equal      pass
+mcc_space_mgr         36,841    7,002      12           74.6          23.6          679.2          15.8    0  equal      pass
+mcc_mem_arbiter       75,647   14,390      39           19.0          57.2          574.4          17.2    0  equal      pass
+mcc_scrubber           1,561      282    none          378.1          58.7          961.2          35.4    0  equal      pass
+==================  ========  =======  ======  =============  ============  =============  ============  ===  =========  ======
 
-The rows of mcc_dc_mshr and of the tracker pool's glue come from later
-layouts of those two units alone, after the MSHR unit's arrays were given
-decoded indexes. In that build mcc_dc_mshr has 24,407 cells and 4,098
-registers, and the glue 25,720 cells and 3,749 registers.
+The layout and proof times on four threads, with the machine shared, are
+listed in the following table. The largest unit, the descriptor cache, took
+3,043 MB of memory at most in its layout.
 
-The tracker pool's glue has about 7,800 port bits, and mcc_dc_select has
-6,429 port bits on 8,558 cells, so the configuration gives both a core
-utilization of 20% and a die sized for their pins. At 40% the pins of
-mcc_dc_select do not fit on the die edge. After clock tree synthesis a second
-hold repair with a larger buffer allowance runs in every unit that still fails
-hold, because wide input buses reach registers and macros through their input
-buffers alone.
+==================  ==========  =========
+Unit                Layout (s)  Proof (s)
+==================  ==========  =========
+mcc_regfile                111          9
+mcc_host_port              226         74
+mcc_tracker_pool           496        225
+mcc_desc_cache             716      1,052
+mcc_desc_prefetch          132          6
+mcc_burst_writer           178         13
+mcc_space_mgr              256         16
+mcc_mem_arbiter            605         75
+mcc_scrubber                62          2
+==================  ==========  =========
 
-mcc_dc_place misses the clock at the slow corner on a path of about 55 logic
-levels from i_req to o_rc_write and o_changed, of which the wires take about
-125 ps. Its RTL is unchanged since the earlier run, but its netlist is not
-(8,484 cells then, 8,402 now), and with the common settings it misses by
-465.1 ps, where the earlier netlist missed by 72.8 ps. It is laid out at a
-core utilization of 60%, a placement density of 0.80 and a setup margin of
-20 ps, which bring the miss to 335.0 ps. Its routed netlist is proved equal to
-the RTL, although its check fails.
+The descriptor cache misses the clock at the slow corner by 212.8 ps, on the
+read address of its write buffer's data RAM (u_wbuf). The path starts at the
+read pointer of the MSHR unit's hold queue (u_mshr.hold_rd_r), selects the
+held entry's id and then its segment, and looks the segment up in the write
+buffer, about 58 cells and 2,010 ps of logic between a register clocked
+355 ps after the port and a macro clocked 320 ps after it. Every other path
+of the unit meets the clock, and hold is met at both corners. A second
+layout on a smaller die (core utilization 50%, placement density 0.70)
+missed by 225.0 ps on the same path, so the common settings are kept and the
+path needs a register in the RTL. The full-size synthesis estimate names the
+same path (``make synth``).
 
-The descriptor cache's glue holds the tag and data RAMs (72 macros) and has
-14,506 port bits. Its clock tree reaches the RAM macros about 220 ps and its
-registers about 510 ps after the clock port at the slow corner, and a port's
-minimum input delay is 40 ps, so about 13,000 ends need hold buffers. With the
-common settings every hold repair stopped at its buffer limit after 57,313
-buffers in all, leaving a hold slack of -168.4 ps (WC) and -103.9 ps (BC). The
-configuration spreads the glue's placement (density 0.50) and lets the second
-hold repair add up to one buffer per cell. This leaves 52,763 hold buffers and
-a hold slack of -12.1 ps (WC), at the read registers of the RAM wrappers, and
--26.7 ps (BC), at the write data pins of the data RAMs. Setup is met at both
-corners. The glue's design area grows from 20,887 um² to 27,560 um² in the
-layout, mostly by hold buffers.
+Hold is met at every unit edge with few buffers, because both sides of a port
+see the same clock. The hold repairs inserted none in the register file, the
+prefetcher, the scrubber and the burst writer, 103 in the host port, 389 in
+the space manager, 541 in the tracker pool, 957 in the downstream arbiter and
+198 in the descriptor cache.
 
-The placement sub-unit misses the clock at the slow corner, and the
-descriptor cache's glue misses hold at both corners. mcc_dc_mshr misses the
-clock at the slow corner by 36.5 ps on its lookup path, and the proof of the
-tracker pool's glue has no result after four runs with its reset named. The
-other units were laid out on an earlier state of the RTL, and most of their
-cell counts have changed since. These failures are described in the Known
-Issues document, section 2.
+The proofs run in replace mode, with registers not paired one to one, and
+claim that every power-up of the routed netlist behaves as some power-up of
+the RTL. The RTL reference is synthesized from the sources that the layout
+build was made from. Some registers hold bits that synthesis made constant,
+so the reference has more registers than the netlist (listed in the summary
+of ``make pnr``).
+
+Registers that no reset sets do not stop the proofs. In the tracker pool the
+reference has 11,633 such bits, and in the descriptor cache 7,357, with
+12,054 more that a port may show. Most are data: pipeline stages of the
+compressor and decompressor, the burst check's group table, descriptors,
+segments, ages and RAM read holds. Some steer control while a register that
+the reset sets marks them in use. These are the payload fields of each
+tracker slot (op_r, kind_r, write_r and others), read only while the slot's
+phase says it is busy, and the list pointers and hold queue of the MSHR
+unit (head_r, tail_r, front_tail_r, next_r and hold_q_r), read only for
+entries and queue places that its reset counts and valid bits mark in use. Both proofs are decided, in 225 s and 1,052 s.
 
 9.3 Register-file placement
 ---------------------------
 
-The 128x64 register files are placed by syn/macro_place.tcl, which the
-configuration gives to mcc_addr_map and mcc_ma_resp as their macro placement
-script. The flow's macro placer then finds every macro fixed and leaves them
-in place. No other unit has this macro.
+The 128x64 register files of the downstream arbiter (35 in its address map
+and 4 on its response side) are placed by syn/macro_place.tcl, which the
+configuration gives to mcc_mem_arbiter as its macro placement script. The
+flow's macro placer then finds every macro fixed and leaves them in place. No
+other unit has this macro.
 
 The macro abstract has its 213 signal pins on M4 along one edge, 24 nm square
 and 144 nm (three tracks) apart, so every pin is on an M4 track once the macro
@@ -827,44 +794,11 @@ clearance to M5 power straps     0.5 um
 macro orientation                MY
 ===============================  =======
 
-The placement of each unit is listed in the following table. The address
-map's core is larger and taller than the others, because its macros are two
-thirds of its area.
+The placement in the last run of ``make pnr`` is listed in the following
+table.
 
-=============  ======  =======  =================  ========  ================  ============
-Unit           Macros  Columns  Macros per column  Channels  Core utilization  Aspect ratio
-=============  ======  =======  =================  ========  ================  ============
-mcc_addr_map       35        6  6, the last 5      21.89 um               30%           1.2
-mcc_ma_resp         4        2  2                  26.63 um               40%           1.0
-=============  ======  =======  =================  ========  ================  ============
-
-9.4 Compare Stage
------------------
-
-The compare stage of the descriptor cache reads the entry state of the set
-(mcc_dc_state), matches the ways and selects the descriptor (mcc_dc_select),
-places the line (mcc_dc_place) and updates the entry state, in one cycle.
-``make stage-timing`` times the routed glue, select, placement and state units
-together at the slow corner in OpenSTA, with the netlists and parasitics that
-``make pnr`` leaves. It shows whether the port budgets of mcc_dc_place match
-what its neighbours leave it. The figures are listed in the following table,
-measured from the clock edge at the launching register.
-
-==================================  ===========  =============  ==============================================
-Port of mcc_dc_place                Budget (ps)  Measured (ps)  Logic outside mcc_dc_place
-==================================  ===========  =============  ==============================================
-i_req, arrival                            375.2          237.8  request register of the stage and its buffers
-i_desc, arrival                           375.2        1,932.3  state read, way match and descriptor select
-o_changed, to the state register          375.2        1,506.3  update logic of the glue and the state update
-==================================  ===========  =============  ==============================================
-
-The request arrives within its budget. The descriptor arrives about 1.6 ns
-later than its budget allows, and the state update takes about 1.1 ns more
-than the output budget, so the stage misses the clock by 3,325.0 ps. On its
-worst path the state read takes 762 ps, the select 731 ps, mcc_dc_place
-1,414 ps and the state update 915 ps. Two
-effects of the composition make this figure pessimistic. Each unit keeps its
-own clock tree, so the glue's registers are clocked about 340 ps later than
-those of mcc_dc_state, and the glue's hold buffers at its ports lie on the
-stage's path. Neither comes near the miss, so no port budget closes
-mcc_dc_place, and the stage needs a register.
+===============  ======  =======  =================  ========  ================  ============
+Unit             Macros  Columns  Macros per column  Channels  Core utilization  Aspect ratio
+===============  ======  =======  =================  ========  ================  ============
+mcc_mem_arbiter      39        8  5, the last 4      18.25 um               40%           1.0
+===============  ======  =======  =================  ========  ================  ============

@@ -33,7 +33,11 @@ if {[llength $clock_ports] > 0} {
 # clock's arrival at a register of this unit (the reference pin below), so
 # every port delay counts from it. It is zero while the clock is ideal, and
 # follows the propagated clock at each corner from clock tree synthesis on.
-# MEASURED_FIGURES
+# In the last layouts (make pnr) the units' own trees reached their
+# register and macro clock pins 66 to 365 ps after the clock port at WC and
+# 36 to 222 ps at BC, as the flow's clock latency reports of each unit give
+# them (6_clock_latency_WC.rpt and 6_clock_latency_BC.rpt). Fixed figures
+# would be wrong for most units at one corner or the other.
 proc mcc_reference_pin {} {
   set flops {}
   foreach pin [all_registers -edge_triggered -clock_pins] {

@@ -104,37 +104,25 @@ stated otherwise.
 | Mutants | every one killed, at most two waived | 34 killed, 1 proved equivalent, 1 waived (m31, its reason in the table) of 36 | `make mutants` |
 | Protocol models | pass | both pass, 1.97 and 2.71 million states | `make model` |
 | Full-size synthesis at 533 MHz | no negative slack | 868,981 cells, misses by 1,018 ps (best 251 ps) | `make synth` |
-| Descriptor cache compare stage across its routed units | no negative slack | misses by 3,325 ps at the slow corner | `make stage-timing` |
-| Layout build, unit by unit | routed, no DRC, no negative slack, proved equal | 30 units; 22 of them clean in the last full run on an earlier RTL; since then mcc_dc_select, mcc_dc_state, mcc_addr_map and mcc_ma_resp clean, the descriptor cache's glue misses hold by 26.7 ps, mcc_dc_place setup by 335.0 ps and mcc_dc_mshr by 36.5 ps, and the tracker pool glue's proof has no result | `make pnr` and its unit steps |
-| Synthesized layout netlist, one line through every unit | pass | pass | `make gate-test` |
+| Layout build, each unit whole | routed, no DRC, no negative slack, proved equal | 9 units, 8 of them clean. The descriptor cache is routed with no DRC violation and proved equal, but misses setup at the slow corner by 212.8 ps (best of two layouts) | `make pnr` (unit steps) |
+| Synthesized layout netlist, a line through every unit, prefetch fills and scrub reads at the DRAM port | pass | pass (3 of 4 descriptors ahead of a stream prefetched, 88 scrub reads in 4,000 cycles) | `make gate-test` (gate_units) |
 | Synthesized layout netlist from X, control outputs after reset | known | known | `make gate-reset` |
 
 The layout build has 512 descriptor entries and 32 trackers, where the full
-build has 2,048 and 128, so every unit is laid out at that reduced size. The
-register file, host port, burst writer, space manager, scrubber and prefetcher
-are laid out whole. The descriptor cache, the downstream arbiter and the
-tracker pool are above the 40,000-cell limit of a unit layout and are laid out
-unit by unit, as the sub-units they instantiate and their remaining logic
-(glue). The Microarchitecture document, section 9, lists every unit with its
-cells, slacks, DRC count and proof.
+build has 2,048 and 128, so every unit is laid out at that reduced size. Each
+of the nine units of mcc_top is laid out whole, one at a time, from one
+configuration and one constraint file. The Microarchitecture document,
+section 9, lists every unit with its cells, slacks, DRC count and proof.
 
 ## Release status
 
 This is not release 1.0, because `make pnr` does not pass on every unit:
 
-- The compare stage of the descriptor cache reads the entry state, selects
-  the way, places the line and updates the state in one cycle. Timed across
-  its routed units it misses the clock by 3,325 ps at the slow corner
-  (`make stage-timing`), and it needs a pipeline register. Its placement
-  sub-unit misses by 335.0 ps on its own, and the descriptor cache's glue
-  misses hold by 12.1 ps (slow corner) and 26.7 ps (fast corner).
-- The MSHR unit misses the clock at the slow corner by 36.5 ps on its lookup
-  path.
-- The proof of the tracker pool's glue has no result after four runs.
-- Of the 30 units, 22 were clean in the last full run of `make pnr`, on an
-  earlier state of the RTL, and most of their cell counts have changed since.
-  The units laid out again since then are listed in the Microarchitecture
-  document, section 9.
+- The descriptor cache misses the clock at the slow corner by 212.8 ps in
+  its layout, on the read address of its write buffer's data RAM, about 58
+  cells from the read pointer of the MSHR unit's hold queue. The path needs a
+  register in the RTL. The other eight units are clean. The Microarchitecture
+  document, section 9, lists every unit.
 
 The full-size design misses 533 MHz in the synthesis estimate. The Known
 Issues document lists no open defect.
