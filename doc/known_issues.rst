@@ -311,6 +311,29 @@ figure, the make target that measured it and what limits it.
        runs), among them upper bits of the slots' op_r, which no reset sets.
        The stages of the layout synthesis cannot serve as hints, because they
        hold the whole of mcc_top.
+     - The layout build (436,100 cells, 85,457 flip-flops) is laid out as the
+       nine units of mcc_top, each whole, one at a time, from one
+       configuration and constraint file (Microarchitecture document, section
+       9). A unit is clean when every net is routed, the router leaves no DRC
+       violation, no setup or hold slack is negative at either corner and the
+       routed netlist is proved equal to its RTL. Eight units are clean in
+       the unit steps of ``make pnr``. The descriptor cache (139,676 cells, 92
+       RAM macros) is routed with no DRC violation, meets hold at both corners
+       and setup at the fast corner, and its routed netlist is proved equal
+       to its RTL in 1,052 s. It misses the clock at the slow corner by
+       212.8 ps, with the common settings. A second layout on a smaller die
+       (core utilization 50%, placement density 0.70) missed by 225.0 ps. The
+       limiting path runs from the read pointer of the MSHR unit's hold queue
+       (u_mshr.hold_rd_r) through the held entry's id and segment into the
+       read address of the write buffer's data RAM (u_wbuf), about 58 cells
+       and 2,010 ps of logic. The full-size synthesis estimate names the same
+       path. A register on that path in the RTL is the next step. Port
+       delays now count from the clock's arrival at a register of each unit,
+       so no unit needs more than 957 hold buffers, where the descriptor
+       cache's glue alone needed 52,763 with fixed port delays in an earlier
+       layout. ``make pnr``
+       was not run as one command. Its steps were run unit by unit, with the
+       RAM map check, ``make gate-reset`` and ``make gate-test``, which pass.
 
 3 Open defects
 ==============
@@ -431,6 +454,9 @@ The following checks are weaker than the plan asks for.
        with registers not paired one to one, so the claim is that every
        power-up of the netlist behaves as some power-up of the RTL.
    * - Netlist test
-     - ``make gate-test`` writes and reads back lines through every unit of
-       the synthesized layout netlist, but gives the prefetcher and the
-       scrubber no work.
+     - ``make gate-test`` runs gate_units on the synthesized layout netlist
+       without timing: one line through the data path, a stream of demand
+       reads that the prefetcher follows (3 of the 4 descriptors ahead of it
+       are filled) and a scrub pass of 4,000 cycles (88 scrub reads, among
+       them the written line's burst), counted at the DRAM port. The routed
+       netlists are not simulated.
