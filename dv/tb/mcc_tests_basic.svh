@@ -65,6 +65,7 @@
         if (!found) run_gaps_test(name, found);
         if (!found) run_queued_read_test(name, found);
         if (!found) run_candidate_test(name, found);
+        if (!found) run_parked_test(name, found);
         if (!found) fail($sformatf("no test named %s", name));
       end
     endcase

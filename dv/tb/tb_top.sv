@@ -422,6 +422,7 @@ module tb_top;
   `include "mcc_tests_queued_read.svh"
   `include "mcc_tests_candidate.svh"
   `include "mcc_tests_scrub_release.svh"
+  `include "mcc_tests_parked.svh"
 
   function automatic void finish_run();
     if (finishing) return;
