@@ -14,6 +14,7 @@ module mcc_tp_line_check
     // Slots holding their line
     input logic [TRACKERS-1:0]                  i_in_check,
     input logic [TRACKERS-1:0]                  i_write,
+    input logic [TRACKERS-1:0]                  i_parked,
     input logic [TRACKERS-1:0][LINE_ADDR_W-1:0] i_line_addr,
 
     // New slot
@@ -24,12 +25,21 @@ module mcc_tp_line_check
 
     input logic [TRACKERS-1:0] i_leave,
 
+    // Read that took its line from a parked write stops waiting
+    input logic               i_clear,
+    input logic [HSLOT_W-1:0] i_clear_slot,
+    input logic [HSLOT_W-1:0] i_clear_src,   // the parked write
+
     output logic                              o_conflict,  // the new slot must wait
     output logic [TRACKERS-1:0]               o_blocked,
-    output logic [TRACKERS-1:0][TRACKERS-1:0] o_wait
+    output logic [TRACKERS-1:0][TRACKERS-1:0] o_wait,
+    output logic [TRACKERS-1:0]               o_park_only  // waits for a parked write alone
 );
 
   logic [TRACKERS-1:0] match;
+  logic                chain_arrive;
+  logic [ HSLOT_W-1:0] chain_idx;
+  logic [TRACKERS-1:0] chain_match;
 
   // A slot leaving in the allocation cycle no longer counts
   for (genvar s = 0; s < TRACKERS; s++) begin : g_match
@@ -39,33 +49,64 @@ module mcc_tp_line_check
 
   assign o_conflict = (match != '0);
 
+  // A cleared row arrives empty, in a cycle without an allocation
+  assign chain_arrive = i_alloc || i_clear;
+  assign chain_idx    = i_alloc ? i_alloc_slot : i_clear_slot;
+  assign chain_match  = i_alloc ? match : '0;
+
   mcc_hazard_chain #(
       .ENTRIES(TRACKERS)
   ) u_chain (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_arrive      (i_alloc),
-      .i_arrive_idx  (i_alloc_slot),
-      .i_arrive_match(match),
+      .i_arrive      (chain_arrive),
+      .i_arrive_idx  (chain_idx),
+      .i_arrive_match(chain_match),
       .i_leave       (i_leave),
       .o_blocked     (o_blocked),
       .o_wait        (o_wait)
   );
+
+  // A wait row holds at most one parked write, so a blocked slot whose row
+  // holds parked writes only waits for exactly one
+  for (genvar s = 0; s < TRACKERS; s++) begin : g_park_only
+    assign o_park_only[s] = o_blocked[s] && ((o_wait[s] & ~i_parked) == '0);
+  end
 
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  logic [TRACKERS-1:0] writer_overlap;
+  logic [TRACKERS-1:0]              writer_overlap;
+  logic [TRACKERS-1:0]              took_r;
+  logic [TRACKERS-1:0][HSLOT_W-1:0] took_src_r;
 
-  // Two slots of one line never both proceed while either writes
+  // Reads that took their line from a parked write, and that write
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      took_r <= '0;
+    end else begin
+      took_r <= took_r & ~i_leave;
+      if (i_clear) begin
+        took_r[i_clear_slot] <= 1'b1;
+      end
+    end
+    if (i_clear) begin
+      took_src_r[i_clear_slot] <= i_clear_src;
+    end
+  end
+
+  // Two slots of one line never both proceed while either writes. A read
+  // that took its line from a parked write proceeds beside that write only.
   for (genvar s = 0; s < TRACKERS; s++) begin : g_excl
     always_comb begin
       writer_overlap[s] = 1'b0;
       for (int t = 0; t < TRACKERS; t++) begin
         if (t != s && i_in_check[s] && i_in_check[t] && !o_blocked[s] && !o_blocked[t]
-            && i_line_addr[s] == i_line_addr[t] && (i_write[s] || i_write[t])) begin
+            && i_line_addr[s] == i_line_addr[t] && (i_write[s] || i_write[t])
+            && !(took_r[s] && took_src_r[s] == HSLOT_W'(t))
+            && !(took_r[t] && took_src_r[t] == HSLOT_W'(s))) begin
           writer_overlap[s] = 1'b1;
         end
       end
@@ -74,6 +115,15 @@ module mcc_tp_line_check
 
   a_line_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) writer_overlap == '0);
+  // A second write to a line waits behind the first, so it cannot park
+  for (genvar s = 0; s < TRACKERS; s++) begin : g_parked_row
+    a_one_parked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_wait[s] & i_parked));
+  end
+  a_clear_parked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_clear |-> !i_alloc && i_in_check[i_clear_slot] && !i_write[i_clear_slot]
+             && o_park_only[i_clear_slot]);
   a_alloc_new :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !i_in_check[i_alloc_slot]);
 `endif

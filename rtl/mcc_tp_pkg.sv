@@ -17,7 +17,8 @@ package mcc_tp_pkg;
     PH_GROUP    = 4'd9,   // member of a write group
     PH_PARK     = 4'd10,  // growing write waiting for a chunk
     PH_DONE     = 4'd11,  // write done, completion not yet sent
-    PH_HOLD     = 4'd12   // group leader waiting for its burst release
+    PH_HOLD     = 4'd12,  // group leader waiting for its burst release
+    PH_TAKE     = 4'd13   // read line taken from a parked write
   } slot_phase_e;
 
   // Lowest set bit of a vector, as a balanced tree of two-way selects

@@ -24,6 +24,7 @@ module mcc_tp_slot
 
     // Pipeline request taken from slot state
     input logic i_pipe_take,
+    input logic i_park_take,  // read line taken from a parked write
 
     // Burst-check result for this slot
     input logic              i_bop,
@@ -130,6 +131,8 @@ module mcc_tp_slot
       PH_QUEUE: begin
         if (i_pipe_take) begin
           phase_nxt = PH_PIPE;
+        end else if (i_park_take) begin
+          phase_nxt = PH_TAKE;
         end
       end
 
@@ -159,7 +162,7 @@ module mcc_tp_slot
         end
       end
 
-      PH_READ, PH_ZERO: begin
+      PH_READ, PH_ZERO, PH_TAKE: begin
         if (i_ret) begin
           resp_nxt = i_ret_resp;
           kind_nxt = i_ret_kind;
@@ -327,7 +330,10 @@ module mcc_tp_slot
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bop |-> phase_r == PH_PIPE);
   a_ret_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ret |-> phase_r == PH_READ || phase_r == PH_ZERO);
+    i_ret |-> phase_r == PH_READ || phase_r == PH_ZERO || phase_r == PH_TAKE);
+  a_park_take_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_park_take |-> phase_r == PH_QUEUE && !write_r && !partial_r && !i_pipe_take);
   a_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bw_done |-> phase_r == PH_GROUP);
   a_rsent_expected :

@@ -292,8 +292,11 @@ module mcc_tracker_pool
   // Write line buffer
   // ==========================================================================
 
-  logic [WBUF_W-1:0] wbuf_rdata;
+  logic [ WBUF_W-1:0] wbuf_rdata;
+  logic               pr_wbuf_re;
+  logic [HSLOT_W-1:0] pr_wbuf_slot;
 
+  // Reads of parked lines use the read port when the burst writer does not
   mcc_ram_1r1w #(
       .DEPTH(TRACKERS),
       .WIDTH(WBUF_W)
@@ -302,8 +305,8 @@ module mcc_tracker_pool
       .i_we   (cmp_valid),
       .i_waddr(cmp_slot),
       .i_wdata({cmp_strb, cmp_data}),
-      .i_re   (i_wbuf_re),
-      .i_raddr(i_wbuf_slot),
+      .i_re   (i_wbuf_re || pr_wbuf_re),
+      .i_raddr(i_wbuf_re ? i_wbuf_slot : pr_wbuf_slot),
       .o_rdata(wbuf_rdata)
   );
 
@@ -317,6 +320,15 @@ module mcc_tracker_pool
   logic                              line_conflict;
   logic [TRACKERS-1:0]               line_blocked;
   logic [TRACKERS-1:0][TRACKERS-1:0] line_wait;
+  logic [TRACKERS-1:0]               line_parked;
+  logic [TRACKERS-1:0]               line_park_only;
+  logic                              pr_take;
+  logic [ HSLOT_W-1:0]               pr_take_slot;
+  logic [ HSLOT_W-1:0]               pr_take_src;
+
+  for (genvar s = 0; s < TRACKERS; s++) begin : g_line_parked
+    assign line_parked[s] = (phase[s] == PH_PARK);
+  end
 
   mcc_tp_line_check #(
       .TRACKERS(TRACKERS)
@@ -325,15 +337,20 @@ module mcc_tracker_pool
       .i_rst_n      (i_rst_n),
       .i_in_check   (in_check),
       .i_write      (is_write),
+      .i_parked     (line_parked),
       .i_line_addr  (line_addr_r),
       .i_alloc      (alloc && alloc_ok_err),
       .i_alloc_slot (free_slot),
       .i_alloc_write(i_req.write),
       .i_alloc_line (i_req.line_addr),
       .i_leave      (leave),
+      .i_clear      (pr_take),
+      .i_clear_slot (pr_take_slot),
+      .i_clear_src  (pr_take_src),
       .o_conflict   (line_conflict),
       .o_blocked    (line_blocked),
-      .o_wait       (line_wait)
+      .o_wait       (line_wait),
+      .o_park_only  (line_park_only)
   );
 
   // ==========================================================================
@@ -536,17 +553,73 @@ module mcc_tracker_pool
     end
   end
 
-  assign dec_in_meta = {rsp_kind, !is_partial[rsp_slot], rsp_resp, rsp_slot};
+  // Reads of a line whose write is parked take the compressed line from the
+  // write buffer, in cycles without a returned burst
+  logic [   TRACKERS-1:0] pr_cand;
+  logic                   pr_valid;
+  logic                   pr_ready;
+  logic [    HSLOT_W-1:0] pr_slot;
+  logic [            2:0] pr_code;
+  logic [HOST_DATA_W-1:0] pr_data;
+  logic                   dec_in_valid;
+  logic [  DS_DATA_W-1:0] dec_in_burst;
+  logic [            2:0] dec_in_gran;
+  logic [            2:0] dec_in_code;
+
+  for (genvar s = 0; s < TRACKERS; s++) begin : g_pr_cand
+    assign pr_cand[s] = (phase[s] == PH_QUEUE) && !is_write[s] && line_park_only[s];
+  end
+
+  mcc_tp_park_read #(
+      .TRACKERS(TRACKERS)
+  ) u_park_read (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_cand     (pr_cand),
+      .i_parked   (line_parked),
+      .i_wait     (line_wait),
+      .i_code     (slot_code),
+      .i_alloc    (alloc && alloc_ok_err),
+      .o_take     (pr_take),
+      .o_take_slot(pr_take_slot),
+      .o_take_src (pr_take_src),
+      .i_wbuf_busy(i_wbuf_re),
+      .o_wbuf_re  (pr_wbuf_re),
+      .o_wbuf_slot(pr_wbuf_slot),
+      .i_wbuf_data(wbuf_rdata[HOST_DATA_W-1:0]),
+      .o_valid    (pr_valid),
+      .i_ready    (pr_ready),
+      .o_slot     (pr_slot),
+      .o_code     (pr_code),
+      .o_data     (pr_data)
+  );
+
+  assign pr_ready     = !rsp_line;
+  assign dec_in_valid = rsp_line || pr_valid;
+
+  always_comb begin
+    if (rsp_line) begin
+      dec_in_meta  = {rsp_kind, !is_partial[rsp_slot], rsp_resp, rsp_slot};
+      dec_in_burst = i_rsp_data;
+      dec_in_gran  = slot_gran[rsp_slot];
+      dec_in_code  = slot_code[rsp_slot];
+    end else begin
+      dec_in_meta  = {ERR_NONE, 1'b1, RESP_OKAY, pr_slot};
+      dec_in_burst = DS_DATA_W'(pr_data);
+      dec_in_gran  = '0;
+      dec_in_code  = pr_code;
+    end
+  end
 
   mcc_decompressor #(
       .META_W(DEC_META)
   ) u_decompressor (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(rsp_line),
-      .i_burst(i_rsp_data),
-      .i_gran (slot_gran[rsp_slot]),
-      .i_code (slot_code[rsp_slot]),
+      .i_valid(dec_in_valid),
+      .i_burst(dec_in_burst),
+      .i_gran (dec_in_gran),
+      .i_code (dec_in_code),
       .i_meta (dec_in_meta),
       .o_valid(dec_valid),
       .o_line (dec_line),
@@ -722,6 +795,7 @@ module mcc_tracker_pool
         .i_cmp_code     (cmp_code),
         .i_cmp_size     (cmp_size),
         .i_pipe_take    (pipe_take && sched_idx_r == HSLOT_W'(s)),
+        .i_park_take    (pr_take && pr_take_slot == HSLOT_W'(s)),
         .i_bop          (bop_host && i_bop.slot == SLOT_W'(s)),
         .i_bop_kind     (i_bop.kind),
         .i_bop_gran     (i_bop.gran),
@@ -1057,6 +1131,13 @@ module mcc_tracker_pool
   a_wdone_slot_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wdone_valid |-> is_write[o_wdone_slot] && phase[o_wdone_slot] == PH_DONE);
+  a_park_take_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pr_take |-> is_write[pr_take_src] && !(cmp_valid && cmp_slot == pr_take_src)
+             && line_addr_r[pr_take_src] == line_addr_r[pr_take_slot]);
+  a_park_take_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pr_valid |-> phase[pr_slot] == PH_TAKE);
   a_rsent_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rsent_valid |-> !is_write[i_rsent_slot] && phase[i_rsent_slot] == PH_SEND);

@@ -103,16 +103,19 @@
     wait_all();
   endtask
 
-  // Flush while a read waits behind a parked write to its line and a finished
-  // read of the same ID waits behind that read
+  // Flush while a second write waits behind a parked write to its line, a
+  // read waits behind both, and a finished read of the same ID waits behind
+  // that read. A read behind the parked write alone would take its line from
+  // the parked slot, so the second write keeps this read waiting.
   task automatic t_review_flush_parked_line();
     bit [39:0]       line_a = {29'd32, 5'd4, 6'd0};
     bit [39:0]       line_b = {29'd1, 5'd3, 6'd0};
     bit [511:0]      data_a = make_line(7);
+    bit [511:0]      data_a2 = make_line(7);
     bit [511:0]      data_b = make_line(7);
     bit [31:0]       value;
     bit [1:0]        resp;
-    mcc_axi_txn      write_a, read_a, read_b;
+    mcc_axi_txn      write_a, write_a2, read_a, read_b;
     longint unsigned start;
     init_block(256, 64);
     exhaust_chunks(64);
@@ -131,7 +134,14 @@
       end
     end while (value[7:0] == 0);
 
-    // read A waits behind the write, read B behind read A
+    // the second write to line A waits behind the parked one, read A behind
+    // both, and read B behind read A
+    write_a2 = write_line(8'd6, line_a, data_a2);
+    start = cycle;
+    while (!(write_a2.addr_done && write_a2.w_sent != 0) && cycle - start < 5000) @(posedge clk);
+    if (!write_a2.addr_done) fail("second write to line A not accepted");
+    // its slot is allocated once its data has entered the host port
+    repeat (100) @(posedge clk);
     read_a = read_line(8'd9, line_a);
     repeat (200) @(posedge clk);
     read_b = read_line(8'd9, line_b);
@@ -140,7 +150,8 @@
     if (!(read_a.addr_done && read_b.addr_done)) fail("reads of lines A and B not accepted");
     repeat (500) @(posedge clk);
     if (write_a.done) fail("write to line A completed with no free chunk");
-    if (read_a.done) fail("read of line A passed the parked write");
+    if (write_a2.done) fail("second write to line A passed the parked write");
+    if (read_a.done) fail("read of line A passed the second write");
     if (read_b.done) fail("read of line B returned ahead of the older read of its ID");
 
     // the flush must not wait for either read
@@ -153,11 +164,13 @@
     // a deallocate of segment 2 returns chunks for the parked write
     dealloc_block(2, 1);
     start = cycle;
-    while (!(write_a.done && read_a.done && read_b.done) && cycle - start < 5000) @(posedge clk);
+    while (!(write_a.done && write_a2.done && read_a.done && read_b.done) && cycle - start < 5000)
+      @(posedge clk);
     if (!write_a.done) fail("parked write to line A not completed after the deallocate");
+    if (!write_a2.done) fail("second write to line A not completed after the deallocate");
     if (!read_a.done || !read_b.done) fail("reads of lines A and B not completed after the deallocate");
-    if (read_a.done && (read_a.data[0] != data_a || read_a.resp[0] != 2'b00))
-      fail($sformatf("read of line A returned resp %0d and not the parked write's data",
+    if (read_a.done && (read_a.data[0] != data_a2 || read_a.resp[0] != 2'b00))
+      fail($sformatf("read of line A returned resp %0d and not the second write's data",
                      read_a.resp[0]));
     if (read_b.done && (read_b.data[0] != data_b || read_b.resp[0] != 2'b00))
       fail($sformatf("read of line B returned resp %0d and not its line's data", read_b.resp[0]));

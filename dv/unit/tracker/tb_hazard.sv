@@ -54,15 +54,20 @@ module tb_hazard;
       .i_rst_n      (rst_n),
       .i_in_check   (lc_in_check),
       .i_write      (lc_write),
+      .i_parked     ('0),
       .i_line_addr  (lc_line),
       .i_alloc      (lc_alloc),
       .i_alloc_slot (lc_alloc_slot),
       .i_alloc_write(lc_alloc_write),
       .i_alloc_line (lc_alloc_line),
       .i_leave      (lc_leave),
+      .i_clear      (1'b0),
+      .i_clear_slot ('0),
+      .i_clear_src  ('0),
       .o_conflict   (lc_conflict),
       .o_blocked    (lc_blocked),
-      .o_wait       (lc_wait)
+      .o_wait       (lc_wait),
+      .o_park_only  ()
   );
 
   // Slot records kept the way the tracker pool keeps them

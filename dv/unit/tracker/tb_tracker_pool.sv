@@ -241,6 +241,7 @@ module tb_tracker_pool;
   int multi_groups = 0;
   int merges = 0;
   int parks_seen = 0;
+  int takes = 0;
 
   // Compact lines share a burst, four to one, and raw lines own one
   logic small_line[LINES];
@@ -669,6 +670,7 @@ module tb_tracker_pool;
     mrg_fire  = rst_n && mrg_valid && mrg_ready;
 
     if (rst_n) begin
+      on_take();
       if (parked !== 8'(parked_count)) begin
         fail($sformatf("parked count %0d, expected %0d", parked, parked_count));
       end
@@ -829,6 +831,39 @@ module tb_tracker_pool;
     owner[s] = rqs.size() - 1;
     rq_made++;
     if (req.write) writes_owned++;
+  endtask
+
+  // A read that waits for one parked write alone takes that write's line,
+  // as the stub decompressor returns it from granule 0
+  task automatic on_take();
+    int s;
+    int rq;
+    int src;
+    int code;
+    if (!u_dut.pr_take) return;
+    takes++;
+    s  = int'(u_dut.pr_take_slot);
+    rq = owner[s];
+    if (rq < 0 || rqs[rq].write || rqs[rq].state != RQ_OPEN || rqs[rq].first_pipe) begin
+      fail($sformatf("parked-line take for slot %0d, which holds no queued read", s));
+      return;
+    end
+    src = -1;
+    for (int o = 0; o < rq; o++) begin
+      if (rqs[o].line_addr == rqs[rq].line_addr && !rqs[o].line_done && rqs[o].write) begin
+        if (src >= 0) fail($sformatf("read on slot %0d took a parked line behind two writes", s));
+        src = o;
+      end
+    end
+    if (src < 0 || !rqs[src].parked || owner[int'(u_dut.pr_take_src)] != src) begin
+      fail($sformatf("read on slot %0d took the line of slot %0d, which is not its parked write",
+                     s, u_dut.pr_take_src));
+      return;
+    end
+    code = (rqs[src].wdata == '0) ? 0 : (rqs[src].wdata[HOST_DATA_W-1:128] == '0) ? 2 : 7;
+    rqs[rq].first_pipe = 1'b1;
+    rqs[rq].exp_resp   = RESP_OKAY;
+    rqs[rq].exp_data   = rqs[src].wdata ^ HOST_DATA_W'(code);
   endtask
 
   task automatic on_pipe();
@@ -1339,14 +1374,14 @@ module tb_tracker_pool;
       fail($sformatf("%0d error records for %0d error responses", err_records, host_errors));
     end
     if (multi_groups == 0 || merges == 0 || parks_seen == 0 || busy_checks == 0
-        || wishes_sent == 0 || wishes_covered == 0) begin
+        || wishes_sent == 0 || wishes_covered == 0 || takes == 0) begin
       fail($sformatf(
-           "coverage: %0d shared groups, %0d merges, %0d parks, %0d busy-granule checks, %0d wishes sent, %0d covered",
-           multi_groups, merges, parks_seen, busy_checks, wishes_sent, wishes_covered));
+           "coverage: %0d shared groups, %0d merges, %0d parks, %0d busy-granule checks, %0d wishes sent, %0d covered, %0d parked-line takes",
+           multi_groups, merges, parks_seen, busy_checks, wishes_sent, wishes_covered, takes));
     end
     $display(
-        "tracker pool: %0d requests, %0d groups (%0d shared), %0d merges, %0d parks, %0d wishes, %0d errors",
-        rqs.size(), groups_seen, multi_groups, merges, parks_seen, wishes_sent, host_errors);
+        "tracker pool: %0d requests, %0d groups (%0d shared), %0d merges, %0d parks, %0d parked-line takes, %0d wishes, %0d errors",
+        rqs.size(), groups_seen, multi_groups, merges, parks_seen, takes, wishes_sent, host_errors);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

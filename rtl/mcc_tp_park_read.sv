@@ -1,0 +1,207 @@
+// ============================================================================
+// mcc_tp_park_read.sv : reads served from a parked write's line
+// ============================================================================
+
+module mcc_tp_park_read
+  import mcc_pkg::*;
+#(
+    parameter  int TRACKERS = 128,
+    localparam int HSLOT_W  = $clog2(TRACKERS)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Slot state
+    input logic [TRACKERS-1:0]               i_cand,    // queued read behind a parked write only
+    input logic [TRACKERS-1:0]               i_parked,
+    input logic [TRACKERS-1:0][TRACKERS-1:0] i_wait,
+    input logic [TRACKERS-1:0][         2:0] i_code,
+
+    // Take: the read leaves the queue and the write buffer is read. It
+    // clears the read's wait row, so it waits for a cycle without allocation.
+    input  logic               i_alloc,
+    output logic               o_take,
+    output logic [HSLOT_W-1:0] o_take_slot,
+    output logic [HSLOT_W-1:0] o_take_src,
+
+    // Write line buffer port, free when the burst writer does not read
+    input  logic                   i_wbuf_busy,
+    output logic                   o_wbuf_re,
+    output logic [    HSLOT_W-1:0] o_wbuf_slot,
+    input  logic [HOST_DATA_W-1:0] i_wbuf_data,
+
+    // Compressed line towards the decompressor
+    output logic                   o_valid,
+    input  logic                   i_ready,
+    output logic [    HSLOT_W-1:0] o_slot,
+    output logic [            2:0] o_code,
+    output logic [HOST_DATA_W-1:0] o_data
+);
+
+  // Pick stage
+  logic               pick_valid_r;
+  logic [HSLOT_W-1:0] pick_slot_r;
+  logic               pick_move;
+
+  // Source stage
+  logic               src_valid_r;
+  logic [HSLOT_W-1:0] src_slot_r;
+  logic [HSLOT_W-1:0] src_idx_r;
+  logic               src_drop;
+  logic               src_done;
+
+  // Buffer read and held line
+  logic               rd_r;
+  logic [HSLOT_W-1:0] rd_slot_r;
+  logic [        2:0] rd_code_r;
+  logic               hold_valid_r;
+  logic [HSLOT_W-1:0] hold_slot_r;
+  logic [        2:0] hold_code_r;
+  logic [HOST_DATA_W-1:0] hold_data_r;
+
+  // --------------------------------------------------------------------------
+  // Pick, lowest index first
+  // --------------------------------------------------------------------------
+
+  if (TRACKERS > mcc_tp_pkg::FIRST_W) begin : g_width_check
+    $error("the encoder is narrower than the slot table");
+  end
+
+  logic [TRACKERS-1:0] cand;
+  logic [TRACKERS-1:0] src_vec;
+
+  // Upper index bits are zero for vectors narrower than the encoder
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [mcc_tp_pkg::FIRST_IDX:0] cand_first;
+  logic [mcc_tp_pkg::FIRST_IDX:0] src_first;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar s = 0; s < TRACKERS; s++) begin : g_cand
+    assign cand[s] = i_cand[s] && !(pick_valid_r && pick_slot_r == HSLOT_W'(s))
+                  && !(src_valid_r && src_slot_r == HSLOT_W'(s));
+  end
+
+  assign cand_first = mcc_tp_pkg::first_one(mcc_tp_pkg::FIRST_W'(cand));
+  assign pick_move  = pick_valid_r && (!src_valid_r || src_done);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r <= 1'b0;
+      pick_slot_r  <= '0;
+    end else if (!pick_valid_r || pick_move) begin
+      pick_valid_r <= cand_first[mcc_tp_pkg::FIRST_IDX];
+      pick_slot_r  <= HSLOT_W'(cand_first[mcc_tp_pkg::FIRST_IDX-1:0]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Source: the one parked write that the read waits for
+  // --------------------------------------------------------------------------
+
+  // A wait row holds at most one parked write, because a second write to the
+  // line waits in the line check behind the first and cannot park.
+  assign src_vec   = i_wait[pick_slot_r] & i_parked;
+  assign src_first = mcc_tp_pkg::first_one(mcc_tp_pkg::FIRST_W'(src_vec));
+
+  // The pick is dropped once its write leaves the park, and the read then
+  // waits in the line check as before
+  assign src_drop  = src_valid_r && !(i_parked[src_idx_r] && i_cand[src_slot_r]);
+  assign o_take    = src_valid_r && !src_drop && !i_wbuf_busy && !i_alloc && !rd_r
+                  && !hold_valid_r;
+  assign src_done  = o_take || src_drop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      src_valid_r <= 1'b0;
+      src_slot_r  <= '0;
+      src_idx_r   <= '0;
+    end else if (pick_move) begin
+      src_valid_r <= i_cand[pick_slot_r] && src_first[mcc_tp_pkg::FIRST_IDX];
+      src_slot_r  <= pick_slot_r;
+      src_idx_r   <= HSLOT_W'(src_first[mcc_tp_pkg::FIRST_IDX-1:0]);
+    end else if (src_done) begin
+      src_valid_r <= 1'b0;
+    end
+  end
+
+  assign o_take_slot = src_slot_r;
+  assign o_take_src  = src_idx_r;
+  assign o_wbuf_re   = o_take;
+  assign o_wbuf_slot = src_idx_r;
+
+  // --------------------------------------------------------------------------
+  // Buffer read and held line
+  // --------------------------------------------------------------------------
+
+  // The line is held in a register, because the buffer's read port and the
+  // decompressor's input both serve others in the following cycles
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_r         <= 1'b0;
+      hold_valid_r <= 1'b0;
+    end else begin
+      rd_r <= o_take;
+      if (rd_r) begin
+        hold_valid_r <= 1'b1;
+      end else if (i_ready) begin
+        hold_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_take) begin
+      rd_slot_r <= src_slot_r;
+      rd_code_r <= i_code[src_idx_r];
+    end
+    if (rd_r) begin
+      hold_slot_r <= rd_slot_r;
+      hold_code_r <= rd_code_r;
+      hold_data_r <= i_wbuf_data;
+    end
+  end
+
+  assign o_valid = hold_valid_r;
+  assign o_slot  = hold_slot_r;
+  assign o_code  = hold_code_r;
+  assign o_data  = hold_data_r;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  logic src_left_r;
+
+  // Set when the source slot of the held pick was seen out of the park
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || pick_move) begin
+      src_left_r <= 1'b0;
+    end else if (src_valid_r && !i_parked[src_idx_r]) begin
+      src_left_r <= 1'b1;
+    end
+  end
+
+  // The read is taken from a slot that has been parked in every cycle since
+  // the pick found it, and it waits for that slot alone
+  a_take_parked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_take |-> i_parked[o_take_src] && !src_left_r && i_cand[o_take_slot]
+            && i_wait[o_take_slot] == (TRACKERS'(1) << o_take_src));
+  a_take_port_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_take |-> !i_wbuf_busy && !i_alloc);
+  a_one_parked_per_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pick_valid_r |-> $onehot0(i_wait[pick_slot_r] & i_parked));
+  a_hold_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid && !i_ready |=> o_valid && $stable(o_slot) && $stable(o_code) && $stable(o_data));
+  a_hold_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_r |-> !hold_valid_r);
+  c_take :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_take);
+  c_take_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) src_drop);
+`endif
+
+endmodule
