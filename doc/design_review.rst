@@ -230,3 +230,26 @@ waits on the recompaction of a full segment needs about 320 cycles with an
 idle arbiter (32 reads, the DRAM latency, 32 writes and their responses, the
 unlock and replay, and the read itself), so about 80 cycles remain of the
 400-cycle target for older demand commands at 128 reads in flight.
+
+4 Review of the Redesign
+========================
+
+The plan was changed after the block missed the worst-read target and the
+clock, and the changed plan was reviewed again in the same way. That review
+numbered its findings from 12. Its finding 13 is listed in the following table
+as finding 31.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 36 14
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - 31
+     - With the free stack empty a growing write to line L parks. Reads of L and later reads on the same IDs wait in the line check and take every slot that writes leave free, so all reads stop until software frees a chunk.
+     - high
+     - A read whose only wait in the line check is a parked write takes the line from that write's slot. Its compressed line goes from the write buffer through the decompressor like a returned burst, so reads never wait on the free stack. The write stays parked and completes after a chunk is pushed.
+     - ``verif_review_parked_reads`` and ``verif_review_parked_reads_vlt`` (pass, and fail on the earlier RTL with 100 of 200 reads open), ``tracker_pool``

@@ -291,7 +291,8 @@ Read and write with the same ID                     Order free, because AXI keep
 Bursts that overlap on several lines                Ordered line by line. A read burst can see some lines before and some after an overlapping write burst.
 A WRAP burst that returns to its first line         Two line requests for that line, carried out in beat order.
 FIXED write burst                                   One line write, its beats merged in beat order.
-Request to a line behind a parked write             Waits until the parked write has completed.
+Read of a line whose write is parked                Returns the parked write's data at once. The write completes later.
+Write, or a read behind it, to a parked line        Waits until the parked write has completed.
 Request to a segment under recompaction             Waits until the recompaction ends. The outcome is unchanged.
 Request to a burst that scrub rewrites              Order free. The rewrite holds the burst like a write group and writes back what it reads again.
 Request whose descriptor a prefetch is fetching     Waits for that fill, which is promoted to demand if not yet issued. The lookup counts as a miss.
@@ -1018,10 +1019,11 @@ order is free.
 
 When the last free chunk is taken, STATUS.STACK_EMPTY is set, a STACK_EMPTY
 record is logged and the STACK_EMPTY interrupt is raised. A growing write that
-needs a chunk is then parked, and OCCUPANCY.PARKED counts it. Its B waits, and
-a later request to its line waits behind it. Reads, writes that need no chunk
-and zero writes go on. A parked write is retried every time a chunk returns to
-the stack (a segment becoming all zero, a recompaction freeing chunks, or a
+needs a chunk is then parked, and OCCUPANCY.PARKED counts it. Its B waits.
+A later read of its line returns the parked write's data without waiting, and
+a later write to its line waits behind it. A read that follows such a write
+waits for that write. Reads, writes that need no chunk and zero writes go on.
+A parked write is retried every time a chunk returns to the stack (a segment becoming all zero, a recompaction freeing chunks, or a
 deallocate) and after its segment has been recompacted. When the recompaction
 of its segment found no holes, the write is also retried after the next update
 that frees granules of that segment, such as a zero write or a shrinking

@@ -157,11 +157,6 @@ No defect found by review, by reasoning or by a test is open. Findings 18
 to 30 of the third review in the Design Review document are fixed, each with
 the test that its row names.
 
-Reads of a line whose write is parked on the empty free stack wait in the
-line check until software frees a chunk (``verif_review_parked_reads``). With
-200 reads of that line and of other lines on four IDs, 100 stay open after
-10,000 cycles.
-
 4 Verification limits
 =====================
 

@@ -23,7 +23,8 @@ mcc_top when its slot was allocated, and a is older than b when
 Unit               Owns
 =================  ==============================================================================================
 mcc_host_port      AXI4 slave, line splitter, write merge per line, read buffer, same-ID order, B counting per AW
-mcc_tracker_pool   slots, write cap, slot state, write buffer, line check, burst check, write groups, return path
+mcc_tracker_pool   slots, write cap, slot state, write buffer, line check, burst check, write groups, return path,
+                   reads of parked lines (mcc_tp_park_read)
 mcc_compressor     eight encodings in parallel, smallest chosen, three stages
 mcc_desc_cache     descriptor pipeline, tags and data, MSHRs, prefetch entries, write buffer, write-back, flush
 mcc_desc_prefetch  16 stream trackers that issue prefetch probes
@@ -322,6 +323,19 @@ multi-line burst therefore never waits on itself through another ID, and a
 parked or merging write blocks only its own line. Write slots are released when
 done and read slots when the host port reports o_rsent.
 
+A read whose wait row holds one parked write and nothing else takes its line
+from that write's slot (phase PH_TAKE) and never waits on the free stack. The
+line check marks such reads on o_park_only. A wait row holds at most one parked
+write, because a second write to the line waits behind the first and cannot
+reach the pipeline (assertion a_one_parked). When the read is taken, its row is
+cleared through the chain's arrival port with an empty match, in a cycle
+without an allocation (i_clear). The read stays in the line check until its
+line returns, so later writes to the line still wait for it. A read behind a
+second, unparked write to the line waits for that write as before. So does a
+partial write behind a parked write, whose old line is read only after the
+parked write is done. A read older than the parked write is never in its
+wait row and so never sees its data.
+
 6.2 Burst check
 ---------------
 
@@ -434,6 +448,24 @@ line to the tracker pool, which compresses it into the write buffer and sends
 OP_PWRITE. The merged line leaves the burst writer from a register with a
 valid and ready handshake, because the entry select and byte merge together
 with the compressor's first stage do not fit in one cycle.
+
+A read taken from a parked write goes through the decompressor like a returned
+burst (mcc_tp_park_read). The unit picks the lowest such read, finds its parked
+write in a second stage, and takes the read in a cycle in which the burst
+writer does not read the write buffer and no slot is allocated. The take reads
+the parked slot's compressed line from the write buffer and its code from
+slot state. The line is held in a register and enters the decompressor at
+granule 0 in the first cycle without a TAG_LINE response, with OKAY and no
+error kind. A pick whose write leaves the park before the take is dropped,
+and the read then waits in the line check for that write, which no longer
+parks before it is done. A write unparked in the cycle of the take still holds
+its line, because a write slot's buffer entry changes only when the slot is
+allocated again. One read is taken every third cycle at most. Assertion
+a_take_parked checks that the source slot was parked in every cycle from the
+pick to the take and is the only entry of the read's wait row. Assertion
+a_park_take_entry checks that it is a write of the same line whose buffer entry
+is not written in that cycle, and a_hold_stable checks the held line's
+handshake.
 
 7 Space Manager
 ===============

@@ -404,6 +404,13 @@ must clear it. In space_mgr, a candidate and repeated wishes for segments that
 are queued or in a write recompaction lock each segment once, and a wish
 waits while the write queue is full and is run after it.
 
+The tracker pool's unit test (tracker_pool) checks every read taken from a
+parked write. At the take, the read must be open and never sent to the
+pipeline, its only older unfinished write of the line must be the slot it
+takes from, and that write must be parked in the test's own model. The read
+must then return that write's line with OKAY. A run must make at least one
+such take, and the seeded run makes 33.
+
 The same-cycle cases of the error log are checked cycle by cycle in the
 register file unit test (``regfile``). A failure record offered beside a
 record of source 0 is written first, and with one place left only the failure
@@ -515,6 +522,13 @@ review_grow            Finding 1: 32 lines of 5 granules, one per burst, then li
 review_stack_empty     Finding 3: every chunk in use, growing writes parked up to the write cap, reads pass,
                        deallocate releases every parked write
 review_flush_parked    Finding 4: flush with parked writes and reads in flight
+review_parked_reads    Finding 31: every chunk in use and a growing write to line P parked, then 200 reads on
+                       four IDs, alternately of P and of 8 other lines. All must complete with P's parked data
+                       or their own line's data within 10,000 cycles while the write stays parked. Then 40
+                       more reads of P are issued and segment 2 is deallocated, so the write is unparked while
+                       reads of P are open. The write must complete OKAY, every read must return P's data, and
+                       P reads back written. On the earlier RTL 100 of the 200 reads stayed open. Also run in
+                       Verilator (review_parked_reads_vlt)
 review_desc_scrub      Finding 5: permanent correctable fault on a dirty descriptor while scrub runs
 scrub_release_walk     Findings 28 and 29: descriptor table at DRAM address 0, a whole-device fault on device 3
                        of every rank, reads at 300 cycles and SCRUB_INTERVAL 4, while the host empties half of
@@ -777,7 +791,8 @@ Read and write with the same ID                     ordering
 Bursts that overlap on several lines                ordering
 A WRAP burst that returns to its first line         bursts
 FIXED write burst                                   bursts
-Request to a line behind a parked write             review_flush_parked_line, review_stack_empty
+Read of a line whose write is parked                review_parked_reads, tracker_pool
+Write, or a read behind it, to a parked line        review_flush_parked_line, review_stack_empty
 Request to a segment under recompaction             perf_recomp_read, protocol_recomp_grant_order
 Request to a burst that scrub rewrites              none
 Request whose descriptor a prefetch is fetching     review_prefetch_promote
