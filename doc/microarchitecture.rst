@@ -449,14 +449,16 @@ OP_PWRITE. The merged line leaves the burst writer from a register with a
 valid and ready handshake, because the entry select and byte merge together
 with the compressor's first stage do not fit in one cycle.
 
-A read taken from a parked write goes through the decompressor like a returned
+A read taken from a parked write goes through decompression like a returned
 burst (mcc_tp_park_read). The unit picks the lowest such read, finds its parked
 write in a second stage, and takes the read in a cycle in which the burst
 writer does not read the write buffer and no slot is allocated. The take reads
 the parked slot's compressed line from the write buffer and its code from
-slot state. The line is held in a register and enters the decompressor at
-granule 0 in the first cycle without a TAG_LINE response, with OKAY and no
-error kind. A pick whose write leaves the park before the take is dropped,
+slot state. The line is held in a register and enters a second decompressor
+at granule 0 in the first cycle without a TAG_LINE response, so the two
+decompressors never return in the same cycle. The returned burst's path into
+the first decompressor therefore gains no select, and o_ret takes the second
+one's line with OKAY and no error kind. A pick whose write leaves the park before the take is dropped,
 and the read then waits in the line check for that write, which no longer
 parks before it is done. A write unparked in the cycle of the take still holds
 its line, because a write slot's buffer entry changes only when the slot is

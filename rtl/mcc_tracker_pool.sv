@@ -554,17 +554,18 @@ module mcc_tracker_pool
   end
 
   // Reads of a line whose write is parked take the compressed line from the
-  // write buffer, in cycles without a returned burst
+  // write buffer. It enters a decompressor of its own in a cycle without a
+  // returned burst, so the two decompressors never return in one cycle and
+  // the returned burst's path has no select.
   logic [   TRACKERS-1:0] pr_cand;
   logic                   pr_valid;
   logic                   pr_ready;
   logic [    HSLOT_W-1:0] pr_slot;
   logic [            2:0] pr_code;
   logic [HOST_DATA_W-1:0] pr_data;
-  logic                   dec_in_valid;
-  logic [  DS_DATA_W-1:0] dec_in_burst;
-  logic [            2:0] dec_in_gran;
-  logic [            2:0] dec_in_code;
+  logic                   pr_dec_valid;
+  logic [HOST_DATA_W-1:0] pr_dec_line;
+  logic [    HSLOT_W-1:0] pr_dec_slot;
 
   for (genvar s = 0; s < TRACKERS; s++) begin : g_pr_cand
     assign pr_cand[s] = (phase[s] == PH_QUEUE) && !is_write[s] && line_park_only[s];
@@ -594,32 +595,34 @@ module mcc_tracker_pool
       .o_data     (pr_data)
   );
 
-  assign pr_ready     = !rsp_line;
-  assign dec_in_valid = rsp_line || pr_valid;
+  assign pr_ready = !rsp_line;
 
-  always_comb begin
-    if (rsp_line) begin
-      dec_in_meta  = {rsp_kind, !is_partial[rsp_slot], rsp_resp, rsp_slot};
-      dec_in_burst = i_rsp_data;
-      dec_in_gran  = slot_gran[rsp_slot];
-      dec_in_code  = slot_code[rsp_slot];
-    end else begin
-      dec_in_meta  = {ERR_NONE, 1'b1, RESP_OKAY, pr_slot};
-      dec_in_burst = DS_DATA_W'(pr_data);
-      dec_in_gran  = '0;
-      dec_in_code  = pr_code;
-    end
-  end
+  mcc_decompressor #(
+      .META_W(HSLOT_W)
+  ) u_park_decompressor (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(pr_valid && pr_ready),
+      .i_burst(DS_DATA_W'(pr_data)),
+      .i_gran (3'd0),
+      .i_code (pr_code),
+      .i_meta (pr_slot),
+      .o_valid(pr_dec_valid),
+      .o_line (pr_dec_line),
+      .o_meta (pr_dec_slot)
+  );
+
+  assign dec_in_meta = {rsp_kind, !is_partial[rsp_slot], rsp_resp, rsp_slot};
 
   mcc_decompressor #(
       .META_W(DEC_META)
   ) u_decompressor (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(dec_in_valid),
-      .i_burst(dec_in_burst),
-      .i_gran (dec_in_gran),
-      .i_code (dec_in_code),
+      .i_valid(rsp_line),
+      .i_burst(i_rsp_data),
+      .i_gran (slot_gran[rsp_slot]),
+      .i_code (slot_code[rsp_slot]),
       .i_meta (dec_in_meta),
       .o_valid(dec_valid),
       .o_line (dec_line),
@@ -651,7 +654,7 @@ module mcc_tracker_pool
   assign zero_pick_valid = zero_first[FIRST_IDX];
   assign zero_pick_idx = HSLOT_W'(zero_first[FIRST_IDX-1:0]);
 
-  assign zero_emit = zero_valid_r && !dec_valid;
+  assign zero_emit = zero_valid_r && !dec_valid && !pr_dec_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -670,6 +673,12 @@ module mcc_tracker_pool
       o_ret_to_host = dec_meta[HSLOT_W+2];
       ret_kind      = err_type_e'(dec_meta[DEC_META-1:HSLOT_W+3]);
       o_ret_data    = dec_line;
+    end else if (pr_dec_valid) begin
+      ret_slot      = pr_dec_slot;
+      ret_resp      = RESP_OKAY;
+      o_ret_to_host = 1'b1;
+      ret_kind      = ERR_NONE;
+      o_ret_data    = pr_dec_line;
     end else begin
       ret_slot      = zero_idx_r;
       ret_resp      = slot_resp[zero_idx_r];
@@ -679,7 +688,7 @@ module mcc_tracker_pool
     end
   end
 
-  assign ret_emit    = dec_valid || zero_emit;
+  assign ret_emit    = dec_valid || pr_dec_valid || zero_emit;
   assign o_ret_valid = ret_emit;
   assign o_ret_slot  = ret_slot;
   assign o_ret_resp  = ret_resp;
@@ -1138,6 +1147,8 @@ module mcc_tracker_pool
   a_park_take_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pr_valid |-> phase[pr_slot] == PH_TAKE);
+  a_park_ret_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(dec_valid && pr_dec_valid));
   a_rsent_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rsent_valid |-> !is_write[i_rsent_slot] && phase[i_rsent_slot] == PH_SEND);
