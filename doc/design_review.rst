@@ -251,5 +251,5 @@ as finding 31.
    * - 31
      - With the free stack empty a growing write to line L parks. Reads of L and later reads on the same IDs wait in the line check and take every slot that writes leave free, so all reads stop until software frees a chunk.
      - high
-     - A read whose only wait in the line check is a parked write takes the line from that write's slot. Its compressed line goes from the write buffer through the decompressor like a returned burst, so reads never wait on the free stack. The write stays parked and completes after a chunk is pushed.
+     - A read whose only wait in the line check is a parked write takes the line from that write's slot. Its compressed line goes from the write buffer through a decompressor of its own, like a returned burst, so reads never wait on the free stack. The write stays parked and completes after a chunk is pushed.
      - ``verif_review_parked_reads`` and ``verif_review_parked_reads_vlt`` (pass, and fail on the earlier RTL with 100 of 200 reads open), ``tracker_pool``
