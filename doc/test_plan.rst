@@ -527,8 +527,9 @@ review_parked_reads    Finding 31: every chunk in use and a growing write to lin
                        or their own line's data within 10,000 cycles while the write stays parked. Then 40
                        more reads of P are issued and segment 2 is deallocated, so the write is unparked while
                        reads of P are open. The write must complete OKAY, every read must return P's data, and
-                       P reads back written. On the earlier RTL 100 of the 200 reads stayed open. Also run in
-                       Verilator (review_parked_reads_vlt)
+                       P reads back written. On the earlier RTL 100 of the 200 reads stayed open. The test
+                       prints the reads taken from the parked slot and the picks dropped because the write left
+                       the park (102 and 1 in ``make test``). Also run in Verilator (review_parked_reads_vlt)
 review_desc_scrub      Finding 5: permanent correctable fault on a dirty descriptor while scrub runs
 scrub_release_walk     Findings 28 and 29: descriptor table at DRAM address 0, a whole-device fault on device 3
                        of every rank, reads at 300 cycles and SCRUB_INTERVAL 4, while the host empties half of

@@ -76,8 +76,19 @@
     bit [511:0]      late_expect[$];
     bit [511:0]      back;
     longint unsigned start;
+    int              takes;
+    int              drops;
     init_block(256, 64);
     exhaust_chunks(64);
+
+    // reads taken from the parked line, and picks dropped by an unpark
+    fork
+      forever begin
+        @(posedge clk);
+        takes += int'(u_dut.u_tracker_pool.pr_take);
+        drops += int'(u_dut.u_tracker_pool.u_park_read.src_drop);
+      end
+    join_none
 
     // other lines keep their raw size, so they need no chunk
     for (int i = 0; i < PR_OTHERS; i++) begin
@@ -138,6 +149,7 @@
     wait_all();
     bad = pr_check(late, late_expect, "unpark-race");
     foreach (late[i]) if (!late[i].done) fail($sformatf("read %0d of P open after the write", i));
+    $display("reads taken from the parked line: %0d, picks dropped at the unpark: %0d", takes, drops);
 
     // P reads back from DRAM with the written data
     read_wait(line_p, back, resp);
