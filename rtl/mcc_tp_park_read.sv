@@ -39,24 +39,24 @@ module mcc_tp_park_read
 );
 
   // Pick stage
-  logic               pick_valid_r;
-  logic [HSLOT_W-1:0] pick_slot_r;
-  logic               pick_move;
+  logic                   pick_valid_r;
+  logic [    HSLOT_W-1:0] pick_slot_r;
+  logic                   pick_move;
 
   // Source stage
-  logic               src_valid_r;
-  logic [HSLOT_W-1:0] src_slot_r;
-  logic [HSLOT_W-1:0] src_idx_r;
-  logic               src_drop;
-  logic               src_done;
+  logic                   src_valid_r;
+  logic [    HSLOT_W-1:0] src_slot_r;
+  logic [    HSLOT_W-1:0] src_idx_r;
+  logic                   src_drop;
+  logic                   src_done;
 
   // Buffer read and held line
-  logic               rd_r;
-  logic [HSLOT_W-1:0] rd_slot_r;
-  logic [        2:0] rd_code_r;
-  logic               hold_valid_r;
-  logic [HSLOT_W-1:0] hold_slot_r;
-  logic [        2:0] hold_code_r;
+  logic                   rd_r;
+  logic [    HSLOT_W-1:0] rd_slot_r;
+  logic [            2:0] rd_code_r;
+  logic                   hold_valid_r;
+  logic [    HSLOT_W-1:0] hold_slot_r;
+  logic [            2:0] hold_code_r;
   logic [HOST_DATA_W-1:0] hold_data_r;
 
   // --------------------------------------------------------------------------
@@ -191,11 +191,18 @@ module mcc_tp_park_read
   a_take_port_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_take |-> !i_wbuf_busy && !i_alloc);
   a_one_parked_per_row :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pick_valid_r |-> $onehot0(i_wait[pick_slot_r] & i_parked));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_valid_r |-> $onehot0(
+      i_wait[pick_slot_r] & i_parked
+  ));
   a_hold_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_ready |=> o_valid && $stable(o_slot) && $stable(o_code) && $stable(o_data));
+    o_valid && !i_ready |=> o_valid && $stable(
+      o_slot
+  ) && $stable(
+      o_code
+  ) && $stable(
+      o_data
+  ));
   a_hold_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_r |-> !hold_valid_r);
   c_take :
