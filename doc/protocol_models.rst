@@ -67,6 +67,8 @@ The model contains the following steps:
   slot holds its line and either writes, and leaves when its line is done);
 - the descriptor lookup with placement in place, to a free place (tail or
   growth) or on a new chunk, which parks the write when the stack is empty;
+- the read whose only older unfinished write of its line is parked, which
+  takes that write's line at once and must find the version it expects;
 - MSHR merging of every request to a missing or locked segment, and replay in
   order ahead of new lookups after the fill or the unlock;
 - the result register between the pipeline and the burst check;
@@ -195,9 +197,14 @@ models explore their whole state space and report no error.
 ================  ===========  ============  ==========
 Model             States       Rules fired   Time (s)
 ================  ===========  ============  ==========
-mcc_protocol      1,969,993    5,426,073     246.2
+mcc_protocol      1,975,855    5,449,197     112.7
 mcc_desc_pipe     2,714,713    7,107,516     194.4
 ================  ===========  ============  ==========
+
+The mcc_protocol row was measured after the read of a parked line was added,
+by the script behind ``make model`` run for that model alone. With the rule
+allowed to take a parked line behind a later unparked write of the same line,
+the checker stops at the assertion that the read finds the version it expects.
 
 The message model was last run on a host shared with other jobs, which
 lengthens its time.

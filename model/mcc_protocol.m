@@ -729,6 +729,25 @@ ruleset s: slot_t do
   end;
 end;
 
+-- a read whose only older unfinished write of its line is parked takes the
+-- line from that write's slot and never waits on the free stack
+ruleset s: slot_t; p: slot_t do
+  rule "read takes a parked line"
+    slot[s].state = S_LINE & slot[s].op = HOST_READ
+    & slot[p].state = S_PARK & slot[p].line = slot[s].line & slot[p].seq < slot[s].seq
+    & forall o: slot_t do
+        o = s | o = p | !(on_line(o) & slot[o].line = slot[s].line
+                          & slot[o].seq < slot[s].seq & writes(o))
+      end
+  ==>
+  begin
+    assert slot[p].version = slot[s].version "read took a parked line of another version";
+    host[slot[s].seq].state := H_DONE;
+    slot[s].state := S_RDONE;
+    respond_reads();
+  end;
+end;
+
 rule "burst op accepted"
   bop_valid
 ==>

@@ -102,7 +102,7 @@ stated otherwise.
 | Line and branch coverage of the RTL | 90% | 93.7% of lines and branches, 123 of 124 cover bins hit, 1 excluded with its reason | `make test coverage-report` |
 | Proofs | pass | 7 of 7 pass, chunk conservation and row-hammer bound unbounded (k-induction) | `make formal` |
 | Mutants | every one killed, at most two waived | 34 killed, 1 proved equivalent, 1 waived (m31, its reason in the table) of 36 | `make mutants` |
-| Protocol models | pass | both pass, 1.97 and 2.71 million states | `make model` |
+| Protocol models | pass | both pass, 1.98 and 2.71 million states | `make model` |
 | Full-size synthesis at 533 MHz | no negative slack | 868,981 cells, misses by 1,018 ps (best 251 ps) | `make synth` |
 | Descriptor cache compare stage across its routed units | no negative slack | misses by 3,325 ps at the slow corner | `make stage-timing` |
 | Layout build, unit by unit | routed, no DRC, no negative slack, proved equal | 30 units; 22 of them clean in the last full run on an earlier RTL; since then mcc_dc_select, mcc_dc_state, mcc_addr_map and mcc_ma_resp clean, the descriptor cache's glue misses hold by 26.7 ps, mcc_dc_place setup by 335.0 ps and mcc_dc_mshr by 36.5 ps, and the tracker pool glue's proof has no result | `make pnr` and its unit steps |
