@@ -243,6 +243,9 @@ way for deadlock, starvation, lost resources and corruption. That review
 numbered its findings 12 to 16 after the plan's own first eleven, and they
 continue this table's numbering as 31 to 35 in the same order. Each row names
 its test and the result on the design before the redesign.
+clock, and the changed plan was reviewed again in the same way. That review
+numbered its findings from 12. Its finding 13 is listed in the following table
+as finding 31.
 
 .. list-table::
    :header-rows: 1
@@ -285,3 +288,7 @@ hit latency while 96 write slots wait on writes answered after 500 cycles, and
 ``verif_perf_write_rate`` that read-modify-writes in flight reach the write cap
 less the slots held by other work. Both fail on the design before the
 redesign, as the Known Issues document states.
+     - With the free stack empty a growing write to line L parks. Reads of L and later reads on the same IDs wait in the line check and take every slot that writes leave free, so all reads stop until software frees a chunk.
+     - high
+     - A read whose only wait in the line check is a parked write takes the line from that write's slot. Its compressed line goes from the write buffer through a decompressor of its own, like a returned burst, so reads never wait on the free stack. The write stays parked and completes after a chunk is pushed.
+     - ``verif_review_parked_reads`` and ``verif_review_parked_reads_vlt`` (pass, and fail on the earlier RTL with 100 of 200 reads open), ``tracker_pool``

@@ -300,8 +300,11 @@ module mcc_tracker_pool
   // Write line buffer
   // ==========================================================================
 
-  logic [WBUF_W-1:0] wbuf_rdata;
+  logic [ WBUF_W-1:0] wbuf_rdata;
+  logic               pr_wbuf_re;
+  logic [HSLOT_W-1:0] pr_wbuf_slot;
 
+  // Reads of parked lines use the read port when the burst writer does not
   mcc_ram_1r1w #(
       .DEPTH(TRACKERS),
       .WIDTH(WBUF_W)
@@ -310,8 +313,8 @@ module mcc_tracker_pool
       .i_we   (cmp_valid),
       .i_waddr(cmp_slot),
       .i_wdata({cmp_strb, cmp_data}),
-      .i_re   (i_wbuf_re),
-      .i_raddr(i_wbuf_slot),
+      .i_re   (i_wbuf_re || pr_wbuf_re),
+      .i_raddr(i_wbuf_re ? i_wbuf_slot : pr_wbuf_slot),
       .o_rdata(wbuf_rdata)
   );
 
@@ -325,6 +328,15 @@ module mcc_tracker_pool
   logic                              line_conflict;
   logic [TRACKERS-1:0]               line_blocked;
   logic [TRACKERS-1:0][TRACKERS-1:0] line_wait;
+  logic [TRACKERS-1:0]               line_parked;
+  logic [TRACKERS-1:0]               line_park_only;
+  logic                              pr_take;
+  logic [ HSLOT_W-1:0]               pr_take_slot;
+  logic [ HSLOT_W-1:0]               pr_take_src;
+
+  for (genvar s = 0; s < TRACKERS; s++) begin : g_line_parked
+    assign line_parked[s] = (phase[s] == PH_PARK);
+  end
 
   mcc_tp_line_check #(
       .TRACKERS(TRACKERS)
@@ -333,15 +345,20 @@ module mcc_tracker_pool
       .i_rst_n      (i_rst_n),
       .i_in_check   (in_check),
       .i_write      (is_write),
+      .i_parked     (line_parked),
       .i_line_addr  (line_addr_r),
       .i_alloc      (alloc && alloc_ok_err),
       .i_alloc_slot (free_slot),
       .i_alloc_write(i_req.write),
       .i_alloc_line (i_req.line_addr),
       .i_leave      (leave),
+      .i_clear      (pr_take),
+      .i_clear_slot (pr_take_slot),
+      .i_clear_src  (pr_take_src),
       .o_conflict   (line_conflict),
       .o_blocked    (line_blocked),
-      .o_wait       (line_wait)
+      .o_wait       (line_wait),
+      .o_park_only  (line_park_only)
   );
 
   // ==========================================================================
@@ -546,6 +563,65 @@ module mcc_tracker_pool
     end
   end
 
+  // Reads of a line whose write is parked take the compressed line from the
+  // write buffer. It enters a decompressor of its own in a cycle without a
+  // returned burst, so the two decompressors never return in one cycle and
+  // the returned burst's path has no select.
+  logic [   TRACKERS-1:0] pr_cand;
+  logic                   pr_valid;
+  logic                   pr_ready;
+  logic [    HSLOT_W-1:0] pr_slot;
+  logic [            2:0] pr_code;
+  logic [HOST_DATA_W-1:0] pr_data;
+  logic                   pr_dec_valid;
+  logic [HOST_DATA_W-1:0] pr_dec_line;
+  logic [    HSLOT_W-1:0] pr_dec_slot;
+
+  for (genvar s = 0; s < TRACKERS; s++) begin : g_pr_cand
+    assign pr_cand[s] = (phase[s] == PH_QUEUE) && !is_write[s] && line_park_only[s];
+  end
+
+  mcc_tp_park_read #(
+      .TRACKERS(TRACKERS)
+  ) u_park_read (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_cand     (pr_cand),
+      .i_parked   (line_parked),
+      .i_wait     (line_wait),
+      .i_code     (slot_code),
+      .i_alloc    (alloc && alloc_ok_err),
+      .o_take     (pr_take),
+      .o_take_slot(pr_take_slot),
+      .o_take_src (pr_take_src),
+      .i_wbuf_busy(i_wbuf_re),
+      .o_wbuf_re  (pr_wbuf_re),
+      .o_wbuf_slot(pr_wbuf_slot),
+      .i_wbuf_data(wbuf_rdata[HOST_DATA_W-1:0]),
+      .o_valid    (pr_valid),
+      .i_ready    (pr_ready),
+      .o_slot     (pr_slot),
+      .o_code     (pr_code),
+      .o_data     (pr_data)
+  );
+
+  assign pr_ready = !rsp_line;
+
+  mcc_decompressor #(
+      .META_W(HSLOT_W)
+  ) u_park_decompressor (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(pr_valid && pr_ready),
+      .i_burst(DS_DATA_W'(pr_data)),
+      .i_gran (3'd0),
+      .i_code (pr_code),
+      .i_meta (pr_slot),
+      .o_valid(pr_dec_valid),
+      .o_line (pr_dec_line),
+      .o_meta (pr_dec_slot)
+  );
+
   assign dec_in_meta = {rsp_kind, !is_partial[rsp_slot], rsp_resp, rsp_slot};
 
   mcc_decompressor #(
@@ -588,7 +664,7 @@ module mcc_tracker_pool
   assign zero_pick_valid = zero_first[FIRST_IDX];
   assign zero_pick_idx = HSLOT_W'(zero_first[FIRST_IDX-1:0]);
 
-  assign zero_emit = zero_valid_r && !dec_valid;
+  assign zero_emit = zero_valid_r && !dec_valid && !pr_dec_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -607,6 +683,12 @@ module mcc_tracker_pool
       o_ret_to_host = dec_meta[HSLOT_W+2];
       ret_kind      = err_type_e'(dec_meta[DEC_META-1:HSLOT_W+3]);
       o_ret_data    = dec_line;
+    end else if (pr_dec_valid) begin
+      ret_slot      = pr_dec_slot;
+      ret_resp      = RESP_OKAY;
+      o_ret_to_host = 1'b1;
+      ret_kind      = ERR_NONE;
+      o_ret_data    = pr_dec_line;
     end else begin
       ret_slot      = zero_idx_r;
       ret_resp      = slot_resp[zero_idx_r];
@@ -616,7 +698,7 @@ module mcc_tracker_pool
     end
   end
 
-  assign ret_emit    = dec_valid || zero_emit;
+  assign ret_emit    = dec_valid || pr_dec_valid || zero_emit;
   assign o_ret_valid = ret_emit;
   assign o_ret_slot  = ret_slot;
   assign o_ret_resp  = ret_resp;
@@ -736,6 +818,7 @@ module mcc_tracker_pool
         .i_cmp_code     (cmp_code),
         .i_cmp_size     (cmp_size),
         .i_pipe_take    (pipe_take && sched_idx_r == HSLOT_W'(s)),
+        .i_park_take    (pr_take && pr_take_slot == HSLOT_W'(s)),
         .i_bop          (bop_host && i_bop.slot == SLOT_W'(s)),
         .i_bop_kind     (i_bop.kind),
         .i_bop_gran     (i_bop.gran),
@@ -1103,6 +1186,15 @@ module mcc_tracker_pool
   a_wdone_slot_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wdone_valid |-> is_write[o_wdone_slot] && phase[o_wdone_slot] == PH_DONE);
+  a_park_take_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pr_take |-> is_write[pr_take_src] && !(cmp_valid && cmp_slot == pr_take_src)
+             && line_addr_r[pr_take_src] == line_addr_r[pr_take_slot]);
+  a_park_take_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pr_valid |-> phase[pr_slot] == PH_TAKE);
+  a_park_ret_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(dec_valid && pr_dec_valid));
   a_rsent_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rsent_valid |-> !is_write[i_rsent_slot] && phase[i_rsent_slot] == PH_SEND);

@@ -437,6 +437,7 @@ module tb_top;
   `include "mcc_tests_redesign.svh"
   `include "mcc_tests_gate.svh"
 `endif
+  `include "mcc_tests_parked.svh"
 
   function automatic void finish_run();
     if (finishing) return;
