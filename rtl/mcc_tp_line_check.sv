@@ -15,6 +15,7 @@ module mcc_tp_line_check
     input logic [TRACKERS-1:0]                  i_in_check,
     input logic [TRACKERS-1:0]                  i_write,
     input logic [TRACKERS-1:0]                  i_parked,
+    input logic [TRACKERS-1:0]                  i_buffered,  // write with its compressed line buffered
     input logic [TRACKERS-1:0][LINE_ADDR_W-1:0] i_line_addr,
 
     // New slot
@@ -25,21 +26,27 @@ module mcc_tp_line_check
 
     input logic [TRACKERS-1:0] i_leave,
 
-    // Read that took its line from a parked write stops waiting
+    // Read that took its line from a buffered write stops waiting
     input logic               i_clear,
     input logic [HSLOT_W-1:0] i_clear_slot,
-    input logic [HSLOT_W-1:0] i_clear_src,   // the parked write
+    input logic [HSLOT_W-1:0] i_clear_src,   // the write it took from
 
     output logic                              o_conflict,  // the new slot must wait
     output logic [TRACKERS-1:0]               o_blocked,
     output logic [TRACKERS-1:0][TRACKERS-1:0] o_wait,
-    output logic [TRACKERS-1:0]               o_park_only  // waits for a parked write alone
+    output logic [TRACKERS-1:0]               o_take_ok,  // waits for buffered writes only
+    output logic [TRACKERS-1:0][HSLOT_W-1:0]  o_take_src  // newest older write of the line
 );
 
   logic [TRACKERS-1:0] match;
   logic                chain_arrive;
   logic [ HSLOT_W-1:0] chain_idx;
   logic [TRACKERS-1:0] chain_match;
+  logic [TRACKERS-1:0] tail_r;
+  logic [TRACKERS-1:0] tail_nxt;
+  logic [TRACKERS-1:0] src_vec;
+  logic [ HSLOT_W-1:0] src_idx;
+  logic [TRACKERS-1:0][HSLOT_W-1:0] src_r;
 
   // A slot leaving in the allocation cycle no longer counts
   for (genvar s = 0; s < TRACKERS; s++) begin : g_match
@@ -67,10 +74,52 @@ module mcc_tp_line_check
       .o_wait        (o_wait)
   );
 
-  // A wait row holds at most one parked write, so a blocked slot whose row
-  // holds parked writes only waits for exactly one
-  for (genvar s = 0; s < TRACKERS; s++) begin : g_park_only
-    assign o_park_only[s] = o_blocked[s] && ((o_wait[s] & ~i_parked) == '0);
+  // --------------------------------------------------------------------------
+  // Newest write of each line
+  // --------------------------------------------------------------------------
+
+  // Writes of one line leave the check in allocation order, so the newest
+  // write in check is the last one allocated. A read records it as the source
+  // of a take.
+  always_comb begin
+    tail_nxt = tail_r;
+    if (i_alloc && i_alloc_write) begin
+      tail_nxt = tail_r & ~match;
+      tail_nxt[i_alloc_slot] = 1'b1;
+    end
+  end
+
+  assign src_vec = match & tail_r & i_write;
+
+  // One-hot to index
+  always_comb begin
+    src_idx = '0;
+    for (int s = 0; s < TRACKERS; s++) begin
+      if (src_vec[s]) begin
+        src_idx = src_idx | HSLOT_W'(s);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_r <= '0;
+    end else begin
+      tail_r <= tail_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc && !i_alloc_write) begin
+      src_r[i_alloc_slot] <= src_idx;
+    end
+  end
+
+  // A read waits for writes only. It may take its line once every write it
+  // waits for has its compressed line buffered.
+  for (genvar s = 0; s < TRACKERS; s++) begin : g_take_ok
+    assign o_take_ok[s]  = o_blocked[s] && ((o_wait[s] & ~i_buffered) == '0);
+    assign o_take_src[s] = src_r[s];
   end
 
   // --------------------------------------------------------------------------
@@ -78,11 +127,12 @@ module mcc_tp_line_check
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  logic [TRACKERS-1:0]              writer_overlap;
-  logic [TRACKERS-1:0]              took_r;
-  logic [TRACKERS-1:0][HSLOT_W-1:0] took_src_r;
+  logic [TRACKERS-1:0]               writer_overlap;
+  logic [TRACKERS-1:0]               took_r;
+  logic [TRACKERS-1:0][TRACKERS-1:0] took_row_r;
 
-  // Reads that took their line from a parked write, and that write
+  // Reads that took their line from a buffered write, and the writes they
+  // waited for then
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       took_r <= '0;
@@ -93,20 +143,20 @@ module mcc_tp_line_check
       end
     end
     if (i_clear) begin
-      took_src_r[i_clear_slot] <= i_clear_src;
+      took_row_r[i_clear_slot] <= o_wait[i_clear_slot];
     end
   end
 
   // Two slots of one line never both proceed while either writes. A read
-  // that took its line from a parked write proceeds beside that write only.
+  // that took its line proceeds beside the older writes it waited for only.
   for (genvar s = 0; s < TRACKERS; s++) begin : g_excl
     always_comb begin
       writer_overlap[s] = 1'b0;
       for (int t = 0; t < TRACKERS; t++) begin
         if (t != s && i_in_check[s] && i_in_check[t] && !o_blocked[s] && !o_blocked[t]
             && i_line_addr[s] == i_line_addr[t] && (i_write[s] || i_write[t])
-            && !(took_r[s] && took_src_r[s] == HSLOT_W'(t))
-            && !(took_r[t] && took_src_r[t] == HSLOT_W'(s))) begin
+            && !(took_r[s] && took_row_r[s][t])
+            && !(took_r[t] && took_row_r[t][s])) begin
           writer_overlap[s] = 1'b1;
         end
       end
@@ -120,10 +170,21 @@ module mcc_tp_line_check
     a_one_parked :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_wait[s] & i_parked));
   end
-  a_clear_parked :
+  a_clear_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_clear |-> !i_alloc && i_in_check[i_clear_slot] && !i_write[i_clear_slot]
-             && o_park_only[i_clear_slot]);
+             && o_take_ok[i_clear_slot] && i_clear_src == src_r[i_clear_slot]
+             && o_wait[i_clear_slot][i_clear_src]);
+  // The source of a take is the newest write the read waits for
+  for (genvar s = 0; s < TRACKERS; s++) begin : g_src_newest
+    a_src_newest :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_blocked[s] && !i_write[s] |->
+        o_wait[s][src_r[s]] && ((o_wait[s] & o_wait[src_r[s]]) == (o_wait[s] & ~(TRACKERS'(1) << src_r[s]))));
+  end
+  a_tail_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc && !i_alloc_write && match != '0 |-> $onehot(src_vec));
   a_alloc_new :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !i_in_check[i_alloc_slot]);
 `endif

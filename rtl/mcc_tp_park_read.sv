@@ -1,5 +1,5 @@
 // ============================================================================
-// mcc_tp_park_read.sv : reads served from a parked write's line
+// mcc_tp_park_read.sv : reads served from a buffered write's line
 // ============================================================================
 
 module mcc_tp_park_read
@@ -12,9 +12,10 @@ module mcc_tp_park_read
     input logic i_rst_n,
 
     // Slot state
-    input logic [TRACKERS-1:0]               i_cand,    // queued read behind a parked write only
-    input logic [TRACKERS-1:0]               i_parked,
+    input logic [TRACKERS-1:0]               i_cand,    // queued read behind buffered writes only
+    input logic [TRACKERS-1:0]               i_buffered,  // write with its compressed line buffered
     input logic [TRACKERS-1:0][TRACKERS-1:0] i_wait,
+    input logic [TRACKERS-1:0][HSLOT_W-1:0]  i_src,     // newest older write of the read's line
     input logic [TRACKERS-1:0][         2:0] i_code,
 
     // Take: the read leaves the queue and the write buffer is read. It
@@ -68,12 +69,10 @@ module mcc_tp_park_read
   end
 
   logic [TRACKERS-1:0] cand;
-  logic [TRACKERS-1:0] src_vec;
 
   // Upper index bits are zero for vectors narrower than the encoder
   /* verilator lint_off UNUSEDSIGNAL */
   logic [mcc_tp_pkg::FIRST_IDX:0] cand_first;
-  logic [mcc_tp_pkg::FIRST_IDX:0] src_first;
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar s = 0; s < TRACKERS; s++) begin : g_cand
@@ -95,17 +94,13 @@ module mcc_tp_park_read
   end
 
   // --------------------------------------------------------------------------
-  // Source: the one parked write that the read waits for
+  // Source: the newest write that the read waits for
   // --------------------------------------------------------------------------
 
-  // A wait row holds at most one parked write, because a second write to the
-  // line waits in the line check behind the first and cannot park.
-  assign src_vec   = i_wait[pick_slot_r] & i_parked;
-  assign src_first = mcc_tp_pkg::first_one(mcc_tp_pkg::FIRST_W'(src_vec));
-
-  // The pick is dropped once its write leaves the park, and the read then
-  // waits in the line check as before
-  assign src_drop  = src_valid_r && !(i_parked[src_idx_r] && i_cand[src_slot_r]);
+  // The pick is dropped once its read stops being a candidate or its write
+  // leaves the check, and the read then waits in the line check as before
+  assign src_drop  = src_valid_r && !(i_cand[src_slot_r] && i_buffered[src_idx_r]
+                                      && i_wait[src_slot_r][src_idx_r]);
   assign o_take    = src_valid_r && !src_drop && !i_wbuf_busy && !i_alloc && !rd_r
                   && !hold_valid_r;
   assign src_done  = o_take || src_drop;
@@ -116,9 +111,9 @@ module mcc_tp_park_read
       src_slot_r  <= '0;
       src_idx_r   <= '0;
     end else if (pick_move) begin
-      src_valid_r <= i_cand[pick_slot_r] && src_first[mcc_tp_pkg::FIRST_IDX];
+      src_valid_r <= i_cand[pick_slot_r];
       src_slot_r  <= pick_slot_r;
-      src_idx_r   <= HSLOT_W'(src_first[mcc_tp_pkg::FIRST_IDX-1:0]);
+      src_idx_r   <= i_src[pick_slot_r];
     end else if (src_done) begin
       src_valid_r <= 1'b0;
     end
@@ -171,29 +166,14 @@ module mcc_tp_park_read
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  logic src_left_r;
-
-  // Set when the source slot of the held pick was seen out of the park
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || pick_move) begin
-      src_left_r <= 1'b0;
-    end else if (src_valid_r && !i_parked[src_idx_r]) begin
-      src_left_r <= 1'b1;
-    end
-  end
-
-  // The read is taken from a slot that has been parked in every cycle since
-  // the pick found it, and it waits for that slot alone
-  a_take_parked :
+  // The read is taken from the newest write it waits for, and every write
+  // it waits for has its line buffered
+  a_take_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_take |-> i_parked[o_take_src] && !src_left_r && i_cand[o_take_slot]
-            && i_wait[o_take_slot] == (TRACKERS'(1) << o_take_src));
+    o_take |-> i_buffered[o_take_src] && i_cand[o_take_slot] && i_wait[o_take_slot][o_take_src]
+            && ((i_wait[o_take_slot] & ~i_buffered) == '0));
   a_take_port_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_take |-> !i_wbuf_busy && !i_alloc);
-  a_one_parked_per_row :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_valid_r |-> $onehot0(
-      i_wait[pick_slot_r] & i_parked
-  ));
   a_hold_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid && !i_ready |=> o_valid && $stable(

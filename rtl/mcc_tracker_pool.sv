@@ -329,13 +329,19 @@ module mcc_tracker_pool
   logic [TRACKERS-1:0]               line_blocked;
   logic [TRACKERS-1:0][TRACKERS-1:0] line_wait;
   logic [TRACKERS-1:0]               line_parked;
-  logic [TRACKERS-1:0]               line_park_only;
+  logic [TRACKERS-1:0]               line_buffered;
+  logic [TRACKERS-1:0]               line_take_ok;
+  logic [TRACKERS-1:0][ HSLOT_W-1:0] line_take_src;
   logic                              pr_take;
   logic [ HSLOT_W-1:0]               pr_take_slot;
   logic [ HSLOT_W-1:0]               pr_take_src;
 
+  // A write's compressed line is buffered from its compression on, and a
+  // partial write's once its merged line is compressed
   for (genvar s = 0; s < TRACKERS; s++) begin : g_line_parked
-    assign line_parked[s] = (phase[s] == PH_PARK);
+    assign line_parked[s]   = (phase[s] == PH_PARK);
+    assign line_buffered[s] = is_write[s] && wbuf_ok[s] && in_check[s]
+                           && (slot_op[s] == OP_WRITE || slot_op[s] == OP_PWRITE);
   end
 
   mcc_tp_line_check #(
@@ -346,6 +352,7 @@ module mcc_tracker_pool
       .i_in_check   (in_check),
       .i_write      (is_write),
       .i_parked     (line_parked),
+      .i_buffered   (line_buffered),
       .i_line_addr  (line_addr_r),
       .i_alloc      (alloc && alloc_ok_err),
       .i_alloc_slot (free_slot),
@@ -358,7 +365,8 @@ module mcc_tracker_pool
       .o_conflict   (line_conflict),
       .o_blocked    (line_blocked),
       .o_wait       (line_wait),
-      .o_park_only  (line_park_only)
+      .o_take_ok    (line_take_ok),
+      .o_take_src   (line_take_src)
   );
 
   // ==========================================================================
@@ -439,6 +447,7 @@ module mcc_tracker_pool
   // ==========================================================================
 
   logic                  rsp_line;
+  logic                  rsp_land;
   logic    [HSLOT_W-1:0] rsp_slot;
   logic                  bop_take;
   logic                  bop_host;
@@ -563,10 +572,11 @@ module mcc_tracker_pool
     end
   end
 
-  // Reads of a line whose write is parked take the compressed line from the
-  // write buffer. It enters a decompressor of its own in a cycle without a
-  // returned burst, so the two decompressors never return in one cycle and
-  // the returned burst's path has no select.
+  // Reads of a line whose older writes are all buffered take the newest
+  // one's compressed line from the write buffer. It enters a decompressor
+  // of its own in a cycle without a returned burst, so the two
+  // decompressors never return in one cycle and the returned burst's path
+  // has no select.
   logic [   TRACKERS-1:0] pr_cand;
   logic                   pr_valid;
   logic                   pr_ready;
@@ -578,7 +588,7 @@ module mcc_tracker_pool
   logic [    HSLOT_W-1:0] pr_dec_slot;
 
   for (genvar s = 0; s < TRACKERS; s++) begin : g_pr_cand
-    assign pr_cand[s] = (phase[s] == PH_QUEUE) && !is_write[s] && line_park_only[s];
+    assign pr_cand[s] = (phase[s] == PH_QUEUE) && !is_write[s] && line_take_ok[s];
   end
 
   mcc_tp_park_read #(
@@ -587,8 +597,9 @@ module mcc_tracker_pool
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_cand     (pr_cand),
-      .i_parked   (line_parked),
+      .i_buffered (line_buffered),
       .i_wait     (line_wait),
+      .i_src      (line_take_src),
       .i_code     (slot_code),
       .i_alloc    (alloc && alloc_ok_err),
       .o_take     (pr_take),
@@ -605,7 +616,11 @@ module mcc_tracker_pool
       .o_data     (pr_data)
   );
 
-  assign pr_ready = !rsp_line;
+  // A read-modify-write burst lands in the host port's read buffer two
+  // cycles after its response, when a line entering the decompressor now
+  // would be written there as well
+  assign rsp_land = i_rsp_valid && (i_rsp.tag.kind == TAG_RMW) && !i_rsp.write;
+  assign pr_ready = !rsp_line && !rsp_land;
 
   mcc_decompressor #(
       .META_W(HSLOT_W)
@@ -1190,6 +1205,28 @@ module mcc_tracker_pool
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pr_take |-> is_write[pr_take_src] && !(cmp_valid && cmp_slot == pr_take_src)
              && line_addr_r[pr_take_src] == line_addr_r[pr_take_slot]);
+  // The written slot stays allocated until its line is captured, the cycle
+  // after the take
+  logic               pr_took_r;
+  logic [HSLOT_W-1:0] pr_took_src_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pr_took_r <= 1'b0;
+    end else begin
+      pr_took_r <= pr_take;
+    end
+    if (pr_take) begin
+      pr_took_src_r <= pr_take_src;
+    end
+  end
+
+  a_park_take_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pr_take |-> busy[pr_take_src] && !release_vec[pr_take_src]);
+  a_park_take_captured :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pr_took_r |-> busy[pr_took_src_r] && is_write[pr_took_src_r]);
   a_park_take_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pr_valid |-> phase[pr_slot] == PH_TAKE);

@@ -55,6 +55,7 @@ module tb_hazard;
       .i_in_check   (lc_in_check),
       .i_write      (lc_write),
       .i_parked     ('0),
+      .i_buffered   ('0),
       .i_line_addr  (lc_line),
       .i_alloc      (lc_alloc),
       .i_alloc_slot (lc_alloc_slot),
@@ -67,7 +68,8 @@ module tb_hazard;
       .o_conflict   (lc_conflict),
       .o_blocked    (lc_blocked),
       .o_wait       (lc_wait),
-      .o_park_only  ()
+      .o_take_ok    (),
+      .o_take_src   ()
   );
 
   // Slot records kept the way the tracker pool keeps them

@@ -259,6 +259,7 @@ module tb_tracker_pool;
   int merges = 0;
   int parks_seen = 0;
   int takes = 0;
+  int parked_takes = 0;
 
   // Compact lines share a burst, four to one, and raw lines own one
   logic small_line[LINES];
@@ -914,7 +915,7 @@ module tb_tracker_pool;
     if (req.write) writes_owned++;
   endtask
 
-  // A read that waits for one parked write alone takes that write's line,
+  // A read that waits for buffered writes alone takes the newest one's line,
   // as the stub decompressor returns it from granule 0
   task automatic on_take();
     int s;
@@ -929,18 +930,26 @@ module tb_tracker_pool;
       fail($sformatf("parked-line take for slot %0d, which holds no queued read", s));
       return;
     end
+    // The source is the newest older write of the line still in the check,
+    // with its compressed line buffered: a full-line write, or a partial
+    // write whose merged line has come back
     src = -1;
     for (int o = 0; o < rq; o++) begin
       if (rqs[o].line_addr == rqs[rq].line_addr && !rqs[o].line_done && rqs[o].write) begin
-        if (src >= 0) fail($sformatf("read on slot %0d took a parked line behind two writes", s));
         src = o;
       end
     end
-    if (src < 0 || !rqs[src].parked || owner[int'(u_dut.pr_take_src)] != src) begin
-      fail($sformatf("read on slot %0d took the line of slot %0d, which is not its parked write",
+    if (src < 0 || owner[int'(u_dut.pr_take_src)] != src) begin
+      fail($sformatf("read on slot %0d took the line of slot %0d, which is not its newest write",
                      s, u_dut.pr_take_src));
       return;
     end
+    if (rqs[src].partial && rqs[src].next_op != OP_PWRITE) begin
+      fail($sformatf("read on slot %0d took the line of partial write slot %0d before its merge",
+                     s, u_dut.pr_take_src));
+      return;
+    end
+    if (rqs[src].parked) parked_takes++;
     code = (rqs[src].wdata == '0) ? 0 : (rqs[src].wdata[HOST_DATA_W-1:128] == '0) ? 2 : 7;
     rqs[rq].first_pipe = 1'b1;
     rqs[rq].exp_resp   = RESP_OKAY;
@@ -1460,14 +1469,17 @@ module tb_tracker_pool;
       fail("requests waited behind parked writes, but no park wait was reported");
     end
     if (multi_groups == 0 || merges == 0 || parks_seen == 0 || busy_checks == 0
-        || wishes_sent == 0 || wishes_covered == 0 || takes == 0) begin
+        || wishes_sent == 0 || wishes_covered == 0 || takes == 0 || parked_takes == 0
+        || takes == parked_takes) begin
       fail($sformatf(
-           "coverage: %0d shared groups, %0d merges, %0d parks, %0d busy-granule checks, %0d wishes sent, %0d covered, %0d parked-line takes",
-           multi_groups, merges, parks_seen, busy_checks, wishes_sent, wishes_covered, takes));
+           "coverage: %0d shared groups, %0d merges, %0d parks, %0d busy-granule checks, %0d wishes sent, %0d covered, %0d takes (%0d parked)",
+           multi_groups, merges, parks_seen, busy_checks, wishes_sent, wishes_covered, takes,
+           parked_takes));
     end
     $display(
-        "tracker pool: %0d requests, %0d groups (%0d shared), %0d merges, %0d parks, %0d parked-line takes, %0d wishes, %0d errors",
-        rqs.size(), groups_seen, multi_groups, merges, parks_seen, takes, wishes_sent, host_errors);
+        "tracker pool: %0d requests, %0d groups (%0d shared), %0d merges, %0d parks, %0d takes (%0d parked), %0d wishes, %0d errors",
+        rqs.size(), groups_seen, multi_groups, merges, parks_seen, takes, parked_takes, wishes_sent,
+        host_errors);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
