@@ -438,6 +438,7 @@ module tb_top;
   `include "mcc_tests_gate.svh"
 `endif
   `include "mcc_tests_parked.svh"
+  `include "mcc_tests_forward.svh"
 
   function automatic void finish_run();
     if (finishing) return;
