@@ -291,8 +291,11 @@ Read and write with the same ID                     Order free, because AXI keep
 Bursts that overlap on several lines                Ordered line by line. A read burst can see some lines before and some after an overlapping write burst.
 A WRAP burst that returns to its first line         Two line requests for that line, carried out in beat order.
 FIXED write burst                                   One line write, its beats merged in beat order.
-Read of a line whose write is parked                Returns the parked write's data at once. The write completes later.
-Write, or a read behind it, to a parked line        Waits until the parked write has completed.
+Read behind a buffered write to its line            Returns the newest older write's data from the write buffer, before that write's B.
+Read behind a partial write not yet merged          Waits for the merge, then returns the merged line from the write buffer.
+Write to a line after a read of it                  Waits for the read, which never returns this write's data.
+Write that fails after a read took its data         The read has returned the written data with OKAY. The write's B is SLVERR.
+Write to a parked line                              Waits until the parked write has completed.
 Request to a segment under recompaction             Waits until the recompaction ends. The outcome is unchanged.
 Request to a burst that scrub rewrites              Order free. The rewrite holds the burst like a write group and writes back what it reads again.
 Request whose descriptor a prefetch is fetching     Waits for that fill, which is promoted to demand if not yet issued. The lookup counts as a miss.

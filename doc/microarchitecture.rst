@@ -409,18 +409,32 @@ multi-line burst therefore never waits on itself through another ID, and a
 parked or merging write blocks only its own line. Write slots are released when
 done and read slots when the host port reports o_rsent.
 
-A read whose wait row holds one parked write and nothing else takes its line
-from that write's slot (phase PH_TAKE) and never waits on the free stack. The
-line check marks such reads on o_park_only. A wait row holds at most one parked
-write, because a second write to the line waits behind the first and cannot
-reach the pipeline (assertion a_one_parked). When the read is taken, its row is
-cleared through the chain's arrival port with an empty match, in a cycle
-without an allocation (i_clear). The read stays in the line check until its
-line returns, so later writes to the line still wait for it. A read behind a
-second, unparked write to the line waits for that write as before. So does a
-partial write behind a parked write, whose old line is read only after the
-parked write is done. A read older than the parked write is never in its
-wait row and so never sees its data.
+A read whose wait row holds only writes with their compressed line in the
+write buffer takes its line from the newest of them (phase PH_TAKE), and waits
+neither for the burst writer nor on the free stack. A full-line write is
+buffered from its compression at allocation. A partial write is buffered once
+its merged line has been compressed (op OP_PWRITE), so a read behind a partial
+write whose merge is not done waits as before. The tracker pool marks buffered
+writes on i_buffered, and the line check marks reads whose wait row holds
+nothing else on o_take_ok. A read's wait row holds writes only, because two
+reads of a line do not wait for each other.
+
+The line check keeps a tail flag for each slot. A write sets its own flag at
+allocation and clears the flags of the slots it waits for, so the flag marks
+the newest write of each line in the check. Writes of one line leave the check
+in allocation order, so the tail is the last write to leave. A read records
+the index of the tail write of its line at allocation and presents it on
+o_take_src. Assertion a_src_newest checks that every other write in the read's
+wait row is also in the source's wait row, which makes the source the newest
+older write.
+
+When the read is taken, its row is cleared through the chain's arrival port
+with an empty match, in a cycle without an allocation (i_clear). The read stays
+in the line check until its line returns, so later writes to the line still
+wait for it and are never seen by it. A read older than a write is never in
+that write's wait row and so never sees its data. The writes the read took
+from keep their order and their burst release. Assertion a_line_exclusive
+allows a taken read beside the writes of its row at the take only.
 
 6.2 Burst check
 ---------------
@@ -605,25 +619,38 @@ OP_PWRITE. The merged line leaves the burst writer from a register with a
 valid and ready handshake, because the entry select and byte merge together
 with the compressor's first stage do not fit in one cycle.
 
-A read taken from a parked write goes through decompression like a returned
-burst (mcc_tp_park_read). The unit picks the lowest such read, finds its parked
-write in a second stage, and takes the read in a cycle in which the burst
-writer does not read the write buffer and no slot is allocated. The take reads
-the parked slot's compressed line from the write buffer and its code from
-slot state. The line is held in a register and enters a second decompressor
-at granule 0 in the first cycle without a TAG_LINE response, so the two
-decompressors never return in the same cycle. The returned burst's path into
-the first decompressor therefore gains no select, and o_ret takes the second
-one's line with OKAY and no error kind. A pick whose write leaves the park before the take is dropped,
-and the read then waits in the line check for that write, which no longer
-parks before it is done. A write unparked in the cycle of the take still holds
-its line, because a write slot's buffer entry changes only when the slot is
-allocated again. One read is taken every third cycle at most. Assertion
-a_take_parked checks that the source slot was parked in every cycle from the
-pick to the take and is the only entry of the read's wait row. Assertion
+A read taken from a buffered write goes through decompression like a
+returned burst (mcc_tp_park_read). The unit picks the lowest read marked on
+o_take_ok, reads its source index in a second stage, and takes the read in a
+cycle in which the burst writer does not read the write buffer and no slot is
+allocated. The take reads the source slot's compressed line from the write
+buffer and its code from slot state. The line is held in a register and enters
+a second decompressor at granule 0 in the first cycle without a TAG_LINE or a
+TAG_RMW read response, so the two decompressors never return in the same
+cycle, and the returned burst's path into the first decompressor gains no
+select. o_ret takes the second one's line with OKAY and no error kind. A
+TAG_RMW burst lands in the host port's read buffer two cycles after its
+response, the cycle in which a taken line would leave its decompressor, so a
+take waits out that cycle too. A pick is dropped when the read stops being a
+candidate or the source leaves the read's wait row before the take, and the
+read then waits in the line check as before. The source slot holds its line
+until it is allocated again, because its buffer entry is written only by its
+own compression, and a source in the read's wait row has not left the check,
+so it is not released in the take cycle or the next. One read is taken every
+third cycle at most.
+
+Assertion a_take_ready checks that the source is buffered, is in the read's
+wait row, and that every write of the row is buffered. Assertion
 a_park_take_entry checks that it is a write of the same line whose buffer entry
-is not written in that cycle, and a_hold_stable checks the held line's
-handshake.
+is not written in that cycle. Assertions a_park_take_held and
+a_park_take_captured check that the source slot is allocated in the take cycle
+and in the next, when the held register captures the line. Assertion
+a_hold_stable checks the held line's handshake.
+
+A read that took its line returns OKAY with the written data. If the write
+later fails (a downstream error on its burst, or an uncorrectable descriptor
+of its segment), the write's B is SLVERR while the read has already returned
+the written data. A read issued after that B reads the line from DRAM.
 
 7 Space Manager
 ===============
