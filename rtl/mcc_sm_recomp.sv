@@ -25,6 +25,7 @@ module mcc_sm_recomp
   output logic [SEG_W-1:0]     o_seg,
   output logic [SEG_W-1:0]     o_seg_query,
   input  logic                 i_seg_busy,
+  input  logic                 i_seg_demand,  // a host read of the segment awaits its descriptor
 
   // Demand request waiting on the locked segment
   input  logic                 i_demand,
@@ -427,14 +428,16 @@ module mcc_sm_recomp
           end
         end
 
-        // Threshold candidates go ahead only if no slot holds their bursts.
+        // Threshold candidates go ahead only if no slot holds their bursts
+        // and no host read of the segment awaits its descriptor, because a
+        // read that meets the lock waits for the whole recompaction.
         // The write that raised the candidate is normally still in flight, so
         // the query is repeated for a while. A waiting write candidate, the
         // time limit or a cleared RECOMP_EN hands it back to the pending set.
         RC_QUERY: begin
           if (settle_r != 2'(SETTLE)) begin
             settle_r <= settle_r + 1'b1;
-          end else if (!i_seg_busy && !i_pause && i_threshold_en) begin
+          end else if (!i_seg_busy && !i_seg_demand && !i_pause && i_threshold_en) begin
             state_r <= RC_LOCK;
           end else if (i_write_wait || !i_threshold_en || (query_wait_r == '1)) begin
             state_r <= RC_IDLE;

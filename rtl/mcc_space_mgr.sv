@@ -46,6 +46,7 @@ module mcc_space_mgr
   input  grow_t                   i_rc_grow,
   output logic [SEG_W-1:0]        o_seg_query,
   input  logic                    i_seg_busy,
+  input  logic                    i_seg_demand,  // a host read of o_seg_query awaits its descriptor
   input  logic                    i_recomp_demand,
   input  logic [AGE_W-1:0]        i_recomp_demand_age,
   input  logic                    i_park_wait,      // host slot behind a parked write
@@ -450,6 +451,7 @@ module mcc_space_mgr
     .o_seg          (rc_seg),
     .o_seg_query    (o_seg_query),
     .i_seg_busy     (i_seg_busy),
+    .i_seg_demand   (i_seg_demand),
     .i_demand       (demand_r),
     .i_demand_age   (demand_age_r),
     .o_bg_valid     (rc_bg_valid),

@@ -264,6 +264,7 @@ module mcc_top
   logic [SEG_W-1:0]           hole_seg;
   logic [SEG_W-1:0]           seg_query;
   logic                       seg_busy;
+  logic                       seg_demand;
   logic                       unpark;
   logic                       unpark_seg;
   logic                       unpark_other;
@@ -550,6 +551,7 @@ module mcc_top
     .o_parked         (parked),
     .i_seg_query      (seg_query),
     .o_seg_busy       (seg_busy),
+    .o_seg_demand     (seg_demand),
     .i_recomp_write   (recomp_write),
     .i_rc_drop        (rc_drop),
     .i_rc_drop_slot   (rc_drop_slot),
@@ -754,6 +756,7 @@ module mcc_top
     .o_recomp_write    (recomp_write),
     .o_seg_query       (seg_query),
     .i_seg_busy        (seg_busy),
+    .i_seg_demand      (seg_demand),
     .i_recomp_demand     (recomp_demand),
     .i_recomp_demand_age (recomp_demand_age),
     .i_park_wait       (park_wait),

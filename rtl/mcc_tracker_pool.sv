@@ -104,6 +104,7 @@ module mcc_tracker_pool
     output logic [      7:0] o_parked,
     input  logic [SEG_W-1:0] i_seg_query,
     output logic             o_seg_busy,
+    output logic             o_seg_demand,    // a host read of i_seg_query awaits its descriptor
     input  logic             i_recomp_write,  // write recompaction of i_seg_query
 
     // Recompaction wishes of parked writes
@@ -882,6 +883,8 @@ module mcc_tracker_pool
   logic [TRACKERS-1:0] parked_vec;
   logic [TRACKERS-1:0] stalled_vec;
   logic                seg_busy_r;
+  logic                seg_demand_r;
+  logic [TRACKERS-1:0] seg_read;
   logic                idle_r;
   logic                quiesced_r;
 
@@ -920,6 +923,12 @@ module mcc_tracker_pool
                             && (i_bop.kind == BOP_READ || i_bop.kind == BOP_WRITE)));
   end
 
+  // Reads of the queried segment before or in the descriptor pipeline
+  for (genvar s = 0; s < TRACKERS; s++) begin : g_seg_read
+    assign seg_read[s] = seg_match[s] && !is_write[s]
+                      && (phase[s] == PH_QUEUE || phase[s] == PH_PIPE);
+  end
+
   // Flush may proceed past parked writes, slots waiting in the line check
   // behind them, and reads that only wait for the host to take R
   for (genvar s = 0; s < TRACKERS; s++) begin : g_quiet
@@ -932,16 +941,19 @@ module mcc_tracker_pool
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       seg_busy_r <= 1'b0;
+      seg_demand_r <= 1'b0;
       idle_r     <= 1'b0;
       quiesced_r <= 1'b0;
     end else begin
       seg_busy_r <= (seg_hit != '0) || pipe_retry_hit;
+      seg_demand_r <= (seg_read != '0);
       idle_r     <= (busy == '0) && (bt_hold == '0) && !o_pipe_valid && !o_ds_valid && !o_grp_valid;
       quiesced_r <= (quiet == '1) && (bt_hold[ENTRIES-1:TRACKERS] == '0);
     end
   end
 
   assign o_seg_busy = seg_busy_r;
+  assign o_seg_demand = seg_demand_r;
 
   // Background work a host slot waits on: the recompaction its parked write
   // waits for, or a scrub rewrite that holds its burst

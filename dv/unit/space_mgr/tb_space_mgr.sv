@@ -123,6 +123,7 @@ module tb_space_mgr;
     .o_recomp_write    (recomp_write),
     .o_seg_query       (seg_query),
     .i_seg_busy        (seg_busy),
+    .i_seg_demand      (1'b0),
     .i_recomp_demand     (recomp_demand),
     .i_recomp_demand_age (recomp_demand_age),
     .i_park_wait         (park_wait),

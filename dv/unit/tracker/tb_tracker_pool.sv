@@ -193,6 +193,7 @@ module tb_tracker_pool;
       .o_parked        (parked),
       .i_seg_query     (seg_query),
       .o_seg_busy      (seg_busy),
+      .o_seg_demand    (),
       .i_recomp_write  (recomp_write),
       .i_rc_drop       (rc_drop),
       .i_rc_drop_slot  (rc_drop_slot),
