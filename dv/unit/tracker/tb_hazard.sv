@@ -248,9 +248,9 @@ module tb_hazard;
     end
   end
 
-  // The descriptor pipeline gives the masks one cycle after the take
+  // The descriptor pipeline gives the masks one cycle after the result
   always @(posedge clk) begin
-    if (bop_valid && bop_ready) begin
+    if (bop_valid) begin
       bop_mask <= bop_mask_next;
     end
   end

@@ -53,9 +53,9 @@ module tb_tracker_pool;
   bop_mask_t                   bop_mask_next;  // masks of the result offered
   bop_mask_t                   bop_mask;       // masks of the result taken last cycle
 
-  // The descriptor pipeline gives the masks one cycle after the take
+  // The descriptor pipeline gives the masks one cycle after the result
   always @(posedge clk) begin
-    if (bop_valid && bop_ready) begin
+    if (bop_valid) begin
       bop_mask <= bop_mask_next;
     end
   end
