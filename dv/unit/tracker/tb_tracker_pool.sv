@@ -766,9 +766,11 @@ module tb_tracker_pool;
     bit               pair;
     bit               age_known;
     logic [AGE_W-1:0] oldest_age;
+    // A read that took its parked write's line waits no longer, and any
+    // other request reaches the pipeline only with no older write open
     pair = 1'b0;
     for (int j = 0; j < rqs.size() && !pair; j++) begin
-      if (rqs[j].state == RQ_CLOSED || rqs[j].line_done) continue;
+      if (rqs[j].state == RQ_CLOSED || rqs[j].line_done || rqs[j].first_pipe) continue;
       for (int i = 0; i < j; i++) begin
         if (rqs[i].parked && rqs[i].state != RQ_CLOSED && rqs[i].line_addr == rqs[j].line_addr) begin
           pair       = 1'b1;
