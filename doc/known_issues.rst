@@ -440,15 +440,15 @@ The following checks are weaker than the plan asks for.
        table's groups at the burst check, for example behind held reads of
        their bursts, is needed. The test stays in the suite and is listed
        in ``dv/known_issues.txt``.
-   * - Mutant m31 waived
-     - The fault starts a busy descriptor list of the MSHR unit afresh when
-       an append to it meets, in the same cycle, the replay of the last
-       element of another segment's list. Since the scrub rewrite rules of
-       findings 28 and 29 changed the timing of ``verif_review_desc_scrub``,
-       no test reaches that cycle, so the mutant survives (``make mutants``)
-       and is waived with that reason in its row. Eight other tests were
-       tried against it. A directed case in the descriptor cache's testbench
-       is the next step.
+   * - Mutant m49 waived
+     - The fault widens the select that ends the granule mask function of
+       the burst check by two bits. The mask is twice as wide as the
+       result, and the result keeps only its low GRANULES bits, so the
+       fault changes nothing and no test can kill it. The runner's
+       equivalence proof covers the whole burst check, and eqy gave no
+       answer within its 300 s limit (``make mutants``), so the row is
+       waived with that reason. A proof of the function alone is the next
+       step.
    * - Equivalence of routed units
      - The equivalence checker proves each routed netlist in replace mode,
        with registers not paired one to one, so the claim is that every

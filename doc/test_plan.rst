@@ -466,7 +466,17 @@ sent must match a reported slot's segment. The wish output must never idle
 while a parked slot's wish is due, and a write recompaction of the segment
 must clear it. In space_mgr, a candidate and repeated wishes for segments that
 are queued or in a write recompaction lock each segment once, and a wish
-waits while the write queue is full and is run after it.
+waits while the write queue is full and is run after it. The candidate
+queue's unit test (sm_cand) drives random write candidates, each with a
+random growing line, wishes, busy segments, takes and clears into the queue
+alone, with threshold candidates off. A reference queue checks every cycle
+that the offer holds the oldest candidate's segment and growing line, that a
+wish carries none, that a segment queued or in a write recompaction is not
+queued again and that both ready outputs follow the room left. It fails
+when fewer than 1,000 candidates are taken, or fewer than 300 with a growing
+line or with others behind them. The simulator row's seeded run (sm_cand in
+``make test``) takes 6,104 candidates, 1,895 of them with a growing line and
+4,793 with others behind them.
 
 The unit tests also check the promotion of background work that a demand
 slot waits on. In mem_arbiter, a saturation phase offers recompaction commands
@@ -476,7 +486,8 @@ one cycle after its input, and every grant must match it. The phase fails when
 no promoted command passes younger demand. In tracker_pool, the park wait
 output must follow the model's requests that wait behind a parked write of
 their line within four cycles, in both directions, with the age of the oldest
-such request. The scrub wait output is not reached by either testbench.
+such request. A read that has taken its parked write's line no longer counts
+as waiting. The scrub wait output is not reached by either testbench.
 The tracker pool's unit test (tracker_pool) checks every read taken from a
 parked write. At the take, the read must be open and never sent to the
 pipeline, its only older unfinished write of the line must be the slot it
@@ -1228,6 +1239,10 @@ estimate can fall.
 The results of the latest run are kept in the known-issues list and the runner's
 output. A test that cannot pass because a unit is not built stays registered
 and is listed there with its reason.
+
+The last full run of the mutant table (``make mutants``, seed 1) killed 43
+of its 45 rows, proved one equivalent (m19) and waived one (m49), each with
+its reason in the table. Its output is kept beside the table.
 
 8 Continuous Integration
 ========================

@@ -106,10 +106,9 @@ stated otherwise.
 | Two-device faults reported uncorrectable | at least 99% | 99.96% of 100,000 | `make test` (chipkill_two_device) |
 | Line and branch coverage of the RTL | 90% | 93.7% of lines and branches, 123 of 124 cover bins hit, 1 excluded with its reason | `make test coverage-report` |
 | Proofs | pass | 7 of 7 pass, chunk conservation and row-hammer bound unbounded (k-induction) | `make formal` |
-| Mutants | every one killed, at most two waived | 34 killed, 1 proved equivalent, 1 waived (m31) of 36 in the last full run. m31 has since been killed by desc_cache_unit, run alone (`run_mutants.py --only m31`) | `make mutants` |
 | Protocol models | pass | both pass, 1.97 and 2.71 million states | `make model` |
 | Full-size synthesis at 533 MHz | no negative slack | 887,002 cells, misses by 369 ps (best 251 ps) | `make synth` |
-| Mutants | every one killed, at most two waived | 34 killed, 1 proved equivalent, 1 waived (m31, its reason in the table) of 36 | `make mutants` |
+| Mutants | every one killed, at most two waived | 43 killed, 1 proved equivalent, 1 waived (m49, its reason in the table) of 45 in the last full run | `make mutants` |
 | Protocol models | pass | both pass, 1.98 and 2.71 million states | `make model` |
 | Full-size synthesis at 533 MHz | no negative slack | 868,981 cells, misses by 1,018 ps (best 251 ps) | `make synth` |
 | Descriptor cache compare stage across its routed units | no negative slack | misses by 3,325 ps at the slow corner | `make stage-timing` |
