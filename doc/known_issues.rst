@@ -447,7 +447,10 @@ The following checks are weaker than the plan asks for.
        fault changes nothing and no test can kill it. The runner's
        equivalence proof covers the whole burst check, and eqy gave no
        answer within its 300 s limit (``make mutants``), so the row is
-       waived with that reason. A proof of the function alone is the next
+       waived with that reason. As a check made by hand outside the runner,
+       Yosys wrote the same netlist of 11,268 cells for the burst check and
+       for its mutant after read_slang, prep, flatten and opt with the names
+       enumerated. A proof of the function alone in the runner is the next
        step.
    * - Equivalence of routed units
      - The equivalence checker proves each routed netlist in replace mode,
