@@ -1112,8 +1112,22 @@ module mcc_tracker_pool
   );
 
   logic err_take_done;
+  logic err_held_r;
+  logic err_held_done_r;
 
-  assign err_take_done = !done_empty && (ret_empty || err_turn_r);
+  // An offered record stays offered until taken, also when the other queue
+  // fills in the meantime
+  assign err_take_done = err_held_r ? err_held_done_r : (!done_empty && (ret_empty || err_turn_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_held_r      <= 1'b0;
+      err_held_done_r <= 1'b0;
+    end else begin
+      err_held_r      <= o_err_valid && !i_err_ready;
+      err_held_done_r <= err_take_done;
+    end
+  end
   assign o_err_valid   = !ret_empty || !done_empty;
   assign o_err_lost    = err_lost_r;
   assign o_err_rec     = err_take_done ? done_head : ret_head;
