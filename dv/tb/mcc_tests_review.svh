@@ -134,9 +134,10 @@
       end
     end while (value[7:0] == 0);
 
-    // the second write to line A waits behind the parked one, read A behind
-    // both, and read B behind read A
-    write_a2 = write_line(8'd6, line_a, data_a2);
+    // the second write to line A is partial, so it waits behind the parked
+    // one with no merged line to give; read A waits behind both, and read B
+    // behind read A
+    write_a2 = write_line(8'd6, line_a, data_a2, 64'h0000_0000_FFFF_FFFF);
     start = cycle;
     while (!(write_a2.addr_done && write_a2.w_sent != 0) && cycle - start < 5000) @(posedge clk);
     if (!write_a2.addr_done) fail("second write to line A not accepted");
@@ -169,8 +170,9 @@
     if (!write_a.done) fail("parked write to line A not completed after the deallocate");
     if (!write_a2.done) fail("second write to line A not completed after the deallocate");
     if (!read_a.done || !read_b.done) fail("reads of lines A and B not completed after the deallocate");
-    if (read_a.done && (read_a.data[0] != data_a2 || read_a.resp[0] != 2'b00))
-      fail($sformatf("read of line A returned resp %0d and not the second write's data",
+    if (read_a.done && (read_a.data[0] != {data_a[511:256], data_a2[255:0]}
+                        || read_a.resp[0] != 2'b00))
+      fail($sformatf("read of line A returned resp %0d and not the merged line of both writes",
                      read_a.resp[0]));
     if (read_b.done && (read_b.data[0] != data_b || read_b.resp[0] != 2'b00))
       fail($sformatf("read of line B returned resp %0d and not its line's data", read_b.resp[0]));
