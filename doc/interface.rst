@@ -496,7 +496,10 @@ chunk range are placed by software and must not overlap.
 The free-chunk stack in DRAM starts at STACK_BASE. Entry i is the 32-bit
 little-endian word at byte STACK_BASE + 4i, holding a chunk pointer in bits
 [27:0] with bits [31:28] zero, so one burst holds 16 entries. Up to 64 entries
-at the top of the stack are kept on chip, and DRAM holds the rest.
+at the top of the stack are kept on chip, and DRAM holds the rest. The two
+chunks at the very top are held on offer to the descriptor pipeline, and a
+chunk pushed while both are on offer goes in below them, so it is given out
+after them.
 
 4.7 Chipkill ECC
 ----------------

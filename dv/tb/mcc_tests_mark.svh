@@ -380,8 +380,9 @@
     $display("poison_mark_grow: race reached in %0d of %0d runs", reached, MARK_RUNS);
 
     // Deallocate: the same layout, then the segment is deallocated while the
-    // group's read is out, raw lines 0 and 1 and a code-3 line X are written
-    // to it again, and X lands in granules 0 to 2 of the freed burst 2.
+    // group's read is out, two empty segments take the chunks on offer above
+    // the freed one, raw lines 0 and 1 and a code-3 line X are written to it
+    // again, and X lands in granules 0 to 2 of the freed burst 2.
     for (int run = 0; run < 2; run++) begin
       what    = $sformatf("deallocate run %0d", run);
       segment = 29'(12 + run);
@@ -402,6 +403,9 @@
       repeat (20 + 100 * run) @(posedge clk);
       dealloc_block(32'(segment), 1);
       freed = cycle;
+      // two empty segments take the two chunks on offer above the freed one
+      for (int k = 0; k < 2; k++)
+        write_wait({29'(200 + 2 * run + k), 5'd0, 6'd0}, make_line(7), '1, resp);
       for (int line = 0; line < 2; line++) begin
         data[line] = make_line(7);
         write_wait({segment, 5'(line), 6'd0}, data[line], '1, resp);

@@ -194,9 +194,10 @@
   // Lines 0 to 3 of codes 1, 2, 2 and 3 fill one burst and granule 0 reads
   // uncorrectable. While a full write of line 3 waits 800 cycles for its read,
   // the segment is deallocated and line 0 is written again at one granule, so
-  // it takes granule 0 of the first burst of the chunk the stack gives. In
-  // even runs that is the freed chunk, and in odd runs a write to another
-  // segment takes the freed chunk first. Line 0 reads back as written, the
+  // it takes granule 0 of the first burst of the chunk the stack gives. The
+  // two chunks on offer above the freed one go first to two empty segments.
+  // In even runs line 0 then gets the freed chunk, and in odd runs a write to
+  // another segment takes the freed chunk first. Line 0 reads back as written, the
   // other lines read zero, and the stored poison mask stays zero.
   task automatic t_mark_dealloc();
     localparam int RUNS = 4;
@@ -222,6 +223,9 @@
 
       // the other segment's descriptor is cached, so its write is placed first
       if (run % 2 == 1) read_wait({segment + 29'd100, 5'd1, 6'd0}, line, resp);
+      // two empty segments, cached, take the two chunks on offer above the
+      // freed one
+      for (int k = 0; k < 2; k++) read_wait({29'(200 + 2 * run + k), 5'd1, 6'd0}, line, resp);
       fault_granule(burst, 0);
       slow_reads(800, saved_min, saved_max);
       writes_before = u_dram.writes_of(burst);
@@ -229,6 +233,7 @@
       wait_read_issued(burst, $sformatf("run %0d", run));
       repeat (10 * run) @(posedge clk);
       dealloc_block(32'(segment), 1);
+      for (int k = 0; k < 2; k++) void'(write_line(8'd4, {29'(200 + 2 * run + k), 5'd0, 6'd0}, make_line(7)));
       other = make_line(7);
       if (run % 2 == 1) taker = write_line(8'd3, {segment + 29'd100, 5'd0, 6'd0}, other);
       line    = make_line(1);
