@@ -92,7 +92,7 @@ module mcc_host_port
     input logic [SEG_W-1:0] i_capacity
 );
 
-  localparam int WTAGS = 64;
+  localparam int WTAGS = TRACKERS;
   localparam int WTAG_W = $clog2(WTAGS);
 
   function automatic logic [1:0] line_error(input logic [SEG_W-1:0] seg, input logic init_done,
@@ -332,7 +332,7 @@ module mcc_host_port
       wline_req_r.partial <= (wacc_strb != '1);
       wline_req_r.id <= wr_id_r;
       wline_req_r.line_addr <= wr_line;
-      wline_req_r.wtag <= wr_tag_r;
+      wline_req_r.wtag <= $bits(wline_req_r.wtag)'(wr_tag_r);
       wline_req_r.last <= wr_last;
       wline_req_r.beats <= wr_beats;
       wline_req_r.err <= line_error(wr_line[LINE_ADDR_W-1:LINE_IDX_W], i_init_done, i_capacity);
@@ -429,7 +429,7 @@ module mcc_host_port
   // The tag is read in the done cycle, before the slot can be handed out again
   always_ff @(posedge i_clk) begin
     if (wline_take) begin
-      slot_tag_r[i_alloc_slot] <= wline_req_r.wtag;
+      slot_tag_r[i_alloc_slot] <= WTAG_W'(wline_req_r.wtag);
     end
   end
 
@@ -458,7 +458,7 @@ module mcc_host_port
       .i_aw        (aw_take),
       .i_aw_id     (i_awid),
       .i_issue     (wline_take),
-      .i_issue_tag (wline_req_r.wtag),
+      .i_issue_tag (WTAG_W'(wline_req_r.wtag)),
       .i_issue_last(wline_req_r.last),
       .i_done      (done_valid_r),
       .i_done_tag  (done_tag_r),

@@ -184,7 +184,7 @@ package mcc_pkg;
     logic                   partial;     // write with some strobes clear
     logic [HOST_ID_W-1:0]   id;
     logic [LINE_ADDR_W-1:0] line_addr;
-    logic [5:0]             wtag;        // write response table entry
+    logic [6:0]             wtag;        // write response table entry
     logic                   last;        // last line of its burst
     logic [8:0]             beats;       // host beats carried by this line
     logic [1:0]             err;         // DECERR or SLVERR answered without access
