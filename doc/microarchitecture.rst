@@ -156,11 +156,8 @@ registered copy of the descriptor as placement found it. The masks wait in a
 queue beside the burst-op queue and leave on o_bop_mask one cycle after the
 result's handshake. A result taken in the cycle after its placement takes
 them straight from the stage. The burst check joins them into the read's
-ignore mask and into the group's live and poison masks in that cycle. A read
-sent downstream in its own take cycle gets them on its registered request in
-the next cycle, so the read path keeps its cycle count. A write group whose
-granules leave room for other lines is not sent in the cycle in which its
-masks arrive. A marked line's error result carries the line's code and size,
+ignore mask and into the group's masks in that cycle (section 6.2), so the
+read path keeps its cycle count. A marked line's error result carries the line's code and size,
 and a bad descriptor's carries zero, so the slot tells the two apart at the
 take.
 
@@ -470,8 +467,8 @@ pipeline and the slots can fill. A read, a hit or a write is therefore never
 refused because writes wait for the burst writer or for the downstream port.
 
 The live and poison masks of a result are used only one cycle after the
-result is taken, from a register (bop_mask_r) that stands in for the separate
-mask port of the descriptor pipeline. A read is granted from the result
+result is taken, as they arrive from the descriptor pipeline on i_bop_mask.
+A read is granted from the result
 itself. Its ignore mask is formed in the next cycle, where its downstream
 request leaves the request register, so a read granted at arrival gains no
 cycle. A read that waits for the downstream port takes the same mask, forwarded
@@ -917,70 +914,16 @@ file (syn/config.mk, syn/constraints.sdc). No unit is cut into sub-units. The
 48 cells of mcc_top outside its units, 10 of them flip-flops, are not laid
 out.
 
+The figures of this section come from the layout of the RTL before the
+changes of this release to the descriptor cache's compare stage, the burst
+check, the burst writer, the free stack's offer registers, the recompaction
+engine, the MSHR unit and the reads that take a buffered line. ``make pnr``
+has not been run on the merged RTL, and the Known Issues document lists
+what that leaves open.
+
 9.1 Port Timing
 ---------------
 
-The register file, the host port, the burst writer, the space manager, the
-scrubber and the prefetcher are laid out whole. The descriptor cache, the
-downstream arbiter and the tracker pool are above 40,000 cells and are laid
-out unit by unit. Each module that they instantiate as a sub-unit is laid out
-on its own, and the logic of the parent outside its sub-units (its glue) is
-laid out as one more unit, with a port for every net that crosses to a
-sub-unit. The descriptor cache's entry state flops (mcc_dc_state) and its way
-match and descriptor select (mcc_dc_select) are sub-units of their own, which
-bring its glue below the limit. The 32 slots of the tracker pool are kept
-apart in synthesis and laid out inside its glue, whose edge could not hold
-their ports. The tracker pool's wish register (mcc_tp_wish) is synthesized as
-part of its glue.
-
-The cells and registers of each of the 30 units are listed in the following
-table, as the synthesis step of ``make pnr`` gives them. Cells include the
-registers and the RAM macros. The rows of mcc_burst_writer and mcc_host_port
-were synthesized before the burst writer's contexts were replaced by state
-by first slot and have not been measured since, here or in section 9.2.
-
-=====================  ============================  =======  =========  =====================
-Unit                   Laid out as                     Cells  Registers  RAM macros
-=====================  ============================  =======  =========  =====================
-mcc_regfile            whole                          11,450      2,647  none
-mcc_host_port          whole                          35,772      8,864  12 x 32x46
-mcc_burst_writer       whole                          37,531     10,079  none
-mcc_space_mgr          whole                          37,858      7,005  12 x 32x46
-mcc_scrubber           whole                           1,604        282  none
-mcc_desc_prefetch      whole                          12,943      1,349  none
-mcc_dc_place           sub-unit of mcc_desc_cache      8,402          0  none
-mcc_dc_mshr            sub-unit of mcc_desc_cache     24,234      4,098  none
-mcc_dc_wbuf            sub-unit of mcc_desc_cache      5,921      1,568  12 x 32x46
-mcc_dc_wbq             sub-unit of mcc_desc_cache      8,283      2,212  none
-mcc_dc_probe           sub-unit of mcc_desc_cache      5,633      1,006  8 x 64x25
-mcc_dc_outq            sub-unit of mcc_desc_cache      4,124        953  none
-mcc_dc_mark            sub-unit of mcc_desc_cache      7,142        795  none
-mcc_dc_flush           sub-unit of mcc_desc_cache        642         13  none
-mcc_dc_state           sub-unit of mcc_desc_cache     32,574      4,032  none
-mcc_dc_select          sub-unit of mcc_desc_cache      8,558          0  none
-mcc_desc_cache glue    glue of mcc_desc_cache         32,939      9,158  8 x 64x25, 64 x 64x64
-mcc_addr_map           sub-unit of mcc_mem_arbiter    35,384      7,348  35 x 128x64
-mcc_ma_select          sub-unit of mcc_mem_arbiter     3,708          3  none
-mcc_ma_idpool          sub-unit of mcc_mem_arbiter     2,110        265  none
-mcc_ck_encode          sub-unit of mcc_mem_arbiter       962          0  none
-mcc_ma_resp            sub-unit of mcc_mem_arbiter    18,857      3,240  4 x 128x64
-mcc_mem_arbiter glue   glue of mcc_mem_arbiter        15,886      3,558  none
-mcc_tp_alloc           sub-unit of mcc_tracker_pool      194          7  none
-mcc_compressor         sub-unit of mcc_tracker_pool   11,731      2,815  none
-mcc_tp_line_check      sub-unit of mcc_tracker_pool    5,333      1,024  none
-mcc_tp_burst_check     sub-unit of mcc_tracker_pool   28,271      7,199  none
-mcc_decompressor       sub-unit of mcc_tracker_pool    9,960      1,605  none
-mcc_tp_oldest          sub-unit of mcc_tracker_pool    2,491        496  none
-mcc_tracker_pool glue  glue of mcc_tracker_pool       25,736      3,749  13 x 32x46
-glue in mcc_top                                           46         10  none
-total                                                436,279     85,380
-=====================  ============================  =======  =========  =====================
-
-Every routed unit is proved equal to its RTL. A glue is proved inside its
-parent, whose RTL and routed netlist both hold the sub-units as black boxes,
-and each sub-unit has its own proof. A path that leaves the glue, crosses a
-sub-unit and returns is timed against the port budgets of each unit, and not
-as one path. Section 9.3 times one such path across the routed units.
 Each unit is laid out with its own clock tree from its clock port. On the
 chip the clock tree balances the units, so a register of a neighbouring unit
 sees each clock edge when this unit's registers do. Every port delay is
@@ -1145,104 +1088,6 @@ clearance to M5 power straps     0.5 um
 macro orientation                MY
 ===============================  =======
 
-The placement of each unit is listed in the following table. The address
-map's core is larger and taller than the others, because its macros are two
-thirds of its area.
-
-=============  ======  =======  =================  ========  ================  ============
-Unit           Macros  Columns  Macros per column  Channels  Core utilization  Aspect ratio
-=============  ======  =======  =================  ========  ================  ============
-mcc_addr_map       35        6  6, the last 5      21.89 um               30%           1.2
-mcc_ma_resp         4        2  2                  26.63 um               40%           1.0
-=============  ======  =======  =================  ========  ================  ============
-
-9.4 Compare Stage
------------------
-
-The compare stage of the descriptor cache reads the entry state of the set
-(mcc_dc_state), matches the ways and selects the descriptor (mcc_dc_select),
-places the line (mcc_dc_place) and updates the entry state, in one cycle.
-mcc_dc_place decides from the line's own code and offset, the tail and the
-chunk pointers alone (section 4.1). The live and poisoned granule masks, which
-scanned the 32 lines of the segment for several bursts in that cycle, are now
-computed a stage later in mcc_dc_outq, as are the hole count and recompaction
-candidacy.
-
-``make synth-unit UNIT=mcc_desc_cache`` synthesizes the descriptor cache alone
-at full size (2,048 entries, 128 trackers, two threads). Its figures at four
-states of the RTL are listed in the following table: before the split of the
-compare stage, after it, with the registered stack pop (section 7.1), and with
-the registered hole report and error-record base as well. The estimate adds
-the wires, the clock tree and the port buffers of a layout, and the worst
-slack with ideal wires is taken before any repair.
-
-=================================  ==============  ==============  ================  ======================
-Figure                             Before split    After split     Registered pop    Registered hole report
-=================================  ==============  ==============  ================  ======================
-Estimated slack of a layout        -790 ps         -741 ps         -132 ps           -144 ps
-Latest path of the estimate        b_req_r to      b_req_r to      u_outq.code_r to  b_req_r to
-                                   o_stk_pop       o_stk_pop       o_hole_valid      u_state.dirty_r
-Worst slack with ideal wires       -1,665 ps       -1,870 ps       -1,528 ps         -1,539 ps
-Cells                              314,552         317,447         331,471           332,099
-Registers                          47,624          48,088          49,538            49,599
-=================================  ==============  ==============  ================  ======================
-
-The split gained 49 ps. The registered pop gained 609 ps more: the path from
-the request register through the placement to o_stk_pop, which had to leave
-the unit within 20% of the period, is gone, since o_stk_pop now leaves a
-register. The paths that then limited were the hole count of the 32 lines to
-o_hole_valid (-132 ps), the placement's burst granules into the poison mark
-unit's shadow masks (-110 ps), the MSHR unit's free count through the lookup
-grant to o_bg_ready (-75 ps) and the configuration's table base through the
-error record's address sum (-56 ps). The second attempt registered
-o_hole_valid and o_hole_seg in mcc_dc_outq and the table base of the error
-record. Its estimate still misses by 144 ps, on two paths that the first run
-had hidden or placed lower. One runs from the compare stage's request
-register through the placement's result to the entry state's dirty bits in
-mcc_dc_state (-144 ps). The other runs from the MSHR unit's free count
-through the lookup grant to o_bg_ready (-139 ps) and o_req_ready (-61 ps).
-The shadow-mask path is no longer among the latest. The latest figure moves
-by some 10 to 100 ps between runs on nearly the same RTL, so the two misses
-are of one size. The unit therefore still misses the clock after the two
-attempts that this step allowed. The worst paths with ideal wires end at the
-address pins of the data RAM, from the fill queue's read pointer, on nets of
-high fan-out that a layout buffers.
-
-``make synth-unit UNIT=mcc_space_mgr UNIT_PARAMS="TRACKERS=128"`` synthesizes
-the space manager alone. Its estimate meets the clock by 29 ps (37,516 cells,
-7,193 registers), with the latest path in the recompaction engine's line count
-and no path of the free stack among the latest.
-
-``make synth`` on the whole block at full size, with the same RTL, misses by
-170 ps (934,710 cells). Its four latest paths run from the compare stage's
-request register into the entry state's write-buffer bits, the forwarded
-descriptor and the write buffer RAM's write enable (-170 to -163 ps), so the
-compare stage's update of the entry state is the path to shorten next.
-
-``make stage-timing`` times the routed glue, select, placement and state units
-together at the slow corner in OpenSTA, with the netlists and parasitics that
-``make pnr`` leaves. The figures in the following table were measured on the
-RTL before the split, from the clock edge at the launching register.
-``make pnr`` and ``make stage-timing`` have not been run since.
-
-==================================  ===========  =============  ==============================================
-Port of mcc_dc_place                Budget (ps)  Measured (ps)  Logic outside mcc_dc_place
-==================================  ===========  =============  ==============================================
-i_req, arrival                            375.2          237.8  request register of the stage and its buffers
-i_desc, arrival                           375.2        1,932.3  state read, way match and descriptor select
-o_changed, to the state register          375.2        1,506.3  update logic of the glue and the state update
-==================================  ===========  =============  ==============================================
-
-The request arrived within its budget. The descriptor arrived about 1.6 ns
-later than its budget allowed, and the state update took about 1.1 ns more
-than the output budget, so the stage missed the clock by 3,325.0 ps. On its
-worst path the state read took 762 ps, the select 731 ps, mcc_dc_place
-1,414 ps and the state update 915 ps. Two
-effects of the composition made this figure pessimistic. Each unit keeps its
-own clock tree, so the glue's registers were clocked about 340 ps later than
-those of mcc_dc_state, and the glue's hold buffers at its ports lay on the
-stage's path. Neither came near the miss, so no port budget closed
-mcc_dc_place.
 The placement in the last run of ``make pnr`` is listed in the following
 table.
 
