@@ -94,29 +94,24 @@ stated otherwise.
 | Idle descriptor hit, one device corrected | at most 12 cycles | 12 cycles | `make test` (verif_perf_latency) |
 | Hits while 32 misses fill, DRAM at 500 cycles | at most 10 cycles above DRAM latency | 10 cycles | `make test` (verif_perf_nonblocking) |
 | Sustained reads on descriptor hits, steady window | 1 line per cycle | 1.00 line per cycle | `make test` (verif_perf_throughput) |
-| Worst read, 128 in flight, DRAM at 80 cycles, background running | at most 400 cycles | 731 cycles, missed (best 590) | `make test` (verif_perf_worst_read) |
-| Read meeting a running recompaction | at most 400 cycles | 390 cycles | `make test` (verif_perf_recomp_read) |
-| Read behind a parked write while another segment's recompaction holds the buffer | at most 400 cycles | 810 cycles, missed | `make test` (verif_perf_recomp_read_buffer) |
-| Worst read, 128 in flight, DRAM at 80 cycles, background running | at most 400 cycles | 585 cycles, missed | `make test` (verif_perf_worst_read) |
-| Worst read, 128 in flight, DRAM at 80 cycles, background running | at most 400 cycles | 585 to 752 cycles on seeds 1 to 4, missed | `make test` (verif_perf_worst_read) |
-| Read meeting a running recompaction | at most 400 cycles | 431 cycles, missed | `make test` (verif_perf_recomp_read) |
-| Read meeting a running recompaction | at most 400 cycles | 431 cycles in the last full run, 473 cycles run alone since the MSHR replay choice is registered (422 before it), missed | `make test` (verif_perf_recomp_read) |
+| Worst read, 128 in flight, DRAM at 80 cycles, background running | at most 400 cycles | 415, 403, 417 and 404 cycles on seeds 1 to 4, missed (best 373) | `make test` (verif_perf_worst_read) |
+| Read meeting a running recompaction | at most 400 cycles | 376 cycles | `make test` (verif_perf_recomp_read) |
+| Read waiting on another segment's recompaction that holds the buffer | at most 400 cycles | 95 cycles | `make test` (verif_perf_recomp_read_buffer) |
+| Reads of cached segments while 96 writes wait 500 cycles for B | at most 10 cycles above DRAM read latency | 237 cycles, missed | `make test` (verif_perf_slow_writes) |
+| Random full-line writes into compressed bursts, DRAM at 80 cycles | reported | 0.240 lines per cycle | `make test` (verif_perf_write_rate) |
+| Read-modify-writes in flight at the fullest cycle | the write cap less the slots in the front (92) | 90, missed | `make test` (verif_perf_write_rate) |
+| Eight interleaved write streams against one | at least half | 1.00 (0.43 lines per cycle each) | `make test` (verif_perf_write_streams) |
 | Stream demand miss rate, eight streams | below 2% | 0.00% (0 of 1,472 segments, every stride) | `make test` (verif_perf_streams) |
 | Single-device faults corrected | every one | every one | `make test` (chipkill, verif_fault_single) |
 | Two-device faults reported uncorrectable | at least 99% | 99.96% of 100,000 | `make test` (chipkill_two_device) |
-| Line and branch coverage of the RTL | 90% | 93.7% of lines and branches, 123 of 124 cover bins hit, 1 excluded with its reason | `make test coverage-report` |
+| Line and branch coverage of the RTL | 90% | see the Test Plan, section 8 | `make test coverage-report` |
 | Proofs | pass | 7 of 7 pass, chunk conservation and row-hammer bound unbounded (k-induction) | `make formal` |
-| Protocol models | pass | both pass, 1.97 and 2.71 million states | `make model` |
-| Full-size synthesis at 533 MHz | no negative slack | 887,002 cells, misses by 369 ps (best 251 ps) | `make synth` |
-| Mutants | every one killed, at most two waived | 43 killed, 1 proved equivalent, 1 waived (m49, its reason in the table) of 45 in the last full run | `make mutants` |
+| Mutants | every one killed, at most two waived | 43 killed, 1 proved equivalent, 1 waived (m49) of 45 | `make mutants` |
 | Protocol models | pass | both pass, 1.98 and 2.71 million states | `make model` |
-| Full-size synthesis at 533 MHz | no negative slack | 868,981 cells, misses by 1,018 ps (best 251 ps) | `make synth` |
-| Descriptor cache compare stage across its routed units | no negative slack | misses by 3,325 ps at the slow corner | `make stage-timing` |
-| Layout build, unit by unit | routed, no DRC, no negative slack, proved equal | 30 units; 22 of them clean in the last full run on an earlier RTL; since then mcc_dc_select, mcc_dc_state, mcc_addr_map and mcc_ma_resp clean, the descriptor cache's glue misses hold by 26.7 ps, mcc_dc_place setup by 335.0 ps and mcc_dc_mshr by 36.5 ps, and the tracker pool glue's proof has no result | `make pnr` and its unit steps |
-| Synthesized layout netlist, one line through every unit | pass | pass | `make gate-test` |
-| Full-size synthesis at 533 MHz | no negative slack | 868,981 cells, misses by 1,018 ps (best 251 ps) | `make synth` |
-| Layout build, each unit whole | routed, no DRC, no negative slack, proved equal | 9 units, 8 of them clean. The descriptor cache is routed with no DRC violation and proved equal, but misses setup at the slow corner by 212.8 ps (best of two layouts) | `make pnr` (unit steps) |
-| Synthesized layout netlist, a line through every unit, prefetch fills and scrub reads at the DRAM port | pass | pass (3 of 4 descriptors ahead of a stream prefetched, 88 scrub reads in 4,000 cycles) | `make gate-test` (gate_units) |
+| Full-size synthesis at 533 MHz | no negative slack | 934,710 cells, misses by 170 ps (before the last merges) | `make synth` |
+| Descriptor cache alone at full size | no negative slack | misses by 144 ps | `make synth-unit UNIT=mcc_desc_cache` |
+| Layout build, each unit whole | routed, no DRC, no negative slack, proved equal | 9 units on the RTL at the start of this release, 8 clean, the descriptor cache 212.8 ps short at the slow corner | `make pnr` (unit steps) |
+| Synthesized layout netlist, a line through every unit, prefetch fills and scrub reads | pass | pass | `make gate-test` (gate_units) |
 | Synthesized layout netlist from X, control outputs after reset | known | known | `make gate-reset` |
 
 The layout build has 512 descriptor entries and 32 trackers, where the full
@@ -127,16 +122,15 @@ section 9, lists every unit with its cells, slacks, DRC count and proof.
 
 ## Release status
 
-This is not release 1.0, because `make pnr` does not pass on every unit:
+This is not release 1.0. The following conditions of a release fail:
 
-- The descriptor cache misses the clock at the slow corner by 212.8 ps in
-  its layout, on the read address of its write buffer's data RAM, about 58
-  cells from the read pointer of the MSHR unit's hold queue. The path needs a
-  register in the RTL. The other eight units are clean. The Microarchitecture
-  document, section 9, lists every unit.
+- `make pnr` was last run on the RTL at the start of this release, when the
+  descriptor cache missed the clock at the slow corner by 212.8 ps. The
+  merged RTL has not been laid out.
+- The full-size synthesis estimate misses 533 MHz by 170 ps.
 
-The full-size design misses 533 MHz in the synthesis estimate. The Known
-Issues document lists no open defect.
+The targets that are missed are listed with their figures in the Known
+Issues document, which lists no open defect.
 
 ## Known issues
 
