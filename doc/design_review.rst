@@ -242,10 +242,7 @@ recompaction reads back to back. The changed plan was reviewed in the same
 way for deadlock, starvation, lost resources and corruption. That review
 numbered its findings 12 to 16 after the plan's own first eleven, and they
 continue this table's numbering as 31 to 35 in the same order. Each row names
-its test and the result on the design before the redesign.
-clock, and the changed plan was reviewed again in the same way. That review
-numbered its findings from 12. Its finding 13 is listed in the following table
-as finding 31.
+its test and its result on the current design.
 
 .. list-table::
    :header-rows: 1
@@ -264,8 +261,8 @@ as finding 31.
    * - 32
      - With the free stack empty, a growing write of line L parks. Reads of L and later reads on the same IDs wait in the line check and take every slot that writes leave free, so all reads stop until software frees a chunk.
      - high
-     - A read of a line whose write is parked takes the line from the parked write's slot through the decompressor.
-     - The test of 200 reads beside a parked write comes with that change and is not part of this table's tests yet
+     - A read whose only wait in the line check is a parked write takes the line from that write's slot. Its compressed line goes from the write buffer through a decompressor of its own, like a returned burst, so reads never wait on the free stack. The write stays parked and completes after a chunk is pushed.
+     - ``verif_review_parked_reads`` and ``verif_review_parked_reads_vlt`` (pass, and fail on the earlier RTL with 100 of 200 reads open), ``tracker_pool``
    * - 33
      - Group G1's masks show line N in burst B. N is then rewritten larger, so it moves, or zeroed. G1's read-modify-write finds N's old granules uncorrectable and sets N's poison bit, so N's intact new data reads SLVERR.
      - high
@@ -275,20 +272,17 @@ as finding 31.
      - A threshold recompaction of S1 holds the recompaction buffer at one slot in eight. A write-triggered lock of S2 waits for the buffer, and a demand read of S2 waits about 950 cycles, since only the locked segment's commands were promoted.
      - high
      - Everything a demand slot waits on (the lock, the recompaction that holds the buffer, a scrub rewrite that holds the burst) issues in the demand class at that slot's age. Flush stops only new background jobs.
-     - ``verif_perf_recomp_read`` covers a read of the recompacted segment itself, and a read that waits for another segment's recompaction to free the buffer has no test yet
+     - ``verif_perf_recomp_read`` (376 cycles, passes) and ``verif_perf_recomp_read_buffer``, a read behind a parked write while another segment's recompaction holds the buffer (95 cycles, passes, 1,519 cycles on the design before the change)
    * - 35
      - At the 400-cycle workload about 32 misses are open on average. A miss that finds no free MSHR holds the compare stage and refuses every hit behind it.
      - high
      - A miss that finds every MSHR busy is marked in its slot and replayed oldest first, while hits pass.
-     - ``verif_perf_nonblocking`` (passes) and ``verif_perf_worst_read`` (known issue), which does not yet print the peak MSHR count
+     - ``verif_perf_nonblocking`` (passes) and ``verif_perf_worst_read`` (known issue), whose read-wait monitor prints the peak MSHR count (32)
 
 The redesign's write targets are measured beside these findings.
 ``verif_perf_slow_writes`` checks that reads of cached segments keep the idle
 hit latency while 96 write slots wait on writes answered after 500 cycles, and
 ``verif_perf_write_rate`` that read-modify-writes in flight reach the write cap
 less the slots held by other work. Both fail on the design before the
-redesign, as the Known Issues document states.
-     - With the free stack empty a growing write to line L parks. Reads of L and later reads on the same IDs wait in the line check and take every slot that writes leave free, so all reads stop until software frees a chunk.
-     - high
-     - A read whose only wait in the line check is a parked write takes the line from that write's slot. Its compressed line goes from the write buffer through a decompressor of its own, like a returned burst, so reads never wait on the free stack. The write stays parked and completes after a chunk is pushed.
-     - ``verif_review_parked_reads`` and ``verif_review_parked_reads_vlt`` (pass, and fail on the earlier RTL with 100 of 200 reads open), ``tracker_pool``
+redesign and still miss their figures on the current design, as the Known
+Issues document states.
