@@ -565,22 +565,9 @@ perf_recomp_read         Longest read that arrives while its segment is recompac
 perf_recomp_read_buffer  Longest read behind a parked write while another segment holds the buffer         <= 400 cycles
 perf_streams             Demand descriptor misses per segment touched after each stream's first 16         < 2 %
 fault_two_device         Two-device faults reported uncorrectable                                          >= 99 %
+perf_slow_writes         Hit latency less the DRAM read latency while 96 write lines wait on slow writes   <= 10 cycles
+perf_write_rate          Read-modify-writes in flight at the DRAM port at the fullest cycle                >= 96 less front
 =======================  ================================================================================  =============
-==================  ================================================================================  =============
-Test                Measurement                                                                       Target
-==================  ================================================================================  =============
-perf_latency        Host AR handshake to first R beat less the DRAM latency, idle, descriptor cached  <= 10 cycles
-perf_latency        The same with one device corrected in the burst                                   <= 12 cycles
-perf_throughput     Hit reads of raw lines, lines per cycle over the steady part of 4,096 lines       1
-perf_nonblocking    Descriptor fills in flight downstream at once                                     >= 32
-perf_nonblocking    Hit latency less the DRAM latency while 32 misses are in flight                   <= 10 cycles
-perf_worst_read     Longest read, 128 in flight, DRAM at 80 cycles, one segment in three cold         <= 400 cycles
-perf_recomp_read    Longest read that arrives while its segment is recompacted, under load            <= 400 cycles
-perf_streams        Demand descriptor misses per segment touched after each stream's first 16         < 2 %
-fault_two_device    Two-device faults reported uncorrectable                                          >= 99 %
-perf_slow_writes    Hit latency less the DRAM read latency while 96 write lines wait on slow writes   <= 10 cycles
-perf_write_rate     Read-modify-writes in flight at the DRAM port at the fullest cycle                >= 96 less front
-==================  ================================================================================  =============
 
 In perf_slow_writes, 64 segments hold 32 code-2 lines each and 8 segments
 hold raw lines, and every descriptor is cached. The DRAM model then answers
@@ -660,6 +647,19 @@ review_grow                 Finding 1: 32 lines of 5 granules, one per burst, th
 review_stack_empty          Finding 3: every chunk in use, growing writes parked up to the write cap, reads pass,
                             deallocate releases every parked write
 review_flush_parked         Finding 4: flush with parked writes and reads in flight
+review_parked_reads         Finding 32: every chunk in use and a growing write to line P parked, then 200 reads on
+                            four IDs, alternately of P and of 8 other lines. All must complete with P's parked data
+                            or their own line's data within 10,000 cycles while the write stays parked. Then 40
+                            more reads of P are issued and segment 2 is deallocated, so the write is unparked while
+                            reads of P are open. The write must complete OKAY, every read must return P's data, and
+                            P reads back written. On the earlier RTL 100 of the 200 reads stayed open. The test
+                            prints the reads taken from the parked slot and the picks dropped because the write left
+                            the park (102 and 1 in ``make test``). Also run in Verilator (review_parked_reads_vlt)
+review_read_behind_write    Reads of a line issued 0 to 200 cycles after a full-line write and after a partial
+                            write of it, with DRAM writes slowed. Each read must return the newest older data, and
+                            a younger write after the read must not be visible to it. Every read issued while its
+                            write is open must finish before that write's B, so the test fails on a design whose
+                            reads wait for the write's burst (row verif_review_read_behind_write)
 review_desc_scrub           Finding 5: permanent correctable fault on a dirty descriptor while scrub runs
 scrub_release_walk          Findings 28 and 29: descriptor table at DRAM address 0, a whole-device fault on device 3
                             of every rank, reads at 300 cycles and SCRUB_INTERVAL 4, while the host empties half of
@@ -702,47 +702,6 @@ dc_dealloc_lists            Finding 23: every host slot holds a read or write of
                             one chunk for each write, the lines and the deallocated segments read back, and the
                             chunks audit, in both builds
 ==========================  ==========================================================================================
-=====================  ==========================================================================================
-Test                   Case
-=====================  ==========================================================================================
-review_grow            Finding 1: 32 lines of 5 granules, one per burst, then lines rewritten raw
-review_stack_empty     Finding 3: every chunk in use, growing writes parked up to the write cap, reads pass,
-                       deallocate releases every parked write
-review_flush_parked    Finding 4: flush with parked writes and reads in flight
-review_parked_reads    Finding 31: every chunk in use and a growing write to line P parked, then 200 reads on
-                       four IDs, alternately of P and of 8 other lines. All must complete with P's parked data
-                       or their own line's data within 10,000 cycles while the write stays parked. Then 40
-                       more reads of P are issued and segment 2 is deallocated, so the write is unparked while
-                       reads of P are open. The write must complete OKAY, every read must return P's data, and
-                       P reads back written. On the earlier RTL 100 of the 200 reads stayed open. The test
-                       prints the reads taken from the parked slot and the picks dropped because the write left
-                       the park (102 and 1 in ``make test``). Also run in Verilator (review_parked_reads_vlt)
-review_desc_scrub      Finding 5: permanent correctable fault on a dirty descriptor while scrub runs
-scrub_release_walk     Findings 28 and 29: descriptor table at DRAM address 0, a whole-device fault on device 3
-                       of every rank, reads at 300 cycles and SCRUB_INTERVAL 4, while the host empties half of
-                       16 segments, refills others and deallocates two, with a flush after each round. Scrub
-                       reads the descriptors stored before each round. The test counts fix-ups that reach the
-                       descriptor cache after their chunk was released and fails when there is none. It reached
-                       the case 259 times, and on the earlier RTL every one of them rewrote a burst of chunk 0
-review_second_pass     Finding 7: partial write to a line, then a younger full write in its burst
-review_rmw_loop        Finding 8: 60 % partial writes on small lines with heavy downstream backpressure
-review_write_cap       Finding 9: 64-line write burst with a same-line 64-line read burst of another ID at the
-                       write cap, in both builds
-review_long_write_32   Finding 9: 256-beat INCR write of 16-byte beats in the 32-tracker build
-perf_write_streams     Finding 10: eight interleaved write streams against one stream of the same lines
-perf_worst_read        Finding 11: recompaction on the segments being read
-corner_grow_recomp     Growing write with the free stack empty and recompaction of its segment pending
-err_poison_partial     Partial write beside an uncorrectable neighbour
-fault_dev_failed       Device marked failed while rewrites are in flight
-corner_rh_writeback    Descriptor write-backs to a row at RH_THRESHOLD while the refresh port is held off
-corner_flush_traffic   Six flushes under random traffic
-dc_dealloc_lists       Finding 23: every host slot holds a read or write of a fresh segment, each a miss at a
-                       read latency of 300 cycles, while 16 uncached segments of two chunks are deallocated.
-                       The lists must hold more than TRACKERS entries during the deallocate, which must end
-                       within 20,000 cycles. Every host request answers OKAY, FREE_CHUNKS rises by 32 less
-                       one chunk for each write, the lines and the deallocated segments read back, and the
-                       chunks audit, in both builds
-=====================  ==========================================================================================
 
 The requirements give no write-stream rate, so perf_write_streams checks the
 finding itself and sets no customer target. It writes 256 fresh segments as one
@@ -982,8 +941,8 @@ FIXED write burst                                   bursts
 Request to a line behind a parked write             review_flush_parked_line, review_stack_empty
 Request to a segment under recompaction             perf_recomp_read, perf_recomp_read_buffer, protocol_recomp_grant_order
 Read of a line whose write is parked                review_parked_reads, tracker_pool
+Read of a line whose full-line write is pending     review_read_behind_write, tracker_pool
 Write, or a read behind it, to a parked line        review_flush_parked_line, review_stack_empty
-Request to a segment under recompaction             perf_recomp_read, protocol_recomp_grant_order
 Request to a burst that scrub rewrites              none
 Request whose descriptor a prefetch is fetching     review_prefetch_promote
 Request whose descriptor is being written back      desc_cache_unit, protocol_desc_victim_update
