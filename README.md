@@ -117,8 +117,24 @@ stated otherwise.
 The layout build has 512 descriptor entries and 32 trackers, where the full
 build has 2,048 and 128, so every unit is laid out at that reduced size. Each
 of the nine units of mcc_top is laid out whole, one at a time, from one
-configuration and one constraint file. The Microarchitecture document,
-section 9, lists every unit with its cells, slacks, DRC count and proof.
+configuration and one constraint file. The last run of the unit steps of
+`make pnr`, on the RTL at the start of this release, gave the figures in the
+following table (slacks in ps, every net routed in every unit).
+
+| Unit | Cells | Registers | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Proof |
+|---|---|---|---|---|---|---|---|---|---|
+| mcc_regfile | 11,592 | 2,647 | 0 | 511.6 | 60.4 | 856.3 | 33.8 | 0 | equal |
+| mcc_host_port | 35,747 | 8,864 | 12 | 354.3 | 45.5 | 824.3 | 30.4 | 0 | equal |
+| mcc_tracker_pool | 84,717 | 16,945 | 13 | 232.4 | 52.1 | 863.6 | 15.2 | 0 | equal |
+| mcc_desc_cache | 139,676 | 23,889 | 92 | -212.8 | 45.6 | 553.6 | 19.5 | 0 | equal |
+| mcc_desc_prefetch | 12,854 | 1,349 | 0 | 134.5 | 55.6 | 832.7 | 34.4 | 0 | equal |
+| mcc_burst_writer | 37,417 | 10,079 | 0 | 547.7 | 43.3 | 848.2 | 31.7 | 0 | equal |
+| mcc_space_mgr | 36,841 | 7,002 | 12 | 74.6 | 23.6 | 679.2 | 15.8 | 0 | equal |
+| mcc_mem_arbiter | 75,647 | 14,390 | 39 | 19.0 | 57.2 | 574.4 | 17.2 | 0 | equal |
+| mcc_scrubber | 1,561 | 282 | 0 | 378.1 | 58.7 | 961.2 | 35.4 | 0 | equal |
+
+The Microarchitecture document, section 9, gives the port timing and the
+clock insertion of each unit.
 
 ## Release status
 
