@@ -73,22 +73,25 @@ figure, the make target that measured it and what limits it.
        (``make test``). The burst writer held at most 8 before it lost its
        contexts, and 59 while the host port had 64 write response entries.
    * - Timing at 533 MHz, full size (``make synth``)
-     - The last full-size synthesis estimate (934,710 cells) misses the clock
-       by 170 ps, against 1,018 ps before this release. Its latest paths run
-       in the descriptor cache from the compare stage's request register
-       into the entry state's in-write-buffer flags, the forwarded
-       descriptor and the write buffer's write enable (-170 to -163 ps), and
-       in the arbiter from the W queue to o_mem_wuser (-75 ps). The
-       compare stage no longer scans the segment's lines, its masks, hole
-       count and candidacy are a stage later, the free stack offers two
-       chunks from registers so the pop is registered, the ID pool takes its
-       IDs from a free list and the MSHR unit's lookup is an OR of the
-       matching entries. Synthesized alone at full size
+     - The full-size synthesis estimate of the merged RTL (1,016,434 cells)
+       misses the clock by 213 ps, against 1,018 ps before this release. Its
+       latest paths run in the prefetcher, from the demand segment register
+       into the stream table's stride and confidence (-213 to -134 ps), and
+       in the arbiter from the W queue to o_mem_wuser (-14 and -3 ps). The
+       README lists the ten latest. The best figure is a miss of 170 ps, on
+       the RTL before the merge of the burst check, the reads of buffered
+       lines and the write response entries, whose latest paths ran in the
+       descriptor cache's compare stage into the entry state. In this
+       release the compare stage stopped scanning the segment's lines, its
+       masks, hole count and candidacy moved a stage later, the free stack
+       offers two chunks from registers so that the pop is registered, the
+       ID pool takes its IDs from a free list and the MSHR unit's lookup is
+       an OR of the matching entries. Synthesized alone at full size
        (``make synth-unit UNIT=mcc_desc_cache``), the descriptor cache went
        from -790 ps to -741 ps with the split compare stage and to -144 ps
-       with the registered pop. That full-size run was made before the
-       merge of the burst check, the reads of buffered lines and the write
-       response entries, and has not been repeated on the merged RTL.
+       with the registered pop. The prefetcher's stream update, a 29-bit
+       step subtraction and compare over 16 streams in one cycle, needs a
+       register stage next.
    * - Layout (``make pnr``)
      - Each of the nine units of mcc_top is laid out whole from one
        configuration and constraint file (Microarchitecture document,

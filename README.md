@@ -108,11 +108,27 @@ stated otherwise.
 | Proofs | pass | 7 of 7 pass, chunk conservation and row-hammer bound unbounded (k-induction) | `make formal` |
 | Mutants | every one killed, at most two waived | 43 killed, 1 proved equivalent, 1 waived (m49) of 45 | `make mutants` |
 | Protocol models | pass | both pass, 1.98 and 2.71 million states | `make model` |
-| Full-size synthesis at 533 MHz | no negative slack | 934,710 cells, misses by 170 ps (before the last merges) | `make synth` |
+| Full-size synthesis at 533 MHz | no negative slack | 1,016,434 cells, misses by 213 ps (best 170 ps) | `make synth` |
 | Descriptor cache alone at full size | no negative slack | misses by 144 ps | `make synth-unit UNIT=mcc_desc_cache` |
 | Layout build, each unit whole | routed, no DRC, no negative slack, proved equal | 9 units on the RTL at the start of this release, 8 clean, the descriptor cache 212.8 ps short at the slow corner | `make pnr` (unit steps) |
 | Synthesized layout netlist, a line through every unit, prefetch fills and scrub reads | pass | pass | `make gate-test` (gate_units) |
 | Synthesized layout netlist from X, control outputs after reset | known | known | `make gate-reset` |
+
+The ten latest paths of the last full-size synthesis (`make synth`, slack
+in ps, estimated after layout) are listed in the following table.
+
+| From | To | Slack |
+|---|---|---|
+| `g_prefetch.u_desc_prefetch.d_seg_r[0]` | `g_prefetch.u_desc_prefetch.stream_r[182]` | -213.194 |
+| `g_prefetch.u_desc_prefetch.d_seg_r[0]` | `g_prefetch.u_desc_prefetch.stream_r[181]` | -180.227 |
+| `g_prefetch.u_desc_prefetch.d_seg_r[0]` | `g_prefetch.u_desc_prefetch.stream_r[180]` | -160.476 |
+| `g_prefetch.u_desc_prefetch.d_seg_r[0]` | `g_prefetch.u_desc_prefetch.stream_r[643]` | -134.233 |
+| `u_mem_arbiter.u_w.entry_r[196]` | `o_mem_wuser[61]` | -14.156 |
+| `u_mem_arbiter.u_w.entry_r[393]` | `o_mem_wuser[109]` | -3.044 |
+| `u_mem_arbiter.u_w.entry_r[4]` | `o_mem_wuser[13]` | 3.394 |
+| `u_mem_arbiter.u_w.entry_r[204]` | `o_mem_wuser[55]` | 3.519 |
+| `i_host_awid[5]` | `u_host_port.u_border.next_r[480]` | 100.827 |
+| `i_host_awid[5]` | `u_host_port.u_border.next_r[481]` | 101.299 |
 
 The layout build has 512 descriptor entries and 32 trackers, where the full
 build has 2,048 and 128, so every unit is laid out at that reduced size. Each
@@ -143,7 +159,7 @@ This is not release 1.0. The following conditions of a release fail:
 - `make pnr` was last run on the RTL at the start of this release, when the
   descriptor cache missed the clock at the slow corner by 212.8 ps. The
   merged RTL has not been laid out.
-- The full-size synthesis estimate misses 533 MHz by 170 ps.
+- The full-size synthesis estimate misses 533 MHz by 213 ps.
 
 The targets that are missed are listed with their figures in the Known
 Issues document, which lists no open defect.
