@@ -81,7 +81,7 @@ In the CI command the make goals run in parallel. The proofs take the cores
 that the last test rows leave idle, and the coverage report and the mutants
 follow the test run. Each Verilator model is built once, and the rows start
 longest first. The Test Plan, section 8, gives the step times measured for
-this schedule. The whole CI run took 29 minutes on 8 cores.
+this schedule. The last whole CI run took 25 minutes on 8 cores.
 
 ## Measured results
 
@@ -104,7 +104,7 @@ stated otherwise.
 | Stream demand miss rate, eight streams | below 2% | 0.00% (0 of 1,472 segments, every stride) | `make test` (verif_perf_streams) |
 | Single-device faults corrected | every one | every one | `make test` (chipkill, verif_fault_single) |
 | Two-device faults reported uncorrectable | at least 99% | 99.96% of 100,000 | `make test` (chipkill_two_device) |
-| Line and branch coverage of the RTL | 90% | see the Test Plan, section 8 | `make test coverage-report` |
+| Line and branch coverage of the RTL | 90% | 92.5% of lines and branches, 123 of 124 cover bins hit, 1 excluded with its reason | `make test coverage-report` |
 | Proofs | pass | 7 of 7 pass, chunk conservation and row-hammer bound unbounded (k-induction) | `make formal` |
 | Mutants | every one killed, at most two waived | 43 killed, 1 proved equivalent, 1 waived (m49) of 45 | `make mutants` |
 | Protocol models | pass | both pass, 1.98 and 2.71 million states | `make model` |
