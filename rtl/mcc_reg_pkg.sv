@@ -12,6 +12,12 @@ package mcc_reg_pkg;
   // Block identifier and version
   localparam logic [11:0] REG_ID       = 12'h000;
   localparam logic [31:0] REG_ID_RESET = 32'h4D430100;
+  localparam int          ID_MINOR_LSB = 0;
+  localparam int          ID_MINOR_W   = 8;
+  localparam int          ID_MAJOR_LSB = 8;
+  localparam int          ID_MAJOR_W   = 8;
+  localparam int          ID_BLOCK_LSB = 16;
+  localparam int          ID_BLOCK_W   = 16;
 
   // Enables and commands
   localparam logic [11:0] REG_CTRL           = 12'h004;

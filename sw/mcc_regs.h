@@ -10,8 +10,14 @@
 // Field masks are shifted into place
 
 // Block identifier and version
-#define MCC_REG_ID       0x000u
-#define MCC_REG_ID_RESET 0x4D430100u
+#define MCC_REG_ID         0x000u
+#define MCC_REG_ID_RESET   0x4D430100u
+#define MCC_ID_MINOR_SHIFT 0u
+#define MCC_ID_MINOR_MASK  0x000000FFu
+#define MCC_ID_MAJOR_SHIFT 8u
+#define MCC_ID_MAJOR_MASK  0x0000FF00u
+#define MCC_ID_BLOCK_SHIFT 16u
+#define MCC_ID_BLOCK_MASK  0xFFFF0000u
 
 // Enables and commands
 #define MCC_REG_CTRL             0x004u
