@@ -310,9 +310,9 @@ def main():
     for problem in problems:
         print(problem)
     if problems:
-        print(f"FAILED: {len(problems)} mismatches")
+        print(f"TEST FAILED ({len(problems)} mismatches)")
         return 1
-    print("PASSED")
+    print("TEST PASSED")
     return 0
 
 
