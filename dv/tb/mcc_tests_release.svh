@@ -1,0 +1,260 @@
+// ============================================================================
+// mcc_tests_release.svh : release checks where requests meet
+// ============================================================================
+
+  // ==========================================================================
+  // Test selection
+  // ==========================================================================
+
+  task automatic run_release_test(string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "release_read_age_stall": t_release_read_age(1'b0);
+      "release_read_age_order": t_release_read_age(1'b1);
+      "release_scrub_promote":  t_release_scrub_promote();
+      default:                  found = 1'b0;
+    endcase
+  endtask
+
+  // ==========================================================================
+  // Downstream commands at the port
+  // ==========================================================================
+
+  // AW and its W beat leave together (Interface 2.5), so W data pairs with
+  // the AW queue in order.
+  bit              rel_watch;
+  longint unsigned rel_ar_cycle[$];
+  bit [30:0]       rel_ar_burst[$];
+  longint unsigned rel_aw_cycle[$];
+  bit [30:0]       rel_aw_burst[$];
+  bit [511:0]      rel_w_data[$];
+  longint unsigned rel_r_cycle[$];
+  bit [30:0]       rel_r_burst[$];
+  int              rel_ar_id[256][$];
+
+  always @(posedge clk) begin
+    if (rst_n && rel_watch) begin
+      if (mem_arvalid && mem_arready) begin
+        rel_ar_cycle.push_back(cycle);
+        rel_ar_burst.push_back(mem_araddr[36:6]);
+        rel_ar_id[mem_arid].push_back(rel_ar_burst.size() - 1);
+      end
+      if (mem_awvalid && mem_awready) begin
+        rel_aw_cycle.push_back(cycle);
+        rel_aw_burst.push_back(mem_awaddr[36:6]);
+      end
+      if (mem_wvalid && mem_wready) rel_w_data.push_back(mem_wdata);
+      if (mem_rvalid && mem_rready && rel_ar_id[mem_rid].size() != 0) begin
+        rel_r_cycle.push_back(cycle);
+        rel_r_burst.push_back(rel_ar_burst[rel_ar_id[mem_rid].pop_front()]);
+      end
+    end
+  end
+
+  function automatic void rel_watch_start();
+    rel_ar_cycle.delete();
+    rel_ar_burst.delete();
+    rel_aw_cycle.delete();
+    rel_aw_burst.delete();
+    rel_w_data.delete();
+    rel_r_cycle.delete();
+    rel_r_burst.delete();
+    foreach (rel_ar_id[id]) rel_ar_id[id].delete();
+    rel_watch = 1'b1;
+  endfunction
+
+  // First AR of a burst at or after a cycle, -1 when none
+  function automatic int rel_first_ar(bit [30:0] burst, longint unsigned from);
+    foreach (rel_ar_burst[i])
+      if (rel_ar_cycle[i] >= from && rel_ar_burst[i] == burst) return i;
+    return -1;
+  endfunction
+
+  // ==========================================================================
+  // Lines stored raw, one per burst
+  // ==========================================================================
+
+  bit [511:0] rel_data[bit [39:0]];
+  bit [39:0]  rel_line_of[bit [30:0]];
+
+  task automatic rel_fill_raw(int first_segment, int segments);
+    bit [39:0] addr;
+    for (int segment = first_segment; segment < first_segment + segments; segment++)
+      for (int line = 0; line < 32; line++) begin
+        addr           = {29'(segment), 5'(line), 6'd0};
+        rel_data[addr] = make_line(7);
+        void'(write_line(8'(line), addr, rel_data[addr]));
+      end
+    wait_all();
+  endtask
+
+  // Bursts of the raw lines from the DRAM image, which needs a flush first
+  function automatic bit rel_map_bursts();
+    int        gran, code;
+    bit [30:0] burst;
+    rel_line_of.delete();
+    foreach (rel_data[addr]) begin
+      burst = image_burst(addr, gran, code);
+      if (code != 7 || gran != 0 || rel_line_of.exists(burst)) begin
+        fail($sformatf("line %010x stored with code %0d at granule %0d of burst %08x", addr, code,
+                       gran, burst));
+        return 1'b0;
+      end
+      rel_line_of[burst] = addr;
+    end
+    return 1'b1;
+  endfunction
+
+  // ==========================================================================
+  // A read older than 512 cycles against sustained younger traffic
+  // ==========================================================================
+
+  bit         rel_traffic_on;
+  bit [39:0]  rel_lines[$];
+  mcc_axi_txn rel_issued[$];
+
+  // Reads of rel_lines in turn, one every gap cycles, while rel_traffic_on.
+  // A line comes round again only after every other line, so it never has two
+  // reads open.
+  task automatic rel_traffic(int gap, bit [7:0] shared_id);
+    int next = 0;
+    while (rel_traffic_on) begin
+      if (u_host.reads_out + u_host.ar_queue.size() < TRACKERS + 32) begin
+        rel_issued.push_back(read_line(rel_issued.size() % 16 == 15 ? shared_id
+                                       : 8'(rel_issued.size() % 8), rel_lines[next]));
+        next = (next + 1) % rel_lines.size();
+      end
+      repeat (gap) @(posedge clk);
+    end
+  endtask
+
+  // Interface 3.4 serves demand oldest first, and 3.2 returns bursts of one ID
+  // in AR order. Read A of a raw line is accepted while the DDR5 controller
+  // takes no AR, and younger reads of other raw lines keep arriving, one
+  // every 6 cycles, also after the controller takes ARs again 800 cycles
+  // later. Every sixteenth younger read has A's ID. A write of A's line
+  // follows 100 cycles after A, and a read of that line 50 cycles later.
+  //
+  // Checks: A completes OKAY with the line as it was before the write and
+  // waits more than 512 cycles. Its downstream AR is the first AR of a host
+  // read after the controller takes ARs again, and every younger read of A's
+  // ID returns after A. The later read returns the written line. With
+  // order_all (release_read_age_order) the reads that waited at the release
+  // must also be issued in the order in which they were accepted.
+  task automatic t_release_read_age(bit order_all);
+    localparam int SEGMENTS = 32;
+    localparam int STALL    = 800;
+    localparam int AFTER    = 600;
+    localparam int GAP      = 6;
+    localparam int SETTLED  = 100;
+    localparam bit [7:0] OLD_ID = 8'h55;
+    bit [39:0]       old_addr = {29'(SEGMENTS + 8), 5'd3, 6'd0};
+    bit [511:0]      new_data = make_line(7);
+    mcc_axi_txn      waited[$];
+    mcc_axi_txn      old_read, later_write, later_read;
+    longint unsigned release_cycle, wait_cycles;
+    int              old_index, index, before_old = 0, inversions = 0;
+    int              issue_at[$];
+    int              gran, code;
+    bit [30:0]       old_burst;
+
+    init_block(256, 2048);
+    rel_fill_raw(0, SEGMENTS);
+    rel_data[old_addr] = make_line(7);
+    void'(write_line(8'h01, old_addr, rel_data[old_addr]));
+    wait_all();
+    flush_block();
+    if (!rel_map_bursts()) return;
+    old_burst = image_burst(old_addr, gran, code);
+    rel_lines.delete();
+    rel_issued.delete();
+    foreach (rel_data[addr]) if (addr != old_addr) rel_lines.push_back(addr);
+    rel_lines.shuffle();
+
+    // the controller takes no AR while A and the younger reads arrive
+    rel_watch_start();
+    u_dram.ar_stall_pct = 100;
+    repeat (4) @(posedge clk);
+    old_read = read_line(OLD_ID, old_addr);
+    while (!old_read.addr_done) @(posedge clk);
+    rel_traffic_on = 1'b1;
+    fork
+      rel_traffic(GAP, OLD_ID);
+    join_none
+    repeat (100) @(posedge clk);
+    later_write = write_line(8'h77, old_addr, new_data);
+    repeat (50) @(posedge clk);
+    later_read = read_line(8'h78, old_addr);
+    repeat (STALL - 150) @(posedge clk);
+    release_cycle = cycle;
+    u_dram.ar_stall_pct = 0;
+    repeat (AFTER) @(posedge clk);
+    rel_traffic_on = 1'b0;
+    wait_all();
+
+    // A itself
+    wait_cycles = old_read.t_done - old_read.t_addr;
+    $display("release_read_age: read accepted at %0d waited %0d cycles, %0d younger reads",
+             old_read.t_addr, wait_cycles, rel_issued.size());
+    note($sformatf("RELEASEAGE %0d %0d %0d", cycle, wait_cycles, rel_issued.size()));
+    if (!old_read.done || old_read.resp[0] != RESP_OKAY)
+      fail("the old read did not complete OKAY");
+    else if (old_read.data[0] != rel_data[old_addr])
+      fail("the old read returned other data than the line before the later write");
+    if (wait_cycles <= 512) fail($sformatf("the old read waited only %0d cycles", wait_cycles));
+    if (later_read.done && later_read.data[0] != new_data)
+      fail("the read after the write of the old line did not return the written line");
+
+    // A's AR comes before the AR of every younger read
+    old_index = rel_first_ar(old_burst, release_cycle);
+    if (old_index < 0) begin
+      fail("no downstream AR of the old read's burst after the controller took ARs again");
+      return;
+    end
+    for (int i = 0; i < old_index; i++)
+      if (rel_ar_cycle[i] >= release_cycle && rel_line_of.exists(rel_ar_burst[i])) before_old++;
+    figure("younger host reads issued downstream before a read 800 cycles older",
+           real'(before_old), "reads", "0", before_old == 0);
+
+    // reads that waited at the release leave in the order they were accepted
+    foreach (rel_issued[i])
+      if (rel_issued[i].addr_done && rel_issued[i].t_addr + SETTLED < release_cycle)
+        waited.push_back(rel_issued[i]);
+    foreach (waited[i]) begin
+      bit [30:0] burst = image_burst(waited[i].addr, gran, code);
+      index = rel_first_ar(burst, release_cycle);
+      if (index < 0) fail($sformatf("no downstream AR for the read of %010x", waited[i].addr));
+      issue_at.push_back(index < 0 ? rel_ar_cycle.size() : index);
+    end
+    foreach (waited[j])
+      for (int i = 0; i < j; i++)
+        if (issue_at[i] > issue_at[j]) begin
+          inversions++;
+          $display("%s", $sformatf({"release_read_age: read %0d of %010x accepted at %0d issued",
+                   " at %0d, before read %0d accepted at %0d and issued at %0d"}, waited[j].number,
+                   waited[j].addr, waited[j].t_addr, rel_ar_cycle[issue_at[j]], waited[i].number,
+                   waited[i].t_addr, rel_ar_cycle[issue_at[i]]));
+          break;
+        end
+    $display("release_read_age: %0d reads waited at the release, %0d issued out of age order",
+             waited.size(), inversions);
+    if (waited.size() < 64) fail($sformatf("only %0d reads waited at the release", waited.size()));
+    if (order_all)
+      figure("waiting reads issued out of age order", real'(inversions), "reads", "0",
+             inversions == 0);
+
+    // younger reads of A's ID return after A
+    foreach (rel_issued[i])
+      if (rel_issued[i].id == OLD_ID && rel_issued[i].done && rel_issued[i].t_first <= old_read.t_done)
+        fail($sformatf("read %0d of ID %02x returned at %0d, before the older read's end at %0d",
+                       rel_issued[i].number, OLD_ID, rel_issued[i].t_first, old_read.t_done));
+    rel_watch = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // A host write that waits on a scrub rewrite of its burst
+  // ==========================================================================
+
+  task automatic t_release_scrub_promote();
+    fail("not written yet");
+  endtask
