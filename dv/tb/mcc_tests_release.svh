@@ -255,6 +255,130 @@
   // A host write that waits on a scrub rewrite of its burst
   // ==========================================================================
 
+  // Interface 3.4 issues a scrub rewrite of a burst that a request writes as
+  // demand traffic at the request's age, commands already queued included,
+  // and 3.3 leaves the order of the request and the rewrite free. Segment 0
+  // holds raw lines 0 to 7, one per burst, and segments 1 to 8 raw lines for
+  // younger reads. In each trial one device of line t's burst reads wrong, so
+  // the scrubber's read of it is corrected and asks for a rewrite. As that
+  // read returns, the DDR5 controller stops taking ARs. A full-line write of
+  // line t follows 20 to 80 cycles later, then 24 younger reads of segments
+  // 1 to 8, and 300 cycles after the write the controller takes ARs again.
+  //
+  // The trial reaches the case when the rewrite holds the burst before the
+  // write: the first downstream write of the burst after the host write's AW
+  // carries the old line unchanged, after a read of the burst. In such a
+  // trial that read is issued before every younger host read, the host write
+  // completes OKAY and the line reads back as written. Promotion is what puts
+  // it first: as background work it would get one slot in eight and follow
+  // seven younger reads.
   task automatic t_release_scrub_promote();
-    fail("not written yet");
+    localparam int TRIALS  = 4;
+    localparam int YOUNGER = 24;
+    localparam int HOLD    = 300;
+    localparam int LIMIT   = 20_000;
+    bit [39:0]       addr;
+    bit [30:0]       burst;
+    bit [511:0]      new_data, data;
+    bit [1:0]        resp;
+    bit [39:0]       younger_lines[$];
+    mcc_axi_txn      host_write;
+    int unsigned     reads_before;
+    longint unsigned start, release_cycle;
+    int              reread, rewrite, ahead, others, next = 0, reached = 0, gran, code;
+
+    init_block(64, 1024);
+    u_lite.wr(REG_CORR_LIMIT, 32'hffff);
+    rel_fill_raw(0, 9);
+    flush_block();
+    if (!rel_map_bursts()) return;
+    for (int segment = 1; segment < 9; segment++)
+      for (int line = 0; line < 32; line++) younger_lines.push_back({29'(segment), 5'(line), 6'd0});
+    younger_lines.shuffle();
+
+    u_lite.wr(REG_SCRUB_INTERVAL, 8);
+    set_ctrl((1 << CTRL_ENABLE_LSB) | (1 << CTRL_SCRUB_EN_LSB));
+    for (int trial = 0; trial < TRIALS; trial++) begin
+      addr  = {29'd0, 5'(trial), 6'd0};
+      burst = image_burst(addr, gran, code);
+      reads_before = u_dram.reads_of(burst);
+      u_dram.add_burst_fault(burst, 3, u_dram.FAULT_DEVICE, '0, 1'b1, 0);
+
+      // the scrubber's corrected read of the burst
+      start = cycle;
+      while (u_dram.reads_of(burst) == reads_before && cycle - start < LIMIT) @(posedge clk);
+      if (u_dram.reads_of(burst) == reads_before) begin
+        fail($sformatf("no scrub read of burst %08x within %0d cycles", burst, LIMIT));
+        break;
+      end
+      u_dram.ar_stall_pct = 100;
+      rel_watch_start();
+      repeat (20 * (trial + 1)) @(posedge clk);
+      new_data   = make_line(7);
+      host_write = write_line(8'h40 + 8'(trial), addr, new_data);
+      while (!host_write.addr_done) @(posedge clk);
+      repeat (16) @(posedge clk);
+      for (int i = 0; i < YOUNGER; i++) begin
+        void'(read_line(8'(i % 8), younger_lines[next]));
+        next = (next + 1) % younger_lines.size();
+        repeat (4) @(posedge clk);
+      end
+      while (cycle < host_write.t_addr + HOLD) @(posedge clk);
+      release_cycle = cycle;
+      u_dram.ar_stall_pct = 0;
+      u_host.wait_txn(host_write);
+      wait_all();
+      u_dram.clear_faults();
+      rel_watch = 1'b0;
+
+      // the first write of the burst after the AW, and the read of the burst before it
+      rewrite = -1;
+      foreach (rel_aw_burst[i])
+        if (rewrite < 0 && rel_aw_burst[i] == burst && rel_aw_cycle[i] > host_write.t_addr)
+          rewrite = i;
+      reread = rel_first_ar(burst, release_cycle);
+      if (host_write.resp[0] != RESP_OKAY) fail($sformatf("trial %0d: write answered %0d", trial,
+                                                           host_write.resp[0]));
+      if (rewrite < 0 || reread < 0) begin
+        fail($sformatf("trial %0d: no downstream write or read of burst %08x after the host write",
+                       trial, burst));
+        continue;
+      end
+      if (rel_w_data[rewrite] != rel_data[addr] || rel_ar_cycle[reread] > rel_aw_cycle[rewrite]) begin
+        $display("release_scrub_promote: trial %0d, the host write took burst %08x first", trial,
+                 burst);
+        rel_data[addr] = new_data;
+        continue;
+      end
+      reached++;
+      ahead = 0;
+      others = 0;
+      for (int i = 0; i < reread; i++)
+        if (rel_ar_cycle[i] >= release_cycle) begin
+          if (rel_line_of.exists(rel_ar_burst[i]) && rel_line_of[rel_ar_burst[i]][39:11] != 0)
+            ahead++;
+          else
+            others++;
+        end
+      $display("%s", $sformatf({"release_scrub_promote: trial %0d, rewrite of burst %08x read",
+               " again at %0d, after %0d younger host reads and %0d other reads, host write done",
+               " %0d cycles after its AW"}, trial, burst, rel_ar_cycle[reread], ahead, others,
+               host_write.t_done - host_write.t_addr));
+      note($sformatf("RELEASESCRUB %0d %0d %08x %0d", cycle, trial, burst, ahead));
+      if (ahead != 0)
+        fail($sformatf({"trial %0d: %0d younger host reads issued before the rewrite that the",
+                        " older write waits on"}, trial, ahead));
+      rel_data[addr] = new_data;
+    end
+
+    set_ctrl(1 << CTRL_ENABLE_LSB);
+    for (int trial = 0; trial < TRIALS; trial++) begin
+      addr = {29'd0, 5'(trial), 6'd0};
+      read_wait(addr, data, resp);
+      if (resp != RESP_OKAY || data != rel_data[addr])
+        fail($sformatf("line %010x reads back %0d with other data than written", addr, resp));
+    end
+    $display("release_scrub_promote: %0d of %0d trials had the write wait on the rewrite",
+             reached, TRIALS);
+    if (reached == 0) fail("no host write waited on a scrub rewrite of its burst");
   endtask
