@@ -11,6 +11,7 @@
     case (name)
       "release_read_age_stall": t_release_read_age(1'b0);
       "release_read_age_order": t_release_read_age(1'b1);
+      "release_read_age_flow":  t_release_read_age_flow();
       "release_scrub_promote":  t_release_scrub_promote();
       default:                  found = 1'b0;
     endcase
@@ -249,6 +250,108 @@
         fail($sformatf("read %0d of ID %02x returned at %0d, before the older read's end at %0d",
                        rel_issued[i].number, OLD_ID, rel_issued[i].t_first, old_read.t_done));
     rel_watch = 1'b0;
+  endtask
+
+  // Interface 3.4 serves demand oldest first. Read A of a raw line misses the
+  // descriptor cache, and the DDR5 model returns its descriptor fill 1,600
+  // cycles late, while younger reads of cached raw lines keep 128 slots busy
+  // and the controller takes only about one AR in two, so demand commands
+  // queue at the port all the time and several hundred younger requests
+  // come and go while A waits. Every sixteenth younger read has A's ID.
+  //
+  // Checks: A completes OKAY with its line after more than 512 cycles and
+  // more than 512 younger reads. Once its fill has returned and 64 cycles
+  // have passed for the replay, no younger read is issued downstream before
+  // A's data read, and younger reads of A's ID return after A.
+  task automatic t_release_read_age_flow();
+    localparam int SETS     = `MCC_DESC_ENTRIES / 8;
+    localparam int SEGMENTS = 32;
+    localparam int OLD_SEG  = SEGMENTS + 8;
+    localparam int DELAY    = 1_600;
+    localparam int REPLAY   = 64;
+    localparam bit [7:0] OLD_ID = 8'h55;
+    bit [39:0]       old_addr = {29'(OLD_SEG), 5'd3, 6'd0};
+    bit [30:0]       old_burst;
+    bit [30:0]       desc_burst = DESC_BASE[36:6] + 31'(OLD_SEG);
+    mcc_axi_txn      old_read;
+    longint unsigned fill_cycle = 0, wait_cycles;
+    int              old_index, ahead = 0, passed_by = 0, queued = 0, gran, code;
+
+    init_block(SETS * 9 + OLD_SEG + 1, 2048);
+    rel_fill_raw(0, SEGMENTS);
+    rel_data[old_addr] = make_line(7);
+    void'(write_line(8'h01, old_addr, rel_data[old_addr]));
+    wait_all();
+    flush_block();
+    if (!rel_map_bursts()) return;
+    old_burst = image_burst(old_addr, gran, code);
+
+    // eight set-mates push A's descriptor out of the cache
+    for (int mate = 1; mate <= 8; mate++)
+      void'(read_line(8'(mate), {29'(OLD_SEG + SETS * mate), 5'd0, 6'd0}));
+    wait_all();
+
+    rel_lines.delete();
+    rel_issued.delete();
+    foreach (rel_data[addr]) if (addr != old_addr) rel_lines.push_back(addr);
+    rel_lines.shuffle();
+    rel_watch_start();
+    u_dram.delay_read(desc_burst, DELAY);
+    u_dram.ar_stall_pct = 50;
+    rel_traffic_on = 1'b1;
+    fork
+      rel_traffic(1, OLD_ID);
+    join_none
+    repeat (300) @(posedge clk);
+    old_read = read_line(OLD_ID, old_addr);
+    u_host.wait_txn(old_read);
+    repeat (300) @(posedge clk);
+    rel_traffic_on = 1'b0;
+    wait_all();
+    u_dram.ar_stall_pct = 0;
+    rel_watch = 1'b0;
+
+    wait_cycles = old_read.t_done - old_read.t_addr;
+    foreach (rel_issued[i])
+      if (rel_issued[i].addr_done && rel_issued[i].t_addr > old_read.t_addr
+          && rel_issued[i].t_addr < old_read.t_done)
+        passed_by++;
+    foreach (rel_r_burst[i])
+      if (fill_cycle == 0 && rel_r_burst[i] == desc_burst && rel_r_cycle[i] > old_read.t_addr)
+        fill_cycle = rel_r_cycle[i];
+    old_index = rel_first_ar(old_burst, old_read.t_addr);
+    $display("%s", $sformatf({"release_read_age_flow: read waited %0d cycles while %0d younger",
+             " reads were accepted, fill back at %0d, data read issued at %0d"}, wait_cycles,
+             passed_by, fill_cycle, old_index < 0 ? 0 : rel_ar_cycle[old_index]));
+    note($sformatf("RELEASEFLOW %0d %0d %0d", cycle, wait_cycles, passed_by));
+    if (!old_read.done || old_read.resp[0] != RESP_OKAY || old_read.data[0] != rel_data[old_addr])
+      fail("the old read did not return its line OKAY");
+    if (wait_cycles <= 512 || passed_by <= 512)
+      fail($sformatf("the old read waited %0d cycles and %0d younger reads, not over 512 of each",
+                     wait_cycles, passed_by));
+    if (fill_cycle == 0 || old_index < 0) begin
+      fail("no late descriptor fill or no data read of the old read's burst after it");
+      return;
+    end
+    for (int i = 0; i < old_index; i++)
+      if (rel_ar_cycle[i] > fill_cycle + REPLAY && rel_line_of.exists(rel_ar_burst[i])) ahead++;
+    // younger reads accepted before A's data read and issued after it
+    foreach (rel_issued[i])
+      if (rel_issued[i].addr_done && rel_issued[i].t_addr > old_read.t_addr
+          && rel_issued[i].t_addr < rel_ar_cycle[old_index]
+          && rel_first_ar(image_burst(rel_issued[i].addr, gran, code), rel_issued[i].t_addr)
+             > old_index)
+        queued++;
+    $display("release_read_age_flow: %0d younger reads waited to be issued when A's data read left",
+             queued);
+    if (queued < 8) fail($sformatf("only %0d younger reads waited with the old read", queued));
+    figure("younger host reads issued after the replay time and before a read older than 512 cycles",
+           real'(ahead), "reads", "0", ahead == 0);
+    foreach (rel_issued[i])
+      if (rel_issued[i].id == OLD_ID && rel_issued[i].done && rel_issued[i].t_addr > old_read.t_addr
+          && rel_issued[i].t_first <= old_read.t_done)
+        fail($sformatf("read %0d of ID %02x returned at %0d, before the older read's end at %0d",
+                       rel_issued[i].number, OLD_ID, rel_issued[i].t_first, old_read.t_done));
   endtask
 
   // ==========================================================================
