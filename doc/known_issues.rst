@@ -187,8 +187,9 @@ The following checks are weaker than the plan asks for.
 5 Weaknesses
 ============
 
-The following weaknesses were found by reasoning during this release and
-have no failing test. They are listed so that they are not lost.
+The following weaknesses were found by reasoning or by a release test. A row
+that names a failing test has that test in ``dv/known_issues.txt``, and the
+others have no failing test. They are listed so that they are not lost.
 
 .. list-table::
    :header-rows: 1
@@ -199,7 +200,24 @@ have no failing test. They are listed so that they are not lost.
    * - Age stamps of long waits
      - Ages are 10 bits and compare modulo 1,024, so a slot that has waited
        more than 512 cycles looks younger than new requests to the arbiter's
-       oldest-first order, also when its age promotes background work.
+       oldest-first order, also when its age promotes background work. No
+       test has shown it. In ``verif_release_read_age_stall`` a read held 846
+       cycles at the downstream port leaves before 117 younger reads, and in
+       ``verif_release_read_age_flow`` a read whose fill returns 1,670 cycles
+       after its AR, while 766 younger reads are accepted, leaves before the
+       45 younger reads queued with it (seed 1 of each).
+   * - Age order after a read served from a buffered write
+       (``verif_release_read_age_order``, fails)
+     - The Interface specification (section 3.4) serves demand oldest first.
+       Stimulus: the DDR5 model takes no AR for 800 cycles while 117 reads of
+       raw lines, one every 6 cycles, wait at the port, and a write and then
+       a read of one more line are accepted 100 and 150 cycles into the
+       stall. Expected: the 117 reads leave in the order in which they were
+       accepted. Seen: the read accepted 3 cycles after the read of the
+       written line took its data from the write buffer and completed leaves
+       before the two reads accepted 6 and 11 cycles before it (seeds 1 and
+       2). Without the read of the written line all 117 leave in order. The
+       slot freed by that read appears to give the next read an older age.
    * - Lock of a write-triggered recompaction
      - A write-triggered recompaction locks its segment when the engine
        takes it, not at once as the plan states, so while another
@@ -220,6 +238,10 @@ have no failing test. They are listed so that they are not lost.
        no slot allocation and no burst-writer read of the write buffer, so
        under continuous allocation such a read waits until allocation pauses.
    * - Scrub-rewrite promotion
-     - The promotion of a scrub rewrite that holds a waiting slot's burst is
-       checked at the arbiter's unit test only, and no top-level test makes a
-       host slot wait on a scrub rewrite.
+     - ``verif_release_scrub_promote`` makes a host write wait on a scrub
+       rewrite of its burst in four trials, and in each the rewrite's read
+       leaves ahead of 24 younger host reads after an AR stall of 300 cycles
+       (seed 1). In every trial a background scrub read took the first slot
+       after the stall, so a rewrite left in the background class would have
+       followed younger reads. The test does not vary which class the
+       arbiter serves first after the stall.
