@@ -638,7 +638,7 @@ class Model:
                         break
             counts[place + device] += 1
             limit = self.limit_at(cycle)
-            if limit and counts[place + device] == limit and place + device not in self.failed_at:
+            if limit and counts[place + device] >= limit and place + device not in self.failed_at:
                 self.failed_at[place + device] = cycle
                 self.failures.append((cycle, place + device, burst,
                                       self.first_syndromes(data ^ flip_data, user ^ flip_user,
