@@ -13,6 +13,9 @@
       "release_read_age_order": t_release_read_age(1'b1);
       "release_read_age_flow":  t_release_read_age_flow();
       "release_scrub_promote":  t_release_scrub_promote();
+      "release_corr_limit_low": t_release_corr_limit_low();
+      "release_scrub_interval": t_release_scrub_interval();
+      "release_init_requests":  t_release_init_requests();
       default:                  found = 1'b0;
     endcase
   endtask
@@ -484,4 +487,261 @@
     $display("release_scrub_promote: %0d of %0d trials had the write wait on the rewrite",
              reached, TRIALS);
     if (reached == 0) fail("no host write waited on a scrub rewrite of its burst");
+  endtask
+
+  // ==========================================================================
+  // CORR_LIMIT written at or below a device's count
+  // ==========================================================================
+
+  // Corrected reads of one burst with a failing device, then CORR_LIMIT at or
+  // below the device's count
+  task automatic rel_corrected_reads(bit [39:0] addr, int count);
+    bit [511:0] data;
+    bit [1:0]   resp;
+    for (int i = 0; i < count; i++) begin
+      read_wait(addr, data, resp);
+      if (resp != RESP_OKAY || data != rel_data[addr])
+        fail($sformatf("corrected read of %010x answered %0d or with other data", addr, resp));
+    end
+  endtask
+
+  task automatic rel_check_failed(int device, bit want, int want_count, string when);
+    bit [31:0] failed_lo, failed_hi, status, count;
+    read_reg(REG_FAILED_LO, failed_lo);
+    read_reg(REG_FAILED_HI, failed_hi);
+    read_reg(REG_IRQ_STATUS, status);
+    read_reg(12'(REG_DEV_CORR + 4 * device), count);
+    if ({failed_hi[7:0], failed_lo}[device] != want)
+      fail($sformatf("%s: device %0d %s failed (FAILED %02x%08x)", when, device,
+                     want ? "not marked" : "marked", failed_hi[7:0], failed_lo));
+    if (status[IRQ_STATUS_DEV_FAILED_LSB] != want)
+      fail($sformatf("%s: DEV_FAILED interrupt status %0d", when,
+                     status[IRQ_STATUS_DEV_FAILED_LSB]));
+    if (count != want_count)
+      fail($sformatf("%s: DEV_CORR[%0d] reads %0d, expected %0d", when, device, count,
+                     want_count));
+  endtask
+
+  // Interface 5.3: CORR_LIMIT written at or below a device's count marks the
+  // device failed at its next corrected burst. Device 3 of line 0's burst
+  // reads wrong, and six reads correct it. CORR_LIMIT is then written to 4,
+  // below the count: the device stays unmarked, with DEV_CORR at 6 and no
+  // DEV_FAILED interrupt, 200 cycles later, and the next corrected read marks
+  // it. Device 5 of line 1's burst, on the other subchannel, is corrected
+  // three times under a limit of 10, and CORR_LIMIT is written to 3, equal
+  // to its count, with the same checks. Every read returns its line OKAY,
+  // and the log holds a DEV_FAILED record for each device directly after
+  // the CORRECTED record of the burst that marked it.
+  task automatic t_release_corr_limit_low();
+    bit [39:0]          addr_a = {29'd0, 5'd0, 6'd0};
+    bit [39:0]          addr_b = {29'd0, 5'd1, 6'd0};
+    bit [30:0]          burst_a, burst_b;
+    mcc_pkg::dram_loc_t loc_a, loc_b;
+    int                 device_a, device_b, records, gran, code, found;
+    init_block(64, 256);
+    rel_fill_raw(0, 1);
+    flush_block();
+    if (!rel_map_bursts()) return;
+    burst_a  = image_burst(addr_a, gran, code);
+    burst_b  = image_burst(addr_b, gran, code);
+    loc_a    = mcc_pkg::dram_decode({burst_a, 6'd0});
+    loc_b    = mcc_pkg::dram_decode({burst_b, 6'd0});
+    device_a = 20 * loc_a.subch + 10 * loc_a.rank + 3;
+    device_b = 20 * loc_b.subch + 10 * loc_b.rank + 5;
+    if (loc_a.subch == loc_b.subch) fail("lines 0 and 1 share a subchannel");
+    u_lite.wr(REG_IRQ_STATUS, 32'hffff_ffff);
+    log_kinds.delete();
+    log_drams.delete();
+
+    // below the count
+    u_dram.add_burst_fault(burst_a, 3, u_dram.FAULT_DEVICE, '0, 1'b1, 0);
+    rel_corrected_reads(addr_a, 6);
+    rel_check_failed(device_a, 1'b0, 6, "six corrections under the reset limit");
+    u_lite.wr(REG_CORR_LIMIT, 4);
+    repeat (200) @(posedge clk);
+    rel_check_failed(device_a, 1'b0, 6, "limit written to 4 below a count of 6");
+    rel_corrected_reads(addr_a, 1);
+    rel_check_failed(device_a, 1'b1, 7, "next corrected burst after the limit of 4");
+    u_dram.clear_faults();
+
+    // equal to the count
+    u_lite.wr(REG_IRQ_STATUS, 32'hffff_ffff);
+    u_lite.wr(REG_CORR_LIMIT, 10);
+    u_dram.add_burst_fault(burst_b, 5, u_dram.FAULT_DEVICE, '0, 1'b1, 0);
+    rel_corrected_reads(addr_b, 3);
+    rel_check_failed(device_b, 1'b0, 3, "three corrections under a limit of 10");
+    u_lite.wr(REG_CORR_LIMIT, 3);
+    repeat (200) @(posedge clk);
+    rel_check_failed(device_b, 1'b0, 3, "limit written to 3, equal to the count");
+    rel_corrected_reads(addr_b, 1);
+    rel_check_failed(device_b, 1'b1, 4, "next corrected burst after the limit of 3");
+    u_dram.clear_faults();
+
+    // a DEV_FAILED record directly after the CORRECTED record of the marking burst
+    drain_error_log(records);
+    found = 0;
+    foreach (log_kinds[i])
+      if (log_kinds[i][3:0] == 4'd9) begin
+        if (i == 0 || log_kinds[i - 1][3:0] != 4'd1 || log_kinds[i - 1][10:8] != 3'd0
+            || log_drams[i - 1] != log_drams[i]
+            || log_kinds[i][21:16] != log_kinds[i - 1][21:16])
+          fail($sformatf("DEV_FAILED record %0d does not follow the CORRECTED record of its burst",
+                         i));
+        if (log_kinds[i][21:16] == 6'(device_a) && log_drams[i] == {burst_a, 6'd0}) found++;
+        if (log_kinds[i][21:16] == 6'(device_b) && log_drams[i] == {burst_b, 6'd0}) found++;
+      end
+    if (found != 2) fail($sformatf("%0d of 2 DEV_FAILED records name the device and burst", found));
+    $display("release_corr_limit_low: devices %0d and %0d marked at the next corrected burst, %0d records",
+             device_a, device_b, records);
+  endtask
+
+  // ==========================================================================
+  // SCRUB_INTERVAL changed during a wait
+  // ==========================================================================
+
+  // Next downstream AR after a cycle, with a bound; 0 when none
+  task automatic rel_next_ar(longint unsigned after, int limit, output longint unsigned at);
+    longint unsigned start = cycle;
+    at = 0;
+    while (at == 0 && cycle - start < limit) begin
+      @(posedge clk);
+      foreach (rel_ar_cycle[i])
+        if (rel_ar_cycle[i] > after) begin
+          at = rel_ar_cycle[i];
+          break;
+        end
+    end
+  endtask
+
+  // Interface 5.3: a new SCRUB_INTERVAL applies to the wait in progress,
+  // counted from the last scrub read, and 6.5 allows at most one read every
+  // SCRUB_INTERVAL cycles. With no host traffic every downstream AR is a
+  // scrub read. The test takes the spacing s of two reads at an interval of
+  // 3,000 and expects s - 3,000 extra cycles after every interval below.
+  // A shorter value written 200 cycles into a wait of 3,000 gives the next
+  // read at 600 from the last. A value of 200 written 400 cycles into a wait
+  // of 600 gives the next read at once, within 8 cycles of the write's
+  // response, and not before 200. A longer value of 5,000 written 100
+  // cycles into a wait of 200 holds the next read to 5,000.
+  task automatic t_release_scrub_interval();
+    localparam int SLACK = 8;
+    longint unsigned t0, t1, t2, t3, written;
+    int              extra;
+    init_block(16, 256);
+    rel_fill_raw(0, 2);
+    flush_block();
+    u_lite.wr(REG_SCRUB_INTERVAL, 3_000);
+    rel_watch_start();
+    set_ctrl((1 << CTRL_ENABLE_LSB) | (1 << CTRL_SCRUB_EN_LSB));
+    rel_next_ar(cycle, 10_000, t0);
+    rel_next_ar(t0, 10_000, t1);
+    extra = int'(t1 - t0) - 3_000;
+    $display("release_scrub_interval: reads %0d cycles apart at an interval of 3,000", t1 - t0);
+    if (t0 == 0 || t1 == 0 || extra < 0 || extra > SLACK) begin
+      fail($sformatf("scrub reads %0d cycles apart at an interval of 3,000", t1 - t0));
+      return;
+    end
+
+    // shorter, before it has passed
+    while (cycle < t1 + 200) @(posedge clk);
+    u_lite.wr(REG_SCRUB_INTERVAL, 600);
+    rel_next_ar(t1, 4_000, t2);
+    $display("release_scrub_interval: 600 written 200 cycles in, next read after %0d", t2 - t1);
+    if (t2 == 0 || t2 - t1 != 600 + extra)
+      fail($sformatf("next read %0d cycles after the last with 600 written 200 cycles in, expected %0d",
+                     t2 - t1, 600 + extra));
+
+    // shorter, after it has passed
+    while (cycle < t2 + 400) @(posedge clk);
+    u_lite.wr(REG_SCRUB_INTERVAL, 200);
+    written = cycle;
+    rel_next_ar(t2, 2_000, t3);
+    $display("release_scrub_interval: 200 written 400 cycles in, next read %0d cycles after the last, %0d after the write",
+             t3 - t2, longint'(t3) - longint'(written));
+    if (t3 == 0 || t3 - t2 < 200 || t3 > written + SLACK)
+      fail($sformatf("next read %0d cycles after the last and at %0d with 200 written at %0d",
+                     t3 - t2, t3, written));
+
+    // longer, before the old one has passed
+    rel_next_ar(t3, 1_000, t0);
+    if (t0 == 0 || t0 - t3 != 200 + extra) fail($sformatf("reads %0d cycles apart at 200", t0 - t3));
+    while (cycle < t0 + 100) @(posedge clk);
+    u_lite.wr(REG_SCRUB_INTERVAL, 5_000);
+    rel_next_ar(t0, 8_000, t1);
+    $display("release_scrub_interval: 5,000 written 100 cycles into 200, next read after %0d",
+             t1 - t0);
+    if (t1 == 0 || t1 - t0 != 5_000 + extra)
+      fail($sformatf("next read %0d cycles after the last with 5,000 written, expected %0d",
+                     t1 - t0, 5_000 + extra));
+    set_ctrl(1 << CTRL_ENABLE_LSB);
+    rel_watch = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Requests during init
+  // ==========================================================================
+
+  // Interface 3.3 and 8: a request during init is accepted and answered
+  // SLVERR without a DRAM access. After lines of segments 0 to 3 are written,
+  // init runs again over 2,048 segments. While STATUS shows INIT_BUSY, a
+  // read and a write of those lines are issued at a time, and each pair
+  // whose responses come back before a STATUS read that still shows
+  // INIT_BUSY must be SLVERR. No downstream command of the init run may touch
+  // the chunk range, and after init the lines read zero.
+  task automatic t_release_init_requests();
+    bit [31:0]       status, value;
+    bit [39:0]       addr;
+    bit [511:0]      data;
+    bit [1:0]        resp;
+    bit [27:0]       chunk;
+    mcc_axi_txn      reads[$];
+    mcc_axi_txn      writes[$];
+    mcc_axi_txn      read_txn, write_txn;
+    int              checked = 0, touched = 0;
+    init_block(64, 256);
+    rel_fill_raw(0, 4);
+    u_lite.poll(REG_STATUS, 1 << STATUS_IDLE_LSB, 1 << STATUS_IDLE_LSB, 10_000, value);
+
+    configure(2048, 256);
+    rel_watch_start();
+    note($sformatf("INIT %0d", cycle));
+    set_ctrl(1 << CTRL_INIT_LSB);
+    read_reg(REG_STATUS, status);
+    while (status[STATUS_INIT_BUSY_LSB]) begin
+      addr      = {29'($urandom_range(3)), 5'($urandom_range(31)), 6'd0};
+      read_txn  = read_line(8'($urandom_range(15)), addr);
+      write_txn = write_line(8'($urandom_range(15)), addr, make_line(7));
+      u_host.wait_txn(read_txn);
+      u_host.wait_txn(write_txn);
+      read_reg(REG_STATUS, status);
+      if (status[STATUS_INIT_BUSY_LSB]) begin
+        checked++;
+        if (read_txn.resp[0] != RESP_SLVERR || write_txn.resp[0] != RESP_SLVERR)
+          fail($sformatf("read and write of %010x during init answered %0d and %0d", addr,
+                         read_txn.resp[0], write_txn.resp[0]));
+      end
+    end
+    note($sformatf("INITDONE %0d", cycle));
+    block_ready = status[STATUS_INIT_DONE_LSB];
+    if (!block_ready) fail("init did not complete");
+    rel_watch = 1'b0;
+    foreach (rel_ar_burst[i]) begin
+      chunk = rel_ar_burst[i][30:3];
+      if (chunk >= CHUNK_FIRST && chunk < CHUNK_FIRST + 256) touched++;
+    end
+    foreach (rel_aw_burst[i]) begin
+      chunk = rel_aw_burst[i][30:3];
+      if (chunk >= CHUNK_FIRST && chunk < CHUNK_FIRST + 256) touched++;
+    end
+    $display("release_init_requests: %0d read and write pairs answered during init, %0d chunk accesses",
+             checked, touched);
+    if (checked < 4) fail($sformatf("only %0d request pairs were answered during init", checked));
+    if (touched != 0) fail($sformatf("%0d downstream commands of the chunk range during init", touched));
+    u_lite.wr(REG_IRQ_STATUS, 32'hffff_ffff);
+    set_ctrl(1 << CTRL_ENABLE_LSB);
+    for (int segment = 0; segment < 4; segment++) begin
+      read_wait({29'(segment), 5'd7, 6'd0}, data, resp);
+      if (resp != RESP_OKAY || data != '0)
+        fail($sformatf("line 7 of segment %0d reads %0d and not zero after init", segment, resp));
+    end
   endtask
