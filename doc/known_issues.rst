@@ -205,7 +205,8 @@ others have no failing test. They are listed so that they are not lost.
        cycles at the downstream port leaves before 117 younger reads, and in
        ``verif_release_read_age_flow`` a read whose fill returns 1,670 cycles
        after its AR, while 766 younger reads are accepted, leaves before the
-       45 younger reads queued with it (seed 1 of each).
+       45 younger reads queued with it (the two rows of ``make test``, seed
+       1).
    * - Age order after a read served from a buffered write
        (``verif_release_read_age_order``, fails)
      - The Interface specification (section 3.4) serves demand oldest first.
@@ -215,8 +216,9 @@ others have no failing test. They are listed so that they are not lost.
        stall. Expected: the 117 reads leave in the order in which they were
        accepted. Seen: the read accepted 3 cycles after the read of the
        written line took its data from the write buffer and completed leaves
-       before the two reads accepted 6 and 11 cycles before it (seeds 1 and
-       2). Without the read of the written line all 117 leave in order. The
+       before the two reads accepted 6 and 11 cycles before it (the row of
+       ``make test`` on seeds 1 and 2). Without the read of the written line
+       all 117 leave in order (a local run, not in the suite). The
        slot freed by that read appears to give the next read an older age.
    * - Lock of a write-triggered recompaction
      - A write-triggered recompaction locks its segment when the engine
@@ -243,5 +245,5 @@ others have no failing test. They are listed so that they are not lost.
        leaves ahead of 24 younger host reads after an AR stall of 300 cycles
        (seed 1). In every trial a background scrub read took the first slot
        after the stall, so a rewrite left in the background class would have
-       followed younger reads. The test does not vary which class the
-       arbiter serves first after the stall.
+       followed younger reads (the row of ``make test``, seed 1). The test
+       does not vary which class the arbiter serves first after the stall.

@@ -943,10 +943,10 @@ Request to a segment under recompaction             perf_recomp_read, perf_recom
 Read of a line whose write is parked                review_parked_reads, tracker_pool
 Read of a line whose full-line write is pending     review_read_behind_write, tracker_pool
 Write, or a read behind it, to a parked line        review_flush_parked_line, review_stack_empty
-Request to a burst that scrub rewrites              none
+Request to a burst that scrub rewrites              release_scrub_promote
 Request whose descriptor a prefetch is fetching     review_prefetch_promote
 Request whose descriptor is being written back      desc_cache_unit, protocol_desc_victim_update
-Request during init                                 none
+Request during init                                 release_init_requests
 Request during a flush                              host_port, corner_flush_traffic
 Request during a deallocate                         host_port, dc_dealloc_lists
 Request while ENABLE, CAPACITY or init changes      host_port, for init only
@@ -965,8 +965,8 @@ CTRL.ENABLE cleared                               none
 CTRL.SCRUB_EN cleared                             scrubber_enable, without the resume
 CTRL.RECOMP_EN cleared                            none
 RECOMP_THRESHOLD changed                          none
-SCRUB_INTERVAL changed                            none
-CORR_LIMIT written at or below a device's count   none
+SCRUB_INTERVAL changed                            release_scrub_interval
+CORR_LIMIT written at or below a device's count   release_corr_limit_low
 Error log head while records arrive               regfile, for a log that holds records
 Read of a range accepted before its deallocate    dealloc_open_candidates
 Chunks taken by writes during a deallocate        dc_dealloc_lists
@@ -974,6 +974,59 @@ Fewer returned chunks than retried parked writes  recomp_grow_starve, protocol_p
 Write that parks as a chunk returns               protocol_park_unpark_race
 Scrub while a newer descriptor is cached          none
 ================================================  =============================================
+
+2.11 Release checks
+-------------------
+
+The release checks test outcomes of the Interface specification where
+requests meet that no earlier top-level test checked, and the register
+header. They are listed in the following table. Each top-level test also has
+the reference model check every response and the DRAM image, and each has a
+reach check that fails it when its case did not occur.
+
+========================  ==========================================================================================
+Test                      Stimulus and checks
+========================  ==========================================================================================
+release_regs_header       Kind py. Every register's offset, reset, count and stride and every field's position,
+                          width and reset value agree in the C header, the register map, the register package and
+                          the Interface tables of sections 5.2 and 5.3. The ID register reads the identifier and
+                          version that its description states (version 1.0)
+release_read_age_stall    Section 3.4 oldest first and section 3.2 same-ID order. The DDR5 model takes no AR for
+                          800 cycles while read A and 117 younger reads of raw lines wait, one every 6 cycles, and
+                          every sixteenth has A's ID. A write of A's line follows 100 cycles after A and a read of
+                          it 50 cycles later. A waits more than 512 cycles, returns its line as before the write,
+                          is the first host read issued downstream after the stall, and returns before every
+                          younger read of its ID. The later read returns the written line
+release_read_age_order    The same run, and the reads that waited at the end of the stall must be issued in the
+                          order in which they were accepted
+release_read_age_flow     Section 3.4. A's descriptor fill returns 1,600 cycles late while younger reads of cached
+                          raw lines keep every slot busy and the DDR5 model takes about one AR in two. A waits more
+                          than 512 cycles and more than 512 younger reads, and no younger read is issued between 64
+                          cycles after the fill and A's data read. At least 8 younger reads wait with it
+release_scrub_promote     Sections 3.3 and 3.4. In four trials one device of a raw line's burst fails, and as the
+                          scrub read of the burst returns, the DDR5 model stops taking ARs. A full-line write of
+                          the line and then 24 younger reads follow, and the model takes ARs again 300 cycles
+                          after the write. Where the rewrite holds the burst first (its write carries the old line
+                          after a read of the burst), that read leaves before every younger host read, the write
+                          completes OKAY and the line reads back as written
+release_corr_limit_low    Section 5.3. CORR_LIMIT written to 4 below a device's count of 6, and to 3 equal to
+                          another device's count. Neither device is marked, counted on or raises DEV_FAILED in
+                          the 200 cycles after the write, each is marked at its next corrected burst, and each
+                          DEV_FAILED record directly follows the CORRECTED record of that burst
+release_scrub_interval    Sections 5.3 and 6.5. With no host traffic, a shorter interval written 200 cycles into a
+                          wait of 3,000 gives the next scrub read at 600, one written after it has passed gives the
+                          read within 8 cycles of the write's response, and a longer one holds the read to 5,000,
+                          each with the spacing's offset measured at 3,000
+release_init_requests     Sections 3.3, 6.1 and 8. Init runs again over 2,048 segments after lines were written.
+                          Each read and write pair answered before a STATUS read that still shows INIT_BUSY is
+                          SLVERR, no downstream command of the init run touches the chunk range, and the lines
+                          read zero afterwards
+========================  ==========================================================================================
+
+The tests were run alone with ``dv/run_tests.py`` on seed 1, the rows that
+``make test`` runs. All pass except release_read_age_order, which is listed
+in the Known Issues document (section 5) and in ``dv/known_issues.txt``, and
+also fails on seed 2. The full suite was not run for these additions.
 
 3 Fault Mix
 ===========
