@@ -16,6 +16,8 @@
       "release_corr_limit_low": t_release_corr_limit_low();
       "release_scrub_interval": t_release_scrub_interval();
       "release_init_requests":  t_release_init_requests();
+      "release_recomp_en_clear": t_release_recomp_en_clear();
+      "release_recomp_threshold": t_release_recomp_threshold();
       default:                  found = 1'b0;
     endcase
   endtask
@@ -744,4 +746,159 @@
       if (resp != RESP_OKAY || data != '0)
         fail($sformatf("line 7 of segment %0d reads %0d and not zero after init", segment, resp));
     end
+  endtask
+
+  // ==========================================================================
+  // Threshold recompaction against register writes
+  // ==========================================================================
+
+  localparam int REL_RECOMP_SEG = 2;
+
+  // Segment 2 holds raw lines 0 to 5 at granules 0 to 47, and zero writes of
+  // lines 1 to 3 leave 24 holes below its tail of 48, so it becomes a
+  // candidate at the reset threshold of 16 while RECOMP_EN is clear.
+  task automatic rel_recomp_setup(output bit [30:0] bursts[6]);
+    bit [39:0] addr;
+    int        gran, code;
+    init_block(64, 256);
+    rel_data.delete();
+    for (int line = 0; line < 6; line++) begin
+      addr           = {29'(REL_RECOMP_SEG), 5'(line), 6'd0};
+      rel_data[addr] = make_line(7);
+      void'(write_line(8'(line), addr, rel_data[addr]));
+    end
+    wait_all();
+    flush_block();
+    if (!rel_map_bursts()) return;
+    for (int line = 0; line < 6; line++)
+      bursts[line] = image_burst({29'(REL_RECOMP_SEG), 5'(line), 6'd0}, gran, code);
+    for (int line = 1; line <= 3; line++) begin
+      addr           = {29'(REL_RECOMP_SEG), 5'(line), 6'd0};
+      rel_data[addr] = '0;
+      void'(write_line(8'(line), addr, '0));
+    end
+    wait_all();
+  endtask
+
+  function automatic int unsigned rel_burst_writes(bit [30:0] bursts[6]);
+    int unsigned total = 0;
+    foreach (bursts[i]) total += u_dram.writes_of(bursts[i]);
+    return total;
+  endfunction
+
+  // Wait for a repack of segment 2 to write its bursts, or give up
+  task automatic rel_wait_repack(bit [30:0] bursts[6], int unsigned writes_before, int limit,
+                                 output bit seen);
+    longint unsigned start = cycle;
+    seen = 1'b0;
+    while (!seen && cycle - start < limit) begin
+      @(posedge clk);
+      seen = rel_burst_writes(bursts) != writes_before;
+    end
+  endtask
+
+  task automatic rel_check_segment(int tail, string when);
+    bit [511:0] data;
+    bit [1:0]   resp;
+    bit [39:0]  addr;
+    flush_block();
+    if (image_desc(29'(REL_RECOMP_SEG)).tail != 9'(tail))
+      fail($sformatf("%s: segment 2 stored with tail %0d, expected %0d", when,
+                     image_desc(29'(REL_RECOMP_SEG)).tail, tail));
+    foreach (rel_data[a]) begin
+      addr = a;
+      if (addr[39:11] != REL_RECOMP_SEG) continue;
+      read_wait(addr, data, resp);
+      if (resp != RESP_OKAY || data != rel_data[addr])
+        fail($sformatf("%s: line %010x reads %0d with other data", when, addr, resp));
+    end
+  endtask
+
+  // Interface 5.3: clearing RECOMP_EN lets a threshold recompaction that
+  // holds its segment run to its end, and sends one that still waits for its
+  // segment back to the held candidates. 4.4 recompacts a candidate only
+  // when no host request is in flight on it. Segment 2, with raw lines 0,
+  // 4 and 5 and 24 holes below a tail of 48, is a candidate. A read of line 0
+  // whose data the DDR5 model returns 3,000 cycles late keeps a request in
+  // flight on it while RECOMP_EN is set and cleared 500 cycles later. No
+  // burst of the segment is written until 3,000 cycles after the read has
+  // completed, and the stored tail is still 48. RECOMP_EN set again repacks
+  // it within 10,000 cycles to a tail of 24, and every line reads back.
+  task automatic t_release_recomp_en_clear();
+    bit [30:0]   bursts[6];
+    int unsigned writes_before;
+    mcc_axi_txn  busy;
+    bit          seen;
+    longint unsigned cleared;
+    rel_recomp_setup(bursts);
+    rel_check_segment(48, "candidate before RECOMP_EN");
+    writes_before = rel_burst_writes(bursts);
+
+    u_dram.delay_read(bursts[0], 3_000);
+    busy = read_line(8'h20, {29'(REL_RECOMP_SEG), 5'd0, 6'd0});
+    while (!busy.addr_done) @(posedge clk);
+    repeat (100) @(posedge clk);
+    set_ctrl((1 << CTRL_ENABLE_LSB) | (1 << CTRL_RECOMP_EN_LSB));
+    repeat (500) @(posedge clk);
+    set_ctrl(1 << CTRL_ENABLE_LSB);
+    cleared = cycle;
+    if (busy.done) fail("the read of segment 2 completed before RECOMP_EN was cleared");
+    u_host.wait_txn(busy);
+    rel_wait_repack(bursts, writes_before, 3_000, seen);
+    $display("release_recomp_en_clear: RECOMP_EN cleared at %0d, read done at %0d, repack %s",
+             cleared, busy.t_done, seen ? "seen" : "not seen");
+    if (seen) fail("segment 2 was repacked after RECOMP_EN had been cleared");
+    rel_check_segment(48, "after RECOMP_EN was cleared");
+
+    writes_before = rel_burst_writes(bursts);
+    set_ctrl((1 << CTRL_ENABLE_LSB) | (1 << CTRL_RECOMP_EN_LSB));
+    rel_wait_repack(bursts, writes_before, 10_000, seen);
+    if (!seen) fail("the held candidate was not repacked once RECOMP_EN was set again");
+    repeat (1_000) @(posedge clk);
+    set_ctrl(1 << CTRL_ENABLE_LSB);
+    rel_check_segment(24, "after RECOMP_EN was set again");
+  endtask
+
+  // Interface 5.3: a new RECOMP_THRESHOLD applies to later descriptor updates
+  // and to every threshold recompaction that has not yet read its segment,
+  // which leaves a segment whose holes are below the new value as it is.
+  // Segment 2 is a candidate with 24 holes at the threshold of 16, and
+  // RECOMP_THRESHOLD is raised to 32 before RECOMP_EN is set: no burst of the
+  // segment is written in 5,000 cycles and the stored tail stays 48. The
+  // threshold is then lowered to 8 with no update of the segment, which
+  // again leaves it as it is for 5,000 cycles. A zero write of line 5, an
+  // update that leaves 32 holes, then gets it repacked within 10,000 cycles to
+  // a tail of 16, and every line reads back.
+  task automatic t_release_recomp_threshold();
+    bit [30:0]   bursts[6];
+    int unsigned writes_before;
+    bit          seen;
+    bit [39:0]   addr = {29'(REL_RECOMP_SEG), 5'd5, 6'd0};
+    rel_recomp_setup(bursts);
+    rel_check_segment(48, "candidate at the reset threshold");
+    writes_before = rel_burst_writes(bursts);
+
+    u_lite.wr(REG_RECOMP_THRESHOLD, 32);
+    set_ctrl((1 << CTRL_ENABLE_LSB) | (1 << CTRL_RECOMP_EN_LSB));
+    rel_wait_repack(bursts, writes_before, 5_000, seen);
+    if (seen) fail("segment 2 was repacked with 24 holes after the threshold was raised to 32");
+    rel_check_segment(48, "after the threshold was raised to 32");
+
+    writes_before = rel_burst_writes(bursts);
+    u_lite.wr(REG_RECOMP_THRESHOLD, 8);
+    rel_wait_repack(bursts, writes_before, 5_000, seen);
+    if (seen) fail("segment 2 was repacked after the threshold was lowered, with no update");
+    rel_check_segment(48, "after the threshold was lowered to 8");
+
+    writes_before = rel_burst_writes(bursts);
+    rel_data[addr] = '0;
+    void'(write_line(8'h05, addr, '0));
+    wait_all();
+    rel_wait_repack(bursts, writes_before, 10_000, seen);
+    $display("release_recomp_threshold: repack after the zero write of line 5 %s",
+             seen ? "seen" : "not seen");
+    if (!seen) fail("segment 2 was not repacked after an update left 32 holes against 8");
+    repeat (1_000) @(posedge clk);
+    set_ctrl(1 << CTRL_ENABLE_LSB);
+    rel_check_segment(16, "after the update at a threshold of 8");
   endtask
