@@ -963,8 +963,8 @@ Case                                              Tests
 ================================================  =============================================
 CTRL.ENABLE cleared                               none
 CTRL.SCRUB_EN cleared                             scrubber_enable, without the resume
-CTRL.RECOMP_EN cleared                            none
-RECOMP_THRESHOLD changed                          none
+CTRL.RECOMP_EN cleared                            release_recomp_en_clear
+RECOMP_THRESHOLD changed                          release_recomp_threshold
 SCRUB_INTERVAL changed                            release_scrub_interval
 CORR_LIMIT written at or below a device's count   release_corr_limit_low
 Error log head while records arrive               regfile, for a log that holds records
@@ -1021,6 +1021,15 @@ release_init_requests     Sections 3.3, 6.1 and 8. Init runs again over 2,048 se
                           Each read and write pair answered before a STATUS read that still shows INIT_BUSY is
                           SLVERR, no downstream command of the init run touches the chunk range, and the lines
                           read zero afterwards
+release_recomp_en_clear   Sections 4.4 and 5.3. Segment 2 holds raw lines 0, 4 and 5 with 24 holes below a tail of
+                          48, a candidate. A read of line 0 returned 3,000 cycles late is in flight while RECOMP_EN
+                          is set and cleared 500 cycles later. No burst of the segment is written until 3,000
+                          cycles after the read, and the stored tail stays 48. RECOMP_EN set again repacks it to a
+                          tail of 24 within 10,000 cycles, and every line reads back
+release_recomp_threshold  Section 5.3. The same candidate, with RECOMP_THRESHOLD raised to 32 before RECOMP_EN is
+                          set, is left as it is for 5,000 cycles, and again after the threshold is lowered to 8
+                          with no update of the segment. A zero write of line 5 then leaves 32 holes, and the
+                          segment is repacked to a tail of 16 within 10,000 cycles with every line read back
 ========================  ==========================================================================================
 
 The tests were run alone with ``dv/run_tests.py`` on seed 1, the rows that
