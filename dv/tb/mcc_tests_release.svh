@@ -18,6 +18,7 @@
       "release_init_requests":  t_release_init_requests();
       "release_recomp_en_clear": t_release_recomp_en_clear();
       "release_recomp_threshold": t_release_recomp_threshold();
+      "release_write_fail_read": t_release_write_fail_read();
       default:                  found = 1'b0;
     endcase
   endtask
@@ -901,4 +902,68 @@
     repeat (1_000) @(posedge clk);
     set_ctrl(1 << CTRL_ENABLE_LSB);
     rel_check_segment(16, "after the update at a threshold of 8");
+  endtask
+
+  // ==========================================================================
+  // A write that fails after a read took its data
+  // ==========================================================================
+
+  // Interface 3.3: when a write fails after a read took its data, the read
+  // has returned the written data with OKAY and the write's B is SLVERR.
+  // Section 8 gives SLVERR for a write whose downstream B is an error, with
+  // DS_RESP records of sources 0 and 1. In each of four trials a raw line is
+  // written again at the same size, so it keeps its burst, while the DDR5
+  // model answers writes after 300 cycles and the burst's next write with
+  // SLVERR. A read of the line follows 20 cycles after the write's AW. The
+  // read must return the new line OKAY before the write's B, the write must
+  // get SLVERR, and the log must hold both DS_RESP records of the burst.
+  task automatic t_release_write_fail_read();
+    localparam int TRIALS = 4;
+    bit [39:0]   addr;
+    bit [30:0]   burst;
+    bit [511:0]  new_data;
+    mcc_axi_txn  write_txn, read_txn;
+    int          gran, code, records, reached = 0;
+    init_block(64, 256);
+    rel_fill_raw(0, 1);
+    flush_block();
+    if (!rel_map_bursts()) return;
+    u_dram.slow_writes(300);
+    for (int trial = 0; trial < TRIALS; trial++) begin
+      addr     = {29'd0, 5'(4 * trial + 1), 6'd0};
+      burst    = image_burst(addr, gran, code);
+      new_data = make_line(7);
+      u_dram.add_bus_error(burst, 1'b1, RESP_SLVERR, 1);
+      write_txn = write_line(8'h30, addr, new_data);
+      while (!write_txn.addr_done) @(posedge clk);
+      repeat (20) @(posedge clk);
+      read_txn = read_line(8'h31, addr);
+      u_host.wait_txn(read_txn);
+      u_host.wait_txn(write_txn);
+      if (read_txn.resp[0] != RESP_OKAY || read_txn.data[0] != new_data)
+        fail($sformatf("trial %0d: read answered %0d, %s the written line", trial,
+                       read_txn.resp[0], read_txn.data[0] == new_data ? "with" : "without"));
+      if (write_txn.resp[0] != RESP_SLVERR)
+        fail($sformatf("trial %0d: write with a failing downstream B answered %0d", trial,
+                       write_txn.resp[0]));
+      if (read_txn.t_done < write_txn.t_done) reached++;
+      else fail($sformatf("trial %0d: the read returned at %0d, after the write's B at %0d", trial,
+                          read_txn.t_done, write_txn.t_done));
+      drain_error_log(records);
+      if (!logged(5, 0, '0, {burst, 6'd0}) || !logged(5, 1, addr, {burst, 6'd0}))
+        fail($sformatf("trial %0d: no DS_RESP records of sources 0 and 1 for burst %08x", trial,
+                       burst));
+      log_kinds.delete();
+      log_hosts.delete();
+      log_drams.delete();
+      log_syndromes.delete();
+      // the line's content is not specified now, so it is written again
+      rel_data[addr] = make_line(7);
+      void'(write_line(8'h32, addr, rel_data[addr]));
+      wait_all();
+    end
+    u_dram.slow_writes(20);
+    $display("release_write_fail_read: %0d of %0d reads returned before the failing write's B",
+             reached, TRIALS);
+    if (reached == 0) fail("no read took the data of a write before the write's B");
   endtask
