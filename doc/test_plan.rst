@@ -942,6 +942,9 @@ Request to a line behind a parked write             review_flush_parked_line, re
 Request to a segment under recompaction             perf_recomp_read, perf_recomp_read_buffer, protocol_recomp_grant_order
 Read of a line whose write is parked                review_parked_reads, tracker_pool
 Read of a line whose full-line write is pending     review_read_behind_write, tracker_pool
+Read behind a partial write not yet merged          review_read_behind_write
+Write to a line after a read of it                  release_read_age_stall
+Write that fails after a read took its data         release_write_fail_read
 Write, or a read behind it, to a parked line        review_flush_parked_line, review_stack_empty
 Request to a burst that scrub rewrites              release_scrub_promote
 Request whose descriptor a prefetch is fetching     review_prefetch_promote
@@ -1030,6 +1033,11 @@ release_recomp_threshold  Section 5.3. The same candidate, with RECOMP_THRESHOLD
                           set, is left as it is for 5,000 cycles, and again after the threshold is lowered to 8
                           with no update of the segment. A zero write of line 5 then leaves 32 holes, and the
                           segment is repacked to a tail of 16 within 10,000 cycles with every line read back
+release_write_fail_read   Sections 3.3 and 8. In four trials a raw line is written again at its size while the
+                          DDR5 model answers writes after 300 cycles and the burst's next write with SLVERR, and a
+                          read of the line follows 20 cycles after the AW. The read returns the new line OKAY
+                          before the write's B, the write gets SLVERR, and the log holds DS_RESP records of
+                          sources 0 and 1 for the burst
 ========================  ==========================================================================================
 
 The tests were run alone with ``dv/run_tests.py`` on seed 1, the rows that
