@@ -19,6 +19,7 @@
       "release_recomp_en_clear": t_release_recomp_en_clear();
       "release_recomp_threshold": t_release_recomp_threshold();
       "release_write_fail_read": t_release_write_fail_read();
+      "release_nrr_hold":       t_release_nrr_hold();
       default:                  found = 1'b0;
     endcase
   endtask
@@ -966,4 +967,134 @@
     $display("release_write_fail_read: %0d of %0d reads returned before the failing write's B",
              reached, TRIALS);
     if (reached == 0) fail("no read took the data of a write before the write's B");
+  endtask
+
+  // ==========================================================================
+  // Neighbour-refresh requests held on their port
+  // ==========================================================================
+
+  bit        rel_nrr_watch;
+  bit        rel_nrr_waiting;
+  bit [23:0] rel_nrr_fields;
+
+  // Section 7: o_nrr_valid stays high with its fields unchanged until accepted
+  always @(posedge clk) begin
+    if (!rst_n || !rel_nrr_watch) begin
+      rel_nrr_waiting <= 1'b0;
+    end else begin
+      if (rel_nrr_waiting && (!nrr_valid || {nrr_subch, nrr_rank, nrr_bank, nrr_row} != rel_nrr_fields))
+        fail($sformatf("refresh request %06x withdrawn or changed before it was accepted",
+                       rel_nrr_fields));
+      rel_nrr_waiting <= nrr_valid && !nrr_ready;
+      rel_nrr_fields  <= {nrr_subch, nrr_rank, nrr_bank, nrr_row};
+    end
+  end
+
+  function automatic bit [23:0] rel_row_of(bit [30:0] burst);
+    mcc_pkg::dram_loc_t loc = mcc_pkg::dram_decode({burst, 6'd0});
+    return {loc.subch, loc.rank, loc.bank, loc.row};
+  endfunction
+
+  // Section 7: when a command brings its row to RH_THRESHOLD, a request is
+  // raised and later commands to that row are held until it is accepted,
+  // while commands to other rows pass them, and requests raised before a
+  // window clear stay queued with their rows held. RH_THRESHOLD is 16 in a
+  // window of the longest length, and the DDR5 model holds its ready low.
+  // Eighteen reads of raw line X, two more than the threshold, and forty
+  // reads of other raw lines, at most eight in any row and none in X's row,
+  // are issued together. The held commands stay below any queue depth that
+  // could hold every command (the Interface specification gives none). Every
+  // other read completes while at least one read of X still waits, and
+  // o_nrr_valid is high with X's row. RH_CLEAR_INTERVAL is
+  // then cut to 1,000, so the running window ends and two more pass: the
+  // request stays on the port unchanged and the waiting reads of X stay
+  // waiting. Once the model takes the request every read completes with its
+  // line, and STAT_RH_REQUESTS counts what the port accepted. The DDR5 model
+  // fails the test on any command to a row while its request waits, and on a
+  // row that takes more than 16 commands in its count.
+  task automatic t_release_nrr_hold();
+    localparam int THRESHOLD = 16;
+    localparam int READS     = 40;
+    localparam int HAMMER    = THRESHOLD + 2;
+    bit [39:0]   x_addr = {29'd0, 5'd0, 6'd0};
+    bit [39:0]   y_lines[$];
+    int          per_row[bit [23:0]];
+    bit [30:0]   x_burst;
+    bit [23:0]   x_row;
+    mcc_axi_txn  x_reads[$];
+    mcc_axi_txn  y_reads[$];
+    bit [31:0]   value;
+    int          gran, code, x_waiting, y_open;
+    longint unsigned start;
+    init_block(64, 256);
+    rel_fill_raw(0, 32);
+    flush_block();
+    if (!rel_map_bursts()) return;
+    x_burst = image_burst(x_addr, gran, code);
+    x_row   = rel_row_of(x_burst);
+    foreach (rel_line_of[burst]) begin
+      bit [23:0] row = rel_row_of(burst);
+      if (row == x_row || y_lines.size() == READS) continue;
+      if (!per_row.exists(row)) per_row[row] = 0;
+      if (per_row[row] == 8) continue;
+      per_row[row]++;
+      y_lines.push_back(rel_line_of[burst]);
+    end
+    if (y_lines.size() != READS) begin
+      fail($sformatf("only %0d raw lines found outside line X's row", y_lines.size()));
+      return;
+    end
+    u_lite.wr(REG_RH_THRESHOLD, THRESHOLD);
+    u_lite.wr(REG_RH_CLEAR_INTERVAL, THRESHOLD * 65 * 26);
+    u_dram.set_rh_threshold(THRESHOLD);
+    u_lite.wr(REG_STAT_CLEAR, 0);
+    rel_nrr_watch  = 1'b1;
+    u_dram.nrr_hold = 1'b1;
+
+    for (int i = 0; i < READS; i++) begin
+      if (i < HAMMER) x_reads.push_back(read_line(8'(i % 4), x_addr));
+      y_reads.push_back(read_line(8'(4 + i % 4), y_lines[i]));
+    end
+    start = cycle;
+    do begin
+      @(posedge clk);
+      y_open = 0;
+      foreach (y_reads[i]) if (!y_reads[i].done) y_open++;
+    end while (y_open != 0 && cycle - start < 20_000);
+    x_waiting = 0;
+    foreach (x_reads[i]) if (!x_reads[i].done) x_waiting++;
+    $display("release_nrr_hold: other reads done at %0d in %0d rows with %0d reads of X waiting, request %s",
+             cycle, per_row.num(), x_waiting, nrr_valid ? "on the port" : "not raised");
+    if (y_open != 0) fail($sformatf("%0d reads of other rows still open behind a held request",
+                                    y_open));
+    if (x_waiting == 0) fail("no read of the hammered row waited for its refresh request");
+    if (!nrr_valid || {nrr_subch, nrr_rank, nrr_bank, nrr_row} != x_row)
+      fail($sformatf("port shows %0d %06x, not the request of row %06x", nrr_valid,
+                     {nrr_subch, nrr_rank, nrr_bank, nrr_row}, x_row));
+
+    // windows end while the request waits
+    u_dram.set_rh_threshold(0);
+    u_lite.wr(REG_RH_CLEAR_INTERVAL, 1_000);
+    repeat (2_500) @(posedge clk);
+    foreach (x_reads[i]) if (!x_reads[i].done) x_waiting--;
+    if (x_waiting != 0) fail($sformatf("%0d held reads of row %06x went on across window clears",
+                                       x_waiting, x_row));
+    if (!nrr_valid) fail("the held request left the port across window clears");
+    u_dram.nrr_hold = 1'b0;
+    wait_all();
+    rel_nrr_watch = 1'b0;
+    foreach (x_reads[i])
+      if (x_reads[i].resp[0] != RESP_OKAY || x_reads[i].data[0] != rel_data[x_addr])
+        fail($sformatf("read %0d of line X answered %0d or with other data", i, x_reads[i].resp[0]));
+    foreach (y_reads[i])
+      if (y_reads[i].resp[0] != RESP_OKAY || y_reads[i].data[0] != rel_data[y_lines[i]])
+        fail($sformatf("read of line %010x answered %0d or with other data", y_lines[i],
+                       y_reads[i].resp[0]));
+    read_reg(REG_STAT_RH_REQUESTS, value);
+    $display("release_nrr_hold: %0d requests taken by the port, STAT_RH_REQUESTS %0d",
+             u_dram.nrr_count, value);
+    if (value != u_dram.nrr_count || value == 0)
+      fail($sformatf("STAT_RH_REQUESTS %0d against %0d requests taken", value, u_dram.nrr_count));
+    u_lite.wr(REG_RH_THRESHOLD, 32'h1000);
+    u_lite.wr(REG_RH_CLEAR_INTERVAL, 32'h0069_A000);
   endtask
