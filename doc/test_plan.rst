@@ -1038,6 +1038,12 @@ release_write_fail_read   Sections 3.3 and 8. In four trials a raw line is writt
                           read of the line follows 20 cycles after the AW. The read returns the new line OKAY
                           before the write's B, the write gets SLVERR, and the log holds DS_RESP records of
                           sources 0 and 1 for the burst
+release_nrr_hold          Section 7. RH_THRESHOLD 16, the refresh port held. Eighteen reads of raw line X and forty
+                          reads of raw lines in other rows, at most eight a row. Every other read completes while
+                          reads of X wait and X's request is on the port. RH_CLEAR_INTERVAL cut to 1,000 ends the
+                          window and two more pass with the request unchanged and the reads of X held. After the
+                          port takes it every read returns its line, and STAT_RH_REQUESTS equals the requests taken.
+                          A monitor fails the test when o_nrr_valid falls or its fields change before ready
 ========================  ==========================================================================================
 
 The tests were run alone with ``dv/run_tests.py`` on seed 1, the rows that
