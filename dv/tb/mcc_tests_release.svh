@@ -20,6 +20,7 @@
       "release_recomp_threshold": t_release_recomp_threshold();
       "release_write_fail_read": t_release_write_fail_read();
       "release_nrr_hold":       t_release_nrr_hold();
+      "release_irq_clear":      t_release_irq_clear();
       default:                  found = 1'b0;
     endcase
   endtask
@@ -1097,4 +1098,57 @@
       fail($sformatf("STAT_RH_REQUESTS %0d against %0d requests taken", value, u_dram.nrr_count));
     u_lite.wr(REG_RH_THRESHOLD, 32'h1000);
     u_lite.wr(REG_RH_CLEAR_INTERVAL, 32'h0069_A000);
+  endtask
+
+  // ==========================================================================
+  // Interrupt status, enable and clear
+  // ==========================================================================
+
+  task automatic rel_check_irq(bit want_status, bit want_line, string when);
+    bit [31:0] status;
+    repeat (4) @(posedge clk);
+    read_reg(REG_IRQ_STATUS, status);
+    if (status[IRQ_STATUS_CORRECTED_LSB] != want_status)
+      fail($sformatf("%s: IRQ_STATUS.CORRECTED reads %0d", when, status[IRQ_STATUS_CORRECTED_LSB]));
+    if (irq !== want_line) fail($sformatf("%s: o_irq is %b", when, irq));
+  endtask
+
+  // Interface 5.1 and 5.4: an event sets its IRQ_STATUS bit whether or not it
+  // is enabled, o_irq is high while a bit is set in both IRQ_STATUS and
+  // IRQ_ENABLE, a w1c write of 0 leaves the bit, a write of 1 clears it, and
+  // a later event sets it again. Corrected reads of a raw line with one
+  // failing device give the CORRECTED events, and no other source is enabled
+  // or pending.
+  task automatic t_release_irq_clear();
+    bit [39:0]  addr = {29'd0, 5'd2, 6'd0};
+    bit [30:0]  burst;
+    int         gran, code, records;
+    init_block(64, 256);
+    rel_fill_raw(0, 1);
+    flush_block();
+    if (!rel_map_bursts()) return;
+    burst = image_burst(addr, gran, code);
+    u_lite.wr(REG_CORR_LIMIT, 32'hffff);
+    u_lite.wr(REG_IRQ_ENABLE, 32'h0);
+    u_lite.wr(REG_IRQ_STATUS, 32'hffff_ffff);
+    rel_check_irq(1'b0, 1'b0, "after the clear of every bit");
+
+    u_dram.add_burst_fault(burst, 6, u_dram.FAULT_DEVICE, '0, 1'b1, 0);
+    rel_corrected_reads(addr, 1);
+    rel_check_irq(1'b1, 1'b0, "corrected burst with the source disabled");
+    u_lite.wr(REG_IRQ_ENABLE, 1 << IRQ_STATUS_CORRECTED_LSB);
+    rel_check_irq(1'b1, 1'b1, "source enabled with its bit set");
+    u_lite.wr(REG_IRQ_STATUS, ~(32'd1 << IRQ_STATUS_CORRECTED_LSB) & 32'h0000_00ff & ~32'h1);
+    rel_check_irq(1'b1, 1'b1, "w1c write of 0 to the bit");
+    u_lite.wr(REG_IRQ_ENABLE, 32'h0);
+    rel_check_irq(1'b1, 1'b0, "source disabled again with its bit set");
+    u_lite.wr(REG_IRQ_ENABLE, 1 << IRQ_STATUS_CORRECTED_LSB);
+    u_lite.wr(REG_IRQ_STATUS, 1 << IRQ_STATUS_CORRECTED_LSB);
+    rel_check_irq(1'b0, 1'b0, "w1c write of 1 to the bit");
+    rel_corrected_reads(addr, 1);
+    rel_check_irq(1'b1, 1'b1, "corrected burst after the clear");
+    u_lite.wr(REG_IRQ_STATUS, 1 << IRQ_STATUS_CORRECTED_LSB);
+    rel_check_irq(1'b0, 1'b0, "second clear");
+    u_dram.clear_faults();
+    u_lite.wr(REG_IRQ_ENABLE, 32'hff);
   endtask
