@@ -1044,12 +1044,29 @@ release_nrr_hold          Section 7. RH_THRESHOLD 16, the refresh port held. Eig
                           window and two more pass with the request unchanged and the reads of X held. After the
                           port takes it every read returns its line, and STAT_RH_REQUESTS equals the requests taken.
                           A monitor fails the test when o_nrr_valid falls or its fields change before ready
+release_irq_clear         Sections 5.1 and 5.4. A corrected burst sets IRQ_STATUS.CORRECTED with the source
+                          disabled and o_irq low. o_irq follows IRQ_ENABLE while the bit is set, a write of 0 to
+                          the bit leaves it, a write of 1 clears it and drops o_irq, and the next corrected burst
+                          sets it again
 ========================  ==========================================================================================
 
-The tests were run alone with ``dv/run_tests.py`` on seed 1, the rows that
-``make test`` runs. All pass except release_read_age_order, which is listed
-in the Known Issues document (section 5) and in ``dv/known_issues.txt``, and
-also fails on seed 2. The full suite was not run for these additions.
+The tests were run alone with ``dv/run_tests.py``, the rows that ``make
+test`` runs, on seed 1, and release_read_age_stall, release_read_age_order,
+release_read_age_flow, release_scrub_promote, release_corr_limit_low,
+release_scrub_interval and release_init_requests also on seed 2. All pass
+except release_read_age_order, which fails on both seeds and is listed in the
+Known Issues document (section 5) and in ``dv/known_issues.txt``. They run in
+the simulator only, so they add no coverage. The full suite was not run for
+these additions.
+
+Cases of the Interface specification that still have no top-level test are
+CTRL.ENABLE cleared while a burst is being cut into lines, an event in the
+cycle of the write that clears its IRQ_STATUS bit, an event in the cycle of a
+STAT_CLEAR write, STAT counters that wrap, DEV_CORR saturating at 65,535, a
+write of RH_THRESHOLD that ends the running window, and scrub while a newer
+descriptor is cached. The reference model takes the response of every line of
+a burst from the cycle in which the burst was accepted, so it cannot check
+the first of these without a change.
 
 3 Fault Mix
 ===========
