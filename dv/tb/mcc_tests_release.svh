@@ -21,6 +21,7 @@
       "release_write_fail_read": t_release_write_fail_read();
       "release_nrr_hold":       t_release_nrr_hold();
       "release_irq_clear":      t_release_irq_clear();
+      "release_rh_threshold":   t_release_rh_threshold();
       default:                  found = 1'b0;
     endcase
   endtask
@@ -1151,4 +1152,53 @@
     rel_check_irq(1'b0, 1'b0, "second clear");
     u_dram.clear_faults();
     u_lite.wr(REG_IRQ_ENABLE, 32'hff);
+  endtask
+
+  // ==========================================================================
+  // RH_THRESHOLD written during a window
+  // ==========================================================================
+
+  // Reads of one line, each waited for, and the refresh requests they raise
+  task automatic rel_hammer(bit [39:0] addr, int count, output int unsigned raised);
+    int unsigned taken = u_dram.nrr_count;
+    bit [511:0]  data;
+    bit [1:0]    resp;
+    for (int i = 0; i < count; i++) begin
+      read_wait(addr, data, resp);
+      if (resp != RESP_OKAY || data != rel_data[addr])
+        fail($sformatf("read of %010x answered %0d or with other data", addr, resp));
+    end
+    repeat (20) @(posedge clk);
+    raised = u_dram.nrr_count - taken;
+  endtask
+
+  // Section 7: a write that changes RH_THRESHOLD ends the running window
+  // within a few cycles, and the next window counts against the new value.
+  // The refresh port takes every request at once. RH_THRESHOLD 32 starts a
+  // window, and 20 reads of one raw line raise no request. RH_THRESHOLD 24
+  // then ends that window: 23 more reads raise none, where a window still
+  // counting the first 20 would have raised one at the fourth, and the 24th
+  // raises exactly one. Each window lasts at least 24 x 65 x TRC cycles,
+  // far longer than the test.
+  task automatic t_release_rh_threshold();
+    bit [39:0]   addr = {29'd0, 5'd9, 6'd0};
+    int unsigned raised;
+    init_block(64, 256);
+    rel_fill_raw(0, 1);
+    flush_block();
+    u_lite.wr(REG_RH_THRESHOLD, 32);
+    repeat (20) @(posedge clk);
+    rel_hammer(addr, 20, raised);
+    if (raised != 0) fail($sformatf("%0d requests after 20 reads at a threshold of 32", raised));
+    u_lite.wr(REG_RH_THRESHOLD, 24);
+    repeat (20) @(posedge clk);
+    rel_hammer(addr, 23, raised);
+    if (raised != 0)
+      fail($sformatf("%0d requests after 23 reads in the window that the threshold write began",
+                     raised));
+    rel_hammer(addr, 1, raised);
+    $display("release_rh_threshold: %0d request at the 24th read of the new window", raised);
+    if (raised != 1) fail($sformatf("%0d requests at the 24th read against a threshold of 24",
+                                    raised));
+    u_lite.wr(REG_RH_THRESHOLD, 32'h1000);
   endtask
