@@ -1048,6 +1048,9 @@ release_irq_clear         Sections 5.1 and 5.4. A corrected burst sets IRQ_STATU
                           disabled and o_irq low. o_irq follows IRQ_ENABLE while the bit is set, a write of 0 to
                           the bit leaves it, a write of 1 clears it and drops o_irq, and the next corrected burst
                           sets it again
+release_rh_threshold      Section 7. The refresh port takes every request at once. RH_THRESHOLD 32 starts a
+                          window in which 20 reads of one raw line raise no request. RH_THRESHOLD 24 ends it, the
+                          next 23 reads raise none and the 24th raises exactly one
 ========================  ==========================================================================================
 
 The tests were run alone with ``dv/run_tests.py``, the rows that ``make
@@ -1062,9 +1065,8 @@ these additions.
 Cases of the Interface specification that still have no top-level test are
 CTRL.ENABLE cleared while a burst is being cut into lines, an event in the
 cycle of the write that clears its IRQ_STATUS bit, an event in the cycle of a
-STAT_CLEAR write, STAT counters that wrap, DEV_CORR saturating at 65,535, a
-write of RH_THRESHOLD that ends the running window, and scrub while a newer
-descriptor is cached. The reference model takes the response of every line of
+STAT_CLEAR write, STAT counters that wrap, DEV_CORR saturating at 65,535 and
+scrub while a newer descriptor is cached. The reference model takes the response of every line of
 a burst from the cycle in which the burst was accepted, so it cannot check
 the first of these without a change.
 
