@@ -22,6 +22,7 @@
       "release_nrr_hold":       t_release_nrr_hold();
       "release_irq_clear":      t_release_irq_clear();
       "release_rh_threshold":   t_release_rh_threshold();
+      "release_scrub_stale_desc": t_release_scrub_stale_desc();
       default:                  found = 1'b0;
     endcase
   endtask
@@ -1201,4 +1202,71 @@
     if (raised != 1) fail($sformatf("%0d requests at the 24th read against a threshold of 24",
                                     raised));
     u_lite.wr(REG_RH_THRESHOLD, 32'h1000);
+  endtask
+
+  // ==========================================================================
+  // Scrub of a segment whose cached descriptor is newer
+  // ==========================================================================
+
+  // Section 6.5: scrub reads the descriptor as stored in DRAM, and a
+  // correctable burst is rewritten in the chunk that the segment's current
+  // descriptor gives for it, and not at all when the segment no longer holds
+  // a chunk there. Segments 1 and 2 each hold one raw line and are flushed.
+  // Segment 1's line is then written zero, so its cached descriptor is empty
+  // and its chunk is back on the stack, while DRAM still holds the old
+  // descriptor. One device of both bursts reads wrong. Once the scrubber has
+  // read both bursts and 2,000 cycles have passed, segment 2's burst has
+  // been rewritten and segment 1's has not, and both lines read back.
+  task automatic t_release_scrub_stale_desc();
+    bit [39:0]   gone_addr = {29'd1, 5'd0, 6'd0};
+    bit [39:0]   kept_addr = {29'd2, 5'd0, 6'd0};
+    bit [30:0]   gone, kept;
+    int unsigned gone_reads, kept_reads, gone_writes, kept_writes;
+    bit [511:0]  data;
+    bit [1:0]    resp;
+    int          gran, code;
+    longint unsigned start;
+    init_block(16, 256);
+    u_lite.wr(REG_CORR_LIMIT, 32'hffff);
+    rel_data[gone_addr] = make_line(7);
+    rel_data[kept_addr] = make_line(7);
+    void'(write_line(8'h01, gone_addr, rel_data[gone_addr]));
+    void'(write_line(8'h02, kept_addr, rel_data[kept_addr]));
+    wait_all();
+    flush_block();
+    gone = image_burst(gone_addr, gran, code);
+    kept = image_burst(kept_addr, gran, code);
+    rel_data[gone_addr] = '0;
+    void'(write_line(8'h01, gone_addr, '0));
+    wait_all();
+
+    u_dram.add_burst_fault(gone, 4, u_dram.FAULT_DEVICE, '0, 1'b1, 0);
+    u_dram.add_burst_fault(kept, 4, u_dram.FAULT_DEVICE, '0, 1'b1, 0);
+    gone_reads  = u_dram.reads_of(gone);
+    kept_reads  = u_dram.reads_of(kept);
+    gone_writes = u_dram.writes_of(gone);
+    kept_writes = u_dram.writes_of(kept);
+    u_lite.wr(REG_SCRUB_INTERVAL, 4);
+    set_ctrl((1 << CTRL_ENABLE_LSB) | (1 << CTRL_SCRUB_EN_LSB));
+    start = cycle;
+    while ((u_dram.reads_of(gone) == gone_reads || u_dram.reads_of(kept) == kept_reads)
+           && cycle - start < 20_000) @(posedge clk);
+    repeat (2_000) @(posedge clk);
+    set_ctrl(1 << CTRL_ENABLE_LSB);
+    repeat (200) @(posedge clk);
+    u_dram.clear_faults();
+    $display("%s", $sformatf({"release_scrub_stale_desc: freed burst read %0d and written %0d",
+             " times, kept burst read %0d and written %0d times"},
+             u_dram.reads_of(gone) - gone_reads, u_dram.writes_of(gone) - gone_writes,
+             u_dram.reads_of(kept) - kept_reads, u_dram.writes_of(kept) - kept_writes));
+    if (u_dram.reads_of(gone) == gone_reads || u_dram.reads_of(kept) == kept_reads)
+      fail("the scrubber did not read both bursts within 20,000 cycles");
+    if (u_dram.writes_of(kept) == kept_writes)
+      fail("the corrected burst of the segment that still holds it was not rewritten");
+    if (u_dram.writes_of(gone) != gone_writes)
+      fail("a burst was rewritten in a chunk that its segment no longer holds");
+    read_wait(gone_addr, data, resp);
+    if (resp != RESP_OKAY || data != '0) fail("the zeroed line does not read zero");
+    read_wait(kept_addr, data, resp);
+    if (resp != RESP_OKAY || data != rel_data[kept_addr]) fail("the kept line does not read back");
   endtask
