@@ -975,7 +975,7 @@ Read of a range accepted before its deallocate    dealloc_open_candidates
 Chunks taken by writes during a deallocate        dc_dealloc_lists
 Fewer returned chunks than retried parked writes  recomp_grow_starve, protocol_park_unpark_race
 Write that parks as a chunk returns               protocol_park_unpark_race
-Scrub while a newer descriptor is cached          none
+Scrub while a newer descriptor is cached          release_scrub_stale_desc
 ================================================  =============================================
 
 2.11 Release checks
@@ -1051,6 +1051,10 @@ release_irq_clear         Sections 5.1 and 5.4. A corrected burst sets IRQ_STATU
 release_rh_threshold      Section 7. The refresh port takes every request at once. RH_THRESHOLD 32 starts a
                           window in which 20 reads of one raw line raise no request. RH_THRESHOLD 24 ends it, the
                           next 23 reads raise none and the 24th raises exactly one
+release_scrub_stale_desc  Section 6.5. Segments 1 and 2 hold one raw line each and are flushed, then segment 1's
+                          line is written zero, so DRAM keeps its old descriptor and its chunk is free. One device
+                          of both bursts reads wrong. After the scrubber has read both, segment 2's burst has been
+                          rewritten and segment 1's has not, and both lines read back
 ========================  ==========================================================================================
 
 The tests were run alone with ``dv/run_tests.py``, the rows that ``make
@@ -1065,8 +1069,7 @@ these additions.
 Cases of the Interface specification that still have no top-level test are
 CTRL.ENABLE cleared while a burst is being cut into lines, an event in the
 cycle of the write that clears its IRQ_STATUS bit, an event in the cycle of a
-STAT_CLEAR write, STAT counters that wrap, DEV_CORR saturating at 65,535 and
-scrub while a newer descriptor is cached. The reference model takes the response of every line of
+STAT_CLEAR write, STAT counters that wrap and DEV_CORR saturating at 65,535. The reference model takes the response of every line of
 a burst from the cycle in which the burst was accepted, so it cannot check
 the first of these without a change.
 
