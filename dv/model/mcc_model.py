@@ -311,6 +311,15 @@ class Model:
             previous = value
         return epoch if self.ctrl_at(cycle) & CTRL_ENABLE else None
 
+    def enable_cleared(self, start, stop):
+        """CTRL.ENABLE went from set to clear after start and no later than stop."""
+        previous = 0
+        for when, value in self.ctrl:
+            if start < when <= stop and previous & CTRL_ENABLE and not value & CTRL_ENABLE:
+                return True
+            previous = value
+        return False
+
     def dram_at(self, burst, cycle):
         history = self.dram.get(burst, [])
         best = None
@@ -793,6 +802,11 @@ class Model:
         epoch = self.served(txn.cycle)
         required = OKAY
         maybe_error = False
+        # Lines formed after ENABLE is cleared get SLVERR, also in a burst
+        # accepted before (Interface 5.3)
+        if epoch not in (None, False) and self.enable_cleared(
+                txn.cycle, txn.done if txn.done is not None else float("inf")):
+            maybe_error = True
         effects = []
         for line, beats in line_runs(txn):
             if epoch is False:
@@ -997,6 +1011,11 @@ class Model:
                         self.error(f"{where}: answered {RESP_NAME.get(resp)} above capacity, "
                                    f"expected DECERR")
                     self.host_errors.append((first, line, {KIND_DECODE}, {0}))
+                    continue
+                if resp == SLVERR and self.enable_cleared(txn.cycle, first):
+                    # formed after ENABLE was cleared (Interface 5.3)
+                    self.checked["read lines after ENABLE was cleared"] += 1
+                    self.host_errors.append((first, line, {KIND_NOT_INIT}, {0}))
                     continue
                 if resp == OKAY and len(datas) != 1:
                     self.error(f"{where}: beats of one line carry different data")
@@ -1596,9 +1615,11 @@ class Model:
                 elif (line >> 5) >= epoch.capacity:
                     self.host_errors.append((txn.done, line, {KIND_DECODE}, {0}))
                 else:
-                    self.host_errors.append((txn.done, line, {KIND_UNCORR, KIND_POISON,
-                                                              KIND_BAD_DESC, KIND_DS_RESP},
-                                             None, len(runs) == 1))
+                    kinds = {KIND_UNCORR, KIND_POISON, KIND_BAD_DESC, KIND_DS_RESP}
+                    if self.enable_cleared(txn.cycle, txn.done if txn.done is not None
+                                           else float("inf")):
+                        kinds.add(KIND_NOT_INIT)
+                    self.host_errors.append((txn.done, line, kinds, None, len(runs) == 1))
 
     # ------------------------------------------------------------------------
     # Error log
