@@ -23,6 +23,7 @@
       "release_irq_clear":      t_release_irq_clear();
       "release_rh_threshold":   t_release_rh_threshold();
       "release_scrub_stale_desc": t_release_scrub_stale_desc();
+      "release_enable_clear":   t_release_enable_clear();
       default:                  found = 1'b0;
     endcase
   endtask
@@ -1269,4 +1270,74 @@
     if (resp != RESP_OKAY || data != '0) fail("the zeroed line does not read zero");
     read_wait(kept_addr, data, resp);
     if (resp != RESP_OKAY || data != rel_data[kept_addr]) fail("the kept line does not read back");
+  endtask
+
+  // ==========================================================================
+  // CTRL.ENABLE cleared while bursts are cut into lines
+  // ==========================================================================
+
+  // Interface 5.3: lines formed before ENABLE is cleared are carried out
+  // normally, and later lines get SLVERR, also those of a burst accepted
+  // before the write. A read burst of 256 lines over raw segments 0 to 7 and
+  // a write burst of 256 raw lines over empty segments 8 to 15 are issued
+  // together, and ENABLE is cleared once 64 read beats have returned. The
+  // read's lines must be OKAY with their data up to some line and SLVERR from
+  // there on, with both kinds present. After ENABLE is set again, the write's
+  // lines must read back written up to some line and zero from there on,
+  // with both kinds present, and its B must be SLVERR.
+  task automatic t_release_enable_clear();
+    bit [511:0] beats[$];
+    bit [63:0]  strobes[$];
+    bit [39:0]  addr;
+    bit [511:0] data;
+    bit [1:0]   resp;
+    mcc_axi_txn read_txn, write_txn;
+    int         first_error = -1, first_zero = -1, order_faults = 0;
+    init_block(64, 512);
+    rel_fill_raw(0, 8);
+    for (int line = 0; line < 256; line++) begin
+      beats.push_back(make_line(7));
+      strobes.push_back('1);
+    end
+    read_txn  = u_host.read(8'h10, 40'd0, 8'd255, 3'd6, BURST_INCR);
+    write_txn = u_host.write(8'h11, {29'd8, 11'd0}, 8'd255, 3'd6, BURST_INCR, beats, strobes);
+    while (read_txn.data.size() < 64 && !read_txn.done) @(posedge clk);
+    set_ctrl(0);
+    u_host.wait_txn(read_txn);
+    u_host.wait_txn(write_txn);
+    set_ctrl(1 << CTRL_ENABLE_LSB);
+
+    for (int line = 0; line < 256; line++) begin
+      addr = {29'(line / 32), 5'(line % 32), 6'd0};
+      if (read_txn.resp[line] == RESP_OKAY) begin
+        if (first_error >= 0) order_faults++;
+        if (read_txn.data[line] != rel_data[addr])
+          fail($sformatf("line %0d of the read burst OKAY with other data", line));
+      end else begin
+        if (read_txn.resp[line] != RESP_SLVERR)
+          fail($sformatf("line %0d of the read burst answered %0d", line, read_txn.resp[line]));
+        if (first_error < 0) first_error = line;
+      end
+    end
+    for (int line = 0; line < 256; line++) begin
+      addr = {29'(8 + line / 32), 5'(line % 32), 6'd0};
+      read_wait(addr, data, resp);
+      if (resp != RESP_OKAY) fail($sformatf("line %0d of the write burst reads %0d", line, resp));
+      if (data == beats[line]) begin
+        if (first_zero >= 0) order_faults++;
+      end else if (data == '0) begin
+        if (first_zero < 0) first_zero = line;
+      end else begin
+        fail($sformatf("line %0d of the write burst reads neither its data nor zero", line));
+      end
+    end
+    $display("%s", $sformatf({"release_enable_clear: read lines OKAY up to %0d, write lines",
+             " written up to %0d, write answered %0d, %0d lines out of order"}, first_error,
+             first_zero, write_txn.resp[0], order_faults));
+    if (order_faults != 0)
+      fail($sformatf("%0d lines carried out after a line that got SLVERR or was left", order_faults));
+    if (first_error <= 0) fail("the read burst has no OKAY line before its first SLVERR, or none");
+    if (first_zero <= 0) fail("the write burst has no written line before its first zero, or none");
+    if (first_zero > 0 && write_txn.resp[0] != RESP_SLVERR)
+      fail($sformatf("write burst with lines left unwritten answered %0d", write_txn.resp[0]));
   endtask
