@@ -964,7 +964,7 @@ following table.
 ================================================  =============================================
 Case                                              Tests
 ================================================  =============================================
-CTRL.ENABLE cleared                               none
+CTRL.ENABLE cleared                               release_enable_clear
 CTRL.SCRUB_EN cleared                             scrubber_enable, without the resume
 CTRL.RECOMP_EN cleared                            release_recomp_en_clear
 RECOMP_THRESHOLD changed                          release_recomp_threshold
@@ -1055,6 +1055,11 @@ release_scrub_stale_desc  Section 6.5. Segments 1 and 2 hold one raw line each a
                           line is written zero, so DRAM keeps its old descriptor and its chunk is free. One device
                           of both bursts reads wrong. After the scrubber has read both, segment 2's burst has been
                           rewritten and segment 1's has not, and both lines read back
+release_enable_clear      Section 5.3. A read burst of 256 raw lines and a write burst of 256 raw lines over empty
+                          segments are issued together, and ENABLE is cleared after 64 read beats. The read's
+                          lines are OKAY with their data up to one line and SLVERR after it, the write's lines
+                          read back written up to one line and zero after it, both kinds occur in each, and the
+                          write gets SLVERR
 ========================  ==========================================================================================
 
 The tests were run alone with ``dv/run_tests.py``, the rows that ``make
@@ -1067,11 +1072,12 @@ the simulator only, so they add no coverage. The full suite was not run for
 these additions.
 
 Cases of the Interface specification that still have no top-level test are
-CTRL.ENABLE cleared while a burst is being cut into lines, an event in the
-cycle of the write that clears its IRQ_STATUS bit, an event in the cycle of a
-STAT_CLEAR write, STAT counters that wrap and DEV_CORR saturating at 65,535. The reference model takes the response of every line of
-a burst from the cycle in which the burst was accepted, so it cannot check
-the first of these without a change.
+an event in the cycle of the write that clears its IRQ_STATUS bit, an event in
+the cycle of a STAT_CLEAR write, STAT counters that wrap and DEV_CORR
+saturating at 65,535. For release_enable_clear the reference model accepts
+SLVERR, with a NOT_INIT record, on any line of a burst that ENABLE was
+cleared during, and it takes the content of a write burst answered SLVERR as
+unspecified, so the test itself checks the order of the lines.
 
 3 Fault Mix
 ===========
