@@ -203,10 +203,10 @@ others have no failing test. They are listed so that they are not lost.
        oldest-first order, also when its age promotes background work. No
        test has shown it. In ``verif_release_read_age_stall`` a read held 846
        cycles at the downstream port leaves before 117 younger reads, and in
-       ``verif_release_read_age_flow`` a read whose fill returns 1,670 cycles
-       after its AR, while 766 younger reads are accepted, leaves before the
-       45 younger reads queued with it (the two rows of ``make test``, seed
-       1).
+       ``verif_release_read_age_flow`` a read that completes 1,709 cycles
+       after its AR, while 749 younger reads are accepted, leaves before the
+       32 younger reads queued with it (the two rows of ``make test``, seed
+       1, and 1,684 cycles, 762 and 11 reads on seed 2).
    * - Age order after a read served from a buffered write
        (``verif_release_read_age_order``, fails)
      - The Interface specification (section 3.4) serves demand oldest first.
