@@ -942,11 +942,14 @@ Request to a line behind a parked write             review_flush_parked_line, re
 Request to a segment under recompaction             perf_recomp_read, perf_recomp_read_buffer, protocol_recomp_grant_order
 Read of a line whose write is parked                review_parked_reads, tracker_pool
 Read of a line whose full-line write is pending     review_read_behind_write, tracker_pool
+Read behind a partial write not yet merged          review_read_behind_write
+Write to a line after a read of it                  release_read_age_stall
+Write that fails after a read took its data         release_write_fail_read
 Write, or a read behind it, to a parked line        review_flush_parked_line, review_stack_empty
-Request to a burst that scrub rewrites              none
+Request to a burst that scrub rewrites              release_scrub_promote
 Request whose descriptor a prefetch is fetching     review_prefetch_promote
 Request whose descriptor is being written back      desc_cache_unit, protocol_desc_victim_update
-Request during init                                 none
+Request during init                                 release_init_requests
 Request during a flush                              host_port, corner_flush_traffic
 Request during a deallocate                         host_port, dc_dealloc_lists
 Request while ENABLE, CAPACITY or init changes      host_port, for init only
@@ -961,19 +964,120 @@ following table.
 ================================================  =============================================
 Case                                              Tests
 ================================================  =============================================
-CTRL.ENABLE cleared                               none
+CTRL.ENABLE cleared                               release_enable_clear
 CTRL.SCRUB_EN cleared                             scrubber_enable, without the resume
-CTRL.RECOMP_EN cleared                            none
-RECOMP_THRESHOLD changed                          none
-SCRUB_INTERVAL changed                            none
-CORR_LIMIT written at or below a device's count   none
+CTRL.RECOMP_EN cleared                            release_recomp_en_clear
+RECOMP_THRESHOLD changed                          release_recomp_threshold
+SCRUB_INTERVAL changed                            release_scrub_interval
+CORR_LIMIT written at or below a device's count   release_corr_limit_low
 Error log head while records arrive               regfile, for a log that holds records
 Read of a range accepted before its deallocate    dealloc_open_candidates
 Chunks taken by writes during a deallocate        dc_dealloc_lists
 Fewer returned chunks than retried parked writes  recomp_grow_starve, protocol_park_unpark_race
 Write that parks as a chunk returns               protocol_park_unpark_race
-Scrub while a newer descriptor is cached          none
+Scrub while a newer descriptor is cached          release_scrub_stale_desc
 ================================================  =============================================
+
+2.11 Release checks
+-------------------
+
+The release checks test outcomes of the Interface specification where
+requests meet that no earlier top-level test checked, and the register
+header. They are listed in the following table. Each top-level test also has
+the reference model check every response and the DRAM image, and each has a
+reach check that fails it when its case did not occur.
+
+========================  ==========================================================================================
+Test                      Stimulus and checks
+========================  ==========================================================================================
+release_regs_header       Kind py. Every register's offset, reset, count and stride and every field's position,
+                          width and reset value agree in the C header, the register map, the register package and
+                          the Interface tables of sections 5.2 and 5.3. The ID register reads the identifier and
+                          version that its description states (version 1.0)
+release_read_age_stall    Section 3.4 oldest first and section 3.2 same-ID order. The DDR5 model takes no AR for
+                          800 cycles while read A and 117 younger reads of raw lines wait, one every 6 cycles, and
+                          every sixteenth has A's ID. A write of A's line follows 100 cycles after A and a read of
+                          it 50 cycles later. A waits more than 512 cycles, returns its line as before the write,
+                          is the first host read issued downstream after the stall, and returns before every
+                          younger read of its ID. The later read returns the written line
+release_read_age_order    The same run, and the reads that waited at the end of the stall must be issued in the
+                          order in which they were accepted
+release_read_age_flow     Section 3.4. A's descriptor fill returns 1,600 cycles late while younger reads of cached
+                          raw lines keep every slot busy and the DDR5 model takes about one AR in two. A waits more
+                          than 512 cycles and more than 512 younger reads, and no younger read is issued between 64
+                          cycles after the fill and A's data read. At least 8 younger reads wait with it
+release_scrub_promote     Sections 3.3 and 3.4. In four trials one device of a raw line's burst fails, and as the
+                          scrub read of the burst returns, the DDR5 model stops taking ARs. A full-line write of
+                          the line and then 24 younger reads follow, and the model takes ARs again 300 cycles
+                          after the write. Where the rewrite holds the burst first (its write carries the old line
+                          after a read of the burst), that read leaves before every younger host read, the write
+                          completes OKAY and the line reads back as written
+release_corr_limit_low    Section 5.3. CORR_LIMIT written to 4 below a device's count of 6, and to 3 equal to
+                          another device's count. Neither device is marked, counted on or raises DEV_FAILED in
+                          the 200 cycles after the write, each is marked at its next corrected burst, and each
+                          DEV_FAILED record directly follows the CORRECTED record of that burst
+release_scrub_interval    Sections 5.3 and 6.5. With no host traffic, a shorter interval written 200 cycles into a
+                          wait of 3,000 gives the next scrub read at 600, one written after it has passed gives the
+                          read within 8 cycles of the write's response, and a longer one holds the read to 5,000,
+                          each with the spacing's offset measured at 3,000
+release_init_requests     Sections 3.3, 6.1 and 8. Init runs again over 2,048 segments after lines were written.
+                          Each read and write pair answered before a STATUS read that still shows INIT_BUSY is
+                          SLVERR, no downstream command of the init run touches the chunk range, and the lines
+                          read zero afterwards
+release_recomp_en_clear   Sections 4.4 and 5.3. Segment 2 holds raw lines 0, 4 and 5 with 24 holes below a tail of
+                          48, a candidate. A read of line 0 returned 3,000 cycles late is in flight while RECOMP_EN
+                          is set and cleared 500 cycles later. No burst of the segment is written until 3,000
+                          cycles after the read, and the stored tail stays 48. RECOMP_EN set again repacks it to a
+                          tail of 24 within 10,000 cycles, and every line reads back
+release_recomp_threshold  Section 5.3. The same candidate, with RECOMP_THRESHOLD raised to 32 before RECOMP_EN is
+                          set, is left as it is for 5,000 cycles, and again after the threshold is lowered to 8
+                          with no update of the segment. A zero write of line 5 then leaves 32 holes, and the
+                          segment is repacked to a tail of 16 within 10,000 cycles with every line read back
+release_write_fail_read   Sections 3.3 and 8. In four trials a raw line is written again at its size while the
+                          DDR5 model answers writes after 300 cycles and the burst's next write with SLVERR, and a
+                          read of the line follows 20 cycles after the AW. The read returns the new line OKAY
+                          before the write's B, the write gets SLVERR, and the log holds DS_RESP records of
+                          sources 0 and 1 for the burst
+release_nrr_hold          Section 7. RH_THRESHOLD 16, the refresh port held. Eighteen reads of raw line X and forty
+                          reads of raw lines in other rows, at most eight a row. Every other read completes while
+                          reads of X wait and X's request is on the port. RH_CLEAR_INTERVAL cut to 1,000 ends the
+                          window and two more pass with the request unchanged and the reads of X held. After the
+                          port takes it every read returns its line, and STAT_RH_REQUESTS equals the requests taken.
+                          A monitor fails the test when o_nrr_valid falls or its fields change before ready
+release_irq_clear         Sections 5.1 and 5.4. A corrected burst sets IRQ_STATUS.CORRECTED with the source
+                          disabled and o_irq low. o_irq follows IRQ_ENABLE while the bit is set, a write of 0 to
+                          the bit leaves it, a write of 1 clears it and drops o_irq, and the next corrected burst
+                          sets it again
+release_rh_threshold      Section 7. The refresh port takes every request at once. RH_THRESHOLD 32 starts a
+                          window in which 20 reads of one raw line raise no request. RH_THRESHOLD 24 ends it, the
+                          next 23 reads raise none and the 24th raises exactly one
+release_scrub_stale_desc  Section 6.5. Segments 1 and 2 hold one raw line each and are flushed, then segment 1's
+                          line is written zero, so DRAM keeps its old descriptor and its chunk is free. One device
+                          of both bursts reads wrong. After the scrubber has read both, segment 2's burst has been
+                          rewritten and segment 1's has not, and both lines read back
+release_enable_clear      Section 5.3. A read burst of 256 raw lines and a write burst of 256 raw lines over empty
+                          segments are issued together, and ENABLE is cleared after 64 read beats. The read's
+                          lines are OKAY with their data up to one line and SLVERR after it, the write's lines
+                          read back written up to one line and zero after it, both kinds occur in each, and the
+                          write gets SLVERR
+========================  ==========================================================================================
+
+The tests were run alone with ``dv/run_tests.py``, the rows that ``make
+test`` runs, on seed 1, and release_read_age_stall, release_read_age_order,
+release_read_age_flow, release_scrub_promote, release_corr_limit_low,
+release_scrub_interval and release_init_requests also on seed 2. All pass
+except release_read_age_order, which fails on both seeds and is listed in the
+Known Issues document (section 5) and in ``dv/known_issues.txt``. They run in
+the simulator only, so they add no coverage. The full suite was not run for
+these additions.
+
+Cases of the Interface specification that still have no top-level test are
+an event in the cycle of the write that clears its IRQ_STATUS bit, an event in
+the cycle of a STAT_CLEAR write, STAT counters that wrap and DEV_CORR
+saturating at 65,535. For release_enable_clear the reference model accepts
+SLVERR, with a NOT_INIT record, on any line of a burst that ENABLE was
+cleared during, and it takes the content of a write burst answered SLVERR as
+unspecified, so the test itself checks the order of the lines.
 
 3 Fault Mix
 ===========
