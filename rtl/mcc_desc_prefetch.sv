@@ -29,13 +29,24 @@ module mcc_desc_prefetch
 
   localparam int STREAM_W     = $clog2(STREAMS);
   localparam int STRIDE_W     = 8;    // signed, segments
-  localparam int WINDOW       = 64;   // largest stride learned
+  localparam int WINDOW       = 64;   // largest stride learned, exclusive
   localparam int DIST_W       = 4;
   localparam int DIST_START   = 2;
   localparam int DIST_MAX     = 8;
   localparam int CONFIRMED    = 2;
+  // Next probe less last segment: stride x (ahead + 1), signed
+  localparam int OFF_W        = $clog2(WINDOW * (DIST_MAX + 1)) + 1;
+  // Demand compare: low part subtracted, high part compared
+  localparam int LO_W         = STRIDE_W;
+  localparam int HI_W         = SEG_W - LO_W;
+  // Probe segment: low part added, high part stepped by one at most
+  localparam int PLO_W        = OFF_W;
+  localparam int PHI_W        = SEG_W - PLO_W;
 
   typedef logic signed [STRIDE_W-1:0] stride_t;
+  typedef logic signed [OFF_W-1:0]    off_t;
+  typedef logic [LO_W-1:0]            lo_t;
+  typedef logic [HI_W-1:0]            hi_t;
 
   typedef struct packed {
     logic                valid;
@@ -44,41 +55,124 @@ module mcc_desc_prefetch
     logic [1:0]          confidence;
     logic [DIST_W-1:0]   distance;
     logic [DIST_W-1:0]   ahead;      // probes issued beyond last
-    logic [SEG_W-1:0]    next;       // next probe: last + stride x (ahead + 1)
+    off_t                off;        // next probe less last
   } stream_t;
+
+  // Demand segment against one last segment
+  typedef struct packed {
+    logic                in_win;     // within the window either side, or equal
+    lo_t                 lo;         // low bits of the difference
+  } window_t;
 
   stream_t [STREAMS-1:0] stream_r;
 
-  function automatic logic [SEG_W-1:0] widen(input stride_t stride);
-    widen = {{(SEG_W - STRIDE_W){stride[STRIDE_W-1]}}, stride};
+  function automatic off_t widen(input stride_t stride);
+    widen = {{(OFF_W - STRIDE_W){stride[STRIDE_W-1]}}, stride};
+  endfunction
+
+  // Lowest set bit, by a prefix OR rather than an adder
+  function automatic logic [STREAMS-1:0] first_one(input logic [STREAMS-1:0] bits);
+    logic seen;
+    seen      = 1'b0;
+    first_one = '0;
+    for (int s = 0; s < STREAMS; s++) begin
+      first_one[s] = bits[s] && !seen;
+      seen         = seen || bits[s];
+    end
+  endfunction
+
+  // The difference seg - last in the window, with no carry over the high
+  // part. The low parts are subtracted, and the high part of last is
+  // compared with the demand's high part, less one and plus one, which the
+  // input stage adds ahead. When near, lo is the signed difference.
+  function automatic window_t window_of(input logic [SEG_W-1:0] seg,
+                                        input hi_t              seg_hi_dec,
+                                        input hi_t              seg_hi_inc,
+                                        input logic [SEG_W-1:0] last);
+    logic [LO_W:0] lo_diff;
+    hi_t           last_hi;
+    logic          borrow;
+    logic          hi_zero;
+    logic          hi_minus;
+    lo_diff  = {1'b0, seg[LO_W-1:0]} - {1'b0, last[LO_W-1:0]};
+    borrow   = lo_diff[LO_W];
+    last_hi  = last[SEG_W-1:LO_W];
+    // difference in [0, 2^LO_W) and in [-2^LO_W, 0)
+    hi_zero  = borrow ? (seg_hi_dec == last_hi) : (seg[SEG_W-1:LO_W] == last_hi);
+    hi_minus = borrow ? (seg[SEG_W-1:LO_W] == last_hi) : (seg_hi_inc == last_hi);
+    window_of.lo   = lo_diff[LO_W-1:0];
+    window_of.in_win = (hi_zero && (lo_diff[LO_W-1:0] < LO_W'(WINDOW)))
+                  || (hi_minus && (lo_diff[LO_W-1:0] > LO_W'(-WINDOW)));
   endfunction
 
   // ==========================================================================
-  // Demand match, registered once
+  // Input stage
   // ==========================================================================
 
-  // Stage 1 compares the demand segment with every stream; stage 2 updates
-  // the chosen stream, so the compare and the update never share a cycle
+  logic                  in_req_r;
+  logic                  in_valid_r;
+  logic                  in_late_r;
+  logic [SEG_W-1:0]      in_seg_r;
+  hi_t                   in_hi_dec_r;
+  hi_t                   in_hi_inc_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_req_r   <= 1'b0;
+      in_valid_r <= 1'b0;
+      in_late_r  <= 1'b0;
+    end else begin
+      in_req_r   <= i_demand_valid;
+      // Repeats of the segment just seen are dropped: the lines of one
+      // segment arrive back to back
+      in_valid_r <= i_demand_valid && !(in_valid_r && i_demand_seg == in_seg_r);
+      in_late_r  <= i_demand_valid && i_late;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_demand_valid) begin
+      in_seg_r    <= i_demand_seg;
+      in_hi_dec_r <= i_demand_seg[SEG_W-1:LO_W] - 1'b1;
+      in_hi_inc_r <= i_demand_seg[SEG_W-1:LO_W] + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Compare stage
+  // ==========================================================================
+
+  // Every stream is compared with the demand one cycle before its update.
+  // The stream that the update stage changes in that same cycle is compared
+  // with the updating segment instead, which becomes its last one, and its
+  // step is checked at the update against the stride it then has.
   logic                  d_valid_r;
   logic                  d_late_r;
   logic [SEG_W-1:0]      d_seg_r;
   logic [STREAMS-1:0]    d_same_r;
   logic [STREAMS-1:0]    d_step_r;
   logic [STREAMS-1:0]    d_near_r;
+  lo_t [STREAMS-1:0]     d_lo_r;
+  logic                  d_fwd_same_r;
+  logic                  d_fwd_near_r;
+  lo_t                   d_fwd_lo_r;
+  logic [STREAMS-1:0]    upd_r;       // stream changed by the last update
+  stride_t               upd_stride_r;  // its stride from then on
 
-  logic [STREAMS-1:0]    same;
-  logic [STREAMS-1:0]    step;
-  logic [STREAMS-1:0]    near;
+  window_t [STREAMS-1:0] window;
+  window_t               fwd_window;
+  logic [STREAMS-1:0]    c_same;
+  logic [STREAMS-1:0]    c_step;
+  logic [STREAMS-1:0]    c_near;
 
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
-      logic [SEG_W-1:0] delta;
-      delta   = i_demand_seg - stream_r[s].last;
-      same[s] = stream_r[s].valid && (delta == '0);
-      step[s] = stream_r[s].valid && (delta == widen(stream_r[s].stride)) && (stream_r[s].stride != '0);
-      near[s] = stream_r[s].valid && (delta != '0)
-             && ((delta < SEG_W'(WINDOW)) || (delta > SEG_W'(-WINDOW)));
+      window[s] = window_of(in_seg_r, in_hi_dec_r, in_hi_inc_r, stream_r[s].last);
+      c_same[s] = stream_r[s].valid && window[s].in_win && (window[s].lo == '0);
+      c_near[s] = stream_r[s].valid && window[s].in_win && (window[s].lo != '0);
+      c_step[s] = c_near[s] && (window[s].lo == lo_t'(stream_r[s].stride));
     end
+    fwd_window = window_of(in_seg_r, in_hi_dec_r, in_hi_inc_r, d_seg_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -86,36 +180,50 @@ module mcc_desc_prefetch
       d_valid_r <= 1'b0;
       d_late_r  <= 1'b0;
     end else begin
-      // Repeats of the segment just seen are dropped: the lines of one
-      // segment arrive back to back and the stream is not updated yet
-      d_valid_r <= i_demand_valid && !(d_valid_r && i_demand_seg == d_seg_r);
-      d_late_r  <= i_demand_valid && i_late;
+      d_valid_r <= in_valid_r;
+      d_late_r  <= in_late_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_demand_valid) begin
-      d_seg_r  <= i_demand_seg;
-      d_same_r <= same;
-      d_step_r <= step;
-      d_near_r <= near;
+    if (in_req_r) begin
+      d_seg_r      <= in_seg_r;
+      d_same_r     <= c_same;
+      d_step_r     <= c_step;
+      d_near_r     <= c_near;
+      for (int s = 0; s < STREAMS; s++) begin
+        d_lo_r[s] <= window[s].lo;
+      end
+      d_fwd_same_r <= fwd_window.in_win && (fwd_window.lo == '0);
+      d_fwd_near_r <= fwd_window.in_win && (fwd_window.lo != '0);
+      d_fwd_lo_r   <= fwd_window.lo;
     end
   end
-
-  function automatic logic [STREAMS-1:0] first_one(input logic [STREAMS-1:0] bits);
-    first_one = bits & (~bits + 1'b1);
-  endfunction
 
   // ==========================================================================
   // Probe choice
   // ==========================================================================
 
+  // A stream is picked one cycle ahead of its probe, and the probe goes out
+  // only if the stream still wants one then. The stream picked last is left
+  // out of the next pick, since its probe count is not yet updated.
   logic [STREAMS-1:0]    want;
   logic [STREAMS-1:0]    pick;
+  logic [STREAMS-1:0]    pick_r;
+  logic [STREAMS-1:0]    probe;
   logic [STREAM_W-1:0]   rr_r;
-  logic                  out_free;
   logic                  load;
-  logic [SEG_W-1:0]      pick_seg;
+  logic [SEG_W-1:0]      probe_last;
+  off_t                  probe_off;
+
+  // Probe stage ahead of the output
+  logic                    pr_valid_r;
+  logic signed [PLO_W+1:0] pr_low_r;
+  logic [PHI_W-1:0]        pr_hi_r;
+  logic [PHI_W-1:0]        pr_hi_dec_r;
+  logic [PHI_W-1:0]        pr_hi_inc_r;
+  logic                  out_free;
+  logic                  pr_free;
 
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
@@ -132,46 +240,75 @@ module mcc_desc_prefetch
     for (int i = 0; i < STREAMS; i++) begin
       logic [STREAM_W-1:0] s;
       s = rr_r + STREAM_W'(i);
-      if (want[s] && !found) begin
+      if (want[s] && !pick_r[s] && !found) begin
         pick[s] = 1'b1;
         found   = 1'b1;
       end
     end
   end
 
+  assign out_free = !o_pf_valid || i_pf_ready;
+  assign pr_free  = !pr_valid_r || out_free;
+  assign probe    = pr_free ? (pick_r & want) : '0;
+  assign load     = probe != '0;
+
   always_comb begin
-    pick_seg = '0;
+    probe_last = '0;
+    probe_off  = '0;
     for (int s = 0; s < STREAMS; s++) begin
-      pick_seg |= pick[s] ? stream_r[s].next : '0;
+      probe_last |= pick_r[s] ? stream_r[s].last : '0;
+      probe_off  |= pick_r[s] ? stream_r[s].off : '0;
     end
   end
 
-  assign out_free = !o_pf_valid || i_pf_ready;
-  assign load     = out_free && (pick != '0);
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      pick_r     <= '0;
+      pr_valid_r <= 1'b0;
       o_pf_valid <= 1'b0;
       rr_r       <= '0;
     end else begin
-      if (load) begin
-        o_pf_valid <= 1'b1;
-      end else if (i_pf_ready) begin
-        o_pf_valid <= 1'b0;
+      pick_r <= pick;
+      if (pr_free) begin
+        pr_valid_r <= load;
       end
-      if (load) begin
-        for (int s = 0; s < STREAMS; s++) begin
-          if (pick[s]) begin
-            rr_r <= STREAM_W'(s + 1);
-          end
+      if (out_free) begin
+        o_pf_valid <= pr_valid_r;
+      end
+      for (int s = 0; s < STREAMS; s++) begin
+        if (probe[s]) begin
+          rr_r <= STREAM_W'(s + 1);
         end
       end
     end
   end
 
+  // Probe segment: last + off, the low part added here and the high part
+  // stepped by one at most, chosen at the output
+  logic signed [PLO_W+1:0] probe_low;
+
+  assign probe_low = $signed({2'b00, probe_last[PLO_W-1:0]})
+                   + $signed({{2{probe_off[OFF_W-1]}}, probe_off});
+
   always_ff @(posedge i_clk) begin
     if (load) begin
-      o_pf_seg <= pick_seg;
+      pr_low_r    <= probe_low;
+      pr_hi_r     <= probe_last[SEG_W-1:PLO_W];
+      pr_hi_dec_r <= probe_last[SEG_W-1:PLO_W] - 1'b1;
+      pr_hi_inc_r <= probe_last[SEG_W-1:PLO_W] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_free && pr_valid_r) begin
+      o_pf_seg[PLO_W-1:0] <= pr_low_r[PLO_W-1:0];
+      if (pr_low_r[PLO_W+1]) begin
+        o_pf_seg[SEG_W-1:PLO_W] <= pr_hi_dec_r;
+      end else if (pr_low_r[PLO_W]) begin
+        o_pf_seg[SEG_W-1:PLO_W] <= pr_hi_inc_r;
+      end else begin
+        o_pf_seg[SEG_W-1:PLO_W] <= pr_hi_r;
+      end
     end
   end
 
@@ -179,6 +316,11 @@ module mcc_desc_prefetch
   // Stream update
   // ==========================================================================
 
+  lo_t [STREAMS-1:0]     diff;
+  logic                  fwd_step;
+  logic [STREAMS-1:0]    same;
+  logic [STREAMS-1:0]    step;
+  logic [STREAMS-1:0]    near;
   logic [STREAMS-1:0]    victim_rr;
   logic [STREAMS-1:0]    step_hit;
   logic [STREAMS-1:0]    near_hit;
@@ -186,9 +328,15 @@ module mcc_desc_prefetch
   logic [STREAM_W-1:0]   alloc_r;
   logic [STREAMS-1:0]    late_hit;
   logic [STREAMS-1:0]    invalid;
+  stride_t               upd_stride;
 
   always_comb begin
+    fwd_step = d_fwd_near_r && (d_fwd_lo_r == lo_t'(upd_stride_r));
     for (int s = 0; s < STREAMS; s++) begin
+      same[s]    = upd_r[s] ? d_fwd_same_r : d_same_r[s];
+      step[s]    = upd_r[s] ? fwd_step : d_step_r[s];
+      near[s]    = upd_r[s] ? d_fwd_near_r : d_near_r[s];
+      diff[s]    = upd_r[s] ? d_fwd_lo_r : d_lo_r[s];
       invalid[s] = !stream_r[s].valid;
     end
     victim_rr = '0;
@@ -202,19 +350,44 @@ module mcc_desc_prefetch
     // was. That stream steps to it now, or already has if the demand was a
     // repeat of the segment just seen.
     if (d_late_r) begin
-      late_hit = first_one((d_step_r != '0) ? d_step_r : d_same_r);
+      late_hit = first_one((step != '0) ? step : same);
     end
 
     // A step wins over a repeat. An entry left behind by an earlier pass over
     // the same segments can hold the demand segment as its last one, and
     // letting that repeat block the step would break the live stream.
-    if (d_valid_r && d_step_r != '0) begin
-      step_hit = first_one(d_step_r);
-    end else if (d_valid_r && d_same_r == '0) begin
-      if (d_near_r != '0) begin
-        near_hit = first_one(d_near_r);
+    if (d_valid_r && step != '0) begin
+      step_hit = first_one(step);
+    end else if (d_valid_r && same == '0) begin
+      if (near != '0) begin
+        near_hit = first_one(near);
       end else begin
         alloc = (invalid != '0) ? first_one(invalid) : victim_rr;
+      end
+    end
+  end
+
+  // Next probe offsets a stride on either side, from the registers alone,
+  // so that the late probe choice only selects between them
+  (* keep *) off_t [STREAMS-1:0] off_up;
+  (* keep *) off_t [STREAMS-1:0] off_down;
+
+  always_comb begin
+    for (int s = 0; s < STREAMS; s++) begin
+      off_up[s]   = stream_r[s].off + widen(stream_r[s].stride);
+      off_down[s] = stream_r[s].off - widen(stream_r[s].stride);
+    end
+  end
+
+  // Stride of the stream being updated, for the next demand's step
+  always_comb begin
+    upd_stride = '0;
+    for (int s = 0; s < STREAMS; s++) begin
+      if (step_hit[s]) begin
+        upd_stride |= stream_r[s].stride;
+      end
+      if (near_hit[s]) begin
+        upd_stride |= stride_t'(diff[s]);
       end
     end
   end
@@ -224,38 +397,43 @@ module mcc_desc_prefetch
       for (int s = 0; s < STREAMS; s++) begin
         stream_r[s].valid <= 1'b0;
       end
-      alloc_r  <= '0;
+      alloc_r      <= '0;
+      upd_r        <= '0;
+      upd_stride_r <= '0;
     end else begin
       for (int s = 0; s < STREAMS; s++) begin
-        stream_t entry;
-        entry = stream_r[s];
+        stream_t             entry;
+        logic [DIST_W-1:0]   ahead;
+        entry    = stream_r[s];
+        ahead    = entry.ahead + DIST_W'(probe[s]);
 
         // probe sent
-        if (load && pick[s]) begin
-          entry.ahead = entry.ahead + 1'b1;
-          entry.next  = entry.next + widen(entry.stride);
+        if (probe[s]) begin
+          entry.ahead = ahead;
+          entry.off   = off_up[s];
         end
 
-        // the stream advanced by one stride
+        // the stream advanced by one stride, and next stays where it was
         if (step_hit[s]) begin
           entry.last = d_seg_r;
           if (entry.confidence != 2'd3) begin
             entry.confidence = entry.confidence + 1'b1;
           end
-          if (entry.ahead != '0) begin
-            entry.ahead = entry.ahead - 1'b1;
+          if (ahead != '0) begin
+            entry.ahead = ahead - 1'b1;
+            entry.off   = probe[s] ? stream_r[s].off : off_down[s];
           end else begin
-            entry.next = d_seg_r + widen(entry.stride);
+            entry.off   = widen(entry.stride);
           end
         end
 
         // a new stride, confirmed by the next equal one
         if (near_hit[s]) begin
-          entry.stride     = stride_t'(d_seg_r - entry.last);
+          entry.stride     = stride_t'(diff[s]);
           entry.last       = d_seg_r;
           entry.confidence = 2'd1;
           entry.ahead      = '0;
-          entry.next       = d_seg_r + widen(stride_t'(d_seg_r - stream_r[s].last));
+          entry.off        = widen(stride_t'(diff[s]));
         end
 
         if (alloc[s]) begin
@@ -265,7 +443,7 @@ module mcc_desc_prefetch
           entry.confidence = 2'd0;
           entry.distance   = DIST_W'(DIST_START);
           entry.ahead      = '0;
-          entry.next       = d_seg_r;
+          entry.off        = '0;
         end
 
         if (late_hit[s] && entry.distance != DIST_W'(DIST_MAX)) begin
@@ -274,6 +452,9 @@ module mcc_desc_prefetch
 
         stream_r[s] <= entry;
       end
+
+      upd_r        <= step_hit | near_hit | alloc;
+      upd_stride_r <= upd_stride;
 
       if (alloc != '0 && (invalid == '0)) begin
         alloc_r <= alloc_r + 1'b1;
@@ -289,13 +470,53 @@ module mcc_desc_prefetch
   a_pf_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_pf_valid && !i_pf_ready) |=> o_pf_valid && $stable(o_pf_seg));
 
+  a_pr_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (pr_valid_r && !out_free) |=> pr_valid_r && $stable(pr_low_r) && $stable(pr_hi_r));
+
+  a_one_pick : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0(pick_r));
+
   a_one_update : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0(step_hit | near_hit | alloc));
 
+  // The probe is the picked stream's last segment plus its offset
+  logic [SEG_W-1:0] probe_seg_r;
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      probe_seg_r <= probe_last + SEG_W'(probe_off);
+    end
+  end
+
+  a_probe_sum : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (pr_valid_r && out_free) |=> o_pf_seg == $past(probe_seg_r));
+
   for (genvar s = 0; s < STREAMS; s++) begin : g_stream_checks
+    // The compare of a stream, forwarded or not, is the full difference
+    // against the stream as it stands at the update
+    logic [SEG_W-1:0] delta;
+    assign delta = d_seg_r - stream_r[s].last;
+
+    a_compare_fresh : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (d_valid_r || d_late_r)
+      |-> same[s] == (stream_r[s].valid && delta == '0)
+          && near[s] == (stream_r[s].valid && delta != '0
+                         && (delta < SEG_W'(WINDOW) || delta > SEG_W'(-WINDOW)))
+          && step[s] == (stream_r[s].valid && stream_r[s].stride != '0
+                         && delta == SEG_W'(stream_r[s].stride))
+          && (!near[s] || diff[s] == lo_t'(delta)));
+
     a_distance_cap : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stream_r[s].valid |-> stream_r[s].ahead <= stream_r[s].distance
                             && stream_r[s].distance <= DIST_W'(DIST_MAX));
+
+    a_stride_window : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stream_r[s].valid |-> stream_r[s].stride > -stride_t'(WINDOW)
+                            && stream_r[s].stride < stride_t'(WINDOW));
+
+    a_off_ahead : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stream_r[s].valid |-> int'(stream_r[s].off)
+                            == int'(stream_r[s].stride) * (int'(stream_r[s].ahead) + 1));
   end
 `endif
 

@@ -66,7 +66,7 @@ module mcc_stream_monitor;
                    tb_top.u_dut.g_prefetch.u_desc_prefetch.stream_r[e].confidence,
                    tb_top.u_dut.g_prefetch.u_desc_prefetch.stream_r[e].distance,
                    tb_top.u_dut.g_prefetch.u_desc_prefetch.stream_r[e].ahead,
-                   tb_top.u_dut.g_prefetch.u_desc_prefetch.stream_r[e].next));
+                   tb_top.u_dut.g_prefetch.u_desc_prefetch.stream_r[e].last + SEG_W'(tb_top.u_dut.g_prefetch.u_desc_prefetch.stream_r[e].off)));
             end
           end
         end
