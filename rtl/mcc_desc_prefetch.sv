@@ -66,6 +66,17 @@ module mcc_desc_prefetch
 
   stream_t [STREAMS-1:0] stream_r;
 
+  // An update is decided in one cycle and written into the table in the
+  // next. Until then every reader sees the table through it (eff).
+  logic [STREAMS-1:0]    upd_r;          // stream of the pending update
+  logic [STREAMS-1:0]    pend_step_r;
+  logic [STREAMS-1:0]    pend_near_r;
+  logic [STREAMS-1:0]    pend_alloc_r;
+  logic [STREAMS-1:0]    pend_late_r;
+  logic [SEG_W-1:0]      upd_seg_r;      // its last segment
+  stride_t               upd_stride_r;   // its stride
+  stream_t [STREAMS-1:0] eff;
+
   function automatic off_t widen(input stride_t stride);
     widen = {{(OFF_W - STRIDE_W){stride[STRIDE_W-1]}}, stride};
   endfunction
@@ -156,8 +167,6 @@ module mcc_desc_prefetch
   logic                  d_fwd_same_r;
   logic                  d_fwd_near_r;
   lo_t                   d_fwd_lo_r;
-  logic [STREAMS-1:0]    upd_r;       // stream changed by the last update
-  stride_t               upd_stride_r;  // its stride from then on
 
   window_t [STREAMS-1:0] window;
   window_t               fwd_window;
@@ -167,10 +176,10 @@ module mcc_desc_prefetch
 
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
-      window[s] = window_of(in_seg_r, in_hi_dec_r, in_hi_inc_r, stream_r[s].last);
-      c_same[s] = stream_r[s].valid && window[s].in_win && (window[s].lo == '0);
-      c_near[s] = stream_r[s].valid && window[s].in_win && (window[s].lo != '0);
-      c_step[s] = c_near[s] && (window[s].lo == lo_t'(stream_r[s].stride));
+      window[s] = window_of(in_seg_r, in_hi_dec_r, in_hi_inc_r, eff[s].last);
+      c_same[s] = eff[s].valid && window[s].in_win && (window[s].lo == '0);
+      c_near[s] = eff[s].valid && window[s].in_win && (window[s].lo != '0);
+      c_step[s] = c_near[s] && (window[s].lo == lo_t'(eff[s].stride));
     end
     fwd_window = window_of(in_seg_r, in_hi_dec_r, in_hi_inc_r, d_seg_r);
   end
@@ -227,8 +236,8 @@ module mcc_desc_prefetch
 
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
-      want[s] = stream_r[s].valid && (stream_r[s].confidence >= 2'(CONFIRMED))
-             && (stream_r[s].ahead < stream_r[s].distance);
+      want[s] = eff[s].valid && (eff[s].confidence >= 2'(CONFIRMED))
+             && (eff[s].ahead < eff[s].distance);
     end
   end
 
@@ -256,8 +265,8 @@ module mcc_desc_prefetch
     probe_last = '0;
     probe_off  = '0;
     for (int s = 0; s < STREAMS; s++) begin
-      probe_last |= pick_r[s] ? stream_r[s].last : '0;
-      probe_off  |= pick_r[s] ? stream_r[s].off : '0;
+      probe_last |= pick_r[s] ? eff[s].last : '0;
+      probe_off  |= pick_r[s] ? eff[s].off : '0;
     end
   end
 
@@ -337,7 +346,7 @@ module mcc_desc_prefetch
       step[s]    = upd_r[s] ? fwd_step : d_step_r[s];
       near[s]    = upd_r[s] ? d_fwd_near_r : d_near_r[s];
       diff[s]    = upd_r[s] ? d_fwd_lo_r : d_lo_r[s];
-      invalid[s] = !stream_r[s].valid;
+      invalid[s] = !eff[s].valid;
     end
     victim_rr = '0;
     victim_rr[alloc_r] = 1'b1;
@@ -367,24 +376,12 @@ module mcc_desc_prefetch
     end
   end
 
-  // Next probe offsets a stride on either side, from the registers alone,
-  // so that the late probe choice only selects between them
-  (* keep *) off_t [STREAMS-1:0] off_up;
-  (* keep *) off_t [STREAMS-1:0] off_down;
-
-  always_comb begin
-    for (int s = 0; s < STREAMS; s++) begin
-      off_up[s]   = stream_r[s].off + widen(stream_r[s].stride);
-      off_down[s] = stream_r[s].off - widen(stream_r[s].stride);
-    end
-  end
-
-  // Stride of the stream being updated, for the next demand's step
+  // Stride of the stream being updated, new on a near hit
   always_comb begin
     upd_stride = '0;
     for (int s = 0; s < STREAMS; s++) begin
       if (step_hit[s]) begin
-        upd_stride |= stream_r[s].stride;
+        upd_stride |= eff[s].stride;
       end
       if (near_hit[s]) begin
         upd_stride |= stride_t'(diff[s]);
@@ -394,70 +391,109 @@ module mcc_desc_prefetch
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      upd_r        <= '0;
+      pend_step_r  <= '0;
+      pend_near_r  <= '0;
+      pend_alloc_r <= '0;
+      pend_late_r  <= '0;
+      alloc_r      <= '0;
+    end else begin
+      upd_r        <= step_hit | near_hit | alloc;
+      pend_step_r  <= step_hit;
+      pend_near_r  <= near_hit;
+      pend_alloc_r <= alloc;
+      pend_late_r  <= late_hit;
+      if (alloc != '0 && (invalid == '0)) begin
+        alloc_r <= alloc_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    upd_seg_r    <= d_seg_r;
+    upd_stride_r <= upd_stride;
+  end
+
+  // Offsets a stride on either side and two strides on, from the registers
+  // alone, so that the pending update and the late probe only select
+  (* keep *) off_t [STREAMS-1:0] off_up;
+  (* keep *) off_t [STREAMS-1:0] off_down;
+  off_t [STREAMS-1:0]            off_two;
+
+  always_comb begin
+    for (int s = 0; s < STREAMS; s++) begin
+      off_up[s]   = stream_r[s].off + widen(stream_r[s].stride);
+      off_down[s] = stream_r[s].off - widen(stream_r[s].stride);
+      off_two[s]  = widen(stream_r[s].stride) <<< 1;
+    end
+  end
+
+  // The table through its pending update
+  always_comb begin
+    for (int s = 0; s < STREAMS; s++) begin
+      eff[s] = stream_r[s];
+      if (upd_r[s]) begin
+        eff[s].last = upd_seg_r;
+      end
+
+      // the stream advanced by one stride, and next stays where it was
+      if (pend_step_r[s]) begin
+        if (stream_r[s].confidence != 2'd3) begin
+          eff[s].confidence = stream_r[s].confidence + 1'b1;
+        end
+        if (stream_r[s].ahead != '0) begin
+          eff[s].ahead = stream_r[s].ahead - 1'b1;
+          eff[s].off   = off_down[s];
+        end else begin
+          eff[s].off   = widen(stream_r[s].stride);
+        end
+      end
+
+      // a new stride, confirmed by the next equal one
+      if (pend_near_r[s]) begin
+        eff[s].stride     = upd_stride_r;
+        eff[s].confidence = 2'd1;
+        eff[s].ahead      = '0;
+        eff[s].off        = widen(upd_stride_r);
+      end
+
+      if (pend_alloc_r[s]) begin
+        eff[s].valid      = 1'b1;
+        eff[s].stride     = '0;
+        eff[s].confidence = 2'd0;
+        eff[s].distance   = DIST_W'(DIST_START);
+        eff[s].ahead      = '0;
+        eff[s].off        = '0;
+      end
+
+      if (pend_late_r[s] && stream_r[s].distance != DIST_W'(DIST_MAX)) begin
+        eff[s].distance = stream_r[s].distance + 1'b1;
+      end
+    end
+  end
+
+  // A probe goes out only on a confirmed stream, so never beside a pending
+  // near hit or allocation, and its offset is one stride past eff's
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       for (int s = 0; s < STREAMS; s++) begin
         stream_r[s].valid <= 1'b0;
       end
-      alloc_r      <= '0;
-      upd_r        <= '0;
-      upd_stride_r <= '0;
     end else begin
       for (int s = 0; s < STREAMS; s++) begin
-        stream_t             entry;
-        logic [DIST_W-1:0]   ahead;
-        entry    = stream_r[s];
-        ahead    = entry.ahead + DIST_W'(probe[s]);
-
-        // probe sent
+        stream_t entry;
+        entry = eff[s];
         if (probe[s]) begin
-          entry.ahead = ahead;
-          entry.off   = off_up[s];
-        end
-
-        // the stream advanced by one stride, and next stays where it was
-        if (step_hit[s]) begin
-          entry.last = d_seg_r;
-          if (entry.confidence != 2'd3) begin
-            entry.confidence = entry.confidence + 1'b1;
-          end
-          if (ahead != '0) begin
-            entry.ahead = ahead - 1'b1;
-            entry.off   = probe[s] ? stream_r[s].off : off_down[s];
+          entry.ahead = eff[s].ahead + 1'b1;
+          if (!pend_step_r[s]) begin
+            entry.off = off_up[s];
+          end else if (stream_r[s].ahead != '0) begin
+            entry.off = stream_r[s].off;
           end else begin
-            entry.off   = widen(entry.stride);
+            entry.off = off_two[s];
           end
         end
-
-        // a new stride, confirmed by the next equal one
-        if (near_hit[s]) begin
-          entry.stride     = stride_t'(diff[s]);
-          entry.last       = d_seg_r;
-          entry.confidence = 2'd1;
-          entry.ahead      = '0;
-          entry.off        = widen(stride_t'(diff[s]));
-        end
-
-        if (alloc[s]) begin
-          entry.valid      = 1'b1;
-          entry.last       = d_seg_r;
-          entry.stride     = '0;
-          entry.confidence = 2'd0;
-          entry.distance   = DIST_W'(DIST_START);
-          entry.ahead      = '0;
-          entry.off        = '0;
-        end
-
-        if (late_hit[s] && entry.distance != DIST_W'(DIST_MAX)) begin
-          entry.distance = entry.distance + 1'b1;
-        end
-
         stream_r[s] <= entry;
-      end
-
-      upd_r        <= step_hit | near_hit | alloc;
-      upd_stride_r <= upd_stride;
-
-      if (alloc != '0 && (invalid == '0)) begin
-        alloc_r <= alloc_r + 1'b1;
       end
     end
   end
@@ -495,28 +531,29 @@ module mcc_desc_prefetch
     // The compare of a stream, forwarded or not, is the full difference
     // against the stream as it stands at the update
     logic [SEG_W-1:0] delta;
-    assign delta = d_seg_r - stream_r[s].last;
+    assign delta = d_seg_r - eff[s].last;
 
     a_compare_fresh : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (d_valid_r || d_late_r)
-      |-> same[s] == (stream_r[s].valid && delta == '0)
-          && near[s] == (stream_r[s].valid && delta != '0
+      |-> same[s] == (eff[s].valid && delta == '0)
+          && near[s] == (eff[s].valid && delta != '0
                          && (delta < SEG_W'(WINDOW) || delta > SEG_W'(-WINDOW)))
-          && step[s] == (stream_r[s].valid && stream_r[s].stride != '0
-                         && delta == SEG_W'(stream_r[s].stride))
+          && step[s] == (eff[s].valid && eff[s].stride != '0
+                         && delta == SEG_W'(eff[s].stride))
           && (!near[s] || diff[s] == lo_t'(delta)));
 
     a_distance_cap : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stream_r[s].valid |-> stream_r[s].ahead <= stream_r[s].distance
-                            && stream_r[s].distance <= DIST_W'(DIST_MAX));
+      eff[s].valid |-> eff[s].ahead <= eff[s].distance
+                       && eff[s].distance <= DIST_W'(DIST_MAX));
 
     a_stride_window : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stream_r[s].valid |-> stream_r[s].stride > -stride_t'(WINDOW)
-                            && stream_r[s].stride < stride_t'(WINDOW));
+      eff[s].valid |-> eff[s].stride > -stride_t'(WINDOW) && eff[s].stride < stride_t'(WINDOW));
 
     a_off_ahead : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stream_r[s].valid |-> int'(stream_r[s].off)
-                            == int'(stream_r[s].stride) * (int'(stream_r[s].ahead) + 1));
+      eff[s].valid |-> int'(eff[s].off) == int'(eff[s].stride) * (int'(eff[s].ahead) + 1));
+
+    a_probe_confirmed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      probe[s] |-> !pend_near_r[s] && !pend_alloc_r[s]);
   end
 `endif
 

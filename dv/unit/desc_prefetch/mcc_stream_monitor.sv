@@ -59,14 +59,14 @@ module mcc_stream_monitor;
         note(int'(tb_top.u_dut.demand_seg), tb_top.u_dut.stat_miss ? "miss" : "hit");
         if (stream_of(tb_top.u_dut.demand_seg) == trace_stream && $test$plusargs("trace_table")) begin
           for (int e = 0; e < 16; e++) begin
-            if (stream_of(tb_top.u_dut.g_prefetch.u_desc_prefetch.stream_r[e].last) == trace_stream) begin
+            if (stream_of(tb_top.u_dut.g_prefetch.u_desc_prefetch.eff[e].last) == trace_stream) begin
               note(int'(tb_top.u_dut.demand_seg), $sformatf("[e%0d last %0d stride %0d conf %0d dist %0d ahead %0d next %0d]",
-                   e, tb_top.u_dut.g_prefetch.u_desc_prefetch.stream_r[e].last,
-                   tb_top.u_dut.g_prefetch.u_desc_prefetch.stream_r[e].stride,
-                   tb_top.u_dut.g_prefetch.u_desc_prefetch.stream_r[e].confidence,
-                   tb_top.u_dut.g_prefetch.u_desc_prefetch.stream_r[e].distance,
-                   tb_top.u_dut.g_prefetch.u_desc_prefetch.stream_r[e].ahead,
-                   tb_top.u_dut.g_prefetch.u_desc_prefetch.stream_r[e].last + SEG_W'(tb_top.u_dut.g_prefetch.u_desc_prefetch.stream_r[e].off)));
+                   e, tb_top.u_dut.g_prefetch.u_desc_prefetch.eff[e].last,
+                   tb_top.u_dut.g_prefetch.u_desc_prefetch.eff[e].stride,
+                   tb_top.u_dut.g_prefetch.u_desc_prefetch.eff[e].confidence,
+                   tb_top.u_dut.g_prefetch.u_desc_prefetch.eff[e].distance,
+                   tb_top.u_dut.g_prefetch.u_desc_prefetch.eff[e].ahead,
+                   tb_top.u_dut.g_prefetch.u_desc_prefetch.eff[e].last + SEG_W'(tb_top.u_dut.g_prefetch.u_desc_prefetch.eff[e].off)));
             end
           end
         end
