@@ -11,6 +11,7 @@ module tb_desc_prefetch;
   localparam int SEGS_EACH   = 400;
   localparam int WARMUP      = 16;
   localparam int LEAD_MAX    = 8;
+  localparam int LEAD_START  = 2;
   localparam int MAX_CYCLE   = 400000;
 
   logic clk;
@@ -69,6 +70,7 @@ module tb_desc_prefetch;
   int     lead_stream;
   int     late_stream;
   bit     directed;
+  bit     back_to_back;
   longint directed_q[$];
 
   // A probe is good when it lies ahead of a stream on its stride, within
@@ -106,7 +108,7 @@ module tb_desc_prefetch;
       demand_valid <= 1'b0;
       late         <= 1'b0;
       if (directed) begin
-        if (directed_q.size() != 0 && $urandom_range(1) == 0) begin
+        if (directed_q.size() != 0 && (back_to_back || $urandom_range(1) == 0)) begin
           demand_valid <= 1'b1;
           demand_seg   <= SEG_W'(directed_q.pop_front());
         end
@@ -157,6 +159,7 @@ module tb_desc_prefetch;
     late_pulses           = 0;
     late_stream           = -1;
     directed              = 1'b0;
+    back_to_back          = 1'b0;
     active                = STREAMS_RUN;
     cfg                   = '0;
     cfg.enable            = 1'b1;
@@ -246,7 +249,29 @@ module tb_desc_prefetch;
     for (int k = 4; k < 14; k++)
       if (!probed.exists(64'd5000000 + 16 * k))
         fail($sformatf("segment %0d of the stream through old entries was never probed", k));
-    directed = 1'b0;
+
+    // One segment of one stream in every cycle, so that each demand reaches
+    // the compare while the one before it updates the same stream. The stream
+    // must train on its stride and probe only on it.
+    rst_n <= 1'b0;
+    repeat (5) @(posedge clk);
+    probed.delete();
+    back_to_back = 1'b1;
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    for (int k = 0; k < 32; k++) directed_q.push_back(64'd6000000 + 3 * k);
+    while (directed_q.size() != 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+    for (int k = 32; k < 34; k++)
+      if (!probed.exists(64'd6000000 + 3 * k))
+        fail($sformatf("back-to-back stream: segment %0d past its end was never probed", k));
+    foreach (probed[segment])
+      if (segment < 64'd6000000 || (segment - 64'd6000000) % 3 != 0
+          || segment > 64'd6000000 + 3 * (31 + LEAD_START))
+        fail($sformatf("back-to-back stream: probe of segment %0d is off its stride", segment));
+    $display("back-to-back stream: %0d segments probed", probed.size());
+    back_to_back = 1'b0;
+    directed     = 1'b0;
 
     if (errors == 0) begin
       $display("TEST PASSED");
