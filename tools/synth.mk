@@ -97,9 +97,11 @@ synth:
 	grep "^Path from" $(FULL_DIR)/estimate.txt
 
 # One unit alone at full size, for its own timing. Its parameters default to
-# the full build's, which the descriptor cache and the tracker pool take.
+# the full build's, which the descriptor cache and the tracker pool take. The
+# prefetcher has neither and takes its own defaults.
 UNIT        ?= mcc_desc_cache
-UNIT_PARAMS ?= $(FULL_PARAMS)
+NO_FULL_PARAMS := mcc_desc_prefetch
+UNIT_PARAMS ?= $(if $(filter $(UNIT),$(NO_FULL_PARAMS)),,$(FULL_PARAMS))
 UNIT_DIR    := $(SYN_BUILD)/unit_$(UNIT)
 
 synth-unit:
