@@ -220,6 +220,50 @@ holds the same segment as its last one. Such entries are left behind when an
 earlier pass over the same segments arrived out of order, and a repeat match on
 them must not stop the live stream.
 
+The prefetcher runs as a pipeline in which the stream table meets no sum wider
+than its 11-bit probe offsets. The table below lists its stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Stage
+     - Work
+   * - Input
+     - Registers the demand segment and its high part (bits 28 to 8) less one
+       and plus one. A repeat of the segment of the cycle before is dropped.
+   * - Compare
+     - Subtracts the low 8 bits of each stream's last segment from the
+       demand's and compares the high parts for equal, one above and one
+       below. This gives the difference whenever it lies within 64 segments,
+       and from it a repeat, a step of the stream's stride or a near miss.
+       The stream that the update stage changes in the same cycle is instead
+       compared with the segment being written as its last one.
+   * - Update
+     - Chooses one stream to step, to take a new stride or to be allocated,
+       and the stream whose distance grows. The choice is registered and is
+       written into the table in the next cycle. Every reader of the table,
+       the compare stage included, sees it through that pending write.
+   * - Probe
+     - A stream is picked by round robin a cycle ahead of its probe, and the
+       probe goes out only if the stream still wants one then. The stream
+       picked last is left out of the next pick. Each stream keeps its next
+       probe as an offset from its last segment, stride times probes ahead
+       plus one, in 11 bits.
+   * - Output
+     - The probe's register holds the low 11 bits of the last segment plus
+       the offset, and the high part as it is, less one and plus one. The
+       output register takes the high part that the low sum's carry or
+       borrow selects and drives o_pf_seg.
+
+The update for a demand is chosen two cycles after the demand arrives, and
+the first probe that it allows is on o_pf_seg six cycles after the demand at
+the soonest.
+Synthesized alone at full size (``make synth-unit UNIT=mcc_desc_prefetch``),
+the prefetcher meets the clock with 147 ps to spare by the layout estimate,
+where it missed it by 179 ps before the stream update was split into these
+stages.
+
 4.3 Poison marks
 ----------------
 
