@@ -74,7 +74,7 @@ module mcc_desc_prefetch
   logic [STREAMS-1:0]    pend_alloc_r;
   logic [STREAMS-1:0]    pend_late_r;
   logic [SEG_W-1:0]      upd_seg_r;      // its last segment
-  stride_t               upd_stride_r;   // its stride
+  stride_t               pend_stride_r;  // its stride after a near hit
   stream_t [STREAMS-1:0] eff;
 
   function automatic off_t widen(input stride_t stride);
@@ -167,6 +167,12 @@ module mcc_desc_prefetch
   logic                  d_fwd_same_r;
   logic                  d_fwd_near_r;
   lo_t                   d_fwd_lo_r;
+  // The demand's difference to the updating segment against each stream's
+  // stride and each near difference, one of which becomes that stream's
+  // stride, so that the update stage only selects the step
+  logic [STREAMS-1:0]    d_fwd_stride_r;
+  logic [STREAMS-1:0]    d_fwd_diff_r;
+  lo_t [STREAMS-1:0]     diff;        // update stage's differences
 
   window_t [STREAMS-1:0] window;
   window_t               fwd_window;
@@ -206,6 +212,10 @@ module mcc_desc_prefetch
       d_fwd_same_r <= fwd_window.in_win && (fwd_window.lo == '0);
       d_fwd_near_r <= fwd_window.in_win && (fwd_window.lo != '0);
       d_fwd_lo_r   <= fwd_window.lo;
+      for (int s = 0; s < STREAMS; s++) begin
+        d_fwd_stride_r[s] <= fwd_window.lo == lo_t'(eff[s].stride);
+        d_fwd_diff_r[s]   <= fwd_window.lo == diff[s];
+      end
     end
   end
 
@@ -325,7 +335,6 @@ module mcc_desc_prefetch
   // Stream update
   // ==========================================================================
 
-  lo_t [STREAMS-1:0]     diff;
   logic                  fwd_step;
   logic [STREAMS-1:0]    same;
   logic [STREAMS-1:0]    step;
@@ -337,10 +346,12 @@ module mcc_desc_prefetch
   logic [STREAM_W-1:0]   alloc_r;
   logic [STREAMS-1:0]    late_hit;
   logic [STREAMS-1:0]    invalid;
-  stride_t               upd_stride;
+  logic [STREAMS-1:0]    near_first;
+  stride_t               near_stride;
 
   always_comb begin
-    fwd_step = d_fwd_near_r && (d_fwd_lo_r == lo_t'(upd_stride_r));
+    fwd_step = d_fwd_near_r && (((pend_step_r & d_fwd_stride_r) != '0)
+                             || ((pend_near_r & d_fwd_diff_r) != '0));
     for (int s = 0; s < STREAMS; s++) begin
       same[s]    = upd_r[s] ? d_fwd_same_r : d_same_r[s];
       step[s]    = upd_r[s] ? fwd_step : d_step_r[s];
@@ -376,16 +387,13 @@ module mcc_desc_prefetch
     end
   end
 
-  // Stride of the stream being updated, new on a near hit
+  // New stride of a near hit, from the first near stream whether or not
+  // the hit is taken
   always_comb begin
-    upd_stride = '0;
+    near_first  = first_one(near);
+    near_stride = '0;
     for (int s = 0; s < STREAMS; s++) begin
-      if (step_hit[s]) begin
-        upd_stride |= eff[s].stride;
-      end
-      if (near_hit[s]) begin
-        upd_stride |= stride_t'(diff[s]);
-      end
+      near_stride |= near_first[s] ? stride_t'(diff[s]) : '0;
     end
   end
 
@@ -411,7 +419,7 @@ module mcc_desc_prefetch
 
   always_ff @(posedge i_clk) begin
     upd_seg_r    <= d_seg_r;
-    upd_stride_r <= upd_stride;
+    pend_stride_r <= near_stride;
   end
 
   // Offsets a stride on either side and two strides on, from the registers
@@ -451,10 +459,10 @@ module mcc_desc_prefetch
 
       // a new stride, confirmed by the next equal one
       if (pend_near_r[s]) begin
-        eff[s].stride     = upd_stride_r;
+        eff[s].stride     = pend_stride_r;
         eff[s].confidence = 2'd1;
         eff[s].ahead      = '0;
-        eff[s].off        = widen(upd_stride_r);
+        eff[s].off        = widen(pend_stride_r);
       end
 
       if (pend_alloc_r[s]) begin
