@@ -238,7 +238,8 @@ than its 11-bit probe offsets. The table below lists its stages.
        below. This gives the difference whenever it lies within 64 segments,
        and from it a repeat, a step of the stream's stride or a near miss.
        The stream that the update stage changes in the same cycle is instead
-       compared with the segment being written as its last one.
+       compared with the segment being written as its last one, and that
+       difference is compared with every stride the stream can take there.
    * - Update
      - Chooses one stream to step, to take a new stride or to be allocated,
        and the stream whose distance grows. The choice is registered and is
@@ -260,7 +261,7 @@ The update for a demand is chosen two cycles after the demand arrives, and
 the first probe that it allows is on o_pf_seg six cycles after the demand at
 the soonest.
 Synthesized alone at full size (``make synth-unit UNIT=mcc_desc_prefetch``),
-the prefetcher meets the clock with 147 ps to spare by the layout estimate,
+the prefetcher meets the clock with 197 ps to spare by the layout estimate,
 where it missed it by 179 ps before the stream update was split into these
 stages.
 
