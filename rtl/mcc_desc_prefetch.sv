@@ -5,80 +5,80 @@
 module mcc_desc_prefetch
   import mcc_pkg::*;
 #(
-  parameter int STREAMS = 16
+    parameter int STREAMS = 16
 ) (
-  input  logic                    i_clk,
-  input  logic                    i_rst_n,
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  cfg_t                    i_cfg,          // no field is used
-  /* verilator lint_on UNUSEDSIGNAL */
+    input logic i_clk,
+    input logic i_rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t i_cfg,    // no field is used
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // Demand segments seen by the descriptor pipeline
-  input  logic                    i_demand_valid,
-  input  logic [SEG_W-1:0]        i_demand_seg,
+    // Demand segments seen by the descriptor pipeline
+    input logic             i_demand_valid,
+    input logic [SEG_W-1:0] i_demand_seg,
 
-  // Demand miss that merged into a prefetch still in flight, in the same
-  // cycle as its demand segment
-  input  logic                    i_late,
+    // Demand miss that merged into a prefetch still in flight, in the same
+    // cycle as its demand segment
+    input logic i_late,
 
-  // Prefetch probes
-  output logic                    o_pf_valid,
-  input  logic                    i_pf_ready,
-  output logic [SEG_W-1:0]        o_pf_seg
+    // Prefetch probes
+    output logic             o_pf_valid,
+    input  logic             i_pf_ready,
+    output logic [SEG_W-1:0] o_pf_seg
 );
 
-  localparam int STREAM_W     = $clog2(STREAMS);
-  localparam int STRIDE_W     = 8;    // signed, segments
-  localparam int WINDOW       = 64;   // largest stride learned, exclusive
-  localparam int DIST_W       = 4;
-  localparam int DIST_START   = 2;
-  localparam int DIST_MAX     = 8;
-  localparam int CONFIRMED    = 2;
+  localparam int STREAM_W = $clog2(STREAMS);
+  localparam int STRIDE_W = 8;  // signed, segments
+  localparam int WINDOW = 64;  // largest stride learned, exclusive
+  localparam int DIST_W = 4;
+  localparam int DIST_START = 2;
+  localparam int DIST_MAX = 8;
+  localparam int CONFIRMED = 2;
   // Next probe less last segment: stride x (ahead + 1), signed
-  localparam int OFF_W        = $clog2(WINDOW * (DIST_MAX + 1)) + 1;
+  localparam int OFF_W = $clog2(WINDOW * (DIST_MAX + 1)) + 1;
   // Demand compare: low part subtracted, high part compared
-  localparam int LO_W         = STRIDE_W;
-  localparam int HI_W         = SEG_W - LO_W;
+  localparam int LO_W = STRIDE_W;
+  localparam int HI_W = SEG_W - LO_W;
   // Probe segment: low part added, high part stepped by one at most
-  localparam int PLO_W        = OFF_W;
-  localparam int PHI_W        = SEG_W - PLO_W;
+  localparam int PLO_W = OFF_W;
+  localparam int PHI_W = SEG_W - PLO_W;
 
   typedef logic signed [STRIDE_W-1:0] stride_t;
-  typedef logic signed [OFF_W-1:0]    off_t;
-  typedef logic [LO_W-1:0]            lo_t;
-  typedef logic [HI_W-1:0]            hi_t;
+  typedef logic signed [OFF_W-1:0] off_t;
+  typedef logic [LO_W-1:0] lo_t;
+  typedef logic [HI_W-1:0] hi_t;
 
   typedef struct packed {
-    logic                valid;
-    logic [SEG_W-1:0]    last;
-    stride_t             stride;
-    logic [1:0]          confidence;
-    logic [DIST_W-1:0]   distance;
-    logic [DIST_W-1:0]   ahead;      // probes issued beyond last
-    off_t                off;        // next probe less last
+    logic              valid;
+    logic [SEG_W-1:0]  last;
+    stride_t           stride;
+    logic [1:0]        confidence;
+    logic [DIST_W-1:0] distance;
+    logic [DIST_W-1:0] ahead;       // probes issued beyond last
+    off_t              off;         // next probe less last
   } stream_t;
 
   // Demand segment against one last segment
   typedef struct packed {
-    logic                in_win;     // within the window either side, or equal
-    lo_t                 lo;         // low bits of the difference
+    logic in_win;  // within the window either side, or equal
+    lo_t  lo;      // low bits of the difference
   } window_t;
 
   stream_t [STREAMS-1:0] stream_r;
 
   // An update is decided in one cycle and written into the table in the
   // next. Until then every reader sees the table through it (eff).
-  logic [STREAMS-1:0]    upd_r;          // stream of the pending update
-  logic [STREAMS-1:0]    pend_step_r;
-  logic [STREAMS-1:0]    pend_near_r;
-  logic [STREAMS-1:0]    pend_alloc_r;
-  logic [STREAMS-1:0]    pend_late_r;
-  logic [SEG_W-1:0]      upd_seg_r;      // its last segment
+  logic    [STREAMS-1:0] upd_r;  // stream of the pending update
+  logic    [STREAMS-1:0] pend_step_r;
+  logic    [STREAMS-1:0] pend_near_r;
+  logic    [STREAMS-1:0] pend_alloc_r;
+  logic    [STREAMS-1:0] pend_late_r;
+  logic    [  SEG_W-1:0] upd_seg_r;  // its last segment
   stride_t               pend_stride_r;  // its stride after a near hit
   stream_t [STREAMS-1:0] eff;
 
   function automatic off_t widen(input stride_t stride);
-    widen = {{(OFF_W - STRIDE_W){stride[STRIDE_W-1]}}, stride};
+    widen = {{(OFF_W - STRIDE_W) {stride[STRIDE_W-1]}}, stride};
   endfunction
 
   // Lowest set bit, by a prefix OR rather than an adder
@@ -96,22 +96,20 @@ module mcc_desc_prefetch
   // part. The low parts are subtracted, and the high part of last is
   // compared with the demand's high part, less one and plus one, which the
   // input stage adds ahead. When near, lo is the signed difference.
-  function automatic window_t window_of(input logic [SEG_W-1:0] seg,
-                                        input hi_t              seg_hi_dec,
-                                        input hi_t              seg_hi_inc,
-                                        input logic [SEG_W-1:0] last);
+  function automatic window_t window_of(input logic [SEG_W-1:0] seg, input hi_t seg_hi_dec,
+                                        input hi_t seg_hi_inc, input logic [SEG_W-1:0] last);
     logic [LO_W:0] lo_diff;
     hi_t           last_hi;
     logic          borrow;
     logic          hi_zero;
     logic          hi_minus;
-    lo_diff  = {1'b0, seg[LO_W-1:0]} - {1'b0, last[LO_W-1:0]};
-    borrow   = lo_diff[LO_W];
-    last_hi  = last[SEG_W-1:LO_W];
+    lo_diff = {1'b0, seg[LO_W-1:0]} - {1'b0, last[LO_W-1:0]};
+    borrow = lo_diff[LO_W];
+    last_hi = last[SEG_W-1:LO_W];
     // difference in [0, 2^LO_W) and in [-2^LO_W, 0)
-    hi_zero  = borrow ? (seg_hi_dec == last_hi) : (seg[SEG_W-1:LO_W] == last_hi);
+    hi_zero = borrow ? (seg_hi_dec == last_hi) : (seg[SEG_W-1:LO_W] == last_hi);
     hi_minus = borrow ? (seg[SEG_W-1:LO_W] == last_hi) : (seg_hi_inc == last_hi);
-    window_of.lo   = lo_diff[LO_W-1:0];
+    window_of.lo = lo_diff[LO_W-1:0];
     window_of.in_win = (hi_zero && (lo_diff[LO_W-1:0] < LO_W'(WINDOW)))
                   || (hi_minus && (lo_diff[LO_W-1:0] > LO_W'(-WINDOW)));
   endfunction
@@ -120,12 +118,12 @@ module mcc_desc_prefetch
   // Input stage
   // ==========================================================================
 
-  logic                  in_req_r;
-  logic                  in_valid_r;
-  logic                  in_late_r;
-  logic [SEG_W-1:0]      in_seg_r;
-  hi_t                   in_hi_dec_r;
-  hi_t                   in_hi_inc_r;
+  logic             in_req_r;
+  logic             in_valid_r;
+  logic             in_late_r;
+  logic [SEG_W-1:0] in_seg_r;
+  hi_t              in_hi_dec_r;
+  hi_t              in_hi_inc_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -159,26 +157,26 @@ module mcc_desc_prefetch
   // step is checked at the update against the stride it then has.
   logic                  d_valid_r;
   logic                  d_late_r;
-  logic [SEG_W-1:0]      d_seg_r;
-  logic [STREAMS-1:0]    d_same_r;
-  logic [STREAMS-1:0]    d_step_r;
-  logic [STREAMS-1:0]    d_near_r;
-  lo_t [STREAMS-1:0]     d_lo_r;
+  logic    [  SEG_W-1:0] d_seg_r;
+  logic    [STREAMS-1:0] d_same_r;
+  logic    [STREAMS-1:0] d_step_r;
+  logic    [STREAMS-1:0] d_near_r;
+  lo_t     [STREAMS-1:0] d_lo_r;
   logic                  d_fwd_same_r;
   logic                  d_fwd_near_r;
   lo_t                   d_fwd_lo_r;
   // The demand's difference to the updating segment against each stream's
   // stride and each near difference, one of which becomes that stream's
   // stride, so that the update stage only selects the step
-  logic [STREAMS-1:0]    d_fwd_stride_r;
-  logic [STREAMS-1:0]    d_fwd_diff_r;
-  lo_t [STREAMS-1:0]     diff;        // update stage's differences
+  logic    [STREAMS-1:0] d_fwd_stride_r;
+  logic    [STREAMS-1:0] d_fwd_diff_r;
+  lo_t     [STREAMS-1:0] diff;  // update stage's differences
 
   window_t [STREAMS-1:0] window;
   window_t               fwd_window;
-  logic [STREAMS-1:0]    c_same;
-  logic [STREAMS-1:0]    c_step;
-  logic [STREAMS-1:0]    c_near;
+  logic    [STREAMS-1:0] c_same;
+  logic    [STREAMS-1:0] c_step;
+  logic    [STREAMS-1:0] c_near;
 
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
@@ -202,10 +200,10 @@ module mcc_desc_prefetch
 
   always_ff @(posedge i_clk) begin
     if (in_req_r) begin
-      d_seg_r      <= in_seg_r;
-      d_same_r     <= c_same;
-      d_step_r     <= c_step;
-      d_near_r     <= c_near;
+      d_seg_r  <= in_seg_r;
+      d_same_r <= c_same;
+      d_step_r <= c_step;
+      d_near_r <= c_near;
       for (int s = 0; s < STREAMS; s++) begin
         d_lo_r[s] <= window[s].lo;
       end
@@ -226,23 +224,23 @@ module mcc_desc_prefetch
   // A stream is picked one cycle ahead of its probe, and the probe goes out
   // only if the stream still wants one then. The stream picked last is left
   // out of the next pick, since its probe count is not yet updated.
-  logic [STREAMS-1:0]    want;
-  logic [STREAMS-1:0]    pick;
-  logic [STREAMS-1:0]    pick_r;
-  logic [STREAMS-1:0]    probe;
-  logic [STREAM_W-1:0]   rr_r;
-  logic                  load;
-  logic [SEG_W-1:0]      probe_last;
-  off_t                  probe_off;
+  logic        [ STREAMS-1:0] want;
+  logic        [ STREAMS-1:0] pick;
+  logic        [ STREAMS-1:0] pick_r;
+  logic        [ STREAMS-1:0] probe;
+  logic        [STREAM_W-1:0] rr_r;
+  logic                       load;
+  logic        [   SEG_W-1:0] probe_last;
+  off_t                       probe_off;
 
   // Probe stage ahead of the output
-  logic                    pr_valid_r;
-  logic signed [PLO_W+1:0] pr_low_r;
-  logic [PHI_W-1:0]        pr_hi_r;
-  logic [PHI_W-1:0]        pr_hi_dec_r;
-  logic [PHI_W-1:0]        pr_hi_inc_r;
-  logic                  out_free;
-  logic                  pr_free;
+  logic                       pr_valid_r;
+  logic signed [   PLO_W+1:0] pr_low_r;
+  logic        [   PHI_W-1:0] pr_hi_r;
+  logic        [   PHI_W-1:0] pr_hi_dec_r;
+  logic        [   PHI_W-1:0] pr_hi_inc_r;
+  logic                       out_free;
+  logic                       pr_free;
 
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
@@ -276,7 +274,7 @@ module mcc_desc_prefetch
     probe_off  = '0;
     for (int s = 0; s < STREAMS; s++) begin
       probe_last |= pick_r[s] ? eff[s].last : '0;
-      probe_off  |= pick_r[s] ? eff[s].off : '0;
+      probe_off |= pick_r[s] ? eff[s].off : '0;
     end
   end
 
@@ -305,9 +303,12 @@ module mcc_desc_prefetch
   // Probe segment: last + off, the low part added here and the high part
   // stepped by one at most, chosen at the output
   logic signed [PLO_W+1:0] probe_low;
+  logic signed [PLO_W+1:0] probe_last_low;
+  logic signed [PLO_W+1:0] probe_off_wide;
 
-  assign probe_low = $signed({2'b00, probe_last[PLO_W-1:0]})
-                   + $signed({{2{probe_off[OFF_W-1]}}, probe_off});
+  assign probe_last_low = {2'b00, probe_last[PLO_W-1:0]};
+  assign probe_off_wide = {{2{probe_off[OFF_W-1]}}, probe_off};
+  assign probe_low      = probe_last_low + probe_off_wide;
 
   always_ff @(posedge i_clk) begin
     if (load) begin
@@ -335,19 +336,19 @@ module mcc_desc_prefetch
   // Stream update
   // ==========================================================================
 
-  logic                  fwd_step;
-  logic [STREAMS-1:0]    same;
-  logic [STREAMS-1:0]    step;
-  logic [STREAMS-1:0]    near;
-  logic [STREAMS-1:0]    victim_rr;
-  logic [STREAMS-1:0]    step_hit;
-  logic [STREAMS-1:0]    near_hit;
-  logic [STREAMS-1:0]    alloc;
-  logic [STREAM_W-1:0]   alloc_r;
-  logic [STREAMS-1:0]    late_hit;
-  logic [STREAMS-1:0]    invalid;
-  logic [STREAMS-1:0]    near_first;
-  stride_t               near_stride;
+  logic                   fwd_step;
+  logic    [ STREAMS-1:0] same;
+  logic    [ STREAMS-1:0] step;
+  logic    [ STREAMS-1:0] near;
+  logic    [ STREAMS-1:0] victim_rr;
+  logic    [ STREAMS-1:0] step_hit;
+  logic    [ STREAMS-1:0] near_hit;
+  logic    [ STREAMS-1:0] alloc;
+  logic    [STREAM_W-1:0] alloc_r;
+  logic    [ STREAMS-1:0] late_hit;
+  logic    [ STREAMS-1:0] invalid;
+  logic    [ STREAMS-1:0] near_first;
+  stride_t                near_stride;
 
   always_comb begin
     fwd_step = d_fwd_near_r && (((pend_step_r & d_fwd_stride_r) != '0)
@@ -359,12 +360,12 @@ module mcc_desc_prefetch
       diff[s]    = upd_r[s] ? d_fwd_lo_r : d_lo_r[s];
       invalid[s] = !eff[s].valid;
     end
-    victim_rr = '0;
+    victim_rr          = '0;
     victim_rr[alloc_r] = 1'b1;
-    step_hit  = '0;
-    near_hit  = '0;
-    alloc     = '0;
-    late_hit  = '0;
+    step_hit           = '0;
+    near_hit           = '0;
+    alloc              = '0;
+    late_hit           = '0;
 
     // A late prefetch belongs to the stream whose next segment the demand
     // was. That stream steps to it now, or already has if the demand was a
@@ -424,9 +425,9 @@ module mcc_desc_prefetch
 
   // Offsets a stride on either side and two strides on, from the registers
   // alone, so that the pending update and the late probe only select
-  (* keep *) off_t [STREAMS-1:0] off_up;
-  (* keep *) off_t [STREAMS-1:0] off_down;
-  off_t [STREAMS-1:0]            off_two;
+  (* keep *)off_t [STREAMS-1:0] off_up;
+  (* keep *)off_t [STREAMS-1:0] off_down;
+  off_t [STREAMS-1:0] off_two;
 
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
@@ -453,7 +454,7 @@ module mcc_desc_prefetch
           eff[s].ahead = stream_r[s].ahead - 1'b1;
           eff[s].off   = off_down[s];
         end else begin
-          eff[s].off   = widen(stream_r[s].stride);
+          eff[s].off = widen(stream_r[s].stride);
         end
       end
 
@@ -511,17 +512,25 @@ module mcc_desc_prefetch
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_pf_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_pf_valid && !i_pf_ready) |=> o_pf_valid && $stable(o_pf_seg));
+  a_pf_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_pf_valid && !i_pf_ready) |=> o_pf_valid && $stable(
+      o_pf_seg
+  ));
 
-  a_pr_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (pr_valid_r && !out_free) |=> pr_valid_r && $stable(pr_low_r) && $stable(pr_hi_r));
+  a_pr_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (pr_valid_r && !out_free) |=> pr_valid_r && $stable(
+      pr_low_r
+  ) && $stable(
+      pr_hi_r
+  ));
 
-  a_one_pick : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(pick_r));
+  a_one_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pick_r));
 
-  a_one_update : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(step_hit | near_hit | alloc));
+  a_one_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(step_hit | near_hit | alloc));
 
   // The probe is the picked stream's last segment plus its offset
   logic [SEG_W-1:0] probe_seg_r;
@@ -532,8 +541,11 @@ module mcc_desc_prefetch
     end
   end
 
-  a_probe_sum : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (pr_valid_r && out_free) |=> o_pf_seg == $past(probe_seg_r));
+  a_probe_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (pr_valid_r && out_free) |=> o_pf_seg == $past(
+      probe_seg_r
+  ));
 
   for (genvar s = 0; s < STREAMS; s++) begin : g_stream_checks
     // The compare of a stream, forwarded or not, is the full difference
@@ -541,7 +553,8 @@ module mcc_desc_prefetch
     logic [SEG_W-1:0] delta;
     assign delta = d_seg_r - eff[s].last;
 
-    a_compare_fresh : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_compare_fresh :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (d_valid_r || d_late_r)
       |-> same[s] == (eff[s].valid && delta == '0)
           && near[s] == (eff[s].valid && delta != '0
@@ -550,17 +563,21 @@ module mcc_desc_prefetch
                          && delta == SEG_W'(eff[s].stride))
           && (!near[s] || diff[s] == lo_t'(delta)));
 
-    a_distance_cap : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_distance_cap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       eff[s].valid |-> eff[s].ahead <= eff[s].distance
                        && eff[s].distance <= DIST_W'(DIST_MAX));
 
-    a_stride_window : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_stride_window :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       eff[s].valid |-> eff[s].stride > -stride_t'(WINDOW) && eff[s].stride < stride_t'(WINDOW));
 
-    a_off_ahead : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_off_ahead :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       eff[s].valid |-> int'(eff[s].off) == int'(eff[s].stride) * (int'(eff[s].ahead) + 1));
 
-    a_probe_confirmed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_probe_confirmed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       probe[s] |-> !pend_near_r[s] && !pend_alloc_r[s]);
   end
 `endif

@@ -8,11 +8,11 @@ module tb_desc_prefetch;
   import mcc_pkg::*;
 
   localparam int STREAMS_RUN = 8;
-  localparam int SEGS_EACH   = 400;
-  localparam int WARMUP      = 16;
-  localparam int LEAD_MAX    = 8;
-  localparam int LEAD_START  = 2;
-  localparam int MAX_CYCLE   = 400000;
+  localparam int SEGS_EACH = 400;
+  localparam int WARMUP = 16;
+  localparam int LEAD_MAX = 8;
+  localparam int LEAD_START = 2;
+  localparam int MAX_CYCLE = 400000;
 
   logic clk;
   logic rst_n;
@@ -33,15 +33,15 @@ module tb_desc_prefetch;
   logic [SEG_W-1:0] pf_seg;
 
   mcc_desc_prefetch dut (
-    .i_clk          (clk),
-    .i_rst_n        (rst_n),
-    .i_cfg          (cfg),
-    .i_demand_valid (demand_valid),
-    .i_demand_seg   (demand_seg),
-    .i_late         (late),
-    .o_pf_valid     (pf_valid),
-    .i_pf_ready     (pf_ready),
-    .o_pf_seg       (pf_seg)
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_cfg         (cfg),
+      .i_demand_valid(demand_valid),
+      .i_demand_seg  (demand_seg),
+      .i_late        (late),
+      .o_pf_valid    (pf_valid),
+      .i_pf_ready    (pf_ready),
+      .o_pf_seg      (pf_seg)
   );
 
   task automatic fail(input string text);
@@ -53,11 +53,11 @@ module tb_desc_prefetch;
   // Streams
   // ==========================================================================
 
-  longint position[STREAMS_RUN];
-  int     stride[STREAMS_RUN];
-  int     visited[STREAMS_RUN];
-  int     lines_left[STREAMS_RUN];
-  int     probed[longint];       // cycle of the probe
+  longint position    [STREAMS_RUN];
+  int     stride      [STREAMS_RUN];
+  int     visited     [STREAMS_RUN];
+  int     lines_left  [STREAMS_RUN];
+  int     probed      [longint];  // cycle of the probe
   int     active;
   int     late_pulses;
   localparam int FILL = 80;
@@ -66,12 +66,12 @@ module tb_desc_prefetch;
   int     probes;
   int     stray;
   int     max_lead;
-  int     stream_lead[STREAMS_RUN];
+  int     stream_lead           [STREAMS_RUN];
   int     lead_stream;
   int     late_stream;
   bit     directed;
   bit     back_to_back;
-  longint directed_q[$];
+  longint directed_q            [          $];
 
   // A probe is good when it lies ahead of a stream on its stride, within
   // the largest lead
@@ -164,10 +164,10 @@ module tb_desc_prefetch;
     cfg                   = '0;
     cfg.enable            = 1'b1;
     for (int s = 0; s < STREAMS_RUN; s++) begin
-      stride[s]     = (s == 3) ? -5 : 1 + (s * 5) % 16;
-      position[s]   = 64'd100000 + 64'd40000 * s;
-      visited[s]    = 0;
-      lines_left[s] = 8;
+      stride[s]      = (s == 3) ? -5 : 1 + (s * 5) % 16;
+      position[s]    = 64'd100000 + 64'd40000 * s;
+      visited[s]     = 0;
+      lines_left[s]  = 8;
       stream_lead[s] = 0;
     end
 
@@ -184,9 +184,11 @@ module tb_desc_prefetch;
       if (done) break;
       @(posedge clk);
     end
-    $display("probes %0d, off-stream %0d, demanded %0d of which probed in time %0d, late %0d, largest lead %0d",
-             probes, stray, demanded_after_warmup, demanded_probed, late_pulses, max_lead);
-    if (demanded_probed * 100 < demanded_after_warmup * 95) fail("fewer than 95% of segments probed in time");
+    $display(
+        "probes %0d, off-stream %0d, demanded %0d of which probed in time %0d, late %0d, largest lead %0d",
+        probes, stray, demanded_after_warmup, demanded_probed, late_pulses, max_lead);
+    if (demanded_probed * 100 < demanded_after_warmup * 95)
+      fail("fewer than 95% of segments probed in time");
     if (stray * 100 > probes * 5) fail("more than 5% of probes off every stream");
 
     // two fast streams outrun a lead of two, so the lead must grow
@@ -200,7 +202,8 @@ module tb_desc_prefetch;
     $display("fast streams: demanded %0d of which probed in time %0d, late %0d, largest lead %0d",
              demanded_after_warmup, demanded_probed, late_pulses, max_lead);
     if (max_lead <= 2) fail("lead never grew past its start");
-    if (demanded_probed * 100 < demanded_after_warmup * 80) fail("fast streams: fewer than 80% in time");
+    if (demanded_probed * 100 < demanded_after_warmup * 80)
+      fail("fast streams: fewer than 80% in time");
 
     // late prefetches of one stream lengthen that stream's lead alone
     rst_n <= 1'b0;
@@ -226,8 +229,9 @@ module tb_desc_prefetch;
     if (stream_lead[late_stream] <= 2) fail("the late stream's lead never grew");
     for (int s = 0; s < STREAMS_RUN; s++) begin
       if (s != late_stream && stream_lead[s] > 2) begin
-        fail($sformatf("stream %0d's lead grew to %0d for another stream's late prefetches", s,
-                       stream_lead[s]));
+        fail($sformatf(
+             "stream %0d's lead grew to %0d for another stream's late prefetches", s, stream_lead[s]
+             ));
       end
     end
     // Entries left by an earlier pass hold segments of a new stride-16 stream
@@ -247,8 +251,8 @@ module tb_desc_prefetch;
       repeat (20) @(posedge clk);
     end
     for (int k = 4; k < 14; k++)
-      if (!probed.exists(64'd5000000 + 16 * k))
-        fail($sformatf("segment %0d of the stream through old entries was never probed", k));
+    if (!probed.exists(64'd5000000 + 16 * k))
+      fail($sformatf("segment %0d of the stream through old entries was never probed", k));
 
     // One segment of one stream in every cycle, so that each demand reaches
     // the compare while the one before it updates the same stream. The stream
@@ -263,12 +267,12 @@ module tb_desc_prefetch;
     while (directed_q.size() != 0) @(posedge clk);
     repeat (20) @(posedge clk);
     for (int k = 32; k < 34; k++)
-      if (!probed.exists(64'd6000000 + 3 * k))
-        fail($sformatf("back-to-back stream: segment %0d past its end was never probed", k));
+    if (!probed.exists(64'd6000000 + 3 * k))
+      fail($sformatf("back-to-back stream: segment %0d past its end was never probed", k));
     foreach (probed[segment])
-      if (segment < 64'd6000000 || (segment - 64'd6000000) % 3 != 0
+    if (segment < 64'd6000000 || (segment - 64'd6000000) % 3 != 0
           || segment > 64'd6000000 + 3 * (31 + LEAD_START))
-        fail($sformatf("back-to-back stream: probe of segment %0d is off its stride", segment));
+      fail($sformatf("back-to-back stream: probe of segment %0d is off its stride", segment));
     $display("back-to-back stream: %0d segments probed", probed.size());
     back_to_back = 1'b0;
     directed     = 1'b0;
