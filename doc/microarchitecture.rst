@@ -236,7 +236,8 @@ than its 11-bit probe offsets. The table below lists its stages.
      - Subtracts the low 8 bits of each stream's last segment from the
        demand's and compares the high parts for equal, one above and one
        below. This gives the difference whenever it lies within 64 segments,
-       and from it a repeat, a step of the stream's stride or a near miss.
+       and from it a repeat, a step of the stream's stride or a nearby
+       segment that sets a new stride.
        The stream that the update stage changes in the same cycle is instead
        compared with the segment being written as its last one, and that
        difference is compared with every stride the stream can take there.
@@ -260,6 +261,7 @@ than its 11-bit probe offsets. The table below lists its stages.
 The update for a demand is chosen two cycles after the demand arrives, and
 the first probe that it allows is on o_pf_seg six cycles after the demand at
 the soonest.
+
 Synthesized alone at full size (``make synth-unit UNIT=mcc_desc_prefetch``),
 the prefetcher meets the clock with 197 ps to spare by the layout estimate,
 where it missed it by 179 ps before the stream update was split into these
