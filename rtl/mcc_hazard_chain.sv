@@ -17,6 +17,10 @@ module mcc_hazard_chain #(
     // Entries leaving the check
     input logic [ENTRIES-1:0] i_leave,
 
+    // Entry that stops waiting but stays in the check
+    input logic             i_clear,
+    input logic [IDX_W-1:0] i_clear_idx,
+
     output logic [ENTRIES-1:0] o_blocked,
     output logic [ENTRIES-1:0][ENTRIES-1:0] o_wait
 );
@@ -31,7 +35,7 @@ module mcc_hazard_chain #(
         wait_r[e] <= '0;
       end else if (i_arrive && i_arrive_idx == IDX_W'(e)) begin
         wait_r[e] <= i_arrive_match & ~i_leave;
-      end else if (i_leave[e]) begin
+      end else if (i_leave[e] || (i_clear && i_clear_idx == IDX_W'(e))) begin
         wait_r[e] <= '0;
       end else begin
         wait_r[e] <= wait_r[e] & ~i_leave;
@@ -50,6 +54,9 @@ module mcc_hazard_chain #(
   a_no_self_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_arrive |-> !i_arrive_match[i_arrive_idx]);
+  a_clear_other :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_clear && i_arrive |-> i_clear_idx != i_arrive_idx);
   a_leave_unblocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_leave & o_blocked) == '0);
 `endif

@@ -125,6 +125,8 @@ module mcc_tp_burst_check
       .i_arrive_idx  (bop_entry),
       .i_arrive_match(match),
       .i_leave       (release_vec),
+      .i_clear       (1'b0),
+      .i_clear_idx   ('0),
       .o_blocked     (blocked),
       .o_wait        (o_wait)
   );

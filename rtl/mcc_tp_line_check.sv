@@ -39,9 +39,6 @@ module mcc_tp_line_check
 );
 
   logic [TRACKERS-1:0] match;
-  logic                chain_arrive;
-  logic [ HSLOT_W-1:0] chain_idx;
-  logic [TRACKERS-1:0] chain_match;
   logic [TRACKERS-1:0] tail_r;
   logic [TRACKERS-1:0] tail_nxt;
   logic [TRACKERS-1:0] src_vec;
@@ -56,20 +53,18 @@ module mcc_tp_line_check
 
   assign o_conflict = (match != '0);
 
-  // A cleared row arrives empty, in a cycle without an allocation
-  assign chain_arrive = i_alloc || i_clear;
-  assign chain_idx    = i_alloc ? i_alloc_slot : i_clear_slot;
-  assign chain_match  = i_alloc ? match : '0;
-
+  // A read that took its line has its row cleared beside any allocation
   mcc_hazard_chain #(
       .ENTRIES(TRACKERS)
   ) u_chain (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_arrive      (chain_arrive),
-      .i_arrive_idx  (chain_idx),
-      .i_arrive_match(chain_match),
+      .i_arrive      (i_alloc),
+      .i_arrive_idx  (i_alloc_slot),
+      .i_arrive_match(match),
       .i_leave       (i_leave),
+      .i_clear       (i_clear),
+      .i_clear_idx   (i_clear_slot),
       .o_blocked     (o_blocked),
       .o_wait        (o_wait)
   );
@@ -172,7 +167,7 @@ module mcc_tp_line_check
   end
   a_clear_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_clear |-> !i_alloc && i_in_check[i_clear_slot] && !i_write[i_clear_slot]
+    i_clear |-> i_in_check[i_clear_slot] && !i_write[i_clear_slot]
              && o_take_ok[i_clear_slot] && i_clear_src == src_r[i_clear_slot]
              && o_wait[i_clear_slot][i_clear_src]);
   // The source of a take is the newest write the read waits for

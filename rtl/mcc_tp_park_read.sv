@@ -12,21 +12,23 @@ module mcc_tp_park_read
     input logic i_rst_n,
 
     // Slot state
-    input logic [TRACKERS-1:0]               i_cand,    // queued read behind buffered writes only
+    input logic [TRACKERS-1:0]               i_cand,      // queued read behind buffered writes only
     input logic [TRACKERS-1:0]               i_buffered,  // write with its compressed line buffered
     input logic [TRACKERS-1:0][TRACKERS-1:0] i_wait,
-    input logic [TRACKERS-1:0][HSLOT_W-1:0]  i_src,     // newest older write of the read's line
+    input logic [TRACKERS-1:0][HSLOT_W-1:0]  i_src,       // newest older write of the read's line
     input logic [TRACKERS-1:0][         2:0] i_code,
 
-    // Take: the read leaves the queue and the write buffer is read. It
-    // clears the read's wait row, so it waits for a cycle without allocation.
-    input  logic               i_alloc,
+    // Oldest of the candidates not yet picked, from the allocation order
+    output logic [TRACKERS-1:0] o_pick_cand,
+    input  logic                i_pick_valid,
+    input  logic [HSLOT_W-1:0]  i_pick_idx,
+
+    // Take: the read leaves the queue and its row of the line check is cleared
     output logic               o_take,
     output logic [HSLOT_W-1:0] o_take_slot,
     output logic [HSLOT_W-1:0] o_take_src,
 
-    // Write line buffer port, free when the burst writer does not read
-    input  logic                   i_wbuf_busy,
+    // Read port of the buffer copy, data one cycle later
     output logic                   o_wbuf_re,
     output logic [    HSLOT_W-1:0] o_wbuf_slot,
     input  logic [HOST_DATA_W-1:0] i_wbuf_data,
@@ -61,35 +63,23 @@ module mcc_tp_park_read
   logic [HOST_DATA_W-1:0] hold_data_r;
 
   // --------------------------------------------------------------------------
-  // Pick, lowest index first
+  // Pick, oldest first
   // --------------------------------------------------------------------------
 
-  if (TRACKERS > mcc_tp_pkg::FIRST_W) begin : g_width_check
-    $error("the encoder is narrower than the slot table");
-  end
-
-  logic [TRACKERS-1:0] cand;
-
-  // Upper index bits are zero for vectors narrower than the encoder
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [mcc_tp_pkg::FIRST_IDX:0] cand_first;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   for (genvar s = 0; s < TRACKERS; s++) begin : g_cand
-    assign cand[s] = i_cand[s] && !(pick_valid_r && pick_slot_r == HSLOT_W'(s))
-                  && !(src_valid_r && src_slot_r == HSLOT_W'(s));
+    assign o_pick_cand[s] = i_cand[s] && !(pick_valid_r && pick_slot_r == HSLOT_W'(s))
+                         && !(src_valid_r && src_slot_r == HSLOT_W'(s));
   end
 
-  assign cand_first = mcc_tp_pkg::first_one(mcc_tp_pkg::FIRST_W'(cand));
-  assign pick_move  = pick_valid_r && (!src_valid_r || src_done);
+  assign pick_move = pick_valid_r && (!src_valid_r || src_done);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pick_valid_r <= 1'b0;
       pick_slot_r  <= '0;
     end else if (!pick_valid_r || pick_move) begin
-      pick_valid_r <= cand_first[mcc_tp_pkg::FIRST_IDX];
-      pick_slot_r  <= HSLOT_W'(cand_first[mcc_tp_pkg::FIRST_IDX-1:0]);
+      pick_valid_r <= i_pick_valid;
+      pick_slot_r  <= i_pick_idx;
     end
   end
 
@@ -101,8 +91,9 @@ module mcc_tp_park_read
   // leaves the check, and the read then waits in the line check as before
   assign src_drop  = src_valid_r && !(i_cand[src_slot_r] && i_buffered[src_idx_r]
                                       && i_wait[src_slot_r][src_idx_r]);
-  assign o_take    = src_valid_r && !src_drop && !i_wbuf_busy && !i_alloc && !rd_r
-                  && !hold_valid_r;
+  // The buffer copy's read port serves this unit alone, and the take waits
+  // only for the held register
+  assign o_take    = src_valid_r && !src_drop && !rd_r && !hold_valid_r;
   assign src_done  = o_take || src_drop;
 
   always_ff @(posedge i_clk) begin
@@ -172,8 +163,9 @@ module mcc_tp_park_read
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_take |-> i_buffered[o_take_src] && i_cand[o_take_slot] && i_wait[o_take_slot][o_take_src]
             && ((i_wait[o_take_slot] & ~i_buffered) == '0));
-  a_take_port_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_take |-> !i_wbuf_busy && !i_alloc);
+  a_pick_cand :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pick_valid |-> o_pick_cand[i_pick_idx]);
   a_hold_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid && !i_ready |=> o_valid && $stable(

@@ -301,11 +301,11 @@ module mcc_tracker_pool
   // Write line buffer
   // ==========================================================================
 
-  logic [ WBUF_W-1:0] wbuf_rdata;
-  logic               pr_wbuf_re;
-  logic [HSLOT_W-1:0] pr_wbuf_slot;
+  logic [     WBUF_W-1:0] wbuf_rdata;
+  logic                   pr_wbuf_re;
+  logic [    HSLOT_W-1:0] pr_wbuf_slot;
+  logic [HOST_DATA_W-1:0] pr_wbuf_rdata;
 
-  // Reads of parked lines use the read port when the burst writer does not
   mcc_ram_1r1w #(
       .DEPTH(TRACKERS),
       .WIDTH(WBUF_W)
@@ -314,9 +314,24 @@ module mcc_tracker_pool
       .i_we   (cmp_valid),
       .i_waddr(cmp_slot),
       .i_wdata({cmp_strb, cmp_data}),
-      .i_re   (i_wbuf_re || pr_wbuf_re),
-      .i_raddr(i_wbuf_re ? i_wbuf_slot : pr_wbuf_slot),
+      .i_re   (i_wbuf_re),
+      .i_raddr(i_wbuf_slot),
       .o_rdata(wbuf_rdata)
+  );
+
+  // A copy of the compressed lines gives reads of buffered lines a read port
+  // of their own, so they never wait for the burst writer
+  mcc_ram_1r1w #(
+      .DEPTH(TRACKERS),
+      .WIDTH(HOST_DATA_W)
+  ) u_wbuf_take (
+      .i_clk  (i_clk),
+      .i_we   (cmp_valid),
+      .i_waddr(cmp_slot),
+      .i_wdata(cmp_data),
+      .i_re   (pr_wbuf_re),
+      .i_raddr(pr_wbuf_slot),
+      .o_rdata(pr_wbuf_rdata)
   );
 
   assign o_wbuf_data = wbuf_rdata[HOST_DATA_W-1:0];
@@ -579,6 +594,10 @@ module mcc_tracker_pool
   // decompressors never return in one cycle and the returned burst's path
   // has no select.
   logic [   TRACKERS-1:0] pr_cand;
+  logic [   TRACKERS-1:0] pr_pick_cand;
+  logic [            4:0][TRACKERS-1:0] oldest_cand;
+  logic [            4:0]               oldest_valid;
+  logic [            4:0][ HSLOT_W-1:0] oldest_idx;
   logic                   pr_valid;
   logic                   pr_ready;
   logic [    HSLOT_W-1:0] pr_slot;
@@ -595,26 +614,27 @@ module mcc_tracker_pool
   mcc_tp_park_read #(
       .TRACKERS(TRACKERS)
   ) u_park_read (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_cand     (pr_cand),
-      .i_buffered (line_buffered),
-      .i_wait     (line_wait),
-      .i_src      (line_take_src),
-      .i_code     (slot_code),
-      .i_alloc    (alloc && alloc_ok_err),
-      .o_take     (pr_take),
-      .o_take_slot(pr_take_slot),
-      .o_take_src (pr_take_src),
-      .i_wbuf_busy(i_wbuf_re),
-      .o_wbuf_re  (pr_wbuf_re),
-      .o_wbuf_slot(pr_wbuf_slot),
-      .i_wbuf_data(wbuf_rdata[HOST_DATA_W-1:0]),
-      .o_valid    (pr_valid),
-      .i_ready    (pr_ready),
-      .o_slot     (pr_slot),
-      .o_code     (pr_code),
-      .o_data     (pr_data)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cand      (pr_cand),
+      .i_buffered  (line_buffered),
+      .i_wait      (line_wait),
+      .i_src       (line_take_src),
+      .i_code      (slot_code),
+      .o_pick_cand (pr_pick_cand),
+      .i_pick_valid(oldest_valid[4]),
+      .i_pick_idx  (oldest_idx[4]),
+      .o_take      (pr_take),
+      .o_take_slot (pr_take_slot),
+      .o_take_src  (pr_take_src),
+      .o_wbuf_re   (pr_wbuf_re),
+      .o_wbuf_slot (pr_wbuf_slot),
+      .i_wbuf_data (pr_wbuf_rdata),
+      .o_valid     (pr_valid),
+      .i_ready     (pr_ready),
+      .o_slot      (pr_slot),
+      .o_code      (pr_code),
+      .o_data      (pr_data)
   );
 
   // A read-modify-write burst lands in the host port's read buffer two
@@ -734,10 +754,8 @@ module mcc_tracker_pool
                         && !(merge_valid_r && merge_idx_r == HSLOT_W'(s));
   end
 
-  // One allocation-order matrix serves the scheduler and the merge queue
-  logic [         3:0][TRACKERS-1:0] oldest_cand;
-  logic [         3:0]               oldest_valid;
-  logic [         3:0][ HSLOT_W-1:0] oldest_idx;
+  // One allocation-order matrix serves the scheduler, the merge queue and
+  // the reads of buffered lines
   logic [TRACKERS-1:0]               park_waiter;
   logic [TRACKERS-1:0]               scrub_waiter;
 
@@ -745,6 +763,7 @@ module mcc_tracker_pool
   assign oldest_cand[1]   = merge_cand;
   assign oldest_cand[2]   = park_waiter;
   assign oldest_cand[3]   = scrub_waiter;
+  assign oldest_cand[4]   = pr_pick_cand;
   assign sched_tree_valid = oldest_valid[0];
   assign sched_tree_idx   = oldest_idx[0];
   assign merge_tree_valid = oldest_valid[1];
@@ -752,7 +771,7 @@ module mcc_tracker_pool
 
   mcc_tp_oldest #(
       .ENTRIES(TRACKERS),
-      .PORTS  (4)
+      .PORTS  (5)
   ) u_oldest (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
