@@ -439,6 +439,7 @@ module tb_top;
 `endif
   `include "mcc_tests_parked.svh"
   `include "mcc_tests_forward.svh"
+  `include "mcc_tests_tp.svh"
 
   function automatic void finish_run();
     if (finishing) return;
