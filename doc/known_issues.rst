@@ -215,10 +215,11 @@ have no failing test. They are listed so that they are not lost.
        its way to the descriptor pipeline, so a segment under constant read
        demand is recompacted only when its candidate is retried after such a
        gap.
-   * - Reads taken from buffered writes
-     - At most one read is taken every third cycle, and only in a cycle with
-       no slot allocation and no burst-writer read of the write buffer, so
-       under continuous allocation such a read waits until allocation pauses.
+   * - Return of reads taken from buffered lines
+     - A taken line leaves its decompressor only in a cycle without a
+       TAG_LINE or TAG_RMW read response, because those cannot wait. Under
+       read responses in every cycle the held line waits, and the next take
+       with it (Microarchitecture document, section 6.4).
    * - Scrub-rewrite promotion
      - The promotion of a scrub rewrite that holds a waiting slot's burst is
        checked at the arbiter's unit test only, and no top-level test makes a

@@ -326,6 +326,7 @@ descriptor data             8 ways x 256 x 512 bits   1RW   16 x 256x256, two pe
 descriptor tags             8 ways x 256 x 21 bits    1RW   8 x 256x32, one per way
 duplicate tags for probes   8 ways x 256 x 21 bits    1RW   8 x 256x32, one per way
 slot write buffer           128 x 576 bits            1R1W  9 x 128x64
+slot write buffer copy      128 x 512 bits            1R1W  8 x 128x64
 host port read buffer       128 x 512 bits            1R1W  8 x 128x64
 burst writer build state    128 x 190 bits            1R1W  register files, tiled by the wrapper
 burst writer done state     128 x 60 bits             1R1W  register files, tiled by the wrapper
@@ -425,8 +426,8 @@ o_take_src. Assertion a_src_newest checks that every other write in the read's
 wait row is also in the source's wait row, which makes the source the newest
 older write.
 
-When the read is taken, its row is cleared through the chain's arrival port
-with an empty match, in a cycle without an allocation (i_clear). The read stays
+When the read is taken, its row is cleared through the chain's clear port
+(i_clear), in the same cycle as any allocation. The read stays
 in the line check until its line returns, so later writes to the line still
 wait for it and are never seen by it. A read older than a write is never in
 that write's wait row and so never sees its data. The writes the read took
@@ -617,11 +618,14 @@ valid and ready handshake, because the entry select and byte merge together
 with the compressor's first stage do not fit in one cycle.
 
 A read taken from a buffered write goes through decompression like a
-returned burst (mcc_tp_park_read). The unit picks the lowest read marked on
-o_take_ok, reads its source index in a second stage, and takes the read in a
-cycle in which the burst writer does not read the write buffer and no slot is
-allocated. The take reads the source slot's compressed line from the write
-buffer and its code from slot state. The line is held in a register and enters
+returned burst (mcc_tp_park_read). The unit picks the oldest read marked on
+o_take_ok, through a fifth port of the allocation-order matrix, reads its
+source index in a second stage, and takes the read in the next cycle in which
+the held register is free. The take reads the source slot's compressed line
+from a copy of the write buffer's data (u_wbuf_take), which every compression
+writes beside the write buffer and whose read port serves the take alone, and
+its code from slot state. Neither an allocation nor the burst writer's reads of
+the write buffer delay a take. The line is held in a register and enters
 a second decompressor at granule 0 in the first cycle without a TAG_LINE or a
 TAG_RMW read response, so the two decompressors never return in the same
 cycle, and the returned burst's path into the first decompressor gains no
@@ -635,6 +639,26 @@ until it is allocated again, because its buffer entry is written only by its
 own compression, and a source in the read's wait row has not left the check,
 so it is not released in the take cycle or the next. One read is taken every
 third cycle at most.
+
+A read becomes a candidate in the cycle after its allocation when every write
+it waits for is buffered by then, and otherwise in the cycle after the last of
+them is buffered. Its bound is given in the following table, where n is the
+number of reads taken or dropped before it from the cycle it becomes a
+candidate (at most the two already picked and the older candidates) and w is
+the number of cycles in that time in which the held line waits because a
+TAG_LINE or TAG_RMW read response arrives.
+
+==============================  ==============================================
+Case                            Cycles from becoming a candidate to the take
+==============================  ==============================================
+No other candidate, held free   2 (3 from the allocation)
+General                         at most 2 + 3n + w
+==============================  ==============================================
+
+The bound holds at any allocation rate and any use of the write buffer by the
+burst writer. Only the return path, which TAG_LINE responses take first because
+they cannot wait, adds w. The first case is checked under an allocation in
+every cycle by ``verif_tp_buffered_read_load`` (``make test``).
 
 Assertion a_take_ready checks that the source is buffered, is in the read's
 wait row, and that every write of the row is buffered. Assertion
