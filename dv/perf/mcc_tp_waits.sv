@@ -39,7 +39,9 @@ module mcc_tp_waits
     input logic                             ret_emit,
     input logic               [HSLOT_W-1:0] ret_slot,
     input logic              [TRACKERS-1:0] release_vec,
-    input logic              [TRACKERS-1:0] line_blocked
+    input logic              [TRACKERS-1:0] line_blocked,
+    input logic                             pr_take,
+    input logic               [HSLOT_W-1:0] pr_take_slot
 );
 
   // Steps of one read, in cycles from the previous step
@@ -51,6 +53,7 @@ module mcc_tp_waits
   typedef struct {
     longint unsigned t[STEPS+1];
     bit              read;
+    bit              taken;  // line taken from a buffered write, never offered
     bit              access;
     int unsigned     blocked;
     int unsigned     stalled;
@@ -102,6 +105,14 @@ module mcc_tp_waits
   bit              g_on[TRACKERS];
   longint unsigned g_count, g_sum[3], g_max[3];
 
+  // Offers to the descriptor pipeline in the measured phase, by operation
+  // (retry counts unparked writes), and reads accepted while an older read
+  // of the measured phase still waited unblocked before the pipeline
+  longint unsigned offer_op[16];
+  longint unsigned offer_retry;
+  longint unsigned inversions, inversion_reads, inversion_max;
+  longint unsigned write_head;  // refused cycles with a write offered and a read waiting
+
   initial begin
     enabled = $test$plusargs("tp_waits");
     skip    = 0;
@@ -146,6 +157,7 @@ module mcc_tp_waits
       end else if (alloc && !i_req.write && i_req.err == RESP_OKAY) begin
         mcc_waits_pkg::measuring = 1'b1;
         slot[free_slot].read   = 1'b1;
+        slot[free_slot].taken  = 1'b0;
         slot[free_slot].access = 1'b0;
         slot[free_slot].blocked = 0;
         slot[free_slot].stalled = 0;
@@ -193,6 +205,31 @@ module mcc_tp_waits
         end
       end
       if (o_pipe_valid && i_pipe_ready && int'(o_pipe_req.slot) < TRACKERS
+          && mcc_waits_pkg::measuring) begin
+        automatic int taken = int'(o_pipe_req.slot);
+        offer_op[o_pipe_req.op]++;
+        if (o_pipe_req.retry) offer_retry++;
+        if (slot[taken].read) begin
+          automatic longint unsigned older = 0;
+          for (int s = 0; s < TRACKERS; s++)
+            if (s != taken && slot[s].read && !slot[s].taken && slot[s].t[1] == slot[s].t[0]
+                && !line_blocked[s]
+                && slot[s].t[0] < slot[taken].t[0]) begin
+              older++;
+              if (now - slot[s].t[0] > inversion_max) inversion_max = now - slot[s].t[0];
+            end
+          inversions += older;
+          if (older != 0) inversion_reads++;
+        end
+      end
+      if (o_pipe_valid && !i_pipe_ready && mcc_waits_pkg::measuring
+          && (o_pipe_req.op == OP_WRITE || o_pipe_req.op == OP_PWRITE)) begin
+        automatic bit waiting = 1'b0;
+        for (int s = 0; s < TRACKERS; s++)
+          if (slot[s].read && !slot[s].taken && slot[s].t[1] == slot[s].t[0]) waiting = 1'b1;
+        if (waiting) write_head++;
+      end
+      if (o_pipe_valid && i_pipe_ready && int'(o_pipe_req.slot) < TRACKERS
           && slot[int'(o_pipe_req.slot)].read) begin
         for (int k = 1; k <= STEPS; k++) slot[int'(o_pipe_req.slot)].t[k] = now;
       end
@@ -200,6 +237,7 @@ module mcc_tp_waits
         for (int k = 2; k <= STEPS; k++) slot[int'(i_bop.slot)].t[k] = now;
         slot[int'(i_bop.slot)].access = (i_bop.kind == BOP_READ);
       end
+      if (pr_take) slot[pr_take_slot].taken = 1'b1;
       if (o_pipe_valid && !i_pipe_ready) pipe_stall++;
       for (int s = 0; s < TRACKERS; s++) begin
         if (slot[s].read && slot[s].t[1] == slot[s].t[0]) begin
@@ -235,6 +273,11 @@ module mcc_tp_waits
       $display("tp_waits: %0d reads after the first %0d, cycles per step (mean, max, histogram in bins of %0d)",
                reads, skip, BIN_W);
       $display("tp_waits: %0d cycles with a pipeline request refused", pipe_stall);
+      $display("tp_waits: offers accepted by the pipeline, read %0d, partial-write first pass %0d, write %0d, partial-write second pass %0d, unparked writes %0d",
+               offer_op[OP_READ], offer_op[OP_PREAD], offer_op[OP_WRITE], offer_op[OP_PWRITE],
+               offer_retry);
+      $display("tp_waits: reads accepted while an older unblocked read waited %0d (older reads %0d, longest wait %0d), refused cycles with a write offered and a read waiting %0d",
+               inversion_reads, inversions, inversion_max, write_head);
       for (int k = 0; k < STEPS; k++) begin
         automatic string line = "";
         for (int b = 0; b < BINS; b++) line = {line, $sformatf(" %0d", histogram[k][b])};
@@ -294,7 +337,9 @@ bind mcc_tracker_pool mcc_tp_waits #(
     .ret_emit    (ret_emit),
     .ret_slot    (ret_slot),
     .release_vec (release_vec),
-    .line_blocked(line_blocked)
+    .line_blocked(line_blocked),
+    .pr_take     (pr_take),
+    .pr_take_slot(pr_take_slot)
 );
 
 // Downstream AR of each line read and the read channel's use
