@@ -434,6 +434,32 @@ that write's wait row and so never sees its data. The writes the read took
 from keep their order and their burst release. Assertion a_line_exclusive
 allows a taken read beside the writes of its row at the take only.
 
+Slots in PH_QUEUE that the line check does not block are offered to the
+descriptor pipeline oldest first in allocation order, through the first port
+of the allocation-order matrix, whatever their operation. The operations are
+listed in the following table.
+
+==============  ===========================================================
+Operation       Queued
+==============  ===========================================================
+OP_READ         at allocation, unless sent to the pipeline at once
+OP_PREAD        at allocation, unless sent to the pipeline at once
+OP_WRITE        when the compressor writes the line into the write buffer
+OP_PWRITE       when the merged line of a partial write is compressed
+OP_WRITE retry  when an unpark queues a parked write again
+==============  ===========================================================
+
+The pick is made a cycle ahead into a register, and the request register
+holds the offer until the pipeline takes it. A new read or partial write goes
+to the request register at its allocation when nothing else waits. The oldest
+waiting read is therefore offered first among reads, and a write second pass
+never waits behind a younger slot, so it is never starved. The read-wait
+monitor of ``verif_perf_worst_read`` (``dv/perf/mcc_tp_waits.sv``, seeds 1 to
+4) counted no read accepted by the pipeline while an older unblocked read waited.
+Giving reads priority over writes, with one pick in four for a waiting write,
+was measured with the same row and gave a worse mean wait before the pipeline
+(148 to 154 cycles against 136 to 141), so the order stays by age.
+
 6.2 Burst check
 ---------------
 
