@@ -595,9 +595,6 @@ module mcc_tracker_pool
   // has no select.
   logic [   TRACKERS-1:0] pr_cand;
   logic [   TRACKERS-1:0] pr_pick_cand;
-  logic [            4:0][TRACKERS-1:0] oldest_cand;
-  logic [            4:0]               oldest_valid;
-  logic [            4:0][ HSLOT_W-1:0] oldest_idx;
   logic                   pr_valid;
   logic                   pr_ready;
   logic [    HSLOT_W-1:0] pr_slot;
@@ -606,6 +603,11 @@ module mcc_tracker_pool
   logic                   pr_dec_valid;
   logic [HOST_DATA_W-1:0] pr_dec_line;
   logic [    HSLOT_W-1:0] pr_dec_slot;
+
+  // Allocation-order selects, the take's pick among them
+  logic [4:0][TRACKERS-1:0] oldest_cand;
+  logic [4:0]               oldest_valid;
+  logic [4:0][ HSLOT_W-1:0] oldest_idx;
 
   for (genvar s = 0; s < TRACKERS; s++) begin : g_pr_cand
     assign pr_cand[s] = (phase[s] == PH_QUEUE) && !is_write[s] && line_take_ok[s];
@@ -756,8 +758,8 @@ module mcc_tracker_pool
 
   // One allocation-order matrix serves the scheduler, the merge queue and
   // the reads of buffered lines
-  logic [TRACKERS-1:0]               park_waiter;
-  logic [TRACKERS-1:0]               scrub_waiter;
+  logic [TRACKERS-1:0] park_waiter;
+  logic [TRACKERS-1:0] scrub_waiter;
 
   assign oldest_cand[0]   = queue_cand;
   assign oldest_cand[1]   = merge_cand;
