@@ -683,8 +683,10 @@ General                         at most 2 + 3n + w
 
 The bound holds at any allocation rate and any use of the write buffer by the
 burst writer. Only the return path, which TAG_LINE responses take first because
-they cannot wait, adds w. The first case is checked under an allocation in
-every cycle by ``verif_tp_buffered_read_load`` (``make test``).
+they cannot wait, adds w. ``verif_tp_buffered_read_load`` (``make test``)
+checks the first case under an allocation in every cycle, and the general case
+on four burst reads of 8 buffered lines each, where the bound was met with no
+slack.
 
 Assertion a_take_ready checks that the source is buffered, is in the read's
 wait row, and that every write of the row is buffered. Assertion

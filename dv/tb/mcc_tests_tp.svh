@@ -10,6 +10,8 @@
   // (Microarchitecture document, section 6.4)
   localparam int TP_TAKE_BOUND = 3;
   localparam int TP_MARGIN     = 16;
+  localparam int TP_GROUP      = 8;
+  localparam int TP_GROUPS     = 4;
   localparam int TP_WAIT       = 20_000;
 
   // ==========================================================================
@@ -40,7 +42,12 @@
   // followed by a read R of L once W's line is buffered. R must take W's line
   // from the write buffer within TP_TAKE_BOUND cycles of its allocation, with
   // a slot allocated in every cycle around it, return W's data with OKAY and
-  // finish before W's response, which the slow DRAM writes hold back.
+  // finish before W's response, which the slow DRAM writes hold back. Then
+  // TP_GROUP lines of one segment are written and read in one burst, so
+  // their reads are candidates together, and each must be taken within
+  // 2 + 3n + w cycles of becoming a candidate, n counting the reads taken or
+  // dropped before it in that time and w the cycles in which the held line
+  // waited for the return path.
   task automatic t_tp_buffered_read_load();
     bit [39:0]       line_addr;
     bit [511:0]      new_line;
@@ -62,6 +69,16 @@
     mcc_axi_txn      w_txn;
     mcc_axi_txn      r_txn;
     mcc_axi_txn      back;
+    bit [33:0]       group_first = '1;
+    bit              g_on[128];
+    bit              g_cand[128];
+    bit              g_taken[128];
+    longint unsigned g_alloc[128], g_cand_at[128], g_take_at[128];
+    int              g_n[128], g_w[128];
+    int              g_slots[$];
+    int              g_worst_slack = 1 << 30;
+    int              g_checked = 0;
+    int              g_queued_max = 0;
 
     init_block(256, 1024);
     // descriptors of the load segments cached
@@ -97,6 +114,36 @@
             && int'(u_dut.u_tracker_pool.pr_take_slot) == r_slot) begin
           r_taken = 1'b1;
           r_take  = cycle;
+        end
+        // reads of the group: candidate, take, and the takes, drops and
+        // held-line waits in between
+        for (int s = 0; s < 128; s++) begin
+          if (!g_on[s] || g_taken[s]) continue;
+          if (!g_cand[s] && u_dut.u_tracker_pool.pr_cand[s]) begin
+            g_cand[s]    = 1'b1;
+            g_cand_at[s] = cycle;
+          end
+          if (!g_cand[s]) continue;
+          if (u_dut.u_tracker_pool.pr_take && int'(u_dut.u_tracker_pool.pr_take_slot) == s) begin
+            g_taken[s]   = 1'b1;
+            g_take_at[s] = cycle;
+          end else begin
+            if (u_dut.u_tracker_pool.pr_take) g_n[s]++;
+            if (u_dut.u_tracker_pool.u_park_read.src_drop) g_n[s]++;
+            if (u_dut.u_tracker_pool.u_park_read.hold_valid_r && !u_dut.u_tracker_pool.pr_ready)
+              g_w[s]++;
+          end
+        end
+        if (u_dut.u_tracker_pool.alloc && !u_dut.u_tracker_pool.i_req.write
+            && u_dut.u_tracker_pool.i_req.line_addr[33:5] == group_first[33:5]) begin
+          automatic int s = int'(u_dut.u_tracker_pool.free_slot);
+          g_on[s]    = 1'b1;
+          g_cand[s]  = 1'b0;
+          g_taken[s] = 1'b0;
+          g_alloc[s] = cycle;
+          g_n[s]     = 0;
+          g_w[s]     = 0;
+          g_slots.push_back(s);
         end
       end
     join_none
@@ -166,6 +213,68 @@
       if (r_txn.t_done - r_txn.t_addr > worst_latency) worst_latency = r_txn.t_done - r_txn.t_addr;
       checked++;
     end
+
+    // groups of reads that are candidates together
+    for (int g = 0; g < TP_GROUPS; g++) begin
+      bit [511:0]  group_line[TP_GROUP];
+      mcc_axi_txn  group_w[TP_GROUP];
+      mcc_axi_txn  group_r;
+      int          queued;
+      group_first = {29'(200 + g), 5'd0};
+      target      = '1;
+      g_slots.delete();
+      for (int i = 0; i < TP_GROUP; i++) begin
+        group_line[i] = make_line(1 + (g + i) % 7);
+        group_w[i]    = write_line(8'h11, {29'(200 + g), 5'(i), 6'd0}, group_line[i]);
+      end
+      // every write allocated and buffered before the burst read
+      do begin
+        @(posedge clk);
+        queued = 0;
+        for (int s = 0; s < 128; s++)
+          if (u_dut.u_tracker_pool.is_write[s] && u_dut.u_tracker_pool.wbuf_ok[s]
+              && u_dut.u_tracker_pool.in_check[s]
+              && u_dut.u_tracker_pool.line_addr_r[s][33:5] == group_first[33:5])
+            queued++;
+      end while (queued < TP_GROUP);
+      group_r = u_host.read(8'h22, {29'(200 + g), 11'd0}, 8'(TP_GROUP - 1), 3'd6, BURST_INCR);
+      tp_wait(group_r, $sformatf("burst read of group %0d", g));
+      foreach (group_w[i]) tp_wait(group_w[i], $sformatf("write %0d of group %0d", i, g));
+      for (int i = 0; i < TP_GROUP; i++) begin
+        if (group_r.resp[i] != 2'b00 || group_r.data[i] != group_line[i])
+          fail($sformatf("group %0d line %0d: resp %0d or data not the write's", g, i,
+                         group_r.resp[i]));
+        if (group_r.t_done >= group_w[i].t_done)
+          fail($sformatf("group %0d: burst read finished after the response of write %0d", g, i));
+      end
+      if (g_slots.size() != TP_GROUP)
+        fail($sformatf("group %0d: %0d reads allocated, expected %0d", g, g_slots.size(),
+                       TP_GROUP));
+      queued = 0;
+      foreach (g_slots[i]) begin
+        automatic int s = g_slots[i];
+        automatic int bound;
+        g_on[s] = 1'b0;
+        if (!g_cand[s] || !g_taken[s]) begin
+          fail($sformatf("group %0d read in slot %0d: candidate %0d, taken %0d", g, s, g_cand[s],
+                         g_taken[s]));
+          continue;
+        end
+        if (g_cand_at[s] != g_alloc[s] + 1)
+          fail($sformatf("group %0d read in slot %0d: candidate %0d cycles after allocation", g,
+                         s, g_cand_at[s] - g_alloc[s]));
+        bound = 2 + 3 * g_n[s] + g_w[s];
+        if (int'(g_take_at[s] - g_cand_at[s]) > bound)
+          fail($sformatf("group %0d read in slot %0d: taken %0d cycles after becoming a candidate, bound %0d (n %0d, w %0d)",
+                         g, s, g_take_at[s] - g_cand_at[s], bound, g_n[s], g_w[s]));
+        if (bound - int'(g_take_at[s] - g_cand_at[s]) < g_worst_slack)
+          g_worst_slack = bound - int'(g_take_at[s] - g_cand_at[s]);
+        if (g_n[s] > g_queued_max) g_queued_max = g_n[s];
+        g_checked++;
+      end
+    end
+    group_first = '1;
+
     load_on   = 1'b0;
     load_done = 1'b1;
     wait_all();
@@ -190,4 +299,8 @@
     figure("read of a buffered line, allocation to take under full allocation", real'(worst_take),
            "cycles", $sformatf("<= %0d", TP_TAKE_BOUND), worst_take <= TP_TAKE_BOUND);
     $display("tp: worst host latency of those reads %0d cycles", worst_latency);
+    $display("tp: %0d group reads checked against 2 + 3n + w, least slack %0d cycles, most reads taken before one %0d",
+             g_checked, g_worst_slack, g_queued_max);
+    if (g_checked != TP_GROUPS * TP_GROUP)
+      fail($sformatf("%0d group reads checked, expected %0d", g_checked, TP_GROUPS * TP_GROUP));
   endtask
