@@ -688,6 +688,12 @@ checks the first case under an allocation in every cycle, and the general case
 on four burst reads of 8 buffered lines each, where the bound was met with no
 slack.
 
+The copy, the fifth select port and the clear port cost the tracker pool 11,028
+cells and an area of 3,644 at full size, from 424,730 cells and 61,296 to
+435,758 and 64,940 (``make synth`` with TOP=mcc_tracker_pool and
+FULL_PARAMS=TRACKERS=128). Its latest path still runs from the response into
+the decompressor and misses the clock by 16 ps, against 17 ps before.
+
 Assertion a_take_ready checks that the source is buffered, is in the read's
 wait row, and that every write of the row is buffered. Assertion
 a_park_take_entry checks that it is a write of the same line whose buffer entry
