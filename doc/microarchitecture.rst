@@ -457,8 +457,9 @@ never waits behind a younger slot, so it is never starved. The read-wait
 monitor of ``verif_perf_worst_read`` (``dv/perf/mcc_tp_waits.sv``, seeds 1 to
 4) counted no read accepted by the pipeline while an older unblocked read waited.
 Giving reads priority over writes, with one pick in four for a waiting write,
-was measured with the same row and gave a worse mean wait before the pipeline
-(148 to 154 cycles against 136 to 141), so the order stays by age.
+gave a worse mean wait before the pipeline on the same row and seeds (148 to
+154 cycles against 136 to 141, the ``verif_perf_worst_read`` row of
+``make test`` run with ``--seed``), so the order stays by age.
 
 6.2 Burst check
 ---------------
@@ -668,7 +669,7 @@ third cycle at most.
 
 A read becomes a candidate in the cycle after its allocation when every write
 it waits for is buffered by then, and otherwise in the cycle after the last of
-them is buffered. Its bound is given in the following table, where n is the
+them leaves the compressor. Its bound is given in the following table, where n is the
 number of reads taken or dropped before it from the cycle it becomes a
 candidate (at most the two already picked and the older candidates) and w is
 the number of cycles in that time in which the held line waits because a
