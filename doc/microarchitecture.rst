@@ -373,6 +373,7 @@ descriptor data             8 ways x 256 x 512 bits   1RW   16 x 256x256, two pe
 descriptor tags             8 ways x 256 x 21 bits    1RW   8 x 256x32, one per way
 duplicate tags for probes   8 ways x 256 x 21 bits    1RW   8 x 256x32, one per way
 slot write buffer           128 x 576 bits            1R1W  9 x 128x64
+slot write buffer copy      128 x 512 bits            1R1W  8 x 128x64
 host port read buffer       128 x 512 bits            1R1W  8 x 128x64
 burst writer build state    128 x 190 bits            1R1W  register files, tiled by the wrapper
 burst writer done state     128 x 60 bits             1R1W  register files, tiled by the wrapper
@@ -472,13 +473,40 @@ o_take_src. Assertion a_src_newest checks that every other write in the read's
 wait row is also in the source's wait row, which makes the source the newest
 older write.
 
-When the read is taken, its row is cleared through the chain's arrival port
-with an empty match, in a cycle without an allocation (i_clear). The read stays
+When the read is taken, its row is cleared through the chain's clear port
+(i_clear), in the same cycle as any allocation. The read stays
 in the line check until its line returns, so later writes to the line still
 wait for it and are never seen by it. A read older than a write is never in
 that write's wait row and so never sees its data. The writes the read took
 from keep their order and their burst release. Assertion a_line_exclusive
 allows a taken read beside the writes of its row at the take only.
+
+Slots in PH_QUEUE that the line check does not block are offered to the
+descriptor pipeline oldest first in allocation order, through the first port
+of the allocation-order matrix, whatever their operation. The operations are
+listed in the following table.
+
+==============  ===========================================================
+Operation       Queued
+==============  ===========================================================
+OP_READ         at allocation, unless sent to the pipeline at once
+OP_PREAD        at allocation, unless sent to the pipeline at once
+OP_WRITE        when the compressor writes the line into the write buffer
+OP_PWRITE       when the merged line of a partial write is compressed
+OP_WRITE retry  when an unpark queues a parked write again
+==============  ===========================================================
+
+The pick is made a cycle ahead into a register, and the request register
+holds the offer until the pipeline takes it. A new read or partial write goes
+to the request register at its allocation when nothing else waits. The oldest
+waiting read is therefore offered first among reads, and a write second pass
+never waits behind a younger slot, so it is never starved. The read-wait
+monitor of ``verif_perf_worst_read`` (``dv/perf/mcc_tp_waits.sv``, seeds 1 to
+4) counted no read accepted by the pipeline while an older unblocked read waited.
+Giving reads priority over writes, with one pick in four for a waiting write,
+gave a worse mean wait before the pipeline on the same row and seeds (148 to
+154 cycles against 136 to 141, the ``verif_perf_worst_read`` row of
+``make test`` run with ``--seed``), so the order stays by age.
 
 6.2 Burst check
 ---------------
@@ -664,11 +692,14 @@ valid and ready handshake, because the entry select and byte merge together
 with the compressor's first stage do not fit in one cycle.
 
 A read taken from a buffered write goes through decompression like a
-returned burst (mcc_tp_park_read). The unit picks the lowest read marked on
-o_take_ok, reads its source index in a second stage, and takes the read in a
-cycle in which the burst writer does not read the write buffer and no slot is
-allocated. The take reads the source slot's compressed line from the write
-buffer and its code from slot state. The line is held in a register and enters
+returned burst (mcc_tp_park_read). The unit picks the oldest read marked on
+o_take_ok, through a fifth port of the allocation-order matrix, reads its
+source index in a second stage, and takes the read in the next cycle in which
+the held register is free. The take reads the source slot's compressed line
+from a copy of the write buffer's data (u_wbuf_take), which every compression
+writes beside the write buffer and whose read port serves the take alone, and
+its code from slot state. Neither an allocation nor the burst writer's reads of
+the write buffer delay a take. The line is held in a register and enters
 a second decompressor at granule 0 in the first cycle without a TAG_LINE or a
 TAG_RMW read response, so the two decompressors never return in the same
 cycle, and the returned burst's path into the first decompressor gains no
@@ -682,6 +713,34 @@ until it is allocated again, because its buffer entry is written only by its
 own compression, and a source in the read's wait row has not left the check,
 so it is not released in the take cycle or the next. One read is taken every
 third cycle at most.
+
+A read becomes a candidate in the cycle after its allocation when every write
+it waits for is buffered by then, and otherwise in the cycle after the last of
+them leaves the compressor. Its bound is given in the following table, where n is the
+number of reads taken or dropped before it from the cycle it becomes a
+candidate (at most the two already picked and the older candidates) and w is
+the number of cycles in that time in which the held line waits because a
+TAG_LINE or TAG_RMW read response arrives.
+
+==============================  ==============================================
+Case                            Cycles from becoming a candidate to the take
+==============================  ==============================================
+No other candidate, held free   2 (3 from the allocation)
+General                         at most 2 + 3n + w
+==============================  ==============================================
+
+The bound holds at any allocation rate and any use of the write buffer by the
+burst writer. Only the return path, which TAG_LINE responses take first because
+they cannot wait, adds w. ``verif_tp_buffered_read_load`` (``make test``)
+checks the first case under an allocation in every cycle, and the general case
+on four burst reads of 8 buffered lines each, where the bound was met with no
+slack.
+
+The copy, the fifth select port and the clear port cost the tracker pool 11,028
+cells and an area of 3,644 at full size, from 424,730 cells and 61,296 to
+435,758 and 64,940 (``make synth`` with TOP=mcc_tracker_pool and
+FULL_PARAMS=TRACKERS=128). Its latest path still runs from the response into
+the decompressor and misses the clock by 16 ps, against 17 ps before.
 
 Assertion a_take_ready checks that the source is buffered, is in the read's
 wait row, and that every write of the row is buffered. Assertion
