@@ -437,10 +437,10 @@ module tb_top;
   `include "mcc_tests_redesign.svh"
   `include "mcc_tests_release.svh"
   `include "mcc_tests_gate.svh"
+  `include "mcc_tests_tp.svh"
 `endif
   `include "mcc_tests_parked.svh"
   `include "mcc_tests_forward.svh"
-  `include "mcc_tests_tp.svh"
 
   function automatic void finish_run();
     if (finishing) return;
