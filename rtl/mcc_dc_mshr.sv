@@ -84,6 +84,10 @@ module mcc_dc_mshr
   input  logic [WBQ-1:0]        i_wbq_retire,
   input  logic                  i_fill,
   input  logic [ID_W-1:0]     i_fill_id,
+
+  // Head of the filled list, answered from the fill in its own cycle
+  output pipe_req_t             o_fill_head_req,
+  input  logic                  i_fill_take,
   input  logic [ID_W-1:0]     i_info_id,
   output logic [SEG_W-1:0]      o_info_seg,
   output logic [WAY_W-1:0]      o_info_way,
@@ -306,6 +310,52 @@ module mcc_dc_mshr
     o_replay_req.age  = head.age;
   end
 
+  // The head of the filled list is read beside the replay offer. The entry
+  // is waiting for its fill, so it is never the offered entry.
+  logic [ENTRIES-1:0]        fill_hot;
+  logic [SIDX_W-1:0]         fill_head_idx;
+  logic [SIDX_W-1:0]         fill_tail_idx;
+  logic [SEG_W-1:0]          fill_seg;
+  logic [ELEMENTS-1:0]       fill_head_hot;
+  logic [$bits(entry_t)-1:0] fill_head_bits;
+  entry_t                    fill_head;
+  logic [SIDX_W-1:0]         fill_head_next;
+  logic                      fill_take_single;
+
+  always_comb begin
+    fill_hot      = id_hot(i_fill_id);
+    fill_head_idx = '0;
+    fill_tail_idx = '0;
+    fill_seg      = '0;
+    for (int m = 0; m < ENTRIES; m++) begin
+      fill_head_idx |= head_r[m] & {SIDX_W{fill_hot[m]}};
+      fill_tail_idx |= tail_r[m] & {SIDX_W{fill_hot[m]}};
+      fill_seg      |= seg_r[m] & {SEG_W{fill_hot[m]}};
+    end
+    fill_head_hot  = slot_hot(fill_head_idx);
+    fill_head_bits = '0;
+    fill_head_next = '0;
+    for (int k = 0; k < ELEMENTS; k++) begin
+      fill_head_bits |= entry_r[k] & {$bits(entry_t){fill_head_hot[k]}};
+      fill_head_next |= next_r[k] & {SIDX_W{fill_head_hot[k]}};
+    end
+    fill_head = entry_t'(fill_head_bits);
+  end
+
+  assign fill_take_single = i_fill_take && (fill_head_idx == fill_tail_idx);
+
+  // Deallocate elements are never taken here, so the slot is the element
+  always_comb begin
+    o_fill_head_req      = '0;
+    o_fill_head_req.op   = fill_head.op;
+    o_fill_head_req.slot = SLOT_W'(fill_head_idx);
+    o_fill_head_req.seg  = fill_seg;
+    o_fill_head_req.line = fill_head.line;
+    o_fill_head_req.code = fill_head.code;
+    o_fill_head_req.size = fill_head.size;
+    o_fill_head_req.age  = fill_head.age;
+  end
+
   // ==========================================================================
   // Release
   // ==========================================================================
@@ -432,12 +482,10 @@ module mcc_dc_mshr
   // ==========================================================================
 
   logic [ENTRIES-1:0] req_hot;
-  logic [ENTRIES-1:0] fill_hot;
   logic [ENTRIES-1:0] lock_hot;
   logic [ENTRIES-1:0] alloc_hot;
 
   assign req_hot   = req_hot_r;
-  assign fill_hot  = id_hot(i_fill_id);
   assign lock_hot  = id_hot(i_lock_id);
   assign alloc_hot = id_hot(i_alloc_id);
 
@@ -705,7 +753,8 @@ module mcc_dc_mshr
   // An append to an empty list, or to one whose last element leaves now,
   // starts the list afresh
   assign replay_hot    = cand_hot_r;
-  assign append_starts = !append_busy || (take_single && o_replay_id == i_append_id);
+  assign append_starts = !append_busy || (take_single && o_replay_id == i_append_id)
+                       || (fill_take_single && i_fill_id == i_append_id);
 
   // A parked write sent again while its segment is locked for recompaction
   // goes ahead of the writes that merged into the lock, behind earlier
@@ -734,6 +783,13 @@ module mcc_dc_mshr
             busy_r[m] <= 1'b0;
           end else begin
             head_r[m] <= head_next;
+          end
+        end
+        if (i_fill_take && fill_hot[m]) begin
+          if (fill_take_single) begin
+            busy_r[m] <= 1'b0;
+          end else begin
+            head_r[m] <= fill_head_next;
           end
         end
 
@@ -845,6 +901,8 @@ module mcc_dc_mshr
     32'(free_count_r) == 32'(free_head_valid_r) + 32'(free_q_count_r));
   a_take_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_replay_take |-> o_replay_valid);
+  a_fill_take_one : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_fill_take |-> i_fill && !i_replay_take && 32'(fill_head_idx) < SLOTS);
   a_filled_list_nonempty : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_fill |-> busy_r[i_fill_id]);
   a_ids_in_range : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
@@ -863,7 +921,8 @@ module mcc_dc_mshr
     if (!i_rst_n || i_clear) begin
       queued_r <= '0;
     end else begin
-      queued_r <= (queued_r & ~(i_replay_take ? head_hot : '0))
+      queued_r <= (queued_r & ~(i_replay_take ? head_hot : '0)
+                             & ~(i_fill_take ? fill_head_hot : '0))
                 | (i_append ? ELEMENTS'(1) << append_slot : '0);
     end
   end
@@ -872,6 +931,8 @@ module mcc_dc_mshr
     i_append && i_append_req.op == OP_DEALLOC |-> dl_pick != '0);
   a_element_not_queued : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_append |-> !queued_r[append_slot]);
+  a_fill_take_queued : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_fill_take |-> queued_r[fill_head_idx]);
 `endif
 
 endmodule

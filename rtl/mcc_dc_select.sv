@@ -25,6 +25,11 @@ module mcc_dc_select
   input  logic                             i_wb_hit,
   input  desc_t                            i_wb_desc,
 
+  // Read answered from its fill, which took the RAM port instead of a read
+  input  logic                             i_fill,
+  input  logic [WAY_W-1:0]                 i_fill_way,
+  input  desc_t                            i_fill_desc,
+
   // Hit and the current descriptor
   output logic [DESC_WAYS-1:0]             o_way_match,
   output logic                             o_hit,
@@ -48,9 +53,11 @@ module mcc_dc_select
     end
   endfunction
 
+  // The RAM outputs are stale after a fill, so the filled way is the match
   always_comb begin
     for (int w = 0; w < DESC_WAYS; w++) begin
-      o_way_match[w] = i_valid[w] && (i_tag_rd[w] == i_tag);
+      o_way_match[w] = (i_valid[w] && !i_fill && (i_tag_rd[w] == i_tag))
+                     || (i_fill && i_fill_way == WAY_W'(w));
     end
   end
 
@@ -62,8 +69,8 @@ module mcc_dc_select
   always_comb begin
     if (i_fwd) begin
       o_desc = i_fwd_desc;
-    end else if (i_wb_hit) begin
-      o_desc = i_wb_desc;
+    end else if (i_wb_hit || i_fill) begin
+      o_desc = i_fill ? i_fill_desc : i_wb_desc;
     end else begin
       o_desc = desc_t'({i_data_hi[o_way_sel], i_data_lo[o_way_sel]});
     end

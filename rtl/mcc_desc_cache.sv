@@ -228,7 +228,9 @@ module mcc_desc_cache
   pipe_req_t                 b_req_r;
   src_e                      b_src_r;
   logic [ENT_W-1:0]         b_mshr_r;
-  desc_t                     b_bg_desc_r;
+  desc_t                     b_carry_desc_r;
+  logic                      b_fill_r;
+  logic [WAY_W-1:0]          b_fill_way_r;
   logic                      b_wb_hit_r;
   logic [WB_IDX_W-1:0]       b_wb_idx_r;
   logic [WAY_W-1:0]          b_flush_way_r;
@@ -297,6 +299,8 @@ module mcc_desc_cache
   logic                      mfill_take;
   logic                      fill_mshr_go;
   logic [ENT_W-1:0]         fill_mshr_id;
+  pipe_req_t                 fill_head_req;
+  logic                      fill_answer;
   logic [SEG_W-1:0]          mshr_info_seg;
   logic [WAY_W-1:0]          mshr_info_way;
   logic                      release_valid;
@@ -446,6 +450,7 @@ module mcc_desc_cache
   logic [WAY_W-1:0]          fill_way;
   logic                      fill_defer;
   logic                      fill_write;
+  logic                      mark_stall;
 
   assign fill_demand  = !fill_head.pf || pf_info_promoted;
   assign fill_mshr_id = fill_head.pf ? pf_info_mshr : ENT_W'(fill_head.id);
@@ -468,6 +473,14 @@ module mcc_desc_cache
                           || (!fill_head.bad && (fill_clean != '0) && !pf_info_stale
                               && !(mark_block && fill_seg == mark_block_seg)));
   assign fill_mshr_go = fill_pop && fill_demand && !fill_own;
+
+  // A demand fill also answers the first read waiting on it. That read goes
+  // to the compare stage with the filled way and descriptor, so it takes no
+  // lookup cycle of its own and the RAM port stays with the fill. Writes and
+  // background operations replay by lookup, because placement forwards only
+  // from the update stage and the write buffer.
+  assign fill_answer  = fill_mshr_go && !mark_stall
+                      && (fill_head_req.op == OP_READ || fill_head_req.op == OP_PREAD);
   assign pf_done      = fill_pop && fill_head.pf;
 
   // Room for whatever the request may produce
@@ -546,7 +559,6 @@ module mcc_desc_cache
   logic                      grant_replay;
   logic                      grant_promote;
   logic                      grant_mark;
-  logic                      mark_stall;
   logic [BG_PORTS-1:0]       grant_bg;
   logic                      grant_req;
   logic                      a_lookup;
@@ -636,13 +648,22 @@ module mcc_desc_cache
       b_valid_r <= 1'b0;
       bg_last_r <= 1'b0;
     end else begin
-      b_valid_r <= a_lookup;
+      b_valid_r <= a_lookup || fill_answer;
       if (grant_bg != '0) begin
         bg_last_r <= bg_pick;
       end
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_init) begin
+      b_fill_r <= 1'b0;
+    end else begin
+      b_fill_r <= fill_answer;
+    end
+  end
+
+  // The carried descriptor is a background install or the fill that answers
   always_ff @(posedge i_clk) begin
     if (a_lookup) begin
       b_req_r       <= a_req;
@@ -651,9 +672,17 @@ module mcc_desc_cache
       b_wb_hit_r    <= wb_look_hit;
       b_wb_idx_r    <= wb_look_idx;
       b_flush_way_r <= flush_way_r;
+    end else if (fill_answer) begin
+      b_req_r       <= fill_head_req;
+      b_src_r       <= SRC_REPLAY;
+      b_mshr_r      <= fill_mshr_id;
+      b_wb_hit_r    <= 1'b0;
+      b_fill_way_r  <= fill_way;
     end
     if (grant_bg != '0) begin
-      b_bg_desc_r <= i_bg_desc;
+      b_carry_desc_r <= i_bg_desc;
+    end else if (fill_answer) begin
+      b_carry_desc_r <= DESC_W'(mark_fill_apply ? mark_fill_desc : fill_head.desc);
     end
   end
 
@@ -772,6 +801,9 @@ module mcc_desc_cache
     .i_fwd_desc    (fwd_desc_r),
     .i_wb_hit      (b_wb_hit_r),
     .i_wb_desc     (wb_look_desc),
+    .i_fill        (b_fill_r),
+    .i_fill_way    (b_fill_way_r),
+    .i_fill_desc   (b_carry_desc_r),
     .o_way_match   (way_match),
     .o_hit         (hit),
     .o_hit_way     (hit_way),
@@ -856,7 +888,7 @@ module mcc_desc_cache
   assign upd       = is_done ? do_hit
                    : (good_hit && place_changed) || (do_hit && entry_bad && b_req_r.op == OP_DEALLOC)
                      || mark_upd;
-  assign upd_desc  = is_done ? b_bg_desc_r : (mark_upd ? mark_cmp_desc : place_desc);
+  assign upd_desc  = is_done ? b_carry_desc_r : (mark_upd ? mark_cmp_desc : place_desc);
   assign set_dirty = upd || (good_hit && b_req_r.op == OP_DESC_FIX);
 
   // Chunk take, popped from the stack a cycle later
@@ -1086,6 +1118,8 @@ module mcc_desc_cache
     .i_wbq_retire      (wbq_retire),
     .i_fill            (fill_mshr_go),
     .i_fill_id         (fill_mshr_id),
+    .o_fill_head_req   (fill_head_req),
+    .i_fill_take       (fill_answer),
     .i_info_id         (fill_mshr_id),
     .o_info_seg        (mshr_info_seg),
     .o_info_way        (mshr_info_way),
@@ -1666,6 +1700,11 @@ module mcc_desc_cache
     bop_push && bop_in.kind == BOP_SCRUB |-> bop_in.burst[BURST_ADDR_W-1:3] != '0);
   a_stk_pop_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
     o_stk_pop |-> i_stk_valid);
+  a_fill_answer_read : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    b_valid_r && b_fill_r |-> from_replay && hit && !fwd && !upd && !wbq_push && !mshr_alloc
+                              && (b_req_r.op == OP_READ || b_req_r.op == OP_PREAD));
+  a_fill_answer_alone : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    fill_answer |-> !a_lookup && fill_write && !drain);
   a_single_ram_op : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
     $onehot0({a_lookup, fill_write, drain}));
   a_flush_done_clean : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)

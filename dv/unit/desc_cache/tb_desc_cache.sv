@@ -1663,6 +1663,93 @@ module tb_desc_cache;
   endtask
 
   // ==========================================================================
+  // Append that meets a fill answering the only element of its own list
+  // ==========================================================================
+
+  // Cycles in which a demand fill answers the read at the head of its list
+  // from the fill, and those in which an operation of the same segment
+  // merges into that list while its only element leaves with the fill
+  int fill_answers       = 0;
+  int append_meets_fill  = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.fill_answer) begin
+      fill_answers++;
+    end
+    if (rst_n && u_dut.u_mshr.i_append && u_dut.u_mshr.fill_take_single
+        && u_dut.u_mshr.i_fill_id == u_dut.u_mshr.i_append_id) begin
+      append_meets_fill++;
+    end
+  end
+
+  localparam int ANSWER_SEG   = 5000;  // first of the segments, one per offset
+  localparam int ANSWER_LAT   = 24;
+  localparam int ANSWER_STEPS = 20;
+
+  // A read misses, and a read and a write of its segment follow at offsets
+  // that sweep across the fill's return. Every result must be correct and
+  // the three must leave in the order they were issued.
+  task automatic test_append_meets_fill_answer();
+    int slots [3];
+    int issued_at [3];
+    int written;
+    int fills_before;
+    int answers_before;
+    int met_before;
+    int pos [3];
+    int seg;
+
+    wait_idle();
+    stack_fill(16);
+    ds_ready_pct   = 100;
+    lat_min        = ANSWER_LAT;
+    lat_max        = ANSWER_LAT;
+    answers_before = fill_answers;
+    met_before     = append_meets_fill;
+
+    for (int step = 0; step < ANSWER_STEPS; step++) begin
+      seg = ANSWER_SEG + step;
+      slot_order.delete();
+      fills_before = fills;
+      issued_at[0] = 0;
+      issue_slot(OP_READ, seg, 0, 0, slots[0]);
+      while (fills < fills_before + 1) begin
+        @(posedge clk);
+      end
+      repeat (ANSWER_LAT - ANSWER_STEPS / 2 + step) @(posedge clk);
+      issued_at[1] = slot_order.size();
+      issue_slot(OP_READ, seg, 1, 0, slots[1]);
+      issued_at[2] = slot_order.size();
+      issue_slot(OP_WRITE, seg, 2, 3, slots[2]);
+      wait_idle();
+
+      // A slot may be reused once its first result has left
+      foreach (pos[k]) begin
+        pos[k] = -1;
+        for (int i = slot_order.size() - 1; i >= issued_at[k]; i--) begin
+          if (slot_order[i] == slots[k]) begin
+            pos[k] = i;
+          end
+        end
+      end
+      `CHECK(pos[0] >= 0 && pos[0] < pos[1] && pos[1] < pos[2],
+             $sformatf("segment %0d results left at %0d, %0d and %0d", seg, pos[0], pos[1],
+                       pos[2]))
+    end
+    `CHECK(fill_answers > answers_before, "no fill answered its first read")
+    `CHECK(append_meets_fill > met_before,
+           "no append met a fill answering the only element of its list")
+    $display("append meets fill answer: %0d fills answered a read, %0d such appends",
+             fill_answers - answers_before, append_meets_fill - met_before);
+
+    // Later tests count their own write-backs from a clean cache
+    do_flush(written);
+    lat_min      = 4;
+    lat_max      = 12;
+    ds_ready_pct = 80;
+  endtask
+
+  // ==========================================================================
   // Append that meets the replay of another list's last element
   // ==========================================================================
 
@@ -1709,10 +1796,11 @@ module tb_desc_cache;
       @(posedge clk);
     end
 
-    // Segment A misses with a 12-cycle fill; its list holds this one element
+    // Segment A misses with a 12-cycle fill; its list holds this one write,
+    // which replays by lookup because a fill answers only a read
     lat_min = 12;
     lat_max = 12;
-    issue_slot(OP_READ, MEET_SEG_A, 3, 0, a_slot);
+    issue_slot(OP_WRITE, MEET_SEG_A, 3, 2, a_slot);
     while (fills < fills_before + 2) begin
       @(posedge clk);
     end
@@ -1878,6 +1966,7 @@ module tb_desc_cache;
       test_throughput();
       test_nonblocking();
       test_append_meets_replay();
+      test_append_meets_fill_answer();
       test_mark();
       test_mark_race();
       test_mark_scope();
