@@ -123,7 +123,7 @@ whose read port serves the lookup and, in every other cycle, copies the next
 entry to drain into a staging register, so a drain needs no read of its own. A
 way that is locked, being filled or held in the write buffer is never chosen as
 a victim. Fills, demand or prefetch, take a pipeline cycle ahead of new
-lookups.
+lookups, and a demand fill can answer one read in that cycle (section 4.2).
 
 The compare stage selects the way, forwards the last update of the segment
 and places the line (mcc_dc_place). Placement carries from one update to the
@@ -190,6 +190,25 @@ that is not taken stays chosen. A list whose last element is taken is not
 chosen for the following cycle, so that another list can follow it. The
 first replay after a fill is offered two cycles after the fill, one cycle
 later than a choice in the same cycle would allow.
+
+A demand fill answers the operation at the head of its list in the fill's
+own cycle when that operation is a read (OP_READ or OP_PREAD). The read goes
+to the compare stage with the filled way as its match and the installed
+descriptor, a mark applied on the way in included, in place of the RAM
+output, which the fill's write leaves stale. It therefore takes no lookup
+cycle of its own, and the offer two cycles later serves the rest of the
+list. This departs from the architecture plan, in which every replay takes
+a lookup, because at 128 reads in flight with one segment in three missing
+the lookups, fills and replays took about one read in two cycles and reads
+queued for up to 220 cycles in front of the pipeline. The rules of the plan
+still hold. The head leaves its list first, so the segment's operations
+keep their order, and an operation that merges in the fill's cycle joins
+behind it. No update of the segment can be in the update stage, because the
+segment was not cached, and a read changes nothing, so forwarding is
+unaffected. Writes and background operations at the head of a list replay
+by lookup as before, so that placement keeps reading the update stage and
+the write buffer. The pipeline model of the Protocol Models document
+(section 5) includes the answer.
 
 There are TRACKERS + 6 list entries. Every slot has at most one operation
 waiting, except the deallocate, which keeps at most two operations unretired

@@ -150,6 +150,9 @@ not the update stage's segment. Any such way may be chosen, which covers every
 replacement policy. A dirty victim goes to the write-back queue. The fill
 returns from DRAM at any time once no write-back of its segment is queued, and
 it takes the lookup slot ahead of replays, which take it ahead of new requests.
+A fill whose list starts with a read sends that read to the compare stage in
+the same cycle, with the filled way and data, and the rest of the list
+replays by lookup (FILL_ANSWERS_READ).
 
 3.2 Left out
 ------------
@@ -203,13 +206,15 @@ Model             States       Rules fired   Time (s)
 mcc_protocol      1,969,993    5,426,073     283.1
 mcc_desc_pipe     2,714,713    7,107,516     276.7
 mcc_protocol      1,975,855    5,449,197     112.7
-mcc_desc_pipe     2,714,713    7,107,516     194.4
+mcc_desc_pipe     2,662,933    6,978,468      65.4
 ================  ===========  ============  ==========
 
-The mcc_protocol row was measured after the read of a parked line was added,
-by the script behind ``make model`` run for that model alone. With the rule
-allowed to take a parked line behind a later unparked write of the same line,
-the checker stops at the assertion that the read finds the version it expects.
+The third row (mcc_protocol) was measured after the read of a parked line was
+added, by the script behind ``make model`` run for that model alone. With the
+rule allowed to take a parked line behind a later unparked write of the same
+line, the checker stops at the assertion that the read finds the version it
+expects. The fourth row (mcc_desc_pipe) was measured in the same way after the
+fill began to answer the read at the head of its list (section 3.1).
 
 The message model was last run on a host shared with other jobs, which
 lengthens its time.

@@ -24,6 +24,9 @@ const
   SPARE_UPDATE_WAY : 1;
   RECHECK_HIT      : 1;
 
+  -- A demand fill answers the read at the head of its list in its own cycle
+  FILL_ANSWERS_READ : 1;
+
 type
   seg_t   : 0..SEGS-1;
   way_t   : 0..WAYS-1;
@@ -479,13 +482,33 @@ begin
   endif;
 
   -- lookup: a fill goes ahead of replays, replays ahead of held misses, and
-  -- held misses ahead of new requests
+  -- held misses ahead of new requests. The fill answers a read at the head of
+  -- its list in its own cycle, with the filled way and data.
   if mshr.state = M_READY & !port_busy then
     cache[mshr.way].data := fill;
     cache[mshr.way].valid := true;
     cache[mshr.way].lock := false;
-    undefine fill;
     mshr.state := M_REPLAY;
+    if FILL_ANSWERS_READ = 1 & mshr.count > 0 & !mshr.item[0].write then
+      r := mshr.item[0];
+      r.replay := true;
+      for i: item_t do
+        if i + 1 < mshr.count then mshr.item[i] := mshr.item[i+1]; endif;
+      end;
+      undefine mshr.item[mshr.count-1];
+      mshr.count := mshr.count - 1;
+      next_look.req := r;
+      next_look.promote := false;
+      next_look.hit := true;
+      next_look.way := mshr.way;
+      next_look.data := fill;
+      if mshr.count = 0 then
+        undefine mshr;
+        mshr.state := M_NONE;
+        mshr.count := 0;
+      endif;
+    endif;
+    undefine fill;
   elsif !port_busy then
     found := false;
     if mshr.state = M_REPLAY then
