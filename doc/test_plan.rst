@@ -440,14 +440,26 @@ and at least one fix must have waited for the slot.
 The descriptor cache's unit test (desc_cache_unit) also reaches the cycle
 in which an operation merges into a busy MSHR list while the last element of
 another segment's list leaves for its replay. Segment B misses with its fill
-held out for 200 cycles, segment A then misses with a 12-cycle fill, and 24
-reads and writes of B follow, one per cycle. The cycle after A's fill, one of
-them is granted ahead of A's replay and reaches B's list as A's only element
-leaves. The case counts such cycles and fails when none was reached. It then
+held out for 200 cycles, segment A then misses on a write with a 12-cycle
+fill, and 24 reads and writes of B follow, one per cycle. A's element is a
+write, because a fill answers only a read at the head of its list. The cycle
+after A's fill, one of them is granted ahead of A's replay and reaches B's
+list as A's only element leaves. The case counts such cycles and fails when none was reached. It then
 checks that all 26 results return within 2,000 cycles, that B's 25 results
 leave in the order of its list and match the reference placement, and that
 the memory image after a flush matches the model. Mutant m31, which starts
 B's list afresh in that cycle, is killed by this case.
+
+A further case of the same test covers the read that a demand fill answers
+in its own cycle. In each of 20 steps a read misses on a new segment with a
+24-cycle fill, and a read and a write of that segment are issued at an
+offset that moves by one cycle per step across the fill's return. The case
+counts the fills that answered a read and the cycles in which an operation
+merges into the filled list as its only element leaves with the fill, and
+fails when either count is zero. Every result is checked against the
+reference placement, and the three results of each segment must leave in
+the order they were issued. Without the restart of the list in that cycle
+the test stops at its watchdog.
 The burst writer's unit test (burst_writer) keeps up to 24 groups in flight,
 with random downstream ready and responses in random order. Every
 read-modify-write burst must enter the testbench's read-side buffer two

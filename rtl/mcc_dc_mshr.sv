@@ -691,6 +691,7 @@ module mcc_dc_mshr
   logic [ENTRIES-1:0]      append_hot;
   logic [ENTRIES-1:0]      replay_hot;
   logic                    append_starts;
+  logic                    append_fresh;
   logic                    append_busy;
   logic [SIDX_W-1:0]       append_tail;
   logic [SIDX_W-1:0]       append_head;
@@ -750,11 +751,11 @@ module mcc_dc_mshr
     end
   end
 
-  // An append to an empty list, or to one whose last element leaves now,
-  // starts the list afresh
+  // An append to an empty list, or to one whose last element leaves now by
+  // replay or with its fill, starts the list afresh
   assign replay_hot    = cand_hot_r;
-  assign append_starts = !append_busy || (take_single && o_replay_id == i_append_id)
-                       || (fill_take_single && i_fill_id == i_append_id);
+  assign append_starts = !append_busy || (take_single && o_replay_id == i_append_id);
+  assign append_fresh  = append_starts || (fill_take_single && i_fill_id == i_append_id);
 
   // A parked write sent again while its segment is locked for recompaction
   // goes ahead of the writes that merged into the lock, behind earlier
@@ -802,7 +803,7 @@ module mcc_dc_mshr
             tail_r[m] <= append_slot;
           end
         end else if (i_append && append_hot[m]) begin
-          if (append_starts) begin
+          if (append_fresh) begin
             busy_r[m] <= 1'b1;
             head_r[m] <= append_slot;
           end
@@ -834,7 +835,7 @@ module mcc_dc_mshr
           if (append_after_hot[k]) begin
             next_r[k] <= append_slot;
           end
-        end else if (i_append && !append_starts && append_tail_hot[k]) begin
+        end else if (i_append && !append_fresh && append_tail_hot[k]) begin
           next_r[k] <= append_slot;
         end
       end
