@@ -81,7 +81,7 @@ and ``make model``.
      - A random read that merges into a recompaction lock waits for 32 background commands at one slot in eight and exceeds 400 cycles.
      - high
      - Threshold recompaction picks segments with no slot in flight, and recompaction commands go in the demand class at the age of a waiting demand request.
-     - ``verif_perf_recomp_read`` (390 cycles, passes) and ``verif_perf_worst_read`` (above 400 cycles, listed in Known Issues)
+     - ``verif_perf_recomp_read`` (390 cycles, passes) and ``verif_perf_worst_read`` (349 to 372 cycles on seeds 1 to 4, passes)
 
 The budget part of the review recomputed the idle latency (exactly 10 and 12
 cycles above the DRAM latency), the two-device detection rate (about 99.9%,
@@ -277,7 +277,7 @@ its test and its result on the current design.
      - At the 400-cycle workload about 32 misses are open on average. A miss that finds no free MSHR holds the compare stage and refuses every hit behind it.
      - high
      - A miss that finds every MSHR busy is marked in its slot and replayed oldest first, while hits pass.
-     - ``verif_perf_nonblocking`` (passes) and ``verif_perf_worst_read`` (known issue), whose read-wait monitor prints the peak MSHR count (32)
+     - ``verif_perf_nonblocking`` (passes) and ``verif_perf_worst_read`` (passes), whose read-wait monitor prints the peak MSHR count (32)
 
 The redesign's write targets are measured beside these findings.
 ``verif_perf_slow_writes`` checks that reads of cached segments keep the idle

@@ -29,31 +29,6 @@ figure, the make target that measured it and what limits it.
 
    * - Item
      - Reason
-   * - Worst read under load (``verif_perf_worst_read``)
-     - The target is 400 cycles. The current design gives 415, 403, 417 and
-       404 cycles on seeds 1 to 4 (the ``verif_perf_worst_read`` row of
-       ``make test``, seed 1, and the same row run with ``--seed``). The row
-       runs the read-wait monitor (``dv/perf/mcc_tp_waits.sv``) over the
-       measured reads. The attempts of this
-       release, each measured with ``verif_perf_worst_read`` on seeds 1 to
-       4, were a burst check that takes a result in every cycle with write
-       groups held by their first slot (585, 728, 752 and 730 cycles), a
-       burst writer that holds no group across a DRAM round trip (585 and
-       716 on seeds 1 and 2), reads that take the line of a buffered older
-       write of their line and threshold recompactions that wait while a
-       host read of their segment is on its way (511, 381, 404 and 373), and
-       one write response entry per tracker (the figures above). The best
-       figure is 373 cycles (seed 4, before the last change). Reads no
-       longer wait in the line check, and they wait 0.2 cycles on average
-       at the burst check and 0.4 in the arbiter. They wait 138 cycles on
-       average before the descriptor pipeline takes them and 34 in it, and
-       the worst reads 150 to 220 cycles before it and 90 to 210 in it,
-       behind fills and replays of other segments' misses, at 128 reads in
-       flight and one segment in three missing (seed 2). With every lookup,
-       fill and replay taking a pipeline cycle, the pipeline then takes
-       about one read in two cycles, so 128 reads in flight queue ahead of
-       it. A miss that replays without a cycle of its own is the next
-       step.
    * - Reads beside slowed writes (``verif_perf_slow_writes``)
      - The target is 10 cycles above the DRAM model's read latency for reads
        of cached segments while 96 write slots wait 500 cycles for their

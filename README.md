@@ -94,7 +94,7 @@ stated otherwise.
 | Idle descriptor hit, one device corrected | at most 12 cycles | 12 cycles | `make test` (verif_perf_latency) |
 | Hits while 32 misses fill, DRAM at 500 cycles | at most 10 cycles above DRAM latency | 10 cycles | `make test` (verif_perf_nonblocking) |
 | Sustained reads on descriptor hits, steady window | 1 line per cycle | 1.00 line per cycle | `make test` (verif_perf_throughput) |
-| Worst read, 128 in flight, DRAM at 80 cycles, background running | at most 400 cycles | 415, 403, 417 and 404 cycles on seeds 1 to 4, missed (best 373) | `make test` (verif_perf_worst_read) |
+| Worst read, 128 in flight, DRAM at 80 cycles, background running | at most 400 cycles | 359, 360, 372 and 349 cycles on seeds 1 to 4 | `make test` (verif_perf_worst_read) |
 | Read meeting a running recompaction | at most 400 cycles | 376 cycles | `make test` (verif_perf_recomp_read) |
 | Read waiting on another segment's recompaction that holds the buffer | at most 400 cycles | 95 cycles | `make test` (verif_perf_recomp_read_buffer) |
 | Reads of cached segments while 96 writes wait 500 cycles for B | at most 10 cycles above DRAM read latency | 237 cycles, missed | `make test` (verif_perf_slow_writes) |
