@@ -64,9 +64,16 @@ figure, the make target that measured it and what limits it.
        an OR of the matching entries. Synthesized alone at full size
        (``make synth-unit UNIT=mcc_desc_cache``), the descriptor cache went
        from -790 ps to -741 ps with the split compare stage and to -144 ps
-       with the registered pop. The prefetcher's stream update, a 29-bit
-       step subtraction and compare over 16 streams in one cycle, needs a
-       register stage next.
+       with the registered pop. On the RTL before the fill began to answer
+       the read at the head of its list it misses by 134 ps, and with that
+       change by 181 ps, its latest path then running from the fill queue's
+       read pointer to the enable of a data RAM macro. The fill now also
+       selects the head of its MSHR list, which loads the fill's MSHR index.
+       At the layout size (``make synth-unit`` with DESC_ENTRIES=512,
+       TRACKERS=32 and PREFETCH_EN=1) the estimate meets the clock with
+       21 ps to spare, against 36 ps before. The prefetcher's
+       stream update, a 29-bit step subtraction and compare over 16 streams
+       in one cycle, needs a register stage next.
    * - Layout (``make pnr``)
      - Each of the nine units of mcc_top is laid out whole from one
        configuration and constraint file (Microarchitecture document,
