@@ -107,9 +107,9 @@ stated otherwise.
 | Line and branch coverage of the RTL | 90% | 92.5% of lines and branches, 123 of 124 cover bins hit, 1 excluded with its reason | `make test coverage-report` |
 | Proofs | pass | 7 of 7 pass, chunk conservation and row-hammer bound unbounded (k-induction) | `make formal` |
 | Mutants | every one killed, at most two waived | 43 killed, 1 proved equivalent, 1 waived (m49) of 45 | `make mutants` |
-| Protocol models | pass | both pass, 1.98 and 2.71 million states | `make model` |
+| Protocol models | pass | both pass, 1.98 and 2.66 million states | `make model` |
 | Full-size synthesis at 533 MHz | no negative slack | 1,016,434 cells, misses by 213 ps (best 170 ps) | `make synth` |
-| Descriptor cache alone at full size | no negative slack | misses by 144 ps | `make synth-unit UNIT=mcc_desc_cache` |
+| Descriptor cache alone at full size | no negative slack | misses by 181 ps (134 ps before the fill answered a read) | `make synth-unit UNIT=mcc_desc_cache` |
 | Layout build, each unit whole | routed, no DRC, no negative slack, proved equal | 9 units on the RTL at the start of this release, 8 clean, the descriptor cache 212.8 ps short at the slow corner | `make pnr` (unit steps) |
 | Synthesized layout netlist, a line through every unit, prefetch fills and scrub reads | pass | pass | `make gate-test` (gate_units) |
 | Synthesized layout netlist from X, control outputs after reset | known | known | `make gate-reset` |
