@@ -94,7 +94,7 @@ stated otherwise.
 | Idle descriptor hit, one device corrected | at most 12 cycles | 12 cycles | `make test` (verif_perf_latency) |
 | Hits while 32 misses fill, DRAM at 500 cycles | at most 10 cycles above DRAM latency | 10 cycles | `make test` (verif_perf_nonblocking) |
 | Sustained reads on descriptor hits, steady window | 1 line per cycle | 1.00 line per cycle | `make test` (verif_perf_throughput) |
-| Worst read, 128 in flight, DRAM at 80 cycles, background running | at most 400 cycles | 415, 403, 417 and 404 cycles on seeds 1 to 4, missed (best 373) | `make test` (verif_perf_worst_read) |
+| Worst read, 128 in flight, DRAM at 80 cycles, background running | at most 400 cycles | 359, 360, 372 and 349 cycles on seeds 1 to 4 | `make test` (verif_perf_worst_read) |
 | Read meeting a running recompaction | at most 400 cycles | 376 cycles | `make test` (verif_perf_recomp_read) |
 | Read waiting on another segment's recompaction that holds the buffer | at most 400 cycles | 95 cycles | `make test` (verif_perf_recomp_read_buffer) |
 | Reads of cached segments while 96 writes wait 500 cycles for B | at most 10 cycles above DRAM read latency | 237 cycles, missed | `make test` (verif_perf_slow_writes) |
@@ -107,9 +107,9 @@ stated otherwise.
 | Line and branch coverage of the RTL | 90% | 92.5% of lines and branches, 123 of 124 cover bins hit, 1 excluded with its reason | `make test coverage-report` |
 | Proofs | pass | 7 of 7 pass, chunk conservation and row-hammer bound unbounded (k-induction) | `make formal` |
 | Mutants | every one killed, at most two waived | 43 killed, 1 proved equivalent, 1 waived (m49) of 45 | `make mutants` |
-| Protocol models | pass | both pass, 1.98 and 2.71 million states | `make model` |
+| Protocol models | pass | both pass, 1.98 and 2.66 million states | `make model` |
 | Full-size synthesis at 533 MHz | no negative slack | 1,016,434 cells, misses by 213 ps (best 170 ps) | `make synth` |
-| Descriptor cache alone at full size | no negative slack | misses by 144 ps | `make synth-unit UNIT=mcc_desc_cache` |
+| Descriptor cache alone at full size | no negative slack | misses by 181 ps (134 ps before the fill answered a read) | `make synth-unit UNIT=mcc_desc_cache` |
 | Layout build, each unit whole | routed, no DRC, no negative slack, proved equal | 9 units on the RTL at the start of this release, 8 clean, the descriptor cache 212.8 ps short at the slow corner | `make pnr` (unit steps) |
 | Synthesized layout netlist, a line through every unit, prefetch fills and scrub reads | pass | pass | `make gate-test` (gate_units) |
 | Synthesized layout netlist from X, control outputs after reset | known | known | `make gate-reset` |
