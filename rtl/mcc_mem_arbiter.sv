@@ -377,6 +377,11 @@ module mcc_mem_arbiter
     .o_data  (aw_data)
   );
 
+  logic                     w_q_valid;
+  logic                     w_q_ready;
+  logic [DS_DATA_W-1:0]     w_q_wdata;
+  logic [DS_USER_W-1:0]     w_q_user;
+
   mcc_ma_skid #(
     .WIDTH (WBEAT_W)
   ) u_w (
@@ -385,22 +390,49 @@ module mcc_mem_arbiter
     .o_space (w_space),
     .i_push  (aw_push),
     .i_data  ({issue_req.poison, issue_wdata}),
-    .o_valid (o_wvalid),
-    .i_ready (i_wready),
+    .o_valid (w_q_valid),
+    .i_ready (w_q_ready),
     .o_data  (w_data)
   );
 
   assign {o_arid, o_araddr} = ar_data;
   assign {o_awid, o_awaddr} = aw_data;
-  assign {w_poison, o_wdata} = w_data;
+  assign {w_poison, w_q_wdata} = w_data;
 
-  // The check bits are formed after the W register, which keeps the encoder
-  // off the path from the grant
+  // The check bits are formed between the W queue and the W output
+  // register, so that neither the grant nor the encoder drives a port
   mcc_ck_encode u_encode (
-    .i_data   (o_wdata),
+    .i_data   (w_q_wdata),
     .i_poison (w_poison),
-    .o_user   (o_wuser)
+    .o_user   (w_q_user)
   );
+
+  // W output register: each beat leaves one cycle after its AW at the
+  // earliest, and a beat moves up whenever the register empties
+  logic                     wout_valid_r;
+  logic [DS_DATA_W-1:0]     wout_data_r;
+  logic [DS_USER_W-1:0]     wout_user_r;
+
+  assign w_q_ready = !wout_valid_r || i_wready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wout_valid_r <= 1'b0;
+    end else if (w_q_ready) begin
+      wout_valid_r <= w_q_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (w_q_valid && w_q_ready) begin
+      wout_data_r <= w_q_wdata;
+      wout_user_r <= w_q_user;
+    end
+  end
+
+  assign o_wvalid = wout_valid_r;
+  assign o_wdata  = wout_data_r;
+  assign o_wuser  = wout_user_r;
 
   // Single-beat INCR bursts of 64 bytes
   assign o_arlen   = 8'd0;
@@ -488,6 +520,9 @@ module mcc_mem_arbiter
 
   a_aw_next_cycle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (aw_push && !o_awvalid) |=> o_awvalid && o_awid == $past(id_next));
+
+  a_w_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_wvalid && !i_wready) |=> o_wvalid && $stable(o_wdata) && $stable(o_wuser));
 
   // A promoted command is granted in the demand class
   a_promote_class : assert property (@(posedge i_clk) disable iff (!i_rst_n)
