@@ -179,7 +179,8 @@ i_mem_rlast    in   1      Last beat, expected high
 =============  ===  =====  ===============================================
 
 The block issues at most one command (an AR, or an AW with its W beat) per
-cycle. The DDR5 controller must return every R and B with the ID of its command
+cycle. A W beat follows its AW by one cycle or more, and W beats keep the
+order of their AWs. Every output of the port comes from a register. The DDR5 controller must return every R and B with the ID of its command
 and may reorder responses of different IDs. The IDs are the block's own
 choice. Apart from scrub reads and the line reads of section 4.8 that meet a
 rewrite of their burst, the block never has a write outstanding to a burst
@@ -188,6 +189,14 @@ ordering of its own across IDs. A read that overlaps a write may return the
 old or the new burst. The rewrite leaves the granules of a line read
 unchanged, and a scrub read that finds an error is checked again under
 ownership of the burst.
+
+Commands leave in the following order. While demand waits, background work
+(prefetch fills, recompaction, scrub) takes one slot in eight. Within demand,
+host line reads, descriptor fills and write-backs and free-stack transfers go
+before the read-modify-write reads and writes of write groups, which go next
+once they have waited 15 cycles since the last of them went. Background work
+that a waiting host request needs goes as demand. Within each group the command that
+has waited longest goes first, which holds for waits up to 1,023 cycles.
 
 2.6 Neighbour-refresh request port
 ----------------------------------

@@ -863,11 +863,41 @@ its ID at the tail, and an issue loads the next ID from the head. Demand
 covers host line reads, write groups, descriptor fills and write-backs and stack transfers.
 Background covers prefetch fills, recompaction, scrub reads and scrub
 rewrites, except the cases promoted to demand. While demand waits, background
-gets exactly one slot in eight when it has a request, and demand is served
-oldest first.
+gets exactly one slot in eight when it has a request.
+
+Demand is split in two. The write path is the burst writer's demand commands,
+the read-modify-write reads and writes of the write groups. Every other demand
+command goes first, so a host read is not queued behind a backlog of write
+groups. A write-path command goes when no other demand command is eligible, or
+when write-path commands have waited 15 cycles since the last write-path grant
+(WP_BOUND of mcc_ma_select is 16), eligible or not. The first eligible one
+then goes next, and the count starts again at its grant. Neither part
+starves. While other demand waits, the write path takes one slot in 16 or
+fewer, and a write-path command that stays eligible is granted within 17
+cycles, the last of which may go to a background slot. The order of the downstream port is given in
+the following table, each line in order of the longest wait.
+
+=====  ================================================================
+Order  Commands
+=====  ================================================================
+1      background, when its slot of eight is due
+2      demand other than the write path, unless the write path is due
+3      write-path demand
+4      background at other times, prefetch fills, then recompaction, then scrub
+=====  ================================================================
+
+A command's wait is the cycle count less the age stamp of its slot, taken as
+an unsigned 10-bit number (AGE_W). The order is therefore right for any wait
+up to 1,023 cycles, and a longer wait wraps and looks short. A stamp is never
+later than the count. A row held aside for its refresh counts its own wait
+from the one it had when it moved aside and stops at 1,023. Equal waits go to
+the lower candidate index, so the order is total and every set of candidates
+has one winner. The class rules are folded into the pairwise order, so that
+the eligibility of a candidate passes only the last stage of the choice.
 
 Background work that a demand slot waits on goes in the demand class at that
-slot's age. The arbiter takes two promotions and registers them at its input.
+slot's age. The arbiter takes two promotions and registers them at its input,
+with their waits formed a cycle ahead.
 i_promote_recomp and i_promote_recomp_age come from the space manager's
 o_promote (section 7.2) and apply to every recompaction command. i_promote_scrub
 and i_promote_scrub_age come from the tracker pool's o_scrub_wait, asserted
@@ -880,7 +910,7 @@ later. The tracker pool takes the oldest waiting slot of each kind from its
 allocation-order matrix, through two more select ports.
 
 Within the background class prefetch fills go first, then recompaction, then scrub, each
-oldest first. Under eight streams the prefetch fills need about one slot in
+longest wait first. Under eight streams the prefetch fills need about one slot in
 nine, nearly the whole background share, and scrub has no deadline. With the
 classes ordered by age alone, scrub reading back to back took every other
 background slot and left prefetch fills 6.3% of the slots against 10.9% needed
@@ -891,6 +921,13 @@ forwards updates still in its pipeline to the next command of the same bank,
 and holds commands to rows with a pending refresh request aside. When the spill
 counter of a bank is at the threshold, an untracked row's estimate is the
 threshold, so its command raises a refresh request for that row.
+
+Every downstream output comes from a register. The AR and AW channels leave
+from two-entry queues whose head is the output register. The W channel has a
+two-entry queue of the burst and its poison flags, then the check-bit encoder,
+then an output register of the beat and its check bits, so a W beat leaves one
+cycle after its AW at the earliest. The background-slot statistics pulse is
+registered and comes a cycle after its grant.
 
 The response path reports a response record and a failure record to the
 error log, which takes both in the same cycle. A response record (bus error,

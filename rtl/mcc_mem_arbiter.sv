@@ -10,9 +10,7 @@ module mcc_mem_arbiter
 ) (
   input  logic                               i_clk,
   input  logic                               i_rst_n,
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  logic [AGE_W-1:0]                   i_now,  // ages come stamped in each request
-  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic [AGE_W-1:0]                   i_now,
   input  cfg_t                               i_cfg,
 
   // Requesters: 0 line reads, 1 burst writer, 2 descriptor cache,
@@ -106,16 +104,20 @@ module mcc_mem_arbiter
   logic [CANDIDATES-1:0]                         cand_valid;
   ds_req_t [CANDIDATES-1:0]                      cand_req;
   logic [CANDIDATES-1:0][BURST_ADDR_W-1:0]       cand_burst;
-  logic [CANDIDATES-1:0][AGE_W-1:0]              cand_age;
+  logic [CANDIDATES-1:0][AGE_W-1:0]              cand_wait;
   logic [CANDIDATES-1:0]                         cand_background;
   logic [CANDIDATES-1:0]                         cand_prefetch;
   logic [CANDIDATES-1:0]                         cand_scrub;
+  logic [CANDIDATES-1:0]                         cand_write_path;
 
-  // Promotion registered here, so that only a flop selects the class and age
+  // Promotion registered here, so that only a flop selects the class and
+  // wait. A wait is now less the age stamp, unsigned, which orders any wait
+  // up to 2**AGE_W - 1 cycles (1,023) right. The promoted waits are formed
+  // a cycle ahead for the cycle they are used in.
   logic             promote_recomp_r;
-  logic [AGE_W-1:0] promote_recomp_age_r;
+  logic [AGE_W-1:0] promote_recomp_wait_r;
   logic             promote_scrub_r;
-  logic [AGE_W-1:0] promote_scrub_age_r;
+  logic [AGE_W-1:0] promote_scrub_wait_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -128,8 +130,19 @@ module mcc_mem_arbiter
   end
 
   always_ff @(posedge i_clk) begin
-    promote_recomp_age_r <= i_promote_recomp_age;
-    promote_scrub_age_r  <= i_promote_scrub_age;
+    promote_recomp_wait_r <= i_now - i_promote_recomp_age + 1'b1;
+    promote_scrub_wait_r  <= i_now - i_promote_scrub_age + 1'b1;
+  end
+
+  // Waits of the requester heads and of the rows held aside, which count
+  // their own wait and stop at the largest value
+  logic [REQUESTERS-1:0][AGE_W-1:0] req_wait;
+  logic [HOLD-1:0][AGE_W-1:0]       hold_wait_r;
+
+  always_comb begin
+    for (int r = 0; r < REQUESTERS; r++) begin
+      req_wait[r] = i_now - i_req[r].age;
+    end
   end
 
   // Recompaction commands, and scrub rewrites (the burst writer's background
@@ -140,24 +153,29 @@ module mcc_mem_arbiter
 
   always_comb begin
     for (int c = 0; c < CANDIDATES; c++) begin
+      logic [AGE_W-1:0] own_wait;
       if (c < REQUESTERS) begin
         cand_valid[c] = i_req_valid[c];
         cand_req[c]   = i_req[c];
+        own_wait      = req_wait[c];
       end else begin
         cand_valid[c] = hold_valid_r[c-REQUESTERS];
         cand_req[c]   = hold_req_r[c-REQUESTERS];
+        own_wait      = hold_wait_r[c-REQUESTERS];
       end
       cand_promote_recomp[c] = promote_recomp_r && (cand_req[c].tag.kind == TAG_RECOMP);
       cand_promote_scrub[c]  = promote_scrub_r && (cand_req[c].tag.kind == TAG_RMW)
                                && cand_req[c].background;
       cand_burst[c]      = cand_req[c].burst;
-      cand_age[c]        = cand_promote_recomp[c] ? promote_recomp_age_r
-                         : cand_promote_scrub[c]  ? promote_scrub_age_r
-                         :                          cand_req[c].age;
+      cand_wait[c]       = cand_promote_recomp[c] ? promote_recomp_wait_r
+                         : cand_promote_scrub[c]  ? promote_scrub_wait_r
+                         :                          own_wait;
       cand_background[c] = cand_req[c].background
                            && !cand_promote_recomp[c] && !cand_promote_scrub[c];
       cand_prefetch[c]   = (cand_req[c].tag.kind == TAG_PF);
       cand_scrub[c]      = (cand_req[c].tag.kind == TAG_SCRUB);
+      cand_write_path[c] = (cand_req[c].tag.kind == TAG_RMW) && !cand_background[c]
+                           && !cand_promote_scrub[c];
     end
   end
 
@@ -208,6 +226,7 @@ module mcc_mem_arbiter
   logic [CANDIDATES-1:0]    eligible;
   logic [CANDIDATES-1:0]    grant;
   logic                     grant_valid;
+  logic                     bg_slot;
 
   always_comb begin
     for (int c = 0; c < CANDIDATES; c++) begin
@@ -218,19 +237,31 @@ module mcc_mem_arbiter
 
   mcc_ma_select #(
     .CANDIDATES (CANDIDATES),
-    .SHARE      (8)
+    .SHARE      (8),
+    .WP_BOUND   (16)
   ) u_select (
     .i_clk              (i_clk),
     .i_rst_n            (i_rst_n),
+    .i_valid            (cand_valid),
     .i_eligible         (eligible),
     .i_background       (cand_background),
+    .i_write_path       (cand_write_path),
     .i_bg_first         (cand_prefetch),
     .i_bg_last          (cand_scrub),
-    .i_age              (cand_age),
+    .i_wait             (cand_wait),
     .o_valid            (grant_valid),
     .o_grant            (grant),
-    .o_bg_slot          (o_stat_bg_slot)
+    .o_bg_slot          (bg_slot)
   );
+
+  // The statistics pulse is registered, a cycle after its grant
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_stat_bg_slot <= 1'b0;
+    end else begin
+      o_stat_bg_slot <= bg_slot;
+    end
+  end
 
   assign issue = grant_valid;
 
@@ -308,8 +339,11 @@ module mcc_mem_arbiter
           if (park[r]) begin
             hold_req_r[h]   <= i_req[r];
             hold_wdata_r[h] <= i_req_wdata[r];
+            hold_wait_r[h]  <= (req_wait[r] == '1) ? req_wait[r] : req_wait[r] + 1'b1;
           end
         end
+      end else if (hold_wait_r[h] != '1) begin
+        hold_wait_r[h] <= hold_wait_r[h] + 1'b1;
       end
     end
   end
@@ -526,7 +560,7 @@ module mcc_mem_arbiter
 
   // A promoted command is granted in the demand class
   a_promote_class : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((grant & (cand_promote_recomp | cand_promote_scrub)) != '0) |-> !o_stat_bg_slot);
+    ((grant & (cand_promote_recomp | cand_promote_scrub)) != '0) |-> !bg_slot);
 
   for (genvar r = 0; r < REQUESTERS; r++) begin : g_req_checks
     a_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)

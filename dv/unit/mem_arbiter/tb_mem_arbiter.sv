@@ -258,6 +258,9 @@ module tb_mem_arbiter;
   int   promote_grants;
   int   promote_passed;
   int   window_checked;
+  int   reads_first;      // reads granted ahead of a waiting write-path command
+  int   wp_bounded;       // write-path commands granted ahead of a waiting read
+  bit   ar_hold;          // AR and AW not ready, for the long-wait check
   int   fails_logged;
   int   fail_collisions;
 
@@ -291,11 +294,14 @@ module tb_mem_arbiter;
     return longint'({bank_of(burst), addr[MAP_ROW_LSB +: MAP_ROW_W]});
   endfunction
 
-  // Older by the wrap-safe rule; equal ages go to the lower candidate index
+  // Longer wait (now less the stamp, unsigned, right up to 1,023 cycles);
+  // equal waits go to the lower candidate index
   function automatic bit older(input logic [AGE_W-1:0] a, input logic [AGE_W-1:0] b);
-    logic [AGE_W-1:0] diff;
-    diff = b - a;
-    return (diff != 0) && !diff[AGE_W-1];
+    logic [AGE_W-1:0] wait_a;
+    logic [AGE_W-1:0] wait_b;
+    wait_a = now_r - a;
+    wait_b = now_r - b;
+    return wait_a > wait_b;
   endfunction
 
   // Reference RS(10,8) check symbols, written from the code definition
@@ -450,6 +456,9 @@ module tb_mem_arbiter;
   // ==========================================================================
 
   int                    share_model;
+  int                    wp_pass_model;   // cycles a write-path command waited since its last grant
+  bit                    bg_slot_expect_m;
+  bit                    bg_slot_check_m;
   bit                    bg_window[$];
   bit                    last_issue_valid;
   logic [BANK_IDX_W-1:0] last_issue_bank;
@@ -479,6 +488,15 @@ module tb_mem_arbiter;
     return e;
   endfunction
 
+  // Write path: the burst writer's demand commands, which go after the
+  // other demand commands until write-path commands have waited WP_BOUND - 1
+  // cycles since the last write-path grant
+  localparam int WP_BOUND = 16;
+
+  function automatic bit write_path(input int r);
+    return tb_mem_arbiter.req[r].tag.kind == TAG_RMW && !tb_mem_arbiter.req[r].background;
+  endfunction
+
   // Eligible: valid, and not in the bank the previous command went to,
   // which the row-hammer count needs two cycles apart
   task automatic check_grant();
@@ -486,6 +504,8 @@ module tb_mem_arbiter;
     int  granted;
     int  grants;
     int  best_demand;
+    int  best_read;
+    int  best_wp;
     int  best_background;
     bit  demand_any;
     bit  background_any;
@@ -493,6 +513,8 @@ module tb_mem_arbiter;
     grants          = 0;
     granted         = -1;
     best_demand     = -1;
+    best_read       = -1;
+    best_wp         = -1;
     best_background = -1;
     for (int r = 0; r < REQ; r++) req[r] = effective(tb_mem_arbiter.req[r]);
     for (int r = 0; r < REQ; r++) begin
@@ -514,10 +536,14 @@ module tb_mem_arbiter;
                 && older(req[r].age, req[best_background].age))) begin
           best_background = r;
         end
+      end else if (write_path(r)) begin
+        if (best_wp < 0 || older(req[r].age, req[best_wp].age)) best_wp = r;
       end else begin
-        if (best_demand < 0 || older(req[r].age, req[best_demand].age)) best_demand = r;
+        if (best_read < 0 || older(req[r].age, req[best_read].age)) best_read = r;
       end
     end
+    best_demand    = (best_read >= 0 && !(best_wp >= 0 && wp_pass_model == WP_BOUND - 1))
+                     ? best_read : best_wp;
     demand_any     = (best_demand >= 0);
     background_any = (best_background >= 0);
 
@@ -531,10 +557,16 @@ module tb_mem_arbiter;
         fail($sformatf("granted requester %0d, expected %0d (share %0d)", granted, expect_index,
                        share_model));
       end
-      if (stat_bg_slot != (expect_index == best_background && background_any && demand_any)) begin
-        fail("background slot pulse differs from the share rule");
-      end
     end
+    // The statistics pulse is registered: it tells of the previous grant
+    if (bg_slot_check_m && stat_bg_slot != bg_slot_expect_m) begin
+      fail("background slot pulse differs from the share rule");
+    end
+    // counted when its pulse is due, so that a reset drops both
+    if (bg_slot_check_m && bg_slot_expect_m) bg_grants_model++;
+    bg_slot_check_m  = check_order;
+    bg_slot_expect_m = check_order && expect_index == best_background && background_any
+                       && demand_any;
 
     // Recompaction in the demand class, and the background share seen
     // over every eight grants made while demand waits
@@ -587,8 +619,18 @@ module tb_mem_arbiter;
       end
     end
 
+    if (granted >= 0 && check_order && best_read >= 0 && best_wp >= 0) begin
+      if (granted == best_read) reads_first++;
+      if (granted == best_wp) wp_bounded++;
+    end
+    // counted while a write-path command waits, eligible or not
+    if (!(req_valid[1] && write_path(1)) || granted == best_wp) begin
+      wp_pass_model = 0;
+    end else if (wp_pass_model != WP_BOUND - 1) begin
+      wp_pass_model++;
+    end
+
     if (granted >= 0) begin
-      if (req[granted].background && demand_any && check_order) bg_grants_model++;
       if (req[granted].background) begin
         share_model = 0;
       end else if (background_any && share_model != 7) begin
@@ -805,6 +847,8 @@ module tb_mem_arbiter;
     if (!rst_n) begin
       promote_recomp_m = 1'b0;
       promote_scrub_m  = 1'b0;
+      bg_slot_check_m  = 1'b0;
+      wp_pass_model    = 0;
       rvalid          <= 1'b0;
       bvalid          <= 1'b0;
       r_active        <= 1'b0;
@@ -861,7 +905,7 @@ module tb_mem_arbiter;
                    && outstanding.exists(r_take_key) && outstanding[r_take_key].fault == FAULT_NONE) begin
         fail("clean read response late");
       end
-      if (stat_bg_slot && check_order) bg_slot_pulses++;
+      if (stat_bg_slot && bg_slot_check_m) bg_slot_pulses++;
 
       // request handshakes
       check_grant();
@@ -987,8 +1031,8 @@ module tb_mem_arbiter;
         b_active <= 1'b0;
         if (!down_busy || $urandom_range(3) != 0) present_write();
       end
-      arready <= !down_busy || ($urandom_range(2) != 0);
-      awready <= !down_busy || ($urandom_range(2) != 0);
+      arready <= !ar_hold && (!down_busy || ($urandom_range(2) != 0));
+      awready <= !ar_hold && (!down_busy || ($urandom_range(2) != 0));
       wready  <= !down_busy || ($urandom_range(2) != 0);
 
       // new requests
@@ -1051,6 +1095,8 @@ module tb_mem_arbiter;
     burst_owner.delete();
     for (int r = 0; r < REQ; r++) queue_q[r].delete();
     share_model      = 0;
+    wp_pass_model    = 0;
+    bg_slot_check_m  = 1'b0;
     last_issue_valid = 1'b0;
     bg_window.delete();
     fail_q.delete();
@@ -1061,6 +1107,59 @@ module tb_mem_arbiter;
     @(posedge clk);
     rst_n <= 1'b1;
     resets++;
+  endtask
+
+  // A demand read held at the arbiter for HOLD cycles while the AR queue is
+  // full, then offered beside younger demand reads and a younger
+  // write-path read: it must be granted first. HOLD lies above 512 cycles,
+  // where a signed difference of stamps calls the held read the youngest.
+  int long_waits;
+
+  task automatic long_wait(input int hold);
+    int   waited;
+    int   first;
+    int   held_key;
+    arrive_percent = 0;
+    check_order    = 1'b0;
+    ar_hold        = 1'b1;
+    repeat (2) @(posedge clk);
+    // two reads fill the AR queue behind the port that does not take them
+    make_request(2, 1'b0);
+    make_request(2, 1'b0);
+    waited = 0;
+    while (queue_q[2].size() != 0 && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (queue_q[2].size() != 0) fail("long wait: the AR queue did not take two reads");
+    make_request(0, 1'b0);
+    if (queue_q[0].size() != 1) fail("long wait: no burst free for the held read");
+    held_key = tag_key(queue_q[0][0].req.tag);
+    repeat (hold) @(posedge clk);
+    if (queue_q[0].size() != 1) fail("long wait: the held read left before the port took one");
+    make_request(2, 1'b0);
+    make_request(3, 1'b0);
+    make_request(1, 1'b0);
+    repeat (2) @(posedge clk);
+    ar_hold = 1'b0;
+    first   = -1;
+    waited  = 0;
+    while (first < 0 && waited < 100) begin
+      @(posedge clk);
+      waited++;
+      for (int r = 0; r < REQ; r++) begin
+        if (req_valid[r] && req_ready[r]) first = r;
+      end
+    end
+    if (first != 0) begin
+      fail($sformatf("long wait: after %0d cycles the held read lost to requester %0d", hold, first));
+    end else if (tag_key(req[0].tag) != held_key) begin
+      fail("long wait: requester 0 offered another request");
+    end else begin
+      long_waits++;
+    end
+    drain();
+    check_order = 1'b1;
   endtask
 
   task automatic drain();
@@ -1106,6 +1205,12 @@ module tb_mem_arbiter;
     fixed_device    = 1'b0;
     corr_limit      = 16'd0;
     share_model     = 0;
+    wp_pass_model   = 0;
+    bg_slot_check_m = 1'b0;
+    reads_first     = 0;
+    wp_bounded      = 0;
+    ar_hold         = 1'b0;
+    long_waits      = 0;
     last_issue_valid = 1'b0;
     r_key_presented = -1;
     rh_threshold    = 16'd4096;
@@ -1160,6 +1265,10 @@ module tb_mem_arbiter;
     reset_under_traffic();
     repeat (3000) @(posedge clk);
     drain();
+
+    // waits past half the stamp range
+    long_wait(600);
+    long_wait(1000);
 
     // saturation: background share
     arrive_percent = 100;
@@ -1257,6 +1366,8 @@ module tb_mem_arbiter;
     rst_n          <= 1'b0;
     repeat (5) @(posedge clk);
     share_model      = 0;
+    wp_pass_model    = 0;
+    bg_slot_check_m  = 1'b0;
     last_issue_valid = 1'b0;
     bg_window.delete();
     fail_q.delete();
@@ -1289,6 +1400,11 @@ module tb_mem_arbiter;
              promote_passed);
     if (promote_grants == 0 || promote_passed == 0) fail("no background command was promoted by age");
     if (window_checked == 0) fail("no window of eight grants under waiting demand");
+    $display("reads granted ahead of a waiting write-path command %0d, write-path commands granted ahead of a waiting read %0d",
+             reads_first, wp_bounded);
+    if (reads_first == 0 || wp_bounded == 0) fail("read-first order or its write-path bound never seen");
+    $display("reads held past 512 cycles and granted first %0d", long_waits);
+    if (long_waits != 2) fail("long-wait checks incomplete");
     $display("prefetch fills taken ahead of older background requests %0d", pf_first);
     if (pf_first == 0) fail("prefetch fills never passed older background requests");
     if (resets != 2 + FAIL_ROUNDS) fail("reset phases missing");
