@@ -139,9 +139,21 @@ module mcc_mem_arbiter
   logic [REQUESTERS-1:0][AGE_W-1:0] req_wait;
   logic [HOLD-1:0][AGE_W-1:0]       hold_wait_r;
 
+  // A copy of the free-running cycle count, formed a cycle ahead, keeps the
+  // count's input delay off the wait of the requester heads
+  logic [AGE_W-1:0] now_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_r <= '0;
+    end else begin
+      now_r <= i_now + 1'b1;
+    end
+  end
+
   always_comb begin
     for (int r = 0; r < REQUESTERS; r++) begin
-      req_wait[r] = i_now - i_req[r].age;
+      req_wait[r] = now_r - i_req[r].age;
     end
   end
 
@@ -530,6 +542,10 @@ module mcc_mem_arbiter
 `ifndef SYNTHESIS
   a_reset_quiet : assert property (@(posedge i_clk)
     !i_rst_n |-> o_req_ready == '0);
+
+  // The cycle count steps by one from zero after reset, so the copy holds it
+  a_now_copy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    now_r == i_now);
 
   a_one_command : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(ar_push && aw_push));
