@@ -30,9 +30,16 @@ figure, the make target that measured it and what limits it.
    * - Item
      - Reason
    * - Worst read under load (``verif_perf_worst_read``)
-     - The target is 400 cycles. The current design gives 415, 403, 417 and
-       404 cycles on seeds 1 to 4 (the ``verif_perf_worst_read`` row of
-       ``make test``, seed 1, and the same row run with ``--seed``). The row
+     - The target is 400 cycles. The current design gives 476, 385, 451 and
+       393 cycles on seeds 1 to 4 (the ``verif_perf_worst_read`` row of
+       ``make test``, seed 1, and the same row run with ``--seed``), against
+       415, 403, 417 and 404 before the arbiter's W output register and
+       read-first order. The W output register alone gave 475 on seed 1,
+       and the read-first order changed it by one cycle (475 without, 476
+       with). The worst reads of seed 1 wait 2 or 3 cycles in the arbiter,
+       147 to 173 before the descriptor pipeline and 176 to 320 in it, so
+       the W beat one cycle later moved the run into a longer queue at the
+       pipeline rather than holding reads in the arbiter. The row
        runs the read-wait monitor (``dv/perf/mcc_tp_waits.sv``) over the
        measured reads. The attempts of this
        release, each measured with ``verif_perf_worst_read`` on seeds 1 to
@@ -58,13 +65,22 @@ figure, the make target that measured it and what limits it.
      - The target is 10 cycles above the DRAM model's read latency for reads
        of cached segments while 96 write slots wait 500 cycles for their
        write responses. With one write response entry per tracker the test
-       now reaches 96 open writes, and the worst read takes 237 cycles above
-       the read latency (``make test``). Before that change only 64 writes
-       could be open and the worst read took 13 cycles, and before the burst
-       writer change 2,349 cycles. The reads that miss arrive while the
-       write groups' read-modify-write reads and their writes still take the
-       downstream port, which serves demand oldest first and issues one
-       command per cycle.
+       now reaches 96 open writes, and the worst read takes 241 cycles above
+       the read latency (``make test``), 237 before the arbiter's read-first
+       order. Before that change only 64 writes could be open and the worst
+       read took 13 cycles, and before the burst writer change 2,349 cycles.
+       The slow reads wait in the host port, not at the downstream port. The
+       host port holds its choice of a write line while the tracker pool
+       refuses it at the write cap, so a read behind it waits until a write
+       slot frees. 8 of the 32 reads reached the arbiter 180 to 236 cycles
+       after their AR (1,487 cycles in all with a read behind a refused
+       write line), and took 185 to 241 cycles above the read latency. The
+       other 24 reached it 5 to 11 cycles after their AR and took 10 to 16
+       cycles above the read latency. In the arbiter
+       the reads now lose no cycle to write-path commands (15 cycles in all
+       before the read-first order) and wait only for the row-hammer
+       tracker's spacing of commands to one bank. A host port that offers a
+       write line only when the tracker pool can take it is the next step.
    * - Read-modify-writes in flight (``verif_perf_write_rate``)
      - The target is the write cap of 96 less the slots in the front of the
        pipeline at the fullest cycle (92 in the last run). The peak is 90
@@ -78,6 +94,10 @@ figure, the make target that measured it and what limits it.
        latest paths run in the prefetcher, from the demand segment register
        into the stream table's stride and confidence (-213 to -134 ps), and
        in the arbiter from the W queue to o_mem_wuser (-14 and -3 ps). The
+       arbiter's W outputs now come from a register, and its synthesis alone
+       at full size (``make synth-unit UNIT=mcc_mem_arbiter``) has no path
+       to o_mem_wuser among its latest. ``make synth`` has not been run
+       since. The
        README lists the ten latest. The best figure is a miss of 170 ps, on
        the RTL before the merge of the burst check, the reads of buffered
        lines and the write response entries, whose latest paths ran in the
@@ -197,9 +217,13 @@ have no failing test. They are listed so that they are not lost.
    * - Item
      - Reason
    * - Age stamps of long waits
-     - Ages are 10 bits and compare modulo 1,024, so a slot that has waited
-       more than 512 cycles looks younger than new requests to the arbiter's
-       oldest-first order, also when its age promotes background work.
+     - Ages are 10 bits. The arbiter orders its candidates by wait, the cycle
+       count less the stamp taken as an unsigned number, which is right for
+       waits up to 1,023 cycles, also for promoted background work (the
+       ``mem_arbiter`` unit test holds a read for 600 and 1,000 cycles). A
+       slot that has waited 1,024 cycles or more looks as if its wait had
+       started again at zero. Rows held aside count their own wait and stop
+       at 1,023.
    * - Lock of a write-triggered recompaction
      - A write-triggered recompaction locks its segment when the engine
        takes it, not at once as the plan states, so while another
