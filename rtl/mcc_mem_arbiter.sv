@@ -267,13 +267,17 @@ module mcc_mem_arbiter
   );
 
   // The statistics pulse is registered, a cycle after its grant
+  logic bg_slot_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_stat_bg_slot <= 1'b0;
+      bg_slot_r <= 1'b0;
     end else begin
-      o_stat_bg_slot <= bg_slot;
+      bg_slot_r <= bg_slot;
     end
   end
+
+  assign o_stat_bg_slot = bg_slot_r;
 
   assign issue = grant_valid;
 
