@@ -33,13 +33,22 @@ figure, the make target that measured it and what limits it.
      - The target is 10 cycles above the DRAM model's read latency for reads
        of cached segments while 96 write slots wait 500 cycles for their
        write responses. With one write response entry per tracker the test
-       now reaches 96 open writes, and the worst read takes 237 cycles above
-       the read latency (``make test``). Before that change only 64 writes
-       could be open and the worst read took 13 cycles, and before the burst
-       writer change 2,349 cycles. The reads that miss arrive while the
-       write groups' read-modify-write reads and their writes still take the
-       downstream port, which serves demand oldest first and issues one
-       command per cycle.
+       now reaches 96 open writes, and the worst read takes 241 cycles above
+       the read latency (``make test``), 237 before the arbiter's read-first
+       order. Before that change only 64 writes could be open and the worst
+       read took 13 cycles, and before the burst writer change 2,349 cycles.
+       The slow reads wait in the host port, not at the downstream port. The
+       host port holds its choice of a write line while the tracker pool
+       refuses it at the write cap, so a read behind it waits until a write
+       slot frees. 8 of the 32 reads reached the arbiter 180 to 236 cycles
+       after their AR (1,487 cycles in all with a read behind a refused
+       write line), and took 185 to 241 cycles above the read latency. The
+       other 24 reached it 5 to 11 cycles after their AR and took 10 to 16
+       cycles above the read latency. In the arbiter
+       the reads now lose no cycle to write-path commands (15 cycles in all
+       before the read-first order) and wait only for the row-hammer
+       tracker's spacing of commands to one bank. A host port that offers a
+       write line only when the tracker pool can take it is the next step.
    * - Read-modify-writes in flight (``verif_perf_write_rate``)
      - The target is the write cap of 96 less the slots in the front of the
        pipeline at the fullest cycle (92 in the last run). The peak is 90
@@ -53,6 +62,10 @@ figure, the make target that measured it and what limits it.
        latest paths run in the prefetcher, from the demand segment register
        into the stream table's stride and confidence (-213 to -134 ps), and
        in the arbiter from the W queue to o_mem_wuser (-14 and -3 ps). The
+       arbiter's W outputs now come from a register, and its synthesis alone
+       at full size (``make synth-unit UNIT=mcc_mem_arbiter``) has no path
+       to o_mem_wuser among its latest. ``make synth`` has not been run
+       since. The
        README lists the ten latest. The best figure is a miss of 170 ps, on
        the RTL before the merge of the burst check, the reads of buffered
        lines and the write response entries, whose latest paths ran in the
@@ -180,10 +193,13 @@ others have no failing test. They are listed so that they are not lost.
    * - Item
      - Reason
    * - Age stamps of long waits
-     - Ages are 10 bits and compare modulo 1,024, so a slot that has waited
-       more than 512 cycles looks younger than new requests to the arbiter's
-       oldest-first order, also when its age promotes background work. No
-       test has shown it. In ``verif_release_read_age_stall`` a read held 846
+     - Ages are 10 bits. The arbiter orders its candidates by wait, the cycle
+       count less the stamp taken as an unsigned number, which is right for
+       waits up to 1,023 cycles, also for promoted background work (the
+       ``mem_arbiter`` unit test holds a read for 600 and 1,000 cycles). A
+       slot that has waited 1,024 cycles or more looks as if its wait had
+       started again at zero. Rows held aside count their own wait and stop
+       at 1,023. No test has shown a wrong order from it. In ``verif_release_read_age_stall`` a read held 846
        cycles at the downstream port leaves before 117 younger reads, and in
        ``verif_release_read_age_flow`` a read that completes 1,709 cycles
        after its AR, while 749 younger reads are accepted, leaves before the
