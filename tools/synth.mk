@@ -140,7 +140,23 @@ $(LAYOUT_DIR)/$(TOP).v:
 # -----------------------------------------------------------------------------
 
 PNR_DIR  := $(SYN_BUILD)/pnr
-PNR_JOBS ?= 4
+
+# Schedule: PNR_LANES units at once, each through layout, check and proof in
+# turn, longest first by the last run's layout and proof times. The units of
+# PNR_WIDE_UNITS take PNR_JOBS threads in the router and the proof, the others
+# PNR_UNIT_JOBS, so the defaults keep to 8 threads (4 + 2 + 2).
+PNR_JOBS       ?= 4
+PNR_UNIT_JOBS  ?= 2
+PNR_LANES      ?= 3
+PNR_WIDE_UNITS ?= mcc_desc_cache
+PNR_ORDER      ?= mcc_desc_cache mcc_tracker_pool mcc_mem_arbiter mcc_space_mgr mcc_host_port \
+                  mcc_burst_writer mcc_desc_prefetch mcc_regfile mcc_scrubber
+
+ifneq ($(sort $(PNR_ORDER)),$(sort $(PNR_UNITS)))
+$(error PNR_ORDER and PNR_UNITS name different units)
+endif
+
+unit_threads = $(if $(filter $(1),$(PNR_WIDE_UNITS)),$(PNR_JOBS),$(PNR_UNIT_JOBS))
 
 unit_dir     = $(PNR_DIR)/$(1)
 unit_results = $(PNR_DIR)/$(1)/results/asap7/mcc/$(1)
@@ -171,7 +187,7 @@ $(PNR_DIR)/%/layout.done: $(PNR_DIR)/%/netlist.v $(PNR_DIR)/%/cells.txt syn/conf
 	  $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(ROOT)/syn/config.mk DESIGN_NAME=$* FLOW_VARIANT=$* \
 	  WORK_HOME=$(call unit_dir,$*) SYNTH_NETLIST_FILES=$(call unit_dir,$*)/netlist.v \
-	  OPENROAD_EXE=$$(command -v $(PNR_EXE)) NUM_CORES=$(PNR_JOBS) finish \
+	  OPENROAD_EXE=$$(command -v $(PNR_EXE)) NUM_CORES=$(call unit_threads,$*) finish \
 	  > $(call unit_dir,$*)/flow.log 2>&1 \
 	  || { tail -30 $(call unit_dir,$*)/flow.log; echo "$*: layout failed or ran past $(PNR_TIMEOUT) s"; exit 1; }; \
 	  echo "$$(( $$(date +%s) - start ))" > $(call unit_dir,$*)/seconds.txt
@@ -201,7 +217,7 @@ $(EQ_DIR)/%/eq.done: $(PNR_DIR)/%/check.done $(EQ_TEMPLATE)
 	  || { tail -20 $(EQ_DIR)/$*/ref.log; exit 1; }
 	test -f $(EQ_DIR)/$*/in/ref.v.boxes || touch $(EQ_DIR)/$*/in/ref.v.boxes
 	cp $(call unit_results,$*)/6_final.v $(EQ_DIR)/$*/in/routed.v
-	sed -e 's|@TOP@|$*|g' -e 's|@LIBS@|$(subst $(space),$(comma) ,$(strip $(EQ_CELL_LIBS)))|g' \
+	sed -e 's|@TOP@|$*|g' -e 's|@THREADS@|$(call unit_threads,$*)|' -e 's|@LIBS@|$(subst $(space),$(comma) ,$(strip $(EQ_CELL_LIBS)))|g' \
 	  -e "s|@CLOCKS@|$$(grep -q '^ *input i_clk;' $(PNR_DIR)/$*/netlist.v && echo "'i_clk'")|" \
 	  $(EQ_TEMPLATE) > $(EQ_DIR)/$*/job.yaml
 	cd $(EQ_DIR)/$* && $(EQCHECK) --config job.yaml > eq.log 2>&1; \
@@ -282,9 +298,18 @@ ram-map: $(GATE_DIR)/ram_map.done
 layout-units: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/check.done)
 eqcheck: $(foreach unit,$(PNR_UNITS),$(EQ_DIR)/$(unit)/eq.done)
 
-pnr: synth-layout
-	$(MAKE) -f tools/synth.mk -k ram-map layout-units eqcheck gate-reset gate-test; \
-	  status=$$?; $(MAKE) -f tools/synth.mk pnr-summary; exit $$status
+# Each lane takes the next step off the list when its last one ends, so a
+# failed unit stops only itself; the gate-level checks take one thread each
+PNR_STEPS = $(foreach unit,$(PNR_ORDER),$(EQ_DIR)/$(unit)/eq.done) gate-test gate-reset ram-map
+
+pnr:
+	start=$$(date +%s); \
+	  $(MAKE) -f tools/synth.mk synth-layout && \
+	  printf '%s\n' $(PNR_STEPS) | xargs -P $(PNR_LANES) -I{} $(MAKE) -f tools/synth.mk {}; \
+	  status=$$?; $(MAKE) -f tools/synth.mk pnr-summary; \
+	  echo "pnr: $$(( $$(date +%s) - start )) s, $(PNR_LANES) lanes, $(PNR_JOBS) threads for" \
+	    "$(PNR_WIDE_UNITS), $(PNR_UNIT_JOBS) for the other units"; \
+	  exit $$status
 
 # Verdict, seconds and registers on each side from the proof's JSON report
 PROOF_PY = import json, sys; r = json.load(open(sys.argv[1])); \
