@@ -436,9 +436,9 @@ module tb_top;
   `include "mcc_tests_bgclass.svh"
   `include "mcc_tests_redesign.svh"
   `include "mcc_tests_gate.svh"
-`endif
   `include "mcc_tests_parked.svh"
   `include "mcc_tests_forward.svh"
+`endif
 
   function automatic void finish_run();
     if (finishing) return;
