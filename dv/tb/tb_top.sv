@@ -438,9 +438,9 @@ module tb_top;
   `include "mcc_tests_release.svh"
   `include "mcc_tests_gate.svh"
   `include "mcc_tests_tp.svh"
-`endif
   `include "mcc_tests_parked.svh"
   `include "mcc_tests_forward.svh"
+`endif
 
   function automatic void finish_run();
     if (finishing) return;
