@@ -672,7 +672,7 @@ register as a whole.
 ===========  =================  ======  ==========  ========================================================================
 Offset       Register           Access  Reset       Description
 ===========  =================  ======  ==========  ========================================================================
-0x000        ID                 ro      0x4D430100  Block identifier 0x4D43 and version 1.0 (fields below)
+0x000        ID                 ro      0x4D430100  Block identifier 0x4D43 and version 1.0. Reads 0x4D430100
 0x004        CTRL               rw      0x00000000  Enables and command bits (fields below)
 0x008        STATUS             ro      0x00000000  Busy and state bits (fields below)
 0x00C        OCCUPANCY          ro      0x00000000  Parked writes and on-chip stack depth
@@ -729,7 +729,7 @@ Register           Bits     Field         Access  Reset    Description
 =================  =======  ============  ======  =======  ==========================================================
 ID                 [7:0]    MINOR         ro      0        Minor version, 0 in release 1.0
 ID                 [15:8]   MAJOR         ro      1        Major version, 1 in release 1.0
-ID                 [31:16]  BLOCK         ro      0x4D43   Block identifier, MC in ASCII
+ID                 [31:16]  BLOCK         ro      19779    Block identifier 0x4D43, MC in ASCII
 CTRL               [0]      ENABLE        rw      0        Serve host requests. While clear, host requests get SLVERR
 CTRL               [1]      INIT          w1s     0        Writing 1 starts init
 CTRL               [2]      FLUSH         w1s     0        Writing 1 starts a flush
