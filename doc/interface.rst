@@ -189,6 +189,22 @@ old or the new burst. The rewrite leaves the granules of a line read
 unchanged, and a scrub read that finds an error is checked again under
 ownership of the burst.
 
+The block reads and writes DRAM only inside the three regions that software
+programs, which are listed in the following table. N is the number of chunk
+pointers from CHUNK_FIRST to CHUNK_LAST other than 0. A command outside them
+is an error of the block, whatever its kind, prefetch fills included.
+
+================  ==============================================================  =======================================================
+Region            Bursts                                                          Commands
+================  ==============================================================  =======================================================
+Descriptor table  DESC_BASE + 64s for every segment s from 0 to CAPACITY - 1      init, descriptor and prefetch fills, write-backs, scrub
+Free stack        STACK_BASE + 64b for every b below N / 16                       init, refills and spills of the stack
+Chunks            the eight bursts of every chunk from CHUNK_FIRST to CHUNK_LAST  line reads, write groups, recompaction, scrub
+================  ==============================================================  =======================================================
+
+Chunk 0 is never accessed. Which bursts of the stack and of the chunks are
+accessed depends on the free stack and the descriptors (sections 4.5 and 4.6).
+
 2.6 Neighbour-refresh request port
 ----------------------------------
 
@@ -327,6 +343,41 @@ runs while the request waits behind a parked write of its line, whatever that
 recompaction's segment, and a scrub rewrite of a burst that the request
 writes. The commands already queued when the request arrives are promoted too.
 A recompaction takes about two downstream round trips and a cycle per burst.
+
+The age of a host request is the value of a 10-bit cycle counter in the cycle
+in which its line request takes a tracker slot. Its downstream commands carry
+that age. These are its line read, both passes of a partial write, the write
+group that its slot leads, and a descriptor fill that its lookup starts with
+the write-back of the victim it evicts. Stack transfers, init writes and
+deallocate operations take the counter's value when they start. Ages are
+compared modulo 1,024 cycles.
+
+The downstream port issues demand commands oldest first. In each cycle it
+issues the oldest of the demand commands that can be issued, and on equal
+ages the command of the unit listed first among line reads, burst writer,
+descriptor cache, space manager and scrubber. A command can be issued when its
+channel register has room, a transaction ID is free, its row is not held for
+a refresh request (section 7) and its bank (subchannel, rank and bank)
+differs from that of the command issued in the cycle before, and from that of
+the command before it while the bank may be one count from RH_THRESHOLD. Each unit
+offers one command at a time, and an offered command stays ahead of the
+unit's later ones. The descriptor cache offers demand fills first, then reads
+for poison marks, then write-backs, then prefetch fills.
+The rule for the burst writer's commands among demand is being revised, and
+this paragraph will be updated with it.
+
+No bound on a request's wait is specified. A command waits while the port is
+back-pressured and while older demand commands go first. Because ages compare
+modulo 1,024, a command that has waited more than 512 cycles ranks as younger
+than new commands until another 512 cycles have passed.
+
+While a demand command waits, background commands get one issue slot in
+eight. After seven demand commands issued while a background command waited,
+the eighth slot goes to background. Background commands get no other slot
+while a demand command waits, and when none waits they are issued as they
+come. Within background, prefetch fills go first, then recompaction, then
+scrub, each oldest first. STAT_BG_SLOTS counts the background commands issued
+while a demand command waited.
 
 4 Storage Format
 ================
@@ -841,6 +892,10 @@ the bit is enabled. The interrupt line ``o_irq`` is a register output that is
 high while any bit is set in both IRQ_STATUS and IRQ_ENABLE, one cycle after
 the bit changes. The sources are the IRQ_STATUS fields in section 5.3.
 
+A register write takes its AW and W in one cycle. When that handshake is in
+cycle n, IRQ_ENABLE and IRQ_STATUS hold the written value from cycle n + 1,
+and ``o_irq`` follows it from cycle n + 2, the cycle after BVALID rises.
+
 5.5 Error log
 -------------
 
@@ -857,6 +912,11 @@ free. Records of one source keep their order, and the order between sources is
 free. A DEV_FAILED record is written ahead of the other record of its cycle, so
 it directly follows the CORRECTED record of the burst that took the device
 count to CORR_LIMIT, and no later record of source 0 comes between them.
+
+When the log has one free place and a DEV_FAILED record and another record
+arrive in one cycle, the DEV_FAILED record is kept. The other record is
+dropped as a record that finds the log full. A place freed by a LOG_POP
+write of the same cycle counts as free.
 
 A record that finds the log full is dropped, which sets LOG_STATUS.OVERFLOW and
 the LOG_OVERFLOW interrupt, so no unit ever waits for software to pop a record.
@@ -965,6 +1025,10 @@ STAT_RH_REQUESTS  each neighbour-refresh request accepted on the port
 STAT_BG_SLOTS     each background command issued in a cycle in which a demand command waited
 ================  =========================================================================================================
 
+STAT_READS and STAT_WRITES also count the lines answered NOT_INIT (SLVERR)
+and DECODE (DECERR), because every line request takes a tracker slot,
+whatever its response.
+
 A host operation is a read, a full-line write, or either pass of a partial
 write, so a partial write makes two lookups. DEV_CORR[n] at offset 0x200 + 4n
 counts the bursts corrected on global device n, in normal and in erasure mode,
@@ -1040,6 +1104,18 @@ retried when the deallocate ends. A write to the range accepted before the
 deallocate leaves its line either written or zero, and a read of the range
 accepted before it returns the line's earlier data or zero. In both cases the
 order is free.
+
+A deallocate meets background work on a segment as a host request does. When
+a recompaction holds the segment, the segment's operation waits until the
+recompaction has installed its descriptor, and then empties the segment and
+returns the chunks that it still holds. When a prefetch is fetching the
+segment's descriptor, the operation waits for that fill, which is promoted to
+demand. A scrub rewrite holds a burst and not its segment, so the operation
+does not wait for it. A rewrite that has taken the burst then writes the
+burst's corrected old contents into a chunk that may already be free, and a
+segment that takes the chunk later waits for that write before it accesses
+the burst (section 3.3). A rewrite that reaches the descriptor pipeline after
+the operation finds no chunk and writes nothing.
 
 6.4 Free-stack exhaustion
 -------------------------
@@ -1147,9 +1223,16 @@ The request port uses the valid/ready handshake. ``o_nrr_valid`` stays high
 with the subchannel, rank, bank and row unchanged until ``i_nrr_ready`` is
 high. Requests leave in the order in which they were raised, and a row never
 has two requests pending. The port may be back-pressured for any time. Only the
-commands to rows with a pending request wait, until the block's queues of
-requests or held commands are full, after which every downstream command waits.
-RH_THRESHOLD must not be zero.
+commands to rows with a pending request wait, until the queues below are
+full. RH_THRESHOLD must not be zero.
+
+The request queue holds 8 requests. Each command in the two counting stages
+may raise a request, so no downstream command is issued while the queued
+requests and the commands being counted reach 8 together. Every downstream
+command then waits until the port accepts a request. Commands held for their
+row wait in a queue of 4. When it is full, a unit whose next command goes to
+a held row stops at that command, so its later commands to other rows wait
+too, while the other units go on.
 
 8 Errors
 ========
@@ -1165,6 +1248,7 @@ Read of a line with a poisoned granule or a marked line  SLVERR on its beats    
 Corrected burst                                          correct data, OKAY                               CORRECTED (0)                        CORRECTED
 Partial write to a line with an uncorrectable granule    SLVERR, nothing written                          UNCORRECTABLE (0, 1)                 UNCORR
 Partial write to a poisoned line                         SLVERR, nothing written                          POISON_READ (1)                      none
+Partial write whose old-line read gets a bus error       SLVERR, nothing written                          DS_RESP (0, 1)                       none
 Full-line write to an uncorrectable or poisoned line     OKAY, the line is replaced                       none of its own                      none
 Write beside an uncorrectable neighbour                  OKAY, the neighbour is written poisoned          UNCORRECTABLE (0)                    UNCORR
 Write whose read of the burst gets a bus error           OKAY, the other live lines are written poisoned  DS_RESP (0)                          none
@@ -1184,6 +1268,19 @@ A bad descriptor stays bad until the segment is deallocated or the block is
 initialised again. Lines written poisoned by the burst writer are marked in
 their descriptor, and they read as SLVERR until the host writes them again with
 a full-line write.
+
+A partial write whose old-line read gets a bus error leaves its line as it
+was. The DS_RESP record of source 1 gives the line and the burst that was
+read.
+
+A prefetch fill that no demand request has merged into is reported by source
+0 like any read burst, as UNCORRECTABLE with the UNCORR interrupt, or as
+DS_RESP for a bus error. When any codeword of the fill is uncorrectable or
+poisoned, or the response is a bus error, the descriptor is dropped. It is not
+cached, the segment is not marked bad and no BAD_DESC record is logged. The
+next request to the segment misses and fills the descriptor as demand. A
+prefetch fill that a demand request has merged into is a demand fill and
+follows the row of the uncorrectable descriptor.
 
 9 Reset
 =======
