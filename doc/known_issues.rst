@@ -110,9 +110,40 @@ figure, the make target that measured it and what limits it.
 3 Open defects
 ==============
 
-No defect found by review, by reasoning or by a test is open. Findings 12
-to 16 of the review of the redesign are fixed in the design, each with the
-test that its row in the Design Review document names.
+Findings 12 to 16 of the review of the redesign are fixed in the design, each
+with the test that its row in the Design Review document names. The defects
+below are open. The Interface specification states each rule as it must hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Item
+     - Reason
+   * - Background beyond one slot in eight
+     - The Interface specification (section 3.4) gives background one issue
+       slot in eight while a demand command waits, and no other. The arbiter
+       counts only the demand commands that can be issued in the cycle, so it
+       also grants background in every cycle in which the waiting demand
+       commands are held by the same-bank spacing of the row-hammer count or
+       for a row, or wait for room in the AR channel register while a
+       background write can go. Seen in a local run
+       of ``verif_release_scrub_promote`` (seed 1) with a probe of the
+       arbiter's grants that is not in the project. In the third trial, of
+       the nine grants after the AR stall ends, two are prefetch fills, each
+       in a cycle in which the one waiting host read was held for the bank of
+       the command before, at share counts 6 and 1. The first two ARs after
+       the stall were granted before it and during it while no demand command
+       waited. No test in the suite checks the share at the port.
+   * - Host reads offered by slot number
+     - The Interface specification (section 3.4) issues demand commands
+       oldest first. The burst check offers the lowest-numbered waiting host
+       read to the arbiter, and a new line request takes the lowest free
+       slot, so a read that takes a slot freed after younger reads were
+       allocated is offered before them. This is taken, by reading the RTL,
+       to be the cause of ``verif_release_read_age_order`` (section 5), where
+       the read accepted just after a read of a buffered line freed its slot
+       leaves before two older reads.
 
 4 Verification limits
 =====================
