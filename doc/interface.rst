@@ -356,18 +356,20 @@ The downstream port issues demand commands oldest first. In each cycle it
 issues the oldest of the demand commands that can be issued, and on equal
 ages the command of the unit listed first among line reads, burst writer,
 descriptor cache, space manager and scrubber. A command can be issued when its
-channel register has room, a transaction ID is free, its row is not held for
-a refresh request (section 7) and its bank (subchannel, rank and bank)
-differs from that of the command issued in the cycle before, and from that of
-the command before it while the bank may be one count from RH_THRESHOLD. Each unit
+channel register has room, a transaction ID is free and, with the row-hammer
+tracker present, its row is not held for a refresh request (section 7) and its
+bank (subchannel, rank and bank) differs from that of the command issued in
+the cycle before. While the bank may be one count from RH_THRESHOLD, it must
+also differ from that of the command issued two cycles before. Each unit
 offers one command at a time, and an offered command stays ahead of the
 unit's later ones. The descriptor cache offers demand fills first, then reads
-for poison marks, then write-backs, then prefetch fills.
-The rule for the burst writer's commands among demand is being revised, and
-this paragraph will be updated with it.
+for poison marks, then write-backs, then prefetch fills. The rule for the
+burst writer's commands among demand is being revised, and this paragraph
+will be updated with it.
 
 No bound on a request's wait is specified. A command waits while the port is
-back-pressured and while older demand commands go first. Because ages compare
+back-pressured, while older demand commands go first and while background
+takes its share. Because ages compare
 modulo 1,024, a command that has waited more than 512 cycles ranks as younger
 than new commands until another 512 cycles have passed.
 
