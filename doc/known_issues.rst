@@ -249,8 +249,8 @@ others have no failing test. They are listed so that they are not lost.
        written line took its data from the write buffer and completed leaves
        before the two reads accepted 6 and 11 cycles before it (the row of
        ``make test`` on seeds 1 and 2). Without the read of the written line
-       all 117 leave in order (a local run, not in the suite). The
-       slot freed by that read appears to give the next read an older age.
+       all 117 leave in order (a local run, not in the suite). Section 3
+       gives the cause, the slot order in which host reads are offered.
    * - Descriptor prefetches below segment 0
      - The release tests show descriptor reads of segments 2^29 - 1 down to
        2^29 - 40, at DESC_BASE + 64 x segment, outside the descriptor table
@@ -269,8 +269,8 @@ others have no failing test. They are listed so that they are not lost.
        again after a stall of 300 cycles while 24 demand reads wait, and
        three background reads (a scrub read and two prefetch fills) leave in
        the first nine ARs. The requirements give background at most one slot
-       in eight while demand waits. The Interface specification states no
-       share, and no top-level test checks it.
+       in eight while demand waits. Section 3 lists it as an open defect
+       with its cause, and no top-level test checks it.
    * - Lock of a write-triggered recompaction
      - A write-triggered recompaction locks its segment when the engine
        takes it, not at once as the plan states, so while another
