@@ -140,10 +140,12 @@ below are open. The Interface specification states each rule as it must hold.
        oldest first. The burst check offers the lowest-numbered waiting host
        read to the arbiter, and a new line request takes the lowest free
        slot, so a read that takes a slot freed after younger reads were
-       allocated is offered before them. This is taken, by reading the RTL,
-       to be the cause of ``verif_release_read_age_order`` (section 5), where
-       the read accepted just after a read of a buffered line freed its slot
-       leaves before two older reads.
+       allocated is offered before them. This is the cause of
+       ``verif_release_read_age_order`` (section 5). A local run of that test
+       (seed 1) with a probe of the arbiter's grants that is not in the
+       project shows the reads that waited issued in slot order, slot 27 with
+       age 359 before slots 28 and 29 with ages 348 and 353. Slot 27 had been
+       freed by the read of the buffered line.
 
 4 Verification limits
 =====================
