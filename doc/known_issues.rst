@@ -144,8 +144,7 @@ below are open. The Interface specification states each rule as it must hold.
        ``verif_release_read_age_order`` (section 5). A local run of that test
        (seed 1) with a probe of the arbiter's grants that is not in the
        project shows the reads that waited issued in slot order, slot 27 with
-       age 359 before slots 28 and 29 with ages 348 and 353. Slot 27 had been
-       freed by the read of the buffered line.
+       age 359 before slots 28 and 29 with ages 348 and 353.
 
 4 Verification limits
 =====================
