@@ -105,9 +105,41 @@ figure, the make target that measured it and what limits it.
 3 Open defects
 ==============
 
-No defect found by review, by reasoning or by a test is open. Findings 12
-to 16 of the review of the redesign are fixed in the design, each with the
-test that its row in the Design Review document names.
+Findings 12 to 16 of the review of the redesign are fixed in the design, each
+with the test that its row in the Design Review document names. The defects
+below are open. The Interface specification states each rule as it must hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Item
+     - Reason
+   * - Background beyond one slot in eight
+     - The Interface specification (section 3.4) gives background one issue
+       slot in eight while a demand command waits, and no other. The arbiter
+       counts only the demand commands that can be issued in the cycle, so it
+       also grants background in every cycle in which the waiting demand
+       commands are held by the same-bank spacing of the row-hammer count or
+       for a row, or wait for room in the AR channel register while a
+       background write can go. Seen in a local run
+       of ``verif_release_scrub_promote`` (seed 1) with a probe of the
+       arbiter's grants that is not in the project. In the third trial, of
+       the nine grants after the AR stall ends, two are prefetch fills, each
+       in a cycle in which the one waiting host read was held for the bank of
+       the command before, at share counts 6 and 1. The first two ARs after
+       the stall were granted before it and during it while no demand command
+       waited. No test in the suite checks the share at the port.
+   * - Host reads offered by slot number
+     - The Interface specification (section 3.4) issues demand commands
+       oldest first. The burst check offers the lowest-numbered waiting host
+       read to the arbiter, and a new line request takes the lowest free
+       slot, so a read that takes a slot freed after younger reads were
+       allocated is offered before them. This is the cause of
+       ``verif_release_read_age_order`` (section 5). A local run of that test
+       (seed 1) with a probe of the arbiter's grants that is not in the
+       project shows the reads that waited issued in slot order, slot 27 with
+       age 359 before slots 28 and 29 with ages 348 and 353.
 
 4 Verification limits
 =====================
@@ -216,8 +248,8 @@ others have no failing test. They are listed so that they are not lost.
        written line took its data from the write buffer and completed leaves
        before the two reads accepted 6 and 11 cycles before it (the row of
        ``make test`` on seeds 1 and 2). Without the read of the written line
-       all 117 leave in order (a local run, not in the suite). The
-       slot freed by that read appears to give the next read an older age.
+       all 117 leave in order (a local run, not in the suite). Section 3
+       gives the cause, the slot order in which host reads are offered.
    * - Descriptor prefetches below segment 0
      - The release tests show descriptor reads of segments 2^29 - 1 down to
        2^29 - 40, at DESC_BASE + 64 x segment, outside the descriptor table
@@ -236,8 +268,8 @@ others have no failing test. They are listed so that they are not lost.
        again after a stall of 300 cycles while 24 demand reads wait, and
        three background reads (a scrub read and two prefetch fills) leave in
        the first nine ARs. The requirements give background at most one slot
-       in eight while demand waits. The Interface specification states no
-       share, and no top-level test checks it.
+       in eight while demand waits. Section 3 lists it as an open defect
+       with its cause, and no top-level test checks it.
    * - Lock of a write-triggered recompaction
      - A write-triggered recompaction locks its segment when the engine
        takes it, not at once as the plan states, so while another
