@@ -358,8 +358,9 @@ in which its line request takes a tracker slot. Its downstream commands carry
 that age. These are its line read, both passes of a partial write, the write
 group that its slot leads, and a descriptor fill that its lookup starts with
 the write-back of the victim it evicts. Stack transfers, init writes and
-deallocate operations take the counter's value when they start. Ages are
-compared modulo 1,024 cycles.
+deallocate operations take the counter's value when they start. The
+downstream port compares waits, the counter's value less the age taken modulo
+1,024, so its order is right for waits up to 1,023 cycles.
 
 The downstream port issues demand commands oldest first. In each cycle it
 issues the oldest of the demand commands that can be issued, and on equal
@@ -372,15 +373,15 @@ the cycle before. While the bank may be one count from RH_THRESHOLD, it must
 also differ from that of the command issued two cycles before. Each unit
 offers one command at a time, and an offered command stays ahead of the
 unit's later ones. The descriptor cache offers demand fills first, then reads
-for poison marks, then write-backs, then prefetch fills. The rule for the
-burst writer's commands among demand is being revised, and this paragraph
-will be updated with it.
+for poison marks, then write-backs, then prefetch fills. The read-modify-write
+reads and the writes of write groups go after the other demand commands that
+can be issued, and go first once 15 cycles have passed since the last of them
+was issued (section 2.5).
 
 No bound on a request's wait is specified. A command waits while the port is
 back-pressured, while older demand commands go first and while background
-takes its share. Because ages compare
-modulo 1,024, a command that has waited more than 512 cycles ranks as younger
-than new commands until another 512 cycles have passed.
+takes its share. A command that has waited 1,024 cycles or more ranks as if
+its wait had started again at zero.
 
 While a demand command waits, background commands get one issue slot in
 eight. After seven demand commands issued while a background command waited,
