@@ -10,7 +10,7 @@ module mcc_desc_prefetch
     input logic i_clk,
     input logic i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    input cfg_t i_cfg,    // no field is used
+    input cfg_t i_cfg,    // capacity alone is used
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Demand segments seen by the descriptor pipeline
@@ -148,6 +148,34 @@ module mcc_desc_prefetch
   end
 
   // ==========================================================================
+  // Table bound
+  // ==========================================================================
+
+  // CAPACITY split as the probe segment is, with its high part less one and
+  // plus one, so that the probe stage compares only against registers
+  logic [PLO_W-1:0] cap_lo_r;
+  logic [  PHI_W:0] cap_hi_r;
+  logic [  PHI_W:0] cap_hi_dec_r;
+  logic [  PHI_W:0] cap_hi_inc_r;
+  logic             cap_hi_nz_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cap_lo_r     <= '0;
+      cap_hi_r     <= '0;
+      cap_hi_dec_r <= '0;
+      cap_hi_inc_r <= '0;
+      cap_hi_nz_r  <= 1'b0;
+    end else begin
+      cap_lo_r     <= i_cfg.capacity[PLO_W-1:0];
+      cap_hi_r     <= {1'b0, i_cfg.capacity[SEG_W-1:PLO_W]};
+      cap_hi_dec_r <= {1'b0, i_cfg.capacity[SEG_W-1:PLO_W]} - 1'b1;
+      cap_hi_inc_r <= {1'b0, i_cfg.capacity[SEG_W-1:PLO_W]} + 1'b1;
+      cap_hi_nz_r  <= i_cfg.capacity[SEG_W-1:PLO_W] != '0;
+    end
+  end
+
+  // ==========================================================================
   // Compare stage
   // ==========================================================================
 
@@ -239,6 +267,15 @@ module mcc_desc_prefetch
   logic        [   PHI_W-1:0] pr_hi_r;
   logic        [   PHI_W-1:0] pr_hi_dec_r;
   logic        [   PHI_W-1:0] pr_hi_inc_r;
+  // The high part that the output selects against CAPACITY's: below it or
+  // equal, for the part less one, as it is and plus one
+  logic                       pr_dec_lt_r;
+  logic                       pr_dec_eq_r;
+  logic                       pr_mid_lt_r;
+  logic                       pr_mid_eq_r;
+  logic                       pr_inc_lt_r;
+  logic                       pr_inc_eq_r;
+  logic                       pr_in_table;
   logic                       out_free;
   logic                       pr_free;
 
@@ -289,8 +326,10 @@ module mcc_desc_prefetch
       if (pr_free) begin
         pr_valid_r <= load;
       end
+      // A probe outside the descriptor table is dropped here. Its stream
+      // counts it as issued and keeps training.
       if (out_free) begin
-        o_pf_valid <= pr_valid_r;
+        o_pf_valid <= pr_valid_r && pr_in_table;
       end
       for (int s = 0; s < STREAMS; s++) begin
         if (probe[s]) begin
@@ -312,10 +351,34 @@ module mcc_desc_prefetch
 
   always_ff @(posedge i_clk) begin
     if (load) begin
-      pr_low_r    <= probe_low;
-      pr_hi_r     <= probe_last[SEG_W-1:PLO_W];
+      pr_low_r <= probe_low;
+      pr_hi_r <= probe_last[SEG_W-1:PLO_W];
       pr_hi_dec_r <= probe_last[SEG_W-1:PLO_W] - 1'b1;
       pr_hi_inc_r <= probe_last[SEG_W-1:PLO_W] + 1'b1;
+      // Below segment 0 when the part less one wraps. The part plus one
+      // never reaches CAPACITY's high part after a wrap.
+      pr_dec_lt_r <= (probe_last[SEG_W-1:PLO_W] != '0)
+          && ({1'b0, probe_last[SEG_W-1:PLO_W]} < cap_hi_inc_r);
+      pr_dec_eq_r <= (probe_last[SEG_W-1:PLO_W] != '0)
+          && ({1'b0, probe_last[SEG_W-1:PLO_W]} == cap_hi_inc_r);
+      pr_mid_lt_r <= {1'b0, probe_last[SEG_W-1:PLO_W]} < cap_hi_r;
+      pr_mid_eq_r <= {1'b0, probe_last[SEG_W-1:PLO_W]} == cap_hi_r;
+      pr_inc_lt_r <= cap_hi_nz_r && ({1'b0, probe_last[SEG_W-1:PLO_W]} < cap_hi_dec_r);
+      pr_inc_eq_r <= cap_hi_nz_r && ({1'b0, probe_last[SEG_W-1:PLO_W]} == cap_hi_dec_r);
+    end
+  end
+
+  // Probe below CAPACITY, from the selected high part's compare and the low
+  // part's
+  always_comb begin
+    logic lo_lt;
+    lo_lt = pr_low_r[PLO_W-1:0] < cap_lo_r;
+    if (pr_low_r[PLO_W+1]) begin
+      pr_in_table = pr_dec_lt_r || (pr_dec_eq_r && lo_lt);
+    end else if (pr_low_r[PLO_W]) begin
+      pr_in_table = pr_inc_lt_r || (pr_inc_eq_r && lo_lt);
+    end else begin
+      pr_in_table = pr_mid_lt_r || (pr_mid_eq_r && lo_lt);
     end
   end
 
@@ -525,6 +588,27 @@ module mcc_desc_prefetch
   ) && $stable(
       pr_hi_r
   ));
+
+  // A probe goes out exactly when it lies in the descriptor table
+  logic signed [SEG_W+1:0] probe_full_r;
+  logic        [SEG_W+1:0] probe_cap_r;
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      probe_full_r <= $signed({2'b00, probe_last}) + (SEG_W + 2)'(probe_off);
+      probe_cap_r  <= {1'b0, cap_hi_r, cap_lo_r};
+    end
+  end
+
+  a_probe_in_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (pr_valid_r && out_free) |=> o_pf_valid == ($past(
+      probe_full_r
+  ) >= 0 && $past(
+      probe_full_r
+  ) < $signed(
+      $past(probe_cap_r)
+  )));
 
   a_one_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pick_r));

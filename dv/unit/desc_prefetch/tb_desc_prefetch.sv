@@ -72,6 +72,10 @@ module tb_desc_prefetch;
   bit     directed;
   bit     back_to_back;
   longint directed_q            [          $];
+  bit     bounded;
+  int     out_of_table;
+  int     edge_probes;
+  localparam int EDGE_STEPS = 40;
 
   // A probe is good when it lies ahead of a stream on its stride, within
   // the largest lead
@@ -102,6 +106,10 @@ module tb_desc_prefetch;
         if (lead != 0 && lead > stream_lead[lead_stream]) stream_lead[lead_stream] = lead;
         if (!probed.exists(longint'(pf_seg))) probed[longint'(pf_seg)] = cycle;
         probes++;
+        if (bounded && longint'(pf_seg) >= longint'(cfg.capacity)) begin
+          out_of_table++;
+          fail($sformatf("probe of segment %0d at or above CAPACITY %0d", pf_seg, cfg.capacity));
+        end
       end
 
       // demand: one line of a random stream; eight lines per segment
@@ -160,9 +168,14 @@ module tb_desc_prefetch;
     late_stream           = -1;
     directed              = 1'b0;
     back_to_back          = 1'b0;
+    bounded               = 1'b0;
+    out_of_table          = 0;
+    edge_probes           = 0;
     active                = STREAMS_RUN;
     cfg                   = '0;
     cfg.enable            = 1'b1;
+    // above every segment of the phases without a bound
+    cfg.capacity          = SEG_W'(1 << 24);
     for (int s = 0; s < STREAMS_RUN; s++) begin
       stride[s]      = (s == 3) ? -5 : 1 + (s * 5) % 16;
       position[s]    = 64'd100000 + 64'd40000 * s;
@@ -275,7 +288,65 @@ module tb_desc_prefetch;
       fail($sformatf("back-to-back stream: probe of segment %0d is off its stride", segment));
     $display("back-to-back stream: %0d segments probed", probed.size());
     back_to_back = 1'b0;
-    directed     = 1'b0;
+
+    // Descending streams down to segment 0 beside ascending ones up to
+    // CAPACITY-1. No probe may leave the table, and each stream's last
+    // segment must still be probed before its demand.
+    bounded = 1'b1;
+    begin
+      longint caps[4];
+      int     down[4];
+      int     up  [4];
+      caps = '{64'd6661, 64'd4096, 64'd2047, 64'h1fff_ffff};
+      down = '{-1, -5, -16, -63};
+      up   = '{1, 7, 13, 63};
+      foreach (caps[c]) begin
+        rst_n <= 1'b0;
+        repeat (5) @(posedge clk);
+        probed.delete();
+        cfg.capacity = SEG_W'(caps[c]);
+        rst_n <= 1'b1;
+        repeat (4) @(posedge clk);
+        foreach (down[p]) begin
+          longint low_end;
+          longint high_end;
+          longint seg_down;
+          longint seg_up;
+          // every other descending stream ends short of 0 by less than a stride
+          low_end  = (p % 2 == 0) ? 64'd0 : longint'(29 % -down[p]);
+          high_end = caps[c] - 1;
+          for (int k = EDGE_STEPS; k >= 0; k--) begin
+            seg_down = low_end + longint'(k) * longint'(-down[p]);
+            seg_up   = high_end - longint'(k) * longint'(up[p]);
+            if (seg_down < caps[c])
+              for (int line = 0; line < 8; line++) directed_q.push_back(seg_down);
+            if (seg_up >= 0) for (int line = 0; line < 8; line++) directed_q.push_back(seg_up);
+          end
+          while (directed_q.size() != 0) @(posedge clk);
+          repeat (40) @(posedge clk);
+          if (!probed.exists(low_end))
+            fail($sformatf(
+                 "CAPACITY %0d: segment %0d, the end of the stride %0d stream, was never probed",
+                 caps[c],
+                 low_end,
+                 down[p]
+                 ));
+          else edge_probes++;
+          if (!probed.exists(high_end))
+            fail($sformatf(
+                 "CAPACITY %0d: segment %0d, the end of the stride %0d stream, was never probed",
+                 caps[c],
+                 high_end,
+                 up[p]
+                 ));
+          else edge_probes++;
+        end
+      end
+    end
+    $display("bounded streams: %0d stream ends probed, %0d probes outside the table", edge_probes,
+             out_of_table);
+    bounded  = 1'b0;
+    directed = 1'b0;
 
     if (errors == 0) begin
       $display("TEST PASSED");
