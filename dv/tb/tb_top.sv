@@ -436,6 +436,7 @@ module tb_top;
   `include "mcc_tests_bgclass.svh"
   `include "mcc_tests_redesign.svh"
   `include "mcc_tests_release.svh"
+  `include "mcc_tests_pf.svh"
   `include "mcc_tests_gate.svh"
 `endif
   `include "mcc_tests_parked.svh"
