@@ -802,6 +802,11 @@ within a few cycles. A host line is checked against INIT_DONE, CTRL.ENABLE and
 CAPACITY in the cycle in which the host port forms its line request, so a
 change can give the lines of one burst different responses.
 
+Descriptor prefetch reads only the descriptor table. A probe that would name a
+segment below 0 or at or above CAPACITY is dropped without a lookup or a DRAM
+access, and it is not counted in STAT_PF_ISSUED. Its stream counts the dropped
+probe as issued and keeps training on demand segments.
+
 The outcome of a register write that meets running work is given in the
 following table.
 
@@ -1173,6 +1178,7 @@ Read whose downstream R is an error                      SLVERR                 
 Uncorrectable descriptor                                 SLVERR for every line of the segment             UNCORRECTABLE (0), BAD_DESC (2, 1)   UNCORR
 Correctable descriptor                                   none, the descriptor is corrected                CORRECTED (0)                        CORRECTED
 Line at or above CAPACITY                                DECERR, no access                                DECODE (1)                           none
+Prefetch probe below segment 0 or at or above CAPACITY   none, the probe is dropped with no access        none                                 none
 Request before init or while ENABLE is clear             SLVERR, no access                                NOT_INIT (1)                         none
 Free stack empty                                         growing writes wait (section 6.4)                STACK_EMPTY (3)                      STACK_EMPTY
 Device count reaches CORR_LIMIT                          none, erasure mode follows                       DEV_FAILED (0)                       DEV_FAILED

@@ -254,17 +254,31 @@ than its 11-bit probe offsets. The table below lists its stages.
        plus one, in 11 bits.
    * - Output
      - The probe's register holds the low 11 bits of the last segment plus
-       the offset, and the high part as it is, less one and plus one. The
-       output register takes the high part that the low sum's carry or
-       borrow selects and drives o_pf_seg.
+       the offset, and the high part as it is, less one and plus one. Beside
+       them it holds the high part compared with CAPACITY's high part, for
+       below and equal, once for each of the three. The output register
+       takes the high part that the low sum's carry or borrow selects and
+       drives o_pf_seg. A probe below segment 0 or at or above CAPACITY is
+       dropped there, and o_pf_valid stays low for it.
 
 The update for a demand is chosen two cycles after the demand arrives, and
 the first probe that it allows is on o_pf_seg six cycles after the demand at
 the soonest.
 
+A probe never names a segment outside the descriptor table. CAPACITY is
+registered in the prefetcher, split at bit 11 as the probe is, with its high
+part less one and plus one. The probe register compares the stream's high part
+with these three registers, and the output register compares only the low 11
+bits of the sum with CAPACITY's low bits, so no compare of 29 bits lies on a
+path. A borrow out of a high part of zero is a probe below segment 0. The
+stream counts a dropped probe as one of its probes ahead and keeps training
+on demand segments. A step of its demand frees that count as for a probe sent,
+and a new stride clears it.
+
 Synthesized alone at full size (``make synth-unit UNIT=mcc_desc_prefetch``),
-the prefetcher meets the clock with 197 ps to spare by the layout estimate,
-where it missed it by 179 ps before the stream update was split into these
+the prefetcher meets the clock with 200 ps to spare by the layout estimate,
+with the bound check in place. Its latest path is still in the compare stage.
+It missed the clock by 179 ps before the stream update was split into these
 stages.
 
 4.3 Poison marks
