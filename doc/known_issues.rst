@@ -250,19 +250,6 @@ others have no failing test. They are listed so that they are not lost.
        ``make test`` on seeds 1 and 2). Without the read of the written line
        all 117 leave in order (a local run, not in the suite). Section 3
        gives the cause, the slot order in which host reads are offered.
-   * - Descriptor prefetches below segment 0
-     - The release tests show descriptor reads of segments 2^29 - 1 down to
-       2^29 - 40, at DESC_BASE + 64 x segment, outside the descriptor table
-       that init lays out for CAPACITY segments. No host request, scrub or
-       recompaction names those segments, so they are taken to be prefetch
-       probes of strides that run down past segment 0. Each read of such a
-       burst logs an UNCORRECTABLE record of source 0, from 2 to 5 records per
-       run (the rows ``verif_release_read_age_stall``,
-       ``verif_release_read_age_order``, ``verif_release_read_age_flow`` and
-       ``verif_release_scrub_promote`` of ``make test``, seeds 1 and 2). The
-       Interface specification does not say that the block reads DRAM only
-       inside the descriptor table, the free stack and the chunk range, so no
-       test fails on it.
    * - Background share after an AR stall
      - In ``verif_release_scrub_promote`` (seed 1) the DDR5 model takes ARs
        again after a stall of 300 cycles while 24 demand reads wait, and
