@@ -70,6 +70,7 @@
         if (!found) run_gate_test(name, found);
         if (!found) run_parked_test(name, found);
         if (!found) run_forward_test(name, found);
+        if (!found) run_sm2_test(name, found);
         if (!found) fail($sformatf("no test named %s", name));
       end
     endcase

@@ -429,6 +429,7 @@ module tb_top;
   `include "mcc_tests_dc.svh"
   `include "mcc_tests_mark.svh"
   `include "mcc_tests_sm.svh"
+  `include "mcc_tests_sm2.svh"
   `include "mcc_tests_gaps.svh"
   `include "mcc_tests_queued_read.svh"
   `include "mcc_tests_candidate.svh"
