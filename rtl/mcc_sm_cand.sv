@@ -6,7 +6,8 @@ module mcc_sm_cand
   import mcc_pkg::*;
 #(
   parameter int ENTRIES = 16,
-  parameter int WRITES  = 4
+  parameter int WRITES  = 4,
+  parameter int TRIES   = 2
 ) (
   input  logic             i_clk,
   input  logic             i_rst_n,
@@ -36,8 +37,10 @@ module mcc_sm_cand
   output logic             o_write,
   output grow_t            o_grow,
   output logic             o_write_wait,
+  output logic             o_force,       // locks whatever its slots in flight
   input  logic             i_take,
   input  logic             i_retry,
+  input  logic             i_retry_wait,  // handed back after a whole query
   input  logic [SEG_W-1:0] i_retry_seg,
   input  logic             i_done,
   input  logic [SEG_W-1:0] i_done_seg
@@ -45,6 +48,7 @@ module mcc_sm_cand
 
   localparam int IDX_W  = $clog2(ENTRIES);
   localparam int WIDX_W = $clog2(WRITES);
+  localparam int TRY_W  = $clog2(TRIES + 1);
 
   // ==========================================================================
   // Write candidates
@@ -135,6 +139,8 @@ module mcc_sm_cand
 
   logic [ENTRIES-1:0]   valid_r;
   logic [SEG_W-1:0]     seg_r [ENTRIES];
+  logic [TRY_W-1:0]     tries_r [ENTRIES];
+  logic [ENTRIES-1:0]   tries_up;
   logic [IDX_W-1:0]     rr_r;
   logic [SEG_W-1:0]     sweep_seg_r;
   logic [SEG_W-1:0]     sweep_left_r;
@@ -217,6 +223,8 @@ module mcc_sm_cand
 
   assign o_valid      = !wq_empty || sel_set || sel_sweep;
   assign o_write      = !wq_empty;
+  // A handback is counted in the cycle of the next take
+  assign o_force      = sel_set && (tries_r[set_idx] + TRY_W'(tries_up[set_idx]) == TRY_W'(TRIES));
   assign o_grow       = wq_empty ? '0 : wq_grow_r[0];
   assign o_write_wait = !wq_empty;
 
@@ -306,6 +314,26 @@ module mcc_sm_cand
     end
   end
 
+  // Handbacks after a whole query, counted up to TRIES. Under constant
+  // demand the segment never has a quiet cycle, so the next take then locks
+  // at once and new requests merge into the lock.
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      tries_up[e] = i_retry && i_retry_wait && valid_r[e] && (seg_r[e] == i_retry_seg)
+                    && (tries_r[e] != TRY_W'(TRIES));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (add_new && add_idx == IDX_W'(e)) begin
+        tries_r[e] <= '0;
+      end else if (tries_up[e]) begin
+        tries_r[e] <= tries_r[e] + 1'b1;
+      end
+    end
+  end
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -319,6 +347,12 @@ module mcc_sm_cand
 
   a_take_offered : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_take |-> o_valid);
+
+  a_force_set : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    o_force |-> o_valid && !o_write);
+
+  a_retry_wait : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_retry_wait |-> i_retry);
 
   a_write_packed : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     (wq_valid_r & (wq_valid_r + 1'b1)) == '0);

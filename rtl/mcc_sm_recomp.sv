@@ -20,7 +20,9 @@ module mcc_sm_recomp
   input  logic                 i_rc_write,
   input  grow_t                i_rc_grow,
   input  logic                 i_write_wait,
+  input  logic                 i_force,       // lock whatever the slots in flight
   output logic                 o_retry,
+  output logic                 o_retry_wait,  // handed back after a whole query
   output logic                 o_done,
   output logic [SEG_W-1:0]     o_seg,
   output logic [SEG_W-1:0]     o_seg_query,
@@ -89,6 +91,7 @@ module mcc_sm_recomp
   logic [SEG_W-1:0] seg_r;
   logic [AGE_W-1:0] age_r;
   logic             write_r;
+  logic             force_r;
   grow_t            grow_r;
   logic             grow_last_r;
   logic             plan_fit_r;
@@ -389,6 +392,7 @@ module mcc_sm_recomp
       o_unpark_seg   <= 1'b0;
       o_unpark_other <= 1'b0;
       o_retry        <= 1'b0;
+      o_retry_wait   <= 1'b0;
       o_done         <= 1'b0;
       skip_r         <= 1'b0;
       moved_r        <= 1'b0;
@@ -398,6 +402,7 @@ module mcc_sm_recomp
       o_unpark_seg   <= 1'b0;
       o_unpark_other <= 1'b0;
       o_retry        <= 1'b0;
+      o_retry_wait   <= 1'b0;
       o_done         <= 1'b0;
       if (ds_fire) begin
         ds_valid_r <= 1'b0;
@@ -434,14 +439,18 @@ module mcc_sm_recomp
         // The write that raised the candidate is normally still in flight, so
         // the query is repeated for a while. A waiting write candidate, the
         // time limit or a cleared RECOMP_EN hands it back to the pending set.
+        // A candidate handed back often enough at the time limit is forced:
+        // it locks without a quiet cycle, so its wait under demand is bounded.
         RC_QUERY: begin
           if (settle_r != 2'(SETTLE)) begin
             settle_r <= settle_r + 1'b1;
-          end else if (!i_seg_busy && !i_seg_demand && !i_pause && i_threshold_en) begin
+          end else if ((force_r || (!i_seg_busy && !i_seg_demand)) && !i_pause
+                       && i_threshold_en) begin
             state_r <= RC_LOCK;
           end else if (i_write_wait || !i_threshold_en || (query_wait_r == '1)) begin
-            state_r <= RC_IDLE;
-            o_retry <= 1'b1;
+            state_r      <= RC_IDLE;
+            o_retry      <= 1'b1;
+            o_retry_wait <= !i_write_wait && i_threshold_en;
           end else begin
             query_wait_r <= query_wait_r + 1'b1;
           end
@@ -617,6 +626,7 @@ module mcc_sm_recomp
       seg_r   <= i_rc_seg;
       age_r   <= i_now;
       write_r <= i_rc_write;
+      force_r <= !i_rc_write && i_force;
       grow_r  <= i_rc_write ? i_rc_grow : '0;
     end
     if (lock_take) begin
@@ -719,6 +729,14 @@ module mcc_sm_recomp
   a_full_no_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_full |-> $past(write_r) && (($past(holes_r == '0) && state_r == RC_INSTALL)
                                   || ($past(!moved_r) && state_r == RC_FREE)));
+
+  // A forced candidate leaves its query for the lock right after the settle
+  a_force_locks : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == RC_QUERY && settle_r == 2'(SETTLE) && force_r && !i_pause && i_threshold_en
+    |=> state_r == RC_LOCK);
+
+  a_retry_wait_query : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_retry_wait |-> o_retry && $past(state_r == RC_QUERY && query_wait_r == '1));
 
   a_lock_seg : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == RC_WAIT_LOCK && i_lock_valid |-> i_lock_seg == seg_r);

@@ -354,7 +354,9 @@ module mcc_space_mgr
   logic                 cand_write;
   grow_t                cand_grow;
   logic                 cand_write_wait;
+  logic                 cand_force;
   logic                 rc_retry;
+  logic                 rc_retry_wait;
   logic                 rc_done;
   logic [SEG_W-1:0]     rc_seg;
 
@@ -379,8 +381,10 @@ module mcc_space_mgr
     .o_write        (cand_write),
     .o_grow         (cand_grow),
     .o_write_wait   (cand_write_wait),
+    .o_force        (cand_force),
     .i_take         (cand_valid && cand_ready),
     .i_retry        (rc_retry),
+    .i_retry_wait   (rc_retry_wait),
     .i_retry_seg    (rc_seg),
     .i_done         (rc_done),
     .i_done_seg     (rc_seg)
@@ -446,7 +450,9 @@ module mcc_space_mgr
     .i_rc_write     (cand_write),
     .i_rc_grow      (cand_grow),
     .i_write_wait   (cand_write_wait),
+    .i_force        (cand_force),
     .o_retry        (rc_retry),
+    .o_retry_wait   (rc_retry_wait),
     .o_done         (rc_done),
     .o_seg          (rc_seg),
     .o_seg_query    (o_seg_query),

@@ -38,6 +38,7 @@ module tb_sm_cand;
   logic              cand_write;
   grow_t             cand_grow;
   logic              cand_write_wait;
+  logic              cand_force;
   logic              take;
 
   // Threshold candidates are off, so only the write queue offers
@@ -65,8 +66,10 @@ module tb_sm_cand;
       .o_write       (cand_write),
       .o_grow        (cand_grow),
       .o_write_wait  (cand_write_wait),
+      .o_force       (cand_force),
       .i_take        (take),
       .i_retry       (1'b0),
+      .i_retry_wait  (1'b0),
       .i_retry_seg   ('0),
       .i_done        (1'b0),
       .i_done_seg    ('0)
@@ -114,7 +117,7 @@ module tb_sm_cand;
 
       // offer and ready
       if (cand_valid !== (queue.size() != 0) || cand_write !== (queue.size() != 0)
-          || cand_write_wait !== (queue.size() != 0)) begin
+          || cand_write_wait !== (queue.size() != 0) || cand_force !== 1'b0) begin
         fail($sformatf(
              "offer valid %b write %b wait %b with %0d queued",
              cand_valid,
