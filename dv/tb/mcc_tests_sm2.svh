@@ -171,6 +171,145 @@
   endtask
 
   // ==========================================================================
+  // Threshold recompaction under read demand
+  // ==========================================================================
+
+  // Segment HOT holds 32 raw lines and ten of them shrink to one granule
+  // while RECOMP_EN is clear, so its threshold candidate waits in the set.
+  // Reads of every line of HOT then flow on eight IDs with 32 in flight, so
+  // the segment is never quiet. Once RECOMP_EN is set, the candidate must be
+  // handed back after each of its first TRIES whole queries and lock at its
+  // next take, within the bound that the Microarchitecture document states
+  // (Space Manager, Recompaction). Every read must return its line.
+  task automatic t_sm2_threshold_read_demand();
+    localparam int HOT      = 5;
+    localparam int TRIES    = 2;
+    localparam int BOUND    = 1_034;  // TRIES x 515 + 4 cycles from the take
+    localparam int IN_FLIGHT = 32;
+    localparam int LIMIT    = 20_000;
+    bit [511:0]      lines[32];
+    bit [30:0]       bursts[32];
+    int unsigned     writes_seen[32];
+    mcc_axi_txn      open_reads[$];
+    mcc_axi_txn      txn;
+    mcc_pkg::desc_t  desc;
+    longint unsigned enabled;
+    longint unsigned taken;
+    longint unsigned lock_at;
+    longint unsigned repacked;
+    longint unsigned worst;
+    int              handbacks;
+    int              reads_done;
+    int              moved;
+    int              line;
+    bit              stop;
+
+    init_block(64, 1024);
+    u_lite.wr(REG_RECOMP_THRESHOLD, 64);
+    for (int index = 0; index < 32; index++) begin
+      lines[index] = make_line(7);
+      void'(write_line(8'(index), {29'(HOT), 5'(index), 6'd0}, lines[index]));
+    end
+    wait_all();
+    flush_block();
+    sm2_bursts(HOT, bursts);
+    for (int index = 0; index < 10; index++) begin
+      lines[index] = make_line(1);
+      txn = write_line(8'(40 + index), {29'(HOT), 5'(index), 6'd0}, lines[index]);
+      u_host.wait_txn(txn);
+    end
+    u_dram.rd_latency_min = 80;
+    u_dram.rd_latency_max = 80;
+    u_dram.wr_latency_min = 80;
+    u_dram.wr_latency_max = 80;
+    foreach (writes_seen[index]) writes_seen[index] = u_dram.writes_of(bursts[index]);
+
+    // Reads keep HOT busy before RECOMP_EN is set, and from then on
+    handbacks  = 0;
+    reads_done = 0;
+    worst      = 0;
+    taken      = 0;
+    lock_at    = 0;
+    repacked   = 0;
+    stop       = 1'b0;
+    enabled    = 0;
+    line       = 0;
+    fork
+      begin
+        repeat (400) @(posedge clk);
+        set_ctrl((1 << CTRL_ENABLE_LSB) | (1 << CTRL_RECOMP_EN_LSB));
+        enabled = cycle;
+      end
+      begin
+        while (!stop) begin
+          @(posedge clk);
+          if (enabled != 0 && taken == 0 && u_dut.u_space_mgr.o_recomp_busy
+              && u_dut.u_space_mgr.o_seg_query == mcc_pkg::SEG_W'(HOT))
+            taken = cycle - 1;
+          if (u_dut.u_space_mgr.rc_retry && u_dut.u_space_mgr.rc_seg == mcc_pkg::SEG_W'(HOT))
+            handbacks++;
+          if (lock_at == 0 && u_dut.u_space_mgr.u_recomp.o_bg_valid
+              && !u_dut.u_space_mgr.u_recomp.o_bg_done
+              && u_dut.u_space_mgr.o_seg_query == mcc_pkg::SEG_W'(HOT))
+            lock_at = cycle;
+          if (repacked == 0)
+            foreach (bursts[index])
+              if (u_dram.writes_of(bursts[index]) != writes_seen[index]) repacked = cycle;
+          if (repacked != 0 && cycle > repacked + 2_000) stop = 1'b1;
+          if (enabled != 0 && cycle > enabled + LIMIT) stop = 1'b1;
+        end
+      end
+      begin
+        while (!stop) begin
+          while (open_reads.size() != 0 && open_reads[0].done) begin
+            txn = open_reads.pop_front();
+            reads_done++;
+            if (txn.t_done - txn.t_addr > worst) worst = txn.t_done - txn.t_addr;
+            if (txn.resp[0] != RESP_OKAY || txn.data[0] != lines[txn.addr[10:6]])
+              fail($sformatf("read of line %0d of segment %0d at cycle %0d returned wrong data",
+                             txn.addr[10:6], HOT, txn.t_done));
+          end
+          if (open_reads.size() < IN_FLIGHT) begin
+            open_reads.push_back(read_line(8'(60 + line % 8), {29'(HOT), 5'(line), 6'd0}));
+            line = (line + 1) % 32;
+          end else begin
+            @(posedge clk);
+          end
+        end
+      end
+    join
+    foreach (open_reads[index]) begin
+      u_host.wait_txn(open_reads[index]);
+      reads_done++;
+      if (open_reads[index].resp[0] != RESP_OKAY
+          || open_reads[index].data[0] != lines[open_reads[index].addr[10:6]])
+        fail($sformatf("read of line %0d of segment %0d returned wrong data",
+                       open_reads[index].addr[10:6], HOT));
+    end
+
+    if (taken == 0 || lock_at == 0 || repacked == 0) begin
+      fail($sformatf("segment %0d taken at %0d, locked at %0d, repacked at %0d after RECOMP_EN at %0d",
+                     HOT, taken, lock_at, repacked, enabled));
+      return;
+    end
+    // The demand must have kept the segment busy through every whole query
+    if (handbacks != TRIES)
+      fail($sformatf("candidate handed back %0d times under read demand, expected %0d", handbacks,
+                     TRIES));
+    moved = 0;
+    foreach (bursts[index])
+      if (u_dram.writes_of(bursts[index]) != writes_seen[index]) moved++;
+    flush_block();
+    desc = image_desc(29'(HOT));
+    if (desc.tail >= 9'd256)
+      fail($sformatf("segment %0d keeps tail %0d after its recompaction", HOT, desc.tail));
+    $display("segment %0d: taken %0d cycles after RECOMP_EN, %0d handbacks, lock requested %0d cycles after the first take, bursts rewritten %0d, tail %0d, %0d reads, worst %0d cycles",
+             HOT, taken - enabled, handbacks, lock_at - taken, moved, desc.tail, reads_done, worst);
+    figure("threshold recompaction under read demand, first take to lock request", real'(lock_at - taken),
+           "cycles", $sformatf("<= %0d", BOUND), lock_at - taken <= BOUND);
+  endtask
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
@@ -178,6 +317,7 @@
     found = 1'b1;
     case (name)
       "sm2_write_lock_buffer": t_sm2_write_lock_buffer();
+      "sm2_threshold_read_demand": t_sm2_threshold_read_demand();
       default:                 found = 1'b0;
     endcase
   endtask
