@@ -433,20 +433,24 @@ chunk is freed or granules of its segment are freed (section 6.4).
 
 A segment whose holes reach RECOMP_THRESHOLD becomes a candidate, whatever
 CTRL.RECOMP_EN says. Up to 16 candidates are held, and they are recompacted
-while RECOMP_EN is set, each when no host request is in flight on it. A
-candidate is held until it has been recompacted, however long its segment stays
-busy or RECOMP_EN stays clear. When a candidate finds all 16 places taken,
-every segment below CAPACITY is visited in the background once RECOMP_EN is
-set, and those whose holes have reached RECOMP_THRESHOLD are recompacted. While
-that visit is pending, a held candidate whose segment is still busy at its turn
-is released, because the visit will reach its segment. A segment whose holes
-are below RECOMP_THRESHOLD, or that has a host request in flight, when the
-visit reaches it is left as it is. A recompaction started by a write runs
-whatever RECOMP_EN says. Every write that parks has its segment recompacted
-after it parked, however many writes park at the same time, and writes parked
-on one segment share one recompaction. A segment that is recompacted without
-finding holes is not recompacted again for its parked writes until they are
-retried (section 6.4).
+while RECOMP_EN is set, each when no host request is in flight on it. A held
+candidate whose segment has stayed busy through two queries of 512 cycles is
+recompacted at its next turn whatever is in flight, and requests to the segment
+that arrive then wait for the recompaction. A candidate is held until it has
+been recompacted, however long RECOMP_EN stays clear. When a candidate finds
+all 16 places taken, every segment below CAPACITY is visited in the background
+once RECOMP_EN is set, and those whose holes have reached RECOMP_THRESHOLD are
+recompacted. While that visit is pending, a held candidate whose segment is
+still busy at its turn is released, because the visit will reach its segment. A
+segment whose holes are below RECOMP_THRESHOLD, or that has a host request in
+flight, when the visit reaches it is left as it is. A recompaction started by a
+write runs whatever RECOMP_EN says, after the recompaction in progress if there
+is one. Until it starts, requests to the segment's other lines are carried out
+as usual. Every write that parks has its segment recompacted after it parked,
+however many writes park at the same time, and writes parked on one segment
+share one recompaction. A segment that is recompacted without finding holes is
+not recompacted again for its parked writes until they are retried (section
+6.4).
 Recompaction never changes the data of a line, and a poisoned line stays
 poisoned at its new place.
 

@@ -202,19 +202,29 @@ have no failing test. They are listed so that they are not lost.
        oldest-first order, also when its age promotes background work.
    * - Lock of a write-triggered recompaction
      - A write-triggered recompaction locks its segment when the engine
-       takes it, not at once as the plan states, so while another
-       recompaction holds the buffer only the waiting write's own line waits
-       for it and other reads of the segment do not.
+       takes it, not at once as the plan states. Data and ordering are not
+       affected, and reads of the segment's other lines finish before its
+       repack (``verif_sm2_write_lock_buffer``, Mobridge-MCC
+       Microarchitecture, section 7.2). A write to the segment that arrives
+       while another recompaction holds the buffer and fits in its chunks
+       takes room before the parked write's retry, which the plan's lock
+       would replay first. Locking at once needs the descriptor cache to
+       track host requests waiting on a second lock and its flush to wait
+       for such a lock.
    * - Growing lines placed last
      - A repack places at most one growing line last. A candidate sent again
        after a full candidate queue carries no line and is repacked in plain
        offset order, and several parked growing writes of one segment may
        need more than one repack.
    * - Threshold recompaction under read demand
-     - A threshold recompaction waits while a host read of its segment is on
-       its way to the descriptor pipeline, so a segment under constant read
-       demand is recompacted only when its candidate is retried after such a
-       gap.
+     - A threshold candidate handed back twice after a whole query with its
+       segment busy locks at its next take, at most 1,034 cycles after its
+       first take without other candidates (``verif_sm2_threshold_read_demand``
+       row of ``make test``). Reads that then arrive wait for the whole
+       recompaction, 349 cycles at worst in that row. An entry handed back
+       while a sweep is pending leaves the set without a count, and a
+       segment that the sweep finds busy is not forced, so under a pending
+       sweep a segment under constant read demand still waits for a gap.
    * - Reads taken from buffered writes
      - At most one read is taken every third cycle, and only in a cycle with
        no slot allocation and no burst-writer read of the write buffer, so

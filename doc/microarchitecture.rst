@@ -775,7 +775,24 @@ set of 16 segments, one entry per segment. While RECOMP_EN is set, the engine
 takes the set's entries in turn. An entry whose segment still has a slot in
 flight after 512 cycles of query, or when a write candidate arrives, is handed
 back and tried again later. An entry leaves the set when a recompaction of its
-segment ends. A threshold candidate that finds the set full is not kept, so
+segment ends.
+
+Each entry counts the times it was handed back at the end of a whole query
+(mcc_sm_cand, TRIES = 2). Handbacks for a waiting write candidate or a cleared
+RECOMP_EN are not counted. An entry handed back TRIES times is forced: at its
+next take the engine requests the lock right after the settle cycles, whatever
+slots are in flight on the segment. Requests that then arrive merge into the
+lock and wait, with the recompaction's commands promoted for them (section 8),
+and the drain waits for the slots already holding bursts. A segment under
+constant read demand is therefore recompacted without a quiet cycle. Each
+query lasts 515 cycles from the take to the next take, so a forced entry's
+lock is requested at most TRIES x 515 + 4 = 1,034 cycles after its first
+take, plus the time that the engine spends on write candidates and other
+entries between its takes. The ``verif_sm2_threshold_read_demand`` row of
+``make test`` keeps 32 reads in flight on one segment past its threshold and
+measures 1,034 cycles with two handbacks. The count is lost when the entry
+leaves the set during a sweep, and a segment that the sweep finds busy is not
+forced. A threshold candidate that finds the set full is not kept, so
 the space manager starts a sweep over segments 0 to CAPACITY - 1 that runs
 after the set is empty. Another full-set candidate during the sweep restarts
 its count, so every segment is reached after the last candidate that was not
@@ -792,6 +809,30 @@ The write queue holds a segment once. A write candidate for a segment that is
 queued already, or that the engine is recompacting for a write, is taken
 without a new entry, because that recompaction locks the segment after the
 write parked and so either unparks the write or lists its segment as full.
+
+A write recompaction locks its segment when the engine takes its candidate.
+That is at once while the engine is idle, and a threshold candidate still in
+its query is handed back for it. While another recompaction holds the buffer,
+the write candidate waits in the write queue and its segment stays unlocked,
+where the architecture plan locks it at once. This order is safe for data,
+because the repack works only from the descriptor read at its own lock, after
+the drain has let every slot holding a burst of the segment finish. A request
+carried out before the lock is therefore in that descriptor and in DRAM. The
+line check keeps requests to the parked line behind the parked write, and
+reads of that line take its data from the parked slot. Requests to the
+segment's other lines are carried out as usual in the meantime, so the host
+sees the same data under the same ordering rules as under the plan, and
+those reads finish sooner. The ``verif_sm2_write_lock_buffer`` row of ``make test`` grows a line
+of a full segment while another segment's recompaction holds the buffer,
+reads the 31 other lines on two IDs and checks their data and order. All 31
+reads finished before the repack of their segment began. One effect differs
+from the plan. A write to the segment that arrives in this time and fits in
+its chunks takes room at the tail before the parked write's retry, which the
+plan's lock would replay first. If the repack then cannot place the parked
+line, the write stays parked as a write on a full segment. Locking at once
+needs the descriptor cache to track the host requests that wait on a second
+lock and its flush to wait for a lock held ahead of the engine. Mobridge-MCC
+Known Issues, section 5, lists it.
 
 Every parked write keeps its recompaction until the write queue has room for
 it. The compare stage cannot wait for the descriptor cache's candidate queue,
