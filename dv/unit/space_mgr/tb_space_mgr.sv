@@ -921,13 +921,21 @@ module tb_space_mgr;
     recomp_demand = 1'b0;
     if (recomp_reqs != 2) fail($sformatf("%0d recompaction requests for one burst", recomp_reqs));
 
-    // Busy far longer than the query limit, then free
-    busy_all = 1'b1;
+    // Busy far longer than the query limit: handed back after each of two
+    // whole queries of 515 cycles, then forced at its next take. The forced
+    // lock is requested 1,034 cycles after the first take, and the drain
+    // still reads no burst until the segment is free.
+    busy_all    = 1'b1;
+    recomp_reqs = 0;
     send_candidate(SEG_W'(91), 1'b0);
-    wait_cycles(3000);
-    if (locks.exists(91)) fail("recompaction locked a busy segment");
+    wait_cycles(1000);
+    if (locks.exists(91)) fail("recompaction locked a busy segment before two whole queries");
+    wait_locks(91, 1, 300);
+    wait_cycles(2000);
+    if (recomp_reqs != 0) fail("forced recompaction read while its segment was busy");
+    if (locks[91] != 1) fail($sformatf("busy segment 91 locked %0d times", locks[91]));
     busy_all = 1'b0;
-    wait_locks(91, 1, 2000);
+    while (recomp_busy) @(posedge clk);
 
     // Raised while RECOMP_EN is clear, recompacted once it is set
     cfg.recomp_en = 1'b0;
