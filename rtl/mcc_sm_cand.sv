@@ -224,7 +224,8 @@ module mcc_sm_cand
   assign o_valid      = !wq_empty || sel_set || sel_sweep;
   assign o_write      = !wq_empty;
   // A handback is counted in the cycle of the next take
-  assign o_force      = sel_set && (tries_r[set_idx] + TRY_W'(tries_up[set_idx]) == TRY_W'(TRIES));
+  assign o_force      = sel_set
+                        && (tries_r[set_idx] + TRY_W'(tries_up[set_idx]) == TRY_W'(TRIES));
   assign o_grow       = wq_empty ? '0 : wq_grow_r[0];
   assign o_write_wait = !wq_empty;
 
