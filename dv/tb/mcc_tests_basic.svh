@@ -73,6 +73,7 @@
         if (!found) run_release_test(name, found);
         if (!found) run_tp_test(name, found);
         if (!found) run_pf_test(name, found);
+        if (!found) run_sm2_test(name, found);
         if (!found) fail($sformatf("no test named %s", name));
       end
     endcase
