@@ -76,6 +76,8 @@ module mcc_ma_select
   logic [CANDIDATES-1:0] background_set;
   logic [CANDIDATES-1:0] wp_set;
   logic                  demand_any;
+  logic                  demand_waiting;
+  logic                  bg_waiting;
   logic                  background_any;
   logic                  wp_any;
   logic                  wp_waiting;
@@ -86,8 +88,13 @@ module mcc_ma_select
   logic [SHARE_W-1:0]    share_r;
   logic [WP_W-1:0]       wp_pass_r;
 
+  // Background may take a cycle in which waiting demand is held (bank
+  // spacing, a held row, a full channel) only when its share is due, so that
+  // it never gets more than one slot in eight while demand waits
+  assign demand_waiting = (i_valid & ~i_background) != '0;
+  assign bg_waiting     = (i_eligible & i_background) != '0;
   assign demand_set     = i_eligible & ~i_background;
-  assign background_set = i_eligible & i_background;
+  assign background_set = i_eligible & i_background & {CANDIDATES{!demand_waiting || bg_due}};
   assign wp_set         = demand_set & i_write_path;
   assign demand_any     = |demand_set;
   assign background_any = |background_set;
@@ -131,9 +138,9 @@ module mcc_ma_select
   end
 
   assign o_valid         = demand_any || background_any;
-  assign o_grant         = oldest(i_eligible, beats_all);
+  assign o_grant         = oldest(demand_set | background_set, beats_all);
   assign take_background = (o_grant & i_background) != '0;
-  assign o_bg_slot       = take_background && demand_any;
+  assign o_bg_slot       = take_background && demand_waiting;
   assign wp_granted      = (o_grant & i_write_path & ~i_background) != '0;
 
   // Demand grants counted only while background waits
@@ -142,7 +149,7 @@ module mcc_ma_select
       share_r <= '0;
     end else if (take_background) begin
       share_r <= '0;
-    end else if (demand_any && background_any && share_r != SHARE_W'(SHARE - 1)) begin
+    end else if (demand_any && bg_waiting && share_r != SHARE_W'(SHARE - 1)) begin
       share_r <= share_r + 1'b1;
     end
   end
@@ -234,8 +241,10 @@ module mcc_ma_select
   a_share : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (background_any && bg_due) |-> take_background);
 
+  // Background takes no slot beyond its share while demand waits, eligible
+  // or held
   a_bg_only_when_due : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (take_background && demand_any) |-> bg_due);
+    (take_background && demand_waiting) |-> bg_due);
 `endif
 
 endmodule

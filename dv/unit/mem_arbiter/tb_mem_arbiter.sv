@@ -508,6 +508,8 @@ module tb_mem_arbiter;
     int  best_wp;
     int  best_background;
     bit  demand_any;
+    bit  demand_waiting;
+    bit  wp_held;
     bit  background_any;
     int  expect_index;
     grants          = 0;
@@ -546,9 +548,19 @@ module tb_mem_arbiter;
                      ? best_read : best_wp;
     demand_any     = (best_demand >= 0);
     background_any = (best_background >= 0);
+    // Demand waits when a demand command is valid at a requester or held
+    // aside behind its row, eligible or not. Background then takes only its
+    // share, also in a cycle in which no demand command can go.
+    demand_waiting = 1'b0;
+    for (int r = 0; r < REQ; r++) begin
+      if (req_valid[r] && !req[r].background) demand_waiting = 1'b1;
+    end
+    for (int c = REQ; c < $bits(dut.cand_valid); c++) begin
+      if (dut.cand_valid[c] && !dut.cand_background[c]) demand_waiting = 1'b1;
+    end
 
     if (check_order) begin
-      if (background_any && (!demand_any || share_model == 7)) begin
+      if (background_any && (!demand_waiting || share_model == 7)) begin
         expect_index = best_background;
       end else begin
         expect_index = best_demand;
@@ -566,7 +578,7 @@ module tb_mem_arbiter;
     if (bg_slot_check_m && bg_slot_expect_m) bg_grants_model++;
     bg_slot_check_m  = check_order;
     bg_slot_expect_m = check_order && expect_index == best_background && background_any
-                       && demand_any;
+                       && demand_waiting;
 
     // Recompaction in the demand class, and the background share seen
     // over every eight grants made while demand waits
@@ -623,8 +635,13 @@ module tb_mem_arbiter;
       if (granted == best_read) reads_first++;
       if (granted == best_wp) wp_bounded++;
     end
-    // counted while a write-path command waits, eligible or not
-    if (!(req_valid[1] && write_path(1)) || granted == best_wp) begin
+    // counted while a write-path command waits, eligible or not, at the
+    // burst writer's port or held aside behind its row
+    wp_held = 1'b0;
+    for (int c = REQ; c < $bits(dut.cand_valid); c++) begin
+      if (dut.cand_valid[c] && dut.cand_write_path[c]) wp_held = 1'b1;
+    end
+    if (!((req_valid[1] && write_path(1)) || wp_held) || (granted >= 0 && granted == best_wp)) begin
       wp_pass_model = 0;
     end else if (wp_pass_model != WP_BOUND - 1) begin
       wp_pass_model++;
