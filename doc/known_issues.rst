@@ -115,21 +115,6 @@ below are open. The Interface specification states each rule as it must hold.
 
    * - Item
      - Reason
-   * - Background beyond one slot in eight
-     - The Interface specification (section 3.4) gives background one issue
-       slot in eight while a demand command waits, and no other. The arbiter
-       counts only the demand commands that can be issued in the cycle, so it
-       also grants background in every cycle in which the waiting demand
-       commands are held by the same-bank spacing of the row-hammer count or
-       for a row, or wait for room in the AR channel register while a
-       background write can go. Seen in a local run
-       of ``verif_release_scrub_promote`` (seed 1) with a probe of the
-       arbiter's grants that is not in the project. In the third trial, of
-       the nine grants after the AR stall ends, two are prefetch fills, each
-       in a cycle in which the one waiting host read was held for the bank of
-       the command before, at share counts 6 and 1. The first two ARs after
-       the stall were granted before it and during it while no demand command
-       waited. No test in the suite checks the share at the port.
    * - Host reads offered by slot number
      - The Interface specification (section 3.4) issues demand commands
        oldest first. The burst check offers the lowest-numbered waiting host
@@ -250,13 +235,6 @@ others have no failing test. They are listed so that they are not lost.
        ``make test`` on seeds 1 and 2). Without the read of the written line
        all 117 leave in order (a local run, not in the suite). Section 3
        gives the cause, the slot order in which host reads are offered.
-   * - Background share after an AR stall
-     - In ``verif_release_scrub_promote`` (seed 1) the DDR5 model takes ARs
-       again after a stall of 300 cycles while 24 demand reads wait, and
-       three background reads (a scrub read and two prefetch fills) leave in
-       the first nine ARs. The requirements give background at most one slot
-       in eight while demand waits. Section 3 lists it as an open defect
-       with its cause, and no top-level test checks it.
    * - Lock of a write-triggered recompaction
      - A write-triggered recompaction locks its segment when the engine
        takes it, not at once as the plan states. Data and ordering are not

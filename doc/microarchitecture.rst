@@ -1043,7 +1043,12 @@ its ID at the tail, and an issue loads the next ID from the head. Demand
 covers host line reads, write groups, descriptor fills and write-backs and stack transfers.
 Background covers prefetch fills, recompaction, scrub reads and scrub
 rewrites, except the cases promoted to demand. While demand waits, background
-gets exactly one slot in eight when it has a request.
+gets exactly one slot in eight when it has a request. Demand waits while a
+demand command is valid at a requester or held aside behind its row, whether
+or not it can go in the cycle, so a cycle in which the waiting demand is held
+by bank spacing, a held row or a full channel stays idle unless the share is
+due. The unit test ``mem_arbiter`` checks each grant and idle cycle against
+this rule.
 
 Demand is split in two. The write path is the burst writer's demand commands,
 the read-modify-write reads and writes of the write groups. Every other demand
