@@ -71,6 +71,7 @@
         if (!found) run_parked_test(name, found);
         if (!found) run_forward_test(name, found);
         if (!found) run_release_test(name, found);
+        if (!found) run_release2_test(name, found);
         if (!found) fail($sformatf("no test named %s", name));
       end
     endcase

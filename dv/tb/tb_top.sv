@@ -276,6 +276,37 @@ module tb_top;
   );
 
   // ==========================================================================
+  // Downstream port checks
+  // ==========================================================================
+
+  mcc_port_check u_port_check (
+    .i_clk          (clk),
+    .i_rst_n        (rst_n),
+    .i_lite_awvalid (lite_awvalid),
+    .i_lite_awready (lite_awready),
+    .i_lite_awaddr  (lite_awaddr),
+    .i_lite_wvalid  (lite_wvalid),
+    .i_lite_wready  (lite_wready),
+    .i_lite_wdata   (lite_wdata),
+    .i_lite_wstrb   (lite_wstrb),
+    .i_mem_awvalid  (mem_awvalid),
+    .i_mem_awready  (mem_awready),
+    .i_mem_awid     (mem_awid),
+    .i_mem_awaddr   (mem_awaddr),
+    .i_mem_bvalid   (mem_bvalid),
+    .i_mem_bready   (mem_bready),
+    .i_mem_bid      (mem_bid),
+    .i_mem_arvalid  (mem_arvalid),
+    .i_mem_arready  (mem_arready),
+    .i_mem_arid     (mem_arid),
+    .i_mem_araddr   (mem_araddr),
+    .i_mem_rvalid   (mem_rvalid),
+    .i_mem_rready   (mem_rready),
+    .i_mem_rid      (mem_rid),
+    .i_mem_rlast    (mem_rlast)
+  );
+
+  // ==========================================================================
   // Slot progress
   // ==========================================================================
 
@@ -436,6 +467,7 @@ module tb_top;
   `include "mcc_tests_bgclass.svh"
   `include "mcc_tests_redesign.svh"
   `include "mcc_tests_release.svh"
+  `include "mcc_tests_release2.svh"
   `include "mcc_tests_gate.svh"
 `endif
   `include "mcc_tests_parked.svh"
