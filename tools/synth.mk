@@ -238,6 +238,7 @@ gate-reset: $(GATE_DIR)/reset.done
 GATE_TEST    ?= gate_units
 GATE_NETLIST := $(GATE_DIR)/$(TOP)_netlist.v
 GATE_TB      := dv/tb/mcc_tb_pkg.sv dv/tb/mcc_host_axi.sv dv/tb/mcc_lite_bfm.sv \
+                dv/tb/mcc_port_check.sv \
                 dv/tb/mcc_ddr5_model.sv dv/tb/tb_top.sv
 GATE_DEFINES := MCC_TRACKERS=$(LAYOUT_TRACKERS) MCC_DESC_ENTRIES=$(LAYOUT_DESC_ENTRIES) \
                 MCC_NETLIST_TRACKERS=$(LAYOUT_TRACKERS) \
