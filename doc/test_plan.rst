@@ -41,6 +41,9 @@ Component              Function
 ``tb_top``             Clock, reset, reset-time output checks, watchdogs, test selection (``+test=NAME``)
 ``tb_top``             Data write range: every downstream write other than a descriptor write-back or a
                        stack transfer lands in a chunk from CHUNK_FIRST to CHUNK_LAST as given at the last init
+``mcc_port_check``     Downstream port check (section 2.12): no write outstanding with another command to its
+                       burst, and every address in the descriptor table, the free stack or the chunk range
+                       as programmed on the register port
 ``mcc_tb_progress``    Slot progress: while the memory port has nothing in flight and nothing offered, every
                        busy host slot leaves its phase within 512 cycles, unless it holds read data for the
                        host, waits in the line check or is parked with no chunk on the free stack
@@ -987,80 +990,98 @@ header. They are listed in the following table. Each top-level test also has
 the reference model check every response and the DRAM image, and each has a
 reach check that fails it when its case did not occur.
 
-========================  ==========================================================================================
-Test                      Stimulus and checks
-========================  ==========================================================================================
-release_regs_header       Kind py. Every register's offset, reset, count and stride and every field's position,
-                          width and reset value agree in the C header, the register map, the register package and
-                          the Interface tables of sections 5.2 and 5.3. The ID register reads the identifier and
-                          version that its description states (version 1.0)
-release_read_age_stall    Section 3.4 oldest first and section 3.2 same-ID order. The DDR5 model takes no AR for
-                          800 cycles while read A and 117 younger reads of raw lines wait, one every 6 cycles, and
-                          every sixteenth has A's ID. A write of A's line follows 100 cycles after A and a read of
-                          it 50 cycles later. A waits more than 512 cycles, returns its line as before the write,
-                          is the first host read issued downstream after the stall, and returns before every
-                          younger read of its ID. The later read returns the written line
-release_read_age_order    The same run, and the reads that waited at the end of the stall must be issued in the
-                          order in which they were accepted
-release_read_age_flow     Section 3.4. A's descriptor fill returns 1,600 cycles late while younger reads of cached
-                          raw lines keep every slot busy and the DDR5 model takes about one AR in two. A waits more
-                          than 512 cycles and more than 512 younger reads, and no younger read is issued between 64
-                          cycles after the fill and A's data read. At least 8 younger reads wait with it
-release_scrub_promote     Sections 3.3 and 3.4. In four trials one device of a raw line's burst fails, and as the
-                          scrub read of the burst returns, the DDR5 model stops taking ARs. A full-line write of
-                          the line and then 24 younger reads follow, and the model takes ARs again 300 cycles
-                          after the write. Where the rewrite holds the burst first (its write carries the old line
-                          after a read of the burst), that read leaves before every younger host read, the write
-                          completes OKAY and the line reads back as written
-release_corr_limit_low    Section 5.3. CORR_LIMIT written to 4 below a device's count of 6, and to 3 equal to
-                          another device's count. Neither device is marked, counted on or raises DEV_FAILED in
-                          the 200 cycles after the write, each is marked at its next corrected burst, and each
-                          DEV_FAILED record directly follows the CORRECTED record of that burst
-release_scrub_interval    Sections 5.3 and 6.5. With no host traffic, a shorter interval written 200 cycles into a
-                          wait of 3,000 gives the next scrub read at 600, one written after it has passed gives the
-                          read within 8 cycles of the write's response, and a longer one holds the read to 5,000,
-                          each with the spacing's offset measured at 3,000
-release_init_requests     Sections 3.3, 6.1 and 8. Init runs again over 2,048 segments after lines were written.
-                          Each read and write pair answered before a STATUS read that still shows INIT_BUSY is
-                          SLVERR, no downstream command of the init run touches the chunk range, and the lines
-                          read zero afterwards
-release_recomp_en_clear   Sections 4.4 and 5.3. Segment 2 holds raw lines 0, 4 and 5 with 24 holes below a tail of
-                          48, a candidate. A read of line 0 returned 3,000 cycles late is in flight while RECOMP_EN
-                          is set and cleared 500 cycles later. No burst of the segment is written until 3,000
-                          cycles after the read, and the stored tail stays 48. RECOMP_EN set again repacks it to a
-                          tail of 24 within 10,000 cycles, and every line reads back
-release_recomp_threshold  Section 5.3. The same candidate, with RECOMP_THRESHOLD raised to 32 before RECOMP_EN is
-                          set, is left as it is for 5,000 cycles, and again after the threshold is lowered to 8
-                          with no update of the segment. A zero write of line 5 then leaves 32 holes, and the
-                          segment is repacked to a tail of 16 within 10,000 cycles with every line read back
-release_write_fail_read   Sections 3.3 and 8. In four trials a raw line is written again at its size while the
-                          DDR5 model answers writes after 300 cycles and the burst's next write with SLVERR, and a
-                          read of the line follows 20 cycles after the AW. The read returns the new line OKAY
-                          before the write's B, the write gets SLVERR, and the log holds DS_RESP records of
-                          sources 0 and 1 for the burst
-release_nrr_hold          Section 7. RH_THRESHOLD 16, the refresh port held. Eighteen reads of raw line X and forty
-                          reads of raw lines in other rows, at most eight a row. Every other read completes while
-                          reads of X wait and X's request is on the port. RH_CLEAR_INTERVAL cut to 1,000 ends the
-                          window and two more pass with the request unchanged and the reads of X held. After the
-                          port takes it every read returns its line, and STAT_RH_REQUESTS equals the requests taken.
-                          A monitor fails the test when o_nrr_valid falls or its fields change before ready
-release_irq_clear         Sections 5.1 and 5.4. A corrected burst sets IRQ_STATUS.CORRECTED with the source
-                          disabled and o_irq low. o_irq follows IRQ_ENABLE while the bit is set, a write of 0 to
-                          the bit leaves it, a write of 1 clears it and drops o_irq, and the next corrected burst
-                          sets it again
-release_rh_threshold      Section 7. The refresh port takes every request at once. RH_THRESHOLD 32 starts a
-                          window in which 20 reads of one raw line raise no request. RH_THRESHOLD 24 ends it, the
-                          next 23 reads raise none and the 24th raises exactly one
-release_scrub_stale_desc  Section 6.5. Segments 1 and 2 hold one raw line each and are flushed, then segment 1's
-                          line is written zero, so DRAM keeps its old descriptor and its chunk is free. One device
-                          of both bursts reads wrong. After the scrubber has read both, segment 2's burst has been
-                          rewritten and segment 1's has not, and both lines read back
-release_enable_clear      Section 5.3. A read burst of 256 raw lines and a write burst of 256 raw lines over empty
-                          segments are issued together, and ENABLE is cleared after 64 read beats. The read's
-                          lines are OKAY with their data up to one line and SLVERR after it, the write's lines
-                          read back written up to one line and zero after it, both kinds occur in each, and the
-                          write gets SLVERR
-========================  ==========================================================================================
+===========================  ==========================================================================================
+Test                         Stimulus and checks
+===========================  ==========================================================================================
+release_regs_header          Kind py. Every register's offset, reset, count and stride and every field's position,
+                             width and reset value agree in the C header, the register map, the register package and
+                             the Interface tables of sections 5.2 and 5.3. The ID register reads the identifier and
+                             version that its description states (version 1.0)
+release_read_age_stall       Section 3.4 oldest first and section 3.2 same-ID order. The DDR5 model takes no AR for
+                             800 cycles while read A and 117 younger reads of raw lines wait, one every 6 cycles, and
+                             every sixteenth has A's ID. A write of A's line follows 100 cycles after A and a read of
+                             it 50 cycles later. A waits more than 512 cycles, returns its line as before the write,
+                             is the first host read issued downstream after the stall, and returns before every
+                             younger read of its ID. The later read returns the written line
+release_read_age_order       The same run, and the reads that waited at the end of the stall must be issued in the
+                             order in which they were accepted
+release_read_age_flow        Section 3.4. A's descriptor fill returns 1,600 cycles late while younger reads of cached
+                             raw lines keep every slot busy and the DDR5 model takes about one AR in two. A waits more
+                             than 512 cycles and more than 512 younger reads, and no younger read is issued between 64
+                             cycles after the fill and A's data read. At least 8 younger reads wait with it
+release_scrub_promote        Sections 3.3 and 3.4. In four trials one device of a raw line's burst fails, and as the
+                             scrub read of the burst returns, the DDR5 model stops taking ARs. A full-line write of
+                             the line and then 24 younger reads follow, and the model takes ARs again 300 cycles
+                             after the write. Where the rewrite holds the burst first (its write carries the old line
+                             after a read of the burst), that read leaves before every younger host read, the write
+                             completes OKAY and the line reads back as written
+release_corr_limit_low       Section 5.3. CORR_LIMIT written to 4 below a device's count of 6, and to 3 equal to
+                             another device's count. Neither device is marked, counted on or raises DEV_FAILED in
+                             the 200 cycles after the write, each is marked at its next corrected burst, and each
+                             DEV_FAILED record directly follows the CORRECTED record of that burst
+release_scrub_interval       Sections 5.3 and 6.5. With no host traffic, a shorter interval written 200 cycles into a
+                             wait of 3,000 gives the next scrub read at 600, one written after it has passed gives the
+                             read within 8 cycles of the write's response, and a longer one holds the read to 5,000,
+                             each with the spacing's offset measured at 3,000
+release_init_requests        Sections 3.3, 6.1 and 8. Init runs again over 2,048 segments after lines were written.
+                             Each read and write pair answered before a STATUS read that still shows INIT_BUSY is
+                             SLVERR, no downstream command of the init run touches the chunk range, and the lines
+                             read zero afterwards
+release_recomp_en_clear      Sections 4.4 and 5.3. Segment 2 holds raw lines 0, 4 and 5 with 24 holes below a tail of
+                             48, a candidate. A read of line 0 returned 3,000 cycles late is in flight while RECOMP_EN
+                             is set and cleared 500 cycles later. No burst of the segment is written until 3,000
+                             cycles after the read, and the stored tail stays 48. RECOMP_EN set again repacks it to a
+                             tail of 24 within 10,000 cycles, and every line reads back
+release_recomp_threshold     Section 5.3. The same candidate, with RECOMP_THRESHOLD raised to 32 before RECOMP_EN is
+                             set, is left as it is for 5,000 cycles, and again after the threshold is lowered to 8
+                             with no update of the segment. A zero write of line 5 then leaves 32 holes, and the
+                             segment is repacked to a tail of 16 within 10,000 cycles with every line read back
+release_write_fail_read      Sections 3.3 and 8. In four trials a raw line is written again at its size while the
+                             DDR5 model answers writes after 300 cycles and the burst's next write with SLVERR, and a
+                             read of the line follows 20 cycles after the AW. The read returns the new line OKAY
+                             before the write's B, the write gets SLVERR, and the log holds DS_RESP records of
+                             sources 0 and 1 for the burst
+release_nrr_hold             Section 7. RH_THRESHOLD 16, the refresh port held. Eighteen reads of raw line X and forty
+                             reads of raw lines in other rows, at most eight a row. Every other read completes while
+                             reads of X wait and X's request is on the port. RH_CLEAR_INTERVAL cut to 1,000 ends the
+                             window and two more pass with the request unchanged and the reads of X held. After the
+                             port takes it every read returns its line, and STAT_RH_REQUESTS equals the requests taken.
+                             A monitor fails the test when o_nrr_valid falls or its fields change before ready
+release_irq_clear            Sections 5.1 and 5.4. A corrected burst sets IRQ_STATUS.CORRECTED with the source
+                             disabled and o_irq low. o_irq follows IRQ_ENABLE while the bit is set, a write of 0 to
+                             the bit leaves it, a write of 1 clears it and drops o_irq, and the next corrected burst
+                             sets it again
+release_rh_threshold         Section 7. The refresh port takes every request at once. RH_THRESHOLD 32 starts a
+                             window in which 20 reads of one raw line raise no request. RH_THRESHOLD 24 ends it, the
+                             next 23 reads raise none and the 24th raises exactly one
+release_scrub_stale_desc     Section 6.5. Segments 1 and 2 hold one raw line each and are flushed, then segment 1's
+                             line is written zero, so DRAM keeps its old descriptor and its chunk is free. One device
+                             of both bursts reads wrong. After the scrubber has read both, segment 2's burst has been
+                             rewritten and segment 1's has not, and both lines read back
+release_enable_clear         Section 5.3. A read burst of 256 raw lines and a write burst of 256 raw lines over empty
+                             segments are issued together, and ENABLE is cleared after 64 read beats. The read's
+                             lines are OKAY with their data up to one line and SLVERR after it, the write's lines
+                             read back written up to one line and zero after it, both kinds occur in each, and the
+                             write gets SLVERR
+release2_port_check_fires    Section 2.12. After init, traffic and a flush, with the port idle, eight faults are planted
+                             in the port check's own view (write after write in the chunk range and the table, read
+                             against write on the stack and on the table without scrub, the descriptor of segment
+                             2^29 - 1, the one at CAPACITY and the burst below DESC_BASE) and each must be reported,
+                             while five legal cases must stay quiet
+release2_irq_event_clear     Section 5.1. CORRECTED events from reads of a raw line with one failing device. The lag
+                             from the R beat to the bit and from a register write to its effect are measured on
+                             o_irq, and the clearing write of IRQ_STATUS is then swept one cycle at a time across 17
+                             reads. An event before the clear leaves the bit clear, one in its cycle leaves the bit
+                             set with o_irq never falling, and one after it sets the bit again after one fall
+release2_stat_clear_event    Section 5.6. The same sweep with a STAT_CLEAR write: STAT_CORRECTIONS reads 0 for an
+                             event before or in the cycle of the clear and 1 after it. The count is taken to land in
+                             the cycle of the IRQ_STATUS bit and STAT_CLEAR to act with the delay of an IRQ_STATUS
+                             write, because the ports show neither
+release2_dev_corr_saturate   Section 5.6. Device 6 reads wrong on every burst of subchannel 0, rank 0, CORR_LIMIT is
+                             0, and reads of raw lines there with up to 96 open give 65,600 corrected bursts.
+                             DEV_CORR[6] reads 65,535, STAT_CORRECTIONS reads 65,600, FAILED stays zero, and 64 more
+                             corrected bursts leave DEV_CORR[6] at 65,535
+===========================  ==========================================================================================
 
 The tests were run alone with ``dv/run_tests.py``, the rows that ``make
 test`` runs, on seed 1, and release_read_age_stall, release_read_age_order,
@@ -1071,13 +1092,53 @@ Known Issues document (section 5) and in ``dv/known_issues.txt``. They run in
 the simulator only, so they add no coverage. The full suite was not run for
 these additions.
 
-Cases of the Interface specification that still have no top-level test are
-an event in the cycle of the write that clears its IRQ_STATUS bit, an event in
-the cycle of a STAT_CLEAR write, STAT counters that wrap and DEV_CORR
-saturating at 65,535. For release_enable_clear the reference model accepts
+The release2 tests were run alone on seed 1 with ``dv/run_tests.py --jobs
+2``. release2_port_check_fires, release2_irq_event_clear and
+release2_stat_clear_event pass. release2_dev_corr_saturate passes its own
+checks and fails on the port check (Known Issues document, section 3). The
+case of the Interface specification that still has no top-level test is STAT
+counters that wrap: 2^32 events of one kind cannot be reached in simulation,
+and the ports give no way to preset a counter. For release_enable_clear the reference model accepts
 SLVERR, with a NOT_INIT record, on any line of a burst that ENABLE was
 cleared during, and it takes the content of a write burst answered SLVERR as
 unspecified, so the test itself checks the order of the lines.
+
+2.12 Downstream port check
+--------------------------
+
+``mcc_port_check`` runs in every top-level test, also on the synthesized
+netlist, and watches the ports only. It learns CAPACITY, DESC_BASE,
+STACK_BASE, CHUNK_FIRST, CHUNK_LAST and CTRL from the writes on the register
+port, and the downstream commands from their handshakes. A write is
+outstanding from its AW handshake to its B, and a read from its AR handshake
+to its last R, each matched by ID in order. Its checks are listed in the
+following table.
+
+=====================  ==============================================================================
+Check                  Fails when
+=====================  ==============================================================================
+Write after write      an AW is taken for a burst that has a write outstanding
+Read against write     a command is taken for a burst that has the other kind outstanding, on the free
+                       stack, or in the descriptor table while CTRL.SCRUB_EN has not been set since
+                       reset
+Address range          after the first write of CTRL.INIT, an AR or AW address lies outside the
+                       descriptor table (DESC_BASE, 64 bytes per segment below CAPACITY), the free stack
+                       (STACK_BASE, 4 bytes per chunk of the range in whole bursts) and the chunks
+                       CHUNK_FIRST to CHUNK_LAST, as programmed at the time
+=====================  ==============================================================================
+
+The Interface specification (section 2.5) lets scrub reads and line reads
+that meet a rewrite overlap a write. The port cannot tell those from other
+reads, so a read against a write is not checked in the chunk range, nor in the
+descriptor table once scrub was enabled. A response and a command at the same
+edge count as not overlapping.
+
+The address check fires on the present design (Known Issues document,
+section 3). The exclusivity checks have not fired on the present design. That
+they can fire is shown by release2_port_check_fires, which plants each fault
+in the check's own view, because the testbench cannot make the block issue
+such a command without a change to the RTL. That test does not drive the
+faults through the port signals.
 
 3 Fault Mix
 ===========
