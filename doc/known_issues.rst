@@ -110,9 +110,34 @@ figure, the make target that measured it and what limits it.
 3 Open defects
 ==============
 
-No defect found by review, by reasoning or by a test is open. Findings 12
-to 16 of the review of the redesign are fixed in the design, each with the
-test that its row in the Design Review document names.
+Findings 12 to 16 of the review of the redesign are fixed in the design, each
+with the test that its row in the Design Review document names. The
+downstream port check (Test Plan, section 2.12) finds the open defects in the
+following table. Every test named there fails on the port check alone, and
+its own checks and the reference model pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Defect
+     - Stimulus, expected and seen
+   * - Descriptor reads below segment 0
+     - Host traffic over the low segments of a table at DESC_BASE
+       0x01_0000_0000. The Interface specification (sections 4.5 and 6.1)
+       places descriptors only from DESC_BASE for CAPACITY segments. Reads
+       of DRAM 0x08_FFFF_E480 to 0x08_FFFF_FFC0 are seen, the descriptors of
+       segments 2^29 - 110 to 2^29 - 1, which are segments below 0 wrapped,
+       at 0x08_FFFF_FFC0 to 0x08_FFFF_FF40 in most runs. No host line lies
+       there, so these are taken to be prefetches. Tests: random,
+       random_start_seed1, perf_recomp_read, release_scrub_promote,
+       cmd_flush, corner_flush_traffic, cmd_dealloc, cmd_init and
+       release2_dev_corr_saturate.
+   * - Descriptor reads at or above CAPACITY
+     - scrub_release_walk: DESC_BASE 0 and CAPACITY 16, host traffic on
+       segments 0 to 15. No descriptor read above DRAM 0x3C0 is expected.
+       Reads of 0x400 to 0xB40 are seen, segments 16 to 31, 33, 37, 41 and
+       45.
 
 4 Verification limits
 =====================
