@@ -129,10 +129,14 @@ its own checks and the reference model pass.
        of DRAM 0x08_FFFF_E480 to 0x08_FFFF_FFC0 are seen, the descriptors of
        segments 2^29 - 110 to 2^29 - 1, which are segments below 0 wrapped,
        at 0x08_FFFF_FFC0 to 0x08_FFFF_FF40 in most runs. No host line lies
-       there, so these are taken to be prefetches. Tests: random,
+       there, so these are taken to be prefetches. Each such read of a burst
+       never written logs an UNCORRECTABLE record of source 0. Tests: random,
        random_start_seed1, perf_recomp_read, release_scrub_promote,
-       cmd_flush, corner_flush_traffic, cmd_dealloc, cmd_init and
-       release2_dev_corr_saturate.
+       cmd_flush, corner_flush_traffic, cmd_dealloc, cmd_init,
+       review_rmw_loop, backpressure, cand_same_segment, reset_traffic,
+       fault_dev_failed, many_ids, review_flush_parked and
+       release2_dev_corr_saturate. Of the rows not run with the port check,
+       any that prefetches near segment 0 is expected to fail the same way.
    * - Descriptor reads at or above CAPACITY
      - scrub_release_walk: DESC_BASE 0 and CAPACITY 16, host traffic on
        segments 0 to 15. No descriptor read above DRAM 0x3C0 is expected.
