@@ -1133,8 +1133,13 @@ reads, so a read against a write is not checked in the chunk range, nor in the
 descriptor table once scrub was enabled. A response and a command at the same
 edge count as not overlapping.
 
-The address check fires on the present design (Known Issues document,
-section 3). The exclusivity checks have not fired on the present design. That
+With the port check in place, 60 existing top-level rows were run on seed 1
+with ``dv/run_tests.py --jobs 2``: the random, perf, scrub, recompaction,
+flush, deallocate and init rows and others of the verif suite. 44 pass and 16
+fail on the address check alone (Known Issues document, section 3), with no
+exclusivity fault in any of them. The other top-level rows and the Verilator
+rows were not run with it, nor the gate-level test. The address check fires
+on the present design. The exclusivity checks have not fired on the present design. That
 they can fire is shown by release2_port_check_fires, which plants each fault
 in the check's own view, because the testbench cannot make the block issue
 such a command without a change to the RTL. That test does not drive the
