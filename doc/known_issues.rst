@@ -141,7 +141,8 @@ its own checks and the reference model pass.
      - scrub_release_walk: DESC_BASE 0 and CAPACITY 16, host traffic on
        segments 0 to 15. No descriptor read above DRAM 0x3C0 is expected.
        Reads of 0x400 to 0xB40 are seen, segments 16 to 31, 33, 37, 41 and
-       45.
+       45. live_dealloc_busy_32: CAPACITY 704 at DESC_BASE 0x01_0000_0000,
+       and one read of 0x01_0000_B000 is seen, segment 704.
 
 4 Verification limits
 =====================

@@ -1133,9 +1133,9 @@ reads, so a read against a write is not checked in the chunk range, nor in the
 descriptor table once scrub was enabled. A response and a command at the same
 edge count as not overlapping.
 
-With the port check in place, 60 existing top-level rows were run on seed 1
+With the port check in place, 83 existing top-level rows were run on seed 1
 with ``dv/run_tests.py --jobs 2``: the random, perf, scrub, recompaction,
-flush, deallocate and init rows and others of the verif suite. 44 pass and 16
+flush, deallocate and init rows and others of the verif suite. 66 pass and 17
 fail on the address check alone (Known Issues document, section 3), with no
 exclusivity fault in any of them. The other top-level rows and the Verilator
 rows were not run with it, nor the gate-level test. The address check fires
