@@ -61,7 +61,10 @@ module mcc_rowhammer #(
   logic [COUNT_W-1:0]  near_level_r;
   logic [COUNT_W+6:0]  limit_part_r;
   logic [LIMIT_W-1:0]  limit_r;
+  logic [7:0]          trc_r;
+  logic [31:0]         program_r;
   logic [31:0]         interval;
+  logic [31:0]         interval_last_r;
   logic [31:0]         timer_r;
   logic                clear_pending_r;
   logic                clear;
@@ -76,6 +79,20 @@ module mcc_rowhammer #(
     at_least_one = (value == '0) ? COUNT_W'(1) : value;
   endfunction
 
+  // Registered copies of tRC and the programmed interval keep the ports off
+  // the limit product and the interval select. A changed register reaches
+  // the timer compare two cycles late (three for tRC), which a window of
+  // many tRC does not notice.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trc_r     <= '1;
+      program_r <= '0;
+    end else begin
+      trc_r     <= i_trc;
+      program_r <= i_clear_interval;
+    end
+  end
+
   // The hardware limit is threshold x 65 x tRC, computed over two stages
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -83,7 +100,7 @@ module mcc_rowhammer #(
       limit_r      <= '1;
     end else begin
       limit_part_r <= {threshold_r, 6'b0} + (COUNT_W + 7)'(threshold_r);
-      limit_r      <= limit_part_r * i_trc;
+      limit_r      <= limit_part_r * trc_r;
     end
   end
 
@@ -91,9 +108,20 @@ module mcc_rowhammer #(
     logic [CMP_W-1:0] limit_wide;
     logic [CMP_W-1:0] program_wide;
     limit_wide   = CMP_W'(limit_r);
-    program_wide = CMP_W'(i_clear_interval);
+    program_wide = CMP_W'(program_r);
     interval     = (program_wide == '0 || limit_wide < program_wide) ? limit_wide[31:0]
-                                                                      : i_clear_interval;
+                                                                      : program_r;
+  end
+
+  // Last timer value before a clear, registered so that the timer meets
+  // only a flop. It is interval - 1, and zero for an interval of zero,
+  // which clears at once.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      interval_last_r <= '1;
+    end else begin
+      interval_last_r <= (interval == '0) ? '0 : interval - 1'b1;
+    end
   end
 
   // A clear waits for the table pipeline to drain so that no update from
@@ -119,7 +147,7 @@ module mcc_rowhammer #(
       if (timer_r != '1) begin
         timer_r <= timer_r + 1'b1;
       end
-      if (timer_r + 1'b1 >= interval || threshold_change) begin
+      if (timer_r >= interval_last_r || threshold_change) begin
         clear_pending_r <= 1'b1;
       end
     end
@@ -283,7 +311,7 @@ module mcc_rowhammer #(
     i_issue_valid |-> o_issue_ok);
 
   a_interval_clamped : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    interval <= i_clear_interval || i_clear_interval == '0);
+    interval <= program_r || program_r == '0);
 
   a_threshold_set : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     threshold_ok);
