@@ -59,7 +59,7 @@ module mcc_rowhammer #(
 
   logic [COUNT_W-1:0]  threshold_r;
   logic [COUNT_W-1:0]  near_level_r;
-  logic [COUNT_W+6:0]  limit_part_r;
+  logic [COUNT_W+7:0]  limit_part_r;
   logic [LIMIT_W-1:0]  limit_r;
   logic [7:0]          trc_r;
   logic [31:0]         program_r;
@@ -93,14 +93,15 @@ module mcc_rowhammer #(
     end
   end
 
-  // The hardware limit is threshold x 65 x tRC, computed over two stages
+  // The hardware limit is threshold x 65 x tRC, computed over two stages:
+  // threshold x tRC, then x 65 by a shift and an add
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       limit_part_r <= '1;
       limit_r      <= '1;
     end else begin
-      limit_part_r <= {threshold_r, 6'b0} + (COUNT_W + 7)'(threshold_r);
-      limit_r      <= limit_part_r * trc_r;
+      limit_part_r <= (COUNT_W + 8)'(threshold_r) * (COUNT_W + 8)'(trc_r);
+      limit_r      <= {limit_part_r, 6'b0} + LIMIT_W'(limit_part_r);
     end
   end
 
