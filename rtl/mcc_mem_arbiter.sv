@@ -94,6 +94,57 @@ module mcc_mem_arbiter
   localparam int WBEAT_W    = GRANULES + DS_DATA_W;
 
   // ==========================================================================
+  // Requester entries
+  // ==========================================================================
+
+  // Each requester has one entry register, and its ready is a flop that
+  // says the entry is free, so no path runs from a request to its ready.
+  // A request taken while the entry is free is a candidate in the same
+  // cycle, and it waits in the entry only when it is not granted.
+  logic [REQUESTERS-1:0]                         ready_r;
+  logic [REQUESTERS-1:0]                         entry_valid_r;
+  logic [REQUESTERS-1:0]                         entry_valid_nxt;
+  ds_req_t [REQUESTERS-1:0]                      entry_req_r;
+  logic [REQUESTERS-1:0][DS_DATA_W-1:0]          entry_wdata_r;
+  logic [REQUESTERS-1:0]                         head_valid;
+  ds_req_t [REQUESTERS-1:0]                      head_req;
+  logic [REQUESTERS-1:0][DS_DATA_W-1:0]          head_wdata;
+  logic [REQUESTERS-1:0]                         head_take;
+
+  always_comb begin
+    for (int r = 0; r < REQUESTERS; r++) begin
+      head_valid[r] = entry_valid_r[r] || (ready_r[r] && i_req_valid[r]);
+      head_req[r]   = entry_valid_r[r] ? entry_req_r[r] : i_req[r];
+      head_wdata[r] = entry_valid_r[r] ? entry_wdata_r[r] : i_req_wdata[r];
+    end
+  end
+
+  assign entry_valid_nxt = head_valid & ~head_take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      entry_valid_r <= '0;
+      ready_r       <= '0;
+    end else begin
+      entry_valid_r <= entry_valid_nxt;
+      ready_r       <= ~entry_valid_nxt;
+    end
+  end
+
+  // A free entry loads the port every cycle, and keeps it when it fills
+  always_ff @(posedge i_clk) begin
+    for (int r = 0; r < REQUESTERS; r++) begin
+      if (!entry_valid_r[r]) begin
+        entry_req_r[r]   <= i_req[r];
+        entry_wdata_r[r] <= i_req_wdata[r];
+      end
+    end
+  end
+
+  // Quiet in the first cycle of a reset, before the flop clears
+  assign o_req_ready = i_rst_n ? ready_r : '0;
+
+  // ==========================================================================
   // Candidates: requester heads, then rows held aside
   // ==========================================================================
 
@@ -153,7 +204,7 @@ module mcc_mem_arbiter
 
   always_comb begin
     for (int r = 0; r < REQUESTERS; r++) begin
-      req_wait[r] = now_r - i_req[r].age;
+      req_wait[r] = now_r - head_req[r].age;
     end
   end
 
@@ -167,8 +218,8 @@ module mcc_mem_arbiter
     for (int c = 0; c < CANDIDATES; c++) begin
       logic [AGE_W-1:0] own_wait;
       if (c < REQUESTERS) begin
-        cand_valid[c] = i_req_valid[c];
-        cand_req[c]   = i_req[c];
+        cand_valid[c] = head_valid[c];
+        cand_req[c]   = head_req[c];
         own_wait      = req_wait[c];
       end else begin
         cand_valid[c] = hold_valid_r[c-REQUESTERS];
@@ -291,7 +342,7 @@ module mcc_mem_arbiter
     end
     for (int r = 0; r < REQUESTERS; r++) begin
       if (grant[r]) begin
-        issue_wdata |= i_req_wdata[r];
+        issue_wdata |= head_wdata[r];
       end
     end
     for (int h = 0; h < HOLD; h++) begin
@@ -314,7 +365,7 @@ module mcc_mem_arbiter
 
   always_comb begin
     logic found;
-    park_want = i_rst_n ? (i_req_valid & held[REQUESTERS-1:0]) : '0;
+    park_want = i_rst_n ? (head_valid & held[REQUESTERS-1:0]) : '0;
     park      = '0;
     park_slot = '0;
     found     = 1'b0;
@@ -353,8 +404,8 @@ module mcc_mem_arbiter
       if (park_any && park_slot[h]) begin
         for (int r = 0; r < REQUESTERS; r++) begin
           if (park[r]) begin
-            hold_req_r[h]   <= i_req[r];
-            hold_wdata_r[h] <= i_req_wdata[r];
+            hold_req_r[h]   <= head_req[r];
+            hold_wdata_r[h] <= head_wdata[r];
             hold_wait_r[h]  <= (req_wait[r] == '1) ? req_wait[r] : req_wait[r] + 1'b1;
           end
         end
@@ -364,7 +415,7 @@ module mcc_mem_arbiter
     end
   end
 
-  assign o_req_ready = grant[REQUESTERS-1:0] | park;
+  assign head_take = grant[REQUESTERS-1:0] | park;
 
   // ==========================================================================
   // ID pool
@@ -563,8 +614,12 @@ module mcc_mem_arbiter
   a_bid_busy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_bvalid |-> id_busy[i_bid]);
 
-  a_ready_one : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_req_ready & ~i_req_valid) == '0);
+  // Ready only with the entry free, and a head leaves only when taken
+  a_ready_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_req_ready & entry_valid_r) == '0);
+
+  a_take_head : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (head_take & ~head_valid) == '0);
 
   a_park_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (park & grant[REQUESTERS-1:0]) == '0);
@@ -585,6 +640,9 @@ module mcc_mem_arbiter
   for (genvar r = 0; r < REQUESTERS; r++) begin : g_req_checks
     a_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_req_valid[r] && !o_req_ready[r]) |=> i_req_valid[r] && $stable(i_req[r]));
+
+    a_entry_kept : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (entry_valid_r[r] && !head_take[r]) |=> entry_valid_r[r] && $stable(entry_req_r[r]));
   end
 `endif
 

@@ -107,6 +107,17 @@ module tb_mem_arbiter;
   logic             promote_scrub;
   logic [AGE_W-1:0] promote_scrub_age;
 
+  // The arbiter's requester heads: its entry while that holds a request it
+  // took and did not grant, else the port. The order checks look at the
+  // heads, and a head leaves when granted or moved aside.
+  logic [REQ-1:0]    head_valid;
+  logic [REQ-1:0]    head_take;
+  ds_req_t [REQ-1:0] head_req;
+
+  assign head_valid = dut.head_valid;
+  assign head_take  = dut.head_take;
+  assign head_req   = dut.head_req;
+
   mcc_mem_arbiter #(
     .ROWHAMMER_EN (1'b1),
     .REQUESTERS   (REQ)
@@ -443,11 +454,15 @@ module tb_mem_arbiter;
   // Requester drive
   // ==========================================================================
 
+  // queue_q holds each requester's requests not yet granted, oldest first;
+  // the first taken[r] of them sit in the arbiter's entry
+  int taken[REQ];
+
   task automatic drive_requests();
     for (int r = 0; r < REQ; r++) begin
-      req_valid[r] <= (queue_q[r].size() != 0);
-      req[r]       <= (queue_q[r].size() != 0) ? queue_q[r][0].req : '0;
-      req_wdata[r] <= (queue_q[r].size() != 0) ? queue_q[r][0].wdata : '0;
+      req_valid[r] <= (queue_q[r].size() > taken[r]);
+      req[r]       <= (queue_q[r].size() > taken[r]) ? queue_q[r][taken[r]].req : '0;
+      req_wdata[r] <= (queue_q[r].size() > taken[r]) ? queue_q[r][taken[r]].wdata : '0;
     end
   endtask
 
@@ -494,7 +509,7 @@ module tb_mem_arbiter;
   localparam int WP_BOUND = 16;
 
   function automatic bit write_path(input int r);
-    return tb_mem_arbiter.req[r].tag.kind == TAG_RMW && !tb_mem_arbiter.req[r].background;
+    return head_req[r].tag.kind == TAG_RMW && !head_req[r].background;
   endfunction
 
   // Eligible: valid, and not in the bank the previous command went to,
@@ -516,9 +531,9 @@ module tb_mem_arbiter;
     best_read       = -1;
     best_wp         = -1;
     best_background = -1;
-    for (int r = 0; r < REQ; r++) req[r] = effective(tb_mem_arbiter.req[r]);
+    for (int r = 0; r < REQ; r++) req[r] = effective(head_req[r]);
     for (int r = 0; r < REQ; r++) begin
-      if (req_valid[r] && req_ready[r]) begin
+      if (head_take[r]) begin
         grants++;
         granted = r;
       end
@@ -528,7 +543,7 @@ module tb_mem_arbiter;
     if (grants > 1) two_taken++;
 
     for (int r = 0; r < REQ; r++) begin
-      if (!req_valid[r]) continue;
+      if (!head_valid[r]) continue;
       if (last_issue_valid && bank_of(req[r].burst) == last_issue_bank) continue;
       if (req[r].background) begin
         if (best_background < 0 || bg_rank(req[r]) < bg_rank(req[best_background])
@@ -575,19 +590,19 @@ module tb_mem_arbiter;
       recomp_demand++;
       passed = 1'b0;
       for (int r = 0; r < REQ; r++) begin
-        if (r != 3 && req_valid[r] && !req[r].background && older(req[3].age, req[r].age)) begin
+        if (r != 3 && head_valid[r] && !req[r].background && older(req[3].age, req[r].age)) begin
           passed = 1'b1;
         end
       end
       if (passed) recomp_passed++;
     end
     // A promoted command granted ahead of younger demand
-    if (granted >= 0 && tb_mem_arbiter.req[granted].background && !req[granted].background) begin
+    if (granted >= 0 && head_req[granted].background && !req[granted].background) begin
       bit passed;
       promote_grants++;
       passed = 1'b0;
       for (int r = 0; r < REQ; r++) begin
-        if (r != granted && req_valid[r] && !req[r].background
+        if (r != granted && head_valid[r] && !req[r].background
             && older(req[granted].age, req[r].age)) begin
           passed = 1'b1;
         end
@@ -611,7 +626,7 @@ module tb_mem_arbiter;
     // A prefetch fill taken ahead of an older background request
     if (granted >= 0 && req[granted].background && req[granted].tag.kind == TAG_PF) begin
       for (int r = 0; r < REQ; r++) begin
-        if (r != granted && req_valid[r] && req[r].background && older(req[r].age, req[granted].age)
+        if (r != granted && head_valid[r] && req[r].background && older(req[r].age, req[granted].age)
             && !(last_issue_valid && bank_of(req[r].burst) == last_issue_bank)) begin
           pf_first++;
           break;
@@ -624,7 +639,7 @@ module tb_mem_arbiter;
       if (granted == best_wp) wp_bounded++;
     end
     // counted while a write-path command waits, eligible or not
-    if (!(req_valid[1] && write_path(1)) || granted == best_wp) begin
+    if (!(head_valid[1] && write_path(1)) || granted == best_wp) begin
       wp_pass_model = 0;
     end else if (wp_pass_model != WP_BOUND - 1) begin
       wp_pass_model++;
@@ -918,8 +933,19 @@ module tb_mem_arbiter;
       end
       ar_expect_cycle = -1;
       for (int r = 0; r < REQ; r++) begin
-        if (req_valid[r] && req_ready[r]) begin
+        // the entry: one request at most, and the head is the oldest taken
+        if (req_valid[r] && req_ready[r]) taken[r]++;
+        if (taken[r] > 1) fail($sformatf("requester %0d: a second request taken into a full entry", r));
+        if (head_valid[r] != (taken[r] != 0)) begin
+          fail($sformatf("requester %0d: head valid %0b with %0d taken", r, head_valid[r], taken[r]));
+        end
+        if (head_valid[r] && taken[r] != 0 && head_req[r] != queue_q[r][0].req) begin
+          fail($sformatf("requester %0d: head differs from the oldest request taken", r));
+        end
+        if (head_take[r] && !head_valid[r]) fail($sformatf("requester %0d: take without a head", r));
+        if (head_take[r] && head_valid[r]) begin
           item_t item;
+          taken[r]--;
           item = queue_q[r].pop_front();
           item.issued_cycle = cycle;
           if (!item.req.write && $urandom_range(99) < fault_percent) begin
@@ -1093,7 +1119,10 @@ module tb_mem_arbiter;
     id_out.delete();
     outstanding.delete();
     burst_owner.delete();
-    for (int r = 0; r < REQ; r++) queue_q[r].delete();
+    for (int r = 0; r < REQ; r++) begin
+      queue_q[r].delete();
+      taken[r] = 0;
+    end
     share_model      = 0;
     wp_pass_model    = 0;
     bg_slot_check_m  = 1'b0;
@@ -1148,12 +1177,12 @@ module tb_mem_arbiter;
       @(posedge clk);
       waited++;
       for (int r = 0; r < REQ; r++) begin
-        if (req_valid[r] && req_ready[r]) first = r;
+        if (head_take[r]) first = r;
       end
     end
     if (first != 0) begin
       fail($sformatf("long wait: after %0d cycles the held read lost to requester %0d", hold, first));
-    end else if (tag_key(req[0].tag) != held_key) begin
+    end else if (tag_key(head_req[0].tag) != held_key) begin
       fail("long wait: requester 0 offered another request");
     end else begin
       long_waits++;
