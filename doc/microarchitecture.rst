@@ -990,6 +990,17 @@ Background covers prefetch fills, recompaction, scrub reads and scrub
 rewrites, except the cases promoted to demand. While demand waits, background
 gets exactly one slot in eight when it has a request.
 
+Each requester has one entry register in the arbiter. Its o_req_ready bit
+comes from a flop that is set while the entry is free, so no request input
+reaches o_req_ready. A request taken while the entry is free is a candidate
+in the same cycle, and it moves into the entry only when it is neither
+granted nor held aside. While the entry is full, it is the requester's
+candidate and ready is low. Ready is therefore high with no request waiting,
+and a handshake means that the arbiter holds the request, not that it was
+issued. The entry adds no cycle to a granted request, and a requester that
+is granted every cycle is taken every cycle. Ready is low in reset and in
+the first cycle after it.
+
 Demand is split in two. The write path is the burst writer's demand commands,
 the read-modify-write reads and writes of the write groups. Every other demand
 command goes first, so a host read is not queued behind a backlog of write
@@ -1049,6 +1060,17 @@ forwards updates still in its pipeline to the next command of the same bank,
 and holds commands to rows with a pending refresh request aside. When the spill
 counter of a bank is at the threshold, an untracked row's estimate is the
 threshold, so its command raises a refresh request for that row.
+
+The tracker registers TRC and RH_CLEAR_INTERVAL at its input, forms the
+hardware limit as threshold x TRC and then x 65 by a shift and an add, and
+registers the timer's last value of the window (the chosen interval less
+one, or zero for an interval of zero). The window timer therefore meets
+only flops. A changed RH_CLEAR_INTERVAL reaches the timer compare two
+cycles after the register write and a changed TRC four cycles after it. The
+limit of a new threshold is in place three cycles into the window that the
+change starts. A running window that has already lasted longer than the new
+interval therefore ends two to four cycles later than the Interface
+document, section 7 (Row-Hammer Tracking), says.
 
 Every downstream output comes from a register. The AR and AW channels leave
 from two-entry queues whose head is the output register. The W channel has a
