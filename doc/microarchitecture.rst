@@ -1001,6 +1001,23 @@ issued. The entry adds no cycle to a granted request, and a requester that
 is granted every cycle is taken every cycle. Ready is low in reset and in
 the first cycle after it.
 
+The entries and the tracker's registered interval and limit were laid out
+with the arbiter alone, by the unit step of ``make pnr``
+(``build/syn/pnr/mcc_mem_arbiter/check.done``) on a layout netlist of this
+RTL. The slacks are listed in the following table. The worst path at the slow
+corner runs from a request input to the read address of the row-hammer
+table's register files. Section 9 still gives the layout before this change.
+Unit synthesis of the same RTL (``make synth-unit`` with UNIT=mcc_mem_arbiter)
+estimates only 8 ps of setup slack, on the threshold x TRC multiply, since
+synthesis spends the spare time of a loose clock on area.
+
+======  ==========  =========
+Corner  Setup (ps)  Hold (ps)
+======  ==========  =========
+WC           180.1       49.6
+BC           813.8        8.9
+======  ==========  =========
+
 Demand is split in two. The write path is the burst writer's demand commands,
 the read-modify-write reads and writes of the write groups. Every other demand
 command goes first, so a host read is not queued behind a backlog of write
