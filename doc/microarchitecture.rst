@@ -1007,6 +1007,7 @@ with the arbiter alone, by the unit step of ``make pnr``
 RTL. The slacks are listed in the following table. The worst path at the slow
 corner runs from a request input to the read address of the row-hammer
 table's register files. Section 9 still gives the layout before this change.
+The routed unit is proved equal to its RTL (``build/syn/eq/mcc_mem_arbiter/eq.done``).
 Unit synthesis of the same RTL (``make synth-unit`` with UNIT=mcc_mem_arbiter)
 estimates only 8 ps of setup slack, on the threshold x TRC multiply, since
 synthesis spends the spare time of a loose clock on area.
