@@ -1050,6 +1050,35 @@ by bank spacing, a held row or a full channel stays idle unless the share is
 due. The unit test ``mem_arbiter`` checks each grant and idle cycle against
 this rule.
 
+Each requester has one entry register in the arbiter. Its o_req_ready bit
+comes from a flop that is set while the entry is free, so no request input
+reaches o_req_ready. A request taken while the entry is free is a candidate
+in the same cycle, and it moves into the entry only when it is neither
+granted nor held aside. While the entry is full, it is the requester's
+candidate and ready is low. Ready is therefore high with no request waiting,
+and a handshake means that the arbiter holds the request, not that it was
+issued. The entry adds no cycle to a granted request, and a requester that
+is granted every cycle is taken every cycle. Ready is low in reset and in
+the first cycle after it.
+
+The entries and the tracker's registered interval and limit were laid out
+with the arbiter alone, by the unit step of ``make pnr``
+(``build/syn/pnr/mcc_mem_arbiter/check.done``) on a layout netlist of this
+RTL. The slacks are listed in the following table. The worst path at the slow
+corner runs from a request input to the read address of the row-hammer
+table's register files. Section 9 still gives the layout before this change.
+The routed unit is proved equal to its RTL (``build/syn/eq/mcc_mem_arbiter/eq.done``).
+Unit synthesis of the same RTL (``make synth-unit`` with UNIT=mcc_mem_arbiter)
+estimates only 8 ps of setup slack, on the threshold x TRC multiply, since
+synthesis spends the spare time of a loose clock on area.
+
+======  ==========  =========
+Corner  Setup (ps)  Hold (ps)
+======  ==========  =========
+WC           180.1       49.6
+BC           813.8        8.9
+======  ==========  =========
+
 Demand is split in two. The write path is the burst writer's demand commands,
 the read-modify-write reads and writes of the write groups. Every other demand
 command goes first, so a host read is not queued behind a backlog of write
@@ -1109,6 +1138,17 @@ forwards updates still in its pipeline to the next command of the same bank,
 and holds commands to rows with a pending refresh request aside. When the spill
 counter of a bank is at the threshold, an untracked row's estimate is the
 threshold, so its command raises a refresh request for that row.
+
+The tracker registers TRC and RH_CLEAR_INTERVAL at its input, forms the
+hardware limit as threshold x TRC and then x 65 by a shift and an add, and
+registers the timer's last value of the window (the chosen interval less
+one, or zero for an interval of zero). The window timer therefore meets
+only flops. A changed RH_CLEAR_INTERVAL reaches the timer compare two
+cycles after the register write and a changed TRC four cycles after it. The
+limit of a new threshold is in place three cycles into the window that the
+change starts. A running window that has already lasted longer than the new
+interval therefore ends two to four cycles later than the Interface
+document, section 7 (Row-Hammer Tracking), says.
 
 Every downstream output comes from a register. The AR and AW channels leave
 from two-entry queues whose head is the output register. The W channel has a
