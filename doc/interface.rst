@@ -1237,8 +1237,9 @@ they are accepted.
 
 A write that changes RH_THRESHOLD ends the running window within a few cycles,
 and the next window counts against the new value and its limit. A new
-RH_CLEAR_INTERVAL or TRC applies to the running window, which ends at once if
-it has already lasted longer.
+RH_CLEAR_INTERVAL applies to the running window 2 cycles after the register
+write's handshake, and a new TRC 4 cycles after it. The window then ends in
+that cycle if it has already lasted longer.
 
 The request port uses the valid/ready handshake. ``o_nrr_valid`` stays high
 with the subchannel, rank, bank and row unchanged until ``i_nrr_ready`` is
