@@ -57,6 +57,7 @@ module mcc_host_port
     output logic      [HOST_DATA_W-1:0] o_req_wdata,
     output logic      [HOST_STRB_W-1:0] o_req_wstrb,
     input  logic      [    HSLOT_W-1:0] i_alloc_slot,
+    input  logic                        i_write_ok,    // write slot free below the cap
 
     // Read line data from the return path, never back-pressured
     input logic                   i_ret_valid,
@@ -343,22 +344,29 @@ module mcc_host_port
   // Line requests, alternating between the splitters
   // ==========================================================================
 
+  // A write line is offered only while the tracker pool has a write slot
+  // below its cap, so a write held at the cap never locks out the reads.
+  // A held write cannot lose its slot: the write count only falls while no
+  // write is taken.
   logic choose_write;
+  logic wline_offer;
   logic lock_r;
   logic lock_write_r;
   logic write_turn_r;
 
+  assign wline_offer = wline_valid_r && i_write_ok;
+
   always_comb begin
     if (lock_r) begin
       choose_write = lock_write_r;
-    end else if (rd_active && wline_valid_r) begin
+    end else if (rd_active && wline_offer) begin
       choose_write = write_turn_r;
     end else begin
-      choose_write = wline_valid_r;
+      choose_write = wline_offer;
     end
   end
 
-  assign o_req_valid = rd_active || wline_valid_r;
+  assign o_req_valid = rd_active || wline_offer;
   assign o_req       = choose_write ? wline_req_r : rd_req;
   assign o_req_wdata = wline_data_r;
   assign o_req_wstrb = wline_strb_r;
@@ -496,6 +504,17 @@ module mcc_host_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n) arbuf_valid_r |-> rd_active);
   a_awbuf_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) awbuf_valid_r |-> wr_active);
+  a_write_below_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_req_valid && o_req.write |-> i_write_ok);
+  a_read_at_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_active && !i_write_ok |-> o_req_valid && !o_req.write);
+  a_wline_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wline_valid_r && !wline_take |=> wline_valid_r && $stable(
+      wline_req_r
+  ));
   a_no_accept_hold :
   assert property (@(posedge i_clk) (i_hold || !i_rst_n) |-> !o_arready && !o_awready);
 `endif

@@ -166,6 +166,7 @@ module mcc_top
   logic [HOST_DATA_W-1:0]     hreq_wdata;
   logic [HOST_STRB_W-1:0]     hreq_wstrb;
   logic [HSLOT_W-1:0]         alloc_slot;
+  logic                       write_ok;
 
   logic                       ret_valid;
   logic [HSLOT_W-1:0]         ret_slot;
@@ -456,6 +457,7 @@ module mcc_top
     .o_req_wdata         (hreq_wdata),
     .o_req_wstrb         (hreq_wstrb),
     .i_alloc_slot        (alloc_slot),
+    .i_write_ok          (write_ok),
     .i_ret_valid         (ret_valid),
     .i_ret_slot          (ret_slot),
     .i_ret_data          (ret_data),
@@ -495,6 +497,7 @@ module mcc_top
     .i_req_wdata      (hreq_wdata),
     .i_req_wstrb      (hreq_wstrb),
     .o_alloc_slot     (alloc_slot),
+    .o_write_ok       (write_ok),
     .o_pipe_valid     (pipe_valid),
     .i_pipe_ready     (pipe_ready),
     .o_pipe_req       (pipe_req),

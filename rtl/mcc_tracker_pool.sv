@@ -21,6 +21,7 @@ module mcc_tracker_pool
     input  logic      [HOST_DATA_W-1:0] i_req_wdata,
     input  logic      [HOST_STRB_W-1:0] i_req_wstrb,
     output logic      [    HSLOT_W-1:0] o_alloc_slot,
+    output logic                        o_write_ok,    // write slot free below the cap
 
     // Descriptor pipeline requests
     output logic      o_pipe_valid,
@@ -225,6 +226,7 @@ module mcc_tracker_pool
   assign o_mrg_ready = i_rst_n && !host_cmp;
   assign merge_in = i_mrg_valid && o_mrg_ready;
   assign o_alloc_slot = free_slot;
+  assign o_write_ok   = write_ok;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -12,6 +12,7 @@ module tb_host_port;
   localparam int CAPACITY = 6;  // segments, while the traffic reaches segment 7
   localparam int PRE_INIT = 12;  // bursts issued before init completes
   localparam int WATCHDOG = 200000;
+  localparam int WRITE_CAP = TRACKERS / 2;  // below the pool's 3/4, so reads meet held writes
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -67,6 +68,8 @@ module tb_host_port;
   logic      [HOST_DATA_W-1:0] req_wdata;
   logic      [HOST_STRB_W-1:0] req_wstrb;
   logic      [    HSLOT_W-1:0] alloc_slot;
+  logic                        write_ok;
+  logic                        ready_base;
   logic                        ret_valid;
   logic      [    HSLOT_W-1:0] ret_slot;
   logic      [HOST_DATA_W-1:0] ret_data;
@@ -125,6 +128,7 @@ module tb_host_port;
       .o_req_wdata        (req_wdata),
       .o_req_wstrb        (req_wstrb),
       .i_alloc_slot       (alloc_slot),
+      .i_write_ok         (write_ok),
       .i_ret_valid        (ret_valid),
       .i_ret_slot         (ret_slot),
       .i_ret_data         (ret_data),
@@ -493,17 +497,37 @@ module tb_host_port;
     return RESP_OKAY;
   endfunction
 
-  // Random free slot offered on every cycle
+  int cap_cycles = 0;
+  int cap_reads = 0;
+
+  // Random free slot offered on every cycle, writes refused at the write cap
   always @(negedge clk) begin
     int free_list[$];
+    int writes;
     free_list.delete();
+    writes = 0;
     for (int s = 0; s < TRACKERS; s++) begin
       if (slots[s].state == FREE) free_list.push_back(s);
+      if (slots[s].state inside {WRITE_OLD, WRITE_MERGE, WRITE_WAIT}) writes++;
     end
     next_any   = free_list.size() != 0;
     next_slot  = next_any ? HSLOT_W'(free_list[$urandom%free_list.size()]) : '0;
-    req_ready  = rst_n && next_any && ($urandom % 5 != 0);
+    ready_base = rst_n && next_any && ($urandom % 5 != 0);
+    write_ok   = writes < WRITE_CAP;
     alloc_slot = next_slot;
+  end
+
+  assign req_ready = ready_base && (!req.write || write_ok);
+
+  // Reads taken while a finished write line waits at the cap
+  always @(posedge clk) begin
+    if (rst_n && req_valid && req.write && !write_ok) begin
+      fail($sformatf("write line %h offered at the write cap", req.line_addr));
+    end
+    if (rst_n && !write_ok && u_dut.wline_valid_r) begin
+      cap_cycles++;
+      if (req_valid && !req.write && req_ready) cap_reads++;
+    end
   end
 
   // Accept and check line requests
@@ -799,8 +823,13 @@ module tb_host_port;
     end
     $display("host port: %0d bursts, %0d read lines, %0d write lines, %0d merge reads", BURSTS,
              reads_done, writes_done, merges_checked);
+    $display("host port: %0d cycles with a write line held at the cap, %0d reads taken in them",
+             cap_cycles, cap_reads);
     if (merges_checked == 0) begin
       fail("no merge read was exercised");
+    end
+    if (cap_reads == 0) begin
+      fail("no read passed a write line held at the cap");
     end
     if (errors == 0) begin
       $display("TEST PASSED");
