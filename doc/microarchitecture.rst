@@ -95,6 +95,14 @@ cycle in and 1 out, the tracker pool 1 to the pipeline and 1 from the burst
 check to the arbiter, the descriptor cache 2, the arbiter 1, the decoder 1 or
 3, and the decompressor 2.
 
+The host port offers one line request per cycle to the tracker pool and holds
+it until it is taken. Reads and writes alternate when both wait. A write line
+is offered only while the tracker pool's o_write_ok shows a write slot below
+the write cap, so a write line that waits at the cap never holds the request
+port against reads. o_write_ok comes from the registered write count, which
+rises only when a write line is taken, so a write line once offered stays
+offered until taken.
+
 4 Pipelines
 ===========
 
