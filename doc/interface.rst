@@ -273,9 +273,9 @@ AR and an AW that are outstanding together. Writes hold at most three quarters
 of the trackers (96 of 128). A write line that waits at this cap is not
 offered, and read lines pass it. It stays in the host port with its place in AW
 order, and the last W beat of the next line waits for it. Requests to one line
-are carried out in the order in which they entered, and a line is read or written as a
-whole, so a read never returns part of a write. The outcome wherever requests
-meet is given in the following table.
+are carried out in the order in which they entered, and a line is read or
+written as a whole, so a read never returns part of a write. The outcome
+wherever requests meet is given in the following table.
 
 ==================================================  =======================================================================================================
 Case                                                Outcome
