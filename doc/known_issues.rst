@@ -57,14 +57,20 @@ figure, the make target that measured it and what limits it.
    * - Reads beside slowed writes (``verif_perf_slow_writes``)
      - The target is 10 cycles above the DRAM model's read latency for reads
        of cached segments while 96 write slots wait 500 cycles for their
-       write responses. With one write response entry per tracker the test
-       now reaches 96 open writes, and the worst read takes 237 cycles above
-       the read latency (``make test``). Before that change only 64 writes
-       could be open and the worst read took 13 cycles, and before the burst
-       writer change 2,349 cycles. The reads that miss arrive while the
-       write groups' read-modify-write reads and their writes still take the
-       downstream port, which serves demand oldest first and issues one
-       command per cycle.
+       write responses. The worst read takes 208 cycles above the read
+       latency (the ``verif_perf_slow_writes`` row of ``make test``, seed 1).
+       Before this change the host port held a write line refused at the
+       write cap ahead of the reads, and the worst read took 237 cycles. Of
+       the 32 measured reads 31 now take 10 to 13 cycles above the read
+       latency, and one waits 197 cycles in the tracker pool before the
+       descriptor pipeline takes it. The tracker pool offers the pipeline a
+       write there, which the pipeline refuses for operation room, replays
+       and fills, and the read waits behind it for 138 refused cycles (the
+       read-wait monitor of ``dv/perf/mcc_tp_waits.sv`` run on this test).
+       In the next nine worst reads the monitor counts 1 to 3 cycles before
+       the pipeline and 2 to 4 from the burst check to the downstream AR,
+       and 2 in the pipeline, 1 at the burst check, 2 in the decompressor
+       and 1 to the release.
    * - Read-modify-writes in flight (``verif_perf_write_rate``)
      - The target is the write cap of 96 less the slots in the front of the
        pipeline at the fullest cycle (92 in the last run). The peak is 90
