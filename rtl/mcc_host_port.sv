@@ -359,10 +359,12 @@ module mcc_host_port
   always_comb begin
     if (lock_r) begin
       choose_write = lock_write_r;
-    end else if (rd_active && wline_offer) begin
+    end else if (!i_write_ok) begin
+      choose_write = 1'b0;
+    end else if (rd_active && wline_valid_r) begin
       choose_write = write_turn_r;
     end else begin
-      choose_write = wline_offer;
+      choose_write = wline_valid_r;
     end
   end
 
