@@ -122,27 +122,6 @@ below are open. The Interface specification states each rule as it must hold.
        (seed 1) with a probe of the arbiter's grants that is not in the
        project shows the reads that waited issued in slot order, slot 27 with
        age 359 before slots 28 and 29 with ages 348 and 353.
-   * - Descriptor reads below segment 0
-     - Host traffic over the low segments of a table at DESC_BASE
-       0x01_0000_0000. The Interface specification (sections 4.5 and 6.1)
-       places descriptors only from DESC_BASE for CAPACITY segments. Reads
-       of DRAM 0x08_FFFF_E480 to 0x08_FFFF_FFC0 are seen, the descriptors of
-       segments 2^29 - 110 to 2^29 - 1, which are segments below 0 wrapped,
-       at 0x08_FFFF_FFC0 to 0x08_FFFF_FF40 in most runs. No host line lies
-       there, so these are taken to be prefetches. Each such read of a burst
-       never written logs an UNCORRECTABLE record of source 0. Tests: random,
-       random_start_seed1, perf_recomp_read, release_scrub_promote,
-       cmd_flush, corner_flush_traffic, cmd_dealloc, cmd_init,
-       review_rmw_loop, backpressure, cand_same_segment, reset_traffic,
-       fault_dev_failed, many_ids, review_flush_parked and
-       release2_dev_corr_saturate. Of the rows not run with the port check,
-       any that prefetches near segment 0 is expected to fail the same way.
-   * - Descriptor reads at or above CAPACITY
-     - scrub_release_walk: DESC_BASE 0 and CAPACITY 16, host traffic on
-       segments 0 to 15. No descriptor read above DRAM 0x3C0 is expected.
-       Reads of 0x400 to 0xB40 are seen, segments 16 to 31, 33, 37, 41 and
-       45. live_dealloc_busy_32: CAPACITY 704 at DESC_BASE 0x01_0000_0000,
-       and one read of 0x01_0000_B000 is seen, segment 704.
 
 4 Verification limits
 =====================

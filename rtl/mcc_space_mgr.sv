@@ -527,6 +527,8 @@ module mcc_space_mgr
   logic             dl_busy_r;
   logic [SEG_W-1:0] dl_seg_r;
   logic [SEG_W-1:0] dl_left_r;
+  logic [SEG_W-1:0] dl_room;
+  logic [SEG_W-1:0] dl_count;
   logic [AGE_W-1:0] dl_age_r;
   logic             dl_valid;
   logic             dl_ready;
@@ -543,6 +545,11 @@ module mcc_space_mgr
   // Misses retire after their fill, long after the last handoff. The queue
   // is checked from the cycle after the last retirement, because the retire
   // pulse and the queue push of its chunks may land in the same cycle.
+  // Only segments below CAPACITY are zeroed, so the count is cut at the end
+  // of the descriptor table when the command starts
+  assign dl_room   = (i_cfg.dealloc_first < i_cfg.capacity) ? i_cfg.capacity - i_cfg.dealloc_first
+                                                            : '0;
+  assign dl_count  = (i_cfg.dealloc_count < dl_room) ? i_cfg.dealloc_count : dl_room;
   assign dl_valid  = dl_busy_r && (dl_left_r != '0) && (32'(dl_open_r) < DEALLOC_OPEN);
   assign dl_issue  = dl_valid && dl_ready;
   assign dl_finish = dl_busy_r && (dl_left_r == '0) && (dl_open_r == '0) && !dl_retired_r
@@ -562,7 +569,7 @@ module mcc_space_mgr
       if (i_dealloc && !dl_busy_r) begin
         dl_busy_r <= 1'b1;
         dl_seg_r  <= i_cfg.dealloc_first;
-        dl_left_r <= i_cfg.dealloc_count;
+        dl_left_r <= dl_count;
         dl_age_r  <= i_now;
       end else if (dl_finish) begin
         dl_busy_r <= 1'b0;
@@ -812,6 +819,10 @@ module mcc_space_mgr
 
   a_stack_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_stack_depth <= 7'(STACK_DEPTH));
+
+  // A deallocate names no segment at or above CAPACITY
+  a_dealloc_in_table : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dl_issue |-> dl_seg_r < i_cfg.capacity);
 
   a_dealloc_open_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(dl_open_r) <= DEALLOC_OPEN && !(i_dealloc_retired && !dl_issue && dl_open_r == '0));
