@@ -1147,11 +1147,12 @@ edge count as not overlapping.
 
 With the port check in place, 83 existing top-level rows were run on seed 1
 with ``dv/run_tests.py --jobs 2``: the random, perf, scrub, recompaction,
-flush, deallocate and init rows and others of the verif suite. 66 pass and 17
-fail on the address check alone (Known Issues document, section 3), with no
-exclusivity fault in any of them. The other top-level rows and the Verilator
-rows were not run with it, nor the gate-level test. The address check fires
-on the present design. The exclusivity checks have not fired on the present design. That
+flush, deallocate and init rows and others of the verif suite. 17 failed on
+the address check alone, from descriptor prefetches below segment 0 and at or
+above CAPACITY and from a deallocate that zeroed a segment at CAPACITY
+(scrub_release_walk). Both were fixed in the RTL, and those 17 rows and the
+deallocate rows pass with the check. Every top-level row runs with it in
+``make test``. The exclusivity checks have not fired on the present design. That
 they can fire is shown by release2_port_check_fires, which plants each fault
 in the check's own view, because the testbench cannot make the block issue
 such a command without a change to the RTL. That test does not drive the
