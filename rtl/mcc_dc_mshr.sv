@@ -89,8 +89,12 @@ module mcc_dc_mshr
   output pipe_req_t             o_fill_head_req,
   input  logic                  i_fill_take,
   input  logic [ID_W-1:0]     i_info_id,
-  output logic [SEG_W-1:0]      o_info_seg,
   output logic [WAY_W-1:0]      o_info_way,
+
+  // Entry of a fill that enters the head of the fill queue
+  input  logic [ID_W-1:0]     i_load_id,
+  output logic [SEG_W-1:0]      o_load_seg,
+  output logic [WAY_W-1:0]      o_load_way,
 
   // Entry released
   output logic                  o_release,
@@ -217,14 +221,18 @@ module mcc_dc_mshr
   end
 
   logic [ENTRIES-1:0] info_hot;
+  logic [ENTRIES-1:0] load_hot;
 
   always_comb begin
     info_hot   = id_hot(i_info_id);
-    o_info_seg = '0;
+    load_hot   = id_hot(i_load_id);
     o_info_way = '0;
+    o_load_seg = '0;
+    o_load_way = '0;
     for (int m = 0; m < ENTRIES; m++) begin
-      o_info_seg |= seg_r[m] & {SEG_W{info_hot[m]}};
       o_info_way |= way_r[m] & {WAY_W{info_hot[m]}};
+      o_load_seg |= seg_r[m] & {SEG_W{load_hot[m]}};
+      o_load_way |= way_r[m] & {WAY_W{load_hot[m]}};
     end
   end
 

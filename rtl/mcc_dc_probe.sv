@@ -54,7 +54,8 @@ module mcc_dc_probe
 
   // Fill resolution
   input  logic [IDX_W-1:0]      i_info_id,
-  output logic [SEG_W-1:0]      o_info_seg,
+  input  logic [IDX_W-1:0]      i_load_id,
+  output logic [SEG_W-1:0]      o_load_seg,
   output logic                  o_info_promoted,
   output logic                  o_info_stale,
   output logic [ID_W-1:0]     o_info_mshr,
@@ -235,7 +236,7 @@ module mcc_dc_probe
   assign o_req_seg       = seg_r[o_req_id];
   assign o_req_promoted  = promoted_r[o_req_id];
   assign o_req_age       = age_r[o_req_id];
-  assign o_info_seg      = seg_r[i_info_id];
+  assign o_load_seg      = seg_r[i_load_id];
   assign o_info_promoted = promoted_r[i_info_id];
   assign o_info_stale    = stale_r[i_info_id];
   assign o_info_mshr     = mshr_r[i_info_id];

@@ -256,10 +256,21 @@ module mcc_desc_cache
   logic                      fill_push;
   fill_t                     fill_in;
   logic                      fill_pop;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(FILLQ_DEPTH+1)-1:0] fill_count;  // only the full flag matters
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                      fill_full;
+  logic                      fill_head_valid_r;
+  fill_t                     fill_head_r;
+  logic [SEG_W-1:0]          fill_head_seg_r;
+  logic [WAY_W-1:0]          fill_head_way_r;
+  logic                      fill_load;
+  logic                      fill_bypass;
+  fill_t                     fill_next;
+  logic [SEG_W-1:0]          fill_next_seg;
+  fill_t                     fill_body_head;
+  logic                      fill_body_empty;
+  logic                      fill_body_full;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(FILLQ_DEPTH+1)-1:0] fill_body_count;  // only the flags matter
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // MSHRs
   logic                      mshr_look_hit;
@@ -301,7 +312,8 @@ module mcc_desc_cache
   logic [ENT_W-1:0]         fill_mshr_id;
   pipe_req_t                 fill_head_req;
   logic                      fill_answer;
-  logic [SEG_W-1:0]          mshr_info_seg;
+  logic [SEG_W-1:0]          mshr_load_seg;
+  logic [WAY_W-1:0]          mshr_load_way;
   logic [WAY_W-1:0]          mshr_info_way;
   logic                      release_valid;
   logic [SET_W-1:0]          release_set;
@@ -353,7 +365,7 @@ module mcc_desc_cache
   logic                      pf_req_promoted;
   logic [AGE_W-1:0]          pf_req_age;
   logic                      pf_take;
-  logic [SEG_W-1:0]          pf_info_seg;
+  logic [SEG_W-1:0]          pf_load_seg;
   logic                      pf_info_promoted;
   logic                      pf_info_stale;
   logic [ENT_W-1:0]         pf_info_mshr;
@@ -423,20 +435,54 @@ module mcc_desc_cache
   assign fill_push = i_rsp_valid && !i_rsp.write
                    && ((i_rsp.tag.kind == TAG_DESC) || (i_rsp.tag.kind == TAG_PF));
 
+  // The head entry is held in registers in front of a queue of the others,
+  // with its segment and a demand fill's way resolved as it enters, so the
+  // fill's RAM write, state update and answer start from flops. A push into
+  // an empty queue enters the head at once, which keeps the fill's latency.
+  // Four entries wait behind the head.
+  assign fill_load   = (!fill_head_valid_r || fill_pop) && (!fill_body_empty || fill_push);
+  assign fill_bypass = fill_load && fill_body_empty;
+  assign fill_next   = fill_body_empty ? fill_in : fill_body_head;
+
   mcc_fifo #(
     .WIDTH ($bits(fill_t)),
     .DEPTH (FILLQ_DEPTH)
   ) u_fill_q (
     .i_clk   (i_clk),
     .i_rst_n (i_rst_n && !i_init),
-    .i_push  (fill_push),
+    .i_push  (fill_push && !fill_bypass),
     .i_data  (fill_in),
-    .o_full  (fill_full),
-    .i_pop   (fill_pop),
-    .o_data  (fill_head),
-    .o_empty (fill_empty),
-    .o_count (fill_count)
+    .o_full  (fill_body_full),
+    .i_pop   (fill_load && !fill_body_empty),
+    .o_data  (fill_body_head),
+    .o_empty (fill_body_empty),
+    .o_count (fill_body_count)
   );
+
+  // Segment of a prefetch fill from its entry, of a demand fill from its MSHR
+  assign fill_next_seg = fill_next.pf ? pf_load_seg : mshr_load_seg;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_init) begin
+      fill_head_valid_r <= 1'b0;
+    end else if (fill_load) begin
+      fill_head_valid_r <= 1'b1;
+    end else if (fill_pop) begin
+      fill_head_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fill_load) begin
+      fill_head_r     <= fill_next;
+      fill_head_seg_r <= fill_next_seg;
+      fill_head_way_r <= mshr_load_way;
+    end
+  end
+
+  assign fill_head  = fill_head_r;
+  assign fill_empty = !fill_head_valid_r;
+  assign fill_full  = fill_head_valid_r && fill_body_full;
 
   // ==========================================================================
   // Arbitration stage: fill, flush, replay, background, tracker pool, drain
@@ -450,15 +496,17 @@ module mcc_desc_cache
   logic [WAY_W-1:0]          fill_way;
   logic                      fill_defer;
   logic                      fill_write;
+  logic                      fill_take;
   logic                      mark_stall;
 
   assign fill_demand  = !fill_head.pf || pf_info_promoted;
   assign fill_mshr_id = fill_head.pf ? pf_info_mshr : ENT_W'(fill_head.id);
-  assign fill_seg     = fill_demand ? mshr_info_seg : pf_info_seg;
+  // A promoted prefetch fill's MSHR has the prefetch entry's segment
+  assign fill_seg     = fill_head_seg_r;
   assign fill_set     = fill_seg[SET_W-1:0];
   assign fill_clean   = fill_allowed & ~fill_dirty_row;
-  assign fill_way     = fill_demand ? mshr_info_way
-                                    : pick_victim(fill_clean, fill_valid_row, fill_plru_row);
+  assign fill_way     = !fill_demand ? pick_victim(fill_clean, fill_valid_row, fill_plru_row)
+                      : (fill_head.pf ? mshr_info_way : fill_head_way_r);
 
   // A prefetch fill picks its way here, so the compare stage must not be in the same set
   assign fill_defer   = !fill_empty && !fill_demand && b_valid_r && (b_set == fill_set);
@@ -468,6 +516,7 @@ module mcc_desc_cache
   // mark is being written back, or that a mark found in flight, is dropped
   assign fill_own     = !fill_head.pf && (32'(fill_head.id) == MARK_ID);
   assign mark_rd_data = fill_pop && fill_own;
+  assign fill_take    = fill_pop && !fill_own;
   assign fill_write   = fill_pop && !fill_own
                       && (fill_demand
                           || (!fill_head.bad && (fill_clean != '0) && !pf_info_stale
@@ -639,7 +688,7 @@ module mcc_desc_cache
   assign a_set = a_req.seg[SET_W-1:0];
 
   // Drain the write buffer in a free cycle once it fills up or something waits
-  assign drain = !a_lookup && !fill_write && wb_drain_valid
+  assign drain = !a_lookup && !fill_take && wb_drain_valid
                && ((32'(wb_count) >= WB_HIGH) || i_req_valid || (i_bg_valid != '0)
                    || flush_active || mark_look_valid);
 
@@ -698,8 +747,10 @@ module mcc_desc_cache
 
     assign tag_write  = fill_write && (fill_way == WAY_W'(w));
     assign data_write = tag_write || (drain && wb_drain_way == WAY_W'(w));
-    assign addr       = a_lookup ? a_set : (fill_write ? fill_set : wb_drain_set);
-    assign wdata      = fill_write ? DESC_W'(mark_fill_apply ? mark_fill_desc : fill_head.desc)
+    // The port goes to a fill that leaves the queue, written or dropped, so
+    // the address, data and enables do not wait for the prefetch victim
+    assign addr       = a_lookup ? a_set : (fill_take ? fill_set : wb_drain_set);
+    assign wdata      = fill_take ? DESC_W'(mark_fill_apply ? mark_fill_desc : fill_head.desc)
                                    : DESC_W'(wb_drain_desc);
 
     // Tags map to macros in the layout build as they do at full size, so the
@@ -710,7 +761,7 @@ module mcc_desc_cache
       .FORCE_MACRO (1'b1)
     ) u_tag (
       .i_clk   (i_clk),
-      .i_en    (a_lookup || tag_write),
+      .i_en    (a_lookup || fill_take),
       .i_we    (tag_write),
       .i_addr  (addr),
       .i_wdata (fill_seg[SEG_W-1:SET_W]),
@@ -722,7 +773,7 @@ module mcc_desc_cache
       .WIDTH (HALF_W)
     ) u_data_lo (
       .i_clk   (i_clk),
-      .i_en    (a_lookup || data_write),
+      .i_en    (a_lookup || fill_take || drain),
       .i_we    (data_write),
       .i_addr  (addr),
       .i_wdata (wdata[HALF_W-1:0]),
@@ -734,7 +785,7 @@ module mcc_desc_cache
       .WIDTH (HALF_W)
     ) u_data_hi (
       .i_clk   (i_clk),
-      .i_en    (a_lookup || data_write),
+      .i_en    (a_lookup || fill_take || drain),
       .i_we    (data_write),
       .i_addr  (addr),
       .i_wdata (wdata[DESC_W-1:HALF_W]),
@@ -993,12 +1044,12 @@ module mcc_desc_cache
     end
   end
 
+  // The forwarded copy loads every cycle, because it is read only while
+  // fwd_valid_r is set, so the late update decision drives no enables
   always_ff @(posedge i_clk) begin
-    if (upd) begin
-      fwd_seg_r  <= b_req_r.seg;
-      fwd_idx_r  <= wb_upd_idx;
-      fwd_desc_r <= upd_desc;
-    end
+    fwd_seg_r  <= b_req_r.seg;
+    fwd_idx_r  <= wb_upd_idx;
+    fwd_desc_r <= upd_desc;
   end
 
   // ==========================================================================
@@ -1121,8 +1172,10 @@ module mcc_desc_cache
     .o_fill_head_req   (fill_head_req),
     .i_fill_take       (fill_answer),
     .i_info_id         (fill_mshr_id),
-    .o_info_seg        (mshr_info_seg),
     .o_info_way        (mshr_info_way),
+    .i_load_id         (ENT_W'(fill_next.id)),
+    .o_load_seg        (mshr_load_seg),
+    .o_load_way        (mshr_load_way),
     .o_release         (release_valid),
     .o_release_set     (release_set),
     .o_release_way     (release_way)
@@ -1230,7 +1283,8 @@ module mcc_desc_cache
       .o_req_age       (pf_req_age),
       .i_req_take      (pf_take),
       .i_info_id       (PF_IDX_W'(fill_head.id)),
-      .o_info_seg      (pf_info_seg),
+      .i_load_id       (PF_IDX_W'(fill_next.id)),
+      .o_load_seg      (pf_load_seg),
       .o_info_promoted (pf_info_promoted),
       .o_info_stale    (pf_info_stale),
       .o_info_mshr     (pf_info_mshr),
@@ -1256,7 +1310,7 @@ module mcc_desc_cache
     assign pf_req_seg        = '0;
     assign pf_req_promoted   = 1'b0;
     assign pf_req_age        = '0;
-    assign pf_info_seg       = '0;
+    assign pf_load_seg       = '0;
     assign pf_info_promoted  = 1'b0;
     assign pf_info_stale     = 1'b0;
     assign pf_info_mshr      = '0;
@@ -1692,6 +1746,8 @@ module mcc_desc_cache
     wb_upd && wb_upd_alloc |-> wb_count != WB_CNT_W'(WB_ENTRIES));
   a_fill_room : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
     fill_push |-> !fill_full || fill_pop);
+  a_fill_head_first : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    !fill_body_empty |-> fill_head_valid_r);
   a_one_lock : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
     lock_hit |-> !lock_pend_r);
   a_bop_room : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
@@ -1706,7 +1762,7 @@ module mcc_desc_cache
   a_fill_answer_alone : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
     fill_answer |-> !a_lookup && fill_write && !drain);
   a_single_ram_op : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
-    $onehot0({a_lookup, fill_write, drain}));
+    $onehot0({a_lookup, fill_take, drain}));
   a_flush_done_clean : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
     o_flush_done |-> !dirty_found);
 
