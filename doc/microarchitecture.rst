@@ -218,6 +218,29 @@ by lookup as before, so that placement keeps reading the update stage and
 the write buffer. The pipeline model of the Protocol Models document
 (section 5) includes the answer.
 
+The fill queue keeps its head entry in registers in front of four waiting
+entries. As an entry enters the head it also takes its segment, from its
+prefetch entry or its MSHR, and a demand fill's way from its MSHR. Both stay
+fixed while the fill waits, because an MSHR or a prefetch entry keeps them
+until its fill leaves, and a promoted prefetch entry's MSHR has the prefetch
+entry's segment. A response into an empty queue enters the head in its own
+cycle, so a fill reaches the arbitration stage as soon as before. The fill's
+set, the state rows it reads and a demand fill's write enables therefore
+start from flops. The RAMs' address, write data and enables follow a fill that
+leaves the queue, written or dropped, and not the later decision to install
+it, so a dropped prefetch fill takes the RAM port from a write-buffer drain
+for its cycle. The data RAMs of all ways are enabled in a fill or drain
+cycle, and only the written way is written. The forwarded copy of the update
+stage is loaded in every cycle and read only while its valid flag is set.
+Synthesized alone at full size (``make synth-unit UNIT=mcc_desc_cache``),
+the descriptor cache then misses the clock by 131 ps, against 181 ps with the
+fill answer before these registers, and its latest paths run from the
+compare stage into the entry state. At the layout size (``make synth-unit``
+with DESC_ENTRIES=512, TRACKERS=32 and PREFETCH_EN=1) it meets the clock with
+12 ps to spare, against 21 ps, and the latest path runs from the held-miss
+registers through the arbitration grant into the write buffer's RAM read
+address. The fill queue is no longer on the latest paths at either size.
+
 There are TRACKERS + 6 list entries. Every slot has at most one operation
 waiting, except the deallocate, which keeps at most two operations unretired
 (section 7.3). At most TRACKERS + 5 entries are then in use, counting the one
