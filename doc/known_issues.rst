@@ -130,16 +130,6 @@ below are open. The Interface specification states each rule as it must hold.
        the command before, at share counts 6 and 1. The first two ARs after
        the stall were granted before it and during it while no demand command
        waited. No test in the suite checks the share at the port.
-   * - Host reads offered by slot number
-     - The Interface specification (section 3.4) issues demand commands
-       oldest first. The burst check offers the lowest-numbered waiting host
-       read to the arbiter, and a new line request takes the lowest free
-       slot, so a read that takes a slot freed after younger reads were
-       allocated is offered before them. This is the cause of
-       ``verif_release_read_age_order`` (section 5). A local run of that test
-       (seed 1) with a probe of the arbiter's grants that is not in the
-       project shows the reads that waited issued in slot order, slot 27 with
-       age 359 before slots 28 and 29 with ages 348 and 353.
 
 4 Verification limits
 =====================
@@ -237,19 +227,6 @@ others have no failing test. They are listed so that they are not lost.
        after its AR, while 749 younger reads are accepted, leaves before the
        32 younger reads queued with it (the two rows of ``make test``, seed
        1, and 1,684 cycles, 762 and 11 reads on seed 2).
-   * - Age order after a read served from a buffered write
-       (``verif_release_read_age_order``, fails)
-     - The Interface specification (section 3.4) serves demand oldest first.
-       Stimulus: the DDR5 model takes no AR for 800 cycles while 117 reads of
-       raw lines, one every 6 cycles, wait at the port, and a write and then
-       a read of one more line are accepted 100 and 150 cycles into the
-       stall. Expected: the 117 reads leave in the order in which they were
-       accepted. Seen: the read accepted 3 cycles after the read of the
-       written line took its data from the write buffer and completed leaves
-       before the two reads accepted 6 and 11 cycles before it (the row of
-       ``make test`` on seeds 1 and 2). Without the read of the written line
-       all 117 leave in order (a local run, not in the suite). Section 3
-       gives the cause, the slot order in which host reads are offered.
    * - Descriptor prefetches below segment 0
      - The release tests show descriptor reads of segments 2^29 - 1 down to
        2^29 - 40, at DESC_BASE + 64 x segment, outside the descriptor table

@@ -544,6 +544,21 @@ its writes by the line check, and recompaction, which moves lines, waits for
 every read of its segment. A read releases its burst when its TAG_LINE
 response arrives, and a write group when the burst writer sends o_brel.
 
+Granted host reads that wait for the downstream port are offered oldest first
+in allocation order, through the sixth port of the allocation-order matrix.
+The burst check presents them on o_ds_cand and takes the matrix's pick on
+i_ds_pick_valid and i_ds_pick_idx. Slot numbers do not give that order,
+because a new line request takes the lowest free slot. Only host slots read
+lines (assertion a_ds_host_only). The pick loads the request register, which
+holds the offer until the arbiter takes it, so the arbiter sees registers and
+one two-way select for the ignore mask, as before. A read that arrives while
+nothing waits and the register is free is offered from the result, as before.
+An offer already in the register stays ahead of reads that arrive later, also
+of an older one that the line check held back. The
+``verif_release_read_age_order`` row of ``make test``, run with ``--seed`` 1
+and 2, counts 0 waiting reads issued out of age order, and the ``hazard`` unit
+test checks the order of reads whose slots were allocated out of slot order.
+
 A read normally leaves the granules of marked lines out of the device check.
 A read that arrives while a writer holds its burst, waiting or granted, is
 issued with every granule outside its own line in its ignore mask instead.

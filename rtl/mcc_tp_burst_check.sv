@@ -8,7 +8,8 @@ module mcc_tp_burst_check
 #(
     parameter int TRACKERS = 128,
     localparam int ENTRIES = TRACKERS + RESERVED_SLOTS,
-    localparam int ENT_W = $clog2(ENTRIES)
+    localparam int ENT_W = $clog2(ENTRIES),
+    localparam int HSLOT_W = $clog2(TRACKERS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -34,10 +35,13 @@ module mcc_tp_burst_check
     input logic [BURST_ADDR_W-1:0] i_mark_burst,
     input logic [    GRANULES-1:0] i_mark_gran,
 
-    // Granted line reads
-    output logic    o_ds_valid,
-    input  logic    i_ds_ready,
-    output ds_req_t o_ds_req,
+    // Granted line reads, the oldest waiting one picked by allocation order
+    output logic    [TRACKERS-1:0] o_ds_cand,
+    input  logic                   i_ds_pick_valid,
+    input  logic    [ HSLOT_W-1:0] i_ds_pick_idx,
+    output logic                   o_ds_valid,
+    input  logic                   i_ds_ready,
+    output ds_req_t                o_ds_req,
 
     // Sealed and granted groups
     output logic   o_grp_valid,
@@ -213,7 +217,7 @@ module mcc_tp_burst_check
   assign bop_marked = i_mark_done && (i_bop.seg == i_mark_seg) && (i_bop.sburst == i_mark_sburst)
                    && (i_bop.burst == i_mark_burst);
 
-  assign bop_mask_r.live   = i_bop_mask.live;
+  assign bop_mask_r.live = i_bop_mask.live;
   assign bop_mask_r.poison = i_bop_mask.poison;
 
   always_ff @(posedge i_clk) begin
@@ -359,7 +363,6 @@ module mcc_tp_burst_check
   // Host slots keep theirs in a RAM, and the scrub slot, the only reserved
   // slot that leads groups, in a register.
   localparam int SCRUB_ENTRY = TRACKERS + RSV_SCRUB;
-  localparam int HSLOT_W = $clog2(TRACKERS);
 
   grp_body_t               og_body;
   grp_body_t               body_rd;
@@ -420,24 +423,20 @@ module mcc_tp_burst_check
   logic               ds_fast;
   logic               ds_load;
 
-  assign ds_cand = granted & ~writer_r & ~issued_r;
+  // Only host slots read lines, and the order matrix ranks them by
+  // allocation, so a slot taken again after a younger one goes after it
+  assign ds_cand   = granted & ~writer_r & ~issued_r;
+  assign o_ds_cand = ds_cand[TRACKERS-1:0];
+  assign ds_any    = i_ds_pick_valid;
+  assign ds_idx    = ENT_W'(i_ds_pick_idx);
 
   if (ENTRIES > FIRST_W) begin : g_width_check
     $error("the encoder is narrower than the entry table");
   end
 
-  // Upper index bits are zero for vectors narrower than the encoder
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [FIRST_IDX:0] ds_first;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign ds_first = first_one(FIRST_W'(ds_cand));
-  assign ds_any   = ds_first[FIRST_IDX];
-  assign ds_idx   = ENT_W'(ds_first[FIRST_IDX-1:0]);
-
-  assign ds_free  = !o_ds_valid || i_ds_ready;
-  assign ds_fast  = kind_read && !ds_any;
-  assign ds_load  = ds_free && (ds_any || ds_fast);
+  assign ds_free = !o_ds_valid || i_ds_ready;
+  assign ds_fast = kind_read && !ds_any;
+  assign ds_load = ds_free && (ds_any || ds_fast);
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
     always_ff @(posedge i_clk) begin
@@ -496,7 +495,7 @@ module mcc_tp_burst_check
     ds_burst  = '0;
     ds_age    = '0;
     ds_ignore = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
+    for (int e = 0; e < TRACKERS; e++) begin
       if (ds_idx == ENT_W'(e)) begin
         ds_burst  = burst_r[e];
         ds_age    = age_r[e];
@@ -731,6 +730,11 @@ module mcc_tp_burst_check
 
   a_read_beside_writer_ignore :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ignore_short == '0);
+  a_ds_host_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ds_cand[ENTRIES-1:TRACKERS] == '0);
+  a_ds_pick_cand :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_ds_pick_valid == (o_ds_cand != '0)) && (!i_ds_pick_valid || o_ds_cand[i_ds_pick_idx]));
   a_ds_ignore_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ds_valid && !ds_fast_r |-> o_ds_req.ignore == ignore_r[ENT_W'(o_ds_req.tag.index)]);

@@ -181,6 +181,14 @@ module mcc_tracker_pool
   logic        [    ENTRIES-1:0]                   bt_issued;
   logic        [    ENTRIES-1:0]                   bt_sent;
   logic        [    ENTRIES-1:0][BURST_ADDR_W-1:0] bt_burst;
+  logic        [   TRACKERS-1:0]                   bt_ds_cand;
+
+  // Allocation-order selects, the take's pick among them
+  localparam int ORDER_PORTS = 6;
+
+  logic        [ORDER_PORTS-1:0][    TRACKERS-1:0] oldest_cand;
+  logic        [ORDER_PORTS-1:0]                   oldest_valid;
+  logic        [ORDER_PORTS-1:0][     HSLOT_W-1:0] oldest_idx;
 
   // Wait rows of the burst check are read only by its formal harness
   /* verilator lint_off UNUSEDSIGNAL */
@@ -498,6 +506,9 @@ module mcc_tracker_pool
       .i_mark_sburst   (i_mark_sburst),
       .i_mark_burst    (i_mark_done_burst),
       .i_mark_gran     (i_mark_done_gran),
+      .o_ds_cand       (bt_ds_cand),
+      .i_ds_pick_valid (oldest_valid[5]),
+      .i_ds_pick_idx   (oldest_idx[5]),
       .o_ds_valid      (o_ds_valid),
       .i_ds_ready      (i_ds_ready),
       .o_ds_req        (o_ds_req),
@@ -603,11 +614,6 @@ module mcc_tracker_pool
   logic                   pr_dec_valid;
   logic [HOST_DATA_W-1:0] pr_dec_line;
   logic [    HSLOT_W-1:0] pr_dec_slot;
-
-  // Allocation-order selects, the take's pick among them
-  logic [4:0][TRACKERS-1:0] oldest_cand;
-  logic [4:0]               oldest_valid;
-  logic [4:0][ HSLOT_W-1:0] oldest_idx;
 
   for (genvar s = 0; s < TRACKERS; s++) begin : g_pr_cand
     assign pr_cand[s] = (phase[s] == PH_QUEUE) && !is_write[s] && line_take_ok[s];
@@ -756,8 +762,8 @@ module mcc_tracker_pool
                         && !(merge_valid_r && merge_idx_r == HSLOT_W'(s));
   end
 
-  // One allocation-order matrix serves the scheduler, the merge queue and
-  // the reads of buffered lines
+  // One allocation-order matrix serves the scheduler, the merge queue, the
+  // reads of buffered lines and the line reads offered downstream
   logic [TRACKERS-1:0] park_waiter;
   logic [TRACKERS-1:0] scrub_waiter;
 
@@ -766,6 +772,7 @@ module mcc_tracker_pool
   assign oldest_cand[2]   = park_waiter;
   assign oldest_cand[3]   = scrub_waiter;
   assign oldest_cand[4]   = pr_pick_cand;
+  assign oldest_cand[5]   = bt_ds_cand;
   assign sched_tree_valid = oldest_valid[0];
   assign sched_tree_idx   = oldest_idx[0];
   assign merge_tree_valid = oldest_valid[1];
@@ -773,7 +780,7 @@ module mcc_tracker_pool
 
   mcc_tp_oldest #(
       .ENTRIES(TRACKERS),
-      .PORTS  (5)
+      .PORTS  (ORDER_PORTS)
   ) u_oldest (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),

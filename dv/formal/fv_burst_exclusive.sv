@@ -8,7 +8,8 @@ module fv_burst_exclusive
     parameter int TRACKERS = 4,
     localparam int ENTRIES = TRACKERS + RESERVED_SLOTS,
     localparam int ENT_W = $clog2(ENTRIES),
-    localparam int BURSTS = 4
+    localparam int BURSTS = 4,
+    localparam int HSLOT_W = $clog2(TRACKERS)
 ) (
     input logic                         i_clk,
     input logic                         i_rst_n,
@@ -21,6 +22,7 @@ module fv_burst_exclusive
     input logic                         i_brel_valid,
     input logic      [      SLOT_W-1:0] i_brel_slot,
     input logic                         i_ds_ready,
+    input logic      [     HSLOT_W-1:0] i_ds_pick_idx,
     input logic                         i_grp_ready,
     input logic                         i_mark_done,
     input logic      [       SEG_W-1:0] i_mark_seg,
@@ -29,17 +31,18 @@ module fv_burst_exclusive
     input logic      [    GRANULES-1:0] i_mark_gran
 );
 
-  logic                                    ds_valid;
-  ds_req_t                                 ds_req;
-  logic                                    grp_valid;
-  group_t                                  grp;
-  logic    [ENTRIES-1:0]                   hold;
-  logic    [ENTRIES-1:0]                   granted;
-  logic    [ENTRIES-1:0]                   writer;
-  logic    [ENTRIES-1:0]                   issued;
-  logic    [ENTRIES-1:0]                   sent;
-  logic    [ENTRIES-1:0][BURST_ADDR_W-1:0] burst;
-  logic    [ENTRIES-1:0][     ENTRIES-1:0] waits;
+  logic                                     ds_valid;
+  logic    [TRACKERS-1:0]                   ds_cand;
+  ds_req_t                                  ds_req;
+  logic                                     grp_valid;
+  group_t                                   grp;
+  logic    [ ENTRIES-1:0]                   hold;
+  logic    [ ENTRIES-1:0]                   granted;
+  logic    [ ENTRIES-1:0]                   writer;
+  logic    [ ENTRIES-1:0]                   issued;
+  logic    [ ENTRIES-1:0]                   sent;
+  logic    [ ENTRIES-1:0][BURST_ADDR_W-1:0] burst;
+  logic    [ ENTRIES-1:0][     ENTRIES-1:0] waits;
 
   mcc_tp_burst_check #(
       .TRACKERS(TRACKERS)
@@ -59,6 +62,9 @@ module fv_burst_exclusive
       .i_mark_sburst   (i_mark_sburst),
       .i_mark_burst    (i_mark_burst),
       .i_mark_gran     (i_mark_gran),
+      .o_ds_cand       (ds_cand),
+      .i_ds_pick_valid (ds_cand != '0),
+      .i_ds_pick_idx   (i_ds_pick_idx),
       .o_ds_valid      (ds_valid),
       .i_ds_ready      (i_ds_ready),
       .o_ds_req        (ds_req),
@@ -103,6 +109,10 @@ module fv_burst_exclusive
     if (i_brel_valid) begin
       assume (int'(i_brel_slot) < ENTRIES);
       assume (hold[ENT_W'(i_brel_slot)] && sent[ENT_W'(i_brel_slot)]);
+    end
+    // Any waiting read may be picked, so the proof holds for every order
+    if (ds_cand != '0) begin
+      assume (ds_cand[i_ds_pick_idx]);
     end
     if (i_line_rel_valid && i_brel_valid) begin
       assume (i_line_rel_slot != i_brel_slot);
@@ -155,8 +165,7 @@ module fv_burst_exclusive
     if (i_rst_n && !init_r) begin
       for (int e = 0; e < ENTRIES; e++) begin
         for (int f = 0; f < ENTRIES; f++) begin
-          if (e != f && hold[e] && hold[f] && burst[e] == burst[f]
-              && writer[e] && writer[f]) begin
+          if (e != f && hold[e] && hold[f] && burst[e] == burst[f] && writer[e] && writer[f]) begin
             assert (!(granted[e] && granted[f]));
             assert (waits[e][f] || waits[f][e]);
           end

@@ -188,6 +188,26 @@ module tb_hazard;
   logic      [ENTRIES-1:0]                   bc_sent;
   logic      [ENTRIES-1:0][BURST_ADDR_W-1:0] bc_burst;
   logic      [ENTRIES-1:0][     ENTRIES-1:0] bc_wait;
+  logic      [TRACKERS-1:0]                  ds_cand;
+  logic                                      ds_pick_valid;
+  logic      [ HSLOT_W-1:0]                  ds_pick_idx;
+  logic                                      ord_alloc;
+  logic      [ HSLOT_W-1:0]                  ord_alloc_idx;
+
+  // Allocation order as the tracker pool keeps it: a read's slot is
+  // allocated just before its result arrives
+  mcc_tp_oldest #(
+      .ENTRIES(TRACKERS),
+      .PORTS  (1)
+  ) u_order (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_alloc    (ord_alloc),
+      .i_alloc_idx(ord_alloc_idx),
+      .i_cand     (ds_cand),
+      .o_valid    (ds_pick_valid),
+      .o_idx      (ds_pick_idx)
+  );
 
   mcc_tp_burst_check #(
       .TRACKERS(TRACKERS)
@@ -207,6 +227,9 @@ module tb_hazard;
       .i_mark_sburst   (mark_sburst),
       .i_mark_burst    (mark_burst),
       .i_mark_gran     (mark_gran),
+      .o_ds_cand       (ds_cand),
+      .i_ds_pick_valid (ds_pick_valid),
+      .i_ds_pick_idx   (ds_pick_idx),
       .o_ds_valid      (ds_valid),
       .i_ds_ready      (ds_ready),
       .o_ds_req        (ds_req),
@@ -271,9 +294,12 @@ module tb_hazard;
     bop_mask_next.live   = live;
     bop_mask_next.poison = '0;
     bop.age    = AGE_W'(age);
+    ord_alloc     = (kind == BOP_READ) && (slot < TRACKERS);
+    ord_alloc_idx = HSLOT_W'(slot);
     @(posedge clk);
     @(negedge clk);
     bop_valid = 1'b0;
+    ord_alloc = 1'b0;
   endtask
 
   task automatic release_line(input int slot);
@@ -541,6 +567,39 @@ module tb_hazard;
     expect_grants('{"R1", "R2"}, "reads after back-pressure");
     release_line(1);
     release_line(2);
+
+    // Waiting reads leave oldest first by allocation, not by slot number.
+    // The first is offered at once and held, the others wait behind it.
+    grants.delete();
+    ds_ready = 1'b0;
+    send_bop(BOP_READ, 5, BURST_A, 0, 8, 8'h00, 80);
+    send_bop(BOP_READ, 2, BURST_B, 0, 8, 8'h00, 81);
+    send_bop(BOP_READ, 6, BURST_A, 0, 8, 8'h00, 82);
+    send_bop(BOP_READ, 1, BURST_B, 0, 8, 8'h00, 83);
+    send_bop(BOP_READ, 3, BURST_A, 0, 8, 8'h00, 84);
+    idle(3);
+    expect_grants(none, "reads held for age order");
+    ds_ready = 1'b1;
+    idle(8);
+    expect_grants('{"R5", "R2", "R6", "R1", "R3"}, "reads in allocation order");
+    // A slot released and allocated again goes behind the reads still waiting
+    grants.delete();
+    release_line(1);
+    ds_ready = 1'b0;
+    send_bop(BOP_READ, 4, BURST_A, 0, 8, 8'h00, 85);
+    send_bop(BOP_READ, 7, BURST_B, 0, 8, 8'h00, 86);
+    send_bop(BOP_READ, 1, BURST_A, 0, 8, 8'h00, 87);
+    idle(3);
+    ds_ready = 1'b1;
+    idle(6);
+    expect_grants('{"R4", "R7", "R1"}, "slot taken again after a younger read");
+    release_line(5);
+    release_line(2);
+    release_line(6);
+    release_line(3);
+    release_line(4);
+    release_line(7);
+    release_line(1);
     idle(2);
     if (bc_hold != '0) begin
       fail($sformatf("entries still held at the end: %b", bc_hold));
@@ -570,6 +629,8 @@ module tb_hazard;
     mark_gran      = '0;
     ds_ready       = 1'b1;
     grp_ready      = 1'b1;
+    ord_alloc      = 1'b0;
+    ord_alloc_idx  = '0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
 
