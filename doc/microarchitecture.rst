@@ -552,13 +552,12 @@ because a new line request takes the lowest free slot. Only host slots read
 lines (assertion a_ds_host_only). The pick loads the request register, which
 holds the offer until the arbiter takes it, so the arbiter sees registers and
 one two-way select for the ignore mask, as before. A read that arrives while
-nothing waits and the register is free is offered from the result.
+nothing waits and the register is free is offered from the result, as before.
 An offer already in the register stays ahead of reads that arrive later, also
 of an older one that the line check held back. The
 ``verif_release_read_age_order`` row of ``make test``, run with ``--seed`` 1
 and 2, counts 0 waiting reads issued out of age order, and the ``hazard`` unit
-test checks the order of reads and of write groups whose slots were allocated
-out of slot order.
+test checks the order of reads whose slots were allocated out of slot order.
 
 A read normally leaves the granules of marked lines out of the device check.
 A read that arrives while a writer holds its burst, waiting or granted, is
@@ -633,13 +632,10 @@ other bursts pass an open group, because the host port interleaves reads with
 writes and sealing on every read would split each group into single lines,
 each with its own read-modify-write. The group reads the burst first
 (need_read) when live granules lie outside its members. A sealed group whose
-leader is granted is read from the RAM, oldest first in allocation order
-through the seventh port of the allocation-order matrix (o_grp_cand,
-i_grp_pick_valid and i_grp_pick_idx), and goes to the burst writer as group_t
-through a valid and ready handshake. The scrub rewrite goes after every
-waiting host group, the place that the slot order gave it before. While the
-burst writer holds a group off, the sealed groups behind it wait in their
-leaders' entries and every other result is still taken. The burst writer reads
+leader is granted is read from the RAM, lowest slot first, and goes to the
+burst writer as group_t through a valid and ready handshake. While the burst
+writer holds a group off, the sealed groups behind it wait in their leaders'
+entries and every other result is still taken. The burst writer reads
 with TAG_RMW if needed, merges member granules from the write buffer with the
 other live granules from the corrected read data, writes free granules as
 zero, and writes the burst with TAG_RMW. Live granules outside the group that

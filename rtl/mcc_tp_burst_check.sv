@@ -43,14 +43,10 @@ module mcc_tp_burst_check
     input  logic                   i_ds_ready,
     output ds_req_t                o_ds_req,
 
-    // Sealed and granted groups, the oldest host group picked by allocation
-    // order and the scrub rewrite after every host group
-    output logic   [TRACKERS-1:0] o_grp_cand,
-    input  logic                  i_grp_pick_valid,
-    input  logic   [ HSLOT_W-1:0] i_grp_pick_idx,
-    output logic                  o_grp_valid,
-    input  logic                  i_grp_ready,
-    output group_t                o_grp,
+    // Sealed and granted groups
+    output logic   o_grp_valid,
+    input  logic   i_grp_ready,
+    output group_t o_grp,
 
     // Entry state for the slots and for checks
     output logic [ENTRIES-1:0]                   o_hold,
@@ -380,6 +376,10 @@ module mcc_tp_burst_check
   logic                    grp_any;
   logic                    grp_host;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [FIRST_IDX:0] grp_first;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always_comb begin
     og_body           = '0;
     og_body.count     = og_count_r;
@@ -429,6 +429,10 @@ module mcc_tp_burst_check
   assign o_ds_cand = ds_cand[TRACKERS-1:0];
   assign ds_any    = i_ds_pick_valid;
   assign ds_idx    = ENT_W'(i_ds_pick_idx);
+
+  if (ENTRIES > FIRST_W) begin : g_width_check
+    $error("the encoder is narrower than the entry table");
+  end
 
   assign ds_free = !o_ds_valid || i_ds_ready;
   assign ds_fast = kind_read && !ds_any;
@@ -564,12 +568,10 @@ module mcc_tp_burst_check
   logic [       AGE_W-1:0] grp_age;
   logic [    GRANULES-1:0] grp_add;
 
-  // The scrub slot is the only reserved slot that leads groups, and it keeps
-  // the place after the host groups that the slot order gave it
-  assign grp_cand   = sealed_r & granted & ~sent_r;
-  assign o_grp_cand = grp_cand[TRACKERS-1:0];
-  assign grp_any    = i_grp_pick_valid || grp_cand[SCRUB_ENTRY];
-  assign grp_idx    = i_grp_pick_valid ? ENT_W'(i_grp_pick_idx) : ENT_W'(SCRUB_ENTRY);
+  assign grp_cand  = sealed_r & granted & ~sent_r;
+  assign grp_first = first_one(FIRST_W'(grp_cand));
+  assign grp_any   = grp_first[FIRST_IDX];
+  assign grp_idx   = ENT_W'(grp_first[FIRST_IDX-1:0]);
   assign grp_load  = grp_any && (!o_grp_valid || i_grp_ready);
 
   always_comb begin
@@ -733,9 +735,6 @@ module mcc_tp_burst_check
   a_ds_pick_cand :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_ds_pick_valid == (o_ds_cand != '0)) && (!i_ds_pick_valid || o_ds_cand[i_ds_pick_idx]));
-  a_grp_pick_cand :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_grp_pick_valid == (o_grp_cand != '0)) && (!i_grp_pick_valid || o_grp_cand[i_grp_pick_idx]));
   a_ds_ignore_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ds_valid && !ds_fast_r |-> o_ds_req.ignore == ignore_r[ENT_W'(o_ds_req.tag.index)]);

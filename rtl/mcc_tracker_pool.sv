@@ -182,10 +182,9 @@ module mcc_tracker_pool
   logic        [    ENTRIES-1:0]                   bt_sent;
   logic        [    ENTRIES-1:0][BURST_ADDR_W-1:0] bt_burst;
   logic        [   TRACKERS-1:0]                   bt_ds_cand;
-  logic        [   TRACKERS-1:0]                   bt_grp_cand;
 
   // Allocation-order selects, the take's pick among them
-  localparam int ORDER_PORTS = 7;
+  localparam int ORDER_PORTS = 6;
 
   logic        [ORDER_PORTS-1:0][    TRACKERS-1:0] oldest_cand;
   logic        [ORDER_PORTS-1:0]                   oldest_valid;
@@ -513,9 +512,6 @@ module mcc_tracker_pool
       .o_ds_valid      (o_ds_valid),
       .i_ds_ready      (i_ds_ready),
       .o_ds_req        (o_ds_req),
-      .o_grp_cand      (bt_grp_cand),
-      .i_grp_pick_valid(oldest_valid[6]),
-      .i_grp_pick_idx  (oldest_idx[6]),
       .o_grp_valid     (o_grp_valid),
       .i_grp_ready     (i_grp_ready),
       .o_grp           (o_grp),
@@ -767,8 +763,7 @@ module mcc_tracker_pool
   end
 
   // One allocation-order matrix serves the scheduler, the merge queue, the
-  // reads of buffered lines, and the line reads and write groups offered
-  // downstream
+  // reads of buffered lines and the line reads offered downstream
   logic [TRACKERS-1:0] park_waiter;
   logic [TRACKERS-1:0] scrub_waiter;
 
@@ -778,7 +773,6 @@ module mcc_tracker_pool
   assign oldest_cand[3]   = scrub_waiter;
   assign oldest_cand[4]   = pr_pick_cand;
   assign oldest_cand[5]   = bt_ds_cand;
-  assign oldest_cand[6]   = bt_grp_cand;
   assign sched_tree_valid = oldest_valid[0];
   assign sched_tree_idx   = oldest_idx[0];
   assign merge_tree_valid = oldest_valid[1];

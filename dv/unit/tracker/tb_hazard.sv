@@ -191,25 +191,22 @@ module tb_hazard;
   logic      [TRACKERS-1:0]                  ds_cand;
   logic                                      ds_pick_valid;
   logic      [ HSLOT_W-1:0]                  ds_pick_idx;
-  logic      [TRACKERS-1:0]                  grp_cand;
-  logic                                      grp_pick_valid;
-  logic      [ HSLOT_W-1:0]                  grp_pick_idx;
   logic                                      ord_alloc;
   logic      [ HSLOT_W-1:0]                  ord_alloc_idx;
 
-  // Allocation order as the tracker pool keeps it: a host slot is taken
-  // just before its first result arrives
+  // Allocation order as the tracker pool keeps it: a read's slot is
+  // allocated just before its result arrives
   mcc_tp_oldest #(
       .ENTRIES(TRACKERS),
-      .PORTS  (2)
+      .PORTS  (1)
   ) u_order (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
       .i_alloc    (ord_alloc),
       .i_alloc_idx(ord_alloc_idx),
-      .i_cand     ({grp_cand, ds_cand}),
-      .o_valid    ({grp_pick_valid, ds_pick_valid}),
-      .o_idx      ({grp_pick_idx, ds_pick_idx})
+      .i_cand     (ds_cand),
+      .o_valid    (ds_pick_valid),
+      .o_idx      (ds_pick_idx)
   );
 
   mcc_tp_burst_check #(
@@ -236,9 +233,6 @@ module tb_hazard;
       .o_ds_valid      (ds_valid),
       .i_ds_ready      (ds_ready),
       .o_ds_req        (ds_req),
-      .o_grp_cand      (grp_cand),
-      .i_grp_pick_valid(grp_pick_valid),
-      .i_grp_pick_idx  (grp_pick_idx),
       .o_grp_valid     (grp_valid),
       .i_grp_ready     (grp_ready),
       .o_grp           (grp),
@@ -286,8 +280,6 @@ module tb_hazard;
     end
   end
 
-  int slot_age[TRACKERS] = '{default: -1};
-
   task automatic send_bop(input bop_e kind, input int slot, input logic [BURST_ADDR_W-1:0] burst,
                           input int gran, input int size, input logic [7:0] live, input int age);
     @(negedge clk);
@@ -302,11 +294,8 @@ module tb_hazard;
     bop_mask_next.live   = live;
     bop_mask_next.poison = '0;
     bop.age    = AGE_W'(age);
-    // A second pass keeps its slot and age, a new age is a new allocation
-    ord_alloc     = (kind == BOP_READ || kind == BOP_WRITE) && (slot < TRACKERS)
-                 && (slot_age[slot] != age);
+    ord_alloc     = (kind == BOP_READ) && (slot < TRACKERS);
     ord_alloc_idx = HSLOT_W'(slot);
-    if (slot < TRACKERS) slot_age[slot] = age;
     @(posedge clk);
     @(negedge clk);
     bop_valid = 1'b0;
@@ -611,23 +600,6 @@ module tb_hazard;
     release_line(4);
     release_line(7);
     release_line(1);
-
-    // Sealed groups are handed over oldest first by allocation as well
-    grants.delete();
-    grp_ready = 1'b0;
-    send_bop(BOP_WRITE, 5, BURST_A, 0, 8, 8'h00, 100);
-    send_bop(BOP_WRITE, 6, BURST_B, 0, 8, 8'h00, 101);
-    send_bop(BOP_WRITE, 2, BURST_B + 31'd1, 0, 8, 8'h00, 102);
-    send_bop(BOP_WRITE, 3, BURST_B + 31'd2, 0, 8, 8'h00, 103);
-    idle(3);
-    expect_grants(none, "groups held for age order");
-    grp_ready = 1'b1;
-    idle(8);
-    expect_grants('{"G5", "G6", "G2", "G3"}, "groups in allocation order");
-    release_burst(5);
-    release_burst(6);
-    release_burst(2);
-    release_burst(3);
     idle(2);
     if (bc_hold != '0) begin
       fail($sformatf("entries still held at the end: %b", bc_hold));
