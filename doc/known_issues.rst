@@ -227,6 +227,18 @@ others have no failing test. They are listed so that they are not lost.
        after its AR, while 749 younger reads are accepted, leaves before the
        32 younger reads queued with it (the two rows of ``make test``, seed
        1, and 1,684 cycles, 762 and 11 reads on seed 2).
+   * - Write groups handed over by slot number
+     - The Interface specification (section 3.4) issues demand commands oldest
+       first, and a write group carries the age of the slot that leads it. The
+       tracker pool hands sealed groups to the burst writer lowest slot first,
+       not in allocation order. The burst writer takes a group in every cycle,
+       so the order matters only while it holds groups off, and it picks its
+       reads and builds round robin in any case. A pick through the
+       allocation-order matrix passed a group-order check in the ``hazard``
+       unit test, but the random traffic of the ``tracker_pool`` unit test
+       then reached its case of a wish covered by a recompaction no time on
+       seed 1 (2 to 4 times on seeds 2 to 6), so the change was taken out. No
+       test checks the order of groups.
    * - Descriptor prefetches below segment 0
      - The release tests show descriptor reads of segments 2^29 - 1 down to
        2^29 - 40, at DESC_BASE + 64 x segment, outside the descriptor table
