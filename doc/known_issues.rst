@@ -227,6 +227,13 @@ others have no failing test. They are listed so that they are not lost.
        after its AR, while 749 younger reads are accepted, leaves before the
        32 younger reads queued with it (the two rows of ``make test``, seed
        1, and 1,684 cycles, 762 and 11 reads on seed 2).
+   * - Timing of the line-read pick
+     - The line-read pick through the allocation-order matrix adds a path from
+       the burst check's wait matrix into its request register that misses the
+       533 MHz clock by 164 ps in the synthesis estimate, and the tracker
+       pool's latest path went from 16 ps to 192 ps short (``make synth-unit
+       UNIT=mcc_tracker_pool UNIT_PARAMS=TRACKERS=128``, before and after the
+       change). The pick is not yet made a cycle ahead into a register.
    * - Write groups handed over by slot number
      - The Interface specification (section 3.4) issues demand commands oldest
        first, and a write group carries the age of the slot that leads it. The

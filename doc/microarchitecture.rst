@@ -558,6 +558,13 @@ of an older one that the line check held back. The
 ``verif_release_read_age_order`` row of ``make test``, run with ``--seed`` 1
 and 2, counts 0 waiting reads issued out of age order, and the ``hazard`` unit
 test checks the order of reads whose slots were allocated out of slot order.
+The pick adds a path from the burst check's wait matrix through the matrix
+select into the request register. At full size it misses the clock by 164 ps,
+and the tracker pool grows from 435,758 to 442,652 cells, with its latest path
+from 16 ps to 192 ps short, now from the request into the compressor (``make
+synth-unit UNIT=mcc_tracker_pool UNIT_PARAMS=TRACKERS=128``, estimates before
+and after the change). A pick made a cycle ahead into a register, as for the
+descriptor pipeline, is the next step.
 
 A read normally leaves the granules of marked lines out of the device check.
 A read that arrives while a writer holds its burst, waiting or granted, is
