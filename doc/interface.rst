@@ -20,6 +20,9 @@ descriptors, keeps a stack of free 512-byte chunks, scrubs the stored data and
 counts row activations per bank. Software configures and watches it through an
 AXI4-Lite slave and one interrupt line.
 
+This document specifies release 1.0 of the block, whose ID register reads
+0x4D430100 (section 5.2).
+
 The whole block runs on one clock (``i_clk``) with one synchronous active-low
 reset (``i_rst_n``). Every channel uses the AXI valid/ready handshake. A
 transfer takes place in a cycle in which both are high, valid never waits for
