@@ -682,6 +682,17 @@ scrub_release_walk          Findings 28 and 29: descriptor table at DRAM address
                             reads the descriptors stored before each round. The test counts fix-ups that reach the
                             descriptor cache after their chunk was released and fails when there is none. It reached
                             the case 259 times, and on the earlier RTL every one of them rewrote a burst of chunk 0
+tp_buffered_read_load       Reads of lines whose older writes are in the write buffer while the host allocates a
+                            slot in nearly every cycle. Each read must be taken within 3 cycles of its allocation
+                            and return the write's data, and reads of 8-line bursts within 2 + 3n + w cycles
+sm2_write_lock_buffer       A growing write triggers a recompaction of its segment while another segment's
+                            recompaction holds the buffer, then reads of the first segment's other lines on two IDs.
+                            Data and per-ID order must hold and the reads must finish before the repack
+sm2_threshold_read_demand   32 reads kept in flight on a segment past its hole threshold. The candidate must be
+                            handed back at most twice and lock within 1,034 cycles of its first take, with the data
+                            checked by the reference model
+pf_table_bounds             A descending stream from a low segment and an ascending one to the top of a small
+                            CAPACITY. No downstream read may leave the descriptor table, no error may be logged
 review_second_pass          Finding 7: partial write to a line, then a younger full write in its burst
 review_rmw_loop             Finding 8: 60 % partial writes on small lines with heavy downstream backpressure
 review_write_cap            Finding 9: 64-line write burst with a same-line 64-line read burst of another ID at the
@@ -1095,22 +1106,17 @@ release2_dev_corr_saturate   Section 5.6. Device 6 reads wrong on every burst of
                              corrected bursts leave DEV_CORR[6] at 65,535
 ===========================  ==========================================================================================
 
-The tests were run alone with ``dv/run_tests.py``, the rows that ``make
-test`` runs, on seed 1, and release_read_age_stall, release_read_age_order,
+The release tests run in ``make test`` on seed 1 (section 7 gives the last
+full run), and release_read_age_stall, release_read_age_order,
 release_read_age_flow, release_scrub_promote, release_corr_limit_low,
-release_scrub_interval and release_init_requests also on seed 2. All pass
-except release_read_age_order, which fails on both seeds and is listed in the
-Known Issues document (section 5) and in ``dv/known_issues.txt``. They run in
-the simulator only, so they add no coverage. The full suite was not run for
-these additions.
-
-The release2 tests were run alone on seed 1 with ``dv/run_tests.py --jobs
-2``. release2_port_check_fires, release2_irq_event_clear and
-release2_stat_clear_event pass. release2_dev_corr_saturate passes its own
-checks and fails on the port check (Known Issues document, section 3). The
-case of the Interface specification that still has no top-level test is STAT
-counters that wrap: 2^32 events of one kind cannot be reached in simulation,
-and the ports give no way to preset a counter. For release_enable_clear the reference model accepts
+release_scrub_interval and release_init_requests were also run alone on seed
+2. release_read_age_order failed until host line reads were offered
+downstream oldest first, and release2_dev_corr_saturate failed on the port
+check until descriptor prefetches were kept inside the descriptor table. They
+run in the simulator only, so they add no coverage. The case of the Interface
+specification that still has no top-level test is STAT counters that wrap:
+2^32 events of one kind cannot be reached in simulation, and the ports give no
+way to preset a counter. For release_enable_clear the reference model accepts
 SLVERR, with a NOT_INIT record, on any line of a burst that ENABLE was
 cleared during, and it takes the content of a write burst answered SLVERR as
 unspecified, so the test itself checks the order of the lines.
