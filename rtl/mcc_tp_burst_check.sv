@@ -422,21 +422,58 @@ module mcc_tp_burst_check
   logic               ds_free;
   logic               ds_fast;
   logic               ds_load;
+  logic               ds_arr_wait;
+  logic               pick_valid_nxt;
+  logic               pick_valid_r;
+  logic [HSLOT_W-1:0] pick_idx_nxt;
+  logic [HSLOT_W-1:0] pick_idx_r;
 
   // Only host slots read lines, and the order matrix ranks them by
   // allocation, so a slot taken again after a younger one goes after it
-  assign ds_cand   = granted & ~writer_r & ~issued_r;
-  assign o_ds_cand = ds_cand[TRACKERS-1:0];
-  assign ds_any    = i_ds_pick_valid;
-  assign ds_idx    = ENT_W'(i_ds_pick_idx);
+  assign ds_cand = granted & ~writer_r & ~issued_r;
+
+  // The matrix's pick is registered and loads the request a cycle later.
+  // The slot loaded now leaves the set, so the next pick is the next oldest.
+  always_comb begin
+    o_ds_cand = ds_cand[TRACKERS-1:0];
+    if (pick_valid_r && ds_free) begin
+      o_ds_cand[pick_idx_r] = 1'b0;
+    end
+  end
+
+  // A registered pick that was taken or released in between loses its cycle
+  assign ds_any = pick_valid_r && ds_cand[ENT_W'(pick_idx_r)];
+  assign ds_idx = ENT_W'(pick_idx_r);
 
   if (ENTRIES > FIRST_W) begin : g_width_check
     $error("the encoder is narrower than the entry table");
   end
 
   assign ds_free = !o_ds_valid || i_ds_ready;
-  assign ds_fast = kind_read && !ds_any;
+  assign ds_fast = kind_read && (ds_cand == '0);
   assign ds_load = ds_free && (ds_any || ds_fast);
+
+  // A read that arrives behind no other waiting read is the next pick
+  assign ds_arr_wait = kind_read && !(ds_fast && ds_free);
+
+  always_comb begin
+    pick_valid_nxt = i_ds_pick_valid;
+    pick_idx_nxt   = i_ds_pick_idx;
+    if (!i_ds_pick_valid && ds_arr_wait) begin
+      pick_valid_nxt = 1'b1;
+      pick_idx_nxt   = i_bop.slot[HSLOT_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r <= 1'b0;
+      pick_idx_r   <= '0;
+    end else begin
+      pick_valid_r <= pick_valid_nxt;
+      pick_idx_r   <= pick_idx_nxt;
+    end
+  end
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
     always_ff @(posedge i_clk) begin
@@ -735,6 +772,12 @@ module mcc_tp_burst_check
   a_ds_pick_cand :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_ds_pick_valid == (o_ds_cand != '0)) && (!i_ds_pick_valid || o_ds_cand[i_ds_pick_idx]));
+  a_ds_arr_host :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ds_arr_wait |-> 32'(bop_entry) < TRACKERS);
+  // The registered pick stays a candidate unless this check issued it
+  a_ds_pick_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pick_valid_r && !ds_any |-> issued_r[ENT_W'(pick_idx_r)] || !hold_r[ENT_W'(pick_idx_r)]);
   a_ds_ignore_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ds_valid && !ds_fast_r |-> o_ds_req.ignore == ignore_r[ENT_W'(o_ds_req.tag.index)]);
