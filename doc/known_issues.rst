@@ -209,12 +209,15 @@ others have no failing test. They are listed so that they are not lost.
        32 younger reads queued with it (the two rows of ``make test``, seed
        1, and 1,684 cycles, 762 and 11 reads on seed 2).
    * - Timing of the line-read pick
-     - The line-read pick through the allocation-order matrix adds a path from
-       the burst check's wait matrix into its request register that misses the
-       533 MHz clock by 164 ps in the synthesis estimate, and the tracker
-       pool's latest path went from 16 ps to 192 ps short (``make synth-unit
-       UNIT=mcc_tracker_pool UNIT_PARAMS=TRACKERS=128``, before and after the
-       change). The pick is not yet made a cycle ahead into a register.
+     - The line-read pick is made a cycle ahead into a register, and no path
+       of the pick is among the latest of the tracker pool synthesized alone
+       at full size (``make synth-unit UNIT=mcc_tracker_pool
+       UNIT_PARAMS=TRACKERS=128``). The unit still misses the 533 MHz clock by
+       146 ps, against 192 ps before the register and 16 ps before the sixth
+       port of the allocation-order matrix. Its latest paths now run from the
+       request into the compressor, from the response into the decompressor
+       and from the slot phases into the parked-write age register, whose RTL
+       did not change. Why they grew with the sixth port is not known.
    * - Write groups handed over by slot number
      - The Interface specification (section 3.4) issues demand commands oldest
        first, and a write group carries the age of the slot that leads it. The

@@ -594,22 +594,50 @@ in allocation order, through the sixth port of the allocation-order matrix.
 The burst check presents them on o_ds_cand and takes the matrix's pick on
 i_ds_pick_valid and i_ds_pick_idx. Slot numbers do not give that order,
 because a new line request takes the lowest free slot. Only host slots read
-lines (assertion a_ds_host_only). The pick loads the request register, which
-holds the offer until the arbiter takes it, so the arbiter sees registers and
-one two-way select for the ignore mask, as before. A read that arrives while
-nothing waits and the register is free is offered from the result, as before.
-An offer already in the register stays ahead of reads that arrive later, also
-of an older one that the line check held back. The
-``verif_release_read_age_order`` row of ``make test``, run with ``--seed`` 1
-and 2, counts 0 waiting reads issued out of age order, and the ``hazard`` unit
-test checks the order of reads whose slots were allocated out of slot order.
-The pick adds a path from the burst check's wait matrix through the matrix
-select into the request register. At full size it misses the clock by 164 ps,
-and the tracker pool grows from 435,758 to 442,652 cells, with its latest path
-from 16 ps to 192 ps short, now from the request into the compressor (``make
-synth-unit UNIT=mcc_tracker_pool UNIT_PARAMS=TRACKERS=128``, estimates before
-and after the change). A pick made a cycle ahead into a register, as for the
-descriptor pipeline, is the next step.
+lines (assertion a_ds_host_only).
+
+The pick is made a cycle ahead. The burst check registers the matrix's
+winner, valid and slot index, and loads the request register from that slot
+in the next cycle if the slot is still a candidate. The slot loaded in a
+cycle leaves the set on o_ds_cand in that cycle, so the winner registered
+with it is the next oldest, and reads that wait leave one a cycle. A
+registered winner that is no longer a candidate loses its cycle to the next
+registered winner (assertion a_ds_pick_kept). The request register holds the
+offer until the arbiter takes it, so the arbiter sees registers and one
+two-way select for the ignore mask, as before. The one-cycle lag allows the
+following.
+
+* A read that becomes a candidate in cycle n can be picked from cycle n+1,
+  and not in cycle n.
+* A read that is granted only after it arrives, later than a younger read
+  was registered as the winner, goes after that read. Among reads that have
+  been candidates for at least one cycle the order stays exact.
+* A read that arrives while nothing waits and the request register is free
+  is offered from the result in its own cycle, as before. One that arrives
+  while no other read waits but the register is busy becomes the registered
+  winner at once.
+
+An offer already in the register stays ahead of reads that arrive later,
+also of an older one that the line check held back. Demand commands still
+reach the arbiter oldest first, as the Interface specification (section 3.4)
+states. The ``verif_release_read_age_order`` row of ``make test``, run with
+``--seed`` 1 and 2, counts 0 waiting reads issued out of age order, and the
+``hazard`` unit test checks the order of reads whose slots were allocated
+out of slot order. With the registered pick ``verif_perf_latency`` measures
+10 and 12 cycles, ``verif_perf_throughput`` 1.00 lines per cycle and
+``verif_perf_worst_read`` 374 and 351 cycles on seeds 1 and 4 (the rows of
+``make test``, run with ``--seed``).
+Synthesized alone at full size (``make synth-unit UNIT=mcc_tracker_pool
+UNIT_PARAMS=TRACKERS=128``), the tracker pool with the registered pick has
+444,580 cells and misses the clock by 146 ps in the estimate, against 192 ps
+with the pick in the request's cycle. No path of the pick is among the
+latest. The eight failing paths of the estimate and the 20 endpoints that it
+lists run into the compressor, the decompressor and the parked-write age
+register.
+Those paths missed by 16 ps at most before the sixth matrix port was added,
+and no RTL of theirs changed since. The cause of their growth is not yet
+found, so the aim of about 16 ps is not reached (Mobridge-MCC Known issues,
+section 5).
 
 A read normally leaves the granules of marked lines out of the device check.
 A read that arrives while a writer holds its burst, waiting or granted, is
