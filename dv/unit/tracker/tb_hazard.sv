@@ -257,9 +257,11 @@ module tb_hazard;
   // Grants seen at the outputs, in order
   string  grants[$];
   group_t groups[$];
+  int     ds_cycles[$];
 
   always @(posedge clk) begin
     if (rst_n && ds_valid && ds_ready) begin
+      ds_cycles.push_back(cycle);
       if (ds_req.tag.kind != TAG_LINE || ds_req.write) begin
         fail("line read request with a wrong tag or direction");
       end
@@ -582,6 +584,10 @@ module tb_hazard;
     ds_ready = 1'b1;
     idle(8);
     expect_grants('{"R5", "R2", "R6", "R1", "R3"}, "reads in allocation order");
+    // The registered pick hands waiting reads over one a cycle
+    if (ds_cycles.size() < 5 || ds_cycles[$] - ds_cycles[$-4] != 4) begin
+      fail($sformatf("waiting reads not taken one a cycle: %p", ds_cycles));
+    end
     // A slot released and allocated again goes behind the reads still waiting
     grants.delete();
     release_line(1);
