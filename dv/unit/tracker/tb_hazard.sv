@@ -255,8 +255,8 @@ module tb_hazard;
   end
 
   // Grants seen at the outputs, in order
-  string  grants[$];
-  group_t groups[$];
+  string  grants   [$];
+  group_t groups   [$];
   int     ds_cycles[$];
 
   always @(posedge clk) begin
