@@ -634,8 +634,9 @@ with the pick in the request's cycle. No path of the pick is among the
 latest. The eight failing paths of the estimate and the 20 endpoints that it
 lists run into the compressor, the decompressor and the parked-write age
 register.
-Those paths missed by 16 ps at most before the sixth matrix port was added,
-and no RTL of theirs changed since. The cause of their growth is not yet
+The same make target, run again on the RTL before the sixth matrix port,
+gives 435,758 cells and a miss of 16 ps, with the parked-write age register
+18 ps inside the clock. No RTL of those paths changed since. The cause of their growth is not yet
 found, so the aim of about 16 ps is not reached (Mobridge-MCC Known issues,
 section 5).
 
