@@ -14,8 +14,9 @@ The block runs every unit at the top level, and the tests listed in
 for a target, the best figure and the make target that measured it. Tests
 that fail are kept in the suite and listed in ``dv/known_issues.txt`` with the
 same reason, so they run on every landing without failing it. The block is
-not a release while section 3 holds an open defect or section 2 lists a
-layout that fails or was not run on the current RTL.
+not a release while section 3 holds an open defect or a layout fails or was
+not run on the current RTL. ``make pnr`` passes on the current RTL, but
+section 3 holds one open defect, so the block is not yet release 1.0.
 
 2 Missed targets
 ================
@@ -29,13 +30,30 @@ figure, the make target that measured it and what limits it.
 
    * - Item
      - Reason
+   * - Worst read under load (``verif_perf_worst_read``)
+     - The target is 400 cycles. The current RTL gives 374, 381, 422 and 351
+       cycles on seeds 1 to 4 (the ``verif_perf_worst_read`` row of ``make
+       test`` on seed 1, the ``verif_perf_worst_read_seed3`` row, and the
+       first row run with ``--seed 2`` and ``--seed 4``), so seed 3 misses.
+       The best figures are 359, 360, 372 and 349 cycles, all met, on the RTL
+       with the fill that answers the read at the head of its MSHR list
+       alone (it was 415, 403, 417 and 404 before). The changes merged after
+       it (the arbiter's W output register and entry registers, background
+       held to its share while demand waits, reads offered downstream oldest
+       first and the registered pick) moved seed 3 to 422. In that run the
+       worst reads wait about 150 cycles before the descriptor pipeline and
+       up to 185 in it, and all 32 MSHRs are busy at the peak, so a miss that
+       finds none is replayed when one frees (the read-wait monitor of the
+       row). More MSHRs or a second lookup lane are the next step.
    * - Reads beside slowed writes (``verif_perf_slow_writes``)
      - The target is 10 cycles above the DRAM model's read latency for reads
        of cached segments while 96 write slots wait 500 cycles for their
-       write responses. The worst read takes 208 cycles above the read
-       latency (the ``verif_perf_slow_writes`` row of ``make test``, seed 1).
-       Before this change the host port held a write line refused at the
-       write cap ahead of the reads, and the worst read took 237 cycles. Of
+       write responses. The worst read takes 197 cycles above the read
+       latency in the last CI run (the ``verif_perf_slow_writes`` row of
+       ``make test``, seed 1), the best figure, and took 208 when the host
+       port first let reads pass writes held at the write cap. Before that
+       the host port held a write line refused at the cap ahead of the
+       reads, and the worst read took 237 cycles. In the 208-cycle run, of
        the 32 measured reads 31 now take 10 to 13 cycles above the read
        latency, and one waits 197 cycles in the tracker pool before the
        descriptor pipeline takes it. The tracker pool offers the pipeline a
@@ -54,63 +72,60 @@ figure, the make target that measured it and what limits it.
        (``make test``). The burst writer held at most 8 before it lost its
        contexts, and 59 while the host port had 64 write response entries.
    * - Timing at 533 MHz, full size (``make synth``)
-     - The full-size synthesis estimate of the merged RTL (1,016,434 cells)
-       misses the clock by 213 ps, against 1,018 ps before this release. Its
-       latest paths run in the prefetcher, from the demand segment register
-       into the stream table's stride and confidence (-213 to -134 ps), and
-       in the arbiter from the W queue to o_mem_wuser (-14 and -3 ps). The
-       arbiter's W outputs now come from a register, and its synthesis alone
-       at full size (``make synth-unit UNIT=mcc_mem_arbiter``) has no path
-       to o_mem_wuser among its latest. ``make synth`` has not been run
-       since. The
-       README lists the ten latest. The best figure is a miss of 170 ps, on
-       the RTL before the merge of the burst check, the reads of buffered
-       lines and the write response entries, whose latest paths ran in the
-       descriptor cache's compare stage into the entry state. In this
-       release the compare stage stopped scanning the segment's lines, its
-       masks, hole count and candidacy moved a stage later, the free stack
-       offers two chunks from registers so that the pop is registered, the
-       ID pool takes its IDs from a free list and the MSHR unit's lookup is
-       an OR of the matching entries. Synthesized alone at full size
-       (``make synth-unit UNIT=mcc_desc_cache``), the descriptor cache went
-       from -790 ps to -741 ps with the split compare stage and to -144 ps
-       with the registered pop. On the RTL before the fill began to answer
-       the read at the head of its list it misses by 134 ps, and with that
-       change by 181 ps, its latest path then running from the fill queue's
-       read pointer to the enable of a data RAM macro. The fill now also
-       selects the head of its MSHR list, which loads the fill's MSHR index.
-       At the layout size (``make synth-unit`` with DESC_ENTRIES=512,
-       TRACKERS=32 and PREFETCH_EN=1) the estimate meets the clock with
-       21 ps to spare, against 36 ps before. The prefetcher's
-       stream update, a 29-bit step subtraction and compare over 16 streams
-       in one cycle, needs a register stage next.
-   * - Layout (``make pnr``)
-     - Each of the nine units of mcc_top is laid out whole from one
-       configuration and constraint file (Microarchitecture document,
-       section 9). On the RTL at the start of this release, eight units were
-       clean in the unit steps of ``make pnr``: every net routed, no DRC
-       violation, no negative setup or hold slack at either corner, and the
-       routed netlist proved equal to its RTL. The descriptor cache (139,676
-       cells, 92 RAM macros) was routed with no DRC violation and proved
-       equal, but missed the clock at the slow corner by 212.8 ps (225.0 ps
-       on a denser second layout), from the read pointer of the MSHR unit's
-       hold queue into the read address of the write buffer's RAM. That path
-       is registered in the current RTL. ``make pnr`` has not been run on the
-       merged RTL of this release, whose descriptor cache, tracker pool,
-       burst writer, space manager, arbiter and host port have changed.
+     - The full-size synthesis estimate of the current RTL (1,045,592
+       cells) misses the clock by 116 ps. The best figure is a
+       miss of 99 ps, on the RTL before the registered line-read pick (213 ps
+       at the start of this release, 1,018 ps before the previous one). The
+       latest paths run in the descriptor cache's compare stage, from the
+       registered request (b_req_r) into the entry state's in-write-buffer
+       bits and the write buffer RAM's write data. On the RTL before the
+       registered pick they ran into the entry state's dirty bits and, 1 ps
+       behind, in the space manager from its init-done register into the free
+       stack's transfer block register. The README lists
+       the ten latest. In this release the prefetcher's stream update was
+       split over two stages (the unit alone now has +200 ps), the arbiter's
+       W outputs come from registers and its ready from a flop, and the
+       descriptor cache's fill queue head was registered. Synthesized alone
+       at full size, the descriptor cache misses by 131 ps (``make
+       synth-unit UNIT=mcc_desc_cache``) and the tracker pool by 146 ps
+       (``make synth-unit UNIT=mcc_tracker_pool UNIT_PARAMS=TRACKERS=128``),
+       against 16 ps before its host reads were offered downstream oldest
+       first. The next step is a state update a cycle after the compare stage
+       with a bypass.
+       The layout build meets the clock in every unit (``make pnr``).
 
 3 Open defects
 ==============
 
-No defect found by review, by reasoning or by a test is open. Findings 12
-to 16 of the review of the redesign are fixed in the design, each with the
-test that its row in the Design Review document names. The defects found in
-this release by the release tests and the downstream port check (descriptor
-prefetches outside the descriptor table, a deallocate past CAPACITY,
-background slots beyond one in eight while demand waited, host reads offered
-by slot number) are fixed, each with the test that found it:
-``verif_pf_table_bounds``, ``verif_scrub_release_walk`` with the port check,
-``mem_arbiter`` and ``verif_release_read_age_order``.
+One defect is open. Findings 12 to 16 of the review of the redesign are fixed
+in the design, each with the test that its row in the Design Review document
+names. The defects found in this release by the release tests and the
+downstream port check (descriptor prefetches outside the descriptor table, a
+deallocate past CAPACITY, background slots beyond one in eight while demand
+waited, host reads offered by slot number) are fixed, each with the test that
+found it: ``verif_pf_table_bounds``, ``verif_scrub_release_walk`` with the port
+check, ``mem_arbiter`` and ``verif_release_read_age_order``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Item
+     - Reason
+   * - Descriptor write-back against an outstanding read of its burst
+     - The Interface specification (section 2.5) issues no write to a burst
+       while another command to it is outstanding. In the last CI run the
+       downstream port check (Test Plan, section 2.12) found descriptor
+       writes issued while a read of the same descriptor burst was
+       outstanding: 4 in ``verif_mark_prefetch_bus_error`` (bursts 0x04000028,
+       0x04000030, 0x04000038 and 0x04000040) and 3 in
+       ``verif_poison_mark_prefetch``, both tests with prefetch and poison
+       marks running (``make test``, seed 1). The reference model finds no
+       data mismatch in either, and no other top-level row shows it. Which
+       read is outstanding (a prefetch fill or a read for a poison mark) has
+       not been traced yet. If the read is a fill whose data is installed,
+       it could return the descriptor from before the write, so the block is
+       not a release until the cause is found and fixed in the RTL.
 
 4 Verification limits
 =====================

@@ -1256,17 +1256,14 @@ The block is synthesized and laid out for ASAP7 at 533 MHz (1,876 ps) on one
 clock. The layout build has 512 descriptor entries, 32 trackers and every
 option, where the full build has 2,048 entries and 128 trackers. It is
 synthesized with the nine units of mcc_top kept apart, and each unit is placed
-and routed whole, one at a time, from one configuration and one constraint
+and routed whole from one configuration and one constraint
 file (syn/config.mk, syn/constraints.sdc). No unit is cut into sub-units. The
 48 cells of mcc_top outside its units, 10 of them flip-flops, are not laid
 out.
 
-The figures of this section come from the layout of the RTL before the
-changes of this release to the descriptor cache's compare stage, the burst
-check, the burst writer, the free stack's offer registers, the recompaction
-engine, the MSHR unit and the reads that take a buffered line. ``make pnr``
-has not been run on the merged RTL, and the Known Issues document lists
-what that leaves open.
+The figures of this section come from the last ``make pnr``, run on the
+current RTL in 1,945 s on 8 cores shared with a CI run, with three
+units laid out at once.
 
 9.1 Port Timing
 ---------------
@@ -1303,15 +1300,15 @@ unit follow its own figures.
 ==================  ================  ================
 Unit                WC (ps)           BC (ps)
 ==================  ================  ================
-mcc_regfile         116.1 to 135.6    67.1 to 80.8
-mcc_host_port       113.7 to 309.8    74.1 to 179.9
-mcc_tracker_pool    191.5 to 232.2    113.5 to 147.0
-mcc_desc_cache      135.9 to 364.7    85.5 to 221.7
-mcc_desc_prefetch   93.3 to 113.3     58.6 to 72.7
-mcc_burst_writer    161.8 to 193.0    96.3 to 119.8
-mcc_space_mgr       138.5 to 177.5    84.5 to 108.1
-mcc_mem_arbiter     258.4 to 304.3    147.8 to 190.1
-mcc_scrubber        66.4 to 76.8      35.8 to 42.9
+mcc_regfile         112.8 to 131.9    66.6 to 78.5
+mcc_host_port       81.9 to 279.1     52.7 to 166.9
+mcc_tracker_pool    127.8 to 387.6    77.5 to 230.7
+mcc_desc_cache      202.6 to 480.0    124.0 to 280.8
+mcc_desc_prefetch   90.3 to 112.0     57.0 to 73.0
+mcc_burst_writer    79.8 to 242.4     49.6 to 141.1
+mcc_space_mgr       166.6 to 204.4    97.1 to 121.5
+mcc_mem_arbiter     244.1 to 316.4    144.2 to 190.2
+mcc_scrubber        64.2 to 75.6      35.7 to 42.1
 ==================  ================  ================
 
 9.2 Results
@@ -1319,63 +1316,47 @@ mcc_scrubber        66.4 to 76.8      35.8 to 42.9
 
 The cells, flip-flops and RAM macros of each unit, as synthesis of the layout
 build gives them, are listed in the following table with the slack at each
-corner, the router's DRC count and the equivalence result. The figures come
-from the unit steps of ``make pnr`` (``build/syn/pnr/UNIT/check.done`` and
-``build/syn/eq/UNIT/eq.done``), run one unit at a time on one layout netlist
-of this revision, and the descriptor cache's row from the better of its two
-layouts. ``make pnr`` was not run as one command. Its other steps, the RAM
-map check, ``make gate-reset`` and ``make gate-test``, were run on the same
-netlist and pass. Every net of every unit is routed.
+corner, the router's DRC count and the equivalence result, from the summary
+of ``make pnr``. Its other steps, the RAM map check, the gate-level reset
+from X and gate_units on the synthesized netlist, pass. Every net of every
+unit is routed.
 
 ==================  ========  =======  ======  =============  ============  =============  ============  ===  =========  ======
 Unit                   Cells    Flops  Macros  WC setup (ps)  WC hold (ps)  BC setup (ps)  BC hold (ps)  DRC  Proof      Result
 ==================  ========  =======  ======  =============  ============  =============  ============  ===  =========  ======
-mcc_regfile           11,592    2,647    none          511.6          60.4          856.3          33.8    0  equal      pass
-mcc_host_port         35,747    8,864      12          354.3          45.5          824.3          30.4    0  equal      pass
-mcc_tracker_pool      84,717   16,945      13          232.4          52.1          863.6          15.2    0  equal      pass
-mcc_desc_cache       139,676   23,889      92         -212.8          45.6          553.6          19.5    0  equal      fail
-mcc_desc_prefetch     12,854    1,349    none          134.5          55.6          832.7          34.4    0  equal      pass
-mcc_burst_writer      37,417   10,079    none          547.7          43.3          848.2          31.7    0  equal      pass
-mcc_space_mgr         36,841    7,002      12           74.6          23.6          679.2          15.8    0  equal      pass
-mcc_mem_arbiter       75,647   14,390      39           19.0          57.2          574.4          17.2    0  equal      pass
-mcc_scrubber           1,561      282    none          378.1          58.7          961.2          35.4    0  equal      pass
+mcc_regfile           11,532    2,647    none          529.2          60.7          896.8          35.9    0  equal      pass
+mcc_host_port         31,519    7,645      12          405.5          36.2          844.4          30.8    0  equal      pass
+mcc_tracker_pool      98,772   18,350      29          280.1          33.2          880.1          21.0    0  equal      pass
+mcc_desc_cache       135,529   25,245      92           45.3          42.9          801.7          21.1    0  equal      pass
+mcc_desc_prefetch     11,331    1,576    none          611.0          49.6         1066.9          27.2    0  equal      pass
+mcc_burst_writer      47,934   13,227       5          631.9          48.5          948.5          28.2    0  equal      pass
+mcc_space_mgr         38,207    7,228      12           73.4          20.5          652.3          14.2    0  equal      pass
+mcc_mem_arbiter       92,195   19,878      39          123.6          48.3          751.9          17.0    0  equal      pass
+mcc_scrubber           1,580      283    none           40.7          53.2          791.3          37.3    0  equal      pass
 ==================  ========  =======  ======  =============  ============  =============  ============  ===  =========  ======
 
-The layout and proof times on four threads, with the machine shared, are
-listed in the following table. The largest unit, the descriptor cache, took
-3,043 MB of memory at most in its layout.
+The layout and proof times of the last ``make pnr``, on four threads for the
+descriptor cache and two for the other units, with three units at once, are
+listed in the following table.
 
 ==================  ==========  =========
 Unit                Layout (s)  Proof (s)
 ==================  ==========  =========
-mcc_regfile                111          9
-mcc_host_port              226         74
-mcc_tracker_pool           496        225
-mcc_desc_cache             716      1,052
-mcc_desc_prefetch          132          6
-mcc_burst_writer           178         13
-mcc_space_mgr              256         16
-mcc_mem_arbiter            605         75
-mcc_scrubber                62          2
+mcc_regfile                166          8
+mcc_host_port              277         38
+mcc_tracker_pool           768        279
+mcc_desc_cache            1070        613
+mcc_desc_prefetch          135          5
+mcc_burst_writer           305         23
+mcc_space_mgr              352         58
+mcc_mem_arbiter            825        131
+mcc_scrubber                79          2
 ==================  ==========  =========
 
-The descriptor cache misses the clock at the slow corner by 212.8 ps, on the
-read address of its write buffer's data RAM (u_wbuf). The path starts at the
-read pointer of the MSHR unit's hold queue (u_mshr.hold_rd_r), selects the
-held entry's id and then its segment, and looks the segment up in the write
-buffer, about 58 cells and 2,010 ps of logic between a register clocked
-355 ps after the port and a macro clocked 320 ps after it. Every other path
-of the unit meets the clock, and hold is met at both corners. A second
-layout on a smaller die (core utilization 50%, placement density 0.70)
-missed by 225.0 ps on the same path, so the common settings are kept and the
-path needs a register in the RTL. The full-size synthesis estimate names the
-same path (``make synth``).
-
-Hold is met at every unit edge with few buffers, because both sides of a port
-see the same clock. The hold repairs inserted none in the register file, the
-prefetcher, the scrubber and the burst writer, 103 in the host port, 389 in
-the space manager, 541 in the tracker pool, 957 in the downstream arbiter and
-198 in the descriptor cache.
+Every unit meets setup and hold at both corners. The least setup slack at
+the slow corner is 40.7 ps (mcc_scrubber), and the least hold slack at the fast corner
+is 14.2 ps (mcc_space_mgr). Hold is met at every unit edge, because both sides of a port
+see the same clock.
 
 The proofs run in replace mode, with registers not paired one to one, and
 claim that every power-up of the routed netlist behaves as some power-up of
@@ -1384,16 +1365,17 @@ build was made from. Some registers hold bits that synthesis made constant,
 so the reference has more registers than the netlist (listed in the summary
 of ``make pnr``).
 
-Registers that no reset sets do not stop the proofs. In the tracker pool the
-reference has 11,633 such bits, and in the descriptor cache 7,357, with
-12,054 more that a port may show. Most are data: pipeline stages of the
+Registers that no reset sets do not stop the proofs. In the tracker pool and
+the descriptor cache the reference has thousands of such bits (11,633 and
+7,357, with 12,054 more that a port may show, in the layout before this
+release's changes). Most are data: pipeline stages of the
 compressor and decompressor, the burst check's group table, descriptors,
 segments, ages and RAM read holds. Some steer control while a register that
 the reset sets marks them in use. These are the payload fields of each
 tracker slot (op_r, kind_r, write_r and others), read only while the slot's
 phase says it is busy, and the list pointers and hold queue of the MSHR
 unit (head_r, tail_r, front_tail_r, next_r and hold_q_r), read only for
-entries and queue places that its reset counts and valid bits mark in use. Both proofs are decided, in 225 s and 1,052 s.
+entries and queue places that its reset counts and valid bits mark in use. Both proofs are decided.
 
 9.3 Register-file placement
 ---------------------------
