@@ -121,11 +121,15 @@ check, ``mem_arbiter`` and ``verif_release_read_age_order``.
        0x04000030, 0x04000038 and 0x04000040) and 3 in
        ``verif_poison_mark_prefetch``, both tests with prefetch and poison
        marks running (``make test``, seed 1). The reference model finds no
-       data mismatch in either, and no other top-level row shows it. Which
-       read is outstanding (a prefetch fill or a read for a poison mark) has
-       not been traced yet. If the read is a fill whose data is installed,
-       it could return the descriptor from before the write, so the block is
-       not a release until the cause is found and fixed in the RTL.
+       data mismatch in either, and no other top-level row shows it. In the
+       transaction log of the first, the test slows two reads of segment
+       40's descriptor (by 200 and 120 cycles), and the descriptor write that
+       sets the poison bits of a mark leaves while the second read is still
+       outstanding. That read then returns the descriptor from before the
+       mark. Whether the descriptor cache can install such a fill, which
+       would drop the mark, has not been traced, so the block is not a
+       release until the write waits for reads of its burst or the fill is
+       shown to be dropped, and the RTL is fixed where needed.
 
 4 Verification limits
 =====================
