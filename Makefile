@@ -21,7 +21,7 @@ BUILD_LAYOUT  := -GDESC_ENTRIES=512 -GTRACKERS=32
 export SIM_RUN SIM_RANDOM_START VERILATOR
 
 .PHONY: all lint lint-verilator lint-slang test test-vlt elab regs model \
-        coverage coverage-report formal mutants synth synth-unit pnr gate-test gate-reset clean
+        coverage coverage-report formal formal-m49 mutants synth synth-unit pnr gate-test gate-reset clean
 
 all: lint elab test
 
@@ -87,6 +87,11 @@ coverage-report:
 
 formal:
 	$(WAIT_TAIL) $(PYTHON) dv/formal/run_formal.py
+
+# Mutant m49 is proved on its function alone, because the whole burst check
+# gave no answer
+formal-m49:
+	$(PYTHON) dv/formal/gran_mask_proof.py --mutant m49
 
 mutants:
 	$(WAIT_END) $(PYTHON) dv/mutants/run_mutants.py

@@ -13,7 +13,9 @@ error report.  A mutant that does not elaborate, a wall-clock time-out and a
 run without a verdict are no kill.  A row that does not elaborate or whose
 line is gone is reported, and is then taken out of the table by hand, leaving
 a comment line with its id and the reason.  A row whose test is "eqy" is
-instead proved equivalent to the original module.  A survivor counts as
+instead proved equivalent to the original module, and a row whose test names
+a script dv/formal/NAME.py is proved by that script, which takes the row's id
+and the original copy of rtl/.  A survivor counts as
 waived only with a note "waived: REASON", and at most two rows may carry one.
 
 The results of a full run go to dv/mutants/results.txt, those of a run with
@@ -276,6 +278,27 @@ def eqy_proof(row, base, work, timeout):
     return "not proved", (last[-1].strip() if last else f"eqy exit {done.returncode}")
 
 
+def script_proof(row, base, work, timeout):
+    """Proves the row with its own script of dv/formal, which exits 0 when proved."""
+    script = ROOT / "dv" / "formal" / f"{row['test']}.py"
+    try:
+        done = subprocess.run([sys.executable, str(script), "--mutant", row["id"],
+                               "--root", str(base)],
+                              cwd=ROOT, capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "time-out", f"{script.name} had no answer after {timeout} s"
+    output = done.stdout + done.stderr
+    (work / "log.txt").write_text(output)
+    if done.returncode == 0:
+        return "equivalent", f"{script.name} proves it unchanged"
+    last = [line for line in output.splitlines() if line.strip()]
+    return "not proved", (last[-1].strip() if last else f"{script.name} exit {done.returncode}")
+
+
+def is_script_proof(row):
+    return (ROOT / "dv" / "formal" / f"{row['test']}.py").is_file()
+
+
 def run_mutant(row, baseline, seed, timeout):
     work = BUILD / row["id"]
     used, problem = apply(row, BUILD / "base", work)
@@ -288,6 +311,9 @@ def run_mutant(row, baseline, seed, timeout):
         return row, "build error", moved + error
     if row["test"] == "eqy":
         verdict, detail = eqy_proof(row, BUILD / "base", work, timeout)
+        return row, verdict, moved + detail
+    if is_script_proof(row):
+        verdict, detail = script_proof(row, BUILD / "base", work, timeout)
         return row, verdict, moved + detail
     base_verdict, base_detail = baseline.get(row["test"], ("no test", ""))
     if base_verdict != "pass":
@@ -368,7 +394,8 @@ def main():
     base.mkdir(parents=True)
     shutil.copytree(ROOT / "rtl", base / "rtl")
 
-    tests = sorted({row["test"] for row in rows if row["test"] != "eqy"})
+    tests = sorted({row["test"] for row in rows
+                    if row["test"] != "eqy" and not is_script_proof(row)})
     baseline = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         for test, verdict, detail in pool.map(
