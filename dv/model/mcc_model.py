@@ -23,6 +23,7 @@ FIXED, INCR, WRAP = 0, 1, 2
 ALL_BYTES = (1 << 64) - 1
 CHUNK_MASK = (1 << 28) - 1
 REG_CTRL = 0x004
+REG_CAPACITY = 0x014
 REG_RECOMP_THRESHOLD = 0x03C
 RECOMP_THRESHOLD_RESET = 16
 REG_CORR_LIMIT = 0x04C
@@ -143,6 +144,7 @@ class Model:
         self.free_checks = []
         self.dealloc_frees = []
         self.threshold_writes = []
+        self.capacity_writes = []
         self.drains = []
         self.log_dropped = False
         self.poison_maps = {}
@@ -244,6 +246,8 @@ class Model:
             cycle, addr, value = int(fields[1]), int(fields[2], 16), int(fields[3], 16)
             if addr == REG_CTRL:
                 self.ctrl.append((cycle, value))
+            elif addr == REG_CAPACITY:
+                self.capacity_writes.append((cycle, value & 0x1FFFFFFF))
             elif addr == REG_CORR_LIMIT:
                 self.corr_limit.append((cycle, value & 0xFFFF))
             elif addr == REG_RECOMP_THRESHOLD:
@@ -310,6 +314,11 @@ class Model:
                 return False
             previous = value
         return epoch if self.ctrl_at(cycle) & CTRL_ENABLE else None
+
+    def capacity_lowered(self, segment, start, stop):
+        """CAPACITY was written at or below segment after start and no later than stop."""
+        return any(start < when <= stop and value <= segment
+                   for when, value in self.capacity_writes)
 
     def enable_cleared(self, start, stop):
         """CTRL.ENABLE went from set to clear after start and no later than stop."""
@@ -1010,6 +1019,11 @@ class Model:
                     if resp != DECERR:
                         self.error(f"{where}: answered {RESP_NAME.get(resp)} above capacity, "
                                    f"expected DECERR")
+                    self.host_errors.append((first, line, {KIND_DECODE}, {0}))
+                    continue
+                if resp == DECERR and self.capacity_lowered(line >> 5, txn.cycle, first):
+                    # formed while a lower CAPACITY held (Interface 3.3 and 5.3)
+                    self.checked["read lines above a lowered CAPACITY"] += 1
                     self.host_errors.append((first, line, {KIND_DECODE}, {0}))
                     continue
                 if resp == SLVERR and self.enable_cleared(txn.cycle, first):
