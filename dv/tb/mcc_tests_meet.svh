@@ -426,11 +426,12 @@
 
   // Interface 3.3 and 5.3. CAPACITY is 64 at init and segments 32 to 39 hold
   // raw lines. A read burst of 256 lines over segments 32 to 39 runs while
-  // CAPACITY is lowered to 32 after 48 beats and restored to 64 200 cycles
-  // later. Each line takes CAPACITY as it is formed, so the lines must be
-  // OKAY with their data, then DECERR, then OKAY, with each kind seen, and no
-  // downstream command may reach the descriptor of a segment at or above 32
-  // while CAPACITY is 32.
+  // CAPACITY is lowered to 32 after 48 beats and restored to 64 20 cycles
+  // later, because lines that get DECERR are formed about one a cycle. Each
+  // line takes CAPACITY as it is formed, so the lines must be OKAY with their
+  // data, then DECERR, then OKAY, with each kind seen, and no downstream
+  // command may reach the descriptor of a segment at or above 32 while
+  // CAPACITY is 32.
   task automatic t_meet_capacity();
     localparam int LINES = 256;
     bit [39:0]       addr;
@@ -449,7 +450,7 @@
     while (read_txn.data.size() < 48 && !read_txn.done) @(posedge clk);
     u_lite.wr(REG_CAPACITY, 32);
     low_from = cycle;
-    repeat (200) @(posedge clk);
+    repeat (20) @(posedge clk);
     low_to = cycle;
     u_lite.wr(REG_CAPACITY, 64);
     u_host.wait_txn(read_txn);
