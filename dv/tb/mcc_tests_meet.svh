@@ -9,6 +9,7 @@
       "meet_flush_dirty":    t_meet_flush_dirty();
       "meet_enable_toggle":  t_meet_enable_toggle();
       "meet_capacity":       t_meet_capacity();
+      "meet_dealloc_traffic": t_meet_dealloc_traffic();
       default:               found = 1'b0;
     endcase
   endtask
@@ -489,4 +490,123 @@
     if (touched != 0)
       fail($sformatf("%0d downstream commands to descriptors at or above CAPACITY while it was 32",
                      touched));
+  endtask
+
+  // ==========================================================================
+  // Request during a deallocate
+  // ==========================================================================
+
+  // Interface 3.3 and 6.3. Segments 0 to 63 hold raw lines 0 to 7 in one
+  // chunk each, and DRAM writes are answered after 300 cycles. In two rounds
+  // a deallocate of 16 segments (16 to 31, then 32 to 47) starts while reads
+  // of every segment and write bursts of four raw lines over lines 0 to 7 of
+  // segments outside the ranges are offered. Those writes keep their size,
+  // so they take no chunk. STATUS is read back to back, and no host AR or AW
+  // may be accepted between two readings that both show DEALLOC_BUSY. When it
+  // clears, FREE_CHUNKS must be 16 higher, and every line of the range reads
+  // zero. The case is reached when requests wait while DEALLOC_BUSY reads set.
+  task automatic t_meet_dealloc_traffic();
+    localparam int SEGMENTS = 64;
+    localparam int COUNT    = 16;
+    bit [511:0]      beats[$];
+    bit [63:0]       strobes[$];
+    bit [511:0]      data;
+    bit [1:0]        resp;
+    bit [39:0]       addr;
+    bit [31:0]       status, free_before, free_after;
+    bit              busy, last_busy, traffic;
+    longint unsigned t_before, after, last_after, dealloc_write, done_at;
+    int              busy_reads, waiting_reads, crossed, wrong, first, segment;
+    init_block(SEGMENTS * 2, 2048);
+    meet_watch_start();
+    for (segment = 0; segment < SEGMENTS; segment++)
+      for (int line = 0; line < 8; line++) begin
+        void'(write_line(8'(line), {29'(segment), 5'(line), 6'd0}, make_line(7)));
+        while (u_host.outstanding() > 64) @(posedge clk);
+      end
+    wait_all();
+
+    for (int round = 0; round < 2; round++) begin
+      first = 16 + COUNT * round;
+      u_dram.slow_writes(300);
+      traffic = 1'b1;
+      fork
+        for (int i = 0; i < 200 && traffic; i++) begin
+          void'(read_line(8'(i), {29'($urandom_range(SEGMENTS - 1)), 5'($urandom_range(7)),
+                                  6'd0}));
+          segment = $urandom_range(31);
+          segment = (segment < 16) ? segment : segment + 32;
+          beats.delete();
+          strobes.delete();
+          for (int beat = 0; beat < 4; beat++) begin
+            beats.push_back(make_line(7));
+            strobes.push_back((beat == 1) ? 64'hffff_0000_0000_ffff : '1);
+          end
+          void'(u_host.write(8'(i), {29'(segment), 5'(4 * $urandom_range(1)), 6'd0}, 8'd3, 3'd6,
+                             BURST_INCR, beats, strobes));
+          repeat ($urandom_range(2, 6)) @(posedge clk);
+        end
+      join_none
+      repeat (60 + 50 * round) @(posedge clk);
+
+      u_lite.wr(REG_DEALLOC_FIRST, first);
+      u_lite.wr(REG_DEALLOC_COUNT, COUNT);
+      note($sformatf("DEALLOCRANGE %0d %0d %0d", cycle, first, COUNT));
+      read_reg(REG_FREE_CHUNKS, free_before);
+      u_lite.wr(REG_IRQ_STATUS, 1 << IRQ_STATUS_DEALLOC_DONE_LSB);
+      note($sformatf("DEALLOC %0d", cycle));
+      dealloc_write = cycle;
+      u_lite.wr(REG_CTRL, ctrl_shadow | (1 << CTRL_DEALLOC_LSB));
+      last_busy  = 1'b0;
+      last_after = 0;
+      done_at    = 0;
+      while (done_at == 0 && cycle - dealloc_write < 200_000) begin
+        t_before = cycle;
+        read_reg(REG_STATUS, status);
+        after = cycle;
+        busy  = status[STATUS_DEALLOC_BUSY_LSB];
+        if (busy) begin
+          busy_reads++;
+          if (u_host.outstanding() != 0) waiting_reads++;
+        end
+        if (busy && last_busy) begin
+          crossed = meet_host_between(last_after, t_before);
+          if (crossed != 0)
+            fail($sformatf("round %0d: %0d host AR or AW accepted between cycles %0d and %0d, both within DEALLOC_BUSY",
+                           round, crossed, last_after, t_before));
+        end
+        if (!busy && last_busy) done_at = after;
+        if (!busy && !last_busy && cycle - dealloc_write > 2_000) done_at = after;
+        last_busy  = busy;
+        last_after = after;
+      end
+      read_reg(REG_FREE_CHUNKS, free_after);
+      traffic = 1'b0;
+      note($sformatf("DEALLOCDONE %0d", cycle));
+      u_lite.wr(REG_IRQ_STATUS, 1 << IRQ_STATUS_DEALLOC_DONE_LSB);
+      if (done_at == 0) fail($sformatf("round %0d: DEALLOC_BUSY still set after 200,000 cycles", round));
+      if (free_after != free_before + COUNT)
+        fail($sformatf("round %0d: FREE_CHUNKS %0d after the deallocate, %0d before it", round,
+                       free_after, free_before));
+      wait fork;
+      wait_all();
+      u_dram.slow_writes(20);
+
+      wrong = 0;
+      for (segment = first; segment < first + COUNT; segment++)
+        for (int line = 0; line < 8; line++) begin
+          read_wait({29'(segment), 5'(line), 6'd0}, data, resp);
+          if (resp != RESP_OKAY || data != '0) begin
+            if (wrong < 4)
+              fail($sformatf("round %0d: line %0d of deallocated segment %0d answered %0d, %0s",
+                             round, line, segment, resp, data == '0 ? "zero" : "not zero"));
+            wrong++;
+          end
+        end
+      $display("dealloc_traffic round %0d: deallocate from %0d to %0d, %0d busy readings, %0d with requests open, FREE_CHUNKS %0d to %0d, %0d lines wrong",
+               round, dealloc_write, done_at, busy_reads, waiting_reads, free_before, free_after,
+               wrong);
+    end
+    if (waiting_reads == 0)
+      fail("no STATUS reading showed DEALLOC_BUSY with host requests open, so no request met a deallocate");
   endtask
