@@ -947,9 +947,9 @@ test checks that no AR or AW is accepted while the port is held, which is how
 a flush and a deallocate stop the host. A case marked none has no test that is
 known to reach it.
 
-==================================================  =============================================
+==================================================  =================================================================================
 Case                                                Tests
-==================================================  =============================================
+==================================================  =================================================================================
 Two writes to one line, any IDs                     ordering
 Read whose AR follows the B of a write to its line  ordering, bringup_line
 Read and write of one line outstanding together     ordering
@@ -974,13 +974,13 @@ Write that fails after a read took its data         release_write_fail_read
 Write, or a read behind it, to a parked line        review_flush_parked_line, review_stack_empty
 Request to a burst that scrub rewrites              release_scrub_promote
 Request whose descriptor a prefetch is fetching     review_prefetch_promote
-Request whose descriptor is being written back      desc_cache_unit, protocol_desc_victim_update
+Request whose descriptor is being written back      desc_cache_unit, protocol_desc_victim_update, meet_desc_writeback
 Request during init                                 release_init_requests
-Request during a flush                              host_port, corner_flush_traffic
-Request during a deallocate                         host_port, dc_dealloc_lists
-Request while ENABLE, CAPACITY or init changes      host_port, for init only
+Request during a flush                              host_port, corner_flush_traffic, meet_flush_dirty
+Request during a deallocate                         host_port, dc_dealloc_lists, meet_dealloc_traffic
+Request while ENABLE, CAPACITY or init changes      release_enable_clear, meet_enable_toggle, meet_capacity, and host_port for init
 Request in the first cycle after reset              reset_traffic
-==================================================  =============================================
+==================================================  =================================================================================
 
 The outcomes of register writes that meet running work (Interface section
 5.3) and the meeting cases of the error log, the deallocate, the free stack
@@ -990,7 +990,7 @@ following table.
 ================================================  =============================================
 Case                                              Tests
 ================================================  =============================================
-CTRL.ENABLE cleared                               release_enable_clear
+CTRL.ENABLE cleared                               release_enable_clear, meet_enable_toggle
 CTRL.SCRUB_EN cleared                             scrubber_enable, without the resume
 CTRL.RECOMP_EN cleared                            release_recomp_en_clear
 RECOMP_THRESHOLD changed                          release_recomp_threshold
