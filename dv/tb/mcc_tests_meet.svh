@@ -10,6 +10,7 @@
       "meet_enable_toggle":  t_meet_enable_toggle();
       "meet_capacity":       t_meet_capacity();
       "meet_dealloc_traffic": t_meet_dealloc_traffic();
+      "meet_dealloc_range":   t_meet_dealloc_range();
       default:               found = 1'b0;
     endcase
   endtask
@@ -609,4 +610,124 @@
     end
     if (waiting_reads == 0)
       fail("no STATUS reading showed DEALLOC_BUSY with host requests open, so no request met a deallocate");
+  endtask
+
+  // ==========================================================================
+  // Requests to the range of a deallocate
+  // ==========================================================================
+
+  // Interface 6.3. Segments 0 to 31 hold raw lines 0 to 7 in one chunk each,
+  // and DRAM writes and reads are answered after 300 cycles. Just before a
+  // deallocate of segments 8 to 23, full-line raw writes of lines 0 to 3 and
+  // reads of lines 4 to 7 of every segment of the range are accepted. Each
+  // written line must then read back written or zero, each read must return
+  // its line's earlier data or zero, and FREE_CHUNKS must rise by 16 less one
+  // for every segment of the range that holds a written line afterwards. The
+  // case is reached when some of these requests are still open at the first
+  // STATUS reading that shows DEALLOC_BUSY.
+  task automatic t_meet_dealloc_range();
+    localparam int SEGMENTS = 32;
+    localparam int FIRST    = 8;
+    localparam int COUNT    = 16;
+    bit [511:0]      old_data[bit [39:0]];
+    bit [511:0]      new_data[bit [39:0]];
+    mcc_axi_txn      writes[$];
+    mcc_axi_txn      reads[$];
+    bit [511:0]      data;
+    bit [1:0]        resp;
+    bit [39:0]       addr;
+    bit [31:0]       status, free_before, free_after;
+    bit              busy, seen_busy, holds;
+    int              open_at_busy, written, zeroed, kept, emptied, held, wrong;
+    longint unsigned dealloc_write;
+    init_block(SEGMENTS * 2, 1024);
+    for (int segment = 0; segment < SEGMENTS; segment++)
+      for (int line = 0; line < 8; line++) begin
+        addr           = {29'(segment), 5'(line), 6'd0};
+        old_data[addr] = make_line(7);
+        void'(write_line(8'(line), addr, old_data[addr]));
+      end
+    wait_all();
+    read_reg(REG_FREE_CHUNKS, free_before);
+    fixed_dram_latency(300);
+
+    for (int segment = FIRST; segment < FIRST + COUNT; segment++)
+      for (int line = 0; line < 4; line++) begin
+        addr           = {29'(segment), 5'(line), 6'd0};
+        new_data[addr] = make_line(7);
+        writes.push_back(write_line(8'(line), addr, new_data[addr]));
+        reads.push_back(read_line(8'(4 + line), {29'(segment), 5'(4 + line), 6'd0}));
+      end
+    while (!writes[writes.size() - 1].addr_done || !reads[reads.size() - 1].addr_done)
+      @(posedge clk);
+    u_lite.wr(REG_DEALLOC_FIRST, FIRST);
+    u_lite.wr(REG_DEALLOC_COUNT, COUNT);
+    note($sformatf("DEALLOCRANGE %0d %0d %0d", cycle, FIRST, COUNT));
+    u_lite.wr(REG_IRQ_STATUS, 1 << IRQ_STATUS_DEALLOC_DONE_LSB);
+    note($sformatf("DEALLOC %0d", cycle));
+    dealloc_write = cycle;
+    u_lite.wr(REG_CTRL, ctrl_shadow | (1 << CTRL_DEALLOC_LSB));
+    seen_busy    = 1'b0;
+    open_at_busy = -1;
+    do begin
+      read_reg(REG_STATUS, status);
+      busy = status[STATUS_DEALLOC_BUSY_LSB];
+      if (busy && !seen_busy) begin
+        seen_busy    = 1'b1;
+        open_at_busy = 0;
+        foreach (writes[i]) if (!writes[i].done) open_at_busy++;
+        foreach (reads[i]) if (!reads[i].done) open_at_busy++;
+      end
+    end while ((busy || !seen_busy) && cycle - dealloc_write < 200_000);
+    note($sformatf("DEALLOCDONE %0d", cycle));
+    u_lite.wr(REG_IRQ_STATUS, 1 << IRQ_STATUS_DEALLOC_DONE_LSB);
+    if (busy) fail("DEALLOC_BUSY still set after 200,000 cycles");
+    // writes that finish after the deallocate may still take a chunk
+    wait_all();
+    read_reg(REG_FREE_CHUNKS, free_after);
+    fixed_dram_latency(20);
+
+    // written lines: written or zero; reads: earlier data or zero
+    wrong = 0;
+    foreach (writes[i])
+      if (writes[i].resp[0] != RESP_OKAY) begin
+        fail($sformatf("write of %010x before the deallocate answered %0d", writes[i].addr,
+                       writes[i].resp[0]));
+        wrong++;
+      end
+    foreach (reads[i]) begin
+      if (reads[i].resp[0] != RESP_OKAY
+          || (reads[i].data[0] != '0 && reads[i].data[0] != old_data[reads[i].addr])) begin
+        fail($sformatf("read of %010x before the deallocate answered %0d, %0s", reads[i].addr,
+                       reads[i].resp[0], reads[i].data[0] == '0 ? "zero" : "not zero"));
+        wrong++;
+      end
+      if (reads[i].data[0] == '0) emptied++;
+      else kept++;
+    end
+    for (int segment = FIRST; segment < FIRST + COUNT; segment++) begin
+      holds = 1'b0;
+      for (int line = 0; line < 8; line++) begin
+        addr = {29'(segment), 5'(line), 6'd0};
+        read_wait(addr, data, resp);
+        if (line < 4 && resp == RESP_OKAY && data == new_data[addr]) begin
+          written++;
+          holds = 1'b1;
+        end else if (resp == RESP_OKAY && data == '0) begin
+          zeroed++;
+        end else begin
+          fail($sformatf("line %0d of segment %0d reads %0d, %0s after the deallocate", line,
+                         segment, resp, line < 4 ? "neither written nor zero" : "not zero"));
+          wrong++;
+        end
+      end
+      if (holds) held++;
+    end
+    $display("dealloc_range: %0d requests open at DEALLOC_BUSY, %0d lines written, %0d zero, reads %0d earlier data and %0d zero, FREE_CHUNKS %0d to %0d, %0d segments hold a chunk, %0d wrong",
+             open_at_busy, written, zeroed, kept, emptied, free_before, free_after, held, wrong);
+    if (free_after != free_before + COUNT - held)
+      fail($sformatf("FREE_CHUNKS %0d after the deallocate, expected %0d (%0d before, %0d segments of the range hold written lines)",
+                     free_after, free_before + COUNT - held, free_before, held));
+    if (open_at_busy <= 0)
+      fail("no request to the range was open when DEALLOC_BUSY was first read set, so none met the deallocate");
   endtask
