@@ -997,7 +997,7 @@ RECOMP_THRESHOLD changed                          release_recomp_threshold
 SCRUB_INTERVAL changed                            release_scrub_interval
 CORR_LIMIT written at or below a device's count   release_corr_limit_low
 Error log head while records arrive               regfile, for a log that holds records
-Read of a range accepted before its deallocate    dealloc_open_candidates
+Read of a range accepted before its deallocate    dealloc_open_candidates, meet_dealloc_range
 Chunks taken by writes during a deallocate        dc_dealloc_lists
 Fewer returned chunks than retried parked writes  recomp_grow_starve, protocol_park_unpark_race
 Write that parks as a chunk returns               protocol_park_unpark_race
