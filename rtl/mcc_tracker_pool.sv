@@ -185,7 +185,7 @@ module mcc_tracker_pool
   logic        [   TRACKERS-1:0]                   bt_ds_cand;
 
   // Allocation-order selects, the take's pick among them
-  localparam int ORDER_PORTS = 6;
+  localparam int ORDER_PORTS = 7;
 
   logic        [ORDER_PORTS-1:0][    TRACKERS-1:0] oldest_cand;
   logic        [ORDER_PORTS-1:0]                   oldest_valid;
@@ -399,36 +399,91 @@ module mcc_tracker_pool
   // Scheduler towards the descriptor pipeline
   // ==========================================================================
 
-  logic      [TRACKERS-1:0] queue_cand;
-  logic                     sched_valid_r;
-  logic      [ HSLOT_W-1:0] sched_idx_r;
-  logic                     sched_tree_valid;
-  logic      [ HSLOT_W-1:0] sched_tree_idx;
-  logic                     pipe_free;
-  logic                     pipe_take;
-  logic                     alloc_direct;
-  pipe_req_t                sched_req;
+  // Consecutive reads picked ahead of waiting writes
+  localparam int READ_FIRST_MAX = 8;
+  localparam int READ_FIRST_W = $clog2(READ_FIRST_MAX + 1);
+
+  logic      [    TRACKERS-1:0] queue_cand;
+  logic      [    TRACKERS-1:0] queue_read;
+  logic      [    TRACKERS-1:0] queue_write;
+  logic                         sched_valid_r;
+  logic      [     HSLOT_W-1:0] sched_idx_r;
+  logic                         sched_tree_valid;
+  logic      [     HSLOT_W-1:0] sched_tree_idx;
+  logic                         sched_load;
+  logic                         sched_swap;
+  logic                         sched_room_op;
+  logic                         read_first;
+  logic                         room_refused_r;
+  logic      [READ_FIRST_W-1:0] read_first_cnt_r;
+  logic                         pipe_first_r;
+  logic                         pipe_free;
+  logic                         pipe_take;
+  logic                         pipe_room_op;
+  logic                         alloc_direct;
+  pipe_req_t                    sched_req;
+
+  // Writes need room in the pipeline's write buffer and free queue, reads and
+  // first passes of partial writes do not
+  function automatic logic needs_room(input pipe_op_e op);
+    needs_room = (op == OP_WRITE || op == OP_PWRITE);
+  endfunction
 
   // The held pick is left out of the select so that its successor is ready
   // when it is taken
   for (genvar s = 0; s < TRACKERS; s++) begin : g_queue
-    assign queue_cand[s] = (phase[s] == PH_QUEUE) && !line_blocked[s]
-                        && !(sched_valid_r && sched_idx_r == HSLOT_W'(s));
+    assign queue_cand[s]  = (phase[s] == PH_QUEUE) && !line_blocked[s]
+                         && !(sched_valid_r && sched_idx_r == HSLOT_W'(s));
+    assign queue_read[s] = queue_cand[s] && !needs_room(slot_op[s]);
+    assign queue_write[s] = queue_cand[s] && needs_room(slot_op[s]);
   end
-
 
   assign pipe_free = !o_pipe_valid || i_pipe_ready;
   assign pipe_take = sched_valid_r && pipe_free;
   assign alloc_direct = alloc && alloc_ok_err && (!i_req.write || i_req.partial)
                      && !line_conflict && pipe_free && !sched_valid_r;
 
+  // Read first: once the pipeline has refused the last write offered, the
+  // oldest read goes ahead of older writes, which would wait for room anyway.
+  // Requests of one line still wait for each other in the line check, and
+  // after READ_FIRST_MAX reads in a row the oldest request goes, whatever it is.
+  assign pipe_room_op = needs_room(o_pipe_req.op);
+  assign sched_room_op = needs_room(slot_op[sched_idx_r]);
+  assign read_first    = room_refused_r && oldest_valid[6]
+                      && (read_first_cnt_r != READ_FIRST_W'(READ_FIRST_MAX));
+
+  // A held write pick gives way to the oldest read, so that read is offered next
+  assign sched_swap = read_first && sched_valid_r && sched_room_op && !pipe_take;
+  assign sched_load = !sched_valid_r || pipe_take || sched_swap;
+  assign sched_tree_valid = oldest_valid[0];
+  assign sched_tree_idx = read_first ? oldest_idx[6] : oldest_idx[0];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sched_valid_r <= 1'b0;
       sched_idx_r   <= '0;
-    end else if (!sched_valid_r || pipe_take) begin
+    end else if (sched_load) begin
       sched_valid_r <= sched_tree_valid;
       sched_idx_r   <= sched_tree_idx;
+    end
+  end
+
+  // The flag clears when a write is taken in the first cycle of its offer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pipe_first_r     <= 1'b0;
+      room_refused_r   <= 1'b0;
+      read_first_cnt_r <= '0;
+    end else begin
+      pipe_first_r <= pipe_free;
+      if (o_pipe_valid && pipe_room_op) begin
+        room_refused_r <= !i_pipe_ready || (room_refused_r && !pipe_first_r);
+      end
+      if (pipe_take && sched_room_op) begin
+        read_first_cnt_r <= '0;
+      end else if (sched_load && read_first && (sched_swap || queue_write != '0)) begin
+        read_first_cnt_r <= read_first_cnt_r + 1'b1;
+      end
     end
   end
 
@@ -764,8 +819,9 @@ module mcc_tracker_pool
                         && !(merge_valid_r && merge_idx_r == HSLOT_W'(s));
   end
 
-  // One allocation-order matrix serves the scheduler, the merge queue, the
-  // reads of buffered lines and the line reads offered downstream
+  // One allocation-order matrix serves the scheduler and its read-first pick,
+  // the merge queue, the reads of buffered lines and the line reads offered
+  // downstream
   logic [TRACKERS-1:0] park_waiter;
   logic [TRACKERS-1:0] scrub_waiter;
 
@@ -775,8 +831,7 @@ module mcc_tracker_pool
   assign oldest_cand[3]   = scrub_waiter;
   assign oldest_cand[4]   = pr_pick_cand;
   assign oldest_cand[5]   = bt_ds_cand;
-  assign sched_tree_valid = oldest_valid[0];
-  assign sched_tree_idx   = oldest_idx[0];
+  assign oldest_cand[6]   = queue_read;
   assign merge_tree_valid = oldest_valid[1];
   assign merge_tree_idx   = oldest_idx[1];
 
@@ -1229,6 +1284,12 @@ module mcc_tracker_pool
   a_sched_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     sched_valid_r |-> phase[sched_idx_r] == PH_QUEUE && !line_blocked[sched_idx_r]);
+  a_sched_swap_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sched_swap |-> oldest_valid[6] && !needs_room(slot_op[oldest_idx[6]]));
+  a_read_first_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(read_first_cnt_r) <= READ_FIRST_MAX);
   a_merge_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     merge_valid_r |-> phase[merge_idx_r] == PH_MERGE);
