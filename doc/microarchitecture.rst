@@ -547,8 +547,8 @@ allows a taken read beside the writes of its row at the take only.
 
 Slots in PH_QUEUE that the line check does not block are offered to the
 descriptor pipeline oldest first in allocation order, through the first port
-of the allocation-order matrix, whatever their operation. The operations are
-listed in the following table.
+of the allocation-order matrix, whatever their operation, unless the pipeline
+refuses writes (see below). The operations are listed in the following table.
 
 ==============  ===========================================================
 Operation       Queued
@@ -561,16 +561,70 @@ OP_WRITE retry  when an unpark queues a parked write again
 ==============  ===========================================================
 
 The pick is made a cycle ahead into a register, and the request register
-holds the offer until the pipeline takes it. A new read or partial write goes
-to the request register at its allocation when nothing else waits. The oldest
-waiting read is therefore offered first among reads, and a write second pass
-never waits behind a younger slot, so it is never starved. The read-wait
-monitor of ``verif_perf_worst_read`` (``dv/perf/mcc_tp_waits.sv``, seeds 1 to
-4) counted no read accepted by the pipeline while an older unblocked read waited.
-Giving reads priority over writes, with one pick in four for a waiting write,
-gave a worse mean wait before the pipeline on the same row and seeds (148 to
-154 cycles against 136 to 141, the ``verif_perf_worst_read`` row of
-``make test`` run with ``--seed``), so the order stays by age.
+holds the offer until the pipeline takes it, as the pipeline's handshake
+requires. A new read or partial write goes to the request register at its
+allocation when nothing else waits. The oldest waiting read is offered first
+among reads, and a write or second pass waits behind at most eight reads
+picked in a row, so it is never starved.
+
+OP_WRITE and OP_PWRITE need room in the pipeline's descriptor write buffer
+and free queue, and the pipeline refuses them while that room is short.
+OP_READ and OP_PREAD need no such room. Once the pipeline has refused the last
+write offered, the pick takes the oldest waiting OP_READ or OP_PREAD slot
+through the seventh port of the allocation-order matrix, ahead of older
+writes. Such a pick also replaces a write held in the pick register, which
+returns to the queue. The refusal flag clears when a write is taken in the
+first cycle of its offer. After eight such picks in a row while a write
+waits, the oldest request goes whatever its operation (assertions
+a_sched_swap_read and a_read_first_bound). Requests of one line keep their
+order, because the line check blocks a slot behind every older slot of its
+line where either writes. Requests of different lines of one segment are
+order free (Interface specification, section 3.3), and the descriptor
+pipeline takes each segment's operations in the order in which it receives
+them.
+
+Before the read-first pick, reads waited behind every older write in age order. With
+96 write slots waiting for their responses, about 60 writes stood in the
+queue, and the pipeline took one about every four cycles as its write buffer
+drained. A read allocated behind them waited up to 188 cycles before the
+pipeline (the read-wait monitor of ``dv/perf/mcc_tp_waits.sv`` run on
+``verif_perf_slow_writes``). A write already in the request register is still
+held until the pipeline takes it, so a read that arrives behind a refused
+write waits for that write's room. With the read-first pick the longest wait
+before the pipeline in that run is 6 cycles. Giving reads priority over
+writes at all times, with one pick in four for a waiting write, gave a worse
+mean wait before the pipeline on ``verif_perf_worst_read`` (148 to 154 cycles
+against 136 to 141, seeds 1 to 4), so reads go first only while writes are
+refused.
+
+The read-first pick gave the worst reads in the following table, in cycles,
+from the rows of ``make test`` on seed 1 unless the row names a seed. The
+slowed-write row counts cycles above the DRAM read latency. The figures before
+are those of the last CI run (Mobridge-MCC Known issues, section 2). Seeds 2
+and 4 of ``verif_perf_worst_read`` were not run.
+
+==================================  ======  =====  ======
+Row                                 Before  After  Target
+==================================  ======  =====  ======
+``verif_perf_slow_writes``          197     15     10
+``verif_perf_worst_read``           374     381    400
+``verif_perf_worst_read_seed3``     422     373    400
+==================================  ======  =====  ======
+
+With the pick ``verif_perf_nonblocking`` measures a hit latency of 10 cycles
+above DRAM with 32 misses in flight and ``verif_perf_throughput`` 1.00 lines
+per cycle, both met. On seed 3 the worst reads now wait 111 to 126 cycles
+before the pipeline, against about 150, and up to 156 in it, with all MSHRs
+busy at the peak. Most refused cycles there are fills (2,955 of 4,596), which
+the pipeline grants ahead of every request, so the rest of that wait lies in
+the pipeline and not in the offer order.
+
+Synthesized alone at full size (``make synth-unit UNIT=mcc_tracker_pool
+UNIT_PARAMS=TRACKERS=128``), the tracker pool with the read-first pick has
+453,550 cells and an area of 67,221, against 444,580 and 66,070, and misses
+the clock by 107 ps in the estimate, against 146 ps. No path of the pick is
+among the latest, which still run into the compressor, the decompressor, the
+parked-write age register and the order register of the recompaction wishes.
 
 6.2 Burst check
 ---------------
