@@ -99,9 +99,11 @@ synth:
 # One unit alone at full size, for its own timing. Its parameters default to
 # the full build's, which the descriptor cache and the tracker pool take. The
 # prefetcher has neither and takes its own defaults.
+# The space manager has TRACKERS alone.
 UNIT        ?= mcc_desc_cache
 NO_FULL_PARAMS := mcc_desc_prefetch
-UNIT_PARAMS ?= $(if $(filter $(UNIT),$(NO_FULL_PARAMS)),,$(FULL_PARAMS))
+UNIT_FULL_PARAMS_mcc_space_mgr := TRACKERS=128
+UNIT_PARAMS ?= $(if $(filter $(UNIT),$(NO_FULL_PARAMS)),,$(or $(UNIT_FULL_PARAMS_$(UNIT)),$(FULL_PARAMS)))
 UNIT_DIR    := $(SYN_BUILD)/unit_$(UNIT)
 
 synth-unit:
