@@ -463,10 +463,11 @@ class Model:
         # layout, every such order is tried, as states (writes placed, layout).
         count = len(entries)
         layouts = {start_layout}
-        for _, _, index, code, _ in entries:
+        for position, (_, _, index, code, _) in enumerate(entries):
+            later = [(entry[2], entry[3]) for entry in entries[position + 1:]]
             layouts = {result for layout in layouts
                        for source in ({layout, placing.repack(layout)} if recomp else {layout})
-                       for result, kind in self.allowed(source, index, code, starved)}
+                       for result, kind in self.allowed(source, index, code, starved, later)}
             if len(layouts) > 256:
                 break
         if any(layout == stored or (recomp and placing.repack(layout) == stored)
@@ -486,8 +487,10 @@ class Model:
                     if mine in placed or not before_of[mine] <= placed:
                         continue
                     _, _, index, code, _ = entries[mine]
+                    later = [(entries[other][2], entries[other][3]) for other in range(count)
+                             if other != mine and other not in placed]
                     for source in sources:
-                        for result, _ in self.allowed(source, index, code, starved):
+                        for result, _ in self.allowed(source, index, code, starved, later):
                             following.add((placed | {mine}, result))
             states = following
             if len(states) > 512:
@@ -507,9 +510,9 @@ class Model:
         return False
 
     @staticmethod
-    def allowed(layout, index, code, starved):
+    def allowed(layout, index, code, starved, later=()):
         """Placements of one write, without the parked case when the stack cannot run empty."""
-        outcomes = placing.place(layout, index, code)
+        outcomes = placing.place(layout, index, code, later)
         return [(result, kind) for result, kind in outcomes
                 if not (kind == placing.RECOMPACTED and not starved
                         and outcomes[0][1] == placing.NEW_CHUNK)]

@@ -60,16 +60,19 @@ def repack(layout, skip=None):
     return (tuple(new_codes), tuple(new_offsets), position, min(slots, slots_for(position)))
 
 
-def place(layout, index, code):
+def place(layout, index, code, later=()):
     """Every layout the rule allows after a full-line write of one line, with its kind.
 
     A write that needs a new chunk may also find the stack empty, park and be
-    placed by the recompaction its segment then runs.
+    placed by the recompaction its segment then runs. Later writes of the
+    segment, as (index, code), may have parked beside it.
     """
     normal = place_normally(layout, index, code)
     outcomes = [normal] if normal is not None else []
     if normal is None or normal[1] == NEW_CHUNK:
         outcomes += [(packed, RECOMPACTED) for packed in recompact_for(layout, index, code)]
+        outcomes += [(packed, RECOMPACTED)
+                     for packed in recompact_set_for(layout, index, code, later)]
     return outcomes
 
 
@@ -122,6 +125,50 @@ def recompact_for(layout, index, code):
         new_codes[index], new_offsets[index] = code, start
         results.append((tuple(new_codes), tuple(new_offsets), start + size,
                         slots_for(start + size)))
+    return results
+
+
+def repack_last(layout, sizes):
+    """Repack with the lines of sizes (index: new size) last, in offset order.
+
+    The other lines move down in offset order. The growing lines keep their
+    old copies, and the last of them is placed where its new size stays
+    within one burst.
+    """
+    codes, offsets, _, slots = layout
+    new_offsets = list(offsets)
+    live = [(offsets[index], index) for index in range(LINES) if codes[index]]
+    order = sorted(entry for entry in live if entry[1] not in sizes) + \
+        sorted(entry for entry in live if entry[1] in sizes)
+    position = 0
+    for rank, (_, index) in enumerate(order):
+        size = mcc_line.granules(codes[index])
+        room = max(size, sizes[index]) if rank == len(order) - 1 and index in sizes else size
+        position = at_tail(position, room)
+        new_offsets[index] = position
+        position += size
+    return (tuple(codes), tuple(new_offsets), position, min(slots, slots_for(position)))
+
+
+def recompact_set_for(layout, index, code, later, most=4):
+    """Layouts of a recompaction that places several parked growing lines last.
+
+    The lines of up to most later writes of the segment may have parked
+    beside this one. The repack places each chosen set last, and this
+    write's retry is then placed by the rule.
+    """
+    others = []
+    for other, other_code in later:
+        if other != index and other not in dict(others) and other_code:
+            others.append((other, mcc_line.granules(other_code)))
+    others = others[:most]
+    results = []
+    for chosen in range(1, 1 << len(others)):
+        sizes = {index: mcc_line.granules(code)}
+        sizes.update(others[bit] for bit in range(len(others)) if chosen >> bit & 1)
+        retried = place_normally(repack_last(layout, sizes), index, code)
+        if retried is not None and retried[0][3] <= layout[3]:
+            results.append(retried[0])
     return results
 
 
@@ -194,6 +241,16 @@ def self_test():
              RECOMPACTED),
             (layout_of({index: (7, 8 * index) for index in range(1, 8)} | {8: (7, 64)}),
              RECOMPACTED)])
+    # lines 0 and 1 grow from one granule to three with lines 2 to 4 of one
+    # granule and 5 to 7 raw: both go last, line 1 where three granules fit
+    small = layout_of({index: (1, 8 * index) for index in range(5)}
+                      | {index: (7, 8 * index) for index in range(5, 8)})
+    expect("set last", repack_last(small, {0: 3, 1: 3}),
+           layout_of({2: (1, 0), 3: (1, 1), 4: (1, 2), 5: (7, 8), 6: (7, 16), 7: (7, 24),
+                      0: (1, 32), 1: (1, 33)}))
+    expect("set retry", layout_of({2: (1, 0), 3: (1, 1), 4: (1, 2), 5: (7, 8), 6: (7, 16),
+                                   7: (7, 24), 0: (3, 34), 1: (1, 33)})
+           in recompact_set_for(small, 0, 3, [(1, 3)]), True)
     # zero lines and the empty segment
     expect("zero", place(start, 1, 0)[0], (layout_of({0: (2, 0), 2: (2, 5)}, 7), PLACED))
     expect("empty", place(layout_of({4: (2, 0)}), 4, 0), [(EMPTY, PLACED)])
