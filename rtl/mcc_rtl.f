@@ -3,6 +3,7 @@ rtl/mcc_reg_pkg.sv
 rtl/mcc_gf_pkg.sv
 rtl/mcc_tp_pkg.sv
 rtl/mcc_bw_pkg.sv
+rtl/mcc_sm_pkg.sv
 rtl/mcc_addr_map.sv
 rtl/mcc_burst_writer.sv
 rtl/mcc_bw_merge.sv

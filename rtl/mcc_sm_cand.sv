@@ -4,6 +4,7 @@
 
 module mcc_sm_cand
   import mcc_pkg::*;
+  import mcc_sm_pkg::*;
 #(
   parameter int ENTRIES = 16,
   parameter int WRITES  = 4,
@@ -27,15 +28,17 @@ module mcc_sm_cand
   output logic             o_wish_ready,
   input  logic [SEG_W-1:0] i_wish_seg,
 
-  // Write recompaction in progress
+  // Write recompaction in progress, and growing lines for it
   input  logic             i_busy_write,
   input  logic [SEG_W-1:0] i_busy_seg,
+  output logic             o_merge_valid,
+  output grow_set_t        o_merge_grow,
 
   // Next candidate for the engine
   output logic             o_valid,
   output logic [SEG_W-1:0] o_seg,
   output logic             o_write,
-  output grow_t            o_grow,
+  output grow_set_t        o_grow,
   output logic             o_write_wait,
   output logic             o_force,       // locks whatever its slots in flight
   input  logic             i_take,
@@ -59,9 +62,11 @@ module mcc_sm_cand
   logic [WRITES-1:0][SEG_W-1:0] wq_seg_r;
   logic [WRITES-1:0]            wq_valid_nxt;
   logic [WRITES-1:0][SEG_W-1:0] wq_seg_nxt;
-  grow_t [WRITES-1:0]           wq_grow_r;
-  grow_t [WRITES-1:0]           wq_grow_nxt;
-  grow_t                        in_grow;
+  grow_set_t [WRITES-1:0]       wq_grow_r;
+  grow_set_t [WRITES-1:0]       wq_grow_nxt;
+  grow_set_t [WRITES-1:0]       wq_grow_m;
+  logic [WRITES-1:0]            wq_match;
+  grow_set_t                    in_grow;
   logic                         wq_full;
   logic                         wq_empty;
   logic [SEG_W-1:0]             wq_head;
@@ -78,19 +83,22 @@ module mcc_sm_cand
   assign wq_pop   = i_take && o_write;
 
   // The descriptor cache's candidates go ahead of the wishes. A segment that
-  // is queued or in a write recompaction already is not queued again. That
-  // recompaction locks the segment after the write's park, so it releases
-  // the write or lists its segment as full.
+  // is queued or in a write recompaction already is not queued again. Its
+  // growing line joins the entry's set, or the engine's before its ranking.
+  // A recompaction that has ranked locks the segment after the write's park,
+  // so it releases the write or lists its segment as full. A candidate that
+  // joins an entry is taken even from a full queue.
   assign in_valid     = (i_rc_valid && i_rc_write) || i_wish_valid;
   assign in_seg       = (i_rc_valid && i_rc_write) ? i_rc_seg : i_wish_seg;
-  // A wish carries no line, so its repack places no line last
-  assign in_grow      = (i_rc_valid && i_rc_write) ? i_rc_grow : '0;
-  assign o_wish_ready = !(i_rc_valid && i_rc_write) && !wq_full;
+  // A wish carries no line, so it adds no line to the set
+  assign in_grow      = (i_rc_valid && i_rc_write) ? grow_set_of(i_rc_grow) : '0;
+  assign o_wish_ready = !(i_rc_valid && i_rc_write) && (!wq_full || in_held);
 
   always_comb begin
     in_held = i_busy_write && (i_busy_seg == in_seg);
     for (int e = 0; e < WRITES; e++) begin
-      if (wq_valid_r[e] && wq_seg_r[e] == in_seg) begin
+      wq_match[e] = in_valid && wq_valid_r[e] && (wq_seg_r[e] == in_seg);
+      if (wq_match[e]) begin
         in_held = 1'b1;
       end
     end
@@ -98,14 +106,23 @@ module mcc_sm_cand
 
   assign wq_push = in_valid && !wq_full && !in_held;
 
+  assign o_merge_valid = in_valid && i_busy_write && (i_busy_seg == in_seg);
+  assign o_merge_grow  = in_grow;
+
+  always_comb begin
+    for (int e = 0; e < WRITES; e++) begin
+      wq_grow_m[e] = wq_match[e] ? grow_set_merge(wq_grow_r[e], in_grow) : wq_grow_r[e];
+    end
+  end
+
   always_comb begin
     wq_valid_nxt = wq_valid_r;
     wq_seg_nxt   = wq_seg_r;
-    wq_grow_nxt  = wq_grow_r;
+    wq_grow_nxt  = wq_grow_m;
     if (wq_pop) begin
       wq_valid_nxt = wq_valid_r >> 1;
       wq_seg_nxt   = wq_seg_r >> SEG_W;
-      wq_grow_nxt  = wq_grow_r >> $bits(grow_t);
+      wq_grow_nxt  = wq_grow_m >> $bits(grow_set_t);
     end
     push_idx = '0;
     for (int e = WRITES - 1; e >= 0; e--) begin
@@ -175,7 +192,7 @@ module mcc_sm_cand
   assign add_valid     = i_retry ? (!sweep_pending && !sweep_taken_r)
                                  : (i_rc_valid && !i_rc_write);
   assign add_seg       = i_retry ? i_retry_seg : i_rc_seg;
-  assign o_rc_ready    = i_rc_write ? !wq_full : !i_retry;
+  assign o_rc_ready    = i_rc_write ? (!wq_full || in_held) : !i_retry;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
@@ -226,7 +243,8 @@ module mcc_sm_cand
   // A handback is counted in the cycle of the next take
   assign o_force      = sel_set
                         && (tries_r[set_idx] + TRY_W'(tries_up[set_idx]) == TRY_W'(TRIES));
-  assign o_grow       = wq_empty ? '0 : wq_grow_r[0];
+  // The head's set with a line that joins it in the cycle of its take
+  assign o_grow       = wq_empty ? '0 : wq_grow_m[0];
   assign o_write_wait = !wq_empty;
 
   always_comb begin
@@ -364,6 +382,13 @@ module mcc_sm_cand
         !(wq_valid_r[e] && wq_valid_r[f] && wq_seg_r[e] == wq_seg_r[f]));
     end
   end
+
+  // A line for the engine adds no entry
+  a_merge_busy : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    o_merge_valid |-> !wq_push);
+
+  a_set_queued : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    wq_empty |-> o_grow == '0);
 
   a_wish_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_wish_valid && !o_wish_ready |=> i_wish_valid && $stable(i_wish_seg));

@@ -4,6 +4,7 @@
 
 module mcc_sm_recomp
   import mcc_pkg::*;
+  import mcc_sm_pkg::*;
 (
   input  logic                 i_clk,
   input  logic                 i_rst_n,
@@ -18,7 +19,9 @@ module mcc_sm_recomp
   output logic                 o_rc_ready,
   input  logic [SEG_W-1:0]     i_rc_seg,
   input  logic                 i_rc_write,
-  input  grow_t                i_rc_grow,
+  input  grow_set_t            i_rc_grow,
+  input  logic                 i_merge_valid, // growing line of the segment taken
+  input  grow_set_t            i_merge_grow,
   input  logic                 i_write_wait,
   input  logic                 i_force,       // lock whatever the slots in flight
   output logic                 o_retry,
@@ -86,15 +89,26 @@ module mcc_sm_recomp
     RC_FREE
   } rc_state_e;
 
-  rc_state_e state_r;
+  // Walk order: offset order, growing lines last, or the first candidate's
+  // line last
+  typedef enum logic [1:0] {
+    WALK_PLAIN,
+    WALK_ALL,
+    WALK_FIRST
+  } walk_mode_e;
+
+  rc_state_e  state_r;
+  walk_mode_e mode_r;
 
   logic [SEG_W-1:0] seg_r;
   logic [AGE_W-1:0] age_r;
   logic             write_r;
   logic             force_r;
-  grow_t            grow_r;
-  logic             grow_last_r;
-  logic             plan_fit_r;
+  grow_set_t        grow_r;
+  logic             single_fit_r;
+  logic [9:0]       room_r;
+  logic [LINES_PER_SEG-1:0][GRAN_W-1:0] old_size_r;
+  logic [LINES_PER_SEG-1:0][GRAN_W-1:0] big_size_r;
   logic             skip_r;
   logic             moved_r;
   logic [TAIL_W-1:0] holes_r;
@@ -124,6 +138,26 @@ module mcc_sm_recomp
       live_granules = live_granules + TAIL_W'(enc_granules(enc_e'(desc_r.code[l])));
     end
     holes_r <= desc_r.tail - live_granules;
+  end
+
+  // Line sizes for the plan and the walk, and the room of the held chunks
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < LINES_PER_SEG; l++) begin
+      old_size_r[l] <= enc_granules(enc_e'(desc_r.code[l]));
+      big_size_r[l] <= (grow_r.size[l] > enc_granules(enc_e'(desc_r.code[l])))
+                       ? grow_r.size[l] : enc_granules(enc_e'(desc_r.code[l]));
+    end
+    if (desc_r.chunk[0] == '0) begin
+      room_r <= 10'd0;
+    end else if (desc_r.chunk[1] == '0) begin
+      room_r <= 10'd64;
+    end else if (desc_r.chunk[2] == '0) begin
+      room_r <= 10'd128;
+    end else if (desc_r.chunk[3] == '0) begin
+      room_r <= 10'd192;
+    end else begin
+      room_r <= 10'd256;
+    end
   end
 
   function automatic logic [GRANULES-1:0] gran_range(input logic [2:0] first,
@@ -166,17 +200,30 @@ module mcc_sm_recomp
   logic                     rank_s2_r;
   logic [BIDX_W-1:0]        rank_s2_line_r;
   logic [LINES_PER_SEG-1:0] rank_below_r;
+  logic [LINES_PER_SEG-1:0] grank_below_r;
   logic                     rank_s2_live_r;
   logic [BIDX_W-1:0]        order_r [LINES_PER_SEG];
+  logic [BIDX_W-1:0]        gorder_r [LINES_PER_SEG];
   logic [LCNT_W-1:0]        live_count_r;
   logic [LCNT_W-1:0]        g_rank_r;
   logic                     rank_done;
   logic [LCNT_W-1:0]        rank_value;
+  logic [LCNT_W-1:0]        grank_value;
+  logic                     rank_start;
+
+  // Growing lines of the set: their count, how many are live, and room
+  // enough for each to move to the tail whatever the order of the retries
+  logic [LCNT_W-1:0]        grow_count_r;
+  logic [LCNT_W-1:0]        grow_live_r;
+  logic [9:0]               grow_room_r;
+  logic [LCNT_W-1:0]        steady_count_r;
 
   always_comb begin
-    rank_value = '0;
+    rank_value  = '0;
+    grank_value = '0;
     for (int k = 0; k < LINES_PER_SEG; k++) begin
-      rank_value += LCNT_W'(rank_below_r[k]);
+      rank_value  += LCNT_W'(rank_below_r[k]);
+      grank_value += LCNT_W'(grank_below_r[k]);
     end
   end
 
@@ -261,28 +308,39 @@ module mcc_sm_recomp
   logic [2:0]           free_idx_r;
   logic [2:0]           keep_chunks;
 
-  // A write's growing line goes last, after the others in offset order, and
-  // is placed so that it can grow in place at the tail within its burst
+  // A write's growing lines go last, after the others in offset order. The
+  // last of them is placed so that it can grow in place within its burst at
+  // the tail, and the others move to the tail at their retries. The first
+  // candidate's line alone goes last when the set does not fit.
   logic [BIDX_W-1:0]    walk_idx;
   logic                 walk_grow;
+  logic                 walk_late;
   logic [GRAN_W-1:0]    place_size;
   logic                 grow_try;
   logic [9:0]           grow_end;
+  logic                 plan_end;
+  logic                 all_fit;
 
   always_comb begin
     walk_idx = walk_r[BIDX_W-1:0];
-    if (grow_last_r && walk_r >= g_rank_r) begin
+    if (mode_r == WALK_FIRST && walk_r >= g_rank_r) begin
       walk_idx = (walk_r == live_count_r - 1'b1) ? g_rank_r[BIDX_W-1:0] : walk_r[BIDX_W-1:0] + 1'b1;
     end
   end
 
-  assign walk_line  = order_r[walk_idx];
-  assign walk_size  = enc_granules(enc_e'(desc_r.code[walk_line]));
+  assign walk_line  = (mode_r == WALK_ALL) ? gorder_r[walk_r[BIDX_W-1:0]] : order_r[walk_idx];
+  assign walk_size  = old_size_r[walk_line];
   assign walk_old   = desc_r.offset[walk_line];
-  assign walk_grow  = grow_last_r && (walk_r == live_count_r - 1'b1);
-  assign place_size = (walk_grow && grow_r.size > walk_size) ? grow_r.size : walk_size;
-  assign grow_try   = write_r && grow_r.valid && live_line[grow_r.line];
-  assign grow_end   = 10'(place) + 10'(grow_r.size);
+  assign walk_grow  = (mode_r != WALK_PLAIN) && (walk_r == live_count_r - 1'b1);
+  assign walk_late  = (mode_r == WALK_ALL) ? (walk_r >= steady_count_r) : walk_grow;
+  assign place_size = walk_grow ? big_size_r[walk_line] : walk_size;
+  assign grow_try   = write_r && (grow_live_r != '0);
+  assign grow_end   = 10'(place) + 10'(big_size_r[walk_line]);
+  assign plan_end   = (walk_r == live_count_r);
+  // One growing line grows in place at the tail. With more, all but one
+  // move to the tail at their retries, in an order the repack cannot know.
+  assign all_fit    = (grow_count_r == LCNT_W'(1)) ? single_fit_r
+                                                   : (10'(tail_r) + grow_room_r <= room_r);
 
   // Lines never cross a burst, so a line that would is moved to the next one
   always_comb begin
@@ -347,6 +405,8 @@ module mcc_sm_recomp
   logic lock_take;
   logic rc_take;
   logic skip;
+  logic drain_go;
+  logic merge_take;
 
   // A segment without holes, or a threshold or sweep candidate whose holes
   // fell below the threshold, installs its descriptor unchanged to unlock and
@@ -361,6 +421,12 @@ module mcc_sm_recomp
   assign o_seg_query = seg_r;
   assign o_seg       = seg_r;
   assign lock_take   = (state_r == RC_WAIT_LOCK) && i_lock_valid && (i_lock_seg == seg_r);
+  assign drain_go    = (state_r == RC_DRAIN) && (settle_r == 2'(SETTLE)) && !i_seg_busy;
+  assign rank_start  = drain_go && !skip;
+
+  // Growing lines join the set until the ranking starts
+  assign merge_take  = i_merge_valid && write_r
+                       && (state_r == RC_LOCK || state_r == RC_WAIT_LOCK || state_r == RC_DRAIN);
 
   assign o_bg_valid  = (state_r == RC_LOCK) || (state_r == RC_INSTALL);
   assign o_bg_done   = (state_r == RC_INSTALL);
@@ -462,32 +528,31 @@ module mcc_sm_recomp
           end
         end
 
-        // A skipped recompaction ends before its ranking does, so the second
-        // ranking stage is emptied here. Its entry belongs to the previous
-        // segment and would otherwise be counted as a live line of this one.
         RC_WAIT_LOCK: begin
           if (lock_take) begin
-            desc_r      <= i_lock_desc;
-            state_r     <= RC_DRAIN;
-            settle_r    <= '0;
-            rank_run_r  <= 1'b1;
-            rank_line_r <= '0;
-            rank_s2_r   <= 1'b0;
+            desc_r   <= i_lock_desc;
+            state_r  <= RC_DRAIN;
+            settle_r <= '0;
           end
         end
 
+        // The ranking starts with the reads, once the set of growing lines
+        // is closed
         RC_DRAIN: begin
           if (settle_r != 2'(SETTLE)) begin
             settle_r <= settle_r + 1'b1;
-          end else if (!i_seg_busy) begin
+          end else if (drain_go) begin
             skip_r <= skip;
             if (skip) begin
               state_r <= RC_INSTALL;
               o_full  <= write_r;
             end else begin
-              state_r   <= RC_READ;
-              rd_left_r <= live_burst;
-              rd_want_r <= live_burst;
+              state_r     <= RC_READ;
+              rd_left_r   <= live_burst;
+              rd_want_r   <= live_burst;
+              rank_run_r  <= 1'b1;
+              rank_line_r <= '0;
+              rank_s2_r   <= 1'b0;
             end
           end
         end
@@ -501,7 +566,8 @@ module mcc_sm_recomp
           end
           if (rd_left_r == '0 && rank_done) begin
             state_r     <= grow_try ? RC_PLAN : RC_LINE;
-            grow_last_r <= grow_try;
+            mode_r      <= grow_try ? WALK_ALL : WALK_PLAIN;
+            steady_count_r <= live_count_r - grow_live_r;
             walk_r      <= '0;
             tail_r      <= '0;
             asm_any_r   <= 1'b0;
@@ -510,20 +576,28 @@ module mcc_sm_recomp
           end
         end
 
-        // Sizes only: the growing line goes last if it then fits in the
-        // segment's chunks at its new size, and in offset order otherwise
+        // Sizes only. The growing lines go last if every retry then fits in
+        // the segment's chunks at its new size. Otherwise the first
+        // candidate's line alone goes last if it fits there, and every line
+        // is placed in offset order if not.
         RC_PLAN: begin
-          if (walk_r == live_count_r) begin
-            state_r     <= RC_LINE;
-            grow_last_r <= plan_fit_r;
-            walk_r      <= '0;
-            tail_r      <= '0;
+          if (plan_end) begin
+            walk_r <= '0;
+            tail_r <= '0;
+            if (mode_r == WALK_ALL && !all_fit && grow_count_r != LCNT_W'(1)
+                && grow_r.mask[grow_r.first] && live_line[grow_r.first]) begin
+              mode_r <= WALK_FIRST;
+            end else begin
+              state_r <= RC_LINE;
+              if ((mode_r == WALK_ALL) ? !all_fit : !single_fit_r) begin
+                mode_r <= WALK_PLAIN;
+              end
+            end
           end else begin
             tail_r <= place + 9'(walk_size);
             walk_r <= walk_r + 1'b1;
             if (walk_grow) begin
-              plan_fit_r <= (grow_end <= 10'(CHUNKS_PER_SEG * 64))
-                            && (desc_r.chunk[2'((grow_end - 10'd1) >> 6)] != '0);
+              single_fit_r <= (grow_end <= room_r);
             end
           end
         end
@@ -628,27 +702,43 @@ module mcc_sm_recomp
       write_r <= i_rc_write;
       force_r <= !i_rc_write && i_force;
       grow_r  <= i_rc_write ? i_rc_grow : '0;
+    end else if (merge_take) begin
+      grow_r  <= grow_set_merge(grow_r, i_merge_grow);
     end
     if (lock_take) begin
       old_chunk_r <= i_lock_desc.chunk;
     end
 
+    // Growing lines rank above the others in the second order
     if (rank_run_r) begin
-      rank_s2_line_r <= rank_line_r[BIDX_W-1:0];
-      rank_s2_live_r <= live_line[rank_line_r[BIDX_W-1:0]];
+      logic [BIDX_W-1:0] l;
+      l = rank_line_r[BIDX_W-1:0];
+      rank_s2_line_r <= l;
+      rank_s2_live_r <= live_line[l];
       for (int k = 0; k < LINES_PER_SEG; k++) begin
-        rank_below_r[k] <= live_line[k]
-                           && (desc_r.offset[k] < desc_r.offset[rank_line_r[BIDX_W-1:0]]);
+        rank_below_r[k]  <= live_line[k] && (desc_r.offset[k] < desc_r.offset[l]);
+        grank_below_r[k] <= live_line[k] && ({grow_r.mask[k], desc_r.offset[k]}
+                                             < {grow_r.mask[l], desc_r.offset[l]});
       end
     end
-    if (lock_take) begin
+    if (rank_start) begin
+      grow_count_r <= '0;
+      grow_live_r  <= '0;
+      grow_room_r  <= '0;
+    end else if (rank_run_r && grow_r.mask[rank_line_r[BIDX_W-1:0]]) begin
+      grow_count_r <= grow_count_r + 1'b1;
+      grow_live_r  <= grow_live_r + LCNT_W'(live_line[rank_line_r[BIDX_W-1:0]]);
+      grow_room_r  <= grow_room_r + 10'({grow_r.size[rank_line_r[BIDX_W-1:0]], 1'b0}) - 10'd1;
+    end
+    if (rank_start) begin
       live_count_r <= '0;
     end else if (rank_s2_r && rank_s2_live_r) begin
-      if (rank_s2_line_r == grow_r.line) begin
+      if (rank_s2_line_r == grow_r.first) begin
         g_rank_r <= rank_value;
       end
-      order_r[rank_value[BIDX_W-1:0]] <= rank_s2_line_r;
-      live_count_r                    <= live_count_r + 1'b1;
+      order_r[rank_value[BIDX_W-1:0]]   <= rank_s2_line_r;
+      gorder_r[grank_value[BIDX_W-1:0]] <= rank_s2_line_r;
+      live_count_r                      <= live_count_r + 1'b1;
     end
 
     if (rd_rsp) begin
@@ -715,15 +805,30 @@ module mcc_sm_recomp
 
   // Repacking in offset order never moves a line up
   a_never_grows : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    step && !walk_grow |-> place <= 9'(walk_old));
+    step && !walk_late |-> place <= 9'(walk_old));
 
   a_tail_shrinks : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == RC_WAIT_B && !grow_last_r |-> tail_r <= desc_r.tail);
+    state_r == RC_WAIT_B && mode_r == WALK_PLAIN |-> tail_r <= desc_r.tail);
 
-  // The growing line placed last stays within the segment's chunks
+  // Every line stays within the segment's chunks, a lone growing line also
+  // at its new size
+  a_in_chunks : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    step |-> 10'(place) + 10'(walk_size) <= room_r);
+
   a_grow_fits : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    step && walk_grow
-    |-> grow_end <= 10'(CHUNKS_PER_SEG * 64) && desc_r.chunk[2'((grow_end - 10'd1) >> 6)] != '0);
+    step && walk_grow && (mode_r == WALK_FIRST || grow_count_r == LCNT_W'(1))
+    |-> grow_end <= room_r);
+
+  // The growing lines are the last of the order that places them last
+  a_grow_last : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    step && mode_r == WALK_ALL |-> grow_r.mask[walk_line] == walk_late);
+
+  a_first_last : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    step && walk_grow && mode_r == WALK_FIRST |-> walk_line == grow_r.first);
+
+  // The set is closed while the ranking reads it
+  a_set_closed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rank_run_r || rank_s2_r || state_r == RC_PLAN || state_r == RC_LINE |-> !merge_take);
 
   // Full report only for a write whose repack can make no room
   a_full_no_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)

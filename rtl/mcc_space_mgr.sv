@@ -4,6 +4,7 @@
 
 module mcc_space_mgr
   import mcc_pkg::*;
+  import mcc_sm_pkg::*;
 #(
   parameter int TRACKERS = 128
 ) (
@@ -352,7 +353,9 @@ module mcc_space_mgr
   logic                 cand_ready;
   logic [SEG_W-1:0]     cand_seg;
   logic                 cand_write;
-  grow_t                cand_grow;
+  grow_set_t            cand_grow;
+  logic                 cand_merge_valid;
+  grow_set_t            cand_merge_grow;
   logic                 cand_write_wait;
   logic                 cand_force;
   logic                 rc_retry;
@@ -376,6 +379,8 @@ module mcc_space_mgr
     .i_wish_seg     (i_wish_seg),
     .i_busy_write   (o_recomp_write),
     .i_busy_seg     (rc_seg),
+    .o_merge_valid  (cand_merge_valid),
+    .o_merge_grow   (cand_merge_grow),
     .o_valid        (cand_valid),
     .o_seg          (cand_seg),
     .o_write        (cand_write),
@@ -449,6 +454,8 @@ module mcc_space_mgr
     .i_rc_seg       (cand_seg),
     .i_rc_write     (cand_write),
     .i_rc_grow      (cand_grow),
+    .i_merge_valid  (cand_merge_valid),
+    .i_merge_grow   (cand_merge_grow),
     .i_write_wait   (cand_write_wait),
     .i_force        (cand_force),
     .o_retry        (rc_retry),

@@ -1,4 +1,5 @@
 rtl/mcc_pkg.sv
+rtl/mcc_sm_pkg.sv
 rtl/mcc_ram_1r1w.sv
 rtl/mcc_sm_stack.sv
 rtl/mcc_fifo.sv

@@ -1,11 +1,12 @@
 // ============================================================================
-// tb_sm_cand.sv : write candidates keep their segment and growing line
+// tb_sm_cand.sv : write candidates keep their segment and growing lines
 // ============================================================================
 
 `timescale 1ns / 1ps
 
 module tb_sm_cand;
   import mcc_pkg::*;
+  import mcc_sm_pkg::*;
 
   localparam int WRITES = 4;
   localparam int SEGS = 6;
@@ -36,7 +37,9 @@ module tb_sm_cand;
   logic              cand_valid;
   logic  [SEG_W-1:0] cand_seg;
   logic              cand_write;
-  grow_t             cand_grow;
+  grow_set_t         cand_grow;
+  logic              merge_valid;
+  grow_set_t         merge_grow;
   logic              cand_write_wait;
   logic              cand_force;
   logic              take;
@@ -61,6 +64,8 @@ module tb_sm_cand;
       .i_wish_seg    (wish_seg),
       .i_busy_write  (busy_write),
       .i_busy_seg    (busy_seg),
+      .o_merge_valid (merge_valid),
+      .o_merge_grow  (merge_grow),
       .o_valid       (cand_valid),
       .o_seg         (cand_seg),
       .o_write       (cand_write),
@@ -86,14 +91,27 @@ module tb_sm_cand;
 
   typedef struct {
     logic [SEG_W-1:0] seg;
-    grow_t            grow;
+    grow_set_t        grow;
   } entry_t;
+
+  // Reference merge, line by line
+  function automatic grow_set_t ref_merge(grow_set_t held, grow_t more);
+    ref_merge = held;
+    if (more.valid) begin
+      if (held.mask == '0) ref_merge.first = more.line;
+      ref_merge.mask[more.line] = 1'b1;
+      ref_merge.size[more.line] = more.size;
+    end
+  endfunction
 
   entry_t queue      [$];
   int     pushes;
   int     pops;
   int     grown_pops;
   int     deep_pops;
+  int     merges;
+  int     full_merges;
+  int     multi_pops;
   logic   rc_hold;
   logic   wish_hold;
 
@@ -108,12 +126,27 @@ module tb_sm_cand;
       logic               in_valid;
       logic   [SEG_W-1:0] in_seg;
       logic               held;
+      logic               busy_held;
+      int                 match;
       entry_t             item;
+      grow_set_t          head;
 
       full     = (queue.size() == WRITES);
       in_rc    = rc_valid && rc_write;
       in_valid = in_rc || wish_valid;
       in_seg   = in_rc ? rc_seg : wish_seg;
+
+      // a segment already queued or in a write recompaction is not queued
+      // again, and a candidate's line joins the queued entry's set
+      busy_held = busy_write && (busy_seg == in_seg);
+      held      = busy_held;
+      match     = -1;
+      foreach (queue[e]) begin
+        if (queue[e].seg == in_seg) begin
+          held  = 1'b1;
+          match = e;
+        end
+      end
 
       // offer and ready
       if (cand_valid !== (queue.size() != 0) || cand_write !== (queue.size() != 0)
@@ -130,29 +163,30 @@ module tb_sm_cand;
         if (cand_seg !== queue[0].seg) begin
           fail($sformatf("offered segment %0d, expected %0d", cand_seg, queue[0].seg));
         end
-        if (cand_grow !== queue[0].grow) begin
+        head = queue[0].grow;
+        if (in_rc && match == 0) head = ref_merge(head, rc_grow);
+        if (cand_grow !== head) begin
           fail($sformatf(
-               "segment %0d offered with growing line %b/%0d/%0d, expected %b/%0d/%0d",
+               "segment %0d offered with growing lines %h/%h/%0d, expected %h/%h/%0d",
                queue[0].seg,
-               cand_grow.valid,
-               cand_grow.line,
+               cand_grow.mask,
                cand_grow.size,
-               queue[0].grow.valid,
-               queue[0].grow.line,
-               queue[0].grow.size
+               cand_grow.first,
+               head.mask,
+               head.size,
+               head.first
                ));
         end
       end else if (cand_grow !== '0) begin
         fail("growing line offered with no write candidate");
       end
-      if (rc_write && rc_ready !== !full) fail("candidate ready wrong");
-      if (wish_ready !== (!in_rc && !full)) fail("wish ready wrong");
+      if (rc_write && rc_valid && rc_ready !== (!full || held)) fail("candidate ready wrong");
+      if (wish_valid && wish_ready !== (!in_rc && (!full || held))) fail("wish ready wrong");
 
-      // a segment already queued or in a write recompaction is not queued again
-      held = busy_write && (busy_seg == in_seg);
-      foreach (queue[e]) begin
-        if (queue[e].seg == in_seg) held = 1'b1;
-      end
+      // a candidate of the segment in a write recompaction goes to the engine
+      if (merge_valid !== (in_valid && busy_held)) fail("merge valid wrong");
+      if (merge_valid && merge_grow !== (in_rc ? ref_merge('0, rc_grow) : grow_set_t'('0)))
+        fail("merge carries the wrong line");
 
       rc_hold   = rc_valid && !rc_ready && !clear;
       wish_hold = wish_valid && !wish_ready && !clear;
@@ -160,15 +194,21 @@ module tb_sm_cand;
       if (clear) begin
         queue.delete();
       end else begin
+        if (in_rc && match >= 0) begin
+          queue[match].grow = ref_merge(queue[match].grow, rc_grow);
+          merges++;
+          if (full) full_merges++;
+        end
         if (take && queue.size() != 0) begin
-          if (queue[0].grow.valid) grown_pops++;
+          if (queue[0].grow.mask != '0) grown_pops++;
+          if ($countones(queue[0].grow.mask) > 1) multi_pops++;
           if (queue.size() > 1) deep_pops++;
           void'(queue.pop_front());
           pops++;
         end
         if (in_valid && !full && !held) begin
           item.seg  = in_seg;
-          item.grow = in_rc ? rc_grow : '0;
+          item.grow = in_rc ? ref_merge('0, rc_grow) : '0;
           queue.push_back(item);
           pushes++;
         end
@@ -230,6 +270,9 @@ module tb_sm_cand;
     pops       = 0;
     grown_pops = 0;
     deep_pops  = 0;
+    merges      = 0;
+    full_merges = 0;
+    multi_pops  = 0;
     rst_n      = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -240,10 +283,16 @@ module tb_sm_cand;
     if (grown_pops < 300)
       fail($sformatf("only %0d candidates taken with a growing line", grown_pops));
     if (deep_pops < 300) fail($sformatf("only %0d pops with candidates behind them", deep_pops));
+    if (full_merges < 100)
+      fail($sformatf("only %0d lines joined an entry of a full queue", full_merges));
+    if (multi_pops < 100)
+      fail($sformatf("only %0d candidates taken with two or more growing lines", multi_pops));
 
     $display(
         "write candidates: %0d queued, %0d taken, %0d with a growing line, %0d with others behind",
         pushes, pops, grown_pops, deep_pops);
+    $display("growing lines: %0d joined an entry, %0d of them in a full queue, %0d taken with two or more",
+             merges, full_merges, multi_pops);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
