@@ -921,6 +921,11 @@ Chunks above the new tail are then freed, and the new descriptor is installed
 with OP_RECOMP_DONE, which unlocks the segment. Every line moves down or stays,
 so recompaction never allocates.
 
+The ranking runs while the bursts are read. It starts with the reads and
+takes one line per cycle in two stages. It orders the live lines twice, by
+stored offset and with the growing lines of the write candidate above all
+others, so both orders are ready when the walk starts.
+
 The repack follows the read responses. Once every read is issued and the lines
 are ranked, the walk takes one line per cycle as soon as the line's old burst
 is in the buffer, and merges it into the assembled burst in the next cycle.
@@ -933,16 +938,37 @@ address. One recompaction therefore costs
 about two DRAM round trips and a cycle per burst, and the install waits for
 the B responses of its writes.
 
-A write candidate carries its growing line and the line's new size. Its
-repack places that line last, after the others in offset order, at a position
-where the new size stays within one burst. The line then ends at the new tail,
-so its retry grows in place (design review finding 1). A pass over the line
-sizes alone, after the bursts are read and ranked, first checks that the line
-fits there at its new size in the chunks that the segment holds, and
-otherwise every line is placed in plain offset order. The other lines still
-move down or stay and the growing line stays in the segment's chunks, so
-recompaction still never allocates. A candidate sent again as a wish, after
-the candidate queue was full, carries no line and is repacked in offset order.
+A write candidate carries a set of growing lines (mcc_sm_pkg), one bit per
+line with the line's new size, and the line of its first candidate. The
+descriptor cache's candidate brings one line. A candidate of a segment
+already in the write queue adds its line to that entry's set, also while the
+queue is full, so it no longer waits in the descriptor cache's queue. A
+candidate of the segment that the engine has taken for a write adds its line
+to the engine's set until the ranking starts. One repack therefore sees the
+lines of every growing write parked on the segment before its lock.
+
+The repack places every line of the set last, after the others in offset
+order, so the lines that do not change keep their order at the front. The
+growing lines follow in offset order at their old sizes, and the last of them
+is placed where its new size stays within one burst. That line ends at the
+new tail, so its retry grows in place (design review finding 1). The retries
+of the others move their lines to the tail in their own order. A pass over
+the line sizes alone, after the bursts are read and ranked, first checks that
+every retry then fits in the chunks that the segment holds. With one growing
+line the check is its new size in place. With more it is the new tail plus
+twice each new size less one granule, the most that a line placed at the tail
+can take with its rounding to the next burst, so the check holds whatever the
+order of the retries. When the set does not fit, a second pass places the
+first candidate's line alone last, as one growing line, and when that does
+not fit either every line is placed in plain offset order. The other lines
+still move down or stay and the growing lines stay in the segment's chunks,
+so recompaction still never allocates.
+
+A candidate sent again as a wish, after the descriptor cache's candidate
+queue was full, carries no line, because the tracker pool keeps only its
+segment. A wish that joins a queued entry adds nothing to its set, and a wish
+that makes a new entry is repacked in offset order unless a later candidate
+of the segment adds its line.
 
 A threshold recompaction picks a segment with no slot in flight. While a
 demand slot waits on the running recompaction, its downstream commands go in
@@ -1030,6 +1056,9 @@ The write queue holds a segment once. A write candidate for a segment that is
 queued already, or that the engine is recompacting for a write, is taken
 without a new entry, because that recompaction locks the segment after the
 write parked and so either unparks the write or lists its segment as full.
+Its line joins the set as above. A line that reaches the engine after the
+ranking has started is not placed last, and its write retries after the
+repack like any write parked on the segment.
 
 A write recompaction locks its segment when the engine takes its candidate.
 That is at once while the engine is idle, and a threshold candidate still in
@@ -1054,6 +1083,13 @@ line, the write stays parked as a write on a full segment. Locking at once
 needs the descriptor cache to track the host requests that wait on a second
 lock and its flush to wait for a lock held ahead of the engine. Mobridge-MCC
 Known Issues, section 5, lists it.
+
+Synthesized alone at full size (``make synth-unit UNIT=mcc_space_mgr``), the
+space manager with the growing-line sets has 43,969 cells and meets the
+1,876 ps clock with 9 ps to spare in the estimate, against 37,941 cells and
+56 ps before them. The latest path now runs from the engine's segment
+register to the sweep count of the candidate set, whose logic did not change,
+and the plan pass is no longer among the five latest paths.
 
 Every parked write keeps its recompaction until the write queue has room for
 it. The compare stage cannot wait for the descriptor cache's candidate queue,
