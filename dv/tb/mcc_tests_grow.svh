@@ -102,6 +102,13 @@
   // every line of the segment reads back
   task automatic grow_finish(string label, int count, ref bit [511:0] data[3],
                              ref mcc_axi_txn txns[3], input longint unsigned start);
+    grow_finish_some(label, count, data, txns, start, 1'b1);
+  endtask
+
+  // The same, with the placement checked only when every line was in the set
+  task automatic grow_finish_some(string label, int count, ref bit [511:0] data[3],
+                                  ref mcc_axi_txn txns[3], input longint unsigned start,
+                                  input bit all_last);
     bit [511:0]  line;
     bit [1:0]    resp;
     bit [31:0]   growing;
@@ -118,7 +125,7 @@
       fail($sformatf("%s: %0d repacks of segment 0 for %0d growing writes, expected one", label,
                      grow_repacks, count));
     growing = (32'd1 << count) - 1;
-    grow_check_last(label, growing);
+    if (all_last) grow_check_last(label, growing);
     grow_expect_parked(0, {label, ": after the writes"});
     for (int index = 0; index < 8; index++) begin
       read_wait({29'd0, 5'(index), 6'd0}, line, resp);
@@ -234,6 +241,50 @@
   endtask
 
   // ==========================================================================
+  // A growing line that joins the engine's set
+  // ==========================================================================
+
+  // The engine is idle, so the first growing write's candidate is taken at
+  // once and the segment locked. The second write follows after a swept
+  // delay. When it parks before the lock and its candidate reaches the engine
+  // before the ranking, its line joins the engine's set and goes last too.
+  // Otherwise it merges into the lock or retries after the repack. Every
+  // delay needs one repack, and some delay must take the join.
+  task automatic t_grow_engine_join();
+    int delays[8] = '{0, 2, 4, 6, 8, 12, 16, 24};
+    int joins_all = 0;
+    foreach (delays[run]) begin
+      bit [511:0]      data[3];
+      mcc_axi_txn      txns[3];
+      longint unsigned start;
+      int              joins = 0;
+      bit              stop = 1'b0;
+      string           label = $sformatf("second growing write after %0d cycles", delays[run]);
+      grow_setup(0);
+      grow_probe(29'd0);
+      fork
+        while (!stop) begin
+          @(posedge clk);
+          if (u_dut.u_space_mgr.u_recomp.merge_take) joins++;
+        end
+      join_none
+      start   = cycle;
+      data[0] = make_line(3);
+      txns[0] = write_line(8'd1, {29'd0, 5'd0, 6'd0}, data[0]);
+      repeat (delays[run]) @(posedge clk);
+      data[1] = make_line(3);
+      txns[1] = write_line(8'd2, {29'd0, 5'd1, 6'd0}, data[1]);
+      grow_finish_some(label, 2, data, txns, start, 1'b0);
+      stop = 1'b1;
+      if (joins != 0) grow_check_last(label, 32'b11);
+      note($sformatf("GROWJOIN %0d %s: %0d lines joined the engine's set", cycle, label, joins));
+      joins_all += joins;
+      grow_audit(label);
+    end
+    if (joins_all == 0) fail("no growing line joined the engine's set at any delay");
+  endtask
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
@@ -243,6 +294,7 @@
       "grow_two_parked":   t_grow_two_parked();
       "grow_three_parked": t_grow_three_parked();
       "grow_queue_full":   t_grow_queue_full();
+      "grow_engine_join":  t_grow_engine_join();
       default:             found = 1'b0;
     endcase
   endtask
