@@ -55,6 +55,9 @@ rtl/mcc_sm_recomp.sv
 rtl/mcc_sm_stack.sv
 rtl/mcc_space_mgr.sv
 rtl/mcc_tp_alloc.sv
+rtl/mcc_tp_bc_open.sv
+rtl/mcc_tp_bc_groups.sv
+rtl/mcc_tp_bc_read.sv
 rtl/mcc_tp_burst_check.sv
 rtl/mcc_tp_line_check.sv
 rtl/mcc_tp_oldest.sv

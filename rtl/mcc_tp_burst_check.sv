@@ -1,5 +1,5 @@
 // ============================================================================
-// mcc_tp_burst_check.sv : storage burst ownership and write groups
+// mcc_tp_burst_check.sv : storage burst ownership and entry table
 // ============================================================================
 
 module mcc_tp_burst_check
@@ -58,10 +58,6 @@ module mcc_tp_burst_check
     output logic [ENTRIES-1:0][     ENTRIES-1:0] o_wait
 );
 
-  localparam int IDLE_SEAL = 8;
-  localparam int IDLE_W = $clog2(IDLE_SEAL);
-  localparam int MEMBER_W = $bits(group_member_t);
-  localparam int BODY_W = $bits(grp_body_t);
 
   function automatic logic [GRANULES-1:0] gran_mask(input logic [2:0] gran,
                                                     input logic [GRAN_W-1:0] size);
@@ -153,50 +149,29 @@ module mcc_tp_burst_check
   assign kind_read  = bop_take && (i_bop.kind == BOP_READ);
   assign bop_own    = gran_mask(i_bop.gran, i_bop.size);
 
+
   // ==========================================================================
   // Open group
   // ==========================================================================
 
-  logic                                  og_valid_r;
-  logic                                  og_full_r;
-  logic                                  og_scrub_r;
-  logic                                  og_upd_r;
-  logic [       ENT_W-1:0]               og_lead_r;
-  logic [BURST_ADDR_W-1:0]               og_burst_r;
-  logic [    GRANULES-1:0]               og_mask_r;
-  logic [             3:0]               og_count_r;
-  logic [   GROUP_MAX-1:0][MEMBER_W-1:0] og_member_r;
-  logic [    GRANULES-1:0]               og_live_r;
-  logic [    GRANULES-1:0]               og_poison_r;
-  logic [      IDLE_W-1:0]               og_idle_r;
-
-  logic                                  join_group;
-  logic                                  new_group;
-  logic [    GRANULES-1:0]               join_mask;
-  logic                                  join_full;
-  logic                                  new_full;
-  logic                                  seal_other;
-  logic                                  seal_open;
-
-  // A full group is sealed in the next cycle, once its last result's masks
-  // have arrived, so at most one group is sealed per cycle
-  assign join_group = kind_write && og_valid_r && !og_full_r && (og_burst_r == i_bop.burst);
-  assign new_group = (kind_write && !join_group) || kind_scrub;
-  assign join_mask = og_mask_r | bop_own;
-  assign join_full = (join_mask == '1) || (og_count_r == 4'(GROUP_MAX - 1));
-  assign new_full = kind_scrub || (bop_own == '1);
+  logic                         join_group;
+  logic                         new_group;
+  logic          [GRANULES-1:0] join_mask;
+  logic                         seal_open;
+  logic                         og_valid;
+  logic          [   ENT_W-1:0] og_lead;
+  grp_body_t                    og_body;
+  group_member_t                new_member;
 
   assign arrive = kind_read || new_group;
   assign arrive_writer = new_group;
 
-  // Seal the open group on another write or scrub, on a read of its own
-  // burst, or after a spell without members. Reads of other bursts pass it,
-  // because the host interleaves them with writes and would split every group.
-  assign seal_other = bop_take && !join_group
-                   && (kind_write || kind_scrub || (kind_read && i_bop.burst == og_burst_r));
-  assign seal_open  = og_valid_r
-                   && (seal_other || og_full_r
-                    || (!join_group && og_idle_r == IDLE_W'(IDLE_SEAL - 1)));
+  always_comb begin
+    new_member      = '0;
+    new_member.slot = i_bop.slot;
+    new_member.gran = i_bop.gran;
+    new_member.size = i_bop.size;
+  end
 
   // ==========================================================================
   // Masks one cycle after the result
@@ -223,10 +198,8 @@ module mcc_tp_burst_check
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       arr_read_r <= 1'b0;
-      og_upd_r   <= 1'b0;
     end else begin
       arr_read_r <= kind_read;
-      og_upd_r   <= join_group || new_group;
     end
   end
 
@@ -245,234 +218,42 @@ module mcc_tp_burst_check
 
   assign read_ignore = arr_beside_r ? ~arr_own_r : (bop_mask_r.poison | arr_widen_r);
 
-  // Open group masks, with the last member's result applied
-  logic [GRANULES-1:0] og_live;
-  logic [GRANULES-1:0] og_poison;
-
-  assign og_live = og_upd_r ? (bop_mask_r.live & ~og_mask_r) : og_live_r;
-  assign og_poison = og_upd_r ? ((bop_mask_r.poison | arr_widen_r | arr_mark_r) & ~og_mask_r)
-                              : og_poison_r;
-
-  group_member_t new_member;
-
-  always_comb begin
-    new_member      = '0;
-    new_member.slot = i_bop.slot;
-    new_member.gran = i_bop.gran;
-    new_member.size = i_bop.size;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      og_valid_r <= 1'b0;
-      og_full_r  <= 1'b0;
-      og_idle_r  <= '0;
-    end else begin
-      if (seal_open) begin
-        og_valid_r <= 1'b0;
-        og_full_r  <= 1'b0;
-      end
-      if (join_group) begin
-        og_full_r <= join_full;
-      end
-      if (join_group || new_group) begin
-        og_idle_r <= '0;
-      end else if (og_valid_r) begin
-        og_idle_r <= og_idle_r + 1'b1;
-      end
-      if (new_group) begin
-        og_valid_r <= 1'b1;
-        og_full_r  <= new_full;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    og_live_r   <= og_live;
-    og_poison_r <= og_poison;
-    if (new_group) begin
-      og_lead_r   <= bop_entry;
-      og_burst_r  <= i_bop.burst;
-      og_scrub_r  <= kind_scrub;
-      og_mask_r   <= kind_scrub ? '0 : bop_own;
-      og_count_r  <= kind_scrub ? 4'd0 : 4'd1;
-      og_member_r <= '0;
-      if (!kind_scrub) begin
-        og_member_r[0] <= MEMBER_W'(new_member);
-      end
-    end else if (join_group) begin
-      og_mask_r                    <= join_mask;
-      og_count_r                   <= og_count_r + 1'b1;
-      og_member_r[og_count_r[2:0]] <= MEMBER_W'(new_member);
-    end
-  end
-
-  // ==========================================================================
-  // Group state under the leader's slot
-  // ==========================================================================
-
-  logic [ENTRIES-1:0]               lead_r;
-  logic [ENTRIES-1:0]               sealed_r;
-  logic [ENTRIES-1:0][GRANULES-1:0] gmask_r;
-  logic [ENTRIES-1:0][GRANULES-1:0] gadd_r;
-  logic [ENTRIES-1:0][   SEG_W-1:0] gseg_r;
-  logic [ENTRIES-1:0][SBURST_W-1:0] gsburst_r;
-  logic [ENTRIES-1:0]               gmark;
-
-  // Waiting groups take a mark of their burst with its done pulse, since
-  // none of them can be granted while the marking group owns the burst
-  for (genvar e = 0; e < ENTRIES; e++) begin : g_gmark
-    assign gmark[e] = i_mark_done && lead_r[e] && !sent_r[e] && (burst_r[e] == i_mark_burst)
-                   && (gseg_r[e] == i_mark_seg) && (gsburst_r[e] == i_mark_sburst);
-  end
-
-  for (genvar e = 0; e < ENTRIES; e++) begin : g_group
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        lead_r[e]   <= 1'b0;
-        sealed_r[e] <= 1'b0;
-      end else if (new_group && bop_entry == ENT_W'(e)) begin
-        lead_r[e]   <= 1'b1;
-        sealed_r[e] <= 1'b0;
-      end else if (release_vec[e]) begin
-        lead_r[e]   <= 1'b0;
-        sealed_r[e] <= 1'b0;
-      end else if (seal_open && og_lead_r == ENT_W'(e)) begin
-        sealed_r[e] <= 1'b1;
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (new_group && bop_entry == ENT_W'(e)) begin
-        gmask_r[e]   <= kind_scrub ? '0 : bop_own;
-        gadd_r[e]    <= '0;
-        gseg_r[e]    <= i_bop.seg;
-        gsburst_r[e] <= i_bop.sburst;
-      end else begin
-        if (join_group && og_lead_r == ENT_W'(e)) begin
-          gmask_r[e] <= join_mask;
-        end
-        if (gmark[e]) begin
-          gadd_r[e] <= gadd_r[e] | (i_mark_gran & ~gmask_r[e]);
-        end
-      end
-    end
-  end
-
-  // Sealed group bodies, written once at the seal and read at the handoff.
-  // Host slots keep theirs in a RAM, and the scrub slot, the only reserved
-  // slot that leads groups, in a register.
-  localparam int SCRUB_ENTRY = TRACKERS + RSV_SCRUB;
-
-  grp_body_t               og_body;
-  grp_body_t               body_rd;
-  grp_body_t               scrub_body_r;
-  logic                    grp_load;
-  logic                    seal_host;
-  logic                    seal_scrub;
-
-  logic      [ENTRIES-1:0] grp_cand;
-  logic      [  ENT_W-1:0] grp_idx;
-  logic                    grp_any;
-  logic                    grp_host;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic      [FIRST_IDX:0] grp_first;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_comb begin
-    og_body           = '0;
-    og_body.count     = og_count_r;
-    og_body.member    = og_member_r;
-    og_body.live      = og_live;
-    og_body.poison    = og_poison;
-    og_body.need_read = og_scrub_r || (og_live != '0);
-  end
-
-  assign seal_host  = seal_open && (32'(og_lead_r) < TRACKERS);
-  assign seal_scrub = seal_open && (og_lead_r == ENT_W'(SCRUB_ENTRY));
-  assign grp_host   = (32'(grp_idx) < TRACKERS);
-
-  mcc_ram_1r1w #(
-      .DEPTH(TRACKERS),
-      .WIDTH(BODY_W)
-  ) u_body (
-      .i_clk  (i_clk),
-      .i_we   (seal_host),
-      .i_waddr(og_lead_r[HSLOT_W-1:0]),
-      .i_wdata(og_body),
-      .i_re   (grp_load && grp_host),
-      .i_raddr(grp_idx[HSLOT_W-1:0]),
-      .o_rdata(body_rd)
+  mcc_tp_bc_open #(
+      .TRACKERS(TRACKERS)
+  ) u_open (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_take     (bop_take),
+      .i_write    (kind_write),
+      .i_scrub    (kind_scrub),
+      .i_read     (kind_read),
+      .i_burst    (i_bop.burst),
+      .i_entry    (bop_entry),
+      .i_own      (bop_own),
+      .i_member   (new_member),
+      .i_live     (bop_mask_r.live),
+      .i_poison   (bop_mask_r.poison | arr_widen_r | arr_mark_r),
+      .o_join     (join_group),
+      .o_new      (new_group),
+      .o_join_mask(join_mask),
+      .o_seal     (seal_open),
+      .o_valid    (og_valid),
+      .o_lead     (og_lead),
+      .o_body     (og_body)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (seal_scrub) begin
-      scrub_body_r <= og_body;
-    end
-  end
 
   // ==========================================================================
   // Entry table update
   // ==========================================================================
 
-  logic [ENTRIES-1:0] ds_cand;
-  logic [  ENT_W-1:0] ds_idx;
-  logic               ds_any;
-  logic               ds_free;
-  logic               ds_fast;
-  logic               ds_load;
-  logic               ds_arr_wait;
-  logic               pick_valid_nxt;
-  logic               pick_valid_r;
-  logic [HSLOT_W-1:0] pick_idx_nxt;
-  logic [HSLOT_W-1:0] pick_idx_r;
-
-  // Only host slots read lines, and the order matrix ranks them by
-  // allocation, so a slot taken again after a younger one goes after it
-  assign ds_cand = granted & ~writer_r & ~issued_r;
-
-  // The matrix's pick is registered and loads the request a cycle later.
-  // The slot loaded now leaves the set, so the next pick is the next oldest.
-  always_comb begin
-    o_ds_cand = ds_cand[TRACKERS-1:0];
-    if (pick_valid_r && ds_free) begin
-      o_ds_cand[pick_idx_r] = 1'b0;
-    end
-  end
-
-  // A registered pick that was taken or released in between loses its cycle
-  assign ds_any = pick_valid_r && ds_cand[ENT_W'(pick_idx_r)];
-  assign ds_idx = ENT_W'(pick_idx_r);
+  logic             ds_issue;
+  logic [ENT_W-1:0] ds_issue_idx;
+  logic             ds_issue_arrival;
+  logic             grp_load;
+  logic [ENT_W-1:0] grp_idx;
 
   if (ENTRIES > FIRST_W) begin : g_width_check
     $error("the encoder is narrower than the entry table");
-  end
-
-  assign ds_free = !o_ds_valid || i_ds_ready;
-  assign ds_fast = kind_read && (ds_cand == '0);
-  assign ds_load = ds_free && (ds_any || ds_fast);
-
-  // A read that arrives behind no other waiting read is the next pick
-  assign ds_arr_wait = kind_read && !(ds_fast && ds_free);
-
-  always_comb begin
-    pick_valid_nxt = i_ds_pick_valid;
-    pick_idx_nxt   = i_ds_pick_idx;
-    if (!i_ds_pick_valid && ds_arr_wait) begin
-      pick_valid_nxt = 1'b1;
-      pick_idx_nxt   = i_bop.slot[HSLOT_W-1:0];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pick_valid_r <= 1'b0;
-      pick_idx_r   <= '0;
-    end else begin
-      pick_valid_r <= pick_valid_nxt;
-      pick_idx_r   <= pick_idx_nxt;
-    end
   end
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
@@ -486,7 +267,7 @@ module mcc_tp_burst_check
         if (arrive && bop_entry == ENT_W'(e)) begin
           hold_r[e]   <= 1'b1;
           writer_r[e] <= arrive_writer;
-          issued_r[e] <= ds_fast && ds_free;
+          issued_r[e] <= ds_issue_arrival;
           sent_r[e]   <= 1'b0;
         end else if (release_vec[e]) begin
           hold_r[e]   <= 1'b0;
@@ -494,7 +275,7 @@ module mcc_tp_burst_check
           issued_r[e] <= 1'b0;
           sent_r[e]   <= 1'b0;
         end else begin
-          if (ds_load && ds_any && ds_idx == ENT_W'(e)) begin
+          if (ds_issue && ds_issue_idx == ENT_W'(e)) begin
             issued_r[e] <= 1'b1;
           end
           if (grp_load && grp_idx == ENT_W'(e)) begin
@@ -519,150 +300,77 @@ module mcc_tp_burst_check
   // Line read requests
   // ==========================================================================
 
-  ds_req_t                    ds_req_nxt;
-  ds_req_t                    ds_req_r;
-  logic                       ds_fast_r;
-
-  logic    [BURST_ADDR_W-1:0] ds_burst;
-  logic    [       AGE_W-1:0] ds_age;
-  logic    [    GRANULES-1:0] ds_ignore;
-
-  // A read that arrived in the last cycle has its ignore mask only now
-  always_comb begin
-    ds_burst  = '0;
-    ds_age    = '0;
-    ds_ignore = '0;
-    for (int e = 0; e < TRACKERS; e++) begin
-      if (ds_idx == ENT_W'(e)) begin
-        ds_burst  = burst_r[e];
-        ds_age    = age_r[e];
-        ds_ignore = ignore_r[e];
-      end
-    end
-    if (arr_read_r && arr_entry_r == ds_idx) begin
-      ds_ignore = read_ignore;
-    end
-  end
-
-  always_comb begin
-    ds_req_nxt            = '0;
-    ds_req_nxt.write      = 1'b0;
-    ds_req_nxt.tag.kind   = TAG_LINE;
-    ds_req_nxt.background = 1'b0;
-    if (ds_any) begin
-      ds_req_nxt.burst     = ds_burst;
-      ds_req_nxt.tag.index = TAG_IDX_W'(ds_idx);
-      ds_req_nxt.age       = ds_age;
-      ds_req_nxt.ignore    = ds_ignore;
-    end else begin
-      ds_req_nxt.burst     = i_bop.burst;
-      ds_req_nxt.tag.index = TAG_IDX_W'(i_bop.slot);
-      ds_req_nxt.age       = i_bop.age;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_ds_valid <= 1'b0;
-      ds_fast_r  <= 1'b0;
-    end else begin
-      ds_fast_r <= ds_load && !ds_any;
-      if (ds_free) begin
-        o_ds_valid <= ds_any || ds_fast;
-      end
-    end
-  end
-
-  // A read granted at arrival takes its ignore mask in the cycle after
-  always_ff @(posedge i_clk) begin
-    if (ds_load) begin
-      ds_req_r <= ds_req_nxt;
-    end else if (ds_fast_r) begin
-      ds_req_r.ignore <= read_ignore;
-    end
-  end
-
-  always_comb begin
-    o_ds_req = ds_req_r;
-    if (ds_fast_r) begin
-      o_ds_req.ignore = read_ignore;
-    end
-  end
+  mcc_tp_bc_read #(
+      .TRACKERS(TRACKERS)
+  ) u_read (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_read         (kind_read),
+      .i_bop_burst    (i_bop.burst),
+      .i_bop_slot     (i_bop.slot),
+      .i_bop_age      (i_bop.age),
+      .i_arr_read     (arr_read_r),
+      .i_arr_entry    (arr_entry_r),
+      .i_read_ignore  (read_ignore),
+      .i_hold         (hold_r),
+      .i_granted      (granted),
+      .i_writer       (writer_r),
+      .i_issued       (issued_r),
+      .i_burst        (burst_r),
+      .i_age          (age_r),
+      .i_ignore       (ignore_r),
+      .o_issue        (ds_issue),
+      .o_issue_idx    (ds_issue_idx),
+      .o_issue_arrival(ds_issue_arrival),
+      .o_ds_cand      (o_ds_cand),
+      .i_ds_pick_valid(i_ds_pick_valid),
+      .i_ds_pick_idx  (i_ds_pick_idx),
+      .o_ds_valid     (o_ds_valid),
+      .i_ds_ready     (i_ds_ready),
+      .o_ds_req       (o_ds_req)
+  );
 
   // ==========================================================================
-  // Group output
+  // Write groups
   // ==========================================================================
 
-  logic [BURST_ADDR_W-1:0] hdr_burst_r;
-  logic [       SEG_W-1:0] hdr_seg_r;
-  logic [    SBURST_W-1:0] hdr_sburst_r;
-  logic [       AGE_W-1:0] hdr_age_r;
-  logic [    GRANULES-1:0] hdr_add_r;
-  logic                    hdr_host_r;
-  logic [BURST_ADDR_W-1:0] grp_burst;
-  logic [       SEG_W-1:0] grp_seg;
-  logic [    SBURST_W-1:0] grp_sburst;
-  logic [       AGE_W-1:0] grp_age;
-  logic [    GRANULES-1:0] grp_add;
+  logic [ENTRIES-1:0] lead_r;
+  logic [ENTRIES-1:0] sealed_r;
 
-  assign grp_cand  = sealed_r & granted & ~sent_r;
-  assign grp_first = first_one(FIRST_W'(grp_cand));
-  assign grp_any   = grp_first[FIRST_IDX];
-  assign grp_idx   = ENT_W'(grp_first[FIRST_IDX-1:0]);
-  assign grp_load  = grp_any && (!o_grp_valid || i_grp_ready);
-
-  always_comb begin
-    grp_burst  = '0;
-    grp_seg    = '0;
-    grp_sburst = '0;
-    grp_age    = '0;
-    grp_add    = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (grp_idx == ENT_W'(e)) begin
-        grp_burst  = burst_r[e];
-        grp_seg    = gseg_r[e];
-        grp_sburst = gsburst_r[e];
-        grp_age    = age_r[e];
-        grp_add    = gadd_r[e] & ~gmask_r[e];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_grp_valid <= 1'b0;
-    end else if (!o_grp_valid || i_grp_ready) begin
-      o_grp_valid <= grp_any;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (grp_load) begin
-      hdr_burst_r  <= grp_burst;
-      hdr_seg_r    <= grp_seg;
-      hdr_sburst_r <= grp_sburst;
-      hdr_age_r    <= grp_age;
-      hdr_add_r    <= grp_add;
-      hdr_host_r   <= grp_host;
-    end
-  end
-
-  grp_body_t body_out;
-
-  assign body_out = hdr_host_r ? body_rd : scrub_body_r;
-
-  always_comb begin
-    o_grp           = '0;
-    o_grp.burst     = hdr_burst_r;
-    o_grp.count     = body_out.count;
-    o_grp.member    = body_out.member;
-    o_grp.live      = body_out.live;
-    o_grp.poison    = body_out.poison | hdr_add_r;
-    o_grp.need_read = body_out.need_read;
-    o_grp.seg       = hdr_seg_r;
-    o_grp.sburst    = hdr_sburst_r;
-    o_grp.age       = hdr_age_r;
-  end
+  mcc_tp_bc_groups #(
+      .TRACKERS(TRACKERS)
+  ) u_groups (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_new        (new_group),
+      .i_entry      (bop_entry),
+      .i_scrub      (kind_scrub),
+      .i_own        (bop_own),
+      .i_seg        (i_bop.seg),
+      .i_sburst     (i_bop.sburst),
+      .i_join       (join_group),
+      .i_join_mask  (join_mask),
+      .i_seal       (seal_open),
+      .i_lead       (og_lead),
+      .i_body       (og_body),
+      .i_release    (release_vec),
+      .i_granted    (granted),
+      .i_sent       (sent_r),
+      .i_burst      (burst_r),
+      .i_age        (age_r),
+      .i_mark_done  (i_mark_done),
+      .i_mark_seg   (i_mark_seg),
+      .i_mark_sburst(i_mark_sburst),
+      .i_mark_burst (i_mark_burst),
+      .i_mark_gran  (i_mark_gran),
+      .o_load       (grp_load),
+      .o_load_idx   (grp_idx),
+      .o_grp_valid  (o_grp_valid),
+      .i_grp_ready  (i_grp_ready),
+      .o_grp        (o_grp),
+      .o_lead       (lead_r),
+      .o_sealed     (sealed_r)
+  );
 
   assign o_hold    = hold_r;
   assign o_granted = granted;
@@ -706,39 +414,12 @@ module mcc_tp_burst_check
   a_release_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_line_rel_valid && i_brel_valid |-> i_line_rel_slot != i_brel_slot);
-  a_ds_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ds_valid && !i_ds_ready |=> o_ds_valid && $stable(
-      o_ds_req
-  ));
-  a_grp_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_grp_valid && !i_grp_ready |=> o_grp_valid && $stable(
-      o_grp
-  ));
   a_sealed_lead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (sealed_r & ~(lead_r & hold_r & writer_r)) == '0);
   a_open_group_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    og_valid_r |-> hold_r[og_lead_r] && lead_r[og_lead_r] && !sealed_r[og_lead_r]);
-  a_group_leader_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    new_group |-> (32'(bop_entry) < TRACKERS) || (bop_entry == ENT_W'(SCRUB_ENTRY)));
-  a_scrub_body_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    seal_scrub |-> !(o_grp_valid && !hdr_host_r));
-  a_join_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    join_group |-> !new_group && og_count_r < 4'(GROUP_MAX));
-  for (genvar e = 0; e < ENTRIES; e++) begin : g_mark_check
-    a_group_takes_mark :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) gmark[e] |=> lead_r[e] && (($past(
-        i_mark_gran
-    ) & ~$past(
-        gmask_r[e]
-    ) & ~gadd_r[e]) == '0));
-  end
+    og_valid |-> hold_r[og_lead] && lead_r[og_lead] && !sealed_r[og_lead]);
 
   // Reads that can land after a rewrite of their burst
   logic [ENTRIES-1:0][GRANULES-1:0] own_r;
@@ -767,20 +448,6 @@ module mcc_tp_burst_check
 
   a_read_beside_writer_ignore :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ignore_short == '0);
-  a_ds_host_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ds_cand[ENTRIES-1:TRACKERS] == '0);
-  a_ds_pick_cand :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_ds_pick_valid == (o_ds_cand != '0)) && (!i_ds_pick_valid || o_ds_cand[i_ds_pick_idx]));
-  a_ds_arr_host :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ds_arr_wait |-> 32'(bop_entry) < TRACKERS);
-  // The registered pick stays a candidate unless this check issued it
-  a_ds_pick_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pick_valid_r && !ds_any |-> issued_r[ENT_W'(pick_idx_r)] || !hold_r[ENT_W'(pick_idx_r)]);
-  a_ds_ignore_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ds_valid && !ds_fast_r |-> o_ds_req.ignore == ignore_r[ENT_W'(o_ds_req.tag.index)]);
 `endif
 
 endmodule

@@ -9,6 +9,9 @@ rtl/mcc_tp_oldest.sv
 rtl/mcc_tp_wish.sv
 rtl/mcc_tp_line_check.sv
 rtl/mcc_tp_park_read.sv
+rtl/mcc_tp_bc_open.sv
+rtl/mcc_tp_bc_groups.sv
+rtl/mcc_tp_bc_read.sv
 rtl/mcc_tp_burst_check.sv
 rtl/mcc_tracker_pool.sv
 dv/unit/tracker/tp_codec_models.sv
