@@ -81,7 +81,7 @@ FULL_DIR   := $(SYN_BUILD)/full
 LAYOUT_DIR := $(SYN_BUILD)/layout
 
 .PHONY: synth synth-unit pnr synth-layout layout-units eqcheck gate-reset gate-test ram-map \
-        pnr-summary
+        pnr-summary eq-rtl
 
 # Steps leave their files for the summary and for reruns of single units
 .SECONDARY:
@@ -336,3 +336,37 @@ pnr-summary:
 	@printf 'RAM macro mapping %s\n' "$$(test -f $(GATE_DIR)/ram_map.done && echo ok || echo FAIL)"
 	@printf 'gate-level reset from X %s\n' "$$(test -f $(GATE_DIR)/reset.done && echo ok || echo FAIL)"
 	@printf 'gate-level test $(GATE_TEST) %s\n' "$$(test -f $(GATE_DIR)/test.done && echo ok || echo FAIL)"
+
+# -----------------------------------------------------------------------------
+# One unit's RTL against the same unit at an earlier revision
+# -----------------------------------------------------------------------------
+
+# For a change meant to keep behaviour, such as a split into modules: the
+# earlier revision's RTL is the golden reference, and the current RTL,
+# synthesized flat, the candidate. Parameters keep the body RAMs under the
+# register-array limit, so no macro is needed.
+EQ_RTL_UNIT   ?= mcc_tp_burst_check
+EQ_RTL_BASE   ?= HEAD~1
+EQ_RTL_PARAMS ?= TRACKERS=16
+EQ_RTL_DIR    := $(SYN_BUILD)/eq_rtl/$(EQ_RTL_UNIT)
+EQ_RTL_LIBS   := $(SLOW_CELL_LIBS)
+
+eq-rtl:
+	rm -rf $(EQ_RTL_DIR)
+	mkdir -p $(EQ_RTL_DIR)/in $(EQ_RTL_DIR)/base
+	git archive $(EQ_RTL_BASE) rtl | tar -xf - -C $(EQ_RTL_DIR)/base
+	cd $(EQ_RTL_DIR)/base && $(SYNTH) ref --top $(EQ_RTL_UNIT) $(addprefix -G ,$(EQ_RTL_PARAMS)) \
+	  $(addprefix --lib ,$(EQ_RTL_LIBS)) -o $(EQ_RTL_DIR)/in/golden.v \
+	  --findings $(EQ_RTL_DIR)/golden.found -f $(RTL_F) > $(EQ_RTL_DIR)/golden.log 2>&1 \
+	  || { tail -20 $(EQ_RTL_DIR)/golden.log; exit 1; }
+	test -f $(EQ_RTL_DIR)/in/golden.v.boxes || touch $(EQ_RTL_DIR)/in/golden.v.boxes
+	$(SYNTH) --top $(EQ_RTL_UNIT) $(addprefix -G ,$(EQ_RTL_PARAMS)) $(addprefix --lib ,$(EQ_RTL_LIBS)) \
+	  --threads 2 --same-polarity $(addprefix --dont-use ,$(SYN_DONT_USE)) \
+	  -o $(EQ_RTL_DIR)/in/candidate.v -f $(RTL_F) > $(EQ_RTL_DIR)/candidate.log 2>&1 \
+	  || { tail -20 $(EQ_RTL_DIR)/candidate.log; exit 1; }
+	grep -h "FLOW-040" $(EQ_RTL_DIR)/candidate.log
+	sed -e 's|@TOP@|$(EQ_RTL_UNIT)|g' -e 's|@LIBS@|$(subst $(space),$(comma) ,$(strip $(EQ_RTL_LIBS)))|g' \
+	  tools/eqcheck/rtl_unit.yaml > $(EQ_RTL_DIR)/job.yaml
+	cd $(EQ_RTL_DIR) && $(EQCHECK) --config job.yaml > eq.log 2>&1; \
+	  status=$$?; tail -2 $(EQ_RTL_DIR)/eq.log; \
+	  echo "$(EQ_RTL_UNIT) against $(EQ_RTL_BASE): $(EQCHECK) exit $$status"; test $$status -eq 0
