@@ -753,8 +753,12 @@ Completion  one group   Picks a group whose B has returned, waits for its mark, 
                         o_done for each member and o_brel with the leader's done
 ==========  ==========  ==============================================================
 
-The read issue and the build share the downstream request register and take
-turns when both wait. The write's data is copied into a register of its own
+A group whose read finds no other read waiting and the read stage free enters
+the stage in the cycle after it is taken, with the read fields of the group
+itself, because the state RAM is written in that same cycle. A B that finds no
+other B waiting and the completion stage free enters that stage in the same
+way, so neither waits a cycle in the pending flags. The read issue and the
+build share the downstream request register and take turns when both wait. The write's data is copied into a register of its own
 when the write is loaded, so the next group is picked in the same cycle, and
 a group of n members without a read takes n + 2 cycles of the build. The
 build reads the landed burst through the read buffer port of the

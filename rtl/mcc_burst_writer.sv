@@ -309,6 +309,15 @@ module mcc_burst_writer
   logic              rs_valid_r;
   logic [GIDX_W-1:0] rs_gidx_r;
   logic              rs_take;
+  logic              rs_direct;
+  logic              rs_direct_r;
+  bw_rd_t            rs_direct_data_r;
+  bw_rd_t            rs_data;
+
+  // A read that finds no other waiting and the stage free enters the stage
+  // at once, from the group itself, because the state RAM is written in the
+  // same cycle
+  assign rs_direct = grp_fire && i_grp.need_read && !rq_any && (!rs_valid_r || rs_take);
 
   // Groups whose read waits for issue
   always_ff @(posedge i_clk) begin
@@ -318,7 +327,7 @@ module mcc_burst_writer
       if (rq_pop) begin
         rd_pend_r[rq_gidx] <= 1'b0;
       end
-      if (grp_fire && i_grp.need_read) begin
+      if (grp_fire && i_grp.need_read && !rs_direct) begin
         rd_pend_r[grp_gidx] <= 1'b1;
       end
     end
@@ -342,9 +351,11 @@ module mcc_burst_writer
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rs_valid_r <= 1'b0;
-    end else if (rq_pop) begin
-      rs_valid_r <= 1'b1;
+      rs_valid_r  <= 1'b0;
+      rs_direct_r <= 1'b0;
+    end else if (rq_pop || rs_direct) begin
+      rs_valid_r  <= 1'b1;
+      rs_direct_r <= rs_direct;
     end else if (rs_take) begin
       rs_valid_r <= 1'b0;
     end
@@ -353,8 +364,13 @@ module mcc_burst_writer
   always_ff @(posedge i_clk) begin
     if (rq_pop) begin
       rs_gidx_r <= rq_gidx;
+    end else if (rs_direct) begin
+      rs_gidx_r        <= grp_gidx;
+      rs_direct_data_r <= grp_rd;
     end
   end
+
+  assign rs_data = rs_direct_r ? rs_direct_data_r : rs_rdata;
 
   // ==========================================================================
   // Read landing
@@ -678,11 +694,11 @@ module mcc_burst_writer
       ds_req_r.tag.kind  <= TAG_RMW;
       if (load_rd) begin
         ds_req_r.write      <= 1'b0;
-        ds_req_r.burst      <= rs_rdata.burst;
+        ds_req_r.burst      <= rs_data.burst;
         ds_req_r.tag.index  <= TAG_IDX_W'(gidx_slot(rs_gidx_r));
         ds_req_r.background <= (rs_gidx_r == SCRUB_IDX);
-        ds_req_r.age        <= rs_rdata.age;
-        ds_req_r.ignore     <= rs_rdata.ignore;
+        ds_req_r.age        <= rs_data.age;
+        ds_req_r.ignore     <= rs_data.ignore;
         ds_wdata_r          <= '0;
       end else begin
         ds_req_r.write      <= 1'b1;
@@ -843,6 +859,12 @@ module mcc_burst_writer
   logic              d_scrub;
   logic [GROUP_MAX-1:0][SLOT_W-1:0] d_slots;
 
+  logic              d_direct;
+
+  // A B that finds no other waiting and the stage free enters the stage at
+  // once
+  assign d_direct = b_rsp && !dq_any && (!d_valid_r || release_grp);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       b_pend_r <= '0;
@@ -850,7 +872,7 @@ module mcc_burst_writer
       if (dq_pop) begin
         b_pend_r[dq_gidx] <= 1'b0;
       end
-      if (b_rsp) begin
+      if (b_rsp && !d_direct) begin
         b_pend_r[rsp_gidx] <= 1'b1;
       end
     end
@@ -874,8 +896,8 @@ module mcc_burst_writer
   );
 
   assign dq_pop   = dq_any && (!d_valid_r || release_grp);
-  assign ds_re    = dq_pop;
-  assign ds_raddr = dq_gidx;
+  assign ds_re    = dq_pop || d_direct;
+  assign ds_raddr = dq_pop ? dq_gidx : rsp_gidx;
   assign d_scrub  = (ds_rdata.count == '0);
 
   // The head waits until the mark of its poisoned neighbours is visible
@@ -899,7 +921,7 @@ module mcc_burst_writer
       d_valid_r <= 1'b0;
       d_idx_r   <= '0;
     end else begin
-      if (dq_pop) begin
+      if (dq_pop || d_direct) begin
         d_valid_r <= 1'b1;
         d_idx_r   <= '0;
       end else if (release_grp) begin
@@ -914,6 +936,9 @@ module mcc_burst_writer
     if (dq_pop) begin
       d_gidx_r <= dq_gidx;
       d_err_r  <= bit_at(b_err_r, dq_gidx);
+    end else if (d_direct) begin
+      d_gidx_r <= rsp_gidx;
+      d_err_r  <= i_rsp.bus_error;
     end
   end
 
@@ -1019,6 +1044,12 @@ module mcc_burst_writer
 
   a_rsp_owner : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rd_rsp |-> busy_r[rsp_gidx] && rd_wait_r[rsp_gidx]);
+
+  a_read_direct : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rs_direct |-> !rq_pop && !rd_pend_r[grp_gidx]);
+
+  a_done_direct : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    d_direct |-> !dq_pop && !b_pend_r[rsp_gidx]);
 
   a_b_owner : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     b_rsp |-> busy_r[rsp_gidx] && wr_wait_r[rsp_gidx] && !rd_wait_r[rsp_gidx]);
