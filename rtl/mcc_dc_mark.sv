@@ -70,6 +70,7 @@ module mcc_dc_mark
   output logic [SEG_W-1:0]        o_rd_seg,
   output logic [AGE_W-1:0]        o_rd_age,
   input  logic                    i_rd_take,
+  output logic                    o_rd_busy,
   input  logic                    i_rd_data,
   input  logic                    i_rd_bad,
   output logic                    o_push_valid,
@@ -378,6 +379,7 @@ module mcc_dc_mark
   assign o_rd_valid   = (state_r == K_READ);
   assign o_rd_seg     = seg_r;
   assign o_rd_age     = age_r;
+  assign o_rd_busy    = (state_r == K_DATA);
   assign o_push_valid = (state_r == K_PUSH);
   assign o_push_seg   = seg_r;
   assign o_push_age   = age_r;

@@ -65,7 +65,14 @@ module mcc_dc_probe
   input  logic [IDX_W-1:0]      i_drop_id,
 
   input  logic                  i_done,
-  input  logic [IDX_W-1:0]      i_done_id
+  input  logic [IDX_W-1:0]      i_done_id,
+
+  // Order against descriptor write-backs: each entry's segment, or the
+  // checked probe's for a free entry, its read outstanding, and entries
+  // whose segment has a write-back queued or outstanding
+  output logic [ENTRIES-1:0][SEG_W-1:0] o_order_seg,
+  output logic [ENTRIES-1:0]    o_order_issued,
+  input  logic [ENTRIES-1:0]    i_order_hold
 );
 
   typedef enum logic [1:0] {
@@ -100,7 +107,7 @@ module mcc_dc_probe
       if (state_r[e] == P_FREE) begin
         free_id = IDX_W'(e);
       end
-      if (state_r[e] == P_REQ) begin
+      if (state_r[e] == P_REQ && !i_order_hold[e]) begin
         o_req_valid = 1'b1;
         o_req_id    = IDX_W'(e);
       end
@@ -207,8 +214,14 @@ module mcc_dc_probe
       if (i_promote) begin
         promoted_r[i_promote_id] <= 1'b1;
       end
+      // A dropped entry not yet issued is freed, and one whose read is
+      // outstanding stays allocated until its response returns
       if (i_drop) begin
-        stale_r[i_drop_id] <= 1'b1;
+        if (state_r[i_drop_id] == P_REQ && !(i_req_take && o_req_id == i_drop_id)) begin
+          state_r[i_drop_id] <= P_FREE;
+        end else begin
+          stale_r[i_drop_id] <= 1'b1;
+        end
       end
       if (i_done) begin
         state_r[i_done_id]    <= P_FREE;
@@ -241,6 +254,12 @@ module mcc_dc_probe
   assign o_info_stale    = stale_r[i_info_id];
   assign o_info_mshr     = mshr_r[i_info_id];
 
+  // A free entry shows the probe in the check stage, which it may take
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_order
+    assign o_order_seg[e]    = (state_r[e] == P_FREE) ? check_seg_r : seg_r[e];
+    assign o_order_issued[e] = (state_r[e] == P_WAIT);
+  end
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -258,6 +277,10 @@ module mcc_dc_probe
     (stale_r & promoted_r) == '0);
   a_done_live : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_done |-> state_r[i_done_id] == P_WAIT);
+  a_take_not_held : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_req_take |-> !i_order_hold[o_req_id]);
+  a_drop_done_apart : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_drop && i_done |-> i_drop_id != i_done_id);
 `endif
 
 endmodule

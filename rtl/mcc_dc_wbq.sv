@@ -6,6 +6,7 @@ module mcc_dc_wbq
   import mcc_pkg::*;
 #(
   parameter int ENTRIES = 4,
+  parameter int READS   = 17,
   localparam int IDX_W  = $clog2(ENTRIES),
   localparam int CNT_W  = $clog2(ENTRIES + 1)
 ) (
@@ -38,7 +39,13 @@ module mcc_dc_wbq
   // B responses
   input  logic                  i_bresp,
   input  logic [IDX_W-1:0]      i_bresp_id,
-  output logic [ENTRIES-1:0]    o_retire
+  output logic [ENTRIES-1:0]    o_retire,
+
+  // Other descriptor reads: segment, read outstanding, and the reads that
+  // must wait because a write-back of their segment is queued or outstanding
+  input  logic [READS-1:0][SEG_W-1:0] i_rd_seg,
+  input  logic [READS-1:0]      i_rd_busy,
+  output logic [READS-1:0]      o_rd_hold
 );
 
   typedef enum logic [1:0] {
@@ -54,6 +61,40 @@ module mcc_dc_wbq
 
   logic [IDX_W-1:0]               push_id;
 
+  // Segment matches of entries and reads, one cycle old. An entry pushed in
+  // the last cycle is not yet compared, so it waits one cycle.
+  logic [ENTRIES-1:0][READS-1:0]  match_r;
+  logic [ENTRIES-1:0]             fresh_r;
+  logic [ENTRIES-1:0]             rd_wait;
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      for (int r = 0; r < READS; r++) begin
+        match_r[e][r] <= (seg_r[e] == i_rd_seg[r]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      fresh_r <= '0;
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        fresh_r[e] <= i_push && (push_id == IDX_W'(e));
+      end
+    end
+  end
+
+  always_comb begin
+    o_rd_hold = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      rd_wait[e] = fresh_r[e] || ((match_r[e] & i_rd_busy) != '0);
+      if (state_r[e] != Q_FREE) begin
+        o_rd_hold = o_rd_hold | match_r[e];
+      end
+    end
+  end
+
   // ==========================================================================
   // Lookups and choices
   // ==========================================================================
@@ -68,7 +109,7 @@ module mcc_dc_wbq
       if (state_r[e] == Q_FREE) begin
         push_id = IDX_W'(e);
       end
-      if (state_r[e] == Q_PEND) begin
+      if (state_r[e] == Q_PEND && !rd_wait[e]) begin
         o_req_valid = 1'b1;
         o_req_id    = IDX_W'(e);
       end
@@ -147,6 +188,8 @@ module mcc_dc_wbq
     i_bresp |-> state_r[i_bresp_id] == Q_SENT);
   a_take_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_req_take |-> o_req_valid);
+  a_take_no_read : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_req_take |-> !fresh_r[o_req_id] && (match_r[o_req_id] & i_rd_busy) == '0);
 `endif
 
 endmodule

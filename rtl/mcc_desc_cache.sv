@@ -403,6 +403,17 @@ module mcc_desc_cache
   logic [AGE_W-1:0]          mark_rd_age;
   logic                      mark_rd_take;
   logic                      mark_rd_data;
+  logic                      mark_rd_busy;
+
+  // Descriptor reads ordered against write-backs: the prefetch entries and
+  // the mark's own read, in that order
+  localparam int ORD_READS = PF_ENTRIES + 1;
+  logic [PF_ENTRIES-1:0][SEG_W-1:0] pf_order_seg;
+  logic [PF_ENTRIES-1:0]     pf_order_issued;
+  logic [ORD_READS-1:0][SEG_W-1:0] ord_rd_seg;
+  logic [ORD_READS-1:0]      ord_rd_busy;
+  logic [ORD_READS-1:0]      ord_rd_hold;
+  logic                      mark_rd_go;
   logic                      mark_push_valid;
   logic [SEG_W-1:0]          mark_push_seg;
   logic [AGE_W-1:0]          mark_push_age;
@@ -1211,7 +1222,8 @@ module mcc_desc_cache
   assign mark_push_take = mark_push_valid && !wbq_push && (wbq_free_count != '0);
 
   mcc_dc_wbq #(
-    .ENTRIES (WBQ_ENTRIES)
+    .ENTRIES (WBQ_ENTRIES),
+    .READS   (ORD_READS)
   ) u_wbq (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
@@ -1234,7 +1246,10 @@ module mcc_desc_cache
     .i_req_take   (wbq_take),
     .i_bresp      (wbq_bresp),
     .i_bresp_id   (WBQ_IDX_W'(i_rsp.tag.index)),
-    .o_retire     (wbq_retire)
+    .o_retire     (wbq_retire),
+    .i_rd_seg     (ord_rd_seg),
+    .i_rd_busy    (ord_rd_busy),
+    .o_rd_hold    (ord_rd_hold)
   );
 
   assign wbq_bresp = i_rsp_valid && i_rsp.write && (i_rsp.tag.kind == TAG_DESC);
@@ -1291,14 +1306,18 @@ module mcc_desc_cache
       .i_drop          (mark_pf_drop && pf_look_hit),
       .i_drop_id       (pf_look_id),
       .i_done          (pf_done),
-      .i_done_id       (PF_IDX_W'(fill_head.id))
+      .i_done_id       (PF_IDX_W'(fill_head.id)),
+      .o_order_seg     (pf_order_seg),
+      .o_order_issued  (pf_order_issued),
+      .i_order_hold    (ord_rd_hold[PF_ENTRIES-1:0])
     );
   end else begin : g_no_probe
     // The prefetcher is left out of this build, so the probe inputs are idle
     /* verilator lint_off UNUSEDSIGNAL */
     logic probe_unused;
     assign probe_unused = i_pf_valid ^ (^i_pf_seg) ^ (^probe_check_set) ^ probe_busy
-                        ^ (^pf_look_id) ^ pf_promote ^ pf_done ^ mark_pf_drop ^ (^probe_valid_row);
+                        ^ (^pf_look_id) ^ pf_promote ^ pf_done ^ mark_pf_drop ^ (^probe_valid_row)
+                        ^ (^ord_rd_hold[PF_ENTRIES-1:0]);
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign o_pf_ready        = 1'b0;
@@ -1314,6 +1333,8 @@ module mcc_desc_cache
     assign pf_info_promoted  = 1'b0;
     assign pf_info_stale     = 1'b0;
     assign pf_info_mshr      = '0;
+    assign pf_order_seg      = '0;
+    assign pf_order_issued   = '0;
   end
 
   // ==========================================================================
@@ -1325,17 +1346,29 @@ module mcc_desc_cache
   desc_t                     ds_wdata_r;
   logic                      ds_load;
 
+  // Interface 2.5: no descriptor write is outstanding together with another
+  // command to its burst. The write-back queue offers only entries with no
+  // prefetch fill or mark read of their segment outstanding, and prefetch
+  // fills and the mark read wait while a write-back of their segment is
+  // queued or outstanding. A demand fill is never requested while its
+  // segment is in the write-back queue (section 4.2 of the Microarchitecture
+  // document), and a segment with a demand fill outstanding is not cached,
+  // so it is never written back.
+  assign ord_rd_seg  = {mark_rd_seg, pf_order_seg};
+  assign ord_rd_busy = {mark_rd_busy, pf_order_issued};
+  assign mark_rd_go  = mark_rd_valid && !ord_rd_hold[PF_ENTRIES];
+
   assign ds_load    = !ds_valid_r || i_ds_ready;
   assign mfill_take   = ds_load && mfill_valid;
-  assign mark_rd_take = ds_load && !mfill_valid && mark_rd_valid;
-  assign wbq_take     = ds_load && !mfill_valid && !mark_rd_valid && wbq_req_valid;
-  assign pf_take      = ds_load && !mfill_valid && !mark_rd_valid && !wbq_req_valid && pf_req_valid;
+  assign mark_rd_take = ds_load && !mfill_valid && mark_rd_go;
+  assign wbq_take     = ds_load && !mfill_valid && !mark_rd_go && wbq_req_valid;
+  assign pf_take      = ds_load && !mfill_valid && !mark_rd_go && !wbq_req_valid && pf_req_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_init) begin
       ds_valid_r <= 1'b0;
     end else if (ds_load) begin
-      ds_valid_r <= mfill_valid || mark_rd_valid || wbq_req_valid || pf_req_valid;
+      ds_valid_r <= mfill_valid || mark_rd_go || wbq_req_valid || pf_req_valid;
     end
   end
 
@@ -1347,7 +1380,7 @@ module mcc_desc_cache
         ds_req_r.tag.kind  <= TAG_DESC;
         ds_req_r.tag.index <= TAG_IDX_W'(mfill_id);
         ds_req_r.age       <= mfill_age;
-      end else if (mark_rd_valid) begin
+      end else if (mark_rd_go) begin
         ds_req_r.burst     <= i_cfg.desc_base + BURST_ADDR_W'(mark_rd_seg);
         ds_req_r.tag.kind  <= TAG_DESC;
         ds_req_r.tag.index <= TAG_IDX_W'(MARK_ID);
@@ -1605,6 +1638,7 @@ module mcc_desc_cache
     .o_rd_seg       (mark_rd_seg),
     .o_rd_age       (mark_rd_age),
     .i_rd_take      (mark_rd_take),
+    .o_rd_busy      (mark_rd_busy),
     .i_rd_data      (mark_rd_data),
     .i_rd_bad       (fill_head.bad),
     .o_push_valid   (mark_push_valid),
@@ -1765,6 +1799,77 @@ module mcc_desc_cache
     $onehot0({a_lookup, fill_take, drain}));
   a_flush_done_clean : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
     o_flush_done |-> !dirty_found);
+
+  // Descriptor bursts with a command outstanding, by tag, from the request's
+  // handshake to its response (Interface 2.5)
+  localparam int ORD_DESC_W = $clog2(ENTRIES + 1);
+
+  logic [ENTRIES:0]                        ord_desc_rd_r;
+  logic [ENTRIES:0][BURST_ADDR_W-1:0]      ord_desc_burst_r;
+  logic [PF_ENTRIES-1:0]                   ord_pf_rd_r;
+  logic [PF_ENTRIES-1:0][BURST_ADDR_W-1:0] ord_pf_burst_r;
+  logic [WBQ_ENTRIES-1:0]                  ord_wr_r;
+  logic [WBQ_ENTRIES-1:0][BURST_ADDR_W-1:0] ord_wr_burst_r;
+  logic                                    ord_issue;
+  logic                                    ord_rd_same;
+  logic                                    ord_wr_same;
+
+  assign ord_issue = o_ds_valid && i_ds_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_init) begin
+      ord_desc_rd_r <= '0;
+      ord_pf_rd_r   <= '0;
+      ord_wr_r      <= '0;
+    end else begin
+      if (i_rsp_valid && i_rsp.tag.kind == TAG_DESC && i_rsp.write) begin
+        ord_wr_r[WBQ_IDX_W'(i_rsp.tag.index)] <= 1'b0;
+      end
+      if (i_rsp_valid && i_rsp.tag.kind == TAG_DESC && !i_rsp.write) begin
+        ord_desc_rd_r[ORD_DESC_W'(i_rsp.tag.index)] <= 1'b0;
+      end
+      if (i_rsp_valid && i_rsp.tag.kind == TAG_PF && !i_rsp.write) begin
+        ord_pf_rd_r[PF_IDX_W'(i_rsp.tag.index)] <= 1'b0;
+      end
+      if (ord_issue && o_ds_req.write) begin
+        ord_wr_r[WBQ_IDX_W'(o_ds_req.tag.index)]       <= 1'b1;
+        ord_wr_burst_r[WBQ_IDX_W'(o_ds_req.tag.index)] <= o_ds_req.burst;
+      end
+      if (ord_issue && !o_ds_req.write && o_ds_req.tag.kind == TAG_DESC) begin
+        ord_desc_rd_r[ORD_DESC_W'(o_ds_req.tag.index)]    <= 1'b1;
+        ord_desc_burst_r[ORD_DESC_W'(o_ds_req.tag.index)] <= o_ds_req.burst;
+      end
+      if (ord_issue && !o_ds_req.write && o_ds_req.tag.kind == TAG_PF) begin
+        ord_pf_rd_r[PF_IDX_W'(o_ds_req.tag.index)]    <= 1'b1;
+        ord_pf_burst_r[PF_IDX_W'(o_ds_req.tag.index)] <= o_ds_req.burst;
+      end
+    end
+  end
+
+  always_comb begin
+    ord_rd_same = 1'b0;
+    ord_wr_same = 1'b0;
+    for (int k = 0; k <= ENTRIES; k++) begin
+      if (ord_desc_rd_r[k] && ord_desc_burst_r[k] == o_ds_req.burst) begin
+        ord_rd_same = 1'b1;
+      end
+    end
+    for (int k = 0; k < PF_ENTRIES; k++) begin
+      if (ord_pf_rd_r[k] && ord_pf_burst_r[k] == o_ds_req.burst) begin
+        ord_rd_same = 1'b1;
+      end
+    end
+    for (int k = 0; k < WBQ_ENTRIES; k++) begin
+      if (ord_wr_r[k] && ord_wr_burst_r[k] == o_ds_req.burst) begin
+        ord_wr_same = 1'b1;
+      end
+    end
+  end
+
+  a_ds_write_alone : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    ord_issue && o_ds_req.write |-> !ord_rd_same && !ord_wr_same);
+  a_ds_read_after_write : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    ord_issue && !o_ds_req.write |-> !ord_wr_same);
 
   // A taken chunk was on offer, and the pop removes that chunk
   a_take_offered : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
