@@ -225,7 +225,11 @@ module tb_desc_cache;
   int                   writebacks = 0;
   int                   pf_fills = 0;
   int                   outstanding_wb [int];
+  int                   outstanding_rd [int];
   int                   pf_extra = 0;
+  int                   pf_issue_at [int];
+  int                   pf_rsp_at [int];
+  int                   wb_issue_at [int];
 
   function automatic logic [DS_DATA_W-1:0] mem_read(input int seg);
     if (mem.exists(seg)) begin
@@ -257,7 +261,12 @@ module tb_desc_cache;
         entry.data        = '0;
         `CHECK(ds_req.tag.kind == TAG_DESC || ds_req.tag.kind == TAG_PF, "bad downstream tag kind")
         if (ds_req.write) begin
+          `CHECK(!outstanding_rd.exists(seg) || outstanding_rd[seg] == 0,
+                 $sformatf("write-back of segment %0d issued while a read of it is in flight", seg))
+          `CHECK(!outstanding_wb.exists(seg) || outstanding_wb[seg] == 0,
+                 $sformatf("write-back of segment %0d issued while another is in flight", seg))
           mem[seg] = ds_wdata;
+          wb_issue_at[seg] = cycle;
           writebacks++;
           if (outstanding_wb.exists(seg)) begin
             outstanding_wb[seg]++;
@@ -268,11 +277,17 @@ module tb_desc_cache;
           `CHECK(!outstanding_wb.exists(seg) || outstanding_wb[seg] == 0,
                  "fill issued while a write-back of the segment is in flight")
           entry.data = mem_read(seg);
+          if (outstanding_rd.exists(seg)) begin
+            outstanding_rd[seg]++;
+          end else begin
+            outstanding_rd[seg] = 1;
+          end
           if (bad_seg.exists(seg)) begin
             entry.rsp.uncorr = 8'h10;
           end
           if (ds_req.tag.kind == TAG_PF) begin
             pf_fills++;
+            pf_issue_at[seg] = cycle;
           end else begin
             fills++;
           end
@@ -295,6 +310,11 @@ module tb_desc_cache;
         rsp_data  <= pending[pick].data;
         if (pending[pick].rsp.write) begin
           outstanding_wb[int'(pending[pick].rsp.burst - DESC_BASE)]--;
+        end else begin
+          outstanding_rd[int'(pending[pick].rsp.burst - DESC_BASE)]--;
+        end
+        if (!pending[pick].rsp.write && pending[pick].rsp.tag.kind == TAG_PF) begin
+          pf_rsp_at[int'(pending[pick].rsp.burst - DESC_BASE)] = cycle;
         end
         pending.delete(pick);
       end else if ($urandom_range(7, 0) == 0) begin
@@ -1578,6 +1598,90 @@ module tb_desc_cache;
   endtask
 
   // ==========================================================================
+  // Mark of a segment whose prefetch fill is outstanding
+  // ==========================================================================
+
+  // The prefetch read of a segment that is not cached is slow, and a mark of
+  // the segment arrives after the read was issued, at a swept offset. The
+  // mark drops the prefetch entry, reads the descriptor itself and queues
+  // the marked copy, whose write-back must wait for the prefetch response
+  // (Interface 2.5). The dropped fill is never installed, so the line stays
+  // marked in the cache and in memory.
+  localparam int PFM_RUNS = 12;
+  localparam int PFM_LAT  = 150;
+  localparam int PFM_SEG  = 7000;  // first of the segments, one per offset
+
+  task automatic test_mark_prefetch_order();
+    desc_t     d;
+    desc_t     marked;
+    tb_bop_t   b;
+    int        written;
+    int        seg;
+    int        start;
+    int        raced;
+
+    d          = '0;
+    d          = line_set(d, 0, 1, 0);
+    d          = line_set(d, 1, 2, 1);
+    d.tail     = 9'd3;
+    d.chunk[0] = 28'hA00;
+    marked           = d;
+    marked.poison[1] = 1'b1;
+    raced = 0;
+    for (int k = 0; k < PFM_RUNS; k++) begin
+      seg      = PFM_SEG + 8 * k + (k % 8);
+      mem[seg] = d;
+      pf_issue_at.delete(seg);
+      pf_rsp_at.delete(seg);
+      wb_issue_at.delete(seg);
+      pf_extra = PFM_LAT;
+
+      // probe the segment and wait for its read
+      while (!pf_ready) begin
+        @(posedge clk);
+      end
+      pf_valid <= 1'b1;
+      pf_seg   <= SEG_W'(seg);
+      @(posedge clk);
+      pf_valid <= 1'b0;
+      start = cycle;
+      while (!pf_issue_at.exists(seg) && cycle - start < 200) begin
+        @(posedge clk);
+      end
+      `CHECK(pf_issue_at.exists(seg), $sformatf("run %0d: prefetch of segment %0d not issued", k, seg))
+
+      // mark while the prefetch read is out
+      repeat (2 + 9 * k) @(posedge clk);
+      mark(seg, 0, 8'b0000_0100, 400);
+      start = cycle;
+      while (!wb_issue_at.exists(seg) && cycle - start < 2 * PFM_LAT) begin
+        @(posedge clk);
+      end
+      `CHECK(wb_issue_at.exists(seg), $sformatf("run %0d: marked copy not written back", k))
+      `CHECK(pf_rsp_at.exists(seg) && wb_issue_at[seg] > pf_rsp_at[seg],
+             $sformatf("run %0d: write-back at %0d before the prefetch response", k,
+                       wb_issue_at.exists(seg) ? wb_issue_at[seg] : -1))
+      if (pf_issue_at.exists(seg) && pf_rsp_at.exists(seg) && pf_rsp_at[seg] > mark_done_cycle) begin
+        raced++;
+      end
+      pf_extra = 0;
+      repeat (20) @(posedge clk);
+
+      // the line reads marked, so the prefetch fill was not installed
+      run(OP_PREAD, seg, 1, 0, b);
+      expect_kind(b, BOP_ERROR, $sformatf("run %0d: marked line after the prefetch response", k));
+      run(OP_READ, seg, 0, 0, b);
+      expect_kind(b, BOP_READ, $sformatf("run %0d: neighbour of the marked line", k));
+    end
+    `CHECK(raced == PFM_RUNS, $sformatf("prefetch response after the mark in %0d of %0d runs",
+                                        raced, PFM_RUNS))
+    do_flush(written);
+    for (int k = 0; k < PFM_RUNS; k++) begin
+      check_mem(PFM_SEG + 8 * k + (k % 8), marked, $sformatf("mark over a prefetch, run %0d", k));
+    end
+  endtask
+
+  // ==========================================================================
   // Hits pass misses that find no MSHR or no victim
   // ==========================================================================
 
@@ -1969,6 +2073,7 @@ module tb_desc_cache;
       test_append_meets_fill_answer();
       test_mark();
       test_mark_race();
+      test_mark_prefetch_order();
       test_mark_scope();
       test_init();
       test_random();
