@@ -72,6 +72,7 @@ module mcc_dc_probe
   // whose segment has a write-back queued or outstanding
   output logic [ENTRIES-1:0][SEG_W-1:0] o_order_seg,
   output logic [ENTRIES-1:0]    o_order_issued,
+  output logic                  o_order_stale,
   input  logic [ENTRIES-1:0]    i_order_hold
 );
 
@@ -259,6 +260,16 @@ module mcc_dc_probe
     assign o_order_seg[e]    = (state_r[e] == P_FREE) ? check_seg_r : seg_r[e];
     assign o_order_issued[e] = (state_r[e] == P_WAIT);
   end
+
+  // Only a dropped entry's read can be of a segment that is written back, so
+  // a new write-back waits for its first compare only while one is out
+  logic [ENTRIES-1:0] stale_wait;
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_stale
+    assign stale_wait[e] = (state_r[e] == P_WAIT) && stale_r[e];
+  end
+
+  assign o_order_stale = (stale_wait != '0);
 
   // ==========================================================================
   // Assertions

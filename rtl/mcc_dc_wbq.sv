@@ -45,6 +45,7 @@ module mcc_dc_wbq
   // must wait because a write-back of their segment is queued or outstanding
   input  logic [READS-1:0][SEG_W-1:0] i_rd_seg,
   input  logic [READS-1:0]      i_rd_busy,
+  input  logic                  i_fresh_wait,
   output logic [READS-1:0]      o_rd_hold
 );
 
@@ -62,7 +63,9 @@ module mcc_dc_wbq
   logic [IDX_W-1:0]               push_id;
 
   // Segment matches of entries and reads, one cycle old. An entry pushed in
-  // the last cycle is not yet compared, so it waits one cycle.
+  // the last cycle is not yet compared. It waits one cycle while a read that
+  // may be of its segment is outstanding (i_fresh_wait), and holds no read
+  // in that cycle.
   logic [ENTRIES-1:0][READS-1:0]  match_r;
   logic [ENTRIES-1:0]             fresh_r;
   logic [ENTRIES-1:0]             rd_wait;
@@ -88,8 +91,8 @@ module mcc_dc_wbq
   always_comb begin
     o_rd_hold = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      rd_wait[e] = fresh_r[e] || ((match_r[e] & i_rd_busy) != '0);
-      if (state_r[e] != Q_FREE) begin
+      rd_wait[e] = (fresh_r[e] && i_fresh_wait) || ((match_r[e] & i_rd_busy) != '0);
+      if (state_r[e] != Q_FREE && !fresh_r[e]) begin
         o_rd_hold = o_rd_hold | match_r[e];
       end
     end
@@ -189,7 +192,7 @@ module mcc_dc_wbq
   a_take_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_req_take |-> o_req_valid);
   a_take_no_read : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    i_req_take |-> !fresh_r[o_req_id] && (match_r[o_req_id] & i_rd_busy) == '0);
+    i_req_take |-> (match_r[o_req_id] & i_rd_busy) == '0);
 `endif
 
 endmodule

@@ -410,6 +410,7 @@ module mcc_desc_cache
   localparam int ORD_READS = PF_ENTRIES + 1;
   logic [PF_ENTRIES-1:0][SEG_W-1:0] pf_order_seg;
   logic [PF_ENTRIES-1:0]     pf_order_issued;
+  logic                      pf_order_stale;
   logic [ORD_READS-1:0][SEG_W-1:0] ord_rd_seg;
   logic [ORD_READS-1:0]      ord_rd_busy;
   logic [ORD_READS-1:0]      ord_rd_hold;
@@ -1249,6 +1250,7 @@ module mcc_desc_cache
     .o_retire     (wbq_retire),
     .i_rd_seg     (ord_rd_seg),
     .i_rd_busy    (ord_rd_busy),
+    .i_fresh_wait (pf_order_stale),
     .o_rd_hold    (ord_rd_hold)
   );
 
@@ -1309,6 +1311,7 @@ module mcc_desc_cache
       .i_done_id       (PF_IDX_W'(fill_head.id)),
       .o_order_seg     (pf_order_seg),
       .o_order_issued  (pf_order_issued),
+      .o_order_stale   (pf_order_stale),
       .i_order_hold    (ord_rd_hold[PF_ENTRIES-1:0])
     );
   end else begin : g_no_probe
@@ -1335,6 +1338,7 @@ module mcc_desc_cache
     assign pf_info_mshr      = '0;
     assign pf_order_seg      = '0;
     assign pf_order_issued   = '0;
+    assign pf_order_stale    = 1'b0;
   end
 
   // ==========================================================================
@@ -1353,7 +1357,8 @@ module mcc_desc_cache
   // queued or outstanding. A demand fill is never requested while its
   // segment is in the write-back queue (section 4.2 of the Microarchitecture
   // document), and a segment with a demand fill outstanding is not cached,
-  // so it is never written back.
+  // so it is never written back. A victim or flushed segment is cached, so
+  // the only prefetch read of it that can be out is one that a mark dropped.
   assign ord_rd_seg  = {mark_rd_seg, pf_order_seg};
   assign ord_rd_busy = {mark_rd_busy, pf_order_issued};
   assign mark_rd_go  = mark_rd_valid && !ord_rd_hold[PF_ENTRIES];
