@@ -177,6 +177,17 @@ merge into it through a linked list of slots and replay in order after the
 fill, while operations on other segments keep hitting. A dirty victim goes to a
 write-back queue, and a miss to a segment still in that queue waits for its B.
 
+No descriptor write is outstanding together with another command to its burst
+(Interface specification, section 2.5). A write-back leaves the queue only
+when no prefetch fill and no mark read of its segment is outstanding, from
+the request until the response. A prefetch fill or mark read waits while a
+write-back of its segment is queued or outstanding. The queue compares the
+segments of its four entries with those of the 16 prefetch entries and of
+the mark's read in registers, so an entry can leave two cycles after its push
+at the soonest. A demand fill needs no such compare. A segment with a demand
+fill outstanding is not cached, so it is never a victim or flushed, and a
+mark that finds the fill waits for it.
+
 An operation enters the pipeline without regard to MSHRs, write-back entries
 or victim ways, so a hit never waits for them. A miss that finds no free MSHR,
 no free write-back entry or no way that may be taken is held instead. A held
@@ -374,9 +385,11 @@ chunks.
 In the third case the mark first waits for any write-back of the segment in
 the queue, and until its marked copy is queued, misses to the segment are held
 and a prefetch fill of it is dropped. A prefetch entry of the segment that the
-compare stage finds is flagged, so that its fill is dropped whenever it
-returns and no demand miss merges into it, because its read may have been
-issued before the marked copy was written back. From the compare stage on,
+compare stage finds is freed if its read has not been issued. An entry whose
+read is outstanding stays allocated and flagged until the response returns,
+so that its fill is dropped and no demand miss merges into it, because the
+read may return the copy without the mark. The marked copy's write-back
+waits for that response (section 4.2). From the compare stage on,
 probes of the segment are refused while the mark is busy and then while the
 write-back is queued, like a demand miss. Eviction therefore needs no pinning
 of entries with a write group in flight, and the mark waits only on downstream
