@@ -183,10 +183,12 @@ when no prefetch fill and no mark read of its segment is outstanding, from
 the request until the response. A prefetch fill or mark read waits while a
 write-back of its segment is queued or outstanding. The queue compares the
 segments of its four entries with those of the 16 prefetch entries and of
-the mark's read in registers, so an entry can leave two cycles after its push
-at the soonest. A demand fill needs no such compare. A segment with a demand
-fill outstanding is not cached, so it is never a victim or flushed, and a
-mark that finds the fill waits for it.
+the mark's read in registers. A victim or flushed segment is cached, so the
+only read of it that can be outstanding is a prefetch fill that a mark
+dropped. A new entry therefore waits one cycle for its first compare only
+while such a read is outstanding. A demand fill needs no such compare. A
+segment with a demand fill outstanding is not cached, so it is never a victim
+or flushed, and a mark that finds the fill waits for it.
 
 An operation enters the pipeline without regard to MSHRs, write-back entries
 or victim ways, so a hit never waits for them. A miss that finds no free MSHR,
