@@ -34,11 +34,15 @@
   dcport_cmd_t dcport_cmds[$];
   int          dcport_faults;
 
-  always @(posedge clk) begin
+  // Started by the test itself, so that other tests keep their random
+  // streams
+  task automatic dcport_monitor();
     mcc_pkg::ds_req_t request;
     mcc_pkg::ds_rsp_t response;
     bit               kind_desc, kind_pf;
-    if (rst_n && dcport_watch) begin
+    forever begin
+      @(posedge clk);
+      if (!(rst_n && dcport_watch)) continue;
       response  = u_dut.u_desc_cache.i_rsp;
       kind_desc = (response.tag.kind == mcc_pkg::TAG_DESC);
       kind_pf   = (response.tag.kind == mcc_pkg::TAG_PF);
@@ -70,7 +74,7 @@
                                 returned: 0});
       end
     end
-  end
+  endtask
 
   // ==========================================================================
   // Mark over an outstanding prefetch fill of the descriptor
@@ -107,6 +111,9 @@
     u_dram.track_returns = 1'b1;
     races         = 0;
     dcport_faults = 0;
+    fork
+      dcport_monitor();
+    join_none
 
     for (int run = 0; run < DCPORT_RUNS; run++) begin
       offset  = DCPORT_FIRST + run;
