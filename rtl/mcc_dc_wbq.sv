@@ -132,10 +132,8 @@ module mcc_dc_wbq
   assign o_req_desc = desc_r[o_req_id];
 
   always_comb begin
-    o_retire = '0;
-    if (i_bresp) begin
-      o_retire[i_bresp_id] = 1'b1;
-    end
+    o_retire             = '0;
+    o_retire[i_bresp_id] = i_bresp;
   end
 
   // ==========================================================================
