@@ -77,6 +77,7 @@
         if (!found) run_release2_test(name, found);
         if (!found) run_meet_test(name, found);
         if (!found) run_grow_test(name, found);
+        if (!found) run_dcport_test(name, found);
         if (!found) fail($sformatf("no test named %s", name));
       end
     endcase

@@ -476,6 +476,7 @@ module tb_top;
   `include "mcc_tests_forward.svh"
   `include "mcc_tests_meet.svh"
   `include "mcc_tests_grow.svh"
+  `include "mcc_tests_dcport.svh"
 `endif
 
   function automatic void finish_run();
