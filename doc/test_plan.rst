@@ -931,10 +931,20 @@ live_cmd_flush_dealloc  Three runs, each with 64 dirty descriptors and a dealloc
                         range's stored descriptors are empty. The case is reached when STATUS, read after the
                         last command write, shows the command written first still busy, or both after the
                         single write
+ifc_cmd_refused         Four runs on segments 0 to 15, one raw line each: INIT written while FLUSH_BUSY, INIT
+                        written while DEALLOC_BUSY of segments 0 to 7, FLUSH and DEALLOC written while INIT_BUSY,
+                        and INIT, FLUSH and DEALLOC in one write. Init never starts in the first two runs. STATUS
+                        shows only INIT_DONE once the command completes, no INIT_DONE interrupt is raised, the
+                        lines keep their data (segments 0 to 7 read zero after the deallocate), FREE_CHUNKS is
+                        unchanged after the flush and 8 higher after the deallocate, and a chunk audit holds 16
+                        chunks. In the last two runs no FLUSH_DONE or DEALLOC_DONE is raised, FLUSH_BUSY and
+                        DEALLOC_BUSY stay clear and FREE_CHUNKS reads its value after the first init. The case
+                        is reached when STATUS read after the second command write shows the first command busy
 ======================  ==========================================================================================
 
-INIT written while another command runs has no specified outcome and has no
-test.
+INIT written while IDLE is clear and no command is busy starts init. That case
+is not specified beyond section 6.1 of the Interface specification and has no
+test of its own.
 
 2.10 Requests that meet
 -----------------------

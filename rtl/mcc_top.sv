@@ -137,6 +137,7 @@ module mcc_top
 
   cfg_t                       cfg;
   cmd_t                       cmd;
+  cmd_t                       cmd_go;
   status_t                    status;
   stat_ev_t                   stat_ev;
   logic [IRQ_SOURCES-1:0]     irq_ev;
@@ -373,6 +374,37 @@ module mcc_top
     .o_irq       (o_irq)
   );
 
+  // ==========================================================================
+  // Command start
+  // ==========================================================================
+
+  // A command is started only when no command that it could corrupt runs.
+  // INIT waits for no command and is refused while any is busy, FLUSH and
+  // DEALLOC are refused while INIT_BUSY is set or init starts in the same
+  // write. A start of the last cycle counts as busy, because the busy flags
+  // rise a cycle after their start.
+  logic cmd_busy;
+  logic init_active;
+  cmd_t cmd_go_r;
+
+  assign cmd_busy    = init_busy | flush_busy | dealloc_busy | (|cmd_go_r);
+  assign init_active = init_busy | cmd_go_r.init;
+
+  always_comb begin
+    cmd_go         = '0;
+    cmd_go.init    = cmd.init && !cmd_busy;
+    cmd_go.flush   = cmd.flush && !cmd.init && !init_active;
+    cmd_go.dealloc = cmd.dealloc && !cmd.init && !init_active;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_go_r <= '0;
+    end else begin
+      cmd_go_r <= cmd_go;
+    end
+  end
+
   always_comb begin
     status              = '0;
     status.init_done    = init_done;
@@ -590,8 +622,8 @@ module mcc_top
     .i_rst_n          (i_rst_n),
     .i_now            (now_r),
     .i_cfg            (cfg),
-    .i_init           (cmd.init),
-    .i_flush          (cmd.flush),
+    .i_init           (cmd_go.init),
+    .i_flush          (cmd_go.flush),
     .i_quiesced       (quiesced),
     .o_flush_busy     (flush_busy),
     .o_flush_done     (flush_done),
@@ -729,8 +761,8 @@ module mcc_top
     .i_rst_n           (i_rst_n),
     .i_now             (now_r),
     .i_cfg             (cfg),
-    .i_init            (cmd.init),
-    .i_dealloc         (cmd.dealloc),
+    .i_init            (cmd_go.init),
+    .i_dealloc         (cmd_go.dealloc),
     .i_dealloc_retired (dealloc_retired),
     .i_pause           (flush_busy),
     .o_stk_valid       (stk_valid),
@@ -930,5 +962,21 @@ module mcc_top
 
     assign unused_prefetch = demand_valid | (|demand_seg) | pf_ready | pf_late;
   end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_init_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cmd_go.init |-> !init_busy && !flush_busy && !dealloc_busy && !cmd_go.flush && !cmd_go.dealloc);
+  a_no_cmd_in_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    init_busy |-> !cmd_go.flush && !cmd_go.dealloc);
+  a_init_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cmd.init && (flush_busy || dealloc_busy) |=> !init_busy);
+`endif
 
 endmodule
