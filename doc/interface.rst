@@ -334,13 +334,21 @@ Request whose descriptor is being written back      Hits while the descriptor is
 Request during init                                 Accepted and answered SLVERR without a DRAM access (section 8).
 Request during a flush                              AR and AW are not accepted while FLUSH_BUSY is set.
 Request during a deallocate                         AR and AW are not accepted while DEALLOC_BUSY is set.
-Request while ENABLE, CAPACITY or init changes      Each line takes the values of the cycle in which the host port forms it (section 5.3).
+Request while ENABLE, CAPACITY or init changes      Each line takes the values of the cycle in which the host port forms it (see below).
 Request in the first cycle after reset              Can be accepted, and is answered SLVERR because init has not run (section 9).
 ==================================================  =======================================================================================================
 
 AR and AW handshakes that took place before FLUSH_BUSY or DEALLOC_BUSY reads
 as set are carried out normally, and W beats for AWs already accepted are still
 accepted while the port holds.
+
+A write line is formed in the cycle of the handshake of its last W beat. The
+first read line of a burst is formed in the cycle of its AR handshake, or,
+when an earlier read burst is still being cut, in the cycle in which the last
+line of that burst enters the tracker pool. Each later read line of a burst is
+formed in the cycle in which the line before it enters the tracker pool. A
+line is therefore formed before its first R beat or its B is sent, and never
+before its own AR or last W handshake.
 
 3.4 Latency
 -----------
@@ -506,7 +514,9 @@ while RECOMP_EN is set, each when no host request is in flight on it. A held
 candidate whose segment has stayed busy through two queries of 512 cycles is
 recompacted at its next turn whatever is in flight, and requests to the segment
 that arrive then wait for the recompaction. A candidate is held until it has
-been recompacted, however long RECOMP_EN stays clear. When a candidate finds
+been recompacted, however long RECOMP_EN stays clear. A held candidate whose
+segment is deallocated stays held, and its recompaction reads the all-zero
+descriptor and leaves the segment as it is. When a candidate finds
 all 16 places taken, every segment below CAPACITY is visited in the background
 once RECOMP_EN is set, and those whose holes have reached RECOMP_THRESHOLD are
 recompacted. While that visit is pending, a held candidate whose segment is
@@ -869,7 +879,8 @@ STACK_BASE, CHUNK_FIRST and CHUNK_LAST are used as they stand and are not
 copied at init. They may be changed only while STATUS.IDLE is set and no
 command is running, and init must then be run before CTRL.ENABLE is set again,
 because the descriptor table and the free stack are laid out for the values of
-the last init. DEALLOC_FIRST and DEALLOC_COUNT are read when a deallocate
+the last init. The block does not enforce this rule. The outcome of each
+write that breaks it is given in the table at the end of this section. DEALLOC_FIRST and DEALLOC_COUNT are read when a deallocate
 starts. The other rw registers may be changed at any time and take effect
 within a few cycles. A host line is checked against INIT_DONE, CTRL.ENABLE and
 CAPACITY in the cycle in which the host port forms its line request, so a
@@ -910,6 +921,27 @@ following table.
      - The device is marked failed at its next corrected burst.
    * - RH_THRESHOLD, RH_CLEAR_INTERVAL or TRC changed
      - As given in section 7.
+   * - CAPACITY lowered while IDLE is clear and no command runs
+     - Changes only the checks made after the write: the DECERR check of
+       later lines, the prefetch probe range and the end of the scrub walk,
+       which starts over at segment 0 when its position is at or above the
+       new value. Lines formed before the write are carried out normally.
+       Descriptors of segments at or above the new value stay cached, dirty
+       ones are written back to their place in the table on eviction or flush,
+       and the chunks that they hold stay out of the free stack until the
+       next init. Other segments are not affected.
+   * - CAPACITY raised without a new init
+     - Not specified. Software must not do it. Segments above the value of
+       the last init have no initialised descriptor, so the free stack and
+       the data of other segments are not protected.
+   * - DESC_BASE, STACK_BASE, CHUNK_FIRST or CHUNK_LAST written while IDLE
+       is clear, or any of the five written while INIT_BUSY, FLUSH_BUSY or
+       DEALLOC_BUSY is set
+     - Not specified. Software must not do it. The block may access DRAM at
+       the old or new addresses until the next init. A CAPACITY lowered
+       during init below the descriptors that init has already written makes
+       init go on past the end of the table, so DRAM outside the three
+       regions can be written.
 
 5.4 Interrupts
 --------------
@@ -931,8 +963,10 @@ its head, and a write to LOG_POP removes it. Reading an empty log gives
 zeros. A new record never changes the head of a log that holds one, so the
 LOG registers read between two pops describe one record. A record that reaches
 an empty log becomes the head at once, so software reads LOG_STATUS first and
-reads the record only when COUNT is not zero. The log takes one record per
-cycle, and a DEV_FAILED record beside it.
+reads the record only when COUNT is not zero. A LOG_POP write to an empty log
+removes nothing and clears LOG_STATUS.OVERFLOW, unless a record is dropped in
+the same cycle. A record that arrives in that cycle is kept and becomes the
+head. The log takes one record per cycle, and a DEV_FAILED record beside it.
 Source 0 is taken in the cycle it reports, because the codec cannot hold a
 record back, and sources 1 to 4 take turns in the cycles that source 0 leaves
 free. Records of one source keep their order, and the order between sources is
@@ -1130,7 +1164,8 @@ those chunks are then held by their segments instead. Parked writes are
 retried when the deallocate ends. A write to the range accepted before the
 deallocate leaves its line either written or zero, and a read of the range
 accepted before it returns the line's earlier data or zero. In both cases the
-order is free.
+order is free. A partial write leaves its line zero, or holds its strobed
+bytes merged into the line's earlier data or into zero, and which one is free.
 
 A deallocate meets background work on a segment as a host request does. When
 a recompaction holds the segment, the segment's operation waits until the
@@ -1142,7 +1177,9 @@ does not wait for it. A rewrite that has taken the burst then writes the
 burst's corrected old contents into a chunk that may already be free, and a
 segment that takes the chunk later waits for that write before it accesses
 the burst (section 3.3). A rewrite that reaches the descriptor pipeline after
-the operation finds no chunk and writes nothing.
+the operation finds no chunk and writes nothing. A chunk that returns to the
+stack because its segment became all zero or was recompacted meets a rewrite
+that holds one of its bursts in the same way.
 
 6.4 Free-stack exhaustion
 -------------------------
@@ -1190,6 +1227,21 @@ descriptor gives for it, and not at all when the segment no longer holds a
 chunk there, because it became zero, was deallocated or was recompacted since
 the descriptor was stored.
 
+A recompaction is not held back by a rewrite that holds a burst of its
+segment, because the rewrite holds the burst and not the segment, and the
+recompaction's reads and writes of that burst are not ordered with the
+rewrite's. A rewrite whose chunk the recompaction returns to the stack writes
+the burst's corrected old contents into the free chunk, and a host write that
+later takes the chunk waits for that write before it accesses the burst
+(section 6.3).
+
+A correctable descriptor is corrected in the cached entry, which is the
+newest version, and the entry is marked dirty. A segment that is not cached
+is filled from DRAM as for a miss, corrected by the fill and marked dirty.
+When the scrub read meets a write-back of the same descriptor, which version
+the read sees is free. Either way the next write-back stores the cached
+version with fresh check bits.
+
 6.6 Commands that meet
 ----------------------
 
@@ -1214,9 +1266,21 @@ The outcome of each case is given in the following table.
        the deallocate changes after the flush has passed it stays dirty when
        FLUSH_BUSY clears, so whether the all-zero descriptors of the range are
        in DRAM at that point is free.
-   * - INIT written while IDLE is clear or a command is busy, or together with
-       another command bit
-     - Not specified. Software starts init only as section 6.1 gives.
+   * - INIT written while INIT_BUSY, FLUSH_BUSY or DEALLOC_BUSY is set, or
+       in the cycle after a command started
+     - Ignored. No init starts, INIT_DONE and FREE_CHUNKS are unchanged, no
+       INIT_DONE interrupt is raised and the running command completes
+       normally. The write is answered OKAY and no error bit is set, so
+       software tells a refused init from a started one by INIT_BUSY or the
+       INIT_DONE interrupt.
+   * - FLUSH or DEALLOC written while INIT_BUSY is set
+     - Ignored. No FLUSH_DONE or DEALLOC_DONE interrupt is raised. Init
+       invalidates every cached descriptor and empties every segment anyway.
+   * - INIT together with FLUSH or DEALLOC in one write, no command busy
+     - Init starts alone. FLUSH and DEALLOC are ignored as above.
+   * - INIT written while IDLE is clear and no command is busy
+     - Init starts. Requests in flight complete with an unspecified response
+       (section 6.1). Software starts init only as section 6.1 gives.
 
 7 Row-Hammer Tracking
 =====================
@@ -1235,7 +1299,10 @@ for that row has been accepted, before the next request for that row is
 raised. The estimate of a row never exceeds RH_THRESHOLD.
 
 All tables and spill counters are cleared at the start of every counting
-window. A window lasts RH_CLEAR_INTERVAL cycles, limited by hardware to
+window. A clear that falls due waits until the commands being counted have
+been counted, and no downstream command is issued from that cycle until the
+tables are cleared. Every command is therefore counted in one window, those
+issued before the clear in the old one and the rest in the new one. A window lasts RH_CLEAR_INTERVAL cycles, limited by hardware to
 RH_THRESHOLD x 65 x TRC cycles. A programmed value of zero or above the limit
 gives a window of exactly the limit, and the reset values give 6,922,240 cycles.
 Requests raised before a clear stay queued, and their rows stay held until
@@ -1250,7 +1317,9 @@ that cycle if it has already lasted longer.
 The request port uses the valid/ready handshake. ``o_nrr_valid`` stays high
 with the subchannel, rank, bank and row unchanged until ``i_nrr_ready`` is
 high. Requests leave in the order in which they were raised, and a row never
-has two requests pending. The port may be back-pressured for any time. Only the
+has two requests pending. The tables count one command per cycle and raise at
+most one request per cycle, so requests are raised in the issue order of
+their commands. The port may be back-pressured for any time. Only the
 commands to rows with a pending request wait, until the queues below are
 full. RH_THRESHOLD must not be zero.
 
@@ -1292,6 +1361,10 @@ Device count reaches CORR_LIMIT                          none, erasure mode foll
 Scrub finds an uncorrectable burst                       none                                             UNCORRECTABLE (0), SCRUB_UNCORR (4)  UNCORR
 Error log full                                           none                                             the new record is dropped            LOG_OVERFLOW
 =======================================================  ===============================================  ===================================  ============
+
+A line that lies at or above CAPACITY and arrives before init or while ENABLE
+is clear gets SLVERR with a NOT_INIT record. The NOT_INIT check comes first,
+and the DECODE check applies only once init has completed and ENABLE is set.
 
 A bad descriptor stays bad until the segment is deallocated or the block is
 initialised again. Lines written poisoned by the burst writer are marked in
