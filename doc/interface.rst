@@ -953,7 +953,9 @@ the bit changes. The sources are the IRQ_STATUS fields in section 5.3.
 
 A register write takes its AW and W in one cycle. When that handshake is in
 cycle n, IRQ_ENABLE and IRQ_STATUS hold the written value from cycle n + 1,
-and ``o_irq`` follows it from cycle n + 2, the cycle after BVALID rises.
+and ``o_irq`` follows it from cycle n + 2, the cycle after BVALID rises. An
+event in the cycle of an IRQ_STATUS write that clears its bit leaves the bit
+set.
 
 5.5 Error log
 -------------
