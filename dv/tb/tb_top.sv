@@ -477,6 +477,7 @@ module tb_top;
   `include "mcc_tests_meet.svh"
   `include "mcc_tests_grow.svh"
   `include "mcc_tests_dcport.svh"
+  `include "mcc_tests_ifc.svh"
 `endif
 
   function automatic void finish_run();
