@@ -64,8 +64,9 @@ module mcc_dc_state
   input  logic [SET_W-1:0]                i_probe_set,
   output logic [DESC_WAYS-1:0]            o_probe_valid,
 
-  // Every dirty flop, for the flush
-  output logic [SETS-1:0][DESC_WAYS-1:0]  o_dirty_all
+  // Every dirty flop, for the flush, and an update still pending on them
+  output logic [SETS-1:0][DESC_WAYS-1:0]  o_dirty_all,
+  output logic                            o_upd_pend
 );
 
   logic [SETS-1:0][DESC_WAYS-1:0] valid_r;
@@ -87,23 +88,83 @@ module mcc_dc_state
   endfunction
 
   // ==========================================================================
+  // Pending update of the compare stage
+  // ==========================================================================
+
+  // The in-write-buffer and dirty bits that the compare stage sets are
+  // registered and written a cycle later, off the compare stage's paths.
+  // Every row read sees them through the bypass below.
+  logic             pend_inwb_nxt;
+  logic             pend_dirty_nxt;
+  logic             pend_inwb_r;
+  logic             pend_dirty_r;
+  logic [SET_W-1:0] pend_set_r;
+  logic [WAY_W-1:0] pend_way_r;
+
+  assign pend_inwb_nxt  = i_mark_upd || (i_hit && i_upd);
+  assign pend_dirty_nxt = i_mark_upd || (i_hit && i_set_dirty);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      pend_inwb_r  <= 1'b0;
+      pend_dirty_r <= 1'b0;
+    end else begin
+      pend_inwb_r  <= pend_inwb_nxt;
+      pend_dirty_r <= pend_dirty_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pend_set_r <= i_set;
+    pend_way_r <= i_hit_way;
+  end
+
+  // Pending bits of one set's row
+  function automatic logic [DESC_WAYS-1:0] pend_row(input logic             pend,
+                                                    input logic [SET_W-1:0] pend_set,
+                                                    input logic [WAY_W-1:0] pend_way,
+                                                    input logic [SET_W-1:0] set);
+    pend_row = '0;
+    if (pend && set == pend_set) begin
+      pend_row[pend_way] = 1'b1;
+    end
+  endfunction
+
+  assign o_upd_pend = pend_inwb_r || pend_dirty_r;
+
+  logic [DESC_WAYS-1:0] pend_inwb_row;
+  logic [DESC_WAYS-1:0] pend_dirty_row;
+  logic [DESC_WAYS-1:0] pend_fill_inwb_row;
+  logic [DESC_WAYS-1:0] pend_fill_dirty_row;
+  logic [DESC_WAYS-1:0] pend_hold_inwb_row;
+
+  assign pend_inwb_row       = pend_row(pend_inwb_r, pend_set_r, pend_way_r, i_set);
+  assign pend_dirty_row      = pend_row(pend_dirty_r, pend_set_r, pend_way_r, i_set);
+  assign pend_fill_inwb_row  = pend_row(pend_inwb_r, pend_set_r, pend_way_r, i_fill_set);
+  assign pend_fill_dirty_row = pend_row(pend_dirty_r, pend_set_r, pend_way_r, i_fill_set);
+  assign pend_hold_inwb_row  = pend_row(pend_inwb_r, pend_set_r, pend_way_r, i_hold_set);
+
+  // ==========================================================================
   // Reads
   // ==========================================================================
 
   assign o_valid        = valid_r[i_set];
-  assign o_dirty        = dirty_r[i_set];
-  assign o_allowed      = ~(lock_r[i_set] | own_r[i_set] | inwb_r[i_set]);
+  assign o_dirty        = dirty_r[i_set] | pend_dirty_row;
+  assign o_allowed      = ~(lock_r[i_set] | own_r[i_set] | inwb_r[i_set] | pend_inwb_row);
   assign o_bad          = bad_r[i_set];
   assign o_pref         = pref_r[i_set];
   assign o_plru         = plru_r[i_set];
 
   assign o_fill_valid   = valid_r[i_fill_set];
-  assign o_fill_dirty   = dirty_r[i_fill_set];
-  assign o_fill_allowed = ~(lock_r[i_fill_set] | own_r[i_fill_set] | inwb_r[i_fill_set]);
+  assign o_fill_dirty   = dirty_r[i_fill_set] | pend_fill_dirty_row;
+  assign o_fill_allowed = ~(lock_r[i_fill_set] | own_r[i_fill_set] | inwb_r[i_fill_set]
+                            | pend_fill_inwb_row);
   assign o_fill_plru    = plru_r[i_fill_set];
-  assign o_hold_allowed = ~(lock_r[i_hold_set] | own_r[i_hold_set] | inwb_r[i_hold_set]);
+  assign o_hold_allowed = ~(lock_r[i_hold_set] | own_r[i_hold_set] | inwb_r[i_hold_set]
+                            | pend_hold_inwb_row);
   assign o_probe_valid  = valid_r[i_probe_set];
 
+  // The flush reads this only while no update is pending (o_upd_pend)
   assign o_dirty_all    = dirty_r;
 
   // ==========================================================================
@@ -121,6 +182,14 @@ module mcc_dc_state
       pref_r  <= '0;
       plru_r  <= '0;
     end else begin
+      // Pending update first, so that every write of this cycle wins over it
+      if (pend_inwb_r) begin
+        inwb_r[pend_set_r][pend_way_r] <= 1'b1;
+      end
+      if (pend_dirty_r) begin
+        dirty_r[pend_set_r][pend_way_r] <= 1'b1;
+      end
+
       // MSHR released
       if (i_release) begin
         own_r[i_release_set][i_release_way] <= 1'b0;
@@ -138,12 +207,6 @@ module mcc_dc_state
         bad_r[i_fill_set][i_fill_way]   <= i_fill_bad;
         pref_r[i_fill_set][i_fill_way]  <= i_fill_pref;
         plru_r[i_fill_set]              <= plru_touch(plru_r[i_fill_set], i_fill_way);
-      end
-
-      // Mark on a cached copy
-      if (i_mark_upd) begin
-        inwb_r[i_set][i_hit_way]  <= 1'b1;
-        dirty_r[i_set][i_hit_way] <= 1'b1;
       end
 
       // Held miss found its segment cached
@@ -164,12 +227,6 @@ module mcc_dc_state
         if (i_touch) begin
           plru_r[i_set]            <= plru_touch(plru_r[i_set], i_hit_way);
           pref_r[i_set][i_hit_way] <= 1'b0;
-        end
-        if (i_upd) begin
-          inwb_r[i_set][i_hit_way] <= 1'b1;
-        end
-        if (i_set_dirty) begin
-          dirty_r[i_set][i_hit_way] <= 1'b1;
         end
         if (i_clear_bad) begin
           bad_r[i_set][i_hit_way] <= 1'b0;
@@ -196,9 +253,17 @@ module mcc_dc_state
 
 `ifndef SYNTHESIS
   a_locked_never_victim : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    i_take |-> !lock_r[i_set][i_victim] && !own_r[i_set][i_victim] && !inwb_r[i_set][i_victim]);
+    i_take |-> !lock_r[i_set][i_victim] && !own_r[i_set][i_victim] && !inwb_r[i_set][i_victim]
+               && !pend_inwb_row[i_victim]);
   a_pf_fill_clean : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    i_fill && i_fill_pref |-> !dirty_r[i_fill_set][i_fill_way] && !own_r[i_fill_set][i_fill_way]);
+    i_fill && i_fill_pref |-> !dirty_r[i_fill_set][i_fill_way] && !own_r[i_fill_set][i_fill_way]
+                              && !pend_fill_dirty_row[i_fill_way]);
+  // A pending update sets bits of a way that stays cached in its set
+  a_pend_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    o_upd_pend |-> valid_r[pend_set_r][pend_way_r]);
+  // Nothing clears a pending in-write-buffer bit in its cycle
+  a_pend_no_drain : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    pend_inwb_r && i_drain |-> !(i_drain_set == pend_set_r && i_drain_way == pend_way_r));
 `endif
 
 endmodule

@@ -28,9 +28,13 @@ module mcc_dc_wbuf
   input  logic [IDX_W-1:0] i_upd_idx,
   input  logic [SEG_W-1:0] i_upd_seg,
   input  logic [WAY_W-1:0] i_upd_way,
-  input  desc_t            i_upd_desc,
   output logic [IDX_W-1:0] o_free_idx,
   output logic [CNT_W-1:0] o_count,
+
+  // Data of the update, registered, a cycle after it
+  input  logic             i_wr_valid,
+  input  logic [IDX_W-1:0] i_wr_idx,
+  input  desc_t            i_wr_desc,
 
   // Drain to the data RAM
   output logic             o_drain_valid,
@@ -109,7 +113,9 @@ module mcc_dc_wbuf
   // The read port serves the lookup, and in every other cycle reads the next
   // entry to drain into a staging register. A staged copy is dropped when its
   // entry is updated, also in the cycle of its read, because a read of the
-  // address written in the same cycle returns the old contents.
+  // address written in the same cycle returns the old contents. An update's
+  // data reaches the RAM a cycle after its entry, so a read in the cycle of
+  // the update or of its write is stale.
   logic             look_read;
   logic             stage_read;
   logic             stage_read_r;
@@ -119,8 +125,14 @@ module mcc_dc_wbuf
   logic [IDX_W-1:0] stage_idx_r;
   desc_t            stage_desc_r;
   logic [DESC_W-1:0] ram_rdata;
+  logic             upd_hit_drain;
+  logic             wr_hit_drain;
+  logic             look_byp_r;
+  desc_t            look_byp_desc_r;
 
-  assign look_read  = i_look_en && o_look_hit;
+  assign look_read     = i_look_en && o_look_hit;
+  assign upd_hit_drain = i_upd_valid && i_upd_idx == drain_idx;
+  assign wr_hit_drain  = i_wr_valid && i_wr_idx == drain_idx;
   assign stage_read = !look_read && drain_next
                     && !(stage_valid_r && stage_idx_r == drain_idx);
 
@@ -129,15 +141,40 @@ module mcc_dc_wbuf
     .WIDTH (DESC_W)
   ) u_data (
     .i_clk   (i_clk),
-    .i_we    (i_upd_valid),
-    .i_waddr (i_upd_idx),
-    .i_wdata (DESC_W'(i_upd_desc)),
+    .i_we    (i_wr_valid),
+    .i_waddr (i_wr_idx),
+    .i_wdata (DESC_W'(i_wr_desc)),
     .i_re    (look_read || stage_read),
     .i_raddr (look_read ? o_look_idx : drain_idx),
     .o_rdata (ram_rdata)
   );
 
-  assign o_look_desc = desc_t'(ram_rdata);
+  // Lookup bypass: a lookup in the cycle of its entry's write reads the old
+  // contents, so the written data is kept and answers in its place. The test
+  // takes the match vector, not the encoded index, to stay off the lookup path.
+  logic [ENTRIES-1:0] wr_sel;
+  logic               look_byp_nxt;
+
+  always_comb begin
+    wr_sel = '0;
+    wr_sel[i_wr_idx] = i_wr_valid;
+  end
+
+  assign look_byp_nxt = i_look_en && ((look_match & wr_sel) != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      look_byp_r <= 1'b0;
+    end else begin
+      look_byp_r <= look_byp_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    look_byp_desc_r <= i_wr_desc;
+  end
+
+  assign o_look_desc = look_byp_r ? look_byp_desc_r : desc_t'(ram_rdata);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -156,7 +193,7 @@ module mcc_dc_wbuf
   always_ff @(posedge i_clk) begin
     if (stage_read) begin
       stage_read_idx_r <= drain_idx;
-      stage_read_ok_r  <= !(i_upd_valid && i_upd_idx == drain_idx);
+      stage_read_ok_r  <= !upd_hit_drain && !wr_hit_drain;
     end
     if (stage_read_r) begin
       stage_idx_r  <= stage_read_idx_r;
@@ -209,6 +246,10 @@ module mcc_dc_wbuf
     o_drain_valid |-> valid_r[stage_idx_r]);
   a_update_same_segment : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_upd_valid && !i_upd_alloc |-> valid_r[i_upd_idx] && seg_r[i_upd_idx] == i_upd_seg);
+  a_write_follows_update : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_wr_valid |-> $past(i_upd_valid) && i_wr_idx == $past(i_upd_idx));
+  a_staged_copy_fresh : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    o_drain_valid |-> !(i_wr_valid && i_wr_idx == stage_idx_r));
 `endif
 
 endmodule

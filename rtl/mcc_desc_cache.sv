@@ -1045,7 +1045,8 @@ module mcc_desc_cache
   end
 
   // The forwarded copy loads every cycle, because it is read only while
-  // fwd_valid_r is set, so the late update decision drives no enables
+  // fwd_valid_r is set, so the late update decision drives no enables. It is
+  // also the write buffer's RAM write of the update, a cycle after it.
   always_ff @(posedge i_clk) begin
     fwd_seg_r  <= b_req_r.seg;
     fwd_idx_r  <= wb_upd_idx;
@@ -1055,6 +1056,16 @@ module mcc_desc_cache
   // ==========================================================================
   // Entry state
   // ==========================================================================
+
+  // The entry state writes the in-write-buffer and dirty bits of an update a
+  // cycle later from registers, and bypasses them to its row reads. A bad
+  // flag is cleared by every hit of a deallocate or an install, because
+  // clearing a flag that is already clear changes nothing, which keeps the
+  // placement result off the flag's enable.
+  logic clear_bad;
+  logic state_upd_pend;
+
+  assign clear_bad = do_hit && (is_done || b_req_r.op == OP_DEALLOC);
 
   mcc_dc_state #(
     .SETS (SETS)
@@ -1085,7 +1096,7 @@ module mcc_desc_cache
     .i_touch        (host_op),
     .i_upd          (upd),
     .i_set_dirty    (set_dirty),
-    .i_clear_bad    (upd && (is_done || b_req_r.op == OP_DEALLOC)),
+    .i_clear_bad    (clear_bad),
     .i_lock         (lock_hit),
     .i_unlock       (is_done),
     .i_clean        (wbq_push && from_flush),
@@ -1103,7 +1114,8 @@ module mcc_desc_cache
     .o_hold_allowed (hold_allowed),
     .i_probe_set    (probe_check_set),
     .o_probe_valid  (probe_valid_row),
-    .o_dirty_all    (dirty_all)
+    .o_dirty_all    (dirty_all),
+    .o_upd_pend     (state_upd_pend)
   );
 
   // ==========================================================================
@@ -1198,9 +1210,11 @@ module mcc_desc_cache
     .i_upd_idx     (wb_upd_idx),
     .i_upd_seg     (b_req_r.seg),
     .i_upd_way     (hit_way),
-    .i_upd_desc    (upd_desc),
     .o_free_idx    (wb_free_idx),
     .o_count       (wb_count),
+    .i_wr_valid    (fwd_valid_r),
+    .i_wr_idx      (fwd_idx_r),
+    .i_wr_desc     (fwd_desc_r),
     .o_drain_valid (wb_drain_valid),
     .o_drain_set   (wb_drain_set),
     .o_drain_way   (wb_drain_way),
@@ -1690,7 +1704,7 @@ module mcc_desc_cache
     .i_flush       (i_flush),
     .i_quiesced    (i_quiesced),
     .i_dirty       (dirty_all),
-    .i_pipe_idle   ((wb_count == '0) && !b_valid_r && mark_idle),
+    .i_pipe_idle   ((wb_count == '0) && !b_valid_r && !state_upd_pend && mark_idle),
     .i_issue_ok    ((wbq_free_count >= WBQ_CNT_W'(2)) && !replay_valid),
     .i_taken       (grant_flush),
     .i_wbq_empty   (wbq_empty),
