@@ -1,3 +1,4 @@
++incdir+dv/unit/desc_cache
 rtl/mcc_pkg.sv
 rtl/mcc_ram_1rw.sv
 rtl/mcc_ram_1r1w.sv

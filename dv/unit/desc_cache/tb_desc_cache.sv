@@ -1920,6 +1920,8 @@ module tb_desc_cache;
     req_gap_pct   = 0;
   endtask
 
+  `include "test_update_gap.svh"
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -1956,6 +1958,8 @@ module tb_desc_cache;
 
     if ($test$plusargs("mark_queued_read")) begin
       test_mark_queued_read();
+    end else if ($test$plusargs("update_gap")) begin
+      test_update_gap();
     end else begin
       test_hit_miss();
       test_placement();
