@@ -122,7 +122,52 @@ for room behind earlier results, and the pipeline has no room check for them.
 
 The pipeline reads its own state at t2 and writes it at t4, so an update of one
 segment is forwarded from the update stage to the next operation on the same
-segment. Updated descriptors go to a 16-entry write buffer in front of the data
+segment. The compare stage registers its update, and the update stage writes
+it a cycle later. It writes the descriptor into the write buffer's RAM and sets
+the entry's in-write-buffer and dirty bits. The write buffer's segments and
+valid flags still change in the compare stage's cycle, so allocation and the
+drain choice see the entry at once. Each later operation of the segment sees
+the pending update by the path in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Distance
+     - Path to the pending update
+   * - 1 cycle
+     - The forwarded copy of the update stage, which wins over every other
+       source of the descriptor.
+   * - 2 cycles
+     - The write buffer lookup, which read the RAM in the cycle of the write
+       and so takes the written descriptor from a bypass register.
+   * - 3 cycles or more
+     - The write buffer RAM and the entry state flops.
+
+The entry state bypasses its pending bits to every row that it reads, for the
+compare stage's set, the fill's set and the oldest held miss's set, so victim
+choice and write-back never miss a bit that is still on its way. Every write
+of the update stage's cycle wins over the pending one, because it belongs to a
+later operation. The flush scan waits while an update is pending. A bad flag
+is cleared by every hit of a deallocate or an install, whatever the placement
+decides, because a flag that is already clear stays clear. The entry state, the
+write buffer RAM and the bad flags therefore take no enable from the
+placement. The ports and the latency of the pipeline are unchanged.
+
+Synthesized alone at full size (``make synth-unit UNIT=mcc_desc_cache``),
+the descriptor cache then misses the clock by 96 ps, against 131 ps before.
+Its latest paths no longer end in the entry state or the write buffer RAM.
+They run from the set bits of the compare stage's request through the way
+select and placement into the poison mark's granule registers. The first
+740 ps of such a path decode the set and select one of 2,048 rows, which
+points at the entry state's row read ahead of the way match as the part left
+to shorten. At the layout size (``make synth-unit`` with
+DESC_ENTRIES=512, TRACKERS=32 and PREFETCH_EN=1) it meets the clock with 33 ps
+to spare, against 12 ps, and the latest path runs from the MSHR registers
+through the arbitration grant into the write buffer's RAM read address. The
+unit was not laid out again (``make pnr`` was not run).
+
+Updated descriptors go to a 16-entry write buffer in front of the data
 RAM, one entry per prefetch stream, which is looked up by segment in parallel
 with the RAM read and wins over it. A stream of updates to one segment then
 costs one data-RAM write when its entry leaves the buffer, not one per line.
