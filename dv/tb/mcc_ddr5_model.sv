@@ -144,6 +144,12 @@ module mcc_ddr5_model
   int unsigned     read_delays[bit [30:0]][$];
   int unsigned     read_delay_max;
 
+  // Write response latency of chosen bursts, for every write until cleared,
+  // and the cycle of every B handshake when returns are tracked
+  int unsigned     write_delays[bit [30:0]];
+  longint unsigned acks[bit [30:0]][$];
+  bit [30:0]       b_burst;
+
   function automatic bit draw(int unsigned pct);
     return $urandom_range(99) < pct;
   endfunction
@@ -228,6 +234,16 @@ module mcc_ddr5_model
     read_delays[burst].push_back(cycles);
     if (cycles > read_delay_max) read_delay_max = cycles;
     note($sformatf("DELAY %0d %08x %0d", cycle, burst, cycles));
+  endfunction
+
+  function automatic void slow_burst_writes(bit [30:0] burst, int unsigned cycles);
+    write_delays[burst] = cycles;
+    note($sformatf("SLOWBURSTWRITES %0d %08x %0d", cycle, burst, cycles));
+  endfunction
+
+  function automatic void clear_burst_writes();
+    write_delays.delete();
+    note($sformatf("SLOWBURSTWRITES %0d clear", cycle));
   endfunction
 
   function automatic void clear_faults();
@@ -376,6 +392,7 @@ module mcc_ddr5_model
           entry.id    = id;
           entry.burst = burst;
           entry.ready = cycle + latency(wr_latency_min, wr_latency_max);
+          if (write_delays.exists(burst)) entry.ready = cycle + write_delays[burst];
           if (entry.ready <= wr_id_ready[id]) entry.ready = wr_id_ready[id] + 1;
           wr_id_ready[id] = entry.ready;
           entry.seq = seq++;
@@ -397,7 +414,10 @@ module mcc_ddr5_model
       wr_resp_q.delete();
       foreach (wr_id_ready[i]) wr_id_ready[i] = 0;
     end else begin
-      if (o_bvalid && i_bready) o_bvalid <= 1'b0;
+      if (o_bvalid && i_bready) begin
+        o_bvalid <= 1'b0;
+        if (track_returns) acks[b_burst].push_back(cycle);
+      end
       if ((!o_bvalid || i_bready) && !hold_b && !draw(b_gap_pct)) begin
         pick = -1;
         foreach (wr_pending[i])
@@ -408,6 +428,7 @@ module mcc_ddr5_model
           o_bvalid <= 1'b1;
           o_bid    <= wr_pending[pick].id;
           o_bresp  <= wr_resp_q[wr_pending[pick].seq];
+          b_burst  <= wr_pending[pick].burst;
           wr_resp_q.delete(wr_pending[pick].seq);
           wr_pending.delete(pick);
         end

@@ -75,6 +75,7 @@
         if (!found) run_pf_test(name, found);
         if (!found) run_sm2_test(name, found);
         if (!found) run_release2_test(name, found);
+        if (!found) run_race_test(name, found);
         if (!found) fail($sformatf("no test named %s", name));
       end
     endcase

@@ -474,6 +474,7 @@ module tb_top;
   `include "mcc_tests_tp.svh"
   `include "mcc_tests_parked.svh"
   `include "mcc_tests_forward.svh"
+  `include "mcc_tests_race.svh"
 `endif
 
   function automatic void finish_run();
