@@ -75,6 +75,9 @@ module mcc_ddr5_model
     bit [30:0]       burst;
     longint unsigned ready;
     longint unsigned seq;
+    bit              held;
+    bit [511:0]      data;
+    bit [127:0]      user;
   } pending_t;
 
   typedef struct {
@@ -100,6 +103,7 @@ module mcc_ddr5_model
   bit              nrr_hold       = 1'b0;
   bit              hold_r         = 1'b0;   // hold every R until cleared
   bit              hold_b         = 1'b0;   // hold every B until cleared
+  bit              read_at_issue  = 1'b0;   // a read returns the burst as at its AR
   int unsigned     rh_threshold   = 0;      // 0 leaves the count unchecked
   longint unsigned rh_clear_period = 0;
   longint unsigned rh_clear_next   = 0;
@@ -461,6 +465,10 @@ module mcc_ddr5_model
         if (track_returns) issues[entry.burst].push_back(cycle);
         rd_id_ready[i_arid] = entry.ready;
         entry.seq = seq++;
+        // A read that overlaps a write may return the old burst (Interface 2.5)
+        entry.held = read_at_issue;
+        entry.data = peek_data(entry.burst);
+        entry.user = peek_user(entry.burst);
         rd_pending.push_back(entry);
       end
       o_arready <= !draw(ar_stall_pct);
@@ -488,8 +496,8 @@ module mcc_ddr5_model
             pick = i;
         if (pick >= 0) begin
           burst     = rd_pending[pick].burst;
-          data      = peek_data(burst);
-          user      = peek_user(burst);
+          data      = rd_pending[pick].held ? rd_pending[pick].data : peek_data(burst);
+          user      = rd_pending[pick].held ? rd_pending[pick].user : peek_user(burst);
           loc       = mcc_pkg::dram_decode({burst, 6'd0});
           flip_data = '0;
           flip_user = '0;

@@ -167,6 +167,29 @@
     return 1'b0;
   endfunction
 
+  // Every AR, R, W and B of a burst from a cycle on, for the run's report
+  function automatic string race_traffic(bit [30:0] burst, longint unsigned first);
+    string text = $sformatf("burst %08x:", burst);
+    if (u_dram.issues.exists(burst))
+      foreach (u_dram.issues[burst][index])
+        if (u_dram.issues[burst][index] >= first)
+          text = {text, $sformatf(" AR %0d", u_dram.issues[burst][index])};
+    if (u_dram.returns.exists(burst))
+      foreach (u_dram.returns[burst][index])
+        if (u_dram.returns[burst][index] >= first)
+          text = {text, $sformatf(" R %0d", u_dram.returns[burst][index])};
+    if (u_dram.written.exists(burst))
+      for (int index = 0; index < u_dram.written[burst].size(); index++)
+        if (u_dram.written[burst][index].cycle >= first)
+          text = {text, $sformatf(" W %0d poison %08x", u_dram.written[burst][index].cycle,
+                                  mcc_pkg::desc_t'(u_dram.written[burst][index].data).poison)};
+    if (u_dram.acks.exists(burst))
+      foreach (u_dram.acks[burst][index])
+        if (u_dram.acks[burst][index] >= first)
+          text = {text, $sformatf(" B %0d", u_dram.acks[burst][index])};
+    return text;
+  endfunction
+
   task automatic race_settle(mcc_axi_txn group, string what);
     expect_okay(group, $sformatf("%s: write of L", what));
     wait_all();
@@ -199,6 +222,7 @@
     init_block(SETS * 16, 1024);
     u_lite.wr(REG_CORR_LIMIT, 16'hffff);
     u_dram.track_returns = 1'b1;
+    u_dram.read_at_issue = 1'b1;
     race_reached = 0;
     for (int run = 0; run < RACE_RUNS; run++) begin
       offset      = -150 + 50 * run;
@@ -234,6 +258,7 @@
       $display("race_mark_stream: %s: group read %0d to %0d, %0d descriptor reads of A since arming, read open at the landing %0d, %0d prefetches",
                what, group_ar, group_r, issued_between(descriptor, armed, cycle),
                read_open_within(descriptor, group_r, group_r + 20), prefetches_after - prefetches);
+      $display("  %s", race_traffic(descriptor, group_ar));
       if (read_open_within(descriptor, group_r, group_r + 20) && prefetches_after != prefetches
           && issued_between(descriptor, armed, cycle) >= 2)
         race_reached++;
@@ -259,6 +284,7 @@
     init_block(SETS * 16, 1024);
     u_lite.wr(REG_CORR_LIMIT, 16'hffff);
     u_dram.track_returns = 1'b1;
+    u_dram.read_at_issue = 1'b1;
     race_reached = 0;
     for (int run = 0; run < RACE_RUNS; run++) begin
       fill_delay = race_delay();
@@ -284,6 +310,7 @@
       $display("race_mark_demand: %s: group read %0d to %0d, %0d descriptor reads of A since arming, read open at the landing %0d",
                what, group_ar, group_r, issued_between(descriptor, armed, cycle),
                read_open_within(descriptor, group_r, group_r + 20));
+      $display("  %s", race_traffic(descriptor, group_ar));
       if (read_open_within(descriptor, group_r, group_r + 20)) race_reached++;
       race_after(segment, burst, race_mask(RACE_UNCORR), what);
     end
@@ -310,6 +337,7 @@
     init_block(SETS * 16, 1024);
     u_lite.wr(REG_CORR_LIMIT, 16'hffff);
     u_dram.track_returns = 1'b1;
+    u_dram.read_at_issue = 1'b1;
     race_reached = 0;
     for (int run = 0; run < RACE_RUNS; run++) begin
       write_delay = race_delay();
@@ -329,6 +357,7 @@
       $display("race_mark_writeback: %s: group read %0d to %0d, %0d descriptor writes of A since, write open near the landing %0d",
                what, group_ar, group_r, acked_between(descriptor, group_ar, cycle),
                write_open_within(descriptor, group_r, group_r + 50));
+      $display("  %s", race_traffic(descriptor, group_ar));
       if (write_open_within(descriptor, group_r, group_r + 50)) race_reached++;
       race_after(segment, burst, race_mask(RACE_BUS_ERROR), what);
       u_dram.clear_burst_writes();
@@ -355,6 +384,7 @@
     init_block(SETS * 16, 1024);
     u_lite.wr(REG_CORR_LIMIT, 16'hffff);
     u_dram.track_returns = 1'b1;
+    u_dram.read_at_issue = 1'b1;
     race_reached = 0;
     for (int run = 0; run < RACE_RUNS; run++) begin
       write_delay = race_delay();
@@ -375,6 +405,7 @@
       $display("race_mark_flush: %s: group read %0d to %0d, flush from %0d, write open near the landing %0d",
                what, group_ar, group_r, flush_start,
                write_open_within(descriptor, group_r, group_r + 50));
+      $display("  %s", race_traffic(descriptor, group_ar));
       if (flush_start < group_r && write_open_within(descriptor, flush_start, group_r + 50))
         race_reached++;
       race_after(segment, burst, race_mask(RACE_UNCORR), what);
@@ -405,6 +436,7 @@
     init_block(SETS * 16, 1024);
     u_lite.wr(REG_CORR_LIMIT, 16'hffff);
     u_dram.track_returns = 1'b1;
+    u_dram.read_at_issue = 1'b1;
     race_reached = 0;
     for (int run = 0; run < RACE_RUNS; run++) begin
       write_delay = race_delay();
@@ -440,6 +472,7 @@
       $display("race_fill_writeback: %s: %0d host reads of A, %0d while a write-back of A was open, %0d descriptor reads of A since",
                what, host_reads.size(), reads_during,
                issued_between(descriptor, evict_start, cycle));
+      $display("  %s", race_traffic(descriptor, evict_start));
       if (reads_during != 0 && issued_between(descriptor, evict_start, cycle) != 0)
         race_reached++;
       race_after(segment, burst, race_mask(RACE_BUS_ERROR), what);
