@@ -146,13 +146,20 @@
     return issued_between(burst, 0, at) > returned_between(burst, 0, at);
   endfunction
 
-  // A write of the burst is outstanding at the cycle, from its W to its B
+  // A write of the burst whose B the DDR5 model held at least 100 cycles is
+  // outstanding at the cycle, from its W to its B. Writes of one burst never
+  // overlap (port check), so the n-th B answers the n-th W.
   function automatic bit write_open(bit [30:0] burst, longint unsigned at);
-    int beats = 0;
-    if (u_dram.written.exists(burst))
-      for (int index = 0; index < u_dram.written[burst].size(); index++)
-        if (u_dram.written[burst][index].cycle <= at) beats++;
-    return beats > acked_between(burst, 0, at);
+    longint unsigned acked;
+    if (!u_dram.written.exists(burst)) return 1'b0;
+    for (int index = 0; index < u_dram.written[burst].size(); index++) begin
+      acked = (u_dram.acks.exists(burst) && index < u_dram.acks[burst].size())
+              ? u_dram.acks[burst][index] : 64'hffff_ffff_ffff_ffff;
+      if (u_dram.written[burst][index].cycle <= at && acked > at
+          && acked >= u_dram.written[burst][index].cycle + 100)
+        return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic bit write_open_within(bit [30:0] burst, longint unsigned first,
