@@ -1164,6 +1164,149 @@ in the check's own view, because the testbench cannot make the block issue
 such a command without a change to the RTL. That test does not drive the
 faults through the port signals.
 
+2.13 Marks against descriptor reads
+-----------------------------------
+
+These tests make a poison mark while a read or a write of the marked
+segment's descriptor is outstanding, in each way that the Interface
+specification lets the two meet. Each row runs on seeds 1, 2 and 3
+(``verif_race_*_seed1`` to ``_seed3``), and each test makes eight runs on
+eight segments A. The segment and the mark are the same in every test. Burst
+0 of A holds M (line 0, code 3), N (line 1, code 3) and L (line 2, code 2),
+burst 1 holds R (line 3, raw) and burst 2 holds Z (line 4, code 1). A write of
+L forms a group whose read of burst 0 is held 1,600 cycles. A bus error on that
+read marks M and N, and an uncorrectable N marks N alone. The DDR5 model holds
+chosen reads of A's descriptor by 100 to 400 cycles and answers chosen
+descriptor writes 100 to 400 cycles late, each figure drawn from the seed. In
+these tests a read returns the burst as it was at its AR, the older of the two
+contents that section 2.5 of the Interface specification allows for a read
+that overlaps a write. The tests are listed in the following table.
+
+====================  ========================================================================================
+Test                  Stimulus
+====================  ========================================================================================
+race_mark_stream      A is pushed out of the cache and a stream on A - 3, A - 2 and A - 1 probes A, with the
+                      read of A - 1 swept from 150 cycles before to 200 after the group read lands. The
+                      stream then reads R and the empty A + 1. Bus-error mark
+race_mark_demand      A is pushed out and a read of R misses from the fill's hold plus 20 cycles before to
+                      about 15 cycles after the group read lands, so the mark meets A's outstanding fill.
+                      Uncorrectable N
+race_mark_writeback   A is made dirty by a write of line 9, its descriptor writes are answered late, and
+                      eviction pressure starts from 900 to 130 cycles before the group read lands, so the
+                      write-back of A is outstanding when the mark needs A's descriptor. Bus-error mark
+race_mark_flush       A is dirty, its descriptor writes are answered late, and a flush starts from 420 cycles
+                      before to the landing of the group read. Uncorrectable N
+race_fill_writeback   After the mark, A is dirty, its descriptor writes are answered late and its next read is
+                      held. Eviction pressure pushes A out while reads of M and R keep coming, so a fill of A
+                      is wanted while the write-back that carries the marks is outstanding. Bus-error mark
+====================  ========================================================================================
+
+After the race, each run checks the following through host reads. M, N and
+L are lines whose only write completed long before the fault, so their
+outcome is decided by the stimulus alone.
+
+* Every marked line answers SLVERR and reads no DRAM, and every other line of
+  A returns the data of its last write.
+* L reads back correct with device 4 wrong in every codeword of burst 0. The
+  device check then passes only when the poisoned codewords of the marked
+  lines are left out of it (Interface specification, section 4.8), so a lost
+  mark fails here even where the poisoned codeword alone would still answer
+  SLVERR.
+* The same checks run while A is cached, after a flush, and after A is pushed
+  out by writes to 20 other segments and 12 set-mates and read again from DRAM.
+  A run fails when that eviction leaves A's descriptor unread.
+* The poison mask stored after each flush equals the mask that the fault
+  decides. In race_mark_flush the flush that meets the mark must already store
+  N's mark, because it waits for L's slot and L's burst is written with N
+  poisoned before the slot frees (sections 4.8 and 6.2).
+* During the eviction in race_fill_writeback, every read of M answers SLVERR
+  without a DRAM read and every read of R its data.
+
+The port check (section 2.12) checks the other side in each run. A fill, a
+prefetch or a mark's read issued to A's descriptor while its write-back is
+outstanding fails as a read against a write, and a write-back issued while a
+read of it is outstanding fails as a write against a read. The reference model
+follows every mark as section 1.3 gives. Each test fails unless the race was
+reached in at least one run, with the conditions in the following table.
+
+====================  ========================================================================================
+Test                  Race reached when
+====================  ========================================================================================
+race_mark_stream      a prefetch was issued and two or more reads of A's descriptor were issued after the stream
+                      was armed, one of them outstanding within 20 cycles after the group read landed
+race_mark_demand      a read of A's descriptor was outstanding within 20 cycles after the group read landed
+race_mark_writeback   a write of A's descriptor whose B came 100 cycles or more after its W was outstanding within
+                      50 cycles after the group read landed
+race_mark_flush       the flush started before the group read landed and a write of A's descriptor whose B came
+                      100 cycles or more after its W was outstanding between the flush's start and 50 cycles
+                      after the landing
+race_fill_writeback   a host read of A was issued while a write of A's descriptor whose B came 100 cycles or
+                      more after its W was outstanding, and A's descriptor was read again afterwards
+====================  ========================================================================================
+
+The rows were run on the current design with ``dv/run_tests.py --only
+'^verif_race_' --jobs 2``, one run per row. Their results are listed in the
+following table, with the runs of eight that reached the race.
+
+====================  ==================  ==================  ==================
+Test                  Seed 1              Seed 2              Seed 3
+====================  ==================  ==================  ==================
+race_mark_stream      pass, 6             fail, 6             fail, 6
+race_mark_demand      pass, 7             pass, 7             pass, 7
+race_mark_writeback   pass, 4             pass, 4             pass, 3
+race_mark_flush       pass, 7             pass, 7             pass, 7
+race_fill_writeback   pass, 8             pass, 8             pass, 8
+====================  ==================  ==================  ==================
+
+On seeds 2 and 3 race_mark_stream fails the port check once, in run 2 on
+segment 56 (descriptor burst 0x04000038). A read of A's descriptor issued
+after the stream probed A is held 368 cycles (343 on seed 3), the group read
+lands, a second read of A's descriptor follows it, and the write of A's marked
+copy is issued while the first read is still outstanding. That read then
+returns the copy from before the mark. This is the open defect of the Known
+Issues document (section 3). In every run of every row the host reads and the
+stored poison masks matched the marks decided by the fault, and the reference
+model found 0 mismatches, so no lost or wrong mark was seen. The two failing
+rows are listed in ``dv/known_issues.txt``.
+
+That the checks can fail was shown on three deliberately faulty copies of
+the DDR5 model, built outside the repository and not committed, each run on
+seed 1. The RTL was not changed. The copies are the following.
+
+* Stale: a read of a descriptor burst returns the copy written before the
+  last one.
+* Dropped mark: a descriptor write that adds poison bits to a stored copy
+  without them is answered OKAY and not stored.
+* No holds: the holds of descriptor reads and the late write responses are
+  ignored.
+
+Their results are listed in the following table.
+
+============  ===================  ===============================================================
+Copy          Test                 Result
+============  ===================  ===============================================================
+Stale         race_mark_demand     17 errors. In all 8 runs N read DRAM after the fill and L
+                                   answered SLVERR with device 4 faulty. 12 model mismatches
+Dropped mark  race_mark_flush      49 errors. 20 stored masks wrong (the racing flush, the next
+                                   flush and the last), N read DRAM after the fill in 7 runs, L
+                                   answered SLVERR in 6 and line 9 returned wrong data in 7. 44
+                                   model mismatches
+No holds      race_mark_writeback  Race not reached in any run. Before the reach condition asked
+                                   for a held response, the same copy reached it in 1 run of 8
+No holds      race_fill_writeback  Race not reached in any run. Before the reach condition asked
+                                   for a held response, the same copy reached it in 8 runs of 8
+============  ===================  ===============================================================
+
+The port check's read against write on the descriptor table has not fired in
+these rows, and its firing is shown only by the planted faults of
+release2_port_check_fires (section 2.12). The reads of M and R during the
+eviction in race_fill_writeback, the reads of R and A + 1 in race_mark_stream
+and the reach conditions of race_mark_stream, race_mark_demand and
+race_mark_flush were not run against a faulty copy. The race_mark_stream and
+race_mark_demand rows were run before the reach condition of the three write
+tests changed, which they do not use.
+
+
 3 Fault Mix
 ===========
 
