@@ -176,7 +176,8 @@
 
   // Every AR, R, W and B of a burst from a cycle on, for the run's report
   function automatic string race_traffic(bit [30:0] burst, longint unsigned first);
-    string text = $sformatf("burst %08x:", burst);
+    string          text = $sformatf("burst %08x:", burst);
+    mcc_pkg::desc_t stored;
     if (u_dram.issues.exists(burst))
       foreach (u_dram.issues[burst][index])
         if (u_dram.issues[burst][index] >= first)
@@ -187,9 +188,11 @@
           text = {text, $sformatf(" R %0d", u_dram.returns[burst][index])};
     if (u_dram.written.exists(burst))
       for (int index = 0; index < u_dram.written[burst].size(); index++)
-        if (u_dram.written[burst][index].cycle >= first)
-          text = {text, $sformatf(" W %0d poison %08x", u_dram.written[burst][index].cycle,
-                                  mcc_pkg::desc_t'(u_dram.written[burst][index].data).poison)};
+        if (u_dram.written[burst][index].cycle >= first) begin
+          stored = mcc_pkg::desc_t'(u_dram.written[burst][index].data);
+          text   = {text, $sformatf(" W %0d poison %08x", u_dram.written[burst][index].cycle,
+                                    stored.poison)};
+        end
     if (u_dram.acks.exists(burst))
       foreach (u_dram.acks[burst][index])
         if (u_dram.acks[burst][index] >= first)
