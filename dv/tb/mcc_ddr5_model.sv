@@ -75,6 +75,9 @@ module mcc_ddr5_model
     bit [30:0]       burst;
     longint unsigned ready;
     longint unsigned seq;
+    bit              held;
+    bit [511:0]      data;
+    bit [127:0]      user;
   } pending_t;
 
   typedef struct {
@@ -100,6 +103,7 @@ module mcc_ddr5_model
   bit              nrr_hold       = 1'b0;
   bit              hold_r         = 1'b0;   // hold every R until cleared
   bit              hold_b         = 1'b0;   // hold every B until cleared
+  bit              read_at_issue  = 1'b0;   // a read returns the burst as at its AR
   int unsigned     rh_threshold   = 0;      // 0 leaves the count unchecked
   longint unsigned rh_clear_period = 0;
   longint unsigned rh_clear_next   = 0;
@@ -143,6 +147,12 @@ module mcc_ddr5_model
   // Latencies for the next reads of one burst, each taken by one AR
   int unsigned     read_delays[bit [30:0]][$];
   int unsigned     read_delay_max;
+
+  // Write response latency of chosen bursts, for every write until cleared,
+  // and the cycle of every B handshake when returns are tracked
+  int unsigned     write_delays[bit [30:0]];
+  longint unsigned acks[bit [30:0]][$];
+  bit [30:0]       b_burst;
 
   function automatic bit draw(int unsigned pct);
     return $urandom_range(99) < pct;
@@ -228,6 +238,16 @@ module mcc_ddr5_model
     read_delays[burst].push_back(cycles);
     if (cycles > read_delay_max) read_delay_max = cycles;
     note($sformatf("DELAY %0d %08x %0d", cycle, burst, cycles));
+  endfunction
+
+  function automatic void slow_burst_writes(bit [30:0] burst, int unsigned cycles);
+    write_delays[burst] = cycles;
+    note($sformatf("SLOWBURSTWRITES %0d %08x %0d", cycle, burst, cycles));
+  endfunction
+
+  function automatic void clear_burst_writes();
+    write_delays.delete();
+    note($sformatf("SLOWBURSTWRITES %0d clear", cycle));
   endfunction
 
   function automatic void clear_faults();
@@ -376,6 +396,7 @@ module mcc_ddr5_model
           entry.id    = id;
           entry.burst = burst;
           entry.ready = cycle + latency(wr_latency_min, wr_latency_max);
+          if (write_delays.exists(burst)) entry.ready = cycle + write_delays[burst];
           if (entry.ready <= wr_id_ready[id]) entry.ready = wr_id_ready[id] + 1;
           wr_id_ready[id] = entry.ready;
           entry.seq = seq++;
@@ -397,7 +418,10 @@ module mcc_ddr5_model
       wr_resp_q.delete();
       foreach (wr_id_ready[i]) wr_id_ready[i] = 0;
     end else begin
-      if (o_bvalid && i_bready) o_bvalid <= 1'b0;
+      if (o_bvalid && i_bready) begin
+        o_bvalid <= 1'b0;
+        if (track_returns) acks[b_burst].push_back(cycle);
+      end
       if ((!o_bvalid || i_bready) && !hold_b && !draw(b_gap_pct)) begin
         pick = -1;
         foreach (wr_pending[i])
@@ -408,6 +432,7 @@ module mcc_ddr5_model
           o_bvalid <= 1'b1;
           o_bid    <= wr_pending[pick].id;
           o_bresp  <= wr_resp_q[wr_pending[pick].seq];
+          b_burst  <= wr_pending[pick].burst;
           wr_resp_q.delete(wr_pending[pick].seq);
           wr_pending.delete(pick);
         end
@@ -440,6 +465,10 @@ module mcc_ddr5_model
         if (track_returns) issues[entry.burst].push_back(cycle);
         rd_id_ready[i_arid] = entry.ready;
         entry.seq = seq++;
+        // A read that overlaps a write may return the old burst (Interface 2.5)
+        entry.held = read_at_issue;
+        entry.data = peek_data(entry.burst);
+        entry.user = peek_user(entry.burst);
         rd_pending.push_back(entry);
       end
       o_arready <= !draw(ar_stall_pct);
@@ -467,8 +496,8 @@ module mcc_ddr5_model
             pick = i;
         if (pick >= 0) begin
           burst     = rd_pending[pick].burst;
-          data      = peek_data(burst);
-          user      = peek_user(burst);
+          data      = rd_pending[pick].held ? rd_pending[pick].data : peek_data(burst);
+          user      = rd_pending[pick].held ? rd_pending[pick].user : peek_user(burst);
           loc       = mcc_pkg::dram_decode({burst, 6'd0});
           flip_data = '0;
           flip_user = '0;
