@@ -369,14 +369,14 @@ poison_mark_fill           Bursts 0 to 3 of segment A each hold M, N and L (code
 mark_prefetch_bus_error    Burst 0 of A holds M, N and L (codes 3, 3 and 2). A write of L forms a group whose read is
                            held 1,000 cycles and answered SLVERR, so M and N are written poisoned, and A's
                            descriptor is pushed out. A stream on A - 3 and A - 2 is followed by a read of A - 1
-                           swept from 10 cycles before to 5 after the group read lands, and the first two reads of
+                           swept from 20 cycles before to 5 after the group read lands, and the first two reads of
                            A's descriptor after that are held 200 and 120 cycles. M and N read SLVERR without a DRAM
                            read, and L is corrected with device 4 wrong in every codeword, before and after a
                            flush and a new fill of A. A partial write of M answers SLVERR and a full write of N
                            clears its mark, leaving a stored poison mask of M alone
 poison_mark_prefetch       Burst 0 of A holds M, N and L. A write of L forms a group whose read is held 1,000
                            cycles and finds N uncorrectable, and A's descriptor is pushed out as above. Reads of
-                           A - 3 and A - 2 train a stream, and the read of A - 1 that probes A is swept from 7
+                           A - 3 and A - 2 train a stream, and the read of A - 1 that probes A is swept from 20
                            cycles before to 3 after the group read lands. The first read of A's descriptor after
                            that is held 200 cycles and the second 120. N reads SLVERR without a DRAM read, M and L
                            are corrected with device 4 wrong, and N is still marked after a write of line 9 and a
@@ -543,10 +543,10 @@ poison_mark_grow         N's B and K's AW (or the end of the deallocate and X's 
                          granules clean, in every run
 poison_mark_fill         Every group read landed while the one fill of A was out, with no other read of A's
                          descriptor, and every group wrote its N poisoned
-poison_mark_prefetch     In at least one run, a prefetch read of A was issued before the marked copy of A was
-                         written back and landed after the mark's own read of A
-mark_prefetch_bus_error  In at least one run, a prefetch read of A was issued after the group's read landed and
-                         before the write-back of A that carries both marks, and landed after the mark's own read
+poison_mark_prefetch     In at least one run, a read of A issued no later than the group's read landed, which is
+                         a prefetch read, landed after the one read of A issued after it, which is the mark's
+                         own, and before the marked copy of A was written back
+mark_prefetch_bus_error  The same as poison_mark_prefetch, with the write-back of A that carries both marks
 poison_read_unmarked     In at least one run, M's AR came no later than the group's read landed and the read that
                          served M landed after the group wrote N poisoned
 poison_read_queued       M and K were looked up before the mark was done, M reached the burst check after the group

@@ -29,24 +29,32 @@
   // and N would read DRAM, and L, read with device 4 wrong in every
   // codeword, would fail the device check on the poisoned codewords of M and
   // N and answer SLVERR.
-  localparam int GAPS_MARK_RUNS    = 16;
-  localparam int GAPS_MARK_FIRST   = -10;
+  localparam int GAPS_MARK_RUNS    = 26;
+  localparam int GAPS_MARK_FIRST   = -20;
   localparam int GAPS_GROUP_READ   = 1000;
-  localparam int GAPS_MARK_READ    = 200;
-  localparam int GAPS_PROBE_READ   = 120;
+  localparam int GAPS_FIRST_READ   = 200;
+  localparam int GAPS_NEXT_READ    = 120;
   localparam int GAPS_FAULTY       = 4;
 
-  // Runs in which a prefetch read of the descriptor was issued after the
-  // mark's own read and before the marked copy was written back, and landed
-  // after the mark's read
+  // Runs in which a prefetch read of A, issued before the group's read
+  // landed, was still out when the mark's own read of A landed
   int gaps_prefetch_races;
 
+  // The port does not name the purpose of a read, because the block chooses
+  // its IDs (Interface 2.5), so each read of A is placed by its cause. The
+  // mark is made from the group read's response, so a read of A issued no
+  // later than that response is not the mark's. Nothing else reads A then,
+  // with no host access to A and scrub off, so it is a prefetch fill. The
+  // mark's own read is the one read of A issued after the group read landed
+  // and before the write-back that carries both marks. Where two reads of A
+  // follow the group read, the port cannot tell them apart and the run
+  // counts as undecided, not as reached.
   task automatic gaps_race_reached(bit [30:0] descriptor, longint unsigned armed,
                                    longint unsigned group_r, bit [31:0] prefetches,
                                    string what);
     mcc_pkg::desc_t  stored;
-    longint unsigned copy_at, issued, landed, mark_ar, mark_r, other_ar, other_r;
-    int              taken;
+    longint unsigned copy_at, issued, landed, mark_ar, mark_r, pf_ar, pf_r;
+    int              taken, after_group, before_group;
     bit [31:0]       prefetches_after;
     read_reg(REG_STAT_PF_ISSUED, prefetches_after);
 
@@ -60,38 +68,47 @@
           copy_at = u_dram.written[descriptor][index].cycle;
       end
 
-    // The first two reads of A after arming carry their own latencies. The
-    // last one to land before the write-back is the mark's own read.
-    mark_ar  = 0;
-    mark_r   = 0;
-    other_ar = 0;
-    other_r  = 0;
-    taken    = 0;
+    // reads of A from arming to that write-back, the first two of them slowed
+    mark_ar      = 0;
+    mark_r       = 0;
+    pf_ar        = 0;
+    pf_r         = 0;
+    taken        = 0;
+    after_group  = 0;
+    before_group = 0;
     if (copy_at != 0 && u_dram.issues.exists(descriptor))
       for (int index = 0; index < u_dram.issues[descriptor].size(); index++) begin
         issued = u_dram.issues[descriptor][index];
         if (issued < armed) continue;
-        landed = read_return(descriptor, issued + (taken == 0 ? GAPS_MARK_READ : taken == 1
-                                                   ? GAPS_PROBE_READ : u_dram.rd_latency_min) - 1);
+        landed = read_return(descriptor, issued + (taken == 0 ? GAPS_FIRST_READ : taken == 1
+                                                   ? GAPS_NEXT_READ : u_dram.rd_latency_min) - 1);
         taken++;
-        if (issued <= group_r || issued > copy_at) continue;
-        if (landed < copy_at && landed > mark_r) begin
-          if (mark_ar != 0) begin
-            other_ar = mark_ar;
-            other_r  = mark_r;
-          end
+        if (issued > copy_at) continue;
+        if (issued <= group_r) begin
+          before_group++;
+          pf_ar = issued;
+          pf_r  = landed;
+        end else begin
+          after_group++;
           mark_ar = issued;
           mark_r  = landed;
-        end else begin
-          other_ar = issued;
-          other_r  = landed;
         end
       end
-    $display("mark_prefetch_bus_error: %s: group read back at %0d, mark's read %0d to %0d, other read %0d to %0d, %0d prefetches",
-             what, group_r, mark_ar, mark_r, other_ar, other_r, prefetches_after - prefetches);
+    $display("%s", $sformatf({"mark_prefetch_bus_error: %s: group read back at %0d, prefetch",
+                              " read %0d to %0d, mark's read %0d to %0d, marked write-back at",
+                              " %0d, %0d reads of A after the group read, %0d prefetches"}, what,
+                             group_r, pf_ar, pf_r, mark_ar, mark_r, copy_at, after_group,
+                             prefetches_after - prefetches));
     if (copy_at == 0)
       fail($sformatf("%s: no write-back of A carries the marks of M and N", what));
-    if (mark_ar != 0 && other_ar != 0 && other_r > mark_r && prefetches_after != prefetches)
+    if (pf_r != 0 && copy_at != 0 && copy_at <= pf_r)
+      fail($sformatf("%s: write-back of A at %0d before its prefetch read landed at %0d", what,
+                     copy_at, pf_r));
+    if (after_group > 1)
+      $display("mark_prefetch_bus_error: %s: undecided, %0d reads of A after the group read",
+               what, after_group);
+    else if (before_group == 1 && after_group == 1 && pf_r > mark_r && mark_r != 0
+             && prefetches_after != prefetches)
       gaps_prefetch_races++;
   endtask
 
@@ -142,14 +159,14 @@
       // step onto A - 1 at the swept offset from the group read's landing
       read_reg(REG_STAT_PF_ISSUED, prefetches);
       armed = cycle;
-      u_dram.delay_read(descriptor, GAPS_MARK_READ);
-      u_dram.delay_read(descriptor, GAPS_PROBE_READ);
+      u_dram.delay_read(descriptor, GAPS_FIRST_READ);
+      u_dram.delay_read(descriptor, GAPS_NEXT_READ);
       while (longint'(cycle) < longint'(group_ar) + GAPS_GROUP_READ + offset) @(posedge clk);
       trigger = read_line(8'd2, {segment - 29'd1, 5'd0, 6'd0});
       expect_okay(trigger, $sformatf("%s: read of A - 1", what));
       expect_okay(group, $sformatf("%s: write of L whose group read got a bus error", what));
       wait_all();
-      repeat (GAPS_MARK_READ) @(posedge clk);
+      repeat (GAPS_FIRST_READ) @(posedge clk);
       group_r = read_return(burst, group_ar + 1);
       gaps_race_reached(descriptor, armed, group_r, prefetches, what);
 
@@ -182,10 +199,10 @@
       expect_marked(segment, 0, burst, $sformatf("%s, after N was written", what));
       expect_line(segment, 1, data[1], $sformatf("%s, after N was written", what));
     end
-    $display("mark_prefetch_bus_error: prefetch of A landed after the mark's read in %0d of %0d runs",
+    $display("mark_prefetch_bus_error: prefetch read of A out across the mark in %0d of %0d runs",
              gaps_prefetch_races, GAPS_MARK_RUNS);
     if (gaps_prefetch_races == 0)
-      fail("race not reached: no prefetch of A landed after the mark's own read");
+      fail("race not reached: no prefetch read of A was out across the mark");
   endtask
 
   // ==========================================================================

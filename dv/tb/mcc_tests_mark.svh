@@ -562,16 +562,24 @@
   // of its own. Demand reads of A - 3 and A - 2 train a stream, and a read of
   // A - 1 at a swept offset from the landing of the group's read confirms it
   // and probes A. The first read of A's descriptor after that is held in
-  // DRAM longer than the second, so that in some runs the mark's read lands
-  // first and the prefetch read of A lands after the marked copy has been
-  // queued. A later write makes A's entry dirty, and its write-back must
+  // DRAM longer than the second, so that in some runs a prefetch read of A
+  // issued before the group's read landed is still out when the mark's own
+  // read lands. A later write makes A's entry dirty, and its write-back must
   // keep N marked.
+  //
+  // The port does not name the purpose of a read, because the block chooses
+  // its IDs (Interface 2.5), so each read of A is placed by its cause. The
+  // mark is made from the group read's response, so a read of A issued no
+  // later than that response is a prefetch fill, the only other reader of A
+  // here. The mark's own read is the one read of A issued after the group
+  // read landed and before the marked copy was written back. A run with two
+  // such reads counts as undecided, not as reached.
   task automatic t_poison_mark_prefetch();
     localparam int GROUP_LATENCY = 1000;
     localparam int FIRST_LATENCY = 200;
     localparam int NEXT_LATENCY  = 120;
     localparam int DEVICE        = 4;
-    localparam int RUNS          = 11;
+    localparam int RUNS          = 24;
     bit [28:0]       segment;
     bit [30:0]       burst, descriptor;
     bit [511:0]      data[];
@@ -579,8 +587,8 @@
     bit [31:0]       prefetches, prefetches_after;
     mcc_axi_txn      group, trigger;
     longint unsigned start, armed, group_ar, group_r, mark_ar, mark_r, fill_ar, fill_r;
-    longint unsigned issued, landed;
-    int              offset, marked_copy, taken, reached;
+    longint unsigned issued, landed, copy_at;
+    int              offset, marked_copy, taken, reached, after_group, before_group;
     mcc_pkg::desc_t  written;
     bit [1:0]        resp;
     string           what;
@@ -588,8 +596,9 @@
     u_lite.wr(REG_CORR_LIMIT, 16'hffff);
     u_dram.track_returns = 1'b1;
 
+    reached = 0;
     for (int run = 0; run < RUNS; run++) begin
-      offset     = run - 7;
+      offset     = run - 20;
       what       = $sformatf("offset %0d", offset);
       segment    = 29'(40 + 8 * run);
       descriptor = desc_burst(segment);
@@ -629,24 +638,28 @@
       repeat (FIRST_LATENCY) @(posedge clk);
       read_reg(REG_STAT_PF_ISSUED, prefetches_after);
 
-      // Reach: the mark's own read of A's descriptor, the one that lands last
-      // before the marked copy is written back, came after the group's read,
-      // and a prefetch read of A was issued before that write-back and
-      // landed after the mark's read.
+      // Reach: a prefetch read of A issued before the group's read landed
+      // and still out when the mark's own read of A landed, both before the
+      // marked copy was written back
       group_r     = read_return(burst, group_ar + 1);
       marked_copy = -1;
+      copy_at     = 0;
       if (u_dram.written.exists(descriptor))
         for (int index = 0; index < u_dram.written[descriptor].size(); index++) begin
           written = mcc_pkg::desc_t'(u_dram.written[descriptor][index].data);
           if (marked_copy < 0 && u_dram.written[descriptor][index].cycle > group_r
-              && written.poison[1])
+              && written.poison[1]) begin
             marked_copy = index;
+            copy_at     = u_dram.written[descriptor][index].cycle;
+          end
         end
-      mark_ar = 0;
-      mark_r  = 0;
-      fill_ar = 0;
-      fill_r  = 0;
-      taken   = 0;
+      mark_ar      = 0;
+      mark_r       = 0;
+      fill_ar      = 0;
+      fill_r       = 0;
+      taken        = 0;
+      after_group  = 0;
+      before_group = 0;
       if (marked_copy >= 0 && u_dram.issues.exists(descriptor))
         for (int index = 0; index < u_dram.issues[descriptor].size(); index++) begin
           issued = u_dram.issues[descriptor][index];
@@ -654,24 +667,32 @@
           landed = read_return(descriptor, issued + (taken == 0 ? FIRST_LATENCY : taken == 1
                                                      ? NEXT_LATENCY : u_dram.rd_latency_min) - 1);
           taken++;
-          if (issued <= group_r || issued > u_dram.written[descriptor][marked_copy].cycle) continue;
-          if (landed < u_dram.written[descriptor][marked_copy].cycle && landed > mark_r) begin
-            if (mark_ar != 0) begin
-              fill_ar = mark_ar;
-              fill_r  = mark_r;
-            end
-            mark_ar = issued;
-            mark_r  = landed;
-          end else begin
+          if (issued > copy_at) continue;
+          if (issued <= group_r) begin
+            before_group++;
             fill_ar = issued;
             fill_r  = landed;
+          end else begin
+            after_group++;
+            mark_ar = issued;
+            mark_r  = landed;
           end
         end
-      if (mark_ar != 0 && fill_ar != 0 && fill_r > mark_r && prefetches_after != prefetches)
+      $display("%s", $sformatf({"%s: group read back at %0d, prefetch read %0d to %0d, mark's",
+                                " read %0d to %0d, marked write-back at %0d, %0d reads of A",
+                                " after the group read, %0d prefetches"}, what, group_r, fill_ar,
+                               fill_r, mark_ar, mark_r, copy_at, after_group,
+                               prefetches_after - prefetches));
+      if (marked_copy < 0)
+        fail($sformatf("%s: no write-back of A carries the mark of N", what));
+      if (fill_r != 0 && copy_at != 0 && copy_at <= fill_r)
+        fail($sformatf("%s: write-back of A at %0d before its prefetch read landed at %0d", what,
+                       copy_at, fill_r));
+      if (after_group > 1)
+        $display("%s: undecided, %0d reads of A after the group read", what, after_group);
+      else if (before_group == 1 && after_group == 1 && fill_r > mark_r && mark_r != 0
+               && prefetches_after != prefetches)
         reached++;
-      $display("%s", $sformatf({"%s: group read back at %0d, mark's read %0d to %0d, other read",
-                                " %0d to %0d, %0d prefetches"}, what, group_r, mark_ar, mark_r,
-                               fill_ar, fill_r, prefetches_after - prefetches));
 
       // N stays marked while A is cached and after its write-back
       expect_marked(segment, 1, burst, what);
@@ -688,9 +709,9 @@
       expect_marked(segment, 1, burst, $sformatf("%s, after the write-back", what));
       expect_line(segment, 9, extra, $sformatf("%s, after the write-back", what));
     end
-    $display("poison_mark_prefetch: prefetch of A landed after the mark's read in %0d of %0d runs",
+    $display("poison_mark_prefetch: prefetch read of A out across the mark in %0d of %0d runs",
              reached, RUNS);
-    if (reached == 0) fail("race not reached: no prefetch of A landed after the mark's own read");
+    if (reached == 0) fail("race not reached: no prefetch read of A was out across the mark");
   endtask
 
   // ==========================================================================
