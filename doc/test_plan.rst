@@ -380,7 +380,7 @@ poison_mark_prefetch       Burst 0 of A holds M, N and L. A write of L forms a g
                            cycles before to 3 after the group read lands. The first read of A's descriptor after
                            that is held 200 cycles and the second 120. N reads SLVERR without a DRAM read, M and L
                            are corrected with device 4 wrong, and N is still marked after a write of line 9 and a
-                           flush
+                           flush, and after a new fill of A, where M is corrected with device 4 wrong again
 poison_read_unmarked       M, N and L (codes 3, 3 and 2) in one burst, N uncorrectable until the group of a write
                            of L has read it, and that read held 300 cycles. A read of M is issued from 20 cycles
                            before to 4 cycles after the group read lands, with the downstream AR channel free and

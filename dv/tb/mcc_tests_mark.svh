@@ -708,6 +708,14 @@
       expect_poison_mask(segment, 32'h2, $sformatf("%s, after the write-back", what));
       expect_marked(segment, 1, burst, $sformatf("%s, after the write-back", what));
       expect_line(segment, 9, extra, $sformatf("%s, after the write-back", what));
+
+      // N stays marked after a new fill of A
+      evict_descriptor(segment, $sformatf("%s, second eviction", what));
+      expect_marked(segment, 1, burst, $sformatf("%s, after a fill", what));
+      device_error(burst, DEVICE, 0, 8);
+      expect_line(segment, 0, data[0], $sformatf("%s, after a fill, device %0d faulty", what,
+                                                 DEVICE));
+      u_dram.clear_faults();
     end
     $display("poison_mark_prefetch: prefetch read of A out across the mark in %0d of %0d runs",
              reached, RUNS);
