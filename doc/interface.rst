@@ -938,10 +938,10 @@ following table.
        is clear, or any of the five written while INIT_BUSY, FLUSH_BUSY or
        DEALLOC_BUSY is set
      - Not specified. Software must not do it. The block may access DRAM at
-       the old or new addresses until the next init. A CAPACITY lowered
-       during init below the descriptors that init has already written makes
-       init go on past the end of the table, so DRAM outside the three
-       regions can be written.
+       the old or new addresses until the next init. Init and a deallocate
+       keep the CAPACITY of the cycle they start, and init also DESC_BASE,
+       STACK_BASE, CHUNK_FIRST and CHUNK_LAST, so each stays inside the
+       regions of the layout it started with.
 
 5.4 Interrupts
 --------------

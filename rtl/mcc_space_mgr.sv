@@ -226,6 +226,8 @@ module mcc_space_mgr
 
   init_state_e        init_state_r;
   logic [SEG_W-1:0]   desc_idx_r;
+  logic [SEG_W-1:0]   init_cap_r;
+  logic [BURST_ADDR_W-1:0] init_stack_r;
   logic [CHUNK_W-1:0] blk_idx_r;
   logic [CHUNK_W-1:0] next_chunk_r;
   logic [CHUNK_W:0]   fill_left_r;
@@ -254,7 +256,9 @@ module mcc_space_mgr
   assign total_blocks = total_chunks[CHUNK_W:4];
   assign dram_blocks  = (total_blocks > 2) ? CHUNK_W'(total_blocks - 2'd2) : '0;
 
-  assign init_valid = (init_state_r == IN_DESC && desc_idx_r != i_cfg.capacity)
+  // Init runs on the layout of the cycle it starts, so a layout register
+  // written while it runs cannot move it outside the three regions
+  assign init_valid = (init_state_r == IN_DESC && desc_idx_r != init_cap_r)
                       || (init_state_r == IN_STACK && blk_idx_r != init_blocks_r);
   assign init_fire  = init_valid && init_ready;
   assign init_b     = rsp_valid_r && rsp_r.write && (rsp_r.tag.kind == TAG_STACK)
@@ -302,15 +306,17 @@ module mcc_space_mgr
         fill_left_r   <= total_chunks - {1'b0, dram_blocks[CHUNK_W-5:0], 4'b0000};
         init_age_r    <= i_now;
         init_burst_r  <= i_cfg.desc_base;
+        init_cap_r    <= i_cfg.capacity;
+        init_stack_r  <= i_cfg.stack_base;
       end else begin
         case (init_state_r)
           IN_DESC: begin
             if (init_fire) begin
               desc_idx_r   <= desc_idx_r + 1'b1;
               init_burst_r <= init_burst_r + 1'b1;
-            end else if (desc_idx_r == i_cfg.capacity) begin
+            end else if (desc_idx_r == init_cap_r) begin
               init_state_r <= IN_STACK;
-              init_burst_r <= i_cfg.stack_base;
+              init_burst_r <= init_stack_r;
             end
           end
           IN_STACK: begin
@@ -533,6 +539,7 @@ module mcc_space_mgr
 
   logic             dl_busy_r;
   logic [SEG_W-1:0] dl_seg_r;
+  logic [SEG_W-1:0] dl_cap_r;
   logic [SEG_W-1:0] dl_left_r;
   logic [SEG_W-1:0] dl_room;
   logic [SEG_W-1:0] dl_count;
@@ -576,6 +583,7 @@ module mcc_space_mgr
       if (i_dealloc && !dl_busy_r) begin
         dl_busy_r <= 1'b1;
         dl_seg_r  <= i_cfg.dealloc_first;
+        dl_cap_r  <= i_cfg.capacity;
         dl_left_r <= dl_count;
         dl_age_r  <= i_now;
       end else if (dl_finish) begin
@@ -827,9 +835,13 @@ module mcc_space_mgr
   a_stack_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_stack_depth <= 7'(STACK_DEPTH));
 
-  // A deallocate names no segment at or above CAPACITY
+  // A deallocate names no segment at or above the CAPACITY of its start
   a_dealloc_in_table : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    dl_issue |-> dl_seg_r < i_cfg.capacity);
+    dl_issue |-> dl_seg_r < dl_cap_r);
+
+  // Init writes no descriptor past the table of its start
+  a_init_in_table : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    init_fire && init_state_r == IN_DESC |-> desc_idx_r < init_cap_r);
 
   a_dealloc_open_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(dl_open_r) <= DEALLOC_OPEN && !(i_dealloc_retired && !dl_issue && dl_open_r == '0));
