@@ -55,7 +55,11 @@ module mcc_dc_miss_waits
     input logic             want_fill,
     input logic             mshr_lock,
     input logic             mshr_unlock,
-    input logic             lock_direct
+    input logic             lock_direct,
+    input logic             room_wb,
+    input logic             room_free,
+    input pipe_req_t        replay_req,
+    input logic             drain
 );
 
   // Entry events, in cycles
@@ -109,6 +113,7 @@ module mcc_dc_miss_waits
   longint unsigned span_sum[SPANS];
   int unsigned     span_max[SPANS];
   longint unsigned hold_cycles, hold_cap, replay_waits;
+  longint unsigned rp_wb, rp_free, rp_other, rp_drains, rp_run, rp_run_max;
   longint unsigned hold_wbq, hold_ways, hold_mark, hold_behind;
   longint unsigned why_cap, why_ways, why_wbq, why_behind, why_mark;
   int unsigned     active_hist[9];
@@ -234,7 +239,19 @@ module mcc_dc_miss_waits
           else if (!promote_ok) hold_ways++;
           else hold_behind++;
         end
-        if (replay_valid && !grant_replay && fill_empty) replay_waits++;
+        if (replay_valid && !grant_replay && fill_empty) begin
+          replay_waits++;
+          if ((replay_req.op == OP_WRITE || replay_req.op == OP_PWRITE || replay_req.op == OP_DEALLOC)
+              && !room_wb) rp_wb++;
+          else if ((replay_req.op == OP_WRITE || replay_req.op == OP_PWRITE || replay_req.op == OP_DEALLOC)
+                   && !room_free) rp_free++;
+          else rp_other++;
+          if (drain) rp_drains++;
+          rp_run++;
+          if (rp_run > rp_run_max) rp_run_max = rp_run;
+        end else begin
+          rp_run = 0;
+        end
         active_hist[(active * 8 / MSHRS > 8) ? 8 : active * 8 / MSHRS]++;
       end
       now++;
@@ -250,6 +267,8 @@ module mcc_dc_miss_waits
                  real'(span_sum[k]) / real'(misses), span_max[k]);
       $display("dc_miss_waits: cycles with a held miss %0d: MSHRs all busy %0d, write-back or entry room %0d, mark %0d, victim way %0d, granted or passed over %0d; replay offers refused %0d",
                hold_cycles, hold_cap, hold_wbq, hold_mark, hold_ways, hold_behind, replay_waits);
+      $display("dc_miss_waits: replay offers refused %0d: write-buffer room %0d, free-queue room %0d, other %0d; drains in them %0d; longest run %0d",
+               replay_waits, rp_wb, rp_free, rp_other, rp_drains, rp_run_max);
       $display("dc_miss_waits: misses held at the compare stage: MSHRs all busy %0d, no victim way %0d, dirty victim and no write-back entry %0d, behind an older held miss %0d, mark %0d",
                why_cap, why_ways, why_wbq, why_behind, why_mark);
       $display("dc_miss_waits: MSHRs busy by eighths of %0d: %0d %0d %0d %0d %0d %0d %0d %0d %0d", MSHRS,
@@ -314,5 +333,9 @@ bind mcc_desc_cache mcc_dc_miss_waits #(
     .want_fill       (want_fill),
     .mshr_lock       (mshr_lock),
     .mshr_unlock     (mshr_unlock),
-    .lock_direct     (mshr_alloc && mshr_alloc_locked)
+    .lock_direct     (mshr_alloc && mshr_alloc_locked),
+    .room_wb         (room_wb),
+    .room_free       (room_free),
+    .replay_req      (replay_req),
+    .drain           (drain)
 );
