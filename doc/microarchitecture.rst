@@ -183,11 +183,19 @@ no free write-back entry or no way that may be taken is held instead. A held
 miss keeps an entry of the same list structure, without a way or a fill, and
 later operations on its segment merge into it as into an MSHR. Held misses are
 started in the order in which they were held, each by a lookup of its own that
-is granted only when an MSHR, a write-back entry and a victim way in its set
-are free, counting what the compare stage may take in the same cycle. A new
-miss is held while older misses are held, so none of them starves. The lookup
-that starts a held miss can find the segment cached by a prefetch fill, and the
-list then replays at once.
+is granted only when an MSHR and a victim way in its set are free, counting
+what the compare stage may take in the same cycle. A write-back entry is
+needed only for a dirty victim, which the compare stage finds. The held miss
+therefore leaves the held order at the compare stage and not at the grant.
+A lookup that meets a dirty victim while the write-back queue is full leaves
+the miss at the head of the order, and its next lookup waits for a free
+write-back entry. One such lookup is in flight at a time. A new miss is held
+while older misses are held, so none of them starves. The one exception is
+a held miss that waits for a write-back entry alone. A new miss then passes
+it when its own victim is clean, its set is another one and it leaves an
+MSHR free, because it takes nothing that the held miss waits for. The lookup
+that starts a held miss can find the segment cached by a prefetch fill, and
+the list then replays at once.
 
 The MSHR unit answers the compare stage from registers where it can. A
 segment matches at most one entry, so the lookup takes an OR of the matching
@@ -197,7 +205,13 @@ free entry are kept in registers in front of their queues. A replay offer
 that is not taken stays chosen. A list whose last element is taken is not
 chosen for the following cycle, so that another list can follow it. The
 first replay after a fill is offered two cycles after the fill, one cycle
-later than a choice in the same cycle would allow.
+later than a choice in the same cycle would allow. A replay that waits for
+room in the write buffer stops the grants below it for that cycle, as a mark
+does, so the buffer drains and the replay goes next. Before this, reads from
+the tracker pool took every lookup cycle. On seed 3 of the
+``verif_perf_worst_read`` row, a write at the head of a filled list then
+waited up to 25 cycles for each drain, and a read behind it in the list
+waited 110 cycles after its fill.
 
 A demand fill answers the operation at the head of its list in the fill's
 own cycle when that operation is a read (OP_READ or OP_PREAD). The read goes

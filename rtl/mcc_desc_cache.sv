@@ -290,6 +290,10 @@ module mcc_desc_cache
   logic [SEG_W-1:0]          hold_seg;
   logic [AGE_W-1:0]          hold_age;
   logic                      hold_take;
+  logic                      hold_back;
+  logic                      hold_dirty_r;
+  logic                      hold_dirty_nxt;
+  logic                      hold_pass;
   logic                      mshr_alloc;
   logic [WAY_W-1:0]          mshr_alloc_way;
   logic                      mshr_alloc_locked;
@@ -536,15 +540,12 @@ module mcc_desc_cache
   logic                      room_free;
   logic                      room_wb;
   logic                      room_entry;
-  logic                      room_fill;
   logic                      rc_space;
   logic [OP_CODES-1:0]       op_room;
 
   assign room_free = (32'(free_count) + 32'(b_valid_r) < FREEQ_DEPTH);
   assign room_wb   = (32'(wb_count) + 32'(b_valid_r) < WB_ENTRIES);
   assign room_entry = (32'(mshr_free_count) > 32'(b_valid_r));
-  assign room_fill  = (32'(mshr_active_count) + 32'(b_valid_r) < MSHRS)
-                    && (32'(wbq_free_count) > 32'(b_valid_r));
 
   always_comb begin
     for (int k = 0; k < OP_CODES; k++) begin
@@ -583,14 +584,22 @@ module mcc_desc_cache
   logic                      bg_last_r;
   logic                      bg_pick;
 
-  // A held miss is taken only when its fill can start at the compare stage,
-  // so a retry never takes the RAM port from the write-buffer drain in vain
+  // A held miss is granted when an MSHR and a victim way are free. It needs a
+  // write-back entry only when its victim is dirty, which the compare stage
+  // finds out, so the first try goes ahead with the write-back queue full. A
+  // try that meets a dirty victim and no entry leaves the miss at the head of
+  // the held order, and the next try waits for a write-back entry. One try
+  // is in flight at a time, because the head leaves only at the compare stage.
   logic                      promote_ok;
+  logic                      promote_room;
   logic [SET_W-1:0]          hold_set;
 
-  assign hold_set   = hold_seg[SET_W-1:0];
-  assign promote_ok = hold_valid && room_fill && !(mark_block && hold_seg == mark_block_seg)
-                    && victim_room(hold_allowed, b_valid_r && b_set == hold_set);
+  assign hold_set     = hold_seg[SET_W-1:0];
+  assign promote_room = (32'(mshr_active_count) + 32'(b_valid_r) < MSHRS)
+                      && (!hold_dirty_r || (32'(wbq_free_count) > 32'(b_valid_r)));
+  assign promote_ok   = hold_valid && promote_room && !(b_valid_r && b_src_r == SRC_PROMOTE)
+                      && !(mark_block && hold_seg == mark_block_seg)
+                      && victim_room(hold_allowed, b_valid_r && b_set == hold_set);
 
   always_comb begin
     req_ok = op_room[i_req.op] && room_entry && !flush_block;
@@ -602,6 +611,13 @@ module mcc_desc_cache
       end
     end
   end
+
+  // A replay that waits for write-buffer room stops the grants below it, so
+  // that the buffer drains in that cycle. Reads from the tracker pool would
+  // otherwise take every cycle, and the list would wait for a free one.
+  logic                      replay_wb_wait;
+
+  assign replay_wb_wait = replay_valid && !op_room[replay_req.op] && !room_wb;
 
   // Grants
   logic                      grant_flush;
@@ -630,6 +646,8 @@ module mcc_desc_cache
         grant_flush = 1'b1;
       end else if (replay_valid && op_room[replay_req.op]) begin
         grant_replay = 1'b1;
+      end else if (replay_wb_wait) begin
+        grant_replay = 1'b0;
       end else if (promote_ok) begin
         grant_promote = 1'b1;
       end else if ((i_bg_valid & bg_ok) != '0) begin
@@ -653,7 +671,6 @@ module mcc_desc_cache
   assign a_lookup     = grant_mark || grant_flush || grant_replay || grant_promote
                       || (grant_bg != '0) || grant_req;
   assign replay_take  = grant_replay;
-  assign hold_take    = grant_promote;
   assign o_req_ready  = grant_req;
   assign o_bg_ready   = grant_bg;
 
@@ -878,13 +895,43 @@ module mcc_desc_cache
   assign do_hit    = b_valid_r && !from_flush && !from_promote && !from_mark && !merge && hit;
   assign hold_hit  = b_valid_r && from_promote && hit;
   assign want_fill = b_valid_r && !from_flush && !from_mark && !merge && !hit && !is_done;
-  assign fill_ready = from_promote
-                    || ((32'(mshr_active_count) < MSHRS) && (b_allowed != '0)
-                        && (!victim_dirty || wbq_free_count != '0) && !hold_valid
+  assign fill_ready = from_promote ? (!victim_dirty || wbq_free_count != '0)
+                    : ((32'(mshr_active_count) < MSHRS) && (b_allowed != '0)
+                        && (!victim_dirty || wbq_free_count != '0) && (!hold_valid || hold_pass)
                         && !(mark_block && b_req_r.seg == mark_block_seg));
+  // A new miss passes the held misses only while the oldest of them waits
+  // for a write-back entry alone. The new miss then needs none, it is in
+  // another set, and it leaves an MSHR for the held miss, so that one still
+  // starts as soon as a write-back entry frees.
+  assign hold_pass = hold_dirty_r && !victim_dirty && (b_set != hold_set)
+                   && (32'(mshr_active_count) + 1 < MSHRS);
   assign promote   = want_fill && fill_ready && pf_look_hit;
   assign miss      = want_fill && fill_ready && !pf_look_hit;
-  assign hold      = want_fill && !fill_ready;
+  assign hold      = want_fill && !fill_ready && !from_promote;
+
+  // A held miss leaves the held order once its try starts the fill or finds
+  // the segment cached, and stays at its head when the victim needs a
+  // write-back entry that is not free
+  assign hold_back  = want_fill && !fill_ready && from_promote;
+  assign hold_take  = b_valid_r && from_promote && !hold_back;
+
+  always_comb begin
+    hold_dirty_nxt = hold_dirty_r;
+    if (hold_take) begin
+      hold_dirty_nxt = 1'b0;
+    end else if (hold_back) begin
+      hold_dirty_nxt = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_init) begin
+      hold_dirty_r <= 1'b0;
+    end else begin
+      hold_dirty_r <= hold_dirty_nxt;
+    end
+  end
+
   assign entry_bad = b_bad_row[hit_way];
 
   // Placement
@@ -1730,8 +1777,11 @@ module mcc_desc_cache
   a_victim_exists : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
     miss || promote |-> b_allowed != '0);
   a_held_fill_ready : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
-    b_valid_r && from_promote && !hit |-> (32'(mshr_active_count) < MSHRS)
-                                          && (!victim_dirty || wbq_free_count != '0));
+    b_valid_r && from_promote && !hit |-> (32'(mshr_active_count) < MSHRS));
+  a_held_back_dirty : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    hold_back |-> victim_dirty && (wbq_free_count == '0) && hold_valid && (hold_id == b_mshr_r));
+  a_held_take_head : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    hold_take |-> hold_valid && (hold_id == b_mshr_r));
   a_entry_room : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
     mshr_alloc && mshr_alloc_new |-> mshr_free_count != '0);
   a_list_room : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
