@@ -191,9 +191,10 @@ A lookup that meets a dirty victim while the write-back queue is full leaves
 the miss at the head of the order, and its next lookup waits for a free
 write-back entry. One such lookup is in flight at a time. A new miss is held
 while older misses are held, so none of them starves. The one exception is
-a held miss that waits for a write-back entry alone. A new miss then passes
-it when its own victim is clean, its set is another one and it leaves an
-MSHR free, because it takes nothing that the held miss waits for. The lookup
+a held miss that waits for a write-back entry alone while none is free. A
+new miss then passes it when its own victim is clean, its set is another one
+and it leaves an MSHR free, because it takes nothing that the held miss waits
+for. The test reads only registers and the set, not the victim choice. The lookup
 that starts a held miss can find the segment cached by a prefetch fill, and
 the list then replays at once.
 

@@ -900,10 +900,11 @@ module mcc_desc_cache
                         && (!victim_dirty || wbq_free_count != '0) && (!hold_valid || hold_pass)
                         && !(mark_block && b_req_r.seg == mark_block_seg));
   // A new miss passes the held misses only while the oldest of them waits
-  // for a write-back entry alone. The new miss then needs none, it is in
-  // another set, and it leaves an MSHR for the held miss, so that one still
-  // starts as soon as a write-back entry frees.
-  assign hold_pass = hold_dirty_r && !victim_dirty && (b_set != hold_set)
+  // for a write-back entry alone and none is free. The new miss then needs
+  // none (its victim is clean), it is in another set, and it leaves an MSHR
+  // for the held miss, which still starts as soon as an entry frees. The
+  // test stays off the victim choice, which is the compare stage's latest path.
+  assign hold_pass = hold_dirty_r && (wbq_free_count == '0) && (b_set != hold_set)
                    && (32'(mshr_active_count) + 1 < MSHRS);
   assign promote   = want_fill && fill_ready && pf_look_hit;
   assign miss      = want_fill && fill_ready && !pf_look_hit;
