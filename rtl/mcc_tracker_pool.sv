@@ -1000,6 +1000,25 @@ module mcc_tracker_pool
 
   assign pipe_retry_hit = o_pipe_valid && o_pipe_req.retry && (o_pipe_req.seg == i_seg_query);
 
+  // Scrub entry segment. A scrub rewrite holds its burst from its read to
+  // its write, so a recompaction must not read or repack the segment until
+  // the entry is released. The bop of the query cycle counts as well.
+  localparam int SCRUB_ENTRY = TRACKERS + RSV_SCRUB;
+
+  logic             scrub_bop;
+  logic [SEG_W-1:0] scrub_seg_r;
+  logic             scrub_hit;
+
+  assign scrub_bop = i_bop_valid && (i_bop.slot == SLOT_W'(SCRUB_ENTRY));
+  assign scrub_hit = (bt_hold[SCRUB_ENTRY] && (scrub_seg_r == i_seg_query))
+                  || (scrub_bop && (i_bop.seg == i_seg_query));
+
+  always_ff @(posedge i_clk) begin
+    if (scrub_bop) begin
+      scrub_seg_r <= i_bop.seg;
+    end
+  end
+
   for (genvar s = 0; s < TRACKERS; s++) begin : g_seg
     assign seg_match[s] = (line_addr_r[s][LINE_ADDR_W-1:LINE_IDX_W] == i_seg_query);
     assign seg_hit[s]   = seg_match[s]
@@ -1030,7 +1049,7 @@ module mcc_tracker_pool
       idle_r     <= 1'b0;
       quiesced_r <= 1'b0;
     end else begin
-      seg_busy_r <= (seg_hit != '0) || pipe_retry_hit;
+      seg_busy_r <= (seg_hit != '0) || pipe_retry_hit || scrub_hit;
       seg_demand_r <= (seg_read != '0);
       idle_r     <= (busy == '0) && (bt_hold == '0) && !o_pipe_valid && !o_ds_valid && !o_grp_valid;
       quiesced_r <= (quiet == '1) && (bt_hold[ENTRIES-1:TRACKERS] == '0);
@@ -1352,6 +1371,11 @@ module mcc_tracker_pool
   a_rsent_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rsent_valid |-> !is_write[i_rsent_slot] && phase[i_rsent_slot] == PH_SEND);
+
+  // A held scrub rewrite keeps its segment busy for the recompaction
+  a_scrub_seg_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    bt_hold[SCRUB_ENTRY] && scrub_seg_r == i_seg_query |=> o_seg_busy);
 `endif
 
 endmodule
