@@ -79,6 +79,7 @@
         if (!found) run_grow_test(name, found);
         if (!found) run_dcport_test(name, found);
         if (!found) run_ifc_test(name, found);
+        if (!found) run_scrubrc_test(name, found);
         if (!found) fail($sformatf("no test named %s", name));
       end
     endcase

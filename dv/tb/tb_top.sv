@@ -478,6 +478,7 @@ module tb_top;
   `include "mcc_tests_grow.svh"
   `include "mcc_tests_dcport.svh"
   `include "mcc_tests_ifc.svh"
+  `include "mcc_tests_scrubrc.svh"
 `endif
 
   function automatic void finish_run();
