@@ -1180,8 +1180,10 @@ burst's corrected old contents into a chunk that may already be free, and a
 segment that takes the chunk later waits for that write before it accesses
 the burst (section 3.3). A rewrite that reaches the descriptor pipeline after
 the operation finds no chunk and writes nothing. A chunk that returns to the
-stack because its segment became all zero or was recompacted meets a rewrite
-that holds one of its bursts in the same way.
+stack because its segment became all zero meets a rewrite that holds one of
+its bursts in the same way. A recompaction waits for such a rewrite before it
+reads its segment (section 6.5), so no rewrite holds a chunk that a
+recompaction returns.
 
 6.4 Free-stack exhaustion
 -------------------------
@@ -1229,13 +1231,13 @@ descriptor gives for it, and not at all when the segment no longer holds a
 chunk there, because it became zero, was deallocated or was recompacted since
 the descriptor was stored.
 
-A recompaction is not held back by a rewrite that holds a burst of its
-segment, because the rewrite holds the burst and not the segment, and the
-recompaction's reads and writes of that burst are not ordered with the
-rewrite's. A rewrite whose chunk the recompaction returns to the stack writes
-the burst's corrected old contents into the free chunk, and a host write that
-later takes the chunk waits for that write before it accesses the burst
-(section 6.3).
+A recompaction waits for a rewrite that holds a burst of its segment. It
+reads no burst of the segment until the rewrite has written its burst, so the
+rewrite never writes old contents over a repacked burst. A rewrite that
+reaches the descriptor pipeline while a recompaction holds its segment waits
+there until the recompaction has installed its descriptor. It then rewrites
+the burst that the new descriptor gives for it, which it reads again under
+ownership, or nothing when the segment no longer holds that chunk.
 
 A correctable descriptor is corrected in the cached entry, which is the
 newest version, and the entry is marked dirty. A segment that is not cached
