@@ -9,14 +9,14 @@ Mobridge-MCC Known Issues
 1 Status
 ========
 
-The block runs every unit at the top level, and the tests listed in
-``dv/suites`` pass except those named below. Each entry gives the reason and,
-for a target, the best figure and the make target that measured it. Tests
-that fail are kept in the suite and listed in ``dv/known_issues.txt`` with the
-same reason, so they run on every landing without failing it. The block is
-not a release while section 3 holds an open defect or a layout fails or was
-not run on the current RTL. ``make pnr`` passes on the current RTL, but
-section 3 holds one open defect, so the block is not yet release 1.0.
+This is release 1.0. The block runs every unit at the top level, and the
+tests listed in ``dv/suites`` pass except those named below. Each entry gives
+the reason and, for a target, the best figure and the make target that
+measured it. Tests that fail are kept in the suite and listed in
+``dv/known_issues.txt`` with the same reason, so they run on every landing
+without failing it. No defect is open (section 3), and ``make pnr`` passes on
+the release RTL. Sections 4 and 5 list where the checks are weaker than the
+plan and the weaknesses found by reasoning, so that they are not lost.
 
 2 Missed targets
 ================
@@ -97,39 +97,48 @@ figure, the make target that measured it and what limits it.
 3 Open defects
 ==============
 
-One defect is open. Findings 12 to 16 of the review of the redesign are fixed
+No defect is open. Findings 12 to 16 of the review of the redesign are fixed
 in the design, each with the test that its row in the Design Review document
-names. The defects found in this release by the release tests and the
-downstream port check (descriptor prefetches outside the descriptor table, a
-deallocate past CAPACITY, background slots beyond one in eight while demand
-waited, host reads offered by slot number) are fixed, each with the test that
-found it: ``verif_pf_table_bounds``, ``verif_scrub_release_walk`` with the port
-check, ``mem_arbiter`` and ``verif_release_read_age_order``.
+names. The defects found in this release are fixed, each with the test that
+found it or shows the fix, as the following table lists.
 
 .. list-table::
    :header-rows: 1
    :widths: 28 72
 
-   * - Item
-     - Reason
-   * - Descriptor write-back against an outstanding read of its burst
-     - The Interface specification (section 2.5) issues no write to a burst
-       while another command to it is outstanding. In the last CI run the
-       downstream port check (Test Plan, section 2.12) found descriptor
-       writes issued while a read of the same descriptor burst was
-       outstanding: 4 in ``verif_mark_prefetch_bus_error`` (bursts 0x04000028,
-       0x04000030, 0x04000038 and 0x04000040) and 3 in
-       ``verif_poison_mark_prefetch``, both tests with prefetch and poison
-       marks running (``make test``, seed 1). The reference model finds no
-       data mismatch in either, and no other top-level row shows it. In the
-       transaction log of the first, the test slows two reads of segment
-       40's descriptor (by 200 and 120 cycles), and the descriptor write that
-       sets the poison bits of a mark leaves while the second read is still
-       outstanding. That read then returns the descriptor from before the
-       mark. Whether the descriptor cache can install such a fill, which
-       would drop the mark, has not been traced, so the block is not a
-       release until the write waits for reads of its burst or the fill is
-       shown to be dropped, and the RTL is fixed where needed.
+   * - Defect
+     - Fix and test
+   * - Descriptor write-back beside an outstanding read of its burst
+     - The downstream port check found a poison mark's descriptor write
+       issued while a prefetch fill of the same descriptor, which the mark had
+       dropped, was outstanding (Interface specification, section 2.5). The
+       stale fill was dropped, so no mark was lost. The write-back queue now
+       holds an entry while a prefetch fill or the mark's read of its segment
+       is outstanding, those reads wait while a write-back of their segment is
+       queued or outstanding, and a dropped prefetch entry stays allocated
+       until its response. Tests: ``verif_dcport_mark_prefetch_order``, the
+       ``verif_race_*`` rows on seeds 1 to 3, ``verif_mark_prefetch_bus_error``
+       and ``verif_poison_mark_prefetch``, and the ``desc_cache_unit`` case.
+   * - Scrub rewrite against a recompaction of its segment
+     - A recompaction asked only the host slots whether its segment was busy,
+       so it could lock, read and repack a segment while a scrub rewrite of
+       one of its bursts was in flight, and the rewrite's write of the old
+       contents could land after the repacked burst. The tracker pool now
+       counts the scrub entry's segment as busy while it holds its burst.
+       Tests: ``verif_scrubrc_recomp`` on seeds 1 to 3, which failed on the
+       earlier RTL on every seed.
+   * - INIT written while a command runs
+     - Init started during a flush or a deallocate and corrupted the free
+       stack. INIT is now refused while any command runs, and FLUSH and
+       DEALLOC while init runs (Interface specification, section 6.6). Test:
+       ``verif_ifc_cmd_refused``, which fails on the earlier RTL.
+   * - Layout register written during init
+     - A CAPACITY lowered during init below the descriptors already written
+       made init run past the end of the table. Init now keeps the layout and
+       a deallocate the CAPACITY of the cycle they start. The assertions
+       ``a_init_in_table`` and ``a_dealloc_in_table`` check it in every test,
+       and no test writes a layout register during a command, because the
+       Interface specification (section 5.3) leaves that case unspecified.
 
 4 Verification limits
 =====================
@@ -176,14 +185,21 @@ The following checks are weaker than the plan asks for.
        the race cannot be set up. The data checks and the reference model
        pass (0 mismatches), but its four reach checks fail. The test stays
        in the suite and is listed in ``dv/known_issues.txt``.
-   * - Mutant m49 waived
-     - The fault widens the select that ends the granule mask function of
-       the burst check by two bits. The result keeps only its low GRANULES
-       bits, so the fault changes nothing and no test can kill it. The
-       runner's equivalence proof covers the whole burst check and gave no
-       answer within its 300 s limit (``make mutants``), so the row is
-       waived with that reason. A proof of the function alone is the next
-       step.
+   * - Mutant m51 waived
+     - The fault sets a new prefetch stream's confidence to 1 instead of 0.
+       A new stream has stride 0 and cannot step until a near hit sets its
+       confidence to 1, and a stream of confidence 0 or 1 is never picked for
+       a probe, so the two start values behave the same. No proof of this was
+       run. Mutant m49 is proved equivalent on its function alone (``make
+       formal-m49``), so m51 is the one waived row.
+   * - Race checks of the mark prefetch tests
+     - ``verif_mark_prefetch_bus_error`` and ``verif_poison_mark_prefetch``
+       tell the mark's own descriptor read from the prefetch read by cause at
+       the downstream port: a read issued no later than the group read's
+       response is the prefetch read. Runs with two reads after that response
+       are counted as undecided (9 of 26 and 11 of 24 on seed 1), and 5 runs
+       of each reach the race. If the prefetch read leaves later than the
+       sweep's first offset, the tests fail with the race not reached.
    * - Equivalence of routed units
      - The equivalence checker proves each routed netlist in replace mode,
        with registers not paired one to one, so the claim is that every
@@ -232,11 +248,13 @@ others have no failing test. They are listed so that they are not lost.
        of the pick is among the latest of the tracker pool synthesized alone
        at full size (``make synth-unit UNIT=mcc_tracker_pool
        UNIT_PARAMS=TRACKERS=128``). The unit still misses the 533 MHz clock by
-       146 ps, against 192 ps before the register and 16 ps before the sixth
-       port of the allocation-order matrix. Its latest paths now run from the
-       request into the compressor, from the response into the decompressor
-       and from the slot phases into the parked-write age register, whose RTL
-       did not change. Why they grew with the sixth port is not known.
+       107 ps with the read-first pick and its seventh port of the
+       allocation-order matrix, against 146 ps before it, 192 ps before the
+       register and 16 ps before the sixth port. Its latest paths run from the
+       request into the compressor, from the response into the decompressor,
+       from the slot phases into the parked-write age register and into the
+       wish unit, whose RTL did not change. Why they grew with the sixth port
+       is not known.
    * - Write groups handed over by slot number
      - The Interface specification (section 3.4) issues demand commands oldest
        first, and a write group carries the age of the slot that leads it. The
@@ -261,10 +279,16 @@ others have no failing test. They are listed so that they are not lost.
        track host requests waiting on a second lock and its flush to wait
        for such a lock.
    * - Growing lines placed last
-     - A repack places at most one growing line last. A candidate sent again
-       after a full candidate queue carries no line and is repacked in plain
-       offset order, and several parked growing writes of one segment may
-       need more than one repack.
+     - A repack places every line with a growing write parked on it last
+       when every retry fits in any order, and else the first candidate's line
+       alone, or plain offset order (``verif_grow_two_parked``,
+       ``verif_grow_three_parked``, ``verif_grow_queue_full``,
+       ``verif_grow_engine_join``). The fit check for two or more lines is
+       conservative. A wish of the tracker pool sent again after a full
+       candidate queue still carries no line, and a line that reaches the
+       engine after its ranking has started is not placed last but retries
+       after the repack. Only a line that ends at the tail grows in place, so
+       the other growing lines still move to the tail.
    * - Threshold recompaction under read demand
      - A threshold candidate handed back twice after a whole query with its
        segment busy locks at its next take, at most 1,034 cycles after its
@@ -291,3 +315,26 @@ others have no failing test. They are listed so that they are not lost.
        after the stall, so a rewrite left in the background class would have
        followed younger reads (the row of ``make test``, seed 1). The test
        does not vary which class the arbiter serves first after the stall.
+   * - Refused commands
+     - An INIT, FLUSH or DEALLOC refused as the Interface specification
+       (section 6.6) gives is answered OKAY and sets no error bit. Software
+       sees the refusal only because the busy bit does not rise and no done
+       interrupt comes.
+   * - Reads ahead of refused writes
+     - Once the descriptor pipeline has refused the last write offered, the
+       tracker pool offers the oldest waiting read first, at most 8 times in
+       a row while a write waits. Different lines of one segment may then
+       pass each other, which the Interface specification (section 3.3)
+       leaves free. No test checks the bound of 8.
+   * - Demand fills against write-backs
+     - A demand fill is never requested while its segment is in the
+       write-back queue, and a segment with a demand fill outstanding is not
+       cached, so the two never meet. Only the assertions
+       ``a_ds_write_alone`` and ``a_ds_read_after_write`` of the descriptor
+       cache check it, with no hardware interlock.
+   * - Size of the burst writer
+     - ``mcc_burst_writer.sv`` holds about 1,100 lines, past the house
+       guideline of about 600 lines of logic per file. The burst check was
+       split into four modules in this release and proved equal to the
+       earlier unit at TRACKERS=16 (``make -f tools/synth.mk eq-rtl``). At 32
+       and 128 trackers the split is checked by the tests only.

@@ -23,8 +23,9 @@ mcc_top when its slot was allocated, and a is older than b when
 Unit               Owns
 =================  ==============================================================================================
 mcc_host_port      AXI4 slave, line splitter, write merge per line, read buffer, same-ID order, B counting per AW
-mcc_tracker_pool   slots, write cap, slot state, write buffer, line check, burst check, write groups, return path,
-                   reads of parked lines (mcc_tp_park_read)
+mcc_tracker_pool   slots, write cap, slot state, write buffer, line check, burst check (mcc_tp_burst_check with
+                   mcc_tp_bc_open, mcc_tp_bc_groups and mcc_tp_bc_read), write groups, return path, reads of parked
+                   lines (mcc_tp_park_read)
 mcc_compressor     eight encodings in parallel, smallest chosen, three stages
 mcc_desc_cache     descriptor pipeline, tags and data, MSHRs, prefetch entries, write buffer, write-back, flush
 mcc_desc_prefetch  16 stream trackers that issue prefetch probes
@@ -306,13 +307,11 @@ for its cycle. The data RAMs of all ways are enabled in a fill or drain
 cycle, and only the written way is written. The forwarded copy of the update
 stage is loaded in every cycle and read only while its valid flag is set.
 Synthesized alone at full size (``make synth-unit UNIT=mcc_desc_cache``),
-the descriptor cache then misses the clock by 131 ps, against 181 ps with the
-fill answer before these registers, and its latest paths run from the
-compare stage into the entry state. At the layout size (``make synth-unit``
-with DESC_ENTRIES=512, TRACKERS=32 and PREFETCH_EN=1) it meets the clock with
-12 ps to spare, against 21 ps, and the latest path runs from the held-miss
-registers through the arbitration grant into the write buffer's RAM read
-address. The fill queue is no longer on the latest paths at either size.
+the descriptor cache then missed the clock by 131 ps, against 181 ps with the
+fill answer before these registers, and at the layout size it met the clock
+with 12 ps to spare, against 21 ps. The fill queue is no longer on the latest
+paths at either size. Section 4.1 gives the figures after the update stage,
+and section 9.2 those of the release RTL.
 
 There are TRACKERS + 6 list entries. Every slot has at most one operation
 waiting, except the deallocate, which keeps at most two operations unretired
@@ -1048,7 +1047,8 @@ chunk.
 ----------------
 
 A recompaction locks its segment through an MSHR, so new operations on it merge
-and wait, and it waits until no slot holds a burst of the segment. It then
+and wait, and it waits until no slot holds a burst of the segment, the scrub
+entry included while it holds a burst of the segment for its rewrite. It then
 issues the reads of every live burst back to back into its 2 KiB buffer and
 repacks the lines in ascending order of their stored offsets, each at the
 current position, which moves to the next burst when the line would cross one.

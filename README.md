@@ -166,25 +166,16 @@ clock insertion of each unit.
 
 ## Release status
 
-This is not release 1.0. `make pnr` passes on the current RTL: every unit is
-routed with no router DRC violation and no negative setup or hold slack at the
-slow and fast corners, each routed netlist is proved equal to its RTL, and the
-synthesized netlist passes gate_units and leaves reset from X with every
-control output known. The full-size design is synthesized and timed by `make
-synth`. The following condition of a release fails:
-
-- One defect is open (Known Issues document, section 3): the downstream port
-  check found descriptor write-backs issued while a read of the same
-  descriptor burst was outstanding, in verif_mark_prefetch_bus_error and
-  verif_poison_mark_prefetch. No data mismatch was found, but the cause has
-  not been traced.
-
-The ID register already reads 0x4D430100 (major version 1, minor 0), the
-version this release is meant to carry. The targets that are missed are
-listed with their best figures and reasons in the Known Issues document: the
-worst read under load on one seed of four, reads beside slowed writes,
-read-modify-writes in flight, and the 533 MHz clock in the full-size
-synthesis estimate.
+This is release 1.0, and the ID register reads 0x4D430100 (major version 1,
+minor 0). Every feature of the requirements is in the RTL and runs at the top
+level, no defect is open, and `make pnr` passes on the release RTL: every unit
+is routed with no router DRC violation and no negative setup or hold slack at
+the slow and fast corners, each routed netlist is proved equal to its RTL, and
+the synthesized netlist passes gate_units and leaves reset from X with every
+control output known. The targets that are missed are listed with their best
+figures and reasons in the Known Issues document, section 2: reads beside
+slowed writes, read-modify-writes in flight, and the 533 MHz clock in the
+full-size synthesis estimate.
 
 ## Known issues
 
