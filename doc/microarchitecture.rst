@@ -1429,11 +1429,11 @@ option, where the full build has 2,048 entries and 128 trackers. It is
 synthesized with the nine units of mcc_top kept apart, and each unit is placed
 and routed whole from one configuration and one constraint
 file (syn/config.mk, syn/constraints.sdc). No unit is cut into sub-units. The
-48 cells of mcc_top outside its units, 10 of them flip-flops, are not laid
+61 cells of mcc_top outside its units, 13 of them flip-flops, are not laid
 out.
 
 The figures of this section come from the last ``make pnr``, run on the
-current RTL in 1,945 s on 8 cores shared with a CI run, with three
+release RTL in 1,843 s on 8 cores shared with a CI run, with three
 units laid out at once.
 
 9.1 Port Timing
@@ -1471,15 +1471,15 @@ unit follow its own figures.
 ==================  ================  ================
 Unit                WC (ps)           BC (ps)
 ==================  ================  ================
-mcc_regfile         112.8 to 131.9    66.6 to 78.5
-mcc_host_port       81.9 to 279.1     52.7 to 166.9
-mcc_tracker_pool    127.8 to 387.6    77.5 to 230.7
-mcc_desc_cache      202.6 to 480.0    124.0 to 280.8
-mcc_desc_prefetch   90.3 to 112.0     57.0 to 73.0
-mcc_burst_writer    79.8 to 242.4     49.6 to 141.1
-mcc_space_mgr       166.6 to 204.4    97.1 to 121.5
-mcc_mem_arbiter     244.1 to 316.4    144.2 to 190.2
-mcc_scrubber        64.2 to 75.6      35.7 to 42.1
+mcc_regfile         113.5 to 135.4    66.2 to 80.2
+mcc_host_port       128.8 to 314.6    77.5 to 174.4
+mcc_tracker_pool    204.6 to 255.0    125.4 to 158.1
+mcc_desc_cache      182.5 to 482.2    113.4 to 285.2
+mcc_desc_prefetch   90.0 to 110.8     56.6 to 71.7
+mcc_burst_writer    161.6 to 198.7    96.5 to 120.9
+mcc_space_mgr       170.7 to 206.1    102.7 to 128.5
+mcc_mem_arbiter     207.4 to 277.9    124.4 to 171.6
+mcc_scrubber        67.2 to 77.2      36.4 to 42.7
 ==================  ================  ================
 
 9.2 Results
@@ -1495,15 +1495,15 @@ unit is routed.
 ==================  ========  =======  ======  =============  ============  =============  ============  ===  =========  ======
 Unit                   Cells    Flops  Macros  WC setup (ps)  WC hold (ps)  BC setup (ps)  BC hold (ps)  DRC  Proof      Result
 ==================  ========  =======  ======  =============  ============  =============  ============  ===  =========  ======
-mcc_regfile           11,532    2,647    none          529.2          60.7          896.8          35.9    0  equal      pass
-mcc_host_port         31,519    7,645      12          405.5          36.2          844.4          30.8    0  equal      pass
-mcc_tracker_pool      98,772   18,350      29          280.1          33.2          880.1          21.0    0  equal      pass
-mcc_desc_cache       135,529   25,245      92           45.3          42.9          801.7          21.1    0  equal      pass
-mcc_desc_prefetch     11,331    1,576    none          611.0          49.6         1066.9          27.2    0  equal      pass
-mcc_burst_writer      47,934   13,227       5          631.9          48.5          948.5          28.2    0  equal      pass
-mcc_space_mgr         38,207    7,228      12           73.4          20.5          652.3          14.2    0  equal      pass
-mcc_mem_arbiter       92,195   19,878      39          123.6          48.3          751.9          17.0    0  equal      pass
-mcc_scrubber           1,580      283    none           40.7          53.2          791.3          37.3    0  equal      pass
+mcc_regfile           11,518    2,647    none          504.9          60.3          903.3          35.8    0  equal      pass
+mcc_host_port         31,503    7,645      12          405.1          42.3          832.7          34.3    0  equal      pass
+mcc_tracker_pool     100,221   18,385      29          272.6          25.9          883.9           4.5    0  equal      pass
+mcc_desc_cache       142,035   25,836      92           88.8          25.2          742.5          15.4    0  equal      pass
+mcc_desc_prefetch     11,358    1,576    none          607.4          46.4         1073.1          30.5    0  equal      pass
+mcc_burst_writer      48,258   13,277       5          680.2          44.9          929.7          23.9    0  equal      pass
+mcc_space_mgr         44,478    8,537      12           95.9          21.8          771.2          12.2    0  equal      pass
+mcc_mem_arbiter       92,317   19,878      39          201.7          53.6          828.5          16.7    0  equal      pass
+mcc_scrubber           1,572      283    none          348.7          59.2          944.1          38.3    0  equal      pass
 ==================  ========  =======  ======  =============  ============  =============  ============  ===  =========  ======
 
 The layout and proof times of the last ``make pnr``, on four threads for the
@@ -1513,20 +1513,20 @@ listed in the following table.
 ==================  ==========  =========
 Unit                Layout (s)  Proof (s)
 ==================  ==========  =========
-mcc_regfile                166          8
-mcc_host_port              277         38
-mcc_tracker_pool           768        279
-mcc_desc_cache            1070        613
-mcc_desc_prefetch          135          5
-mcc_burst_writer           305         23
-mcc_space_mgr              352         58
-mcc_mem_arbiter            825        131
-mcc_scrubber                79          2
+mcc_regfile                103          6
+mcc_host_port              181         22
+mcc_tracker_pool          1100        120
+mcc_desc_cache            1220        441
+mcc_desc_prefetch           98          2
+mcc_burst_writer           209         24
+mcc_space_mgr              264         31
+mcc_mem_arbiter           1060        101
+mcc_scrubber                52          1
 ==================  ==========  =========
 
 Every unit meets setup and hold at both corners. The least setup slack at
-the slow corner is 40.7 ps (mcc_scrubber), and the least hold slack at the fast corner
-is 14.2 ps (mcc_space_mgr). Hold is met at every unit edge, because both sides of a port
+the slow corner is 88.8 ps (mcc_desc_cache), and the least hold slack at the fast
+corner is 4.5 ps (mcc_tracker_pool). Hold is met at every unit edge, because both sides of a port
 see the same clock.
 
 The proofs run in replace mode, with registers not paired one to one, and

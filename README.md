@@ -143,23 +143,22 @@ build has 2,048 and 128, so every unit is laid out at that reduced size. Each
 of the nine units of mcc_top is laid out whole from one configuration and one
 constraint file. `make pnr` runs the unit steps in three lanes, each unit
 through layout, check and proof, the descriptor cache on four threads and the
-others on two. The last `make pnr`, on the current RTL, took 1,945 s on
-8 cores shared with a CI run (745 s on an idle machine for the RTL before its
-last change, the registered line-read pick) and gave the figures in the
-following table (slacks in ps, every net routed in every unit, each routed
+others on two. The last `make pnr`, on the release RTL, took 1,843 s on 8 cores shared
+with a CI run, and gave the figures in the following table (slacks in ps,
+every net routed in every unit, each routed
 netlist proved equal to its RTL).
 
 | Unit | Cells | Registers | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Proof |
 |---|---|---|---|---|---|---|---|---|---|
-| mcc_scrubber | 1,580 | 283 | 0 | 40.7 | 53.2 | 791.3 | 37.3 | 0 | equal |
-| mcc_regfile | 11,532 | 2,647 | 0 | 529.2 | 60.7 | 896.8 | 35.9 | 0 | equal |
-| mcc_desc_prefetch | 11,331 | 1,576 | 0 | 611.0 | 49.6 | 1066.9 | 27.2 | 0 | equal |
-| mcc_host_port | 31,519 | 7,645 | 12 | 405.5 | 36.2 | 844.4 | 30.8 | 0 | equal |
-| mcc_space_mgr | 38,207 | 7,228 | 12 | 73.4 | 20.5 | 652.3 | 14.2 | 0 | equal |
-| mcc_burst_writer | 47,934 | 13,227 | 5 | 631.9 | 48.5 | 948.5 | 28.2 | 0 | equal |
-| mcc_mem_arbiter | 92,195 | 19,878 | 39 | 123.6 | 48.3 | 751.9 | 17.0 | 0 | equal |
-| mcc_tracker_pool | 98,772 | 18,350 | 29 | 280.1 | 33.2 | 880.1 | 21.0 | 0 | equal |
-| mcc_desc_cache | 135,529 | 25,245 | 92 | 45.3 | 42.9 | 801.7 | 21.1 | 0 | equal |
+| mcc_scrubber | 1,572 | 283 | 0 | 348.7 | 59.2 | 944.1 | 38.3 | 0 | equal |
+| mcc_regfile | 11,518 | 2,647 | 0 | 504.9 | 60.3 | 903.3 | 35.8 | 0 | equal |
+| mcc_desc_prefetch | 11,358 | 1,576 | 0 | 607.4 | 46.4 | 1073.1 | 30.5 | 0 | equal |
+| mcc_host_port | 31,503 | 7,645 | 12 | 405.1 | 42.3 | 832.7 | 34.3 | 0 | equal |
+| mcc_space_mgr | 44,478 | 8,537 | 12 | 95.9 | 21.8 | 771.2 | 12.2 | 0 | equal |
+| mcc_burst_writer | 48,258 | 13,277 | 5 | 680.2 | 44.9 | 929.7 | 23.9 | 0 | equal |
+| mcc_mem_arbiter | 92,317 | 19,878 | 39 | 201.7 | 53.6 | 828.5 | 16.7 | 0 | equal |
+| mcc_tracker_pool | 100,221 | 18,385 | 29 | 272.6 | 25.9 | 883.9 | 4.5 | 0 | equal |
+| mcc_desc_cache | 142,035 | 25,836 | 92 | 88.8 | 25.2 | 742.5 | 15.4 | 0 | equal |
 
 The Microarchitecture document, section 9, gives the port timing and the
 clock insertion of each unit.
