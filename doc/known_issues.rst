@@ -22,7 +22,8 @@ plan and the weaknesses found by reasoning, so that they are not lost.
 ================
 
 Each target below was attempted at least twice and is listed with its best
-figure, the make target that measured it and what limits it.
+figure, the make target that measured it and what limits it. A missed target
+does not block the release.
 
 .. list-table::
    :header-rows: 1
@@ -30,69 +31,49 @@ figure, the make target that measured it and what limits it.
 
    * - Item
      - Reason
-   * - Worst read under load (``verif_perf_worst_read``)
-     - The target is 400 cycles. The current RTL gives 374, 381, 422 and 351
-       cycles on seeds 1 to 4 (the ``verif_perf_worst_read`` row of ``make
-       test`` on seed 1, the ``verif_perf_worst_read_seed3`` row, and the
-       first row run with ``--seed 2`` and ``--seed 4``), so seed 3 misses.
-       The best figures are 359, 360, 372 and 349 cycles, all met, on the RTL
-       with the fill that answers the read at the head of its MSHR list
-       alone (it was 415, 403, 417 and 404 before). The changes merged after
-       it (the arbiter's W output register and entry registers, background
-       held to its share while demand waits, reads offered downstream oldest
-       first and the registered pick) moved seed 3 to 422. In that run the
-       worst reads wait about 150 cycles before the descriptor pipeline and
-       up to 185 in it, and all 32 MSHRs are busy at the peak, so a miss that
-       finds none is replayed when one frees (the read-wait monitor of the
-       row). More MSHRs or a second lookup lane are the next step.
    * - Reads beside slowed writes (``verif_perf_slow_writes``)
      - The target is 10 cycles above the DRAM model's read latency for reads
        of cached segments while 96 write slots wait 500 cycles for their
-       write responses. The worst read takes 197 cycles above the read
+       write responses. The worst read takes 14 cycles above the read
        latency in the last CI run (the ``verif_perf_slow_writes`` row of
-       ``make test``, seed 1), the best figure, and took 208 when the host
-       port first let reads pass writes held at the write cap. Before that
-       the host port held a write line refused at the cap ahead of the
-       reads, and the worst read took 237 cycles. In the 208-cycle run, of
-       the 32 measured reads 31 now take 10 to 13 cycles above the read
-       latency, and one waits 197 cycles in the tracker pool before the
-       descriptor pipeline takes it. The tracker pool offers the pipeline a
-       write there, which the pipeline refuses for operation room, replays
-       and fills, and the read waits behind it for 138 refused cycles (the
-       read-wait monitor of ``dv/perf/mcc_tp_waits.sv`` run on this test).
-       In the next nine worst reads the monitor counts 1 to 3 cycles before
-       the pipeline and 2 to 4 from the burst check to the downstream AR,
-       and 2 in the pipeline, 1 at the burst check, 2 in the decompressor
-       and 1 to the release.
+       ``make test``, seed 1), the best figure. It took 197 before the tracker
+       pool offered reads ahead of writes that the descriptor pipeline
+       refuses, because about 60 writes stood ahead of a new read, offered by
+       age, while the pipeline took one about every four cycles as its
+       descriptor write buffer drained. A read that arrives while a refused
+       write sits in the request register still waits up to 6 cycles for that
+       write's room, because the pipeline keeps a refused request stable and
+       shows the tracker pool no room signal. A write-room output of the
+       descriptor pipeline, or an offer that can be withdrawn, is the next
+       step.
    * - Read-modify-writes in flight (``verif_perf_write_rate``)
      - The target is the write cap of 96 less the slots in the front of the
-       pipeline at the fullest cycle (92 in the last run). The peak is 90
-       read-modify-writes in flight, and random full-line writes into
-       compressed bursts run at 0.240 lines per cycle with DRAM at 80 cycles
-       (``make test``). The burst writer held at most 8 before it lost its
-       contexts, and 59 while the host port had 64 write response entries.
+       pipeline at the fullest cycle. The peak is 91 read-modify-writes in
+       flight against 93 in the last CI run, and random full-line writes
+       into compressed bursts run at 0.240 lines per cycle with DRAM at 80
+       cycles (``make test``). The best figure is 91 against 93. In the
+       cycles with all 96 write slots in use, 6.6 slots on average wait for
+       the descriptor pipeline, which refused a waiting request for room in
+       its descriptor write buffer in 1,022 of 2,224 cycles of the test
+       window, so about 40 cycles pass from a write's slot to its burst read.
+       The open group holds one more slot while it waits for the next write.
+       Write-buffer room in the descriptor pipeline is the next step.
    * - Timing at 533 MHz, full size (``make synth``)
-     - The full-size synthesis estimate of the current RTL (1,045,592
-       cells) misses the clock by 116 ps. The best figure is a
-       miss of 99 ps, on the RTL before the registered line-read pick (213 ps
-       at the start of this release, 1,018 ps before the previous one). The
-       latest paths run in the descriptor cache's compare stage, from the
-       registered request (b_req_r) into the entry state's in-write-buffer
-       bits and the write buffer RAM's write data. On the RTL before the
-       registered pick they ran into the entry state's dirty bits and, 1 ps
-       behind, in the space manager from its init-done register into the free
-       stack's transfer block register. The README lists
-       the ten latest. In this release the prefetcher's stream update was
-       split over two stages (the unit alone now has +200 ps), the arbiter's
-       W outputs come from registers and its ready from a flop, and the
-       descriptor cache's fill queue head was registered. Synthesized alone
-       at full size, the descriptor cache misses by 131 ps (``make
-       synth-unit UNIT=mcc_desc_cache``) and the tracker pool by 146 ps
-       (``make synth-unit UNIT=mcc_tracker_pool UNIT_PARAMS=TRACKERS=128``),
-       against 16 ps before its host reads were offered downstream oldest
-       first. The next step is a state update a cycle after the compare stage
-       with a bypass.
-       The layout build meets the clock in every unit (``make pnr``).
+     - The full-size synthesis estimate of the release RTL (1,057,132 cells)
+       misses the clock by 223 ps. The best figure is a miss of 99 ps, on an
+       earlier RTL. The latest paths now run from the CAPACITY register into
+       the space manager's deallocate count, which is the smaller of
+       DEALLOC_COUNT and the room from DEALLOC_FIRST to CAPACITY, computed in
+       the cycle the deallocate starts. Its inputs change only by register
+       writes, so the next step is to compute the count a cycle ahead into a
+       register. The descriptor cache's compare stage, the latest path of the
+       earlier releases, is no longer among the ten latest paths: its entry
+       state and write buffer RAM are now written a cycle after the compare
+       stage. Synthesized alone at full size, the descriptor cache misses by
+       67 ps (``make synth-unit UNIT=mcc_desc_cache``), and the tracker pool
+       by 156 ps (``make synth-unit UNIT=mcc_tracker_pool
+       UNIT_PARAMS=TRACKERS=128``). The layout build meets the clock in every
+       unit (``make pnr``).
 
 3 Open defects
 ==============
@@ -177,6 +158,20 @@ The following checks are weaker than the plan asks for.
        they still check no mark. A wrong mark on a good line after a read of
        its burst failed the device check is found only by the test's own
        reads.
+   * - Deallocate beside full slots (``verif_dealloc_open_candidates``)
+     - The test needs every host slot and all eight requests to the range
+       open when the deallocate starts. On the release RTL, in its second
+       wave, one write of the range (segment 18, line 7) completes 15 cycles
+       after its AW, before the deallocate, so 127 of 128 slots and 7 of 8
+       requests are open, and the two reach checks fail (``make test``, seed
+       1). Its data checks, FREE_CHUNKS and the reference model pass, and the
+       first wave and the 32-tracker row reach the case. The write finds its
+       segment's descriptor cached, though the set-up reads eight set-mates
+       of each range segment to push the range out of the cache. Why it stays
+       cached was not traced. The row passed before the last merges of the
+       release (the held-miss change of the descriptor cache and the scrub
+       entry in the tracker pool's busy check). It is listed in
+       ``dv/known_issues.txt``.
    * - Reads queued across a mark (``verif_poison_read_queued``)
      - The test's set-up needs results held in the burst-op queue while a
        mark is made, by filling the group table behind slow burst-writer
@@ -247,10 +242,12 @@ others have no failing test. They are listed so that they are not lost.
      - The line-read pick is made a cycle ahead into a register, and no path
        of the pick is among the latest of the tracker pool synthesized alone
        at full size (``make synth-unit UNIT=mcc_tracker_pool
-       UNIT_PARAMS=TRACKERS=128``). The unit still misses the 533 MHz clock by
-       107 ps with the read-first pick and its seventh port of the
-       allocation-order matrix, against 146 ps before it, 192 ps before the
-       register and 16 ps before the sixth port. Its latest paths run from the
+       UNIT_PARAMS=TRACKERS=128``). The unit misses the 533 MHz clock by 156 ps
+       on the release RTL. On the read-first pick and its seventh port of the
+       allocation-order matrix alone it missed by 107 ps, against 146 ps
+       before it, 192 ps before the register and 16 ps before the sixth port.
+       The latest path of the release RTL runs from the request into the
+       compressor. Its latest paths run from the
        request into the compressor, from the response into the decompressor,
        from the slot phases into the parked-write age register and into the
        wish unit, whose RTL did not change. Why they grew with the sixth port

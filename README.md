@@ -95,23 +95,23 @@ stated otherwise.
 | Idle descriptor hit, one device corrected | at most 12 cycles | 12 cycles | `make test` (verif_perf_latency) |
 | Hits while 32 misses fill, DRAM at 500 cycles | at most 10 cycles above DRAM latency | 10 cycles | `make test` (verif_perf_nonblocking) |
 | Sustained reads on descriptor hits, steady window | 1 line per cycle | 1.00 line per cycle | `make test` (verif_perf_throughput) |
-| Worst read, 128 in flight, DRAM at 80 cycles, background running | at most 400 cycles | 374, 381, 422 and 351 cycles on seeds 1 to 4, missed on seed 3 (best 359, 360, 372 and 349, all met, before the later merges) | `make test` (verif_perf_worst_read, verif_perf_worst_read_seed3), seeds 2 and 4 with `dv/run_tests.py --seed` |
-| Read meeting a running recompaction | at most 400 cycles | 400 cycles | `make test` (verif_perf_recomp_read) |
-| Read waiting on another segment's recompaction that holds the buffer | at most 400 cycles | 11 cycles | `make test` (verif_perf_recomp_read_buffer) |
-| Reads of cached segments while 96 writes wait 500 cycles for B | at most 10 cycles above DRAM read latency | 197 cycles, missed | `make test` (verif_perf_slow_writes) |
+| Worst read, 128 in flight, DRAM at 80 cycles, background running | at most 400 cycles | 347, 373, 368 and 388 cycles on seeds 1 to 4 | `make test` (verif_perf_worst_read, verif_perf_worst_read_seed3), seeds 2 and 4 with `dv/run_tests.py --seed` |
+| Read meeting a running recompaction | at most 400 cycles | 347 cycles | `make test` (verif_perf_recomp_read) |
+| Read waiting on another segment's recompaction that holds the buffer | at most 400 cycles | 16 cycles | `make test` (verif_perf_recomp_read_buffer) |
+| Reads of cached segments while 96 writes wait 500 cycles for B | at most 10 cycles above DRAM read latency | 14 cycles, missed (197 in the previous release) | `make test` (verif_perf_slow_writes) |
 | Random full-line writes into compressed bursts, DRAM at 80 cycles | reported | 0.240 lines per cycle | `make test` (verif_perf_write_rate) |
-| Read-modify-writes in flight at the fullest cycle | the write cap less the slots in the front (92) | 90, missed | `make test` (verif_perf_write_rate) |
-| Eight interleaved write streams against one | at least half | 1.00 (0.43 lines per cycle each) | `make test` (verif_perf_write_streams) |
+| Read-modify-writes in flight at the fullest cycle | the write cap less the slots in the front (93) | 91, missed | `make test` (verif_perf_write_rate) |
+| Eight interleaved write streams against one | at least half | 0.99 (0.43 lines per cycle each) | `make test` (verif_perf_write_streams) |
 | Stream demand miss rate, eight streams | below 2% | 0.00% (0 of 1,472 segments, every stride) | `make test` (verif_perf_streams) |
 | Single-device faults corrected | every one | every one | `make test` (chipkill, verif_fault_single) |
 | Two-device faults reported uncorrectable | at least 99% | 99.96% of 100,000 | `make test` (chipkill_two_device) |
 | Line and branch coverage of the RTL | 90% | 92.9% of lines and branches, 123 of 124 cover bins hit, 1 excluded with its reason | `make test coverage-report` |
 | Proofs | pass | 7 of 7 pass, chunk conservation, row-hammer bound and tracker release unbounded (k-induction) | `make formal` |
-| Mutants | every one killed, at most two waived | 43 killed, 1 proved equivalent (m19), 2 waived (m49, m51) of 46 | `make mutants` |
+| Mutants | every one killed, at most two waived | 43 killed, 2 proved equivalent (m19 by the runner, m49 by `make formal-m49`), 1 waived (m51) of 46 | `make mutants` |
 | Protocol models | pass | both pass, 1.98 and 2.66 million states | `make model` |
-| Full-size synthesis at 533 MHz | no negative slack | 1,045,592 cells, misses by 116 ps (best 99 ps, on the RTL before the registered line-read pick) | `make synth` |
-| Descriptor cache alone at full size | no negative slack | misses by 131 ps (134 ps before the fill answered a read, 181 ps with it before its fill queue head was registered) | `make synth-unit UNIT=mcc_desc_cache` |
-| Tracker pool alone at full size | no negative slack | misses by 146 ps (16 ps before host reads were offered downstream oldest first) | `make synth-unit UNIT=mcc_tracker_pool UNIT_PARAMS=TRACKERS=128` |
+| Full-size synthesis at 533 MHz | no negative slack | 1,057,132 cells, misses by 223 ps in the deallocate count from CAPACITY (116 ps in the previous release, best 99 ps) | `make synth` |
+| Descriptor cache alone at full size | no negative slack | misses by 67 ps (131 ps in the previous release) | `make synth-unit UNIT=mcc_desc_cache` |
+| Tracker pool alone at full size | no negative slack | misses by 156 ps (146 ps in the previous release, 16 ps before host reads were offered downstream oldest first) | `make synth-unit UNIT=mcc_tracker_pool UNIT_PARAMS=TRACKERS=128` |
 | Layout build, each unit whole | routed, no DRC, no negative slack at either corner, proved equal | all 9 units | `make pnr` |
 | Synthesized layout netlist, a line through every unit, prefetch fills and scrub reads | pass | pass | `make pnr` (gate_units) |
 | Synthesized layout netlist from X, control outputs after reset | known | known | `make pnr` (gate-reset) |
@@ -127,16 +127,16 @@ following table.
 
 | From | To | Slack |
 |---|---|---|
-| `u_desc_cache.b_req_r[29]` | `u_desc_cache.u_state.inwb_r[1889]` | -116.466 |
-| `u_desc_cache.b_req_r[29]` | `u_desc_cache.u_state.inwb_r[559]` | -115.344 |
-| `u_desc_cache.b_req_r[29]` | `u_desc_cache.u_state.inwb_r[976]` | -114.818 |
-| `u_desc_cache.b_req_r[29]` | `u_desc_cache.u_wbuf.u_data.g_macro.u_array.g_bank[0].g_column[1].g_regfile.u_macro/wdata_in[38]` | -114.801 |
-| `i_mem_rresp[1]` | `u_mem_arbiter.u_resp.u_chipkill.s1_clean_r` | 329.956 |
-| `u_host_port.wr_count_r[0]` | `o_host_wready` | 334.271 |
-| `u_mem_arbiter.u_resp.u_chipkill.s3_valid_r` | `o_mem_bready` | 354.294 |
-| `i_host_awid[7]` | `u_host_port.u_border.id_tail_r[569]` | 506.164 |
-| `i_host_awid[7]` | `u_host_port.u_border.id_tail_r[570]` | 522.877 |
-| `i_host_awid[7]` | `u_host_port.u_border.id_tail_r[572]` | 522.936 |
+| `u_regfile.capacity_r[0]` | `u_space_mgr.dl_left_r[23]` | -223.148 |
+| `u_regfile.capacity_r[0]` | `u_space_mgr.dl_left_r[13]` | -215.468 |
+| `u_regfile.capacity_r[0]` | `u_space_mgr.dl_left_r[15]` | -215.417 |
+| `u_regfile.capacity_r[0]` | `u_space_mgr.dl_left_r[9]` | -215.389 |
+| `i_mem_rresp[1]` | `u_mem_arbiter.u_resp.u_chipkill.s1_clean_r` | 363.177 |
+| `u_mem_arbiter.u_resp.u_chipkill.s3_valid_r` | `o_mem_bready` | 368.406 |
+| `u_host_port.wr_count_r[0]` | `o_host_wready` | 435.073 |
+| `i_lite_wvalid` | `u_regfile.stat_r[285]` | 463.888 |
+| `i_lite_wvalid` | `u_regfile.stat_r[283]` | 463.962 |
+| `u_host_port.awbuf_valid_r` | `o_host_awready` | 464.290 |
 
 The layout build has 512 descriptor entries and 32 trackers, where the full
 build has 2,048 and 128, so every unit is laid out at that reduced size. Each
