@@ -81,8 +81,13 @@ In the CI command the make goals run in parallel. The proofs take the cores
 that the last test rows leave idle, and the coverage report and the mutants
 follow the test run. Each Verilator model is built once, and the rows start
 longest first. The Test Plan, section 8, gives the step times measured for
-this schedule. The last whole CI run took 47 minutes on 8 cores while `make
-pnr` and `make synth` ran beside it, and the one before it 25 minutes alone.
+this schedule. The last whole CI run, on the release RTL, took 51 minutes on
+8 cores while `make pnr`, `make synth` and two unit syntheses ran beside it,
+and an earlier one 25 minutes alone. In that run the compiler of the
+Verilator model with the three optional units left out was killed for want
+of memory, so its five rows and the coverage report failed. Those five rows
+were run again alone on the same clone and passed, and the coverage report
+then passed with the figures below.
 
 ## Measured results
 
@@ -105,7 +110,7 @@ stated otherwise.
 | Stream demand miss rate, eight streams | below 2% | 0.00% (0 of 1,472 segments, every stride) | `make test` (verif_perf_streams) |
 | Single-device faults corrected | every one | every one | `make test` (chipkill, verif_fault_single) |
 | Two-device faults reported uncorrectable | at least 99% | 99.96% of 100,000 | `make test` (chipkill_two_device) |
-| Line and branch coverage of the RTL | 90% | 92.9% of lines and branches, 123 of 124 cover bins hit, 1 excluded with its reason | `make test coverage-report` |
+| Line and branch coverage of the RTL | 90% | 92.6% of lines and branches, 123 of 124 cover bins hit, 1 excluded with its reason | `make test coverage-report` |
 | Proofs | pass | 7 of 7 pass, chunk conservation, row-hammer bound and tracker release unbounded (k-induction) | `make formal` |
 | Mutants | every one killed, at most two waived | 43 killed, 2 proved equivalent (m19 by the runner, m49 by `make formal-m49`), 1 waived (m51) of 46 | `make mutants` |
 | Protocol models | pass | both pass, 1.98 and 2.66 million states | `make model` |
