@@ -22,6 +22,24 @@ package mcc_tb_probe_pkg;
   bop_event_t      burst_releases[$];
   longint unsigned mark_dones[$];
 
+  // Segment held in each way of the descriptor cache, kept from its fills
+  // and victim takes, so that a set-up can tell whether a segment is cached
+  typedef struct {
+    bit        valid;
+    bit [28:0] segment;
+  } way_shadow_t;
+
+  way_shadow_t dc_ways[int unsigned];
+
+  function automatic bit dc_cached(bit [28:0] segment, int unsigned sets);
+    dc_cached = 1'b0;
+    for (int way = 0; way < mcc_pkg::DESC_WAYS; way++)
+      if (dc_ways.exists((segment % sets) * mcc_pkg::DESC_WAYS + way)
+          && dc_ways[(segment % sets) * mcc_pkg::DESC_WAYS + way].valid
+          && dc_ways[(segment % sets) * mcc_pkg::DESC_WAYS + way].segment == segment)
+        dc_cached = 1'b1;
+  endfunction
+
   function automatic void bop_clear();
     bop_lookups.delete();
     bop_arrivals.delete();
@@ -116,6 +134,58 @@ module mcc_tb_burst_probe
   end
 
 endmodule
+
+// ============================================================================
+// Descriptor cache contents
+// ============================================================================
+
+module mcc_tb_way_probe #(
+  parameter int SET_W = 8,
+  parameter int WAY_W = 3
+) (
+  input logic             i_clk,
+  input logic             i_rst_n,
+  input logic             i_clear,
+  input logic             i_fill,
+  input logic [SET_W-1:0] i_fill_set,
+  input logic [WAY_W-1:0] i_fill_way,
+  input logic [     28:0] i_fill_seg,
+  input logic             i_take,
+  input logic [SET_W-1:0] i_set,
+  input logic [WAY_W-1:0] i_victim
+);
+
+  // A fill makes its way valid, and a victim take or init empties it
+  always @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      mcc_tb_probe_pkg::dc_ways.delete();
+    end else begin
+      if (i_take)
+        mcc_tb_probe_pkg::dc_ways[int'(i_set) * mcc_pkg::DESC_WAYS + int'(i_victim)] = '{1'b0, '0};
+      if (i_fill)
+        mcc_tb_probe_pkg::dc_ways[int'(i_fill_set) * mcc_pkg::DESC_WAYS + int'(i_fill_way)] =
+            '{1'b1, i_fill_seg};
+    end
+  end
+
+endmodule
+
+// Read only: the fills and victim takes of the entry state
+bind mcc_desc_cache mcc_tb_way_probe #(
+  .SET_W (SET_W),
+  .WAY_W (WAY_W)
+) u_way_probe (
+  .i_clk      (i_clk),
+  .i_rst_n    (i_rst_n),
+  .i_clear    (i_init),
+  .i_fill     (fill_write),
+  .i_fill_set (fill_set),
+  .i_fill_way (fill_way),
+  .i_fill_seg (fill_seg),
+  .i_take     (miss || promote),
+  .i_set      (b_set),
+  .i_victim   (victim)
+);
 
 // Read only: results pushed into the burst-op queue, with the mark's done pulses
 bind mcc_desc_cache mcc_tb_lookup_probe u_lookup_probe (

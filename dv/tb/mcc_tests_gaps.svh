@@ -212,7 +212,9 @@
   // Each wave's range holds 16 segments of raw lines 0 and 3 to 8 in two
   // chunks, with lines 1 and 2 zeroed, so each has 16 holes and is a
   // recompaction candidate while RECOMP_EN is clear. Set-mates push the range
-  // out of the cache. With DRAM reads at 400 cycles, every host slot then
+  // out of the cache: the eight mates of a set miss together at slow DRAM
+  // reads, and a way being filled is never a victim, so they take all eight
+  // ways. With DRAM reads at 400 cycles, every host slot then
   // waits for a fill: a read of its own fresh segment for every slot but 8,
   // and then a read or a zero write on every other segment of the range.
   // The deallocate's operations on the idle segments of the range miss and
@@ -228,6 +230,37 @@
   localparam int GAPS_LATENCY     = 400;
   localparam int GAPS_DEALLOC_MAX = 50_000;
   localparam int GAPS_LISTS       = TRACKERS + mcc_pkg::RESERVED_SLOTS + 2;
+  localparam int GAPS_MATES       = mcc_pkg::DESC_WAYS;
+  localparam int GAPS_MATE_SETS   = 2;
+
+  // Range segments in the order their mates are read. A hit on a mate would
+  // take no way, so the mates must not be prefetched. Mates of one tag step
+  // by +8 and -7 in turn, so no prefetch stream sees two equal strides.
+  function automatic int gaps_mate_order(int position);
+    return position % 2 == 0 ? position / 2 : GAPS_RANGE / 2 + position / 2;
+  endfunction
+
+  task automatic gaps_evict_range(int first, string label);
+    int unsigned latency_min = u_dram.rd_latency_min;
+    int unsigned latency_max = u_dram.rd_latency_max;
+    int          index;
+    u_dram.rd_latency_min = GAPS_LATENCY;
+    u_dram.rd_latency_max = GAPS_LATENCY;
+    for (int position = 0; position < GAPS_RANGE; position += GAPS_MATE_SETS) begin
+      for (int set = 0; set < GAPS_MATE_SETS; set++) begin
+        index = first + gaps_mate_order(position + set);
+        for (int mate = 1; mate <= GAPS_MATES; mate++)
+          void'(read_line(8'(set * GAPS_MATES + mate), {29'(index + SETS * mate), 5'd3, 6'd0}));
+      end
+      wait_all();
+    end
+    u_dram.rd_latency_min = latency_min;
+    u_dram.rd_latency_max = latency_max;
+    for (int segment = first; segment < first + GAPS_RANGE; segment++)
+      if (mcc_tb_probe_pkg::dc_cached(29'(segment), SETS))
+        fail($sformatf("%s: reach: segment %0d still cached after its %0d set-mates", label,
+                       segment, GAPS_MATES));
+  endtask
 
   task automatic gaps_fill_range(int first);
     mcc_pkg::desc_t desc;
@@ -265,10 +298,7 @@
     longint unsigned start;
 
     // range out of the cache, then the count before any request
-    for (int mate = 1; mate <= 8; mate++)
-      for (int index = first; index < first + GAPS_RANGE; index++)
-        void'(read_line(8'(index), {29'(index + SETS * mate), 5'd3, 6'd0}));
-    wait_all();
+    gaps_evict_range(first, label);
     flush_block();
     audit_chunks({label, ": before the traffic"}, used);
     read_reg(REG_FREE_CHUNKS, free_before);
