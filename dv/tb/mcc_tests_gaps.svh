@@ -235,7 +235,10 @@
 
   // Range segments in the order their mates are read. A hit on a mate would
   // take no way, so the mates must not be prefetched. Mates of one tag step
-  // by +8 and -7 in turn, so no prefetch stream sees two equal strides.
+  // by +8 and -7 in turn, and at 256 sets other tags lie outside the
+  // prefetcher's window of 64 segments, so no stream sees two equal strides.
+  // At 64 sets neighbouring tags can share a window, and the check at the
+  // end of the set-up is what shows that no range segment stayed cached.
   function automatic int gaps_mate_order(int position);
     return position % 2 == 0 ? position / 2 : GAPS_RANGE / 2 + position / 2;
   endfunction
