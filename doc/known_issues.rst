@@ -158,28 +158,19 @@ The following checks are weaker than the plan asks for.
        they still check no mark. A wrong mark on a good line after a read of
        its burst failed the device check is found only by the test's own
        reads.
-   * - Deallocate beside full slots (``verif_dealloc_open_candidates``)
-     - The test needs every host slot and all eight requests to the range
-       open when the deallocate starts. On the release RTL, in its second
-       wave, one write of the range (segment 18, line 7) completes 15 cycles
-       after its AW, before the deallocate, so 127 of 128 slots and 7 of 8
-       requests are open, and the two reach checks fail (``make test``, seed
-       1). Its data checks, FREE_CHUNKS and the reference model pass, and the
-       first wave and the 32-tracker row reach the case. The write finds its
-       segment's descriptor cached, though the set-up reads eight set-mates
-       of each range segment to push the range out of the cache. Why it stays
-       cached was not traced. The row passed before the last merges of the
-       release (the held-miss change of the descriptor cache and the scrub
-       entry in the tracker pool's busy check). It is listed in
-       ``dv/known_issues.txt``.
    * - Reads queued across a mark (``verif_poison_read_queued``)
      - The test's set-up needs results held in the burst-op queue while a
        mark is made, by filling the group table behind slow burst-writer
-       reads. The burst check now takes a result in every cycle and holds
-       groups under their first slot, so no result waits in the queue and
-       the race cannot be set up. The data checks and the reference model
-       pass (0 mismatches), but its four reach checks fail. The test stays
-       in the suite and is listed in ``dv/known_issues.txt``.
+       reads. That race can no longer arise. The queue is emptied in every
+       cycle, so a result looked up before a mark is done reaches the burst
+       check no later than the mark's done cycle, while the burst writer
+       releases the burst a cycle or more after it. A read or write looked
+       up before the mark therefore always arrives while its group still
+       holds the burst, and a write waiting behind the group takes the
+       marked granules at the hand-over (``verif_poison_group_queued``). The
+       data checks and the reference model pass (0 mismatches), but its four
+       reach checks fail. The test stays in the suite and is listed in
+       ``dv/known_issues.txt``.
    * - Mutant m51 waived
      - The fault sets a new prefetch stream's confidence to 1 instead of 0.
        A new stream has stride 0 and cannot step until a near hit sets its
@@ -329,6 +320,24 @@ others have no failing test. They are listed so that they are not lost.
        cached, so the two never meet. Only the assertions
        ``a_ds_write_alone`` and ``a_ds_read_after_write`` of the descriptor
        cache check it, with no hardware interlock.
+   * - Mark widening of queued results
+     - The descriptor cache's mark unit can add a mark's granules to a
+       result waiting in the burst-op queue (``o_bop_widen`` of
+       ``mcc_dc_mark``). The queue is emptied in every cycle, so the edge that
+       could set those bits is the edge that pops the result, and the path
+       never acts: a watch on ``desc_cache_mark_queued_read`` (seed 1) saw 4
+       results at the queue head while a mark was open and no cycle with the
+       widening set. It is dead logic, kept because no change was made to the
+       mark unit in this release.
+   * - Set-up of tests that push segments out of the cache
+     - ``verif_dealloc_open_candidates`` once missed its case because a
+       prefetch stream that its set-mate reads started had cached one of the
+       set-mates, so only seven missed and the pseudo-LRU choice kept the
+       range segment. Its set-up now reads set-mates in an order no stream
+       follows and checks that no range segment is still cached. Other tests
+       (``live_dealloc_busy``, ``dc_dealloc_lists``, ``cmd_dealloc_complete``)
+       still read set-mates in segment order. They pass, but a later timing
+       change could make them miss their case the same way.
    * - Size of the burst writer
      - ``mcc_burst_writer.sv`` holds about 1,100 lines, past the house
        guideline of about 600 lines of logic per file. The burst check was

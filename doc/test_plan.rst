@@ -820,7 +820,9 @@ live_dealloc_busy        Finding 23. Two ranges of 16 segments hold two chunks e
                          ``_32`` for the layout build)
 dealloc_open_candidates  Finding 23 on segments in use. Two ranges of 16 segments hold raw lines 0 and 3 to 8 in
                          two chunks with lines 1 and 2 zeroed, so each has 16 holes and is a recompaction
-                         candidate, and eight set-mates per set push them out of the cache. With DRAM reads at 400
+                         candidate. The eight set-mates of two sets at a time miss together at 400-cycle DRAM
+                         reads, in an order that no prefetch stream follows, which pushes them out of the cache,
+                         and no range segment may still be cached after the set-up. With DRAM reads at 400
                          cycles, each wave issues a read of a fresh segment for every host slot but 8 and then a
                          read or a zero write on every other segment of its range, and writes the deallocate of the
                          range once all are accepted, in the second wave together with RECOMP_EN. The deallocate
