@@ -853,6 +853,7 @@ IRQ_STATUS         [4]      CORRECTED     w1c     0        A burst was corrected
 IRQ_STATUS         [5]      UNCORR        w1c     0        A burst had an uncorrectable codeword
 IRQ_STATUS         [6]      DEV_FAILED    w1c     0        A device was marked failed
 IRQ_STATUS         [7]      LOG_OVERFLOW  w1c     0        A log record was dropped
+IRQ_STATUS         [8]      CMD_REFUSED   w1c     0        An INIT, FLUSH or DEALLOC was refused (section 6.6)
 IRQ_ENABLE         [0]      INIT_DONE     rw      0        Init has completed
 IRQ_ENABLE         [1]      FLUSH_DONE    rw      0        A flush has completed
 IRQ_ENABLE         [2]      DEALLOC_DONE  rw      0        A deallocate has completed
@@ -861,6 +862,7 @@ IRQ_ENABLE         [4]      CORRECTED     rw      0        A burst was corrected
 IRQ_ENABLE         [5]      UNCORR        rw      0        A burst had an uncorrectable codeword
 IRQ_ENABLE         [6]      DEV_FAILED    rw      0        A device was marked failed
 IRQ_ENABLE         [7]      LOG_OVERFLOW  rw      0        A log record was dropped
+IRQ_ENABLE         [8]      CMD_REFUSED   rw      0        An INIT, FLUSH or DEALLOC was refused
 LOG_STATUS         [4:0]    COUNT         ro      0        Records held, 0 to 16
 LOG_STATUS         [31]     OVERFLOW      ro      0        A record was dropped since the last pop
 LOG_TYPE           [3:0]    KIND          ro      0        Record kind (section 5.5)
@@ -956,6 +958,10 @@ cycle n, IRQ_ENABLE and IRQ_STATUS hold the written value from cycle n + 1,
 and ``o_irq`` follows it from cycle n + 2, the cycle after BVALID rises. An
 event in the cycle of an IRQ_STATUS write that clears its bit leaves the bit
 set.
+
+A CTRL write whose handshake is in cycle n and whose command is refused sets
+IRQ_STATUS.CMD_REFUSED from cycle n + 2, so a read of IRQ_STATUS whose AR
+follows the write's B response returns the bit set.
 
 5.5 Error log
 -------------
@@ -1250,7 +1256,8 @@ version with fresh check bits.
 ----------------------
 
 Init, flush and deallocate are started by CTRL writes and can meet each other.
-The outcome of each case is given in the following table.
+The outcome of each case is given in the following table. A command that the
+table gives as ignored is refused.
 
 .. list-table::
    :header-rows: 1
@@ -1274,9 +1281,7 @@ The outcome of each case is given in the following table.
        in the cycle after a command started
      - Ignored. No init starts, INIT_DONE and FREE_CHUNKS are unchanged, no
        INIT_DONE interrupt is raised and the running command completes
-       normally. The write is answered OKAY and no error bit is set, so
-       software tells a refused init from a started one by INIT_BUSY or the
-       INIT_DONE interrupt.
+       normally.
    * - FLUSH or DEALLOC written while INIT_BUSY is set
      - Ignored. No FLUSH_DONE or DEALLOC_DONE interrupt is raised. Init
        invalidates every cached descriptor and empties every segment anyway.
@@ -1285,6 +1290,24 @@ The outcome of each case is given in the following table.
    * - INIT written while IDLE is clear and no command is busy
      - Init starts. Requests in flight complete with an unspecified response
        (section 6.1). Software starts init only as section 6.1 gives.
+
+A refused command sets IRQ_STATUS.CMD_REFUSED (bit 8), which raises the
+interrupt while IRQ_ENABLE.CMD_REFUSED is set. The bit is set by each ignored
+INIT, FLUSH or DEALLOC of the table, also when another command of the same
+write starts. A write that refuses two commands sets it once. A command that
+starts never sets it, and neither does a CTRL write whose WSTRB[0] is clear,
+because such a write starts no command. The bit stays set until software
+writes 1 to IRQ_STATUS.CMD_REFUSED, or until reset. A refusal in the cycle of
+that write leaves the bit set (section 5.4).
+
+A refused command changes nothing else. The write is answered OKAY, and its
+ENABLE, SCRUB_EN and RECOMP_EN bits are stored as in any CTRL write. No
+command starts, the running commands keep their range and complete with
+their own interrupts, STATUS, FREE_CHUNKS and the other IRQ_STATUS bits are
+unchanged and no error log record is written. CMD_REFUSED does not tell which
+command was refused. Software that needs to know reads STATUS before it
+writes CTRL, and tells a started command from a refused one by its busy bit
+or its done interrupt.
 
 7 Row-Hammer Tracking
 =====================
