@@ -186,6 +186,8 @@ package mcc_reg_pkg;
   localparam int          IRQ_STATUS_DEV_FAILED_W     = 1;
   localparam int          IRQ_STATUS_LOG_OVERFLOW_LSB = 7;
   localparam int          IRQ_STATUS_LOG_OVERFLOW_W   = 1;
+  localparam int          IRQ_STATUS_CMD_REFUSED_LSB  = 8;
+  localparam int          IRQ_STATUS_CMD_REFUSED_W    = 1;
 
   // Interrupt enable, one bit per source
   localparam logic [11:0] REG_IRQ_ENABLE              = 12'h064;
@@ -206,6 +208,8 @@ package mcc_reg_pkg;
   localparam int          IRQ_ENABLE_DEV_FAILED_W     = 1;
   localparam int          IRQ_ENABLE_LOG_OVERFLOW_LSB = 7;
   localparam int          IRQ_ENABLE_LOG_OVERFLOW_W   = 1;
+  localparam int          IRQ_ENABLE_CMD_REFUSED_LSB  = 8;
+  localparam int          IRQ_ENABLE_CMD_REFUSED_W    = 1;
 
   // Error log occupancy
   localparam logic [11:0] REG_LOG_STATUS          = 12'h070;
