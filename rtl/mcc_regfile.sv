@@ -41,6 +41,7 @@ module mcc_regfile
 
     // Interrupt events, one-cycle pulses
     input logic [IRQ_SOURCES-1:0] i_irq_ev,
+    input logic                   i_cmd_refused,
 
     // Error records; source 0 has priority and is never refused
     input  logic     [ERR_SOURCES-1:0] i_err_valid,
@@ -76,7 +77,9 @@ module mcc_regfile
   ) | field(
       CTRL_RECOMP_EN_LSB, CTRL_RECOMP_EN_W
   );
-  localparam logic [31:0] IRQ_MASK = field(0, IRQ_SOURCES);
+  // IRQ_STATUS bits: the unit sources, then CMD_REFUSED of the command start
+  localparam int IRQ_W = IRQ_STATUS_CMD_REFUSED_LSB + IRQ_STATUS_CMD_REFUSED_W;
+  localparam logic [31:0] IRQ_MASK = field(0, IRQ_W);
 
   // ==========================================================================
   // AXI4-Lite handshakes
@@ -348,16 +351,17 @@ module mcc_regfile
   // Interrupts
   // ==========================================================================
 
-  logic [IRQ_SOURCES-1:0] irq_status_r;
-  logic [IRQ_SOURCES-1:0] irq_set;
-  logic [IRQ_SOURCES-1:0] irq_clear;
+  logic [IRQ_W-1:0] irq_status_r;
+  logic [IRQ_W-1:0] irq_set;
+  logic [IRQ_W-1:0] irq_clear;
 
   always_comb begin
-    irq_set                   = i_irq_ev;
-    irq_set[IRQ_LOG_OVERFLOW] = i_irq_ev[IRQ_LOG_OVERFLOW] || log_lost;
-    irq_clear                 = '0;
+    irq_set                             = IRQ_W'(i_irq_ev);
+    irq_set[IRQ_LOG_OVERFLOW]           = i_irq_ev[IRQ_LOG_OVERFLOW] || log_lost;
+    irq_set[IRQ_STATUS_CMD_REFUSED_LSB] = i_cmd_refused;
+    irq_clear                           = '0;
     if (wr_go && wr_addr == REG_IRQ_STATUS) begin
-      irq_clear = i_wdata[IRQ_SOURCES-1:0] & wmask[IRQ_SOURCES-1:0];
+      irq_clear = i_wdata[IRQ_W-1:0] & wmask[IRQ_W-1:0];
     end
   end
 
@@ -368,7 +372,7 @@ module mcc_regfile
       o_irq        <= 1'b0;
     end else begin
       irq_status_r <= (irq_status_r & ~irq_clear) | irq_set;
-      o_irq        <= |(irq_status_r & irq_enable_r[IRQ_SOURCES-1:0]);
+      o_irq        <= |(irq_status_r & irq_enable_r[IRQ_W-1:0]);
     end
   end
 
@@ -557,6 +561,13 @@ module mcc_regfile
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_pend_r |-> !o_rvalid && !rd_go);
   a_no_accept_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_awready && !o_arready);
+  a_refused_sets :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cmd_refused |=> irq_status_r[IRQ_STATUS_CMD_REFUSED_LSB]);
+  a_refused_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !irq_status_r[IRQ_STATUS_CMD_REFUSED_LSB] && !i_cmd_refused
+    |=> !irq_status_r[IRQ_STATUS_CMD_REFUSED_LSB]);
 `endif
 
 endmodule

@@ -138,6 +138,7 @@ module mcc_top
   cfg_t                       cfg;
   cmd_t                       cmd;
   cmd_t                       cmd_go;
+  logic                       cmd_refused;
   status_t                    status;
   stat_ev_t                   stat_ev;
   logic [IRQ_SOURCES-1:0]     irq_ev;
@@ -340,38 +341,39 @@ module mcc_top
   mcc_regfile #(
     .ERR_SOURCES (ERR_SOURCES)
   ) u_regfile (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_awvalid   (i_lite_awvalid),
-    .o_awready   (o_lite_awready),
-    .i_awaddr    (i_lite_awaddr),
-    .i_wvalid    (i_lite_wvalid),
-    .o_wready    (o_lite_wready),
-    .i_wdata     (i_lite_wdata),
-    .i_wstrb     (i_lite_wstrb),
-    .o_bvalid    (o_lite_bvalid),
-    .i_bready    (i_lite_bready),
-    .o_bresp     (o_lite_bresp),
-    .i_arvalid   (i_lite_arvalid),
-    .o_arready   (o_lite_arready),
-    .i_araddr    (i_lite_araddr),
-    .o_rvalid    (o_lite_rvalid),
-    .i_rready    (i_lite_rready),
-    .o_rdata     (o_lite_rdata),
-    .o_rresp     (o_lite_rresp),
-    .o_cfg       (cfg),
-    .o_cmd       (cmd),
-    .i_status    (status),
-    .i_stat_ev   (stat_ev),
-    .i_dev_count (dev_count),
-    .i_irq_ev    (irq_ev),
-    .i_err_valid (err_valid),
-    .o_err_ready (err_ready),
-    .i_err_rec   (err_rec),
-    .i_err_lost  (err_lost),
-    .i_fail_valid(fail_valid),
-    .i_fail_rec  (fail_rec),
-    .o_irq       (o_irq)
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_awvalid    (i_lite_awvalid),
+    .o_awready    (o_lite_awready),
+    .i_awaddr     (i_lite_awaddr),
+    .i_wvalid     (i_lite_wvalid),
+    .o_wready     (o_lite_wready),
+    .i_wdata      (i_lite_wdata),
+    .i_wstrb      (i_lite_wstrb),
+    .o_bvalid     (o_lite_bvalid),
+    .i_bready     (i_lite_bready),
+    .o_bresp      (o_lite_bresp),
+    .i_arvalid    (i_lite_arvalid),
+    .o_arready    (o_lite_arready),
+    .i_araddr     (i_lite_araddr),
+    .o_rvalid     (o_lite_rvalid),
+    .i_rready     (i_lite_rready),
+    .o_rdata      (o_lite_rdata),
+    .o_rresp      (o_lite_rresp),
+    .o_cfg        (cfg),
+    .o_cmd        (cmd),
+    .i_status     (status),
+    .i_stat_ev    (stat_ev),
+    .i_dev_count  (dev_count),
+    .i_irq_ev     (irq_ev),
+    .i_cmd_refused(cmd_refused),
+    .i_err_valid  (err_valid),
+    .o_err_ready  (err_ready),
+    .i_err_rec    (err_rec),
+    .i_err_lost   (err_lost),
+    .i_fail_valid (fail_valid),
+    .i_fail_rec   (fail_rec),
+    .o_irq        (o_irq)
   );
 
   // ==========================================================================
@@ -404,6 +406,19 @@ module mcc_top
       cmd_go_r <= cmd_go;
     end
   end
+
+  // Refused commands. The flush and deallocate units also ignore a start
+  // while their own busy flag is set, so those cases count as refused too.
+  cmd_t cmd_taken;
+
+  always_comb begin
+    cmd_taken         = '0;
+    cmd_taken.init    = cmd_go.init;
+    cmd_taken.flush   = cmd_go.flush && !flush_busy;
+    cmd_taken.dealloc = cmd_go.dealloc && !dealloc_busy;
+  end
+
+  assign cmd_refused = |(cmd & ~cmd_taken);
 
   always_comb begin
     status              = '0;
@@ -977,6 +992,18 @@ module mcc_top
   a_init_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cmd.init && (flush_busy || dealloc_busy) |=> !init_busy);
+  a_flush_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cmd_taken.flush |=> flush_busy);
+  a_flush_not_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !cmd_taken.flush && !flush_busy |=> !flush_busy);
+  a_dealloc_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cmd_taken.dealloc |=> dealloc_busy);
+  a_dealloc_not_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !cmd_taken.dealloc && !dealloc_busy |=> !dealloc_busy);
 `endif
 
 endmodule

@@ -83,6 +83,7 @@ module tb_regfile;
   stat_ev_t                           stat_ev;
   logic     [  ALL_DEVICES-1:0][15:0] dev_count;
   logic     [  IRQ_SOURCES-1:0]       irq_ev;
+  logic                               cmd_refused;
   logic     [  ERR_SOURCES-1:0]       err_valid;
   logic     [  ERR_SOURCES-1:0]       err_ready;
   err_rec_t [  ERR_SOURCES-1:0]       err_rec;
@@ -94,38 +95,39 @@ module tb_regfile;
   mcc_regfile #(
       .ERR_SOURCES(ERR_SOURCES)
   ) u_dut (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_awvalid   (awvalid),
-      .o_awready   (awready),
-      .i_awaddr    (awaddr),
-      .i_wvalid    (wvalid),
-      .o_wready    (wready),
-      .i_wdata     (wdata),
-      .i_wstrb     (wstrb),
-      .o_bvalid    (bvalid),
-      .i_bready    (bready),
-      .o_bresp     (bresp),
-      .i_arvalid   (arvalid),
-      .o_arready   (arready),
-      .i_araddr    (araddr),
-      .o_rvalid    (rvalid),
-      .i_rready    (rready),
-      .o_rdata     (rdata),
-      .o_rresp     (rresp),
-      .o_cfg       (cfg),
-      .o_cmd       (cmd),
-      .i_status    (status),
-      .i_stat_ev   (stat_ev),
-      .i_dev_count (dev_count),
-      .i_irq_ev    (irq_ev),
-      .i_err_valid (err_valid),
-      .o_err_ready (err_ready),
-      .i_err_rec   (err_rec),
-      .i_err_lost  (err_lost),
-      .i_fail_valid(fail_valid),
-      .i_fail_rec  (fail_rec),
-      .o_irq       (irq)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_awvalid    (awvalid),
+      .o_awready    (awready),
+      .i_awaddr     (awaddr),
+      .i_wvalid     (wvalid),
+      .o_wready     (wready),
+      .i_wdata      (wdata),
+      .i_wstrb      (wstrb),
+      .o_bvalid     (bvalid),
+      .i_bready     (bready),
+      .o_bresp      (bresp),
+      .i_arvalid    (arvalid),
+      .o_arready    (arready),
+      .i_araddr     (araddr),
+      .o_rvalid     (rvalid),
+      .i_rready     (rready),
+      .o_rdata      (rdata),
+      .o_rresp      (rresp),
+      .o_cfg        (cfg),
+      .o_cmd        (cmd),
+      .i_status     (status),
+      .i_stat_ev    (stat_ev),
+      .i_dev_count  (dev_count),
+      .i_irq_ev     (irq_ev),
+      .i_cmd_refused(cmd_refused),
+      .i_err_valid  (err_valid),
+      .o_err_ready  (err_ready),
+      .i_err_rec    (err_rec),
+      .i_err_lost   (err_lost),
+      .i_fail_valid (fail_valid),
+      .i_fail_rec   (fail_rec),
+      .o_irq        (irq)
   );
 
   // ==========================================================================
@@ -217,7 +219,7 @@ module tb_regfile;
     rw_regs.push_back('{A_RH_CLEAR, 32'd6922240, 32'hFFFF_FFFF});
     rw_regs.push_back('{A_TRC, 32'd26, 32'h0000_00FF});
     rw_regs.push_back('{A_CORR_LIMIT, 32'd256, 32'h0000_FFFF});
-    rw_regs.push_back('{A_IRQ_ENABLE, 32'h0000_0000, 32'h0000_00FF});
+    rw_regs.push_back('{A_IRQ_ENABLE, 32'h0000_0000, 32'h0000_01FF});
   endtask
 
   task automatic test_rw();
@@ -322,6 +324,68 @@ module tb_regfile;
     expect_reg(A_IRQ_STATUS, 32'h0000_0002, "event during clear");
     write_reg(A_IRQ_STATUS, 32'h0000_00FF);
     expect_reg(A_IRQ_STATUS, 32'h0, "all cleared");
+  endtask
+
+  // Refused command: bit 8, its enable and its clear
+  localparam logic [31:0] CMD_REFUSED = 32'h0000_0100;
+
+  task automatic pulse_refused();
+    @(negedge clk);
+    cmd_refused = 1'b1;
+    @(negedge clk);
+    cmd_refused = 1'b0;
+  endtask
+
+  task automatic test_cmd_refused();
+    write_reg(A_IRQ_ENABLE, 32'h0000_0000);
+    expect_reg(A_IRQ_STATUS, 32'h0, "no refusal yet");
+    pulse_refused();
+    expect_reg(A_IRQ_STATUS, CMD_REFUSED, "refused command");
+    repeat (2) @(posedge clk);
+    if (irq) fail("refusal interrupt while disabled");
+    write_reg(A_IRQ_ENABLE, 32'h0000_00FF);
+    repeat (2) @(posedge clk);
+    if (irq) fail("refusal interrupt under the other enables");
+    write_reg(A_IRQ_ENABLE, CMD_REFUSED);
+    repeat (2) @(posedge clk);
+    if (!irq) fail("enabled refusal interrupt not raised");
+
+    // Sticky: the other bits' clear and later cycles leave it set
+    write_reg(A_IRQ_STATUS, 32'h0000_00FF);
+    repeat (8) @(posedge clk);
+    expect_reg(A_IRQ_STATUS, CMD_REFUSED, "refusal after clearing the other bits");
+    if (!irq) fail("refusal interrupt lost");
+    write_reg(A_IRQ_STATUS, CMD_REFUSED, 4'b1101);
+    expect_reg(A_IRQ_STATUS, CMD_REFUSED, "clear without the strobe of byte 1");
+    write_reg(A_IRQ_STATUS, CMD_REFUSED);
+    repeat (2) @(posedge clk);
+    if (irq) fail("refusal interrupt after clear");
+    expect_reg(A_IRQ_STATUS, 32'h0, "refusal cleared");
+
+    // A refusal in the clearing cycle stays set, with the pulse in the
+    // handshake cycle alone
+    pulse_refused();
+    @(negedge clk);
+    awvalid     = 1'b1;
+    awaddr      = A_IRQ_STATUS;
+    wvalid      = 1'b1;
+    wdata       = CMD_REFUSED;
+    wstrb       = 4'hF;
+    cmd_refused = 1'b1;
+    @(posedge clk);
+    if (!awready) fail("clearing write not taken at once");
+    @(negedge clk);
+    awvalid     = 1'b0;
+    wvalid      = 1'b0;
+    cmd_refused = 1'b0;
+    bready      = 1'b1;
+    do @(posedge clk); while (!bvalid);
+    @(negedge clk);
+    bready = 1'b0;
+    expect_reg(A_IRQ_STATUS, CMD_REFUSED, "refusal during clear");
+    write_reg(A_IRQ_STATUS, CMD_REFUSED);
+    expect_reg(A_IRQ_STATUS, 32'h0, "refusal cleared again");
+    write_reg(A_IRQ_ENABLE, 32'h0000_0000);
   endtask
 
   function automatic err_rec_t make_rec(input int n);
@@ -545,6 +609,7 @@ module tb_regfile;
     stat_ev   = '0;
     dev_count = '0;
     irq_ev    = '0;
+    cmd_refused = 1'b0;
     err_valid = '0;
     err_rec   = '0;
     err_lost  = '0;
@@ -565,6 +630,7 @@ module tb_regfile;
     test_commands();
     test_status();
     test_irq();
+    test_cmd_refused();
     test_log();
     test_log_same_cycle();
     test_stats();
