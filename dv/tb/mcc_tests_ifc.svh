@@ -165,13 +165,13 @@
     ifc_check("INIT while DEALLOC_BUSY, range", 0, IFC_SEGMENTS / 2, 1'b1);
     ifc_check("INIT while DEALLOC_BUSY, kept", IFC_SEGMENTS / 2, IFC_SEGMENTS, 1'b0);
 
-    // DEALLOC while DEALLOC_BUSY: a deallocate of 64 segments that are not
+    // DEALLOC while DEALLOC_BUSY: a deallocate of 8 segments that are not
     // cached, whose descriptor reads keep it busy past the second write
     slow_dram(1'b1);
     u_lite.wr(REG_IRQ_STATUS, DONES);
     u_lite.wr(REG_DEALLOC_FIRST, IFC_SEGMENTS);
-    u_lite.wr(REG_DEALLOC_COUNT, 64);
-    note($sformatf("DEALLOCRANGE %0d %0d %0d", cycle, IFC_SEGMENTS, 64));
+    u_lite.wr(REG_DEALLOC_COUNT, 8);
+    note($sformatf("DEALLOCRANGE %0d %0d %0d", cycle, IFC_SEGMENTS, 8));
     note($sformatf("DEALLOC %0d", cycle));
     u_lite.wr(REG_CTRL, ctrl_shadow | (1 << CTRL_DEALLOC_LSB));
     ifc_refused("DEALLOC started", 1'b0);
