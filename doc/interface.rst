@@ -1387,6 +1387,7 @@ Free stack empty                                         growing writes wait (se
 Device count reaches CORR_LIMIT                          none, erasure mode follows                       DEV_FAILED (0)                       DEV_FAILED
 Scrub finds an uncorrectable burst                       none                                             UNCORRECTABLE (0), SCRUB_UNCORR (4)  UNCORR
 Error log full                                           none                                             the new record is dropped            LOG_OVERFLOW
+Command refused (section 6.6)                            OKAY on the register write, no command starts    none                                 CMD_REFUSED
 =======================================================  ===============================================  ===================================  ============
 
 A line that lies at or above CAPACITY and arrives before init or while ENABLE

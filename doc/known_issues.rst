@@ -303,11 +303,6 @@ others have no failing test. They are listed so that they are not lost.
        after the stall, so a rewrite left in the background class would have
        followed younger reads (the row of ``make test``, seed 1). The test
        does not vary which class the arbiter serves first after the stall.
-   * - Refused commands
-     - An INIT, FLUSH or DEALLOC refused as the Interface specification
-       (section 6.6) gives is answered OKAY and sets no error bit. Software
-       sees the refusal only because the busy bit does not rise and no done
-       interrupt comes.
    * - Reads ahead of refused writes
      - Once the descriptor pipeline has refused the last write offered, the
        tracker pool offers the oldest waiting read first, at most 8 times in

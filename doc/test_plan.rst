@@ -941,7 +941,11 @@ ifc_cmd_refused         Four runs on segments 0 to 15, one raw line each: INIT w
                         unchanged after the flush and 8 higher after the deallocate, and a chunk audit holds 16
                         chunks. In the last two runs no FLUSH_DONE or DEALLOC_DONE is raised, FLUSH_BUSY and
                         DEALLOC_BUSY stay clear and FREE_CHUNKS reads its value after the first init. The case
-                        is reached when STATUS read after the second command write shows the first command busy
+                        is reached when STATUS read after the second command write shows the first command busy.
+                        A fifth run writes DEALLOC while DEALLOC_BUSY of 8 segments that are not cached. After
+                        each refused case IRQ_STATUS.CMD_REFUSED is set, and after each started command it is
+                        not. Writes of other bits or of 0 keep it, writing 1 clears it, and it drives the
+                        interrupt line when enabled
 ======================  ==========================================================================================
 
 INIT written while IDLE is clear and no command is busy starts init. That case
