@@ -247,6 +247,10 @@ module mcc_space_mgr
   logic [CHUNK_W:0]   total_chunks;
   logic [CHUNK_W-4:0] total_blocks;
   logic [CHUNK_W-1:0] dram_blocks;
+  logic [CHUNK_W:0]   fill_count;
+  logic [CHUNK_W-1:0] first_chunk_r;
+  logic [CHUNK_W-1:0] dram_blocks_r;
+  logic [CHUNK_W:0]   fill_count_r;
 
   // Chunk 0 means no chunk and is never handed out. All but the last two
   // whole blocks and the odd remainder go to DRAM; the rest fills the chip.
@@ -255,6 +259,16 @@ module mcc_space_mgr
                         ? ({1'b0, i_cfg.chunk_last} - {1'b0, first_chunk} + 1'b1) : '0;
   assign total_blocks = total_chunks[CHUNK_W:4];
   assign dram_blocks  = (total_blocks > 2) ? CHUNK_W'(total_blocks - 2'd2) : '0;
+  assign fill_count   = total_chunks - {1'b0, dram_blocks[CHUNK_W-5:0], 4'b0000};
+
+  // The layout terms are added up a cycle ahead of the start. Only the CTRL
+  // write that starts init is taken in the cycle before it, so the terms
+  // then hold the registers of the start cycle.
+  always_ff @(posedge i_clk) begin
+    first_chunk_r <= first_chunk;
+    dram_blocks_r <= dram_blocks;
+    fill_count_r  <= fill_count;
+  end
 
   // Init runs on the layout of the cycle it starts, so a layout register
   // written while it runs cannot move it outside the three regions
@@ -301,9 +315,9 @@ module mcc_space_mgr
         init_done_r   <= 1'b0;
         desc_idx_r    <= '0;
         blk_idx_r     <= '0;
-        next_chunk_r  <= first_chunk;
-        init_blocks_r <= dram_blocks;
-        fill_left_r   <= total_chunks - {1'b0, dram_blocks[CHUNK_W-5:0], 4'b0000};
+        next_chunk_r  <= first_chunk_r;
+        init_blocks_r <= dram_blocks_r;
+        fill_left_r   <= fill_count_r;
         init_age_r    <= i_now;
         init_burst_r  <= i_cfg.desc_base;
         init_cap_r    <= i_cfg.capacity;
@@ -446,6 +460,12 @@ module mcc_space_mgr
   logic [CHUNK_W-1:0]   rc_push_chunk;
   logic                 rc_full;
   logic                 full_unpark;
+  logic [7:0]           threshold_r;
+
+  // RECOMP_THRESHOLD may change at any time and takes effect a cycle later
+  always_ff @(posedge i_clk) begin
+    threshold_r <= i_cfg.recomp_threshold;
+  end
 
   mcc_sm_recomp u_recomp (
     .i_clk          (i_clk),
@@ -453,7 +473,7 @@ module mcc_space_mgr
     .i_now          (i_now),
     .i_enable       (init_done_r),
     .i_threshold_en (i_cfg.recomp_en),
-    .i_threshold    (i_cfg.recomp_threshold),
+    .i_threshold    (threshold_r),
     .i_pause        (i_pause),
     .i_rc_valid     (cand_valid),
     .o_rc_ready     (cand_ready),
@@ -543,6 +563,7 @@ module mcc_space_mgr
   logic [SEG_W-1:0] dl_left_r;
   logic [SEG_W-1:0] dl_room;
   logic [SEG_W-1:0] dl_count;
+  logic [SEG_W-1:0] dl_count_r;
   logic [AGE_W-1:0] dl_age_r;
   logic             dl_valid;
   logic             dl_ready;
@@ -560,10 +581,16 @@ module mcc_space_mgr
   // is checked from the cycle after the last retirement, because the retire
   // pulse and the queue push of its chunks may land in the same cycle.
   // Only segments below CAPACITY are zeroed, so the count is cut at the end
-  // of the descriptor table when the command starts
+  // of the descriptor table when the command starts. The count is added up
+  // a cycle ahead, as the layout terms of init are.
   assign dl_room   = (i_cfg.dealloc_first < i_cfg.capacity) ? i_cfg.capacity - i_cfg.dealloc_first
                                                             : '0;
   assign dl_count  = (i_cfg.dealloc_count < dl_room) ? i_cfg.dealloc_count : dl_room;
+
+  always_ff @(posedge i_clk) begin
+    dl_count_r <= dl_count;
+  end
+
   assign dl_valid  = dl_busy_r && (dl_left_r != '0) && (32'(dl_open_r) < DEALLOC_OPEN);
   assign dl_issue  = dl_valid && dl_ready;
   assign dl_finish = dl_busy_r && (dl_left_r == '0) && (dl_open_r == '0) && !dl_retired_r
@@ -584,7 +611,7 @@ module mcc_space_mgr
         dl_busy_r <= 1'b1;
         dl_seg_r  <= i_cfg.dealloc_first;
         dl_cap_r  <= i_cfg.capacity;
-        dl_left_r <= dl_count;
+        dl_left_r <= dl_count_r;
         dl_age_r  <= i_now;
       end else if (dl_finish) begin
         dl_busy_r <= 1'b0;
@@ -842,6 +869,23 @@ module mcc_space_mgr
   // Init writes no descriptor past the table of its start
   a_init_in_table : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     init_fire && init_state_r == IN_DESC |-> desc_idx_r < init_cap_r);
+
+  // The register file takes at most one write a cycle, and a command starts
+  // in the cycle after its CTRL write, so the registers of a start held
+  // their value a cycle before it and the terms added up then are current
+  a_dealloc_regs_settled : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dealloc && !dl_busy_r |-> $stable(i_cfg.capacity) && $stable(i_cfg.dealloc_first)
+                                && $stable(i_cfg.dealloc_count));
+
+  a_dealloc_count_current : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dealloc && !dl_busy_r |-> dl_count_r == dl_count);
+
+  a_init_regs_settled : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_init |-> $stable(i_cfg.chunk_first) && $stable(i_cfg.chunk_last));
+
+  a_init_terms_current : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_init |-> first_chunk_r == first_chunk && dram_blocks_r == dram_blocks
+               && fill_count_r == fill_count);
 
   a_dealloc_open_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(dl_open_r) <= DEALLOC_OPEN && !(i_dealloc_retired && !dl_issue && dl_open_r == '0));

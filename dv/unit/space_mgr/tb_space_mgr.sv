@@ -574,6 +574,38 @@ module tb_space_mgr;
     hole_valid = 1'b0;
   endtask
 
+  // A deallocate whose CAPACITY, DEALLOC_FIRST and DEALLOC_COUNT change in
+  // the cycle before its start, checked against the segments it names
+  task automatic dealloc_range(input logic [SEG_W-1:0] capacity, input logic [SEG_W-1:0] first,
+                               input logic [SEG_W-1:0] count, input int expected);
+    int events_before = dealloc_events;
+    int retired_before = retired;
+    bg_seen_q.delete();
+    @(negedge clk);
+    cfg.capacity      = capacity;
+    cfg.dealloc_first = first;
+    cfg.dealloc_count = count;
+    @(posedge clk) dealloc <= 1'b1;
+    @(posedge clk) dealloc <= 1'b0;
+    while (dealloc_busy || dealloc_events == events_before) @(posedge clk);
+    wait_cycles(3);
+    if (bg_seen_q.size() != expected) begin
+      fail($sformatf("range %0d + %0d below %0d: %0d deallocate requests, expected %0d", first,
+                     count, capacity, bg_seen_q.size(), expected));
+    end
+    foreach (bg_seen_q[i]) begin
+      if (bg_seen_q[i].op != OP_DEALLOC || bg_seen_q[i].seg != first + SEG_W'(i)) begin
+        fail($sformatf("range %0d: request %0d op %0d seg %0d", first, i, bg_seen_q[i].op,
+                       bg_seen_q[i].seg));
+      end
+    end
+    if (retired - retired_before != expected) begin
+      fail($sformatf("range %0d: %0d operations retired", first, retired - retired_before));
+    end
+    if (dealloc_events != events_before + 1) fail($sformatf("range %0d: done event count", first));
+    cfg.capacity = SEG_W'(CAPACITY);
+  endtask
+
   task automatic wait_idle(input int quiet, input int limit);
     int t = 0;
     int q = 0;
@@ -761,6 +793,21 @@ module tb_space_mgr;
     if (dealloc_events != 1) fail("deallocate done event count");
     if (unparks == unparks_before) fail("no unpark after deallocate");
     if (retired != 3) fail($sformatf("%0d deallocate operations retired", retired));
+    wait_for_free(CHUNK_LAST, 100);
+
+    // ------------------------------------------------------------------------
+    // Deallocate registers written in the cycle before the start
+    // ------------------------------------------------------------------------
+
+    // Each range is written in the last cycle the register file allows before
+    // the start, and its count is cut at the CAPACITY then written
+    dealloc_range(SEG_W'(CAPACITY - 10), SEG_W'(27), SEG_W'(9), 3);
+    dealloc_range(SEG_W'(CAPACITY), SEG_W'(0), SEG_W'(2), 2);
+    dealloc_range(SEG_W'(CAPACITY - 10), SEG_W'(CAPACITY - 10), SEG_W'(4), 0);
+    dealloc_range(SEG_W'(CAPACITY), SEG_W'(CAPACITY - 1), '1, 1);
+    dealloc_range(SEG_W'(CAPACITY), SEG_W'(12), SEG_W'(0), 0);
+    cfg.dealloc_first = SEG_W'(5);
+    cfg.dealloc_count = SEG_W'(3);
     wait_for_free(CHUNK_LAST, 100);
 
     // ------------------------------------------------------------------------
@@ -1130,6 +1177,30 @@ module tb_space_mgr;
     wish_valid = 1'b0;
     for (int k = 43; k < 48; k++) wait_locks(k, 1, 4000);
     wait_idle(200, 4000);
+
+    // ------------------------------------------------------------------------
+    // Init with its layout written in the cycle before the start
+    // ------------------------------------------------------------------------
+
+    // 100 chunks from 7 and 20 segments, four blocks of them in DRAM
+    wait_cycles(20);
+    desc_writes.delete();
+    @(negedge clk);
+    cfg.capacity    = SEG_W'(20);
+    cfg.chunk_first = CHUNK_W'(7);
+    cfg.chunk_last  = CHUNK_W'(106);
+    @(posedge clk) init <= 1'b1;
+    @(posedge clk) init <= 1'b0;
+    @(posedge clk);
+    if (init_done) fail("init done still set after a new init");
+    while (!init_done) @(posedge clk);
+    if (desc_writes.num() != 20) begin
+      fail($sformatf("%0d descriptors zeroed by the second init, expected 20", desc_writes.num()));
+    end
+    wait_cycles(5);
+    if (int'(free_chunks) != 100) begin
+      fail($sformatf("free chunks %0d after the second init, expected 100", free_chunks));
+    end
 
     wait_cycles(20);
     $display("unparks %0d, empty events %0d", unparks, empty_events);
