@@ -1287,6 +1287,20 @@ o_unpark, once every operation it issued has retired and the release queue is
 empty in the cycle after the last retirement. Every chunk of the range is then
 on the free stack and counted in FREE_CHUNKS.
 
+The deallocate count, the smaller of DEALLOC_COUNT and CAPACITY less
+DEALLOC_FIRST, is computed in every cycle into a register, and a deallocate
+loads its count from that register when it starts. Init loads its first
+chunk, its DRAM block count and its on-chip fill count from registers of the
+same kind, and the recompaction engine compares the holes of a segment with a
+registered copy of RECOMP_THRESHOLD. A command starts in the cycle after its
+CTRL write, and the register file takes at most one write a cycle. The
+configuration of the start cycle therefore held the same value in the cycle
+before, so a registered term is that of the start cycle for every order of
+register writes, also for a write in the cycle before the CTRL write.
+Assertions in the space manager check the stable registers and the equal
+terms at each start. A RECOMP_THRESHOLD write takes effect one cycle later than
+before, which the Interface specification allows (section 5.3).
+
 8 Downstream
 ============
 
