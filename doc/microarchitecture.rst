@@ -1301,6 +1301,12 @@ Assertions in the space manager check the stable registers and the equal
 terms at each start. A RECOMP_THRESHOLD write takes effect one cycle later than
 before, which the Interface specification allows (section 5.3).
 
+Before this change the latest path of ``make synth`` ran from the CAPACITY
+register into the deallocate count and missed the 1,876 ps clock by 223 ps in
+the estimate. With the terms registered, ``make synth`` lists no space manager
+path among its twelve latest paths. The full design still misses the clock,
+by 281 ps, on a path that lies outside the space manager.
+
 8 Downstream
 ============
 
