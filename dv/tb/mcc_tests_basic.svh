@@ -81,6 +81,7 @@
         if (!found) run_ifc_test(name, found);
         if (!found) run_race_test(name, found);
         if (!found) run_scrubrc_test(name, found);
+        if (!found) run_soak_test(name, found);
         if (!found) fail($sformatf("no test named %s", name));
       end
     endcase

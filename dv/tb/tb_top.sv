@@ -480,6 +480,7 @@ module tb_top;
   `include "mcc_tests_ifc.svh"
   `include "mcc_tests_race.svh"
   `include "mcc_tests_scrubrc.svh"
+  `include "mcc_tests_soak.svh"
 `endif
 
   function automatic void finish_run();
