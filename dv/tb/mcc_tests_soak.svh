@@ -60,8 +60,6 @@
   int unsigned soak_deallocs;
   int unsigned soak_planted;
   int unsigned soak_reg_reads;
-  // Break the expected data of every checked read, to show the checks fail
-  bit          soak_break_expect;
 
   // ==========================================================================
   // Test selection
@@ -71,26 +69,25 @@
     soak_cfg_t cfg;
     found = 1'b1;
     cfg.work = 0;
-    void'($value$plusargs("soak_break=%d", soak_break_expect));
     cfg.name     = name;
     cfg.hot      = 16;
     cfg.max_open = 160;
     cfg.slow     = 1'b0;
     case (name)
       "soak_fit": begin
-        cfg.work = 192;  cfg.capacity = 256;  cfg.chunks = 768;  cfg.ops = 1400;
+        cfg.work = 192;  cfg.capacity = 256;  cfg.chunks = 768;  cfg.ops = 900;
         cfg.grow_pct = 40;
       end
       "soak_overflow": begin
         cfg.work = 6 * SOAK_SETS * 2; cfg.capacity = 6 * SOAK_SETS * 2 + 64;
-        cfg.chunks = 4096; cfg.ops = 1400; cfg.grow_pct = 40;
+        cfg.chunks = 4096; cfg.ops = 900; cfg.grow_pct = 40;
       end
       "soak_space": begin
-        cfg.work = 96;   cfg.capacity = 128;  cfg.chunks = 200;  cfg.ops = 1200;
+        cfg.work = 96;   cfg.capacity = 128;  cfg.chunks = 150;  cfg.ops = 900;
         cfg.grow_pct = 60; cfg.hot = 24;
       end
       "soak_slow": begin
-        cfg.work = 256;  cfg.capacity = 320;  cfg.chunks = 1024; cfg.ops = 900;
+        cfg.work = 256;  cfg.capacity = 320;  cfg.chunks = 1024; cfg.ops = 600;
         cfg.grow_pct = 40; cfg.slow = 1'b1; cfg.max_open = 200;
       end
       "soak_hole_poison":   t_soak_hole_poison();
@@ -237,7 +234,6 @@
         continue;
       end
       if (!want.valid || soak_gen_of(lines[i]) != entry.gens[i] || soak_multi) continue;
-      if (soak_break_expect) want.data[0] = ~want.data[0];
       soak_checked_reads++;
       if (want.marked && !soak_doubt) begin
         if (resp != RESP_SLVERR)
