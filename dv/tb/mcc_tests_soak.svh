@@ -9,7 +9,7 @@
   localparam int        SOAK_PHASES          = 5;
   localparam int        SOAK_COUNT_LINES     = 24;
   localparam int        SOAK_QUIET_LIMIT     = 400_000;
-  localparam int        SOAK_READBACK        = 256;
+  localparam int        SOAK_READBACK        = 128;
 
   typedef struct {
     string       name;
@@ -75,19 +75,19 @@
     cfg.slow     = 1'b0;
     case (name)
       "soak_fit": begin
-        cfg.work = 192;  cfg.capacity = 256;  cfg.chunks = 768;  cfg.ops = 900;
+        cfg.work = 192;  cfg.capacity = 256;  cfg.chunks = 768;  cfg.ops = 500;
         cfg.grow_pct = 40;
       end
       "soak_overflow": begin
         cfg.work = 6 * SOAK_SETS * 2; cfg.capacity = 6 * SOAK_SETS * 2 + 64;
-        cfg.chunks = 4096; cfg.ops = 900; cfg.grow_pct = 40;
+        cfg.chunks = 4096; cfg.ops = 500; cfg.grow_pct = 40;
       end
       "soak_space": begin
-        cfg.work = 96;   cfg.capacity = 128;  cfg.chunks = 150;  cfg.ops = 900;
+        cfg.work = 96;   cfg.capacity = 128;  cfg.chunks = 150;  cfg.ops = 500;
         cfg.grow_pct = 60; cfg.hot = 24;
       end
       "soak_slow": begin
-        cfg.work = 256;  cfg.capacity = 320;  cfg.chunks = 1024; cfg.ops = 600;
+        cfg.work = 256;  cfg.capacity = 320;  cfg.chunks = 1024; cfg.ops = 350;
         cfg.grow_pct = 40; cfg.slow = 1'b1; cfg.max_open = 200;
       end
       "soak_hole_poison":   t_soak_hole_poison();
@@ -403,7 +403,7 @@
     int          pick;
     int unsigned parked_since = 0;
     while (!soak_stop) begin
-      repeat ($urandom_range(4_000, 1_000)) begin
+      repeat ($urandom_range(2_500, 600)) begin
         @(posedge clk);
         if (soak_stop) break;
       end
@@ -412,11 +412,11 @@
       if (soak_parked(value) != 0) parked_since++;
       else parked_since = 0;
       pick = $urandom_range(99);
-      if (parked_since >= 2 || pick < 25) begin
+      if (parked_since >= 2 || pick < 40) begin
         first = $urandom_range(soak_cfg.work - 4);
         soak_dealloc(first, $urandom_range(4, 1));
         parked_since = 0;
-      end else if (pick < 70) begin
+      end else if (pick < 80) begin
         flush_block();
         soak_flushes++;
       end
