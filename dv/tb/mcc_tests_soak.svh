@@ -640,7 +640,9 @@
       soak_commands();
       soak_registers();
       begin
+        // commands and register reads go on until the last response
         soak_traffic(count);
+        while (u_host.outstanding() != 0 || u_host.w_queue.size() != 0) @(posedge clk);
         soak_stop = 1'b1;
       end
     join
