@@ -396,30 +396,25 @@
     soak_deallocs++;
   endtask
 
-  // FLUSH and DEALLOC while traffic runs; parked writes get room from a deallocate
+  // FLUSH and DEALLOC in turn while traffic runs, the first a few hundred
+  // cycles into the phase; parked writes get room from a deallocate
   task automatic soak_commands();
     bit [31:0]   value;
-    int unsigned first;
-    int          pick;
-    int unsigned parked_since = 0;
+    int unsigned turn = $urandom_range(1);
     while (!soak_stop) begin
-      repeat ($urandom_range(2_500, 600)) begin
+      repeat ($urandom_range(1_500, 300)) begin
         @(posedge clk);
         if (soak_stop) break;
       end
       if (soak_stop) break;
       read_reg(REG_OCCUPANCY, value);
-      if (soak_parked(value) != 0) parked_since++;
-      else parked_since = 0;
-      pick = $urandom_range(99);
-      if (parked_since >= 2 || pick < 40) begin
-        first = $urandom_range(soak_cfg.work - 4);
-        soak_dealloc(first, $urandom_range(4, 1));
-        parked_since = 0;
-      end else if (pick < 80) begin
+      if (soak_parked(value) != 0 || turn % 2 == 0) begin
+        soak_dealloc($urandom_range(soak_cfg.work - 4), $urandom_range(4, 1));
+      end else begin
         flush_block();
         soak_flushes++;
       end
+      turn++;
     end
   endtask
 
