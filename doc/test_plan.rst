@@ -1317,6 +1317,164 @@ race_mark_demand rows were run before the reach condition of the three write
 tests changed, which they do not use.
 
 
+2.14 Soak tests
+---------------
+
+The soak tests look for data corruption and hangs of the whole block by
+mixing, in one run, what the other tests exercise mostly one at a time. They
+watch the ports only. Each run inits the block and then runs five phases of
+random host requests, each followed by a quiet point. A phase keeps up to 160
+requests open (200 in the slow row). Its requests are single-line reads (40%),
+full-line writes (26%), partial writes with random strobes (12%), partial
+writes of a line's own data (6%) and bursts of every type, size and length of
+random_traffic (16%). About 3% of them lie in the 16 segments at and above
+CAPACITY. Half of the writes go to a hot set of 16 segments (24 in the space
+row), and a write grows its line to codes 4 to 7 or shrinks it to codes 0 to
+3. While the traffic runs, a command thread issues a DEALLOC of 1 to 4
+segments and a FLUSH in turn, one every 300 to 1,500 cycles, and a
+deallocate whenever writes are parked. A register thread reads FREE_CHUNKS,
+OCCUPANCY, STATUS, LOG_STATUS, the STAT counters and FAILED every 200 to
+1,200 cycles. The host and the DDR5 model apply random back-pressure on every
+channel, the DDR5 model answers reads in 20 to 80 cycles (200 in odd phases,
+400 in the slow row) and, from phase 1 on, holds 10 random bursts (40 in
+phase 4 and in the slow row) for 400 to 900 cycles. The phases are listed in
+the following table.
+
+=====  ============================================================================================
+Phase  Stimulus
+=====  ============================================================================================
+0      Recompaction enabled, RECOMP_THRESHOLD drawn from 4 to 24 in every phase
+1      Scrub and recompaction, SCRUB_INTERVAL drawn from 16 to 256, heavier back-pressure, then
+       three poisoned lines at the quiet point
+2      Scrub. One device faulty on every subchannel and rank (whole-device, single-DQ or
+       single-beat pattern), CORR_LIMIT 65,535
+3      Scrub and recompaction. Device 3 faulty everywhere with CORR_LIMIT 12, so it is marked
+       failed. After the quiet point a quarter phase more with transient single-beat errors of
+       device 7 (20 reads on each subchannel and rank), then init again
+4      Scrub and recompaction with slow reads, then three poisoned lines in erasure mode
+=====  ============================================================================================
+
+A poisoned line is made at a quiet point after a flush. Two lines A and B of
+one burst are found in the stored descriptor table, the first granule of A is
+made uncorrectable (the same symbol error on devices 1 and 6) and B is
+rewritten with its own data under random strobes, so the rewrite of the burst
+writes A poisoned. The test then checks that B answers OKAY, that the stored
+descriptor marks A after a flush, that B reads back unchanged and that a full
+write of A clears the mark.
+
+Every check of the reference model applies (section 1.3). The test adds
+checks of its own that do not depend on the model. A shadow keeps each line
+whose content is certain: written by one write with nothing else open on it,
+or zero after init or a deallocate that no write met. Every OKAY read line of
+such a line must return the shadow data, from any burst type. Without
+injected faults a read or write of a known line must answer OKAY, a partial
+write of a marked line SLVERR, and a request at or above CAPACITY DECERR.
+During the two-device part of phase 3 only the model checks data, because a
+two-device error may be miscorrected. At every quiet point, with no host
+request open, recompaction and scrub off and STATUS.IDLE set, the test
+flushes, audits the chunk pointers of the stored table against FREE_CHUNKS
+(section 2.4), checks STATUS.STACK_EMPTY against FREE_CHUNKS, drains the error
+log and clears the STAT registers. It then issues 24 reads and 24 zero-line
+writes and requires STAT_READS and STAT_WRITES to count 24 each and
+STAT_DESC_HITS plus STAT_DESC_MISSES to count 48 (section 5.6 of the
+Interface specification). At the end, FAILED may hold device 3 only, DEV_CORR
+must be zero for every device that had no fault, and 128 random touched
+segments are read back whole. The testbench watchdogs catch a hang.
+
+The four soak rows differ in the working set and the chunk range, as listed
+in the following table.
+
+====================  ===========  =========  ======  ========  ====================================
+Row                   Working set  CAPACITY   Chunks  Requests  Purpose
+====================  ===========  =========  ======  ========  ====================================
+verif_soak_fit        192          256        768     500       Fits the descriptor cache
+verif_soak_overflow   3,072        3,136      4,096   500       1.5 times the 2,048 cache entries
+verif_soak_space      96           128        150     500       Free stack runs empty, writes park
+verif_soak_slow       256          320        1,024   350       Slow and held DRAM responses
+====================  ===========  =========  ======  ========  ====================================
+
+The requests column is per phase. Two short rows hold the smallest stimulus
+of each defect that the soak runs found. verif_soak_hole_poison makes line 0
+of segment 1 poisoned beside line 1 as above, moves line 0 out of the burst
+with a full raw write and puts a whole-device fault of device 2 on the burst of
+line 1, whose read must then answer OKAY with its data.
+verif_soak_count_forward clears the STAT registers and issues a write and a
+read of one line 0 to 15 cycles apart, for a raw line and a zero line, with
+the read first as the control, and requires one lookup for each.
+
+That the checks can fail was shown on a copy of mcc_tests_soak.svh, built
+outside the repository and not committed, in which every expected read line
+had bit 0 inverted. On verif_soak_fit seed 1 it reported all 5,491 checked
+read lines as mismatches and printed TEST FAILED.
+
+The rows were run with ``dv/run_tests.py --only ROW --jobs 1 --seed N`` on
+seeds 1 to 8, two rows at a time, with the test as committed. CI runs each
+row on seed 1 only. Every run finished with its reference model run, no run
+hit a watchdog, and no OKAY read line differed from the shadow. The results
+are listed in the following table, with the seeds on which each cause of
+failure was seen. CPU is the most that one run took, simulation and model
+together.
+
+========================  ======  =================  ========  =======  ==========================================
+Row                       Passed  Cycles             Lines     CPU (s)  Causes of failure (seeds)
+========================  ======  =================  ========  =======  ==========================================
+verif_soak_fit            3 of 8  28,431 to 29,837   43,617    68       Lookup count (2, 5, 6). Mark not followed
+                                                                        by the model (1, 6, 7). Write before a
+                                                                        deallocate (2, 5, 7). Log record (7)
+verif_soak_overflow       4 of 8  39,235 to 40,670   44,029    68       Lookup count (2, 4, 5). Mark not followed
+                                                                        (2, 3, 5). Placement after a recompaction
+                                                                        (2)
+verif_soak_space          1 of 8  25,838 to 29,955   34,676    60       Lookup count (2, 3, 4, 8). Mark not
+                                                                        followed (1, 4, 6). Write before a
+                                                                        deallocate (1, 3, 4, 7)
+verif_soak_slow           0 of 8  65,940 to 72,146   40,902    71       Lookup count (2, 5, 7). Mark not followed
+                                                                        (1, 2, 3, 4, 5, 7). Log record (2, 4, 5,
+                                                                        6, 8)
+verif_soak_hole_poison    0 of 8  1,005              \-        4        Hole poison, every seed
+verif_soak_count_forward  0 of 8  9,433              \-        18       Lookup count, 19 of 48 trials, every seed
+========================  ======  =================  ========  =======  ==========================================
+
+The lines column counts the read lines checked against the shadow over the
+eight runs. The causes are the following.
+
+* Lookup count: at a quiet point STAT_DESC_HITS plus STAT_DESC_MISSES is 46 or
+  47 for 48 operations. verif_soak_count_forward shows the case: a read
+  issued 2 or more cycles after a full-line write to its line, while that
+  write waits for its DRAM write (raw line) or for 2 to 6 cycles (zero line),
+  counts no lookup. A read issued first, or in the same cycle, counts one.
+* Hole poison: a line that is rewritten whole after it was written poisoned
+  moves to the tail and leaves its poisoned codeword in its old burst. A
+  single-device fault on that burst then fails the device check of every
+  read of the burst, as the decoding rules of section 4.9 of the Interface
+  specification give, because a hole is not in the ignore mask. The healthy
+  lines of the burst answer SLVERR, and a later rewrite or recompaction writes
+  them poisoned. This goes against the requirement that every single-device
+  fault is corrected. verif_soak_hole_poison is the short case, and the soak
+  rows reach it after the poisoned lines of phase 1 when the device fault of
+  phase 2 or 3 hits such a burst.
+* Mark not followed: the reference model takes a line's poison mark from
+  the stored descriptor only while recompaction has never been enabled in
+  the epoch. After that, a line written poisoned by a rewrite is reported at
+  the next flush as stored marked with no poisoned write, and a read of it
+  that answers SLVERR is reported as expected OKAY. In every case examined
+  the DRAM log holds the poisoned write of the line's burst, after an
+  uncorrectable read of the two-device part of phase 3 or beside a poisoned
+  hole. This is a weakness of the model, not of the design.
+* Write before a deallocate: the model expects zero for a line whose write
+  was accepted before a deallocate of its segment and completed after it,
+  where section 6.3 of the Interface specification allows the written data.
+  This is a weakness of the model.
+* Placement after a recompaction: in verif_soak_overflow seed 2 segment 2,467
+  held line 0 (code 1) at granule 1 and raw lines 1 and 2 at granules 8 and 16
+  at the flush at cycle 20,364. A recompaction that was running then, with no
+  host request to the segment open, stored line 0 at granule 24 with the tail
+  at 25, where section 4.4 of the Interface specification places it at granule
+  0. Lines keep their data. No shorter case was made.
+* Log record: a CORRECTED record of source 0 matches no downstream read
+  response in the model (verif_soak_slow seed 2 at cycle 41,632 for the burst
+  at DRAM address 0x020006C180, seed 4 at cycle 31,426 for 0x020007F1C0, and
+  others). Its cause was not found.
+
 3 Fault Mix
 ===========
 
