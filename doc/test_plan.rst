@@ -1471,9 +1471,16 @@ eight runs. The causes are the following.
   at 25, where section 4.4 of the Interface specification places it at granule
   0. Lines keep their data. No shorter case was made.
 * Log record: a CORRECTED record of source 0 matches no downstream read
-  response in the model (verif_soak_slow seed 2 at cycle 41,632 for the burst
-  at DRAM address 0x020006C180, seed 4 at cycle 31,426 for 0x020007F1C0, and
-  others). Its cause was not found.
+  response in the model (verif_soak_slow seeds 2, 4, 5, 6 and 8 and
+  verif_soak_fit seed 7). In seed 2 the record popped at cycle 41,632 names
+  device 3 and the syndromes of codeword 0 of the burst at DRAM address
+  0x020006C180, whose reads at cycles 39,816 and 40,061 decode in erasure
+  mode as corrected on device 3 with codeword 7 uncorrectable, for which the
+  model expects an UNCORRECTABLE record. The design either left codeword 7
+  out through a mark that the model does not follow or logged the wrong kind.
+  In seed 4 the record popped at cycle 31,426 matches the read at cycle
+  31,184 in burst, device and syndromes and is still reported. The cause was
+  not found.
 
 3 Fault Mix
 ===========
