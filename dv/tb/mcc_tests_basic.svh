@@ -59,8 +59,10 @@
       default: begin
         bit found;
         run_added_test(name, found);
-        if (!found) run_live_test(name, found);
         if (!found) run_mark_test(name, found);
+        if (!found) run_parked_test(name, found);
+`ifndef MCC_TB_CORE
+        if (!found) run_live_test(name, found);
         if (!found) run_sm_test(name, found);
         if (!found) run_gaps_test(name, found);
         if (!found) run_queued_read_test(name, found);
@@ -68,7 +70,6 @@
         if (!found) run_bgclass_test(name, found);
         if (!found) run_redesign_test(name, found);
         if (!found) run_gate_test(name, found);
-        if (!found) run_parked_test(name, found);
         if (!found) run_forward_test(name, found);
         if (!found) run_release_test(name, found);
         if (!found) run_tp_test(name, found);
@@ -81,6 +82,7 @@
         if (!found) run_ifc_test(name, found);
         if (!found) run_race_test(name, found);
         if (!found) run_scrubrc_test(name, found);
+`endif
         if (!found) fail($sformatf("no test named %s", name));
       end
     endcase

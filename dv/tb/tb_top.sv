@@ -455,16 +455,21 @@ module tb_top;
   `include "mcc_tests_space.svh"
   `include "mcc_tests_retry.svh"
   `include "mcc_tests_log.svh"
-  `include "mcc_tests_live.svh"
+  `include "mcc_tests_mark.svh"
+  `include "mcc_tests_parked.svh"
   `include "mcc_tests_log2.svh"
   `include "mcc_tests_dc.svh"
-  `include "mcc_tests_mark.svh"
+  `include "mcc_tests_scrub_release.svh"
+  // The Verilator rows build with the tests above only (MCC_TB_CORE). Each
+  // task is inlined at every call into one test-body function there, whose
+  // compile time and memory grow with every test compiled in.
+`ifndef MCC_TB_CORE
+  `include "mcc_tests_live.svh"
   `include "mcc_tests_sm.svh"
   `include "mcc_tests_sm2.svh"
   `include "mcc_tests_gaps.svh"
   `include "mcc_tests_queued_read.svh"
   `include "mcc_tests_candidate.svh"
-  `include "mcc_tests_scrub_release.svh"
   `include "mcc_tests_bgclass.svh"
   `include "mcc_tests_redesign.svh"
   `include "mcc_tests_release.svh"
@@ -472,7 +477,6 @@ module tb_top;
   `include "mcc_tests_release2.svh"
   `include "mcc_tests_gate.svh"
   `include "mcc_tests_tp.svh"
-  `include "mcc_tests_parked.svh"
   `include "mcc_tests_forward.svh"
   `include "mcc_tests_meet.svh"
   `include "mcc_tests_grow.svh"
@@ -480,6 +484,7 @@ module tb_top;
   `include "mcc_tests_ifc.svh"
   `include "mcc_tests_race.svh"
   `include "mcc_tests_scrubrc.svh"
+`endif
 `endif
 
   function automatic void finish_run();
