@@ -345,11 +345,14 @@ pnr-summary:
 
 # For a change meant to keep behaviour, such as a split into modules: the
 # earlier revision's RTL is the golden reference, and the current RTL,
-# synthesized flat, the candidate. Parameters keep the body RAMs under the
-# register-array limit, so no macro is needed.
+# synthesized flat, the candidate. Parameters keep the body RAMs small, so no
+# macro is needed. The candidate builds its RAMs from registers up to
+# EQ_RTL_MEM_BITS, above the wrapper rule's limit, which make synth checks:
+# the tracker pool's write line buffers hold 9,216 bits at TRACKERS=16.
 EQ_RTL_UNIT   ?= mcc_tp_burst_check
 EQ_RTL_BASE   ?= HEAD~1
 EQ_RTL_PARAMS ?= TRACKERS=16
+EQ_RTL_MEM_BITS ?= 16384
 EQ_RTL_DIR    := $(SYN_BUILD)/eq_rtl/$(EQ_RTL_UNIT)
 EQ_RTL_LIBS   := $(SLOW_CELL_LIBS)
 
@@ -363,8 +366,8 @@ eq-rtl:
 	  || { tail -20 $(EQ_RTL_DIR)/golden.log; exit 1; }
 	test -f $(EQ_RTL_DIR)/in/golden.v.boxes || touch $(EQ_RTL_DIR)/in/golden.v.boxes
 	$(SYNTH) --top $(EQ_RTL_UNIT) $(addprefix -G ,$(EQ_RTL_PARAMS)) $(addprefix --lib ,$(EQ_RTL_LIBS)) \
-	  --threads 2 --same-polarity $(addprefix --dont-use ,$(SYN_DONT_USE)) \
-	  -o $(EQ_RTL_DIR)/in/candidate.v -f $(RTL_F) > $(EQ_RTL_DIR)/candidate.log 2>&1 \
+	  --threads 2 --same-polarity --mem-max-bits $(EQ_RTL_MEM_BITS) \
+	  $(addprefix --dont-use ,$(SYN_DONT_USE)) -o $(EQ_RTL_DIR)/in/candidate.v -f $(RTL_F) > $(EQ_RTL_DIR)/candidate.log 2>&1 \
 	  || { tail -20 $(EQ_RTL_DIR)/candidate.log; exit 1; }
 	grep -h "FLOW-040" $(EQ_RTL_DIR)/candidate.log
 	sed -e 's|@TOP@|$(EQ_RTL_UNIT)|g' -e 's|@LIBS@|$(subst $(space),$(comma) ,$(strip $(EQ_RTL_LIBS)))|g' \
