@@ -580,6 +580,29 @@ allocation-order matrix  TRACKERS (TRACKERS - 1)/2  8,128   496
 6 Hazards
 =========
 
+The tracker pool (mcc_tracker_pool) keeps the slot state, the allocation and
+the allocation-order matrix in its top module, and its functions in the
+submodules that the following table lists. Each submodule carries the
+assertions of the logic it holds.
+
+======================  ====================================================
+Module                  Function
+======================  ====================================================
+mcc_tp_alloc            free slot pick and write cap
+mcc_tp_slot             phase and fields of one slot
+mcc_tp_line_check       line check (section 6.1)
+mcc_tp_sched            offer to the descriptor pipeline, read-first pick
+mcc_tp_burst_check      burst check and write groups (sections 6.2, 6.3)
+mcc_tp_cmp_path         compressor input and write line buffers
+mcc_tp_park_read        reads taken from buffered writes (section 6.4)
+mcc_tp_return           decompressors, zero lines and o_ret (section 6.4)
+mcc_tp_writes           merge queue, write completions, mark busy granules
+mcc_tp_status           segment query, flush status, background waits
+mcc_tp_wish             recompaction wishes of parked writes
+mcc_tp_errors           error record queues and statistics
+mcc_tp_oldest           allocation-order matrix
+======================  ====================================================
+
 6.1 Line check
 --------------
 

@@ -65,5 +65,11 @@ rtl/mcc_tp_oldest.sv
 rtl/mcc_tp_park_read.sv
 rtl/mcc_tp_wish.sv
 rtl/mcc_tp_slot.sv
+rtl/mcc_tp_sched.sv
+rtl/mcc_tp_cmp_path.sv
+rtl/mcc_tp_return.sv
+rtl/mcc_tp_status.sv
+rtl/mcc_tp_errors.sv
+rtl/mcc_tp_writes.sv
 rtl/mcc_tracker_pool.sv
 rtl/mcc_top.sv

@@ -1,5 +1,5 @@
 // ============================================================================
-// mcc_tp_pkg.sv : tracker pool types and priority encoder
+// mcc_tp_pkg.sv : tracker pool types, granule mask and priority encoder
 // ============================================================================
 
 package mcc_tp_pkg;
@@ -37,6 +37,15 @@ package mcc_tp_pkg;
     logic [GRANULES-1:0]                             poison;
     logic                                            need_read;
   } grp_body_t;
+
+  // Granules of a line from its first granule and size
+  function automatic logic [GRANULES-1:0] slot_gran_mask(input logic [2:0] gran,
+                                                         input logic [GRAN_W-1:0] size);
+    logic [2*GRANULES-1:0] wide;
+    wide           = ((2 * GRANULES)'(1) << size) - 1'b1;
+    wide           = wide << gran;
+    slot_gran_mask = wide[GRANULES-1:0];
+  endfunction
 
   // Lowest set bit of a vector, as a balanced tree of two-way selects
   localparam int FIRST_W = 256;
