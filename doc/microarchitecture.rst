@@ -725,6 +725,22 @@ the clock by 107 ps in the estimate, against 146 ps. No path of the pick is
 among the latest, which still run into the compressor, the decompressor, the
 parked-write age register and the order register of the recompaction wishes.
 
+Those paths had three causes. The compressor's input select came from the
+request's valid and write bits through the allocation, and reached the first
+stage's adders after a buffer tree of about 1,100 loads. The wish unit picked
+its slot through a chain of 128 priority selects. The parked-write and
+scrub-wait ages were selected by the encoded index of the allocation-order
+pick, which added an encoder and a decoder to the path from the slot phases.
+The compressor's owner is now set a cycle ahead (section 6.4), the wish pick
+is a balanced tree over the slots after the last one sent and then all slots,
+and the ages are selected by the matrix's one-hot pick (o_win). The tracker
+pool then meets the clock with 48 ps to spare in the estimate, against a miss
+of 156 ps on the release RTL, with 454,311 cells and an area of 67,448 against
+452,496 and 67,206 (``make synth-unit UNIT=mcc_tracker_pool
+UNIT_PARAMS=TRACKERS=128``). Its latest paths run from the owner register into
+the compressor's first stage (48 ps to spare) and from the response into the
+decompressor (81 ps to spare).
+
 6.2 Burst check
 ---------------
 
@@ -962,6 +978,16 @@ line to the tracker pool, which compresses it into the write buffer and sends
 OP_PWRITE. The merged line leaves the burst writer from a register with a
 valid and ready handshake, because the entry select and byte merge together
 with the compressor's first stage do not fit in one cycle.
+
+Host writes and merged lines share the compressor. Its owner for each cycle is
+set a cycle ahead in a register, so that the compressor's input select does
+not depend on the request. A merged line that waits owns the next cycle, and
+after a merged line is taken the merge keeps the next cycle unless a host write
+waits, so merged lines in a row go in every cycle and the two sources
+alternate when both wait. o_mrg_ready is the owner register. A merged line
+that arrives while the host owns the compressor is taken one cycle later than
+before, and in a cycle that the merge owns with no merged line a host write
+waits. Assertion a_cmp_owner checks that only the owner enters the compressor.
 
 A read taken from a buffered write goes through decompression like a
 returned burst (mcc_tp_park_read). The unit picks the oldest read marked on

@@ -18,8 +18,10 @@ module mcc_tp_cmp_path
     input logic                   i_host_partial,
     input logic [    HSLOT_W-1:0] i_host_slot,
 
-    // Merged line of a partial write
+    // Merged line of a partial write, and the compressor's owner, set a
+    // cycle ahead: the merged line when i_merge_sel, else the host line
     input logic                   i_merge,
+    input logic                   i_merge_sel,
     input logic [    HSLOT_W-1:0] i_merge_slot,
     input logic [HOST_DATA_W-1:0] i_merge_data,
 
@@ -61,7 +63,7 @@ module mcc_tp_cmp_path
   // ==========================================================================
 
   always_comb begin
-    if (i_host) begin
+    if (!i_merge_sel) begin
       cmp_in_data    = i_host_data;
       cmp_in_strb    = i_host_strb;
       cmp_in_partial = i_host_partial;
@@ -142,6 +144,9 @@ module mcc_tp_cmp_path
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && cmp_partial |-> !o_second);
   a_cmp_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_host && i_merge));
+  a_cmp_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!i_host || !i_merge_sel) && (!i_merge || i_merge_sel));
 `endif
 
 endmodule

@@ -17,7 +17,8 @@ module mcc_tp_oldest #(
     // Candidate sets, each gets its oldest member
     input  logic [PORTS-1:0][ENTRIES-1:0] i_cand,
     output logic [PORTS-1:0]              o_valid,
-    output logic [PORTS-1:0][  IDX_W-1:0] o_idx
+    output logic [PORTS-1:0][  IDX_W-1:0] o_idx,
+    output logic [PORTS-1:0][ENTRIES-1:0] o_win     // the oldest, one-hot
 );
 
   localparam int PAIRS = ENTRIES * (ENTRIES - 1) / 2;
@@ -73,6 +74,7 @@ module mcc_tp_oldest #(
     end
 
     assign o_valid[p] = (win != '0);
+    assign o_win[p]   = win;
 
 `ifndef SYNTHESIS
     a_one_winner :

@@ -7,8 +7,7 @@ module mcc_tp_status
   import mcc_tp_pkg::*;
 #(
     parameter  int TRACKERS = 128,
-    localparam int ENTRIES  = TRACKERS + RESERVED_SLOTS,
-    localparam int HSLOT_W  = $clog2(TRACKERS)
+    localparam int ENTRIES  = TRACKERS + RESERVED_SLOTS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -47,9 +46,9 @@ module mcc_tp_status
     // slots behind a scrub rewrite, by allocation order
     output logic [TRACKERS-1:0] o_park_waiter,
     input  logic                i_park_pick_valid,
-    input  logic [ HSLOT_W-1:0] i_park_pick_idx,
+    input  logic [TRACKERS-1:0] i_park_pick,         // one-hot
     input  logic                i_scrub_pick_valid,
-    input  logic [ HSLOT_W-1:0] i_scrub_pick_idx,
+    input  logic [TRACKERS-1:0] i_scrub_pick,        // one-hot
 
     // Oldest host slot waiting on background work
     output logic             o_park_wait,
@@ -170,9 +169,24 @@ module mcc_tp_status
     end
   end
 
+  // The ages are selected by the one-hot picks, not by their indexes, which
+  // would add an encoder and a decoder to the path from the slot phases. With
+  // no pick the first slot's age is taken, as an index of zero would.
+  logic [AGE_W-1:0] park_age_nxt;
+  logic [AGE_W-1:0] scrub_age_nxt;
+
+  always_comb begin
+    park_age_nxt  = i_park_pick_valid ? '0 : i_age[0];
+    scrub_age_nxt = i_scrub_pick_valid ? '0 : i_age[0];
+    for (int s = 0; s < TRACKERS; s++) begin
+      park_age_nxt  = park_age_nxt | ({AGE_W{i_park_pick[s]}} & i_age[s]);
+      scrub_age_nxt = scrub_age_nxt | ({AGE_W{i_scrub_pick[s]}} & i_age[s]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    park_wait_age_r  <= i_age[i_park_pick_idx];
-    scrub_wait_age_r <= i_age[i_scrub_pick_idx];
+    park_wait_age_r  <= park_age_nxt;
+    scrub_wait_age_r <= scrub_age_nxt;
   end
 
   assign o_park_wait      = park_wait_r;
@@ -186,6 +200,12 @@ module mcc_tp_status
 
 `ifndef SYNTHESIS
   // A held scrub rewrite keeps its segment busy for the recompaction
+  a_park_pick_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      i_park_pick
+  ) && $onehot0(
+      i_scrub_pick
+  ) && i_park_pick_valid == (i_park_pick != '0) && i_scrub_pick_valid == (i_scrub_pick != '0));
   a_scrub_seg_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_hold[SCRUB_ENTRY] && scrub_seg_r == i_seg_query |=> o_seg_busy);

@@ -4,6 +4,7 @@
 
 module mcc_tp_wish
   import mcc_pkg::*;
+  import mcc_tp_pkg::*;
 #(
     parameter  int TRACKERS = 128,
     localparam int HSLOT_W  = $clog2(TRACKERS)
@@ -51,13 +52,20 @@ module mcc_tp_wish
   assign pick_any  = (ready_vec != '0);
   assign load      = pick_any && (!valid_r || i_ready);
 
-  always_comb begin
-    pick = '0;
-    for (int s = TRACKERS - 1; s >= 0; s--) begin
-      if (ahead != '0 ? ahead[s] : ready_vec[s]) begin
-        pick = HSLOT_W'(s);
-      end
-    end
+  // Lowest slot after the last one sent, else the lowest slot, as one
+  // balanced tree over both sets, the slots after the last one first
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [FIRST_IDX:0] pick_first;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pick_first = first_one(FIRST_W'({ready_vec, ahead}));
+  assign pick       = (int'(pick_first[FIRST_IDX-1:0]) >= TRACKERS)
+                    ? HSLOT_W'(int'(pick_first[FIRST_IDX-1:0]) - TRACKERS)
+                    : HSLOT_W'(pick_first[FIRST_IDX-1:0]);
+
+  // Both sets must fit the encoder
+  if (2 * TRACKERS > FIRST_W) begin : g_wide
+    $error("mcc_tp_wish: 2 * TRACKERS exceeds the encoder width");
   end
 
   // ==========================================================================

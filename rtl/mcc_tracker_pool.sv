@@ -178,7 +178,12 @@ module mcc_tracker_pool
 
   logic [ORDER_PORTS-1:0][TRACKERS-1:0] oldest_cand;
   logic [ORDER_PORTS-1:0]               oldest_valid;
+
+  // The wait ages take the one-hot picks, the other ports the encoded ones
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [ORDER_PORTS-1:0][ HSLOT_W-1:0] oldest_idx;
+  logic [ORDER_PORTS-1:0][TRACKERS-1:0] oldest_win;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Wait rows of the burst check are read only by its formal harness
   /* verilator lint_off UNUSEDSIGNAL */
@@ -195,7 +200,8 @@ module mcc_tracker_pool
   logic                                 alloc;
   logic                                 alloc_ok_err;
   logic                                 host_cmp;
-  logic                                 merge_first_r;
+  logic                                 mrg_sel_r;
+  logic                                 mrg_sel_nxt;
   logic                                 merge_in;
 
   logic                                 cmp_valid;
@@ -208,24 +214,25 @@ module mcc_tracker_pool
   logic [HOST_DATA_W-1:0]               pr_wbuf_rdata;
 
   // Host writes and merged lines share the compressor and alternate when
-  // both wait
+  // both wait. Its owner is set a cycle ahead, so that the input select of
+  // the compressor comes from a register and not from the request: a
+  // waiting merged line takes the next cycle, and one just taken keeps it
+  // for the next merged line unless a host write waits.
   assign alloc_ok_err = (i_req.err == RESP_OKAY);
-  assign o_req_ready  = i_rst_n && free_any
-                     && (!i_req.write || (write_ok && !(i_mrg_valid && merge_first_r)));
+  assign o_req_ready = i_rst_n && free_any && (!i_req.write || (write_ok && !mrg_sel_r));
   assign alloc = i_req_valid && o_req_ready;
   assign host_cmp = alloc && i_req.write && alloc_ok_err;
-  assign o_mrg_ready = i_rst_n && !host_cmp;
+  assign o_mrg_ready = i_rst_n && mrg_sel_r;
   assign merge_in = i_mrg_valid && o_mrg_ready;
   assign o_alloc_slot = free_slot;
   assign o_write_ok = write_ok;
+  assign mrg_sel_nxt = (i_mrg_valid && !merge_in) || (merge_in && !(i_req_valid && i_req.write));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      merge_first_r <= 1'b0;
-    end else if (merge_in) begin
-      merge_first_r <= 1'b0;
-    end else if (host_cmp) begin
-      merge_first_r <= 1'b1;
+      mrg_sel_r <= 1'b0;
+    end else begin
+      mrg_sel_r <= mrg_sel_nxt;
     end
   end
 
@@ -267,6 +274,7 @@ module mcc_tracker_pool
       .i_host_partial(i_req.partial),
       .i_host_slot   (free_slot),
       .i_merge       (merge_in),
+      .i_merge_sel   (mrg_sel_r),
       .i_merge_slot  (i_mrg_slot),
       .i_merge_data  (i_mrg_data),
       .o_valid       (cmp_valid),
@@ -586,7 +594,8 @@ module mcc_tracker_pool
       .i_alloc_idx(free_slot),
       .i_cand     (oldest_cand),
       .o_valid    (oldest_valid),
-      .o_idx      (oldest_idx)
+      .o_idx      (oldest_idx),
+      .o_win      (oldest_win)
   );
 
   // ==========================================================================
@@ -702,9 +711,9 @@ module mcc_tracker_pool
       .o_seg_demand      (o_seg_demand),
       .o_park_waiter     (park_waiter),
       .i_park_pick_valid (oldest_valid[2]),
-      .i_park_pick_idx   (oldest_idx[2]),
+      .i_park_pick       (oldest_win[2]),
       .i_scrub_pick_valid(oldest_valid[3]),
-      .i_scrub_pick_idx  (oldest_idx[3]),
+      .i_scrub_pick      (oldest_win[3]),
       .o_park_wait       (o_park_wait),
       .o_park_wait_age   (o_park_wait_age),
       .o_scrub_wait      (o_scrub_wait),

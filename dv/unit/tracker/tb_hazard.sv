@@ -206,7 +206,8 @@ module tb_hazard;
       .i_alloc_idx(ord_alloc_idx),
       .i_cand     (ds_cand),
       .o_valid    (ds_pick_valid),
-      .o_idx      (ds_pick_idx)
+      .o_idx      (ds_pick_idx),
+      .o_win      ()
   );
 
   mcc_tp_burst_check #(

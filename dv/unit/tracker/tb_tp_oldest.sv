@@ -22,6 +22,7 @@ module tp_oldest_check #(
   logic [PORTS-1:0][ENTRIES-1:0]  cand;
   logic [PORTS-1:0]               valid;
   logic [PORTS-1:0][IDX_W-1:0]    idx;
+  logic [PORTS-1:0][ENTRIES-1:0]  win;
 
   mcc_tp_oldest #(
       .ENTRIES(ENTRIES),
@@ -33,7 +34,8 @@ module tp_oldest_check #(
       .i_alloc_idx(alloc_idx),
       .i_cand     (cand),
       .o_valid    (valid),
-      .o_idx      (idx)
+      .o_idx      (idx),
+      .o_win      (win)
   );
 
   // ==========================================================================
@@ -65,6 +67,10 @@ module tp_oldest_check #(
         errors++;
         $error("%0d entries, %s: port %0d picks %0d, oldest candidate is %0d", ENTRIES, where, p,
                idx[p], expected);
+      end else if (win[p] !== (expected >= 0 ? ENTRIES'(1) << expected : ENTRIES'(0))) begin
+        errors++;
+        $error("%0d entries, %s: port %0d one-hot pick %h, oldest candidate is %0d", ENTRIES, where,
+               p, win[p], expected);
       end
     end
   endtask
