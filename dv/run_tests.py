@@ -16,6 +16,13 @@ top-level model compiles with half of the job slots as threads and holds a
 quarter of them, while the other slots run the unit models and the rows that
 need no model. Rows start longest first, by the times in dv/row_times.txt,
 which --record-times rewrites.
+
+A job starts only when a job slot is free and the machine's available memory,
+less the growth still to come of the jobs already running and a reserve,
+holds the job's measured need (MEMORY_NEED). The second top-level build
+starts once the first has reached its C++ compile, and the two never compile
+their test-body file at the same time (dv/vlt_build.mk). The runner prints
+the peak of memory in use on the machine at its end.
 """
 
 import argparse
@@ -39,6 +46,38 @@ TOP_BENCH = "tb_top"
 
 BUILD_TIMEOUT = 3000
 BUILD_THREADS = os.cpu_count() or 2
+
+# Peak resident memory of one job of each class in GB, the sum over its
+# process tree, measured one job at a time (doc/test_plan.rst, Measured
+# steps). The figures are upper bounds, taken on a shared machine, rounded up.
+MEMORY_NEED = {
+    "top build": 6.5,      # minimal model, -j 4: test-body compile 4.8 GB and three others
+    "unit build": 1.0,     # largest unit model
+    "top vlt": 1.0,        # top-level Verilator row
+    "unit vlt": 0.5,
+    "top sim": 2.0,        # top-level simulator row, compile and run
+    "unit sim": 1.0,
+    "py": 1.0,
+}
+
+# Rows whose need is far from their class's: chipkill_vectors runs one
+# worker process for each core
+MEMORY_NEED_ROW = {
+    "chipkill_vectors": 6.5,
+}
+
+# Kept free for the kernel, the page cache and the goals that make runs beside
+# the runner (lint, elab, formal)
+MEMORY_RESERVE = 3.0
+
+# Seconds between checks of the memory while a job waits for room
+MEMORY_POLL = 1.0
+
+# The top-level models compile their test-body files one after the other
+# (dv/vlt_build.mk) unless the machine holds two whole top-level builds, two
+# top-level rows and the reserve
+TEST_BODY_LOCK = ROOT / "build" / "vlt" / "test_body.lock"
+SERIAL_TEST_BODIES = True
 
 # Start order of rows with no recorded time, in seconds
 GUESS_SECONDS = {("vlt", True): 300, ("sim", True): 60, ("vlt", False): 20,
@@ -143,22 +182,31 @@ def command_for(kind, args, seed, workdir):
     threads, levels = 1, []
     if top_level(args):
         threads = BUILD_THREADS
-        levels = ["-MAKEFLAGS", f"-f {LEVELS}"]
+        levels = [str(LEVELS)]
 
     # Tests that differ only in plusargs share one model build. The key holds
     # the compile levels, because make does not remake an object for them.
     recipe = verilator + options + extra + ([LEVELS.read_text()] if levels else [])
     key = hashlib.sha1(" ".join(recipe).encode()).hexdigest()[:12]
     objdir = ROOT / "build" / "vlt" / key
-    build = (
+    # Verilation and the C++ compile run one after the other, as --binary
+    # would run them, but as two commands, so that Verilator's own process
+    # (1.7 GB for a top-level model) has ended before the compile starts
+    verilate = (
         verilator
-        + ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+        + ["--main", "--exe", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
            "-j", str(threads), "-O1", "--x-assign", "unique",
            "--x-initial", "unique", "--Mdir", str(objdir), "-o", "sim"]
         + extra
-        + levels
         + options
     )
+    top = next(following for word, following in zip(options, options[1:]) if word == "--top")
+    compile_ = ["make", "-C", str(objdir), "-f", f"V{top}.mk", "-j", str(threads)]
+    if levels:
+        compile_ += ["-f", str(LEVELS)]
+        if SERIAL_TEST_BODIES:
+            compile_ += [f"TEST_BODY_LOCK={TEST_BODY_LOCK}"]
+    build = (verilate, compile_)
     run = [str(objdir / "sim"), f"+verilator+seed+{seed}",
            "+verilator+rand+reset+2",
            f"+verilator+coverage+file+{workdir / 'coverage.dat'}"] + plusargs
@@ -166,23 +214,106 @@ def command_for(kind, args, seed, workdir):
 
 
 # =============================================================================
+# Memory
+# =============================================================================
+
+KB_PER_GB = 1024 * 1024
+PAGE_GB = os.sysconf("SC_PAGE_SIZE") / 1024 / KB_PER_GB
+
+# Process id of each running job, by the job's token
+PIDS = {}
+
+
+def memory_info():
+    """Total and available memory of the machine in GB."""
+    fields = {}
+    with open("/proc/meminfo") as info:
+        for line in info:
+            name, _, value = line.partition(":")
+            fields[name] = int(value.split()[0]) / KB_PER_GB
+    return fields["MemTotal"], fields["MemAvailable"]
+
+
+class ProcessTable:
+    """Parents, resident memory and command names of the machine's processes."""
+
+    def __init__(self):
+        self.children, self.resident, self.names = {}, {}, {}
+        for entry in os.listdir("/proc"):
+            if not entry.isdigit():
+                continue
+            try:
+                with open(f"/proc/{entry}/stat") as stat:
+                    text = stat.read()
+            except OSError:
+                continue
+            # the command name is in parentheses and may hold spaces
+            name = text[text.find("(") + 1:text.rfind(")")]
+            fields = text[text.rfind(")") + 2:].split()
+            pid = int(entry)
+            self.children.setdefault(int(fields[1]), []).append(pid)
+            self.resident[pid] = int(fields[21]) * PAGE_GB
+            self.names[pid] = name
+
+    def tree(self, root):
+        found, stack = [], [root]
+        while stack:
+            pid = stack.pop()
+            if pid in self.resident:
+                found.append(pid)
+            stack += self.children.get(pid, [])
+        return found
+
+    def tree_resident(self, root):
+        return sum(self.resident[pid] for pid in self.tree(root))
+
+    def tree_names(self, root):
+        return {self.names[pid] for pid in self.tree(root)}
+
+
+def run_process(command, token, timeout, env=None):
+    """Run a command as subprocess.run does, with its pid kept for the memory
+    checks. A time-out ends the command's whole process tree."""
+    process = subprocess.Popen(command, cwd=ROOT, env=env, stdout=subprocess.PIPE,
+                               stderr=subprocess.PIPE, text=True)
+    PIDS[token] = process.pid
+    try:
+        stdout, stderr = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        for pid in reversed(ProcessTable().tree(process.pid)):
+            try:
+                os.kill(pid, 9)
+            except OSError:
+                pass
+        stdout, stderr = process.communicate()
+        raise subprocess.TimeoutExpired(command, timeout, stdout, stderr)
+    finally:
+        PIDS.pop(token, None)
+    return subprocess.CompletedProcess(command, process.returncode, stdout, stderr)
+
+
+# =============================================================================
 # Model builds and rows
 # =============================================================================
 
-def build_model(key, build, timeout):
+def build_model(key, build, timeout, token=None):
     (ROOT / "build" / "vlt" / key).mkdir(parents=True, exist_ok=True)
     start = time.time()
     try:
-        built = subprocess.run(build, cwd=ROOT, capture_output=True, text=True,
-                               timeout=timeout)
-        result = (built.returncode, built.stdout + built.stderr)
+        result = (0, "")
+        for command in build:
+            left = max(1, timeout - (time.time() - start))
+            built = run_process(command, token, left)
+            result = (built.returncode, result[1] + built.stdout + built.stderr)
+            if built.returncode != 0:
+                break
     except subprocess.TimeoutExpired as expired:
         result = (1, str(expired.stdout or "") + str(expired.stderr or "")
                   + f"\nmodel build time-out after {timeout} s\n")
     return result, time.time() - start
 
 
-def run_one(test, seed, timeout, built=None):
+def run_one(test, seed, timeout, built=None, token=None):
     name, kind, args, suite = test
     workdir = BUILD / name
     workdir.mkdir(parents=True, exist_ok=True)
@@ -201,13 +332,11 @@ def run_one(test, seed, timeout, built=None):
             if returncode != 0:
                 status = "build error"
             else:
-                done = subprocess.run(run, cwd=ROOT, env=env, capture_output=True,
-                                      text=True, timeout=timeout)
+                done = run_process(run, token, timeout, env)
                 output += done.stdout + done.stderr
                 code = done.returncode
         else:
-            done = subprocess.run(command, cwd=ROOT, env=env, capture_output=True,
-                                  text=True, timeout=timeout)
+            done = run_process(command, token, timeout, env)
             output += done.stdout + done.stderr
             code = done.returncode
     except subprocess.TimeoutExpired as expired:
@@ -237,7 +366,8 @@ def model_key(test, seed):
 def build_label(build):
     """Top module and macros of a model build, for the runner's output."""
     label = []
-    for word, following in zip(build, build[1:] + [""]):
+    verilate = build[0]
+    for word, following in zip(verilate, verilate[1:] + [""]):
         if word == "--top":
             label.append(following)
         elif word.startswith(("-D", "-G")):
@@ -261,8 +391,10 @@ def main():
     parser.add_argument("--tail-mark", default=None,
                         help="file written once every row has started and half of the slots are free")
     options = parser.parse_args()
-    global BUILD_THREADS
+    global BUILD_THREADS, SERIAL_TEST_BODIES
     BUILD_THREADS = max(1, options.jobs // 2)
+    SERIAL_TEST_BODIES = (2 * MEMORY_NEED["top build"] + 2 * MEMORY_NEED["top vlt"]
+                          + MEMORY_RESERVE > memory_info()[0])
 
     tests = load_suites(options.kinds.split(","))
     if options.only:
@@ -293,10 +425,8 @@ def main():
 
     # Top-level models first, then rows longest first. A top-level build holds
     # half as many slots as it has threads, because most of its time goes to
-    # Verilator's own serial steps and to the compile of one large file. Its
-    # test-body compile needs 4.8 GB, and the slots it holds keep rows of the
-    # simulator from filling the memory beside two of them.
-    pending_builds = sorted(builds, key=lambda key: (not top_level(" ".join(builds[key])),
+    # Verilator's own serial steps and to the compile of one large file.
+    pending_builds = sorted(builds, key=lambda key: (not top_level(shlex.join(builds[key][0])),
                                                      -len(waiting[key])))
     top_weight = max(1, BUILD_THREADS // 2)
     built = {}
@@ -327,42 +457,110 @@ def main():
             print("      " + tail.replace("\n", "\n      "))
         sys.stdout.flush()
 
-    running, weights = {}, {}
+    def is_top_build(key):
+        return top_level(shlex.join(builds[key][0]))
+
+    def need_of(kind, item):
+        if kind == "build":
+            return MEMORY_NEED["top build" if is_top_build(item) else "unit build"]
+        name, row_kind, args, _ = item
+        if name in MEMORY_NEED_ROW:
+            return MEMORY_NEED_ROW[name]
+        if row_kind == "py":
+            return MEMORY_NEED["py"]
+        return MEMORY_NEED[f"{'top' if top_level(args) else 'unit'} {row_kind}"]
+
+    # running: future -> (kind, item); each running job's slots, memory need
+    # and token
+    running, weights, needs, tokens = {}, {}, {}, {}
+    memory_total, least_available = memory_info()
+    peak_in_use = memory_total - least_available
+    waited_for_memory = set()
+
+    def next_job(table):
+        """The job to start next, or None while every pending one is held."""
+        # A second top-level build waits until every running one has reached
+        # its C++ compile, so that their verilations and test-body compiles
+        # come one after the other
+        verilating = any(kind == "build" and is_top_build(item)
+                         and "make" not in table.tree_names(PIDS.get(tokens[future], -1))
+                         for future, (kind, item) in running.items())
+        for key in pending_builds:
+            if not (is_top_build(key) and verilating):
+                return "build", key
+        if ready:
+            ready.sort(key=estimate, reverse=True)
+            return "row", ready[0]
+        return None
+
+    def room(table, available):
+        """Memory left for a new job: what is available, less the growth still
+        to come of the running jobs and the reserve."""
+        growth = 0.0
+        for future in running:
+            pid = PIDS.get(tokens[future])
+            resident = table.tree_resident(pid) if pid else 0.0
+            growth += max(0.0, needs[future] - resident)
+        return available - growth - MEMORY_RESERVE
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=slots + len(builds)) as pool:
         while pending_builds or ready or running:
+            _, available = memory_info()
+            least_available = min(least_available, available)
+            peak_in_use = max(peak_in_use, memory_total - available)
+            table = ProcessTable()
             while pending_builds or ready:
-                weight = 1
-                if pending_builds and top_level(" ".join(builds[pending_builds[0]])):
-                    weight = top_weight
+                job = next_job(table)
+                if job is None:
+                    break
+                kind, item = job
+                weight = top_weight if kind == "build" and is_top_build(item) else 1
+                need = need_of(kind, item)
                 if running and sum(weights.values()) + weight > slots:
                     break
-                if pending_builds:
-                    key = pending_builds.pop(0)
-                    future = pool.submit(build_model, key, builds[key], BUILD_TIMEOUT)
-                    running[future] = ("build", key)
+                if running and room(table, available) < need:
+                    label = build_label(builds[item]) if kind == "build" else item[0]
+                    if label not in waited_for_memory:
+                        waited_for_memory.add(label)
+                        print(f"{'WAIT':5} {label:40} needs {need:.1f} GB, "
+                              f"{room(table, available):.1f} GB free for it")
+                        sys.stdout.flush()
+                    break
+                token = len(tokens)
+                if kind == "build":
+                    pending_builds.remove(item)
+                    future = pool.submit(build_model, item, builds[item], BUILD_TIMEOUT, token)
                 else:
-                    ready.sort(key=estimate, reverse=True)
-                    test = ready.pop(0)
-                    future = pool.submit(run_one, test, options.seed, options.timeout,
-                                         built.get(model_key(test, options.seed)))
-                    running[future] = ("row", test)
-                weights[future] = weight
+                    ready.remove(item)
+                    future = pool.submit(run_one, item, options.seed, options.timeout,
+                                         built.get(model_key(item, options.seed)), token)
+                running[future] = (kind, item)
+                # room() counts a job's whole need until its process shows
+                weights[future], needs[future], tokens[future] = weight, need, token
             # Other steps may start once half of the slots have nothing left to take
             if options.tail_mark and not tail_marked and not pending_builds and not ready \
                     and not waiting and sum(weights.values()) <= slots // 2:
                 Path(options.tail_mark).parent.mkdir(parents=True, exist_ok=True)
                 Path(options.tail_mark).touch()
                 tail_marked = True
-            done, _ = concurrent.futures.wait(running,
+            done, _ = concurrent.futures.wait(running, timeout=MEMORY_POLL,
                                               return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
                 kind, item = running.pop(future)
                 weights.pop(future)
+                needs.pop(future)
                 if kind == "build":
                     result, seconds = future.result()
                     built[item] = result
                     print(f"{'BUILD':5} {build_label(builds[item]):40} {seconds:7.1f} s  "
                           f"{'' if result[0] == 0 else 'build error'}")
+                    if result[0] != 0:
+                        # A failed or killed compile is a failure of every row
+                        # of the model; it is never retried
+                        if "Killed signal" in result[1]:
+                            print("      the C++ compiler was killed, most likely for lack of memory")
+                        tail = "\n".join(result[1].splitlines()[-15:])
+                        print("      " + tail.replace("\n", "\n      "))
                     sys.stdout.flush()
                     ready += waiting.pop(item)
                 else:
@@ -371,6 +569,8 @@ def main():
                     if status != "build error":
                         times[name] = seconds
 
+    print(f"memory: peak in use on the machine {peak_in_use:.1f} GB of {memory_total:.1f} GB, "
+          f"least available {least_available:.1f} GB")
     if options.record_times:
         save_times(times)
     for name in unexpected_pass:

@@ -13,3 +13,13 @@ LARGE_OBJECTS := $(patsubst ./%.cpp,%.o,$(shell find . -maxdepth 1 -name '*.cpp'
 
 $(LARGE_OBJECTS): OPT_FAST := -O0
 $(LARGE_OBJECTS): VK_PCH_I_FAST :=
+
+# Test-body lock
+# The compile of a test-body file takes the most memory of any step of the
+# test run. When the test runner names a lock file, the models of its run
+# share it, so that no two of those compiles run at the same time.
+TEST_BODY_LOCK ?=
+
+ifneq ($(TEST_BODY_LOCK),)
+$(LARGE_OBJECTS): private OBJCACHE := flock $(TEST_BODY_LOCK)
+endif
