@@ -1566,21 +1566,50 @@ equivalence proof of a mutant ran past it on a loaded machine.
 ---------------
 
 Each Verilator model is built once, as a task of its own, and the rows that
-use it start when it is built, so that no job slot waits on a build. The two
-top-level models (the full build and ``MCC_OPTIONS=0``) start first and
-compile with four threads each. Each holds two of the eight job slots, so that
-the rows beside the two test-body compiles, which need 4.8 GB each, fit the
-machine's memory. The other slots run the unit models, the simulator rows and
-the model rows. Rows start longest first, by the time each row took when it
-last ran (``dv/row_times.txt``, rewritten by ``make test``). A row without a
-recorded time is placed by its kind.
+use it start when it is built, so that no job slot waits on a build. A build
+runs Verilator first and the C++ compile after it, as two commands, so that
+Verilator's own process (1.7 GB for a top-level model) has ended before the
+compile starts. The two top-level models (the full build and
+``MCC_OPTIONS=0``) start first and compile with four threads each, and each
+holds two of the eight job slots. The second starts once the first has
+reached its C++ compile. The other slots run the unit models, the simulator
+rows and the model rows. Rows start longest first, by the time each row took
+when it last ran (``dv/row_times.txt``, rewritten by ``make test``). A row
+without a recorded time is placed by its kind.
+
+A job also needs room in memory. The runner starts a job only when the
+machine's available memory, less the growth still to come of the jobs that
+run and a reserve of 4 GB, holds the job's need. The growth of a job is its
+need less what its processes hold at that moment, sampled each second. The
+reserve is for the kernel, the page cache and the goals that make runs beside
+the runner: lint at the start and the proofs at the tail. A job's need is the
+peak of its processes when it last passed (``dv/row_memory.txt``, rewritten
+by ``make test``) with a margin of 25%, or else the figure of its kind in the
+runner. A top-level build whose only compile left is its test body needs no
+more than that compile. When a job waits for room, the runner prints a WAIT
+line. When nothing of the runner runs, the next job starts whatever the
+memory, so that the run always ends. The runner prints the peak of memory in
+use on the machine when it ends, and the peak of each model build.
+
+The two test-body compiles run one after the other where the machine cannot
+hold two whole top-level builds, two top-level Verilator rows and the
+reserve: the runner then names a lock file that both compiles take
+(``dv/vlt_build.mk``). On 23 GB with the needs of section 8.2 they run
+together, because one after the other they would add the length of a
+test-body compile to the run. A compile that fails or is killed fails every
+row of its model, and the runner prints the end of its output. It is never
+run again.
 
 Verilator inlines every testbench task at each call, so the top-level test
-body becomes one function of over half a million lines, in one C++ file of
-more than 38 MB. Its compile is the longest step of a top-level build. It is done at -O0 and the
-rest of the model at -O1 (``dv/vlt_build.mk``), because the rows spend their
-time in the rest of the model. The unit models keep Verilator's default
-levels.
+body becomes one function of over half a million lines, in one C++ file. That
+file has grown from 38 MB to 102 MB (``MCC_OPTIONS=0``), and its compile is
+the longest step of a top-level build. It is done at -O0 and the rest of the
+model at -O1 (``dv/vlt_build.mk``), because the rows spend their time in the
+rest of the model. The unit models keep Verilator's default levels. The
+metacomment ``/*verilator no_inline_task*/`` would keep a task out of the
+test body, but Verilator refuses it (IMPURE) on a task that waits on a clock
+or reads a variable of its module, as each of the tasks with many calls does.
+Turning that warning off may make the simulation differ, so it is not used.
 
 No two rows run the same build with the same plusargs and seed, so no row
 was merged. Of the 118 simulator rows, 40 run a test that also has a
@@ -1630,3 +1659,41 @@ of the formal step, and the other proofs at most 34 s each.
 A whole run of ``.ci/run`` on a clean clone with an empty home folder, on an
 otherwise idle machine of 8 cores, took 29 minutes in all, of which the make
 command took 1,749 s.
+
+The peak memory of each heavy step was then measured one step at a time, by
+sampling each second the resident memory of the step's processes and the
+machine's available memory. Other engineers' jobs used 6 to 20 GB of the
+machine's 23 GB meanwhile, so the times are upper bounds, and two steps were
+killed by the kernel when that memory ran out. The following table gives the
+peaks, the sum over each step's processes.
+
+===========================================  ==========================================  ========  ========
+Step                                         Command                                     Peak GB   Wall (s)
+===========================================  ==========================================  ========  ========
+Verilation of the ``MCC_OPTIONS=0`` model    the runner's build, ``-j 4``                1.72      125
+Its C++ compile, four groups and test body   as above, Verilator's process excluded      6.5
+Its test-body file of 102 MB at -O0          one compiler process                        3.4       over 780
+Largest other group of that compile          one compiler process                        3.0
+Verilation of the full model                 the runner's build, ``-j 4``                1.75
+verif_random, top-level simulator row        ``run_tests.py --only '^verif_random$'``    1.72      99
+Lint, three builds                           ``make lint``                               2.83      225
+Seven proofs                                 ``make formal``                             0.42      127
+chipkill_vectors, eight worker processes     ``run_tests.py --kinds py``                 6.44      112
+Unit simulator rows and other model rows     ``run_tests.py --kinds sim,py``             0.78
+Mutants m03 and m29 with their clean runs    ``run_mutants.py --jobs 1``                 1.54      64
+===========================================  ==========================================  ========  ========
+
+The build that the old runner gave (``--binary``) kept Verilator's process of
+1.72 GB while the compile ran, so that the ``MCC_OPTIONS=0`` build held 8.2 GB
+in all. The test-body compile held 3.4 GB from its sixth minute to its
+fifteenth, when the kernel killed it at 3.5 GB for want of memory on the
+machine. Its end, and so its true peak, was not seen. The verilation of the
+full model was killed the same way at 1.75 GB. The simulator row's process
+forks a child for a moment, which counts its 1.4 GB a second time (3.1 GB in
+all). No top-level Verilator row was measured alone.
+
+The runner's needs follow from these figures, rounded up: 7 GB for a
+top-level build, 5 GB for its test-body compile alone, 2 GB for a top-level
+simulator row, 1 GB for a top-level Verilator row or a model row, 6.5 GB for
+chipkill_vectors and 0.5 GB for a unit row. A run with ``--record-times``
+replaces them with the peaks of each row and build.

@@ -48,15 +48,20 @@ TOP_BENCH = "tb_top"
 BUILD_TIMEOUT = 3000
 BUILD_THREADS = os.cpu_count() or 2
 
-# Peak resident memory of one job of each class in GB, the sum over its
-# process tree, measured one job at a time (doc/test_plan.rst, Measured
-# steps). The figures are upper bounds, taken on a shared machine, rounded up.
-#   top build   minimal model at -j 4 with its Verilator process ended:
-#               6.5 GB while the test body and three other groups compile
-#   test body   the test-body compile alone, 3.4 GB for most of its time,
-#               rounded up because its end was not seen (doc/test_plan.rst)
-#   top sim     one simulator process 1.72 GB, 1.9 GB seen in other runs
-#   py          the model rows 0.25 GB; chipkill_vectors below
+# Memory needs
+# Peak resident GB of one job of each kind, the sum over its process tree,
+# measured one step at a time on a shared machine (Test Plan, section 8.2),
+# so upper bounds, rounded up:
+#   verilation of a top-level model        1.72 (MCC_OPTIONS=0), 1.75 (full)
+#   C++ compile of MCC_OPTIONS=0, -j 4     6.5 with Verilator's process ended
+#   its test-body compile (102 MB, -O0)    3.4 for most of its time, end not seen
+#   largest other group of that compile    3.0
+#   top-level simulator row                1.72 (one process)
+#   model rows, unit simulator rows        0.78 at most
+#   chipkill_vectors                       6.44 (eight worker processes)
+#   make lint, beside the runner           2.83
+#   make formal, at the runner's tail      0.42
+#   a mutant with its clean run            1.54
 MEMORY_NEED = {
     "top build": 7.0,
     "test body": 5.0,
@@ -68,7 +73,7 @@ MEMORY_NEED = {
     "py": 1.0,
 }
 
-# A source file above this size is a test body (dv/vlt_build.mk)
+# A source file above this size is a test body (as in dv/vlt_build.mk)
 LARGE_SOURCE = 30 * 1024 * 1024
 
 # Rows whose need is far from their class's: chipkill_vectors runs one
