@@ -543,8 +543,8 @@ def main():
     def next_job(table):
         """The job to start next, or None while every pending one is held."""
         # A second top-level build waits until every running one has reached
-        # its C++ compile, so that their verilations and test-body compiles
-        # come one after the other
+        # its C++ compile, so that the two verilations do not overlap and the
+        # two test-body compiles start apart
         verilating = any(kind == "build" and is_top_build(item)
                          and "make" not in table.tree_names(PIDS.get(tokens[future], -1))
                          for future, (kind, item) in running.items())
