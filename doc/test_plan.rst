@@ -1610,6 +1610,11 @@ metacomment ``/*verilator no_inline_task*/`` would keep a task out of the
 test body, but Verilator refuses it (IMPURE) on a task that waits on a clock
 or reads a variable of its module, as each of the tasks with many calls does.
 Turning that warning off may make the simulation differ, so it is not used.
+On a copy with the metacomment on all 276 testbench tasks and that warning
+off, the verilation of the ``MCC_OPTIONS=0`` model gave no file over 8 MB
+instead of the 102 MB test body, 136 MB of C++ in all instead of 201 MB, and
+a Verilator process of 0.92 GB instead of 1.72 GB. That copy was not
+compiled, and its rows and coverage were not compared with the model's.
 
 No two rows run the same build with the same plusargs and seed, so no row
 was merged. Of the 118 simulator rows, 40 run a test that also has a
@@ -1693,7 +1698,7 @@ forks a child for a moment, which counts its 1.4 GB a second time (3.1 GB in
 all). No top-level Verilator row was measured alone.
 
 The runner's needs follow from these figures, rounded up: 7 GB for a
-top-level build, 5 GB for its test-body compile alone, 2 GB for a top-level
-simulator row, 1 GB for a top-level Verilator row or a model row, 6.5 GB for
+top-level build, 5 GB for its test-body compile alone, 2.2 GB for a
+top-level simulator row (2.04 GB seen in another engineer's run), 1 GB for a top-level Verilator row or a model row, 6.5 GB for
 chipkill_vectors and 0.5 GB for a unit row. A run with ``--record-times``
 replaces them with the peaks of each row and build.

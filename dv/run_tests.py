@@ -56,7 +56,7 @@ BUILD_THREADS = os.cpu_count() or 2
 #   C++ compile of MCC_OPTIONS=0, -j 4     6.5 with Verilator's process ended
 #   its test-body compile (102 MB, -O0)    3.4 for most of its time, end not seen
 #   largest other group of that compile    3.0
-#   top-level simulator row                1.72 (one process)
+#   top-level simulator row                1.72 (one process), 2.04 seen in others
 #   model rows, unit simulator rows        0.78 at most
 #   chipkill_vectors                       6.44 (eight worker processes)
 #   make lint, beside the runner           2.83
@@ -68,7 +68,7 @@ MEMORY_NEED = {
     "unit build": 1.0,
     "top vlt": 1.0,
     "unit vlt": 0.5,
-    "top sim": 2.0,
+    "top sim": 2.2,
     "unit sim": 0.5,
     "py": 1.0,
 }
