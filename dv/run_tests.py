@@ -53,8 +53,9 @@ BUILD_THREADS = os.cpu_count() or 2
 # measured one step at a time on a shared machine (Test Plan, section 8.2),
 # so upper bounds, rounded up:
 #   verilation of a top-level model        1.72 (MCC_OPTIONS=0), 1.75 (full)
-#   C++ compile of MCC_OPTIONS=0, -j 4     6.5 with Verilator's process ended
-#   its test-body compile (102 MB, -O0)    3.4 for most of its time, end not seen
+#   C++ compile of MCC_OPTIONS=0, -j 4     6.5 while four groups and the test
+#                                          body compile together
+#   its test-body compile (102 MB, -O0)    3.4 for its first half, then over 9
 #   largest other group of that compile    3.0
 #   top-level simulator row                1.72 (one process), 2.04 seen in others
 #   model rows, unit simulator rows        0.78 at most
@@ -63,8 +64,8 @@ BUILD_THREADS = os.cpu_count() or 2
 #   make formal, at the runner's tail      0.42
 #   a mutant with its clean run            1.54
 MEMORY_NEED = {
-    "top build": 7.0,
-    "test body": 5.0,
+    "top build": 12.0,
+    "top build before its test body": 6.5,
     "unit build": 1.0,
     "top vlt": 1.0,
     "unit vlt": 0.5,
@@ -72,9 +73,6 @@ MEMORY_NEED = {
     "unit sim": 0.5,
     "py": 1.0,
 }
-
-# A source file above this size is a test body (as in dv/vlt_build.mk)
-LARGE_SOURCE = 30 * 1024 * 1024
 
 # Rows whose need is far from their class's: chipkill_vectors runs one
 # worker process for each core
@@ -293,20 +291,6 @@ class ProcessTable:
             self.children.setdefault(int(fields[1]), []).append(pid)
             self.resident[pid] = int(fields[21]) * PAGE_GB
             self.names[pid] = name
-
-    def compiling_large_file(self, root):
-        """True when the one C++ compile of a tree is of a file over
-        LARGE_SOURCE bytes: the test body, with nothing left to compile beside."""
-        compiles = [pid for pid in self.tree(root) if self.names[pid] == "cc1plus"]
-        if len(compiles) != 1:
-            return False
-        try:
-            words = Path(f"/proc/{compiles[0]}/cmdline").read_text().split("\0")
-            folder = os.readlink(f"/proc/{compiles[0]}/cwd")
-            sources = [Path(folder, word) for word in words if word.endswith(".cpp")]
-            return bool(sources) and sources[0].stat().st_size > LARGE_SOURCE
-        except OSError:
-            return False
 
     def tree(self, root):
         found, stack = [], [root]
@@ -558,16 +542,16 @@ def main():
 
     def room(table, available):
         """Memory left for a new job: what is available, less the growth still
-        to come of the running jobs and the reserve."""
-        growth = 0.0
-        for future, (kind, item) in running.items():
+        to come of the running jobs and the reserve. With the test bodies one
+        after the other, only the oldest top-level build counts its test
+        body, and the others their compile before it."""
+        growth, first_top = 0.0, True
+        for future, (kind, item) in sorted(running.items(), key=lambda entry: tokens[entry[0]]):
             need = needs[future]
-            # A top-level build whose last compile is its test body needs no
-            # more than that compile
-            pid = PIDS.get(tokens[future])
-            if kind == "build" and is_top_build(item) and pid \
-                    and table.compiling_large_file(pid):
-                need = min(need, MEMORY_NEED["test body"])
+            if kind == "build" and is_top_build(item):
+                if SERIAL_TEST_BODIES and not first_top:
+                    need = MEMORY_NEED["top build before its test body"]
+                first_top = False
             growth += max(0.0, need - resident.get(future, 0.0))
         return available - growth - MEMORY_RESERVE
 
@@ -587,7 +571,13 @@ def main():
                     break
                 kind, item = job
                 weight = top_weight if kind == "build" and is_top_build(item) else 1
-                need = need_of(kind, item)
+                # A top-level build behind another needs at first only its
+                # compile before its test body (room() counts it so)
+                full_need = need = need_of(kind, item)
+                if kind == "build" and is_top_build(item) and SERIAL_TEST_BODIES and any(
+                        running_kind == "build" and is_top_build(running_item)
+                        for running_kind, running_item in running.values()):
+                    need = min(need, MEMORY_NEED["top build before its test body"])
                 if running and sum(weights.values()) + weight > slots:
                     break
                 if running and room(table, available) < need:
@@ -608,7 +598,7 @@ def main():
                                          built.get(model_key(item, options.seed)), token)
                 running[future] = (kind, item)
                 # room() counts a job's whole need until its process shows
-                weights[future], needs[future], tokens[future] = weight, need, token
+                weights[future], needs[future], tokens[future] = weight, full_need, token
             # Other steps may start once half of the slots have nothing left to take
             if options.tail_mark and not tail_marked and not pending_builds and not ready \
                     and not waiting and sum(weights.values()) <= slots // 2:
