@@ -1585,20 +1585,19 @@ reserve is for the kernel, the page cache and the goals that make runs beside
 the runner: lint at the start and the proofs at the tail. A job's need is the
 peak of its processes when it last passed (``dv/row_memory.txt``, rewritten
 by ``make test``) with a margin of 25%, or else the figure of its kind in the
-runner. A top-level build whose only compile left is its test body needs no
-more than that compile. When a job waits for room, the runner prints a WAIT
-line. When nothing of the runner runs, the next job starts whatever the
+runner. When a job waits for room, the runner prints a WAIT line. When nothing of the runner runs, the next job starts whatever the
 memory, so that the run always ends. The runner prints the peak of memory in
 use on the machine when it ends, and the peak of each model build.
 
 The two test-body compiles run one after the other where the machine cannot
 hold two whole top-level builds, two top-level Verilator rows and the
-reserve: the runner then names a lock file that both compiles take
-(``dv/vlt_build.mk``). On 23 GB with the needs of section 8.2 they run
-together, because one after the other they would add the length of a
-test-body compile to the run. A compile that fails or is killed fails every
-row of its model, and the runner prints the end of its output. It is never
-run again.
+reserve, as on 23 GB with the needs of section 8.2. The runner then names a
+lock file that both compiles take (``dv/vlt_build.mk``). The first build
+counts its whole need, and the build behind it counts only its compile
+before its test body until the first has ended. One after the other, the two
+compiles add the length of a test-body compile to the run. A compile that
+fails or is killed fails every row of its model, and the runner prints the
+end of its output. It is never run again.
 
 Verilator inlines every testbench task at each call, so the top-level test
 body becomes one function of over half a million lines, in one C++ file. That
@@ -1677,7 +1676,7 @@ Step                                         Command                            
 ===========================================  ==========================================  ========  ========
 Verilation of the ``MCC_OPTIONS=0`` model    the runner's build, ``-j 4``                1.72      125
 Its C++ compile, four groups and test body   as above, Verilator's process excluded      6.5
-Its test-body file of 102 MB at -O0          one compiler process                        3.4       over 780
+Its test-body file of 102 MB at -O0          one compiler process                        over 9    over 1900
 Largest other group of that compile          one compiler process                        3.0
 Verilation of the full model                 the runner's build, ``-j 4``                1.75
 verif_random, top-level simulator row        ``run_tests.py --only '^verif_random$'``    1.72      99
@@ -1690,15 +1689,18 @@ Mutants m03 and m29 with their clean runs    ``run_mutants.py --jobs 1``        
 
 The build that the old runner gave (``--binary``) kept Verilator's process of
 1.72 GB while the compile ran, so that the ``MCC_OPTIONS=0`` build held 8.2 GB
-in all. The test-body compile held 3.4 GB from its sixth minute to its
-fifteenth, when the kernel killed it at 3.5 GB for want of memory on the
-machine. Its end, and so its true peak, was not seen. The verilation of the
-full model was killed the same way at 1.75 GB. The simulator row's process
+in all. In that first try the test-body compile held 3.4 GB from its sixth
+minute to its fifteenth, when the kernel killed it at 3.5 GB for want of
+memory on the machine. In a second try, through the new runner at a load of
+35 to 42, it held 1 to 2.5 GB for its first 30 minutes and then grew past
+9 GB. Its end, and so its true peak, was not seen before this section was
+written. The verilation of the full model was killed the same way at
+1.75 GB. The simulator row's process
 forks a child for a moment, which counts its 1.4 GB a second time (3.1 GB in
 all). No top-level Verilator row was measured alone.
 
-The runner's needs follow from these figures, rounded up: 7 GB for a
-top-level build, 5 GB for its test-body compile alone, 2.2 GB for a
+The runner's needs follow from these figures, rounded up: 12 GB for a
+top-level build, 6.5 GB for its compile before its test body, 2.2 GB for a
 top-level simulator row (2.04 GB seen in another engineer's run), 1 GB for a top-level Verilator row or a model row, 6.5 GB for
 chipkill_vectors and 0.5 GB for a unit row. A run with ``--record-times``
 replaces them with the peaks of each row and build.
