@@ -1676,9 +1676,10 @@ Step                                         Command                            
 ===========================================  ==========================================  ========  ========
 Verilation of the ``MCC_OPTIONS=0`` model    the runner's build, ``-j 4``                1.72      125
 Its C++ compile, four groups and test body   as above, Verilator's process excluded      6.5
-Its test-body file of 102 MB at -O0          one compiler process                        over 9    over 1900
+Its test-body file of 102 MB at -O0          one compiler process                        9.19      1950
 Largest other group of that compile          one compiler process                        3.0
 Verilation of the full model                 the runner's build, ``-j 4``                1.75
+Each ``MCC_OPTIONS=0`` Verilator row         ``--kinds vlt --only minimal``              0.08      60
 verif_random, top-level simulator row        ``run_tests.py --only '^verif_random$'``    1.72      99
 Lint, three builds                           ``make lint``                               2.83      225
 Seven proofs                                 ``make formal``                             0.42      127
@@ -1692,15 +1693,16 @@ The build that the old runner gave (``--binary``) kept Verilator's process of
 in all. In that first try the test-body compile held 3.4 GB from its sixth
 minute to its fifteenth, when the kernel killed it at 3.5 GB for want of
 memory on the machine. In a second try, through the new runner at a load of
-35 to 42, it held 1 to 2.5 GB for its first 30 minutes and then grew past
-9 GB. Its end, and so its true peak, was not seen before this section was
-written. The verilation of the full model was killed the same way at
-1.75 GB. The simulator row's process
+35 to 42, it held 1 to 2.5 GB for its first 25 minutes, then grew to
+9.19 GB and ended. That build took 2,126 s, and its five rows then passed
+in 11 to 60 s each. The verilation of the full model was killed the same
+way at 1.75 GB, and the full model was not built. The simulator row's process
 forks a child for a moment, which counts its 1.4 GB a second time (3.1 GB in
-all). No top-level Verilator row was measured alone.
+all).
 
 The runner's needs follow from these figures, rounded up: 12 GB for a
 top-level build, 6.5 GB for its compile before its test body, 2.2 GB for a
-top-level simulator row (2.04 GB seen in another engineer's run), 1 GB for a top-level Verilator row or a model row, 6.5 GB for
-chipkill_vectors and 0.5 GB for a unit row. A run with ``--record-times``
-replaces them with the peaks of each row and build.
+top-level simulator row (2.04 GB seen in another engineer's run), 0.5 GB for
+a top-level Verilator row, 1 GB for a model row, 6.5 GB for chipkill_vectors
+and 0.5 GB for a unit row. A run with ``--record-times`` replaces them with
+the peaks of each row and build.

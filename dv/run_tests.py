@@ -55,9 +55,10 @@ BUILD_THREADS = os.cpu_count() or 2
 #   verilation of a top-level model        1.72 (MCC_OPTIONS=0), 1.75 (full)
 #   C++ compile of MCC_OPTIONS=0, -j 4     6.5 while four groups and the test
 #                                          body compile together
-#   its test-body compile (102 MB, -O0)    3.4 for its first half, then over 9
+#   its test-body compile (102 MB, -O0)    9.19, under 3.4 for its first half
 #   largest other group of that compile    3.0
 #   top-level simulator row                1.72 (one process), 2.04 seen in others
+#   top-level Verilator row                0.08
 #   model rows, unit simulator rows        0.78 at most
 #   chipkill_vectors                       6.44 (eight worker processes)
 #   make lint, beside the runner           2.83
@@ -67,7 +68,7 @@ MEMORY_NEED = {
     "top build": 12.0,
     "top build before its test body": 6.5,
     "unit build": 1.0,
-    "top vlt": 1.0,
+    "top vlt": 0.5,
     "unit vlt": 0.5,
     "top sim": 2.2,
     "unit sim": 0.5,
