@@ -1612,8 +1612,10 @@ Turning that warning off may make the simulation differ, so it is not used.
 On a copy with the metacomment on all 276 testbench tasks and that warning
 off, the verilation of the ``MCC_OPTIONS=0`` model gave no file over 8 MB
 instead of the 102 MB test body, 136 MB of C++ in all instead of 201 MB, and
-a Verilator process of 0.92 GB instead of 1.72 GB. That copy was not
-compiled, and its rows and coverage were not compared with the model's.
+a Verilator process of 0.92 GB instead of 1.72 GB. Its C++ compile, with
+the same levels and four jobs, took 482 s at a load of about 25 and peaked
+at 5.16 GB, where the model's took 1,950 s at a load of 35 to 42 and
+peaked at 9.19 GB.
 
 No two rows run the same build with the same plusargs and seed, so no row
 was merged. Of the 118 simulator rows, 40 run a test that also has a
