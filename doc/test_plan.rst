@@ -1608,14 +1608,18 @@ rest of the model. The unit models keep Verilator's default levels. The
 metacomment ``/*verilator no_inline_task*/`` would keep a task out of the
 test body, but Verilator refuses it (IMPURE) on a task that waits on a clock
 or reads a variable of its module, as each of the tasks with many calls does.
-Turning that warning off may make the simulation differ, so it is not used.
+Turning that warning off may make the simulation differ.
 On a copy with the metacomment on all 276 testbench tasks and that warning
 off, the verilation of the ``MCC_OPTIONS=0`` model gave no file over 8 MB
 instead of the 102 MB test body, 136 MB of C++ in all instead of 201 MB, and
 a Verilator process of 0.92 GB instead of 1.72 GB. Its C++ compile, with
 the same levels and four jobs, took 482 s at a load of about 25 and peaked
 at 5.16 GB, where the model's took 1,950 s at a load of 35 to 42 and
-peaked at 9.19 GB.
+peaked at 9.19 GB. Its five ``MCC_OPTIONS=0`` Verilator rows passed, but
+verif_random_minimal_vlt hit 2,535 RTL coverage points against the model's
+2,558 on the same seed, and the other four rows differed in one or two
+testbench points each. The copy does not simulate as the model does, so the
+metacomment stays out of the testbench.
 
 No two rows run the same build with the same plusargs and seed, so no row
 was merged. Of the 118 simulator rows, 40 run a test that also has a
