@@ -140,6 +140,17 @@ module mcc_sm_recomp
     holes_r <= desc_r.tail - live_granules;
   end
 
+  // A line of the set whose stored size has reached its new size has no
+  // parked write left: the write was retried and placed before this
+  // recompaction locked, so the line keeps its place in offset order.
+  logic [LINES_PER_SEG-1:0] grow_mask;
+
+  always_comb begin
+    for (int l = 0; l < LINES_PER_SEG; l++) begin
+      grow_mask[l] = grow_r.mask[l] && (grow_r.size[l] > enc_granules(enc_e'(desc_r.code[l])));
+    end
+  end
+
   // Line sizes for the plan and the walk, and the room of the held chunks
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < LINES_PER_SEG; l++) begin
@@ -585,7 +596,7 @@ module mcc_sm_recomp
             walk_r <= '0;
             tail_r <= '0;
             if (mode_r == WALK_ALL && !all_fit && grow_count_r != LCNT_W'(1)
-                && grow_r.mask[grow_r.first] && live_line[grow_r.first]) begin
+                && grow_mask[grow_r.first] && live_line[grow_r.first]) begin
               mode_r <= WALK_FIRST;
             end else begin
               state_r <= RC_LINE;
@@ -717,15 +728,15 @@ module mcc_sm_recomp
       rank_s2_live_r <= live_line[l];
       for (int k = 0; k < LINES_PER_SEG; k++) begin
         rank_below_r[k]  <= live_line[k] && (desc_r.offset[k] < desc_r.offset[l]);
-        grank_below_r[k] <= live_line[k] && ({grow_r.mask[k], desc_r.offset[k]}
-                                             < {grow_r.mask[l], desc_r.offset[l]});
+        grank_below_r[k] <= live_line[k] && ({grow_mask[k], desc_r.offset[k]}
+                                             < {grow_mask[l], desc_r.offset[l]});
       end
     end
     if (rank_start) begin
       grow_count_r <= '0;
       grow_live_r  <= '0;
       grow_room_r  <= '0;
-    end else if (rank_run_r && grow_r.mask[rank_line_r[BIDX_W-1:0]]) begin
+    end else if (rank_run_r && grow_mask[rank_line_r[BIDX_W-1:0]]) begin
       grow_count_r <= grow_count_r + 1'b1;
       grow_live_r  <= grow_live_r + LCNT_W'(live_line[rank_line_r[BIDX_W-1:0]]);
       grow_room_r  <= grow_room_r + 10'({grow_r.size[rank_line_r[BIDX_W-1:0]], 1'b0}) - 10'd1;
@@ -821,7 +832,7 @@ module mcc_sm_recomp
 
   // The growing lines are the last of the order that places them last
   a_grow_last : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    step && mode_r == WALK_ALL |-> grow_r.mask[walk_line] == walk_late);
+    step && mode_r == WALK_ALL |-> grow_mask[walk_line] == walk_late);
 
   a_first_last : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     step && walk_grow && mode_r == WALK_FIRST |-> walk_line == grow_r.first);

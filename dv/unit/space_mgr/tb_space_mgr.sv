@@ -51,7 +51,7 @@ module tb_space_mgr;
   logic                 rc_ready;
   logic [SEG_W-1:0]     rc_seg;
   logic                 rc_write;
-  grow_t                rc_grow = '0;  // write candidates carry no growing line here
+  grow_t                rc_grow = '0;  // growing line of a write candidate
   logic                 wish_valid;
   logic                 wish_ready;
   logic [SEG_W-1:0]     wish_seg;
@@ -1177,6 +1177,47 @@ module tb_space_mgr;
     wish_valid = 1'b0;
     for (int k = 43; k < 48; k++) wait_locks(k, 1, 4000);
     wait_idle(200, 4000);
+
+    // ------------------------------------------------------------------------
+    // Growing line of a write candidate
+    // ------------------------------------------------------------------------
+
+    // Line 0 of one granule at granule 1 between line 4 and two raw lines,
+    // with six holes. A write candidate whose line 0 still waits at three
+    // granules places it last at the tail. One whose line 0 was already
+    // stored at its new size, because its write was retried and placed
+    // before the lock, repacks in offset order and moves nothing.
+    d = '0;
+    d.chunk[0] = a;
+    d.code[4] = 3'd1; d.offset[4] = 8'd0;
+    d.code[0] = 3'd1; d.offset[0] = 8'd1;
+    d.code[1] = 3'd7; d.offset[1] = 8'd8;
+    d.code[2] = 3'd7; d.offset[2] = 8'd16;
+    d.tail    = 9'd24;
+    lock_image = d;
+    for (int k = 0; k < 2; k++) begin
+      bg_seen_q.delete();
+      bg_desc_seen_q.delete();
+      pause = 1'b1;
+      wait_cycles(3);
+      rc_grow = '{valid: 1'b1, line: '0, size: (k == 0) ? GRAN_W'(3) : GRAN_W'(1)};
+      send_candidate(SEG_W'(48 + k), 1'b1);
+      rc_grow = '0;
+      pause = 1'b0;
+      wait_locks(48 + k, 1, 2000);
+      wait_idle(200, 4000);
+      e = expected_desc(d, '0);
+      if (k == 0) begin
+        e.offset[0] = 8'd24;
+        e.tail      = 9'd25;
+      end
+      got = (bg_desc_seen_q.size() == 2) ? bg_desc_seen_q[1] : '0;
+      if (bg_seen_q.size() != 2 || bg_seen_q[1].op != OP_RECOMP_DONE || got != e) begin
+        fail($sformatf("growing line 0 %s: line 0 at %0d tail %0d, expected %0d and %0d",
+                       (k == 0) ? "still waiting" : "already placed", got.offset[0], got.tail,
+                       e.offset[0], e.tail));
+      end
+    end
 
     // ------------------------------------------------------------------------
     // Init with its layout written in the cycle before the start
