@@ -322,8 +322,8 @@ Read and write with the same ID                     Order free, because AXI keep
 Bursts that overlap on several lines                Ordered line by line. A read burst can see some lines before and some after an overlapping write burst.
 A WRAP burst that returns to its first line         Two line requests for that line, carried out in beat order.
 FIXED write burst                                   One line write, its beats merged in beat order.
-Read behind a buffered write to its line            Returns the newest older write's data from the write buffer, before that write's B.
-Read behind a partial write not yet merged          Waits for the merge, then returns the merged line from the write buffer.
+Read behind a buffered write to its line            Returns the newest older write's data from the write buffer before its B, with no descriptor lookup.
+Read behind a partial write not yet merged          Waits for the merge, then returns the merged line from the write buffer with no descriptor lookup.
 Write to a line after a read of it                  Waits for the read, which never returns this write's data.
 Write that fails after a read took its data         The read has returned the written data with OKAY. The write's B is SLVERR.
 Write to a parked line                              Waits until the parked write has completed.
@@ -1099,7 +1099,14 @@ and DECODE (DECERR), because every line request takes a tracker slot,
 whatever its response.
 
 A host operation is a read, a full-line write, or either pass of a partial
-write, so a partial write makes two lookups. DEV_CORR[n] at offset 0x200 + 4n
+write, so a partial write makes two lookups. A read that takes its line from
+the write buffer (section 3.3) makes no descriptor lookup and counts in neither
+STAT_DESC_HITS nor STAT_DESC_MISSES. This is the case for a read that enters
+behind a write to its line after that write's line is compressed and before the
+write completes. A zero line completes at its descriptor update, any other line
+after its DRAM write.
+
+DEV_CORR[n] at offset 0x200 + 4n
 counts the bursts corrected on global device n, in normal and in erasure mode,
 and saturates at 65,535. It is cleared only by reset. When a count reaches
 CORR_LIMIT, the device is marked failed in FAILED, a DEV_FAILED record is
