@@ -4,6 +4,7 @@ rtl/mcc_gf_pkg.sv
 rtl/mcc_tp_pkg.sv
 rtl/mcc_bw_pkg.sv
 rtl/mcc_sm_pkg.sv
+rtl/mcc_dc_pkg.sv
 rtl/mcc_addr_map.sv
 rtl/mcc_burst_writer.sv
 rtl/mcc_bw_merge.sv
@@ -15,7 +16,11 @@ rtl/mcc_ck_encode.sv
 rtl/mcc_ck_locate.sv
 rtl/mcc_ck_syndrome.sv
 rtl/mcc_compressor.sv
+rtl/mcc_dc_arb.sv
+rtl/mcc_dc_cmp.sv
+rtl/mcc_dc_dsreq.sv
 rtl/mcc_dc_flush.sv
+rtl/mcc_dc_lock.sv
 rtl/mcc_dc_mark.sv
 rtl/mcc_dc_mshr.sv
 rtl/mcc_dc_outq.sv
@@ -23,6 +28,7 @@ rtl/mcc_dc_place.sv
 rtl/mcc_dc_probe.sv
 rtl/mcc_dc_select.sv
 rtl/mcc_dc_state.sv
+rtl/mcc_dc_update.sv
 rtl/mcc_dc_wbq.sv
 rtl/mcc_dc_wbuf.sv
 rtl/mcc_decompressor.sv

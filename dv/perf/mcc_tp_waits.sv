@@ -461,11 +461,11 @@ bind mcc_desc_cache mcc_dc_waits u_dc_waits (
     .fill_empty  (fill_empty),
     .grant_replay(grant_replay),
     .grant_flush (grant_flush),
-    .grant_bg    (grant_bg),
+    .grant_bg    (u_arb.grant_bg),
     .room_miss   (room_miss),
-    .req_ok      (req_ok),
+    .req_ok      (u_arb.req_ok),
     .flush_block (flush_block),
     .mshr_busy   (int'(mshr_active_count)),
-    .op_room     (16'(op_room)),
+    .op_room     (16'(u_arb.op_room)),
     .i_req       (i_req)
 );

@@ -69,7 +69,7 @@
                                 pf:       request.tag.kind == mcc_pkg::TAG_PF,
                                 own:      request.tag.kind == mcc_pkg::TAG_DESC && !request.write
                                           && int'(request.tag.index)
-                                             == int'(u_dut.u_desc_cache.MARK_ID),
+                                             == int'(u_dut.u_desc_cache.u_dsreq.MARK_ID),
                                 issued:   cycle,
                                 returned: 0});
       end

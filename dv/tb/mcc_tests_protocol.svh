@@ -308,9 +308,9 @@
     bit [7:0] taken;
     taken = u_dut.u_desc_cache.u_state.lock_r[u_dut.u_desc_cache.b_set]
           | u_dut.u_desc_cache.u_state.own_r[u_dut.u_desc_cache.b_set];
-    return u_dut.u_desc_cache.want_fill && !u_dut.u_desc_cache.from_promote
+    return u_dut.u_desc_cache.u_cmp.want_fill && !u_dut.u_desc_cache.u_cmp.from_promote
            && u_dut.u_desc_cache.b_req_r.seg == seg_b
-           && u_dut.u_desc_cache.fwd_valid_r && u_dut.u_desc_cache.fwd_seg_r == seg_a
+           && u_dut.u_desc_cache.fwd_valid_r && u_dut.u_desc_cache.u_update.fwd_seg_r == seg_a
            && $countones(taken) == 7;
   endfunction
 
