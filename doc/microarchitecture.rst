@@ -27,7 +27,11 @@ mcc_tracker_pool   slots, write cap, slot state, write buffer, line check, burst
                    mcc_tp_bc_open, mcc_tp_bc_groups and mcc_tp_bc_read), write groups, return path, reads of parked
                    lines (mcc_tp_park_read)
 mcc_compressor     eight encodings in parallel, smallest chosen, three stages
-mcc_desc_cache     descriptor pipeline, tags and data, MSHRs, prefetch entries, write buffer, write-back, flush
+mcc_desc_cache     descriptor pipeline (fill queue and arbitration mcc_dc_arb, compare stage mcc_dc_cmp with
+                   mcc_dc_select, update stage mcc_dc_update with mcc_dc_place, downstream requests
+                   mcc_dc_dsreq, lock grant mcc_dc_lock), tags and data, entry state (mcc_dc_state), MSHRs
+                   (mcc_dc_mshr), prefetch entries (mcc_dc_probe), write buffer (mcc_dc_wbuf), write-back
+                   (mcc_dc_wbq), poison marks (mcc_dc_mark), flush (mcc_dc_flush), output queues (mcc_dc_outq)
 mcc_desc_prefetch  16 stream trackers that issue prefetch probes
 mcc_burst_writer   partial-write merge, group assembly, read-modify-write, poisoning
 mcc_decompressor   line extraction and expansion, two stages
