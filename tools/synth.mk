@@ -346,10 +346,14 @@ pnr-summary:
 # For a change meant to keep behaviour, such as a split into modules: the
 # earlier revision's RTL is the golden reference, and the current RTL,
 # synthesized flat, the candidate. Parameters keep the body RAMs under the
-# register-array limit, so no macro is needed.
+# register-array limit, so no macro is needed. A RAM that no parameter
+# shrinks, such as the descriptor cache's 8,192-bit write buffer, takes a
+# higher limit for the candidate (EQ_RTL_MEM_BITS); the golden reference
+# builds every array from registers.
 EQ_RTL_UNIT   ?= mcc_tp_burst_check
 EQ_RTL_BASE   ?= HEAD~1
 EQ_RTL_PARAMS ?= TRACKERS=16
+EQ_RTL_MEM_BITS ?= 4096
 EQ_RTL_DIR    := $(SYN_BUILD)/eq_rtl/$(EQ_RTL_UNIT)
 EQ_RTL_LIBS   := $(SLOW_CELL_LIBS)
 
@@ -363,7 +367,7 @@ eq-rtl:
 	  || { tail -20 $(EQ_RTL_DIR)/golden.log; exit 1; }
 	test -f $(EQ_RTL_DIR)/in/golden.v.boxes || touch $(EQ_RTL_DIR)/in/golden.v.boxes
 	$(SYNTH) --top $(EQ_RTL_UNIT) $(addprefix -G ,$(EQ_RTL_PARAMS)) $(addprefix --lib ,$(EQ_RTL_LIBS)) \
-	  --threads 2 --same-polarity $(addprefix --dont-use ,$(SYN_DONT_USE)) \
+	  --threads 2 --same-polarity --mem-max-bits $(EQ_RTL_MEM_BITS) $(addprefix --dont-use ,$(SYN_DONT_USE)) \
 	  -o $(EQ_RTL_DIR)/in/candidate.v -f $(RTL_F) > $(EQ_RTL_DIR)/candidate.log 2>&1 \
 	  || { tail -20 $(EQ_RTL_DIR)/candidate.log; exit 1; }
 	grep -h "FLOW-040" $(EQ_RTL_DIR)/candidate.log
