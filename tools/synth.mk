@@ -348,7 +348,8 @@ pnr-summary:
 # synthesized flat, the candidate. Parameters keep the body RAMs small, so no
 # macro is needed. The candidate builds its RAMs from registers up to
 # EQ_RTL_MEM_BITS, above the wrapper rule's limit, which make synth checks:
-# the tracker pool's write line buffers hold 9,216 bits at TRACKERS=16.
+# the tracker pool's write line buffers hold 9,216 bits at TRACKERS=16, and
+# the descriptor cache's write buffer 8,192 bits at every size.
 EQ_RTL_UNIT   ?= mcc_tp_burst_check
 EQ_RTL_BASE   ?= HEAD~1
 EQ_RTL_PARAMS ?= TRACKERS=16
