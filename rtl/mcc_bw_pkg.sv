@@ -8,6 +8,9 @@ package mcc_bw_pkg;
   // Members after the leader, whose slot is the group's index
   localparam int FOLLOWERS = GROUP_MAX - 1;
 
+  // Bits of one granule
+  localparam int GRAN_BITS = 64;
+
   // Read of a read-modify-write
   typedef struct packed {
     logic [BURST_ADDR_W-1:0] burst;
@@ -39,5 +42,13 @@ package mcc_bw_pkg;
     logic [3:0]                          count;
     logic [FOLLOWERS-1:0][SLOT_W-1:0]    slot;   // members 1 and up
   } bw_done_t;
+
+  // Granules first to first + size - 1
+  function automatic logic [GRANULES-1:0] gran_range(input logic [2:0] first,
+                                                     input logic [GRAN_W-1:0] size);
+    for (int g = 0; g < GRANULES; g++) begin
+      gran_range[g] = (GRAN_W'(g) >= GRAN_W'(first)) && (GRAN_W'(g) < GRAN_W'(first) + size);
+    end
+  endfunction
 
 endpackage

@@ -9,6 +9,10 @@ rtl/mcc_burst_writer.sv
 rtl/mcc_bw_merge.sv
 rtl/mcc_bw_state.sv
 rtl/mcc_bw_pick.sv
+rtl/mcc_bw_read.sv
+rtl/mcc_bw_build.sv
+rtl/mcc_bw_mark.sv
+rtl/mcc_bw_done.sv
 rtl/mcc_chipkill.sv
 rtl/mcc_ck_check.sv
 rtl/mcc_ck_encode.sv
