@@ -29,7 +29,8 @@ mcc_tracker_pool   slots, write cap, slot state, write buffer, line check, burst
 mcc_compressor     eight encodings in parallel, smallest chosen, three stages
 mcc_desc_cache     descriptor pipeline, tags and data, MSHRs, prefetch entries, write buffer, write-back, flush
 mcc_desc_prefetch  16 stream trackers that issue prefetch probes
-mcc_burst_writer   partial-write merge, group assembly, read-modify-write, poisoning
+mcc_burst_writer   partial-write merge (mcc_bw_merge), group assembly, read-modify-write, poisoning
+                   (mcc_bw_read, mcc_bw_build, mcc_bw_mark and mcc_bw_done)
 mcc_decompressor   line extraction and expansion, two stages
 mcc_space_mgr      on-chip free stack, stack refill and spill, init, deallocate, recompaction
 mcc_mem_arbiter    demand and background arbitration, AXI4 master, response broadcast
@@ -896,6 +897,22 @@ partial-write merge, and the two take turns, with the data returned in
 request order. Members and live neighbours never share a granule,
 so the burst and the members enter the assembly register in any order, and
 granules outside the keep mask leave as zero.
+
+The burst writer has five modules below its top, which are listed in the
+following table. The top keeps the group intake, the build and
+bad-granule state, the landing registers, the downstream request register
+and the busy flag of each group. Each module checks that its own pending
+flags name only busy groups.
+
+============  ==============================================================
+Module        Work
+============  ==============================================================
+mcc_bw_read   Read state, pending reads, round-robin pick and read stage
+mcc_bw_build  Build pick, assembly register and read buffer port turns
+mcc_bw_mark   Mark scope and mark state, mark pick and the done order queue
+mcc_bw_done   Completion state, pending Bs, completion stage and release
+mcc_bw_merge  Partial-write merge of the oldest captured line
+============  ==============================================================
 
 When the read leaves live granules to be written poisoned that are not yet
 marked, the burst writer asks the descriptor pipeline to mark their lines as
