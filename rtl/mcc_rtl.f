@@ -22,6 +22,8 @@ rtl/mcc_compressor.sv
 rtl/mcc_dc_flush.sv
 rtl/mcc_dc_mark.sv
 rtl/mcc_dc_mshr.sv
+rtl/mcc_dc_mshr_hold.sv
+rtl/mcc_dc_mshr_list.sv
 rtl/mcc_dc_outq.sv
 rtl/mcc_dc_place.sv
 rtl/mcc_dc_probe.sv

@@ -7,6 +7,8 @@ rtl/mcc_dc_place.sv
 rtl/mcc_dc_wbuf.sv
 rtl/mcc_dc_wbq.sv
 rtl/mcc_dc_mshr.sv
+rtl/mcc_dc_mshr_hold.sv
+rtl/mcc_dc_mshr_list.sv
 rtl/mcc_dc_probe.sv
 rtl/mcc_dc_select.sv
 rtl/mcc_dc_state.sv

@@ -1739,8 +1739,8 @@ module tb_desc_cache;
       if (int'(u_dut.mshr_active_count) > active_max) begin
         active_max = int'(u_dut.mshr_active_count);
       end
-      if (int'(u_dut.u_mshr.hold_count_r) > held_max) begin
-        held_max = int'(u_dut.u_mshr.hold_count_r);
+      if (int'(u_dut.u_mshr.u_hold.hold_count_r) > held_max) begin
+        held_max = int'(u_dut.u_mshr.u_hold.hold_count_r);
       end
       watching = 1'b0;
       foreach (hot[i]) begin
@@ -1780,7 +1780,7 @@ module tb_desc_cache;
     if (rst_n && u_dut.fill_answer) begin
       fill_answers++;
     end
-    if (rst_n && u_dut.u_mshr.i_append && u_dut.u_mshr.fill_take_single
+    if (rst_n && u_dut.u_mshr.i_append && u_dut.u_mshr.u_list.fill_take_single
         && u_dut.u_mshr.i_fill_id == u_dut.u_mshr.i_append_id) begin
       append_meets_fill++;
     end
@@ -1863,8 +1863,8 @@ module tb_desc_cache;
   int append_meets_last = 0;
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.u_mshr.i_append && u_dut.u_mshr.append_busy
-        && u_dut.u_mshr.take_single && u_dut.u_mshr.o_replay_id != u_dut.u_mshr.i_append_id) begin
+    if (rst_n && u_dut.u_mshr.i_append && u_dut.u_mshr.u_list.append_busy
+        && u_dut.u_mshr.u_list.take_single && u_dut.u_mshr.o_replay_id != u_dut.u_mshr.i_append_id) begin
       append_meets_last++;
     end
   end
