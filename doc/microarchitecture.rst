@@ -274,6 +274,12 @@ the tracker pool took every lookup cycle. On seed 3 of the
 waited up to 25 cycles for each drain, and a read behind it in the list
 waited 110 cycles after its fill.
 
+The MSHR unit (mcc_dc_mshr) has two modules below its top. mcc_dc_mshr_hold
+keeps the held misses in order, with the oldest in registers in front of its
+queue. mcc_dc_mshr_list keeps the replay lists, the replay choice and the
+head of the filled list. The top keeps the lookups, the entry state and
+counts, the release, the free entry queue and the fill request choice.
+
 A demand fill answers the operation at the head of its list in the fill's
 own cycle when that operation is a read (OP_READ or OP_PREAD). The read goes
 to the compare stage with the filled way as its match and the installed
