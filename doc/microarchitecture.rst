@@ -33,7 +33,8 @@ mcc_desc_cache     descriptor pipeline (fill queue and arbitration mcc_dc_arb, c
                    (mcc_dc_mshr), prefetch entries (mcc_dc_probe), write buffer (mcc_dc_wbuf), write-back
                    (mcc_dc_wbq), poison marks (mcc_dc_mark), flush (mcc_dc_flush), output queues (mcc_dc_outq)
 mcc_desc_prefetch  16 stream trackers that issue prefetch probes
-mcc_burst_writer   partial-write merge, group assembly, read-modify-write, poisoning
+mcc_burst_writer   partial-write merge (mcc_bw_merge), group assembly, read-modify-write, poisoning
+                   (mcc_bw_read, mcc_bw_build, mcc_bw_mark and mcc_bw_done)
 mcc_decompressor   line extraction and expansion, two stages
 mcc_space_mgr      on-chip free stack, stack refill and spill, init, deallocate, recompaction
 mcc_mem_arbiter    demand and background arbitration, AXI4 master, response broadcast
@@ -276,6 +277,12 @@ the tracker pool took every lookup cycle. On seed 3 of the
 ``verif_perf_worst_read`` row, a write at the head of a filled list then
 waited up to 25 cycles for each drain, and a read behind it in the list
 waited 110 cycles after its fill.
+
+The MSHR unit (mcc_dc_mshr) has two modules below its top. mcc_dc_mshr_hold
+keeps the held misses in order, with the oldest in registers in front of its
+queue. mcc_dc_mshr_list keeps the replay lists, the replay choice and the
+head of the filled list. The top keeps the lookups, the entry state and
+counts, the release, the free entry queue and the fill request choice.
 
 A demand fill answers the operation at the head of its list in the fill's
 own cycle when that operation is a read (OP_READ or OP_PREAD). The read goes
@@ -939,6 +946,22 @@ partial-write merge, and the two take turns, with the data returned in
 request order. Members and live neighbours never share a granule,
 so the burst and the members enter the assembly register in any order, and
 granules outside the keep mask leave as zero.
+
+The burst writer has five modules below its top, which are listed in the
+following table. The top keeps the group intake, the build and
+bad-granule state, the landing registers, the downstream request register
+and the busy flag of each group. Each module checks that its own pending
+flags name only busy groups.
+
+============  ==============================================================
+Module        Work
+============  ==============================================================
+mcc_bw_read   Read state, pending reads, round-robin pick and read stage
+mcc_bw_build  Build pick, assembly register and read buffer port turns
+mcc_bw_mark   Mark scope and mark state, mark pick and the done order queue
+mcc_bw_done   Completion state, pending Bs, completion stage and release
+mcc_bw_merge  Partial-write merge of the oldest captured line
+============  ==============================================================
 
 When the read leaves live granules to be written poisoned that are not yet
 marked, the burst writer asks the descriptor pipeline to mark their lines as

@@ -10,6 +10,10 @@ rtl/mcc_burst_writer.sv
 rtl/mcc_bw_merge.sv
 rtl/mcc_bw_state.sv
 rtl/mcc_bw_pick.sv
+rtl/mcc_bw_read.sv
+rtl/mcc_bw_build.sv
+rtl/mcc_bw_mark.sv
+rtl/mcc_bw_done.sv
 rtl/mcc_chipkill.sv
 rtl/mcc_ck_check.sv
 rtl/mcc_ck_encode.sv
@@ -23,6 +27,8 @@ rtl/mcc_dc_flush.sv
 rtl/mcc_dc_lock.sv
 rtl/mcc_dc_mark.sv
 rtl/mcc_dc_mshr.sv
+rtl/mcc_dc_mshr_hold.sv
+rtl/mcc_dc_mshr_list.sv
 rtl/mcc_dc_outq.sv
 rtl/mcc_dc_place.sv
 rtl/mcc_dc_probe.sv
