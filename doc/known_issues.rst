@@ -15,14 +15,18 @@ the reason and, for a target, the best figure and the make target that
 measured it. Tests that fail are kept in the suite and listed in
 ``dv/known_issues.txt`` with the same reason, so they run on every landing
 without failing it. No defect is open (section 3), and ``make pnr`` passes on
-the release RTL. Sections 4 and 5 list where the checks are weaker than the
+the release RTL. The soak tests added in this release run every unit together
+for up to 72,000 cycles and found no data corruption and no hang on seeds 1 to
+8. Their rows fail on the reference model's limits (section 4), and one of the
+cases they found misses a target (section 2). Sections 4 and 5 list where the checks are weaker than the
 plan and the weaknesses found by reasoning, so that they are not lost.
 
 2 Missed targets
 ================
 
-Each target below was attempted at least twice and is listed with its best
-figure, the make target that measured it and what limits it. A missed target
+Each target below is listed with its best figure, the make target that
+measured it and what limits it. Each was attempted at least twice, except the
+single-device case that the soak tests found in this release. A missed target
 does not block the release.
 
 .. list-table::
@@ -58,22 +62,42 @@ does not block the release.
        window, so about 40 cycles pass from a write's slot to its burst read.
        The open group holds one more slot while it waits for the next write.
        Write-buffer room in the descriptor pipeline is the next step.
+   * - Single-device fault beside a poisoned hole (``verif_soak_hole_poison``)
+     - The target is that every single-device fault is corrected. A line
+       written poisoned and later written whole at a larger size moves to the
+       tail and leaves its poisoned codewords in a hole of the old burst. The
+       Interface specification (section 4.9) keeps holes in the device check,
+       so that a two-device fault is found in more codewords. A later
+       single-device fault on that burst also hits the poisoned codeword,
+       which then decodes as uncorrectable beside the corrected codewords, and
+       the device check fails: the other lines of the burst read as SLVERR
+       until the device is marked failed or the burst is written again. The
+       row reproduces it on every seed. The data is never returned wrong.
+       This case was found by the soak tests in this release and no fix has
+       been tried. Two are open: leaving the hole's granules of a line that
+       moved out of its burst in the read's ignore mask, or decoding a
+       codeword whose syndromes are those of poison plus one device as
+       poisoned and naming that device.
    * - Timing at 533 MHz, full size (``make synth``)
-     - The full-size synthesis estimate of the release RTL (1,057,132 cells)
-       misses the clock by 223 ps. The best figure is a miss of 99 ps, on an
-       earlier RTL. The latest paths now run from the CAPACITY register into
-       the space manager's deallocate count, which is the smaller of
-       DEALLOC_COUNT and the room from DEALLOC_FIRST to CAPACITY, computed in
-       the cycle the deallocate starts. Its inputs change only by register
-       writes, so the next step is to compute the count a cycle ahead into a
-       register. The descriptor cache's compare stage, the latest path of the
-       earlier releases, is no longer among the ten latest paths: its entry
-       state and write buffer RAM are now written a cycle after the compare
-       stage. Synthesized alone at full size, the descriptor cache misses by
-       67 ps (``make synth-unit UNIT=mcc_desc_cache``), and the tracker pool
-       by 156 ps (``make synth-unit UNIT=mcc_tracker_pool
-       UNIT_PARAMS=TRACKERS=128``). The layout build meets the clock in every
-       unit (``make pnr``).
+     - The full-size synthesis estimate (``make synth``) misses the clock by
+       281 ps, with 1,060,116 cells, on the RTL in which the space manager
+       computes its deallocate count, init's layout terms and the
+       recompaction threshold a cycle ahead into registers. That removed the
+       earlier latest path, from the CAPACITY register into the deallocate
+       count (223 ps). The best figure is a miss of 99 ps, on an earlier RTL.
+       The latest paths now start at a set-index bit of the descriptor
+       cache's compare stage, run through the hit and the placement of stage
+       B into the mark unit, and end at its queued-write granule register
+       (``u_mark.queued_gran_r``) and its result-queue shadow
+       (``shadow_gran_r``). The granule mask of a pushed result is formed in
+       the cycle of the push. Forming it after the register, from the pushed
+       result's first granule and size, is the next step. Synthesized alone
+       at full size the descriptor cache misses by 67 ps on the same path
+       (``make synth-unit UNIT=mcc_desc_cache``), and the tracker pool now
+       meets the clock with 48 ps to spare (``make synth-unit
+       UNIT=mcc_tracker_pool UNIT_PARAMS=TRACKERS=128``), where it missed by
+       156 ps. The layout build meets the clock in every unit (``make
+       pnr``).
 
 3 Open defects
 ==============
@@ -120,6 +144,21 @@ found it or shows the fix, as the following table lists.
        ``a_init_in_table`` and ``a_dealloc_in_table`` check it in every test,
        and no test writes a layout register during a command, because the
        Interface specification (section 5.3) leaves that case unspecified.
+   * - Line moved to the tail by a stale growing set
+     - A write candidate carries the growing lines of the writes that raised
+       it. When those writes were retried and placed before the engine took
+       the candidate, the recompaction still placed such a line last, moving
+       it up against the rule that every line moves down or stays (Interface
+       specification, section 4.4). The tail then grew by the line's size.
+       Data was intact and no chunk was taken from the stack. The engine now
+       places a line of the set last only while its stored size is below its
+       new size. Found by ``verif_soak_overflow`` on seed 2. Test: a case of
+       the ``space_mgr`` unit test, which failed before the fix.
+   * - Refused commands gave no error
+     - An INIT, FLUSH or DEALLOC refused as section 6.6 of the Interface
+       specification gives now sets IRQ_STATUS.CMD_REFUSED (bit 8), with its
+       enable. Test: ``verif_ifc_cmd_refused``, which fails on the earlier RTL,
+       and the ``regfile`` unit test.
 
 4 Verification limits
 =====================
@@ -186,6 +225,39 @@ The following checks are weaker than the plan asks for.
        are counted as undecided (9 of 26 and 11 of 24 on seed 1), and 5 runs
        of each reach the race. If the prefetch read leaves later than the
        sweep's first offset, the tests fail with the race not reached.
+   * - Soak tests and the reference model
+     - The six ``verif_soak_*`` rows fail and are listed in
+       ``dv/known_issues.txt``. ``verif_soak_hole_poison`` shows the missed
+       target of section 2. In the four long rows no OKAY read differed from
+       the test's own shadow of the data and no watchdog fired on seeds 1 to
+       8, but the reference model cannot follow poison marks once a
+       recompaction has run in an epoch, expects zero for a write accepted
+       before a deallocate that completes after it (section 6.3 allows the
+       written data), and decodes a write group's read of its burst with the
+       flush marks alone, so it expects an UNCORRECTABLE record where the
+       group left the uncorrectable granules out of the device check and a
+       CORRECTED record is right (``verif_soak_slow``, seed 2). Seeds 4, 5, 6
+       and 8 of that row and seed 7 of ``verif_soak_fit`` were not traced.
+       Because of those limits the soak rows never read a poisoned line
+       through the host.
+   * - Lookup count of reads answered from the write buffer
+     - ``verif_soak_count_forward`` expects two descriptor lookups for a
+       full-line write and a read of its line issued 2 to 15 cycles later. The
+       read is answered from the write buffer and makes no lookup, which the
+       Interface specification (sections 3.3 and 5.6) now states. The test's
+       expectation does not yet follow it, so the row fails.
+   * - Splits proved equal
+     - The tracker pool, the descriptor cache, the burst writer and the MSHR
+       unit were split into submodules in this release. The MSHR split is
+       proved equal to the earlier RTL (``make -f tools/synth.mk eq-rtl
+       EQ_RTL_UNIT=mcc_dc_mshr EQ_RTL_PARAMS="SLOTS=12 SET_W=4"``). The
+       proofs of the other three ended without an answer within their
+       budgets, so those splits are checked by the tests, lint and the
+       mutants of the moved lines. The burst writer split was also found
+       equal by an open-tool miter from all-zero registers at 8 and 16
+       trackers, whose scripts are not in the repository. The tracker pool
+       split was made together with a timing change (the compressor's owner
+       chosen a cycle ahead), which no proof covers.
    * - Equivalence of routed units
      - The equivalence checker proves each routed netlist in replace mode,
        with registers not paired one to one, so the claim is that every
@@ -199,9 +271,10 @@ The following checks are weaker than the plan asks for.
        reads that the prefetcher follows and a scrub pass, counted at the
        DRAM port. The routed netlists are not simulated.
    * - Top-level Verilator builds
-     - The top-level Verilator model takes tens of minutes to build on a
-       loaded machine, so the changes of this release were checked in
-       Verilator at the top level only by the CI run of ``make test``.
+     - The Verilator rows build the testbench with the core test files only
+       (``MCC_TB_CORE``), which hold every test that a Verilator row runs.
+       The other tests run in the simulator only and add no coverage (see
+       Coverage of simulator-only tests).
 
 5 Weaknesses
 ============
@@ -230,19 +303,15 @@ others have no failing test. They are listed so that they are not lost.
        32 younger reads queued with it (the two rows of ``make test``, seed
        1, and 1,684 cycles, 762 and 11 reads on seed 2).
    * - Timing of the line-read pick
-     - The line-read pick is made a cycle ahead into a register, and no path
-       of the pick is among the latest of the tracker pool synthesized alone
-       at full size (``make synth-unit UNIT=mcc_tracker_pool
-       UNIT_PARAMS=TRACKERS=128``). The unit misses the 533 MHz clock by 156 ps
-       on the release RTL. On the read-first pick and its seventh port of the
-       allocation-order matrix alone it missed by 107 ps, against 146 ps
-       before it, 192 ps before the register and 16 ps before the sixth port.
-       The latest path of the release RTL runs from the request into the
-       compressor. Its latest paths run from the
-       request into the compressor, from the response into the decompressor,
-       from the slot phases into the parked-write age register and into the
-       wish unit, whose RTL did not change. Why they grew with the sixth port
-       is not known.
+     - The line-read pick is made a cycle ahead into a register. The tracker
+       pool alone at full size now meets the clock with 48 ps to spare
+       (``make synth-unit UNIT=mcc_tracker_pool UNIT_PARAMS=TRACKERS=128``),
+       after its compressor's owner is chosen a cycle ahead, its wish pick is
+       a balanced tree and the wait ages are selected by one-hot picks. Its
+       latest paths now run from the owner register into the compressor's
+       first stage and from the response into the decompressor (81 ps to
+       spare). A merged line that arrives while a host write owns the
+       compressor is taken a cycle later.
    * - Write groups handed over by slot number
      - The Interface specification (section 3.4) issues demand commands oldest
        first, and a write group carries the age of the slot that leads it. The
@@ -333,9 +402,3 @@ others have no failing test. They are listed so that they are not lost.
        (``live_dealloc_busy``, ``dc_dealloc_lists``, ``cmd_dealloc_complete``)
        still read set-mates in segment order. They pass, but a later timing
        change could make them miss their case the same way.
-   * - Size of the burst writer
-     - ``mcc_burst_writer.sv`` holds about 1,100 lines, past the house
-       guideline of about 600 lines of logic per file. The burst check was
-       split into four modules in this release and proved equal to the
-       earlier unit at TRACKERS=16 (``make -f tools/synth.mk eq-rtl``). At 32
-       and 128 trackers the split is checked by the tests only.
