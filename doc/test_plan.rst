@@ -1772,8 +1772,13 @@ end of its output. It is never run again.
 
 Verilator inlines every testbench task at each call, so the top-level test
 body becomes one function of over half a million lines, in one C++ file. That
-file has grown from 38 MB to 102 MB (``MCC_OPTIONS=0``), and its compile is
-the longest step of a top-level build. It is done at -O0 and the rest of the
+file had grown from 38 MB to 102 MB (``MCC_OPTIONS=0``), and its compile is
+the longest step of a top-level build. The Verilator rows therefore build the
+testbench with ``MCC_TB_CORE`` defined, which compiles in only the test files
+that hold the tests of the Verilator rows (``dv/tb/tb_top.sv``) and brings the
+test-body file to 31 MB and Verilator's own process to 0.93 GB. A test run
+by a Verilator row must lie in one of those files, or the row fails with no
+test of that name. The simulator rows compile every test. It is done at -O0 and the rest of the
 model at -O1 (``dv/vlt_build.mk``), because the rows spend their time in the
 rest of the model. The unit models keep Verilator's default levels. The
 metacomment ``/*verilator no_inline_task*/`` would keep a task out of the
