@@ -686,7 +686,10 @@ not 0  any other                            uncorrectable
 Codewords in the read's ignore mask are decoded on their own but left out of
 the device check. The mask holds the granules of lines marked poisoned, or
 every granule outside the read's own line for a read that meets a rewrite of
-its burst or a mark of it made while the read waits (section 4.8). An
+its burst or a mark of it made while the read waits (section 4.8). The read of
+a write group holds in its mask the granules that the group writes, the
+granules of lines marked poisoned and every granule outside the live lines of
+the burst, which the group writes zero. An
 ignored codeword is never corrected. It is returned as clean, poisoned or
 uncorrectable, and it adds no DEV_CORR count, no CORRECTED or UNCORRECTABLE record and no interrupt. The device check fails
 when the corrected codewords outside the ignore mask name more than one

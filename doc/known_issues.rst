@@ -74,10 +74,13 @@ does not block the release.
        until the device is marked failed or the burst is written again. The
        row reproduces it on every seed. The data is never returned wrong.
        This case was found by the soak tests in this release and no fix has
-       been tried. Two are open: leaving the hole's granules of a line that
-       moved out of its burst in the read's ignore mask, or decoding a
-       codeword whose syndromes are those of poison plus one device as
-       poisoned and naming that device.
+       been tried. A write group's read of a burst already leaves every
+       granule outside the live lines out of its device check and writes
+       those granules zero, so the next write group to the burst clears the
+       case. The next step is to give a line read the same ignore mask, from
+       the burst's live granules that the descriptor pipeline already forms
+       for write groups, and to state it in section 4.9 with its cost to the
+       detection of two-device faults in sparse bursts.
    * - Timing at 533 MHz, full size (``make synth``)
      - The full-size synthesis estimate (``make synth``) misses the clock by
        281 ps, with 1,060,116 cells, on the RTL in which the space manager
