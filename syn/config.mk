@@ -53,6 +53,12 @@ ifeq ($(DESIGN_NAME),mcc_mem_arbiter)
 export MACRO_PLACEMENT_TCL = $(SYN_CONFIG_DIR)/macro_place.tcl
 endif
 
+# The tracker pool's fast-corner hold slack falls by a few ps from clock tree
+# synthesis to the routed design, so its hold repair keeps a margin
+ifeq ($(DESIGN_NAME),mcc_tracker_pool)
+export HOLD_SLACK_MARGIN = 20
+endif
+
 # The reset port is timed from placement on, after its net is buffered; the
 # flow reloads the floorplan constraints at each placement step, and writes
 # them out with the reset delays from clock tree synthesis on.
