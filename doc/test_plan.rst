@@ -1882,7 +1882,15 @@ way at 1.75 GB, and the full model was not built. The simulator row's process
 forks a child for a moment, which counts its 1.4 GB a second time (3.1 GB in
 all).
 
-The runner's needs follow from these figures, rounded up: 12 GB for a
+With the core test files alone (``MCC_TB_CORE``, section 8.1) and the test
+body compiled at -O0, the whole ``MCC_OPTIONS=0`` build took 221.5 s and
+peaked at 7.6 GB, and its five rows passed in 3 to 20 s each
+(``run_tests.py --kinds vlt --only minimal``, with a full-size synthesis
+beside it). Before the size limit of ``dv/vlt_build.mk`` was lowered to
+16 MiB, the 31 MB test body was compiled at -O1 and had taken 28 minutes of
+CPU without ending.
+
+The runner's needs follow from these figures, rounded up: 9.5 GB for a
 top-level build, 6.5 GB for its compile before its test body, 2.2 GB for a
 top-level simulator row (2.04 GB seen in another engineer's run), 0.5 GB for
 a top-level Verilator row, 1 GB for a model row, 6.5 GB for chipkill_vectors

@@ -55,7 +55,9 @@ BUILD_THREADS = os.cpu_count() or 2
 #   verilation of a top-level model        1.72 (MCC_OPTIONS=0), 1.75 (full)
 #   C++ compile of MCC_OPTIONS=0, -j 4     6.5 while four groups and the test
 #                                          body compile together
-#   its test-body compile (102 MB, -O0)    9.19, under 3.4 for its first half
+#   its test-body compile (102 MB, -O0)    9.19, under 3.4 for its first half,
+#                                          with every test file compiled in
+#   whole MCC_OPTIONS=0 build, core tests  7.6 (31 MB test body, -O0, 221 s)
 #   largest other group of that compile    3.0
 #   top-level simulator row                1.72 (one process), 2.04 seen in others
 #   top-level Verilator row                0.08
@@ -65,7 +67,7 @@ BUILD_THREADS = os.cpu_count() or 2
 #   make formal, at the runner's tail      0.42
 #   a mutant with its clean run            1.54
 MEMORY_NEED = {
-    "top build": 12.0,
+    "top build": 9.5,
     "top build before its test body": 6.5,
     "unit build": 1.0,
     "top vlt": 0.5,
