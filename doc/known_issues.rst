@@ -82,25 +82,34 @@ does not block the release.
        for write groups, and to state it in section 4.9 with its cost to the
        detection of two-device faults in sparse bursts.
    * - Timing at 533 MHz, full size (``make synth``)
-     - The full-size synthesis estimate (``make synth``) misses the clock by
-       281 ps, with 1,060,116 cells, on the RTL in which the space manager
-       computes its deallocate count, init's layout terms and the
-       recompaction threshold a cycle ahead into registers. That removed the
-       earlier latest path, from the CAPACITY register into the deallocate
-       count (223 ps). The best figure is a miss of 99 ps, on an earlier RTL.
-       The latest paths now start at a set-index bit of the descriptor
-       cache's compare stage, run through the hit and the placement of stage
-       B into the mark unit, and end at its queued-write granule register
-       (``u_mark.queued_gran_r``) and its result-queue shadow
-       (``shadow_gran_r``). The granule mask of a pushed result is formed in
-       the cycle of the push. Forming it after the register, from the pushed
-       result's first granule and size, is the next step. Synthesized alone
-       at full size the descriptor cache misses by 67 ps on the same path
-       (``make synth-unit UNIT=mcc_desc_cache``), and the tracker pool now
-       meets the clock with 48 ps to spare (``make synth-unit
-       UNIT=mcc_tracker_pool UNIT_PARAMS=TRACKERS=128``), where it missed by
-       156 ps. The layout build meets the clock in every unit (``make
-       pnr``).
+     - The full-size synthesis estimate of the release RTL (``make synth``,
+       1,071,703 cells) misses the clock by 109 ps. The best figure is a miss
+       of 99 ps, on an earlier RTL. The space manager now computes its
+       deallocate count, init's layout terms and the recompaction threshold a
+       cycle ahead into registers, which removed the latest path of the
+       release candidate, from the CAPACITY register into the deallocate count
+       (223 ps). The latest paths now start at a set-index bit of the
+       descriptor cache's compare stage, run through the hit and the
+       placement of stage B into the mark unit, and end at its queued-write
+       granule register (``u_mark.queued_gran_r``): the granule mask of a
+       pushed result is formed in the cycle of the push. A retiming that forms
+       it after the register was tried. Its first step, which registers the
+       push's first granule, size and match, was proved equal to the earlier
+       mark unit (``make -f tools/synth.mk eq-rtl EQ_RTL_UNIT=mcc_dc_mark``
+       with the reset named); the estimate then ran from the compare stage
+       into that match register, 170 ps short in that run. Its second step,
+       which also registers the compare, left the mark unit out of the ten
+       latest paths, with a miss of 189 ps from CAPACITY through the
+       deallocate count's 27-bit subtract, but its proof ended without an
+       answer. Neither step is in this release, because the layout and CI
+       runs could not be repeated on it in time. The estimates of one path
+       varied by more than 100 ps between runs on RTL that did not change
+       on it. Synthesized alone at full size the descriptor cache misses by
+       67 ps on the mark path (``make synth-unit UNIT=mcc_desc_cache``), and
+       the tracker pool now meets the clock with 48 ps to spare (``make
+       synth-unit UNIT=mcc_tracker_pool UNIT_PARAMS=TRACKERS=128``), where it
+       missed by 156 ps. The layout build meets the clock in every unit
+       (``make pnr``).
 
 3 Open defects
 ==============

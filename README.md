@@ -80,14 +80,13 @@ target and their versions are listed in `tools/README.rst`.
 In the CI command the make goals run in parallel. The proofs take the cores
 that the last test rows leave idle, and the coverage report and the mutants
 follow the test run. Each Verilator model is built once, and the rows start
-longest first. The Test Plan, section 8, gives the step times measured for
-this schedule. The last whole CI run, on the release RTL, took 51 minutes on
-8 cores while `make pnr`, `make synth` and two unit syntheses ran beside it,
-and an earlier one 25 minutes alone. In that run the compiler of the
-Verilator model with the three optional units left out was killed for want
-of memory, so its five rows and the coverage report failed. Those five rows
-were run again alone on the same clone and passed, and the coverage report
-then passed with the figures below.
+longest first. The test runner starts a job only while the machine's memory
+holds that job's measured need, and prints a WAIT line when a job waits
+(Test Plan, section 8.1). The Verilator rows build the testbench with the core
+test files only (`MCC_TB_CORE`), which hold every test that a Verilator row
+runs, so that the test body of a top-level model compiles in a fraction of
+the memory and time it took with every test. The Test Plan, section 8, gives
+the step times and peaks measured for this schedule.
 
 ## Measured results
 
@@ -108,15 +107,15 @@ stated otherwise.
 | Read-modify-writes in flight at the fullest cycle | the write cap less the slots in the front (93) | 91, missed | `make test` (verif_perf_write_rate) |
 | Eight interleaved write streams against one | at least half | 0.99 (0.43 lines per cycle each) | `make test` (verif_perf_write_streams) |
 | Stream demand miss rate, eight streams | below 2% | 0.00% (0 of 1,472 segments, every stride) | `make test` (verif_perf_streams) |
-| Single-device faults corrected | every one | every one | `make test` (chipkill, verif_fault_single) |
+| Single-device faults corrected | every one | every one in the codec and the fault tests; missed beside a poisoned hole (Known Issues, section 2) | `make test` (chipkill, verif_fault_single, verif_soak_hole_poison) |
 | Two-device faults reported uncorrectable | at least 99% | 99.96% of 100,000 | `make test` (chipkill_two_device) |
 | Line and branch coverage of the RTL | 90% | 92.6% of lines and branches, 123 of 124 cover bins hit, 1 excluded with its reason | `make test coverage-report` |
 | Proofs | pass | 7 of 7 pass, chunk conservation, row-hammer bound and tracker release unbounded (k-induction) | `make formal` |
 | Mutants | every one killed, at most two waived | 43 killed, 2 proved equivalent (m19 by the runner, m49 by `make formal-m49`), 1 waived (m51) of 46 | `make mutants` |
 | Protocol models | pass | both pass, 1.98 and 2.66 million states | `make model` |
-| Full-size synthesis at 533 MHz | no negative slack | 1,057,132 cells, misses by 223 ps in the deallocate count from CAPACITY (116 ps in the previous release, best 99 ps) | `make synth` |
-| Descriptor cache alone at full size | no negative slack | misses by 67 ps (131 ps in the previous release) | `make synth-unit UNIT=mcc_desc_cache` |
-| Tracker pool alone at full size | no negative slack | misses by 156 ps (146 ps in the previous release, 16 ps before host reads were offered downstream oldest first) | `make synth-unit UNIT=mcc_tracker_pool UNIT_PARAMS=TRACKERS=128` |
+| Full-size synthesis at 533 MHz | no negative slack | 1,071,703 cells, misses by 109 ps, from the descriptor cache's compare stage into the mark unit (best figure 99 ps, on an earlier RTL) | `make synth` |
+| Descriptor cache alone at full size | no negative slack | misses by 67 ps, into the mark unit's queued-write granules | `make synth-unit UNIT=mcc_desc_cache` |
+| Tracker pool alone at full size | no negative slack | met, 48 ps to spare (missed by 156 ps before its compressor's owner was chosen a cycle ahead) | `make synth-unit UNIT=mcc_tracker_pool UNIT_PARAMS=TRACKERS=128` |
 | Layout build, each unit whole | routed, no DRC, no negative slack at either corner, proved equal | all 9 units | `make pnr` |
 | Synthesized layout netlist, a line through every unit, prefetch fills and scrub reads | pass | pass | `make pnr` (gate_units) |
 | Synthesized layout netlist from X, control outputs after reset | known | known | `make pnr` (gate-reset) |
@@ -127,43 +126,45 @@ have not changed since, and the pipeline model was run again after the fill
 began to answer a read.
 
 The first ten paths of the estimate report of the last full-size synthesis
-(`make synth`, slack in ps, estimated after layout) are listed in the
-following table.
+(`make synth` on the release RTL, slack in ps, estimated after layout) are
+listed in the following table.
 
 | From | To | Slack |
 |---|---|---|
-| `u_regfile.capacity_r[0]` | `u_space_mgr.dl_left_r[23]` | -223.148 |
-| `u_regfile.capacity_r[0]` | `u_space_mgr.dl_left_r[13]` | -215.468 |
-| `u_regfile.capacity_r[0]` | `u_space_mgr.dl_left_r[15]` | -215.417 |
-| `u_regfile.capacity_r[0]` | `u_space_mgr.dl_left_r[9]` | -215.389 |
-| `i_mem_rresp[1]` | `u_mem_arbiter.u_resp.u_chipkill.s1_clean_r` | 363.177 |
-| `u_mem_arbiter.u_resp.u_chipkill.s3_valid_r` | `o_mem_bready` | 368.406 |
-| `u_host_port.wr_count_r[0]` | `o_host_wready` | 435.073 |
-| `i_lite_wvalid` | `u_regfile.stat_r[285]` | 463.888 |
-| `i_lite_wvalid` | `u_regfile.stat_r[283]` | 463.962 |
-| `u_host_port.awbuf_valid_r` | `o_host_awready` | 464.290 |
+| `u_desc_cache.u_arb.b_req_r[29]` | `u_desc_cache.u_mark.queued_gran_r[7]` | -109.251 |
+| `u_desc_cache.u_arb.b_req_r[29]` | `u_desc_cache.u_mark.queued_gran_r[6]` | -107.951 |
+| `u_desc_cache.u_arb.b_req_r[29]` | `u_desc_cache.u_mark.queued_gran_r[2]` | -106.434 |
+| `u_desc_cache.u_arb.b_req_r[29]` | `u_desc_cache.u_mark.queued_gran_r[3]` | -104.630 |
+| `i_lite_wvalid` | `u_regfile.u_log.count_r[4]` | 437.183 |
+| `i_mem_rresp[1]` | `u_mem_arbiter.u_resp.u_chipkill.s1_clean_r` | 446.670 |
+| `u_host_port.wr_count_r[0]` | `o_host_wready` | 482.690 |
+| `u_mem_arbiter.u_resp.u_chipkill.s3_valid_r` | `o_mem_bready` | 496.435 |
+| `i_lite_wvalid` | `u_regfile.stat_r[306]` | 521.419 |
+| `i_lite_wvalid` | `u_regfile.stat_r[280]` | 522.943 |
 
 The layout build has 512 descriptor entries and 32 trackers, where the full
 build has 2,048 and 128, so every unit is laid out at that reduced size. Each
 of the nine units of mcc_top is laid out whole from one configuration and one
 constraint file. `make pnr` runs the unit steps in three lanes, each unit
 through layout, check and proof, the descriptor cache on four threads and the
-others on two. The last `make pnr`, on the release RTL, took 1,843 s on 8 cores shared
-with a CI run, and gave the figures in the following table (slacks in ps,
-every net routed in every unit, each routed
-netlist proved equal to its RTL).
+others on two. The last `make pnr`, on the release RTL, took 536 s on 8 cores
+shared with a Verilator model build, and gave the figures in the following
+table (slacks in ps, every net routed in every unit, each routed netlist
+proved equal to its RTL). The tracker pool's hold repair keeps a margin of
+20 ps, since its fast-corner hold slack had fallen to -2.5 ps after routing
+without it.
 
 | Unit | Cells | Registers | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Proof |
 |---|---|---|---|---|---|---|---|---|---|
-| mcc_scrubber | 1,572 | 283 | 0 | 348.7 | 59.2 | 944.1 | 38.3 | 0 | equal |
-| mcc_regfile | 11,518 | 2,647 | 0 | 504.9 | 60.3 | 903.3 | 35.8 | 0 | equal |
+| mcc_scrubber | 1,578 | 283 | 0 | 45.7 | 59.0 | 801.8 | 38.0 | 0 | equal |
+| mcc_regfile | 11,552 | 2,649 | 0 | 510.3 | 56.8 | 909.9 | 38.7 | 0 | equal |
 | mcc_desc_prefetch | 11,358 | 1,576 | 0 | 607.4 | 46.4 | 1073.1 | 30.5 | 0 | equal |
-| mcc_host_port | 31,503 | 7,645 | 12 | 405.1 | 42.3 | 832.7 | 34.3 | 0 | equal |
-| mcc_space_mgr | 44,478 | 8,537 | 12 | 95.9 | 21.8 | 771.2 | 12.2 | 0 | equal |
-| mcc_burst_writer | 48,258 | 13,277 | 5 | 680.2 | 44.9 | 929.7 | 23.9 | 0 | equal |
-| mcc_mem_arbiter | 92,317 | 19,878 | 39 | 201.7 | 53.6 | 828.5 | 16.7 | 0 | equal |
-| mcc_tracker_pool | 100,221 | 18,385 | 29 | 272.6 | 25.9 | 883.9 | 4.5 | 0 | equal |
-| mcc_desc_cache | 142,035 | 25,836 | 92 | 88.8 | 25.2 | 742.5 | 15.4 | 0 | equal |
+| mcc_host_port | 31,407 | 7,645 | 12 | 401.9 | 36.6 | 842.5 | 27.4 | 0 | equal |
+| mcc_space_mgr | 44,647 | 8,609 | 12 | 94.2 | 21.4 | 748.2 | 13.1 | 0 | equal |
+| mcc_burst_writer | 48,112 | 13,277 | 5 | 692.5 | 51.0 | 949.6 | 23.0 | 0 | equal |
+| mcc_mem_arbiter | 92,317 | 19,878 | 39 | 113.6 | 48.1 | 758.3 | 28.6 | 0 | equal |
+| mcc_tracker_pool | 98,293 | 18,385 | 29 | 95.6 | 28.8 | 810.4 | 16.1 | 0 | equal |
+| mcc_desc_cache | 141,458 | 25,836 | 92 | 87.9 | 36.1 | 756.3 | 18.0 | 0 | equal |
 
 The Microarchitecture document, section 9, gives the port timing and the
 clock insertion of each unit.
@@ -176,10 +177,11 @@ level, no defect is open, and `make pnr` passes on the release RTL: every unit
 is routed with no router DRC violation and no negative setup or hold slack at
 the slow and fast corners, each routed netlist is proved equal to its RTL, and
 the synthesized netlist passes gate_units and leaves reset from X with every
-control output known. The targets that are missed are listed with their best
-figures and reasons in the Known Issues document, section 2: reads beside
-slowed writes, read-modify-writes in flight, and the 533 MHz clock in the
-full-size synthesis estimate.
+control output known. The soak tests of this release found no data corruption
+and no hang. The targets that are missed are listed with their best figures
+and reasons in the Known Issues document, section 2: a single-device fault
+beside a poisoned hole, reads beside slowed writes, read-modify-writes in
+flight, and the 533 MHz clock in the full-size synthesis estimate.
 
 ## Known issues
 
