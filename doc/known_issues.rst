@@ -102,9 +102,9 @@ does not block the release.
        latest paths, with a miss of 189 ps from CAPACITY through the
        deallocate count's 27-bit subtract, but its proof ended without an
        answer. Neither step is in this release, because the layout and CI
-       runs could not be repeated on it in time. The estimates of one path
-       varied by more than 100 ps between runs on RTL that did not change
-       on it. Synthesized alone at full size the descriptor cache misses by
+       runs could not be repeated on it in time. The estimate of this path
+       was 281 ps short before the descriptor cache was split into
+       submodules and 109 ps after, with the same logic on it. Synthesized alone at full size the descriptor cache misses by
        67 ps on the mark path (``make synth-unit UNIT=mcc_desc_cache``), and
        the tracker pool now meets the clock with 48 ps to spare (``make
        synth-unit UNIT=mcc_tracker_pool UNIT_PARAMS=TRACKERS=128``), where it
