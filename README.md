@@ -86,7 +86,12 @@ holds that job's measured need, and prints a WAIT line when a job waits
 test files only (`MCC_TB_CORE`), which hold every test that a Verilator row
 runs, so that the test body of a top-level model compiles in a fraction of
 the memory and time it took with every test. The Test Plan, section 8, gives
-the step times and peaks measured for this schedule.
+the step times and peaks measured for this schedule. The last whole CI run, on
+a clean clone of the release RTL with an empty home folder, took 28 minutes on
+8 cores, of which the make command took 1,284 s: 248 checks passed and none
+failed, with the 8 rows of `dv/known_issues.txt` that failed reported as
+known. The two top-level Verilator models built in 264 s each, at peaks of
+5.9 and 6.3 GB.
 
 ## Measured results
 
@@ -109,7 +114,7 @@ stated otherwise.
 | Stream demand miss rate, eight streams | below 2% | 0.00% (0 of 1,472 segments, every stride) | `make test` (verif_perf_streams) |
 | Single-device faults corrected | every one | every one in the codec and the fault tests; missed beside a poisoned hole (Known Issues, section 2) | `make test` (chipkill, verif_fault_single, verif_soak_hole_poison) |
 | Two-device faults reported uncorrectable | at least 99% | 99.96% of 100,000 | `make test` (chipkill_two_device) |
-| Line and branch coverage of the RTL | 90% | 92.6% of lines and branches, 123 of 124 cover bins hit, 1 excluded with its reason | `make test coverage-report` |
+| Line and branch coverage of the RTL | 90% | 93.6% of lines and branches, 123 of 124 cover bins hit, 1 excluded with its reason | `make test coverage-report` |
 | Proofs | pass | 7 of 7 pass, chunk conservation, row-hammer bound and tracker release unbounded (k-induction) | `make formal` |
 | Mutants | every one killed, at most two waived | 43 killed, 2 proved equivalent (m19 by the runner, m49 by `make formal-m49`), 1 waived (m51) of 46 | `make mutants` |
 | Protocol models | pass | both pass, 1.98 and 2.66 million states | `make model` |
@@ -120,10 +125,12 @@ stated otherwise.
 | Synthesized layout netlist, a line through every unit, prefetch fills and scrub reads | pass | pass | `make pnr` (gate_units) |
 | Synthesized layout netlist from X, control outputs after reset | known | known | `make pnr` (gate-reset) |
 
-The two-device rate and the protocol-model state counts were measured in
-earlier runs of these targets on this design: the codec and the message model
-have not changed since, and the pipeline model was run again after the fill
-began to answer a read.
+The figures of `make test`, the coverage, the proofs and the mutants are
+those of the last CI run, on the release RTL (seed 1, with seeds 2 to 4 of
+the worst read run by hand on the same RTL). The protocol-model state counts
+were measured in earlier runs of `make model` on this design: the message
+model has not changed since, and the pipeline model was run again after the
+fill began to answer a read. It was not run on the release RTL.
 
 The first ten paths of the estimate report of the last full-size synthesis
 (`make synth` on the release RTL, slack in ps, estimated after layout) are
