@@ -130,7 +130,7 @@ those of the last CI run, on the release RTL (seed 1, with seeds 2 to 4 of
 the worst read run by hand on the same RTL). The protocol-model state counts
 were measured in earlier runs of `make model` on this design: the message
 model has not changed since, and the pipeline model was run again after the
-fill began to answer a read. `make model` was not run in this release.
+fill began to answer a read. `make model` was not run again after the last RTL changes.
 
 The first ten paths of the estimate report of the last full-size synthesis
 (`make synth` on the release RTL, slack in ps, estimated after layout) are
