@@ -1528,9 +1528,12 @@ file (syn/config.mk, syn/constraints.sdc). No unit is cut into sub-units. The
 61 cells of mcc_top outside its units, 13 of them flip-flops, are not laid
 out.
 
-The figures of this section come from the last ``make pnr``, run on the
-release RTL in 1,843 s on 8 cores shared with a CI run, with three
-units laid out at once.
+The figures of section 9.2 come from the last ``make pnr``, run on the
+release RTL in 536 s on 8 cores shared with a Verilator model build, with
+three units laid out at once. The clock insertion delays of section 9.1 and
+the count of mcc_top's own cells above are those of the run before it, on the
+RTL before the units were split and the refused-command bit was added. They
+were not read again from the last run.
 
 9.1 Port Timing
 ---------------
@@ -1561,7 +1564,7 @@ reference. Inputs are driven by a BUFx4 and outputs load 2 fF.
 
 The clock insertion delay of each unit's own tree, from its clock port to its
 register and macro clock pins, is listed in the following table, as the unit
-steps of ``make pnr`` measured it in the last run. The port delays of each
+steps of ``make pnr`` measured it in the run before the last. The port delays of each
 unit follow its own figures.
 
 ==================  ================  ================
@@ -1591,15 +1594,15 @@ unit is routed.
 ==================  ========  =======  ======  =============  ============  =============  ============  ===  =========  ======
 Unit                   Cells    Flops  Macros  WC setup (ps)  WC hold (ps)  BC setup (ps)  BC hold (ps)  DRC  Proof      Result
 ==================  ========  =======  ======  =============  ============  =============  ============  ===  =========  ======
-mcc_regfile           11,518    2,647    none          504.9          60.3          903.3          35.8    0  equal      pass
-mcc_host_port         31,503    7,645      12          405.1          42.3          832.7          34.3    0  equal      pass
-mcc_tracker_pool     100,221   18,385      29          272.6          25.9          883.9           4.5    0  equal      pass
-mcc_desc_cache       142,035   25,836      92           88.8          25.2          742.5          15.4    0  equal      pass
+mcc_regfile           11,552    2,649    none          510.3          56.8          909.9          38.7    0  equal      pass
+mcc_host_port         31,407    7,645      12          401.9          36.6          842.5          27.4    0  equal      pass
+mcc_tracker_pool      98,293   18,385      29           95.6          28.8          810.4          16.1    0  equal      pass
+mcc_desc_cache       141,458   25,836      92           87.9          36.1          756.3          18.0    0  equal      pass
 mcc_desc_prefetch     11,358    1,576    none          607.4          46.4         1073.1          30.5    0  equal      pass
-mcc_burst_writer      48,258   13,277       5          680.2          44.9          929.7          23.9    0  equal      pass
-mcc_space_mgr         44,478    8,537      12           95.9          21.8          771.2          12.2    0  equal      pass
-mcc_mem_arbiter       92,317   19,878      39          201.7          53.6          828.5          16.7    0  equal      pass
-mcc_scrubber           1,572      283    none          348.7          59.2          944.1          38.3    0  equal      pass
+mcc_burst_writer      48,112   13,277       5          692.5          51.0          949.6          23.0    0  equal      pass
+mcc_space_mgr         44,647    8,609      12           94.2          21.4          748.2          13.1    0  equal      pass
+mcc_mem_arbiter       92,317   19,878      39          113.6          48.1          758.3          28.6    0  equal      pass
+mcc_scrubber           1,578      283    none           45.7          59.0          801.8          38.0    0  equal      pass
 ==================  ========  =======  ======  =============  ============  =============  ============  ===  =========  ======
 
 The layout and proof times of the last ``make pnr``, on four threads for the
@@ -1609,20 +1612,22 @@ listed in the following table.
 ==================  ==========  =========
 Unit                Layout (s)  Proof (s)
 ==================  ==========  =========
-mcc_regfile                103          6
-mcc_host_port              181         22
-mcc_tracker_pool          1100        120
-mcc_desc_cache            1220        441
-mcc_desc_prefetch           98          2
-mcc_burst_writer           209         24
-mcc_space_mgr              264         31
-mcc_mem_arbiter           1060        101
-mcc_scrubber                52          1
+mcc_regfile                 45          2
+mcc_host_port               73         10
+mcc_tracker_pool           237         79
+mcc_desc_cache             286        102
+mcc_desc_prefetch           39          1
+mcc_burst_writer            86          8
+mcc_space_mgr              102         12
+mcc_mem_arbiter            282         34
+mcc_scrubber                27          0
 ==================  ==========  =========
 
 Every unit meets setup and hold at both corners. The least setup slack at
-the slow corner is 88.8 ps (mcc_desc_cache), and the least hold slack at the fast
-corner is 4.5 ps (mcc_tracker_pool). Hold is met at every unit edge, because both sides of a port
+the slow corner is 45.7 ps (mcc_scrubber), and the least hold slack at the fast
+corner is 13.1 ps (mcc_space_mgr). The tracker pool's hold repair keeps a
+margin of 20 ps (HOLD_SLACK_MARGIN in syn/config.mk), since its fast-corner
+hold slack had fallen to -2.5 ps after routing without it. Hold is met at every unit edge, because both sides of a port
 see the same clock.
 
 The proofs run in replace mode, with registers not paired one to one, and
