@@ -144,6 +144,16 @@ module mcc_burst_writer
   // and the live granules of the lines around it, and zeroes the rest.
   assign grp_keep = grp_scrub ? '1 : (grp_member_mask | i_grp.live);
 
+  // A scrub rewrite keeps its holes as read, so its read gives the decoder
+  // the burst's hole mask. A group writes holes zero and ignores them.
+  logic [GRANULES-1:0] scrub_hole_r;
+
+  always_ff @(posedge i_clk) begin
+    if (grp_fire && grp_scrub) begin
+      scrub_hole_r <= ~i_grp.live;
+    end
+  end
+
   always_comb begin
     grp_rd.burst      = i_grp.burst;
     grp_rd.age        = i_grp.age;
@@ -386,6 +396,7 @@ module mcc_burst_writer
         ds_req_r.background <= (rs_gidx == SCRUB_IDX);
         ds_req_r.age        <= rs_data.age;
         ds_req_r.ignore     <= rs_data.ignore;
+        ds_req_r.hole       <= (rs_gidx == SCRUB_IDX) ? scrub_hole_r : '0;
         ds_wdata_r          <= '0;
       end else begin
         ds_req_r.write      <= 1'b1;

@@ -17,11 +17,12 @@ module mcc_chipkill
     output logic                 o_in_ready,
     input  logic [DS_DATA_W-1:0] i_data,
     input  logic [DS_USER_W-1:0] i_user,
-    // Subchannel, rank and ignore mask come a cycle after i_valid, with the
-    // burst in stage 1
+    // Subchannel, rank, ignore and hole masks come a cycle after i_valid,
+    // with the burst in stage 1
     input  logic                 i_s1_subch,
     input  logic                 i_s1_rank,
     input  logic [CODEWORDS-1:0] i_s1_ignore,
+    input  logic [CODEWORDS-1:0] i_s1_hole,
     input  logic [   META_W-1:0] i_meta,
 
     // Clean bursts one cycle later, corrected ones three
@@ -122,17 +123,19 @@ module mcc_chipkill
   logic [CODEWORDS-1:0]              loc_poison;
   logic [CODEWORDS-1:0]              loc_fix;
   logic [CODEWORDS-1:0][DEVICES-1:0] loc_where;
+  logic [CODEWORDS-1:0][DEVICES-1:0] loc_where_poisoned;
 
   for (genvar j = 0; j < CODEWORDS; j++) begin : g_locate
     mcc_ck_locate u_locate (
-        .i_s0       (s1_s0_r[j]),
-        .i_s1       (s1_s1_r[j]),
-        .i_erase    (erase_r[s1_set]),
-        .i_erase_dev(erase_dev_r[s1_set]),
-        .o_clean    (loc_clean[j]),
-        .o_poison   (loc_poison[j]),
-        .o_fix      (loc_fix[j]),
-        .o_where    (loc_where[j])
+        .i_s0            (s1_s0_r[j]),
+        .i_s1            (s1_s1_r[j]),
+        .i_erase         (erase_r[s1_set]),
+        .i_erase_dev     (erase_dev_r[s1_set]),
+        .o_clean         (loc_clean[j]),
+        .o_poison        (loc_poison[j]),
+        .o_fix           (loc_fix[j]),
+        .o_where         (loc_where[j]),
+        .o_where_poisoned(loc_where_poisoned[j])
     );
   end
 
@@ -145,10 +148,12 @@ module mcc_chipkill
   logic [CODEWORDS-1:0]              s2_poison_r;
   logic [CODEWORDS-1:0]              s2_fix_r;
   logic [CODEWORDS-1:0][DEVICES-1:0] s2_where_r;
+  logic [CODEWORDS-1:0][DEVICES-1:0] s2_where_poisoned_r;
   logic                              s2_erase_r;
   logic                              s2_subch_r;
   logic                              s2_rank_r;
   logic [CODEWORDS-1:0]              s2_ignore_r;
+  logic [CODEWORDS-1:0]              s2_hole_r;
   logic [   META_W-1:0]              s2_meta_r;
 
   always_ff @(posedge i_clk) begin
@@ -161,19 +166,21 @@ module mcc_chipkill
 
   always_ff @(posedge i_clk) begin
     if (s2_load) begin
-      s2_data_r   <= s1_data_r;
-      s2_user_r   <= s1_user_r;
-      s2_s0_r     <= s1_s0_r;
-      s2_s1_r     <= s1_s1_r;
-      s2_clean_r  <= loc_clean;
-      s2_poison_r <= loc_poison;
-      s2_fix_r    <= loc_fix;
-      s2_where_r  <= loc_where;
-      s2_erase_r  <= erase_r[s1_set];
-      s2_subch_r  <= i_s1_subch;
-      s2_rank_r   <= i_s1_rank;
-      s2_ignore_r <= i_s1_ignore;
-      s2_meta_r   <= s1_meta_r;
+      s2_data_r           <= s1_data_r;
+      s2_user_r           <= s1_user_r;
+      s2_s0_r             <= s1_s0_r;
+      s2_s1_r             <= s1_s1_r;
+      s2_clean_r          <= loc_clean;
+      s2_poison_r         <= loc_poison;
+      s2_fix_r            <= loc_fix;
+      s2_where_r          <= loc_where;
+      s2_where_poisoned_r <= loc_where_poisoned;
+      s2_erase_r          <= erase_r[s1_set];
+      s2_subch_r          <= i_s1_subch;
+      s2_rank_r           <= i_s1_rank;
+      s2_ignore_r         <= i_s1_ignore;
+      s2_hole_r           <= i_s1_hole;
+      s2_meta_r           <= s1_meta_r;
     end
   end
 
@@ -181,32 +188,84 @@ module mcc_chipkill
   // Stage 3: device check and correction
   // ==========================================================================
 
-  logic [CODEWORDS-1:0] active_fix;
-  logic                 stray;
-  logic [  DEVICES-1:0] named;
-  logic                 mismatch;
-  logic [CODEWORDS-1:0] apply;
-  logic [CODEWORDS-1:0] cw_uncorr;
-  logic [DEV_IDX_W-1:0] named_index;
-  logic [DS_DATA_W-1:0] fixed_data;
-  logic [         15:0] first_syndrome;
+  logic [CODEWORDS-1:0]              checked;
+  logic [CODEWORDS-1:0]              erred;
+  logic [CODEWORDS-1:0]              hole_checked;
+  logic [CODEWORDS-1:0][DEVICES-1:0] allowed;
+  logic [  DEVICES-1:0]              common;
+  logic [  DEVICES-1:0]              lowest;
+  logic                              named_any;
+  logic                              mismatch;
+  logic [CODEWORDS-1:0]              active_fix;
+  logic [CODEWORDS-1:0]              apply;
+  logic [CODEWORDS-1:0][DEVICES-1:0] apply_at;
+  logic [CODEWORDS-1:0]              hole_poisoned;
+  logic [CODEWORDS-1:0]              cw_uncorr;
+  logic [  DEVICES-1:0]              named;
+  logic [DEV_IDX_W-1:0]              named_index;
+  logic [DS_DATA_W-1:0]              fixed_data;
+  logic [         15:0]              first_syndrome;
 
-  // Ignored codewords stay out of the device check
-  assign active_fix = s2_fix_r & ~s2_ignore_r;
+  // Ignored codewords stay out of the device check, hole or not
+  assign checked      = ~s2_ignore_r;
+  assign erred        = ~(s2_clean_r | s2_poison_r);
+  assign hole_checked = s2_hole_r & checked;
+
+  // Devices that each codeword is consistent with. A hole can also hold a
+  // poisoned codeword with one device's error, so its set has two devices.
+  always_comb begin
+    for (int j = 0; j < CODEWORDS; j++) begin
+      if (checked[j] && erred[j]) begin
+        allowed[j] = s2_where_r[j] | (hole_checked[j] ? s2_where_poisoned_r[j] : '0);
+      end else begin
+        allowed[j] = '1;
+      end
+    end
+  end
+
+  always_comb begin
+    common    = '1;
+    named_any = 1'b0;
+    for (int j = 0; j < CODEWORDS; j++) begin
+      common &= allowed[j];
+      if (checked[j] && erred[j] && allowed[j] != '0) begin
+        named_any = 1'b1;
+      end
+    end
+  end
+
+  // Lowest device of the intersection
+  assign lowest   = common & (~common + 1'b1);
+
+  // In normal mode an empty intersection fails the check, because no single
+  // device explains every codeword. An uncorrectable codeword alone, with no
+  // codeword naming a device, fails only itself.
+  assign mismatch = !s2_erase_r && named_any && (common == '0);
+
+  always_comb begin
+    for (int j = 0; j < CODEWORDS; j++) begin
+      if (s2_erase_r) begin
+        active_fix[j] = s2_fix_r[j] && checked[j];
+        apply[j]      = active_fix[j] || s2_poison_r[j];
+        apply_at[j]   = s2_where_r[j];
+      end else begin
+        active_fix[j] = !mismatch && named_any && checked[j] && erred[j];
+        apply[j]      = active_fix[j];
+        apply_at[j]   = lowest;
+      end
+      hole_poisoned[j] = active_fix[j] && hole_checked[j]
+                      && ((s2_where_poisoned_r[j] & lowest) != '0);
+    end
+  end
 
   always_comb begin
     named = '0;
     for (int j = 0; j < CODEWORDS; j++) begin
       if (active_fix[j]) begin
-        named |= s2_where_r[j];
+        named |= apply_at[j];
       end
     end
   end
-
-  // In normal mode an uncorrectable codeword makes every correction suspect,
-  // because a single device cannot produce it
-  assign stray    = (~(s2_clean_r | s2_poison_r | s2_fix_r) & ~s2_ignore_r) != '0;
-  assign mismatch = ((named & (named - 1'b1)) != '0) || (!s2_erase_r && stray && named != '0);
 
   always_comb begin
     named_index = '0;
@@ -218,28 +277,28 @@ module mcc_chipkill
   end
 
   // Verdict per codeword. An ignored codeword is good only when clean or
-  // poisoned. After a device mismatch every other codeword is reported
+  // poisoned. After a failed check every other codeword is reported
   // uncorrectable, clean ones included, and nothing is corrected.
   always_comb begin
     for (int j = 0; j < CODEWORDS; j++) begin
       if (s2_ignore_r[j]) begin
-        cw_uncorr[j] = !(s2_clean_r[j] || s2_poison_r[j]);
+        cw_uncorr[j] = erred[j];
       end else if (mismatch) begin
         cw_uncorr[j] = !s2_poison_r[j];
       end else begin
-        cw_uncorr[j] = !(s2_clean_r[j] || s2_poison_r[j] || s2_fix_r[j]);
+        cw_uncorr[j] = erred[j] && !active_fix[j];
       end
-      apply[j] = !mismatch && (active_fix[j] || s2_poison_r[j]);
     end
   end
 
-  // Correction adds S0 at the located symbol; check symbols are not forwarded
+  // Correction adds S0 at the named symbol; check symbols are not forwarded.
+  // A hole is corrected like a live codeword, though its data is not used.
   always_comb begin
     for (int j = 0; j < CODEWORDS; j++) begin
       ck_word_t word;
       word = ck_extract(s2_data_r, s2_user_r, j);
       for (int k = 0; k < DATA_DEVICES; k++) begin
-        if (apply[j] && s2_where_r[j][k]) begin
+        if (apply[j] && apply_at[j][k]) begin
           word[k] ^= s2_s0_r[j];
         end
       end
@@ -251,7 +310,7 @@ module mcc_chipkill
   // out the ignore mask and clean codewords failed only by a mismatch
   logic [CODEWORDS-1:0] reported;
 
-  assign reported = (cw_uncorr & ~s2_ignore_r & ~s2_clean_r) | (mismatch ? '0 : active_fix);
+  assign reported = (cw_uncorr & checked & ~s2_clean_r) | active_fix;
 
   always_comb begin
     first_syndrome = '0;
@@ -284,9 +343,9 @@ module mcc_chipkill
     if (s2_valid_r) begin
       s3_data_r      <= fixed_data;
       s3_uncorr_r    <= cw_uncorr;
-      s3_poisoned_r  <= s2_poison_r;
-      s3_corrected_r <= !mismatch && (active_fix != '0);
-      s3_device_r    <= mismatch ? '0 : named_index;
+      s3_poisoned_r  <= s2_poison_r | hole_poisoned;
+      s3_corrected_r <= active_fix != '0;
+      s3_device_r    <= named_index;
       s3_syndrome_r  <= first_syndrome;
       s3_subch_r     <= s2_subch_r;
       s3_rank_r      <= s2_rank_r;
@@ -352,8 +411,7 @@ module mcc_chipkill
         end
       end
     end
-    if (count_en && (failed_nxt & ~failed_r) != '0
-        && !erase_r[{s3_subch_r, s3_rank_r}]) begin
+    if (count_en && (failed_nxt & ~failed_r) != '0 && !erase_r[{s3_subch_r, s3_rank_r}]) begin
       erase_nxt[{s3_subch_r, s3_rank_r}]     = 1'b1;
       erase_dev_nxt[{s3_subch_r, s3_rank_r}] = s3_device_r;
     end
@@ -384,7 +442,8 @@ module mcc_chipkill
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // A codeword left good must be a codeword one symbol from what was read
+  // A codeword left good must be a codeword one symbol from what was read,
+  // and a hole corrected as poisoned a poisoned codeword
   logic s2_words_ok;
 
   always_comb begin
@@ -396,17 +455,26 @@ module mcc_chipkill
       word = ck_extract(s2_data_r, s2_user_r, j);
       if (apply[j]) begin
         for (int k = 0; k < DEVICES; k++) begin
-          if (s2_where_r[j][k]) begin
+          if (apply_at[j][k]) begin
             word[k] ^= s2_s0_r[j];
           end
         end
       end
       s0 = ck_s0(word);
       s1 = ck_s1(word);
-      if (!cw_uncorr[j] && !s2_poison_r[j] && (s0 != '0 || s1 != '0)) begin
+      if (!cw_uncorr[j] && !s2_poison_r[j] && !hole_poisoned[j] && (s0 != '0 || s1 != '0)) begin
+        s2_words_ok = 1'b0;
+      end
+      if (hole_poisoned[j] && (s0 != '0 || s1 != POISON_S1)) begin
         s2_words_ok = 1'b0;
       end
       if ($countones(s2_where_r[j]) > 1) begin
+        s2_words_ok = 1'b0;
+      end
+      if ($countones(s2_where_poisoned_r[j]) > 1) begin
+        s2_words_ok = 1'b0;
+      end
+      if ((s2_where_r[j] & s2_where_poisoned_r[j]) != '0) begin
         s2_words_ok = 1'b0;
       end
     end
@@ -414,6 +482,46 @@ module mcc_chipkill
 
   a_corrected_is_codeword :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> s2_words_ok);
+
+  // Device check on sets. Every corrected codeword holds the named device in
+  // its set, a live one names it alone, and only a hole is corrected as
+  // poisoned.
+  logic s2_sets_ok;
+
+  always_comb begin
+    s2_sets_ok = $onehot0(named);
+    for (int j = 0; j < CODEWORDS; j++) begin
+      if (active_fix[j] && (allowed[j] & named) == '0) begin
+        s2_sets_ok = 1'b0;
+      end
+      if (active_fix[j] && !hole_checked[j] && s2_where_r[j] != named) begin
+        s2_sets_ok = 1'b0;
+      end
+      if (hole_poisoned[j] && !hole_checked[j]) begin
+        s2_sets_ok = 1'b0;
+      end
+    end
+  end
+
+  a_device_sets :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> s2_sets_ok);
+
+  // An empty intersection corrects nothing and fails every checked codeword
+  // that is not poisoned
+  a_empty_set_uncorrectable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r && mismatch |-> active_fix == '0 && (cw_uncorr | s2_poison_r | s2_ignore_r) == '1);
+
+  // Normal mode: a correction names the lowest device consistent with every
+  // checked codeword
+  a_lowest_common :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r && !s2_erase_r && active_fix != '0 |-> named == lowest && (common & named) != '0);
+
+  // Holes never widen erasure mode
+  a_erase_no_hole_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r && s2_erase_r |-> hole_poisoned == '0 && s2_where_poisoned_r == '0);
 
   a_device_range :
   assert property (

@@ -13,19 +13,22 @@ module mcc_ck_locate
     output logic                 o_clean,
     output logic                 o_poison,
     output logic                 o_fix,
-    output logic [  DEVICES-1:0] o_where
+    output logic [  DEVICES-1:0] o_where,
+    output logic [  DEVICES-1:0] o_where_poisoned
 );
 
   gf_t  [DEVICES-1:0] scaled;
   logic [DEVICES-1:0] match;
+  logic [DEVICES-1:0] match_poisoned;
   logic               s0_zero;
   gf_t                residue;
 
   // S0 times every locator; a single error at k gives S1 = S0 X_k
   always_comb begin
     for (int k = 0; k < DEVICES; k++) begin
-      scaled[k] = gf_apply(i_s0, CK_LOCATOR_M[k]);
-      match[k]  = (scaled[k] == i_s1);
+      scaled[k]         = gf_apply(i_s0, CK_LOCATOR_M[k]);
+      match[k]          = (scaled[k] == i_s1);
+      match_poisoned[k] = (scaled[k] == (i_s1 ^ POISON_S1));
     end
   end
 
@@ -42,8 +45,10 @@ module mcc_ck_locate
     end
   end
 
+  // A poisoned codeword with an error e at k gives S0 = e, S1 = P + e X_k
   always_comb begin
-    o_where = '0;
+    o_where          = '0;
+    o_where_poisoned = '0;
     if (i_erase) begin
       o_poison = (residue == POISON_S1);
       o_fix    = !s0_zero && (residue == '0);
@@ -51,9 +56,10 @@ module mcc_ck_locate
         o_where[k] = (i_erase_dev == DEV_IDX_W'(k)) && (o_fix || o_poison);
       end
     end else begin
-      o_poison = s0_zero && (i_s1 == POISON_S1);
-      o_fix    = !s0_zero && (match != '0);
-      o_where  = s0_zero ? '0 : match;
+      o_poison         = s0_zero && (i_s1 == POISON_S1);
+      o_fix            = !s0_zero && (match != '0);
+      o_where          = s0_zero ? '0 : match;
+      o_where_poisoned = s0_zero ? '0 : match_poisoned;
     end
   end
 

@@ -15,6 +15,7 @@ module mcc_ma_resp
   input  ds_tag_t                       i_issue_tag,
   input  logic [BURST_ADDR_W-1:0]       i_issue_burst,
   input  logic [GRANULES-1:0]           i_issue_ignore,
+  input  logic [GRANULES-1:0]           i_issue_hole,
 
   // Downstream read data and write responses
   input  logic                          i_rvalid,
@@ -51,13 +52,14 @@ module mcc_ma_resp
   localparam int SEQ_W   = $clog2(SEQS);
   localparam int IDS     = 1 << DS_ID_W;
   localparam int BSIDE_W = $bits(ds_tag_t) + BURST_ADDR_W;
-  localparam int SIDE_W  = BSIDE_W + GRANULES;
+  localparam int SIDE_W  = BSIDE_W + 2 * GRANULES;
   localparam int META_W  = 1 + SEQ_W + DS_ID_W;
 
   typedef struct packed {
     ds_tag_t                 tag;
     logic [BURST_ADDR_W-1:0] burst;
     logic [GRANULES-1:0]     ignore;
+    logic [GRANULES-1:0]     hole;
   } side_t;
 
   typedef struct packed {
@@ -76,8 +78,8 @@ module mcc_ma_resp
   // ==========================================================================
 
   // The side data sit in two RAM copies so that R and B look-ups never
-  // compete. The decoder takes the rank, subchannel and ignore mask of a
-  // read from the RAM output, with the burst in its first stage.
+  // compete. The decoder takes the rank, subchannel, ignore and hole masks
+  // of a read from the RAM output, with the burst in its first stage.
   side_t                   side_wdata;
   side_t                   side_r_rdata;
   bside_t                  side_b_wdata;
@@ -89,6 +91,7 @@ module mcc_ma_resp
   assign side_wdata.tag    = i_issue_tag;
   assign side_wdata.burst  = i_issue_burst;
   assign side_wdata.ignore = i_issue_ignore;
+  assign side_wdata.hole   = i_issue_hole;
   assign side_b_wdata.tag   = i_issue_tag;
   assign side_b_wdata.burst = i_issue_burst;
 
@@ -163,6 +166,7 @@ module mcc_ma_resp
     .i_s1_subch      (side_r_rdata.burst[MAP_SUBCH_BIT-6]),
     .i_s1_rank       (side_r_rdata.burst[MAP_RANK_BIT-6]),
     .i_s1_ignore     (side_r_rdata.ignore),
+    .i_s1_hole       (side_r_rdata.hole),
     .i_meta          (ck_in_meta),
     .o_valid         (ck_valid),
     .o_data          (ck_data),
@@ -183,7 +187,10 @@ module mcc_ma_resp
   side_t [SEQS-1:0]         seq_side_r;
   logic                     fill_r;
   logic [SEQ_W-1:0]         fill_seq_r;
+  // Its hole mask is not read here; synthesis drops those bits
+  /* verilator lint_off UNUSEDSIGNAL */
   side_t                    ck_side;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -563,6 +563,7 @@ module mcc_mem_arbiter
     .i_issue_tag     (issue_req.tag),
     .i_issue_burst   (issue_req.burst),
     .i_issue_ignore  (issue_req.ignore),
+    .i_issue_hole    (issue_req.hole),
     .i_rvalid        (i_rvalid),
     .o_rready        (o_rready),
     .i_rid           (i_rid),

@@ -287,6 +287,7 @@ package mcc_pkg;
     logic [SLOT_W-1:0]       slot;
     logic [BURST_ADDR_W-1:0] burst;
     logic [GRANULES-1:0]     ignore;      // poisoned granules, outside the device check
+    logic [GRANULES-1:0]     hole;        // granules outside live lines
     logic [AGE_W-1:0]        age;
   } line_read_t;
 
@@ -318,6 +319,7 @@ package mcc_pkg;
     logic                    background;
     logic [AGE_W-1:0]        age;
     logic [GRANULES-1:0]     ignore;      // reads: codewords left out of the device check
+    logic [GRANULES-1:0]     hole;        // reads: codewords outside live lines
     logic [GRANULES-1:0]     poison;      // writes: codewords to poison
   } ds_req_t;
 

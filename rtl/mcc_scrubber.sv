@@ -59,6 +59,7 @@ module mcc_scrubber
   logic [SEG_W-1:0]               seg_r;
   logic [CHUNKS_PER_SEG-1:0][CHUNK_W-1:0] chunk_r;
   logic [BURSTS_PER_SEG-1:0]      live_r;
+  logic [BURSTS_PER_SEG-1:0][GRANULES-1:0] gran_live_r;
   logic [BURST_IDX_W-1:0]         burst_idx_r;
   logic [23:0]                    timer_r;
   logic                           slot_due;
@@ -99,6 +100,22 @@ module mcc_scrubber
     end
   end
 
+  // Granules of live lines in every burst, for the decoder's hole mask
+  logic [BURSTS_PER_SEG-1:0][GRANULES-1:0] rsp_gran_live;
+
+  always_comb begin
+    rsp_gran_live = '0;
+    for (int l = 0; l < LINES_PER_SEG; l++) begin
+      for (int g = 0; g < GRANULES; g++) begin
+        if (rsp_desc.code[l] != 3'd0 && GRAN_W'(g) >= GRAN_W'(rsp_desc.offset[l][2:0])
+            && GRAN_W'(g) < GRAN_W'(rsp_desc.offset[l][2:0])
+                            + enc_granules(enc_e'(rsp_desc.code[l]))) begin
+          rsp_gran_live[rsp_desc.offset[l][OFFSET_W-1:3]][g] = 1'b1;
+        end
+      end
+    end
+  end
+
   logic [BURSTS_PER_SEG-1:0] next_live;
   logic [BURST_IDX_W-1:0]    next_idx;
 
@@ -128,6 +145,7 @@ module mcc_scrubber
   logic                 take;
   logic [AGE_W-1:0]     age_r;
   logic [BURST_ADDR_W-1:0] req_burst_r;
+  logic [GRANULES-1:0]  req_hole_r;
 
   assign take = offer_r && i_ds_ready;
 
@@ -177,6 +195,7 @@ module mcc_scrubber
             // An unreadable descriptor leaves its bursts unscrubbed this pass
             live_r         <= (rsp_uncorr || i_rsp.bus_error) ? '0 : rsp_live;
             chunk_r        <= rsp_desc.chunk;
+            gran_live_r    <= rsp_gran_live;
             report_fix_r   <= rsp_fixable;
             report_err_r   <= rsp_uncorr && !i_rsp.bus_error;
             report_op_r    <= OP_DESC_FIX;
@@ -234,6 +253,7 @@ module mcc_scrubber
     o_ds_req.background = 1'b1;
     o_ds_req.age        = age_r;
     o_ds_req.burst      = req_burst_r;
+    o_ds_req.hole       = req_hole_r;
     if (state_r == ST_DESC) begin
       o_ds_req.tag.index = INDEX_DESC;
     end else begin
@@ -256,6 +276,7 @@ module mcc_scrubber
       age_r       <= i_now;
       req_burst_r <= (state_r == ST_DESC) ? i_cfg.desc_base + BURST_ADDR_W'(seg_r)
                                           : {chunk_r[next_idx[4:3]], next_idx[2:0]};
+      req_hole_r  <= (state_r == ST_DESC) ? '0 : ~gran_live_r[next_idx];
     end
   end
 
@@ -287,7 +308,11 @@ module mcc_scrubber
 
 `ifndef SYNTHESIS
   a_ds_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_ds_valid && !i_ds_ready) |=> o_ds_valid && $stable(o_ds_req.burst) && $stable(o_ds_req.tag));
+    (o_ds_valid && !i_ds_ready) |=> o_ds_valid && $stable(o_ds_req.burst) && $stable(o_ds_req.tag)
+                                    && $stable(o_ds_req.hole));
+
+  a_desc_no_hole : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ds_valid && o_ds_req.tag.index == INDEX_DESC |-> o_ds_req.hole == '0);
 
   a_bg_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_bg_valid && !i_bg_ready) |=> o_bg_valid && $stable(o_bg_req.op) && $stable(o_bg_req.seg));

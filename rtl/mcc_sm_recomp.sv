@@ -252,6 +252,7 @@ module mcc_sm_recomp
   logic [GRANULES-1:0]      bad_r [BURSTS];
   logic [BIDX_W-1:0]        rd_pick;
   logic [GRANULES-1:0]      rd_ignore;
+  logic [GRANULES-1:0]      rd_hole;
   logic                     rd_rsp;
   logic                     wr_rsp;
   logic [BIDX_W-1:0]        rsp_burst;
@@ -265,11 +266,16 @@ module mcc_sm_recomp
     end
   end
 
+  // Poisoned lines leave the device check; granules of no live line are holes
   always_comb begin
     rd_ignore = '0;
+    rd_hole   = '1;
     for (int l = 0; l < LINES_PER_SEG; l++) begin
-      if (live_line[l] && desc_r.poison[l] && desc_r.offset[l][7:3] == rd_pick) begin
-        rd_ignore |= gran_range(desc_r.offset[l][2:0], enc_granules(enc_e'(desc_r.code[l])));
+      if (live_line[l] && desc_r.offset[l][7:3] == rd_pick) begin
+        rd_hole &= ~gran_range(desc_r.offset[l][2:0], enc_granules(enc_e'(desc_r.code[l])));
+        if (desc_r.poison[l]) begin
+          rd_ignore |= gran_range(desc_r.offset[l][2:0], enc_granules(enc_e'(desc_r.code[l])));
+        end
       end
     end
   end
@@ -771,6 +777,7 @@ module mcc_sm_recomp
       ds_req_r.background <= !i_demand;
       ds_req_r.age        <= i_demand ? i_demand_age : age_r;
       ds_req_r.ignore     <= rd_ignore;
+      ds_req_r.hole       <= rd_hole;
     end else if (emit) begin
       ds_req_r            <= '0;
       ds_req_r.write      <= 1'b1;

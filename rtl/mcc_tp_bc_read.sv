@@ -20,10 +20,11 @@ module mcc_tp_bc_read
     input logic [      SLOT_W-1:0] i_bop_slot,
     input logic [       AGE_W-1:0] i_bop_age,
 
-    // Read result taken last cycle and its ignore mask
+    // Read result taken last cycle and its ignore and hole masks
     input logic                i_arr_read,
     input logic [   ENT_W-1:0] i_arr_entry,
     input logic [GRANULES-1:0] i_read_ignore,
+    input logic [GRANULES-1:0] i_read_hole,
 
     // Entry table
     input logic [ENTRIES-1:0]                   i_hold,
@@ -33,6 +34,7 @@ module mcc_tp_bc_read
     input logic [ENTRIES-1:0][BURST_ADDR_W-1:0] i_burst,
     input logic [ENTRIES-1:0][       AGE_W-1:0] i_age,
     input logic [ENTRIES-1:0][    GRANULES-1:0] i_ignore,
+    input logic [ENTRIES-1:0][    GRANULES-1:0] i_hole,
 
     // Issue marks for the entry table
     output logic             o_issue,
@@ -122,21 +124,25 @@ module mcc_tp_bc_read
   logic    [BURST_ADDR_W-1:0] ds_burst;
   logic    [       AGE_W-1:0] ds_age;
   logic    [    GRANULES-1:0] ds_ignore;
+  logic    [    GRANULES-1:0] ds_hole;
 
-  // A read that arrived in the last cycle has its ignore mask only now
+  // A read that arrived in the last cycle has its masks only now
   always_comb begin
     ds_burst  = '0;
     ds_age    = '0;
     ds_ignore = '0;
+    ds_hole   = '0;
     for (int e = 0; e < TRACKERS; e++) begin
       if (ds_idx == ENT_W'(e)) begin
         ds_burst  = i_burst[e];
         ds_age    = i_age[e];
         ds_ignore = i_ignore[e];
+        ds_hole   = i_hole[e];
       end
     end
     if (i_arr_read && i_arr_entry == ds_idx) begin
       ds_ignore = i_read_ignore;
+      ds_hole   = i_read_hole;
     end
   end
 
@@ -150,6 +156,7 @@ module mcc_tp_bc_read
       ds_req_nxt.tag.index = TAG_IDX_W'(ds_idx);
       ds_req_nxt.age       = ds_age;
       ds_req_nxt.ignore    = ds_ignore;
+      ds_req_nxt.hole      = ds_hole;
     end else begin
       ds_req_nxt.burst     = i_bop_burst;
       ds_req_nxt.tag.index = TAG_IDX_W'(i_bop_slot);
@@ -169,12 +176,13 @@ module mcc_tp_bc_read
     end
   end
 
-  // A read granted at arrival takes its ignore mask in the cycle after
+  // A read granted at arrival takes its masks in the cycle after
   always_ff @(posedge i_clk) begin
     if (ds_load) begin
       ds_req_r <= ds_req_nxt;
     end else if (ds_fast_r) begin
       ds_req_r.ignore <= i_read_ignore;
+      ds_req_r.hole   <= i_read_hole;
     end
   end
 
@@ -182,6 +190,7 @@ module mcc_tp_bc_read
     o_ds_req = ds_req_r;
     if (ds_fast_r) begin
       o_ds_req.ignore = i_read_ignore;
+      o_ds_req.hole   = i_read_hole;
     end
   end
 
@@ -210,6 +219,9 @@ module mcc_tp_bc_read
   a_ds_ignore_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ds_valid && !ds_fast_r |-> o_ds_req.ignore == i_ignore[ENT_W'(o_ds_req.tag.index)]);
+  a_ds_hole_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ds_valid && !ds_fast_r |-> o_ds_req.hole == i_hole[ENT_W'(o_ds_req.tag.index)]);
 `endif
 
 endmodule

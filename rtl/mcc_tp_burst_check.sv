@@ -77,6 +77,7 @@ module mcc_tp_burst_check
   logic [ENTRIES-1:0]                   sent_r;
   logic [ENTRIES-1:0][BURST_ADDR_W-1:0] burst_r;
   logic [ENTRIES-1:0][    GRANULES-1:0] ignore_r;
+  logic [ENTRIES-1:0][    GRANULES-1:0] hole_r;
   logic [ENTRIES-1:0][       AGE_W-1:0] age_r;
 
   logic [ENTRIES-1:0]                   blocked;
@@ -218,6 +219,12 @@ module mcc_tp_burst_check
 
   assign read_ignore = arr_beside_r ? ~arr_own_r : (bop_mask_r.poison | arr_widen_r);
 
+  // Read hole mask: granules outside the read's own line and the other live
+  // lines. The decoder leaves a granule in both masks out of the check.
+  logic [GRANULES-1:0] read_hole;
+
+  assign read_hole = ~(bop_mask_r.live | arr_own_r);
+
   mcc_tp_bc_open #(
       .TRACKERS(TRACKERS)
   ) u_open (
@@ -292,6 +299,7 @@ module mcc_tp_burst_check
       end
       if (arr_read_r && arr_entry_r == ENT_W'(e)) begin
         ignore_r[e] <= read_ignore;
+        hole_r[e]   <= read_hole;
       end
     end
   end
@@ -312,6 +320,7 @@ module mcc_tp_burst_check
       .i_arr_read     (arr_read_r),
       .i_arr_entry    (arr_entry_r),
       .i_read_ignore  (read_ignore),
+      .i_read_hole    (read_hole),
       .i_hold         (hold_r),
       .i_granted      (granted),
       .i_writer       (writer_r),
@@ -319,6 +328,7 @@ module mcc_tp_burst_check
       .i_burst        (burst_r),
       .i_age          (age_r),
       .i_ignore       (ignore_r),
+      .i_hole         (hole_r),
       .o_issue        (ds_issue),
       .o_issue_idx    (ds_issue_idx),
       .o_issue_arrival(ds_issue_arrival),

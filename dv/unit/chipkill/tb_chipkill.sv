@@ -116,6 +116,7 @@ module tb_chipkill;
       .i_s1_subch     (s1_subch),
       .i_s1_rank      (s1_rank),
       .i_s1_ignore    (s1_ignore),
+      .i_s1_hole      ('0),
       .i_meta         (in_meta),
       .o_valid        (out_valid),
       .o_data         (out_data),
