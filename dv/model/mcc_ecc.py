@@ -147,44 +147,99 @@ def decode_codeword(symbols, failed_device=None):
     return CORRECTED, position, fixed
 
 
-def decode_burst(data, user, failed_device=None, ignore_mask=0):
-    corrected, statuses = decode_burst_cached(data, user, failed_device, ignore_mask)
+def decode_burst(data, user, failed_device=None, ignore_mask=0, hole_mask=0):
+    corrected, statuses, _, _ = decode_burst_cached(data, user, failed_device, ignore_mask,
+                                                    hole_mask)
     return corrected, list(statuses)
+
+
+def burst_correction(data, user, failed_device=None, ignore_mask=0, hole_mask=0):
+    """(device, codeword) of a corrected burst: the device corrected and the
+    lowest codeword outside the ignore mask that was corrected, or (None, None)."""
+    return decode_burst_cached(data, user, failed_device, ignore_mask, hole_mask)[2:]
+
+
+def poisoned_device(symbols):
+    """Device whose error on a poisoned codeword gives these syndromes, or None."""
+    s0, s1 = syndromes(symbols)
+    if s0 == 0 or s1 == POISON_P:
+        return None
+    power = LOG[gf_div(s1 ^ POISON_P, s0)] % 255
+    position = 9 - power
+    return position if 0 <= position <= 9 else None
 
 
 # The model decodes the same stored bursts many times over
 @functools.lru_cache(maxsize=1 << 16)
-def decode_burst_cached(data, user, failed_device, ignore_mask):
-    """Decode a burst: corrected data and per-codeword status.
+def decode_burst_cached(data, user, failed_device, ignore_mask, hole_mask):
+    """Decode a burst: corrected data, per-codeword status, device and codeword.
 
-    The device check fails when the corrections name more than one device or,
-    in normal mode, when a correction meets an uncorrectable codeword. Then
+    Erasure mode corrects the failed device in every codeword, and the device
+    check fails when the corrections name more than one device. In normal
+    mode every codeword outside ignore_mask is consistent with a set of
+    devices: a clean or poisoned codeword with all of them, a corrected one
+    with the device it names, and one in hole_mask with errors also with the
+    device whose error on a poisoned codeword it shows. The check fails when
+    some codeword names a device and the sets have no device in common. Then
     nothing is corrected and every codeword that is not poisoned reads
-    uncorrectable. Codewords in ignore_mask keep their own result and take no
-    part in the check.
+    uncorrectable. Otherwise every codeword with errors is corrected on the
+    lowest common device, and a hole corrected to a poisoned codeword reads
+    poisoned. Codewords in ignore_mask keep their own result and take no part
+    in the check.
     """
     statuses = []
-    devices = set()
-    corrected = data
+    own = []
     for codeword in range(CODEWORDS):
-        status, device, fixed = decode_codeword(codeword_symbols(data, user, codeword),
-                                                failed_device)
-        statuses.append(status)
-        if status == CORRECTED:
-            if not (ignore_mask >> codeword) & 1 and failed_device is None:
-                devices.add(device)
-            if device < 8:
-                for beat, shift in ((2 * codeword, 0), (2 * codeword + 1, 4)):
-                    bit = 32 * beat + 4 * device
-                    corrected &= ~(0xF << bit)
-                    corrected |= ((fixed[device] >> shift) & 0xF) << bit
-    stray = any(status == UNCORRECTABLE and not (ignore_mask >> cw) & 1
-                for cw, status in enumerate(statuses))
-    if len(devices) > 1 or (failed_device is None and stray and devices):
-        statuses = [status if (ignore_mask >> cw) & 1 or status == POISONED
-                    else UNCORRECTABLE for cw, status in enumerate(statuses)]
-        corrected = data
-    return corrected, tuple(statuses)
+        own.append(decode_codeword(codeword_symbols(data, user, codeword), failed_device))
+        statuses.append(own[-1][0])
+    checked = [not (ignore_mask >> cw) & 1 for cw in range(CODEWORDS)]
+    if failed_device is not None:
+        devices = {failed_device for cw in range(CODEWORDS)
+                   if checked[cw] and statuses[cw] == CORRECTED}
+        fixes = {cw: failed_device for cw in range(CODEWORDS) if statuses[cw] == CORRECTED}
+        failed = False
+    else:
+        common = set(range(DEVICES))
+        named = False
+        for codeword in range(CODEWORDS):
+            if not checked[codeword] or statuses[codeword] in (CLEAN, POISONED):
+                continue
+            allowed = set()
+            if statuses[codeword] == CORRECTED:
+                allowed.add(own[codeword][1])
+            if (hole_mask >> codeword) & 1:
+                poisoned = poisoned_device(codeword_symbols(data, user, codeword))
+                if poisoned is not None:
+                    allowed.add(poisoned)
+            named = named or bool(allowed)
+            common &= allowed
+        failed = named and not common
+        devices = {min(common)} if named and common else set()
+        fixes = {}
+        for codeword in range(CODEWORDS):
+            if not checked[codeword]:
+                if statuses[codeword] == CORRECTED:
+                    fixes[codeword] = own[codeword][1]
+                continue
+            if devices and statuses[codeword] not in (CLEAN, POISONED):
+                fixes[codeword] = min(common)
+                if own[codeword][0] != CORRECTED or own[codeword][1] != min(common):
+                    statuses[codeword] = POISONED
+                else:
+                    statuses[codeword] = CORRECTED
+    if failed:
+        statuses = [status if not checked[cw] or status == POISONED else UNCORRECTABLE
+                    for cw, status in enumerate(statuses)]
+        return data, tuple(statuses), None, None
+    corrected = data
+    for codeword, device in fixes.items():
+        if device >= 8:
+            continue
+        s0 = syndromes(codeword_symbols(data, user, codeword))[0]
+        for beat, shift in ((2 * codeword, 0), (2 * codeword + 1, 4)):
+            corrected ^= ((s0 >> shift) & 0xF) << (32 * beat + 4 * device)
+    first = min((cw for cw in fixes if checked[cw]), default=None)
+    return corrected, tuple(statuses), (devices.pop() if devices else None), first
 
 
 def apply_device_error(data, user, device, pattern):
@@ -278,6 +333,21 @@ def device_check_test(rng):
         two = symbol_error(*faulty, 7, other, int(rng.integers(1, 256)))
         expect("two devices", decode_burst(*two),
                [UNCORRECTABLE] * 6 + [POISONED, UNCORRECTABLE], two[0])
+
+        # a poisoned hole with the device's error joins the device check
+        whole = 0
+        for codeword in range(CODEWORDS):
+            whole |= int(rng.integers(1, 256)) << (8 * codeword)
+        holed = apply_device_error(data, user, device, whole)
+        statuses = [CORRECTED] * 6 + [POISONED, CORRECTED]
+        expect("poisoned hole", decode_burst(*holed, hole_mask=1 << 6), statuses,
+               data if device < 8 else holed[0])
+        if burst_correction(*holed, hole_mask=1 << 6) != (device, 0):
+            print("device check, poisoned hole: wrong device or codeword reported")
+            failures += 1
+        if UNCORRECTABLE not in decode_burst(*holed)[1]:
+            print("device check, poisoned hole outside the hole mask was not detected")
+            failures += 1
 
         # erasure mode corrects the failed device beside an uncorrectable codeword
         erased = apply_device_error(data, user, device, pattern | 0xA5 << 40)

@@ -643,28 +643,21 @@ class Model:
             erased = self.failed_device(place, cycle)
             data, user = self.dram_at(burst, cycle)
             ignore = self.ignore_mask(burst, cycle)
-            statuses = mcc_ecc.decode_burst(data ^ flip_data, user ^ flip_user, erased, ignore)[1]
+            hole = self.hole_mask(burst, cycle)
+            statuses = mcc_ecc.decode_burst(data ^ flip_data, user ^ flip_user, erased, ignore,
+                                            hole)[1]
             outside = [status for cw, status in enumerate(statuses) if not (ignore >> cw) & 1]
-            if mcc_ecc.CORRECTED not in outside or mcc_ecc.UNCORRECTABLE in outside:
+            device, first = mcc_ecc.burst_correction(data ^ flip_data, user ^ flip_user, erased,
+                                                     ignore, hole)
+            if device is None or mcc_ecc.UNCORRECTABLE in outside:
                 continue
-            device = erased
-            if device is None:
-                for codeword in range(8):
-                    if (ignore >> codeword) & 1:
-                        continue
-                    symbols = mcc_ecc.codeword_symbols(data ^ flip_data, user ^ flip_user, codeword)
-                    status, named, _ = mcc_ecc.decode_codeword(symbols)
-                    if status == mcc_ecc.CORRECTED:
-                        device = named
-                        break
             counts[place + device] += 1
             limit = self.limit_at(cycle)
             if limit and counts[place + device] >= limit and place + device not in self.failed_at:
                 self.failed_at[place + device] = cycle
                 self.failures.append((cycle, place + device, burst,
-                                      self.first_syndromes(data ^ flip_data, user ^ flip_user,
-                                                           statuses, ignore,
-                                                           (mcc_ecc.CORRECTED,))))
+                                      self.codeword_syndromes(data ^ flip_data,
+                                                              user ^ flip_user, first)))
 
     def limit_at(self, cycle):
         limit = 256
@@ -768,14 +761,15 @@ class Model:
                 continue
             data, user = self.dram_at(burst, cycle)
             erased = self.failed_device(subch * 20 + rank * 10, cycle)
-            corrected, statuses = mcc_ecc.decode_burst(data ^ flip_data, user ^ flip_user, erased,
-                                                       ignore)
-            mine = statuses[gran:gran + size]
-            if any(status in (mcc_ecc.UNCORRECTABLE, mcc_ecc.POISONED) for status in mine):
-                results.append((SLVERR, None, bool(flip_data or flip_user)))
-                continue
-            line = mcc_line.extract(corrected.to_bytes(64, "little"), gran, code)
-            results.append((OKAY, line, bool(flip_data or flip_user)))
+            for hole in sorted(self.hole_masks(burst, cycle)):
+                corrected, statuses = mcc_ecc.decode_burst(data ^ flip_data, user ^ flip_user,
+                                                           erased, ignore, hole)
+                mine = statuses[gran:gran + size]
+                if any(status in (mcc_ecc.UNCORRECTABLE, mcc_ecc.POISONED) for status in mine):
+                    results.append((SLVERR, None, bool(flip_data or flip_user)))
+                    continue
+                line = mcc_line.extract(corrected.to_bytes(64, "little"), gran, code)
+                results.append((OKAY, line, bool(flip_data or flip_user)))
         return results
 
     # ------------------------------------------------------------------------
@@ -1512,6 +1506,40 @@ class Model:
         masks = self.ignore_masks(burst, cycle, own_lines=False)
         return max(masks) if len(masks) == 1 else min(masks)
 
+    def hole_masks(self, burst, cycle):
+        """Hole masks a read of the burst may carry: granules outside the live
+        lines at the flushes around it, none for a burst of no segment."""
+        epoch = self.epoch_at(cycle)
+        if epoch is None:
+            return {0}
+        masks = set()
+        before = [flush for flush in self.flushes if epoch.done <= flush <= cycle]
+        after = [flush for flush in self.flushes
+                 if flush > cycle and (epoch.end is None or flush < epoch.end)]
+        for checkpoint in before[-1:] + after[:1]:
+            if (burst >> 3) not in self.stored_table(epoch, checkpoint)[1]:
+                masks.add(0)
+                continue
+            live = 0
+            for span in self.line_spans(epoch, checkpoint).get(burst, []):
+                live |= span
+            masks.add(0xFF & ~live)
+        return masks or {0}
+
+    def hole_mask(self, burst, cycle):
+        """The granules that are holes at every flush around the read."""
+        mask = 0xFF
+        for hole in self.hole_masks(burst, cycle):
+            mask &= hole
+        return mask
+
+    @staticmethod
+    def codeword_syndromes(data, user, codeword):
+        if codeword is None:
+            return None
+        s0, s1 = mcc_ecc.syndromes(mcc_ecc.codeword_symbols(data, user, codeword))
+        return (s0 << 8) | s1
+
     @staticmethod
     def first_syndromes(data, user, statuses, ignore, wanted):
         """{S0, S1} of the lowest codeword outside ignore whose status is wanted."""
@@ -1526,7 +1554,7 @@ class Model:
     # Records the codec must log
     # ------------------------------------------------------------------------
 
-    def codec_record(self, burst, cycle, resp, flip_data, flip_user, ignore):
+    def codec_record(self, burst, cycle, resp, flip_data, flip_user, ignore, hole=0):
         """(kind, dram, device, syndromes) due for one downstream read, or None."""
         if resp != OKAY:
             return (KIND_DS_RESP, burst << 6, 0, frozenset({0}))
@@ -1535,7 +1563,7 @@ class Model:
         user ^= flip_user
         place = (burst & 1) * 20 + ((burst >> 13) & 1) * 10
         erased = self.failed_device(place, cycle)
-        statuses = mcc_ecc.decode_burst(data, user, erased, ignore)[1]
+        statuses = mcc_ecc.decode_burst(data, user, erased, ignore, hole)[1]
         outside = [status for cw, status in enumerate(statuses) if not (ignore >> cw) & 1]
         if mcc_ecc.UNCORRECTABLE in outside:
             # the lowest codeword reported uncorrectable, or the lowest whose own
@@ -1547,18 +1575,9 @@ class Model:
                          self.first_syndromes(data, user, own, ignore,
                                               (mcc_ecc.UNCORRECTABLE, mcc_ecc.CORRECTED))}
             return (KIND_UNCORR, burst << 6, 0, frozenset(syndromes - {None}))
-        if mcc_ecc.CORRECTED in outside:
-            device = erased
-            if device is None:
-                for codeword in range(8):
-                    if (ignore >> codeword) & 1:
-                        continue
-                    status, named, _ = mcc_ecc.decode_codeword(
-                        mcc_ecc.codeword_symbols(data, user, codeword))
-                    if status == mcc_ecc.CORRECTED:
-                        device = named
-                        break
-            syndrome = self.first_syndromes(data, user, statuses, ignore, (mcc_ecc.CORRECTED,))
+        device, first = mcc_ecc.burst_correction(data, user, erased, ignore, hole)
+        if device is not None:
+            syndrome = self.codeword_syndromes(data, user, first)
             return (KIND_CORRECTED, burst << 6, place + device, frozenset({syndrome}))
         return None
 
@@ -1569,8 +1588,9 @@ class Model:
             for cycle, resp, flip_data, flip_user in history:
                 if resp == OKAY and not (flip_data or flip_user) and burst in self.dram:
                     continue
-                options = {self.codec_record(burst, cycle, resp, flip_data, flip_user, mask)
-                           for mask in self.ignore_masks(burst, cycle)}
+                options = {self.codec_record(burst, cycle, resp, flip_data, flip_user, mask, hole)
+                           for mask in self.ignore_masks(burst, cycle)
+                           for hole in self.hole_masks(burst, cycle)}
                 required = None not in options and len({option[0] for option in options}) == 1
                 events.append((cycle, options - {None}, required))
         for burst, history in self.dram.items():
@@ -1604,12 +1624,14 @@ class Model:
                 continue
             data, user = self.dram_at(burst, cycle)
             erased = self.failed_device((burst & 1) * 20 + ((burst >> 13) & 1) * 10, cycle)
-            statuses = mcc_ecc.decode_burst(data ^ flip_data, user ^ flip_user, erased, ignore)[1]
-            mine = statuses[gran:gran + size]
-            if mcc_ecc.UNCORRECTABLE in mine:
-                kinds.add(KIND_UNCORR)
-            elif mcc_ecc.POISONED in mine:
-                kinds.add(KIND_POISON)
+            for hole in self.hole_masks(burst, cycle):
+                statuses = mcc_ecc.decode_burst(data ^ flip_data, user ^ flip_user, erased,
+                                                ignore, hole)[1]
+                mine = statuses[gran:gran + size]
+                if mcc_ecc.UNCORRECTABLE in mine:
+                    kinds.add(KIND_UNCORR)
+                elif mcc_ecc.POISONED in mine:
+                    kinds.add(KIND_POISON)
         return (kinds or {KIND_UNCORR, KIND_POISON, KIND_DS_RESP}), {burst << 6}
 
     def collect_write_errors(self):
