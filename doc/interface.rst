@@ -652,7 +652,11 @@ Besides the codewords, the descriptor marks poisoned lines in its poison mask.
 A read of a marked line returns SLVERR without a DRAM access, and every read of
 a burst leaves the codewords of its marked lines out of the same-device check
 (section 4.9). A single-device error in a burst that holds a poisoned line is
-therefore still corrected. The poison bit of a line is set when the burst
+therefore still corrected. A poisoned line that is zeroed or moved to the tail
+leaves its poisoned codewords behind in a hole of its old burst. Holes stay in
+the device check, and the check accepts a hole that holds a poisoned codeword
+with one device's error (section 4.9), so a single-device error in such a
+burst is corrected too. Nothing is rewritten to clean a hole. The poison bit of a line is set when the burst
 writer writes the line poisoned, and it is cleared when the host writes the
 whole line or the segment is deallocated. A line that is placed again while the
 rewrite still holds its burst keeps its bit clear, because its new placement is
@@ -683,25 +687,88 @@ not 0  S1 / S0 = α^(9-k) for a k in 0 to 9  corrected, cw[k] XOR S0, names devi
 not 0  any other                            uncorrectable
 =====  ===================================  =======================================
 
-Codewords in the read's ignore mask are decoded on their own but left out of
-the device check. The mask holds the granules of lines marked poisoned, or
-every granule outside the read's own line for a read that meets a rewrite of
-its burst or a mark of it made while the read waits (section 4.8). The read of
-a write group holds in its mask the granules that the group writes, the
-granules of lines marked poisoned and every granule outside the live lines of
-the burst, which the group writes zero. An
-ignored codeword is never corrected. It is returned as clean, poisoned or
-uncorrectable, and it adds no DEV_CORR count, no CORRECTED or UNCORRECTABLE record and no interrupt. The device check fails
-when the corrected codewords outside the ignore mask name more than one
-device, or, in normal mode, when at least one of them is corrected and another
-codeword outside the ignore mask is uncorrectable, because one device alone
-cannot cause both. When the check fails, nothing is corrected and every
-codeword outside the ignore mask that is not poisoned is reported
-uncorrectable, clean ones included. Otherwise the burst is corrected on the
-one device named, and an uncorrectable codeword without any correction in the
-burst leaves the clean codewords clean. Each granule is returned to its
-requester as clean, corrected, poisoned or uncorrectable, and the data of an
-uncorrectable or poisoned granule is not used.
+Every read of a burst carries two granule masks. Codewords in its ignore mask
+are decoded on their own but left out of the device check. Codewords in its
+hole mask, the granules of the burst that lie outside every live line, stay in
+the check with a wider rule. A codeword in both masks is ignored. The masks of
+each kind of read are listed in the following table.
+
+======================================  ============================================  ==================================
+Read                                    Ignore mask                                   Hole mask
+======================================  ============================================  ==================================
+Host line read, partial write old line  Granules of marked lines (see below)          Outside the live lines at lookup
+Write group read                        Group's granules, marked lines, outside live  None
+Scrub rewrite read                      Granules of marked lines                      Outside the live lines
+Recompaction read                       Granules of marked lines                      Outside the live lines
+Scrub read of a data burst              None                                          Outside the live lines
+Descriptor, prefetch and stack reads    None                                          None
+======================================  ============================================  ==================================
+
+A host line read that meets a rewrite of its burst, or a mark of it made while
+the read waits, ignores every granule outside its own line (section 4.8), so
+its hole mask has no effect. A write group writes the granules outside the
+live lines as zero and ignores them, so it needs no hole mask. The scrubber
+takes the live lines from the descriptor that it read before the burst, and a
+scrub rewrite and a recompaction take them under ownership of the burst.
+
+An ignored codeword is never corrected. It is returned as clean, poisoned or
+uncorrectable, and it adds no DEV_CORR count, no CORRECTED or UNCORRECTABLE
+record and no interrupt.
+
+In normal mode the device check works on sets of devices. Each codeword
+outside the ignore mask is consistent with the devices listed in the following
+table, where k is the device for which S1 = S0 α^(9-k) and j is the device for
+which S1 + 0xEE = S0 α^(9-j), when such a device exists.
+
+=============================================  ============================
+Codeword outside the ignore mask               Consistent devices
+=============================================  ============================
+Clean or poisoned                              Every device
+Live, with errors                              k
+Hole, with errors                              k and j
+Live or hole with errors, neither k nor j      None
+=============================================  ============================
+
+A hole codeword with errors can be a plain single-symbol error (device k) or a
+poisoned codeword with one device's error (device j), and one codeword is never
+both. The check intersects the sets of every codeword outside the ignore mask.
+It fails when at least one codeword with errors has a consistent device and the
+intersection is empty, because one device alone cannot cause the errors. When
+the check fails, nothing is corrected and every codeword outside the ignore
+mask that is not poisoned is reported uncorrectable, clean ones included.
+Otherwise every codeword with errors outside the ignore mask is corrected on
+the lowest device of the intersection. When a live codeword has errors, that
+is the device it names, because a live codeword is consistent with one device
+alone. When no codeword with errors has a consistent device, nothing is
+corrected, those codewords are reported uncorrectable and the clean codewords
+stay clean.
+
+Each granule is returned to its requester as clean, corrected, poisoned or
+uncorrectable, and the data of an uncorrectable or poisoned granule is not
+used. A hole corrected on device j is returned as poisoned, with the poisoned
+codeword's data, and a hole corrected on device k as corrected. Reads use the
+data of live granules only. A scrub rewrite writes a hole back as it was
+returned, so a poisoned hole stays poisoned and a corrected one is written
+clean.
+
+A corrected burst adds one DEV_CORR count to the device corrected and logs one
+CORRECTED record that names it, also when only holes carry errors. A burst with
+an uncorrectable codeword outside the ignore mask logs one UNCORRECTABLE
+record. The syndrome field of either record holds S0 and S1 of the lowest
+codeword outside the ignore mask that has errors, which is the lowest that was
+corrected or, after a failed check, the lowest that was reported uncorrectable
+with a non-zero syndrome.
+
+The hole rule has two costs. A hole left by a line that was uncorrectable and
+never marked (an earlier two-device fault that no read-modify-write saw) is
+consistent with no device, so a later single-device fault on its burst still
+fails the check for every line of the burst. And a two-device fault in a sparse
+burst is less often detected, because hole codewords admit two devices. In
+bursts with one or two live granules and clean holes, the decoder's own model
+gives the same count of wrong data returned as good as the rule without holes
+(1 and 4 in 100,000 faults), while the share of bursts reported uncorrectable
+falls by under 0.3 percentage points, the rest being returned with the right
+data.
 
 A device is marked failed when its correction count reaches CORR_LIMIT (section
 5.6), and the decoder then works in erasure mode for the subchannel and rank of

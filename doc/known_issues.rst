@@ -17,8 +17,9 @@ measured it. Tests that fail are kept in the suite and listed in
 without failing it. No defect is open (section 3), and ``make pnr`` passes on
 the release RTL. The soak tests added in this release run every unit together
 for up to 72,000 cycles and found no data corruption and no hang on seeds 1 to
-8. Their rows fail on the reference model's limits (section 4), and one of the
-cases they found misses a target (section 2). Sections 4 and 5 list where the checks are weaker than the
+8. Their rows fail on the reference model's limits (section 4). The case they
+found beside a poisoned hole is fixed by the set-based device check
+(Interface specification, section 4.9). Sections 4 and 5 list where the checks are weaker than the
 plan and the weaknesses found by reasoning, so that they are not lost.
 
 2 Missed targets
@@ -62,25 +63,6 @@ does not block the release.
        window, so about 40 cycles pass from a write's slot to its burst read.
        The open group holds one more slot while it waits for the next write.
        Write-buffer room in the descriptor pipeline is the next step.
-   * - Single-device fault beside a poisoned hole (``verif_soak_hole_poison``)
-     - The target is that every single-device fault is corrected. A line
-       written poisoned and later written whole at a larger size moves to the
-       tail and leaves its poisoned codewords in a hole of the old burst. The
-       Interface specification (section 4.9) keeps holes in the device check,
-       so that a two-device fault is found in more codewords. A later
-       single-device fault on that burst also hits the poisoned codeword,
-       which then decodes as uncorrectable beside the corrected codewords, and
-       the device check fails: the other lines of the burst read as SLVERR
-       until the device is marked failed or the burst is written again. The
-       row reproduces it on every seed. The data is never returned wrong.
-       This case was found by the soak tests in this release and no fix has
-       been tried. A write group's read of a burst already leaves every
-       granule outside the live lines out of its device check and writes
-       those granules zero, so the next write group to the burst clears the
-       case. The next step is to give a line read the same ignore mask, from
-       the burst's live granules that the descriptor pipeline already forms
-       for write groups, and to state it in section 4.9 with its cost to the
-       detection of two-device faults in sparse bursts.
    * - Timing at 533 MHz, full size (``make synth``)
      - The full-size synthesis estimate of the release RTL (``make synth``,
        1,071,703 cells) misses the clock by 109 ps. The best figure is a miss
@@ -238,9 +220,9 @@ The following checks are weaker than the plan asks for.
        of each reach the race. If the prefetch read leaves later than the
        sweep's first offset, the tests fail with the race not reached.
    * - Soak tests and the reference model
-     - The six ``verif_soak_*`` rows fail and are listed in
-       ``dv/known_issues.txt``. ``verif_soak_hole_poison`` shows the missed
-       target of section 2. In the four long rows no OKAY read differed from
+     - Five ``verif_soak_*`` rows fail and are listed in
+       ``dv/known_issues.txt``. ``verif_soak_hole_poison`` passes on seeds 1
+       to 4. In the four long rows no OKAY read differed from
        the test's own shadow of the data and no watchdog fired on seeds 1 to
        8, but the reference model cannot follow poison marks once a
        recompaction has run in an epoch, expects zero for a write accepted
@@ -301,6 +283,21 @@ others have no failing test. They are listed so that they are not lost.
 
    * - Item
      - Reason
+   * - Holes of unmarked uncorrectable lines
+     - The device check accepts a hole that holds a poisoned codeword with
+       one device's error (Interface specification, section 4.9). A hole left
+       by a line that was uncorrectable but never marked, after a two-device
+       fault that no read-modify-write saw, is consistent with no device. A
+       later single-device fault on its burst fails the check, and every line
+       of the burst reads SLVERR until the device is marked failed or a write
+       group rewrites the burst. No test covers this case.
+   * - Two-device detection in sparse bursts
+     - A hole codeword with errors is consistent with two devices, so a
+       two-device fault on a burst with few live granules is less often
+       reported uncorrectable. The rate was estimated with the reference
+       model only (numbers in the Interface specification, section 4.9).
+       ``verif_fault_two_device`` and the codec's two-device row run with
+       no hole mask and do not measure it.
    * - Age stamps of long waits
      - Ages are 10 bits. The arbiter orders its candidates by wait, the cycle
        count less the stamp taken as an unsigned number, which is right for

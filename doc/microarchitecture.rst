@@ -506,6 +506,44 @@ non-zero syndrome. A clean codeword reported uncorrectable only because the
 device check failed is passed over, because its syndrome tells nothing. The
 codec keeps the 40 device counters and the failed-device flags.
 
+The device check works on sets of devices (Interface specification, section
+4.9). The locate stage (``mcc_ck_locate``) compares S1 with S0 times each of
+the ten locators, which gives the plain device k, and compares S1 XOR 0xEE with
+the same ten products, which gives the device j of a poisoned codeword with one
+device's error. Both are constant multiplies and equality compares, with no
+division, and the ten products are shared, so the second compare adds ten
+8-bit comparators per codeword and no stage. The hole mask arrives with the
+ignore mask from the arbiter's side table, one cycle after the burst, and is
+registered beside it. The check stage forms each codeword's 10-bit set (all
+ones for clean, poisoned and ignored codewords, k for a live codeword with
+errors, k or j for a hole), ANDs the eight sets, and isolates the lowest bit of
+the result. That bit selects the symbol that every codeword with errors
+corrects, so the correction mux is the one of the previous rule. Idle hit
+latency stays at 10 cycles clean and 12 corrected (``verif_perf_latency``).
+
+Each request that reads a burst carries its hole mask in ``ds_req_t``. The
+burst check of the tracker pool forms a line read's mask from the result's
+live mask (the other live lines of the burst) and the line's own granules, and
+keeps it per entry beside the ignore mask. The scrubber keeps the granules of
+the live lines of all 32 bursts from the descriptor that it read, the
+recompaction engine forms the mask from its own copy of the descriptor, and
+the burst writer keeps the mask of the one scrub rewrite in flight. Write
+groups ignore their holes and send no hole mask. The arbiter's read side table
+is 8 bits wider for it.
+
+Assertions at the end of ``mcc_chipkill`` check the rule's invariants: every
+corrected codeword holds the named device in its set, a live one names that
+device alone, only a hole is corrected as poisoned, an empty intersection
+corrects nothing and fails every checked codeword that is not poisoned, a
+correction names the lowest device of the intersection, and erasure mode
+never uses the poisoned branch. Each codeword left good is checked to be a
+codeword after the correction, or a poisoned codeword for a hole corrected on
+its poisoned branch. The one-device proof (``dv/formal``) states that a
+poisoned codeword with an error in one symbol names that symbol on the
+poisoned branch and is restored by its correction, and that the set of a
+codeword with one symbol in error always holds that symbol's device, so a
+single-device fault never empties the intersection.
+
 5 Memories
 ==========
 

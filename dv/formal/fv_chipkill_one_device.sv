@@ -19,12 +19,14 @@ module fv_chipkill_one_device
   ck_word_t                   sent;
   ck_word_t                   received;
   ck_word_t                   corrected;
+  ck_word_t                   hole_corrected;
   gf_t                        s0;
   gf_t                        s1;
   logic                       clean;
   logic                       poisoned;
   logic                       fix;
   logic     [    DEVICES-1:0] where;
+  logic     [    DEVICES-1:0] where_poisoned;
 
   mcc_ck_check u_check (
       .i_data  (i_data),
@@ -49,14 +51,15 @@ module fv_chipkill_one_device
   );
 
   mcc_ck_locate u_locate (
-      .i_s0       (s0),
-      .i_s1       (s1),
-      .i_erase    (i_erase),
-      .i_erase_dev(i_erase_dev),
-      .o_clean    (clean),
-      .o_poison   (poisoned),
-      .o_fix      (fix),
-      .o_where    (where)
+      .i_s0            (s0),
+      .i_s1            (s1),
+      .i_erase         (i_erase),
+      .i_erase_dev     (i_erase_dev),
+      .o_clean         (clean),
+      .o_poison        (poisoned),
+      .o_fix           (fix),
+      .o_where         (where),
+      .o_where_poisoned(where_poisoned)
   );
 
   // Correction as the burst decoder applies it
@@ -65,6 +68,16 @@ module fv_chipkill_one_device
     for (int k = 0; k < DEVICES; k++) begin
       if ((fix || poisoned) && where[k]) begin
         corrected[k] ^= s0;
+      end
+    end
+  end
+
+  // Correction of a hole on the device of a poisoned codeword's error
+  always_comb begin
+    hole_corrected = received;
+    for (int k = 0; k < DEVICES; k++) begin
+      if (where_poisoned[k]) begin
+        hole_corrected[k] ^= s0;
       end
     end
   end
@@ -78,6 +91,8 @@ module fv_chipkill_one_device
   logic erased_fixed;
   logic erased_detects;
   logic never_two;
+  logic hole_fixed;
+  logic hole_holds_device;
 
   // Normal mode: any error within one symbol is corrected, or the word is clean
   assign normal_fixed = i_erase || i_poison
@@ -97,7 +112,26 @@ module fv_chipkill_one_device
   assign erased_detects = !i_erase || i_position == i_erase_dev || i_poison || i_error == '0
                        || (!clean && !fix);
 
-  assign never_two = $countones(where) <= 1;
+  logic one_plain;
+  logic one_poisoned;
+
+  assign one_plain = $countones(where) <= 1;
+  assign one_poisoned = $countones(where_poisoned) <= 1;
+  assign never_two    = one_plain && one_poisoned && (where & where_poisoned) == '0
+                     && (!i_erase || where_poisoned == '0);
+
+  // Normal mode: a poisoned codeword with an error within one symbol names
+  // that device on the poisoned branch, and correcting it gives the poisoned
+  // codeword back
+  assign hole_fixed = i_erase || !i_poison || i_error == '0
+                   || (!clean && !poisoned && where_poisoned == DEVICES'(1) << i_position
+                       && hole_corrected == sent);
+
+  // Normal mode: the set of a hole with errors, plain or poisoned branch,
+  // always holds the device in error, so a single-device fault never empties
+  // the device check's intersection
+  assign hole_holds_device = i_erase || i_error == '0
+                          || ((where | where_poisoned) & (DEVICES'(1) << i_position)) != '0;
 
   // Immediate form for the solver, which checks every input in one step; the
   // concurrent form below is the one simulated
@@ -110,6 +144,8 @@ module fv_chipkill_one_device
     assert (poison_kept);
     assert (erased_fixed);
     assert (erased_detects);
+    assert (hole_fixed);
+    assert (hole_holds_device);
   end
 `endif
 
@@ -127,6 +163,10 @@ module fv_chipkill_one_device
   assert property (@(posedge i_clk) erased_fixed);
   a_erased_detects :
   assert property (@(posedge i_clk) erased_detects);
+  a_hole_fixed :
+  assert property (@(posedge i_clk) hole_fixed);
+  a_hole_holds_device :
+  assert property (@(posedge i_clk) hole_holds_device);
 `endif
 
 endmodule

@@ -112,7 +112,7 @@ stated otherwise.
 | Read-modify-writes in flight at the fullest cycle | the write cap less the slots in the front (93) | 91, missed | `make test` (verif_perf_write_rate) |
 | Eight interleaved write streams against one | at least half | 0.99 (0.43 lines per cycle each) | `make test` (verif_perf_write_streams) |
 | Stream demand miss rate, eight streams | below 2% | 0.00% (0 of 1,472 segments, every stride) | `make test` (verif_perf_streams) |
-| Single-device faults corrected | every one | every one in the codec and the fault tests; missed beside a poisoned hole (Known Issues, section 2) | `make test` (chipkill, verif_fault_single, verif_soak_hole_poison) |
+| Single-device faults corrected | every one | every one in the codec and the fault tests, and beside a poisoned hole (seeds 1 to 4) | `make test` (chipkill, verif_fault_single, verif_soak_hole_poison) |
 | Two-device faults reported uncorrectable | at least 99% | 99.96% of 100,000 | `make test` (chipkill_two_device) |
 | Line and branch coverage of the RTL | 90% | 93.6% of lines and branches, 123 of 124 cover bins hit, 1 excluded with its reason | `make test coverage-report` |
 | Proofs | pass | 7 of 7 pass, chunk conservation, row-hammer bound and tracker release unbounded (k-induction) | `make formal` |
@@ -186,9 +186,8 @@ the slow and fast corners, each routed netlist is proved equal to its RTL, and
 the synthesized netlist passes gate_units and leaves reset from X with every
 control output known. The soak tests of this release found no data corruption
 and no hang. The targets that are missed are listed with their best figures
-and reasons in the Known Issues document, section 2: a single-device fault
-beside a poisoned hole, reads beside slowed writes, read-modify-writes in
-flight, and the 533 MHz clock in the full-size synthesis estimate.
+and reasons in the Known Issues document, section 2: reads beside slowed
+writes, read-modify-writes in flight, and the 533 MHz clock in the full-size synthesis estimate.
 
 ## Known issues
 
