@@ -762,13 +762,10 @@ with a non-zero syndrome.
 The hole rule has two costs. A hole left by a line that was uncorrectable and
 never marked (an earlier two-device fault that no read-modify-write saw) is
 consistent with no device, so a later single-device fault on its burst still
-fails the check for every line of the burst. And a two-device fault in a sparse
-burst is less often detected, because hole codewords admit two devices. In
-bursts with one or two live granules and clean holes, the decoder's own model
-gives the same count of wrong data returned as good as the rule without holes
-(1 and 4 in 100,000 faults), while the share of bursts reported uncorrectable
-falls by under 0.3 percentage points, the rest being returned with the right
-data.
+fails the check for every line of the burst. And because a hole codeword with
+errors is consistent with two devices, a two-device fault on a burst with few
+live granules is reported uncorrectable slightly less often. The data of a
+live granule is not returned wrong more often (Microarchitecture, section 4.5).
 
 A device is marked failed when its correction count reaches CORR_LIMIT (section
 5.6), and the decoder then works in erasure mode for the subchannel and rank of

@@ -531,6 +531,28 @@ the burst writer keeps the mask of the one scrub rewrite in flight. Write
 groups ignore their holes and send no hole mask. The arbiter's read side table
 is 8 bits wider for it.
 
+The rule costs a little two-device detection in sparse bursts, because a hole
+with errors admits two devices. ``dv/model/mcc_ecc_sparse.py`` decodes 100,000
+two-device faults in the test plan's pattern mix (seed 5) on bursts whose live
+granules come first and whose holes are clean, with the reference model's
+decoder, once with the holes checked as live codewords and once with the hole
+rule. The results are listed in the following table. A fault that is neither
+reported nor returned wrong returns the live granules' right data.
+
+=============  ====================  ====================  ====================
+Live granules  Uncorrectable, holes  Uncorrectable, hole   Wrong data as good,
+               as live               rule                  both rules
+=============  ====================  ====================  ====================
+1              99.07 %               98.90 %               7
+2              99.20 %               99.06 %               15
+=============  ====================  ====================  ====================
+
+With poisoned holes the old rule reported most single-device faults
+uncorrectable as well, so the comparison is made with clean holes. The limit
+that stays is a hole left by an uncorrectable line that was never marked,
+which is consistent with no device and fails the check of its burst under a
+later single-device fault (Known Issues, section 5).
+
 Assertions at the end of ``mcc_chipkill`` check the rule's invariants: every
 corrected codeword holds the named device in its set, a live one names that
 device alone, only a hole is corrected as poisoned, an empty intersection
