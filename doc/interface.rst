@@ -765,7 +765,7 @@ consistent with no device, so a later single-device fault on its burst still
 fails the check for every line of the burst. And because a hole codeword with
 errors is consistent with two devices, a two-device fault on a burst with few
 live granules is reported uncorrectable slightly less often. The data of a
-live granule is not returned wrong more often (Microarchitecture, section 4.5).
+live granule is not returned wrong more often (Microarchitecture document, section 4.5).
 
 A device is marked failed when its correction count reaches CORR_LIMIT (section
 5.6), and the decoder then works in erasure mode for the subchannel and rank of

@@ -294,10 +294,11 @@ others have no failing test. They are listed so that they are not lost.
    * - Two-device detection in sparse bursts
      - A hole codeword with errors is consistent with two devices, so a
        two-device fault on a burst with few live granules is less often
-       reported uncorrectable. The rate was estimated with the reference
-       model only (numbers in the Interface specification, section 4.9).
-       ``verif_fault_two_device`` and the codec's two-device row run with
-       no hole mask and do not measure it.
+       reported uncorrectable: 98.90 % against 99.07 % with one live granule
+       and clean holes, with the same count of wrong data returned as good
+       (Microarchitecture document, section 4.5). The figures come from the
+       reference model's decoder alone. ``chipkill_two_device`` runs with no
+       hole mask and does not measure it.
    * - Age stamps of long waits
      - Ages are 10 bits. The arbiter orders its candidates by wait, the cycle
        count less the stamp taken as an unsigned number, which is right for
