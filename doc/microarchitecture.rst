@@ -520,6 +520,10 @@ errors, k or j for a hole), ANDs the eight sets, and isolates the lowest bit of
 the result. That bit selects the symbol that every codeword with errors
 corrects, so the correction mux is the one of the previous rule. Idle hit
 latency stays at 10 cycles clean and 12 corrected (``verif_perf_latency``).
+The codec alone synthesizes to 16,556 cells and 2,775 flip-flops, against
+16,002 and 2,687 without the rule, and the synthesis estimate meets the clock
+with its latest path in the device counters, as before (``make synth-unit
+UNIT=mcc_chipkill UNIT_PARAMS=META_W=12``).
 
 Each request that reads a burst carries its hole mask in ``ds_req_t``. The
 burst check of the tracker pool forms a line read's mask from the result's
