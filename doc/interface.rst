@@ -720,14 +720,13 @@ outside the ignore mask is consistent with the devices listed in the following
 table, where k is the device for which S1 = S0 α^(9-k) and j is the device for
 which S1 + 0xEE = S0 α^(9-j), when such a device exists.
 
-=============================================  ============================
-Codeword outside the ignore mask               Consistent devices
-=============================================  ============================
-Clean or poisoned                              Every device
-Live, with errors                              k
-Hole, with errors                              k and j
-Live or hole with errors, neither k nor j      None
-=============================================  ============================
+=================  ===========================================
+Codeword           Consistent devices
+=================  ===========================================
+Clean or poisoned  every device
+Live, with errors  k, or none when there is no such k
+Hole, with errors  k and j, or those of them that exist
+=================  ===========================================
 
 A hole codeword with errors can be a plain single-symbol error (device k) or a
 poisoned codeword with one device's error (device j), and one codeword is never
@@ -755,9 +754,7 @@ A corrected burst adds one DEV_CORR count to the device corrected and logs one
 CORRECTED record that names it, also when only holes carry errors. A burst with
 an uncorrectable codeword outside the ignore mask logs one UNCORRECTABLE
 record. The syndrome field of either record holds S0 and S1 of the lowest
-codeword outside the ignore mask that has errors, which is the lowest that was
-corrected or, after a failed check, the lowest that was reported uncorrectable
-with a non-zero syndrome.
+codeword outside the ignore mask that is neither clean nor poisoned.
 
 The hole rule has two costs. A hole left by a line that was uncorrectable and
 never marked (an earlier two-device fault that no read-modify-write saw) is
@@ -765,7 +762,8 @@ consistent with no device, so a later single-device fault on its burst still
 fails the check for every line of the burst. And because a hole codeword with
 errors is consistent with two devices, a two-device fault on a burst with few
 live granules is reported uncorrectable slightly less often. The data of a
-live granule is not returned wrong more often (Microarchitecture document, section 4.5).
+live granule is not returned wrong more often (Microarchitecture document,
+section 4.5).
 
 A device is marked failed when its correction count reaches CORR_LIMIT (section
 5.6), and the decoder then works in erasure mode for the subchannel and rank of
@@ -783,10 +781,11 @@ any other  uncorrectable
 =========  ====================================================================
 
 The residue of a poisoned codeword is 0xEE in erasure mode too, so poison
-survives a device failure. A burst whose syndromes are computed after the cycle
-in which a device is marked failed is decoded in erasure mode, and bursts
-already past that stage finish in normal mode. When two devices of one
-subchannel and rank are marked, the lower-numbered one is erased.
+survives a device failure. The hole mask has no effect in erasure mode. A
+burst whose syndromes are computed after the cycle in which a device is marked
+failed is decoded in erasure mode, and bursts already past that stage finish in
+normal mode. When two devices of one subchannel and rank are marked, the
+lower-numbered one is erased.
 
 5 Registers
 ===========
