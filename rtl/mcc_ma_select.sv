@@ -19,6 +19,7 @@ module mcc_ma_select
   input  logic [CANDIDATES-1:0]               i_bg_first,
   input  logic [CANDIDATES-1:0]               i_bg_last,
   input  logic [CANDIDATES-1:0][AGE_W-1:0]    i_wait,
+  input  logic [CANDIDATES-1:0][CANDIDATES-1:0] i_older,
 
   output logic                                o_valid,
   output logic [CANDIDATES-1:0]               o_grant,
@@ -31,28 +32,14 @@ module mcc_ma_select
   // Pairwise wait order
   // ==========================================================================
 
-  // Each candidate comes with its wait, now less its age stamp, unsigned
-  logic [CANDIDATES-1:0][AGE_W-1:0] wait_c;
-
-  assign wait_c = i_wait;
-
-  // beats[a][b]: candidate a wins against b. Equal waits go to the lower
-  // index, so the order is total and every set has one winner.
+  // beats[a][b]: candidate a has waited longer than b. The order comes from
+  // mcc_ma_age, which keeps it for any wait; it is total, so every set has
+  // one winner. The waits themselves serve the checks.
+  logic [CANDIDATES-1:0][AGE_W-1:0]      wait_c;
   logic [CANDIDATES-1:0][CANDIDATES-1:0] beats;
 
-  always_comb begin
-    for (int a = 0; a < CANDIDATES; a++) begin
-      for (int b = 0; b < CANDIDATES; b++) begin
-        if (a == b) begin
-          beats[a][b] = 1'b0;
-        end else if (a < b) begin
-          beats[a][b] = (wait_c[a] >= wait_c[b]);
-        end else begin
-          beats[a][b] = (wait_c[a] > wait_c[b]);
-        end
-      end
-    end
-  end
+  assign wait_c = i_wait;
+  assign beats  = i_older;
 
   function automatic logic [CANDIDATES-1:0] oldest(input logic [CANDIDATES-1:0] set,
                                                    input logic [CANDIDATES-1:0][CANDIDATES-1:0] win);

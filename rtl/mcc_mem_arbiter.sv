@@ -161,34 +161,12 @@ module mcc_mem_arbiter
   logic [CANDIDATES-1:0]                         cand_scrub;
   logic [CANDIDATES-1:0]                         cand_write_path;
 
-  // Promotion registered here, so that only a flop selects the class and
-  // wait. A wait is now less the age stamp, unsigned, which orders any wait
-  // up to 2**AGE_W - 1 cycles (1,023) right. The promoted waits are formed
-  // a cycle ahead for the cycle they are used in.
-  logic             promote_recomp_r;
-  logic [AGE_W-1:0] promote_recomp_wait_r;
-  logic             promote_scrub_r;
-  logic [AGE_W-1:0] promote_scrub_wait_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      promote_recomp_r <= 1'b0;
-      promote_scrub_r  <= 1'b0;
-    end else begin
-      promote_recomp_r <= i_promote_recomp;
-      promote_scrub_r  <= i_promote_scrub;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    promote_recomp_wait_r <= i_now - i_promote_recomp_age + 1'b1;
-    promote_scrub_wait_r  <= i_now - i_promote_scrub_age + 1'b1;
-  end
-
-  // Waits of the requester heads and of the rows held aside, which count
-  // their own wait and stop at the largest value
-  logic [REQUESTERS-1:0][AGE_W-1:0] req_wait;
-  logic [HOLD-1:0][AGE_W-1:0]       hold_wait_r;
+  // Promotion registered, so that only a flop selects the class and wait.
+  // The waits and their order are kept in mcc_ma_age.
+  logic                                          promote_recomp_r;
+  logic                                          promote_scrub_r;
+  logic [CANDIDATES-1:0][CANDIDATES-1:0]         cand_older;
+  logic [REQUESTERS-1:0][AGE_W-1:0]              fresh_wait;
 
   // A copy of the free-running cycle count, formed a cycle ahead, keeps the
   // count's input delay off the wait of the requester heads
@@ -202,9 +180,10 @@ module mcc_mem_arbiter
     end
   end
 
+  // Wait of a request new at a head, from its stamp
   always_comb begin
     for (int r = 0; r < REQUESTERS; r++) begin
-      req_wait[r] = now_r - head_req[r].age;
+      fresh_wait[r] = now_r - i_req[r].age;
     end
   end
 
@@ -216,23 +195,17 @@ module mcc_mem_arbiter
 
   always_comb begin
     for (int c = 0; c < CANDIDATES; c++) begin
-      logic [AGE_W-1:0] own_wait;
       if (c < REQUESTERS) begin
         cand_valid[c] = head_valid[c];
         cand_req[c]   = head_req[c];
-        own_wait      = req_wait[c];
       end else begin
         cand_valid[c] = hold_valid_r[c-REQUESTERS];
         cand_req[c]   = hold_req_r[c-REQUESTERS];
-        own_wait      = hold_wait_r[c-REQUESTERS];
       end
       cand_promote_recomp[c] = promote_recomp_r && (cand_req[c].tag.kind == TAG_RECOMP);
       cand_promote_scrub[c]  = promote_scrub_r && (cand_req[c].tag.kind == TAG_RMW)
                                && cand_req[c].background;
       cand_burst[c]      = cand_req[c].burst;
-      cand_wait[c]       = cand_promote_recomp[c] ? promote_recomp_wait_r
-                         : cand_promote_scrub[c]  ? promote_scrub_wait_r
-                         :                          own_wait;
       cand_background[c] = cand_req[c].background
                            && !cand_promote_recomp[c] && !cand_promote_scrub[c];
       cand_prefetch[c]   = (cand_req[c].tag.kind == TAG_PF);
@@ -312,6 +285,7 @@ module mcc_mem_arbiter
     .i_bg_first         (cand_prefetch),
     .i_bg_last          (cand_scrub),
     .i_wait             (cand_wait),
+    .i_older            (cand_older),
     .o_valid            (grant_valid),
     .o_grant            (grant),
     .o_bg_slot          (bg_slot)
@@ -406,16 +380,41 @@ module mcc_mem_arbiter
           if (park[r]) begin
             hold_req_r[h]   <= head_req[r];
             hold_wdata_r[h] <= head_wdata[r];
-            hold_wait_r[h]  <= (req_wait[r] == '1) ? req_wait[r] : req_wait[r] + 1'b1;
           end
         end
-      end else if (hold_wait_r[h] != '1) begin
-        hold_wait_r[h] <= hold_wait_r[h] + 1'b1;
       end
     end
   end
 
   assign head_take = grant[REQUESTERS-1:0] | park;
+
+  // Waits and their order, kept for any wait
+  mcc_ma_age #(
+    .REQUESTERS (REQUESTERS),
+    .HOLD       (HOLD)
+  ) u_age (
+    .i_clk                 (i_clk),
+    .i_rst_n               (i_rst_n),
+    .i_now                 (i_now),
+    .i_entry_valid         (entry_valid_r),
+    .i_head_take           (head_take),
+    .i_fresh_wait          (fresh_wait),
+    .i_hold_valid          (hold_valid_r),
+    .i_hold_grant          (grant[CANDIDATES-1:REQUESTERS]),
+    .i_park                (park),
+    .i_park_slot           (park_slot),
+    .i_promote_recomp      (i_promote_recomp),
+    .i_promote_recomp_age  (i_promote_recomp_age),
+    .i_promote_scrub       (i_promote_scrub),
+    .i_promote_scrub_age   (i_promote_scrub_age),
+    .o_promote_recomp      (promote_recomp_r),
+    .o_promote_scrub       (promote_scrub_r),
+    .i_cand_valid          (cand_valid),
+    .i_cand_promote_recomp (cand_promote_recomp),
+    .i_cand_promote_scrub  (cand_promote_scrub),
+    .o_wait                (cand_wait),
+    .o_older               (cand_older)
+  );
 
   // ==========================================================================
   // ID pool

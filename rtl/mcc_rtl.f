@@ -48,6 +48,7 @@ rtl/mcc_hp_rorder.sv
 rtl/mcc_hp_split.sv
 rtl/mcc_ma_idpool.sv
 rtl/mcc_ma_resp.sv
+rtl/mcc_ma_age.sv
 rtl/mcc_ma_select.sv
 rtl/mcc_ma_skid.sv
 rtl/mcc_mem_arbiter.sv

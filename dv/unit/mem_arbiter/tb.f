@@ -11,6 +11,7 @@ rtl/mcc_rh_queue.sv
 rtl/mcc_rh_table.sv
 rtl/mcc_rowhammer.sv
 rtl/mcc_addr_map.sv
+rtl/mcc_ma_age.sv
 rtl/mcc_ma_select.sv
 rtl/mcc_ma_idpool.sv
 rtl/mcc_ma_skid.sv

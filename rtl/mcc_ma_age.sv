@@ -1,0 +1,359 @@
+// ============================================================================
+// mcc_ma_age.sv : wait order of the arbiter's candidates
+// ============================================================================
+
+module mcc_ma_age
+  import mcc_pkg::*;
+#(
+  parameter  int REQUESTERS = 5,
+  parameter  int HOLD       = 4,
+  localparam int CANDIDATES = REQUESTERS + HOLD
+) (
+  input  logic                                 i_clk,
+  input  logic                                 i_rst_n,
+  input  logic [AGE_W-1:0]                     i_now,
+
+  // Requester heads: the wait of a new request from its stamp
+  input  logic [REQUESTERS-1:0]                i_entry_valid,
+  input  logic [REQUESTERS-1:0]                i_head_take,
+  input  logic [REQUESTERS-1:0][AGE_W-1:0]     i_fresh_wait,
+
+  // Rows held aside
+  input  logic [HOLD-1:0]                      i_hold_valid,
+  input  logic [HOLD-1:0]                      i_hold_grant,
+  input  logic [REQUESTERS-1:0]                i_park,
+  input  logic [HOLD-1:0]                      i_park_slot,
+
+  // Background work that a demand slot waits on, at that slot's age
+  input  logic                                 i_promote_recomp,
+  input  logic [AGE_W-1:0]                     i_promote_recomp_age,
+  input  logic                                 i_promote_scrub,
+  input  logic [AGE_W-1:0]                     i_promote_scrub_age,
+  output logic                                 o_promote_recomp,
+  output logic                                 o_promote_scrub,
+
+  // Candidates, and those that take a promoted age
+  input  logic [CANDIDATES-1:0]                i_cand_valid,
+  input  logic [CANDIDATES-1:0]                i_cand_promote_recomp,
+  input  logic [CANDIDATES-1:0]                i_cand_promote_scrub,
+
+  output logic [CANDIDATES-1:0][AGE_W-1:0]     o_wait,
+  output logic [CANDIDATES-1:0][CANDIDATES-1:0] o_older
+);
+
+  // Sources of a wait: requester heads, rows held aside, then the two
+  // promoted ages
+  localparam int SRC_RECOMP = CANDIDATES;
+  localparam int SRC_SCRUB  = CANDIDATES + 1;
+  localparam int SOURCES    = CANDIDATES + 2;
+  localparam int PAIRS      = SOURCES * (SOURCES - 1) / 2;
+  localparam int SRC_W      = $clog2(SOURCES);
+
+  localparam logic [AGE_W-1:0] WAIT_MAX = '1;
+  localparam logic [AGE_W-1:0] WAIT_TOP = WAIT_MAX - 1'b1;
+
+  function automatic int pair_of(input int x, input int y);
+    return x * SOURCES - x * (x + 1) / 2 + (y - x - 1);
+  endfunction
+
+  // ==========================================================================
+  // Waits
+  // ==========================================================================
+
+  // Every wait counts one a cycle while its request stays at the port, and
+  // stops at WAIT_MAX, where the request is saturated. Requests that stay
+  // thus age in step, and the order of two saturated ones is the order that
+  // they had in the cycle before the later one saturated.
+  logic [REQUESTERS-1:0][AGE_W-1:0] ent_wait_r;
+  logic [REQUESTERS-1:0]            ent_sat_r;
+  logic [HOLD-1:0][AGE_W-1:0]       hold_wait_r;
+  logic [HOLD-1:0]                  hold_sat_r;
+  logic                             pr_r;
+  logic [AGE_W-1:0]                 pr_age_r;
+  logic [AGE_W-1:0]                 pr_wait_r;
+  logic                             pr_sat_r;
+  logic                             ps_r;
+  logic [AGE_W-1:0]                 ps_age_r;
+  logic [AGE_W-1:0]                 ps_wait_r;
+  logic                             ps_sat_r;
+
+  logic [SOURCES-1:0][AGE_W-1:0]    src_wait;
+  logic [SOURCES-1:0]               src_sat;
+
+  // A new stamp never counts as saturated, so a wrapped stamp cannot take
+  // the place of a request that has waited at the port
+  always_comb begin
+    for (int r = 0; r < REQUESTERS; r++) begin
+      src_wait[r] = i_entry_valid[r] ? ent_wait_r[r] : i_fresh_wait[r];
+      src_sat[r]  = i_entry_valid[r] && ent_sat_r[r];
+    end
+    for (int h = 0; h < HOLD; h++) begin
+      src_wait[REQUESTERS+h] = hold_wait_r[h];
+      src_sat[REQUESTERS+h]  = hold_sat_r[h];
+    end
+    src_wait[SRC_RECOMP] = pr_wait_r;
+    src_sat[SRC_RECOMP]  = pr_sat_r;
+    src_wait[SRC_SCRUB]  = ps_wait_r;
+    src_sat[SRC_SCRUB]   = ps_sat_r;
+  end
+
+  // A park moves a head's request, its wait and its order into a free row
+  // slot
+  logic [HOLD-1:0][AGE_W-1:0] park_wait;
+  logic [HOLD-1:0]            park_sat;
+  logic [SOURCES-1:0][SRC_W-1:0] src_from;
+
+  always_comb begin
+    for (int x = 0; x < SOURCES; x++) begin
+      src_from[x] = SRC_W'(x);
+    end
+    park_wait = '0;
+    park_sat  = '0;
+    for (int h = 0; h < HOLD; h++) begin
+      for (int r = 0; r < REQUESTERS; r++) begin
+        if (i_park[r] && i_park_slot[h]) begin
+          park_wait[h]           = src_wait[r];
+          park_sat[h]            = src_sat[r];
+          src_from[REQUESTERS+h] = SRC_W'(r);
+        end
+      end
+    end
+  end
+
+  // A stamp is counted from when it is taken, and saturates only by
+  // counting, so that the pair order of the cycle before is known
+  function automatic logic [AGE_W-1:0] load_wait(input logic [AGE_W-1:0] wait_now);
+    return (wait_now >= WAIT_TOP - 1'b1) ? WAIT_TOP : wait_now + 1'b1;
+  endfunction
+
+  logic [HOLD-1:0] park_in;
+
+  assign park_in = (i_park != '0) ? i_park_slot : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ent_sat_r  <= '0;
+      hold_sat_r <= '0;
+    end else begin
+      for (int r = 0; r < REQUESTERS; r++) begin
+        ent_sat_r[r] <= i_entry_valid[r] && (ent_sat_r[r] || ent_wait_r[r] == WAIT_TOP);
+      end
+      for (int h = 0; h < HOLD; h++) begin
+        hold_sat_r[h] <= park_in[h] ? (park_sat[h] || park_wait[h] >= WAIT_TOP)
+                       :              (hold_sat_r[h] || hold_wait_r[h] == WAIT_TOP);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ent_wait_r  <= '0;
+      hold_wait_r <= '0;
+    end else begin
+      for (int r = 0; r < REQUESTERS; r++) begin
+        if (!i_entry_valid[r]) begin
+          ent_wait_r[r] <= load_wait(i_fresh_wait[r]);
+        end else if (!ent_sat_r[r]) begin
+          ent_wait_r[r] <= ent_wait_r[r] + 1'b1;
+        end
+      end
+      for (int h = 0; h < HOLD; h++) begin
+        if (park_in[h]) begin
+          hold_wait_r[h] <= (park_wait[h] >= WAIT_TOP) ? WAIT_MAX : park_wait[h] + 1'b1;
+        end else if (!hold_sat_r[h]) begin
+          hold_wait_r[h] <= hold_wait_r[h] + 1'b1;
+        end
+      end
+    end
+  end
+
+
+  // A promoted age is counted from its stamp when it starts or changes,
+  // then in step with the rest
+  logic pr_keep;
+  logic ps_keep;
+
+  assign pr_keep = i_promote_recomp && pr_r && (i_promote_recomp_age == pr_age_r);
+  assign ps_keep = i_promote_scrub && ps_r && (i_promote_scrub_age == ps_age_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pr_r     <= 1'b0;
+      ps_r     <= 1'b0;
+      pr_sat_r <= 1'b0;
+      ps_sat_r <= 1'b0;
+    end else begin
+      pr_r     <= i_promote_recomp;
+      ps_r     <= i_promote_scrub;
+      pr_sat_r <= pr_keep && (pr_sat_r || pr_wait_r == WAIT_TOP);
+      ps_sat_r <= ps_keep && (ps_sat_r || ps_wait_r == WAIT_TOP);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pr_age_r  <= '0;
+      ps_age_r  <= '0;
+      pr_wait_r <= '0;
+      ps_wait_r <= '0;
+    end else begin
+      pr_age_r <= i_promote_recomp_age;
+      ps_age_r <= i_promote_scrub_age;
+      if (!pr_keep) begin
+        pr_wait_r <= load_wait(i_now - i_promote_recomp_age);
+      end else if (!pr_sat_r) begin
+        pr_wait_r <= pr_wait_r + 1'b1;
+      end
+      if (!ps_keep) begin
+        ps_wait_r <= load_wait(i_now - i_promote_scrub_age);
+      end else if (!ps_sat_r) begin
+        ps_wait_r <= ps_wait_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_promote_recomp = pr_r;
+  assign o_promote_scrub  = ps_r;
+
+  // ==========================================================================
+  // Order of the sources
+  // ==========================================================================
+
+  // ahead_r holds, for each pair x < y, whether x ranked ahead of y in the
+  // cycle before. Two saturated sources keep that order, a saturated source
+  // goes ahead of one that is not, and any other pair is ordered by the
+  // longer wait, equal waits by the lower source.
+  logic [PAIRS-1:0]                 ahead_r;
+  logic [SOURCES-1:0][SOURCES-1:0]  src_ahead;
+
+  always_comb begin
+    for (int x = 0; x < SOURCES; x++) begin
+      for (int y = 0; y < SOURCES; y++) begin
+        if (x == y) begin
+          src_ahead[x][y] = 1'b0;
+        end else if (src_sat[x] != src_sat[y]) begin
+          src_ahead[x][y] = src_sat[x];
+        end else if (src_sat[x]) begin
+          src_ahead[x][y] = (x < y) ? ahead_r[pair_of(x, y)] : !ahead_r[pair_of(y, x)];
+        end else if (x < y) begin
+          src_ahead[x][y] = (src_wait[x] >= src_wait[y]);
+        end else begin
+          src_ahead[x][y] = (src_wait[x] > src_wait[y]);
+        end
+      end
+    end
+  end
+
+  // Each pair takes the order of the requests that it holds in the next
+  // cycle, so a parked request keeps its place
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_r <= '0;
+    end else begin
+      for (int x = 0; x < SOURCES; x++) begin
+        for (int y = x + 1; y < SOURCES; y++) begin
+          ahead_r[pair_of(x, y)] <= src_ahead[src_from[x]][src_from[y]];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Order of the candidates
+  // ==========================================================================
+
+  // A promoted candidate ranks by its promoted age. A saturated candidate
+  // ranks ahead of every other one, and two saturated ones of different
+  // sources by the registered pair order alone, which keeps the wait compare
+  // off that choice. Two candidates of one source, or of equal waits, go by
+  // the lower index.
+  logic [SOURCES-1:0][SOURCES-1:0]  src_kept;
+  logic [CANDIDATES-1:0][SRC_W-1:0] cand_src;
+  logic [CANDIDATES-1:0]            cand_sat;
+
+  always_comb begin
+    for (int x = 0; x < SOURCES; x++) begin
+      for (int y = 0; y < SOURCES; y++) begin
+        if (x == y) begin
+          src_kept[x][y] = 1'b0;
+        end else if (x < y) begin
+          src_kept[x][y] = ahead_r[pair_of(x, y)];
+        end else begin
+          src_kept[x][y] = !ahead_r[pair_of(y, x)];
+        end
+      end
+    end
+    for (int c = 0; c < CANDIDATES; c++) begin
+      cand_src[c] = i_cand_promote_recomp[c] ? SRC_W'(SRC_RECOMP)
+                  : i_cand_promote_scrub[c]  ? SRC_W'(SRC_SCRUB)
+                  :                            SRC_W'(c);
+      cand_sat[c] = src_sat[cand_src[c]];
+      o_wait[c]   = src_wait[cand_src[c]];
+    end
+    for (int a = 0; a < CANDIDATES; a++) begin
+      for (int b = 0; b < CANDIDATES; b++) begin
+        if (a == b) begin
+          o_older[a][b] = 1'b0;
+        end else if (cand_sat[a] != cand_sat[b]) begin
+          o_older[a][b] = cand_sat[a];
+        end else if (cand_sat[a] && cand_src[a] != cand_src[b]) begin
+          o_older[a][b] = src_kept[cand_src[a]][cand_src[b]];
+        end else if (a < b) begin
+          o_older[a][b] = (o_wait[a] >= o_wait[b]);
+        end else begin
+          o_older[a][b] = (o_wait[a] > o_wait[b]);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // Sources that keep their request into the next cycle, counting in step
+  logic [SOURCES-1:0] src_stay;
+
+  always_comb begin
+    for (int r = 0; r < REQUESTERS; r++) begin
+      src_stay[r] = i_entry_valid[r] && !i_head_take[r];
+    end
+    for (int h = 0; h < HOLD; h++) begin
+      src_stay[REQUESTERS+h] = i_hold_valid[h] && !i_hold_grant[h];
+    end
+    src_stay[SRC_RECOMP] = pr_keep;
+    src_stay[SRC_SCRUB]  = ps_keep;
+  end
+
+  // Saturated waits read as WAIT_MAX, counted ones stay below it until then
+  for (genvar x = 0; x < SOURCES; x++) begin : g_src_checks
+    a_sat_max : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      src_sat[x] |-> src_wait[x] == WAIT_MAX);
+
+    if (x >= REQUESTERS) begin : g_counted
+      a_unsat_below : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (src_stay[x] && !src_sat[x]) |-> src_wait[x] != WAIT_MAX);
+    end
+
+    // The order never inverts: two requests that stay at the port keep
+    // their order, however long they wait
+    for (genvar y = 0; y < SOURCES; y++) begin : g_pair
+      if (x != y) begin : g_distinct
+        a_order_kept : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (src_stay[x] && src_stay[y] && src_ahead[x][y]) |=> src_ahead[x][y]);
+      end
+    end
+  end
+
+  // The order of valid candidates is total: exactly one of a pair ranks
+  // ahead
+  for (genvar a = 0; a < CANDIDATES; a++) begin : g_cand_checks
+    for (genvar b = a + 1; b < CANDIDATES; b++) begin : g_pair
+      a_total : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_cand_valid[a] && i_cand_valid[b]) |-> o_older[a][b] != o_older[b][a]);
+    end
+  end
+`endif
+
+endmodule
