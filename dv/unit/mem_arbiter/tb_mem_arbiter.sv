@@ -240,6 +240,7 @@ module tb_mem_arbiter;
   bit   check_order;
   bit   recomp_mix;
   bit   promote_mix;
+  bit   promote_fixed;    // promotion inputs set by a directed check
   bit   pf_mix;
   bit   stream_mode;
   bit   fixed_device;
@@ -388,6 +389,11 @@ module tb_mem_arbiter;
     return !burst_owner.exists(longint'(burst));
   endfunction
 
+  // Directed requests: a given burst, a background recompaction command
+  bit                      force_burst;
+  logic [BURST_ADDR_W-1:0] forced_burst;
+  bit                      force_recomp;
+
   task automatic make_request(input int r, input bit write);
     item_t                  item;
     logic [BURST_ADDR_W-1:0] burst;
@@ -395,6 +401,7 @@ module tb_mem_arbiter;
     tries = 0;
     do begin
       burst = use_hot ? hot_pool[$urandom_range(HOT - 1)] : burst_pool[$urandom_range(POOL - 1)];
+      if (force_burst) burst = forced_burst;
       tries++;
     end while (!burst_free(burst) && tries < 50);
     if (!burst_free(burst)) return;
@@ -416,7 +423,7 @@ module tb_mem_arbiter;
     end
     // Recompaction and scrub rewrites in the background class at their own
     // age, promoted by the arbiter's inputs
-    if (promote_mix && r == 3) begin
+    if ((promote_mix || force_recomp) && r == 3) begin
       item.req.tag.kind   = TAG_RECOMP;
       item.req.background = 1'b1;
       item.req.age        = now_r - AGE_W'($urandom_range(40));
@@ -1103,7 +1110,7 @@ module tb_mem_arbiter;
       if ($urandom_range(15) == 0) promote_scrub <= !promote_scrub;
       if ($urandom_range(7) == 0) promote_recomp_age <= now_r - AGE_W'($urandom_range(300));
       if ($urandom_range(7) == 0) promote_scrub_age <= now_r - AGE_W'($urandom_range(300));
-    end else begin
+    end else if (!promote_fixed) begin
       promote_recomp <= 1'b0;
       promote_scrub  <= 1'b0;
     end
@@ -1160,6 +1167,186 @@ module tb_mem_arbiter;
   // write-path read: it must be granted first. HOLD lies above 512 cycles,
   // where a signed difference of stamps calls the held read the youngest.
   int long_waits;
+  int long_orders;
+
+  // Issue order seen at the downstream port, as tag keys
+  int issue_keys[$];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.issue) issue_keys.push_back(tag_key(dut.issue_req.tag));
+  end
+
+  function automatic int issue_place(input int key);
+    foreach (issue_keys[i]) begin
+      if (issue_keys[i] == key) return i;
+    end
+    return -1;
+  endfunction
+
+  // Expected issue order of directed requests, oldest first, checked on the
+  // keys issued since the mark
+  task automatic check_issue_order(input string name, input int keys[$]);
+    int place[$];
+    foreach (keys[i]) begin
+      place.push_back(issue_place(keys[i]));
+      if (place[i] < 0) begin
+        fail($sformatf("%s: request %0d of the expected order never issued", name, i));
+        return;
+      end
+    end
+    for (int i = 1; i < keys.size(); i++) begin
+      if (place[i] < place[i-1]) begin
+        fail($sformatf("%s: request %0d issued before the older request %0d", name, i, i - 1));
+        return;
+      end
+    end
+    long_orders++;
+  endtask
+
+  // The AR queue filled by two reads behind a port that takes none
+  task automatic block_reads(input string name);
+    int waited;
+    ar_hold = 1'b1;
+    repeat (2) @(posedge clk);
+    make_request(2, 1'b0);
+    make_request(2, 1'b0);
+    waited = 0;
+    while (queue_q[2].size() != 0 && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (queue_q[2].size() != 0) fail($sformatf("%s: the AR queue did not take two reads", name));
+  endtask
+
+  // A background recompaction command promoted at the age of a waiting slot
+  // and a demand read 200 cycles apart both wait at the port for HOLD
+  // cycles, past where the waits saturate (with 3,000 cycles, stamps taken
+  // modulo 1,024 would put the younger first). A younger read then arrives
+  // and the port opens. The older
+  // of the slot's age and the read's age goes first, then the other, then
+  // the younger read (Interface specification, section 3.4).
+  task automatic promoted_long_wait(input int hold, input bit slot_first);
+    int keys[$];
+    int read_key;
+    int recomp_key;
+    arrive_percent = 0;
+    check_order    = 1'b0;
+    block_reads("promoted long wait");
+    if (!slot_first) begin
+      make_request(0, 1'b0);
+      read_key = tag_key(queue_q[0][0].req.tag);
+      repeat (200) @(posedge clk);
+    end
+    promote_fixed      = 1'b1;
+    promote_recomp     <= 1'b1;
+    promote_recomp_age <= now_r;
+    @(posedge clk);
+    force_recomp = 1'b1;
+    make_request(3, 1'b0);
+    force_recomp = 1'b0;
+    recomp_key = tag_key(queue_q[3][0].req.tag);
+    if (slot_first) begin
+      repeat (200) @(posedge clk);
+      make_request(0, 1'b0);
+      read_key = tag_key(queue_q[0][0].req.tag);
+    end
+    repeat (hold) @(posedge clk);
+    if (queue_q[0].size() != 1 || queue_q[3].size() != 1) begin
+      fail("promoted long wait: a held request left before the port took one");
+    end
+    make_request(2, 1'b0);
+    keys.push_back(slot_first ? recomp_key : read_key);
+    keys.push_back(slot_first ? read_key : recomp_key);
+    keys.push_back(tag_key(queue_q[2][0].req.tag));
+    repeat (2) @(posedge clk);
+    issue_keys.delete();
+    ar_hold = 1'b0;
+    drain();
+    check_issue_order($sformatf("promoted long wait of %0d cycles", hold), keys);
+    promote_fixed = 1'b0;
+    check_order   = 1'b1;
+  endtask
+
+  // Reads of one hot row until its refresh request is raised; hot_pool
+  // entries base, base + 8, ... base + 40 share one row
+  task automatic raise_row(input int base, input int queued);
+    int waited;
+    for (int n = 0; n < int'(rh_threshold); n++) begin
+      if (int'(dut.u_addr_map.g_tracker.u_rowhammer.queue_count) > queued) break;
+      forced_burst = hot_pool[base + 8 * (n % 6)];
+      make_request(0, 1'b0);
+      waited = 0;
+      while ((queue_q[0].size() != 0 || outstanding.size() != 0) && waited < 200) begin
+        @(posedge clk);
+        waited++;
+      end
+      repeat (4) @(posedge clk);
+    end
+    if (int'(dut.u_addr_map.g_tracker.u_rowhammer.queue_count) <= queued) begin
+      fail("held row: no refresh request raised at the threshold");
+    end
+  endtask
+
+  // Commands to a row whose refresh request waits for HOLD cycles behind a
+  // refresh port that takes none move aside. The oldest of them goes to a
+  // higher slot of the held commands than the younger ones, behind two
+  // commands of another row that leave when that row's request is taken.
+  // When the port takes the request they leave in their order, ahead of a
+  // younger command to the same row (Interface specification, sections 3.4
+  // and 7).
+  task automatic held_row_long_wait(input int hold);
+    int keys[$];
+    arrive_percent = 0;
+    check_order    = 1'b0;
+    nrr_percent    = 0;
+    force_burst    = 1'b1;
+    repeat (4) @(posedge clk);
+    raise_row(0, 0);
+    raise_row(1, 1);
+    // two commands to the first row take held slots 0 and 1
+    for (int n = 0; n < 2; n++) begin
+      forced_burst = hot_pool[8 * n];
+      make_request(2 + n, 1'b0);
+      repeat (20) @(posedge clk);
+    end
+    issue_keys.delete();
+    // the oldest command to the second row takes slot 2
+    forced_burst = hot_pool[1];
+    make_request(0, 1'b0);
+    keys.push_back(tag_key(queue_q[0][0].req.tag));
+    repeat (20) @(posedge clk);
+    if (dut.hold_valid_r != 4'b0111 || tag_key(dut.hold_req_r[2].tag) != keys[0]) begin
+      fail("held row: the oldest command did not take held slot 2");
+    end
+    // the first row's request is taken, and its commands leave
+    nrr_percent = 100;
+    @(posedge clk);
+    nrr_percent = 0;
+    repeat (40) @(posedge clk);
+    if (issue_keys.size() != 2) fail("held row: the first row's commands did not leave");
+    // two younger commands to the second row take slots 0 and 1
+    for (int n = 1; n < 3; n++) begin
+      forced_burst = hot_pool[1 + 8 * n];
+      make_request(n + 1, 1'b0);
+      keys.push_back(tag_key(queue_q[n + 1][0].req.tag));
+      repeat (20) @(posedge clk);
+    end
+    if (dut.hold_valid_r != 4'b0111 || tag_key(dut.hold_req_r[0].tag) != keys[1]) begin
+      fail("held row: the younger commands did not take held slots 0 and 1");
+    end
+    repeat (hold) @(posedge clk);
+    if (issue_place(keys[0]) >= 0) fail("held row: a held command left before its refresh");
+    forced_burst = hot_pool[25];
+    make_request(2, 1'b0);
+    keys.push_back(tag_key(queue_q[2][0].req.tag));
+    repeat (2) @(posedge clk);
+    issue_keys.delete();
+    nrr_percent = 100;
+    drain();
+    force_burst = 1'b0;
+    check_issue_order($sformatf("rows held %0d cycles", hold), keys);
+    check_order = 1'b1;
+  endtask
 
   task automatic long_wait(input int hold);
     int   waited;
@@ -1257,6 +1444,10 @@ module tb_mem_arbiter;
     wp_bounded      = 0;
     ar_hold         = 1'b0;
     long_waits      = 0;
+    long_orders     = 0;
+    promote_fixed   = 1'b0;
+    force_burst     = 1'b0;
+    force_recomp    = 1'b0;
     last_issue_valid = 1'b0;
     r_key_presented = -1;
     rh_threshold    = 16'd4096;
@@ -1315,6 +1506,11 @@ module tb_mem_arbiter;
     // waits past half the stamp range
     long_wait(600);
     long_wait(1000);
+    // waits past the stamp range: 2,047 cycles would look like one cycle
+    long_wait(2047);
+    long_wait(3000);
+    promoted_long_wait(3000, 1'b1);
+    promoted_long_wait(3000, 1'b0);
 
     // saturation: background share
     arrive_percent = 100;
@@ -1433,6 +1629,9 @@ module tb_mem_arbiter;
     if (refreshes == 0) fail("no refresh request in the hot-row phase");
     if (two_taken == 0) fail("no request was moved aside while another issued");
 
+    // rows held behind the refresh port far past the stamp range
+    held_row_long_wait(3000);
+
     $display("issued %0d completed %0d, id reuse %0d, background slots %0d (model %0d)",
              issued, completed, id_reused, bg_slot_pulses, bg_grants_model);
     $display("corrected %0d uncorrectable %0d bus errors %0d", corrected_seen, uncorr_seen, bus_seen);
@@ -1449,8 +1648,9 @@ module tb_mem_arbiter;
     $display("reads granted ahead of a waiting write-path command %0d, write-path commands granted ahead of a waiting read %0d",
              reads_first, wp_bounded);
     if (reads_first == 0 || wp_bounded == 0) fail("read-first order or its write-path bound never seen");
-    $display("reads held past 512 cycles and granted first %0d", long_waits);
-    if (long_waits != 2) fail("long-wait checks incomplete");
+    $display("reads held past 512 cycles and granted first %0d, long-wait orders kept %0d",
+             long_waits, long_orders);
+    if (long_waits != 4 || long_orders != 3) fail("long-wait checks incomplete");
     $display("prefetch fills taken ahead of older background requests %0d", pf_first);
     if (pf_first == 0) fail("prefetch fills never passed older background requests");
     if (resets != 2 + FAIL_ROUNDS) fail("reset phases missing");
