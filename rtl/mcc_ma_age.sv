@@ -13,10 +13,13 @@ module mcc_ma_age
   input  logic                                 i_rst_n,
   input  logic [AGE_W-1:0]                     i_now,
 
-  // Requester heads: the wait of a new request from its stamp
+  // Requester ports and heads, and the wait of an offered request from its
+  // stamp
+  input  logic [REQUESTERS-1:0]                i_req_valid,
+  input  logic [REQUESTERS-1:0]                i_req_ready,
   input  logic [REQUESTERS-1:0]                i_entry_valid,
   input  logic [REQUESTERS-1:0]                i_head_take,
-  input  logic [REQUESTERS-1:0][AGE_W-1:0]     i_fresh_wait,
+  input  logic [REQUESTERS-1:0][AGE_W-1:0]     i_stamp_wait,
 
   // Rows held aside
   input  logic [HOLD-1:0]                      i_hold_valid,
@@ -77,15 +80,22 @@ module mcc_ma_age
   logic [AGE_W-1:0]                 ps_wait_r;
   logic                             ps_sat_r;
 
+  logic [REQUESTERS-1:0]            offer_r;
+  logic [REQUESTERS-1:0][AGE_W-1:0] offer_wait_r;
+  logic [REQUESTERS-1:0][AGE_W-1:0] fresh_wait;
+
   logic [SOURCES-1:0][AGE_W-1:0]    src_wait;
   logic [SOURCES-1:0]               src_sat;
 
-  // A new stamp never counts as saturated, so a wrapped stamp cannot take
-  // the place of a request that has waited at the port
+  // A request offered while its entry is full waits at the requester's
+  // port, unchanged, and is counted from its stamp there. A request new at
+  // a head never counts as saturated, so it ranks behind every request that
+  // has waited at the port.
   always_comb begin
     for (int r = 0; r < REQUESTERS; r++) begin
-      src_wait[r] = i_entry_valid[r] ? ent_wait_r[r] : i_fresh_wait[r];
-      src_sat[r]  = i_entry_valid[r] && ent_sat_r[r];
+      fresh_wait[r] = offer_r[r] ? offer_wait_r[r] : i_stamp_wait[r];
+      src_wait[r]   = i_entry_valid[r] ? ent_wait_r[r] : fresh_wait[r];
+      src_sat[r]    = i_entry_valid[r] && ent_sat_r[r];
     end
     for (int h = 0; h < HOLD; h++) begin
       src_wait[REQUESTERS+h] = hold_wait_r[h];
@@ -147,12 +157,24 @@ module mcc_ma_age
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      offer_r      <= '0;
+      offer_wait_r <= '0;
+    end else begin
+      offer_r <= i_req_valid & ~i_req_ready;
+      for (int r = 0; r < REQUESTERS; r++) begin
+        offer_wait_r[r] <= load_wait(fresh_wait[r]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       ent_wait_r  <= '0;
       hold_wait_r <= '0;
     end else begin
       for (int r = 0; r < REQUESTERS; r++) begin
         if (!i_entry_valid[r]) begin
-          ent_wait_r[r] <= load_wait(i_fresh_wait[r]);
+          ent_wait_r[r] <= load_wait(fresh_wait[r]);
         end else if (!ent_sat_r[r]) begin
           ent_wait_r[r] <= ent_wait_r[r] + 1'b1;
         end

@@ -166,7 +166,7 @@ module mcc_mem_arbiter
   logic                                          promote_recomp_r;
   logic                                          promote_scrub_r;
   logic [CANDIDATES-1:0][CANDIDATES-1:0]         cand_older;
-  logic [REQUESTERS-1:0][AGE_W-1:0]              fresh_wait;
+  logic [REQUESTERS-1:0][AGE_W-1:0]              stamp_wait;
 
   // A copy of the free-running cycle count, formed a cycle ahead, keeps the
   // count's input delay off the wait of the requester heads
@@ -180,10 +180,10 @@ module mcc_mem_arbiter
     end
   end
 
-  // Wait of a request new at a head, from its stamp
+  // Wait of an offered request, from its stamp
   always_comb begin
     for (int r = 0; r < REQUESTERS; r++) begin
-      fresh_wait[r] = now_r - i_req[r].age;
+      stamp_wait[r] = now_r - i_req[r].age;
     end
   end
 
@@ -396,9 +396,11 @@ module mcc_mem_arbiter
     .i_clk                 (i_clk),
     .i_rst_n               (i_rst_n),
     .i_now                 (i_now),
+    .i_req_valid           (i_req_valid),
+    .i_req_ready           (o_req_ready),
     .i_entry_valid         (entry_valid_r),
     .i_head_take           (head_take),
-    .i_fresh_wait          (fresh_wait),
+    .i_stamp_wait          (stamp_wait),
     .i_hold_valid          (hold_valid_r),
     .i_hold_grant          (grant[CANDIDATES-1:REQUESTERS]),
     .i_park                (park),

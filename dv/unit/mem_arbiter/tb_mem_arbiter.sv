@@ -1267,6 +1267,32 @@ module tb_mem_arbiter;
     check_order   = 1'b1;
   endtask
 
+  // A read waits HOLD cycles at the requester's port, offered but not
+  // taken, behind an older read in that requester's entry. A younger read
+  // of another requester arrives 100 cycles before the port opens. With
+  // 3,100 cycles, stamps taken modulo 1,024 would put the younger first.
+  task automatic offered_long_wait(input int hold);
+    int keys[$];
+    arrive_percent = 0;
+    check_order    = 1'b0;
+    block_reads("offered long wait");
+    make_request(2, 1'b0);
+    keys.push_back(tag_key(queue_q[2][0].req.tag));
+    repeat (5) @(posedge clk);
+    make_request(2, 1'b0);
+    keys.push_back(tag_key(queue_q[2][1].req.tag));
+    repeat (hold - 100) @(posedge clk);
+    if (queue_q[2].size() != 2) fail("offered long wait: a held read left before the port took one");
+    make_request(3, 1'b0);
+    keys.push_back(tag_key(queue_q[3][0].req.tag));
+    repeat (100) @(posedge clk);
+    issue_keys.delete();
+    ar_hold = 1'b0;
+    drain();
+    check_issue_order($sformatf("offered long wait of %0d cycles", hold), keys);
+    check_order = 1'b1;
+  endtask
+
   // Reads of one hot row until its refresh request is raised; hot_pool
   // entries base, base + 8, ... base + 40 share one row
   task automatic raise_row(input int base, input int queued);
@@ -1511,6 +1537,7 @@ module tb_mem_arbiter;
     long_wait(3000);
     promoted_long_wait(3000, 1'b1);
     promoted_long_wait(3000, 1'b0);
+    offered_long_wait(3100);
 
     // saturation: background share
     arrive_percent = 100;
@@ -1650,7 +1677,7 @@ module tb_mem_arbiter;
     if (reads_first == 0 || wp_bounded == 0) fail("read-first order or its write-path bound never seen");
     $display("reads held past 512 cycles and granted first %0d, long-wait orders kept %0d",
              long_waits, long_orders);
-    if (long_waits != 4 || long_orders != 3) fail("long-wait checks incomplete");
+    if (long_waits != 4 || long_orders != 4) fail("long-wait checks incomplete");
     $display("prefetch fills taken ahead of older background requests %0d", pf_first);
     if (pf_first == 0) fail("prefetch fills never passed older background requests");
     if (resets != 2 + FAIL_ROUNDS) fail("reset phases missing");
