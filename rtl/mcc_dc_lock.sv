@@ -12,6 +12,7 @@ module mcc_dc_lock
   input  logic                       i_clk,
   input  logic                       i_rst_n,
   input  logic                       i_clear,
+  input  logic [AGE_W-1:0]           i_now,
 
   // Compare stage
   input  logic                       i_first_pass,
@@ -140,10 +141,13 @@ module mcc_dc_lock
   logic                      rd_lock_direct;
   logic                      rd_demand;
 
+  // Waits are compared, which stored stamps keep in range (age_keep)
   function automatic logic age_older(input logic [AGE_W-1:0] a, input logic [AGE_W-1:0] b);
-    logic [AGE_W-1:0] diff;
-    diff      = b - a;
-    age_older = !diff[AGE_W-1];
+    logic [AGE_W-1:0] wait_a;
+    logic [AGE_W-1:0] wait_b;
+    wait_a    = i_now - a;
+    wait_b    = i_now - b;
+    age_older = (wait_a >= wait_b);
   endfunction
 
   assign rd_lock_queued = i_append && (i_req.op == OP_RECOMP_LOCK);
@@ -181,6 +185,8 @@ module mcc_dc_lock
     end
     if (rd_demand && (!rd_valid_r || age_older(i_req.age, rd_age_r))) begin
       rd_age_r <= i_req.age;
+    end else begin
+      rd_age_r <= age_keep(i_now, rd_age_r);
     end
   end
 

@@ -17,6 +17,7 @@ module mcc_dc_mshr
   input  logic                  i_clk,
   input  logic                  i_rst_n,
   input  logic                  i_clear,
+  input  logic [AGE_W-1:0]      i_now,
 
   // Segment lookups: compare stage and prefetch probe
   input  logic [SEG_W-1:0]      i_look_seg,
@@ -448,6 +449,8 @@ module mcc_dc_mshr
       if (i_alloc && alloc_hot[m]) begin
         way_r[m] <= i_alloc_way;
         age_r[m] <= i_alloc_age;
+      end else begin
+        age_r[m] <= age_keep(i_now, age_r[m]);
       end
     end
   end
@@ -487,6 +490,7 @@ module mcc_dc_mshr
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
     .i_clear      (i_clear),
+    .i_now        (i_now),
     .i_alloc      (i_alloc),
     .i_alloc_hold (i_alloc_hold),
     .i_alloc_id   (i_alloc_id),

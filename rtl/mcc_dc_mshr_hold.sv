@@ -12,6 +12,7 @@ module mcc_dc_mshr_hold
   input  logic                          i_clk,
   input  logic                          i_rst_n,
   input  logic                          i_clear,
+  input  logic [AGE_W-1:0]              i_now,
 
   // Allocation, held when i_alloc_hold
   input  logic                          i_alloc,
@@ -20,7 +21,7 @@ module mcc_dc_mshr_hold
   input  logic [SEG_W-1:0]              i_alloc_seg,
   input  logic [AGE_W-1:0]              i_alloc_age,
 
-  // Segment and age of each entry
+  // Segment and age of each entry, ages kept as the entries keep them
   input  logic [ENTRIES-1:0][SEG_W-1:0] i_seg,
   input  logic [ENTRIES-1:0][AGE_W-1:0] i_age,
 
@@ -96,7 +97,7 @@ module mcc_dc_mshr_hold
   always_comb begin
     hold_id_nxt  = hold_id_r;
     hold_seg_nxt = hold_seg_r;
-    hold_age_nxt = hold_age_r;
+    hold_age_nxt = age_keep(i_now, hold_age_r);
     if (hold_push && hold_head_new) begin
       hold_id_nxt  = i_alloc_id;
       hold_seg_nxt = i_alloc_seg;
@@ -104,7 +105,7 @@ module mcc_dc_mshr_hold
     end else if (i_hold_take) begin
       hold_id_nxt  = hold_second_id;
       hold_seg_nxt = hold_second_seg;
-      hold_age_nxt = hold_second_age;
+      hold_age_nxt = age_keep(i_now, hold_second_age);
     end
   end
 

@@ -168,7 +168,8 @@ package mcc_pkg;
   // lists hold one element for each of them beside the one of every slot
   localparam int DEALLOC_OPEN = 2;
 
-  localparam int AGE_W        = 10;   // wrap-safe age stamps
+  localparam int AGE_W        = 10;   // cycle-count age stamps
+  localparam int AGE_CLAMP    = 768;  // longest wait a stored stamp shows
   localparam int MSHRS        = 32;
   localparam int MSHR_W       = 5;
   localparam int PF_ENTRIES   = 16;
@@ -426,5 +427,19 @@ package mcc_pkg;
   } status_t;
 
   /* verilator lint_on UNUSEDPARAM */
+
+  // ==========================================================================
+  // Age stamps
+  // ==========================================================================
+
+  // Next value of a stored stamp. A stamp that has waited AGE_CLAMP cycles
+  // follows the cycle count, so it never wraps and still ranks ahead of
+  // every younger stamp; the downstream port orders longer waits itself.
+  function automatic logic [AGE_W-1:0] age_keep(input logic [AGE_W-1:0] now,
+                                                input logic [AGE_W-1:0] age);
+    logic [AGE_W-1:0] waited;
+    waited = now - age;
+    return (waited >= AGE_W'(AGE_CLAMP)) ? now - AGE_W'(AGE_CLAMP - 1) : age;
+  endfunction
 
 endpackage

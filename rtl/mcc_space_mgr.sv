@@ -420,11 +420,14 @@ module mcc_space_mgr
   // its own segment's. The older of the two ages is taken.
   logic             demand_r;
   logic [AGE_W-1:0] demand_age_r;
-  logic [AGE_W-1:0] demand_age_diff;
+  logic [AGE_W-1:0] park_wait;
+  logic [AGE_W-1:0] lock_wait;
   logic             lock_age_older;
 
-  assign demand_age_diff = i_park_wait_age - i_recomp_demand_age;
-  assign lock_age_older  = !demand_age_diff[AGE_W-1];
+  // Waits are compared, which stored stamps keep in range (age_keep)
+  assign park_wait      = i_now - i_park_wait_age;
+  assign lock_wait      = i_now - i_recomp_demand_age;
+  assign lock_age_older = (lock_wait >= park_wait);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -11,8 +11,9 @@ module mcc_tp_burst_check
     localparam int ENT_W = $clog2(ENTRIES),
     localparam int HSLOT_W = $clog2(TRACKERS)
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
+    input logic             i_clk,
+    input logic             i_rst_n,
+    input logic [AGE_W-1:0] i_now,
 
     // Results of the descriptor pipeline, one taken in every cycle
     input logic                     i_bop_valid,
@@ -289,6 +290,8 @@ module mcc_tp_burst_check
       if (arrive && bop_entry == ENT_W'(e)) begin
         burst_r[e] <= i_bop.burst;
         age_r[e]   <= i_bop.age;
+      end else begin
+        age_r[e] <= age_keep(i_now, age_r[e]);
       end
       if (arr_read_r && arr_entry_r == ENT_W'(e)) begin
         ignore_r[e] <= read_ignore;

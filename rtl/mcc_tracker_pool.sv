@@ -255,7 +255,17 @@ module mcc_tracker_pool
   always_ff @(posedge i_clk) begin
     if (alloc) begin
       line_addr_r[free_slot] <= i_req.line_addr;
-      age_r[free_slot]       <= i_now;
+    end
+  end
+
+  // Stamps of long waits follow the count, so they never wrap
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < TRACKERS; s++) begin
+      if (alloc && free_slot == HSLOT_W'(s)) begin
+        age_r[s] <= i_now;
+      end else begin
+        age_r[s] <= age_keep(i_now, age_r[s]);
+      end
     end
   end
 
@@ -402,6 +412,7 @@ module mcc_tracker_pool
   ) u_burst_check (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_now           (i_now),
       .i_bop_valid     (i_bop_valid),
       .i_bop           (i_bop),
       .i_bop_widen     (i_bop_widen),

@@ -215,6 +215,7 @@ module tb_hazard;
   ) u_burst_check (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
+      .i_now           (AGE_W'(cycle)),
       .i_bop_valid     (bop_valid),
       .i_bop           (bop),
       .i_bop_widen     ('0),
