@@ -707,8 +707,6 @@ module tb_desc_cache;
   // Test helpers
   // ==========================================================================
 
-  int age_next = 0;
-
   task automatic get_slot(output int slot);
     slot = -1;
     while (slot < 0) begin
@@ -735,8 +733,8 @@ module tb_desc_cache;
     r.line = LINE_IDX_W'(line);
     r.code = 3'(code);
     r.size = GRAN_W'(gsize(code));
-    r.age  = AGE_W'(age_next);
-    age_next++;
+    // the stamp of the cycle count, as a tracker slot takes it
+    r.age  = now;
     return r;
   endfunction
 
