@@ -17,6 +17,7 @@ module mcc_dc_probe
   input  logic                  i_clk,
   input  logic                  i_rst_n,
   input  logic                  i_clear,
+  input  logic [AGE_W-1:0]      i_now,
 
   // Probes from the prefetcher
   input  logic                  i_pf_valid,
@@ -243,7 +244,17 @@ module mcc_dc_probe
     end
     if (i_promote) begin
       mshr_r[i_promote_id] <= i_promote_mshr;
-      age_r[i_promote_id]  <= i_promote_age;
+    end
+  end
+
+  // Promoted ages, kept from wrapping
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < ENTRIES; p++) begin
+      if (i_promote && i_promote_id == IDX_W'(p)) begin
+        age_r[p] <= i_promote_age;
+      end else begin
+        age_r[p] <= age_keep(i_now, age_r[p]);
+      end
     end
   end
 

@@ -13,6 +13,7 @@ module mcc_dc_wbq
   input  logic                  i_clk,
   input  logic                  i_rst_n,
   input  logic                  i_clear,
+  input  logic [AGE_W-1:0]      i_now,
 
   // Dirty victims and flush write-backs
   input  logic                  i_push,
@@ -161,8 +162,18 @@ module mcc_dc_wbq
   always_ff @(posedge i_clk) begin
     if (i_push) begin
       seg_r[push_id]  <= i_push_seg;
-      age_r[push_id]  <= i_push_age;
       desc_r[push_id] <= i_push_desc;
+    end
+  end
+
+  // Ages, kept from wrapping
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (i_push && push_id == IDX_W'(e)) begin
+        age_r[e] <= i_push_age;
+      end else begin
+        age_r[e] <= age_keep(i_now, age_r[e]);
+      end
     end
   end
 

@@ -706,10 +706,14 @@ module mcc_sm_recomp
   // Datapath registers
   // ==========================================================================
 
+  // Stamp of the running job, kept from wrapping
+  always_ff @(posedge i_clk) begin
+    age_r <= rc_take ? i_now : age_keep(i_now, age_r);
+  end
+
   always_ff @(posedge i_clk) begin
     if (rc_take) begin
       seg_r   <= i_rc_seg;
-      age_r   <= i_now;
       write_r <= i_rc_write;
       force_r <= !i_rc_write && i_force;
       grow_r  <= i_rc_write ? i_rc_grow : '0;

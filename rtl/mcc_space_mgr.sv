@@ -318,7 +318,6 @@ module mcc_space_mgr
         next_chunk_r  <= first_chunk_r;
         init_blocks_r <= dram_blocks_r;
         fill_left_r   <= fill_count_r;
-        init_age_r    <= i_now;
         init_burst_r  <= i_cfg.desc_base;
         init_cap_r    <= i_cfg.capacity;
         init_stack_r  <= i_cfg.stack_base;
@@ -360,6 +359,11 @@ module mcc_space_mgr
         endcase
       end
     end
+  end
+
+  // Stamp of the running init, kept from wrapping
+  always_ff @(posedge i_clk) begin
+    init_age_r <= (i_rst_n && i_init) ? i_now : age_keep(i_now, init_age_r);
   end
 
   assign o_init_done    = init_done_r;
@@ -615,7 +619,6 @@ module mcc_space_mgr
         dl_seg_r  <= i_cfg.dealloc_first;
         dl_cap_r  <= i_cfg.capacity;
         dl_left_r <= dl_count_r;
-        dl_age_r  <= i_now;
       end else if (dl_finish) begin
         dl_busy_r <= 1'b0;
       end else if (dl_issue) begin
@@ -623,6 +626,11 @@ module mcc_space_mgr
         dl_left_r <= dl_left_r - 1'b1;
       end
     end
+  end
+
+  // Stamp of the running deallocate, kept from wrapping
+  always_ff @(posedge i_clk) begin
+    dl_age_r <= (i_rst_n && i_dealloc && !dl_busy_r) ? i_now : age_keep(i_now, dl_age_r);
   end
 
   assign o_dealloc_busy    = dl_busy_r;
@@ -771,6 +779,8 @@ module mcc_space_mgr
   always_ff @(posedge i_clk) begin
     if (!xfer_valid) begin
       xfer_age_r <= i_now;
+    end else begin
+      xfer_age_r <= age_keep(i_now, xfer_age_r);
     end
   end
 
