@@ -13,6 +13,7 @@ module fv_burst_exclusive
 ) (
     input logic                         i_clk,
     input logic                         i_rst_n,
+    input logic      [       AGE_W-1:0] i_now,        // free: ages order nothing here
     input logic                         i_bop_valid,
     input burst_op_t                    i_bop,
     input logic      [    GRANULES-1:0] i_bop_widen,
@@ -49,6 +50,7 @@ module fv_burst_exclusive
   ) u_dut (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_now           (i_now),
       .i_bop_valid     (i_bop_valid),
       .i_bop           (i_bop),
       .i_bop_widen     (i_bop_widen),
