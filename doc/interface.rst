@@ -199,7 +199,7 @@ host line reads, descriptor fills and write-backs and free-stack transfers go
 before the read-modify-write reads and writes of write groups, which go next
 once they have waited 15 cycles since the last of them went. Background work
 that a waiting host request needs goes as demand. Within each group the command that
-has waited longest goes first, which holds for waits up to 1,023 cycles.
+has waited longest goes first, whatever the wait, as section 3.4 defines.
 
 The block reads and writes DRAM only inside the three regions that software
 programs, which are listed in the following table. N is the number of chunk
@@ -372,9 +372,33 @@ in which its line request takes a tracker slot. Its downstream commands carry
 that age. These are its line read, both passes of a partial write, the write
 group that its slot leads, and a descriptor fill that its lookup starts with
 the write-back of the victim it evicts. Stack transfers, init writes and
-deallocate operations take the counter's value when they start. The
-downstream port compares waits, the counter's value less the age taken modulo
-1,024, so its order is right for waits up to 1,023 cycles.
+deallocate operations take the counter's value when they start. A command's
+wait is the number of cycles since its age.
+
+The order of waits is kept for any wait, in two parts. Before a command
+reaches the downstream port, its age is kept where the command or its slot
+waits, and an age that has waited 768 cycles follows the counter from then
+on. A command therefore reaches the port with a wait of at most about 768
+cycles, never with one that has wrapped. From the cycle in which a unit
+offers a command to the port, the port counts its wait, one a cycle, while
+the command is offered and not yet taken, while it waits to be issued and
+while it is held aside for its row. A promotion gives a command the age of
+the waiting request, and the port counts that wait from the cycle in which
+the promotion starts or changes its age. Waits counted at the port stop at
+1,023 cycles, and two commands whose waits have stopped keep the order that
+they had in the cycle before the later of them stopped. Equal waits below
+that go to the unit listed first, as below.
+
+Two commands that wait at the port together therefore never change order,
+however long they wait. A command that has waited 768 cycles or more before
+it reaches the port ranks ahead of every command that has waited less than
+768 cycles, and behind a command that has waited longer at the port. Those
+that reach the port in the same cycle with such waits go in the order of
+their units. The write groups queued in the burst writer, the group that the
+tracker pool hands to it and the read of a poison mark keep their age
+unchanged until they reach the port, so a command of these that waits 1,024
+cycles or more before it is offered ranks as if its wait had started again
+at zero.
 
 The downstream port issues demand commands oldest first. In each cycle it
 issues the oldest of the demand commands that can be issued, and on equal
@@ -394,8 +418,8 @@ was issued (section 2.5).
 
 No bound on a request's wait is specified. A command waits while the port is
 back-pressured, while older demand commands go first and while background
-takes its share. A command that has waited 1,024 cycles or more ranks as if
-its wait had started again at zero.
+takes its share. However long it waits at the port, it keeps its place ahead
+of every younger command of its class.
 
 While a demand command waits, background commands get one issue slot in
 eight. After seven demand commands issued while a background command waited,
