@@ -16,8 +16,12 @@ per-request state beyond their own stages. Line data stays in the slot's
 buffers and is read by index. Background engines use four reserved slots above
 the host slots (TRACKERS + RSV_SCRUB, RSV_RECOMP, RSV_DEALLOC and RSV_SPARE).
 Every request carries an age, the value of the free-running 10-bit counter in
-mcc_top when its slot was allocated, and a is older than b when
-(b - a) mod 1024 < 512. The units are listed in the following table.
+mcc_top when its slot was allocated. A unit that keeps an age while its
+request waits passes it through age_keep of mcc_pkg in every cycle, so an age
+that has waited AGE_CLAMP (768) cycles follows the counter and never wraps.
+Two ages are compared by their waits, the counter less the age, which are
+then always below 1,024. Section 8 gives the downstream port's order. The
+units are listed in the following table.
 
 =================  ==============================================================================================
 Unit               Owns
@@ -1452,14 +1456,60 @@ Order  Commands
 4      background at other times, prefetch fills, then recompaction, then scrub
 =====  ================================================================
 
-A command's wait is the cycle count less the age stamp of its slot, taken as
-an unsigned 10-bit number (AGE_W). The order is therefore right for any wait
-up to 1,023 cycles, and a longer wait wraps and looks short. A stamp is never
-later than the count. A row held aside for its refresh counts its own wait
-from the one it had when it moved aside and stops at 1,023. Equal waits go to
-the lower candidate index, so the order is total and every set of candidates
+The waits and their order are kept in mcc_ma_age, for any wait. The sources
+of a wait are the five requester heads, the four rows held aside and the two
+promoted ages. A request new at a head takes its wait from its stamp, the
+cycle count less its age. A request offered while its entry is full waits at
+the requester's port, unchanged (a_req_stable), and is counted from the first
+cycle of the offer, so the output register of a unit adds no wrap. From then
+on each wait counts one a cycle in a register, in the entry, in the held
+slot that a park moves it to and in the promoted age, which is counted from
+its stamp when the promotion starts or its age changes. A counted wait stops
+at 1,023 and the source is then saturated. A pair register for each of the
+55 pairs of sources holds which of the two ranked ahead in the cycle before,
+and a park moves the request's pairs with it. Two saturated sources take the
+order of their pair register, a saturated source goes ahead of one that is
+not, and other pairs go by the longer wait. Since waits that stay count in
+step, the order of two requests at the port never changes
+(a_order_kept), and a wait saturates only by counting, so its pair register
+always holds the order of the same two requests. Saturated waits of ages
+stamped upstream rank by the order in which they reached the port, as the
+Interface specification, section 3.4, says.
+
+The candidate order in the arbitration stage is formed from registers where
+it can be. A saturated candidate goes ahead of every other one from its flag
+alone, and two saturated candidates of different sources take the registered
+pair bit, so neither passes the wait compare. The other pairs compare waits
+as before. A head's wait from its stamp is the only subtract, and a counted
+wait is a register, so the compare path is no longer than with stamps. Equal
+waits, and two candidates that take one promoted age, go to the lower
+candidate index, so the order is total (a_total) and every set of candidates
 has one winner. The class rules are folded into the pairwise order, so that
-the eligibility of a candidate passes only the last stage of the choice.
+the eligibility of a candidate passes only the last stage of the choice. The
+unit test ``mem_arbiter`` holds a read for 600, 1,000, 2,047 and 3,000
+cycles, a promoted recompaction command and a read 200 cycles apart for 3,000
+cycles in both orders, a read offered at a full entry for 3,100 cycles and
+three commands held 3,000 cycles for their row, the oldest in the highest
+held slot. Each leaves ahead of every younger one, and the release RTL, which
+compared stamps modulo 1,024, fails all of them except the first two.
+
+Ages that wait upstream stay in range through age_keep: the tracker pool's
+slot ages, the burst check's entry ages (line reads), the MSHR ages and the
+held-miss head (fills), the write-back entries, the prefetch entries'
+promoted ages, the recompaction lock's demand age, and the ages of a
+recompaction job, a stack transfer, init and deallocate. The write groups in
+the burst writer, which keeps them in a RAM and a FIFO, the group header of
+the tracker pool's group dispatch and the mark unit's read keep their stamps
+unchanged, and wrap after 1,024 cycles of waiting upstream. The tracker
+pool's own oldest picks (queued reads, merges, parked writes, scrub waiters,
+the line-read pick, the replay of misses that found every MSHR busy and the
+wishes) use the allocation-order matrix of mcc_tp_oldest and no stamps, so
+they keep their order for any wait. The descriptor cache compares no ages.
+Its held misses keep the order in which they were held, and its replays and
+fill requests go lowest entry first (section 4.2). Two compares of ages
+outside the port, the recompaction lock's choice of the older waiting request
+and the space manager's choice between that age and the age of a read behind
+a parked write, compare waits.
 
 Background work that a demand slot waits on goes in the demand class at that
 slot's age. The arbiter takes two promotions and registers them at its input,
