@@ -302,18 +302,20 @@ others have no failing test. They are listed so that they are not lost.
    * - Item
      - Reason
    * - Age stamps of long waits
-     - Ages are 10 bits. The arbiter orders its candidates by wait, the cycle
-       count less the stamp taken as an unsigned number, which is right for
-       waits up to 1,023 cycles, also for promoted background work (the
-       ``mem_arbiter`` unit test holds a read for 600 and 1,000 cycles). A
-       slot that has waited 1,024 cycles or more looks as if its wait had
-       started again at zero. Rows held aside count their own wait and stop
-       at 1,023. No test has shown a wrong order from it. In ``verif_release_read_age_stall`` a read held 846
-       cycles at the downstream port leaves before 117 younger reads, and in
-       ``verif_release_read_age_flow`` a read that completes 1,709 cycles
-       after its AR, while 749 younger reads are accepted, leaves before the
-       32 younger reads queued with it (the two rows of ``make test``, seed
-       1, and 1,684 cycles, 762 and 11 reads on seed 2).
+     - The downstream port keeps the order of the commands that wait at it
+       for any wait (Interface specification, section 3.4), and ages kept
+       upstream follow the counter after 768 cycles. Three places keep a
+       stamp unchanged while it waits upstream: the write groups in the burst
+       writer (held in a RAM and a FIFO, where a stamp cannot follow the
+       counter), the group header of the tracker pool's group dispatch and
+       the mark unit's read. A command of these that waits 1,024 cycles or
+       more before its unit offers it ranks as if its wait had started again,
+       against commands of other units only. Commands that waited 768 cycles
+       or more before the port rank among themselves by their arrival at the
+       port and not by their ages. No test has shown a wrong order from
+       either. The ``mem_arbiter`` unit test holds commands at the port for
+       up to 3,100 cycles; the top-level tests of the same cases are not yet
+       written.
    * - Timing of the line-read pick
      - The line-read pick is made a cycle ahead into a register. The tracker
        pool alone at full size now meets the clock with 48 ps to spare
