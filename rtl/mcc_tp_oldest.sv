@@ -52,6 +52,10 @@ module mcc_tp_oldest #(
   // Select
   // --------------------------------------------------------------------------
 
+  // The order is kept in these bits alone and no age is compared, so it
+  // holds for any wait: a pair changes only when one of its entries is
+  // handed out again.
+
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     logic [ENTRIES-1:0] win;
 
@@ -83,5 +87,34 @@ module mcc_tp_oldest #(
     ) && (o_valid[p] == (i_cand[p] != '0)));
 `endif
   end
+
+`ifndef SYNTHESIS
+  // An entry handed out is younger than every other entry
+  logic             alloc_seen_r;
+  logic [IDX_W-1:0] alloc_seen_idx_r;
+  logic             alloc_youngest;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_seen_r     <= 1'b0;
+      alloc_seen_idx_r <= '0;
+    end else begin
+      alloc_seen_r     <= i_alloc;
+      alloc_seen_idx_r <= i_alloc_idx;
+    end
+  end
+
+  always_comb begin
+    alloc_youngest = 1'b1;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (IDX_W'(i) != alloc_seen_idx_r && !older[i][alloc_seen_idx_r]) begin
+        alloc_youngest = 1'b0;
+      end
+    end
+  end
+
+  a_alloc_youngest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_seen_r |-> alloc_youngest);
+`endif
 
 endmodule
