@@ -503,6 +503,16 @@ output must follow the model's requests that wait behind a parked write of
 their line within four cycles, in both directions, with the age of the oldest
 such request. A read that has taken its parked write's line no longer counts
 as waiting. The scrub wait output is not reached by either testbench.
+
+The mem_arbiter unit test also checks the order of long waits, with stamps
+taken as the Interface specification, section 3.4, defines them. A read is
+held at a full AR queue for 600, 1,000, 2,047 and 3,000 cycles and must be
+granted before younger reads. A promoted recompaction command and a read,
+200 cycles apart, wait 3,000 cycles, in both orders, and a read waits 3,100
+cycles offered at a full entry. Three commands wait 3,000 cycles for their
+row behind a refresh port that takes no request, the oldest in the highest
+held slot. Each must be issued before every younger command of the check.
+With stamps compared modulo 1,024 the checks of 2,047 cycles and more fail.
 The tracker pool's unit test (tracker_pool) checks every read taken from a
 parked write. At the take, the read must be open and never sent to the
 pipeline, its only older unfinished write of the line must be the slot it
