@@ -109,8 +109,8 @@ module mcc_ma_age
 
   // A park moves a head's request, its wait and its order into a free row
   // slot
-  logic [HOLD-1:0][AGE_W-1:0] park_wait;
-  logic [HOLD-1:0]            park_sat;
+  logic [HOLD-1:0][AGE_W-1:0]    park_wait;
+  logic [HOLD-1:0]               park_sat;
   logic [SOURCES-1:0][SRC_W-1:0] src_from;
 
   always_comb begin
@@ -188,7 +188,6 @@ module mcc_ma_age
       end
     end
   end
-
 
   // A promoted age is counted from its stamp when it starts or changes,
   // then in step with the rest
