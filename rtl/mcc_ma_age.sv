@@ -50,7 +50,6 @@ module mcc_ma_age
   localparam int SRC_SCRUB  = CANDIDATES + 1;
   localparam int SOURCES    = CANDIDATES + 2;
   localparam int PAIRS      = SOURCES * (SOURCES - 1) / 2;
-  localparam int SRC_W      = $clog2(SOURCES);
 
   localparam logic [AGE_W-1:0] WAIT_MAX = '1;
   localparam logic [AGE_W-1:0] WAIT_TOP = WAIT_MAX - 1'b1;
@@ -109,22 +108,17 @@ module mcc_ma_age
 
   // A park moves a head's request, its wait and its order into a free row
   // slot
-  logic [HOLD-1:0][AGE_W-1:0]    park_wait;
-  logic [HOLD-1:0]               park_sat;
-  logic [SOURCES-1:0][SRC_W-1:0] src_from;
+  logic [HOLD-1:0][AGE_W-1:0] park_wait;
+  logic [HOLD-1:0]            park_sat;
 
   always_comb begin
-    for (int x = 0; x < SOURCES; x++) begin
-      src_from[x] = SRC_W'(x);
-    end
     park_wait = '0;
     park_sat  = '0;
     for (int h = 0; h < HOLD; h++) begin
       for (int r = 0; r < REQUESTERS; r++) begin
         if (i_park[r] && i_park_slot[h]) begin
-          park_wait[h]           = src_wait[r];
-          park_sat[h]            = src_sat[r];
-          src_from[REQUESTERS+h] = SRC_W'(r);
+          park_wait[h] = src_wait[r];
+          park_sat[h]  = src_sat[r];
         end
       end
     end
@@ -266,16 +260,36 @@ module mcc_ma_age
   end
 
   // Each pair takes the order of the requests that it holds in the next
-  // cycle, so a parked request keeps its place
+  // cycle, so a parked request keeps its place. At most one head parks in
+  // a cycle.
+  logic [PAIRS-1:0] ahead_nxt;
+
+  always_comb begin
+    for (int x = 0; x < SOURCES; x++) begin
+      for (int y = x + 1; y < SOURCES; y++) begin
+        ahead_nxt[pair_of(x, y)] = src_ahead[x][y];
+      end
+    end
+    for (int h = 0; h < HOLD; h++) begin
+      for (int r = 0; r < REQUESTERS; r++) begin
+        if (i_park[r] && i_park_slot[h]) begin
+          for (int y = 0; y < SOURCES; y++) begin
+            if (y < REQUESTERS + h && y != r) begin
+              ahead_nxt[pair_of(y, REQUESTERS + h)] = src_ahead[y][r];
+            end else if (y > REQUESTERS + h) begin
+              ahead_nxt[pair_of(REQUESTERS + h, y)] = src_ahead[r][y];
+            end
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ahead_r <= '0;
     end else begin
-      for (int x = 0; x < SOURCES; x++) begin
-        for (int y = x + 1; y < SOURCES; y++) begin
-          ahead_r[pair_of(x, y)] <= src_ahead[src_from[x]][src_from[y]];
-        end
-      end
+      ahead_r <= ahead_nxt;
     end
   end
 
@@ -288,11 +302,13 @@ module mcc_ma_age
   // sources by the registered pair order alone, which keeps the wait compare
   // off that choice. Two candidates of one source, or of equal waits, go by
   // the lower index.
-  logic [SOURCES-1:0][SOURCES-1:0]  src_kept;
-  logic [CANDIDATES-1:0][SRC_W-1:0] cand_src;
-  logic [CANDIDATES-1:0]            cand_sat;
+  logic [SOURCES-1:0][SOURCES-1:0]    src_kept;
+  logic [CANDIDATES-1:0]                 cand_sat;
+  logic [CANDIDATES-1:0][SOURCES-1:0]    cand_kept_row;
+  logic [CANDIDATES-1:0][CANDIDATES-1:0] cand_kept;
 
   always_comb begin
+    logic same;
     for (int x = 0; x < SOURCES; x++) begin
       for (int y = 0; y < SOURCES; y++) begin
         if (x == y) begin
@@ -305,20 +321,37 @@ module mcc_ma_age
       end
     end
     for (int c = 0; c < CANDIDATES; c++) begin
-      cand_src[c] = i_cand_promote_recomp[c] ? SRC_W'(SRC_RECOMP)
-                  : i_cand_promote_scrub[c]  ? SRC_W'(SRC_SCRUB)
-                  :                            SRC_W'(c);
-      cand_sat[c] = src_sat[cand_src[c]];
-      o_wait[c]   = src_wait[cand_src[c]];
+      if (i_cand_promote_recomp[c]) begin
+        cand_sat[c]      = src_sat[SRC_RECOMP];
+        o_wait[c]        = src_wait[SRC_RECOMP];
+        cand_kept_row[c] = src_kept[SRC_RECOMP];
+      end else if (i_cand_promote_scrub[c]) begin
+        cand_sat[c]      = src_sat[SRC_SCRUB];
+        o_wait[c]        = src_wait[SRC_SCRUB];
+        cand_kept_row[c] = src_kept[SRC_SCRUB];
+      end else begin
+        cand_sat[c]      = src_sat[c];
+        o_wait[c]        = src_wait[c];
+        cand_kept_row[c] = src_kept[c];
+      end
     end
     for (int a = 0; a < CANDIDATES; a++) begin
       for (int b = 0; b < CANDIDATES; b++) begin
+        cand_kept[a][b] = i_cand_promote_recomp[b] ? cand_kept_row[a][SRC_RECOMP]
+                        : i_cand_promote_scrub[b]  ? cand_kept_row[a][SRC_SCRUB]
+                        :                            cand_kept_row[a][b];
+      end
+    end
+    for (int a = 0; a < CANDIDATES; a++) begin
+      for (int b = 0; b < CANDIDATES; b++) begin
+        same = (i_cand_promote_recomp[a] && i_cand_promote_recomp[b])
+            || (i_cand_promote_scrub[a] && i_cand_promote_scrub[b]);
         if (a == b) begin
           o_older[a][b] = 1'b0;
         end else if (cand_sat[a] != cand_sat[b]) begin
           o_older[a][b] = cand_sat[a];
-        end else if (cand_sat[a] && cand_src[a] != cand_src[b]) begin
-          o_older[a][b] = src_kept[cand_src[a]][cand_src[b]];
+        end else if (cand_sat[a] && !same) begin
+          o_older[a][b] = cand_kept[a][b];
         end else if (a < b) begin
           o_older[a][b] = (o_wait[a] >= o_wait[b]);
         end else begin
@@ -346,6 +379,9 @@ module mcc_ma_age
     src_stay[SRC_RECOMP] = pr_keep;
     src_stay[SRC_SCRUB]  = ps_keep;
   end
+
+  a_one_park : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0(i_park) && (i_park == '0 || $onehot(i_park_slot)));
 
   // Saturated waits read as WAIT_MAX, counted ones stay below it until then
   for (genvar x = 0; x < SOURCES; x++) begin : g_src_checks
