@@ -318,7 +318,6 @@ module mcc_space_mgr
         next_chunk_r  <= first_chunk_r;
         init_blocks_r <= dram_blocks_r;
         fill_left_r   <= fill_count_r;
-        init_age_r    <= i_now;
         init_burst_r  <= i_cfg.desc_base;
         init_cap_r    <= i_cfg.capacity;
         init_stack_r  <= i_cfg.stack_base;
@@ -360,6 +359,11 @@ module mcc_space_mgr
         endcase
       end
     end
+  end
+
+  // Stamp of the running init, kept from wrapping
+  always_ff @(posedge i_clk) begin
+    init_age_r <= (i_rst_n && i_init) ? i_now : age_keep(i_now, init_age_r);
   end
 
   assign o_init_done    = init_done_r;
@@ -420,11 +424,14 @@ module mcc_space_mgr
   // its own segment's. The older of the two ages is taken.
   logic             demand_r;
   logic [AGE_W-1:0] demand_age_r;
-  logic [AGE_W-1:0] demand_age_diff;
+  logic [AGE_W-1:0] park_wait;
+  logic [AGE_W-1:0] lock_wait;
   logic             lock_age_older;
 
-  assign demand_age_diff = i_park_wait_age - i_recomp_demand_age;
-  assign lock_age_older  = !demand_age_diff[AGE_W-1];
+  // Waits are compared, which stored stamps keep in range (age_keep)
+  assign park_wait      = i_now - i_park_wait_age;
+  assign lock_wait      = i_now - i_recomp_demand_age;
+  assign lock_age_older = (lock_wait >= park_wait);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -612,7 +619,6 @@ module mcc_space_mgr
         dl_seg_r  <= i_cfg.dealloc_first;
         dl_cap_r  <= i_cfg.capacity;
         dl_left_r <= dl_count_r;
-        dl_age_r  <= i_now;
       end else if (dl_finish) begin
         dl_busy_r <= 1'b0;
       end else if (dl_issue) begin
@@ -620,6 +626,11 @@ module mcc_space_mgr
         dl_left_r <= dl_left_r - 1'b1;
       end
     end
+  end
+
+  // Stamp of the running deallocate, kept from wrapping
+  always_ff @(posedge i_clk) begin
+    dl_age_r <= (i_rst_n && i_dealloc && !dl_busy_r) ? i_now : age_keep(i_now, dl_age_r);
   end
 
   assign o_dealloc_busy    = dl_busy_r;
@@ -768,6 +779,8 @@ module mcc_space_mgr
   always_ff @(posedge i_clk) begin
     if (!xfer_valid) begin
       xfer_age_r <= i_now;
+    end else begin
+      xfer_age_r <= age_keep(i_now, xfer_age_r);
     end
   end
 
