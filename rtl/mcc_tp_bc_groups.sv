@@ -29,6 +29,10 @@ module mcc_tp_bc_groups
     input logic      [   ENT_W-1:0] i_lead,
     input grp_body_t                i_body,
 
+    // Host slot allocation, for the scrub rewrite's place in the order
+    input logic               i_alloc,
+    input logic [HSLOT_W-1:0] i_alloc_slot,
+
     // Entry table
     input logic [ENTRIES-1:0]                   i_release,
     input logic [ENTRIES-1:0]                   i_granted,
@@ -42,6 +46,13 @@ module mcc_tp_bc_groups
     input logic [    SBURST_W-1:0] i_mark_sburst,
     input logic [BURST_ADDR_W-1:0] i_mark_burst,
     input logic [    GRANULES-1:0] i_mark_gran,
+
+    // Sealed host groups that hold their burst, and the oldest of them by
+    // allocation order
+    output logic [TRACKERS-1:0] o_grp_cand,
+    input  logic                i_grp_pick_valid,
+    input  logic [ HSLOT_W-1:0] i_grp_pick_idx,
+    input  logic [TRACKERS-1:0] i_grp_pick_win,
 
     // Sealed and granted groups
     output logic                 o_load,
@@ -123,12 +134,7 @@ module mcc_tp_bc_groups
 
   logic      [ENTRIES-1:0] grp_cand;
   logic      [  ENT_W-1:0] grp_idx;
-  logic                    grp_any;
   logic                    grp_host;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic      [FIRST_IDX:0] grp_first;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign seal_host  = i_seal && (32'(i_lead) < TRACKERS);
   assign seal_scrub = i_seal && (i_lead == ENT_W'(SCRUB_ENTRY));
@@ -169,11 +175,83 @@ module mcc_tp_bc_groups
   logic [       AGE_W-1:0] grp_age;
   logic [    GRANULES-1:0] grp_add;
 
-  assign grp_cand  = sealed_r & i_granted & ~i_sent;
-  assign grp_first = first_one(FIRST_W'(grp_cand));
-  assign grp_any   = grp_first[FIRST_IDX];
-  assign grp_idx   = ENT_W'(grp_first[FIRST_IDX-1:0]);
-  assign grp_load  = grp_any && (!o_grp_valid || i_grp_ready);
+  // --------------------------------------------------------------------------
+  // Dispatch pick, a cycle ahead
+  // --------------------------------------------------------------------------
+
+  // Groups go oldest first among those that hold their burst. Host groups
+  // are ordered by the allocation-order matrix, which is right for any wait.
+  // The scrub rewrite takes its place in that order when its group forms,
+  // behind every host slot allocated by then.
+  logic [    TRACKERS-1:0] scrub_after_r;
+  logic                    pick_valid_r;
+  logic [       ENT_W-1:0] pick_idx_r;
+  logic                    pick_valid_nxt;
+  logic [       ENT_W-1:0] pick_idx_nxt;
+  logic                    scrub_cand;
+  logic                    scrub_first;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_after_r <= '0;
+    end else begin
+      if (i_new && i_entry == ENT_W'(SCRUB_ENTRY)) begin
+        scrub_after_r <= '1;
+      end
+      if (i_alloc) begin
+        scrub_after_r[i_alloc_slot] <= 1'b0;
+      end
+    end
+  end
+
+  // A group that becomes the only candidate while no pick is registered is
+  // loaded at once through the lowest-slot encoder, so a lone group loses no cycle.
+  // Several new candidates wait a cycle for the registered pick.
+  logic [ENTRIES-1:0] grp_ready_cand;
+  logic [ENTRIES-1:0] pick_loaded;
+  logic               fast;
+  logic               fast_load;
+  logic [  ENT_W-1:0] fast_idx;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [FIRST_IDX:0] fast_first;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign grp_ready_cand = sealed_r & i_granted & ~i_sent;
+  assign fast_first = first_one(FIRST_W'(grp_ready_cand));
+  assign fast_idx = ENT_W'(fast_first[FIRST_IDX-1:0]);
+  assign fast = !pick_valid_r && $onehot(grp_ready_cand);
+  assign fast_load = fast && (!o_grp_valid || i_grp_ready);
+  assign grp_idx = fast ? fast_idx : pick_idx_r;
+  assign grp_load = (pick_valid_r || fast) && (!o_grp_valid || i_grp_ready);
+
+  // The picked entry stays a candidate until it is loaded, because only
+  // the load sets sent and an entry is released only once sent
+  assign pick_loaded = fast_load ? grp_ready_cand
+                     : ({ENTRIES{grp_load}} & (ENTRIES'(1) << pick_idx_r));
+  assign grp_cand = grp_ready_cand & ~pick_loaded;
+  assign o_grp_cand = grp_cand[TRACKERS-1:0];
+  assign scrub_cand = grp_cand[SCRUB_ENTRY];
+  assign scrub_first = scrub_cand
+                    && (!i_grp_pick_valid || ((i_grp_pick_win & scrub_after_r) == '0));
+
+  always_comb begin
+    pick_valid_nxt = i_grp_pick_valid || scrub_cand;
+    pick_idx_nxt   = ENT_W'(i_grp_pick_idx);
+    if (scrub_first) begin
+      pick_idx_nxt = ENT_W'(SCRUB_ENTRY);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r <= 1'b0;
+      pick_idx_r   <= '0;
+    end else begin
+      pick_valid_r <= pick_valid_nxt;
+      pick_idx_r   <= pick_idx_nxt;
+    end
+  end
 
   always_comb begin
     grp_burst  = '0;
@@ -196,7 +274,7 @@ module mcc_tp_bc_groups
     if (!i_rst_n) begin
       o_grp_valid <= 1'b0;
     end else if (!o_grp_valid || i_grp_ready) begin
-      o_grp_valid <= grp_any;
+      o_grp_valid <= pick_valid_r || fast;
     end
   end
 
@@ -246,6 +324,49 @@ module mcc_tp_bc_groups
   a_group_leader_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_new |-> (32'(i_entry) < TRACKERS) || (i_entry == ENT_W'(SCRUB_ENTRY)));
+  // Dispatch order, checked against unbounded allocation numbers. A group
+  // that was a candidate when the pick was made is never passed over by a
+  // younger one, and every dispatched group holds its burst.
+  logic [       63:0] cycle_r;
+  logic [       63:0] seq_r       [ENTRIES];
+  logic [ENTRIES-1:0] cand_seen_r;
+  logic               passed_over;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycle_r     <= '0;
+      cand_seen_r <= '0;
+    end else begin
+      cycle_r     <= cycle_r + 64'd1;
+      cand_seen_r <= grp_cand;
+    end
+    if (i_new && i_entry == ENT_W'(SCRUB_ENTRY)) begin
+      seq_r[SCRUB_ENTRY] <= 2 * cycle_r;
+    end
+    if (i_alloc) begin
+      seq_r[ENT_W'(i_alloc_slot)] <= 2 * cycle_r + 64'd1;
+    end
+  end
+
+  always_comb begin
+    passed_over = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (cand_seen_r[e] && ENT_W'(e) != grp_idx && seq_r[e] < seq_r[grp_idx]
+          && sealed_r[e] && i_granted[e] && !i_sent[e]) begin
+        passed_over = 1'b1;
+      end
+    end
+  end
+
+  a_grp_dispatch_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    grp_load |-> sealed_r[grp_idx] && i_granted[grp_idx] && !i_sent[grp_idx]);
+  a_grp_dispatch_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grp_load |-> !passed_over);
+  a_grp_pick_cand :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_grp_pick_valid == (o_grp_cand != '0)) && (!i_grp_pick_valid || o_grp_cand[i_grp_pick_idx])
+    && (!i_grp_pick_valid || i_grp_pick_win == (TRACKERS'(1) << i_grp_pick_idx)));
   a_scrub_body_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     seal_scrub |-> !(o_grp_valid && !hdr_host_r));

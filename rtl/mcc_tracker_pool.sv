@@ -172,9 +172,10 @@ module mcc_tracker_pool
   logic        [ ENTRIES-1:0]                   bt_sent;
   logic        [ ENTRIES-1:0][BURST_ADDR_W-1:0] bt_burst;
   logic        [TRACKERS-1:0]                   bt_ds_cand;
+  logic        [TRACKERS-1:0]                   bt_grp_cand;
 
   // Allocation-order selects, the take's pick among them
-  localparam int ORDER_PORTS = 7;
+  localparam int ORDER_PORTS = 8;
 
   logic [ORDER_PORTS-1:0][TRACKERS-1:0] oldest_cand;
   logic [ORDER_PORTS-1:0]               oldest_valid;
@@ -421,6 +422,12 @@ module mcc_tracker_pool
       .o_ds_valid      (o_ds_valid),
       .i_ds_ready      (i_ds_ready),
       .o_ds_req        (o_ds_req),
+      .i_alloc         (alloc),
+      .i_alloc_slot    (free_slot),
+      .o_grp_cand      (bt_grp_cand),
+      .i_grp_pick_valid(oldest_valid[7]),
+      .i_grp_pick_idx  (oldest_idx[7]),
+      .i_grp_pick_win  (oldest_win[7]),
       .o_grp_valid     (o_grp_valid),
       .i_grp_ready     (i_grp_ready),
       .o_grp           (o_grp),
@@ -567,8 +574,8 @@ module mcc_tracker_pool
   // ==========================================================================
 
   // One allocation-order matrix serves the scheduler and its read-first pick,
-  // the merge queue, the reads of buffered lines and the line reads offered
-  // downstream
+  // the merge queue, the reads of buffered lines, and the line reads and
+  // write groups offered downstream
   logic [TRACKERS-1:0] park_waiter;
   logic [TRACKERS-1:0] scrub_waiter;
 
@@ -583,6 +590,7 @@ module mcc_tracker_pool
   assign oldest_cand[4] = pr_pick_cand;
   assign oldest_cand[5] = bt_ds_cand;
   assign oldest_cand[6] = queue_read;
+  assign oldest_cand[7] = bt_grp_cand;
 
   mcc_tp_oldest #(
       .ENTRIES(TRACKERS),

@@ -23,6 +23,9 @@ module fv_burst_exclusive
     input logic      [      SLOT_W-1:0] i_brel_slot,
     input logic                         i_ds_ready,
     input logic      [     HSLOT_W-1:0] i_ds_pick_idx,
+    input logic                         i_alloc,
+    input logic      [     HSLOT_W-1:0] i_alloc_slot,
+    input logic      [     HSLOT_W-1:0] i_grp_pick_idx,
     input logic                         i_grp_ready,
     input logic                         i_mark_done,
     input logic      [       SEG_W-1:0] i_mark_seg,
@@ -33,6 +36,7 @@ module fv_burst_exclusive
 
   logic                                     ds_valid;
   logic    [TRACKERS-1:0]                   ds_cand;
+  logic    [TRACKERS-1:0]                   grp_cand;
   ds_req_t                                  ds_req;
   logic                                     grp_valid;
   group_t                                   grp;
@@ -68,6 +72,12 @@ module fv_burst_exclusive
       .o_ds_valid      (ds_valid),
       .i_ds_ready      (i_ds_ready),
       .o_ds_req        (ds_req),
+      .i_alloc         (i_alloc),
+      .i_alloc_slot    (i_alloc_slot),
+      .o_grp_cand      (grp_cand),
+      .i_grp_pick_valid(grp_cand != '0),
+      .i_grp_pick_idx  (i_grp_pick_idx),
+      .i_grp_pick_win  (TRACKERS'(1) << i_grp_pick_idx),
       .o_grp_valid     (grp_valid),
       .i_grp_ready     (i_grp_ready),
       .o_grp           (grp),
@@ -110,9 +120,13 @@ module fv_burst_exclusive
       assume (int'(i_brel_slot) < ENTRIES);
       assume (hold[ENT_W'(i_brel_slot)] && sent[ENT_W'(i_brel_slot)]);
     end
-    // Any waiting read may be picked, so the proof holds for every order
+    // Any waiting read or group may be picked, so the proof holds for every
+    // order
     if (ds_cand != '0) begin
       assume (ds_cand[i_ds_pick_idx]);
+    end
+    if (grp_cand != '0) begin
+      assume (grp_cand[i_grp_pick_idx]);
     end
     if (i_line_rel_valid && i_brel_valid) begin
       assume (i_line_rel_slot != i_brel_slot);

@@ -13,6 +13,10 @@ module tb_hazard;
 
   localparam logic [BURST_ADDR_W-1:0] BURST_A = 31'd100;
   localparam logic [BURST_ADDR_W-1:0] BURST_B = 31'd200;
+  localparam logic [BURST_ADDR_W-1:0] BURST_C = 31'd300;
+  localparam logic [BURST_ADDR_W-1:0] BURST_D = 31'd400;
+  localparam logic [BURST_ADDR_W-1:0] BURST_E = 31'd500;
+  localparam logic [BURST_ADDR_W-1:0] BURST_F = 31'd600;
   localparam logic [LINE_ADDR_W-1:0] LINE_A = 34'h1_0000;
   localparam logic [LINE_ADDR_W-1:0] LINE_B = 34'h1_0001;
   localparam logic [LINE_ADDR_W-1:0] LINE_C = 34'h2_0000;
@@ -191,23 +195,28 @@ module tb_hazard;
   logic      [TRACKERS-1:0]                  ds_cand;
   logic                                      ds_pick_valid;
   logic      [ HSLOT_W-1:0]                  ds_pick_idx;
+  logic      [TRACKERS-1:0]                  ds_unused_win;
+  logic      [TRACKERS-1:0]                  grp_cand;
+  logic                                      grp_pick_valid;
+  logic      [ HSLOT_W-1:0]                  grp_pick_idx;
+  logic      [TRACKERS-1:0]                  grp_pick_win;
   logic                                      ord_alloc;
   logic      [ HSLOT_W-1:0]                  ord_alloc_idx;
 
-  // Allocation order as the tracker pool keeps it: a read's slot is
-  // allocated just before its result arrives
+  // Allocation order as the tracker pool keeps it: a host slot is taken
+  // just before its first result arrives
   mcc_tp_oldest #(
       .ENTRIES(TRACKERS),
-      .PORTS  (1)
+      .PORTS  (2)
   ) u_order (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
       .i_alloc    (ord_alloc),
       .i_alloc_idx(ord_alloc_idx),
-      .i_cand     (ds_cand),
-      .o_valid    (ds_pick_valid),
-      .o_idx      (ds_pick_idx),
-      .o_win      ()
+      .i_cand     ({grp_cand, ds_cand}),
+      .o_valid    ({grp_pick_valid, ds_pick_valid}),
+      .o_idx      ({grp_pick_idx, ds_pick_idx}),
+      .o_win      ({grp_pick_win, ds_unused_win})
   );
 
   mcc_tp_burst_check #(
@@ -234,6 +243,12 @@ module tb_hazard;
       .o_ds_valid      (ds_valid),
       .i_ds_ready      (ds_ready),
       .o_ds_req        (ds_req),
+      .i_alloc         (ord_alloc),
+      .i_alloc_slot    (ord_alloc_idx),
+      .o_grp_cand      (grp_cand),
+      .i_grp_pick_valid(grp_pick_valid),
+      .i_grp_pick_idx  (grp_pick_idx),
+      .i_grp_pick_win  (grp_pick_win),
       .o_grp_valid     (grp_valid),
       .i_grp_ready     (grp_ready),
       .o_grp           (grp),
@@ -283,6 +298,8 @@ module tb_hazard;
     end
   end
 
+  int slot_age[TRACKERS] = '{default: -1};
+
   task automatic send_bop(input bop_e kind, input int slot, input logic [BURST_ADDR_W-1:0] burst,
                           input int gran, input int size, input logic [7:0] live, input int age);
     @(negedge clk);
@@ -297,8 +314,11 @@ module tb_hazard;
     bop_mask_next.live   = live;
     bop_mask_next.poison = '0;
     bop.age    = AGE_W'(age);
-    ord_alloc     = (kind == BOP_READ) && (slot < TRACKERS);
+    // A second pass keeps its slot and age, a new age is a new allocation
+    ord_alloc     = (kind == BOP_READ || kind == BOP_WRITE) && (slot < TRACKERS)
+                 && (slot_age[slot] != age);
     ord_alloc_idx = HSLOT_W'(slot);
+    if (slot < TRACKERS) slot_age[slot] = age;
     @(posedge clk);
     @(negedge clk);
     bop_valid = 1'b0;
@@ -607,6 +627,75 @@ module tb_hazard;
     release_line(4);
     release_line(7);
     release_line(1);
+
+    // Design Review, finding 20: partial write P (slot 3) reads burst C, full
+    // write F (slot 6, younger) forms a group that waits for that read and is
+    // sealed. P's second pass forms an older-allocated group that arrives
+    // behind F's and waits for it. Groups that hold their burst go first, so
+    // F's group is handed over and P's follows its release.
+    grants.delete();
+    send_bop(BOP_READ, 3, BURST_C, 2, 2, 8'hF3, 40);
+    send_bop(BOP_WRITE, 6, BURST_C, 0, 2, 8'hF3, 41);
+    send_bop(BOP_WRITE, 7, BURST_D, 0, 8, 8'h00, 42);
+    idle(12);
+    expect_grants('{"R3", "G7"}, "younger write waits for the partial write's read");
+    release_line(3);
+    idle(3);
+    expect_grants('{"R3", "G7", "G6"}, "burst passed to the younger group");
+    send_bop(BOP_WRITE, 3, BURST_C, 2, 2, 8'hF3, 40);
+    idle(12);
+    expect_grants('{"R3", "G7", "G6"}, "older group waits for the burst it lacks");
+    release_burst(6);
+    idle(4);
+    expect_grants('{"R3", "G7", "G6", "G3"}, "older group after the release");
+    release_burst(7);
+    release_burst(3);
+
+    // Groups that hold their burst go oldest first by allocation, not by slot
+    // number, and the scrub rewrite by the time its group formed. The first
+    // group waits in the output register.
+    grants.delete();
+    grp_ready = 1'b0;
+    send_bop(BOP_WRITE, 7, BURST_E, 0, 8, 8'h00, 50);
+    send_bop(BOP_WRITE, 6, BURST_E + 31'd1, 0, 8, 8'h00, 51);
+    send_bop(BOP_WRITE, 2, BURST_E + 31'd2, 0, 8, 8'h00, 52);
+    send_bop(BOP_WRITE, 5, BURST_E + 31'd3, 0, 8, 8'h00, 53);
+    send_bop(BOP_SCRUB, SCRUB, BURST_E + 31'd4, 0, 0, 8'hFF, 54);
+    send_bop(BOP_WRITE, 1, BURST_E + 31'd5, 0, 8, 8'h00, 55);
+    idle(12);
+    expect_grants(none, "groups held by the burst writer");
+    grp_ready = 1'b1;
+    idle(10);
+    expect_grants('{"G7", "G6", "G2", "G5", $sformatf("G%0d", SCRUB), "G1"},
+                  "groups oldest first");
+    release_burst(7);
+    release_burst(6);
+    release_burst(2);
+    release_burst(5);
+    release_burst(SCRUB);
+    release_burst(1);
+
+    // A group that gets its burst late still goes before younger groups
+    // that wait for the burst writer
+    grants.delete();
+    send_bop(BOP_READ, 3, BURST_F, 0, 8, 8'h00, 60);
+    send_bop(BOP_WRITE, 6, BURST_F, 0, 8, 8'h00, 61);
+    send_bop(BOP_WRITE, 4, BURST_F + 31'd1, 0, 8, 8'h00, 62);
+    idle(12);
+    expect_grants('{"R3", "G4"}, "group without its burst passed");
+    grp_ready = 1'b0;
+    send_bop(BOP_WRITE, 0, BURST_F + 31'd2, 0, 8, 8'h00, 63);
+    send_bop(BOP_WRITE, 5, BURST_F + 31'd3, 0, 8, 8'h00, 64);
+    idle(12);
+    release_line(3);
+    idle(3);
+    grp_ready = 1'b1;
+    idle(8);
+    expect_grants('{"R3", "G4", "G0", "G6", "G5"}, "granted older group before younger");
+    release_burst(6);
+    release_burst(4);
+    release_burst(0);
+    release_burst(5);
     idle(2);
     if (bc_hold != '0) begin
       fail($sformatf("entries still held at the end: %b", bc_hold));
