@@ -19,6 +19,7 @@ module mcc_ma_resp
   // Downstream read data and write responses
   input  logic                          i_rvalid,
   output logic                          o_rready,
+  input  logic                          i_rhold,     // pause read data a cycle later
   input  logic [DS_ID_W-1:0]            i_rid,
   input  logic [DS_DATA_W-1:0]          i_rdata,
   input  logic [DS_USER_W-1:0]          i_ruser,
@@ -134,8 +135,19 @@ module mcc_ma_resp
   meta_t                    ck_meta;
   logic [SEQ_W-1:0]         seq_r;
 
-  // Nothing is taken while in reset
-  assign o_rready = ck_in_ready && i_rst_n;
+  // Nothing is taken while in reset. A pause asked for by the tracker pool
+  // lowers RREADY from the next cycle.
+  logic                     rhold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rhold_r <= 1'b0;
+    end else begin
+      rhold_r <= i_rhold;
+    end
+  end
+
+  assign o_rready = ck_in_ready && i_rst_n && !rhold_r;
   assign r_take   = i_rvalid && o_rready;
 
   assign ck_in_meta.bus_error = (i_rresp == RESP_SLVERR) || (i_rresp == RESP_DECERR);
@@ -156,7 +168,7 @@ module mcc_ma_resp
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
     .i_corr_limit    (i_corr_limit),
-    .i_valid         (i_rvalid && i_rst_n),
+    .i_valid         (r_take),
     .o_in_ready      (ck_in_ready),
     .i_data          (ck_in_data),
     .i_user          (ck_in_user),

@@ -26,7 +26,9 @@ module mcc_mem_arbiter
   input  logic                               i_promote_scrub,
   input  logic [AGE_W-1:0]                   i_promote_scrub_age,
 
-  // Decoded responses, broadcast, never back-pressured
+  // Decoded responses, broadcast, never back-pressured. A held line of the
+  // tracker pool pauses the read data instead.
+  input  logic                               i_rsp_hold,
   output logic                               o_rsp_valid,
   output ds_rsp_t                            o_rsp,
   output logic [DS_DATA_W-1:0]               o_rsp_data,
@@ -565,6 +567,7 @@ module mcc_mem_arbiter
     .i_issue_ignore  (issue_req.ignore),
     .i_rvalid        (i_rvalid),
     .o_rready        (o_rready),
+    .i_rhold         (i_rsp_hold),
     .i_rid           (i_rid),
     .i_rdata         (i_rdata),
     .i_ruser         (i_ruser),

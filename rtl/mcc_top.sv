@@ -305,6 +305,7 @@ module mcc_top
   logic                                 rsp_valid;
   ds_rsp_t                              rsp;
   logic [DS_DATA_W-1:0]                 rsp_data;
+  logic                                 rsp_hold;
 
   logic [ALL_DEVICES-1:0][15:0] dev_count;
   logic [ALL_DEVICES-1:0]       failed;
@@ -559,6 +560,7 @@ module mcc_top
     .i_rsp_valid      (rsp_valid),
     .i_rsp            (rsp),
     .i_rsp_data       (rsp_data),
+    .o_rsp_hold       (rsp_hold),
     .o_ret_valid      (ret_valid),
     .o_ret_slot       (ret_slot),
     .o_ret_data       (ret_data),
@@ -860,6 +862,7 @@ module mcc_top
     .i_promote_recomp_age (promote_recomp_age),
     .i_promote_scrub      (scrub_wait),
     .i_promote_scrub_age  (scrub_wait_age),
+    .i_rsp_hold        (rsp_hold),
     .o_rsp_valid       (rsp_valid),
     .o_rsp             (rsp),
     .o_rsp_data        (rsp_data),

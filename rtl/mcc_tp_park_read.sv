@@ -5,8 +5,13 @@
 module mcc_tp_park_read
   import mcc_pkg::*;
 #(
-    parameter  int TRACKERS = 128,
-    localparam int HSLOT_W  = $clog2(TRACKERS)
+    parameter  int TRACKERS  = 128,
+    localparam int HSLOT_W   = $clog2(TRACKERS),
+    // Cycles the held line waits before the downstream responses pause
+    localparam int HOLD_WAIT = 8,
+    // Longest wait of the held line, see o_rsp_hold
+    localparam int HOLD_MAX  = HOLD_WAIT + 4,
+    localparam int HWAIT_W   = $clog2(HOLD_MAX + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -38,7 +43,10 @@ module mcc_tp_park_read
     input  logic                   i_ready,
     output logic [    HSLOT_W-1:0] o_slot,
     output logic [            2:0] o_code,
-    output logic [HOST_DATA_W-1:0] o_data
+    output logic [HOST_DATA_W-1:0] o_data,
+
+    // Pause of the downstream read data for the held line
+    output logic o_rsp_hold
 );
 
   // Pick stage
@@ -61,6 +69,7 @@ module mcc_tp_park_read
   logic [    HSLOT_W-1:0] hold_slot_r;
   logic [            2:0] hold_code_r;
   logic [HOST_DATA_W-1:0] hold_data_r;
+  logic [    HWAIT_W-1:0] hold_wait_r;
 
   // --------------------------------------------------------------------------
   // Pick, oldest first
@@ -147,6 +156,28 @@ module mcc_tp_park_read
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Bounded wait of the held line
+  // --------------------------------------------------------------------------
+
+  // The held line enters its decompressor only in a cycle without a TAG_LINE
+  // or TAG_RMW read response. Once it has waited HOLD_WAIT cycles, the
+  // downstream port holds RREADY low from the next cycle until the line has
+  // gone. Three cycles without read data give a cycle without a read
+  // response at the decoder's output, because a burst leaves it one or three
+  // cycles after it is taken.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_wait_r <= '0;
+    end else if (rd_r) begin
+      hold_wait_r <= '0;
+    end else if (hold_valid_r && !i_ready && hold_wait_r != HWAIT_W'(HOLD_MAX)) begin
+      hold_wait_r <= hold_wait_r + 1'b1;
+    end
+  end
+
+  assign o_rsp_hold = hold_valid_r && (hold_wait_r >= HWAIT_W'(HOLD_WAIT));
+
   assign o_valid = hold_valid_r;
   assign o_slot  = hold_slot_r;
   assign o_code  = hold_code_r;
@@ -175,6 +206,10 @@ module mcc_tp_park_read
   ) && $stable(
       o_data
   ));
+  // The held line waits at most HOLD_MAX cycles for its decompressor
+  a_hold_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hold_valid_r && hold_wait_r == HWAIT_W'(HOLD_MAX) |-> i_ready);
   a_hold_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_r |-> !hold_valid_r);
   c_take :

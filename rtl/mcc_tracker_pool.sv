@@ -46,6 +46,7 @@ module mcc_tracker_pool
     input logic                    i_rsp_valid,
     input ds_rsp_t                 i_rsp,
     input logic    [DS_DATA_W-1:0] i_rsp_data,
+    output logic                   o_rsp_hold,  // read data paused for a held line
 
     // Decompressed read lines to the host port
     output logic                   o_ret_valid,
@@ -532,7 +533,8 @@ module mcc_tracker_pool
       .i_ready     (pr_ready),
       .o_slot      (pr_slot),
       .o_code      (pr_code),
-      .o_data      (pr_data)
+      .o_data      (pr_data),
+      .o_rsp_hold  (o_rsp_hold)
   );
 
   mcc_tp_return #(

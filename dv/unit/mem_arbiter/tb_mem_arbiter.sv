@@ -134,6 +134,7 @@ module tb_mem_arbiter;
     .i_promote_recomp_age (promote_recomp_age),
     .i_promote_scrub      (promote_scrub),
     .i_promote_scrub_age  (promote_scrub_age),
+    .i_rsp_hold           (1'b0),
     .o_rsp_valid       (rsp_valid),
     .o_rsp             (rsp),
     .o_rsp_data        (rsp_data),

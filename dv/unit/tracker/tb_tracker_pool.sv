@@ -65,6 +65,7 @@ module tb_tracker_pool;
   logic                        rsp_valid;
   ds_rsp_t                     rsp;
   logic      [  DS_DATA_W-1:0] rsp_data;
+  logic                        rsp_hold;
   logic                        ret_valid;
   logic      [    HSLOT_W-1:0] ret_slot;
   logic      [HOST_DATA_W-1:0] ret_data;
@@ -151,6 +152,7 @@ module tb_tracker_pool;
       .i_rsp_valid     (rsp_valid),
       .i_rsp           (rsp),
       .i_rsp_data      (rsp_data),
+      .o_rsp_hold      (rsp_hold),
       .o_ret_valid     (ret_valid),
       .o_ret_slot      (ret_slot),
       .o_ret_data      (ret_data),
@@ -260,6 +262,10 @@ module tb_tracker_pool;
   int merges = 0;
   int parks_seen = 0;
   int takes = 0;
+  // Reads whose line was taken and has not yet come back, by the slot that
+  // lent it, and lent slots allocated again before the read's line returned
+  int lent_by[int];
+  int lent_reused = 0;
   int parked_takes = 0;
 
   // Compact lines share a burst, four to one, and raw lines own one
@@ -445,6 +451,21 @@ module tb_tracker_pool;
   int         mrg_wait_slot = -1;
   int         mrg_send_at = 0;
 
+  // Pauses of the read data, newest first
+  logic [3:0] hold_hist = '0;
+  logic       rsp_paused = 1'b0;
+  logic       rsp_storm = 1'b0;
+  int         rsp_holds = 0;
+  int         paused_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rsp_hold && !hold_hist[0]) rsp_holds++;
+      if (rsp_paused) paused_cycles++;
+      hold_hist <= {hold_hist[2:0], rsp_hold};
+    end
+  end
+
   always @(negedge clk) begin
     if (!rst_n) begin
       pipe_ready    = 1'b0;
@@ -500,9 +521,17 @@ module tb_tracker_pool;
         end
       end
 
-      // One decoded response per cycle, sometimes for another requester
+      // One decoded response per cycle, sometimes for another requester. A
+      // pause asked for by the tracker pool lowers RREADY a cycle later, and
+      // the decoder returns a burst one or three cycles after taking it, so
+      // a cycle has no read response once RREADY was low one and three
+      // cycles before it. In storms, read data of other requesters comes in
+      // every cycle.
       rsp_valid = 1'b0;
+      rsp_paused = hold_hist[1] && hold_hist[3];
+      rsp_storm  = ((cycle / 700) % 5 == 4);
       for (int i = 0; i < rsp_items.size(); i++) begin
+        if (rsp_paused) break;
         if (!rsp_valid && cycle >= rsp_items[i].due) begin
           rsp       = rsp_items[i].rsp;
           rsp_data  = rsp_items[i].data;
@@ -511,7 +540,7 @@ module tb_tracker_pool;
           break;
         end
       end
-      if (!rsp_valid && $urandom % 20 == 0) begin
+      if (!rsp_valid && !rsp_paused && (rsp_storm || $urandom % 20 == 0)) begin
         rsp           = '0;
         rsp.tag.kind  = TAG_RMW;
         rsp.tag.index = TAG_IDX_W'($urandom % TRACKERS);
@@ -894,6 +923,9 @@ module tb_tracker_pool;
     if (owner[s] >= 0) begin
       fail($sformatf("slot %0d allocated while request %0d owns it", s, owner[s]));
     end
+    foreach (lent_by[l]) begin
+      if (lent_by[l] == s) lent_reused++;
+    end
     r.slot       = s;
     r.write      = req.write;
     r.partial    = req.partial;
@@ -953,6 +985,7 @@ module tb_tracker_pool;
       return;
     end
     if (rqs[src].parked) parked_takes++;
+    lent_by[rq] = int'(u_dut.pr_take_src);
     code = (rqs[src].wdata == '0) ? 0 : (rqs[src].wdata[HOST_DATA_W-1:128] == '0) ? 2 : 7;
     rqs[rq].first_pipe = 1'b1;
     rqs[rq].exp_resp   = RESP_OKAY;
@@ -1179,6 +1212,7 @@ module tb_tracker_pool;
     if (ret_data != rqs[rq].exp_data) begin
       fail($sformatf("return data of slot %0d", s));
     end
+    if (lent_by.exists(rq)) lent_by.delete(rq);
     if (rqs[rq].write) begin
       if (ret_resp != RESP_OKAY) begin
         rqs[rq].exp_resp  = RESP_SLVERR;
@@ -1473,12 +1507,15 @@ module tb_tracker_pool;
     end
     if (multi_groups == 0 || merges == 0 || parks_seen == 0 || busy_checks == 0
         || wishes_sent == 0 || wishes_covered == 0 || takes == 0 || parked_takes == 0
-        || takes == parked_takes) begin
+        || takes == parked_takes || rsp_holds == 0 || lent_reused == 0) begin
       fail($sformatf(
-           "coverage: %0d shared groups, %0d merges, %0d parks, %0d busy-granule checks, %0d wishes sent, %0d covered, %0d takes (%0d parked)",
+           "coverage: %0d shared groups, %0d merges, %0d parks, %0d busy-granule checks, %0d wishes sent, %0d covered, %0d takes (%0d parked), %0d read-data pauses, %0d lent slots reused",
            multi_groups, merges, parks_seen, busy_checks, wishes_sent, wishes_covered, takes,
-           parked_takes));
+           parked_takes, rsp_holds, lent_reused));
     end
+    $display("read data paused %0d times for held lines, %0d cycles without a response",
+             rsp_holds, paused_cycles);
+    $display("%0d lent slots allocated again before the read's line returned", lent_reused);
     $display(
         "tracker pool: %0d requests, %0d groups (%0d shared), %0d merges, %0d parks, %0d takes (%0d parked), %0d wishes, %0d errors",
         rqs.size(), groups_seen, multi_groups, merges, parks_seen, takes, parked_takes, wishes_sent,
