@@ -52,16 +52,21 @@ module mcc_tp_oldest #(
   // Select
   // --------------------------------------------------------------------------
 
+  // older_col[c][j]: j was handed out before c, shared by every port
+  logic [ENTRIES-1:0][ENTRIES-1:0] older_col;
+
+  for (genvar c = 0; c < ENTRIES; c++) begin : g_col_t
+    for (genvar j = 0; j < ENTRIES; j++) begin : g_bit
+      assign older_col[c][j] = older[j][c];
+    end
+  end
+
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     logic [ENTRIES-1:0] win;
 
     // A candidate wins when no other candidate is older
     for (genvar c = 0; c < ENTRIES; c++) begin : g_win
-      logic [ENTRIES-1:0] older_col;
-      for (genvar j = 0; j < ENTRIES; j++) begin : g_bit
-        assign older_col[j] = older[j][c];
-      end
-      assign win[c] = i_cand[p][c] && ((i_cand[p] & older_col) == '0);
+      assign win[c] = i_cand[p][c] && ((i_cand[p] & older_col[c]) == '0);
     end
 
     always_comb begin
