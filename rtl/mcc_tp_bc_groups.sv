@@ -204,6 +204,21 @@ module mcc_tp_bc_groups
     end
   end
 
+  // More than one bit set, as a balanced tree
+  function automatic logic several(input logic [ENTRIES-1:0] vec);
+    logic [FIRST_W-1:0] any;
+    logic [FIRST_W-1:0] many;
+    any  = FIRST_W'(vec);
+    many = '0;
+    for (int l = 1; l <= FIRST_IDX; l++) begin
+      for (int n = 0; n < (FIRST_W >> l); n++) begin
+        many[n] = many[2*n] || many[2*n+1] || (any[2*n] && any[2*n+1]);
+        any[n]  = any[2*n] || any[2*n+1];
+      end
+    end
+    several = many[0];
+  endfunction
+
   // A group that becomes the only candidate while no pick is registered is
   // loaded at once through the lowest-slot encoder, so a lone group loses no cycle.
   // Several new candidates wait a cycle for the registered pick.
@@ -220,7 +235,7 @@ module mcc_tp_bc_groups
   assign grp_ready_cand = sealed_r & i_granted & ~i_sent;
   assign fast_first = first_one(FIRST_W'(grp_ready_cand));
   assign fast_idx = ENT_W'(fast_first[FIRST_IDX-1:0]);
-  assign fast = !pick_valid_r && $onehot(grp_ready_cand);
+  assign fast = !pick_valid_r && fast_first[FIRST_IDX] && !several(grp_ready_cand);
   assign fast_load = fast && (!o_grp_valid || i_grp_ready);
   assign grp_idx = fast ? fast_idx : pick_idx_r;
   assign grp_load = (pick_valid_r || fast) && (!o_grp_valid || i_grp_ready);
