@@ -45,6 +45,11 @@ module mcc_tp_park_read
     output logic [            2:0] o_code,
     output logic [HOST_DATA_W-1:0] o_data,
 
+    // Write slot whose buffered line is being read, released only after
+    // the held register has captured it
+    output logic               o_lent,
+    output logic [HSLOT_W-1:0] o_lent_slot,
+
     // Pause of the downstream read data for the held line
     output logic o_rsp_hold
 );
@@ -65,6 +70,7 @@ module mcc_tp_park_read
   logic                   rd_r;
   logic [    HSLOT_W-1:0] rd_slot_r;
   logic [            2:0] rd_code_r;
+  logic [    HSLOT_W-1:0] rd_src_r;
   logic                   hold_valid_r;
   logic [    HSLOT_W-1:0] hold_slot_r;
   logic [            2:0] hold_code_r;
@@ -148,6 +154,7 @@ module mcc_tp_park_read
     if (o_take) begin
       rd_slot_r <= src_slot_r;
       rd_code_r <= i_code[src_idx_r];
+      rd_src_r  <= src_idx_r;
     end
     if (rd_r) begin
       hold_slot_r <= rd_slot_r;
@@ -177,6 +184,10 @@ module mcc_tp_park_read
   end
 
   assign o_rsp_hold = hold_valid_r && (hold_wait_r >= HWAIT_W'(HOLD_WAIT));
+
+  // The source is lent in the take cycle and while its line is read
+  assign o_lent      = o_take || rd_r;
+  assign o_lent_slot = rd_r ? rd_src_r : src_idx_r;
 
   assign o_valid = hold_valid_r;
   assign o_slot  = hold_slot_r;

@@ -19,7 +19,7 @@ package mcc_tp_pkg;
     PH_GROUP    = 4'd9,   // member of a write group
     PH_PARK     = 4'd10,  // growing write waiting for a chunk
     PH_DONE     = 4'd11,  // write done, completion not yet sent
-    PH_HOLD     = 4'd12,  // group leader waiting for its burst release
+    PH_HOLD     = 4'd12,  // write waiting for its burst release or a read of its line
     PH_TAKE     = 4'd13   // read line taken from a parked write
   } slot_phase_e;
 

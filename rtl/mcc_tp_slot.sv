@@ -51,6 +51,7 @@ module mcc_tp_slot
     input logic       i_unpark,
     input logic       i_unpark_parked,  // reaches a slot that is parked already
     input logic       i_burst_hold,
+    input logic       i_lent,           // buffered line being read for a read
 
     output slot_phase_e              o_phase,
     output logic                     o_write,
@@ -207,7 +208,7 @@ module mcc_tp_slot
 
       PH_DONE: begin
         if (i_wdone_emit) begin
-          if (i_burst_hold) begin
+          if (i_burst_hold || i_lent) begin
             phase_nxt = PH_HOLD;
           end else begin
             phase_nxt = PH_FREE;
@@ -217,7 +218,7 @@ module mcc_tp_slot
       end
 
       PH_HOLD: begin
-        if (!i_burst_hold) begin
+        if (!i_burst_hold && !i_lent) begin
           phase_nxt = PH_FREE;
           o_release = 1'b1;
         end
@@ -318,6 +319,8 @@ module mcc_tp_slot
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  a_lent_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lent |-> !o_release && write_r);
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> phase_r == PH_FREE);
   a_release_owned :

@@ -501,6 +501,8 @@ module mcc_tracker_pool
   logic      [   TRACKERS-1:0] pr_cand;
   logic      [   TRACKERS-1:0] pr_pick_cand;
   logic                        pr_valid;
+  logic                        pr_lent;
+  logic      [    HSLOT_W-1:0] pr_lent_slot;
   logic                        pr_ready;
   logic      [    HSLOT_W-1:0] pr_slot;
   logic      [            2:0] pr_code;
@@ -534,6 +536,8 @@ module mcc_tracker_pool
       .o_slot      (pr_slot),
       .o_code      (pr_code),
       .o_data      (pr_data),
+      .o_lent      (pr_lent),
+      .o_lent_slot (pr_lent_slot),
       .o_rsp_hold  (o_rsp_hold)
   );
 
@@ -645,6 +649,7 @@ module mcc_tracker_pool
         .i_unpark       (i_unpark || (i_unpark_other && !seg_match[s])),
         .i_unpark_parked(i_unpark_seg && seg_match[s]),
         .i_burst_hold   (bt_hold[s]),
+        .i_lent         (pr_lent && pr_lent_slot == HSLOT_W'(s)),
         .o_phase        (phase[s]),
         .o_write        (is_write[s]),
         .o_partial      (is_partial[s]),

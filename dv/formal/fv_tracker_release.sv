@@ -34,7 +34,8 @@ module fv_tracker_release
     input logic [TRACKERS-1:0] i_wdone_emit,
     input logic [TRACKERS-1:0] i_rsent,
     input logic                i_unpark,
-    input logic [TRACKERS-1:0] i_burst_hold
+    input logic [TRACKERS-1:0] i_burst_hold,
+    input logic [TRACKERS-1:0] i_lent
 );
 
   slot_phase_e [TRACKERS-1:0] phase;
@@ -97,6 +98,7 @@ module fv_tracker_release
         .i_unpark       (i_unpark),
         .i_unpark_parked(1'b0),
         .i_burst_hold   (i_burst_hold[s]),
+        .i_lent         (i_lent[s]),
         .o_phase        (phase[s]),
         .o_write        (is_write[s]),
         .o_partial      (),
