@@ -182,7 +182,11 @@ i_mem_rlast    in   1      Last beat, expected high
 =============  ===  =====  ===============================================
 
 The block issues at most one command (an AR, or an AW with its W beat) per
-cycle. A W beat follows its AW by one cycle or more, and W beats keep the
+cycle. o_mem_rready is high in every cycle after reset except in pauses that
+give a read of a buffered or parked line its return cycle (section 3.4). A
+pause starts only after read data of line reads or read-modify-writes has been
+returned in 8 cycles in a row while such a line waited, and lasts at most 5
+cycles. A W beat follows its AW by one cycle or more, and W beats keep the
 order of their AWs. Every output of the port comes from a register. The DDR5 controller must return every R and B with the ID of its command
 and may reorder responses of different IDs. The IDs are the block's own
 choice. Apart from scrub reads and the line reads of section 4.8 that meet a
@@ -359,6 +363,18 @@ clean has its first R beat valid at most 10 + L cycles after the host AR
 handshake. A burst in which the decoder corrects one device adds 2 cycles,
 giving 12 + L. A read of a zero line makes no DRAM access.
 
+A read whose newest older write of its line is buffered or parked takes that
+write's line from the write buffer with no DRAM access (section 3.3). It can
+be taken from the cycle after its line request takes a tracker slot, or from
+the cycle after that write's line is compressed if that is later. It is taken
+at most 14 + 15n cycles after that cycle, where n is the number of reads of
+such lines taken before it (the older ones waiting then and at most two that
+were already picked). Its line reaches the host port's read buffer at most 16
+cycles after it is taken. Both bounds hold under a slot allocation and a line
+read or read-modify-write response in every cycle, because the block pauses
+the downstream read data when such a line has waited 8 cycles for its return
+(section 2.5).
+
 A request that waits on background work has that work's downstream commands
 issued as demand traffic at the request's age, oldest first among all demand.
 Such work is the recompaction of the request's segment, the recompaction that
@@ -392,7 +408,8 @@ reads and the writes of write groups go after the other demand commands that
 can be issued, and go first once 15 cycles have passed since the last of them
 was issued (section 2.5).
 
-No bound on a request's wait is specified. A command waits while the port is
+Apart from reads of buffered and parked lines, no bound on a request's wait
+is specified. A command waits while the port is
 back-pressured, while older demand commands go first and while background
 takes its share. A command that has waited 1,024 cycles or more ranks as if
 its wait had started again at zero.
@@ -1207,7 +1224,8 @@ recompaction returns.
 When the last free chunk is taken, STATUS.STACK_EMPTY is set, a STACK_EMPTY
 record is logged and the STACK_EMPTY interrupt is raised. A growing write that
 needs a chunk is then parked, and OCCUPANCY.PARKED counts it. Its B waits.
-A later read of its line returns the parked write's data without waiting, and
+A later read of its line returns the parked write's data without waiting for
+the retry, within the bound of section 3.4, and
 a later write to its line waits behind it. A read that follows such a write
 waits for that write. Reads, writes that need no chunk and zero writes go on.
 A parked write is retried every time a chunk returns to the stack (a segment becoming all zero, a recompaction freeing chunks, or a

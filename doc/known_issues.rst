@@ -324,18 +324,24 @@ others have no failing test. They are listed so that they are not lost.
        first stage and from the response into the decompressor (81 ps to
        spare). A merged line that arrives while a host write owns the
        compressor is taken a cycle later.
-   * - Write groups handed over by slot number
-     - The Interface specification (section 3.4) issues demand commands oldest
-       first, and a write group carries the age of the slot that leads it. The
-       tracker pool hands sealed groups to the burst writer lowest slot first,
-       not in allocation order. The burst writer takes a group in every cycle,
-       so the order matters only while it holds groups off, and it picks its
-       reads and builds round robin in any case. A pick through the
-       allocation-order matrix passed a group-order check in the ``hazard``
-       unit test, but the random traffic of the ``tracker_pool`` unit test
-       then reached its case of a wish covered by a recompaction no time on
-       seed 1 (2 to 4 times on seeds 2 to 6), so the change was taken out. No
-       test checks the order of groups.
+   * - Order of write groups
+     - Sealed groups that hold their burst go to the burst writer oldest first
+       through the allocation-order matrix (Microarchitecture document,
+       section 6.3). The scrub rewrite takes its place when its group forms,
+       not at the age that its read was stamped with, so it can go after host
+       groups allocated between the two. Groups that become candidates in the
+       cycle in which a pick is registered go after it, also when older, as
+       for line reads. The eighth matrix port adds a select of TRACKERS
+       candidates to the tracker pool, and its synthesis alone at full size
+       was not run again after it. The ``tracker_pool`` unit test, whose case
+       of a wish covered by a recompaction an earlier matrix pick of groups
+       missed on seed 1, reaches that case on seed 1 with this pick.
+   * - Pauses of the downstream read data
+     - A read of a buffered or parked line whose held line has waited 8
+       cycles lowers o_mem_rready for up to 5 cycles, which costs the
+       downstream port that much read bandwidth under read responses in every
+       cycle. The bound of 12 cycles rests on the decoder's latency of one or
+       three cycles. A decoder with another latency needs a longer pause.
    * - Lock of a write-triggered recompaction
      - A write-triggered recompaction locks its segment when the engine
        takes it, not at once as the plan states. Data and ordering are not
@@ -367,15 +373,6 @@ others have no failing test. They are listed so that they are not lost.
        while a sweep is pending leaves the set without a count, and a
        segment that the sweep finds busy is not forced, so under a pending
        sweep a segment under constant read demand still waits for a gap.
-   * - Reads taken from buffered writes
-     - At most one read is taken every third cycle, and only in a cycle with
-       no slot allocation and no burst-writer read of the write buffer, so
-       under continuous allocation such a read waits until allocation pauses.
-   * - Return of reads taken from buffered lines
-     - A taken line leaves its decompressor only in a cycle without a
-       TAG_LINE or TAG_RMW read response, because those cannot wait. Under
-       read responses in every cycle the held line waits, and the next take
-       with it (Microarchitecture document, section 6.4).
    * - Scrub-rewrite promotion
      - ``verif_release_scrub_promote`` makes a host write wait on a scrub
        rewrite of its burst in four trials, and in each the rewrite's read

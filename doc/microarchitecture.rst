@@ -893,16 +893,44 @@ other bursts pass an open group, because the host port interleaves reads with
 writes and sealing on every read would split each group into single lines,
 each with its own read-modify-write. The group reads the burst first
 (need_read) when live granules lie outside its members. A sealed group whose
-leader is granted is read from the RAM, lowest slot first, and goes to the
-burst writer as group_t through a valid and ready handshake. While the burst
-writer holds a group off, the sealed groups behind it wait in their leaders'
-entries and every other result is still taken. The burst writer reads
+leader is granted is read from the RAM and goes to the burst writer as group_t
+through a valid and ready handshake. While the burst writer holds a group off,
+the sealed groups behind it wait in their leaders' entries and every other
+result is still taken. The burst writer reads
 with TAG_RMW if needed, merges member granules from the write buffer with the
 other live granules from the corrected read data, writes free granules as
 zero, and writes the burst with TAG_RMW. Live granules outside the group that
 read uncorrectable or poisoned, all of them after a read bus error, and the
 granules of marked lines are written poisoned. On the B the burst writer sends
 o_done for every member and o_brel for the leader.
+
+Sealed groups that hold their burst go to the burst writer oldest first, by
+the age of the slot that leads them, and never by slot number or in strict
+allocation order. The burst check grants a burst in arrival order, and a
+partial write's second pass can arrive after a younger write's group. When
+that younger group holds the burst, the older group waits for it, so a queue
+in allocation order would hang both. Only groups
+whose leader is granted and not yet sent are candidates (o_grp_cand). Host
+groups are ordered through the eighth port of the allocation-order matrix,
+which is right for any wait, because it records the order of allocations and
+never compares ages. The scrub rewrite, whose slot is not in the matrix, takes
+its place when its group forms, behind every host slot allocated by then and
+ahead of every later one (scrub_after_r in mcc_tp_bc_groups).
+
+The pick is made a cycle ahead into a register, as for line reads. The entry
+loaded in a cycle leaves the candidates of that cycle, so groups that wait
+leave one a cycle. A picked entry stays a candidate until it is loaded,
+because only the load marks it sent and a leader is released only once sent.
+A group that becomes the only candidate while no pick is registered is
+loaded in the same cycle through the lowest-slot encoder, so a lone group
+reaches the burst writer as early as before. Several groups that become
+candidates in one cycle wait a cycle for the registered pick. Assertion
+a_grp_dispatch_holds checks that every dispatched group is sealed, holds its
+burst and was not sent before, and a_grp_dispatch_oldest that no group that
+was a candidate when the pick was made is passed over by a younger one,
+against allocation numbers that never wrap. The ``hazard`` unit test drives
+that case and checks groups handed over by allocation order
+where slot order differs, with the scrub rewrite in its place.
 
 A scrub rewrite is a group of no members that always reads, on the reserved
 scrub slot. The scrubber submits its next operation on that slot (a scrub
@@ -1033,11 +1061,36 @@ TAG_RMW burst lands in the host port's read buffer two cycles after its
 response, the cycle in which a taken line would leave its decompressor, so a
 take waits out that cycle too. A pick is dropped when the read stops being a
 candidate or the source leaves the read's wait row before the take, and the
-read then waits in the line check as before. The source slot holds its line
-until it is allocated again, because its buffer entry is written only by its
-own compression, and a source in the read's wait row has not left the check,
-so it is not released in the take cycle or the next. One read is taken every
-third cycle at most.
+read then waits in the line check as before. One read is taken every third
+cycle at most.
+
+The source slot is lent to the read from the take until the held register
+has captured its line, the cycle after the take (o_lent and o_lent_slot of
+mcc_tp_park_read). The held register is the second decompressor's input
+register, so from then on the line no longer lives in the slot's buffer. A
+lent slot is not released: a write that completes while lent goes to
+PH_HOLD and is released in the first cycle in which it is neither lent nor
+holding its burst (assertion a_lent_kept). A source in the read's wait row
+has not left the check, so it is not released in those two cycles anyway,
+as assertions a_park_take_held and a_park_take_captured check, and the lend
+keeps the buffer whole should that ever change. After the capture the slot
+may be retried, written, released and allocated again while the read still
+waits for the decompressor, and the read returns the line it took. The
+``tracker_pool`` unit test checks the data of every taken line and counts
+lent slots allocated again before the read's line returned (12 on seed 1).
+
+The held line waits for the decompressor at most 12 cycles. Once it has
+waited 8 cycles, o_rsp_hold asks the downstream port for a pause, and
+mcc_ma_resp registers it and holds o_mem_rready low from the next cycle until
+the line has gone. The decoder returns a burst one cycle after taking it, or
+three cycles when it corrects it or follows a corrected burst, so three
+cycles without read data give a cycle with no read response at its output,
+in which the held line enters the decompressor. RREADY is low for at most
+five cycles in a row for each held line, and only when read responses have
+filled the 8 cycles before. Assertion a_hold_bound checks the bound. The
+``tracker_pool`` unit test models the pause, sends read data of other units
+in every cycle for a fifth of its run and reaches the pause 58 times on
+seed 1.
 
 A read becomes a candidate in the cycle after its allocation when every write
 it waits for is buffered by then, and otherwise in the cycle after the last of
@@ -1045,18 +1098,20 @@ them leaves the compressor. Its bound is given in the following table, where n i
 number of reads taken or dropped before it from the cycle it becomes a
 candidate (at most the two already picked and the older candidates) and w is
 the number of cycles in that time in which the held line waits because a
-TAG_LINE or TAG_RMW read response arrives.
+TAG_LINE or TAG_RMW read response arrives. The held line of each read taken
+waits at most 12 cycles, so w is at most 12 (n + 1).
 
 ==============================  ==============================================
 Case                            Cycles from becoming a candidate to the take
 ==============================  ==============================================
 No other candidate, held free   2 (3 from the allocation)
-General                         at most 2 + 3n + w
+General                         at most 2 + 3n + w, so at most 14 + 15n
 ==============================  ==============================================
 
 The bound holds at any allocation rate and any use of the write buffer by the
 burst writer. Only the return path, which TAG_LINE responses take first because
-they cannot wait, adds w. ``verif_tp_buffered_read_load`` (``make test``)
+they cannot wait, adds w, and the pause of the read data bounds it. The line
+then reaches o_ret at most 16 cycles after the take. ``verif_tp_buffered_read_load`` (``make test``)
 checks the first case under an allocation in every cycle, and the general case
 on four burst reads of 8 buffered lines each, where the bound was met with no
 slack.

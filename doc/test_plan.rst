@@ -510,6 +510,28 @@ takes from, and that write must be parked in the test's own model. The read
 must then return that write's line with OKAY. A run must make at least one
 such take, and the seeded run makes 33.
 
+The same test models the pause of the downstream read data. It sends no read
+response in a cycle once o_rsp_hold was set two and four cycles before, the
+RREADY that the pause lowers one cycle later and the decoder's latency of one
+or three cycles. In a fifth of the run it sends read data of other units in
+every cycle that has no response of its own. Assertion a_hold_bound
+then fails if a held line waits more than 12 cycles for its decompressor, and
+it does so when the test ignores the pause. A run must pause at least once
+(58 times on seed 1). The test also counts lent slots allocated again before
+the read's line returned, must see at least one (12 on seed 1) and checks
+the read's data in each.
+
+The burst check's unit test (hazard) hands groups to the burst writer in the
+order of the Interface specification (section 3.4). A partial write's read
+holds burst C, a younger write's group waits for it and is sealed, the burst
+passes to that group, and the partial write's second pass forms an older
+group behind it. The younger group must be handed over first and the older
+one after its release. Groups sealed while the burst writer holds them off
+must leave by allocation order where slot order differs, with a scrub rewrite
+after the host groups allocated before its group formed and before the one
+allocated after it, and a group that gets its burst late must leave before
+younger waiting groups.
+
 The same-cycle cases of the error log are checked cycle by cycle in the
 register file unit test (``regfile``). A failure record offered beside a
 record of source 0 is written first, and with one place left only the failure

@@ -628,7 +628,7 @@ module tb_hazard;
     release_line(7);
     release_line(1);
 
-    // Design Review, finding 20: partial write P (slot 3) reads burst C, full
+    // Partial write P (slot 3) reads burst C, full
     // write F (slot 6, younger) forms a group that waits for that read and is
     // sealed. P's second pass forms an older-allocated group that arrives
     // behind F's and waits for it. Groups that hold their burst go first, so
