@@ -220,8 +220,8 @@ module mcc_tp_bc_groups
   endfunction
 
   // A group that becomes the only candidate while no pick is registered is
-  // loaded at once through the lowest-slot encoder, so a lone group loses no cycle.
-  // Several new candidates wait a cycle for the registered pick.
+  // loaded at once through the lowest-slot encoder, so a lone group loses no
+  // cycle. Several new candidates wait a cycle for the registered pick.
   logic [ENTRIES-1:0] grp_ready_cand;
   logic [ENTRIES-1:0] pick_loaded;
   logic               fast;
@@ -241,9 +241,11 @@ module mcc_tp_bc_groups
   assign grp_load = (pick_valid_r || fast) && (!o_grp_valid || i_grp_ready);
 
   // The picked entry stays a candidate until it is loaded, because only
-  // the load sets sent and an entry is released only once sent
-  assign pick_loaded = fast_load ? grp_ready_cand
-                     : ({ENTRIES{grp_load}} & (ENTRIES'(1) << pick_idx_r));
+  // the load sets sent and an entry is released only once sent. A lone
+  // group loaded at once leaves nothing to pick, which gates the pick's
+  // output rather than its candidates.
+  assign pick_loaded = {ENTRIES{pick_valid_r && (!o_grp_valid || i_grp_ready)}}
+                     & (ENTRIES'(1) << pick_idx_r);
   assign grp_cand = grp_ready_cand & ~pick_loaded;
   assign o_grp_cand = grp_cand[TRACKERS-1:0];
   assign scrub_cand = grp_cand[SCRUB_ENTRY];
@@ -251,7 +253,7 @@ module mcc_tp_bc_groups
                     && (!i_grp_pick_valid || ((i_grp_pick_win & scrub_after_r) == '0));
 
   always_comb begin
-    pick_valid_nxt = i_grp_pick_valid || scrub_cand;
+    pick_valid_nxt = (i_grp_pick_valid || scrub_cand) && !fast_load;
     pick_idx_nxt   = ENT_W'(i_grp_pick_idx);
     if (scrub_first) begin
       pick_idx_nxt = ENT_W'(SCRUB_ENTRY);
