@@ -46,6 +46,7 @@ module mcc_tracker_pool
     input logic                    i_rsp_valid,
     input ds_rsp_t                 i_rsp,
     input logic    [DS_DATA_W-1:0] i_rsp_data,
+    output logic                   o_rsp_hold,  // read data paused for a held line
 
     // Decompressed read lines to the host port
     output logic                   o_ret_valid,
@@ -172,9 +173,10 @@ module mcc_tracker_pool
   logic        [ ENTRIES-1:0]                   bt_sent;
   logic        [ ENTRIES-1:0][BURST_ADDR_W-1:0] bt_burst;
   logic        [TRACKERS-1:0]                   bt_ds_cand;
+  logic        [TRACKERS-1:0]                   bt_grp_cand;
 
   // Allocation-order selects, the take's pick among them
-  localparam int ORDER_PORTS = 7;
+  localparam int ORDER_PORTS = 8;
 
   logic [ORDER_PORTS-1:0][TRACKERS-1:0] oldest_cand;
   logic [ORDER_PORTS-1:0]               oldest_valid;
@@ -432,6 +434,12 @@ module mcc_tracker_pool
       .o_ds_valid      (o_ds_valid),
       .i_ds_ready      (i_ds_ready),
       .o_ds_req        (o_ds_req),
+      .i_alloc         (alloc),
+      .i_alloc_slot    (free_slot),
+      .o_grp_cand      (bt_grp_cand),
+      .i_grp_pick_valid(oldest_valid[7]),
+      .i_grp_pick_idx  (oldest_idx[7]),
+      .i_grp_pick_win  (oldest_win[7]),
       .o_grp_valid     (o_grp_valid),
       .i_grp_ready     (i_grp_ready),
       .o_grp           (o_grp),
@@ -504,6 +512,8 @@ module mcc_tracker_pool
   logic      [   TRACKERS-1:0] pr_cand;
   logic      [   TRACKERS-1:0] pr_pick_cand;
   logic                        pr_valid;
+  logic                        pr_lent;
+  logic      [    HSLOT_W-1:0] pr_lent_slot;
   logic                        pr_ready;
   logic      [    HSLOT_W-1:0] pr_slot;
   logic      [            2:0] pr_code;
@@ -536,7 +546,10 @@ module mcc_tracker_pool
       .i_ready     (pr_ready),
       .o_slot      (pr_slot),
       .o_code      (pr_code),
-      .o_data      (pr_data)
+      .o_data      (pr_data),
+      .o_lent      (pr_lent),
+      .o_lent_slot (pr_lent_slot),
+      .o_rsp_hold  (o_rsp_hold)
   );
 
   mcc_tp_return #(
@@ -578,8 +591,8 @@ module mcc_tracker_pool
   // ==========================================================================
 
   // One allocation-order matrix serves the scheduler and its read-first pick,
-  // the merge queue, the reads of buffered lines and the line reads offered
-  // downstream
+  // the merge queue, the reads of buffered lines, and the line reads and
+  // write groups offered downstream
   logic [TRACKERS-1:0] park_waiter;
   logic [TRACKERS-1:0] scrub_waiter;
 
@@ -594,6 +607,7 @@ module mcc_tracker_pool
   assign oldest_cand[4] = pr_pick_cand;
   assign oldest_cand[5] = bt_ds_cand;
   assign oldest_cand[6] = queue_read;
+  assign oldest_cand[7] = bt_grp_cand;
 
   mcc_tp_oldest #(
       .ENTRIES(TRACKERS),
@@ -646,6 +660,7 @@ module mcc_tracker_pool
         .i_unpark       (i_unpark || (i_unpark_other && !seg_match[s])),
         .i_unpark_parked(i_unpark_seg && seg_match[s]),
         .i_burst_hold   (bt_hold[s]),
+        .i_lent         (pr_lent && pr_lent_slot == HSLOT_W'(s)),
         .o_phase        (phase[s]),
         .o_write        (is_write[s]),
         .o_partial      (is_partial[s]),
