@@ -115,3 +115,18 @@ bind mcc_top mcc_park_check #(
   .i_unpark_other  (unpark_other),
   .i_seg_query     (seg_query)
 );
+
+bind mcc_burst_writer mcc_bw_group_check #(
+  .TRACKERS (TRACKERS)
+) u_group_check (
+  .i_clk        (i_clk),
+  .i_rst_n      (i_rst_n),
+  .i_grp_valid  (i_grp_valid),
+  .i_grp_ready  (o_grp_ready),
+  .i_grp        (i_grp),
+  .i_ds_valid   (o_ds_valid),
+  .i_ds_ready   (i_ds_ready),
+  .i_ds_req     (o_ds_req),
+  .i_brel_valid (o_brel_valid),
+  .i_brel_slot  (o_brel_slot)
+);

@@ -38,6 +38,21 @@ package mcc_tb_pkg;
   endfunction
 
   // ==========================================================================
+  // Burst writer groups
+  // ==========================================================================
+
+  // Every group that the burst writer takes, in order, from its group check
+  typedef struct {
+    longint unsigned cycle;
+    bit [30:0]       burst;
+    int unsigned     age;
+    int unsigned     count;
+    int unsigned     slot;
+  } bw_group_t;
+
+  bw_group_t bw_group_log[$];
+
+  // ==========================================================================
   // Register port requests
   // ==========================================================================
 

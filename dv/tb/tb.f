@@ -10,6 +10,7 @@ dv/tb/mcc_rh_bound_check.sv
 dv/tb/mcc_mark_check.sv
 dv/tb/mcc_park_check.sv
 dv/tb/mcc_port_check.sv
+dv/tb/mcc_bw_group_check.sv
 dv/tb/mcc_tb_binds.sv
 dv/tb/mcc_tb_probe.sv
 dv/tb/tb_top.sv

@@ -432,6 +432,9 @@ module tb_top;
   bit    image_check = 1'b1;
   bit    finishing;
 
+  // Slack of the progress watch below, which a test of a long stall raises
+  longint unsigned progress_slack = 1_000;
+
   `include "mcc_tb_util.svh"
   `include "mcc_tb_cover.svh"
 `ifdef MCC_NETLIST_TRACKERS
@@ -485,6 +488,7 @@ module tb_top;
   `include "mcc_tests_race.svh"
   `include "mcc_tests_scrubrc.svh"
   `include "mcc_tests_soak.svh"
+  `include "mcc_tests_lend.svh"
 `endif
 `endif
 
@@ -508,7 +512,6 @@ module tb_top;
   // follow within progress_slack cycles plus the DRAM model's longest latency.
   // Parked writes and a refresh request held on its port are legal waits, so
   // OCCUPANCY.PARKED is read once the bound runs out before a stall is failed.
-  longint unsigned progress_slack = 1_000;
   longint unsigned last_transfer;
   longint unsigned parked_seen;
 

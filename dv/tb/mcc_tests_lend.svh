@@ -1,0 +1,936 @@
+// ============================================================================
+// mcc_tests_lend.svh : lent slots, group order and long waits
+// ============================================================================
+
+  // Bound on the wait of a read served from a parked or buffered write, from
+  // host AR to R, in cycles. 0 while the Interface specification states none:
+  // the figure is then printed and only the data is checked.
+  localparam int LN_LEND_BOUND = 0;
+
+  // ==========================================================================
+  // Test selection
+  // ==========================================================================
+
+  task automatic run_lend_test(string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "lend_parked":           t_lend_parked();
+      "lend_buffered":         t_lend_buffered();
+      "group_handover":        t_group_handover();
+      "age_hold_ar":           t_age_hold_ar();
+      "age_hold_nrr":          t_age_hold_nrr();
+      "scrub_promote_demand":  t_scrub_promote_demand();
+      default:                 found = 1'b0;
+    endcase
+  endtask
+
+  // ==========================================================================
+  // Tracker pool events, seen at its ports
+  // ==========================================================================
+
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned     slot;
+    bit              write;
+    bit [33:0]       line;
+  } ln_event_t;
+
+  bit              ln_watch;
+  ln_event_t       ln_allocs[$];
+  ln_event_t       ln_wdones[$];
+  ln_event_t       ln_rets[$];
+  longint unsigned ln_cycles;
+  longint unsigned ln_alloc_cycles;
+  longint unsigned ln_rsp_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && ln_watch) begin
+      ln_cycles++;
+      if (u_dut.u_tracker_pool.i_req_valid && u_dut.u_tracker_pool.o_req_ready) begin
+        ln_allocs.push_back('{cycle: cycle, slot: u_dut.u_tracker_pool.o_alloc_slot,
+                              write: u_dut.u_tracker_pool.i_req.write,
+                              line: u_dut.u_tracker_pool.i_req.line_addr});
+        ln_alloc_cycles++;
+      end
+      if (u_dut.u_tracker_pool.o_wdone_valid)
+        ln_wdones.push_back('{cycle: cycle, slot: u_dut.u_tracker_pool.o_wdone_slot, write: 1'b1,
+                              line: '0});
+      if (u_dut.u_tracker_pool.o_ret_valid)
+        ln_rets.push_back('{cycle: cycle, slot: u_dut.u_tracker_pool.o_ret_slot, write: 1'b0,
+                            line: '0});
+      if (mem_rvalid && mem_rready) ln_rsp_cycles++;
+    end
+  end
+
+  function automatic void ln_watch_start();
+    ln_allocs.delete();
+    ln_wdones.delete();
+    ln_rets.delete();
+    ln_cycles       = 0;
+    ln_alloc_cycles = 0;
+    ln_rsp_cycles   = 0;
+    ln_watch        = 1'b1;
+  endfunction
+
+  // First allocation of a line after a cycle, -1 when none
+  function automatic int ln_alloc_of(bit [39:0] addr, bit write, longint unsigned from);
+    foreach (ln_allocs[i])
+      if (ln_allocs[i].cycle >= from && ln_allocs[i].line == addr[39:6]
+          && ln_allocs[i].write == write)
+        return i;
+    return -1;
+  endfunction
+
+  // First cycle after from in which a slot is allocated, 0 when never
+  function automatic longint unsigned ln_next_alloc(int unsigned slot, longint unsigned from);
+    foreach (ln_allocs[i]) if (ln_allocs[i].cycle > from && ln_allocs[i].slot == slot)
+      return ln_allocs[i].cycle;
+    return 0;
+  endfunction
+
+  function automatic longint unsigned ln_first(ln_event_t events[$], int unsigned slot,
+                                               longint unsigned from);
+    foreach (events[i]) if (events[i].cycle > from && events[i].slot == slot)
+      return events[i].cycle;
+    return 0;
+  endfunction
+
+  // ==========================================================================
+  // Saturating host traffic
+  // ==========================================================================
+
+  // Read bursts of 8 lines over ln_read_segs and write bursts of 8 raw lines
+  // over ln_write_segs, each queued as soon as the channel's queue in the
+  // host model is empty, so that other reads wait behind at most one burst.
+  // A test read takes the AR channel's turn with ln_next_read.
+  bit         ln_traffic_on;
+  bit         ln_ar_turn;
+  int         ln_read_segs[$];
+  int         ln_write_segs[$];
+  int         ln_bursts;
+
+  task automatic ln_traffic();
+    bit [511:0] beats[$];
+    bit [63:0]  strobes[$];
+    int         segment;
+    int         first;
+    while (ln_traffic_on) begin
+      if (!ln_ar_turn && u_host.ar_queue.size() == 0 && u_host.reads_out < 48) begin
+        segment = ln_read_segs[$urandom_range(ln_read_segs.size() - 1)];
+        first   = 8 * $urandom_range(3);
+        void'(u_host.read(8'($urandom_range(7)), {29'(segment), 5'(first), 6'd0}, 8'd7, 3'd6,
+                          BURST_INCR));
+        ln_bursts++;
+      end
+      if (ln_write_segs.size() != 0 && u_host.aw_queue.size() == 0 && u_host.writes_out < 12) begin
+        segment = ln_write_segs[$urandom_range(ln_write_segs.size() - 1)];
+        first   = 8 * $urandom_range(3);
+        beats.delete();
+        strobes.delete();
+        for (int i = 0; i < 8; i++) begin
+          beats.push_back(make_line(7));
+          strobes.push_back('1);
+        end
+        void'(u_host.write(8'h20 + 8'($urandom_range(7)), {29'(segment), 5'(first), 6'd0}, 8'd7,
+                           3'd6, BURST_INCR, beats, strobes));
+        ln_bursts++;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic ln_next_read(bit [7:0] id, bit [39:0] addr, output mcc_axi_txn txn);
+    ln_ar_turn = 1'b1;
+    while (u_host.ar_queue.size() != 0) @(posedge clk);
+    txn        = read_line(id, addr);
+    ln_ar_turn = 1'b0;
+  endtask
+
+  function automatic void ln_rates(string name);
+    $display("%s: slot allocations in %0.1f%% and downstream read responses in %0.1f%% of %0d cycles",
+             name, 100.0 * real'(ln_alloc_cycles) / real'(ln_cycles),
+             100.0 * real'(ln_rsp_cycles) / real'(ln_cycles), ln_cycles);
+  endfunction
+
+  // Worst wait against the bound, or printed only while no bound is stated
+  function automatic void ln_bound(string what, longint unsigned worst, int served);
+    if (served == 0) begin
+      fail($sformatf("no %s was seen, so its wait was not measured", what));
+    end else if (LN_LEND_BOUND != 0) begin
+      figure($sformatf("worst wait of a %s", what), real'(worst), "cycles",
+             $sformatf("%0d", LN_LEND_BOUND), worst <= LN_LEND_BOUND);
+    end else begin
+      $display("FIGURE worst wait of a %s = %0d cycles (no bound stated)", what, worst);
+      note($sformatf("FIGURE lendwait %0d none", worst));
+    end
+  endfunction
+
+  // ==========================================================================
+  // Read served from a parked write whose retry completes
+  // ==========================================================================
+
+  // Parked writes on the stack, or -1 when none parked within the wait
+  task automatic ln_wait_parked(output int parked);
+    bit [31:0]       value;
+    longint unsigned start = cycle;
+    do begin
+      read_reg(REG_OCCUPANCY, value);
+      parked = value[OCCUPANCY_PARKED_LSB+:OCCUPANCY_PARKED_W];
+      if (parked == 0 && cycle - start > 5_000) begin
+        parked = -1;
+        return;
+      end
+    end while (parked == 0);
+  endtask
+
+  // One round: a growing write W of line P parks on the empty stack; reads
+  // of P follow one every 3 cycles under saturating traffic while free_kind
+  // returns chunks (0: deallocate of segment free_seg, 1: zero writes of all
+  // its lines), until 300 cycles after W's B. Every read of P must return W's
+  // data. Reads accepted before W's B were served from the parked write.
+  task automatic ln_parked_round(string name, bit [39:0] line_p, int free_kind, int free_seg,
+                                 output longint unsigned worst, output int served,
+                                 output int reached);
+    bit [511:0]      data_p = make_line(7);
+    bit [511:0]      zeros[$];
+    bit [63:0]       strobes[$];
+    mcc_axi_txn      write_p, read_p;
+    mcc_axi_txn      reads[$];
+    longint unsigned start, wait_cycles, reuse;
+    int              parked, w_alloc, slot_w, bad = 0;
+    longint unsigned w_done_slot;
+    worst   = 0;
+    served  = 0;
+    reached = 0;
+
+    ln_watch_start();
+    write_p = write_line(8'h07, line_p, data_p);
+    ln_wait_parked(parked);
+    if (parked < 0) begin
+      fail($sformatf("%s: write of %010x not parked on the empty stack", name, line_p));
+      return;
+    end
+    ln_traffic_on = 1'b1;
+    fork
+      ln_traffic();
+    join_none
+    repeat (300) @(posedge clk);
+
+    // reads of P until well after W completes
+    fork
+      begin
+        while (!write_p.done || cycle < write_p.t_done + 300) begin
+          ln_next_read(8'h10 + 8'(reads.size() % 4), line_p, read_p);
+          reads.push_back(read_p);
+          repeat (3) @(posedge clk);
+          if (reads.size() > 4_000) break;
+        end
+      end
+      begin
+        repeat (200) @(posedge clk);
+        if (free_kind == 0) begin
+          dealloc_block(free_seg, 1);
+        end else begin
+          for (int i = 0; i < 32; i++) begin
+            zeros.push_back('0);
+            strobes.push_back('1);
+          end
+          void'(u_host.write(8'h30, {29'(free_seg), 11'd0}, 8'd31, 3'd6, BURST_INCR, zeros,
+                             strobes));
+        end
+        start = cycle;
+        while (!write_p.done && cycle - start < 20_000) @(posedge clk);
+      end
+    join
+    ln_traffic_on = 1'b0;
+    wait_all();
+    ln_watch = 1'b0;
+    if (!write_p.done || write_p.resp[0] != RESP_OKAY) begin
+      fail($sformatf("%s: parked write of %010x did not complete OKAY", name, line_p));
+      return;
+    end
+
+    // W's slot and the cycle in which it was allocated again
+    w_alloc = ln_alloc_of(line_p, 1'b1, 0);
+    if (w_alloc < 0) begin
+      fail($sformatf("%s: no allocation of the write of %010x seen", name, line_p));
+      return;
+    end
+    slot_w      = ln_allocs[w_alloc].slot;
+    w_done_slot = ln_first(ln_wdones, slot_w, ln_allocs[w_alloc].cycle);
+    reuse       = ln_next_alloc(slot_w, w_done_slot);
+    foreach (reads[i]) begin
+      if (!reads[i].done || reads[i].resp[0] != RESP_OKAY || reads[i].data[0] != data_p) begin
+        if (bad < 4)
+          fail($sformatf("%s: read %0d of P accepted at %0d returned resp %0d and not W's data",
+                         name, i, reads[i].t_addr, reads[i].done ? reads[i].resp[0] : 2'bxx));
+        bad++;
+      end
+      if (reads[i].t_addr < write_p.t_done) begin
+        served++;
+        wait_cycles = reads[i].t_first - reads[i].t_addr;
+        if (wait_cycles > worst) worst = wait_cycles;
+        if (reuse != 0 && reads[i].t_addr < reuse && reads[i].t_first > reuse) reached++;
+      end
+    end
+    $display("%s", $sformatf({"%s: %0d reads of P, %0d accepted before W's B at %0d, worst wait",
+             " %0d cycles; W in slot %0d, done at %0d, slot allocated again at %0d with %0d of",
+             " those reads open; %0d wrong"}, name, reads.size(), served, write_p.t_done, worst,
+             slot_w, w_done_slot, reuse, reached, bad));
+    ln_rates(name);
+    note($sformatf("LENDPARKED %0d %0d %0d %0d", cycle, served, worst, reached));
+  endtask
+
+  // Finding of the design review on lent slots, parked case. Round A frees
+  // chunks by a deallocate, during which AR and AW wait; the read bursts
+  // already accepted keep the slots allocated. Round B frees chunks by zero
+  // writes of a whole segment, with the host port open all along.
+  task automatic t_lend_parked();
+    longint unsigned worst_a, worst_b;
+    int              served_a, served_b, reached_a, reached_b;
+    bit [31:0]       value;
+    init_block(256, 64);
+    exhaust_chunks(64);
+    ln_read_segs  = '{0, 1, 4, 5, 6, 7, 8};
+    ln_write_segs = '{9, 10, 11, 12, 13, 14, 15};
+
+    ln_parked_round("lend_parked A", {29'd32, 5'd4, 6'd0}, 0, 2, worst_a, served_a, reached_a);
+
+    // the rest of segment 32 takes the chunks left by the deallocate
+    for (int line = 0; line < 32; line++)
+      if (line != 4) void'(write_line(8'(line), {29'd32, 5'(line), 6'd0}, make_line(7)));
+    wait_all();
+    read_reg(REG_FREE_CHUNKS, value);
+    if (value != 0) fail($sformatf("FREE_CHUNKS %0d before round B, not 0", value));
+
+    ln_parked_round("lend_parked B", {29'd33, 5'd9, 6'd0}, 1, 3, worst_b, served_b, reached_b);
+    ln_bound("read served from a parked write", worst_a > worst_b ? worst_a : worst_b,
+             served_a + served_b);
+    $display("lend_parked: reads open when the parked write's slot was allocated again: %0d",
+             reached_a + reached_b);
+  endtask
+
+  // ==========================================================================
+  // Read served from a buffered write
+  // ==========================================================================
+
+  // Finding of the design review on lent slots, buffered case. Segments 0 to
+  // 15 hold raw lines. Under saturating reads of segments 0 to 13, whose
+  // responses keep the decompressor busy, 64 times a full-line write W of a line of segments 14
+  // and 15 is followed by a read R of that line, whose AR follows W's last W
+  // beat. Every second W writes a zero line, which completes at its
+  // descriptor update with no DRAM write, so its slot frees soonest. R must return W's data. A read allocated before W's write-done was
+  // served from W's buffer; its worst wait is the figure.
+  task automatic t_lend_buffered();
+    localparam int PAIRS = 64;
+    bit [39:0]       addr;
+    bit [511:0]      data[PAIRS];
+    mcc_axi_txn      writes[PAIRS];
+    mcc_axi_txn      reads[PAIRS];
+    longint unsigned worst = 0, wait_cycles, w_done, reuse, r_ret;
+    int              served = 0, reached = 0, bad = 0, w_alloc, r_alloc;
+
+    init_block(256, 2048);
+    exhaust_chunks(64);
+    ln_read_segs  = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13};
+    ln_write_segs.delete();
+    ln_watch_start();
+    ln_traffic_on = 1'b1;
+    fork
+      ln_traffic();
+    join_none
+    repeat (300) @(posedge clk);
+    for (int i = 0; i < PAIRS; i++) begin
+      addr      = {29'(14 + i / 32), 5'((i * 7) % 32), 6'd0};
+      data[i]   = (i % 2 == 1) ? '0 : make_line(7);
+      writes[i] = write_line(8'h38 + 8'(i % 4), addr, data[i]);
+      while (!(writes[i].addr_done && writes[i].w_sent == 1)) @(posedge clk);
+      ln_next_read(8'h3c + 8'(i % 4), addr, reads[i]);
+      repeat (12) @(posedge clk);
+    end
+    repeat (200) @(posedge clk);
+    ln_traffic_on = 1'b0;
+    wait_all();
+    ln_watch = 1'b0;
+
+    for (int i = 0; i < PAIRS; i++) begin
+      if (!reads[i].done || reads[i].resp[0] != RESP_OKAY || reads[i].data[0] != data[i]) begin
+        if (bad < 4)
+          fail($sformatf("read %0d of %010x returned resp %0d and not the data of the write before it",
+                         i, reads[i].addr, reads[i].done ? reads[i].resp[0] : 2'bxx));
+        bad++;
+      end
+      if (!writes[i].done || writes[i].resp[0] != RESP_OKAY)
+        fail($sformatf("write %0d of %010x did not complete OKAY", i, writes[i].addr));
+      w_alloc = ln_alloc_of(writes[i].addr, 1'b1, writes[i].t_addr);
+      r_alloc = ln_alloc_of(reads[i].addr, 1'b0, reads[i].t_addr);
+      if (w_alloc < 0 || r_alloc < 0) begin
+        fail($sformatf("pair %0d: allocation of the write or the read not seen", i));
+        continue;
+      end
+      w_done = ln_first(ln_wdones, ln_allocs[w_alloc].slot, ln_allocs[w_alloc].cycle);
+      if (w_done == 0 || ln_allocs[r_alloc].cycle >= w_done) continue;
+      served++;
+      wait_cycles = reads[i].t_first - reads[i].t_addr;
+      if (wait_cycles > worst) worst = wait_cycles;
+      reuse = ln_next_alloc(ln_allocs[w_alloc].slot, w_done);
+      r_ret = ln_first(ln_rets, ln_allocs[r_alloc].slot, ln_allocs[r_alloc].cycle);
+      if (reuse != 0 && (r_ret == 0 || reuse < r_ret)) reached++;
+    end
+    $display("%s", $sformatf({"lend_buffered: %0d pairs, %0d reads allocated before their",
+             " write's done, worst wait %0d cycles, %0d with the write's slot allocated again",
+             " before the read's return; %0d wrong"}, PAIRS, served, worst, reached, bad));
+    ln_rates("lend_buffered");
+    note($sformatf("LENDBUFFERED %0d %0d %0d %0d", cycle, served, worst, reached));
+    ln_bound("read served from a buffered write", worst, served);
+  endtask
+
+  // ==========================================================================
+  // Burst handed to a sealed group ahead of an older group
+  // ==========================================================================
+
+  // Index in bw_group_log of the first group of a burst taken at or after a
+  // cycle, -1 when none
+  function automatic int ln_group_of(bit [30:0] burst, longint unsigned from);
+    foreach (bw_group_log[i])
+      if (bw_group_log[i].cycle >= from && bw_group_log[i].burst == burst) return i;
+    return -1;
+  endfunction
+
+  // Line with one repeated 8-byte word (code 1, one granule)
+  function automatic bit [511:0] ln_word_line(bit [63:0] word);
+    return {8{word}};
+  endfunction
+
+  // Finding of the design review on the burst writer's group order. Segment
+  // 40 holds 16 lines of one granule, lines 0 to 7 in burst X and 8 to 15 in
+  // burst Y; segment 41 the same, lines 0 to 7 in burst X2. The DDR5 model
+  // returns a chosen read late.
+  //
+  // Case 1 (the review's sequence, in burst X2): partial write P of line 0
+  // reads its old line, which returns 300 cycles late, so P holds X2 as a
+  // reader. Full write F of line 1 follows: its group waits at the burst check
+  // and is sealed. When P's read returns, X2 passes to F's group, and P's
+  // merged line forms a group that arrived later but was allocated earlier.
+  //
+  // Case 2 (burst X, with an older group G in front): read Ry of line 8 holds
+  // Y for 700 cycles and full write G of line 9 waits for Y, sealed. P and F
+  // then run as in case 1. When P's read returns, F's group holds X and P's
+  // group waits for it, while G, the oldest, waits for Y. Strict allocation
+  // order would send G, then P, which waits for F's group, and nothing more.
+  //
+  // Checks: every write completes OKAY and every read returns its data, no
+  // watchdog; the burst writer takes F's group before P's in each case, and in
+  // case 2 F's and P's before G's; each group holds its burst (bound check).
+  task automatic t_group_handover();
+    localparam int LATE_X = 300;
+    localparam int LATE_Y = 700;
+    bit [63:0]       words[bit [39:0]];
+    bit [39:0]       addr;
+    bit [30:0]       burst_x, burst_x2, burst_y;
+    bit [63:0]       old_word, new_word;
+    bit [63:0]       strobe;
+    bit [511:0]      back;
+    bit [1:0]        resp;
+    mcc_axi_txn      p, f, g, ry;
+    int              gran, code, f_grp, p_grp, g_grp;
+    longint unsigned start;
+
+    init_block(256, 1024);
+    for (int segment = 40; segment < 42; segment++)
+      for (int line = 0; line < 16; line++) begin
+        addr        = {29'(segment), 5'(line), 6'd0};
+        words[addr] = rand64();
+        void'(write_line(8'(line), addr, ln_word_line(words[addr])));
+      end
+    wait_all();
+    flush_block();
+    burst_x  = image_burst({29'd40, 5'd0, 6'd0}, gran, code);
+    burst_y  = image_burst({29'd40, 5'd8, 6'd0}, gran, code);
+    burst_x2 = image_burst({29'd41, 5'd0, 6'd0}, gran, code);
+    if (image_burst({29'd40, 5'd1, 6'd0}, gran, code) != burst_x || code != 1
+        || image_burst({29'd40, 5'd9, 6'd0}, gran, code) != burst_y
+        || image_burst({29'd41, 5'd1, 6'd0}, gran, code) != burst_x2 || burst_x == burst_y) begin
+      fail("lines of one granule not stored eight to a burst as expected");
+      return;
+    end
+
+    for (int round = 0; round < 2; round++) begin
+      bit [30:0] bx = (round == 0) ? burst_x2 : burst_x;
+      bit [28:0] sg = (round == 0) ? 29'd41 : 29'd40;
+      start = cycle;
+      if (round == 1) begin
+        u_dram.delay_read(burst_y, LATE_Y);
+        ry = read_line(8'h50, {29'd40, 5'd8, 6'd0});
+        while (!ry.addr_done) @(posedge clk);
+        repeat (40) @(posedge clk);
+        addr        = {29'd40, 5'd9, 6'd0};
+        words[addr] = rand64();
+        g = write_line(8'h51, addr, ln_word_line(words[addr]));
+        repeat (40) @(posedge clk);
+      end
+
+      // P: every byte but byte 0, whose value the new word keeps
+      addr     = {sg, 5'd0, 6'd0};
+      old_word = words[addr];
+      new_word = {rand64()} & ~64'hff | {56'd0, old_word[7:0]};
+      strobe   = ~64'h0101_0101_0101_0101;
+      u_dram.delay_read(bx, LATE_X);
+      p = write_line(8'h52, addr, ln_word_line(new_word), strobe);
+      words[addr] = new_word;
+      start = cycle;
+      do @(posedge clk);
+      while (!(mem_arvalid && mem_arready && mem_araddr[36:6] == bx) && cycle - start < 2_000);
+      if (cycle - start >= 2_000) fail($sformatf("case %0d: no read of burst %08x for P", round + 1,
+                                                 bx));
+      repeat (40) @(posedge clk);
+      addr        = {sg, 5'd1, 6'd0};
+      words[addr] = rand64();
+      f = write_line(8'h53, addr, ln_word_line(words[addr]));
+      start = cycle;
+      while (!(p.done && f.done && (round == 0 || (g.done && ry.done)))
+             && cycle - start < 5_000) @(posedge clk);
+      if (!p.done || !f.done || (round == 1 && (!g.done || !ry.done))) begin
+        fail($sformatf("case %0d: writes still open %0d cycles after F (P %0d, F %0d)",
+                       round + 1, cycle - start, p.done, f.done));
+        return;
+      end
+      if (p.resp[0] != RESP_OKAY || f.resp[0] != RESP_OKAY
+          || (round == 1 && (g.resp[0] != RESP_OKAY || ry.resp[0] != RESP_OKAY)))
+        fail($sformatf("case %0d: a write or read did not complete OKAY", round + 1));
+      if (round == 1 && ry.data[0] != ln_word_line(words[{29'd40, 5'd8, 6'd0}]))
+        fail("case 2: read of line 8 returned other data");
+
+      // groups taken by the burst writer
+      f_grp = ln_group_of(bx, f.t_addr);
+      p_grp = (f_grp < 0) ? -1 : ln_group_of(bx, bw_group_log[f_grp].cycle + 1);
+      $display("group_handover: case %0d, P AW %0d B %0d, F AW %0d B %0d", round + 1, p.t_addr,
+               p.t_done, f.t_addr, f.t_done);
+      foreach (bw_group_log[i])
+        if (bw_group_log[i].cycle >= start - 1_000)
+          $display("group_handover:   group of burst %08x, slot %0d, %0d members, age %0d, taken at %0d",
+                   bw_group_log[i].burst, bw_group_log[i].slot, bw_group_log[i].count,
+                   bw_group_log[i].age, bw_group_log[i].cycle);
+      if (f_grp < 0 || p_grp < 0) begin
+        fail($sformatf("case %0d: burst writer took %0s group of burst %08x after F", round + 1,
+                       f_grp < 0 ? "no" : "only one", bx));
+        continue;
+      end
+      if (bw_group_log[p_grp].cycle < p.t_addr + LATE_X)
+        fail($sformatf("case %0d: second group of burst %08x taken at %0d, before P's old line returned",
+                       round + 1, bx, bw_group_log[p_grp].cycle));
+      if (round == 1) begin
+        g_grp = ln_group_of(burst_y, g.t_addr);
+        if (g_grp < 0) fail("case 2: no group of burst Y taken");
+        else if (bw_group_log[g_grp].cycle < bw_group_log[p_grp].cycle)
+          fail($sformatf("case 2: G's group taken at %0d, before P's group at %0d",
+                         bw_group_log[g_grp].cycle, bw_group_log[p_grp].cycle));
+        else
+          $display("group_handover: case 2, F's group at %0d, P's at %0d, G's at %0d",
+                   bw_group_log[f_grp].cycle, bw_group_log[p_grp].cycle, bw_group_log[g_grp].cycle);
+      end
+    end
+
+    foreach (words[a]) begin
+      read_wait(a, back, resp);
+      if (resp != RESP_OKAY || back != ln_word_line(words[a]))
+        fail($sformatf("line %010x reads back %0d with other data than written", a, resp));
+    end
+  endtask
+
+  // ==========================================================================
+  // A read held 3,000 cycles at the downstream port
+  // ==========================================================================
+
+  // Architecture plan, section 3.9: the order never inverts, whatever the
+  // wait. The DDR5 controller stops taking ARs; four filler reads take the
+  // AR channel's registers, and read A of a raw line follows 50 cycles later.
+  // Younger reads of other raw lines arrive every 100 cycles and every 4
+  // cycles from 960 to 1,020 and from 1,980 to 2,040 cycles after A, so that
+  // their waits at the release, taken modulo 1,024, exceed A's. The
+  // controller takes ARs again 3,000 cycles after A. A's downstream AR must
+  // come before that of every younger read, and the reads that waited must be
+  // issued in the order in which they were accepted.
+  task automatic t_age_hold_ar();
+    localparam int SEGMENTS = 32;
+    localparam int STALL    = 3_000;
+    localparam int FILLERS  = 4;
+    bit [39:0]       old_addr = {29'(SEGMENTS + 8), 5'd3, 6'd0};
+    mcc_axi_txn      old_read;
+    mcc_axi_txn      younger[$];
+    mcc_axi_txn      waited[$];
+    bit [30:0]       fillers[$];
+    longint unsigned release_cycle;
+    int              old_index, before_old = 0, inversions = 0, gran, code, index, next = 0;
+    int              issue_at[$];
+    bit [30:0]       old_burst;
+
+    init_block(256, 2048);
+    rel_fill_raw(0, SEGMENTS);
+    rel_data[old_addr] = make_line(7);
+    void'(write_line(8'h01, old_addr, rel_data[old_addr]));
+    wait_all();
+    flush_block();
+    if (!rel_map_bursts()) return;
+    old_burst = image_burst(old_addr, gran, code);
+    rel_lines.delete();
+    foreach (rel_data[addr]) if (addr != old_addr) rel_lines.push_back(addr);
+    rel_lines.shuffle();
+
+    // a stall this long is the case under test, so the progress watch allows it
+    progress_slack = STALL + 1_000;
+    rel_watch_start();
+    u_dram.ar_stall_pct = 100;
+    repeat (4) @(posedge clk);
+    for (int i = 0; i < FILLERS; i++) begin
+      waited.push_back(read_line(8'h70 + 8'(i), rel_lines[next]));
+      fillers.push_back(image_burst(rel_lines[next], gran, code));
+      next++;
+      repeat (4) @(posedge clk);
+    end
+    repeat (50) @(posedge clk);
+    old_read = read_line(8'h55, old_addr);
+    while (!old_read.addr_done) @(posedge clk);
+    waited.push_back(old_read);
+    for (int d = 1; d < STALL - 50; d++) begin
+      @(posedge clk);
+      if (d % 100 == 0 || (d % 4 == 0 && ((d >= 960 && d <= 1_020) || (d >= 1_980 && d <= 2_040)))) begin
+        younger.push_back(read_line(younger.size() % 8 == 7 ? 8'h55 : 8'(younger.size() % 8),
+                                    rel_lines[next]));
+        waited.push_back(younger[$]);
+        next++;
+      end
+    end
+    while (cycle < old_read.t_addr + STALL) @(posedge clk);
+    release_cycle = cycle;
+    u_dram.ar_stall_pct = 0;
+    wait_all();
+    rel_watch = 1'b0;
+    progress_slack = 1_000;
+
+    $display("age_hold_ar: read accepted at %0d, released at %0d, done at %0d, %0d younger reads",
+             old_read.t_addr, release_cycle, old_read.t_done, younger.size());
+    if (!old_read.done || old_read.resp[0] != RESP_OKAY || old_read.data[0] != rel_data[old_addr])
+      fail("the held read did not return its line OKAY");
+    foreach (waited[i])
+      if (!waited[i].done || waited[i].resp[0] != RESP_OKAY
+          || waited[i].data[0] != rel_data[waited[i].addr])
+        fail($sformatf("read of %010x did not return its line OKAY", waited[i].addr));
+    old_index = rel_first_ar(old_burst, 0);
+    if (old_index < 0 || rel_ar_cycle[old_index] < release_cycle) begin
+      fail("no downstream AR of the held read's burst after the release");
+      return;
+    end
+    for (int i = 0; i < old_index; i++)
+      if (rel_line_of.exists(rel_ar_burst[i]) && !(rel_ar_burst[i] inside {fillers})) before_old++;
+    figure("younger host reads issued before a read held 3,000 cycles", real'(before_old),
+           "reads", "0", before_old == 0);
+
+    foreach (waited[i]) begin
+      index = rel_first_ar(image_burst(waited[i].addr, gran, code), 0);
+      if (index < 0) fail($sformatf("no downstream AR for the read of %010x", waited[i].addr));
+      issue_at.push_back(index < 0 ? rel_ar_cycle.size() : index);
+    end
+    foreach (waited[j])
+      for (int i = 0; i < j; i++)
+        if (issue_at[i] > issue_at[j]) begin
+          inversions++;
+          $display("age_hold_ar: read of %010x accepted at %0d issued after the younger read of %010x accepted at %0d",
+                   waited[i].addr, waited[i].t_addr, waited[j].addr, waited[j].t_addr);
+          break;
+        end
+    $display("age_hold_ar: %0d reads waited at the release, %0d issued out of age order",
+             waited.size(), inversions);
+    figure("reads held at the port issued out of age order", real'(inversions), "reads", "0",
+           inversions == 0);
+  endtask
+
+  // ==========================================================================
+  // A row held 3,000 cycles behind the refresh port
+  // ==========================================================================
+
+  // Architecture plan, sections 3.8 and 3.9, Interface specification section
+  // 7. Line X0's row reaches RH_THRESHOLD by repeated reads, and the refresh
+  // port takes no request, so later accesses to the row are held aside. Read
+  // A of line X1 of the same row is held from cycle t0, and reads of other
+  // lines of the row follow every 250 cycles, held too; the one of t0 + 2,000
+  // has a wait that exceeds A's when both are taken modulo 1,024. From
+  // t0 + 2,700 the controller takes no AR, four filler reads of another bank
+  // take the AR channel's registers, and reads of other rows of the bank
+  // arrive. At
+  // t0 + 3,000 the refresh port and the AR channel are released together.
+  // A's AR must be the first AR of the bank after the release, and the
+  // bank's waiting reads must leave in the order in which they were accepted.
+  task automatic t_age_hold_nrr();
+    localparam int THRESHOLD = 16;
+    localparam int HOLD      = 3_000;
+    localparam int STEP      = 250;
+    localparam int LAST      = 300;
+    bit [39:0]       row_lines[$];
+    bit [39:0]       bank_lines[$];
+    bit [39:0]       filler_lines[$];
+    bit [23:0]       x_row, row;
+    bit [30:0]       burst;
+    mcc_axi_txn      hammer[$];
+    mcc_axi_txn      bank_reads[$];
+    mcc_axi_txn      a;
+    longint unsigned t0, release_cycle;
+    int              gran, code, index, inversions = 0, before_a = 0, a_index;
+    int              issue_at[$];
+    int              rows[bit [23:0]];
+
+    init_block(64, 1024);
+    rel_fill_raw(0, 32);
+    flush_block();
+    if (!rel_map_bursts()) return;
+
+    // the row with the most raw lines, and lines of other rows of its bank
+    foreach (rel_line_of[b]) begin
+      row = rel_row_of(b);
+      rows[row] = rows.exists(row) ? rows[row] + 1 : 1;
+    end
+    x_row = '0;
+    foreach (rows[r]) if (!rows.exists(x_row) || rows[r] > rows[x_row]) x_row = r;
+    foreach (rel_line_of[b]) begin
+      row = rel_row_of(b);
+      if (row == x_row) row_lines.push_back(rel_line_of[b]);
+      else if (row[23:17] == x_row[23:17] && bank_lines.size() < 16)
+        bank_lines.push_back(rel_line_of[b]);
+      else if (row[23:17] != x_row[23:17] && filler_lines.size() < 4)
+        filler_lines.push_back(rel_line_of[b]);
+    end
+    $display("age_hold_nrr: row %06x holds %0d raw lines, %0d lines in other rows of its bank",
+             x_row, row_lines.size(), bank_lines.size());
+    if (row_lines.size() < 4 || bank_lines.size() < 4) begin
+      fail("too few raw lines in one row or bank for the test");
+      return;
+    end
+
+    u_lite.wr(REG_RH_THRESHOLD, THRESHOLD);
+    u_lite.wr(REG_RH_CLEAR_INTERVAL, THRESHOLD * 65 * 26);
+    u_dram.set_rh_threshold(THRESHOLD);
+    u_dram.nrr_hold = 1'b1;
+    for (int i = 0; i < THRESHOLD + 2; i++) hammer.push_back(read_line(8'(i % 4), row_lines[0]));
+    start_wait_nrr();
+    if (!nrr_valid) begin
+      fail("no refresh request raised by the hammered row");
+      return;
+    end
+
+    rel_watch_start();
+    t0 = cycle;
+    a  = read_line(8'h60, row_lines[1]);
+    bank_reads.push_back(a);
+    for (int i = 2; cycle < t0 + HOLD - LAST; i++) begin
+      repeat (STEP) @(posedge clk);
+      if (cycle >= t0 + HOLD - LAST) break;
+      bank_reads.push_back(read_line(8'h60 + 8'(i % 8), row_lines[i % row_lines.size()]));
+    end
+    u_dram.ar_stall_pct = 100;
+    foreach (filler_lines[i]) begin
+      void'(read_line(8'h70 + 8'(i), filler_lines[i]));
+      repeat (4) @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    foreach (bank_lines[i]) begin
+      bank_reads.push_back(read_line(8'h68 + 8'(i % 8), bank_lines[i]));
+      repeat (8) @(posedge clk);
+    end
+    while (cycle < t0 + HOLD) @(posedge clk);
+    release_cycle = cycle;
+    u_dram.set_rh_threshold(0);
+    u_dram.nrr_hold = 1'b0;
+    u_dram.ar_stall_pct = 0;
+    wait_all();
+    rel_watch = 1'b0;
+
+    foreach (bank_reads[i]) begin
+      if (!bank_reads[i].done || bank_reads[i].resp[0] != RESP_OKAY
+          || bank_reads[i].data[0] != rel_data[bank_reads[i].addr])
+        fail($sformatf("read of %010x did not return its line OKAY", bank_reads[i].addr));
+      index = rel_first_ar(image_burst(bank_reads[i].addr, gran, code), release_cycle);
+      if (bank_reads[i].t_first < release_cycle)
+        fail($sformatf("read of %010x returned at %0d, before the release", bank_reads[i].addr,
+                       bank_reads[i].t_first));
+      if (index < 0) fail($sformatf("no downstream AR for the read of %010x after the release",
+                                    bank_reads[i].addr));
+      issue_at.push_back(index < 0 ? rel_ar_cycle.size() : index);
+    end
+    a_index = issue_at[0];
+    for (int i = 0; i < a_index && i < rel_ar_cycle.size(); i++)
+      if (rel_line_of.exists(rel_ar_burst[i]) && rel_row_of(rel_ar_burst[i]) != x_row
+          && rel_row_of(rel_ar_burst[i]) >> 17 == x_row >> 17)
+        before_a++;
+    foreach (bank_reads[j])
+      for (int i = 0; i < j; i++)
+        if (bank_reads[i].addr != bank_reads[j].addr && issue_at[i] > issue_at[j]) begin
+          inversions++;
+          $display("age_hold_nrr: read of %010x accepted at %0d issued after the younger read of %010x",
+                   bank_reads[i].addr, bank_reads[i].t_addr, bank_reads[j].addr);
+          break;
+        end
+    $display("age_hold_nrr: read A accepted at %0d, %0d bank reads, A issued at %0d",
+             a.t_addr, bank_reads.size(), a_index < rel_ar_cycle.size() ? rel_ar_cycle[a_index] : 0);
+    figure("younger reads of the bank issued before a row held 3,000 cycles", real'(before_a),
+           "reads", "0", before_a == 0);
+    figure("reads of the bank issued out of age order after the hold", real'(inversions), "reads",
+           "0", inversions == 0);
+    u_lite.wr(REG_RH_THRESHOLD, 32'h1000);
+    u_lite.wr(REG_RH_CLEAR_INTERVAL, 32'h0069_A000);
+  endtask
+
+  task automatic start_wait_nrr();
+    longint unsigned start = cycle;
+    while (!nrr_valid && cycle - start < 5_000) @(posedge clk);
+    repeat (200) @(posedge clk);
+  endtask
+
+  // ==========================================================================
+  // Scrub-rewrite promotion with demand served first
+  // ==========================================================================
+
+  // Scrub reads offered to the downstream arbiter, by burst, while watched
+  bit [30:0] ln_scrub_offers[$];
+  bit        ln_scrub_watch;
+
+  always @(posedge clk) begin
+    if (rst_n && ln_scrub_watch)
+      for (int r = 0; r < $size(u_dut.ds_valid); r++)
+        if (u_dut.ds_valid[r] && !u_dut.ds_req[r].write
+            && u_dut.ds_req[r].tag.kind == mcc_pkg::TAG_SCRUB)
+          ln_scrub_offers.push_back(u_dut.ds_req[r].burst);
+  end
+
+  // Known issues, section 5, scrub-rewrite promotion: every trial of
+  // verif_release_scrub_promote had a background scrub read take the first
+  // slot after the stall. Here the scrubber reads every 32 cycles until it
+  // reads the faulty burst, and SCRUB_INTERVAL is then raised to 20,000, which
+  // applies to the wait in progress, so no scrub read is offered when the
+  // controller takes ARs again and a demand command takes the first slot.
+  // Otherwise as verif_release_scrub_promote: the rewrite's read must leave
+  // before every younger host read, the host write completes OKAY and every
+  // line reads back as written. A trial counts when the rewrite held the burst
+  // before the write and the first AR after the stall was no scrub read.
+  task automatic t_scrub_promote_demand();
+    localparam int TRIALS  = 4;
+    localparam int YOUNGER = 24;
+    localparam int HOLD    = 300;
+    localparam int LIMIT   = 40_000;
+    bit [39:0]       addr;
+    bit [30:0]       burst;
+    bit [511:0]      new_data, data;
+    bit [1:0]        resp;
+    bit [39:0]       younger_lines[$];
+    mcc_axi_txn      host_write;
+    int unsigned     reads_before;
+    longint unsigned start, release_cycle;
+    int              reread, rewrite, ahead, others, first_ar, next = 0, reached = 0;
+    int              demand_first = 0, gran, code;
+    bit              scrub_first;
+
+    init_block(64, 1024);
+    u_lite.wr(REG_CORR_LIMIT, 32'hffff);
+    rel_fill_raw(0, 9);
+    flush_block();
+    if (!rel_map_bursts()) return;
+    for (int segment = 1; segment < 9; segment++)
+      for (int line = 0; line < 32; line++) younger_lines.push_back({29'(segment), 5'(line), 6'd0});
+    younger_lines.shuffle();
+
+    u_lite.wr(REG_SCRUB_INTERVAL, 32);
+    set_ctrl((1 << CTRL_ENABLE_LSB) | (1 << CTRL_SCRUB_EN_LSB));
+    for (int trial = 0; trial < TRIALS; trial++) begin
+      addr  = {29'd0, 5'(2 * trial), 6'd0};
+      burst = image_burst(addr, gran, code);
+      reads_before = u_dram.reads_of(burst);
+      u_dram.add_burst_fault(burst, 3, u_dram.FAULT_DEVICE, '0, 1'b1, 0);
+
+      start = cycle;
+      while (u_dram.reads_of(burst) == reads_before && cycle - start < LIMIT) @(posedge clk);
+      if (u_dram.reads_of(burst) == reads_before) begin
+        fail($sformatf("no scrub read of burst %08x within %0d cycles", burst, LIMIT));
+        break;
+      end
+      u_dram.ar_stall_pct = 100;
+      u_lite.wr(REG_SCRUB_INTERVAL, 20_000);
+      rel_watch_start();
+      ln_scrub_offers.delete();
+      repeat (20 * (trial + 1)) @(posedge clk);
+      new_data   = make_line(7);
+      host_write = write_line(8'h40 + 8'(trial), addr, new_data);
+      while (!host_write.addr_done) @(posedge clk);
+      repeat (16) @(posedge clk);
+      for (int i = 0; i < YOUNGER; i++) begin
+        void'(read_line(8'(i % 8), younger_lines[next]));
+        next = (next + 1) % younger_lines.size();
+        repeat (4) @(posedge clk);
+      end
+      while (cycle < host_write.t_addr + HOLD) @(posedge clk);
+      release_cycle = cycle;
+      ln_scrub_watch = 1'b1;
+      u_dram.ar_stall_pct = 0;
+      u_host.wait_txn(host_write);
+      wait_all();
+      ln_scrub_watch = 1'b0;
+      u_dram.clear_faults();
+      rel_watch = 1'b0;
+      u_lite.wr(REG_SCRUB_INTERVAL, 32);
+
+      rewrite = -1;
+      foreach (rel_aw_burst[i])
+        if (rewrite < 0 && rel_aw_burst[i] == burst && rel_aw_cycle[i] > host_write.t_addr)
+          rewrite = i;
+      reread   = rel_first_ar(burst, release_cycle);
+      first_ar = -1;
+      foreach (rel_ar_cycle[i]) if (first_ar < 0 && rel_ar_cycle[i] >= release_cycle) first_ar = i;
+      scrub_first = 1'b0;
+      if (first_ar >= 0)
+        foreach (ln_scrub_offers[i]) if (ln_scrub_offers[i] == rel_ar_burst[first_ar]) scrub_first = 1'b1;
+      if (host_write.resp[0] != RESP_OKAY) fail($sformatf("trial %0d: write answered %0d", trial,
+                                                           host_write.resp[0]));
+      if (rewrite < 0 || reread < 0) begin
+        fail($sformatf("trial %0d: no downstream write or read of burst %08x after the host write",
+                       trial, burst));
+        continue;
+      end
+      if (rel_w_data[rewrite] != rel_data[addr] || rel_ar_cycle[reread] > rel_aw_cycle[rewrite]) begin
+        $display("scrub_promote_demand: trial %0d, the host write took burst %08x first", trial,
+                 burst);
+        rel_data[addr] = new_data;
+        continue;
+      end
+      reached++;
+      if (!scrub_first) demand_first++;
+      ahead  = 0;
+      others = 0;
+      for (int i = 0; i < reread; i++)
+        if (rel_ar_cycle[i] >= release_cycle) begin
+          if (rel_line_of.exists(rel_ar_burst[i]) && rel_line_of[rel_ar_burst[i]][39:11] != 0)
+            ahead++;
+          else
+            others++;
+        end
+      $display("%s", $sformatf({"scrub_promote_demand: trial %0d, first AR after the stall %s,",
+               " rewrite of burst %08x read again at %0d after %0d younger host reads and %0d",
+               " other reads, %0d scrub reads offered"}, trial,
+               scrub_first ? "a scrub read" : "no scrub read", burst, rel_ar_cycle[reread], ahead,
+               others, ln_scrub_offers.size()));
+      note($sformatf("SCRUBDEMAND %0d %0d %08x %0d %0d", cycle, trial, burst, ahead, scrub_first));
+      if (ahead != 0)
+        fail($sformatf({"trial %0d: %0d younger host reads issued before the rewrite that the",
+                        " older write waits on"}, trial, ahead));
+      rel_data[addr] = new_data;
+    end
+
+    set_ctrl(1 << CTRL_ENABLE_LSB);
+    for (int trial = 0; trial < TRIALS; trial++) begin
+      addr = {29'd0, 5'(2 * trial), 6'd0};
+      read_wait(addr, data, resp);
+      if (resp != RESP_OKAY || data != rel_data[addr])
+        fail($sformatf("line %010x reads back %0d with other data than written", addr, resp));
+    end
+    $display("scrub_promote_demand: %0d of %0d trials had the write wait on the rewrite, %0d of them with no scrub read first",
+             reached, TRIALS, demand_first);
+    if (reached == 0) fail("no host write waited on a scrub rewrite of its burst");
+    else if (demand_first == 0) fail("no trial had a command other than a scrub read first after the stall");
+  endtask
