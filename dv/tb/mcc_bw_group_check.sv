@@ -46,8 +46,11 @@ module mcc_bw_group_check
   bit [BURST_ADDR_W-1:0] open_burst[int unsigned];
   longint unsigned       open_since[int unsigned];
 
+  // A scrub rewrite has no members and is released under the scrub slot, the
+  // first slot above the host slots
   function automatic int unsigned leader(group_t grp);
     group_member_t first = group_member_t'(grp.member[0]);
+    if (grp.count == 0) return TRACKERS + RSV_SCRUB;
     return int'(first.slot);
   endfunction
 

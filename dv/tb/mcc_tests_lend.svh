@@ -542,27 +542,62 @@
   // A read held 3,000 cycles at the downstream port
   // ==========================================================================
 
+  // Downstream burst of a test read: the stored burst of a raw line, or the
+  // descriptor fill of a line of a segment never written (a zero line)
+  function automatic bit [30:0] ln_read_burst(bit [39:0] addr);
+    int gran, code;
+    if (rel_data.exists(addr)) return image_burst(addr, gran, code);
+    return DESC_BASE[36:6] + 31'(addr[39:11]);
+  endfunction
+
+  // Reads issued at the port after a cycle out of the order in which they
+  // were accepted, each counted once; reads of one burst are not compared
+  function automatic int ln_inversions(mcc_axi_txn reads[$], string name);
+    int issue_at[$];
+    int index;
+    int count = 0;
+    foreach (reads[i]) begin
+      index = rel_first_ar(ln_read_burst(reads[i].addr), 0);
+      if (index < 0) fail($sformatf("no downstream AR for the read of %010x", reads[i].addr));
+      issue_at.push_back(index < 0 ? rel_ar_cycle.size() : index);
+    end
+    foreach (reads[j])
+      for (int i = 0; i < j; i++)
+        if (ln_read_burst(reads[i].addr) != ln_read_burst(reads[j].addr)
+            && issue_at[i] > issue_at[j]) begin
+          count++;
+          if (count <= 4)
+            $display("%s: read of %010x accepted at %0d issued after the younger read of %010x accepted at %0d",
+                     name, reads[i].addr, reads[i].t_addr, reads[j].addr, reads[j].t_addr);
+          break;
+        end
+    return count;
+  endfunction
+
   // Architecture plan, section 3.9: the order never inverts, whatever the
   // wait. The DDR5 controller stops taking ARs; four filler reads take the
   // AR channel's registers, and read A of a raw line follows 50 cycles later.
-  // Younger reads of other raw lines arrive every 100 cycles and every 4
-  // cycles from 960 to 1,020 and from 1,980 to 2,040 cycles after A, so that
-  // their waits at the release, taken modulo 1,024, exceed A's. The
-  // controller takes ARs again 3,000 cycles after A. A's downstream AR must
-  // come before that of every younger read, and the reads that waited must be
-  // issued in the order in which they were accepted.
+  // Younger reads arrive every 100 cycles and every 4 cycles from 960 to
+  // 1,020 and from 1,980 to 2,040 cycles after A, so that their waits at the
+  // release, taken modulo 1,024, exceed A's. Every second younger read is of a
+  // segment never written, whose descriptor fill the descriptor cache issues
+  // at the read's age; the others are line reads of raw lines. The controller
+  // takes ARs again 3,000 cycles after A. A's downstream AR must come before
+  // that of every younger read, and the reads that waited must be issued in
+  // the order in which they were accepted.
   task automatic t_age_hold_ar();
     localparam int SEGMENTS = 32;
     localparam int STALL    = 3_000;
     localparam int FILLERS  = 4;
     bit [39:0]       old_addr = {29'(SEGMENTS + 8), 5'd3, 6'd0};
+    bit [39:0]       addr;
     mcc_axi_txn      old_read;
     mcc_axi_txn      younger[$];
     mcc_axi_txn      waited[$];
-    bit [30:0]       fillers[$];
+    bit [30:0]       young_bursts[$];
+    int              empty_segs[$];
     longint unsigned release_cycle;
-    int              old_index, before_old = 0, inversions = 0, gran, code, index, next = 0;
-    int              issue_at[$];
+    int              old_index, before_old = 0, inversions, next = 0;
     bit [30:0]       old_burst;
 
     init_block(256, 2048);
@@ -572,10 +607,12 @@
     wait_all();
     flush_block();
     if (!rel_map_bursts()) return;
-    old_burst = image_burst(old_addr, gran, code);
+    old_burst = ln_read_burst(old_addr);
     rel_lines.delete();
-    foreach (rel_data[addr]) if (addr != old_addr) rel_lines.push_back(addr);
+    foreach (rel_data[a]) if (a != old_addr) rel_lines.push_back(a);
     rel_lines.shuffle();
+    for (int segment = 64; segment < 256; segment++) empty_segs.push_back(segment);
+    empty_segs.shuffle();
 
     // a stall this long is the case under test, so the progress watch allows it
     progress_slack = STALL + 1_000;
@@ -583,9 +620,7 @@
     u_dram.ar_stall_pct = 100;
     repeat (4) @(posedge clk);
     for (int i = 0; i < FILLERS; i++) begin
-      waited.push_back(read_line(8'h70 + 8'(i), rel_lines[next]));
-      fillers.push_back(image_burst(rel_lines[next], gran, code));
-      next++;
+      waited.push_back(read_line(8'h70 + 8'(i), rel_lines[next++]));
       repeat (4) @(posedge clk);
     end
     repeat (50) @(posedge clk);
@@ -595,10 +630,12 @@
     for (int d = 1; d < STALL - 50; d++) begin
       @(posedge clk);
       if (d % 100 == 0 || (d % 4 == 0 && ((d >= 960 && d <= 1_020) || (d >= 1_980 && d <= 2_040)))) begin
+        if (younger.size() % 2 == 0) addr = rel_lines[next++];
+        else addr = {29'(empty_segs[younger.size() / 2]), 5'(younger.size() % 32), 6'd0};
         younger.push_back(read_line(younger.size() % 8 == 7 ? 8'h55 : 8'(younger.size() % 8),
-                                    rel_lines[next]));
+                                    addr));
+        young_bursts.push_back(ln_read_burst(addr));
         waited.push_back(younger[$]);
-        next++;
       end
     end
     while (cycle < old_read.t_addr + STALL) @(posedge clk);
@@ -610,11 +647,9 @@
 
     $display("age_hold_ar: read accepted at %0d, released at %0d, done at %0d, %0d younger reads",
              old_read.t_addr, release_cycle, old_read.t_done, younger.size());
-    if (!old_read.done || old_read.resp[0] != RESP_OKAY || old_read.data[0] != rel_data[old_addr])
-      fail("the held read did not return its line OKAY");
     foreach (waited[i])
       if (!waited[i].done || waited[i].resp[0] != RESP_OKAY
-          || waited[i].data[0] != rel_data[waited[i].addr])
+          || waited[i].data[0] != (rel_data.exists(waited[i].addr) ? rel_data[waited[i].addr] : '0))
         fail($sformatf("read of %010x did not return its line OKAY", waited[i].addr));
     old_index = rel_first_ar(old_burst, 0);
     if (old_index < 0 || rel_ar_cycle[old_index] < release_cycle) begin
@@ -622,23 +657,12 @@
       return;
     end
     for (int i = 0; i < old_index; i++)
-      if (rel_line_of.exists(rel_ar_burst[i]) && !(rel_ar_burst[i] inside {fillers})) before_old++;
-    figure("younger host reads issued before a read held 3,000 cycles", real'(before_old),
-           "reads", "0", before_old == 0);
-
-    foreach (waited[i]) begin
-      index = rel_first_ar(image_burst(waited[i].addr, gran, code), 0);
-      if (index < 0) fail($sformatf("no downstream AR for the read of %010x", waited[i].addr));
-      issue_at.push_back(index < 0 ? rel_ar_cycle.size() : index);
-    end
-    foreach (waited[j])
-      for (int i = 0; i < j; i++)
-        if (issue_at[i] > issue_at[j]) begin
-          inversions++;
-          $display("age_hold_ar: read of %010x accepted at %0d issued after the younger read of %010x accepted at %0d",
-                   waited[i].addr, waited[i].t_addr, waited[j].addr, waited[j].t_addr);
-          break;
-        end
+      if (rel_ar_burst[i] inside {young_bursts}) before_old++;
+    $display("age_hold_ar: A's AR at %0d, %0d younger requests' ARs before it", rel_ar_cycle[old_index],
+             before_old);
+    figure("younger requests issued before a read held 3,000 cycles", real'(before_old),
+           "requests", "0", before_old == 0);
+    inversions = ln_inversions(waited, "age_hold_ar");
     $display("age_hold_ar: %0d reads waited at the release, %0d issued out of age order",
              waited.size(), inversions);
     figure("reads held at the port issued out of age order", real'(inversions), "reads", "0",
@@ -656,53 +680,56 @@
   // lines of the row follow every 250 cycles, held too; the one of t0 + 2,000
   // has a wait that exceeds A's when both are taken modulo 1,024. From
   // t0 + 2,700 the controller takes no AR, four filler reads of another bank
-  // take the AR channel's registers, and reads of other rows of the bank
-  // arrive. At
-  // t0 + 3,000 the refresh port and the AR channel are released together.
-  // A's AR must be the first AR of the bank after the release, and the
-  // bank's waiting reads must leave in the order in which they were accepted.
+  // take the AR channel's registers, and 16 reads of segments never written
+  // arrive, whose descriptors lie in X's bank in another row, so each makes a
+  // descriptor fill there at its age. At t0 + 3,000 the refresh port takes
+  // the request, and 20 cycles later the controller takes ARs again, so that
+  // the row's hold has ended when the bank's reads can leave. No younger read's AR in the bank may
+  // come before A's, and the bank's reads must leave in the order in which
+  // they were accepted. The row with the fewest bank bits is taken, so that
+  // CAPACITY stays small.
   task automatic t_age_hold_nrr();
     localparam int THRESHOLD = 16;
     localparam int HOLD      = 3_000;
     localparam int STEP      = 250;
     localparam int LAST      = 300;
+    localparam int FILLS     = 16;
     bit [39:0]       row_lines[$];
-    bit [39:0]       bank_lines[$];
     bit [39:0]       filler_lines[$];
     bit [23:0]       x_row, row;
-    bit [30:0]       burst;
+    bit [6:0]        x_bank;
+    bit [30:0]       young_bursts[$];
     mcc_axi_txn      hammer[$];
     mcc_axi_txn      bank_reads[$];
     mcc_axi_txn      a;
     longint unsigned t0, release_cycle;
-    int              gran, code, index, inversions = 0, before_a = 0, a_index;
-    int              issue_at[$];
+    int              inversions, before_a = 0, a_index, cols[$];
     int              rows[bit [23:0]];
+    bit [39:0]       addr;
 
-    init_block(64, 1024);
+    init_block(16_384, 1024);
     rel_fill_raw(0, 32);
     flush_block();
     if (!rel_map_bursts()) return;
 
-    // the row with the most raw lines, and lines of other rows of its bank
+    // the row of at least 4 raw lines whose rank and bank are lowest
     foreach (rel_line_of[b]) begin
       row = rel_row_of(b);
       rows[row] = rows.exists(row) ? rows[row] + 1 : 1;
     end
-    x_row = '0;
-    foreach (rows[r]) if (!rows.exists(x_row) || rows[r] > rows[x_row]) x_row = r;
+    x_row = '1;
+    foreach (rows[r]) if (rows[r] >= 4 && r[22:17] < x_row[22:17]) x_row = r;
+    x_bank = x_row[23:17];
     foreach (rel_line_of[b]) begin
       row = rel_row_of(b);
       if (row == x_row) row_lines.push_back(rel_line_of[b]);
-      else if (row[23:17] == x_row[23:17] && bank_lines.size() < 16)
-        bank_lines.push_back(rel_line_of[b]);
-      else if (row[23:17] != x_row[23:17] && filler_lines.size() < 4)
+      else if (row[23:17] != x_bank && filler_lines.size() < 4)
         filler_lines.push_back(rel_line_of[b]);
     end
-    $display("age_hold_nrr: row %06x holds %0d raw lines, %0d lines in other rows of its bank",
-             x_row, row_lines.size(), bank_lines.size());
-    if (row_lines.size() < 4 || bank_lines.size() < 4) begin
-      fail("too few raw lines in one row or bank for the test");
+    row_lines.shuffle();
+    $display("age_hold_nrr: row %06x holds %0d raw lines", x_row, row_lines.size());
+    if (row_lines.size() < 4 || filler_lines.size() < 4) begin
+      fail("too few raw lines in one row or outside its bank for the test");
       return;
     end
 
@@ -717,6 +744,8 @@
       return;
     end
 
+    // hold long enough that the progress watch allows it
+    progress_slack = HOLD + 1_000;
     rel_watch_start();
     t0 = cycle;
     a  = read_line(8'h60, row_lines[1]);
@@ -724,7 +753,7 @@
     for (int i = 2; cycle < t0 + HOLD - LAST; i++) begin
       repeat (STEP) @(posedge clk);
       if (cycle >= t0 + HOLD - LAST) break;
-      bank_reads.push_back(read_line(8'h60 + 8'(i % 8), row_lines[i % row_lines.size()]));
+      bank_reads.push_back(read_line(8'h60 + 8'(i % 8), row_lines[1 + (i - 1) % (row_lines.size() - 1)]));
     end
     u_dram.ar_stall_pct = 100;
     foreach (filler_lines[i]) begin
@@ -732,45 +761,50 @@
       repeat (4) @(posedge clk);
     end
     repeat (20) @(posedge clk);
-    foreach (bank_lines[i]) begin
-      bank_reads.push_back(read_line(8'h68 + 8'(i % 8), bank_lines[i]));
+    for (int col = 32; col < 128; col++) cols.push_back(col);
+    cols.shuffle();
+    for (int i = 0; i < FILLS; i++) begin
+      // descriptor byte address bits: [6] subchannel, [13:7] column, [18:14] bank, [19] rank
+      addr = {29'({x_bank[5:0], 7'(cols[i]), x_bank[6]}), 5'(i), 6'd0};
+      bank_reads.push_back(read_line(8'h68 + 8'(i % 8), addr));
+      young_bursts.push_back(ln_read_burst(addr));
       repeat (8) @(posedge clk);
     end
     while (cycle < t0 + HOLD) @(posedge clk);
     release_cycle = cycle;
     u_dram.set_rh_threshold(0);
     u_dram.nrr_hold = 1'b0;
+    // the row's hold ends a few cycles after the request is taken
+    repeat (20) @(posedge clk);
     u_dram.ar_stall_pct = 0;
     wait_all();
     rel_watch = 1'b0;
+    progress_slack = 1_000;
 
     foreach (bank_reads[i]) begin
       if (!bank_reads[i].done || bank_reads[i].resp[0] != RESP_OKAY
-          || bank_reads[i].data[0] != rel_data[bank_reads[i].addr])
+          || bank_reads[i].data[0] != (rel_data.exists(bank_reads[i].addr)
+                                       ? rel_data[bank_reads[i].addr] : '0))
         fail($sformatf("read of %010x did not return its line OKAY", bank_reads[i].addr));
-      index = rel_first_ar(image_burst(bank_reads[i].addr, gran, code), release_cycle);
+      if (rel_row_of(ln_read_burst(bank_reads[i].addr)) >> 17 != x_bank)
+        fail($sformatf("read of %010x does not reach bank %02x", bank_reads[i].addr, x_bank));
       if (bank_reads[i].t_first < release_cycle)
         fail($sformatf("read of %010x returned at %0d, before the release", bank_reads[i].addr,
                        bank_reads[i].t_first));
-      if (index < 0) fail($sformatf("no downstream AR for the read of %010x after the release",
-                                    bank_reads[i].addr));
-      issue_at.push_back(index < 0 ? rel_ar_cycle.size() : index);
+      if (i > 0 && rel_line_of.exists(ln_read_burst(bank_reads[i].addr)))
+        young_bursts.push_back(ln_read_burst(bank_reads[i].addr));
     end
-    a_index = issue_at[0];
-    for (int i = 0; i < a_index && i < rel_ar_cycle.size(); i++)
-      if (rel_line_of.exists(rel_ar_burst[i]) && rel_row_of(rel_ar_burst[i]) != x_row
-          && rel_row_of(rel_ar_burst[i]) >> 17 == x_row >> 17)
+    a_index = rel_first_ar(ln_read_burst(a.addr), 0);
+    if (a_index < 0 || rel_ar_cycle[a_index] < release_cycle) begin
+      fail("no AR of read A after the release");
+      return;
+    end
+    for (int i = 0; i < a_index; i++)
+      if (rel_ar_burst[i] != ln_read_burst(a.addr) && rel_ar_burst[i] inside {young_bursts})
         before_a++;
-    foreach (bank_reads[j])
-      for (int i = 0; i < j; i++)
-        if (bank_reads[i].addr != bank_reads[j].addr && issue_at[i] > issue_at[j]) begin
-          inversions++;
-          $display("age_hold_nrr: read of %010x accepted at %0d issued after the younger read of %010x",
-                   bank_reads[i].addr, bank_reads[i].t_addr, bank_reads[j].addr);
-          break;
-        end
-    $display("age_hold_nrr: read A accepted at %0d, %0d bank reads, A issued at %0d",
-             a.t_addr, bank_reads.size(), a_index < rel_ar_cycle.size() ? rel_ar_cycle[a_index] : 0);
+    inversions = ln_inversions(bank_reads, "age_hold_nrr");
+    $display("age_hold_nrr: read A accepted at %0d, issued at %0d, %0d bank reads, %0d younger ARs before A",
+             a.t_addr, rel_ar_cycle[a_index], bank_reads.size(), before_a);
     figure("younger reads of the bank issued before a row held 3,000 cycles", real'(before_a),
            "reads", "0", before_a == 0);
     figure("reads of the bank issued out of age order after the hold", real'(inversions), "reads",
@@ -804,13 +838,16 @@
   // Known issues, section 5, scrub-rewrite promotion: every trial of
   // verif_release_scrub_promote had a background scrub read take the first
   // slot after the stall. Here the scrubber reads every 32 cycles until it
-  // reads the faulty burst, and SCRUB_INTERVAL is then raised to 20,000, which
-  // applies to the wait in progress, so no scrub read is offered when the
-  // controller takes ARs again and a demand command takes the first slot.
-  // Otherwise as verif_release_scrub_promote: the rewrite's read must leave
-  // before every younger host read, the host write completes OKAY and every
-  // line reads back as written. A trial counts when the rewrite held the burst
-  // before the write and the first AR after the stall was no scrub read.
+  // reads the faulty burst; the controller then stops taking ARs, a demand
+  // read R0 of segments 1 to 8 is issued at once, before the rewrite exists,
+  // and SCRUB_INTERVAL is raised to 20,000, which applies to the wait in
+  // progress, so no scrub read is offered when the controller takes ARs
+  // again. R0, the oldest command, leaves first, and a demand command has
+  // then been served since the background command waited. Otherwise as
+  // verif_release_scrub_promote: the rewrite's read must leave before every
+  // younger host read, the host write completes OKAY and every line reads
+  // back as written. A trial counts when the rewrite held the burst before the
+  // write; at least one must also have R0 as the first AR after the stall.
   task automatic t_scrub_promote_demand();
     localparam int TRIALS  = 4;
     localparam int YOUNGER = 24;
@@ -826,6 +863,7 @@
     longint unsigned start, release_cycle;
     int              reread, rewrite, ahead, others, first_ar, next = 0, reached = 0;
     int              demand_first = 0, gran, code;
+    bit [30:0]       first_burst;
     bit              scrub_first;
 
     init_block(64, 1024);
@@ -852,8 +890,11 @@
         break;
       end
       u_dram.ar_stall_pct = 100;
-      u_lite.wr(REG_SCRUB_INTERVAL, 20_000);
       rel_watch_start();
+      void'(read_line(8'h4f, younger_lines[next]));
+      first_burst = image_burst(younger_lines[next], gran, code);
+      next = (next + 1) % younger_lines.size();
+      u_lite.wr(REG_SCRUB_INTERVAL, 20_000);
       ln_scrub_offers.delete();
       repeat (20 * (trial + 1)) @(posedge clk);
       new_data   = make_line(7);
@@ -900,20 +941,24 @@
         continue;
       end
       reached++;
-      if (!scrub_first) demand_first++;
+      if (!scrub_first && first_ar >= 0 && rel_ar_burst[first_ar] == first_burst) demand_first++;
+
       ahead  = 0;
       others = 0;
       for (int i = 0; i < reread; i++)
         if (rel_ar_cycle[i] >= release_cycle) begin
-          if (rel_line_of.exists(rel_ar_burst[i]) && rel_line_of[rel_ar_burst[i]][39:11] != 0)
+          if (rel_line_of.exists(rel_ar_burst[i]) && rel_line_of[rel_ar_burst[i]][39:11] != 0
+              && rel_ar_burst[i] != first_burst)
             ahead++;
           else
             others++;
         end
-      $display("%s", $sformatf({"scrub_promote_demand: trial %0d, first AR after the stall %s,",
+      $display("%s", $sformatf({"scrub_promote_demand: trial %0d, first AR after the stall %s %s,",
                " rewrite of burst %08x read again at %0d after %0d younger host reads and %0d",
-               " other reads, %0d scrub reads offered"}, trial,
-               scrub_first ? "a scrub read" : "no scrub read", burst, rel_ar_cycle[reread], ahead,
+               " other reads (R0 among them), %0d scrub reads offered"}, trial,
+               scrub_first ? "a scrub read" : "no scrub read",
+               (first_ar >= 0 && rel_ar_burst[first_ar] == first_burst) ? "and the older demand read R0"
+                                                                      : "and not R0", burst, rel_ar_cycle[reread], ahead,
                others, ln_scrub_offers.size()));
       note($sformatf("SCRUBDEMAND %0d %0d %08x %0d %0d", cycle, trial, burst, ahead, scrub_first));
       if (ahead != 0)
@@ -929,8 +974,8 @@
       if (resp != RESP_OKAY || data != rel_data[addr])
         fail($sformatf("line %010x reads back %0d with other data than written", addr, resp));
     end
-    $display("scrub_promote_demand: %0d of %0d trials had the write wait on the rewrite, %0d of them with no scrub read first",
+    $display("scrub_promote_demand: %0d of %0d trials had the write wait on the rewrite, %0d of them with R0 first",
              reached, TRIALS, demand_first);
     if (reached == 0) fail("no host write waited on a scrub rewrite of its burst");
-    else if (demand_first == 0) fail("no trial had a command other than a scrub read first after the stall");
+    else if (demand_first == 0) fail("no trial had the demand read R0 first after the stall");
   endtask
