@@ -29,28 +29,31 @@ register at a random value (``+verilator+rand+reset+2``).
 
 The testbench components are listed in the following table.
 
-=====================  =====================================================================================
-Component              Function
-=====================  =====================================================================================
-``mcc_host_axi``       AXI4 host: reads and writes of every burst type and size, 8-bit IDs, many outstanding,
-                       random valid gaps and random backpressure on R and B, full and partial strobes
-``mcc_host_axi``       Order scoreboard: same-ID order on R and B, beats of a burst in order with RLAST on
-                       the last, beats of one line request contiguous on R, B only after the last W beat
-``mcc_lite_bfm``       AXI4-Lite driver: register access, polling, error log pop, interrupt line
-``mcc_ddr5_model``     Behavioural DDR5 controller (section 1.2)
-``tb_top``             Clock, reset, reset-time output checks, watchdogs, test selection (``+test=NAME``)
-``tb_top``             Data write range: every downstream write other than a descriptor write-back or a
-                       stack transfer lands in a chunk from CHUNK_FIRST to CHUNK_LAST as given at the last init
-``mcc_port_check``     Downstream port check (section 2.12): no write outstanding with another command to its
-                       burst, and every address in the descriptor table, the free stack or the chunk range
-                       as programmed on the register port
-``mcc_tb_progress``    Slot progress: while the memory port has nothing in flight and nothing offered, every
-                       busy host slot leaves its phase within 512 cycles, unless it holds read data for the
-                       host, waits in the line check or is parked with no chunk on the free stack
-``mcc_model.py``       Replays the transaction log, checks every response and the final DRAM image
-``mcc_line.py``        Reference encoder and decoder of the eight line encodings
-``mcc_ecc.py``         Reference RS(10,8) codec, checked against galois, reedsolo and an exhaustive search
-=====================  =====================================================================================
+======================  =====================================================================================
+Component               Function
+======================  =====================================================================================
+``mcc_host_axi``        AXI4 host: reads and writes of every burst type and size, 8-bit IDs, many outstanding,
+                        random valid gaps and random backpressure on R and B, full and partial strobes
+``mcc_host_axi``        Order scoreboard: same-ID order on R and B, beats of a burst in order with RLAST on
+                        the last, beats of one line request contiguous on R, B only after the last W beat
+``mcc_lite_bfm``        AXI4-Lite driver: register access, polling, error log pop, interrupt line
+``mcc_ddr5_model``      Behavioural DDR5 controller (section 1.2)
+``tb_top``              Clock, reset, reset-time output checks, watchdogs, test selection (``+test=NAME``)
+``tb_top``              Data write range: every downstream write other than a descriptor write-back or a
+                        stack transfer lands in a chunk from CHUNK_FIRST to CHUNK_LAST as given at the last init
+``mcc_port_check``      Downstream port check (section 2.12): no write outstanding with another command to its
+                        burst, and every address in the descriptor table, the free stack or the chunk range
+                        as programmed on the register port
+``mcc_tb_progress``     Slot progress: while the memory port has nothing in flight and nothing offered, every
+                        busy host slot leaves its phase within 512 cycles, unless it holds read data for the
+                        host, waits in the line check or is parked with no chunk on the free stack
+``mcc_bw_group_check``  Group check at the burst writer's group input (section 2.15): no group is taken while
+                        another open group holds its burst, and every downstream write of the burst writer
+                        belongs to an open group of its burst
+``mcc_model.py``        Replays the transaction log, checks every response and the final DRAM image
+``mcc_line.py``         Reference encoder and decoder of the eight line encodings
+``mcc_ecc.py``          Reference RS(10,8) codec, checked against galois, reedsolo and an exhaustive search
+======================  =====================================================================================
 
 1.2 DDR5 controller model
 -------------------------
@@ -1487,6 +1490,90 @@ eight runs. The causes are the following.
   In seed 4 the record popped at cycle 31,426 matches the read at cycle
   31,184 in burst, device and syndromes and is still reported. The cause was
   not found.
+
+
+2.15 Lent slots, group order and long waits
+-------------------------------------------
+
+These tests cover the release plan's fixes for slots lent to reads, for the
+order in which sealed write groups go to the burst writer and for waits
+longer than the age counter (Architecture plan, sections 3.4, 3.6 and 3.9,
+and the design review's findings on lent slots and on the group order). They
+run in the simulator only and are listed in the following table.
+
+============================  ==========================================================================================
+Test                          Stimulus and checks
+============================  ==========================================================================================
+lend_parked                   Sections 3.3 and 3.4 of the Interface specification. The free stack is empty and a
+                              growing write W of a new segment parks. Read bursts of 8 raw lines and write bursts of
+                              8 raw lines keep the host port busy, and a read of W's line follows every 3 cycles.
+                              In round A a deallocate returns chunks, during which the read bursts already accepted
+                              keep the slots allocated; in round B zero writes of a whole segment return them with
+                              the host port open. Every read of W's line returns W's data OKAY. The worst wait, from
+                              AR to the first R beat, of the reads accepted before W's B is printed, with the share
+                              of cycles that allocate a slot or take a downstream read response, and the reads still
+                              open when W's slot was allocated again
+lend_buffered                 The same for a buffered write. Under saturating reads of raw lines, 64 times a
+                              full-line write W (a raw line, or a zero line in every second pair) is followed by a
+                              read R of its line, whose AR follows W's last W beat. R returns W's data OKAY. The worst
+                              wait of the reads allocated before W's write-done is printed, with the reads whose
+                              write's slot was allocated again before their return
+group_handover                The review's sequence twice. Partial write P of a one-granule line reads its old line,
+                              which the DDR5 model returns 300 cycles late, and full write F of another line of the
+                              burst waits at the burst check and is sealed. When P's read returns, the burst passes
+                              to F's group and P's merged line forms a group allocated before F's. In the second
+                              case, group G, the oldest, waits for another burst held 700 cycles by a read. Every
+                              write completes OKAY with no watchdog, every line reads back as written, F's group is
+                              taken before P's, and in the second case both before G's
+age_hold_ar                   Section 3.9 of the plan. The DDR5 model takes no AR for 3,000 cycles after read A,
+                              behind four filler reads that fill the AR channel's registers. Younger reads of raw
+                              lines arrive every 100 cycles and every 4 cycles around 1,000 and 2,000 cycles after
+                              A, whose waits taken modulo 1,024 exceed A's at the release, and the reads of 1,000
+                              and 2,000 cycles after A are of segments never written, whose descriptor fills the
+                              descriptor cache offers at their ages. No younger request's AR comes before A's. The
+                              reads issued out of the order of acceptance are counted and printed
+age_hold_nrr                  Sections 3.8 and 3.9 of the plan and section 7 of the Interface specification. A row
+                              reaches RH_THRESHOLD and the refresh port takes no request for 3,000 cycles while read
+                              A of another line of the row and a younger read every 250 cycles are held. In the last
+                              300 cycles the DDR5 model takes no AR, and 16 reads of segments whose descriptors lie
+                              in the row's bank arrive. The port then takes the request, and 20 cycles later ARs. No
+                              younger read of the bank is issued before A. The bank's reads issued out of the order
+                              of acceptance are counted and printed
+scrub_promote_demand          The known issue of section 5 on scrub-rewrite promotion. As release_scrub_promote, but
+                              SCRUB_INTERVAL is 32 and is raised to 20,000 as the faulty burst's scrub read is seen,
+                              so no scrub read is offered after the stall, and a demand read R0 is issued as the
+                              stall starts, so it fills the AR register before the rewrite exists. R0 leaves first
+                              and the rewrite's read still leaves before every younger host read
+============================  ==========================================================================================
+
+The group check (``mcc_bw_group_check``, bound to every instance of the burst
+writer in every top-level test) sees the burst writer's ports only. A group
+is open from the cycle in which the burst writer takes it until the burst
+release of its leader, the first member's slot or, for a scrub rewrite, the
+scrub slot. It fails a group taken while another open group holds its burst, a
+release of a slot that leads no open group, and a downstream write of the
+burst writer with no open group of its burst. It cannot see when a group was
+sealed or granted its burst, the groups still waiting in the tracker pool, or
+the rewrites and line reads of other units, so it does not check that a group
+went oldest first among those holding their burst. It records every group
+taken with its age, and group_handover checks the order where the test knows
+which groups waited.
+
+The two age tests assert only that the held request leaves ahead of every
+younger one. The order of the other waiting reads is printed and not
+asserted, because the Interface specification (section 3.4) lets commands
+that reach the downstream port after waiting 768 cycles or more upstream go
+in the order of their units.
+
+On the release RTL (seed 1) group_handover, age_hold_ar's first check,
+scrub_promote_demand and lend_buffered pass. age_hold_ar issues 25 reads out
+of age order, the reads accepted around 1,000 and 2,000 cycles after A passing
+older descriptor fills, and age_hold_nrr issues two younger reads of the bank
+before A and 16 reads out of order, as a wait of 1,024 cycles or more ranks as
+new there. lend_parked returns W's data in every read with W's slot allocated
+again while reads of its line were open. No bound on the wait of a read served
+from a parked or buffered write is stated yet, so both lend tests print their
+worst wait and check the data only.
 
 3 Fault Mix
 ===========

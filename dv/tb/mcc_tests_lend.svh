@@ -579,12 +579,14 @@
   // AR channel's registers, and read A of a raw line follows 50 cycles later.
   // Younger reads arrive every 100 cycles and every 4 cycles from 960 to
   // 1,020 and from 1,980 to 2,040 cycles after A, so that their waits at the
-  // release, taken modulo 1,024, exceed A's. Every second younger read is of a
-  // segment never written, whose descriptor fill the descriptor cache issues
-  // at the read's age; the others are line reads of raw lines. The controller
-  // takes ARs again 3,000 cycles after A. A's downstream AR must come before
-  // that of every younger read, and the reads that waited must be issued in
-  // the order in which they were accepted.
+  // release, taken modulo 1,024, exceed A's. Those of 1,000 and 2,000 cycles
+  // after A are of segments never written, so the descriptor cache offers
+  // their fills at their ages while the line reads queue behind A. The
+  // controller takes ARs again 3,000 cycles after A. A's downstream AR must
+  // come before that of every younger request. How many reads left out of
+  // the order of acceptance is printed only: the Interface specification
+  // (section 3.4) lets commands that reach the port after waiting 768 cycles
+  // upstream go in the order of their units.
   task automatic t_age_hold_ar();
     localparam int SEGMENTS = 32;
     localparam int STALL    = 3_000;
@@ -630,8 +632,8 @@
     for (int d = 1; d < STALL - 50; d++) begin
       @(posedge clk);
       if (d % 100 == 0 || (d % 4 == 0 && ((d >= 960 && d <= 1_020) || (d >= 1_980 && d <= 2_040)))) begin
-        if (younger.size() % 2 == 0) addr = rel_lines[next++];
-        else addr = {29'(empty_segs[younger.size() / 2]), 5'(younger.size() % 32), 6'd0};
+        if (d == 1_000 || d == 2_000) addr = {29'(empty_segs[d / 1_000]), 5'(d % 32), 6'd0};
+        else addr = rel_lines[next++];
         younger.push_back(read_line(younger.size() % 8 == 7 ? 8'h55 : 8'(younger.size() % 8),
                                     addr));
         young_bursts.push_back(ln_read_burst(addr));
@@ -663,10 +665,9 @@
     figure("younger requests issued before a read held 3,000 cycles", real'(before_old),
            "requests", "0", before_old == 0);
     inversions = ln_inversions(waited, "age_hold_ar");
-    $display("age_hold_ar: %0d reads waited at the release, %0d issued out of age order",
+    $display("age_hold_ar: %0d reads waited at the release, %0d issued out of the order of acceptance",
              waited.size(), inversions);
-    figure("reads held at the port issued out of age order", real'(inversions), "reads", "0",
-           inversions == 0);
+    note($sformatf("AGEHOLDAR %0d %0d %0d", cycle, before_old, inversions));
   endtask
 
   // ==========================================================================
@@ -684,10 +685,10 @@
   // arrive, whose descriptors lie in X's bank in another row, so each makes a
   // descriptor fill there at its age. At t0 + 3,000 the refresh port takes
   // the request, and 20 cycles later the controller takes ARs again, so that
-  // the row's hold has ended when the bank's reads can leave. No younger read's AR in the bank may
-  // come before A's, and the bank's reads must leave in the order in which
-  // they were accepted. The row with the fewest bank bits is taken, so that
-  // CAPACITY stays small.
+  // the row's hold has ended when the bank's reads can leave. No younger
+  // read's AR in the bank may come before A's. How many of the bank's reads
+  // left out of the order of acceptance is printed only, as in age_hold_ar.
+  // The row with the fewest bank bits is taken, so that CAPACITY stays small.
   task automatic t_age_hold_nrr();
     localparam int THRESHOLD = 16;
     localparam int HOLD      = 3_000;
@@ -807,8 +808,8 @@
              a.t_addr, rel_ar_cycle[a_index], bank_reads.size(), before_a);
     figure("younger reads of the bank issued before a row held 3,000 cycles", real'(before_a),
            "reads", "0", before_a == 0);
-    figure("reads of the bank issued out of age order after the hold", real'(inversions), "reads",
-           "0", inversions == 0);
+    $display("age_hold_nrr: %0d reads of the bank issued out of the order of acceptance", inversions);
+    note($sformatf("AGEHOLDNRR %0d %0d %0d", cycle, before_a, inversions));
     u_lite.wr(REG_RH_THRESHOLD, 32'h1000);
     u_lite.wr(REG_RH_CLEAR_INTERVAL, 32'h0069_A000);
   endtask
