@@ -574,6 +574,22 @@
     return count;
   endfunction
 
+  // The first ARs after a cycle, each with the acceptance of its read
+  function automatic void ln_show_ars(string name, mcc_axi_txn reads[$], longint unsigned from,
+                                      int count);
+    int shown = 0;
+    foreach (rel_ar_cycle[i]) begin
+      if (rel_ar_cycle[i] < from || shown == count) continue;
+      shown++;
+      foreach (reads[j])
+        if (ln_read_burst(reads[j].addr) == rel_ar_burst[i]) begin
+          $display("%s: AR %0d at %0d, burst %08x, read of %010x accepted at %0d", name, shown,
+                   rel_ar_cycle[i], rel_ar_burst[i], reads[j].addr, reads[j].t_addr);
+          break;
+        end
+    end
+  endfunction
+
   // Architecture plan, section 3.9: the order never inverts, whatever the
   // wait. The DDR5 controller stops taking ARs; four filler reads take the
   // AR channel's registers, and read A of a raw line follows 50 cycles later.
@@ -653,6 +669,7 @@
       if (!waited[i].done || waited[i].resp[0] != RESP_OKAY
           || waited[i].data[0] != (rel_data.exists(waited[i].addr) ? rel_data[waited[i].addr] : '0))
         fail($sformatf("read of %010x did not return its line OKAY", waited[i].addr));
+    ln_show_ars("age_hold_ar", waited, release_cycle, 8);
     old_index = rel_first_ar(old_burst, 0);
     if (old_index < 0 || rel_ar_cycle[old_index] < release_cycle) begin
       fail("no downstream AR of the held read's burst after the release");
@@ -795,6 +812,7 @@
       if (i > 0 && rel_line_of.exists(ln_read_burst(bank_reads[i].addr)))
         young_bursts.push_back(ln_read_burst(bank_reads[i].addr));
     end
+    ln_show_ars("age_hold_nrr", bank_reads, release_cycle, 8);
     a_index = rel_first_ar(ln_read_burst(a.addr), 0);
     if (a_index < 0 || rel_ar_cycle[a_index] < release_cycle) begin
       fail("no AR of read A after the release");
