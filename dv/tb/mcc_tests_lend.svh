@@ -578,21 +578,27 @@
   function automatic void ln_show_ars(string name, mcc_axi_txn reads[$], longint unsigned from,
                                       int count);
     int shown = 0;
+    bit found;
     foreach (rel_ar_cycle[i]) begin
       if (rel_ar_cycle[i] < from || shown == count) continue;
       shown++;
+      found = 1'b0;
       foreach (reads[j])
-        if (ln_read_burst(reads[j].addr) == rel_ar_burst[i]) begin
+        if (!found && ln_read_burst(reads[j].addr) == rel_ar_burst[i]) begin
           $display("%s: AR %0d at %0d, burst %08x, read of %010x accepted at %0d", name, shown,
                    rel_ar_cycle[i], rel_ar_burst[i], reads[j].addr, reads[j].t_addr);
-          break;
+          found = 1'b1;
         end
+      if (!found)
+        $display("%s: AR %0d at %0d, burst %08x, row %06x, of no read listed", name, shown,
+                 rel_ar_cycle[i], rel_ar_burst[i], rel_row_of(rel_ar_burst[i]));
     end
   endfunction
 
   // Architecture plan, section 3.9: the order never inverts, whatever the
-  // wait. The DDR5 controller stops taking ARs; four filler reads take the
-  // AR channel's registers, and read A of a raw line follows 50 cycles later.
+  // wait. The DDR5 controller stops taking ARs; three filler reads take the
+  // AR channel's three registers, and read A of a raw line follows 50 cycles
+  // later, so that A is the line read offered at the port while it waits.
   // Younger reads arrive every 100 cycles and every 4 cycles from 960 to
   // 1,020 and from 1,980 to 2,040 cycles after A, so that their waits at the
   // release, taken modulo 1,024, exceed A's. Those of 1,000 and 2,000 cycles
@@ -606,7 +612,7 @@
   task automatic t_age_hold_ar();
     localparam int SEGMENTS = 32;
     localparam int STALL    = 3_000;
-    localparam int FILLERS  = 4;
+    localparam int FILLERS  = 3;
     bit [39:0]       old_addr = {29'(SEGMENTS + 8), 5'd3, 6'd0};
     bit [39:0]       addr;
     mcc_axi_txn      old_read;
