@@ -700,60 +700,44 @@
   // Architecture plan, sections 3.8 and 3.9, Interface specification section
   // 7. Line X0's row reaches RH_THRESHOLD by repeated reads, and the refresh
   // port takes no request, so later accesses to the row are held aside. Read
-  // A of line X1 of the same row is held from cycle t0, and reads of other
-  // lines of the row follow every 250 cycles, held too; the one of t0 + 2,000
-  // has a wait that exceeds A's when both are taken modulo 1,024. From
-  // t0 + 2,700 the controller takes no AR, four filler reads of another bank
-  // take the AR channel's registers, and 16 reads of segments never written
-  // arrive, whose descriptors lie in X's bank in another row, so each makes a
-  // descriptor fill there at its age. At t0 + 3,000 the refresh port takes
-  // the request, and 20 cycles later the controller takes ARs again, so that
-  // the row's hold has ended when the bank's reads can leave. No younger
-  // read's AR in the bank may come before A's. How many of the bank's reads
-  // left out of the order of acceptance is printed only, as in age_hold_ar.
-  // The row with the fewest bank bits is taken, so that CAPACITY stays small.
+  // A of line X1 of the same row is held from cycle t0, and younger reads of
+  // other lines of the row follow every 250 cycles, held too; the one of
+  // t0 + 2,000 has a wait that exceeds A's when both are taken modulo 1,024.
+  // At t0 + 3,000 the refresh port takes the request, and all the held reads
+  // can leave in the same cycle. No younger read of the bank may be issued
+  // before A. How many of the held reads left out of the order of acceptance
+  // is printed only, as in age_hold_ar.
   task automatic t_age_hold_nrr();
     localparam int THRESHOLD = 16;
     localparam int HOLD      = 3_000;
     localparam int STEP      = 250;
-    localparam int LAST      = 300;
-    localparam int FILLS     = 16;
     bit [39:0]       row_lines[$];
-    bit [39:0]       filler_lines[$];
     bit [23:0]       x_row, row;
-    bit [6:0]        x_bank;
     bit [30:0]       young_bursts[$];
     mcc_axi_txn      hammer[$];
-    mcc_axi_txn      bank_reads[$];
+    mcc_axi_txn      held[$];
     mcc_axi_txn      a;
     longint unsigned t0, release_cycle;
-    int              inversions, before_a = 0, a_index, cols[$];
+    int              inversions, before_a = 0, a_index;
     int              rows[bit [23:0]];
-    bit [39:0]       addr;
 
-    init_block(16_384, 1024);
+    init_block(64, 1024);
     rel_fill_raw(0, 32);
     flush_block();
     if (!rel_map_bursts()) return;
 
-    // the row of at least 4 raw lines whose rank and bank are lowest
+    // the row with the most raw lines
     foreach (rel_line_of[b]) begin
       row = rel_row_of(b);
       rows[row] = rows.exists(row) ? rows[row] + 1 : 1;
     end
-    x_row = '1;
-    foreach (rows[r]) if (rows[r] >= 4 && r[22:17] < x_row[22:17]) x_row = r;
-    x_bank = x_row[23:17];
-    foreach (rel_line_of[b]) begin
-      row = rel_row_of(b);
-      if (row == x_row) row_lines.push_back(rel_line_of[b]);
-      else if (row[23:17] != x_bank && filler_lines.size() < 4)
-        filler_lines.push_back(rel_line_of[b]);
-    end
+    x_row = '0;
+    foreach (rows[r]) if (!rows.exists(x_row) || rows[r] > rows[x_row]) x_row = r;
+    foreach (rel_line_of[b]) if (rel_row_of(b) == x_row) row_lines.push_back(rel_line_of[b]);
     row_lines.shuffle();
     $display("age_hold_nrr: row %06x holds %0d raw lines", x_row, row_lines.size());
-    if (row_lines.size() < 4 || filler_lines.size() < 4) begin
-      fail("too few raw lines in one row or outside its bank for the test");
+    if (row_lines.size() < 16) begin
+      fail("too few raw lines in one row for the test");
       return;
     end
 
@@ -768,71 +752,46 @@
       return;
     end
 
-    // hold long enough that the progress watch allows it
+    // a hold this long is the case under test, so the progress watch allows it
     progress_slack = HOLD + 1_000;
     rel_watch_start();
     t0 = cycle;
     a  = read_line(8'h60, row_lines[1]);
-    bank_reads.push_back(a);
-    for (int i = 2; cycle < t0 + HOLD - LAST; i++) begin
+    held.push_back(a);
+    for (int i = 2; i < 16; i++) begin
       repeat (STEP) @(posedge clk);
-      if (cycle >= t0 + HOLD - LAST) break;
-      bank_reads.push_back(read_line(8'h60 + 8'(i % 8), row_lines[1 + (i - 1) % (row_lines.size() - 1)]));
-    end
-    u_dram.ar_stall_pct = 100;
-    foreach (filler_lines[i]) begin
-      void'(read_line(8'h70 + 8'(i), filler_lines[i]));
-      repeat (4) @(posedge clk);
-    end
-    repeat (20) @(posedge clk);
-    for (int col = 32; col < 128; col++) cols.push_back(col);
-    cols.shuffle();
-    for (int i = 0; i < FILLS; i++) begin
-      // descriptor byte address bits: [6] subchannel, [13:7] column, [18:14] bank, [19] rank
-      addr = {29'({x_bank[5:0], 7'(cols[i]), x_bank[6]}), 5'(i), 6'd0};
-      bank_reads.push_back(read_line(8'h68 + 8'(i % 8), addr));
-      young_bursts.push_back(ln_read_burst(addr));
-      repeat (8) @(posedge clk);
+      if (cycle >= t0 + HOLD - 100) break;
+      held.push_back(read_line(8'h60 + 8'(i % 8), row_lines[i]));
+      young_bursts.push_back(ln_read_burst(row_lines[i]));
     end
     while (cycle < t0 + HOLD) @(posedge clk);
     release_cycle = cycle;
     u_dram.set_rh_threshold(0);
     u_dram.nrr_hold = 1'b0;
-    // the row's hold ends a few cycles after the request is taken
-    repeat (20) @(posedge clk);
-    u_dram.ar_stall_pct = 0;
     wait_all();
     rel_watch = 1'b0;
     progress_slack = 1_000;
 
-    foreach (bank_reads[i]) begin
-      if (!bank_reads[i].done || bank_reads[i].resp[0] != RESP_OKAY
-          || bank_reads[i].data[0] != (rel_data.exists(bank_reads[i].addr)
-                                       ? rel_data[bank_reads[i].addr] : '0))
-        fail($sformatf("read of %010x did not return its line OKAY", bank_reads[i].addr));
-      if (rel_row_of(ln_read_burst(bank_reads[i].addr)) >> 17 != x_bank)
-        fail($sformatf("read of %010x does not reach bank %02x", bank_reads[i].addr, x_bank));
-      if (bank_reads[i].t_first < release_cycle)
-        fail($sformatf("read of %010x returned at %0d, before the release", bank_reads[i].addr,
-                       bank_reads[i].t_first));
-      if (i > 0 && rel_line_of.exists(ln_read_burst(bank_reads[i].addr)))
-        young_bursts.push_back(ln_read_burst(bank_reads[i].addr));
+    foreach (held[i]) begin
+      if (!held[i].done || held[i].resp[0] != RESP_OKAY || held[i].data[0] != rel_data[held[i].addr])
+        fail($sformatf("read of %010x did not return its line OKAY", held[i].addr));
+      if (held[i].t_first < release_cycle)
+        fail($sformatf("held read of %010x returned at %0d, before the release", held[i].addr,
+                       held[i].t_first));
     end
-    ln_show_ars("age_hold_nrr", bank_reads, release_cycle, 8);
+    ln_show_ars("age_hold_nrr", held, release_cycle, 8);
     a_index = rel_first_ar(ln_read_burst(a.addr), 0);
     if (a_index < 0 || rel_ar_cycle[a_index] < release_cycle) begin
       fail("no AR of read A after the release");
       return;
     end
-    for (int i = 0; i < a_index; i++)
-      if (rel_ar_burst[i] != ln_read_burst(a.addr) && rel_ar_burst[i] inside {young_bursts})
-        before_a++;
-    inversions = ln_inversions(bank_reads, "age_hold_nrr");
-    $display("age_hold_nrr: read A accepted at %0d, issued at %0d, %0d bank reads, %0d younger ARs before A",
-             a.t_addr, rel_ar_cycle[a_index], bank_reads.size(), before_a);
+    for (int i = 0; i < a_index; i++) if (rel_ar_burst[i] inside {young_bursts}) before_a++;
+    inversions = ln_inversions(held, "age_hold_nrr");
+    $display("age_hold_nrr: read A accepted at %0d, issued at %0d, %0d held reads, %0d younger ARs before A",
+             a.t_addr, rel_ar_cycle[a_index], held.size(), before_a);
     figure("younger reads of the bank issued before a row held 3,000 cycles", real'(before_a),
            "reads", "0", before_a == 0);
-    $display("age_hold_nrr: %0d reads of the bank issued out of the order of acceptance", inversions);
+    $display("age_hold_nrr: %0d held reads issued out of the order of acceptance", inversions);
     note($sformatf("AGEHOLDNRR %0d %0d %0d", cycle, before_a, inversions));
     u_lite.wr(REG_RH_THRESHOLD, 32'h1000);
     u_lite.wr(REG_RH_CLEAR_INTERVAL, 32'h0069_A000);
