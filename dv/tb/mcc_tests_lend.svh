@@ -2,10 +2,13 @@
 // mcc_tests_lend.svh : lent slots, group order and long waits
 // ============================================================================
 
-  // Bound on the wait of a read served from a parked or buffered write, from
-  // host AR to R, in cycles. 0 while the Interface specification states none:
-  // the figure is then printed and only the data is checked.
-  localparam int LN_LEND_BOUND = 0;
+  // Interface specification, section 3.4: a read of a buffered or parked
+  // line is taken at most 14 + 15n cycles after the cycle that follows its
+  // slot allocation, n being the reads of such lines taken before it, and
+  // its line reaches the host port at most 16 cycles after it is taken.
+  localparam int LN_TAKE_BASE = 14;
+  localparam int LN_TAKE_STEP = 15;
+  localparam int LN_TO_HOST   = 16;
 
   // ==========================================================================
   // Test selection
@@ -152,17 +155,62 @@
              100.0 * real'(ln_rsp_cycles) / real'(ln_cycles), ln_cycles);
   endfunction
 
-  // Worst wait against the bound, or printed only while no bound is stated
-  function automatic void ln_bound(string what, longint unsigned worst, int served);
-    if (served == 0) begin
-      fail($sformatf("no %s was seen, so its wait was not measured", what));
-    end else if (LN_LEND_BOUND != 0) begin
-      figure($sformatf("worst wait of a %s", what), real'(worst), "cycles",
-             $sformatf("%0d", LN_LEND_BOUND), worst <= LN_LEND_BOUND);
-    end else begin
-      $display("FIGURE worst wait of a %s = %0d cycles (no bound stated)", what, worst);
-      note($sformatf("FIGURE lendwait %0d none", worst));
+  // Reads served from a buffered or parked write, by allocation index, with
+  // their wait from host AR to the first R beat
+  int              ln_lent[$];
+  longint unsigned ln_lent_ar[$];
+
+  function automatic void ln_lent_add(int alloc, mcc_axi_txn txn);
+    ln_lent.push_back(alloc);
+    ln_lent_ar.push_back(txn.t_first - txn.t_addr);
+  endfunction
+
+  // Each such read reaches the host port within 1 + 14 + 15n + 16 cycles of
+  // its allocation. n is taken as the reads of such lines allocated before it
+  // and not yet at the host port when it was allocated, which counts every
+  // read of the specification's n and maybe more, so the check never fails a
+  // read that keeps the stated bound. The worst wait from host AR to R, which
+  // also holds the host port's own waits, is printed.
+  function automatic void ln_lent_check(string what);
+    longint unsigned alloc, ret, other_ret, limit, wait_cycles;
+    longint unsigned worst = 0, worst_ar = 0, worst_margin = 1 << 30;
+    int              n, over = 0;
+    foreach (ln_lent[i]) begin
+      alloc = ln_allocs[ln_lent[i]].cycle;
+      ret   = ln_first(ln_rets, ln_allocs[ln_lent[i]].slot, alloc);
+      n     = 0;
+      foreach (ln_lent[j]) begin
+        if (j == i || ln_allocs[ln_lent[j]].cycle >= alloc) continue;
+        other_ret = ln_first(ln_rets, ln_allocs[ln_lent[j]].slot, ln_allocs[ln_lent[j]].cycle);
+        if (other_ret == 0 || other_ret > alloc) n++;
+      end
+      limit = 1 + LN_TAKE_BASE + LN_TAKE_STEP * n + LN_TO_HOST;
+      if (ret == 0) begin
+        fail($sformatf("%s allocated at %0d never reached the host port", what, alloc));
+        continue;
+      end
+      wait_cycles = ret - alloc;
+      if (wait_cycles > worst) worst = wait_cycles;
+      if (ln_lent_ar[i] > worst_ar) worst_ar = ln_lent_ar[i];
+      if (wait_cycles > limit) begin
+        if (over < 4)
+          fail($sformatf("%s allocated at %0d in slot %0d reached the host port at %0d, over %0d cycles with n = %0d",
+                         what, alloc, ln_allocs[ln_lent[i]].slot, ret, limit, n));
+        over++;
+      end else if (limit - wait_cycles < worst_margin) begin
+        worst_margin = limit - wait_cycles;
+      end
     end
+    if (ln_lent.size() == 0) begin
+      fail($sformatf("no %s was seen, so its wait was not measured", what));
+      return;
+    end
+    $display("%s", $sformatf({"FIGURE worst wait of a %s = %0d cycles from host AR to R, %0d cycles",
+             " from allocation to the host port, %0d over the bound, least margin %0d cycles"}, what,
+             worst_ar, worst, over, worst_margin));
+    note($sformatf("FIGURE lendwait %0d %0d %0d", worst_ar, worst, over));
+    figure($sformatf("reads over the bound of section 3.4, %s", what), real'(over), "reads", "0",
+           over == 0);
   endfunction
 
   // ==========================================================================
@@ -187,23 +235,22 @@
   // of P follow one every 3 cycles under saturating traffic while free_kind
   // returns chunks (0: deallocate of segment free_seg, 1: zero writes of all
   // its lines), until 300 cycles after W's B. Every read of P must return W's
-  // data. Reads accepted before W's B were served from the parked write.
+  // data. Reads allocated before W's write-done took W's line from its slot,
+  // and each must reach the host port within the bound.
   task automatic ln_parked_round(string name, bit [39:0] line_p, int free_kind, int free_seg,
-                                 output longint unsigned worst, output int served,
                                  output int reached);
     bit [511:0]      data_p = make_line(7);
     bit [511:0]      zeros[$];
     bit [63:0]       strobes[$];
     mcc_axi_txn      write_p, read_p;
     mcc_axi_txn      reads[$];
-    longint unsigned start, wait_cycles, reuse;
-    int              parked, w_alloc, slot_w, bad = 0;
-    longint unsigned w_done_slot;
-    worst   = 0;
-    served  = 0;
+    longint unsigned start, reuse, w_done, r_ret;
+    int              parked, w_alloc, slot_w, bad = 0, k = 0;
     reached = 0;
 
     ln_watch_start();
+    ln_lent.delete();
+    ln_lent_ar.delete();
     write_p = write_line(8'h07, line_p, data_p);
     ln_wait_parked(parked);
     if (parked < 0) begin
@@ -250,35 +297,45 @@
       return;
     end
 
-    // W's slot and the cycle in which it was allocated again
+    // W's slot, its write-done and the cycle in which the slot was taken again
     w_alloc = ln_alloc_of(line_p, 1'b1, 0);
     if (w_alloc < 0) begin
       fail($sformatf("%s: no allocation of the write of %010x seen", name, line_p));
       return;
     end
-    slot_w      = ln_allocs[w_alloc].slot;
-    w_done_slot = ln_first(ln_wdones, slot_w, ln_allocs[w_alloc].cycle);
-    reuse       = ln_next_alloc(slot_w, w_done_slot);
-    foreach (reads[i]) begin
+    slot_w = ln_allocs[w_alloc].slot;
+    w_done = ln_first(ln_wdones, slot_w, ln_allocs[w_alloc].cycle);
+    reuse  = ln_next_alloc(slot_w, w_done);
+
+    // reads of P are allocated in AR order, so the k-th read allocation of
+    // P belongs to the k-th read
+    foreach (ln_allocs[j]) begin
+      if (ln_allocs[j].write || ln_allocs[j].line != line_p[39:6]) continue;
+      if (k >= reads.size()) begin
+        fail($sformatf("%s: more read allocations of P than reads", name));
+        break;
+      end
+      if (w_done == 0 || ln_allocs[j].cycle < w_done) begin
+        ln_lent_add(j, reads[k]);
+        r_ret = ln_first(ln_rets, ln_allocs[j].slot, ln_allocs[j].cycle);
+        if (reuse != 0 && ln_allocs[j].cycle < reuse && (r_ret == 0 || r_ret > reuse)) reached++;
+      end
+      k++;
+    end
+    foreach (reads[i])
       if (!reads[i].done || reads[i].resp[0] != RESP_OKAY || reads[i].data[0] != data_p) begin
         if (bad < 4)
           fail($sformatf("%s: read %0d of P accepted at %0d returned resp %0d and not W's data",
                          name, i, reads[i].t_addr, reads[i].done ? reads[i].resp[0] : 2'bxx));
         bad++;
       end
-      if (reads[i].t_addr < write_p.t_done) begin
-        served++;
-        wait_cycles = reads[i].t_first - reads[i].t_addr;
-        if (wait_cycles > worst) worst = wait_cycles;
-        if (reuse != 0 && reads[i].t_addr < reuse && reads[i].t_first > reuse) reached++;
-      end
-    end
-    $display("%s", $sformatf({"%s: %0d reads of P, %0d accepted before W's B at %0d, worst wait",
-             " %0d cycles; W in slot %0d, done at %0d, slot allocated again at %0d with %0d of",
-             " those reads open; %0d wrong"}, name, reads.size(), served, write_p.t_done, worst,
-             slot_w, w_done_slot, reuse, reached, bad));
+    $display("%s", $sformatf({"%s: %0d reads of P, %0d allocated before W's write-done at %0d;",
+             " W in slot %0d, taken again at %0d with %0d of those reads not yet at the host port;",
+             " %0d wrong"}, name, reads.size(), ln_lent.size(), w_done, slot_w, reuse, reached,
+             bad));
     ln_rates(name);
-    note($sformatf("LENDPARKED %0d %0d %0d %0d", cycle, served, worst, reached));
+    ln_lent_check("read served from a parked write");
+    note($sformatf("LENDPARKED %0d %0d %0d", cycle, ln_lent.size(), reached));
   endtask
 
   // Finding of the design review on lent slots, parked case. Round A frees
@@ -286,15 +343,14 @@
   // already accepted keep the slots allocated. Round B frees chunks by zero
   // writes of a whole segment, with the host port open all along.
   task automatic t_lend_parked();
-    longint unsigned worst_a, worst_b;
-    int              served_a, served_b, reached_a, reached_b;
-    bit [31:0]       value;
+    int        reached_a, reached_b;
+    bit [31:0] value;
     init_block(256, 64);
     exhaust_chunks(64);
     ln_read_segs  = '{0, 1, 4, 5, 6, 7, 8};
     ln_write_segs = '{9, 10, 11, 12, 13, 14, 15};
 
-    ln_parked_round("lend_parked A", {29'd32, 5'd4, 6'd0}, 0, 2, worst_a, served_a, reached_a);
+    ln_parked_round("lend_parked A", {29'd32, 5'd4, 6'd0}, 0, 2, reached_a);
 
     // the rest of segment 32 takes the chunks left by the deallocate
     for (int line = 0; line < 32; line++)
@@ -303,10 +359,8 @@
     read_reg(REG_FREE_CHUNKS, value);
     if (value != 0) fail($sformatf("FREE_CHUNKS %0d before round B, not 0", value));
 
-    ln_parked_round("lend_parked B", {29'd33, 5'd9, 6'd0}, 1, 3, worst_b, served_b, reached_b);
-    ln_bound("read served from a parked write", worst_a > worst_b ? worst_a : worst_b,
-             served_a + served_b);
-    $display("lend_parked: reads open when the parked write's slot was allocated again: %0d",
+    ln_parked_round("lend_parked B", {29'd33, 5'd9, 6'd0}, 1, 3, reached_b);
+    $display("lend_parked: reads waiting for their line when the parked write's slot was taken again: %0d",
              reached_a + reached_b);
   endtask
 
@@ -316,25 +370,29 @@
 
   // Finding of the design review on lent slots, buffered case. Segments 0 to
   // 15 hold raw lines. Under saturating reads of segments 0 to 13, whose
-  // responses keep the decompressor busy, 64 times a full-line write W of a line of segments 14
-  // and 15 is followed by a read R of that line, whose AR follows W's last W
-  // beat. Every second W writes a zero line, which completes at its
-  // descriptor update with no DRAM write, so its slot frees soonest. R must return W's data. A read allocated before W's write-done was
-  // served from W's buffer; its worst wait is the figure.
+  // responses keep the decompressor busy, 64 times a full-line write W of a
+  // line of segments 14 and 15 is followed by a read R of that line, whose AR
+  // follows W's last W beat. Every second W writes a zero line, which
+  // completes at its descriptor update with no DRAM write, so its slot frees
+  // soonest. R must return W's data. A read allocated before W's write-done
+  // took W's line from its buffer and must reach the host port within the
+  // bound.
   task automatic t_lend_buffered();
     localparam int PAIRS = 64;
     bit [39:0]       addr;
     bit [511:0]      data[PAIRS];
     mcc_axi_txn      writes[PAIRS];
     mcc_axi_txn      reads[PAIRS];
-    longint unsigned worst = 0, wait_cycles, w_done, reuse, r_ret;
-    int              served = 0, reached = 0, bad = 0, w_alloc, r_alloc;
+    longint unsigned w_done, reuse, r_ret;
+    int              reached = 0, bad = 0, w_alloc, r_alloc;
 
     init_block(256, 2048);
     exhaust_chunks(64);
     ln_read_segs  = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13};
     ln_write_segs.delete();
     ln_watch_start();
+    ln_lent.delete();
+    ln_lent_ar.delete();
     ln_traffic_on = 1'b1;
     fork
       ln_traffic();
@@ -370,19 +428,17 @@
       end
       w_done = ln_first(ln_wdones, ln_allocs[w_alloc].slot, ln_allocs[w_alloc].cycle);
       if (w_done == 0 || ln_allocs[r_alloc].cycle >= w_done) continue;
-      served++;
-      wait_cycles = reads[i].t_first - reads[i].t_addr;
-      if (wait_cycles > worst) worst = wait_cycles;
+      ln_lent_add(r_alloc, reads[i]);
       reuse = ln_next_alloc(ln_allocs[w_alloc].slot, w_done);
       r_ret = ln_first(ln_rets, ln_allocs[r_alloc].slot, ln_allocs[r_alloc].cycle);
       if (reuse != 0 && (r_ret == 0 || reuse < r_ret)) reached++;
     end
     $display("%s", $sformatf({"lend_buffered: %0d pairs, %0d reads allocated before their",
-             " write's done, worst wait %0d cycles, %0d with the write's slot allocated again",
-             " before the read's return; %0d wrong"}, PAIRS, served, worst, reached, bad));
+             " write's done, %0d with the write's slot taken again before the read's line reached",
+             " the host port; %0d wrong"}, PAIRS, ln_lent.size(), reached, bad));
     ln_rates("lend_buffered");
-    note($sformatf("LENDBUFFERED %0d %0d %0d %0d", cycle, served, worst, reached));
-    ln_bound("read served from a buffered write", worst, served);
+    ln_lent_check("read served from a buffered write");
+    note($sformatf("LENDBUFFERED %0d %0d %0d", cycle, ln_lent.size(), reached));
   endtask
 
   // ==========================================================================
