@@ -1509,15 +1509,17 @@ lend_parked                   Sections 3.3 and 3.4 of the Interface specificatio
                               8 raw lines keep the host port busy, and a read of W's line follows every 3 cycles.
                               In round A a deallocate returns chunks, during which the read bursts already accepted
                               keep the slots allocated; in round B zero writes of a whole segment return them with
-                              the host port open. Every read of W's line returns W's data OKAY. The worst wait, from
-                              AR to the first R beat, of the reads accepted before W's B is printed, with the share
-                              of cycles that allocate a slot or take a downstream read response, and the reads still
-                              open when W's slot was allocated again
+                              the host port open. Every read of W's line returns W's data OKAY. Each read allocated
+                              before W's write-done reaches the host port within the bound of section 3.4. The
+                              worst wait from AR to the first R beat is printed, with the share of cycles that
+                              allocate a slot or take a downstream read response and the reads still waiting for
+                              their line when W's slot was allocated again
 lend_buffered                 The same for a buffered write. Under saturating reads of raw lines, 64 times a
                               full-line write W (a raw line, or a zero line in every second pair) is followed by a
-                              read R of its line, whose AR follows W's last W beat. R returns W's data OKAY. The worst
-                              wait of the reads allocated before W's write-done is printed, with the reads whose
-                              write's slot was allocated again before their return
+                              read R of its line, whose AR follows W's last W beat. R returns W's data OKAY, and each
+                              R allocated before W's write-done reaches the host port within the bound. The worst
+                              wait is printed, with the reads whose write's slot was allocated again before their
+                              line reached the host port
 group_handover                The review's sequence twice. Partial write P of a one-granule line reads its old line,
                               which the DDR5 model returns 300 cycles late, and full write F of another line of the
                               burst waits at the burst check and is sealed. When P's read returns, the burst passes
@@ -1526,25 +1528,35 @@ group_handover                The review's sequence twice. Partial write P of a 
                               write completes OKAY with no watchdog, every line reads back as written, F's group is
                               taken before P's, and in the second case both before G's
 age_hold_ar                   Section 3.9 of the plan. The DDR5 model takes no AR for 3,000 cycles after read A,
-                              behind four filler reads that fill the AR channel's registers. Younger reads of raw
-                              lines arrive every 100 cycles and every 4 cycles around 1,000 and 2,000 cycles after
-                              A, whose waits taken modulo 1,024 exceed A's at the release, and the reads of 1,000
-                              and 2,000 cycles after A are of segments never written, whose descriptor fills the
-                              descriptor cache offers at their ages. No younger request's AR comes before A's. The
-                              reads issued out of the order of acceptance are counted and printed
+                              behind three filler reads that fill the AR channel's registers, so A is the line read
+                              offered at the port. Younger reads of raw lines arrive every 100 cycles and every 4
+                              cycles around 1,000 and 2,000 cycles after A, whose waits taken modulo 1,024 exceed
+                              A's at the release, and the reads of 1,000 and 2,000 cycles after A are of segments
+                              never written, whose descriptor fills the descriptor cache offers at their ages. No
+                              younger request's AR comes before A's. The reads issued out of the order of
+                              acceptance are counted and printed
 age_hold_nrr                  Sections 3.8 and 3.9 of the plan and section 7 of the Interface specification. A row
                               reaches RH_THRESHOLD and the refresh port takes no request for 3,000 cycles while read
-                              A of another line of the row and a younger read every 250 cycles are held. In the last
-                              300 cycles the DDR5 model takes no AR, and 16 reads of segments whose descriptors lie
-                              in the row's bank arrive. The port then takes the request, and 20 cycles later ARs. No
-                              younger read of the bank is issued before A. The bank's reads issued out of the order
-                              of acceptance are counted and printed
+                              A of another line of the row and a younger read of the row every 250 cycles are held,
+                              the one of 2,000 cycles after A with a wait that exceeds A's modulo 1,024. All can
+                              leave when the port takes the request. No younger read of the bank is issued before
+                              A, and the held reads issued out of the order of acceptance are counted and printed
 scrub_promote_demand          The known issue of section 5 on scrub-rewrite promotion. As release_scrub_promote, but
                               SCRUB_INTERVAL is 32 and is raised to 20,000 as the faulty burst's scrub read is seen,
                               so no scrub read is offered after the stall, and a demand read R0 is issued as the
                               stall starts, so it fills the AR register before the rewrite exists. R0 leaves first
                               and the rewrite's read still leaves before every younger host read
 ============================  ==========================================================================================
+
+The bound that the lend tests check is that of the Interface specification
+(section 3.4) for the reads of buffered and parked lines: such a read is taken
+at most 14 + 15n cycles after the cycle that follows its slot allocation, and
+its line reaches the host port at most 16 cycles later. The tests see the
+allocation and the line's return at the tracker pool's ports. They take n as
+the reads of such lines allocated before the read and not yet returned, which
+is never below the specification's n, so the check never fails a read that
+keeps the bound. The wait from AR to R also holds the host port's own waits
+and is printed only.
 
 The group check (``mcc_bw_group_check``, bound to every instance of the burst
 writer in every top-level test) sees the burst writer's ports only. A group
@@ -1565,15 +1577,22 @@ asserted, because the Interface specification (section 3.4) lets commands
 that reach the downstream port after waiting 768 cycles or more upstream go
 in the order of their units.
 
-On the release RTL (seed 1) group_handover, age_hold_ar's first check,
-scrub_promote_demand and lend_buffered pass. age_hold_ar issues 25 reads out
-of age order, the reads accepted around 1,000 and 2,000 cycles after A passing
-older descriptor fills, and age_hold_nrr issues two younger reads of the bank
-before A and 16 reads out of order, as a wait of 1,024 cycles or more ranks as
-new there. lend_parked returns W's data in every read with W's slot allocated
-again while reads of its line were open. No bound on the wait of a read served
-from a parked or buffered write is stated yet, so both lend tests print their
-worst wait and check the data only.
+On the release RTL (seed 1) every test of the table passes except
+age_hold_ar, where the descriptor fill of the read accepted 1,002 cycles after
+A is issued before A. lend_parked's worst read waits 53 cycles from AR to R
+and 45 cycles from its allocation to the host port, with a margin of 11
+cycles on the bound, and in round A one read still waited for its line when
+W's slot was allocated again. lend_buffered's worst read waits 29 and 18
+cycles, and its case of a slot allocated again under a waiting read was not
+reached. Slots were allocated in 78 to 97% of cycles and downstream read
+responses taken in 46 to 89%. With the tracker pool's changes for lent slots
+and group order merged, lend_parked, lend_buffered, group_handover and
+scrub_promote_demand pass, lend_parked's worst read waiting 89 cycles and 85
+cycles with a margin of 6, three reads waiting when W's slot was allocated
+again. With the arbiter's changes for long waits merged, age_hold_nrr,
+scrub_promote_demand and release_read_age_stall pass, and age_hold_ar still
+fails the same way and stays among the known failures. The two sets of changes
+were not run together.
 
 3 Fault Mix
 ===========
