@@ -102,11 +102,16 @@
   // Saturating host traffic
   // ==========================================================================
 
-  // Read bursts of 8 lines over ln_read_segs and write bursts of 8 raw lines
-  // over ln_write_segs, each queued as soon as the channel's queue in the
-  // host model is empty, so that other reads wait behind at most one burst.
-  // A test read takes the AR channel's turn with ln_next_read.
+  // Read bursts of 8 lines over ln_read_segs, with ln_zero_share every
+  // second one over segments never written (zero lines, which need no DRAM
+  // access), and write bursts of 8 raw lines over ln_write_segs, each queued
+  // as soon as the channel's queue in the host model is empty, so that other
+  // reads wait behind at most one burst. A test read takes the AR channel's
+  // turn with ln_next_read.
+  localparam int LN_ZERO_SEG = 100;   // four segments never written
+
   bit         ln_traffic_on;
+  bit         ln_zero_share;
   bit         ln_ar_turn;
   int         ln_read_segs[$];
   int         ln_write_segs[$];
@@ -119,7 +124,9 @@
     int         first;
     while (ln_traffic_on) begin
       if (!ln_ar_turn && u_host.ar_queue.size() == 0 && u_host.reads_out < 48) begin
-        segment = ln_read_segs[$urandom_range(ln_read_segs.size() - 1)];
+        // bursts of zero lines free their slots at once
+        if (ln_zero_share && ln_bursts % 2 == 1) segment = LN_ZERO_SEG + $urandom_range(3);
+        else segment = ln_read_segs[$urandom_range(ln_read_segs.size() - 1)];
         first   = 8 * $urandom_range(3);
         void'(u_host.read(8'($urandom_range(7)), {29'(segment), 5'(first), 6'd0}, 8'd7, 3'd6,
                           BURST_INCR));
@@ -372,11 +379,13 @@
   // 15 hold raw lines. Under saturating reads of segments 0 to 13, whose
   // responses keep the decompressor busy, 64 times a full-line write W of a
   // line of segments 14 and 15 is followed by a read R of that line, whose AR
-  // follows W's last W beat. Every second W writes a zero line, which
-  // completes at its descriptor update with no DRAM write, so its slot frees
-  // soonest. R must return W's data. A read allocated before W's write-done
-  // took W's line from its buffer and must reach the host port within the
-  // bound.
+  // follows W's last W beat. For the first 32 pairs every second read burst
+  // of the traffic is of zero lines, which free their slots at once, so that
+  // a slot is allocated in nearly every cycle. Every second W writes a zero
+  // line, which completes at its descriptor update with no DRAM write, so its
+  // slot frees soonest. R must return W's data. A read allocated before W's
+  // write-done took W's line from its buffer and must reach the host port
+  // within the bound.
   task automatic t_lend_buffered();
     localparam int PAIRS = 64;
     bit [39:0]       addr;
@@ -399,6 +408,7 @@
     join_none
     repeat (300) @(posedge clk);
     for (int i = 0; i < PAIRS; i++) begin
+      ln_zero_share = (i < PAIRS / 2);
       addr      = {29'(14 + i / 32), 5'((i * 7) % 32), 6'd0};
       data[i]   = (i % 2 == 1) ? '0 : make_line(7);
       writes[i] = write_line(8'h38 + 8'(i % 4), addr, data[i]);
@@ -408,6 +418,7 @@
     end
     repeat (200) @(posedge clk);
     ln_traffic_on = 1'b0;
+    ln_zero_share = 1'b0;
     wait_all();
     ln_watch = 1'b0;
 
