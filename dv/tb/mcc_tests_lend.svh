@@ -9,6 +9,10 @@
   localparam int LN_TAKE_BASE = 14;
   localparam int LN_TAKE_STEP = 15;
   localparam int LN_TO_HOST   = 16;
+  // A host write's line is compressed within this many cycles of its slot
+  // allocation: the compressor's three stages (Microarchitecture document,
+  // section 2), and one cycle in which the merge may own the compressor.
+  localparam int LN_COMPRESS  = 4;
 
   // ==========================================================================
   // Test selection
@@ -164,22 +168,26 @@
 
   // Reads served from a buffered or parked write, by allocation index, with
   // their wait from host AR to the first R beat
+  // and the cycle from which the write's line is surely compressed
   int              ln_lent[$];
   longint unsigned ln_lent_ar[$];
+  longint unsigned ln_lent_ready[$];
 
-  function automatic void ln_lent_add(int alloc, mcc_axi_txn txn);
+  function automatic void ln_lent_add(int alloc, mcc_axi_txn txn, longint unsigned w_alloc);
     ln_lent.push_back(alloc);
     ln_lent_ar.push_back(txn.t_first - txn.t_addr);
+    ln_lent_ready.push_back(w_alloc + LN_COMPRESS);
   endfunction
 
   // Each such read reaches the host port within 1 + 14 + 15n + 16 cycles of
-  // its allocation. n is taken as the reads of such lines allocated before it
-  // and not yet at the host port when it was allocated, which counts every
-  // read of the specification's n and maybe more, so the check never fails a
-  // read that keeps the stated bound. The worst wait from host AR to R, which
-  // also holds the host port's own waits, is printed.
+  // its allocation, or of its write's compression when that is later. n is
+  // taken as the reads of such lines allocated before it and not yet at the
+  // host port when it was allocated, which counts every read of the
+  // specification's n and maybe more, so the check never fails a read that
+  // keeps the stated bound. The worst wait from host AR to R, which also
+  // holds the host port's own waits, is printed.
   function automatic void ln_lent_check(string what);
-    longint unsigned alloc, ret, other_ret, limit, wait_cycles;
+    longint unsigned alloc, ret, other_ret, limit, wait_cycles, from;
     longint unsigned worst = 0, worst_ar = 0, worst_margin = 1 << 30;
     int              n, over = 0;
     foreach (ln_lent[i]) begin
@@ -191,7 +199,8 @@
         other_ret = ln_first(ln_rets, ln_allocs[ln_lent[j]].slot, ln_allocs[ln_lent[j]].cycle);
         if (other_ret == 0 || other_ret > alloc) n++;
       end
-      limit = 1 + LN_TAKE_BASE + LN_TAKE_STEP * n + LN_TO_HOST;
+      from  = ln_lent_ready[i] > alloc ? ln_lent_ready[i] : alloc;
+      limit = (from - alloc) + 1 + LN_TAKE_BASE + LN_TAKE_STEP * n + LN_TO_HOST;
       if (ret == 0) begin
         fail($sformatf("%s allocated at %0d never reached the host port", what, alloc));
         continue;
@@ -258,6 +267,7 @@
     ln_watch_start();
     ln_lent.delete();
     ln_lent_ar.delete();
+    ln_lent_ready.delete();
     write_p = write_line(8'h07, line_p, data_p);
     ln_wait_parked(parked);
     if (parked < 0) begin
@@ -323,7 +333,7 @@
         break;
       end
       if (w_done == 0 || ln_allocs[j].cycle < w_done) begin
-        ln_lent_add(j, reads[k]);
+        ln_lent_add(j, reads[k], ln_allocs[w_alloc].cycle);
         r_ret = ln_first(ln_rets, ln_allocs[j].slot, ln_allocs[j].cycle);
         if (reuse != 0 && ln_allocs[j].cycle < reuse && (r_ret == 0 || r_ret > reuse)) reached++;
       end
@@ -402,6 +412,7 @@
     ln_watch_start();
     ln_lent.delete();
     ln_lent_ar.delete();
+    ln_lent_ready.delete();
     ln_traffic_on = 1'b1;
     fork
       ln_traffic();
@@ -439,7 +450,7 @@
       end
       w_done = ln_first(ln_wdones, ln_allocs[w_alloc].slot, ln_allocs[w_alloc].cycle);
       if (w_done == 0 || ln_allocs[r_alloc].cycle >= w_done) continue;
-      ln_lent_add(r_alloc, reads[i]);
+      ln_lent_add(r_alloc, reads[i], ln_allocs[w_alloc].cycle);
       reuse = ln_next_alloc(ln_allocs[w_alloc].slot, w_done);
       r_ret = ln_first(ln_rets, ln_allocs[r_alloc].slot, ln_allocs[r_alloc].cycle);
       if (reuse != 0 && (r_ret == 0 || reuse < r_ret)) reached++;
