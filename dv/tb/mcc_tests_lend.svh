@@ -210,8 +210,9 @@
       if (ln_lent_ar[i] > worst_ar) worst_ar = ln_lent_ar[i];
       if (wait_cycles > limit) begin
         if (over < 4)
-          fail($sformatf("%s allocated at %0d in slot %0d reached the host port at %0d, over %0d cycles with n = %0d",
-                         what, alloc, ln_allocs[ln_lent[i]].slot, ret, limit, n));
+          fail($sformatf({"%s allocated at %0d in slot %0d (its write's line compressed by %0d)",
+                          " reached the host port at %0d, over %0d cycles with n = %0d"}, what,
+                         alloc, ln_allocs[ln_lent[i]].slot, ln_lent_ready[i], ret, limit, n));
         over++;
       end else if (limit - wait_cycles < worst_margin) begin
         worst_margin = limit - wait_cycles;
