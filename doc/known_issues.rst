@@ -114,7 +114,13 @@ does not block the release.
 3 Open defects
 ==============
 
-No defect is open. Findings 12 to 16 of the review of the redesign are fixed
+One defect is open. In ``verif_age_hold_ar`` (seed 1) read A is the line
+read offered at the downstream port while the DDR5 model takes no AR for
+3,000 cycles, and the descriptor fill of a read accepted 1,002 cycles after A
+is issued before A when ARs resume, against the Architecture plan (section
+3.9), which keeps a request held any number of cycles ahead of every younger
+one. The arbiter's changes for waits of any length did not change the
+outcome. Findings 12 to 16 of the review of the redesign are fixed
 in the design, each with the test that its row in the Design Review document
 names. The defects found in this release are fixed, each with the test that
 found it or shows the fix, as the following table lists.
@@ -381,9 +387,33 @@ others have no failing test. They are listed so that they are not lost.
        rewrite of its burst in four trials, and in each the rewrite's read
        leaves ahead of 24 younger host reads after an AR stall of 300 cycles
        (seed 1). In every trial a background scrub read took the first slot
-       after the stall, so a rewrite left in the background class would have
-       followed younger reads (the row of ``make test``, seed 1). The test
-       does not vary which class the arbiter serves first after the stall.
+       after the stall. ``verif_scrub_promote_demand`` covers the other case:
+       no scrub read is offered after the stall and an older demand read
+       leaves first, and in all four trials the rewrite's read still leaves
+       before every younger host read (seeds 1 and 2). The ports do not show
+       the class in which the rewrite's read was issued, only its place.
+   * - Group order at the burst writer
+     - The group check bound to the burst writer sees its ports only. It
+       checks that no group is taken while another open group holds its
+       burst, but not that groups go oldest first among those holding their
+       burst, because the ports do not show when a group was sealed or
+       granted nor the groups that still wait. ``verif_group_handover``
+       checks the order in its two directed cases only.
+   * - Bound of reads of buffered and parked lines
+     - ``verif_lend_parked`` and ``verif_lend_buffered`` see the allocation
+       and the return of a read at the tracker pool's ports. The cycle in
+       which the write's line was compressed is taken as four cycles after
+       the write's allocation (three compressor stages and a cycle owned by
+       the merge), and n as the reads of such lines open at the read's
+       allocation, which is never below the specification's n. A read
+       allocated while its write completes, and a read of a buffered zero
+       line, can miss the bound on some seeds (``dv/known_issues.txt``).
+   * - Order of reads held past 768 cycles
+     - ``verif_age_hold_ar`` and ``verif_age_hold_nrr`` assert only that
+       the request held 3,000 cycles leaves ahead of every younger one, and
+       print how many other reads left out of the order of acceptance,
+       because commands that reach the downstream port after waiting 768
+       cycles upstream may go in the order of their units.
    * - Reads ahead of refused writes
      - Once the descriptor pipeline has refused the last write offered, the
        tracker pool offers the oldest waiting read first, at most 8 times in
