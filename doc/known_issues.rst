@@ -114,13 +114,13 @@ does not block the release.
 3 Open defects
 ==============
 
-One defect is open. In ``verif_age_hold_ar`` (seed 1) read A is the line
-read offered at the downstream port while the DDR5 model takes no AR for
-3,000 cycles, and the descriptor fill of a read accepted 1,002 cycles after A
-is issued before A when ARs resume, against the Architecture plan (section
-3.9), which keeps a request held any number of cycles ahead of every younger
-one. The arbiter's changes for waits of any length did not change the
-outcome. Findings 12 to 16 of the review of the redesign are fixed
+One defect is open in this RTL. In ``verif_age_hold_ar`` (seed 1) read A is
+the line read offered at the downstream port while the DDR5 model takes no AR
+for 3,000 cycles, and the descriptor fill of a read accepted 1,002 cycles
+after A, whose wait taken modulo 1,024 exceeds A's, is issued before A when
+ARs resume, against the Architecture plan (section 3.9). The arbiter's changes
+that keep the order of waits for any wait fix it; the test passes with them.
+Findings 12 to 16 of the review of the redesign are fixed
 in the design, each with the test that its row in the Design Review document
 names. The defects found in this release are fixed, each with the test that
 found it or shows the fix, as the following table lists.

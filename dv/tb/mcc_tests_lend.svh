@@ -675,9 +675,10 @@
   endfunction
 
   // Architecture plan, section 3.9: the order never inverts, whatever the
-  // wait. The DDR5 controller stops taking ARs; three filler reads take the
-  // AR channel's three registers, and read A of a raw line follows 50 cycles
-  // later, so that A is the line read offered at the port while it waits.
+  // wait. The DDR5 controller stops taking ARs; two filler reads take the AR
+  // channel's two registers (the order after the stall with three and four
+  // fillers shows two), and read A of a raw line follows 50 cycles later, so
+  // that A is the line read offered at the port while it waits.
   // Younger reads arrive every 100 cycles and every 4 cycles from 960 to
   // 1,020 and from 1,980 to 2,040 cycles after A, so that their waits at the
   // release, taken modulo 1,024, exceed A's. Those of 1,000 and 2,000 cycles
@@ -691,7 +692,7 @@
   task automatic t_age_hold_ar();
     localparam int SEGMENTS = 32;
     localparam int STALL    = 3_000;
-    localparam int FILLERS  = 3;
+    localparam int FILLERS  = 2;
     bit [39:0]       old_addr = {29'(SEGMENTS + 8), 5'd3, 6'd0};
     bit [39:0]       addr;
     mcc_axi_txn      old_read;
