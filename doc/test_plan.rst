@@ -1514,9 +1514,10 @@ lend_parked                   Sections 3.3 and 3.4 of the Interface specificatio
                               worst wait from AR to the first R beat is printed, with the share of cycles that
                               allocate a slot or take a downstream read response and the reads still waiting for
                               their line when W's slot was allocated again
-lend_buffered                 The same for a buffered write. Under saturating reads of raw lines, 64 times a
-                              full-line write W (a raw line, or a zero line in every second pair) is followed by a
-                              read R of its line, whose AR follows W's last W beat. R returns W's data OKAY, and each
+lend_buffered                 The same for a buffered write. Under saturating reads of raw lines, with every second
+                              read burst of zero lines in the first half so that a slot is allocated in nearly every
+                              cycle, 64 times a full-line write W (a raw line, or a zero line in every second pair)
+                              is followed by a read R of its line, whose AR follows W's last W beat. R returns W's data OKAY, and each
                               R allocated before W's write-done reaches the host port within the bound. The worst
                               wait is printed, with the reads whose write's slot was allocated again before their
                               line reached the host port
@@ -1528,7 +1529,7 @@ group_handover                The review's sequence twice. Partial write P of a 
                               write completes OKAY with no watchdog, every line reads back as written, F's group is
                               taken before P's, and in the second case both before G's
 age_hold_ar                   Section 3.9 of the plan. The DDR5 model takes no AR for 3,000 cycles after read A,
-                              behind three filler reads that fill the AR channel's registers, so A is the line read
+                              behind two filler reads that fill the AR channel's registers, so A is the line read
                               offered at the port. Younger reads of raw lines arrive every 100 cycles and every 4
                               cycles around 1,000 and 2,000 cycles after A, whose waits taken modulo 1,024 exceed
                               A's at the release, and the reads of 1,000 and 2,000 cycles after A are of segments
@@ -1551,11 +1552,13 @@ scrub_promote_demand          The known issue of section 5 on scrub-rewrite prom
 The bound that the lend tests check is that of the Interface specification
 (section 3.4) for the reads of buffered and parked lines: such a read is taken
 at most 14 + 15n cycles after the cycle that follows its slot allocation, and
-its line reaches the host port at most 16 cycles later. The tests see the
-allocation and the line's return at the tracker pool's ports. They take n as
-the reads of such lines allocated before the read and not yet returned, which
-is never below the specification's n, so the check never fails a read that
-keeps the bound. The wait from AR to R also holds the host port's own waits
+its line reaches the host port at most 16 cycles later, and a read cannot be
+taken before its write's line is compressed. The tests see the allocation and
+the line's return at the tracker pool's ports. They take the compression as
+done four cycles after the write's allocation (the compressor's three stages
+and a cycle that the merge may own), and n as the reads of such lines
+allocated before the read and not yet returned, which is never below the
+specification's n, so the check never fails a read that keeps the bound. The wait from AR to R also holds the host port's own waits
 and is printed only.
 
 The group check (``mcc_bw_group_check``, bound to every instance of the burst
@@ -1579,20 +1582,28 @@ in the order of their units.
 
 On the release RTL (seed 1) every test of the table passes except
 age_hold_ar, where the descriptor fill of the read accepted 1,002 cycles after
-A is issued before A. lend_parked's worst read waits 53 cycles from AR to R
-and 45 cycles from its allocation to the host port, with a margin of 11
-cycles on the bound, and in round A one read still waited for its line when
-W's slot was allocated again. lend_buffered's worst read waits 29 and 18
-cycles, and its case of a slot allocated again under a waiting read was not
-reached. Slots were allocated in 78 to 97% of cycles and downstream read
-responses taken in 46 to 89%. With the tracker pool's changes for lent slots
-and group order merged, lend_parked, lend_buffered, group_handover and
-scrub_promote_demand pass, lend_parked's worst read waiting 89 cycles and 85
-cycles with a margin of 6, three reads waiting when W's slot was allocated
-again. With the arbiter's changes for long waits merged, age_hold_nrr,
-scrub_promote_demand and release_read_age_stall pass, and age_hold_ar still
-fails the same way and stays among the known failures. The two sets of changes
-were not run together.
+A, whose wait taken modulo 1,024 exceeds A's, is issued before A. The figures
+of seed 1 follow. lend_parked's worst read waits 53 cycles from AR to R and 45
+cycles from its allocation to the host port, with a margin of 11 cycles on the
+bound, and in round A one read still waited for its line when W's slot was
+allocated again. lend_buffered's worst read waits 50 and 29 cycles with a
+margin of 2, and in four pairs W's slot was allocated again before R's line
+reached the host port. Slots were allocated in 78 to 97% of cycles and
+downstream read responses taken in 46 to 75%. Every read returned its
+write's data.
+
+With the tracker pool's changes for lent slots and group order merged,
+lend_parked, lend_buffered, group_handover and scrub_promote_demand pass on
+seed 1, lend_parked's worst read waiting 89 and 85 cycles with a margin of 6
+and lend_buffered's 63 and 30 with a margin of 1. On seed 2 lend_buffered
+and on seed 3 both lend tests miss the bound by up to 7 cycles, in reads of a
+buffered zero line and in reads of a parked line allocated two or three
+cycles before the write completes; the release RTL misses it on seed 3 in
+lend_buffered the same way. Both rows stay among the known failures. With the
+arbiter's changes for long waits merged, age_hold_ar, age_hold_nrr,
+scrub_promote_demand and group_handover pass on seeds 1 to 3 (group_handover
+and scrub_promote_demand on seeds 1 and 2). The two sets of changes conflict
+in one tracker pool file and were not run together.
 
 3 Fault Mix
 ===========
