@@ -1596,7 +1596,7 @@ With the tracker pool's changes for lent slots and group order merged,
 lend_parked, lend_buffered, group_handover and scrub_promote_demand pass on
 seed 1, lend_parked's worst read waiting 89 and 85 cycles with a margin of 6
 and lend_buffered's 63 and 30 with a margin of 1. On seed 2 lend_buffered
-and on seed 3 both lend tests miss the bound by up to 7 cycles, in reads of a
+and on seed 3 both lend tests miss the bound by 2 to 22 cycles, in reads of a
 buffered zero line and in reads of a parked line allocated two or three
 cycles before the write completes; the release RTL misses it on seed 3 in
 lend_buffered the same way. Both rows stay among the known failures. With the
