@@ -127,10 +127,16 @@ module mcc_channel_switch
       end
     end
 
+    // The data select leaves out the case of no head, which keeps the
+    // arbiters' valids one gate from the select of 577 bits
+    logic select_one;
+
+    assign select_one = !head_valid[0] || (head_valid[1] && !last_r);
+
     assign o_rsp_valid   = grant != '0;
-    assign o_rsp         = grant[1] ? head_rsp[1] : head_rsp[0];
-    assign o_rsp_data    = grant[1] ? head_data[1] : head_data[0];
-    assign o_rsp_channel = grant[1];
+    assign o_rsp         = select_one ? head_rsp[1] : head_rsp[0];
+    assign o_rsp_data    = select_one ? head_data[1] : head_data[0];
+    assign o_rsp_channel = select_one;
   end else begin : g_unsupported
     initial begin
       $error("mcc_channel_switch: CHANNELS must be 1 or 2");
@@ -169,6 +175,9 @@ module mcc_channel_switch
   a_one_grant : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0(grant) && ((grant & ~head_valid) == '0));
 
+  a_channel_granted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rsp_valid |-> grant[o_rsp_channel]);
+
   // Per channel, responses in equal responses out plus those queued
   logic [CHANNELS-1:0][31:0] rsp_in_r;
   logic [CHANNELS-1:0][31:0] rsp_out_r;
@@ -187,8 +196,7 @@ module mcc_channel_switch
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_rsp_checks
     a_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_arb_rsp_valid[c] && !(grant[c] && head_bypass[c]))
-      |-> queue_count[c] < QCNT_W'(QUEUE_DEPTH) || (grant[c] && !head_bypass[c]));
+      i_arb_rsp_valid[c] |-> queue_count[c] < QCNT_W'(QUEUE_DEPTH));
 
     a_none_lost : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rsp_in_r[c] - rsp_out_r[c] == 32'(queue_count[c]));

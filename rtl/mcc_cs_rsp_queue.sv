@@ -87,8 +87,10 @@ module mcc_cs_rsp_queue
     end
   end
 
+  // The entry at the write pointer is written by every arriving response,
+  // so the merge's grant reaches only the pointers and not the data enables
   always_ff @(posedge i_clk) begin
-    if (push) begin
+    if (i_valid && !queue_full) begin
       entry_r[wr_ptr_r] <= in_entry;
     end
   end
@@ -136,8 +138,10 @@ module mcc_cs_rsp_queue
     else $error("mcc_cs_rsp_queue: DEPTH must cover RSP_LATENCY and one more");
   end
 
+  // Room keeps the free entries above what can still arrive, so a full
+  // queue sees no response, even in a cycle in which its head leaves
   a_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    push |-> !queue_full || pop);
+    i_valid |-> !queue_full);
 
   a_take_head : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_head_take |-> o_head_valid);
