@@ -223,6 +223,7 @@ module tb_cs_bench
   int      passes [CHANNELS];
   int      queued_rsp [CHANNELS];
   int      out_count [CHANNELS];
+  int      dropped [CHANNELS];
   int      max_occupancy [CHANNELS];
   int      room_low_cycles [CHANNELS];
   int      room_falls [CHANNELS];
@@ -430,6 +431,7 @@ module tb_cs_bench
 
   task automatic clear_all();
     for (int c = 0; c < CHANNELS; c++) begin
+      dropped[c] += pipe[c].size() + model_q[c].size();
       pipe[c].delete();
       model_q[c].delete();
       lost_r[c]      = 1'b0;
@@ -532,6 +534,7 @@ module tb_cs_bench
       passes[c]          = 0;
       queued_rsp[c]      = 0;
       out_count[c]       = 0;
+      dropped[c]         = 0;
       max_occupancy[c]   = 0;
       room_low_cycles[c] = 0;
       room_falls[c]      = 0;
@@ -554,7 +557,7 @@ module tb_cs_bench
     drain();
     if (isolated < 50) fail($sformatf("only %0d isolated responses", isolated));
     if (isolated_late != 0) fail($sformatf("%0d isolated responses were delayed", isolated_late));
-    $display("[%s] idle: %0d single responses, %0d delayed, added latency 0 cycles expected",
+    $display("[%s] idle: %0d single responses, %0d delayed",
              NAME, isolated, isolated_late);
 
     // Both channels full, a response from each in almost every cycle
@@ -614,9 +617,13 @@ module tb_cs_bench
       if (!want_channel.exists(id)) fail($sformatf("unknown request %0d at an arbiter", id));
     end
     for (int c = 0; c < CHANNELS; c++) begin
-      $display("[%s] channel %0d: %0d responses made, %0d out, %0d passed in their cycle, %0d queued, max queued %0d, room low %0d cycles (%0d falls), %0d requests",
-               NAME, c, made[c], out_count[c], passes[c], queued_rsp[c], max_occupancy[c],
+      $display("[%s] channel %0d: %0d responses made, %0d out, %0d lost in reset, %0d passed in their cycle, %0d queued, max queued %0d, room low %0d cycles (%0d falls), %0d requests",
+               NAME, c, made[c], out_count[c], dropped[c], passes[c], queued_rsp[c], max_occupancy[c],
                room_low_cycles[c], room_falls[c], taken_count[c]);
+      if (made[c] != out_count[c] + dropped[c]) begin
+        fail($sformatf("channel %0d: %0d responses made, %0d out and %0d lost in reset", c, made[c],
+                       out_count[c], dropped[c]));
+      end
       if (passes[c] == 0) fail($sformatf("channel %0d never passed a response in its cycle", c));
       if (taken_count[c] == 0) fail($sformatf("channel %0d took no request", c));
       if (CHANNELS == 2) begin
