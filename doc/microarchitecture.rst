@@ -1516,6 +1516,107 @@ the failure record first. At most one device fails per cycle, so the failure
 record needs no queue. The data of a read with a bus error is decoded as
 zero, so it is never counted as a correction.
 
+8.1 Channel switch
+------------------
+
+mcc_channel_switch joins the downstream requesters to one arbiter per channel.
+It is the first unit of the two-channel build, with a unit testbench of its
+own, and it is not yet instantiated in mcc_top, which still has one arbiter
+and no CHANNELS parameter. Its parameters are listed in the following table.
+
+===========  =======  ==================================================================
+Parameter    Default  Meaning
+===========  =======  ==================================================================
+CHANNELS     2        1 or 2. With 1 the switch is wires, with no queue and room tied high
+REQUESTERS   5        requester ports, in the arbiter's order
+RSP_LATENCY  5        responses an arbiter still delivers once it stops taking R and B
+===========  =======  ==================================================================
+
+Every request carries its channel, which the requester takes from its segment
+or, for stack transfers, from its stack. The request and its write data go to
+every arbiter, and only the valid is steered, to the arbiter of the request's
+channel. The request path is wires and one multiplexer, because the arbiters
+register their inputs. o_ch_ready shows each requester the ready of every
+channel, so a requester that chooses among several requests offers only one
+whose channel can take it, and a stalled channel never holds back requests for
+the other. o_req_ready is the ready of the offered request's channel and
+therefore depends on i_req_channel. A requester must not derive its channel
+from o_req_ready. A request that is offered and not taken stays offered, with
+its channel, until it is taken, which is the arbiter's rule as well.
+
+Each channel's decoded responses enter a response queue (mcc_cs_rsp_queue).
+A response that finds its queue empty is that channel's head in its own
+cycle, and it is queued only if the merge does not take it, so an idle read
+gains no cycle. The merge puts one response per cycle on the response bus,
+with its channel in o_rsp_channel. When both channels have a head, the one
+not granted last goes, so a head that loses leaves in the next cycle. The
+consumers take every response, as with one channel.
+
+The arbiter lowers RREADY and BREADY while o_rsp_room of its channel is low.
+Its response path then still delivers the responses that it holds, which
+are at most three in the decoder's stages and two in the B registers of
+mcc_ma_resp (RSP_LATENCY = 5). o_rsp_room is registered. It is high in a
+cycle when the queue held at most QUEUE_DEPTH - RSP_LATENCY - 1 responses at
+the end of the cycle before, and it is low in reset and in the first cycle
+after it. One response can arrive in the last cycle with room high, and
+RSP_LATENCY more after room falls, so the queue has QUEUE_DEPTH =
+RSP_LATENCY + 2 = 7 entries. The rule does not count on the merge draining
+the queue, so it holds whatever the other channel does. One entry is 577 bits
+(ds_rsp_t and the data), so a queue of seven holds 4,039 bits and stays in
+flops below the 4,096 bits at which arrays go through the RAM wrapper. The
+ports are listed in the following table.
+
+=================  ===  ==============================  ==========================================================
+Port               Dir  Width                           Description
+=================  ===  ==============================  ==========================================================
+i_req_valid        in   REQUESTERS                      request valid of each requester
+o_req_ready        out  REQUESTERS                      ready of the channel that the request names
+i_req              in   REQUESTERS x ds_req_t           request
+i_req_wdata        in   REQUESTERS x DS_DATA_W          write data
+i_req_channel      in   REQUESTERS x 1                  channel of the request
+o_ch_ready         out  REQUESTERS x CHANNELS           ready of every channel for each requester
+o_arb_req_valid    out  CHANNELS x REQUESTERS           request valid at each channel's arbiter
+i_arb_req_ready    in   CHANNELS x REQUESTERS           o_req_ready of each channel's arbiter
+o_arb_req          out  CHANNELS x REQUESTERS x         request, the same at every arbiter
+                        ds_req_t
+o_arb_req_wdata    out  CHANNELS x REQUESTERS x         write data, the same at every arbiter
+                        DS_DATA_W
+i_arb_rsp_valid    in   CHANNELS                        decoded response of each channel's arbiter
+i_arb_rsp          in   CHANNELS x ds_rsp_t             response
+i_arb_rsp_data     in   CHANNELS x DS_DATA_W            read data, corrected
+o_rsp_room         out  CHANNELS                        registered, the arbiter takes R and B only while it is high
+o_rsp_valid        out  1                               merged response, never back-pressured
+o_rsp              out  ds_rsp_t                        response
+o_rsp_data         out  DS_DATA_W                       read data
+o_rsp_channel      out  1                               channel of the response
+=================  ===  ==============================  ==========================================================
+
+The assertions at the end of the switch check that each request reaches its
+own channel's arbiter and no other, that no queue is written while full, that
+the responses in of each channel equal the responses out plus those queued,
+that a waiting head leaves in the next cycle, that a head is never left idle
+while the bus is free, and that an arbiter delivers no more than RSP_LATENCY
+responses in one stretch of low room.
+
+The unit test ``channel_switch`` runs the switch with one and with two
+channels against a scoreboard. Its arbiter models hold at most RSP_LATENCY
+responses, take up to two a cycle while room is high and send the oldest. The
+test checks the steering of every request, the room rule, the order and data
+of every response, the same-cycle pass and the round robin. On seed 1 it sent
+about 60,000 requests and 18,000 responses with two channels. The response bus
+carried a response in each of 4,000 saturated cycles, every one of about 130
+single responses on an idle switch passed in its own cycle, the queues held
+at most 4 responses, and the largest added latency was 8 cycles.
+
+Synthesized alone with CHANNELS = 2 (``make synth-unit`` with
+UNIT=mcc_channel_switch and an RTL list holding the switch), the switch has
+36,406 cells, 8,099 of them registers. Synthesis reports 216.8 ps of setup
+slack, and its layout estimate meets the clock with 8 ps. The latest path
+runs from i_arb_rsp_valid to o_rsp_data through the select of the merged
+data, which fans out to 577 bits of each channel, and takes about 1,070 ps
+between the ports. This run came before the queue's write enable was taken
+off the merge, which removed the grant from the enables of the queue entries.
+
 9 Physical Design
 =================
 
