@@ -1557,8 +1557,8 @@ Its response path then still delivers the responses that it holds, which
 are at most three in the decoder's stages and two in the B registers of
 mcc_ma_resp (RSP_LATENCY = 5). o_rsp_room is registered. It is high in a
 cycle when the queue held at most QUEUE_DEPTH - RSP_LATENCY - 1 responses at
-the end of the cycle before, and it is low in reset and in the first cycle
-after it. One response can arrive in the last cycle with room high, and
+the end of the cycle before. Reset clears it, so it is low in the first
+cycle after reset. One response can arrive in the last cycle with room high, and
 RSP_LATENCY more after room falls, so the queue has QUEUE_DEPTH =
 RSP_LATENCY + 2 = 7 entries. The rule does not count on the merge draining
 the queue, so it holds whatever the other channel does. One entry is 577 bits

@@ -69,7 +69,17 @@ module mcc_cs_rsp_queue
 
   assign queue_empty = (count_r == '0);
   assign queue_full  = (count_r == CNT_W'(DEPTH));
-  assign queue_entry = entry_r[rd_ptr_r];
+
+  // Read by constant index, so that no pointer code above DEPTH - 1 reads
+  // past the array
+  always_comb begin
+    queue_entry = entry_r[0];
+    for (int e = 1; e < DEPTH; e++) begin
+      if (rd_ptr_r == PTR_W'(e)) begin
+        queue_entry = entry_r[e];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -145,6 +155,9 @@ module mcc_cs_rsp_queue
 
   a_take_head : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_head_take |-> o_head_valid);
+
+  a_ptr_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(rd_ptr_r) < DEPTH && int'(wr_ptr_r) < DEPTH);
 
   a_pop_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pop |-> !queue_empty);
