@@ -1600,13 +1600,17 @@ responses in one stretch of low room.
 
 The unit test ``channel_switch`` runs the switch with one and with two
 channels against a scoreboard. Its arbiter models hold at most RSP_LATENCY
-responses, take up to two a cycle while room is high and send the oldest. The
+responses, take up to two a cycle while room is high and send the oldest,
+either at random or by gathering a full load and sending it back to back. The
 test checks the steering of every request, the room rule, the order and data
-of every response, the same-cycle pass and the round robin. On seed 1 it sent
-about 60,000 requests and 18,000 responses with two channels. The response bus
+of every response, the same-cycle pass and the round robin, and it resets the
+switch in saturated traffic. On seed 1 it sent about 70,000 requests and
+21,000 responses with two channels. The response bus
 carried a response in each of 4,000 saturated cycles, every one of about 130
 single responses on an idle switch passed in its own cycle, the queues held
-at most 4 responses, and the largest added latency was 8 cycles.
+at most 4 responses, and the largest added latency was 8 cycles. The queues
+stay below their seven entries because the merge drains a waiting head at
+least every other cycle, which the room rule does not count on.
 
 Synthesized alone with CHANNELS = 2 (``make synth-unit`` with
 UNIT=mcc_channel_switch and an RTL list holding the switch), the switch has

@@ -130,6 +130,8 @@ module tb_cs_bench
   int     emit_percent [CHANNELS];
   int     take_percent [CHANNELS];
   bit     fill [CHANNELS];
+  bit     burst [CHANNELS];
+  bit     bursting [CHANNELS];
   bit     single_shot;
 
   function automatic item_t new_item(input int c);
@@ -385,7 +387,15 @@ module tb_cs_bench
           if (pipe[c].size() < RSP_LATENCY) pipe[c].push_back(new_item(c));
         end
       end
-      send = (pipe[c].size() != 0) && ($urandom_range(99) < emit_percent[c]);
+      // A bursting source gathers RSP_LATENCY responses and then sends
+      // them back to back, so a full load arrives just as room falls
+      if (burst[c]) begin
+        if (pipe[c].size() == RSP_LATENCY && $urandom_range(3) == 0) bursting[c] = 1'b1;
+        if (pipe[c].size() == 0) bursting[c] = 1'b0;
+        send = bursting[c] && (pipe[c].size() != 0);
+      end else begin
+        send = (pipe[c].size() != 0) && ($urandom_range(99) < emit_percent[c]);
+      end
       src_valid[c] <= send;
       src_rsp[c]   <= send ? pipe[c][0].rsp : random_rsp();
       src_data[c]  <= send ? pipe[c][0].data : random_data();
@@ -435,6 +445,7 @@ module tb_cs_bench
       pipe[c].delete();
       model_q[c].delete();
       lost_r[c]      = 1'b0;
+      bursting[c]    = 1'b0;
       room_expect[c] = (CHANNELS == 1);
       src_valid[c]  <= 1'b0;
     end
@@ -463,6 +474,7 @@ module tb_cs_bench
 
   task automatic set_sources(input int emit0, input int take0, input bit fill0,
                              input int emit1, input int take1, input bit fill1);
+    for (int c = 0; c < CHANNELS; c++) burst[c] = 1'b0;
     emit_percent[0] = emit0;
     take_percent[0] = take0;
     fill[0]         = fill0;
@@ -540,6 +552,8 @@ module tb_cs_bench
       room_falls[c]      = 0;
       taken_count[c]     = 0;
       lost_r[c]          = 1'b0;
+      burst[c]           = 1'b0;
+      bursting[c]        = 1'b0;
       room_expect[c]     = (CHANNELS == 1);
     end
     set_sources(0, 0, 1'b0, 0, 0, 1'b0);
@@ -576,6 +590,11 @@ module tb_cs_bench
     set_sources(60, 50, 1'b0, 55, 60, 1'b0);
     wait_cycles(4000);
     set_sources(90, 80, 1'b0, 30, 20, 1'b0);
+    wait_cycles(3000);
+
+    // Sources that gather a full load and send it back to back
+    set_sources(0, 100, 1'b0, 0, 60, 1'b0);
+    for (int c = 0; c < CHANNELS; c++) burst[c] = 1'b1;
     wait_cycles(3000);
 
     // One channel saturated, the other sparse
