@@ -147,9 +147,93 @@ def decode_codeword(symbols, failed_device=None):
     return CORRECTED, position, fixed
 
 
-def decode_burst(data, user, failed_device=None, ignore_mask=0):
-    corrected, statuses = decode_burst_cached(data, user, failed_device, ignore_mask)
+def decode_burst(data, user, failed_device=None, ignore_mask=0, hole_mask=0):
+    if hole_mask & ~ignore_mask & 0xFF and failed_device is None:
+        corrected, statuses = decode_burst_holes(data, user, ignore_mask, hole_mask)
+    else:
+        corrected, statuses = decode_burst_cached(data, user, failed_device, ignore_mask)
     return corrected, list(statuses)
+
+
+def consistent_devices(symbols, hole):
+    """Devices that can explain the errors of one codeword in normal mode.
+
+    A clean or poisoned codeword fits every device. A live codeword with
+    errors fits only the device that a single-symbol error names. A hole
+    codeword also fits the device j for which (S1 + P) / S0 is the locator of
+    j, a poisoned codeword with one device's error (Interface specification,
+    section 4.9).
+    """
+    s0, s1 = syndromes(symbols)
+    if s0 == 0 and s1 in (0, POISON_P):
+        return frozenset(range(DEVICES))
+    devices = set()
+    if s0 != 0:
+        for syndrome in ((s1,) + ((s1 ^ POISON_P,) if hole else ())):
+            if syndrome == 0:
+                continue
+            position = 9 - LOG[gf_div(syndrome, s0)] % 255
+            if 0 <= position <= 9:
+                devices.add(position)
+    return frozenset(devices)
+
+
+@functools.lru_cache(maxsize=1 << 16)
+def decode_burst_holes(data, user, ignore_mask, hole_mask):
+    """Normal-mode decode of a burst with its hole mask: the device-set check.
+
+    Every codeword outside the ignore mask gives the set of devices that can
+    explain its errors, and the check intersects those sets. An empty
+    intersection fails the check as in decode_burst_cached, unless no codeword
+    has any device at all, when the codewords with errors are uncorrectable
+    and the clean ones stay clean. Otherwise the burst is corrected on the
+    device that the live codewords name, or on the lowest device of the
+    intersection when only holes carry errors. A hole codeword explained as a
+    poisoned one with that device's error reads poisoned. Holes return no data
+    to any requester.
+    """
+    statuses = []
+    devices = frozenset(range(DEVICES))
+    live_devices = set()
+    erring = False
+    any_device = False
+    words = [codeword_symbols(data, user, codeword) for codeword in range(CODEWORDS)]
+    for codeword in range(CODEWORDS):
+        status, named, _ = decode_codeword(words[codeword])
+        statuses.append(status)
+        if (ignore_mask >> codeword) & 1 or status in (CLEAN, POISONED):
+            continue
+        hole = bool((hole_mask >> codeword) & 1)
+        fits = consistent_devices(words[codeword], hole)
+        erring = True
+        any_device = any_device or bool(fits)
+        devices &= fits
+        if not hole and status == CORRECTED:
+            live_devices.add(named)
+    if not erring:
+        return data, tuple(statuses)
+    if not devices:
+        if not any_device:
+            return data, tuple(statuses)
+        failed = tuple(status if (ignore_mask >> cw) & 1 or status == POISONED
+                       else UNCORRECTABLE for cw, status in enumerate(statuses))
+        return data, failed
+    device = min(live_devices) if live_devices else min(devices)
+    corrected = data
+    for codeword in range(CODEWORDS):
+        if (ignore_mask >> codeword) & 1 or statuses[codeword] in (CLEAN, POISONED):
+            continue
+        s0, _ = syndromes(words[codeword])
+        fixed = list(words[codeword])
+        fixed[device] ^= s0
+        rest = syndromes(fixed)
+        statuses[codeword] = CORRECTED if rest == (0, 0) else POISONED
+        if device < 8:
+            for beat, shift in ((2 * codeword, 0), (2 * codeword + 1, 4)):
+                bit = 32 * beat + 4 * device
+                corrected &= ~(0xF << bit)
+                corrected |= ((fixed[device] >> shift) & 0xF) << bit
+    return corrected, tuple(statuses)
 
 
 # The model decodes the same stored bursts many times over
@@ -294,6 +378,74 @@ def device_check_test(rng):
     return failures
 
 
+def hole_check_test(rng):
+    """Cases of the device-set check with a hole mask (Interface 4.9)."""
+    failures = 0
+
+    def expect(name, got, statuses, corrected):
+        nonlocal failures
+        if list(got[1]) != statuses or got[0] != corrected:
+            print(f"hole check, {name}: got {got[1]}, expected {statuses}")
+            failures += 1
+
+    for _ in range(50):
+        data = int.from_bytes(rng.bytes(64), "little")
+        user = encode_user(data, poison_mask=1 << 6)
+        device = int(rng.integers(0, DEVICES))
+        pattern = 0
+        for codeword in range(CODEWORDS):
+            pattern |= int(rng.integers(1, 256)) << (8 * codeword)
+        faulty = apply_device_error(data, user, device, pattern)
+        fixed = data if device < 8 else faulty[0]
+
+        # a poisoned hole with the device's error is consistent with that device
+        expect("poisoned hole", decode_burst(*faulty, hole_mask=1 << 6),
+               [CORRECTED] * 6 + [POISONED, CORRECTED], fixed)
+        # the same codeword in a live line fails the check, as without holes
+        plain = decode_burst(*faulty)
+        if consistent_devices(codeword_symbols(*faulty, 6), False) != {device} \
+                and plain[1] != [UNCORRECTABLE] * 8:
+            print(f"hole check, poisoned live codeword: got {plain[1]}")
+            failures += 1
+        # erasure mode does not look at the hole mask
+        expect("erasure mode", decode_burst(*faulty, failed_device=device, hole_mask=1 << 6),
+               list(decode_burst(*faulty, failed_device=device)[1]),
+               decode_burst(*faulty, failed_device=device)[0])
+
+        # a second device in a live codeword empties the intersection
+        other = (device + 1 + int(rng.integers(0, DEVICES - 1))) % DEVICES
+        two = symbol_error(*faulty, 2, other, int(rng.integers(1, 256)))
+        got = decode_burst(*two, hole_mask=1 << 6)
+        if consistent_devices(codeword_symbols(*two, 2), False) != {device} \
+                and (got[1] != [UNCORRECTABLE] * 8 or got[0] != two[0]):
+            print(f"hole check, two devices: got {got[1]}")
+            failures += 1
+
+        # errors in holes alone are corrected on the lowest consistent device
+        clean_user = encode_user(data)
+        error = int(rng.integers(1, 256))
+        alone = symbol_error(data, clean_user, 3, device, error)
+        fits = consistent_devices(codeword_symbols(*alone, 3), True)
+        lowest = min(fits)
+        statuses = [CLEAN] * 8
+        symbols = codeword_symbols(*alone, 3)
+        symbols[lowest] ^= syndromes(codeword_symbols(*alone, 3))[0]
+        statuses[3] = CORRECTED if syndromes(symbols) == (0, 0) else POISONED
+        got = decode_burst(*alone, hole_mask=0x0F)
+        if list(got[1]) != statuses:
+            print(f"hole check, hole alone: got {got[1]}, expected {statuses} ({sorted(fits)})")
+            failures += 1
+        # the live codewords' data is untouched by a hole's correction
+        if (got[0] ^ data) & ~((1 << 64) - 1 << 192) & ((1 << 512) - 1):
+            print("hole check, hole alone: live data changed")
+            failures += 1
+        # an uncorrectable live codeword alone leaves the clean ones clean
+        broken = uncorrectable_pair(rng, data, clean_user, 5)
+        expect("uncorrectable alone", decode_burst(*broken, hole_mask=0x0F),
+               [CLEAN] * 5 + [UNCORRECTABLE, CLEAN, CLEAN], broken[0])
+    return failures
+
+
 def self_test(count=1000, seed=7):
     failures = 0
     try:
@@ -382,6 +534,7 @@ def self_test(count=1000, seed=7):
             failures += 1
 
     failures += device_check_test(rng)
+    failures += hole_check_test(rng)
 
     # burst layout: one device fault is one symbol in every codeword
     for device in range(DEVICES):
