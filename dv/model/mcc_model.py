@@ -1668,8 +1668,10 @@ class Model:
                 if host:
                     self.error(f"{text}: codec record with a host address")
                 match = None
+                # the log takes records while a drain pops, so a record may
+                # come from a response after the drain started
                 for index, (when, options, _) in enumerate(codec):
-                    if when > start or codec_used[index]:
+                    if when > cycle or codec_used[index]:
                         continue
                     if any(option[:3] == (kind, dram, device) and syndrome in option[3]
                            for option in options):
