@@ -86,23 +86,41 @@ class Txn:
 
 
 class Version:
-    __slots__ = ("start", "done", "data", "known", "source")
+    __slots__ = ("start", "done", "data", "known", "source", "own", "alts")
 
-    def __init__(self, start, done, data, known, source):
+    def __init__(self, start, done, data, known, source, own=None):
         self.start = start
         self.done = done
         self.data = data
         self.known = known
         self.source = source
+        # a write's own strobes and bytes, and other contents the line may hold
+        self.own = own
+        self.alts = []
+
+
+def same_contents(data, expected, known):
+    if known == ALL_BYTES:
+        return data == expected
+    for index in range(64):
+        if (known >> index) & 1 and data[index] != expected[index]:
+            return False
+    return True
 
 
 def same_bytes(data, version):
-    if version.known == ALL_BYTES:
-        return data == version.data
+    if same_contents(data, version.data, version.known):
+        return True
+    return any(same_contents(data, other, known) for other, known in version.alts)
+
+
+def merged_into(base, own):
+    mask, merged = own
+    data = bytearray(base)
     for index in range(64):
-        if (version.known >> index) & 1 and data[index] != version.data[index]:
-            return False
-    return True
+        if (mask >> index) & 1:
+            data[index] = merged[index]
+    return bytes(data)
 
 
 class Epoch:
@@ -802,7 +820,19 @@ class Model:
             for segment in range(first, min(first + count, epoch.capacity)):
                 for line in range(segment * 32, segment * 32 + 32):
                     history = self.line_history(epoch, line)
-                    history.append(Version(start, done, bytes(64), ALL_BYTES, "deallocate"))
+                    cleared = Version(start, done, bytes(64), ALL_BYTES, "deallocate")
+                    # A write accepted before the deallocate and completed after
+                    # it leaves its line written or zero, a partial one merged
+                    # into the earlier data or into zero (Interface 6.3)
+                    for version in history:
+                        if version.own is None or not version.start < start < version.done:
+                            continue
+                        cleared.alts.append((version.data, version.known))
+                        if version.own[0] != ALL_BYTES:
+                            cleared.alts.append((merged_into(bytes(64), version.own),
+                                                 version.own[0]))
+                        self.checked["writes that met a deallocate of their line"] += 1
+                    history.append(cleared)
 
     def line_history(self, epoch, line):
         key = (id(epoch), line)
@@ -881,12 +911,11 @@ class Model:
                 # content not specified after a failed or cut-off write
                 history.append(Version(txn.cycle, done, previous.data, 0, f"write {txn.number}"))
                 continue
-            data = bytearray(previous.data)
-            for index in range(64):
-                if (mask >> index) & 1:
-                    data[index] = merged[index]
-            known = previous.known | mask
-            history.append(Version(txn.cycle, done, bytes(data), known, f"write {txn.number}"))
+            data = merged_into(previous.data, (mask, merged))
+            # a partial write into a line of several possible contents knows its own bytes
+            known = previous.known | mask if not previous.alts else mask
+            history.append(Version(txn.cycle, done, data, known, f"write {txn.number}",
+                                   (mask, merged)))
 
     def known_bad(self, epoch, line, start, stop):
         """The line's last known place reads as an error (marked, poisoned or uncorrectable)."""
@@ -1968,7 +1997,11 @@ class Model:
             return
         stored = mcc_line.extract(corrected.to_bytes(64, "little"), gran, code)
         self.checked["image lines"] += 1
-        if expected.known == ALL_BYTES:
+        if expected.alts and same_bytes(stored, expected):
+            best = mcc_line.encode_line(stored)[0]
+            if code != best:
+                self.error(f"{where}: stored as code {code}, expected code {best}")
+        elif expected.known == ALL_BYTES:
             if stored != expected.data:
                 self.error(f"{where}: stored data differs from the last write ({expected.source})")
             best = mcc_line.encode_line(expected.data)[0]
