@@ -1298,6 +1298,9 @@ class Model:
                 continue
             fields = segments[segment]
             settled = self.segment_settled(epoch, segment, checkpoint, cycle)
+            if not settled:
+                # lines may have moved into the burst since the flush
+                self.cloud_moved_lines(epoch, cycle, burst, poisoned)
             for index in range(32):
                 code, place, gran = self.line_place(fields, index)
                 if code == 0 or place != burst:
@@ -1313,6 +1316,40 @@ class Model:
                 self.checked["poisoned lines written"] += 1
         for events in self.mark_events.values():
             events.sort(key=lambda event: event[0])
+
+    def cloud_moved_lines(self, epoch, cycle, burst, poisoned):
+        """Lines placed in the poisoned granules at the next flush get an open mark."""
+        after = [flush for flush in self.flushes
+                 if flush > cycle and (epoch.end is None or flush < epoch.end)]
+        if not after:
+            return
+        segments, owners = self.stored_table(epoch, after[0])
+        segment = owners.get(burst >> 3)
+        if segment is None:
+            return
+        fields = segments[segment]
+        for index in range(32):
+            code, place, gran = self.line_place(fields, index)
+            granules = ((1 << mcc_line.granules(code)) - 1) << gran
+            if code and place == burst and granules & poisoned:
+                self.mark_events[(id(epoch), segment * 32 + index)].append(
+                    (cycle, "unknown", None))
+                self.checked["poison marks left open"] += 1
+
+    def stored_poisoned(self, fields, index, cycle):
+        """A codeword of a line's stored place is poisoned at a cycle.
+
+        The burst writer poisons the uncorrectable codewords of a line and
+        marks the line, and a recompaction moves a marked line with its
+        codewords as they are.
+        """
+        code, burst, gran = self.line_place(fields, index)
+        if burst not in self.dram:
+            return False
+        data, user = self.dram_at(burst, cycle)
+        statuses = mcc_ecc.decode_burst(data, user)[1]
+        return any(status == mcc_ecc.POISONED
+                   for status in statuses[gran:gran + mcc_line.granules(code)])
 
     def decide_marks(self, epoch, cycle, burst, poisoned, resp):
         """Marks of one poisoned write from the placements between the flushes around it.
@@ -1444,6 +1481,7 @@ class Model:
         """A flush stores exactly the marks that the events left set."""
         if not self.poisoned_writes:
             return
+        poisoned_bursts = {burst for _, burst, _, _ in self.poisoned_writes}
         for epoch in self.epochs:
             flushes = [flush for flush in self.flushes
                        if epoch.done <= flush and (epoch.end is None or flush < epoch.end)]
@@ -1463,6 +1501,16 @@ class Model:
                         continue
                     state, since = self.mark_history(epoch, line, flush)
                     stored = (fields[4] >> (line & 31)) & 1
+                    # A quiet line's mark and its stored codewords agree at the
+                    # flush: the writer marks every line it writes poisoned, and
+                    # a line that moves is written with its own contents
+                    if (stored or self.line_place(fields, line & 31)[1] in poisoned_bursts) \
+                            and stored != self.stored_poisoned(fields, line & 31, flush):
+                        self.error(f"flush at {flush}: line {line << 6:010x} is stored "
+                                   f"{'marked' if stored else 'unmarked'}, but "
+                                   f"{'none' if stored else 'some'} of its codewords "
+                                   f"are poisoned")
+                    self.checked["marks compared with stored codewords at flushes"] += 1
                     if state == "set" and not stored:
                         self.error(f"flush at {flush}: line {line << 6:010x} marked poisoned at "
                                    f"{since} is stored without its mark")
