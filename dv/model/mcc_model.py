@@ -1114,7 +1114,8 @@ class Model:
             results = [(OKAY, None, False)]
             if self.error_events(txn.cycle, first) or (
                     not self.replaced_since_flush(epoch, line, txn.cycle)
-                    and self.known_bad(epoch, line, txn.cycle, first)):
+                    and self.known_bad(epoch, line, txn.cycle, first)) or (
+                    marking is None and self.may_be_marked(epoch, line, txn.cycle, first)):
                 results.append((SLVERR, None, True))
 
         accepted = False
@@ -1444,6 +1445,13 @@ class Model:
         state = self.mark_history(epoch, line, start)[0]
         return state if state in ("set", "clear") else None
 
+    def may_be_marked(self, epoch, line, start, stop):
+        """The line's mark may be set at some cycle from start to stop."""
+        if self.mark_history(epoch, line, start)[0] != "clear":
+            return True
+        return any(start < when <= stop and kind in ("set", "unknown", "failed")
+                   for when, kind, _ in self.mark_events.get((id(epoch), line), []))
+
     def mark_since(self, epoch, line, cycle):
         return self.mark_history(epoch, line, cycle)[1]
 
@@ -1477,6 +1485,32 @@ class Model:
         own = ((1 << mcc_line.granules(code)) - 1) << gran
         return (code, burst, gran, marked, 0), {marked, 0xFF & ~own}
 
+    def resolve_marks(self, epoch, line, since, flush, stored):
+        """Decide open marks of poisoned writes from the mark stored at the next flush.
+
+        When the line was clear before the open marks, no host write of it
+        ran since and every open mark is a poisoned write, a clear stored mark
+        shows that none of them marked the line, and a set one that the only
+        one did. Returns True when the events were decided.
+        """
+        events = self.mark_events[(id(epoch), line)]
+        open_marks = [event for event in events if since <= event[0] < flush]
+        if not open_marks or any(kind != "unknown" or source is not None
+                                 for _, kind, source in open_marks):
+            return False
+        if self.mark_history(epoch, line, since)[0] != "clear" \
+                or self.line_writes_between(line, since, flush):
+            return False
+        if stored and len(open_marks) != 1:
+            return False
+        for event in open_marks:
+            events.remove(event)
+        if stored:
+            events.append((open_marks[0][0], "set", None))
+            events.sort(key=lambda event: event[0])
+        self.checked["open poison marks decided at the next flush"] += len(open_marks)
+        return True
+
     def check_marks_at_flushes(self):
         """A flush stores exactly the marks that the events left set."""
         if not self.poisoned_writes:
@@ -1501,6 +1535,9 @@ class Model:
                         continue
                     state, since = self.mark_history(epoch, line, flush)
                     stored = (fields[4] >> (line & 31)) & 1
+                    if state == "unknown" and self.resolve_marks(epoch, line, since, flush,
+                                                                 stored):
+                        state, since = self.mark_history(epoch, line, flush)
                     # A quiet line's mark and its stored codewords agree at the
                     # flush: the writer marks every line it writes poisoned, and
                     # a line that moves is written with its own contents
