@@ -1640,7 +1640,7 @@ class Model:
     # Records the codec must log
     # ------------------------------------------------------------------------
 
-    def codec_record(self, burst, cycle, resp, flip_data, flip_user, ignore):
+    def codec_record(self, burst, cycle, resp, flip_data, flip_user, ignore, hole=0):
         """(kind, dram, device, syndromes) due for one downstream read, or None."""
         if resp != OKAY:
             return (KIND_DS_RESP, burst << 6, 0, frozenset({0}))
@@ -1649,7 +1649,7 @@ class Model:
         user ^= flip_user
         place = (burst & 1) * 20 + ((burst >> 13) & 1) * 10
         erased = self.failed_device(place, cycle)
-        statuses = mcc_ecc.decode_burst(data, user, erased, ignore)[1]
+        corrected, statuses = mcc_ecc.decode_burst(data, user, erased, ignore, hole)
         outside = [status for cw, status in enumerate(statuses) if not (ignore >> cw) & 1]
         if mcc_ecc.UNCORRECTABLE in outside:
             # the lowest codeword reported uncorrectable, or the lowest whose own
@@ -1664,17 +1664,84 @@ class Model:
         if mcc_ecc.CORRECTED in outside:
             device = erased
             if device is None:
-                for codeword in range(8):
-                    if (ignore >> codeword) & 1:
-                        continue
-                    status, named, _ = mcc_ecc.decode_codeword(
-                        mcc_ecc.codeword_symbols(data, user, codeword))
-                    if status == mcc_ecc.CORRECTED:
-                        device = named
-                        break
+                device = self.corrected_device(data, user, corrected, statuses, ignore)
             syndrome = self.first_syndromes(data, user, statuses, ignore, (mcc_ecc.CORRECTED,))
             return (KIND_CORRECTED, burst << 6, place + device, frozenset({syndrome}))
         return None
+
+    @staticmethod
+    def corrected_device(data, user, corrected, statuses, ignore):
+        """Device on which a normal-mode burst was corrected."""
+        for codeword, status in enumerate(statuses):
+            if (ignore >> codeword) & 1 or status != mcc_ecc.CORRECTED:
+                continue
+            before = mcc_ecc.codeword_symbols(data, user, codeword)
+            s0 = mcc_ecc.syndromes(before)[0]
+            for device in range(mcc_ecc.DEVICES):
+                fixed = list(before)
+                fixed[device] ^= s0
+                if mcc_ecc.syndromes(fixed) == (0, 0):
+                    return device
+        return None
+
+    def hole_masks(self, burst, cycle):
+        """Hole masks a read of the burst may carry: granules outside live lines.
+
+        The live lines are taken from the layouts stored at the flushes around
+        the read. A burst of no segment's chunk has no holes.
+        """
+        epoch = self.epoch_at(cycle)
+        if epoch is None:
+            return {0}
+        before = [flush for flush in self.flushes if epoch.done <= flush <= cycle]
+        after = [flush for flush in self.flushes
+                 if flush > cycle and (epoch.end is None or flush < epoch.end)]
+        masks = set()
+        for checkpoint in before[-1:] + after[:1]:
+            if (burst >> 3) not in self.stored_table(epoch, checkpoint)[1]:
+                masks.add(0)
+                continue
+            live = 0
+            for span in self.line_spans(epoch, checkpoint).get(burst, []):
+                live |= span
+            masks.add(0xFF & ~live)
+        return masks or {0}
+
+    def group_masks(self, burst, cycle):
+        """Ignore masks of a write group's read of the burst at a cycle.
+
+        The group's read holds in its ignore mask every granule that it
+        writes, the marked lines and every granule outside the live lines
+        (Interface 4.9). Line reads may come between a group's read and its
+        write, so any read may be the group's, and the next write of the
+        burst is then the group's. The granules it checks are those of live
+        lines, not marked, that it writes back with their stored contents.
+        """
+        history = self.dram.get(burst, [])
+        later = [entry for entry in history if entry[0] > cycle and entry[1] == OKAY]
+        if not later:
+            return set()
+        epoch = self.epoch_at(cycle)
+        if epoch is None:
+            return set()
+        old, _ = self.dram_at(burst, cycle)
+        new = later[0][2]
+        before = [flush for flush in self.flushes if epoch.done <= flush <= cycle]
+        after = [flush for flush in self.flushes
+                 if flush > cycle and (epoch.end is None or flush < epoch.end)]
+        masks = set()
+        for checkpoint in before[-1:] + after[:1]:
+            live = 0
+            for span in self.line_spans(epoch, checkpoint).get(burst, []):
+                live |= span
+            live &= ~self.poison_map(epoch, checkpoint).get(burst, 0)
+            kept = 0
+            for gran in range(8):
+                shift = 64 * gran
+                if (live >> gran) & 1 and (old >> shift) & ALL_BYTES == (new >> shift) & ALL_BYTES:
+                    kept |= 1 << gran
+            masks.add(0xFF & ~kept)
+        return masks
 
     def codec_events(self):
         """Every downstream response that may owe a record: (cycle, options, required)."""
@@ -1683,8 +1750,12 @@ class Model:
             for cycle, resp, flip_data, flip_user in history:
                 if resp == OKAY and not (flip_data or flip_user) and burst in self.dram:
                     continue
-                options = {self.codec_record(burst, cycle, resp, flip_data, flip_user, mask)
-                           for mask in self.ignore_masks(burst, cycle)}
+                options = {self.codec_record(burst, cycle, resp, flip_data, flip_user, mask, hole)
+                           for mask in self.ignore_masks(burst, cycle)
+                           for hole in self.hole_masks(burst, cycle)}
+                # a write group's read decodes with the group's mask
+                options |= {self.codec_record(burst, cycle, resp, flip_data, flip_user, mask)
+                            for mask in self.group_masks(burst, cycle)}
                 required = None not in options and len({option[0] for option in options}) == 1
                 events.append((cycle, options - {None}, required))
         for burst, history in self.dram.items():
