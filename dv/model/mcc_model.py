@@ -661,20 +661,17 @@ class Model:
             erased = self.failed_device(place, cycle)
             data, user = self.dram_at(burst, cycle)
             ignore = self.ignore_mask(burst, cycle)
-            statuses = mcc_ecc.decode_burst(data ^ flip_data, user ^ flip_user, erased, ignore)[1]
+            # the fewest holes of the layouts stored around the read
+            hole = sorted(self.hole_masks(burst, cycle))[0]
+            corrected, statuses = mcc_ecc.decode_burst(data ^ flip_data, user ^ flip_user, erased,
+                                                       ignore, hole)
             outside = [status for cw, status in enumerate(statuses) if not (ignore >> cw) & 1]
             if mcc_ecc.CORRECTED not in outside or mcc_ecc.UNCORRECTABLE in outside:
                 continue
             device = erased
             if device is None:
-                for codeword in range(8):
-                    if (ignore >> codeword) & 1:
-                        continue
-                    symbols = mcc_ecc.codeword_symbols(data ^ flip_data, user ^ flip_user, codeword)
-                    status, named, _ = mcc_ecc.decode_codeword(symbols)
-                    if status == mcc_ecc.CORRECTED:
-                        device = named
-                        break
+                device = self.corrected_device(data ^ flip_data, user ^ flip_user, corrected,
+                                               statuses, ignore)
             counts[place + device] += 1
             limit = self.limit_at(cycle)
             if limit and counts[place + device] >= limit and place + device not in self.failed_at:
@@ -786,14 +783,15 @@ class Model:
                 continue
             data, user = self.dram_at(burst, cycle)
             erased = self.failed_device(subch * 20 + rank * 10, cycle)
-            corrected, statuses = mcc_ecc.decode_burst(data ^ flip_data, user ^ flip_user, erased,
-                                                       ignore)
-            mine = statuses[gran:gran + size]
-            if any(status in (mcc_ecc.UNCORRECTABLE, mcc_ecc.POISONED) for status in mine):
-                results.append((SLVERR, None, bool(flip_data or flip_user)))
-                continue
-            line = mcc_line.extract(corrected.to_bytes(64, "little"), gran, code)
-            results.append((OKAY, line, bool(flip_data or flip_user)))
+            for hole in self.hole_masks(burst, cycle):
+                corrected, statuses = mcc_ecc.decode_burst(data ^ flip_data, user ^ flip_user,
+                                                           erased, ignore, hole)
+                mine = statuses[gran:gran + size]
+                if any(status in (mcc_ecc.UNCORRECTABLE, mcc_ecc.POISONED) for status in mine):
+                    results.append((SLVERR, None, bool(flip_data or flip_user)))
+                    continue
+                line = mcc_line.extract(corrected.to_bytes(64, "little"), gran, code)
+                results.append((OKAY, line, bool(flip_data or flip_user)))
         return results
 
     # ------------------------------------------------------------------------
@@ -1789,12 +1787,14 @@ class Model:
                 continue
             data, user = self.dram_at(burst, cycle)
             erased = self.failed_device((burst & 1) * 20 + ((burst >> 13) & 1) * 10, cycle)
-            statuses = mcc_ecc.decode_burst(data ^ flip_data, user ^ flip_user, erased, ignore)[1]
-            mine = statuses[gran:gran + size]
-            if mcc_ecc.UNCORRECTABLE in mine:
-                kinds.add(KIND_UNCORR)
-            elif mcc_ecc.POISONED in mine:
-                kinds.add(KIND_POISON)
+            for hole in self.hole_masks(burst, cycle):
+                statuses = mcc_ecc.decode_burst(data ^ flip_data, user ^ flip_user, erased,
+                                                ignore, hole)[1]
+                mine = statuses[gran:gran + size]
+                if mcc_ecc.UNCORRECTABLE in mine:
+                    kinds.add(KIND_UNCORR)
+                elif mcc_ecc.POISONED in mine:
+                    kinds.add(KIND_POISON)
         return (kinds or {KIND_UNCORR, KIND_POISON, KIND_DS_RESP}), {burst << 6}
 
     def collect_write_errors(self):

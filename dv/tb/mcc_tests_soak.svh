@@ -59,6 +59,7 @@
   int unsigned soak_flushes;
   int unsigned soak_deallocs;
   int unsigned soak_planted;
+  int unsigned soak_poison_reads;
   int unsigned soak_reg_reads;
 
   // ==========================================================================
@@ -504,9 +505,10 @@
   // the chunk audit, the error log and an exact count of host lines
   task automatic soak_quiet(string label);
     bit [31:0]   value, free, reads, writes, hits, misses;
-    int unsigned used;
+    int unsigned used, buffered;
     int          records;
     bit [39:0]   addr;
+    mcc_axi_txn  count_reads[$], count_writes[$];
     set_ctrl(1 << CTRL_ENABLE_LSB);
     soak_drain(label);
     u_lite.poll(REG_STATUS, (1 << STATUS_IDLE_LSB) | (1 << STATUS_RECOMP_BUSY_LSB),
@@ -525,25 +527,43 @@
                      value[STATUS_STACK_EMPTY_LSB], free));
     drain_error_log(records);
 
-    // Interface 5.6: one count per line request, one lookup per read or full write
+    // Interface 5.6: one count per line request, one lookup per read or full
+    // write, none for a read answered from the write buffer before the B of an
+    // earlier write to its line (sections 3.3 and 5.6)
     u_lite.wr(REG_STAT_CLEAR, 1);
     repeat (4) @(posedge clk);
+    count_reads.delete();
+    count_writes.delete();
     for (int i = 0; i < SOAK_COUNT_LINES; i++) begin
       addr = {29'(soak_segment()), 5'($urandom_range(31)), 6'd0};
-      soak_track(read_line(8'(i), addr));
-      soak_track(write_line(8'(i), {29'(soak_segment()), 5'($urandom_range(31)), 6'd0}, '0));
+      count_reads.push_back(read_line(8'(i), addr));
+      soak_track(count_reads[$]);
+      count_writes.push_back(write_line(8'(i), {29'(soak_segment()), 5'($urandom_range(31)),
+                                                6'd0}, '0));
+      soak_track(count_writes[$]);
     end
     wait_all();
     while (soak_open.size() != 0) @(posedge clk);
+    buffered = 0;
+    foreach (count_reads[i]) begin
+      for (int k = 0; k < i; k++) begin
+        if (count_writes[k].addr == count_reads[i].addr
+            && count_reads[i].t_first < count_writes[k].t_done) begin
+          buffered++;
+          break;
+        end
+      end
+    end
     read_reg(SOAK_REG_STAT_READS, reads);
     read_reg(SOAK_REG_STAT_WRITES, writes);
     read_reg(REG_STAT_DESC_HITS, hits);
     read_reg(REG_STAT_DESC_MISSES, misses);
     if (reads != SOAK_COUNT_LINES || writes != SOAK_COUNT_LINES
-        || hits + misses != 2 * SOAK_COUNT_LINES)
+        || hits + misses != 2 * SOAK_COUNT_LINES - buffered)
       fail($sformatf({"%s %s: %0d reads and %0d zero writes counted as %0d reads, %0d writes,",
-                      " %0d hits and %0d misses"}, soak_cfg.name, label, SOAK_COUNT_LINES,
-                     SOAK_COUNT_LINES, reads, writes, hits, misses));
+                      " %0d hits and %0d misses, expected %0d lookups"}, soak_cfg.name, label,
+                     SOAK_COUNT_LINES, SOAK_COUNT_LINES, reads, writes, hits, misses,
+                     2 * SOAK_COUNT_LINES - buffered));
     $display("%s %s at %0d: %0d free chunks, %0d held, %0d records", soak_cfg.name, label, cycle,
              free, used, records);
   endtask
@@ -551,11 +571,11 @@
   // Two lines of one burst: the first granule of A is made uncorrectable and
   // B is partly rewritten with its own bytes, so the rewrite of the burst
   // writes A poisoned and sets its mark (Interface 4.8). B reads back and the
-  // stored descriptor shows the mark of A after a flush. A full write of A
-  // then clears the mark, which the next flush shows. Called at a quiet point.
-  // A is not read while marked: the reference model cannot tell the mark of
-  // a line once recompaction has run in the epoch and expects OKAY.
-  task automatic soak_plant_poison(int count);
+  // stored descriptor shows the mark of A after a flush. A read of A and a
+  // partial write of it answer SLVERR, and A stays marked. A full write of A
+  // then clears the mark, which the next flush shows. With keep set, the last
+  // line is left marked for the traffic that follows. Called at a quiet point.
+  task automatic soak_plant_poison(int count, bit keep = 1'b0);
     mcc_pkg::desc_t desc;
     bit [30:0]      burst;
     bit [30:0]      desc_burst;
@@ -605,6 +625,31 @@
       if (resp != RESP_OKAY || data != soak_get(line_b).data)
         fail($sformatf("%s: line %010x beside poisoned line %010x answered %0d or changed",
                        soak_cfg.name, {line_b, 6'd0}, {line_a, 6'd0}, resp));
+      read_wait({line_a, 6'd0}, data, resp);
+      if (resp != RESP_SLVERR)
+        fail($sformatf("%s: read of poisoned line %010x answered %0d, expected SLVERR",
+                       soak_cfg.name, {line_a, 6'd0}, resp));
+      if (resp == RESP_SLVERR) soak_poison_reads++;
+      write_wait({line_a, 6'd0}, soak_data(), rand64() & ~64'h1, resp);
+      if (resp != RESP_SLVERR)
+        fail($sformatf("%s: partial write of poisoned line %010x answered %0d, expected SLVERR",
+                       soak_cfg.name, {line_a, 6'd0}, resp));
+      note($sformatf("SOAKPOISON %0d %010x %010x %08x", cycle, {line_a, 6'd0}, {line_b, 6'd0},
+                     burst));
+      planted++;
+      soak_planted++;
+      if (keep && planted == count) begin
+        entry.valid  = 1'b1;
+        entry.marked = 1'b1;
+        entry.data   = '0;
+        soak_shadow[line_a] = entry;
+        soak_gen[line_a] = soak_gen_of(line_a) + 1;
+        flush_block();
+        if (!u_dram.peek_data(desc_burst)[473 + first])
+          fail($sformatf("%s: line %010x lost its mark after a refused partial write",
+                         soak_cfg.name, {line_a, 6'd0}));
+        break;
+      end
       entry.valid  = 1'b1;
       entry.marked = 1'b0;
       entry.data   = soak_data();
@@ -618,10 +663,6 @@
       if (u_dram.peek_data(desc_burst)[473 + first])
         fail($sformatf("%s: line %010x still marked poisoned after a full write", soak_cfg.name,
                        {line_a, 6'd0}));
-      note($sformatf("SOAKPOISON %0d %010x %010x %08x", cycle, {line_a, 6'd0}, {line_b, 6'd0},
-                     burst));
-      planted++;
-      soak_planted++;
     end
   endtask
 
@@ -716,7 +757,7 @@
         soak_touched.delete();
         soak_doubt = 1'b0;
       end
-      if (phase == 1 || phase == 4) soak_plant_poison(3);
+      if (phase == 1 || phase == 4) soak_plant_poison(3, phase == 1);
     end
 
     // the only failed device is the one that reached the limit
@@ -748,15 +789,17 @@
     end
     soak_quiet("at the end");
     $display("%s", $sformatf({"%s: %0d read lines and %0d writes checked against the shadow,",
-                              " %0d mismatches, %0d flushes, %0d deallocates, %0d lines poisoned,",
-                              " %0d register samples"}, cfg.name, soak_checked_reads,
-                             soak_checked_writes, soak_mismatches, soak_flushes, soak_deallocs,
-                             soak_planted, soak_reg_reads));
+                              " %0d mismatches, %0d flushes, %0d deallocates, %0d lines",
+                              " poisoned and %0d read SLVERR, %0d register samples"}, cfg.name,
+                             soak_checked_reads, soak_checked_writes, soak_mismatches,
+                             soak_flushes, soak_deallocs, soak_planted, soak_poison_reads,
+                             soak_reg_reads));
     note($sformatf("SOAK %0d %0d %0d %0d %0d %0d %0d", cycle, soak_checked_reads,
                    soak_checked_writes, soak_mismatches, soak_flushes, soak_deallocs,
                    soak_planted));
     if (soak_checked_reads == 0) fail($sformatf("%s: no read was checked", cfg.name));
     if (soak_planted == 0) fail($sformatf("%s: no line was poisoned", cfg.name));
+    if (soak_poison_reads == 0) fail($sformatf("%s: no poisoned line was read", cfg.name));
   endtask
 
   // ==========================================================================
@@ -820,15 +863,18 @@
   endtask
 
   // Interface 5.6: each read and each full-line write is one host operation
-  // and makes one first descriptor lookup, which counts as a hit or a miss.
-  // A read issued a swept number of cycles after a write to its line, while
-  // the DRAM write is slow, must count like any other read, for a raw line
-  // and a zero line. A read issued first is the control.
+  // and makes one first descriptor lookup, which counts as a hit or a miss,
+  // except a read that takes its line from the write buffer (sections 3.3
+  // and 5.6). Such a read returns its data before the B of the write it
+  // follows, so a read issued after a write to its line whose first R comes
+  // before that B makes no lookup, and every other read makes one. The sweep
+  // covers raw and zero lines with the DRAM write slow; a read issued first
+  // is the control, and both cases must be reached.
   task automatic t_soak_count_forward();
     bit [31:0]  reads, writes, hits, misses;
     bit [39:0]  addr;
-    bit         zero, write_first;
-    int         gap, trial;
+    bit         zero, write_first, buffered;
+    int         gap, trial, lookups, from_buffer, looked_up;
     mcc_axi_txn write, read;
     soak_cfg.name = "soak_count_forward";
     init_block(16, 64);
@@ -859,11 +905,20 @@
                                 " %0d hits, %0d misses"}, trial, write_first ? "write" : "read",
                                zero ? "zero" : "raw", gap, read.t_addr, read.t_first,
                                write.t_addr, write.t_done, reads, writes, hits, misses));
-      if (reads != 1 || writes != 1 || hits + misses != 2)
+      buffered = write_first && read.t_first < write.t_done;
+      lookups  = buffered ? 1 : 2;
+      if (write_first && buffered) from_buffer++;
+      if (write_first && !buffered) looked_up++;
+      if (reads != 1 || writes != 1 || hits + misses != lookups)
         fail($sformatf({"trial %0d, %s first, %s line %010x, gap %0d: %0d reads, %0d writes, %0d",
-                        " hits and %0d misses counted, expected 1, 1 and 2 lookups"}, trial,
+                        " hits and %0d misses counted, expected 1, 1 and %0d lookups"}, trial,
                        write_first ? "write" : "read", zero ? "zero" : "raw", addr, gap, reads,
-                       writes, hits, misses));
+                       writes, hits, misses, lookups));
     end
     u_dram.slow_writes(20);
+    $display("soak_count_forward: %0d reads behind a write answered before its B, %0d after it",
+             from_buffer, looked_up);
+    if (from_buffer == 0 || looked_up == 0)
+      fail($sformatf({"reach: %0d reads answered from the write buffer and %0d behind a",
+                      " write with a lookup"}, from_buffer, looked_up));
   endtask
