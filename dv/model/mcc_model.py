@@ -1486,27 +1486,36 @@ class Model:
     def resolve_marks(self, epoch, line, since, flush, stored):
         """Decide open marks of poisoned writes from the mark stored at the next flush.
 
-        When the line was clear before the open marks, no host write of it
-        ran since and every open mark is a poisoned write, a clear stored mark
-        shows that none of them marked the line, and a set one that the only
-        one did. Returns True when the events were decided.
+        When the line was clear before the open marks and no host write of it
+        but a refused partial one ran since, a poisoned write is the only
+        event that can set the mark. A clear stored mark then shows that none
+        of the open marks set it, and a set one that the only one did.
+        Returns True when the events were decided.
         """
         events = self.mark_events[(id(epoch), line)]
-        open_marks = [event for event in events if since <= event[0] < flush]
-        if not open_marks or any(kind != "unknown" or source is not None
-                                 for _, kind, source in open_marks):
+        before = [index for index, event in enumerate(events)
+                  if event[0] < flush and event[1] in ("set", "clear")]
+        if before and events[before[-1]][1] != "clear":
             return False
-        if self.mark_history(epoch, line, since)[0] != "clear" \
-                or self.line_writes_between(line, since, flush):
+        start = events[before[-1]][0] if before else epoch.done
+        open_marks = [event for index, event in enumerate(events)
+                      if event[0] < flush and (not before or index > before[-1])]
+        poisoned = [event for event in open_marks if event[1] == "unknown" and event[2] is None]
+        refused = {event[2] for event in open_marks if event[1] == "failed"}
+        if not poisoned or any(event not in poisoned and event[1] != "failed"
+                               for event in open_marks):
             return False
-        if stored and len(open_marks) != 1:
+        if any(entry[4] not in refused for entry in self.line_writes_between(line, start, flush)):
             return False
-        for event in open_marks:
+        # one poisoned write may give the line more than one open mark
+        if stored and len({event[0] for event in poisoned}) != 1:
+            return False
+        for event in poisoned:
             events.remove(event)
         if stored:
-            events.append((open_marks[0][0], "set", None))
-            events.sort(key=lambda event: event[0])
-        self.checked["open poison marks decided at the next flush"] += len(open_marks)
+            events.append((poisoned[0][0], "set", None))
+        events.sort(key=lambda event: event[0])
+        self.checked["open poison marks decided at the next flush"] += len(poisoned)
         return True
 
     def check_marks_at_flushes(self):

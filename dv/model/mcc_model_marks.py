@@ -69,8 +69,12 @@ def host_read(number, cycle, index, resp, words=None, dram_read=True):
     return lines
 
 
-def case(read_n=2, read_m=0, partial_n=2, stored_mark=1, n_after=0):
-    """A write of K whose group writes N poisoned, then reads, a write and a flush of N."""
+def case(read_n=2, read_m=0, partial_n=2, stored_mark=1, n_after=0, ctrl=1):
+    """A write of K whose group writes N poisoned, then reads, a write and a flush of N.
+
+    With RECOMP_EN in ctrl and a RECOMP_THRESHOLD of 0 a recompaction may run
+    between the flushes, so the mark is decided by the flush after it.
+    """
     desc_base = DESC_BASE >> 6
     before = burst_value(LINES)
     lines = [
@@ -78,8 +82,10 @@ def case(read_n=2, read_m=0, partial_n=2, stored_mark=1, n_after=0):
         f"CFG 10 64 {DESC_BASE:010x} 0180000000 {CHUNK:07x} {CHUNK + 63:07x}",
         "INIT 20",
         "INITDONE 100",
-        "LW 101 004 00000001 0",
+        f"LW 101 004 {ctrl:08x} 0",
     ]
+    if ctrl != 1:
+        lines.append("LW 101 03c 00000000 0")
     for number, name in enumerate(PLACES):
         lines += host_write(10 + number, 102 + number, 140, PLACES[name][0], LINES[name])
     lines += [
@@ -160,11 +166,12 @@ def run_placed(lines):
 def main():
     placed = [
         ("line moved before the mark", moved_case(), 0),
-        ("line moved before the mark stored marked", moved_case(stored_mark=1), 1),
+        # the stored mark also disagrees with the clean codewords of the moved line
+        ("line moved before the mark stored marked", moved_case(stored_mark=1), 2),
         ("line moved before the mark read SLVERR", moved_case(read_n=2), 1),
         # RECOMP_EN set, but the writes leave 10 holes against the threshold of 16
         ("moved line stored marked, recompaction enabled", moved_case(stored_mark=1, ctrl=0x21),
-         1),
+         2),
     ]
     cases = [
         ("marks as specified", case(), 0),
@@ -172,8 +179,14 @@ def main():
         ("neighbour of a marked line read SLVERR", case(read_m=2), 1),
         # the OKAY answer also clears the mark that the flush then stores
         ("partial write of a marked line answered OKAY", case(partial_n=0), 2),
-        ("flush that loses a mark", case(stored_mark=0), 1),
+        # the lost mark also disagrees with the poisoned codewords of the line
+        ("flush that loses a mark", case(stored_mark=0), 2),
         ("line read SLVERR after a full write healed it", case(n_after=2), 1),
+        # with a recompaction possible the flush after the mark decides it
+        ("marks decided at the next flush", case(ctrl=0x21), 0),
+        ("marked line read OKAY, mark decided at the next flush", case(read_n=0, ctrl=0x21), 1),
+        ("partial write of a marked line answered OKAY, decided at the next flush",
+         case(partial_n=0, ctrl=0x21), 1),
     ]
     failures = 0
     for name, lines, expected in cases:
