@@ -20,7 +20,7 @@ BUILD_LAYOUT  := -GDESC_ENTRIES=512 -GTRACKERS=32
 
 export SIM_RUN SIM_RANDOM_START VERILATOR
 
-.PHONY: all lint lint-verilator lint-slang test test-vlt elab regs model \
+.PHONY: all lint lint-verilator lint-slang test test-vlt soak elab regs model \
         coverage coverage-report formal formal-m49 mutants synth synth-unit pnr gate-test gate-reset clean
 
 all: lint elab test
@@ -63,6 +63,10 @@ test:
 
 test-vlt:
 	$(PYTHON) dv/run_tests.py --kinds vlt
+
+# Every soak row on seeds 1 to 8, outside CI, with a table of the results
+soak:
+	$(PYTHON) dv/soak_table.py --seeds 1-8
 
 # =============================================================================
 # Elaboration by the synthesis tool
