@@ -79,6 +79,19 @@ def corrected_case(record):
     return lines + [line.format(syndrome=syndrome) for line in record]
 
 
+def drain_case(drain, pop):
+    """A read corrected on device 4 at cycle 240 and its record popped by a drain."""
+    error = 0x21
+    flip_data, flip_user = mcc_ecc.symbol_error(0, 0, 2, 4, error)
+    syndrome = (error << 8) | mcc_ecc.gf_mul(error, mcc_ecc.locator(4))
+    return header() + [
+        f"DR 240 {BURST:08x} 0 {hex_line(flip_data)} {flip_user:032x}",
+        f"R 0 0 245 0 {LINE_DATA[::-1].hex()}",
+        f"LOGDRAIN {drain}",
+        f"ELOG {pop} 00040001 0000000000 {BURST << 6:010x} {syndrome:08x} 0",
+    ]
+
+
 def uncorrectable_case(record):
     """A read whose granule 0 has the same symbol error on devices 1 and 6."""
     flip_data, flip_user = mcc_ecc.symbol_error(0, 0, 0, 1, 0x03)
@@ -142,6 +155,9 @@ def main():
         ("codec record with a wrong syndrome", uncorrectable_case(
             [f"ELOG 401 00000002 0000000000 {dram:010x} 00000011 0",
              f"ELOG 402 00000102 0000000000 {dram:010x} 00000000 0"]), 2),
+        # the log takes records while a drain pops them
+        ("record of a read that came while its drain ran", drain_case(230, 260), 0),
+        ("record popped before its read", drain_case(200, 235), 1),
         ("record dropped with the LOG_OVERFLOW interrupt read", corrected_case(
             [f"LR 390 {mcc_model.REG_IRQ_STATUS:03x} {mcc_model.IRQ_LOG_OVERFLOW:08x} 0"]), 0),
         ("one done interrupt per command", corrected_case(
