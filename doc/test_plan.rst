@@ -92,7 +92,11 @@ checks the following:
 * Every line of every read returns the data of a write to that line that the
   specification allows. Writes take effect in AW order. A read may see any write
   accepted before its line's first R beat and must see every write whose B came
-  before its AR. Reads of one line in AR order never go back to older data.
+  before its AR. Reads of one line in AR order never go back to older data. A
+  write accepted before a deallocate of its segment and completed after it
+  leaves its line written or zero, and a partial one leaves its strobed bytes
+  merged into the earlier data or into zero, or the line zero (Interface
+  specification, section 6.3).
 * Every response code: SLVERR before init, during init and with ENABLE clear,
   DECERR at or above CAPACITY, SLVERR for uncorrectable, poisoned and marked
   lines and downstream bus errors, OKAY otherwise.
@@ -127,24 +131,35 @@ checks the following:
   than 512 states, are left out, and the model prints how many segments each
   reason left out.
 * The poison mark of every line is followed through the run. A downstream
-  write that stores every granule of a line poisoned sets the line's mark
-  only if the line's place at that cycle lies in the burst. The place is known when the segments that hold the burst's
-  chunk at the flushes around the write passed the check above, no write of
-  the line is in flight at the mark, every later write of the line before the
-  next flush is no larger, and no recompaction can run on the segment between
-  the flushes. The line then sits at its place stored at the next flush. A
-  threshold recompaction is ruled out when RECOMP_EN stays clear or the holes
-  cannot reach RECOMP_THRESHOLD, counting for each write the granules it can
-  leave behind, and a write-triggered one when the tail cannot pass granule
-  256 and the stack cannot run empty. Otherwise the mark stays open, and
-  without a flush after the write, or for a segment that failed the check or
-  was left out, the line is placed as at the last flush and a line written
-  since then or in a segment that may have been repacked leaves its mark open
-  until the next clear. A full-line write clears the mark at its B, as do a
-  partial write answered OKAY and a deallocate of the segment. A read of a
-  marked line must answer SLVERR with a POISON_READ record that holds no DRAM
-  address, a partial write of it must answer SLVERR, and every flush must
-  store exactly the marks that are set.
+  write that stores a line's granules poisoned sets the line's mark only if
+  the line's place at that cycle lies in the burst. The place is known when
+  the segments that hold the burst's chunk at the flushes around the write
+  passed the check above, no write of the line is in flight at the mark,
+  every later write of the line before the next flush is no larger, and no
+  recompaction can run on the segment between the flushes. The line then sits
+  at its place stored at the next flush. A threshold recompaction is ruled
+  out when RECOMP_EN stays clear or the holes cannot reach RECOMP_THRESHOLD,
+  counting for each write the granules it can leave behind, and a
+  write-triggered one when the tail cannot pass granule 256 and the stack
+  cannot run empty. Otherwise the mark stays open, and without a flush after
+  the write, or for a segment that failed the check or was left out, the line
+  is placed as at the last flush and a line written since then or in a
+  segment that may have been repacked leaves its mark open. A line that the
+  flush after the write places in the poisoned granules also gets an open
+  mark, because a recompaction may have moved it there. The flush after an
+  open mark decides it when the line's mark was clear before it and no host
+  write of the line ran since, other than partial writes answered SLVERR. A
+  clear stored mark then shows that no open mark set it, and a set one that
+  the only open mark did, from the cycle of its write. A read of a line whose
+  mark is still open may answer SLVERR. A full-line write clears the mark at
+  its B, as do a partial write answered OKAY and a deallocate of the segment.
+  A read of a marked line must answer SLVERR with a POISON_READ record that
+  holds no DRAM address, a partial write of it must answer SLVERR, and every
+  flush must store exactly the marks that are set. At every flush, a line
+  with no host write open is stored marked exactly when a codeword at its
+  stored place is poisoned, because the burst writer marks every line whose
+  codewords it writes poisoned and a recompaction moves a marked line with
+  its codewords.
 * A line that has not been written since the last flush keeps its place while
   other lines of its segment are written, as long as no recompaction can run
   on the segment. Its reads are predicted through the stored burst, with either
@@ -152,7 +167,14 @@ checks the following:
   (Interface specification, section 4.8).
 * Every error log record is checked field by field. A record of the codec must
   match one downstream response in kind, DRAM address, device and syndromes,
-  decoded with the marks of the flushes around the read as its ignore mask. A
+  decoded with the marks of the flushes around the read as its ignore mask and
+  the granules outside the live lines at those flushes as its hole mask
+  (Interface specification, section 4.9). Any read of a storage burst may be a
+  write group's read, which is decoded with the group's ignore mask instead:
+  every granule but those of live, unmarked lines that the next write of the
+  burst stores unchanged. A record may answer any response before its pop,
+  also one that came while its drain ran, because the log takes records while
+  a drain pops them. A
   record of the tracker pool must match a host line answered with an error, in
   kind and in the DRAM address of the burst that failed (zero where the line
   made no access). Descriptor cache, space manager and scrubber records are
@@ -162,10 +184,11 @@ checks the following:
   shows LOG_STATUS.OVERFLOW or a read of IRQ_STATUS shows LOG_OVERFLOW, because
   a pop clears the first.
 * Device failures are replayed from the downstream reads, leaving marked
-  codewords out of the device check, and each DEV_FAILED record names the burst
-  that reached CORR_LIMIT. Unless the log overflowed, the record before each
-  DEV_FAILED record is the CORRECTED record of that burst, with the same
-  device and syndrome.
+  codewords out of the device check with the fewest holes of the layouts
+  stored around each read as the hole mask, and each DEV_FAILED record names
+  the burst that reached CORR_LIMIT. Unless the log overflowed, the record
+  before each DEV_FAILED record is the CORRECTED record of that burst, with
+  the same device and syndrome.
 * Every FLUSH_DONE and DEALLOC_DONE that the testbench notes answers one flush
   or deallocate that was started and has not completed, so a command that
   completes twice is reported.
@@ -182,6 +205,21 @@ checks the following:
   overlap or cross bursts, no chunk belongs to two segments, every chunk lies in
   the programmed range, and the free count and the chunks in use add up to the
   range.
+
+The reference codec ``mcc_ecc.py`` holds the device-set check of a
+normal-mode read with a hole mask as a function of its own
+(``decode_burst_holes``, with ``consistent_devices`` for one codeword), which
+the codec unit test can share. A clean or poisoned codeword fits every
+device, a live codeword with errors the device that a single-symbol error
+names, and a hole codeword also the device j for which (S1 + P) / S0 is the
+locator of j. The check intersects the sets of the codewords outside the
+ignore mask. An empty intersection fails the check when any codeword fits a
+device, and otherwise leaves the clean codewords clean beside the
+uncorrectable ones. A burst is corrected on the device of its live codewords,
+or on the lowest device of the intersection when only holes carry errors.
+Its self-test (model_ecc) has cases for a poisoned hole beside a device
+fault, the same codeword in a live line, a second device, errors in holes
+alone, an uncorrectable live codeword alone and erasure mode.
 
 The placement rule has a self-test of its own (model_place) with a case for
 each rule. The model's checks of error records and of poison marks are run on
