@@ -528,8 +528,10 @@
     drain_error_log(records);
 
     // Interface 5.6: one count per line request, one lookup per read or full
-    // write, none for a read answered from the write buffer before the B of an
-    // earlier write to its line (sections 3.3 and 5.6)
+    // write, none for a read answered from the write buffer (sections 3.3 and
+    // 5.6). A read issued behind a write to its line may enter before or after
+    // it (section 3.3), so each read that returned the written zeros before
+    // that write's B may have made no lookup.
     u_lite.wr(REG_STAT_CLEAR, 1);
     repeat (4) @(posedge clk);
     count_reads.delete();
@@ -547,8 +549,8 @@
     buffered = 0;
     foreach (count_reads[i]) begin
       for (int k = 0; k < i; k++) begin
-        if (count_writes[k].addr == count_reads[i].addr
-            && count_reads[i].t_first < count_writes[k].t_done) begin
+        if (count_writes[k].addr == count_reads[i].addr && count_reads[i].data[0] == '0
+            && count_reads[i].t_first <= count_writes[k].t_done) begin
           buffered++;
           break;
         end
@@ -559,11 +561,11 @@
     read_reg(REG_STAT_DESC_HITS, hits);
     read_reg(REG_STAT_DESC_MISSES, misses);
     if (reads != SOAK_COUNT_LINES || writes != SOAK_COUNT_LINES
-        || hits + misses != 2 * SOAK_COUNT_LINES - buffered)
+        || hits + misses > 2 * SOAK_COUNT_LINES || hits + misses < 2 * SOAK_COUNT_LINES - buffered)
       fail($sformatf({"%s %s: %0d reads and %0d zero writes counted as %0d reads, %0d writes,",
-                      " %0d hits and %0d misses, expected %0d lookups"}, soak_cfg.name, label,
-                     SOAK_COUNT_LINES, SOAK_COUNT_LINES, reads, writes, hits, misses,
-                     2 * SOAK_COUNT_LINES - buffered));
+                      " %0d hits and %0d misses, expected %0d to %0d lookups"}, soak_cfg.name,
+                     label, SOAK_COUNT_LINES, SOAK_COUNT_LINES, reads, writes, hits, misses,
+                     2 * SOAK_COUNT_LINES - buffered, 2 * SOAK_COUNT_LINES));
     $display("%s %s at %0d: %0d free chunks, %0d held, %0d records", soak_cfg.name, label, cycle,
              free, used, records);
   endtask
@@ -865,15 +867,20 @@
   // Interface 5.6: each read and each full-line write is one host operation
   // and makes one first descriptor lookup, which counts as a hit or a miss,
   // except a read that takes its line from the write buffer (sections 3.3
-  // and 5.6). Such a read returns its data before the B of the write it
-  // follows, so a read issued after a write to its line whose first R comes
-  // before that B makes no lookup, and every other read makes one. The sweep
-  // covers raw and zero lines with the DRAM write slow; a read issued first
-  // is the control, and both cases must be reached.
+  // and 5.6). Such a read enters behind the write and returns the written
+  // data before the write's B. The line first holds a raw line unlike the
+  // write's, so the read's data tells whether it entered before or after
+  // the write: a read that returns the written data no later than the B
+  // makes no lookup, and every other read makes one. The sweep covers raw
+  // and zero lines with the DRAM write slow, and a read issued first is the
+  // control. Reads answered from the buffer and reads behind a write that
+  // look up must both be reached.
   task automatic t_soak_count_forward();
     bit [31:0]  reads, writes, hits, misses;
     bit [39:0]  addr;
-    bit         zero, write_first, buffered;
+    bit [511:0] earlier, written;
+    bit [1:0]   resp;
+    bit         zero, write_first, buffered, entered_after;
     int         gap, trial, lookups, from_buffer, looked_up;
     mcc_axi_txn write, read;
     soak_cfg.name = "soak_count_forward";
@@ -884,16 +891,21 @@
       write_first = trial % 3 != 2;
       zero        = trial % 3 == 1;
       gap         = trial / 3;
+      earlier     = make_line(7);
+      written     = zero ? '0 : make_line(7);
+      write_wait(addr, earlier, '1, resp);
+      if (resp != RESP_OKAY || earlier == written)
+        fail($sformatf("trial %0d: set-up write answered %0d or equals the trial's", trial, resp));
       u_lite.wr(REG_STAT_CLEAR, 1);
       repeat (4) @(posedge clk);
       if (write_first) begin
-        write = write_line(8'h1, addr, zero ? '0 : make_line(7));
+        write = write_line(8'h1, addr, written);
         repeat (gap) @(posedge clk);
         read  = read_line(8'h2, addr);
       end else begin
         read  = read_line(8'h2, addr);
         repeat (gap) @(posedge clk);
-        write = write_line(8'h1, addr, make_line(7));
+        write = write_line(8'h1, addr, written);
       end
       wait_all();
       read_reg(SOAK_REG_STAT_READS, reads);
@@ -905,8 +917,12 @@
                                 " %0d hits, %0d misses"}, trial, write_first ? "write" : "read",
                                zero ? "zero" : "raw", gap, read.t_addr, read.t_first,
                                write.t_addr, write.t_done, reads, writes, hits, misses));
-      buffered = write_first && read.t_first < write.t_done;
-      lookups  = buffered ? 1 : 2;
+      if (read.resp[0] != RESP_OKAY || (read.data[0] != earlier && read.data[0] != written))
+        fail($sformatf("trial %0d: read answered %0d with data of neither write", trial,
+                       read.resp[0]));
+      entered_after = read.data[0] == written;
+      buffered      = entered_after && read.t_first <= write.t_done;
+      lookups       = buffered ? 1 : 2;
       if (write_first && buffered) from_buffer++;
       if (write_first && !buffered) looked_up++;
       if (reads != 1 || writes != 1 || hits + misses != lookups)
@@ -916,7 +932,7 @@
                        writes, hits, misses, lookups));
     end
     u_dram.slow_writes(20);
-    $display("soak_count_forward: %0d reads behind a write answered before its B, %0d after it",
+    $display("soak_count_forward: %0d reads behind a write answered from the write buffer, %0d with a lookup",
              from_buffer, looked_up);
     if (from_buffer == 0 || looked_up == 0)
       fail($sformatf({"reach: %0d reads answered from the write buffer and %0d behind a",
