@@ -8,9 +8,12 @@ Each seed is one run of the test runner with --only '^verif_soak_' and
 --seed N. The folders of each seed's rows are kept in build/soak/seedN, so
 the reference model can be run again on their logs. A row that the runner
 reports as failed, or as a listed known issue, counts as failed in the table.
+A second table gives, per row, the simulated cycles, the read lines checked
+against the test's shadow and the poisoned lines read, over the seeds kept.
 The exit status is 1 when any row failed on any seed.
 
-Usage: soak_table.py [--seeds 1-8] [--jobs 2]
+Usage: soak_table.py [--seeds 1-8] [--jobs 2] [--report]
+  --report  prints the second table from the kept folders without running
 """
 
 import argparse
@@ -63,12 +66,57 @@ def first_failure(name):
     return ""
 
 
+SUMMARY = re.compile(r"(\d+) read lines and (\d+) writes checked.* (\d+) read SLVERR")
+
+
+def figures(seeds):
+    """Row -> (cycles low, cycles high, lines checked, poisoned reads) over kept folders."""
+    rows = {}
+    for seed in seeds:
+        folder = ROOT / "build" / "soak" / f"seed{seed}"
+        for log in sorted(folder.glob("verif_soak_*/txn.log")):
+            name = log.parent.name
+            end = None
+            for line in log.read_text(errors="replace").splitlines():
+                if line.startswith("END "):
+                    end = int(line.split()[1])
+            text = (log.parent / "log.txt").read_text(errors="replace") \
+                if (log.parent / "log.txt").exists() else ""
+            found = SUMMARY.search(text)
+            low, high, lines, poisoned = rows.get(name, (None, None, 0, 0))
+            if end is not None:
+                low = end if low is None else min(low, end)
+                high = end if high is None else max(high, end)
+            if found:
+                lines += int(found.group(1))
+                poisoned += int(found.group(3))
+            rows[name] = (low, high, lines, poisoned)
+    return rows
+
+
+def print_figures(seeds):
+    rows = figures(seeds)
+    if not rows:
+        return
+    width = max(len(name) for name in rows)
+    print()
+    print(f"{'Row':<{width}}  {'Cycles':>17}  {'Lines':>7}  {'Poisoned reads':>14}")
+    for name in sorted(rows):
+        low, high, lines, poisoned = rows[name]
+        cycles = "-" if low is None else f"{low} to {high}" if low != high else str(low)
+        print(f"{name:<{width}}  {cycles:>17}  {lines:>7}  {poisoned:>14}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--seeds", default="1-8")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--report", action="store_true")
     options = parser.parse_args()
     seeds = seed_list(options.seeds)
+    if options.report:
+        print_figures(seeds)
+        return 0
     table = {}
     for seed in seeds:
         for name, result in run_seed(seed, options.jobs).items():
@@ -87,6 +135,7 @@ def main():
         passed = sum(1 for cell in cells if cell == "pass")
         print(f"{name:<{width}}  " + "  ".join(f"{cell:>4}" for cell in cells)
               + f"  {passed}/{len(seeds)}")
+    print_figures(seeds)
     return 1 if failed else 0
 
 
