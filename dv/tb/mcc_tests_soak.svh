@@ -530,8 +530,9 @@
     // Interface 5.6: one count per line request, one lookup per read or full
     // write, none for a read answered from the write buffer (sections 3.3 and
     // 5.6). A read issued behind a write to its line may enter before or after
-    // it (section 3.3), so each read that returned the written zeros before
-    // that write's B may have made no lookup.
+    // it (section 3.3), so each read that returned the written zeros and whose
+    // AR came before that write's B may have made no lookup. Host back-pressure
+    // on R can hold such a read's data until after the B.
     u_lite.wr(REG_STAT_CLEAR, 1);
     repeat (4) @(posedge clk);
     count_reads.delete();
@@ -550,7 +551,7 @@
     foreach (count_reads[i]) begin
       for (int k = 0; k < i; k++) begin
         if (count_writes[k].addr == count_reads[i].addr && count_reads[i].data[0] == '0
-            && count_reads[i].t_first <= count_writes[k].t_done) begin
+            && count_reads[i].t_addr < count_writes[k].t_done) begin
           buffered++;
           break;
         end
@@ -871,7 +872,8 @@
   // data before the write's B. The line first holds a raw line unlike the
   // write's, so the read's data tells whether it entered before or after
   // the write: a read that returns the written data no later than the B
-  // makes no lookup, and every other read makes one. The sweep covers raw
+  // makes no lookup, and every other read makes one. The host applies no
+  // back-pressure here, so the R and B cycles are the design's own. The sweep covers raw
   // and zero lines with the DRAM write slow, and a read issued first is the
   // control. Reads answered from the buffer and reads behind a write that
   // look up must both be reached.
