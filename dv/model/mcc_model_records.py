@@ -92,6 +92,27 @@ def drain_case(drain, pop):
     ]
 
 
+def dealloc_case(returned):
+    """A write of line 0 accepted before a deallocate of segment 0 and completed after it.
+
+    The line then reads as written or zero (Interface 6.3), and a later read
+    returns the given bytes.
+    """
+    written = bytes(range(101, 165))
+    returned = written if returned is None else returned
+    lines = header()[:-1] + [
+        "AW 5 300 05 0000000000 0 6 1",
+        f"W 5 0 301 ffffffffffffffff {written[::-1].hex()}",
+        "DEALLOCRANGE 340 0 1",
+        "DEALLOC 350",
+        "B 5 400 0",
+        "DEALLOCDONE 420",
+        "AR 6 500 06 0000000000 0 6 1",
+        f"R 6 0 560 0 {returned[::-1].hex()}",
+    ]
+    return lines, written
+
+
 def uncorrectable_case(record):
     """A read whose granule 0 has the same symbol error on devices 1 and 6."""
     flip_data, flip_user = mcc_ecc.symbol_error(0, 0, 0, 1, 0x03)
@@ -158,6 +179,10 @@ def main():
         # the log takes records while a drain pops them
         ("record of a read that came while its drain ran", drain_case(230, 260), 0),
         ("record popped before its read", drain_case(200, 235), 1),
+        # a write that meets a deallocate of its line leaves it written or zero
+        ("line written before a deallocate reads as written", dealloc_case(None)[0], 0),
+        ("line written before a deallocate reads as zero", dealloc_case(bytes(64))[0], 0),
+        ("line written before a deallocate reads as neither", dealloc_case(LINE_DATA)[0], 1),
         ("record dropped with the LOG_OVERFLOW interrupt read", corrected_case(
             [f"LR 390 {mcc_model.REG_IRQ_STATUS:03x} {mcc_model.IRQ_LOG_OVERFLOW:08x} 0"]), 0),
         ("one done interrupt per command", corrected_case(
