@@ -145,6 +145,50 @@ def moved_case(stored_mark=0, read_n=0, ctrl=1):
     return lines
 
 
+def group_case(rewrite_l=True, kind=1):
+    """A write group's read of the burst with a device fault and L uncorrectable.
+
+    Device 4 errs in every codeword and granule 5 (line L) also has a second
+    device's error. The group writes L again, so its read leaves L out of the
+    device check and is corrected on device 4 (Interface 4.9), where a line
+    read of the burst is uncorrectable. The next write of the burst shows
+    which lines the group wrote. The record logged is CORRECTED (kind 1) or
+    UNCORRECTABLE (kind 2).
+    """
+    desc_base = DESC_BASE >> 6
+    before = burst_value(LINES)
+    after = burst_value(dict(LINES, L=[0x3100 - index for index in range(8)])) \
+        if rewrite_l else before
+    flip_data, flip_user = 0, 0
+    for codeword in range(8):
+        flip_data, flip_user = mcc_ecc.symbol_error(flip_data, flip_user, codeword, 4, 0x11)
+    flip_data, flip_user = mcc_ecc.symbol_error(flip_data, flip_user, 5, 7, 0x35)
+    data, user = before ^ flip_data, mcc_ecc.encode_user(before) ^ flip_user
+    # codeword 0 is the first corrected and the first whose own decode fails the check
+    s0, s1 = mcc_ecc.syndromes(mcc_ecc.codeword_symbols(data, user, 0))
+    word = "00040001" if kind == 1 else "00000002"
+    lines = [
+        "TEST marks 128",
+        f"CFG 10 64 {DESC_BASE:010x} 0180000000 {CHUNK:07x} {CHUNK + 63:07x}",
+        "INIT 20",
+        "INITDONE 100",
+        "LW 101 004 00000001 0",
+    ]
+    for number, name in enumerate(PLACES):
+        lines += host_write(10 + number, 102 + number, 140, PLACES[name][0], LINES[name])
+    lines += [
+        dram_write(120, desc_base, descriptor()),
+        dram_write(150, BURST, before),
+        "FLUSH 155",
+        "FLUSHDONE 160",
+        f"DR 240 {BURST:08x} 0 {hex_line(flip_data)} {flip_user:032x}",
+        dram_write(260, BURST, after),
+        "LOGDRAIN 400",
+        f"ELOG 401 {word} 0000000000 {BURST << 6:010x} {(s0 << 8) | s1:08x} 0",
+    ]
+    return lines
+
+
 def run_placed(lines):
     """The self-test run with the placement check, which decides marks from placements."""
     with tempfile.TemporaryDirectory() as folder:
@@ -187,6 +231,12 @@ def main():
         ("marked line read OKAY, mark decided at the next flush", case(read_n=0, ctrl=0x21), 1),
         ("partial write of a marked line answered OKAY, decided at the next flush",
          case(partial_n=0, ctrl=0x21), 1),
+    ]
+    cases += [
+        ("write group's read corrected beside the line it rewrites", group_case(), 0),
+        # the read also owes its UNCORRECTABLE record
+        ("write group's read corrected beside a line it keeps", group_case(rewrite_l=False), 2),
+        ("line read uncorrectable beside the uncorrectable line", group_case(kind=2), 0),
     ]
     failures = 0
     for name, lines, expected in cases:
