@@ -16,10 +16,11 @@ measured it. Tests that fail are kept in the suite and listed in
 ``dv/known_issues.txt`` with the same reason, so they run on every landing
 without failing it. No defect is open (section 3), and ``make pnr`` passes on
 the release RTL. The soak tests added in this release run every unit together
-for up to 72,000 cycles and found no data corruption and no hang on seeds 1 to
-8. Their rows fail on the reference model's limits (section 4), and one of the
-cases they found misses a target (section 2). Sections 4 and 5 list where the checks are weaker than the
-plan and the weaknesses found by reasoning, so that they are not lost.
+for up to 75,000 cycles and found no data corruption and no hang on seeds 1 to
+8, and the reference model follows every run of the long rows (section 4).
+One of the cases they found misses a target (section 2). Sections 4 and 5
+list where the checks are weaker than the plan and the weaknesses found by
+reasoning, so that they are not lost.
 
 2 Missed targets
 ================
@@ -197,18 +198,21 @@ The following checks are weaker than the plan asks for.
      - The model decides a line's mark at a poisoned write from the line's
        place at that cycle, which it takes from the flush after the write
        when the segment's placements between the flushes follow the rule
-       (Test Plan, section 1.3). It still accepts either answer in these
-       cases: a line whose own write is in flight at the mark, because the
-       mark may come before or after the write's placement; a line that a
-       later write before the next flush grows or zeroes, because its place
-       at the mark is then stored nowhere; a segment that a recompaction may
-       repack between the flushes, because the repack may come before or
-       after the mark; a poisoned write after the last flush of an epoch;
-       and a segment left out of the placement check or failing it. The
-       random tests inject no device faults and flush only at their end, so
-       they still check no mark. A wrong mark on a good line after a read of
-       its burst failed the device check is found only by the test's own
-       reads.
+       (Test Plan, section 1.3). Where that place is not known, because the
+       line's own write is in flight at the mark, a later write grows or
+       zeroes it, or a recompaction may have repacked the segment, the mark
+       is left open, and so is the mark of a line that the flush after the
+       write places in the poisoned granules. The flush after an open mark
+       decides it when the line was clear before it and no host write of it
+       ran since other than refused partial writes. An open mark stays open,
+       and a read of the line may answer SLVERR, when the stored mark is set
+       after two or more poisoned writes of the line's possible places, when
+       a host write of the line came between, and after the last flush of an
+       epoch. Each flush also checks every quiet line's mark against its
+       stored codewords. A line that two recompactions move between two
+       flushes gets no open mark for a poisoned write of its middle place,
+       so only that flush check covers it. The random tests inject no device
+       faults and flush only at their end, so they still check no mark.
    * - Reads queued across a mark (``verif_poison_read_queued``)
      - The test's set-up needs results held in the burst-op queue while a
        mark is made, by filling the group table behind slow burst-writer
@@ -238,26 +242,33 @@ The following checks are weaker than the plan asks for.
        of each reach the race. If the prefetch read leaves later than the
        sweep's first offset, the tests fail with the race not reached.
    * - Soak tests and the reference model
-     - The six ``verif_soak_*`` rows fail and are listed in
-       ``dv/known_issues.txt``. ``verif_soak_hole_poison`` shows the missed
-       target of section 2. In the four long rows no OKAY read differed from
-       the test's own shadow of the data and no watchdog fired on seeds 1 to
-       8, but the reference model cannot follow poison marks once a
-       recompaction has run in an epoch, expects zero for a write accepted
-       before a deallocate that completes after it (section 6.3 allows the
-       written data), and decodes a write group's read of its burst with the
-       flush marks alone, so it expects an UNCORRECTABLE record where the
-       group left the uncorrectable granules out of the device check and a
-       CORRECTED record is right (``verif_soak_slow``, seed 2). Seeds 4, 5, 6
-       and 8 of that row and seed 7 of ``verif_soak_fit`` were not traced.
-       Because of those limits the soak rows never read a poisoned line
-       through the host.
-   * - Lookup count of reads answered from the write buffer
-     - ``verif_soak_count_forward`` expects two descriptor lookups for a
-       full-line write and a read of its line issued 2 to 15 cycles later. The
-       read is answered from the write buffer and makes no lookup, which the
-       Interface specification (sections 3.3 and 5.6) now states. The test's
-       expectation does not yet follow it, so the row fails.
+     - The four long soak rows and ``verif_soak_count_forward`` pass on
+       seeds 1 to 8 (``make soak``, Test Plan, section 2.14), and their rows
+       are no longer listed in ``dv/known_issues.txt``. ``verif_soak_hole_poison``
+       fails on every seed and stays listed: the model follows the device-set
+       check with the hole mask that is being added to section 4.9 of the
+       Interface specification, and the decoder of this RTL does not take the
+       hole mask yet (section 2). The quiet points of the soak rows allow one
+       lookup less for each read that returned zeros and whose AR came before
+       the B of a zero write to its line, because such a read may enter
+       before or after the write (Interface specification, section 3.3), so
+       there the count is exact only without such a pair. The records that
+       the model could not match on ``verif_soak_slow`` seeds 1, 2 and 4
+       came from the model (a record of a read taken while its drain ran, and
+       a write group's read decoded without the group's mask), and seeds 5, 6
+       and 8 of that row and seed 7 of ``verif_soak_fit`` showed no such
+       record on this RTL.
+   * - Write group reads and hole masks in the reference model
+     - The downstream log does not say which read belongs to a write group,
+       so the model accepts for any read of a storage burst the record of
+       the read decoded with a group's ignore mask. It takes the granules the
+       group checks as those of live, unmarked lines that the next write of
+       the burst stores unchanged, so a line rewritten with its own data
+       counts as checked. The hole mask of a read is taken from the layouts
+       stored at the flushes around it, and every such mask is accepted.
+       The device counts behind DEV_FAILED are replayed with the fewest
+       holes of those layouts and without group masks, and a replay that
+       differs from the design shows as a DEV_FAILED record at another cycle.
    * - Splits proved equal
      - The tracker pool, the descriptor cache, the burst writer and the MSHR
        unit were split into submodules in this release. The MSHR split is

@@ -223,9 +223,13 @@ alone, an uncorrectable live codeword alone and erasure mode.
 
 The placement rule has a self-test of its own (model_place) with a case for
 each rule. The model's checks of error records and of poison marks are run on
-written logs by two self-tests (model_records and model_marks). Each case of a
-self-test must raise exactly the mismatches it was written for, so a check that
-stops firing fails its self-test.
+written logs by two self-tests (model_records and model_marks). Among their
+cases are a record of a read that came while its drain ran, a line written
+before a deallocate that reads as written, as zero or as neither, marks
+decided by the flush after a possible recompaction, and a write group's read
+corrected beside the line it rewrites or, wrongly, beside a line it keeps.
+Each case of a self-test must raise exactly the mismatches it was written
+for, so a check that stops firing fails its self-test.
 
 2 Tests
 =======
@@ -1403,8 +1407,12 @@ one burst are found in the stored descriptor table, the first granule of A is
 made uncorrectable (the same symbol error on devices 1 and 6) and B is
 rewritten with its own data under random strobes, so the rewrite of the burst
 writes A poisoned. The test then checks that B answers OKAY, that the stored
-descriptor marks A after a flush, that B reads back unchanged and that a full
-write of A clears the mark.
+descriptor marks A after a flush, that B reads back unchanged, that a read of
+A and a partial write of A answer SLVERR, and that a full write of A clears
+the mark. The last line poisoned in phase 1 is left marked, so the traffic
+of phases 2 and 3 reads and writes a marked line until a full write or the
+second init clears it, and the test's shadow expects SLVERR for its reads and
+partial writes.
 
 Every check of the reference model applies (section 1.3). The test adds
 checks of its own that do not depend on the model. A shadow keeps each line
@@ -1420,8 +1428,12 @@ flushes, audits the chunk pointers of the stored table against FREE_CHUNKS
 (section 2.4), checks STATUS.STACK_EMPTY against FREE_CHUNKS, drains the error
 log and clears the STAT registers. It then issues 24 reads and 24 zero-line
 writes and requires STAT_READS and STAT_WRITES to count 24 each and
-STAT_DESC_HITS plus STAT_DESC_MISSES to count 48 (section 5.6 of the
-Interface specification). At the end, FAILED may hold device 3 only, DEV_CORR
+STAT_DESC_HITS plus STAT_DESC_MISSES to count 48, less at most one for each
+read that returned zeros and whose AR came before the B of an earlier zero
+write to its line, which may have entered behind that write and taken its
+line from the write buffer (sections 3.3 and 5.6 of the Interface
+specification). Host back-pressure on R can hold such a read's data until
+after the B, so the R cycle does not decide it here. At the end, FAILED may hold device 3 only, DEV_CORR
 must be zero for every device that had no fault, and 128 random touched
 segments are read back whole. The testbench watchdogs catch a hang.
 
@@ -1442,89 +1454,87 @@ of each defect that the soak runs found. verif_soak_hole_poison makes line 0
 of segment 1 poisoned beside line 1 as above, moves line 0 out of the burst
 with a full raw write and puts a whole-device fault of device 2 on the burst of
 line 1, whose read must then answer OKAY with its data.
-verif_soak_count_forward clears the STAT registers and issues a write and a
-read of one line 0 to 15 cycles apart, for a raw line and a zero line, with
-the read first as the control, and requires one lookup for each.
+verif_soak_count_forward first writes a raw line and waits for its B, then
+clears the STAT registers and issues a write and a read of that line 0 to 15
+cycles apart, for a raw line and a zero line, with the read first as the
+control. The read's data shows whether it entered before or after the write.
+A read that returns the written data no later than the write's B has taken
+it from the write buffer and must count no lookup, and every other read one,
+so each trial counts one or two lookups in all. Both kinds of read behind
+a write must be reached.
 
 That the checks can fail was shown on a copy of mcc_tests_soak.svh, built
 outside the repository and not committed, in which every expected read line
 had bit 0 inverted. On verif_soak_fit seed 1 it reported all 5,491 checked
 read lines as mismatches and printed TEST FAILED.
 
-The rows were run with ``dv/run_tests.py --only ROW --jobs 1 --seed N`` on
-seeds 1 to 8, two rows at a time, with the test as committed. CI runs each
-row on seed 1 only. Every run finished with its reference model run, no run
-hit a watchdog, and no OKAY read line differed from the shadow. The results
-are listed in the following table, with the seeds on which each cause of
-failure was seen. CPU is the most that one run took, simulation and model
-together.
+``make soak`` runs every soak row on seeds 1 to 8, one seed at a time with
+two rows at once (``dv/run_tests.py --only '^verif_soak_' --seed N``), keeps
+each seed's test folders in ``build/soak`` and prints a table of the results.
+CI runs each row on seed 1 only. The results of the last run, with the test
+and the model as committed, are listed in the following table. Every run
+finished with its reference model run, no run hit a watchdog, no OKAY read
+line differed from the shadow, and the model reported no mismatch in any
+long row. Time is the most that one run took, simulation and model
+together, on a shared machine.
 
-========================  ======  =================  ========  =======  ==========================================
-Row                       Passed  Cycles             Lines     CPU (s)  Causes of failure (seeds)
-========================  ======  =================  ========  =======  ==========================================
-verif_soak_fit            3 of 8  28,431 to 29,837   43,617    68       Lookup count (2, 5, 6). Mark not followed
-                                                                        by the model (1, 6, 7). Write before a
-                                                                        deallocate (2, 5, 7). Log record (7)
-verif_soak_overflow       4 of 8  39,235 to 40,670   44,029    68       Lookup count (2, 4, 5). Mark not followed
-                                                                        (2, 3, 5). Placement after a recompaction
-                                                                        (2)
-verif_soak_space          1 of 8  25,838 to 29,955   34,676    60       Lookup count (2, 3, 4, 8). Mark not
-                                                                        followed (1, 4, 6). Write before a
-                                                                        deallocate (1, 3, 4, 7)
-verif_soak_slow           0 of 8  65,940 to 72,146   40,902    71       Lookup count (2, 5, 7). Mark not followed
-                                                                        (1, 2, 3, 4, 5, 7). Log record (2, 4, 5,
-                                                                        6, 8)
-verif_soak_hole_poison    0 of 8  1,005              \-        4        Hole poison, every seed
-verif_soak_count_forward  0 of 8  9,433              \-        18       Lookup count, 19 of 48 trials, every seed
-========================  ======  =================  ========  =======  ==========================================
+========================  ======  =================  ========  ========  ========  ============================================
+Row                       Passed  Cycles             Lines     Poisoned  Time (s)  Causes of failure
+========================  ======  =================  ========  ========  ========  ============================================
+verif_soak_fit            8 of 8  28,208 to 30,582   43,545    48        121       \-
+verif_soak_overflow       8 of 8  38,527 to 42,372   43,933    48        108       \-
+verif_soak_space          8 of 8  26,809 to 28,802   34,503    48        88        \-
+verif_soak_slow           8 of 8  66,256 to 74,718   40,798    48        124       \-
+verif_soak_hole_poison    0 of 8  1,006              \-        \-        6         Hole poison, every seed (needs the decoder
+                                                                                   change of section 4.9)
+verif_soak_count_forward  8 of 8  21,091             \-        \-        56        \-
+========================  ======  =================  ========  ========  ========  ============================================
 
 The lines column counts the read lines checked against the shadow over the
-eight runs. The causes are the following.
+eight runs, and the poisoned column the reads of poisoned lines that
+answered SLVERR at the quiet points. Over the four long rows the model
+decided 734 open poison marks at the flush after them, checked 221 reads
+and 203 partial writes of marked lines, and accepted 43 writes that met a
+deallocate of their line as written or zero. On seed 1 verif_soak_fit first
+failed at its last quiet point, 47 lookups for 48 operations, because a read
+whose R the host held until a cycle after the B of a zero write to its line
+had taken its line from the write buffer. The quiet-point count now allows
+that case by the read's AR (section 2.14, above), and seed 1 was run again
+with the other seeds' rule.
 
-* Lookup count: at a quiet point STAT_DESC_HITS plus STAT_DESC_MISSES is 46 or
-  47 for 48 operations. verif_soak_count_forward shows the case: a read
-  issued 2 or more cycles after a full-line write to its line, while that
-  write waits for its DRAM write (raw line) or for 2 to 6 cycles (zero line),
-  counts no lookup. A read issued first, or in the same cycle, counts one.
 * Hole poison: a line that is rewritten whole after it was written poisoned
   moves to the tail and leaves its poisoned codeword in its old burst. A
-  single-device fault on that burst then fails the device check of every
-  read of the burst, as the decoding rules of section 4.9 of the Interface
-  specification give, because a hole is not in the ignore mask. The healthy
-  lines of the burst answer SLVERR, and a later rewrite or recompaction writes
-  them poisoned. This goes against the requirement that every single-device
-  fault is corrected. verif_soak_hole_poison is the short case, and the soak
-  rows reach it after the poisoned lines of phase 1 when the device fault of
-  phase 2 or 3 hits such a burst.
-* Mark not followed: the reference model takes a line's poison mark from
-  the stored descriptor only while recompaction has never been enabled in
-  the epoch. After that, a line written poisoned by a rewrite is reported at
-  the next flush as stored marked with no poisoned write, and a read of it
-  that answers SLVERR is reported as expected OKAY. In every case examined
-  the DRAM log holds the poisoned write of the line's burst, after an
-  uncorrectable read of the two-device part of phase 3 or beside a poisoned
-  hole. This is a weakness of the model, not of the design.
-* Write before a deallocate: the model expects zero for a line whose write
-  was accepted before a deallocate of its segment and completed after it,
-  where section 6.3 of the Interface specification allows the written data.
-  This is a weakness of the model.
-* Placement after a recompaction: in verif_soak_overflow seed 2 segment 2,467
-  held line 0 (code 1) at granule 1 and raw lines 1 and 2 at granules 8 and 16
-  at the flush at cycle 20,364. A recompaction that was running then, with no
-  host request to the segment open, stored line 0 at granule 24 with the tail
-  at 25, where section 4.4 of the Interface specification places it at granule
-  0. Lines keep their data. No shorter case was made.
-* Log record: a CORRECTED record of source 0 matches no downstream read
-  response in the model (verif_soak_slow seeds 2, 4, 5, 6 and 8 and
-  verif_soak_fit seed 7). In seed 2 the record popped at cycle 41,632 names
-  device 3 and the syndromes of codeword 0 of the burst at DRAM address
-  0x020006C180, whose reads at cycles 39,816 and 40,061 decode in erasure
-  mode as corrected on device 3 with codeword 7 uncorrectable, for which the
-  model expects an UNCORRECTABLE record. The design either left codeword 7
-  out through a mark that the model does not follow or logged the wrong kind.
-  In seed 4 the record popped at cycle 31,426 matches the read at cycle
-  31,184 in burst, device and syndromes and is still reported. The cause was
-  not found.
+  single-device fault on that burst fails the device check of every read of
+  the burst in the design, which leaves holes in the check without their hole
+  mask, and line 1 answers SLVERR. The model follows the device-set check
+  with the hole mask that is being added to section 4.9 of the Interface
+  specification, under which the poisoned hole fits the faulty device and
+  line 1 is corrected, so the row passes once the decoder takes the hole mask.
+
+The causes that the earlier runs of this release found are closed as
+follows.
+
+* Lookup count: a read that enters behind a write to its line and takes it
+  from the write buffer makes no descriptor lookup (sections 3.3 and 5.6 of
+  the Interface specification). verif_soak_count_forward and the quiet
+  points now expect that, and the design follows it.
+* Mark not followed, write before a deallocate: weaknesses of the model,
+  closed by the rules of section 1.3.
+* Log record: a CORRECTED record of source 0 that matched no downstream
+  response. On the release RTL, seeds 1 and 2 of verif_soak_slow had a record
+  of a descriptor read that came while the drain that popped it ran (the
+  reads at cycles 30,229 and 33,353, in drains started at 30,129 and 33,323),
+  which the model compared only with the responses before the drain's start,
+  and seed 4 had the record of a write group's read at cycle 35,691 in
+  erasure mode, whose ignore mask left out the uncorrectable codeword 6 that
+  the group wrote again, which the model decoded with the marks alone. Both were faults of the model, and the
+  model now decodes such reads as section 4.9 states. Seeds 5, 6 and 8 of
+  verif_soak_slow and seed 7 of verif_soak_fit had no such record on the
+  release RTL, and the earlier records of seeds 2 and 4 fit the same two
+  causes (a record matching a read in burst, device and syndromes and still
+  reported is the drain case). No record showed a fault of the design.
+* Placement after a recompaction: the line placed above a stale growing
+  set is a fixed defect (Known Issues, section 3).
 
 3 Fault Mix
 ===========

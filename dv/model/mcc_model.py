@@ -1483,7 +1483,7 @@ class Model:
         own = ((1 << mcc_line.granules(code)) - 1) << gran
         return (code, burst, gran, marked, 0), {marked, 0xFF & ~own}
 
-    def resolve_marks(self, epoch, line, since, flush, stored):
+    def resolve_marks(self, epoch, line, flush, stored):
         """Decide open marks of poisoned writes from the mark stored at the next flush.
 
         When the line was clear before the open marks and no host write of it
@@ -1542,8 +1542,7 @@ class Model:
                         continue
                     state, since = self.mark_history(epoch, line, flush)
                     stored = (fields[4] >> (line & 31)) & 1
-                    if state == "unknown" and self.resolve_marks(epoch, line, since, flush,
-                                                                 stored):
+                    if state == "unknown" and self.resolve_marks(epoch, line, flush, stored):
                         state, since = self.mark_history(epoch, line, flush)
                     # A quiet line's mark and its stored codewords agree at the
                     # flush: the writer marks every line it writes poisoned, and
