@@ -269,6 +269,13 @@ The following checks are weaker than the plan asks for.
        The device counts behind DEV_FAILED are replayed with the fewest
        holes of those layouts and without group masks, and a replay that
        differs from the design shows as a DEV_FAILED record at another cycle.
+       Two points of the device-set check are the model's reading of the
+       rule that section 4.9 is to state: when no codeword outside the
+       ignore mask fits any device, the clean codewords stay clean beside the
+       uncorrectable ones as before, and a CORRECTED record carries the
+       syndromes of the lowest corrected codeword, which may be a hole's. The
+       rule has not met the decoder yet, because the decoder change is not
+       on this branch.
    * - Splits proved equal
      - The tracker pool, the descriptor cache, the burst writer and the MSHR
        unit were split into submodules in this release. The MSHR split is

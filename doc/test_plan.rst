@@ -1499,7 +1499,7 @@ deallocate of their line as written or zero. On seed 1 verif_soak_fit first
 failed at its last quiet point, 47 lookups for 48 operations, because a read
 whose R the host held until a cycle after the B of a zero write to its line
 had taken its line from the write buffer. The quiet-point count now allows
-that case by the read's AR (section 2.14, above), and seed 1 was run again
+that case by the read's AR, as described above, and seed 1 was run again
 with the other seeds' rule.
 
 * Hole poison: a line that is rewritten whole after it was written poisoned
