@@ -540,20 +540,8 @@ groups ignore their holes and send no hole mask. The arbiter's read side table
 is 8 bits wider for it.
 
 The rule costs a little two-device detection in sparse bursts, because a hole
-with errors admits two devices. ``dv/model/mcc_ecc_sparse.py`` decodes 100,000
-two-device faults in the test plan's pattern mix (seed 5) on bursts whose live
-granules come first and whose holes are clean, with the reference model's
-decoder, once with the holes checked as live codewords and once with the hole
-rule. The results are listed in the following table. A fault that is neither
-reported nor returned wrong returns the live granules' right data.
-
-=============  ====================  ====================  ====================
-Live granules  Uncorrectable, holes  Uncorrectable, hole   Wrong data as good,
-               as live               rule                  both rules
-=============  ====================  ====================  ====================
-1              99.07 %               98.90 %               7
-2              99.20 %               99.06 %               15
-=============  ====================  ====================  ====================
+with errors admits two devices. The two-device test of the codec unit
+measures it for each burst class (Test Plan, section 2.3).
 
 With poisoned holes the old rule reported most single-device faults
 uncorrectable as well, so the comparison is made with clean holes. The limit

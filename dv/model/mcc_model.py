@@ -86,23 +86,41 @@ class Txn:
 
 
 class Version:
-    __slots__ = ("start", "done", "data", "known", "source")
+    __slots__ = ("start", "done", "data", "known", "source", "own", "alts")
 
-    def __init__(self, start, done, data, known, source):
+    def __init__(self, start, done, data, known, source, own=None):
         self.start = start
         self.done = done
         self.data = data
         self.known = known
         self.source = source
+        # a write's own strobes and bytes, and other contents the line may hold
+        self.own = own
+        self.alts = []
+
+
+def same_contents(data, expected, known):
+    if known == ALL_BYTES:
+        return data == expected
+    for index in range(64):
+        if (known >> index) & 1 and data[index] != expected[index]:
+            return False
+    return True
 
 
 def same_bytes(data, version):
-    if version.known == ALL_BYTES:
-        return data == version.data
+    if same_contents(data, version.data, version.known):
+        return True
+    return any(same_contents(data, other, known) for other, known in version.alts)
+
+
+def merged_into(base, own):
+    mask, merged = own
+    data = bytearray(base)
     for index in range(64):
-        if (version.known >> index) & 1 and data[index] != version.data[index]:
-            return False
-    return True
+        if (mask >> index) & 1:
+            data[index] = merged[index]
+    return bytes(data)
 
 
 class Epoch:
@@ -643,21 +661,25 @@ class Model:
             erased = self.failed_device(place, cycle)
             data, user = self.dram_at(burst, cycle)
             ignore = self.ignore_mask(burst, cycle)
-            hole = self.hole_mask(burst, cycle)
-            statuses = mcc_ecc.decode_burst(data ^ flip_data, user ^ flip_user, erased, ignore,
-                                            hole)[1]
+            # the fewest holes of the layouts stored around the read
+            hole = sorted(self.hole_masks(burst, cycle))[0]
+            corrected, statuses = mcc_ecc.decode_burst(data ^ flip_data, user ^ flip_user, erased,
+                                                       ignore, hole)
             outside = [status for cw, status in enumerate(statuses) if not (ignore >> cw) & 1]
-            device, first = mcc_ecc.burst_correction(data ^ flip_data, user ^ flip_user, erased,
-                                                     ignore, hole)
-            if device is None or mcc_ecc.UNCORRECTABLE in outside:
+            if mcc_ecc.CORRECTED not in outside or mcc_ecc.UNCORRECTABLE in outside:
                 continue
+            device = erased
+            if device is None:
+                device = self.corrected_device(data ^ flip_data, user ^ flip_user, corrected,
+                                               statuses, ignore)
             counts[place + device] += 1
             limit = self.limit_at(cycle)
             if limit and counts[place + device] >= limit and place + device not in self.failed_at:
                 self.failed_at[place + device] = cycle
                 self.failures.append((cycle, place + device, burst,
-                                      self.codeword_syndromes(data ^ flip_data,
-                                                              user ^ flip_user, first)))
+                                      self.first_syndromes(data ^ flip_data, user ^ flip_user,
+                                                           statuses, ignore,
+                                                           (mcc_ecc.CORRECTED,))))
 
     def limit_at(self, cycle):
         limit = 256
@@ -761,7 +783,7 @@ class Model:
                 continue
             data, user = self.dram_at(burst, cycle)
             erased = self.failed_device(subch * 20 + rank * 10, cycle)
-            for hole in sorted(self.hole_masks(burst, cycle)):
+            for hole in self.hole_masks(burst, cycle):
                 corrected, statuses = mcc_ecc.decode_burst(data ^ flip_data, user ^ flip_user,
                                                            erased, ignore, hole)
                 mine = statuses[gran:gran + size]
@@ -796,7 +818,19 @@ class Model:
             for segment in range(first, min(first + count, epoch.capacity)):
                 for line in range(segment * 32, segment * 32 + 32):
                     history = self.line_history(epoch, line)
-                    history.append(Version(start, done, bytes(64), ALL_BYTES, "deallocate"))
+                    cleared = Version(start, done, bytes(64), ALL_BYTES, "deallocate")
+                    # A write accepted before the deallocate and completed after
+                    # it leaves its line written or zero, a partial one merged
+                    # into the earlier data or into zero (Interface 6.3)
+                    for version in history:
+                        if version.own is None or not version.start < start < version.done:
+                            continue
+                        cleared.alts.append((version.data, version.known))
+                        if version.own[0] != ALL_BYTES:
+                            cleared.alts.append((merged_into(bytes(64), version.own),
+                                                 version.own[0]))
+                        self.checked["writes that met a deallocate of their line"] += 1
+                    history.append(cleared)
 
     def line_history(self, epoch, line):
         key = (id(epoch), line)
@@ -875,12 +909,11 @@ class Model:
                 # content not specified after a failed or cut-off write
                 history.append(Version(txn.cycle, done, previous.data, 0, f"write {txn.number}"))
                 continue
-            data = bytearray(previous.data)
-            for index in range(64):
-                if (mask >> index) & 1:
-                    data[index] = merged[index]
-            known = previous.known | mask
-            history.append(Version(txn.cycle, done, bytes(data), known, f"write {txn.number}"))
+            data = merged_into(previous.data, (mask, merged))
+            # a partial write into a line of several possible contents knows its own bytes
+            known = previous.known | mask if not previous.alts else mask
+            history.append(Version(txn.cycle, done, data, known, f"write {txn.number}",
+                                   (mask, merged)))
 
     def known_bad(self, epoch, line, start, stop):
         """The line's last known place reads as an error (marked, poisoned or uncorrectable)."""
@@ -1079,7 +1112,8 @@ class Model:
             results = [(OKAY, None, False)]
             if self.error_events(txn.cycle, first) or (
                     not self.replaced_since_flush(epoch, line, txn.cycle)
-                    and self.known_bad(epoch, line, txn.cycle, first)):
+                    and self.known_bad(epoch, line, txn.cycle, first)) or (
+                    marking is None and self.may_be_marked(epoch, line, txn.cycle, first)):
                 results.append((SLVERR, None, True))
 
         accepted = False
@@ -1263,6 +1297,9 @@ class Model:
                 continue
             fields = segments[segment]
             settled = self.segment_settled(epoch, segment, checkpoint, cycle)
+            if not settled:
+                # lines may have moved into the burst since the flush
+                self.cloud_moved_lines(epoch, cycle, burst, poisoned)
             for index in range(32):
                 code, place, gran = self.line_place(fields, index)
                 if code == 0 or place != burst:
@@ -1278,6 +1315,40 @@ class Model:
                 self.checked["poisoned lines written"] += 1
         for events in self.mark_events.values():
             events.sort(key=lambda event: event[0])
+
+    def cloud_moved_lines(self, epoch, cycle, burst, poisoned):
+        """Lines placed in the poisoned granules at the next flush get an open mark."""
+        after = [flush for flush in self.flushes
+                 if flush > cycle and (epoch.end is None or flush < epoch.end)]
+        if not after:
+            return
+        segments, owners = self.stored_table(epoch, after[0])
+        segment = owners.get(burst >> 3)
+        if segment is None:
+            return
+        fields = segments[segment]
+        for index in range(32):
+            code, place, gran = self.line_place(fields, index)
+            granules = ((1 << mcc_line.granules(code)) - 1) << gran
+            if code and place == burst and granules & poisoned:
+                self.mark_events[(id(epoch), segment * 32 + index)].append(
+                    (cycle, "unknown", None))
+                self.checked["poison marks left open"] += 1
+
+    def stored_poisoned(self, fields, index, cycle):
+        """A codeword of a line's stored place is poisoned at a cycle.
+
+        The burst writer poisons the uncorrectable codewords of a line and
+        marks the line, and a recompaction moves a marked line with its
+        codewords as they are.
+        """
+        code, burst, gran = self.line_place(fields, index)
+        if burst not in self.dram:
+            return False
+        data, user = self.dram_at(burst, cycle)
+        statuses = mcc_ecc.decode_burst(data, user)[1]
+        return any(status == mcc_ecc.POISONED
+                   for status in statuses[gran:gran + mcc_line.granules(code)])
 
     def decide_marks(self, epoch, cycle, burst, poisoned, resp):
         """Marks of one poisoned write from the placements between the flushes around it.
@@ -1372,6 +1443,13 @@ class Model:
         state = self.mark_history(epoch, line, start)[0]
         return state if state in ("set", "clear") else None
 
+    def may_be_marked(self, epoch, line, start, stop):
+        """The line's mark may be set at some cycle from start to stop."""
+        if self.mark_history(epoch, line, start)[0] != "clear":
+            return True
+        return any(start < when <= stop and kind in ("set", "unknown", "failed")
+                   for when, kind, _ in self.mark_events.get((id(epoch), line), []))
+
     def mark_since(self, epoch, line, cycle):
         return self.mark_history(epoch, line, cycle)[1]
 
@@ -1405,10 +1483,46 @@ class Model:
         own = ((1 << mcc_line.granules(code)) - 1) << gran
         return (code, burst, gran, marked, 0), {marked, 0xFF & ~own}
 
+    def resolve_marks(self, epoch, line, flush, stored):
+        """Decide open marks of poisoned writes from the mark stored at the next flush.
+
+        When the line was clear before the open marks and no host write of it
+        but a refused partial one ran since, a poisoned write is the only
+        event that can set the mark. A clear stored mark then shows that none
+        of the open marks set it, and a set one that the only one did.
+        Returns True when the events were decided.
+        """
+        events = self.mark_events[(id(epoch), line)]
+        before = [index for index, event in enumerate(events)
+                  if event[0] < flush and event[1] in ("set", "clear")]
+        if before and events[before[-1]][1] != "clear":
+            return False
+        start = events[before[-1]][0] if before else epoch.done
+        open_marks = [event for index, event in enumerate(events)
+                      if event[0] < flush and (not before or index > before[-1])]
+        poisoned = [event for event in open_marks if event[1] == "unknown" and event[2] is None]
+        refused = {event[2] for event in open_marks if event[1] == "failed"}
+        if not poisoned or any(event not in poisoned and event[1] != "failed"
+                               for event in open_marks):
+            return False
+        if any(entry[4] not in refused for entry in self.line_writes_between(line, start, flush)):
+            return False
+        # one poisoned write may give the line more than one open mark
+        if stored and len({event[0] for event in poisoned}) != 1:
+            return False
+        for event in poisoned:
+            events.remove(event)
+        if stored:
+            events.append((poisoned[0][0], "set", None))
+        events.sort(key=lambda event: event[0])
+        self.checked["open poison marks decided at the next flush"] += len(poisoned)
+        return True
+
     def check_marks_at_flushes(self):
         """A flush stores exactly the marks that the events left set."""
         if not self.poisoned_writes:
             return
+        poisoned_bursts = {burst for _, burst, _, _ in self.poisoned_writes}
         for epoch in self.epochs:
             flushes = [flush for flush in self.flushes
                        if epoch.done <= flush and (epoch.end is None or flush < epoch.end)]
@@ -1428,6 +1542,18 @@ class Model:
                         continue
                     state, since = self.mark_history(epoch, line, flush)
                     stored = (fields[4] >> (line & 31)) & 1
+                    if state == "unknown" and self.resolve_marks(epoch, line, flush, stored):
+                        state, since = self.mark_history(epoch, line, flush)
+                    # A quiet line's mark and its stored codewords agree at the
+                    # flush: the writer marks every line it writes poisoned, and
+                    # a line that moves is written with its own contents
+                    if (stored or self.line_place(fields, line & 31)[1] in poisoned_bursts) \
+                            and stored != self.stored_poisoned(fields, line & 31, flush):
+                        self.error(f"flush at {flush}: line {line << 6:010x} is stored "
+                                   f"{'marked' if stored else 'unmarked'}, but "
+                                   f"{'none' if stored else 'some'} of its codewords "
+                                   f"are poisoned")
+                    self.checked["marks compared with stored codewords at flushes"] += 1
                     if state == "set" and not stored:
                         self.error(f"flush at {flush}: line {line << 6:010x} marked poisoned at "
                                    f"{since} is stored without its mark")
@@ -1506,40 +1632,6 @@ class Model:
         masks = self.ignore_masks(burst, cycle, own_lines=False)
         return max(masks) if len(masks) == 1 else min(masks)
 
-    def hole_masks(self, burst, cycle):
-        """Hole masks a read of the burst may carry: granules outside the live
-        lines at the flushes around it, none for a burst of no segment."""
-        epoch = self.epoch_at(cycle)
-        if epoch is None:
-            return {0}
-        masks = set()
-        before = [flush for flush in self.flushes if epoch.done <= flush <= cycle]
-        after = [flush for flush in self.flushes
-                 if flush > cycle and (epoch.end is None or flush < epoch.end)]
-        for checkpoint in before[-1:] + after[:1]:
-            if (burst >> 3) not in self.stored_table(epoch, checkpoint)[1]:
-                masks.add(0)
-                continue
-            live = 0
-            for span in self.line_spans(epoch, checkpoint).get(burst, []):
-                live |= span
-            masks.add(0xFF & ~live)
-        return masks or {0}
-
-    def hole_mask(self, burst, cycle):
-        """The granules that are holes at every flush around the read."""
-        mask = 0xFF
-        for hole in self.hole_masks(burst, cycle):
-            mask &= hole
-        return mask
-
-    @staticmethod
-    def codeword_syndromes(data, user, codeword):
-        if codeword is None:
-            return None
-        s0, s1 = mcc_ecc.syndromes(mcc_ecc.codeword_symbols(data, user, codeword))
-        return (s0 << 8) | s1
-
     @staticmethod
     def first_syndromes(data, user, statuses, ignore, wanted):
         """{S0, S1} of the lowest codeword outside ignore whose status is wanted."""
@@ -1563,7 +1655,7 @@ class Model:
         user ^= flip_user
         place = (burst & 1) * 20 + ((burst >> 13) & 1) * 10
         erased = self.failed_device(place, cycle)
-        statuses = mcc_ecc.decode_burst(data, user, erased, ignore, hole)[1]
+        corrected, statuses = mcc_ecc.decode_burst(data, user, erased, ignore, hole)
         outside = [status for cw, status in enumerate(statuses) if not (ignore >> cw) & 1]
         if mcc_ecc.UNCORRECTABLE in outside:
             # the lowest codeword reported uncorrectable, or the lowest whose own
@@ -1575,11 +1667,87 @@ class Model:
                          self.first_syndromes(data, user, own, ignore,
                                               (mcc_ecc.UNCORRECTABLE, mcc_ecc.CORRECTED))}
             return (KIND_UNCORR, burst << 6, 0, frozenset(syndromes - {None}))
-        device, first = mcc_ecc.burst_correction(data, user, erased, ignore, hole)
-        if device is not None:
-            syndrome = self.codeword_syndromes(data, user, first)
+        if mcc_ecc.CORRECTED in outside:
+            device = erased
+            if device is None:
+                device = self.corrected_device(data, user, corrected, statuses, ignore)
+            syndrome = self.first_syndromes(data, user, statuses, ignore, (mcc_ecc.CORRECTED,))
             return (KIND_CORRECTED, burst << 6, place + device, frozenset({syndrome}))
         return None
+
+    @staticmethod
+    def corrected_device(data, user, corrected, statuses, ignore):
+        """Device on which a normal-mode burst was corrected."""
+        for codeword, status in enumerate(statuses):
+            if (ignore >> codeword) & 1 or status != mcc_ecc.CORRECTED:
+                continue
+            before = mcc_ecc.codeword_symbols(data, user, codeword)
+            s0 = mcc_ecc.syndromes(before)[0]
+            for device in range(mcc_ecc.DEVICES):
+                fixed = list(before)
+                fixed[device] ^= s0
+                if mcc_ecc.syndromes(fixed) == (0, 0):
+                    return device
+        return None
+
+    def hole_masks(self, burst, cycle):
+        """Hole masks a read of the burst may carry: granules outside live lines.
+
+        The live lines are taken from the layouts stored at the flushes around
+        the read. A burst of no segment's chunk has no holes.
+        """
+        epoch = self.epoch_at(cycle)
+        if epoch is None:
+            return {0}
+        before = [flush for flush in self.flushes if epoch.done <= flush <= cycle]
+        after = [flush for flush in self.flushes
+                 if flush > cycle and (epoch.end is None or flush < epoch.end)]
+        masks = set()
+        for checkpoint in before[-1:] + after[:1]:
+            if (burst >> 3) not in self.stored_table(epoch, checkpoint)[1]:
+                masks.add(0)
+                continue
+            live = 0
+            for span in self.line_spans(epoch, checkpoint).get(burst, []):
+                live |= span
+            masks.add(0xFF & ~live)
+        return masks or {0}
+
+    def group_masks(self, burst, cycle):
+        """Ignore masks of a write group's read of the burst at a cycle.
+
+        The group's read holds in its ignore mask every granule that it
+        writes, the marked lines and every granule outside the live lines
+        (Interface 4.9). Line reads may come between a group's read and its
+        write, so any read may be the group's, and the next write of the
+        burst is then the group's. The granules it checks are those of live
+        lines, not marked, that it writes back with their stored contents.
+        """
+        history = self.dram.get(burst, [])
+        later = [entry for entry in history if entry[0] > cycle and entry[1] == OKAY]
+        if not later:
+            return set()
+        epoch = self.epoch_at(cycle)
+        if epoch is None:
+            return set()
+        old, _ = self.dram_at(burst, cycle)
+        new = later[0][2]
+        before = [flush for flush in self.flushes if epoch.done <= flush <= cycle]
+        after = [flush for flush in self.flushes
+                 if flush > cycle and (epoch.end is None or flush < epoch.end)]
+        masks = set()
+        for checkpoint in before[-1:] + after[:1]:
+            live = 0
+            for span in self.line_spans(epoch, checkpoint).get(burst, []):
+                live |= span
+            live &= ~self.poison_map(epoch, checkpoint).get(burst, 0)
+            kept = 0
+            for gran in range(8):
+                shift = 64 * gran
+                if (live >> gran) & 1 and (old >> shift) & ALL_BYTES == (new >> shift) & ALL_BYTES:
+                    kept |= 1 << gran
+            masks.add(0xFF & ~kept)
+        return masks
 
     def codec_events(self):
         """Every downstream response that may owe a record: (cycle, options, required)."""
@@ -1591,6 +1759,9 @@ class Model:
                 options = {self.codec_record(burst, cycle, resp, flip_data, flip_user, mask, hole)
                            for mask in self.ignore_masks(burst, cycle)
                            for hole in self.hole_masks(burst, cycle)}
+                # a write group's read decodes with the group's mask
+                options |= {self.codec_record(burst, cycle, resp, flip_data, flip_user, mask)
+                            for mask in self.group_masks(burst, cycle)}
                 required = None not in options and len({option[0] for option in options}) == 1
                 events.append((cycle, options - {None}, required))
         for burst, history in self.dram.items():
@@ -1690,8 +1861,10 @@ class Model:
                 if host:
                     self.error(f"{text}: codec record with a host address")
                 match = None
+                # the log takes records while a drain pops, so a record may
+                # come from a response after the drain started
                 for index, (when, options, _) in enumerate(codec):
-                    if when > start or codec_used[index]:
+                    if when > cycle or codec_used[index]:
                         continue
                     if any(option[:3] == (kind, dram, device) and syndrome in option[3]
                            for option in options):
@@ -1988,7 +2161,11 @@ class Model:
             return
         stored = mcc_line.extract(corrected.to_bytes(64, "little"), gran, code)
         self.checked["image lines"] += 1
-        if expected.known == ALL_BYTES:
+        if expected.alts and same_bytes(stored, expected):
+            best = mcc_line.encode_line(stored)[0]
+            if code != best:
+                self.error(f"{where}: stored as code {code}, expected code {best}")
+        elif expected.known == ALL_BYTES:
             if stored != expected.data:
                 self.error(f"{where}: stored data differs from the last write ({expected.source})")
             best = mcc_line.encode_line(expected.data)[0]

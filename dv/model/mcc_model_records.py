@@ -79,6 +79,40 @@ def corrected_case(record):
     return lines + [line.format(syndrome=syndrome) for line in record]
 
 
+def drain_case(drain, pop):
+    """A read corrected on device 4 at cycle 240 and its record popped by a drain."""
+    error = 0x21
+    flip_data, flip_user = mcc_ecc.symbol_error(0, 0, 2, 4, error)
+    syndrome = (error << 8) | mcc_ecc.gf_mul(error, mcc_ecc.locator(4))
+    return header() + [
+        f"DR 240 {BURST:08x} 0 {hex_line(flip_data)} {flip_user:032x}",
+        f"R 0 0 245 0 {LINE_DATA[::-1].hex()}",
+        f"LOGDRAIN {drain}",
+        f"ELOG {pop} 00040001 0000000000 {BURST << 6:010x} {syndrome:08x} 0",
+    ]
+
+
+def dealloc_case(returned):
+    """A write of line 0 accepted before a deallocate of segment 0 and completed after it.
+
+    The line then reads as written or zero (Interface 6.3), and a later read
+    returns the given bytes.
+    """
+    written = bytes(range(101, 165))
+    returned = written if returned is None else returned
+    lines = header()[:-1] + [
+        "AW 5 300 05 0000000000 0 6 1",
+        f"W 5 0 301 ffffffffffffffff {written[::-1].hex()}",
+        "DEALLOCRANGE 340 0 1",
+        "DEALLOC 350",
+        "B 5 400 0",
+        "DEALLOCDONE 420",
+        "AR 6 500 06 0000000000 0 6 1",
+        f"R 6 0 560 0 {returned[::-1].hex()}",
+    ]
+    return lines, written
+
+
 def uncorrectable_case(record):
     """A read whose granule 0 has the same symbol error on devices 1 and 6."""
     flip_data, flip_user = mcc_ecc.symbol_error(0, 0, 0, 1, 0x03)
@@ -142,6 +176,13 @@ def main():
         ("codec record with a wrong syndrome", uncorrectable_case(
             [f"ELOG 401 00000002 0000000000 {dram:010x} 00000011 0",
              f"ELOG 402 00000102 0000000000 {dram:010x} 00000000 0"]), 2),
+        # the log takes records while a drain pops them
+        ("record of a read that came while its drain ran", drain_case(230, 260), 0),
+        ("record popped before its read", drain_case(200, 235), 1),
+        # a write that meets a deallocate of its line leaves it written or zero
+        ("line written before a deallocate reads as written", dealloc_case(None)[0], 0),
+        ("line written before a deallocate reads as zero", dealloc_case(bytes(64))[0], 0),
+        ("line written before a deallocate reads as neither", dealloc_case(LINE_DATA)[0], 1),
         ("record dropped with the LOG_OVERFLOW interrupt read", corrected_case(
             [f"LR 390 {mcc_model.REG_IRQ_STATUS:03x} {mcc_model.IRQ_LOG_OVERFLOW:08x} 0"]), 0),
         ("one done interrupt per command", corrected_case(
