@@ -795,7 +795,9 @@ A corrected burst adds one DEV_CORR count to the device corrected and logs one
 CORRECTED record that names it, also when only holes carry errors. A burst with
 an uncorrectable codeword outside the ignore mask logs one UNCORRECTABLE
 record. The syndrome field of either record holds S0 and S1 of the lowest
-codeword outside the ignore mask that is neither clean nor poisoned.
+codeword outside the ignore mask whose syndromes are neither those of a clean
+codeword (S0 = S1 = 0) nor those of a poisoned one (S0 = 0, S1 = 0xEE). A hole
+corrected on device j has such syndromes, though it is returned as poisoned.
 
 The hole rule has two costs. A hole left by a line that was uncorrectable and
 never marked (an earlier two-device fault that no read-modify-write saw) is
