@@ -6,7 +6,9 @@
 
 Expected values come from a decoder model built on galois field arithmetic.
 Every codeword is also encoded and decoded by reedsolo, and a sample by the
-galois Reed-Solomon decoder, and the script stops on any disagreement.
+galois Reed-Solomon decoder, and the script stops on any disagreement. The
+poisoned-codeword reading of the hole codewords is decoded the same way, with
+the poison taken off the check symbols.
 """
 
 import argparse
@@ -26,8 +28,12 @@ SEED = 20261220
 TWO_DEVICE_COUNT = 100_000
 POOL = 16
 
-# Fault mix per device of a two-device fault (percent)
-MIX = (("whole-device", 40), ("single-DQ", 30), ("single-beat", 30))
+# Fault mix per device of a two-device fault (percent), as in the Test Plan
+MIX = (("whole-device", 50), ("single-DQ", 25), ("single-beat", 25))
+
+# Burst classes of the two-device files
+CLASSES = ("no holes", "one live granule beside clean holes",
+           "one live granule beside poisoned holes", "mixed")
 
 # ============================================================================
 # Code
@@ -128,6 +134,81 @@ def decode(words, ignore, erase_dev):
     }
 
 
+def device_sets(s0, s1, hole):
+    """Devices that each codeword is consistent with, (N, 8, 10) bool.
+
+    A codeword with errors names the device of a plain single-symbol error; a
+    hole codeword also names the device of one error on a poisoned codeword.
+    Clean and poisoned codewords are consistent with every device.
+    """
+    scaled = MUL[s0[..., None], LOC]
+    nonzero = (s0 != 0)[..., None]
+    plain = (scaled == s1[..., None]) & nonzero
+    reading = (scaled == (s1 ^ POISON_S1)[..., None]) & nonzero & hole[..., None]
+    every = ((s0 == 0) & ((s1 == 0) | (s1 == POISON_S1)))[..., None]
+    return plain | reading | every, plain, reading
+
+
+def decode_holes(words, ignore, erase_dev, hole):
+    """Burst decoder model with the set-based device check of normal mode.
+
+    Rows in erasure mode and rows without holes keep the results of decode(),
+    and the set rule must give exactly those results on the rows without holes.
+    The rule fixes the burst outcome and the live granules only, so hole
+    codewords get a result here that the testbench does not check.
+    """
+    base = decode(words, ignore, erase_dev)
+    count = words.shape[0]
+    s0, s1 = base["s0"], base["s1"]
+    clean = base["clean"]
+    poison = (s0 == 0) & (s1 == POISON_S1)
+    sets, plain, reading = device_sets(s0, s1, hole)
+
+    checked = ~ignore
+    common = np.where(checked[..., None], sets, True).all(axis=1)
+    errors = checked & ~(clean | poison)
+    consistent = errors & sets.any(-1)
+    mismatch = ~common.any(-1) & consistent.any(-1)
+    corrected = ~mismatch & common.any(-1) & errors.any(-1)
+    live_errors = errors & ~hole
+    live_device = (plain & live_errors[..., None]).any(axis=1).argmax(-1)
+    device = np.where(corrected, np.where(live_errors.any(-1), live_device, common.argmax(-1)), 0)
+
+    flagged = np.where(mismatch[:, None], ~poison,
+                       np.where(common.any(-1)[:, None], False, errors))
+    uncorr = np.where(ignore, ~(clean | poison), flagged)
+    apply = corrected[:, None] & errors
+    device_hot = np.arange(DEVICES)[None, :] == device[:, None]
+    fixed = words ^ np.where(apply[..., None] & device_hot[:, None, :], s0[..., None], 0)
+
+    reported = (uncorr & checked & ~clean) | apply
+    first = reported.argmax(-1)
+    pick = np.arange(count)
+    syndrome = np.where(reported.any(-1), (s0[pick, first] << 8) | s1[pick, first], 0)
+
+    rule = {"poison": poison, "fixed": fixed, "uncorr": uncorr, "corrected": corrected,
+            "device": device, "syndrome": syndrome}
+    plain_rows = erase_dev < 0
+    bare = plain_rows & ~hole.any(-1)
+    for name in ("poison", "uncorr", "corrected", "device"):
+        if not np.array_equal(rule[name][bare], base[name][bare]):
+            raise Mismatch(f"set rule without holes differs from the plain rule in {name}")
+    data_symbols = (slice(None), slice(None), slice(0, DATA_DEVICES))
+    if not np.array_equal(fixed[bare][data_symbols], base["fixed"][bare][data_symbols]):
+        raise Mismatch("set rule without holes corrects other data than the plain rule")
+
+    use = plain_rows & hole.any(-1)
+    result = dict(base)
+    for name, value in rule.items():
+        shaped = use.reshape((count,) + (1,) * (value.ndim - 1))
+        result[name] = np.where(shaped, value, base[name])
+    result["sets"] = sets
+    result["plain"] = plain
+    result["reading"] = reading
+    result["common"] = np.where(use[:, None], common, False)
+    return result
+
+
 def reedsolo_correction(task):
     """Correction reedsolo applies to each codeword, or None where it fails."""
     out = []
@@ -178,12 +259,7 @@ def cross_check(words, erase_dev, result, galois_sample):
     _, first, inverse = np.unique(key, return_index=True, return_inverse=True)
     tasks = [(received[index].tolist(), int(erase_flat[index]),
               (int(s0_r[index]), int(s1_r[index]))) for index in first]
-    chunk = 2048
-    chunks = [tasks[n:n + chunk] for n in range(0, len(tasks), chunk)]
-    with multiprocessing.get_context("fork").Pool() as pool:
-        decoded = [row for part in pool.imap(reedsolo_correction, chunks) for row in part]
-    by_reedsolo = np.array([row if row is not None else [-1] * DEVICES for row in decoded],
-                           dtype=np.int64)
+    by_reedsolo = decode_in_pool(tasks)
     differ = np.flatnonzero((by_reedsolo[inverse] != model).any(-1))
     if differ.size:
         index = differ[0]
@@ -197,6 +273,65 @@ def cross_check(words, erase_dev, result, galois_sample):
         decoded = np.array(decoded, dtype=np.int64)
         if not (np.all(counts == 1) and np.array_equal(decoded, expected[sample])):
             raise Mismatch("galois decodes a single-error codeword differently")
+    return int(sample.size), len(first)
+
+
+def decode_in_pool(tasks):
+    chunk = 2048
+    chunks = [tasks[n:n + chunk] for n in range(0, len(tasks), chunk)]
+    with multiprocessing.get_context("fork").Pool() as pool:
+        decoded = [row for part in pool.imap(reedsolo_correction, chunks) for row in part]
+    return np.array([row if row is not None else [-1] * DEVICES for row in decoded],
+                    dtype=np.int64)
+
+
+def cross_check_readings(words, result, hole, erase_dev, galois_sample):
+    """Decode the poisoned-codeword reading of every hole codeword.
+
+    The poison is taken off both check symbols and the codeword is decoded by
+    reedsolo (each distinct syndrome pair once) and, for a sample, by galois.
+    A single correction of value S0 on device j must come out exactly where the
+    model puts device j in the codeword's set by its poisoned reading.
+    """
+    select = (erase_dev < 0)[:, None] & hole & (result["s0"] != 0)
+    flat = words[select]
+    if flat.shape[0] == 0:
+        return 0, 0
+    unpoison = np.zeros(DEVICES, dtype=np.int64)
+    unpoison[DATA_DEVICES:] = POISON_E
+    received = flat ^ unpoison
+    s0_r, s1_r = syndromes(received)
+    if not (np.array_equal(s0_r, result["s0"][select])
+            and np.array_equal(s1_r, result["s1"][select] ^ POISON_S1)):
+        raise Mismatch("poison does not move S1 by P on a hole codeword")
+    by_galois = np.array(GF(received) @ SYNDROME_MATRIX, dtype=np.int64)
+    if not (np.array_equal(by_galois[:, 0], s0_r) and np.array_equal(by_galois[:, 1], s1_r)):
+        raise Mismatch("syndromes of the poisoned readings differ between the model and galois")
+
+    reading = result["reading"][select]
+    found = reading.any(-1)
+    expected = np.where(reading, s0_r[:, None], 0)
+    model = np.where(found[:, None], expected, -1)
+
+    key = s0_r * 256 + s1_r
+    _, first, inverse = np.unique(key, return_index=True, return_inverse=True)
+    tasks = [(received[index].tolist(), -1, (int(s0_r[index]), int(s1_r[index])))
+             for index in first]
+    by_reedsolo = decode_in_pool(tasks)
+    differ = np.flatnonzero((by_reedsolo[inverse] != model).any(-1))
+    if differ.size:
+        index = differ[0]
+        raise Mismatch(f"hole codeword {flat[index].tolist()} without poison: reedsolo "
+                       f"correction {by_reedsolo[inverse[index]].tolist()}, "
+                       f"model {model[index].tolist()}")
+
+    sample = np.flatnonzero(found)[:galois_sample]
+    if sample.size:
+        decoded, counts = RS_GALOIS.decode(GF(received[sample]), errors=True, output="codeword")
+        decoded = np.array(decoded, dtype=np.int64)
+        if not (np.all(counts == 1)
+                and np.array_equal(decoded, received[sample] ^ expected[sample])):
+            raise Mismatch("galois decodes a poisoned reading differently")
     return int(sample.size), len(first)
 
 
@@ -257,7 +392,8 @@ KIND_CODES = {"whole-device": 0, "single-DQ": 1, "single-beat": 2}
 
 # Groups in the functional file
 G_CLEAN, G_SINGLE, G_SYMBOL, G_POISON, G_POISON_FAULT, G_POISON_BARE, G_IGNORE, \
-    G_TWO, G_ERASE, G_SWITCH = range(1, 11)
+    G_TWO, G_ERASE, G_SWITCH, G_HOLE, G_HOLE_POISON, G_AMBIGUOUS, G_HOLE_TWO, \
+    G_ERASE_HOLE = range(1, 16)
 
 
 class Vectors:
@@ -269,8 +405,8 @@ class Vectors:
         data = self.rng.integers(0, 256, (count, DATA_DEVICES))
         return encode(data, poison)
 
-    def add(self, group, clean_words, errors, ignore, erase_dev, subch, rank):
-        self.rows.append((group, clean_words, errors, ignore, erase_dev, subch, rank))
+    def add(self, group, clean_words, errors, ignore, erase_dev, subch, rank, hole=0):
+        self.rows.append((group, clean_words, errors, ignore, erase_dev, subch, rank, hole))
 
 
 def build_functional(rng):
@@ -376,17 +512,124 @@ def build_functional(rng):
     vec.add(G_SWITCH, switch, switch_errors, 0, -1, 0, 0)
     vec.add(G_SWITCH, switch, switch_errors, 0, 2, 0, 0)
     vec.add(G_SWITCH, burst(), device_errors(2, pattern(rng, "whole-device")), 0, -1, 0, 0)
+
+    build_holes(vec, rng, burst, device_errors, place)
     return vec.rows
+
+
+def mimic(device_plain, device_poison):
+    """Error that reads as device_plain on a clean codeword and as device_poison
+    on a poisoned one: e (L[plain] + L[poison]) = P."""
+    return int(GF(POISON_S1) / (GF(int(LOC[device_plain])) + GF(int(LOC[device_poison]))))
+
+
+def bits_of(mask):
+    return [j for j in range(CODEWORDS) if (mask >> j) & 1]
+
+
+def build_holes(vec, rng, burst, device_errors, place):
+    """Vectors of the set-based device check: holes, poisoned holes, ambiguous
+    codewords, two-device faults on sparse bursts and erasure mode with holes."""
+    kinds = ("whole-device", "single-DQ", "single-beat")
+
+    def sparse_mask(ones_low=1, ones_high=CODEWORDS - 1):
+        while True:
+            mask = int(rng.integers(1, 256))
+            if ones_low <= bin(mask).count("1") <= ones_high:
+                return mask
+
+    def one_live():
+        return 0xFF ^ (1 << int(rng.integers(0, CODEWORDS)))
+
+    def random_subset(mask):
+        subset = mask & int(rng.integers(1, 256))
+        return subset if subset else mask
+
+    # Clean holes, a single-device fault on every device
+    for device in range(DEVICES):
+        for number, kind in enumerate(kinds * 2):
+            hole = one_live() if number % 3 == 0 else sparse_mask()
+            vec.add(G_HOLE, burst(), device_errors(device, pattern(rng, kind)), 0, -1, *place(),
+                    hole=hole)
+
+    # Poisoned holes, a single-device fault on every device, data and ECC; a
+    # marked live line stays in the ignore mask in every third vector
+    for device in range(DEVICES):
+        for number, kind in enumerate(kinds * 3):
+            hole = one_live() if number < 3 else sparse_mask()
+            poisoned = hole if number % 2 == 0 else random_subset(hole)
+            ignore = 0
+            live = 0xFF ^ hole
+            if number % 3 == 2 and bin(live).count("1") > 1:
+                ignore = 1 << bits_of(live)[int(rng.integers(0, bin(live).count("1")))]
+                poisoned |= ignore
+            vec.add(G_HOLE_POISON, burst(poisoned), device_errors(device, pattern(rng, kind)),
+                    ignore, -1, *place(), hole=hole)
+
+    # Poisoned holes without a fault
+    none = np.zeros((CODEWORDS, DEVICES), dtype=np.int64)
+    for _ in range(10):
+        hole = sparse_mask()
+        vec.add(G_HOLE_POISON, burst(random_subset(hole)), none, 0, -1, *place(), hole=hole)
+
+    # Ambiguous hole codewords: one error that names device k plainly and
+    # device j as a poisoned codeword's error, so the set is {k, j}
+    for plain in range(DEVICES):
+        for other in range(DEVICES):
+            if plain == other:
+                continue
+            value = mimic(plain, other)
+            pair = plain * DEVICES + other
+            hole = sparse_mask(2, CODEWORDS - 1)
+            holes = bits_of(hole)
+            hits = holes[:1 + pair % min(3, len(holes))]
+            live = bits_of(0xFF ^ hole)
+            # Clean holes read with the error on device k, poisoned ones on j
+            poisoned_holes = pair % 2 == 1
+            errors = none.copy()
+            for j in hits:
+                errors[j, other if poisoned_holes else plain] = value
+            poisoned = sum(1 << j for j in hits) if poisoned_holes else 0
+            vec.add(G_AMBIGUOUS, burst(poisoned), errors, 0, -1, *place(), hole=hole)
+
+            # The same with a live codeword that names k, j or a third device
+            third = next(d for d in range(DEVICES) if d not in (plain, other))
+            named = (plain, other, third)[pair % 3]
+            errors = errors.copy()
+            errors[live[int(rng.integers(0, len(live)))], named] = int(rng.integers(1, 256))
+            vec.add(G_AMBIGUOUS, burst(poisoned), errors, 0, -1, *place(), hole=hole)
+
+    # Two-device faults on sparse bursts, checked in full
+    for number in range(200):
+        first, second = rng.choice(DEVICES, 2, replace=False)
+        hole = one_live() if number % 2 == 0 else sparse_mask()
+        poisoned = (hole if number % 4 == 1 else random_subset(hole)) if number % 4 else 0
+        errors = device_errors(int(first), pattern(rng, pick_kind(rng)))
+        errors[:, int(second)] = pattern(rng, pick_kind(rng))
+        vec.add(G_HOLE_TWO, burst(poisoned), errors, 0, -1, *place(), hole=hole)
+
+    # Erasure mode is unchanged by the hole mask
+    for failed in range(DEVICES):
+        subch, rank = (failed % 4) >> 1, failed % 2
+        for number in range(4):
+            hole = sparse_mask()
+            poisoned = random_subset(hole) if number % 2 else 0
+            errors = none.copy()
+            errors[:, failed] = pattern(rng, kinds[number % 3])
+            if number == 3:
+                other = (failed + 1 + int(rng.integers(0, DEVICES - 1))) % DEVICES
+                errors[:, other] = pattern(rng, "single-beat")
+            vec.add(G_ERASE_HOLE, burst(poisoned), errors, 0, failed, subch, rank, hole=hole)
 
 
 FIELDS = (
     ("group", 8), ("erase", 4), ("failed", 4), ("subch", 4), ("rank", 4), ("ignore", 8),
-    ("data", 512), ("user", 128), ("exp_data", 512), ("exp_uncorr", 8), ("exp_poisoned", 8),
+    ("hole", 8), ("data", 512), ("user", 128), ("exp_data", 512), ("exp_uncorr", 8), ("exp_poisoned", 8),
     ("exp_corrected", 4), ("exp_device", 4), ("exp_syndrome", 16), ("exp_long", 4),
 )
 
 TWO_FIELDS = (
-    ("pool", 8), ("device_a", 4), ("device_b", 4), ("kind_a", 4), ("kind_b", 4),
+    ("pool", 8), ("class", 4), ("hole", 8), ("poisoned", 8), ("ignore", 8), ("device_a", 4), ("device_b", 4), ("kind_a", 4), ("kind_b", 4),
     ("errors_a", 64), ("errors_b", 64), ("exp_uncorr", 8), ("exp_poisoned", 8),
     ("exp_corrected", 4), ("exp_device", 4), ("exp_miscorrected", 4),
 )
@@ -412,19 +655,22 @@ def mask_bits(flags):
 def functional_lines(rows, galois_sample):
     words = np.stack([clean ^ errors for _, clean, errors, *_ in rows])
     ignore = np.array([[(row[3] >> j) & 1 for j in range(CODEWORDS)] for row in rows], dtype=bool)
+    hole = np.array([[(row[7] >> j) & 1 for j in range(CODEWORDS)] for row in rows], dtype=bool)
     erase_dev = np.array([row[4] for row in rows], dtype=np.int64)
-    result = decode(words, ignore, erase_dev)
+    result = decode_holes(words, ignore, erase_dev, hole)
     sampled, _ = cross_check(words, erase_dev, result, galois_sample)
+    readings, _ = cross_check_readings(words, result, hole, erase_dev, galois_sample)
+    check_single_device(rows, words, result, hole, ignore)
 
     lines = []
     encode_lines = []
-    for n, (group, clean, _, ign, failed, subch, rank) in enumerate(rows):
+    for n, (group, clean, _, ign, failed, subch, rank, holes) in enumerate(rows):
         data, user = to_burst(words[n])
         clean_data, clean_user = to_burst(clean)
         poison_mask = mask_bits(syndromes(clean)[1] == POISON_S1)
         lines.append(pack(FIELDS, {
             "group": group, "erase": int(failed >= 0), "failed": max(failed, 0),
-            "subch": subch, "rank": rank, "ignore": ign, "data": data, "user": user,
+            "subch": subch, "rank": rank, "ignore": ign, "hole": holes, "data": data, "user": user,
             "exp_data": data_bits(result["fixed"][n]),
             "exp_uncorr": mask_bits(result["uncorr"][n]),
             "exp_poisoned": mask_bits(result["poison"][n]),
@@ -433,40 +679,85 @@ def functional_lines(rows, galois_sample):
         }))
         encode_lines.append(pack(ENCODE_FIELDS, {"data": clean_data, "poison": poison_mask,
                                                   "user": clean_user}))
-    return lines, encode_lines, result, sampled
+    stats = {"sampled": sampled, "readings": readings,
+             "ambiguous": int((result["common"].sum(-1) > 1).sum()),
+             "both readings": int((result["plain"].any(-1) & result["reading"].any(-1)
+                                   & (erase_dev < 0)[:, None]).sum())}
+    return lines, encode_lines, result, stats
 
 
-def two_device_lines(rng, pool_words, count):
+def check_single_device(rows, words, result, hole, ignore):
+    """Every single-device fault beside clean or poisoned holes is corrected:
+    no live granule is flagged and every live granule keeps its data."""
+    for n, row in enumerate(rows):
+        if row[0] not in (G_HOLE, G_HOLE_POISON):
+            continue
+        live = ~hole[n] & ~ignore[n]
+        clean = row[1]
+        same = (result["fixed"][n][:, :DATA_DEVICES] == clean[:, :DATA_DEVICES]).all(-1)
+        if result["uncorr"][n][live].any() or not same[live].all():
+            raise Mismatch(f"single-device fault beside holes not corrected in vector {n}")
+
+
+def two_device_lines(rng, pool_words, count, klass):
+    """Two-device faults on pool bursts of one class of holes and poison."""
     device_a = np.zeros(count, dtype=np.int64)
     device_b = np.zeros(count, dtype=np.int64)
+    hole_masks = np.zeros(count, dtype=np.int64)
+    poison_masks = np.zeros(count, dtype=np.int64)
+    ignore_masks = np.zeros(count, dtype=np.int64)
     kind_a = []
     kind_b = []
     errors = np.zeros((count, CODEWORDS, DEVICES), dtype=np.int64)
     pool = rng.integers(0, POOL, count)
     for n in range(count):
+        if klass in (1, 2):
+            hole_masks[n] = 0xFF ^ (1 << int(rng.integers(0, CODEWORDS)))
+            poison_masks[n] = hole_masks[n] if klass == 2 else 0
+        elif klass == 3:
+            hole_masks[n] = int(rng.integers(1, 255))
+            poison_masks[n] = hole_masks[n] & int(rng.integers(0, 256))
+            # A live line marked poisoned now and then, never the last live one
+            live = [j for j in range(CODEWORDS) if not (hole_masks[n] >> j) & 1]
+            for j in live[1:]:
+                if rng.integers(0, 8) == 0:
+                    ignore_masks[n] |= 1 << j
+            poison_masks[n] |= ignore_masks[n]
         first, second = rng.choice(DEVICES, 2, replace=False)
         device_a[n], device_b[n] = first, second
         kind_a.append(pick_kind(rng))
         kind_b.append(pick_kind(rng))
         errors[n, :, first] = pattern(rng, kind_a[-1])
         errors[n, :, second] = pattern(rng, kind_b[-1])
-    clean = pool_words[pool]
-    words = clean ^ errors
-    ignore = np.zeros((count, CODEWORDS), dtype=bool)
-    erase_dev = np.full(count, -1, dtype=np.int64)
-    result = decode(words, ignore, erase_dev)
-    _, distinct = cross_check(words, erase_dev, result, 0)
 
+    def unpack(masks):
+        return ((masks[:, None] >> np.arange(CODEWORDS)[None, :]) & 1).astype(bool)
+
+    hole = unpack(hole_masks)
+    ignore = unpack(ignore_masks)
+    poisoned = unpack(poison_masks)
+    clean = pool_words[pool].copy()
+    clean[..., DATA_DEVICES:] ^= np.where(poisoned[..., None], POISON_E, 0)
+    words = clean ^ errors
+    erase_dev = np.full(count, -1, dtype=np.int64)
+    result = decode_holes(words, ignore, erase_dev, hole)
+    _, distinct = cross_check(words, erase_dev, result, 0)
+    _, readings = cross_check_readings(words, result, hole, erase_dev, 0)
+
+    # Only live granules outside the ignore mask are used
+    used = ~hole & ~ignore
     flagged = result["uncorr"] | result["poison"]
     wrong = (result["fixed"][..., :DATA_DEVICES] != clean[..., :DATA_DEVICES]).any(-1)
-    miscorrected = (wrong & ~flagged).any(-1)
+    miscorrected = (wrong & ~flagged & used).any(-1)
+    uncorrectable = (result["uncorr"] & used).any(-1)
 
     lines = []
     for n in range(count):
         symbols_a = errors[n, :, device_a[n]]
         symbols_b = errors[n, :, device_b[n]]
         lines.append(pack(TWO_FIELDS, {
-            "pool": pool[n], "device_a": device_a[n], "device_b": device_b[n],
+            "pool": pool[n], "class": klass, "hole": hole_masks[n], "poisoned": poison_masks[n],
+            "ignore": ignore_masks[n], "device_a": device_a[n], "device_b": device_b[n],
             "kind_a": KIND_CODES[kind_a[n]], "kind_b": KIND_CODES[kind_b[n]],
             "errors_a": sum(int(v) << (8 * j) for j, v in enumerate(symbols_a)),
             "errors_b": sum(int(v) << (8 * j) for j, v in enumerate(symbols_b)),
@@ -476,11 +767,12 @@ def two_device_lines(rng, pool_words, count):
             "exp_miscorrected": int(miscorrected[n]),
         }))
     stats = {
-        "uncorrectable": int(result["uncorr"].any(-1).sum()),
-        "poisoned only": int((~result["uncorr"].any(-1) & result["poison"].any(-1)).sum()),
+        "uncorrectable": int(uncorrectable.sum()),
         "miscorrected": int(miscorrected.sum()),
         "distinct": distinct,
+        "readings": readings,
     }
+    stats["unflagged"] = count - stats["uncorrectable"] - stats["miscorrected"]
     return lines, stats
 
 
@@ -501,19 +793,27 @@ def render(lines, fields, note):
 def build(two_device_count):
     rng = np.random.default_rng(SEED)
     rows = build_functional(rng)
-    lines, encode_lines, _, sampled = functional_lines(rows, galois_sample=120)
+    lines, encode_lines, _, functional = functional_lines(rows, galois_sample=120)
     pool_words = np.stack([rows[n][1] for n in range(POOL)])
-    two_lines, stats = two_device_lines(np.random.default_rng(SEED + 1), pool_words,
-                                        two_device_count)
+    two = {}
+    stats = []
+    for klass in range(len(CLASSES)):
+        two[klass], class_stats = two_device_lines(np.random.default_rng(SEED + 1 + klass),
+                                                   pool_words, two_device_count, klass)
+        stats.append(class_stats)
     files = {
         "ck_vectors.hex": render(lines, FIELDS, f"{len(lines)} decoder vectors; "
                                  f"the first {POOL} are the two-device pool"),
         "ck_encode.hex": render(encode_lines, ENCODE_FIELDS, f"{len(encode_lines)} encoder vectors"),
-        "ck_two_device.hex": render(two_lines, TWO_FIELDS,
-                                    f"{two_device_count} two-device faults on pool bursts, "
-                                    "rank set 0, normal mode"),
+        "ck_two_device.hex": render(two[0], TWO_FIELDS,
+                                    f"{two_device_count} two-device faults on pool bursts "
+                                    "without holes, rank set 0, normal mode"),
+        "ck_two_device_holes.hex": render(two[1] + two[2] + two[3], TWO_FIELDS,
+                                          f"{two_device_count} two-device faults on pool bursts "
+                                          "of each class 1 to 3 with holes, rank set 0, "
+                                          "normal mode"),
     }
-    return files, stats, len(lines), sampled
+    return files, stats, len(lines), functional
 
 
 def main():
@@ -525,7 +825,7 @@ def main():
     options = parser.parse_args()
 
     try:
-        files, stats, count, sampled = build(options.two_device)
+        files, stats, count, functional = build(options.two_device)
     except Mismatch as error:
         print(f"libraries disagree: {error}")
         print("TEST FAILED")
@@ -533,12 +833,27 @@ def main():
 
     mix = ", ".join(f"{share}% {name}" for name, share in MIX)
     total = options.two_device
-    detected = total - stats["miscorrected"]
-    print(f"galois and reedsolo agree on {count} decoder vectors, {sampled} also decoded by galois")
-    print(f"two-device faults: {total}, per device {mix}, "
-          f"{stats['distinct']} distinct syndromes decoded by reedsolo")
-    print(f"model: {stats['uncorrectable']} uncorrectable, {stats['poisoned only']} poisoned only, "
-          f"{stats['miscorrected']} miscorrected, detected {100.0 * detected / total:.3f}%")
+    print(f"galois and reedsolo agree on {count} decoder vectors, {functional['sampled']} also "
+          f"decoded by galois, {functional['readings']} poisoned readings of hole codewords "
+          f"also decoded by galois")
+    print(f"set rule: {functional['both readings']} hole codewords with a plain and a poisoned "
+          f"reading, {functional['ambiguous']} bursts whose intersection holds two devices or more")
+    print(f"two-device faults per class: {total}, per device {mix}")
+    low = False
+    for klass, name in enumerate(CLASSES):
+        class_stats = stats[klass]
+        detected = total - class_stats["miscorrected"]
+        rate = 100.0 * detected / total
+        low |= rate < 99.0
+        print(f"model, class {klass} ({name}): {class_stats['uncorrectable']} uncorrectable, "
+              f"{class_stats['unflagged']} poisoned only or with the live data intact, "
+              f"{class_stats['miscorrected']} miscorrected, detected {rate:.3f}%; "
+              f"{class_stats['distinct']} distinct syndromes and {class_stats['readings']} "
+              f"poisoned readings decoded by reedsolo")
+    if low:
+        print("the model detects fewer than 99% of the two-device faults of a class")
+        print("TEST FAILED")
+        return 1
 
     if options.check:
         stale = [name for name, text in files.items()

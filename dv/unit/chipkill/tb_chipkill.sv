@@ -7,8 +7,10 @@ module tb_chipkill;
   import mcc_pkg::*;
 
   localparam int META_W = 16;
-  localparam int MAX_VECTORS = 2048;
-  localparam int MAX_TWO = 100000;
+  localparam int MAX_VECTORS = 4096;
+  localparam int TWO_PER_CLASS = 100000;
+  localparam int CLASSES = 4;
+  localparam int MAX_TWO = 3 * TWO_PER_CLASS;
   localparam int POOL = 16;
   localparam int WATCHDOG = 400000;
 
@@ -23,6 +25,7 @@ module tb_chipkill;
     logic [3:0]           subch;
     logic [3:0]           rank;
     logic [7:0]           ignore;
+    logic [7:0]           hole;
     logic [DS_DATA_W-1:0] data;
     logic [DS_USER_W-1:0] user;
     logic [DS_DATA_W-1:0] exp_data;
@@ -36,6 +39,10 @@ module tb_chipkill;
 
   typedef struct packed {
     logic [7:0]  pool;
+    logic [3:0]  burst_class;
+    logic [7:0]  hole;
+    logic [7:0]  poisoned;
+    logic [7:0]  ignore;
     logic [3:0]  device_a;
     logic [3:0]  device_b;
     logic [3:0]  kind_a;
@@ -57,6 +64,8 @@ module tb_chipkill;
 
   localparam int GROUP_ERASE = 9;
   localparam int GROUP_SWITCH = 10;
+  localparam int GROUP_ERASE_HOLE = 15;
+  localparam logic [7:0] POISON_E = 8'h5A;
 
   logic [$bits(vector_t)-1:0]       vector_mem    [MAX_VECTORS];
   logic [   $bits(two_t)-1:0]       two_mem       [    MAX_TWO];
@@ -76,15 +85,18 @@ module tb_chipkill;
   logic                             in_subch;
   logic                             in_rank;
   logic [      CODEWORDS-1:0]       in_ignore;
+  logic [      CODEWORDS-1:0]       in_hole;
   logic                             s1_subch;
   logic                             s1_rank;
   logic [      CODEWORDS-1:0]       s1_ignore;
+  logic [      CODEWORDS-1:0]       s1_hole;
 
   // The decoder takes these with the burst in stage 1
   always @(posedge clk) begin
     s1_subch  <= in_subch;
     s1_rank   <= in_rank;
     s1_ignore <= in_ignore;
+    s1_hole   <= in_hole;
   end
   logic [         META_W-1:0]       in_meta;
   logic                             out_valid;
@@ -116,6 +128,7 @@ module tb_chipkill;
       .i_s1_subch     (s1_subch),
       .i_s1_rank      (s1_rank),
       .i_s1_ignore    (s1_ignore),
+      .i_s1_hole      (s1_hole),
       .i_meta         (in_meta),
       .o_valid        (out_valid),
       .o_data         (out_data),
@@ -154,6 +167,10 @@ module tb_chipkill;
     logic [15:0]          syndrome;
     logic                 check_data;
     logic                 check_syndrome;
+    logic [7:0]           check_mask;
+    logic [7:0]           used;
+    int                   burst_class;
+    int                   group;
     longint               out_edge;
     logic [DS_DATA_W-1:0] original;
     int                   two_index;
@@ -172,10 +189,11 @@ module tb_chipkill;
   int             ev_seen;
   logic    [15:0] meta_next;
 
-  // Two-device tallies
-  int             two_uncorr;
-  int             two_poison_only;
-  int             two_miscorrected;
+  // Two-device tallies per burst class
+  int             two_sent         [CLASSES];
+  int             two_uncorr       [CLASSES];
+  int             two_intact       [CLASSES];
+  int             two_miscorrected [CLASSES];
 
   // Next accepted burst
   expect_t        staged;
@@ -253,11 +271,14 @@ module tb_chipkill;
       fail($sformatf(
            "meta %0d left at edge %0d, expected edge %0d", out_meta, edge_count, item.out_edge));
     end
-    if (out_uncorr !== item.uncorr || out_poisoned !== item.poisoned
+    // Only live granules are checked where the burst has holes
+    if ((out_uncorr & item.check_mask) !== (item.uncorr & item.check_mask)
+        || (out_poisoned & item.check_mask) !== (item.poisoned & item.check_mask)
         || out_corrected !== item.corrected || out_device !== item.device) begin
       fail($sformatf(
-           "meta %0d: uncorr %h poisoned %h corrected %b device %0d, expected %h %h %b %0d",
+           "meta %0d group %0d: uncorr %h poisoned %h corrected %b device %0d, expected %h %h %b %0d on granules %h",
            out_meta,
+           item.group,
            out_uncorr,
            out_poisoned,
            out_corrected,
@@ -265,33 +286,41 @@ module tb_chipkill;
            item.uncorr,
            item.poisoned,
            item.corrected,
-           item.device
+           item.device,
+           item.check_mask
            ));
     end
     if (item.check_syndrome && out_syndrome !== item.syndrome) begin
       fail($sformatf("meta %0d: syndrome %h expected %h", out_meta, out_syndrome, item.syndrome));
     end
-    if (item.check_data && out_data !== item.data) begin
-      fail($sformatf("meta %0d: data mismatch", out_meta));
+    if (item.check_data) begin
+      for (int j = 0; j < CODEWORDS; j++) begin
+        if (item.check_mask[j] && out_data[64*j+:64] !== item.data[64*j+:64]) begin
+          fail($sformatf("meta %0d group %0d: data mismatch in granule %0d", out_meta, item.group,
+                         j));
+        end
+      end
     end
     if (item.two_index >= 0) begin
       two_tally(item);
     end
   endfunction
 
+  // Only live granules outside the ignore mask reach a requester
   function automatic void two_tally(input expect_t item);
     logic [7:0] wrong;
     logic       miscorrected;
     for (int j = 0; j < CODEWORDS; j++) begin
       wrong[j] = out_data[64*j+:64] !== item.original[64*j+:64];
     end
-    miscorrected = (wrong & ~(out_uncorr | out_poisoned)) != '0;
+    miscorrected = (wrong & ~(out_uncorr | out_poisoned) & item.used) != '0;
+    two_sent[item.burst_class]++;
     if (miscorrected) begin
-      two_miscorrected++;
-    end else if (out_uncorr != '0) begin
-      two_uncorr++;
+      two_miscorrected[item.burst_class]++;
+    end else if ((out_uncorr & item.used) != '0) begin
+      two_uncorr[item.burst_class]++;
     end else begin
-      two_poison_only++;
+      two_intact[item.burst_class]++;
     end
     if (miscorrected !== item.model_miscorrected) begin
       fail($sformatf(
@@ -313,6 +342,7 @@ module tb_chipkill;
     in_data   = 'x;
     in_user   = 'x;
     in_ignore = 'x;
+    in_hole   = 'x;
     in_subch  = 1'bx;
     in_rank   = 1'bx;
   endtask
@@ -336,7 +366,7 @@ module tb_chipkill;
   // Drive one burst for the next edge
   task automatic send(input logic [DS_DATA_W-1:0] data, input logic [DS_USER_W-1:0] user,
                       input logic subch, input logic rank, input logic [7:0] ignore,
-                      input expect_t item, input bit is_long);
+                      input logic [7:0] hole, input expect_t item, input bit is_long);
     @(negedge clk);
     in_valid    = 1'b1;
     in_data     = data;
@@ -344,6 +374,7 @@ module tb_chipkill;
     in_subch    = subch;
     in_rank     = rank;
     in_ignore   = ignore;
+    in_hole     = hole;
     in_meta     = meta_next;
     staged      = item;
     staged_long = is_long;
@@ -360,17 +391,27 @@ module tb_chipkill;
     item.device             = vector.exp_device;
     item.syndrome           = vector.exp_syndrome;
     item.check_data         = 1'b1;
-    item.check_syndrome     = 1'b1;
     item.out_edge           = 0;
     item.original           = '0;
     item.two_index          = -1;
     item.model_miscorrected = 1'b0;
+    item.used               = '1;
+    item.burst_class        = 0;
+    item.group              = int'(vector.group);
+    // The set rule fixes the outcome and the live granules, not the holes
+    if (vector.erase[0] || vector.hole == '0) begin
+      item.check_mask     = '1;
+      item.check_syndrome = 1'b1;
+    end else begin
+      item.check_mask     = ~vector.hole;
+      item.check_syndrome = 1'b0;
+    end
     return item;
   endfunction
 
   task automatic send_vector(input vector_t vector);
-    send(vector.data, vector.user, vector.subch[0], vector.rank[0], vector.ignore, expect_of(vector
-         ), vector.exp_long[0]);
+    send(vector.data, vector.user, vector.subch[0], vector.rank[0], vector.ignore, vector.hole,
+         expect_of(vector), vector.exp_long[0]);
   endtask
 
   // A zero burst with one symbol error on a device, corrected to zero
@@ -390,8 +431,10 @@ module tb_chipkill;
     item.device         = 4'(device);
     item.check_data     = 1'b1;
     item.check_syndrome = 1'b0;
+    item.check_mask     = '1;
+    item.used           = '1;
     item.two_index      = -1;
-    send(data, user, subch, rank, '0, item, 1'b1);
+    send(data, user, subch, rank, '0, '0, item, 1'b1);
   endtask
 
   task automatic reset_dut();
@@ -427,7 +470,7 @@ module tb_chipkill;
   int vector_count;
   int two_count;
 
-  task automatic load_vectors(input string dir, input bit two_device);
+  task automatic load_vectors(input string dir, input bit two_device, input bit holes);
     foreach (vector_mem[i]) vector_mem[i] = '0;
     $readmemh({dir, "/ck_vectors.hex"}, vector_mem);
     $readmemh({dir, "/ck_encode.hex"}, encode_mem);
@@ -443,12 +486,12 @@ module tb_chipkill;
     end
     if (two_device) begin
       foreach (two_mem[i]) two_mem[i] = '0;
-      $readmemh({dir, "/ck_two_device.hex"}, two_mem);
+      $readmemh({dir, holes ? "/ck_two_device_holes.hex" : "/ck_two_device.hex"}, two_mem);
       two_count = 0;
       while (two_count < MAX_TWO && two_mem[two_count] != '0) begin
         two_count++;
       end
-      if (two_count != MAX_TWO) begin
+      if (two_count != (holes ? 3 : 1) * TWO_PER_CLASS) begin
         fail($sformatf("only %0d two-device faults read", two_count));
         $fatal(1, "TEST FAILED");
       end
@@ -529,7 +572,8 @@ module tb_chipkill;
       vector_t vector;
       int      set;
       vector = vector_t'(vector_mem[i]);
-      if (!vector.erase[0] || vector.group != GROUP_ERASE) begin
+      if (!vector.erase[0] || (vector.group != GROUP_ERASE && vector.group != GROUP_ERASE_HOLE))
+      begin
         continue;
       end
       set = int'(vector.subch[0]) * 2 + int'(vector.rank[0]);
@@ -651,6 +695,15 @@ module tb_chipkill;
       base = vector_t'(vector_mem[fault.pool]);
       data = base.data;
       user = base.user;
+      // Poisoned codewords: POISON_E in both check symbols
+      for (int j = 0; j < CODEWORDS; j++) begin
+        if (fault.poisoned[j]) begin
+          for (int e = 0; e < 2; e++) begin
+            user[8*(2*j)+4*e+:4]   ^= POISON_E[3:0];
+            user[8*(2*j+1)+4*e+:4] ^= POISON_E[7:4];
+          end
+        end
+      end
       devices[0] = 8'(fault.device_a);
       devices[1] = 8'(fault.device_b);
       symbols[0] = fault.errors_a;
@@ -675,10 +728,13 @@ module tb_chipkill;
       item.device             = fault.exp_device;
       item.check_data         = 1'b0;
       item.check_syndrome     = 1'b0;
+      item.check_mask         = ~fault.hole;
+      item.used               = ~fault.hole & ~fault.ignore;
+      item.burst_class        = int'(fault.burst_class);
       item.original           = base.data;
       item.two_index          = i;
       item.model_miscorrected = fault.exp_miscorrected[0];
-      send(data, user, 1'b0, 1'b0, '0, item, 1'b1);
+      send(data, user, 1'b0, 1'b0, fault.ignore, fault.hole, item, 1'b1);
     end
     drain();
   endtask
@@ -689,6 +745,13 @@ module tb_chipkill;
 
   string dir;
   bit    two_device;
+  bit    holes;
+  string class_names[CLASSES] = '{
+      "no holes",
+      "one live granule beside clean holes",
+      "one live granule beside poisoned holes",
+      "mixed"
+  };
 
   initial begin
     edge_count       = 0;
@@ -698,9 +761,12 @@ module tb_chipkill;
     latency_clean    = 0;
     latency_long     = 0;
     latency_delayed  = 0;
-    two_uncorr       = 0;
-    two_poison_only  = 0;
-    two_miscorrected = 0;
+    foreach (two_sent[c]) begin
+      two_sent[c]         = 0;
+      two_uncorr[c]       = 0;
+      two_intact[c]       = 0;
+      two_miscorrected[c] = 0;
+    end
     staged_long      = 1'b0;
     rst_n            = 1'b0;
     corr_limit       = '0;
@@ -710,17 +776,22 @@ module tb_chipkill;
       dir = "dv/tests/cases";
     end
     two_device = $test$plusargs("two_device");
-    load_vectors(dir, two_device);
+    holes = $test$plusargs("holes");
+    load_vectors(dir, two_device, holes);
 
     if (two_device) begin
       phase_two_device();
-      $display(
-          "FIGURE two-device faults: %0d, reported uncorrectable %0d, poisoned only %0d, miscorrected %0d",
-          two_count, two_uncorr, two_poison_only, two_miscorrected);
-      $display("FIGURE two-device detection rate: %0.3f%%",
-               100.0 * real'(two_count - two_miscorrected) / real'(two_count));
-      if (real'(two_count - two_miscorrected) < 0.99 * real'(two_count)) begin
-        fail("two-device detection below 99%");
+      for (int c = holes ? 1 : 0; c < (holes ? CLASSES : 1); c++) begin
+        $display(
+            "FIGURE two-device faults, class %0d (%s): %0d, reported uncorrectable %0d, poisoned only or live data intact %0d, miscorrected %0d",
+            c, class_names[c], two_sent[c], two_uncorr[c], two_intact[c], two_miscorrected[c]);
+        $display("FIGURE two-device detection rate, class %0d (%s): %0.3f%%", c, class_names[c],
+                 100.0 * real'(two_sent[c] - two_miscorrected[c]) / real'(two_sent[c]));
+        if (two_sent[c] != TWO_PER_CLASS) begin
+          fail($sformatf("class %0d: %0d two-device faults decoded", c, two_sent[c]));
+        end else if (real'(two_sent[c] - two_miscorrected[c]) < 0.99 * real'(two_sent[c])) begin
+          fail($sformatf("class %0d: two-device detection below 99%%", c));
+        end
       end
     end else begin
       phase_encode();
