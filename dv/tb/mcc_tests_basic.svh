@@ -83,6 +83,7 @@
         if (!found) run_race_test(name, found);
         if (!found) run_scrubrc_test(name, found);
         if (!found) run_soak_test(name, found);
+        if (!found) run_hole_test(name, found);
 `endif
         if (!found) fail($sformatf("no test named %s", name));
       end

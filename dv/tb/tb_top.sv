@@ -485,6 +485,7 @@ module tb_top;
   `include "mcc_tests_race.svh"
   `include "mcc_tests_scrubrc.svh"
   `include "mcc_tests_soak.svh"
+  `include "mcc_tests_hole.svh"
 `endif
 `endif
 
