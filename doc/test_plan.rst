@@ -1488,6 +1488,100 @@ eight runs. The causes are the following.
   31,184 in burst, device and syndromes and is still reported. The cause was
   not found.
 
+2.15 Device check of bursts with holes
+--------------------------------------
+
+A read gives the decoder the hole mask of its burst (the granules outside live
+lines) with its ignore mask, and in normal mode the device check works on sets
+of devices. A live codeword with errors fits the device of a plain
+single-symbol error, and a hole codeword with errors also fits the device j
+for which (S1 + P) / S0 = α^(9-j), a poisoned codeword with one device's
+error. Clean and poisoned codewords fit every device. The check intersects the
+sets of the codewords outside the ignore mask. The burst is corrected on the
+device that the live codewords name, or on the lowest device of the
+intersection when only holes carry errors. An empty intersection fails the
+check when a codeword outside the ignore mask has errors and a non-empty set,
+and every codeword that is not poisoned is then reported uncorrectable. When
+every codeword with errors has an empty set, the clean codewords stay clean, as
+in a burst without holes. Erasure mode does not use the hole mask.
+
+The codec unit test (rows chipkill, chipkill_vlt and chipkill_two_device_holes)
+checks the rule with the vector groups in the following table. Its generator
+decodes every codeword with reedsolo and a sample with galois, and decodes
+the poisoned reading of every hole codeword the same way once the poison has
+been taken off both check symbols. It also checks that the set rule gives the
+results of the plain rule on every burst without holes. On a burst with holes
+in normal mode the testbench checks the flags and data of the live granules,
+the corrected flag and the device, and leaves the hole granules and the
+syndrome summary unchecked, because the rule fixes neither.
+
+===================  ====================================================================================
+Group                Vectors
+===================  ====================================================================================
+Clean holes          Random hole masks, 60 single-device faults, every device and pattern, the clean
+                     holes left by zeroed lines
+Poisoned holes       90 single-device faults on every device (data and both ECC devices) and pattern
+                     beside poisoned holes, a third with a marked live line in the ignore mask, and 10
+                     bursts of poisoned holes without a fault. The generator checks that every live
+                     granule is corrected
+Ambiguous            Every ordered pair of devices k and j with the error P / (α^(9-k) + α^(9-j)) in one
+                     to three hole codewords, clean ones on device k and poisoned ones on device j, so
+                     each codeword fits both and the intersection holds two devices; each pair again
+                     with a live codeword naming k, j or a third device (180 vectors)
+Sparse two-device    200 two-device faults on bursts with one live granule or a random hole mask, with
+                     clean, poisoned or mixed holes, checked in full
+Erasure with holes   40 bursts in erasure mode with hole masks and poisoned holes, every failed device
+===================  ====================================================================================
+
+The two-device figures of the codec are measured on 100,000 fixed-seed faults
+in each burst class of the following table, in the mix of section 3. A fault
+counts as detected unless a live granule outside the ignore mask returns wrong
+data without an uncorrectable or poisoned flag. The figures are those of the
+generator's model, which the testbench matches fault by fault.
+
+=======================================  ===========================================  =============  ========
+Class                                    Burst                                        Uncorrectable  Detected
+=======================================  ===========================================  =============  ========
+0, no holes (chipkill_two_device)        Eight live granules                          99,966         99.967 %
+1, one live granule beside clean holes   Seven clean holes                            99,115         99.995 %
+2, one live granule beside poisoned      Seven poisoned holes                         99,150         99.997 %
+holes
+3, mixed                                 Random hole mask, each hole poisoned with    97,122         99.981 %
+                                         probability 1/2, a live line now and then
+                                         marked poisoned and ignored
+=======================================  ===========================================  =============  ========
+
+The faults that are neither detected as uncorrectable nor miscorrected are
+those that leave the used live granules intact (errors in holes or ignored
+granules only) or read as poisoned.
+
+Findings 17 and 18 of the design review are also covered by the top-level
+tests in the following table, each run in the full build and in the build
+without the three optional units (rows verif_hole_poison_rate,
+verif_hole_poison_rate_minimal, verif_hole_two_device and
+verif_hole_two_device_minimal).
+
+================  =====================================================================================
+Test              Stimulus and checks
+================  =====================================================================================
+hole_poison_rate  Finding 17. Lines 0 to 3 (codes 1, 2, 2 and 3) fill burst 0 of 40 segments. Two-device
+                  errors in granules 0, 3 and 4 and partial writes of line 1, issued back to back, write
+                  lines 0 and 2 poisoned. Then line 0 of every segment is zeroed and line 2 rewritten raw,
+                  so it moves to the tail, all 80 writes back to back. The image must show the poison
+                  marks set and then cleared, line 2 moved, and the poisoned codewords still in the old
+                  bursts. Each old burst then gets a permanent single-device fault, devices 0 to 9 in turn
+                  and whole-device, single-DQ and single-beat patterns, and all 160 lines are read back
+                  to back. Every read must answer OKAY with the test's shadow data, at least one burst
+                  must be corrected, and no watchdog may fire
+hole_two_device   Finding 18. Burst 0 of 16 segments holds line 0 in granule 0 beside holes in granules
+                  1 to 7, clean in 8 segments (lines 1 to 3 zeroed) and poisoned in the others (lines 1
+                  to 3 written poisoned beside a partial write of line 0, then zeroed). 48 trials each
+                  put two whole-device faults on one burst and read line 0. The faults are drawn so that
+                  the rule's intersection is empty, and in half of the trials so that the live codeword
+                  alone fits a plain single-symbol error, which a check without the holes would
+                  miscorrect. Every read must answer SLVERR
+================  =====================================================================================
+
 3 Fault Mix
 ===========
 
@@ -1500,6 +1594,8 @@ single-DQ pattern sets random bits of one of the four lanes over the 16 beats,
 not all clear. A single-beat pattern is one random non-zero nibble in one
 random beat. Each fault is transient and hits exactly one read of one raw line,
 and four faults on four different lines are read together.
+The codec unit test draws its two-device faults with the same
+proportions, 100,000 in each burst class of section 2.15.
 The top-level test runs 2,000 faults on seed 1 by default (``+faults=N``) and
 the reference model predicts the outcome of each read exactly, so the rate it
 prints is the rate of the RTL. The 100,000-fault count of the requirement is
