@@ -264,8 +264,38 @@
     $display("hole_poison_rate: %0d of %0d reads OKAY with their data, %0d corrected bursts",
              okay, reads.size(), corrected_reads);
     if (corrected_reads == 0) fail("no burst was corrected");
-    u_dram.clear_faults();
+
+    // A whole-device fault always reaches the live codewords
+    for (int segment = 0; segment < HOLE_RATE_SEGMENTS; segment++) begin
+      if ((segment / 10) % 3 != 0) continue;
+      read_reg(REG_DEV_CORR + 12'(4 * global_device(bursts[segment], segment % 10)), value);
+      if (value == 0)
+        fail($sformatf("segment %0d: no correction counted on device %0d", segment,
+                       segment % 10));
+    end
+
+    // Scrub walks the faulty bursts while every line is read again
     drain_error_log(records);
+    u_lite.wr(REG_SCRUB_INTERVAL, 4);
+    set_ctrl((1 << CTRL_ENABLE_LSB) | (1 << CTRL_SCRUB_EN_LSB));
+    for (int round = 0; round < 4; round++) begin
+      reads.delete();
+      for (int segment = 0; segment < HOLE_RATE_SEGMENTS; segment++)
+        for (int index = 0; index < 4; index++)
+          reads.push_back(read_line(8'(reads.size()), {29'(segment), 5'(index), 6'd0}));
+      wait_all();
+      foreach (reads[n]) begin
+        line = 34'(reads[n].addr >> 6);
+        if (reads[n].resp[0] != RESP_OKAY || reads[n].data[0] != shadow[line])
+          fail($sformatf("round %0d with scrub: segment %0d line %0d answered %0d with %s data",
+                         round, line[33:5], line[4:0], reads[n].resp[0],
+                         reads[n].data[0] == shadow[line] ? "its own" : "wrong"));
+      end
+      repeat (5_000) @(posedge clk);
+      drain_error_log(records);
+    end
+    set_ctrl(1 << CTRL_ENABLE_LSB);
+    u_dram.clear_faults();
   endtask
 
   // ==========================================================================
