@@ -65,7 +65,8 @@ module tb_chipkill;
   localparam int GROUP_ERASE = 9;
   localparam int GROUP_SWITCH = 10;
   localparam int GROUP_ERASE_HOLE = 15;
-  localparam logic [7:0] POISON_E = 8'h5A;
+  // Interface specification value, kept apart from the package
+  localparam logic [7:0] POISON_CONSTANT = 8'h5A;
 
   logic [$bits(vector_t)-1:0]       vector_mem    [MAX_VECTORS];
   logic [   $bits(two_t)-1:0]       two_mem       [    MAX_TWO];
@@ -695,12 +696,12 @@ module tb_chipkill;
       base = vector_t'(vector_mem[fault.pool]);
       data = base.data;
       user = base.user;
-      // Poisoned codewords: POISON_E in both check symbols
+      // Poisoned codewords: POISON_CONSTANT in both check symbols
       for (int j = 0; j < CODEWORDS; j++) begin
         if (fault.poisoned[j]) begin
           for (int e = 0; e < 2; e++) begin
-            user[8*(2*j)+4*e+:4]   ^= POISON_E[3:0];
-            user[8*(2*j+1)+4*e+:4] ^= POISON_E[7:4];
+            user[8*(2*j)+4*e+:4]   ^= POISON_CONSTANT[3:0];
+            user[8*(2*j+1)+4*e+:4] ^= POISON_CONSTANT[7:4];
           end
         end
       end
