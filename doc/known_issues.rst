@@ -414,3 +414,15 @@ others have no failing test. They are listed so that they are not lost.
        (``live_dealloc_busy``, ``dc_dealloc_lists``, ``cmd_dealloc_complete``)
        still read set-mates in segment order. They pass, but a later timing
        change could make them miss their case the same way.
+   * - Poisoned codewords of a marked line
+     - When a neighbour of a rewritten burst is uncorrectable in only some of
+       its granules, the burst writer writes those granules poisoned and keeps
+       the clean ones, and the mark sets the line's poison bit because its
+       granules meet the poisoned ones (Microarchitecture, section 4.3). The
+       reference model expects every codeword of a marked line to be stored
+       poisoned and reports such a line at the next flush as marked but
+       stored poisoned and clean. A marked line answers SLVERR without a DRAM
+       access, so no host sees the clean granule. A 2-granule line with an
+       error in its first granule only showed it. ``verif_hole_poison_rate``
+       puts errors in both granules of its 2-granule line, so it does not
+       depend on which reading is right.
