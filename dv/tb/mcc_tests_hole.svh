@@ -319,7 +319,7 @@
     bit [511:0] data;
     bit [1:0]   resp;
     bit         sharp;
-    int         first, second, draws, nonempty, records, segment;
+    int         first, second, draws, nonempty, records, segment, sharp_trials;
     int         slverr[2];
     mcc_axi_txn txns[$];
     init_block(64, 512);
@@ -350,8 +350,9 @@
       if (!hole_image_is(bursts[segment], segment < HOLE_TWO_SEGMENTS ? 8'h00 : 8'hfe,
                          "after the zero writes")) return;
 
-    slverr   = '{0, 0};
-    nonempty = 0;
+    slverr       = '{0, 0};
+    nonempty     = 0;
+    sharp_trials = 0;
     for (int trial = 0; trial < 2 * HOLE_TWO_SEGMENTS * HOLE_TWO_TRIALS; trial++) begin
       segment = trial % (2 * HOLE_TWO_SEGMENTS);
       sharp   = (trial / (2 * HOLE_TWO_SEGMENTS)) % 2 == 0;
@@ -370,6 +371,7 @@
         fail($sformatf("trial %0d: no fault drawn in %0d draws", trial, draws));
         continue;
       end
+      if ($countones(alone) == 1) sharp_trials++;
       u_dram.add_burst_fault(bursts[segment], first, 0, errors[first], 1'b1, 0);
       u_dram.add_burst_fault(bursts[segment], second, 0, errors[second], 1'b1, 0);
       line = {29'(segment), 5'd0};
@@ -386,8 +388,11 @@
       if (trial % 4 == 3) drain_error_log(records);
     end
     $display("%s", $sformatf({"hole_two_device: SLVERR on %0d of %0d reads beside clean holes",
-                              " and %0d of %0d beside poisoned holes; %0d drawn faults with a",
+                              " and %0d of %0d beside poisoned holes; %0d trials whose live",
+                              " codeword alone fits one device; %0d drawn faults with a",
                               " non-empty intersection redrawn"}, slverr[0],
                              HOLE_TWO_SEGMENTS * HOLE_TWO_TRIALS, slverr[1],
-                             HOLE_TWO_SEGMENTS * HOLE_TWO_TRIALS, nonempty));
+                             HOLE_TWO_SEGMENTS * HOLE_TWO_TRIALS, sharp_trials, nonempty));
+    if (sharp_trials < HOLE_TWO_SEGMENTS * HOLE_TWO_TRIALS)
+      fail($sformatf("only %0d trials with a live codeword that fits one device", sharp_trials));
   endtask
