@@ -154,8 +154,8 @@ def decode_holes(words, ignore, erase_dev, hole):
 
     Rows in erasure mode and rows without holes keep the results of decode(),
     and the set rule must give exactly those results on the rows without holes.
-    The rule fixes the burst outcome and the live granules only, so hole
-    codewords get a result here that the testbench does not check.
+    A hole corrected on the device of its poisoned reading is returned as
+    poisoned, with the poisoned codeword's data.
     """
     base = decode(words, ignore, erase_dev)
     count = words.shape[0]
@@ -180,6 +180,8 @@ def decode_holes(words, ignore, erase_dev, hole):
     apply = corrected[:, None] & errors
     device_hot = np.arange(DEVICES)[None, :] == device[:, None]
     fixed = words ^ np.where(apply[..., None] & device_hot[:, None, :], s0[..., None], 0)
+    as_poisoned = apply & (reading & device_hot[:, None, :]).any(-1)
+    poison = poison | as_poisoned
 
     reported = (uncorr & checked & ~clean) | apply
     first = reported.argmax(-1)
@@ -203,6 +205,7 @@ def decode_holes(words, ignore, erase_dev, hole):
         shaped = use.reshape((count,) + (1,) * (value.ndim - 1))
         result[name] = np.where(shaped, value, base[name])
     result["sets"] = sets
+    result["codeword poison"] = base["poison"]
     result["plain"] = plain
     result["reading"] = reading
     result["common"] = np.where(use[:, None], common, False)
@@ -245,7 +248,7 @@ def cross_check(words, erase_dev, result, galois_sample):
         raise Mismatch("syndromes differ between the table model and galois")
 
     # Poisoned codewords are decoded with the poison taken off the check symbols
-    poison = result["poison"].reshape(-1)
+    poison = result["codeword poison"].reshape(-1)
     good = result["fix"].reshape(-1) | poison | result["clean"].reshape(-1)
     where = result["where"].reshape(-1, DEVICES)
     unpoison = np.zeros(DEVICES, dtype=np.int64)

@@ -168,7 +168,6 @@ module tb_chipkill;
     logic [15:0]          syndrome;
     logic                 check_data;
     logic                 check_syndrome;
-    logic [7:0]           check_mask;
     logic [7:0]           used;
     int                   burst_class;
     int                   group;
@@ -272,12 +271,10 @@ module tb_chipkill;
       fail($sformatf(
            "meta %0d left at edge %0d, expected edge %0d", out_meta, edge_count, item.out_edge));
     end
-    // Only live granules are checked where the burst has holes
-    if ((out_uncorr & item.check_mask) !== (item.uncorr & item.check_mask)
-        || (out_poisoned & item.check_mask) !== (item.poisoned & item.check_mask)
+    if (out_uncorr !== item.uncorr || out_poisoned !== item.poisoned
         || out_corrected !== item.corrected || out_device !== item.device) begin
       fail($sformatf(
-           "meta %0d group %0d: uncorr %h poisoned %h corrected %b device %0d, expected %h %h %b %0d on granules %h",
+           "meta %0d group %0d: uncorr %h poisoned %h corrected %b device %0d, expected %h %h %b %0d",
            out_meta,
            item.group,
            out_uncorr,
@@ -287,8 +284,7 @@ module tb_chipkill;
            item.uncorr,
            item.poisoned,
            item.corrected,
-           item.device,
-           item.check_mask
+           item.device
            ));
     end
     if (item.check_syndrome && out_syndrome !== item.syndrome) begin
@@ -296,7 +292,7 @@ module tb_chipkill;
     end
     if (item.check_data) begin
       for (int j = 0; j < CODEWORDS; j++) begin
-        if (item.check_mask[j] && out_data[64*j+:64] !== item.data[64*j+:64]) begin
+        if (out_data[64*j+:64] !== item.data[64*j+:64]) begin
           fail($sformatf("meta %0d group %0d: data mismatch in granule %0d", out_meta, item.group,
                          j));
         end
@@ -392,6 +388,7 @@ module tb_chipkill;
     item.device             = vector.exp_device;
     item.syndrome           = vector.exp_syndrome;
     item.check_data         = 1'b1;
+    item.check_syndrome     = 1'b1;
     item.out_edge           = 0;
     item.original           = '0;
     item.two_index          = -1;
@@ -399,14 +396,6 @@ module tb_chipkill;
     item.used               = '1;
     item.burst_class        = 0;
     item.group              = int'(vector.group);
-    // The set rule fixes the outcome and the live granules, not the holes
-    if (vector.erase[0] || vector.hole == '0) begin
-      item.check_mask     = '1;
-      item.check_syndrome = 1'b1;
-    end else begin
-      item.check_mask     = ~vector.hole;
-      item.check_syndrome = 1'b0;
-    end
     return item;
   endfunction
 
@@ -432,7 +421,6 @@ module tb_chipkill;
     item.device         = 4'(device);
     item.check_data     = 1'b1;
     item.check_syndrome = 1'b0;
-    item.check_mask     = '1;
     item.used           = '1;
     item.two_index      = -1;
     send(data, user, subch, rank, '0, '0, item, 1'b1);
@@ -729,7 +717,6 @@ module tb_chipkill;
       item.device             = fault.exp_device;
       item.check_data         = 1'b0;
       item.check_syndrome     = 1'b0;
-      item.check_mask         = ~fault.hole;
       item.used               = ~fault.hole & ~fault.ignore;
       item.burst_class        = int'(fault.burst_class);
       item.original           = base.data;
