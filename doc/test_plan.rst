@@ -1499,7 +1499,8 @@ for which (S1 + P) / S0 = α^(9-j), a poisoned codeword with one device's
 error. Clean and poisoned codewords fit every device. The check intersects the
 sets of the codewords outside the ignore mask. The burst is corrected on the
 device that the live codewords name, or on the lowest device of the
-intersection when only holes carry errors. An empty intersection fails the
+intersection when only holes carry errors. A hole corrected on the device of
+its poisoned reading is returned as poisoned. An empty intersection fails the
 check when a codeword outside the ignore mask has errors and a non-empty set,
 and every codeword that is not poisoned is then reported uncorrectable. When
 every codeword with errors has an empty set, the clean codewords stay clean, as
@@ -1510,10 +1511,9 @@ checks the rule with the vector groups in the following table. Its generator
 decodes every codeword with reedsolo and a sample with galois, and decodes
 the poisoned reading of every hole codeword the same way once the poison has
 been taken off both check symbols. It also checks that the set rule gives the
-results of the plain rule on every burst without holes. On a burst with holes
-in normal mode the testbench checks the flags and data of the live granules,
-the corrected flag and the device, and leaves the hole granules and the
-syndrome summary unchecked, because the rule fixes neither.
+results of the plain rule on every burst without holes. The testbench checks
+the flags and data of every granule, the corrected flag, the device and the
+syndrome summary of every burst, holes included.
 
 ===================  ====================================================================================
 Group                Vectors
