@@ -200,6 +200,7 @@
     int         gran, code, device, kind, records;
     int         okay, corrected_reads;
     bit [31:0]  value;
+    longint unsigned start;
     mcc_axi_txn txns[$];
     mcc_axi_txn reads[$];
     init_block(64, 512);
@@ -211,6 +212,7 @@
       if (!hole_image_is(bursts[segment], 8'b0001_1001, "after the partial writes")) return;
 
     // Zero line 0 and move line 2 of every segment, back to back
+    start = cycle;
     for (int segment = 0; segment < HOLE_RATE_SEGMENTS; segment++) begin
       line = {29'(segment), 5'd0};
       shadow[line] = '0;
@@ -220,6 +222,8 @@
       txns.push_back(write_line(8'(2 * segment + 1), {line, 6'd0}, shadow[line]));
     end
     wait_all();
+    $display("hole_poison_rate: %0d zero and raw writes of poisoned lines done in %0d cycles",
+             txns.size(), cycle - start);
     foreach (txns[n])
       if (txns[n].resp[0] != RESP_OKAY)
         fail($sformatf("full write %010x of a poisoned line answered %0d", txns[n].addr,
