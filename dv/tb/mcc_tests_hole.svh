@@ -16,6 +16,7 @@
     case (name)
       "hole_poison_rate": t_hole_poison_rate();
       "hole_two_device":  t_hole_two_device();
+      "hole_unmarked":    t_hole_unmarked();
       default:            found = 1'b0;
     endcase
   endtask
@@ -399,4 +400,57 @@
                              HOLE_TWO_SEGMENTS * HOLE_TWO_TRIALS, sharp_trials, nonempty));
     if (sharp_trials < HOLE_TWO_SEGMENTS * HOLE_TWO_TRIALS)
       fail($sformatf("only %0d trials with a live codeword that fits one device", sharp_trials));
+  endtask
+
+  // ==========================================================================
+  // Hole of an uncorrectable line that was never marked
+  // ==========================================================================
+
+  // Granule 0 of burst 0 of segments 0 to 9 keeps a two-device error on every
+  // read (S0 = 0, a codeword that fits no device). Line 0 is zeroed without a
+  // read of its burst, so it is never marked and its granule becomes a hole
+  // that fits no device. A whole-device fault on device s of segment s must
+  // then still be corrected for lines 1 to 3 (requirement: every single-device
+  // fault is corrected).
+  task automatic t_hole_unmarked();
+    bit [511:0] shadow[bit [33:0]];
+    bit [30:0]  bursts[int];
+    bit [33:0]  line;
+    int         okay;
+    mcc_axi_txn txns[$];
+    mcc_axi_txn reads[$];
+    init_block(64, 512);
+    u_lite.wr(REG_CORR_LIMIT, 16'hffff);
+    hole_layout(0, 10, shadow, bursts);
+    for (int segment = 0; segment < 10; segment++) begin
+      u_dram.add_burst_fault(bursts[segment], 1, 2, symbol_pattern(0, 8'h03), 1'b1, 0);
+      u_dram.add_burst_fault(bursts[segment], 6, 2, symbol_pattern(0, 8'h03), 1'b1, 0);
+      line = {29'(segment), 5'd0};
+      shadow[line] = '0;
+      txns.push_back(write_line(8'(segment), {line, 6'd0}, '0));
+    end
+    wait_all();
+    foreach (txns[n])
+      if (txns[n].resp[0] != RESP_OKAY)
+        fail($sformatf("zero write %010x answered %0d", txns[n].addr, txns[n].resp[0]));
+    flush_block();
+    hole_check_marks(0, 10, 32'h0, "after the zero writes");
+    for (int segment = 0; segment < 10; segment++)
+      u_dram.add_burst_fault(bursts[segment], segment, 0, 0, 1'b1, 0);
+    for (int segment = 0; segment < 10; segment++)
+      for (int index = 1; index < 4; index++)
+        reads.push_back(read_line(8'(reads.size()), {29'(segment), 5'(index), 6'd0}));
+    wait_all();
+    okay = 0;
+    foreach (reads[n]) begin
+      line = 34'(reads[n].addr >> 6);
+      if (reads[n].resp[0] != RESP_OKAY || reads[n].data[0] != shadow[line])
+        fail($sformatf({"segment %0d line %0d beside an unmarked uncorrectable hole, whole-device",
+                        " fault on device %0d: answered %0d with %s data"}, line[33:5], line[4:0],
+                       line[33:5], reads[n].resp[0],
+                       reads[n].data[0] == shadow[line] ? "its own" : "wrong"));
+      else okay++;
+    end
+    $display("hole_unmarked: %0d of %0d reads OKAY with their data", okay, reads.size());
+    u_dram.clear_faults();
   endtask
