@@ -1580,6 +1580,12 @@ hole_two_device   Finding 18. Burst 0 of 16 segments holds line 0 in granule 0 b
                   the rule's intersection is empty, and in half of the trials so that the live codeword
                   alone fits a plain single-symbol error, which a check without the holes would
                   miscorrect. Every read must answer SLVERR
+hole_unmarked     The listed limit of the rule. Granule 0 of burst 0 of 10 segments keeps a two-device
+                  error on every read, and line 0 is zeroed without a read of its burst, so it is never
+                  marked and leaves a hole that fits no device. A whole-device fault on a different
+                  device of each burst must still be corrected for lines 1 to 3, as the requirement
+                  asks. The row fails and is listed in ``dv/known_issues.txt`` (row verif_hole_unmarked,
+                  full build only)
 ================  =====================================================================================
 
 3 Fault Mix
