@@ -506,6 +506,70 @@ non-zero syndrome. A clean codeword reported uncorrectable only because the
 device check failed is passed over, because its syndrome tells nothing. The
 codec keeps the 40 device counters and the failed-device flags.
 
+The device check works on sets of devices (Interface specification, section
+4.9). The locate stage (``mcc_ck_locate``) compares S1 with S0 times each of
+the ten locators, which gives the plain device k, and compares S1 XOR 0xEE with
+the same ten products, which gives the device j of a poisoned codeword with one
+device's error. Both are constant multiplies and equality compares, with no
+division, and the ten products are shared, so the second compare adds ten
+8-bit comparators per codeword and no stage. The hole mask arrives with the
+ignore mask from the arbiter's side table, one cycle after the burst, and is
+registered beside it. The check stage forms each codeword's 10-bit set (all
+ones for clean, poisoned and ignored codewords, k for a live codeword with
+errors, k or j for a hole), ANDs the eight sets, and isolates the lowest bit of
+the result. That bit selects the symbol that every codeword with errors
+corrects, so the correction mux is the one of the previous rule. Idle hit
+latency stays at 10 cycles clean and 12 corrected (``verif_perf_latency``).
+The codec alone synthesizes to 16,556 cells and 2,775 flip-flops, against
+16,002 and 2,687 without the rule, and the synthesis estimate meets the clock
+with its latest path in the device counters, as before (``make synth-unit
+UNIT=mcc_chipkill UNIT_PARAMS=META_W=12``).
+
+Each request that reads a burst carries its hole mask in ``ds_req_t``. The
+burst check of the tracker pool forms a line read's mask from the result's
+live mask (the other live lines of the burst) and the line's own granules, and
+keeps it per entry beside the ignore mask. The scrubber keeps the granules of
+the live lines of all 32 bursts from the descriptor that it read, the
+recompaction engine forms the mask from its own copy of the descriptor, and
+the burst writer keeps the mask of the one scrub rewrite in flight. Write
+groups ignore their holes and send no hole mask. The arbiter's read side table
+is 8 bits wider for it.
+
+The rule costs a little two-device detection in sparse bursts, because a hole
+with errors admits two devices. ``dv/model/mcc_ecc_sparse.py`` decodes 100,000
+two-device faults in the test plan's pattern mix (seed 5) on bursts whose live
+granules come first and whose holes are clean, with the reference model's
+decoder, once with the holes checked as live codewords and once with the hole
+rule. The results are listed in the following table. A fault that is neither
+reported nor returned wrong returns the live granules' right data.
+
+=============  ====================  ====================  ====================
+Live granules  Uncorrectable, holes  Uncorrectable, hole   Wrong data as good,
+               as live               rule                  both rules
+=============  ====================  ====================  ====================
+1              99.07 %               98.90 %               7
+2              99.20 %               99.06 %               15
+=============  ====================  ====================  ====================
+
+With poisoned holes the old rule reported most single-device faults
+uncorrectable as well, so the comparison is made with clean holes. The limit
+that stays is a hole left by an uncorrectable line that was never marked,
+which is consistent with no device and fails the check of its burst under a
+later single-device fault (Known Issues, section 5).
+
+Assertions at the end of ``mcc_chipkill`` check the rule's invariants: every
+corrected codeword holds the named device in its set, a live one names that
+device alone, only a hole is corrected as poisoned, an empty intersection
+corrects nothing and fails every checked codeword that is not poisoned, a
+correction names the lowest device of the intersection, and erasure mode
+never uses the poisoned branch. Each codeword left good is checked to be a
+codeword after the correction, or a poisoned codeword for a hole corrected on
+its poisoned branch. The one-device proof (``dv/formal``) states that a
+poisoned codeword with an error in one symbol names that symbol on the
+poisoned branch and is restored by its correction, and that the set of a
+codeword with one symbol in error always holds that symbol's device, so a
+single-device fault never empties the intersection.
+
 5 Memories
 ==========
 
