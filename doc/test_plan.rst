@@ -1536,8 +1536,8 @@ Erasure with holes   40 bursts in erasure mode with hole masks and poisoned hole
 The two-device figures of the codec are measured on 100,000 fixed-seed faults
 in each burst class of the following table, in the mix of section 3. A fault
 counts as detected unless a live granule outside the ignore mask returns wrong
-data without an uncorrectable or poisoned flag. The figures are those of the
-generator's model, which the testbench matches fault by fault.
+data without an uncorrectable or poisoned flag. The generator's model and the
+codec give the same figures, which the testbench checks fault by fault.
 
 =======================================  ===========================================  =============  ========
 Class                                    Burst                                        Uncorrectable  Detected
@@ -1571,15 +1571,18 @@ hole_poison_rate  Finding 17. Lines 0 to 3 (codes 1, 2, 2 and 3) fill burst 0 of
                   marks set and then cleared, line 2 moved, and the poisoned codewords still in the old
                   bursts. Each old burst then gets a permanent single-device fault, devices 0 to 9 in turn
                   and whole-device, single-DQ and single-beat patterns, and all 160 lines are read back
-                  to back. Every read must answer OKAY with the test's shadow data, at least one burst
-                  must be corrected, and no watchdog may fire
+                  to back. Every read must answer OKAY with the test's shadow data, every
+                  whole-device fault must be counted in DEV_CORR, and no watchdog may fire. Four more
+                  rounds of reads follow while scrub walks the faulty bursts. The 80 writes took 202
+                  cycles, and all 160 reads answered OKAY with 80 corrected bursts in both builds
 hole_two_device   Finding 18. Burst 0 of 16 segments holds line 0 in granule 0 beside holes in granules
                   1 to 7, clean in 8 segments (lines 1 to 3 zeroed) and poisoned in the others (lines 1
                   to 3 written poisoned beside a partial write of line 0, then zeroed). 48 trials each
                   put two whole-device faults on one burst and read line 0. The faults are drawn so that
                   the rule's intersection is empty, and in half of the trials so that the live codeword
                   alone fits a plain single-symbol error, which a check without the holes would
-                  miscorrect. Every read must answer SLVERR
+                  miscorrect. Every read must answer SLVERR, and at least 24 trials must have such a
+                  live codeword. All 48 reads answered SLVERR (33 such trials) in both builds
 hole_unmarked     The listed limit of the rule. Granule 0 of burst 0 of 10 segments keeps a two-device
                   error on every read, and line 0 is zeroed without a read of its burst, so it is never
                   marked and leaves a hole that fits no device. A whole-device fault on a different
