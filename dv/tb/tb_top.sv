@@ -489,6 +489,7 @@ module tb_top;
   `include "mcc_tests_scrubrc.svh"
   `include "mcc_tests_soak.svh"
   `include "mcc_tests_lend.svh"
+  `include "mcc_tests_hole.svh"
 `endif
 `endif
 
