@@ -16,6 +16,7 @@ module mcc_tp_line_check
     input logic [TRACKERS-1:0]                  i_write,
     input logic [TRACKERS-1:0]                  i_parked,
     input logic [TRACKERS-1:0]                  i_buffered,  // write with its compressed line buffered
+    input logic [TRACKERS-1:0]                  i_closing,   // completed write, response not yet sent
     input logic [TRACKERS-1:0][LINE_ADDR_W-1:0] i_line_addr,
 
     // New slot
@@ -24,7 +25,7 @@ module mcc_tp_line_check
     input logic                   i_alloc_write,
     input logic [LINE_ADDR_W-1:0] i_alloc_line,
 
-    input logic [TRACKERS-1:0] i_leave,
+    input logic [TRACKERS-1:0] i_leave,  // leaves at its completion or error
 
     // Read that took its line from a buffered write stops waiting
     input logic               i_clear,
@@ -35,23 +36,45 @@ module mcc_tp_line_check
     output logic [TRACKERS-1:0]               o_blocked,
     output logic [TRACKERS-1:0][TRACKERS-1:0] o_wait,
     output logic [TRACKERS-1:0]               o_take_ok,  // waits for buffered writes only
-    output logic [TRACKERS-1:0][HSLOT_W-1:0]  o_take_src  // newest older write of the line
+    output logic [TRACKERS-1:0][HSLOT_W-1:0]  o_take_src,  // newest older write of the line
+    output logic [TRACKERS-1:0]               o_keep       // completed write kept for its reads
 );
 
+  logic [TRACKERS-1:0] line_eq;
   logic [TRACKERS-1:0] match;
+  logic [TRACKERS-1:0] close_match;
+  logic [TRACKERS-1:0] arrive_match;
   logic [TRACKERS-1:0] tail_r;
   logic [TRACKERS-1:0] tail_nxt;
   logic [TRACKERS-1:0] src_vec;
   logic [ HSLOT_W-1:0] src_idx;
   logic [TRACKERS-1:0][HSLOT_W-1:0] src_r;
 
-  // A slot leaving in the allocation cycle no longer counts
+  // Reads that took each write as their source and have not taken its line
+  localparam int RCNT_W = HSLOT_W + 1;
+
+  logic [TRACKERS-1:0][ RCNT_W-1:0] rcnt_r;
+  logic [TRACKERS-1:0]              rcnt_inc;
+  logic [TRACKERS-1:0]              rcnt_dec;
+  logic [TRACKERS-1:0]              rd_left;
+  logic [TRACKERS-1:0]              keep_r;
+  logic [TRACKERS-1:0]              keep_set;
+  logic [TRACKERS-1:0]              chain_leave;
+  logic                             src_read;
+
+  // A slot leaving in the allocation cycle no longer counts, except for a
+  // read of a buffered write's line. A read also waits for the newest write
+  // of its line that has completed and not yet sent its response, and takes
+  // that write's line.
   for (genvar s = 0; s < TRACKERS; s++) begin : g_match
-    assign match[s] = i_in_check[s] && !i_leave[s] && (i_line_addr[s] == i_alloc_line)
-                   && (i_write[s] || i_alloc_write);
+    assign line_eq[s]     = (i_line_addr[s] == i_alloc_line);
+    assign match[s]       = i_in_check[s] && line_eq[s] && (i_write[s] || i_alloc_write)
+                         && (!i_leave[s] || (i_buffered[s] && !i_alloc_write));
+    assign close_match[s] = i_closing[s] && tail_r[s] && line_eq[s] && !i_alloc_write;
   end
 
-  assign o_conflict = (match != '0);
+  assign arrive_match = match | close_match;
+  assign o_conflict   = (arrive_match != '0);
 
   // A read that took its line has its row cleared beside any allocation
   mcc_hazard_chain #(
@@ -61,8 +84,8 @@ module mcc_tp_line_check
       .i_rst_n       (i_rst_n),
       .i_arrive      (i_alloc),
       .i_arrive_idx  (i_alloc_slot),
-      .i_arrive_match(match),
-      .i_leave       (i_leave),
+      .i_arrive_match(arrive_match),
+      .i_leave       (chain_leave),
       .i_clear       (i_clear),
       .i_clear_idx   (i_clear_slot),
       .o_blocked     (o_blocked),
@@ -74,17 +97,17 @@ module mcc_tp_line_check
   // --------------------------------------------------------------------------
 
   // Writes of one line leave the check in allocation order, so the newest
-  // write in check is the last one allocated. A read records it as the source
-  // of a take.
+  // write in check or closing is the last one allocated. A read records it
+  // as the source of a take.
   always_comb begin
     tail_nxt = tail_r;
     if (i_alloc && i_alloc_write) begin
-      tail_nxt = tail_r & ~match;
+      tail_nxt = tail_r & ~line_eq;
       tail_nxt[i_alloc_slot] = 1'b1;
     end
   end
 
-  assign src_vec = match & tail_r & i_write;
+  assign src_vec = arrive_match & tail_r & i_write;
 
   // One-hot to index
   always_comb begin
@@ -109,6 +132,42 @@ module mcc_tp_line_check
       src_r[i_alloc_slot] <= src_idx;
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Completed writes kept for their reads
+  // --------------------------------------------------------------------------
+
+  // A buffered write that completes while reads of its line wait to take its
+  // line stays in their wait rows until the last of them has taken it, so
+  // that they are not sent to the pipeline. Until its response is sent it
+  // is matched by new reads of its line only, and kept for them.
+  assign src_read = i_alloc && !i_alloc_write && (arrive_match != '0);
+
+  for (genvar s = 0; s < TRACKERS; s++) begin : g_keep
+    assign rcnt_inc[s]    = src_read && src_vec[s];
+    assign rcnt_dec[s]    = i_clear && i_clear_src == HSLOT_W'(s);
+    // Reads still to take after this cycle
+    assign rd_left[s]     = (rcnt_r[s] > RCNT_W'(rcnt_dec[s])) || rcnt_inc[s];
+    assign keep_set[s]    = (i_leave[s] && i_buffered[s] && rd_left[s])
+                         || (rcnt_inc[s] && !i_in_check[s]);
+    assign chain_leave[s] = (i_leave[s] && !keep_set[s]) || (keep_r[s] && !rd_left[s]);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        rcnt_r[s] <= '0;
+        keep_r[s] <= 1'b0;
+      end else begin
+        if (chain_leave[s] || (i_alloc && i_alloc_slot == HSLOT_W'(s))) begin
+          rcnt_r[s] <= '0;
+        end else if (rcnt_inc[s] != rcnt_dec[s]) begin
+          rcnt_r[s] <= rcnt_inc[s] ? rcnt_r[s] + 1'b1 : rcnt_r[s] - 1'b1;
+        end
+        keep_r[s] <= keep_set[s] || (keep_r[s] && rd_left[s]);
+      end
+    end
+  end
+
+  assign o_keep = keep_r;
 
   // A read waits for writes only. It may take its line once every write it
   // waits for has its compressed line buffered.
@@ -179,9 +238,25 @@ module mcc_tp_line_check
   end
   a_tail_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc && !i_alloc_write && match != '0 |-> $onehot(src_vec));
+    i_alloc && !i_alloc_write && arrive_match != '0 |-> $onehot(src_vec));
+  a_close_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_closing & i_in_check) == '0);
   a_alloc_new :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !i_in_check[i_alloc_slot]);
+  // A kept write has left the check, and its reads can take its line
+  for (genvar s = 0; s < TRACKERS; s++) begin : g_keep_chk
+    a_keep_left :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      keep_r[s] |-> !i_in_check[s] && i_write[s] && rcnt_r[s] != '0);
+    a_keep_no_alloc :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      keep_r[s] |-> !(i_alloc && i_alloc_slot == HSLOT_W'(s)));
+    a_rcnt_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rcnt_r[s] <= RCNT_W'(TRACKERS) && !(rcnt_dec[s] && rcnt_r[s] == '0));
+  end
+  c_keep :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) keep_set != '0);
 `endif
 
 endmodule

@@ -302,6 +302,9 @@ module mcc_tracker_pool
   logic [TRACKERS-1:0][TRACKERS-1:0] line_wait;
   logic [TRACKERS-1:0]               line_parked;
   logic [TRACKERS-1:0]               line_buffered;
+  logic [TRACKERS-1:0]               line_keep;
+  logic [TRACKERS-1:0]               line_wbuf;
+  logic [TRACKERS-1:0]               line_closing;
   logic [TRACKERS-1:0]               line_take_ok;
   logic [TRACKERS-1:0][ HSLOT_W-1:0] line_take_src;
   logic                              pr_take;
@@ -309,11 +312,16 @@ module mcc_tracker_pool
   logic [ HSLOT_W-1:0]               pr_take_src;
 
   // A write's compressed line is buffered from its compression on, and a
-  // partial write's once its merged line is compressed
+  // partial write's once its merged line is compressed. A completed write
+  // stays buffered while it is kept for reads that wait to take its line.
   for (genvar s = 0; s < TRACKERS; s++) begin : g_line_parked
     assign line_parked[s] = (phase[s] == PH_PARK);
-    assign line_buffered[s] = is_write[s] && wbuf_ok[s] && in_check[s]
+    assign line_wbuf[s]     = is_write[s] && wbuf_ok[s]
                            && (slot_op[s] == OP_WRITE || slot_op[s] == OP_PWRITE);
+    assign line_buffered[s] = line_wbuf[s] && (in_check[s] || line_keep[s]);
+    // Completed and OKAY, its response not yet sent
+    assign line_closing[s]  = line_wbuf[s] && (phase[s] == PH_DONE) && (slot_resp[s] == RESP_OKAY)
+                           && !(o_wdone_valid && o_wdone_slot == HSLOT_W'(s));
   end
 
   mcc_tp_line_check #(
@@ -325,6 +333,7 @@ module mcc_tracker_pool
       .i_write      (is_write),
       .i_parked     (line_parked),
       .i_buffered   (line_buffered),
+      .i_closing    (line_closing),
       .i_line_addr  (line_addr_r),
       .i_alloc      (alloc && alloc_ok_err),
       .i_alloc_slot (free_slot),
@@ -338,7 +347,8 @@ module mcc_tracker_pool
       .o_blocked    (line_blocked),
       .o_wait       (line_wait),
       .o_take_ok    (line_take_ok),
-      .o_take_src   (line_take_src)
+      .o_take_src   (line_take_src),
+      .o_keep       (line_keep)
   );
 
   // ==========================================================================
@@ -649,7 +659,7 @@ module mcc_tracker_pool
         .i_unpark       (i_unpark || (i_unpark_other && !seg_match[s])),
         .i_unpark_parked(i_unpark_seg && seg_match[s]),
         .i_burst_hold   (bt_hold[s]),
-        .i_lent         (pr_lent && pr_lent_slot == HSLOT_W'(s)),
+        .i_lent         ((pr_lent && pr_lent_slot == HSLOT_W'(s)) || line_keep[s]),
         .o_phase        (phase[s]),
         .o_write        (is_write[s]),
         .o_partial      (is_partial[s]),

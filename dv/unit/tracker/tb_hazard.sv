@@ -60,6 +60,7 @@ module tb_hazard;
       .i_write      (lc_write),
       .i_parked     ('0),
       .i_buffered   ('0),
+      .i_closing    ('0),
       .i_line_addr  (lc_line),
       .i_alloc      (lc_alloc),
       .i_alloc_slot (lc_alloc_slot),
@@ -73,7 +74,8 @@ module tb_hazard;
       .o_blocked    (lc_blocked),
       .o_wait       (lc_wait),
       .o_take_ok    (),
-      .o_take_src   ()
+      .o_take_src   (),
+      .o_keep       ()
   );
 
   // Slot records kept the way the tracker pool keeps them
