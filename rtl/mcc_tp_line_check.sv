@@ -146,8 +146,9 @@ module mcc_tp_line_check
   for (genvar s = 0; s < TRACKERS; s++) begin : g_keep
     assign rcnt_inc[s]    = src_read && src_vec[s];
     assign rcnt_dec[s]    = i_clear && i_clear_src == HSLOT_W'(s);
-    // Reads still to take after this cycle
-    assign rd_left[s]     = (rcnt_r[s] > RCNT_W'(rcnt_dec[s])) || rcnt_inc[s];
+    // Reads still to take. A take counts from the next cycle, which keeps
+    // the take's select out of the chain's leave.
+    assign rd_left[s]     = (rcnt_r[s] != '0) || rcnt_inc[s];
     assign keep_set[s]    = (i_leave[s] && i_buffered[s] && rd_left[s])
                          || (rcnt_inc[s] && !i_in_check[s]);
     assign chain_leave[s] = (i_leave[s] && !keep_set[s]) || (keep_r[s] && !rd_left[s]);
@@ -247,7 +248,7 @@ module mcc_tp_line_check
   for (genvar s = 0; s < TRACKERS; s++) begin : g_keep_chk
     a_keep_left :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      keep_r[s] |-> !i_in_check[s] && i_write[s] && rcnt_r[s] != '0);
+      keep_r[s] |-> !i_in_check[s] && i_write[s]);
     a_keep_no_alloc :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       keep_r[s] |-> !(i_alloc && i_alloc_slot == HSLOT_W'(s)));
