@@ -364,9 +364,13 @@ handshake. A burst in which the decoder corrects one device adds 2 cycles,
 giving 12 + L. A read of a zero line makes no DRAM access.
 
 A read whose newest older write of its line is buffered or parked takes that
-write's line from the write buffer with no DRAM access (section 3.3). It can
-be taken from the cycle after its line request takes a tracker slot, or from
-the cycle after that write's line is compressed if that is later. It is taken
+write's line from the write buffer with no DRAM access (section 3.3). A
+write's line counts as buffered from its compression until its B is queued
+at the host port, also once the write has completed (section 5.6). After a
+write fails, only the reads already waiting for it take its line. The read's
+line can be taken from the cycle after its line request takes a tracker
+slot, or from the cycle after that write's line is compressed if that is
+later. It is taken
 at most 14 + 15n cycles after that cycle, where n is the number of reads of
 such lines taken before it (the older ones waiting then and at most two that
 were already picked). Its line reaches the host port's read buffer at most 16
@@ -1123,8 +1127,9 @@ write, so a partial write makes two lookups. A read that takes its line from
 the write buffer (section 3.3) makes no descriptor lookup and counts in neither
 STAT_DESC_HITS nor STAT_DESC_MISSES. This is the case for a read that enters
 behind a write to its line after that write's line is compressed and before the
-write completes. A zero line completes at its descriptor update, any other line
-after its DRAM write.
+write's B is queued at the host port. A zero line completes at its descriptor
+update, any other line after its DRAM write, and its B is queued a cycle or
+more after that.
 
 DEV_CORR[n] at offset 0x200 + 4n
 counts the bursts corrected on global device n, in normal and in erasure mode,

@@ -653,6 +653,12 @@ that write's wait row and so never sees its data. The writes the read took
 from keep their order and their burst release. Assertion a_line_exclusive
 allows a taken read beside the writes of its row at the take only.
 
+A buffered write that completes while reads wait to take its line stays in
+their wait rows until they have taken it, and until its write-done is sent it
+is also matched by new reads of its line (section 6.4). Such a write has left
+the line check for every other purpose, so a later write to its line waits
+for those reads only.
+
 Slots in PH_QUEUE that the line check does not block are offered to the
 descriptor pipeline oldest first in allocation order, through the first port
 of the allocation-order matrix, whatever their operation, unless the pipeline
@@ -1078,6 +1084,37 @@ may be retried, written, released and allocated again while the read still
 waits for the decompressor, and the read returns the line it took. The
 ``tracker_pool`` unit test checks the data of every taken line and counts
 lent slots allocated again before the read's line returned (12 on seed 1).
+
+A write that completes while reads of its line still wait to take its line
+is kept for them (o_keep of mcc_tp_line_check). A zero line completes at its
+descriptor update and any other line at the B of its group, which can come
+one to three cycles after a read of the line took its slot, before that read
+is picked. Had the write's leave cleared the read's wait row, the pick would
+be dropped and the read would go through the descriptor pipeline to the zero
+return or a DRAM read, 36 to 53 cycles after its allocation against a bound
+of 31 (``verif_lend_buffered`` and ``verif_lend_parked``, seed 3). The line
+check therefore counts for each write the reads that took it as their source
+(rcnt_r), up at a read's allocation and down at its take. A buffered write
+that leaves with reads counted stays in their wait rows (keep_r), so they stay
+candidates. It stays buffered for this unit and counts as lent, so at its
+write-done it goes to PH_HOLD and is not released. It leaves the rows in the
+cycle after its count has returned to zero, so the take's select does not
+reach the chain's leave. New slots do not match a kept write, with two
+exceptions for reads of its line. A read allocated in the cycle in which a
+buffered write leaves matches it. A read allocated after that, until the
+write-done has been sent (o_wdone_valid), matches the write too when it
+completed OKAY and is still the newest write of its line (i_closing, with the
+tail flag, which a new write to the line clears). Both take the write's line
+with no descriptor lookup (Interface specification, sections 3.4 and 5.6). A
+new write of the line matches the waiting reads and not the kept write. The
+count and the keep flag add 9 flip-flops for each slot. Assertions a_keep_left
+and a_keep_no_alloc check that a kept write has left the check and is not
+allocated again, a_rcnt_bound that the count neither overflows nor is taken
+below zero, and a_close_left that a closing write is out of the check. With
+the keep, ``verif_lend_buffered`` and ``verif_lend_parked`` meet the bound on
+seeds 1 to 4. The worst read of a buffered line reaches the host port 17
+cycles after its allocation, and every read of a parked line keeps a margin
+of 14 cycles or more.
 
 The held line waits for the decompressor at most 12 cycles. Once it has
 waited 8 cycles, o_rsp_hold asks the downstream port for a pause, and
