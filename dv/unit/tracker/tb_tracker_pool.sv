@@ -247,6 +247,9 @@ module tb_tracker_pool;
     logic                   unpark_seen; // unpark while in_pipe
     logic                   parked;
     logic [AGE_W-1:0]       age;         // allocation stamp
+    int                     alloc_cyc;
+    int                     done_cyc;    // cycle its line was done, 0 before
+    int                     wdone_cyc;   // cycle of its write completion, 0 before
   } rq_t;
 
   rq_t rqs[$];
@@ -267,6 +270,9 @@ module tb_tracker_pool;
   int lent_by[int];
   int lent_reused = 0;
   int parked_takes = 0;
+  // Takes from a write whose line was done before the take, which the line
+  // check keeps for its reads
+  int kept_takes = 0;
 
   // Compact lines share a burst, four to one, and raw lines own one
   logic small_line[LINES];
@@ -933,6 +939,9 @@ module tb_tracker_pool;
     r.line_addr  = req.line_addr;
     r.state      = RQ_OPEN;
     r.line_done  = (req.err != RESP_OKAY);
+    r.alloc_cyc  = cycle;
+    r.done_cyc   = 0;
+    r.wdone_cyc  = 0;
     r.first_pipe = 1'b0;
     r.exp_resp   = req.err;
     r.exp_data   = '0;
@@ -965,16 +974,23 @@ module tb_tracker_pool;
       fail($sformatf("parked-line take for slot %0d, which holds no queued read", s));
       return;
     end
-    // The source is the newest older write of the line still in the check,
-    // with its compressed line buffered: a full-line write, or a partial
-    // write whose merged line has come back
+    // The source is the newest older write of the line, with its compressed
+    // line buffered: a full-line write, or a partial write whose merged line
+    // has come back. At the read's allocation it was still in the check, was
+    // leaving it in that cycle, or had completed OKAY and not yet sent its
+    // completion (Interface specification, section 3.4).
     src = -1;
     for (int o = 0; o < rq; o++) begin
-      if (rqs[o].line_addr == rqs[rq].line_addr && !rqs[o].line_done && rqs[o].write) begin
+      if (rqs[o].line_addr == rqs[rq].line_addr && rqs[o].write && rqs[o].err == RESP_OKAY) begin
         src = o;
       end
     end
-    if (src < 0 || owner[int'(u_dut.pr_take_src)] != src) begin
+    if (src >= 0 && rqs[src].done_cyc != 0 && rqs[src].done_cyc < rqs[rq].alloc_cyc
+        && !(rqs[src].exp_resp == RESP_OKAY
+             && (rqs[src].wdone_cyc == 0 || rqs[src].wdone_cyc > rqs[rq].alloc_cyc))) begin
+      src = -1;
+    end
+    if (src < 0 || rqs[src].slot != int'(u_dut.pr_take_src)) begin
       fail($sformatf("read on slot %0d took the line of slot %0d, which is not its newest write",
                      s, u_dut.pr_take_src));
       return;
@@ -985,6 +1001,7 @@ module tb_tracker_pool;
       return;
     end
     if (rqs[src].parked) parked_takes++;
+    if (rqs[src].done_cyc != 0) kept_takes++;
     lent_by[rq] = int'(u_dut.pr_take_src);
     code = (rqs[src].wdata == '0) ? 0 : (rqs[src].wdata[HOST_DATA_W-1:128] == '0) ? 2 : 7;
     rqs[rq].first_pipe = 1'b1;
@@ -1111,12 +1128,14 @@ module tb_tracker_pool;
         end else begin
           rqs[rq].exp_resp  = RESP_OKAY;
           rqs[rq].line_done = 1'b1;
+          rqs[rq].done_cyc  = cycle;
         end
       end
       BOP_ERROR: begin
         rqs[rq].exp_resp = RESP_SLVERR;
         if (bop_item.op != OP_READ) begin
           rqs[rq].line_done = 1'b1;
+          rqs[rq].done_cyc  = cycle;
         end
       end
       BOP_PARK: begin
@@ -1217,6 +1236,7 @@ module tb_tracker_pool;
       if (ret_resp != RESP_OKAY) begin
         rqs[rq].exp_resp  = RESP_SLVERR;
         rqs[rq].line_done = 1'b1;
+        rqs[rq].done_cyc  = cycle;
       end else begin
         rqs[rq].state = RQ_OLD_BACK;
       end
@@ -1230,6 +1250,7 @@ module tb_tracker_pool;
       end
       rqs[rq].state     = RQ_RETURNED;
       rqs[rq].line_done = 1'b1;
+      rqs[rq].done_cyc  = cycle;
       if (ret_resp != RESP_OKAY) host_errors++;
       rsent_slots.push_back(s);
       rsent_due.push_back(cycle + 1 + (($urandom % 10 == 0) ? 150 : $urandom % 20));
@@ -1339,6 +1360,7 @@ module tb_tracker_pool;
       rq = owner[int'(bw_done_slot)];
       rqs[rq].exp_resp = bw_done_resp;
       rqs[rq].line_done = 1'b1;
+      rqs[rq].done_cyc  = cycle;
     end
     if (bw_brel_valid) begin
       a = find_arrival(int'(bw_brel_slot));
@@ -1364,6 +1386,7 @@ module tb_tracker_pool;
            ));
     end
     if (wdone_resp != RESP_OKAY) host_errors++;
+    rqs[rq].wdone_cyc = cycle;
     rqs[rq].state = RQ_CLOSED;
     owner[s]      = -1;
     writes_owned--;
@@ -1507,19 +1530,19 @@ module tb_tracker_pool;
     end
     if (multi_groups == 0 || merges == 0 || parks_seen == 0 || busy_checks == 0
         || wishes_sent == 0 || wishes_covered == 0 || takes == 0 || parked_takes == 0
-        || takes == parked_takes || rsp_holds == 0 || lent_reused == 0) begin
+        || takes == parked_takes || rsp_holds == 0 || lent_reused == 0 || kept_takes == 0) begin
       fail($sformatf(
-           "coverage: %0d shared groups, %0d merges, %0d parks, %0d busy-granule checks, %0d wishes sent, %0d covered, %0d takes (%0d parked), %0d read-data pauses, %0d lent slots reused",
+           "coverage: %0d shared groups, %0d merges, %0d parks, %0d busy-granule checks, %0d wishes sent, %0d covered, %0d takes (%0d parked, %0d kept), %0d read-data pauses, %0d lent slots reused",
            multi_groups, merges, parks_seen, busy_checks, wishes_sent, wishes_covered, takes,
-           parked_takes, rsp_holds, lent_reused));
+           parked_takes, kept_takes, rsp_holds, lent_reused));
     end
     $display("read data paused %0d times for held lines, %0d cycles without a response",
              rsp_holds, paused_cycles);
     $display("%0d lent slots allocated again before the read's line returned", lent_reused);
     $display(
-        "tracker pool: %0d requests, %0d groups (%0d shared), %0d merges, %0d parks, %0d takes (%0d parked), %0d wishes, %0d errors",
-        rqs.size(), groups_seen, multi_groups, merges, parks_seen, takes, parked_takes, wishes_sent,
-        host_errors);
+        "tracker pool: %0d requests, %0d groups (%0d shared), %0d merges, %0d parks, %0d takes (%0d parked, %0d kept), %0d wishes, %0d errors",
+        rqs.size(), groups_seen, multi_groups, merges, parks_seen, takes, parked_takes, kept_takes,
+        wishes_sent, host_errors);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
