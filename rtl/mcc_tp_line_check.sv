@@ -25,7 +25,7 @@ module mcc_tp_line_check
     input logic                   i_alloc_write,
     input logic [LINE_ADDR_W-1:0] i_alloc_line,
 
-    input logic [TRACKERS-1:0] i_leave,  // leaves at its completion or error
+    input logic [TRACKERS-1:0] i_leave,  // leaves the check, a kept write later
 
     // Read that took its line from a buffered write stops waiting
     input logic               i_clear,

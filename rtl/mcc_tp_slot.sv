@@ -51,7 +51,7 @@ module mcc_tp_slot
     input logic       i_unpark,
     input logic       i_unpark_parked,  // reaches a slot that is parked already
     input logic       i_burst_hold,
-    input logic       i_lent,           // buffered line being read for a read
+    input logic       i_lent,           // buffered line read or kept for a read
 
     output slot_phase_e              o_phase,
     output logic                     o_write,
