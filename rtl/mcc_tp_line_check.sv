@@ -16,7 +16,7 @@ module mcc_tp_line_check
     input logic [TRACKERS-1:0]                  i_write,
     input logic [TRACKERS-1:0]                  i_parked,
     input logic [TRACKERS-1:0]                  i_buffered,  // write with its compressed line buffered
-    input logic [TRACKERS-1:0]                  i_closing,   // completed write, response not yet sent
+    input logic [TRACKERS-1:0]                  i_closing,   // completed, response not yet sent
     input logic [TRACKERS-1:0][LINE_ADDR_W-1:0] i_line_addr,
 
     // New slot
@@ -35,8 +35,8 @@ module mcc_tp_line_check
     output logic                              o_conflict,  // the new slot must wait
     output logic [TRACKERS-1:0]               o_blocked,
     output logic [TRACKERS-1:0][TRACKERS-1:0] o_wait,
-    output logic [TRACKERS-1:0]               o_take_ok,  // waits for buffered writes only
-    output logic [TRACKERS-1:0][HSLOT_W-1:0]  o_take_src,  // newest older write of the line
+    output logic [TRACKERS-1:0]               o_take_ok,   // waits for buffered writes only
+    output logic [TRACKERS-1:0][ HSLOT_W-1:0] o_take_src,  // newest older write of the line
     output logic [TRACKERS-1:0]               o_keep       // completed write kept for its reads
 );
 
@@ -53,21 +53,21 @@ module mcc_tp_line_check
   // Reads that took each write as their source and have not taken its line
   localparam int RCNT_W = HSLOT_W + 1;
 
-  logic [TRACKERS-1:0][ RCNT_W-1:0] rcnt_r;
-  logic [TRACKERS-1:0]              rcnt_inc;
-  logic [TRACKERS-1:0]              rcnt_dec;
-  logic [TRACKERS-1:0]              rd_left;
-  logic [TRACKERS-1:0]              keep_r;
-  logic [TRACKERS-1:0]              keep_set;
-  logic [TRACKERS-1:0]              chain_leave;
-  logic                             src_read;
+  logic [TRACKERS-1:0][RCNT_W-1:0] rcnt_r;
+  logic [TRACKERS-1:0]             rcnt_inc;
+  logic [TRACKERS-1:0]             rcnt_dec;
+  logic [TRACKERS-1:0]             rd_left;
+  logic [TRACKERS-1:0]             keep_r;
+  logic [TRACKERS-1:0]             keep_set;
+  logic [TRACKERS-1:0]             chain_leave;
+  logic                            src_read;
 
   // A slot leaving in the allocation cycle no longer counts, except for a
   // read of a buffered write's line. A read also waits for the newest write
   // of its line that has completed and not yet sent its response, and takes
   // that write's line.
   for (genvar s = 0; s < TRACKERS; s++) begin : g_match
-    assign line_eq[s]     = (i_line_addr[s] == i_alloc_line);
+    assign line_eq[s] = (i_line_addr[s] == i_alloc_line);
     assign match[s]       = i_in_check[s] && line_eq[s] && (i_write[s] || i_alloc_write)
                          && (!i_leave[s] || (i_buffered[s] && !i_alloc_write));
     assign close_match[s] = i_closing[s] && tail_r[s] && line_eq[s] && !i_alloc_write;
@@ -144,11 +144,11 @@ module mcc_tp_line_check
   assign src_read = i_alloc && !i_alloc_write && (arrive_match != '0);
 
   for (genvar s = 0; s < TRACKERS; s++) begin : g_keep
-    assign rcnt_inc[s]    = src_read && src_vec[s];
-    assign rcnt_dec[s]    = i_clear && i_clear_src == HSLOT_W'(s);
+    assign rcnt_inc[s] = src_read && src_vec[s];
+    assign rcnt_dec[s] = i_clear && i_clear_src == HSLOT_W'(s);
     // Reads still to take. A take counts from the next cycle, which keeps
     // the take's select out of the chain's leave.
-    assign rd_left[s]     = (rcnt_r[s] != '0) || rcnt_inc[s];
+    assign rd_left[s] = (rcnt_r[s] != '0) || rcnt_inc[s];
     assign keep_set[s]    = (i_leave[s] && i_buffered[s] && rd_left[s])
                          || (rcnt_inc[s] && !i_in_check[s]);
     assign chain_leave[s] = (i_leave[s] && !keep_set[s]) || (keep_r[s] && !rd_left[s]);
