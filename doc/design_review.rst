@@ -219,7 +219,7 @@ with the tests that cover those fixed in the design.
    * - 30
      - Reads of segments 70 and 71 wait in the burst-op queue while the burst check holds off, and the burst of segment 70 is marked. The fix of finding 22 widens the poison of the queue head in place, so the result offered to the burst check changes while o_bop_valid is held. The widened poison is the one the mark rule asks for, but the offered result is not stable, against the handshake rule of every internal interface (assertion a_bop_stable). The burst check holds off whenever its group table is full and a write needs a group, so the case can arise at the top level.
      - medium
-     - The burst check now takes a result in every cycle, so a result is offered for one cycle only and the queue has no handshake left. The added granules still leave the descriptor cache beside the result (o_bop_widen) for the cycle in which a mark can meet it in the result register, and the burst check joins them to the poison mask with the result's own masks.
+     - The burst check now takes a result in every cycle, so a result is offered for one cycle only and the queue has no handshake left. Because the register is emptied in every cycle, a result looked up before a mark reaches the burst check while the marking group still holds the burst, so the widening of a queued result could never act and was later removed (Mobridge-MCC Microarchitecture, section 6.2).
      - ``desc_cache_mark_queued_read`` (reads looked up up to seven cycles before or after a mark of their burst, where every result taken in or after the done cycle must carry the marked granules), ``verif_poison_group_queued``, and ``verif_poison_read_queued``, which fails because its race no longer arises (Known Issues, section 3)
 
 The review recomputed the two bounds that the changes rest on. The device

@@ -396,15 +396,6 @@ others have no failing test. They are listed so that they are not lost.
        cached, so the two never meet. Only the assertions
        ``a_ds_write_alone`` and ``a_ds_read_after_write`` of the descriptor
        cache check it, with no hardware interlock.
-   * - Mark widening of queued results
-     - The descriptor cache's mark unit can add a mark's granules to a
-       result waiting in the burst-op queue (``o_bop_widen`` of
-       ``mcc_dc_mark``). The queue is emptied in every cycle, so the edge that
-       could set those bits is the edge that pops the result, and the path
-       never acts: a watch on ``desc_cache_mark_queued_read`` (seed 1) saw 4
-       results at the queue head while a mark was open and no cycle with the
-       widening set. It is dead logic, kept because no change was made to the
-       mark unit in this release.
    * - Set-up of tests that push segments out of the cache
      - ``verif_dealloc_open_candidates`` once missed its case because a
        prefetch stream that its set-mate reads started had cached one of the

@@ -844,17 +844,15 @@ request leaves the request register, so a read granted at arrival gains no
 cycle. A read that waits for the downstream port takes the same mask, forwarded
 in that cycle and kept in its entry afterwards.
 
-A result looked up just before a mark can still reach the check in the cycle
-after the marking group has released the burst, and then meets no writer
-there. The mark unit keeps a shadow of the result register with the segment,
-burst within the segment and physical burst. While a mark is in progress, up
-to and including the cycle of its done pulse, a read of the marked burst in
-that register is flagged to leave with every granule outside its own line
-added to its poison mask, so the burst check issues it as above. A rewrite (a
-write or a scrub rewrite) of that burst in the register takes the granules
-that the mark applies, once the compare stage has fixed them. The added
-granules travel beside the result (o_bop_widen) and the burst check joins them
-to the poison mask one cycle after the take, with the result's own masks.
+A result looked up before a mark always reaches the check while the marking
+group still holds the burst. The result register is emptied in every cycle,
+so such a result is taken no later than the cycle of o_mark_done, and the
+burst writer releases the burst a cycle or more after it. A read of the
+marked burst therefore meets the writer and is issued with every granule
+outside its own line in its ignore mask, as above. A rewrite (a write or a
+scrub rewrite) of that burst taken in the cycle of o_mark_done joins the
+marked granules to its poison mask one cycle after the take, with its own
+masks. The result register itself is never changed by a mark.
 
 Groups that wait in the burst check take the same granules, outside their
 members, with o_mark_done, since none of them can be granted while the

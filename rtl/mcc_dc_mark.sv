@@ -30,15 +30,11 @@ module mcc_dc_mark
   input  logic [GRANULES-1:0]     i_busy_gran,
   input  logic                    i_bop_push,
   input  logic                    i_bop_write,
-  input  logic                    i_bop_read,
-  input  logic                    i_bop_rewrite,
   input  logic [SEG_W-1:0]        i_bop_seg,
   input  logic [SBURST_W-1:0]     i_bop_sburst,
   input  logic [2:0]              i_bop_gran,
   input  logic [GRAN_W-1:0]       i_bop_size,
-  input  logic [BURST_ADDR_W-1:0] i_bop_burst,
   input  logic                    i_bop_pop,
-  output logic [GRANULES-1:0]     o_bop_widen,
 
   // Pipeline lookup
   output logic                    o_look_valid,
@@ -120,6 +116,7 @@ module mcc_dc_mark
   logic [GRANULES-1:0]            queued_gran;
   logic [GRANULES-1:0]            queued_gran_r;
   logic [GRANULES-1:0]            busy_gran;
+  logic [GRANULES-1:0]            mark_gran;
 
   function automatic logic [GRANULES-1:0] gran_mask(input logic [2:0]        first,
                                                     input logic [GRAN_W-1:0] count);
@@ -170,65 +167,6 @@ module mcc_dc_mark
     queued_gran_r <= queued_gran;
   end
 
-  // ==========================================================================
-  // Results queued across a mark
-  // ==========================================================================
-
-  // A result looked up before a mark of its burst carries the old poison
-  // mask and can reach the burst check after the group has released the
-  // burst. While the mark is open, a queued read gets every granule outside
-  // its own line and a queued rewrite the granules that the mark applies,
-  // which are known from the compare stage on. The window includes the cycle
-  // of the done pulse, so a result placed in the cycle of the update is
-  // caught as well. The physical burst is compared too, because a mark
-  // whose segment no longer maps that burst changes nothing.
-  logic [BOPQ-1:0]                    shadow_read_r;
-  logic [BOPQ-1:0]                    shadow_rewrite_r;
-  logic [BOPQ-1:0][BURST_ADDR_W-1:0]  shadow_burst_r;
-  logic [BOPQ-1:0][GRANULES-1:0]      shadow_add_r;
-  logic                               mark_open;
-  logic                               mark_known;
-  logic [GRANULES-1:0]                mark_gran;
-
-  assign mark_open  = (state_r != K_IDLE) || done_r;
-  assign mark_known = mark_open && (state_r != K_LOOK);
-
-  always_ff @(posedge i_clk) begin
-    if (i_bop_push) begin
-      shadow_burst_r[shadow_tail_r] <= i_bop_burst;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      shadow_read_r    <= '0;
-      shadow_rewrite_r <= '0;
-      shadow_add_r     <= '0;
-    end else begin
-      for (int e = 0; e < BOPQ; e++) begin
-        if (shadow_seg_r[e] == seg_r && shadow_sburst_r[e] == sburst_r
-            && shadow_burst_r[e] == burst_r) begin
-          if (shadow_read_r[e] && mark_open) begin
-            shadow_add_r[e] <= ~shadow_gran_r[e];
-          end else if (shadow_rewrite_r[e] && mark_known) begin
-            shadow_add_r[e] <= shadow_add_r[e] | mark_gran;
-          end
-        end
-      end
-      if (i_bop_pop) begin
-        shadow_read_r[shadow_head_r]    <= 1'b0;
-        shadow_rewrite_r[shadow_head_r] <= 1'b0;
-        shadow_add_r[shadow_head_r]     <= '0;
-      end
-      if (i_bop_push) begin
-        shadow_read_r[shadow_tail_r]    <= i_bop_read;
-        shadow_rewrite_r[shadow_tail_r] <= i_bop_rewrite;
-        shadow_add_r[shadow_tail_r]     <= '0;
-      end
-    end
-  end
-
-  assign o_bop_widen = shadow_add_r[shadow_head_r];
   assign o_done_burst = burst_r;
   assign o_done_gran  = mark_gran;
 

@@ -56,7 +56,6 @@ module mcc_desc_cache
   // Results towards the burst check
   output logic                       o_bop_valid,
   output burst_op_t                  o_bop,
-  output logic [GRANULES-1:0]        o_bop_widen,
   output bop_mask_t                  o_bop_mask,  // one cycle after the take
 
   // An operation of the scrub slot has passed the compare stage
@@ -259,7 +258,6 @@ module mcc_desc_cache
   burst_op_t                 bop_in;  // the mark reads the burst fields only
   /* verilator lint_on UNUSEDSIGNAL */
   logic [Q_CNT_W-1:0]        bop_count;
-  logic [GRANULES-1:0]       bop_widen;
   logic                      fwd;
   logic                      fwd_valid_r;
   logic [WB_IDX_W-1:0]       fwd_idx_r;
@@ -710,8 +708,6 @@ module mcc_desc_cache
     .o_wb_upd_idx     (wb_upd_idx)
   );
 
-  // A mark of the head's burst in its cycle widens its poison beside it
-  assign o_bop_widen    = bop_widen;
   assign o_scrub_looked = do_hit && (b_req_r.slot == SLOT_W'(TRACKERS + RSV_SCRUB));
 
   // ==========================================================================
@@ -1191,15 +1187,11 @@ module mcc_desc_cache
     .i_busy_gran    (i_mark_busy_gran),
     .i_bop_push     (bop_push),
     .i_bop_write    (bop_in.kind == BOP_WRITE),
-    .i_bop_read     (bop_in.kind == BOP_READ),
-    .i_bop_rewrite  (bop_in.kind == BOP_WRITE || bop_in.kind == BOP_SCRUB),
     .i_bop_seg      (bop_in.seg),
     .i_bop_sburst   (bop_in.sburst),
     .i_bop_gran     (bop_in.gran),
     .i_bop_size     (bop_in.size),
-    .i_bop_burst    (bop_in.burst),
     .i_bop_pop      (o_bop_valid),
-    .o_bop_widen    (bop_widen),
     .o_look_valid   (mark_look_valid),
     .o_look_seg     (mark_look_seg),
     .o_look_age     (mark_look_age),

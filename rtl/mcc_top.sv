@@ -191,7 +191,6 @@ module mcc_top
   pipe_req_t                  pipe_req;
   logic                       bop_valid;
   burst_op_t                  bop;
-  logic [GRANULES-1:0]        bop_widen;
   bop_mask_t                  bop_mask;
   logic                       scrub_looked;
   logic                       scrub_held;
@@ -550,7 +549,6 @@ module mcc_top
     .o_pipe_req       (pipe_req),
     .i_bop_valid      (bop_valid),
     .i_bop            (bop),
-    .i_bop_widen      (bop_widen),
     .i_bop_mask       (bop_mask),
     .o_scrub_held     (scrub_held),
     .o_ds_valid       (ds_valid[REQ_LINE]),
@@ -652,7 +650,6 @@ module mcc_top
     .i_bg_desc        (bg_desc),
     .o_bop_valid      (bop_valid),
     .o_bop            (bop),
-    .o_bop_widen      (bop_widen),
     .o_bop_mask       (bop_mask),
     .o_scrub_looked   (scrub_looked),
     .o_lock_valid     (lock_valid),

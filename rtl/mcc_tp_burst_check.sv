@@ -19,7 +19,6 @@ module mcc_tp_burst_check
     /* verilator lint_off UNUSEDSIGNAL */
     input burst_op_t                i_bop,        // code field for the slots
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic      [GRANULES-1:0] i_bop_widen,
     input bop_mask_t                i_bop_mask,
 
     // Burst releases: line read returned, group written
@@ -185,7 +184,6 @@ module mcc_tp_burst_check
   logic     [   ENT_W-1:0] arr_entry_r;
   logic     [GRANULES-1:0] arr_own_r;
   logic                    arr_beside_r;
-  logic     [GRANULES-1:0] arr_widen_r;
   logic     [GRANULES-1:0] arr_mark_r;
   logic                    bop_marked;
 
@@ -207,7 +205,6 @@ module mcc_tp_burst_check
     arr_entry_r  <= bop_entry;
     arr_own_r    <= bop_own;
     arr_beside_r <= beside_writer;
-    arr_widen_r  <= i_bop_widen;
     arr_mark_r   <= bop_marked ? i_mark_gran : '0;
   end
 
@@ -216,7 +213,7 @@ module mcc_tp_burst_check
   // unmarked, so every granule outside its own line leaves the device check.
   logic [GRANULES-1:0] read_ignore;
 
-  assign read_ignore = arr_beside_r ? ~arr_own_r : (bop_mask_r.poison | arr_widen_r);
+  assign read_ignore = arr_beside_r ? ~arr_own_r : bop_mask_r.poison;
 
   mcc_tp_bc_open #(
       .TRACKERS(TRACKERS)
@@ -232,7 +229,7 @@ module mcc_tp_burst_check
       .i_own      (bop_own),
       .i_member   (new_member),
       .i_live     (bop_mask_r.live),
-      .i_poison   (bop_mask_r.poison | arr_widen_r | arr_mark_r),
+      .i_poison   (bop_mask_r.poison | arr_mark_r),
       .o_join     (join_group),
       .o_new      (new_group),
       .o_join_mask(join_mask),

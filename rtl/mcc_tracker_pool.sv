@@ -31,7 +31,6 @@ module mcc_tracker_pool
     // Descriptor pipeline results, one taken in every cycle
     input logic                     i_bop_valid,
     input burst_op_t                i_bop,
-    input logic      [GRANULES-1:0] i_bop_widen,
     input bop_mask_t                i_bop_mask,   // one cycle after the take
 
     // Scrub slot offered to or held at the burst check
@@ -404,7 +403,6 @@ module mcc_tracker_pool
       .i_rst_n         (i_rst_n),
       .i_bop_valid     (i_bop_valid),
       .i_bop           (i_bop),
-      .i_bop_widen     (i_bop_widen),
       .i_bop_mask      (i_bop_mask),
       .i_line_rel_valid(rsp_line),
       .i_line_rel_slot (i_rsp.tag.index),

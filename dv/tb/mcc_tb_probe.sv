@@ -102,7 +102,6 @@ module mcc_tb_burst_probe
   input logic              i_rst_n,
   input logic              i_take,
   input burst_op_t         i_bop,
-  input logic [7:0]        i_bop_widen,
   input bop_mask_t         i_bop_mask,
   input logic              i_ds_fire,
   input ds_req_t           i_ds_req,
@@ -121,7 +120,7 @@ module mcc_tb_burst_probe
     if (i_rst_n && mcc_tb_probe_pkg::bop_track) begin
       if (i_take) begin
         mcc_tb_probe_pkg::bop_arrivals.push_back('{mcc_tb_pkg::cycle, i_bop.slot, i_bop.kind,
-                                                   i_bop.burst, i_bop_widen});
+                                                   i_bop.burst, 8'h00});
         mask_due = 1'b1;
       end
       if (i_ds_fire)
@@ -202,7 +201,6 @@ bind mcc_tp_burst_check mcc_tb_burst_probe u_burst_probe (
   .i_rst_n      (i_rst_n),
   .i_take       (bop_take),
   .i_bop        (i_bop),
-  .i_bop_widen  (i_bop_widen),
   .i_bop_mask   (i_bop_mask),
   .i_ds_fire    (o_ds_valid && i_ds_ready),
   .i_ds_req     (o_ds_req),

@@ -51,7 +51,6 @@ module tb_desc_cache;
   desc_t                bg_desc;
   logic                 bop_valid;
   burst_op_t            bop;
-  logic [GRANULES-1:0] bop_widen;
   bop_mask_t            bop_mask;
 
   // A result with the masks that follow it one cycle after the take
@@ -143,7 +142,6 @@ module tb_desc_cache;
     .i_bg_desc        (bg_desc),
     .o_bop_valid      (bop_valid),
     .o_bop            (bop),
-    .o_bop_widen      (bop_widen),
     .o_bop_mask       (bop_mask),
     .o_lock_valid     (lock_valid),
     .o_lock_seg       (lock_seg),
@@ -438,7 +436,6 @@ module tb_desc_cache;
   bit        got_flag [SLOTS];
   bit        mask_due = 1'b0;
   int        mask_slot;
-  logic [GRANULES-1:0] mask_widen;
   int        bop_cycle [SLOTS];
   int        slot_order [$];
   rc_t_tb    rc_log [$];
@@ -462,7 +459,7 @@ module tb_desc_cache;
       // Masks of the result taken in the previous cycle
       if (mask_due) begin
         got[mask_slot].live   = bop_mask.live;
-        got[mask_slot].poison = bop_mask.poison | mask_widen;
+        got[mask_slot].poison = bop_mask.poison;
         got_flag[mask_slot]   = 1'b1;
       end
       mask_due = 1'b0;
@@ -473,7 +470,6 @@ module tb_desc_cache;
                                  seg: bop.seg, sburst: bop.sburst, age: bop.age};
         mask_due             = 1'b1;
         mask_slot            = int'(bop.slot);
-        mask_widen           = bop_widen;
         bop_cycle[bop.slot] = cycle;
         slot_order.push_back(int'(bop.slot));
       end

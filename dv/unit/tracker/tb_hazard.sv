@@ -217,7 +217,6 @@ module tb_hazard;
       .i_rst_n         (rst_n),
       .i_bop_valid     (bop_valid),
       .i_bop           (bop),
-      .i_bop_widen     ('0),
       .i_bop_mask      (bop_mask),
       .i_line_rel_valid(line_rel_valid),
       .i_line_rel_slot (line_rel_slot),

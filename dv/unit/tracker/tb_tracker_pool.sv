@@ -143,7 +143,6 @@ module tb_tracker_pool;
       .o_pipe_req      (pipe_req),
       .i_bop_valid     (bop_valid),
       .i_bop           (bop),
-      .i_bop_widen     ('0),
       .i_bop_mask      (bop_mask),
       .o_ds_valid      (ds_valid),
       .i_ds_ready      (ds_ready),
