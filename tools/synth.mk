@@ -354,6 +354,8 @@ EQ_RTL_UNIT   ?= mcc_tp_burst_check
 EQ_RTL_BASE   ?= HEAD~1
 EQ_RTL_PARAMS ?= TRACKERS=16
 EQ_RTL_MEM_BITS ?= 16384
+# A reset input, such as i_rst_n, held low at the start of both designs
+EQ_RTL_RESET  ?=
 EQ_RTL_DIR    := $(SYN_BUILD)/eq_rtl/$(EQ_RTL_UNIT)
 EQ_RTL_LIBS   := $(SLOW_CELL_LIBS)
 
@@ -373,6 +375,7 @@ eq-rtl:
 	grep -h "FLOW-040" $(EQ_RTL_DIR)/candidate.log
 	sed -e 's|@TOP@|$(EQ_RTL_UNIT)|g' -e 's|@LIBS@|$(subst $(space),$(comma) ,$(strip $(EQ_RTL_LIBS)))|g' \
 	  tools/eqcheck/rtl_unit.yaml > $(EQ_RTL_DIR)/job.yaml
+	$(if $(EQ_RTL_RESET),printf 'reset: {%s: 0}\nreset_cycles: 1\n' $(EQ_RTL_RESET) >> $(EQ_RTL_DIR)/job.yaml)
 	cd $(EQ_RTL_DIR) && $(EQCHECK) --config job.yaml > eq.log 2>&1; \
 	  status=$$?; tail -2 $(EQ_RTL_DIR)/eq.log; \
 	  echo "$(EQ_RTL_UNIT) against $(EQ_RTL_BASE): $(EQCHECK) exit $$status"; test $$status -eq 0
