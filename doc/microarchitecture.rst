@@ -447,8 +447,16 @@ granule held by a host write that is placed in the same segment and burst and
 not yet done. The tracker pool reports these granules for the segment and
 burst of the mark in flight (slots in PH_GROUP, by their burst within the
 segment), and the pipeline adds a write still in its result register. Both
-answers are registered in the cycle of the mark's grant and cover every
-placement ahead of the mark. The group's own members never meet the marked
+answers cover every placement up to the mark's grant and are used a cycle
+later, at the compare stage. The tracker pool's answer is registered in the
+grant cycle. The mark unit keeps a shadow of the result register, with each
+write's segment, burst within the segment, first granule and size, and keeps
+the entry that the tracker pool takes from it for one more cycle in a
+register of its own. It forms
+the granule masks and compares the segment and burst from these registers at
+the compare stage, so no path runs from the placement into the mark unit.
+The mark's segment and burst are stable from the grant on, so the later
+compare gives the answer of the grant cycle. The group's own members never meet the marked
 granules, so no line that was read is left out. A mark whose segment no longer
 maps that burst number to the physical burst that was written changes nothing,
 because every line that was read has since been removed with the segment's

@@ -104,17 +104,23 @@ module mcc_dc_mark
   // ==========================================================================
 
   // Shadow of the result queue, so that a write placed before the mark and
-  // not yet taken by the tracker pool is seen as well
+  // not yet taken by the tracker pool is seen as well. Entries keep the
+  // first granule and the size, and the mask is formed after the register.
   localparam int BOPQ_W = $clog2(BOPQ);
 
   logic [BOPQ-1:0]                shadow_write_r;
   logic [BOPQ-1:0][SEG_W-1:0]     shadow_seg_r;
   logic [BOPQ-1:0][SBURST_W-1:0]  shadow_sburst_r;
-  logic [BOPQ-1:0][GRANULES-1:0]  shadow_gran_r;
+  logic [BOPQ-1:0][2:0]           shadow_first_r;
+  logic [BOPQ-1:0][GRAN_W-1:0]    shadow_size_r;
   logic [BOPQ_W-1:0]              shadow_head_r;
   logic [BOPQ_W-1:0]              shadow_tail_r;
+  logic                           popped_write_r;
+  logic [SEG_W-1:0]               popped_seg_r;
+  logic [SBURST_W-1:0]            popped_sburst_r;
+  logic [2:0]                     popped_first_r;
+  logic [GRAN_W-1:0]              popped_size_r;
   logic [GRANULES-1:0]            queued_gran;
-  logic [GRANULES-1:0]            queued_gran_r;
   logic [GRANULES-1:0]            busy_gran;
   logic [GRANULES-1:0]            mark_gran;
 
@@ -131,7 +137,9 @@ module mcc_dc_mark
       shadow_write_r <= '0;
       shadow_head_r  <= '0;
       shadow_tail_r  <= '0;
+      popped_write_r <= 1'b0;
     end else begin
+      popped_write_r <= i_bop_pop && shadow_write_r[shadow_head_r];
       if (i_bop_pop) begin
         shadow_write_r[shadow_head_r] <= 1'b0;
         shadow_head_r                 <= shadow_head_r + 1'b1;
@@ -147,24 +155,31 @@ module mcc_dc_mark
     if (i_bop_push) begin
       shadow_seg_r[shadow_tail_r]    <= i_bop_seg;
       shadow_sburst_r[shadow_tail_r] <= i_bop_sburst;
-      shadow_gran_r[shadow_tail_r]   <= gran_mask(i_bop_gran, i_bop_size);
+      shadow_first_r[shadow_tail_r]  <= i_bop_gran;
+      shadow_size_r[shadow_tail_r]   <= i_bop_size;
+    end
+    if (i_bop_pop) begin
+      popped_seg_r    <= shadow_seg_r[shadow_head_r];
+      popped_sburst_r <= shadow_sburst_r[shadow_head_r];
+      popped_first_r  <= shadow_first_r[shadow_head_r];
+      popped_size_r   <= shadow_size_r[shadow_head_r];
     end
   end
 
+  // Writes queued at the mark's grant, one cycle late. The queue now holds
+  // those still queued and every one pushed in that cycle, and the one popped
+  // in that cycle waits in its own register. The segment and burst are
+  // stable from the grant on, so the late compare gives the same answer.
   always_comb begin
     queued_gran = '0;
     for (int e = 0; e < BOPQ; e++) begin
       if (shadow_write_r[e] && shadow_seg_r[e] == seg_r && shadow_sburst_r[e] == sburst_r) begin
-        queued_gran = queued_gran | shadow_gran_r[e];
+        queued_gran = queued_gran | gran_mask(shadow_first_r[e], shadow_size_r[e]);
       end
     end
-    if (i_bop_push && i_bop_write && i_bop_seg == seg_r && i_bop_sburst == sburst_r) begin
-      queued_gran = queued_gran | gran_mask(i_bop_gran, i_bop_size);
+    if (popped_write_r && popped_seg_r == seg_r && popped_sburst_r == sburst_r) begin
+      queued_gran = queued_gran | gran_mask(popped_first_r, popped_size_r);
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    queued_gran_r <= queued_gran;
   end
 
   assign o_done_burst = burst_r;
@@ -174,7 +189,7 @@ module mcc_dc_mark
   // write placed up to the lookup's own grant
   assign o_busy_seg    = seg_r;
   assign o_busy_sburst = sburst_r;
-  assign busy_gran     = (state_r == K_CMP) ? (queued_gran_r | i_busy_gran) : busy_r;
+  assign busy_gran     = (state_r == K_CMP) ? (queued_gran | i_busy_gran) : busy_r;
 
   // ==========================================================================
   // Mark applied to a descriptor
@@ -337,6 +352,47 @@ module mcc_dc_mark
   a_mark_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_mark_valid && !o_mark_ready |=> i_mark_valid && $stable(i_mark_seg)
                                       && $stable(i_mark_sburst) && $stable(i_mark_gran));
+
+  // Shadow entries in use, which follow the result queue
+  logic [BOPQ_W:0] shadow_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      shadow_count_r <= '0;
+    end else begin
+      shadow_count_r <= shadow_count_r + (BOPQ_W+1)'(i_bop_push) - (BOPQ_W+1)'(i_bop_pop);
+    end
+  end
+
+  a_shadow_pop_queued : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_bop_pop |-> shadow_count_r != '0);
+  a_shadow_push_room : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_bop_push |-> 32'(shadow_count_r) < BOPQ || i_bop_pop);
+
+  // The late compare gives the answer of the grant cycle: the writes queued
+  // or pushed then, matched against the mark in that cycle
+  logic [GRANULES-1:0] grant_gran;
+  logic [GRANULES-1:0] grant_gran_r;
+
+  always_comb begin
+    grant_gran = '0;
+    for (int e = 0; e < BOPQ; e++) begin
+      if (shadow_write_r[e] && shadow_seg_r[e] == seg_r && shadow_sburst_r[e] == sburst_r) begin
+        grant_gran = grant_gran | gran_mask(shadow_first_r[e], shadow_size_r[e]);
+      end
+    end
+    if (i_bop_push && i_bop_write && i_bop_seg == seg_r && i_bop_sburst == sburst_r) begin
+      grant_gran = grant_gran | gran_mask(i_bop_gran, i_bop_size);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    grant_gran_r <= grant_gran;
+  end
+
+  a_queued_as_granted : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    state_r == K_CMP |-> queued_gran == grant_gran_r);
+
   a_cmp_in_order : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_cmp_valid |-> state_r == K_CMP);
   a_grant_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
