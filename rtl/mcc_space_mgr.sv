@@ -561,6 +561,8 @@ module mcc_space_mgr
   logic [SEG_W-1:0] dl_seg_r;
   logic [SEG_W-1:0] dl_cap_r;
   logic [SEG_W-1:0] dl_left_r;
+  logic [SEG_W:0]   dl_room_ext;
+  logic [SEG_W+1:0] dl_left_ext;
   logic [SEG_W-1:0] dl_room;
   logic [SEG_W-1:0] dl_count;
   logic [SEG_W-1:0] dl_count_r;
@@ -583,9 +585,16 @@ module mcc_space_mgr
   // Only segments below CAPACITY are zeroed, so the count is cut at the end
   // of the descriptor table when the command starts. The count is added up
   // a cycle ahead, as the layout terms of init are.
-  assign dl_room   = (i_cfg.dealloc_first < i_cfg.capacity) ? i_cfg.capacity - i_cfg.dealloc_first
-                                                            : '0;
-  assign dl_count  = (i_cfg.dealloc_count < dl_room) ? i_cfg.dealloc_count : dl_room;
+
+  // Both differences are formed side by side from the registers, so one
+  // carry chain lies on the path: the count is below the room exactly when
+  // CAPACITY less the first segment less the count is above zero.
+  assign dl_room_ext = {1'b0, i_cfg.capacity} - {1'b0, i_cfg.dealloc_first};
+  assign dl_left_ext = {2'b0, i_cfg.capacity} - {2'b0, i_cfg.dealloc_first}
+                     - {2'b0, i_cfg.dealloc_count};
+  assign dl_room     = dl_room_ext[SEG_W] ? '0 : dl_room_ext[SEG_W-1:0];
+  assign dl_count    = (!dl_room_ext[SEG_W] && !dl_left_ext[SEG_W+1] && (dl_left_ext != '0))
+                       ? i_cfg.dealloc_count : dl_room;
 
   always_ff @(posedge i_clk) begin
     dl_count_r <= dl_count;
