@@ -6,7 +6,6 @@ module mcc_dc_update
   import mcc_pkg::*;
 #(
   parameter int  WB_ENTRIES = 16,
-  parameter int  BOPQ_DEPTH = 4,
   parameter int  Q_CNT_W    = 3,
   localparam int WB_IDX_W   = $clog2(WB_ENTRIES),
   localparam int WB_CNT_W   = $clog2(WB_ENTRIES + 1)
@@ -177,8 +176,8 @@ module mcc_dc_update
 
   logic                      bop_push;
   burst_op_t                 bop_in;
-  logic                      bop_empty;
-  logic                      bop_full;
+  logic                      bop_valid_r;
+  burst_op_t                 bop_r;
 
   always_comb begin
     bop_push = i_do_hit && place_bop_valid;
@@ -191,24 +190,24 @@ module mcc_dc_update
     end
   end
 
-  mcc_fifo #(
-    .WIDTH ($bits(burst_op_t)),
-    .DEPTH (BOPQ_DEPTH)
-  ) u_bop_q (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n && !i_clear),
-    .i_push  (bop_push),
-    .i_data  (bop_in),
-    .o_full  (bop_full),
-    .i_pop   (!bop_empty),
-    .o_data  (o_bop),
-    .o_empty (bop_empty),
-    .o_count (o_bop_count)
-  );
+  // The burst check takes the result in every cycle, so one register holds
+  // it for one cycle. It loads in every cycle and is read only while valid,
+  // so the late hit drives no enable.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      bop_valid_r <= 1'b0;
+    end else begin
+      bop_valid_r <= bop_push;
+    end
+  end
 
-  // The burst check takes the head in every cycle, so the queue holds one
-  // result for one cycle
-  assign o_bop_valid = !bop_empty;
+  always_ff @(posedge i_clk) begin
+    bop_r <= bop_in;
+  end
+
+  assign o_bop_valid = bop_valid_r;
+  assign o_bop       = bop_r;
+  assign o_bop_count = Q_CNT_W'(bop_valid_r);
   assign o_bop_push  = bop_push;
   assign o_bop_in    = bop_in;
 
@@ -258,10 +257,8 @@ module mcc_dc_update
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_bop_one : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    32'(o_bop_count) <= 1);
-  a_bop_room : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    bop_push |-> !bop_full);
+  a_bop_taken : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    bop_push |=> o_bop_valid && o_bop == $past(bop_in));
   a_scrub_has_chunk : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     bop_push && bop_in.kind == BOP_SCRUB |-> bop_in.burst[BURST_ADDR_W-1:3] != '0);
   a_wb_room : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

@@ -656,7 +656,6 @@ module mcc_desc_cache
 
   mcc_dc_update #(
     .WB_ENTRIES (WB_ENTRIES),
-    .BOPQ_DEPTH (BOPQ_DEPTH),
     .Q_CNT_W    (Q_CNT_W)
   ) u_update (
     .i_clk            (i_clk),
