@@ -80,6 +80,7 @@ module mcc_dc_place
   logic                  tail_full;
   logic [1:0]            tail_chunk;
   logic                  tail_new_chunk;
+  logic [CHUNK_W-1:0]    tail_burst_chunk;
 
   assign tail_cross     = ((GRAN_W + 1)'(i_desc.tail[2:0]) + (GRAN_W + 1)'(new_size))
                         > (GRAN_W + 1)'(GRANULES);
@@ -87,6 +88,8 @@ module mcc_dc_place
   assign tail_full      = tail_pos[TAIL_W-1];
   assign tail_chunk     = tail_pos[OFFSET_W-1:OFFSET_W-2];
   assign tail_new_chunk = (i_desc.chunk[tail_chunk] == '0);
+  // The tail's chunk is formed apart from the line's case
+  assign tail_burst_chunk = tail_new_chunk ? i_stk_chunk : i_desc.chunk[tail_chunk];
 
   // Scrub rewrite of one burst of the segment space
   logic [BIDX_W-1:0]     scrub_bidx;
@@ -182,7 +185,7 @@ module mcc_dc_place
             next_desc.chunk[tail_chunk] = i_stk_chunk;
             o_stk_pop                   = 1'b1;
           end
-          o_bop.burst  = {next_desc.chunk[tail_chunk], tail_pos[5:3]};
+          o_bop.burst  = {tail_burst_chunk, tail_pos[5:3]};
           o_bop.sburst = tail_pos[OFFSET_W-1:3];
           o_changed   = 1'b1;
         end
