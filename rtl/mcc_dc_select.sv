@@ -66,13 +66,30 @@ module mcc_dc_select
   assign o_way_sel = i_flush ? i_flush_way : o_hit_way;
   assign o_sel_tag = i_tag_rd[o_way_sel];
 
+  // The way's data is chosen one-hot, since at most one way matches
+  // (a_one_way_per_segment); with no match the first way is read, as o_way_sel does
+  logic [DESC_WAYS-1:0] way_hot;
+  desc_t                way_desc;
+
+  assign way_hot = i_flush ? (DESC_WAYS'(1) << i_flush_way)
+                 : (o_hit ? o_way_match : DESC_WAYS'(1));
+
+  always_comb begin
+    way_desc = '0;
+    for (int w = 0; w < DESC_WAYS; w++) begin
+      if (way_hot[w]) begin
+        way_desc = way_desc | desc_t'({i_data_hi[w], i_data_lo[w]});
+      end
+    end
+  end
+
   always_comb begin
     if (i_fwd) begin
       o_desc = i_fwd_desc;
     end else if (i_wb_hit || i_fill) begin
       o_desc = i_fill ? i_fill_desc : i_wb_desc;
     end else begin
-      o_desc = desc_t'({i_data_hi[o_way_sel], i_data_lo[o_way_sel]});
+      o_desc = way_desc;
     end
   end
 
