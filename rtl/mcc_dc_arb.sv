@@ -300,34 +300,41 @@ module mcc_dc_arb
   assign o_fill_answer  = fill_answer;
 
   // Error record once per uncorrectable demand fill; the host lines that
-  // then get SLVERR are logged by the tracker pool. The record is formed a
-  // cycle after the fill from a registered segment, off the fill queue's
-  // read path.
+  // then get SLVERR are logged by the tracker pool. The record is formed two
+  // cycles after the fill from a registered segment, off the fill queue's
+  // read path, and its address sum has a cycle of its own.
   logic                      err_fill_r;
   logic [SEG_W-1:0]          err_seg_r;
   logic [BURST_ADDR_W-1:0]   err_base_r;
+  logic                      err_push_r;
+  logic [SEG_W-1:0]          err_host_r;
+  logic [BURST_ADDR_W-1:0]   err_addr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       err_fill_r <= 1'b0;
       err_seg_r  <= '0;
+      err_push_r <= 1'b0;
     end else begin
       err_fill_r <= fill_write && fill_demand && fill_head.bad;
       err_seg_r  <= fill_seg;
+      err_push_r <= err_fill_r;
     end
   end
 
   // The table base is registered so that the address sum starts at a register
   always_ff @(posedge i_clk) begin
     err_base_r <= i_desc_base;
+    err_host_r <= err_seg_r;
+    err_addr_r <= err_base_r + BURST_ADDR_W'(err_seg_r);
   end
 
   always_comb begin
-    o_err_push          = err_fill_r && !i_err_full;
+    o_err_push          = err_push_r && !i_err_full;
     o_err_rec           = '0;
     o_err_rec.kind      = ERR_BAD_DESC;
-    o_err_rec.host_addr = {err_seg_r, 11'd0};
-    o_err_rec.dram_addr = {err_base_r + BURST_ADDR_W'(err_seg_r), 6'd0};
+    o_err_rec.host_addr = {err_host_r, 11'd0};
+    o_err_rec.dram_addr = {err_addr_r, 6'd0};
   end
 
   // ==========================================================================
