@@ -12,6 +12,8 @@ module mcc_compressor
 
     input logic                   i_valid,
     input logic [HOST_DATA_W-1:0] i_data,
+    input logic                   i_alt,       // take i_alt_data in place of i_data
+    input logic [HOST_DATA_W-1:0] i_alt_data,
     input logic [HOST_STRB_W-1:0] i_strb,
     input logic                   i_partial,  // pass data and strobes through
     input logic [     META_W-1:0] i_meta,
@@ -35,22 +37,35 @@ module mcc_compressor
   // Stage 1: differences against the base words
   // ==========================================================================
 
+  // The differences of both inputs are formed side by side and chosen after,
+  // so the late select and its fan-out do not lie before the subtracts
   word8_t [W8-1:0] in_w8;
   word4_t [W4-1:0] in_w4;
+  word8_t [W8-1:0] alt_w8;
+  word4_t [W4-1:0] alt_w4;
   word8_t [W8-1:0] in_d8;
   word4_t [W4-1:0] in_d4;
+  word8_t [W8-1:0] alt_d8;
+  word4_t [W4-1:0] alt_d4;
+  logic   [HOST_DATA_W-1:0] sel_data;
 
-  assign in_w8 = i_data;
-  assign in_w4 = i_data;
+  assign in_w8  = i_data;
+  assign in_w4  = i_data;
+  assign alt_w8 = i_alt_data;
+  assign alt_w4 = i_alt_data;
 
   always_comb begin
     for (int i = 0; i < W8; i++) begin
-      in_d8[i] = in_w8[i] - in_w8[0];
+      in_d8[i]  = in_w8[i] - in_w8[0];
+      alt_d8[i] = alt_w8[i] - alt_w8[0];
     end
     for (int i = 0; i < W4; i++) begin
-      in_d4[i] = in_w4[i] - in_w4[0];
+      in_d4[i]  = in_w4[i] - in_w4[0];
+      alt_d4[i] = alt_w4[i] - alt_w4[0];
     end
   end
+
+  assign sel_data = i_alt ? i_alt_data : i_data;
 
   logic                     s1_valid_r;
   logic   [HOST_DATA_W-1:0] s1_data_r;
@@ -71,13 +86,13 @@ module mcc_compressor
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      s1_data_r    <= i_data;
+      s1_data_r    <= sel_data;
       s1_strb_r    <= i_strb;
       s1_partial_r <= i_partial;
       s1_meta_r    <= i_meta;
-      s1_zero_r    <= (i_data == '0);
-      s1_d8_r      <= in_d8;
-      s1_d4_r      <= in_d4;
+      s1_zero_r    <= i_alt ? (i_alt_data == '0) : (i_data == '0);
+      s1_d8_r      <= i_alt ? alt_d8 : in_d8;
+      s1_d4_r      <= i_alt ? alt_d4 : in_d4;
     end
   end
 

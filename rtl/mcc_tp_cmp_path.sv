@@ -48,7 +48,6 @@ module mcc_tp_cmp_path
   localparam int WBUF_W = HOST_STRB_W + HOST_DATA_W;
 
   logic                   cmp_in_valid;
-  logic [HOST_DATA_W-1:0] cmp_in_data;
   logic [HOST_STRB_W-1:0] cmp_in_strb;
   logic                   cmp_in_partial;
   logic [   CMP_META-1:0] cmp_in_meta;
@@ -62,14 +61,13 @@ module mcc_tp_cmp_path
   // Compressor
   // ==========================================================================
 
+  // The compressor chooses the line itself, after its differences
   always_comb begin
     if (!i_merge_sel) begin
-      cmp_in_data    = i_host_data;
       cmp_in_strb    = i_host_strb;
       cmp_in_partial = i_host_partial;
       cmp_in_meta    = {1'b0, i_host_slot};
     end else begin
-      cmp_in_data    = i_merge_data;
       cmp_in_strb    = '1;
       cmp_in_partial = 1'b0;
       cmp_in_meta    = {1'b1, i_merge_slot};
@@ -84,7 +82,9 @@ module mcc_tp_cmp_path
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid  (cmp_in_valid),
-      .i_data   (cmp_in_data),
+      .i_data   (i_host_data),
+      .i_alt    (i_merge_sel),
+      .i_alt_data(i_merge_data),
       .i_strb   (cmp_in_strb),
       .i_partial(cmp_in_partial),
       .i_meta   (cmp_in_meta),

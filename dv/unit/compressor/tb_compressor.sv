@@ -31,6 +31,7 @@ module tb_compressor;
 
   logic                       cmp_in_valid;
   logic [    HOST_DATA_W-1:0] cmp_in_data;
+  logic                       cmp_in_alt;
   logic [    HOST_STRB_W-1:0] cmp_in_strb;
   logic                       cmp_in_partial;
   logic [         META_W-1:0] cmp_in_meta;
@@ -57,7 +58,9 @@ module tb_compressor;
       .i_clk    (clk),
       .i_rst_n  (rst_n),
       .i_valid  (cmp_in_valid),
-      .i_data   (cmp_in_data),
+      .i_data   (cmp_in_alt ? ~cmp_in_data : cmp_in_data),
+      .i_alt    (cmp_in_alt),
+      .i_alt_data(cmp_in_alt ? cmp_in_data : ~cmp_in_data),
       .i_strb   (cmp_in_strb),
       .i_partial(cmp_in_partial),
       .i_meta   (cmp_in_meta),
@@ -254,6 +257,7 @@ module tb_compressor;
     @(negedge clk);
     cmp_in_valid   = 1'b1;
     cmp_in_data    = vector.data;
+    cmp_in_alt     = 1'($urandom());
     cmp_in_strb    = vector.strb;
     cmp_in_partial = vector.partial[0];
     cmp_in_meta    = META_W'(index);

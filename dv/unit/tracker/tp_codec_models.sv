@@ -14,6 +14,8 @@ module mcc_compressor
     input  logic                   i_rst_n,
     input  logic                   i_valid,
     input  logic [HOST_DATA_W-1:0] i_data,
+    input  logic                   i_alt,
+    input  logic [HOST_DATA_W-1:0] i_alt_data,
     input  logic [HOST_STRB_W-1:0] i_strb,
     input  logic                   i_partial,
     input  logic [     META_W-1:0] i_meta,
@@ -41,7 +43,7 @@ module mcc_compressor
       end else begin
         valid_r[s] <= (s == 0) ? i_valid : valid_r[s-1];
       end
-      data_r[s]    <= (s == 0) ? i_data : data_r[s-1];
+      data_r[s]    <= (s == 0) ? (i_alt ? i_alt_data : i_data) : data_r[s-1];
       strb_r[s]    <= (s == 0) ? i_strb : strb_r[s-1];
       partial_r[s] <= (s == 0) ? i_partial : partial_r[s-1];
       meta_r[s]    <= (s == 0) ? i_meta : meta_r[s-1];
