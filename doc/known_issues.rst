@@ -82,34 +82,44 @@ does not block the release.
        for write groups, and to state it in section 4.9 with its cost to the
        detection of two-device faults in sparse bursts.
    * - Timing at 533 MHz, full size (``make synth``)
-     - The full-size synthesis estimate of the release RTL (``make synth``,
-       1,071,703 cells) misses the clock by 109 ps. The best figure is a miss
-       of 99 ps, on an earlier RTL. The space manager now computes its
-       deallocate count, init's layout terms and the recompaction threshold a
-       cycle ahead into registers, which removed the latest path of the
-       release candidate, from the CAPACITY register into the deallocate count
-       (223 ps). The latest paths now start at a set-index bit of the
-       descriptor cache's compare stage, run through the hit and the
-       placement of stage B into the mark unit, and end at its queued-write
-       granule register (``u_mark.queued_gran_r``): the granule mask of a
-       pushed result is formed in the cycle of the push. A retiming that forms
-       it after the register was tried. Its first step, which registers the
-       push's first granule, size and match, was proved equal to the earlier
-       mark unit (``make -f tools/synth.mk eq-rtl EQ_RTL_UNIT=mcc_dc_mark``
-       with the reset named); the estimate then ran from the compare stage
-       into that match register, 170 ps short in that run. Its second step,
-       which also registers the compare, left the mark unit out of the ten
-       latest paths, with a miss of 189 ps from CAPACITY through the
-       deallocate count's 27-bit subtract, but its proof ended without an
-       answer. Neither step is in this release, because the layout and CI
-       runs could not be repeated on it in time. The estimate of this path
-       was 281 ps short before the descriptor cache was split into
-       submodules and 109 ps after, with the same logic on it. Synthesized alone at full size the descriptor cache misses by
-       67 ps on the mark path (``make synth-unit UNIT=mcc_desc_cache``), and
-       the tracker pool now meets the clock with 48 ps to spare (``make
-       synth-unit UNIT=mcc_tracker_pool UNIT_PARAMS=TRACKERS=128``), where it
-       missed by 156 ps. The layout build meets the clock in every unit
-       (``make pnr``).
+     - The full-size synthesis estimate misses the clock by 89 ps in the
+       last run (``make synth``, 1,067,349 cells). The best figure is a miss
+       of 56 ps, after the mark unit's retiming alone; the release RTL missed
+       by 109 ps. The mark unit now keeps the first granule and size of each
+       queued write and the entry taken last, and forms the granule masks
+       and the segment compare from these registers at the compare stage,
+       which took it out of the latest paths. That change is not cycle-equal,
+       and its proof against the earlier mark unit ended without an answer
+       after 1,531 s (``make -f tools/synth.mk eq-rtl
+       EQ_RTL_UNIT=mcc_dc_mark EQ_RTL_PARAMS=BOPQ=4 EQ_RTL_RESET=i_rst_n``),
+       so it rests on the tests and on the assertion a_queued_as_granted,
+       which compares the late answer with the one of the grant cycle in
+       every run. The deallocate count was already registered a cycle ahead
+       and is now chosen from two differences formed side by side. The
+       compressor forms the differences of both of its inputs before its
+       select, which took its first stage (70 ps short in one run) out of
+       the latest paths. The result queue of the descriptor pipeline is now
+       one register, the tail's chunk of a placement is formed apart from
+       the line's case, the compare stage chooses the way's descriptor
+       one-hot and the bad-descriptor record's address sum has a cycle of
+       its own. The latest paths of every run after the mark unit's
+       retiming start at a set-index bit of the compare stage's request and
+       run through the entry state's row read, the way select and the
+       placement into the result register, the forwarded descriptor and the
+       write buffer's segment registers, 56, 75, 126 and 89 ps short in four
+       runs of the changes above (logs ``synth_full_mark_retimed.txt``,
+       ``synth_full_result_register.txt``, ``synth_full_compressor_place.txt``
+       and ``synth_full_timing_last.txt`` of the tools folder). The estimate
+       of these paths moves by some 70 ps between runs of nearly the same
+       RTL, so one run does not rank two such changes. The next step is to
+       read the entry state's row of the compare stage's set a cycle ahead,
+       with its pending updates bypassed, which takes about 800 ps of the
+       path. Synthesized alone at full size, the descriptor cache missed by
+       67 ps on the release RTL and by 25 ps after the mark unit's retiming,
+       and it meets the clock with 12 ps to spare after all the changes
+       above (``make synth-unit UNIT=mcc_desc_cache``), which the full build
+       does not reach on the same paths. The layout build met the clock in every unit on the release
+       RTL (``make pnr``), which was not run on these changes.
 
 3 Open defects
 ==============

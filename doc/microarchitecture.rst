@@ -173,6 +173,21 @@ to spare, against 12 ps, and the latest path runs from the MSHR registers
 through the arbitration grant into the write buffer's RAM read address. The
 unit was not laid out again (``make pnr`` was not run).
 
+With the mark unit's queued-write granules formed after registers (section
+4.3), the descriptor cache alone at full size misses by 25 ps, against 67 ps,
+on the bad-descriptor record's address sum and on the placement into the
+forwarded descriptor. The record's address sum now has a cycle of its own, so
+the record is pushed two cycles after its fill. The result of the compare
+stage waits for the tracker pool in one register, which the burst check
+empties in every cycle, and the way's descriptor is chosen one-hot from the
+way match, which holds one bit at most. With these changes the descriptor
+cache alone at full size meets the clock with 12 ps to spare, its latest
+path running into the write buffer's valid flags. In the full build the latest paths
+still run from the set bits of the compare stage's request through the
+entry state's row read, the way select and the placement, into the result
+register and the forwarded descriptor, 89 ps short in the last ``make
+synth`` (Mobridge-MCC Known Issues, section 2).
+
 Updated descriptors go to a 16-entry write buffer in front of the data
 RAM, one entry per prefetch stream, which is looked up by segment in parallel
 with the RAM read and wins over it. A stream of updates to one segment then
@@ -212,7 +227,7 @@ write to another of its lines in the next cycle therefore see each other
 The live and poisoned granule masks of a result's burst, the hole count and
 recompaction candidacy are computed one stage later in mcc_dc_outq, from a
 registered copy of the descriptor as placement found it. The masks wait in a
-queue beside the burst-op queue and leave on o_bop_mask one cycle after the
+queue beside the result register and leave on o_bop_mask one cycle after the
 result's handshake. A result taken in the cycle after its placement takes
 them straight from the stage. The burst check joins them into the read's
 ignore mask and into the group's masks in that cycle (section 6.2), so the
@@ -1021,6 +1036,9 @@ alternate when both wait. o_mrg_ready is the owner register. A merged line
 that arrives while the host owns the compressor is taken one cycle later than
 before, and in a cycle that the merge owns with no merged line a host write
 waits. Assertion a_cmp_owner checks that only the owner enters the compressor.
+The compressor's first stage forms the word differences of the host line and
+of the merged line side by side and takes those of the owner after the
+subtracts, so the owner register's fan-out does not lie before them.
 
 A read taken from a buffered write goes through decompression like a
 returned burst (mcc_tp_park_read). The unit picks the oldest read marked on
@@ -1380,7 +1398,10 @@ configuration of the start cycle therefore held the same value in the cycle
 before, so a registered term is that of the start cycle for every order of
 register writes, also for a write in the cycle before the CTRL write.
 Assertions in the space manager check the stable registers and the equal
-terms at each start. A RECOMP_THRESHOLD write takes effect one cycle later than
+terms at each start. The deallocate count is chosen from two differences
+formed side by side, CAPACITY less DEALLOC_FIRST and CAPACITY less
+DEALLOC_FIRST less DEALLOC_COUNT, so one carry chain lies between the
+registers and the count. A RECOMP_THRESHOLD write takes effect one cycle later than
 before, which the Interface specification allows (section 5.3).
 
 Before this change the latest path of ``make synth`` ran from the CAPACITY
