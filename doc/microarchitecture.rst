@@ -471,7 +471,8 @@ register of its own. It forms
 the granule masks and compares the segment and burst from these registers at
 the compare stage, so no path runs from the placement into the mark unit.
 The mark's segment and burst are stable from the grant on, so the later
-compare gives the answer of the grant cycle. The group's own members never meet the marked
+compare gives the answer of the grant cycle, which assertion
+a_queued_as_granted checks in every run. The group's own members never meet the marked
 granules, so no line that was read is left out. A mark whose segment no longer
 maps that burst number to the physical burst that was written changes nothing,
 because every line that was read has since been removed with the segment's
