@@ -177,6 +177,21 @@ to spare, against 12 ps, and the latest path runs from the MSHR registers
 through the arbitration grant into the write buffer's RAM read address. The
 unit was not laid out again (``make pnr`` was not run).
 
+With the mark unit's queued-write granules formed after registers (section
+4.3), the descriptor cache alone at full size misses by 25 ps, against 67 ps,
+on the bad-descriptor record's address sum and on the placement into the
+forwarded descriptor. The record's address sum now has a cycle of its own, so
+the record is pushed two cycles after its fill. The result of the compare
+stage waits for the tracker pool in one register, which the burst check
+empties in every cycle, and the way's descriptor is chosen one-hot from the
+way match, which holds one bit at most. With these changes the descriptor
+cache alone at full size meets the clock with 12 ps to spare, its latest
+path running into the write buffer's valid flags. In the full build the latest paths
+still run from the set bits of the compare stage's request through the
+entry state's row read, the way select and the placement, into the result
+register and the forwarded descriptor, 89 ps short in the last ``make
+synth`` (Mobridge-MCC Known Issues, section 2).
+
 Updated descriptors go to a 16-entry write buffer in front of the data
 RAM, one entry per prefetch stream, which is looked up by segment in parallel
 with the RAM read and wins over it. A stream of updates to one segment then
@@ -216,7 +231,7 @@ write to another of its lines in the next cycle therefore see each other
 The live and poisoned granule masks of a result's burst, the hole count and
 recompaction candidacy are computed one stage later in mcc_dc_outq, from a
 registered copy of the descriptor as placement found it. The masks wait in a
-queue beside the burst-op queue and leave on o_bop_mask one cycle after the
+queue beside the result register and leave on o_bop_mask one cycle after the
 result's handshake. A result taken in the cycle after its placement takes
 them straight from the stage. The burst check joins them into the read's
 ignore mask and into the group's masks in that cycle (section 6.2), so the
@@ -451,8 +466,17 @@ granule held by a host write that is placed in the same segment and burst and
 not yet done. The tracker pool reports these granules for the segment and
 burst of the mark in flight (slots in PH_GROUP, by their burst within the
 segment), and the pipeline adds a write still in its result register. Both
-answers are registered in the cycle of the mark's grant and cover every
-placement ahead of the mark. The group's own members never meet the marked
+answers cover every placement up to the mark's grant and are used a cycle
+later, at the compare stage. The tracker pool's answer is registered in the
+grant cycle. The mark unit keeps a shadow of the result register, with each
+write's segment, burst within the segment, first granule and size, and keeps
+the entry that the tracker pool takes from it for one more cycle in a
+register of its own. It forms
+the granule masks and compares the segment and burst from these registers at
+the compare stage, so no path runs from the placement into the mark unit.
+The mark's segment and burst are stable from the grant on, so the later
+compare gives the answer of the grant cycle, which assertion
+a_queued_as_granted checks in every run. The group's own members never meet the marked
 granules, so no line that was read is left out. A mark whose segment no longer
 maps that burst number to the physical burst that was written changes nothing,
 because every line that was read has since been removed with the segment's
@@ -906,17 +930,15 @@ request leaves the request register, so a read granted at arrival gains no
 cycle. A read that waits for the downstream port takes the same mask, forwarded
 in that cycle and kept in its entry afterwards.
 
-A result looked up just before a mark can still reach the check in the cycle
-after the marking group has released the burst, and then meets no writer
-there. The mark unit keeps a shadow of the result register with the segment,
-burst within the segment and physical burst. While a mark is in progress, up
-to and including the cycle of its done pulse, a read of the marked burst in
-that register is flagged to leave with every granule outside its own line
-added to its poison mask, so the burst check issues it as above. A rewrite (a
-write or a scrub rewrite) of that burst in the register takes the granules
-that the mark applies, once the compare stage has fixed them. The added
-granules travel beside the result (o_bop_widen) and the burst check joins them
-to the poison mask one cycle after the take, with the result's own masks.
+A result looked up before a mark always reaches the check while the marking
+group still holds the burst. The result register is emptied in every cycle,
+so such a result is taken no later than the cycle of o_mark_done, and the
+burst writer releases the burst a cycle or more after it. A read of the
+marked burst therefore meets the writer and is issued with every granule
+outside its own line in its ignore mask, as above. A rewrite (a write or a
+scrub rewrite) of that burst taken in the cycle of o_mark_done joins the
+marked granules to its poison mask one cycle after the take, with its own
+masks. The result register itself is never changed by a mark.
 
 Groups that wait in the burst check take the same granules, outside their
 members, with o_mark_done, since none of them can be granted while the
@@ -1105,6 +1127,9 @@ alternate when both wait. o_mrg_ready is the owner register. A merged line
 that arrives while the host owns the compressor is taken one cycle later than
 before, and in a cycle that the merge owns with no merged line a host write
 waits. Assertion a_cmp_owner checks that only the owner enters the compressor.
+The compressor's first stage forms the word differences of the host line and
+of the merged line side by side and takes those of the owner after the
+subtracts, so the owner register's fan-out does not lie before them.
 
 A read taken from a buffered write goes through decompression like a
 returned burst (mcc_tp_park_read). The unit picks the oldest read marked on
@@ -1522,7 +1547,10 @@ configuration of the start cycle therefore held the same value in the cycle
 before, so a registered term is that of the start cycle for every order of
 register writes, also for a write in the cycle before the CTRL write.
 Assertions in the space manager check the stable registers and the equal
-terms at each start. A RECOMP_THRESHOLD write takes effect one cycle later than
+terms at each start. The deallocate count is chosen from two differences
+formed side by side, CAPACITY less DEALLOC_FIRST and CAPACITY less
+DEALLOC_FIRST less DEALLOC_COUNT, so one carry chain lies between the
+registers and the count. A RECOMP_THRESHOLD write takes effect one cycle later than
 before, which the Interface specification allows (section 5.3).
 
 Before this change the latest path of ``make synth`` ran from the CAPACITY

@@ -16,7 +16,6 @@ module fv_burst_exclusive
     input logic      [       AGE_W-1:0] i_now,        // free: ages order nothing here
     input logic                         i_bop_valid,
     input burst_op_t                    i_bop,
-    input logic      [    GRANULES-1:0] i_bop_widen,
     input bop_mask_t                    i_bop_mask,
     input logic                         i_line_rel_valid,
     input logic      [      SLOT_W-1:0] i_line_rel_slot,
@@ -57,7 +56,6 @@ module fv_burst_exclusive
       .i_now           (i_now),
       .i_bop_valid     (i_bop_valid),
       .i_bop           (i_bop),
-      .i_bop_widen     (i_bop_widen),
       .i_bop_mask      (i_bop_mask),
       .i_line_rel_valid(i_line_rel_valid),
       .i_line_rel_slot (i_line_rel_slot),
