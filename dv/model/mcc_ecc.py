@@ -148,11 +148,49 @@ def decode_codeword(symbols, failed_device=None):
 
 
 def decode_burst(data, user, failed_device=None, ignore_mask=0, hole_mask=0):
-    if hole_mask & ~ignore_mask & 0xFF and failed_device is None:
-        corrected, statuses = decode_burst_holes(data, user, ignore_mask, hole_mask)
-    else:
-        corrected, statuses = decode_burst_cached(data, user, failed_device, ignore_mask)
+    corrected, statuses, _ = decode_burst_device(data, user, failed_device, ignore_mask,
+                                                 hole_mask)
     return corrected, list(statuses)
+
+
+def decode_burst_device(data, user, failed_device=None, ignore_mask=0, hole_mask=0):
+    """Corrected data, per-codeword status and the device corrected, or None.
+
+    The device is that of a corrected burst, which also covers a burst whose
+    only errors are holes corrected on device j and returned as poisoned.
+    """
+    if hole_mask & ~ignore_mask & 0xFF and failed_device is None:
+        return decode_burst_holes(data, user, ignore_mask, hole_mask)
+    corrected, statuses = decode_burst_cached(data, user, failed_device, ignore_mask)
+    devices = set()
+    for codeword, status in enumerate(statuses):
+        if (ignore_mask >> codeword) & 1 or status != CORRECTED:
+            continue
+        if failed_device is not None:
+            devices.add(failed_device)
+        else:
+            devices.add(decode_codeword(codeword_symbols(data, user, codeword))[1])
+    return corrected, statuses, (min(devices) if devices else None)
+
+
+def record_syndromes(data, user, ignore_mask=0):
+    """LOG_SYNDROME of a CORRECTED or UNCORRECTABLE record of a burst, or None.
+
+    S0 and S1 of the lowest codeword outside the ignore mask whose syndromes
+    are neither those of a clean codeword nor those of a poisoned one
+    (Interface specification, section 4.9), whatever that codeword's status.
+    A hole corrected on device j is therefore named although it reads
+    poisoned, and a clean codeword that a failed check reports uncorrectable
+    is not.
+    """
+    for codeword in range(CODEWORDS):
+        if (ignore_mask >> codeword) & 1:
+            continue
+        s0, s1 = syndromes(codeword_symbols(data, user, codeword))
+        if s0 == 0 and s1 in (0, POISON_P):
+            continue
+        return (s0 << 8) | s1
+    return None
 
 
 def consistent_devices(symbols, hole):
@@ -190,7 +228,7 @@ def decode_burst_holes(data, user, ignore_mask, hole_mask):
     device that the live codewords name, or on the lowest device of the
     intersection when only holes carry errors. A hole codeword explained as a
     poisoned one with that device's error reads poisoned. Holes return no data
-    to any requester.
+    to any requester. The third item is the device corrected, or None.
     """
     statuses = []
     devices = frozenset(range(DEVICES))
@@ -211,13 +249,13 @@ def decode_burst_holes(data, user, ignore_mask, hole_mask):
         if not hole and status == CORRECTED:
             live_devices.add(named)
     if not erring:
-        return data, tuple(statuses)
+        return data, tuple(statuses), None
     if not devices:
         if not any_device:
-            return data, tuple(statuses)
+            return data, tuple(statuses), None
         failed = tuple(status if (ignore_mask >> cw) & 1 or status == POISONED
                        else UNCORRECTABLE for cw, status in enumerate(statuses))
-        return data, failed
+        return data, failed, None
     device = min(live_devices) if live_devices else min(devices)
     corrected = data
     for codeword in range(CODEWORDS):
@@ -233,7 +271,7 @@ def decode_burst_holes(data, user, ignore_mask, hole_mask):
                 bit = 32 * beat + 4 * device
                 corrected &= ~(0xF << bit)
                 corrected |= ((fixed[device] >> shift) & 0xF) << bit
-    return corrected, tuple(statuses)
+    return corrected, tuple(statuses), device
 
 
 # The model decodes the same stored bursts many times over
@@ -434,6 +472,21 @@ def hole_check_test(rng):
         got = decode_burst(*alone, hole_mask=0x0F)
         if list(got[1]) != statuses:
             print(f"hole check, hole alone: got {got[1]}, expected {statuses} ({sorted(fits)})")
+            failures += 1
+        # the burst is corrected on that device, and its record names the hole
+        named = decode_burst_device(*alone, hole_mask=0x0F)[2]
+        pair = syndromes(codeword_symbols(*alone, 3))
+        if named != lowest or record_syndromes(*alone) != pair[0] << 8 | pair[1]:
+            print(f"hole check, hole alone: device {named}, expected {lowest}")
+            failures += 1
+        # a clean codeword that a failed check reports uncorrectable is not named
+        failed = symbol_error(*symbol_error(*alone, 5, device, 1), 6,
+                              (device + 1) % DEVICES, 1)
+        first = next(codeword for codeword in range(CODEWORDS)
+                     if syndromes(codeword_symbols(*failed, codeword)) != (0, 0))
+        pair = syndromes(codeword_symbols(*failed, first))
+        if record_syndromes(*failed) != pair[0] << 8 | pair[1]:
+            print("hole check, failed check: record names another codeword")
             failures += 1
         # the live codewords' data is untouched by a hole's correction
         if (got[0] ^ data) & ~((1 << 64) - 1 << 192) & ((1 << 512) - 1):

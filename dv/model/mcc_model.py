@@ -663,23 +663,19 @@ class Model:
             ignore = self.ignore_mask(burst, cycle)
             # the fewest holes of the layouts stored around the read
             hole = sorted(self.hole_masks(burst, cycle))[0]
-            corrected, statuses = mcc_ecc.decode_burst(data ^ flip_data, user ^ flip_user, erased,
-                                                       ignore, hole)
+            _, statuses, device = mcc_ecc.decode_burst_device(data ^ flip_data,
+                                                              user ^ flip_user, erased,
+                                                              ignore, hole)
             outside = [status for cw, status in enumerate(statuses) if not (ignore >> cw) & 1]
-            if mcc_ecc.CORRECTED not in outside or mcc_ecc.UNCORRECTABLE in outside:
+            if device is None or mcc_ecc.UNCORRECTABLE in outside:
                 continue
-            device = erased
-            if device is None:
-                device = self.corrected_device(data ^ flip_data, user ^ flip_user, corrected,
-                                               statuses, ignore)
             counts[place + device] += 1
             limit = self.limit_at(cycle)
             if limit and counts[place + device] >= limit and place + device not in self.failed_at:
                 self.failed_at[place + device] = cycle
                 self.failures.append((cycle, place + device, burst,
-                                      self.first_syndromes(data ^ flip_data, user ^ flip_user,
-                                                           statuses, ignore,
-                                                           (mcc_ecc.CORRECTED,))))
+                                      mcc_ecc.record_syndromes(data ^ flip_data,
+                                                               user ^ flip_user, ignore)))
 
     def limit_at(self, cycle):
         limit = 256
@@ -1632,22 +1628,16 @@ class Model:
         masks = self.ignore_masks(burst, cycle, own_lines=False)
         return max(masks) if len(masks) == 1 else min(masks)
 
-    @staticmethod
-    def first_syndromes(data, user, statuses, ignore, wanted):
-        """{S0, S1} of the lowest codeword outside ignore whose status is wanted."""
-        for codeword, status in enumerate(statuses):
-            if (ignore >> codeword) & 1 or status not in wanted:
-                continue
-            s0, s1 = mcc_ecc.syndromes(mcc_ecc.codeword_symbols(data, user, codeword))
-            return (s0 << 8) | s1
-        return None
-
     # ------------------------------------------------------------------------
     # Records the codec must log
     # ------------------------------------------------------------------------
 
     def codec_record(self, burst, cycle, resp, flip_data, flip_user, ignore, hole=0):
-        """(kind, dram, device, syndromes) due for one downstream read, or None."""
+        """(kind, dram, device, syndromes) due for one downstream read, or None.
+
+        Both codec records name the lowest codeword outside the ignore mask
+        whose syndromes are neither clean nor poisoned (Interface 4.9).
+        """
         if resp != OKAY:
             return (KIND_DS_RESP, burst << 6, 0, frozenset({0}))
         data, user = self.dram_at(burst, cycle)
@@ -1655,39 +1645,13 @@ class Model:
         user ^= flip_user
         place = (burst & 1) * 20 + ((burst >> 13) & 1) * 10
         erased = self.failed_device(place, cycle)
-        corrected, statuses = mcc_ecc.decode_burst(data, user, erased, ignore, hole)
+        _, statuses, device = mcc_ecc.decode_burst_device(data, user, erased, ignore, hole)
         outside = [status for cw, status in enumerate(statuses) if not (ignore >> cw) & 1]
+        syndrome = frozenset({mcc_ecc.record_syndromes(data, user, ignore)})
         if mcc_ecc.UNCORRECTABLE in outside:
-            # the lowest codeword reported uncorrectable, or the lowest whose own
-            # decode failed or corrected, which differ when the device check fails
-            own = [mcc_ecc.decode_codeword(mcc_ecc.codeword_symbols(data, user, cw), erased)[0]
-                   for cw in range(8)]
-            syndromes = {self.first_syndromes(data, user, statuses, ignore,
-                                              (mcc_ecc.UNCORRECTABLE,)),
-                         self.first_syndromes(data, user, own, ignore,
-                                              (mcc_ecc.UNCORRECTABLE, mcc_ecc.CORRECTED))}
-            return (KIND_UNCORR, burst << 6, 0, frozenset(syndromes - {None}))
-        if mcc_ecc.CORRECTED in outside:
-            device = erased
-            if device is None:
-                device = self.corrected_device(data, user, corrected, statuses, ignore)
-            syndrome = self.first_syndromes(data, user, statuses, ignore, (mcc_ecc.CORRECTED,))
-            return (KIND_CORRECTED, burst << 6, place + device, frozenset({syndrome}))
-        return None
-
-    @staticmethod
-    def corrected_device(data, user, corrected, statuses, ignore):
-        """Device on which a normal-mode burst was corrected."""
-        for codeword, status in enumerate(statuses):
-            if (ignore >> codeword) & 1 or status != mcc_ecc.CORRECTED:
-                continue
-            before = mcc_ecc.codeword_symbols(data, user, codeword)
-            s0 = mcc_ecc.syndromes(before)[0]
-            for device in range(mcc_ecc.DEVICES):
-                fixed = list(before)
-                fixed[device] ^= s0
-                if mcc_ecc.syndromes(fixed) == (0, 0):
-                    return device
+            return (KIND_UNCORR, burst << 6, 0, syndrome)
+        if device is not None:
+            return (KIND_CORRECTED, burst << 6, place + device, syndrome)
         return None
 
     def hole_masks(self, burst, cycle):

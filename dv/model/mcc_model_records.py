@@ -10,6 +10,7 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import mcc_ecc  # noqa: E402
+import mcc_line  # noqa: E402
 import mcc_model  # noqa: E402
 
 DESC_BASE = 0x01_0000_0000
@@ -149,6 +150,58 @@ def failure_case(order):
     return lines
 
 
+# Line 0 of code 2 at granules 6 and 7, so granules 0 to 5 are holes
+HOLE_LINE = b"".join((0x1000 + index).to_bytes(8, "little") for index in range(8))
+HOLE_GRANULE = 6
+
+
+def hole_case(faults, resp, record):
+    """Line 0 behind six holes, hole codeword 0 stored poisoned, read with faults.
+
+    faults lists (codeword, device, error) symbol errors, or (None, device,
+    pattern) for a whole-device pattern. The record lines may use {syndrome},
+    the LOG_SYNDROME due by Interface 4.9, and {live}, the syndromes of the
+    lowest live codeword with errors.
+    """
+    code, packed = mcc_line.encode_line(HOLE_LINE)
+    assert code == 2
+    burst = int.from_bytes(mcc_line.place(bytes(64), HOLE_GRANULE, packed), "little")
+    user = mcc_ecc.encode_user(burst, poison_mask=1)
+    desc = (code | CHUNK << 352 | HOLE_GRANULE << 96 | 8 << 464)
+    read_data, read_user = burst, user
+    for codeword, device, error in faults:
+        if codeword is None:
+            read_data, read_user = mcc_ecc.apply_device_error(read_data, read_user, device, error)
+        else:
+            read_data, read_user = mcc_ecc.symbol_error(read_data, read_user, codeword, device,
+                                                        error)
+    syndromes = [mcc_ecc.syndromes(mcc_ecc.codeword_symbols(read_data, read_user, codeword))
+                 for codeword in range(8)]
+    erring = [codeword for codeword, pair in enumerate(syndromes)
+              if pair[0] or pair[1] not in (0, mcc_ecc.POISON_P)]
+    live = [codeword for codeword in erring if codeword >= HOLE_GRANULE]
+    due = syndromes[erring[0]]
+    seen = syndromes[live[0]] if live else (0, 0)
+    returned = HOLE_LINE if resp == 0 else bytes(64)
+    lines = [
+        "TEST records 128",
+        f"CFG 10 64 {DESC_BASE:010x} 0180000000 {CHUNK:07x} {CHUNK + 63:07x}",
+        "INIT 20",
+        "INITDONE 100",
+        "LW 101 004 00000001 0",
+        f"DW 120 {(DESC_BASE >> 6):08x} 0 {hex_line(desc)} {mcc_ecc.encode_user(desc):032x}",
+        f"DW 150 {BURST:08x} 0 {hex_line(burst)} {user:032x}",
+        "FLUSH 155",
+        "FLUSHDONE 160",
+        "AR 0 200 01 0000000000 0 6 1",
+        f"DR 240 {BURST:08x} 0 {hex_line(read_data ^ burst)} {read_user ^ user:032x}",
+        f"R 0 0 245 {resp} {hex_line(int.from_bytes(returned, 'little'))}",
+        "LOGDRAIN 400",
+    ]
+    values = {"syndrome": due[0] << 8 | due[1], "live": seen[0] << 8 | seen[1]}
+    return lines + [line.format(**values) for line in record]
+
+
 def main():
     dram = BURST << 6
     uncorr = 0x3F
@@ -175,6 +228,30 @@ def main():
         ("device failure behind a later corrected record", failure_case("WXYF"), 1),
         ("codec record with a wrong syndrome", uncorrectable_case(
             [f"ELOG 401 00000002 0000000000 {dram:010x} 00000011 0",
+             f"ELOG 402 00000102 0000000000 {dram:010x} 00000000 0"]), 2),
+        # the record names the lowest codeword with errors, a poisoned hole
+        # corrected on device j included (Interface 4.9)
+        ("corrected record naming a poisoned hole", hole_case(
+            [(None, 4, 0x1234_5678_9ABC_DEF1)], 0,
+            [f"ELOG 401 00040001 0000000000 {dram:010x} {{syndrome:08x}} 0"]), 0),
+        ("corrected record naming the lowest live codeword", hole_case(
+            [(None, 4, 0x1234_5678_9ABC_DEF1)], 0,
+            [f"ELOG 401 00040001 0000000000 {dram:010x} {{live:08x}} 0"]), 2),
+        # device 0 is the lowest, so it is j and the hole reads poisoned
+        ("corrected record of a poisoned hole alone", hole_case(
+            [(0, 0, 0x5A)], 0,
+            [f"ELOG 401 00000001 0000000000 {dram:010x} {{syndrome:08x}} 0"]), 0),
+        ("no record for a poisoned hole corrected alone", hole_case(
+            [(0, 0, 0x5A)], 0, ["ELOG 401 00000308 0000000000 0000000000 00000000 0"]), 1),
+        # two devices in the live line fail the check and every codeword that
+        # is not poisoned reads uncorrectable, the clean holes included
+        ("uncorrectable record naming the lowest codeword with errors", hole_case(
+            [(6, 1, 0x33), (7, 2, 0x44)], 2,
+            [f"ELOG 401 00000002 0000000000 {dram:010x} {{syndrome:08x}} 0",
+             f"ELOG 402 00000102 0000000000 {dram:010x} 00000000 0"]), 0),
+        ("uncorrectable record naming a clean hole", hole_case(
+            [(6, 1, 0x33), (7, 2, 0x44)], 2,
+            [f"ELOG 401 00000002 0000000000 {dram:010x} 00000000 0",
              f"ELOG 402 00000102 0000000000 {dram:010x} 00000000 0"]), 2),
         # the log takes records while a drain pops them
         ("record of a read that came while its drain ran", drain_case(230, 260), 0),
