@@ -662,7 +662,7 @@ class Model:
             data, user = self.dram_at(burst, cycle)
             ignore = self.ignore_mask(burst, cycle)
             # the fewest holes of the layouts stored around the read
-            hole = sorted(self.hole_masks(burst, cycle))[0]
+            hole = min(self.hole_masks(burst, cycle), key=lambda mask: (bin(mask).count("1"), mask))
             _, statuses, device = mcc_ecc.decode_burst_device(data ^ flip_data,
                                                               user ^ flip_user, erased,
                                                               ignore, hole)
@@ -1805,13 +1805,15 @@ class Model:
         return starts[-1] if starts else cycle
 
     def check_records(self):
-        if not self.records:
+        # a drain that pops no record still shows that none was owed
+        if not self.records and not self.drains:
             return
         overflow = self.log_dropped or any(record[5] for record in self.records)
         codec = self.codec_events()
         codec_used = [False] * len(codec)
         host_used = [False] * len(self.host_errors)
-        last_drain = self.drain_start(max(record[0] for record in self.records))
+        last_drain = (self.drain_start(max(record[0] for record in self.records))
+                      if self.records else max(self.drains))
         for cycle, word, host, dram, syndrome, _ in self.records:
             kind, source, device = word & 0xF, (word >> 8) & 7, (word >> 16) & 0x3F
             syndrome &= 0xFFFF

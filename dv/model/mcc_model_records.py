@@ -214,6 +214,7 @@ def main():
             [f"ELOG 401 00050001 0000000000 {dram:010x} {{syndrome:08x}} 0"]), 2),
         ("corrected record missing", corrected_case(
             ["ELOG 401 00000308 0000000000 0000000000 00000000 0"]), 1),
+        ("drain that pops no record", corrected_case([]), 1),
         ("uncorrectable read with both records", uncorrectable_case(
             [f"ELOG 401 00000002 0000000000 {dram:010x} {uncorr:08x} 0",
              f"ELOG 402 00000102 0000000000 {dram:010x} 00000000 0"]), 0),
