@@ -175,7 +175,11 @@ checks the following:
   (Interface specification, section 4.9). Any read of a storage burst may be a
   write group's read, which is decoded with the group's ignore mask instead:
   every granule but those of live, unmarked lines that the next write of the
-  burst stores unchanged. A record may answer any response before its pop,
+  burst stores unchanged. The syndromes of a CORRECTED or UNCORRECTABLE
+  record are those of the lowest codeword outside the ignore mask whose
+  syndromes are neither clean nor poisoned, so a poisoned hole with a device
+  error is named, and a burst whose only errors are such holes owes a
+  CORRECTED record. A record may answer any response before its pop,
   also one that came while its drain ran, because the log takes records while
   a drain pops them. A
   record of the tracker pool must match a host line answered with an error, in
@@ -183,7 +187,7 @@ checks the following:
   made no access). Descriptor cache, space manager and scrubber records are
   checked against the descriptor reads, the burst reads and their own fields.
   Unless the log overflowed, every response and host line that owes a record
-  before a drain has one. The log counts as overflowed when a drained record
+  before a drain has one, also when the drain pops no record at all. The log counts as overflowed when a drained record
   shows LOG_STATUS.OVERFLOW or a read of IRQ_STATUS shows LOG_OVERFLOW, because
   a pop clears the first.
 * Device failures are replayed from the downstream reads, leaving marked
@@ -220,15 +224,21 @@ ignore mask. An empty intersection fails the check when any codeword fits a
 device, and otherwise leaves the clean codewords clean beside the
 uncorrectable ones. A burst is corrected on the device of its live codewords,
 or on the lowest device of the intersection when only holes carry errors.
-Its self-test (model_ecc) has cases for a poisoned hole beside a device
-fault, the same codeword in a live line, a second device, errors in holes
-alone, an uncorrectable live codeword alone and erasure mode.
+``decode_burst_device`` also returns that device, which covers a burst whose
+only errors are holes corrected on device j and returned as poisoned, and
+``record_syndromes`` gives the syndrome field of its record. Its self-test
+(model_ecc) has cases for a poisoned hole beside a device fault, the same
+codeword in a live line, a second device, errors in holes alone with the
+device and record they give, an uncorrectable live codeword alone and
+erasure mode.
 
 The placement rule has a self-test of its own (model_place) with a case for
 each rule. The model's checks of error records and of poison marks are run on
 written logs by two self-tests (model_records and model_marks). Among their
-cases are a record of a read that came while its drain ran, a line written
-before a deallocate that reads as written, as zero or as neither, marks
+cases are a record of a read that came while its drain ran, a drain that
+pops no record, records of a poisoned hole corrected beside a live line or
+alone and of a failed check naming the lowest codeword with errors, a line
+written before a deallocate that reads as written, as zero or as neither, marks
 decided by the flush after a possible recompaction, and a write group's read
 corrected beside the line it rewrites or, wrongly, beside a line it keeps.
 Each case of a self-test must raise exactly the mismatches it was written
