@@ -662,7 +662,8 @@ class Model:
             data, user = self.dram_at(burst, cycle)
             ignore = self.ignore_mask(burst, cycle)
             # the fewest holes of the layouts stored around the read
-            hole = min(self.hole_masks(burst, cycle), key=lambda mask: (bin(mask).count("1"), mask))
+            hole = min(self.hole_masks(burst, cycle),
+                       key=lambda mask: (bin(mask).count("1"), mask))
             _, statuses, device = mcc_ecc.decode_burst_device(data ^ flip_data,
                                                               user ^ flip_user, erased,
                                                               ignore, hole)
