@@ -983,8 +983,8 @@ LOG_TYPE           [10:8]   SOURCE        ro      0        Reporting unit (secti
 LOG_TYPE           [21:16]  DEVICE        ro      0        Global device number
 LOG_HOST_HI        [7:0]    ADDR          ro      0        Address bits [39:32]
 LOG_DRAM_HI        [4:0]    ADDR          ro      0        Address bits [36:32]
-LOG_SYNDROME       [7:0]    S1            ro      0        S1 of the first codeword reported
-LOG_SYNDROME       [15:8]   S0            ro      0        S0 of the first codeword reported
+LOG_SYNDROME       [7:0]    S1            ro      0        S1 of the codeword named in section 4.9
+LOG_SYNDROME       [15:8]   S0            ro      0        S0 of the codeword named in section 4.9
 DEV_CORR           [15:0]   CORRECTIONS   ro      0        Corrected bursts, saturating at 65535
 =================  =======  ============  ======  =======  ==========================================================
 
@@ -1130,7 +1130,7 @@ SOURCE    LOG_TYPE.SOURCE     reporting unit (table above)
 HOST      LOG_HOST_LO, _HI    host byte address of a line or segment, bits [5:0] zero
 DRAM      LOG_DRAM_LO, _HI    DRAM byte address of a burst, bits [5:0] zero
 DEVICE    LOG_TYPE.DEVICE     global device number
-SYNDROME  LOG_SYNDROME        S0 and S1 of the lowest codeword that was corrected or failed
+SYNDROME  LOG_SYNDROME        S0 and S1 of the codeword that section 4.9 names
 ========  ==================  ==================================================================
 
 The record kinds are listed in the following table with the fields each one
