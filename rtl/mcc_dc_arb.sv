@@ -82,6 +82,7 @@ module mcc_dc_arb
   input  logic                       i_req_valid,
   output logic                       o_req_ready,
   input  pipe_req_t                  i_req,
+  output logic                       o_write_room,
   input  logic [BG_PORTS-1:0]        i_bg_valid,
   output logic [BG_PORTS-1:0]        o_bg_ready,
   input  pipe_req_t [BG_PORTS-1:0]   i_bg_req,
@@ -116,6 +117,7 @@ module mcc_dc_arb
   input  logic                       i_wb_look_hit,
   input  logic [WB_IDX_W-1:0]        i_wb_look_idx,
   input  logic                       i_wb_drain_valid,
+  input  logic                       i_wb_drain_other,
 
   // Grants, the RAM port and the write buffer drain
   output logic                       o_grant_mark,
@@ -142,6 +144,12 @@ module mcc_dc_arb
 );
 
   localparam int OP_CODES = 2 ** $bits(pipe_op_e);
+
+  // Operations that may take a write-buffer or free-queue entry
+  function automatic logic needs_room(input pipe_op_e op);
+    needs_room = (op == OP_WRITE || op == OP_PWRITE || op == OP_DEALLOC
+                  || op == OP_RECOMP_DONE);
+  endfunction
 
   // ==========================================================================
   // Fill queue: responses are never back-pressured, and fills take the
@@ -337,22 +345,33 @@ module mcc_dc_arb
   logic                      room_free;
   logic                      room_wb;
   logic                      room_entry;
+  logic                      room_free_other;
+  logic                      room_wb_other;
+  logic                      req_reserve;
   logic [OP_CODES-1:0]       op_room;
+  logic [OP_CODES-1:0]       op_room_other;
 
-  assign room_free  = (32'(i_free_count) + 32'(b_valid_r) < FREEQ_DEPTH);
-  assign room_wb    = (32'(i_wb_count) + 32'(b_valid_r) < WB_ENTRIES);
-  assign room_entry = (32'(i_mshr_free_count) > 32'(b_valid_r));
+  // A write of the tracker pool that waits at the input keeps its entry in
+  // the write buffer and free queue, so grants ahead of it cannot take the
+  // room that was shown for it
+  assign req_reserve     = i_req_valid && needs_room(i_req.op);
+  assign room_free       = (32'(i_free_count) + 32'(b_valid_r) < FREEQ_DEPTH);
+  assign room_wb         = (32'(i_wb_count) + 32'(b_valid_r) < WB_ENTRIES);
+  assign room_free_other = (32'(i_free_count) + 32'(b_valid_r) + 32'(req_reserve) < FREEQ_DEPTH);
+  assign room_wb_other   = (32'(i_wb_count) + 32'(b_valid_r) + 32'(req_reserve) < WB_ENTRIES);
+  assign room_entry      = (32'(i_mshr_free_count) > 32'(b_valid_r));
 
   always_comb begin
     for (int k = 0; k < OP_CODES; k++) begin
-      if (k == int'(OP_WRITE) || k == int'(OP_PWRITE)) begin
-        op_room[k] = room_free && room_wb;
-      end else if (k == int'(OP_DEALLOC)) begin
-        op_room[k] = room_free && room_wb;
+      if (k == int'(OP_WRITE) || k == int'(OP_PWRITE) || k == int'(OP_DEALLOC)) begin
+        op_room[k]       = room_free && room_wb;
+        op_room_other[k] = room_free_other && room_wb_other;
       end else if (k == int'(OP_RECOMP_DONE)) begin
-        op_room[k] = room_wb;
+        op_room[k]       = room_wb;
+        op_room_other[k] = room_wb_other;
       end else begin
-        op_room[k] = 1'b1;
+        op_room[k]       = 1'b1;
+        op_room_other[k] = 1'b1;
       end
     end
   end
@@ -384,9 +403,9 @@ module mcc_dc_arb
     req_ok = op_room[i_req.op] && room_entry && !i_flush_block;
     for (int p = 0; p < BG_PORTS; p++) begin
       if (i_bg_req[p].op == OP_RECOMP_DONE) begin
-        bg_ok[p] = op_room[OP_RECOMP_DONE] && !i_flush_block;
+        bg_ok[p] = op_room_other[OP_RECOMP_DONE] && !i_flush_block;
       end else begin
-        bg_ok[p] = op_room[i_bg_req[p].op] && room_entry && !i_flush_block;
+        bg_ok[p] = op_room_other[i_bg_req[p].op] && room_entry && !i_flush_block;
       end
     end
   end
@@ -396,7 +415,17 @@ module mcc_dc_arb
   // otherwise take every cycle, and the list would wait for a free one.
   logic                      replay_wb_wait;
 
-  assign replay_wb_wait = i_replay_valid && !op_room[i_replay_req.op] && !room_wb;
+  assign replay_wb_wait = i_replay_valid && !op_room_other[i_replay_req.op] && !room_wb_other;
+
+  // While the buffer shows no room, a drain goes ahead of a tracker-pool
+  // request that follows a granted read, so reads in every cycle cannot keep
+  // the buffer full. A read after a write or an idle cycle is not delayed.
+  logic                      wb_room_r;
+  logic                      free_room_r;
+  logic                      req_read_last_r;
+  logic                      drain_first;
+
+  assign drain_first = !wb_room_r && req_read_last_r && i_wb_drain_valid;
 
   // ==========================================================================
   // Grants: mark, flush, replay, held miss, background, tracker pool
@@ -425,7 +454,7 @@ module mcc_dc_arb
         grant_mark = 1'b1;
       end else if (i_flush_grant) begin
         grant_flush = 1'b1;
-      end else if (i_replay_valid && op_room[i_replay_req.op]) begin
+      end else if (i_replay_valid && op_room_other[i_replay_req.op]) begin
         grant_replay = 1'b1;
       end else if (replay_wb_wait) begin
         grant_replay = 1'b0;
@@ -438,7 +467,7 @@ module mcc_dc_arb
           grant_bg[1] = 1'b1;
           bg_pick     = 1'b1;
         end
-      end else if (i_req_valid && req_ok) begin
+      end else if (i_req_valid && req_ok && !drain_first) begin
         grant_req = 1'b1;
       end
     end
@@ -447,7 +476,7 @@ module mcc_dc_arb
   // A mark goes ahead of every lookup but fills. While it waits for room in
   // the write buffer or for the write-back queue, nothing else is granted, so
   // the buffer drains and the compare stage empties.
-  assign mark_stall   = (i_mark_look_valid && !room_wb) || i_mark_push_valid;
+  assign mark_stall   = (i_mark_look_valid && !room_wb_other) || i_mark_push_valid;
 
   assign a_lookup     = grant_mark || grant_flush || grant_replay || grant_promote
                       || (grant_bg != '0) || grant_req;
@@ -489,10 +518,49 @@ module mcc_dc_arb
   assign o_lookup_seg   = a_req.seg;
   assign o_lookup_set   = a_req.seg[SET_W-1:0];
 
-  // Drain the write buffer in a free cycle once it fills up or something waits
-  assign o_drain = !a_lookup && !fill_take && i_wb_drain_valid
+  // Drain the write buffer in a free cycle once it fills up or something waits.
+  // A request of the tracker pool that hits in the buffer takes its
+  // descriptor from there, so the data RAM is free for a drain of another
+  // entry in its cycle.
+  logic                      drain_beside;
+
+  assign drain_beside = grant_req && i_wb_look_hit && i_wb_drain_other;
+  assign o_drain = (!a_lookup || drain_beside) && !fill_take && i_wb_drain_valid
                  && ((32'(i_wb_count) >= WB_HIGH) || i_req_valid || (i_bg_valid != '0)
                      || i_flush_active || i_mark_look_valid);
+
+  // ==========================================================================
+  // Write room, a cycle ahead
+  // ==========================================================================
+
+  // Room shown now is for a write that reaches this stage in the cycle after
+  // next. The operation granted now and one grant in the next cycle may each
+  // take an entry before it, on top of those counted here.
+  logic [WB_CNT_W:0]         wb_used;
+  logic [Q_CNT_W:0]          free_used;
+  logic                      wb_room_nxt;
+  logic                      free_room_nxt;
+
+  assign wb_used       = (WB_CNT_W + 1)'(i_wb_count) + (WB_CNT_W + 1)'(b_valid_r);
+  assign free_used     = (Q_CNT_W + 1)'(i_free_count) + (Q_CNT_W + 1)'(b_valid_r);
+  assign wb_room_nxt   = a_lookup ? (32'(wb_used) + 2 < WB_ENTRIES)
+                                  : (32'(wb_used) + 1 < WB_ENTRIES);
+  assign free_room_nxt = a_lookup ? (32'(free_used) + 2 < FREEQ_DEPTH)
+                                  : (32'(free_used) + 1 < FREEQ_DEPTH);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      wb_room_r       <= 1'b0;
+      free_room_r     <= 1'b0;
+      req_read_last_r <= 1'b0;
+    end else begin
+      wb_room_r       <= wb_room_nxt;
+      free_room_r     <= free_room_nxt;
+      req_read_last_r <= grant_req && !needs_room(i_req.op);
+    end
+  end
+
+  assign o_write_room = wb_room_r && free_room_r;
 
   // ==========================================================================
   // Compare-stage registers
@@ -576,8 +644,24 @@ module mcc_dc_arb
     !fill_body_empty |-> fill_head_valid_r);
   a_fill_answer_alone : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     fill_answer |-> !a_lookup && fill_write && !o_drain);
+  // A write offered in the cycle after room was shown is never refused for
+  // room while it waits
+  logic room_promised_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      room_promised_r <= 1'b0;
+    end else if (!i_req_valid || grant_req) begin
+      room_promised_r <= o_write_room;
+    end
+  end
+
+  a_write_room_kept : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_req_valid && needs_room(i_req.op) && room_promised_r |-> op_room[i_req.op]);
   a_single_ram_op : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    $onehot0({a_lookup, fill_take, o_drain}));
+    $onehot0({a_lookup && !drain_beside, fill_take, o_drain}));
+  a_drain_beside_hit : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    a_lookup && o_drain |-> grant_req && i_wb_look_hit && i_wb_drain_other);
 `endif
 
 endmodule

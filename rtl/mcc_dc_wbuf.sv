@@ -41,6 +41,7 @@ module mcc_dc_wbuf
   output logic [SET_W-1:0] o_drain_set,
   output logic [WAY_W-1:0] o_drain_way,
   output desc_t            o_drain_desc,
+  output logic             o_drain_other,  // the drain is not of the looked-up segment
   input  logic             i_drain
 );
 
@@ -93,13 +94,40 @@ module mcc_dc_wbuf
   // Drain choice, round robin from the last drained entry
   // ==========================================================================
 
+  // Entries already staged or being read are left out
+  localparam int STAGES = 2;
+
+  logic [STAGES-1:0]            stage_valid_r;
+  logic [STAGES-1:0][IDX_W-1:0] stage_idx_r;
+  desc_t [STAGES-1:0]           stage_desc_r;
+  logic                         stage_read_r;
+  logic [IDX_W-1:0]             stage_read_idx_r;
+  logic                         stage_read_ok_r;
+  logic                         stage_read_dest_r;
+  logic [ENTRIES-1:0]           drain_busy;
+  logic [ENTRIES-1:0]           drain_cand;
+
+  always_comb begin
+    drain_busy = '0;
+    for (int p = 0; p < STAGES; p++) begin
+      if (stage_valid_r[p]) begin
+        drain_busy[stage_idx_r[p]] = 1'b1;
+      end
+    end
+    if (stage_read_r) begin
+      drain_busy[stage_read_idx_r] = 1'b1;
+    end
+  end
+
+  assign drain_cand = valid_r & ~drain_busy;
+
   always_comb begin
     logic [IDX_W-1:0] idx;
     drain_next = 1'b0;
     drain_idx  = '0;
     for (int k = ENTRIES - 1; k >= 0; k--) begin
       idx = IDX_W'(drain_ptr_r + IDX_W'(k));
-      if (valid_r[idx]) begin
+      if (drain_cand[idx]) begin
         drain_next = 1'b1;
         drain_idx  = idx;
       end
@@ -111,30 +139,38 @@ module mcc_dc_wbuf
   // ==========================================================================
 
   // The read port serves the lookup, and in every other cycle reads the next
-  // entry to drain into a staging register. A staged copy is dropped when its
-  // entry is updated, also in the cycle of its read, because a read of the
-  // address written in the same cycle returns the old contents. An update's
-  // data reaches the RAM a cycle after its entry, so a read in the cycle of
-  // the update or of its write is stale.
-  logic             look_read;
-  logic             stage_read;
-  logic             stage_read_r;
-  logic [IDX_W-1:0] stage_read_idx_r;
-  logic             stage_read_ok_r;
-  logic             stage_valid_r;
-  logic [IDX_W-1:0] stage_idx_r;
-  desc_t            stage_desc_r;
+  // entry to drain while a staging register is free for it. The read's data
+  // drains in the cycle it arrives, or waits in a staging register, so a
+  // drain can follow in every cycle. A staged copy is dropped when its entry
+  // is updated, also in the cycle of its read, because a read of the address
+  // written in the same cycle returns the old contents. An update's data
+  // reaches the RAM a cycle after its entry, so a read in the cycle of the
+  // update or of its write is stale. A copy drained in the cycle of its
+  // entry's update is harmless, because the entry then stays for the newer copy.
+  logic              look_read;
+  logic              stage_read;
   logic [DESC_W-1:0] ram_rdata;
-  logic             upd_hit_drain;
-  logic             wr_hit_drain;
-  logic             look_byp_r;
-  desc_t            look_byp_desc_r;
+  logic              upd_hit_drain;
+  logic              wr_hit_drain;
+  logic              look_byp_r;
+  desc_t             look_byp_desc_r;
+  logic              stage_room;
+  logic              stage_free_slot;
+  logic              read_live;
+  logic              out_from_read;
+  logic              out_slot;
+  logic [IDX_W-1:0]  out_idx;
+  logic              read_keep;
+
+  // A read may start while at most one staging place is taken, so its data
+  // always finds a free register, the one that a read in flight leaves
+  assign stage_room      = (32'(stage_valid_r[0]) + 32'(stage_valid_r[1]) + 32'(stage_read_r)) <= 1;
+  assign stage_free_slot = stage_read_r ? !stage_read_dest_r : stage_valid_r[0];
 
   assign look_read     = i_look_en && o_look_hit;
   assign upd_hit_drain = i_upd_valid && i_upd_idx == drain_idx;
   assign wr_hit_drain  = i_wr_valid && i_wr_idx == drain_idx;
-  assign stage_read = !look_read && drain_next
-                    && !(stage_valid_r && stage_idx_r == drain_idx);
+  assign stage_read    = !look_read && drain_next && stage_room;
 
   mcc_ram_1r1w #(
     .DEPTH (ENTRIES),
@@ -176,35 +212,49 @@ module mcc_dc_wbuf
 
   assign o_look_desc = look_byp_r ? look_byp_desc_r : desc_t'(ram_rdata);
 
+  // Drain output: a staged copy first, else the data of the read
+  assign read_live     = stage_read_r && stage_read_ok_r;
+  assign out_from_read = (stage_valid_r == '0);
+  assign out_slot      = !stage_valid_r[0];
+  assign out_idx       = out_from_read ? stage_read_idx_r : stage_idx_r[out_slot];
+  assign read_keep     = read_live && !(i_upd_valid && i_upd_idx == stage_read_idx_r)
+                       && !(i_drain && out_from_read);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       stage_read_r  <= 1'b0;
-      stage_valid_r <= 1'b0;
+      stage_valid_r <= '0;
     end else begin
       stage_read_r <= stage_read;
-      if (stage_read_r) begin
-        stage_valid_r <= stage_read_ok_r && !(i_upd_valid && i_upd_idx == stage_read_idx_r);
-      end else if ((i_upd_valid && i_upd_idx == stage_idx_r) || (i_drain && o_drain_valid)) begin
-        stage_valid_r <= 1'b0;
+      for (int p = 0; p < STAGES; p++) begin
+        if ((i_upd_valid && i_upd_idx == stage_idx_r[p])
+            || (i_drain && !out_from_read && out_slot == 1'(p))) begin
+          stage_valid_r[p] <= 1'b0;
+        end
+      end
+      if (read_keep) begin
+        stage_valid_r[stage_read_dest_r] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (stage_read) begin
-      stage_read_idx_r <= drain_idx;
-      stage_read_ok_r  <= !upd_hit_drain && !wr_hit_drain;
+      stage_read_idx_r  <= drain_idx;
+      stage_read_ok_r   <= !upd_hit_drain && !wr_hit_drain;
+      stage_read_dest_r <= stage_free_slot;
     end
-    if (stage_read_r) begin
-      stage_idx_r  <= stage_read_idx_r;
-      stage_desc_r <= desc_t'(ram_rdata);
+    if (read_keep) begin
+      stage_idx_r[stage_read_dest_r]  <= stage_read_idx_r;
+      stage_desc_r[stage_read_dest_r] <= desc_t'(ram_rdata);
     end
   end
 
-  assign o_drain_valid = stage_valid_r && !stage_read_r;
-  assign o_drain_set   = SET_W'(seg_r[stage_idx_r]);
-  assign o_drain_way   = way_r[stage_idx_r];
-  assign o_drain_desc  = stage_desc_r;
+  assign o_drain_valid = (stage_valid_r != '0) || read_live;
+  assign o_drain_other = !look_match[out_idx];
+  assign o_drain_set   = SET_W'(seg_r[out_idx]);
+  assign o_drain_way   = way_r[out_idx];
+  assign o_drain_desc  = out_from_read ? desc_t'(ram_rdata) : stage_desc_r[out_slot];
 
   // ==========================================================================
   // State
@@ -217,8 +267,8 @@ module mcc_dc_wbuf
     end else begin
       // A drained entry that is updated in the same cycle stays, holding the newer copy
       if (i_drain && o_drain_valid) begin
-        valid_r[stage_idx_r] <= 1'b0;
-        drain_ptr_r          <= stage_idx_r + 1'b1;
+        valid_r[out_idx] <= 1'b0;
+        drain_ptr_r      <= out_idx + 1'b1;
       end
       if (i_upd_valid) begin
         valid_r[i_upd_idx] <= 1'b1;
@@ -243,13 +293,19 @@ module mcc_dc_wbuf
   a_alloc_free_entry : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_upd_valid && i_upd_alloc |-> !valid_r[i_upd_idx]);
   a_staged_entry_live : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    o_drain_valid |-> valid_r[stage_idx_r]);
+    o_drain_valid |-> valid_r[out_idx]);
   a_update_same_segment : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_upd_valid && !i_upd_alloc |-> valid_r[i_upd_idx] && seg_r[i_upd_idx] == i_upd_seg);
   a_write_follows_update : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_wr_valid |-> $past(i_upd_valid) && i_wr_idx == $past(i_upd_idx));
   a_staged_copy_fresh : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    o_drain_valid |-> !(i_wr_valid && i_wr_idx == stage_idx_r));
+    o_drain_valid |-> !(i_wr_valid && i_wr_idx == out_idx));
+  a_stage_room : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    read_keep |-> !stage_valid_r[stage_read_dest_r]
+                  || (i_upd_valid && i_upd_idx == stage_idx_r[stage_read_dest_r])
+                  || (i_drain && !out_from_read && out_slot == stage_read_dest_r));
+  a_stage_distinct : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    stage_valid_r == '1 |-> stage_idx_r[0] != stage_idx_r[1]);
 `endif
 
 endmodule

@@ -30,6 +30,7 @@ module mcc_desc_cache
   input  logic                       i_req_valid,
   output logic                       o_req_ready,
   input  pipe_req_t                  i_req,
+  output logic                       o_write_room,  // a write offered next cycle finds room
 
   // Background requests: 0 space manager, 1 scrubber
   input  logic [BG_PORTS-1:0]        i_bg_valid,
@@ -320,6 +321,7 @@ module mcc_desc_cache
   logic [SET_W-1:0]          wb_drain_set;
   logic [WAY_W-1:0]          wb_drain_way;
   desc_t                     wb_drain_desc;
+  logic                      wb_drain_other;
 
   // write-back queue
   logic                      wbq_push;
@@ -460,6 +462,7 @@ module mcc_desc_cache
     .i_req_valid         (i_req_valid),
     .o_req_ready         (o_req_ready),
     .i_req               (i_req),
+    .o_write_room        (o_write_room),
     .i_bg_valid          (i_bg_valid),
     .o_bg_ready          (o_bg_ready),
     .i_bg_req            (i_bg_req),
@@ -492,6 +495,7 @@ module mcc_desc_cache
     .i_wb_look_hit       (wb_look_hit),
     .i_wb_look_idx       (wb_look_idx),
     .i_wb_drain_valid    (wb_drain_valid),
+    .i_wb_drain_other    (wb_drain_other),
     .o_grant_mark        (grant_mark),
     .o_grant_flush       (grant_flush),
     .o_grant_replay      (grant_replay),
@@ -520,14 +524,20 @@ module mcc_desc_cache
   for (genvar w = 0; w < DESC_WAYS; w++) begin : g_way
     logic             tag_write;
     logic             data_write;
+    logic             drain_way;
     logic [SET_W-1:0] addr;
+    logic [SET_W-1:0] data_addr;
     logic [DESC_W-1:0] wdata;
 
     assign tag_write  = fill_write && (fill_way == WAY_W'(w));
-    assign data_write = tag_write || (drain && wb_drain_way == WAY_W'(w));
+    assign drain_way  = drain && wb_drain_way == WAY_W'(w);
+    assign data_write = tag_write || drain_way;
     // The port goes to a fill that leaves the queue, written or dropped, so
-    // the address, data and enables do not wait for the prefetch victim
+    // the address, data and enables do not wait for the prefetch victim. A
+    // drain beside a lookup that hits in the write buffer takes its way's
+    // data port, whose read that lookup does not use.
     assign addr       = a_lookup ? a_set : (fill_take ? fill_set : wb_drain_set);
+    assign data_addr  = drain_way ? wb_drain_set : addr;
     assign wdata      = fill_take ? DESC_W'(fill_desc) : DESC_W'(wb_drain_desc);
 
     // Tags map to macros in the layout build as they do at full size, so the
@@ -552,7 +562,7 @@ module mcc_desc_cache
       .i_clk   (i_clk),
       .i_en    (a_lookup || fill_take || drain),
       .i_we    (data_write),
-      .i_addr  (addr),
+      .i_addr  (data_addr),
       .i_wdata (wdata[HALF_W-1:0]),
       .o_rdata (data_lo_rd[w])
     );
@@ -564,7 +574,7 @@ module mcc_desc_cache
       .i_clk   (i_clk),
       .i_en    (a_lookup || fill_take || drain),
       .i_we    (data_write),
-      .i_addr  (addr),
+      .i_addr  (data_addr),
       .i_wdata (wdata[DESC_W-1:HALF_W]),
       .o_rdata (data_hi_rd[w])
     );
@@ -872,6 +882,7 @@ module mcc_desc_cache
     .o_drain_set   (wb_drain_set),
     .o_drain_way   (wb_drain_way),
     .o_drain_desc  (wb_drain_desc),
+    .o_drain_other (wb_drain_other),
     .i_drain       (drain)
   );
 

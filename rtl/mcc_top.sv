@@ -188,6 +188,7 @@ module mcc_top
   // descriptor pipeline
   logic                       pipe_valid;
   logic                       pipe_ready;
+  logic                       pipe_write_room;
   pipe_req_t                  pipe_req;
   logic                       bop_valid;
   burst_op_t                  bop;
@@ -548,6 +549,7 @@ module mcc_top
     .o_pipe_valid     (pipe_valid),
     .i_pipe_ready     (pipe_ready),
     .o_pipe_req       (pipe_req),
+    .i_pipe_write_room(pipe_write_room),
     .i_bop_valid      (bop_valid),
     .i_bop            (bop),
     .i_bop_widen      (bop_widen),
@@ -646,6 +648,7 @@ module mcc_top
     .i_req_valid      (pipe_valid),
     .o_req_ready      (pipe_ready),
     .i_req            (pipe_req),
+    .o_write_room     (pipe_write_room),
     .i_bg_valid       (bg_valid),
     .o_bg_ready       (bg_ready),
     .i_bg_req         (bg_req),

@@ -27,6 +27,7 @@ module mcc_tracker_pool
     output logic      o_pipe_valid,
     input  logic      i_pipe_ready,
     output pipe_req_t o_pipe_req,
+    input  logic      i_pipe_write_room,  // a write offered now finds room
 
     // Descriptor pipeline results, one taken in every cycle
     input logic                     i_bop_valid,
@@ -380,7 +381,8 @@ module mcc_tracker_pool
       .o_alloc_direct (alloc_direct),
       .o_pipe_valid   (o_pipe_valid),
       .i_pipe_ready   (i_pipe_ready),
-      .o_pipe_req     (o_pipe_req)
+      .o_pipe_req     (o_pipe_req),
+      .i_write_room   (i_pipe_write_room)
   );
 
   // ==========================================================================

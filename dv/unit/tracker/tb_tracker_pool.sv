@@ -47,6 +47,7 @@ module tb_tracker_pool;
   logic      [    HSLOT_W-1:0] alloc_slot;
   logic                        pipe_valid;
   logic                        pipe_ready;
+  logic                        pipe_write_room;
   pipe_req_t                   pipe_req;
   logic                        bop_valid;
   burst_op_t                   bop;
@@ -140,6 +141,7 @@ module tb_tracker_pool;
       .o_alloc_slot    (alloc_slot),
       .o_pipe_valid    (pipe_valid),
       .i_pipe_ready    (pipe_ready),
+      .i_pipe_write_room(pipe_write_room),
       .o_pipe_req      (pipe_req),
       .i_bop_valid     (bop_valid),
       .i_bop           (bop),
