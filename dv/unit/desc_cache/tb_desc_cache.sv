@@ -44,6 +44,7 @@ module tb_desc_cache;
   logic                 hold;
   logic                 req_valid;
   logic                 req_ready;
+  logic                 write_room;
   pipe_req_t            req;
   logic [1:0]           bg_valid;
   logic [1:0]           bg_ready;
@@ -137,6 +138,7 @@ module tb_desc_cache;
     .i_req_valid      (req_valid),
     .o_req_ready      (req_ready),
     .i_req            (req),
+    .o_write_room     (write_room),
     .i_bg_valid       (bg_valid),
     .o_bg_ready       (bg_ready),
     .i_bg_req         (bg_req),
@@ -379,21 +381,41 @@ module tb_desc_cache;
   int        req_gap_pct = 0;
   int        hs_cycle [SLOTS];
 
+  // With room_gate set, the driver offers a write only in the cycle after the
+  // pipeline showed room, as the tracker pool does, and otherwise offers the
+  // first read in its queue
+  bit        room_gate = 1'b0;
+  int        offer_idx = 0;
+
+  function automatic bit is_write_op(input pipe_op_e op);
+    return op == OP_WRITE || op == OP_PWRITE;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       req_valid <= 1'b0;
     end else begin
       if (req_valid && req_ready) begin
         hs_cycle[req.slot] = cycle;
-        void'(req_q.pop_front());
+        req_q.delete(offer_idx);
       end
       if (!req_valid || req_ready) begin
-        if ((req_valid && req_ready ? req_q.size() > 0 : req_q.size() > 0)
-            && $urandom_range(99, 0) >= req_gap_pct) begin
+        offer_idx = 0;
+        if (room_gate && req_q.size() > 0 && is_write_op(req_q[0].op) && !write_room) begin
+          offer_idx = -1;
+          for (int i = 0; i < req_q.size(); i++) begin
+            if (!is_write_op(req_q[i].op)) begin
+              offer_idx = i;
+              break;
+            end
+          end
+        end
+        if (req_q.size() > 0 && offer_idx >= 0 && $urandom_range(99, 0) >= req_gap_pct) begin
           req_valid <= 1'b1;
-          req       <= req_q[0];
+          req       <= req_q[offer_idx];
         end else begin
           req_valid <= 1'b0;
+          offer_idx = 0;
         end
       end
     end
@@ -1323,6 +1345,63 @@ module tb_desc_cache;
   endtask
 
   // ==========================================================================
+  // Write room
+  // ==========================================================================
+
+  // Writes that each take a new write-buffer entry are offered only after
+  // room was shown, with reads of other lines queued behind them. No write
+  // may be refused, the room must run out and come back, and reads must be
+  // taken while writes wait for it.
+  int room_offers;
+  int room_refusals;
+  int room_low_waits;
+  int room_reads_past;
+  bit room_watch = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && room_watch) begin
+      // refusals for room only: the arbiter may still give the cycle to another requester
+      if (req_valid && is_write_op(req.op)) begin
+        if (!req_ready && !u_dut.u_arb.op_room[req.op]) room_refusals++;
+        if (req_ready) room_offers++;
+      end
+      if (!write_room && req_q.size() > 0 && is_write_op(req_q[0].op)) begin
+        room_low_waits++;
+        if (req_valid && req_ready && !is_write_op(req.op)) room_reads_past++;
+      end
+    end
+  end
+
+  task automatic test_write_room();
+    localparam int SEGS = 40;
+    tb_bop_t b;
+    for (int k = 0; k < SEGS; k++) begin
+      run(OP_READ, 300 + k, 0, 0, b);
+    end
+    stack_fill(SEGS);
+    room_offers     = 0;
+    room_refusals   = 0;
+    room_low_waits  = 0;
+    room_reads_past = 0;
+    room_gate       = 1'b1;
+    room_watch      = 1'b1;
+    for (int k = 0; k < SEGS; k++) begin
+      issue(OP_WRITE, 300 + k, 1, 2);
+      if (k % 4 == 3) issue(OP_READ, 300 + k - 3, 2, 0);
+    end
+    wait_idle();
+    room_watch = 1'b0;
+    room_gate  = 1'b0;
+    `CHECK(room_offers == SEGS, $sformatf("%0d of %0d writes taken", room_offers, SEGS))
+    `CHECK(room_refusals == 0, $sformatf("%0d cycles of a write refused after room was shown",
+                                         room_refusals))
+    `CHECK(room_low_waits > 0, "the write buffer never ran out of room")
+    `CHECK(room_reads_past > 0, "no read was taken while a write waited for room")
+    $display("write room: %0d writes, %0d cycles without room, %0d reads taken meanwhile",
+             room_offers, room_low_waits, room_reads_past);
+  endtask
+
+  // ==========================================================================
   // Poison marks
   // ==========================================================================
 
@@ -2064,6 +2143,8 @@ module tb_desc_cache;
       test_mark_queued_read();
     end else if ($test$plusargs("update_gap")) begin
       test_update_gap();
+    end else if ($test$plusargs("write_room")) begin
+      test_write_room();
     end else begin
       test_hit_miss();
       test_placement();

@@ -450,6 +450,7 @@ module tb_tracker_pool;
   always @(negedge clk) begin
     if (!rst_n) begin
       pipe_ready    = 1'b0;
+      pipe_write_room = 1'b0;
       bop_valid     = 1'b0;
       ds_ready      = 1'b0;
       grp_ready     = 1'b0;
@@ -470,6 +471,8 @@ module tb_tracker_pool;
     end else begin
       rc_drop    = 1'b0;
       pipe_ready = ($urandom % 5 != 0);
+      // Write room: random, with no room for 48 cycles out of every 256
+      pipe_write_room = (cycle % 256 >= 48) && ($urandom % 3 != 0);
       ds_ready   = ($urandom % 4 != 0);
       grp_ready  = ($urandom % 4 != 0);
       err_ready  = 1'b1;
@@ -719,6 +722,7 @@ module tb_tracker_pool;
       on_rsent();
       on_wish();
       probe_latency();
+      on_room();
 
       // A park result that arrives after an unpark seen while the request
       // was in the pipeline is a retry
@@ -1399,6 +1403,30 @@ module tb_tracker_pool;
     hold_requests = 1'b0;
   endtask
 
+  // Write room: a write is newly offered only in the cycle after room was
+  // shown, and reads still reach the pipeline while no room is shown
+
+  logic room_q = 1'b0;
+  logic offer_free_q = 1'b1;
+  int   reads_without_room = 0;
+  int   writes_after_room = 0;
+
+  task automatic on_room();
+    logic offer_new;
+    offer_new = pipe_valid && offer_free_q;
+    if (offer_new && (pipe_req.op == OP_WRITE || pipe_req.op == OP_PWRITE)) begin
+      if (!room_q) begin
+        fail($sformatf("write of slot %0d offered with no room shown", pipe_req.slot));
+      end
+      writes_after_room++;
+    end
+    if (offer_new && !room_q && (pipe_req.op == OP_READ || pipe_req.op == OP_PREAD)) begin
+      reads_without_room++;
+    end
+    room_q       = pipe_write_room;
+    offer_free_q = !pipe_valid || pipe_ready;
+  endtask
+
   // Stage budget on an idle pool: allocation to pipeline request, result to
   // line read, response to return, one, one and two cycles
 
@@ -1467,6 +1495,11 @@ module tb_tracker_pool;
     end
     if (err_records != host_errors) begin
       fail($sformatf("%0d error records for %0d error responses", err_records, host_errors));
+    end
+    $display("write room: %0d writes offered after room, %0d reads offered without room",
+             writes_after_room, reads_without_room);
+    if (writes_after_room == 0 || reads_without_room == 0) begin
+      fail("write room: a window without room and reads in it were not both reached");
     end
     $display("park wait: %0d cycles with a request behind a parked write, %0d reported",
              park_pair_cycles, park_wait_cycles);
