@@ -359,6 +359,15 @@ clean has its first R beat valid at most 10 + L cycles after the host AR
 handshake. A burst in which the decoder corrects one device adds 2 cycles,
 giving 12 + L. A read of a zero line makes no DRAM access.
 
+Writes waiting for their B do not add to this latency. A read of another line
+is looked up ahead of writes that wait for room in the descriptor write
+buffer, and a read that enters the tracker pool when no other read waits is
+looked up in the next cycle, ahead of a waiting write, except directly after
+another read that went ahead of that write. So with the 96 write trackers in
+use and their B outstanding, a read of a cached segment with clean data still
+has its first R beat valid at most 10 + L cycles after its AR handshake, while
+no other demand command waits at the downstream port ahead of it.
+
 A request that waits on background work has that work's downstream commands
 issued as demand traffic at the request's age, oldest first among all demand.
 Such work is the recompaction of the request's segment, the recompaction that

@@ -35,33 +35,19 @@ does not block the release.
 
    * - Item
      - Reason
-   * - Reads beside slowed writes (``verif_perf_slow_writes``)
-     - The target is 10 cycles above the DRAM model's read latency for reads
-       of cached segments while 96 write slots wait 500 cycles for their
-       write responses. The worst read takes 14 cycles above the read
-       latency in the last CI run (the ``verif_perf_slow_writes`` row of
-       ``make test``, seed 1), the best figure. It took 197 before the tracker
-       pool offered reads ahead of writes that the descriptor pipeline
-       refuses, because about 60 writes stood ahead of a new read, offered by
-       age, while the pipeline took one about every four cycles as its
-       descriptor write buffer drained. A read that arrives while a refused
-       write sits in the request register still waits up to 6 cycles for that
-       write's room, because the pipeline keeps a refused request stable and
-       shows the tracker pool no room signal. A write-room output of the
-       descriptor pipeline, or an offer that can be withdrawn, is the next
-       step.
    * - Read-modify-writes in flight (``verif_perf_write_rate``)
      - The target is the write cap of 96 less the slots in the front of the
-       pipeline at the fullest cycle. The peak is 91 read-modify-writes in
-       flight against 93 in the last CI run, and random full-line writes
-       into compressed bursts run at 0.240 lines per cycle with DRAM at 80
-       cycles (``make test``). The best figure is 91 against 93. In the
-       cycles with all 96 write slots in use, 6.6 slots on average wait for
-       the descriptor pipeline, which refused a waiting request for room in
-       its descriptor write buffer in 1,022 of 2,224 cycles of the test
-       window, so about 40 cycles pass from a write's slot to its burst read.
-       The open group holds one more slot while it waits for the next write.
-       Write-buffer room in the descriptor pipeline is the next step.
+       pipeline at the fullest cycle. The peak is 95 read-modify-writes in
+       flight against 96 (no slot in the front at that cycle), and random
+       full-line writes into compressed bursts run at 0.236 lines per cycle
+       with DRAM at 80 cycles (the row run alone, seed 1). It was 91 against
+       93 before the descriptor pipeline showed its write room and drained
+       its write buffer in every free cycle. Each write to a segment not in
+       the write buffer still takes two data-RAM cycles, its lookup and a
+       drain, so the first 96 writes open their burst reads at about one in
+       two cycles, and the first of them closes with its B one cycle before
+       the 96th opens. Draining two entries of different ways in one free
+       cycle is the next step.
    * - Single-device fault beside a poisoned hole (``verif_soak_hole_poison``)
      - The target is that every single-device fault is corrected. A line
        written poisoned and later written whole at a larger size moves to the
@@ -384,12 +370,18 @@ others have no failing test. They are listed so that they are not lost.
        after the stall, so a rewrite left in the background class would have
        followed younger reads (the row of ``make test``, seed 1). The test
        does not vary which class the arbiter serves first after the stall.
-   * - Reads ahead of refused writes
-     - Once the descriptor pipeline has refused the last write offered, the
-       tracker pool offers the oldest waiting read first, at most 8 times in
-       a row while a write waits. Different lines of one segment may then
-       pass each other, which the Interface specification (section 3.3)
-       leaves free. No test checks the bound of 8.
+   * - Reads ahead of held writes
+     - A read goes to the descriptor pipeline at its allocation ahead of a
+       held write that has room, though not twice in a row, and the oldest
+       read goes ahead of a write while the pipeline shows no room for it.
+       Different lines of one segment may then pass each other, which the
+       Interface specification (section 3.3) leaves free.
+   * - Timing of the write-buffer drain
+     - A drain beside a lookup that hits in the write buffer puts the
+       buffer's segment match on the enable and address of the data RAM, and
+       the drain output now selects between two staging registers and the
+       buffer's RAM read. Neither the unit synthesis nor the full-size
+       estimate was run on this RTL.
    * - Demand fills against write-backs
      - A demand fill is never requested while its segment is in the
        write-back queue, and a segment with a demand fill outstanding is not

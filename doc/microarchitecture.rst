@@ -178,9 +178,26 @@ RAM, one entry per prefetch stream, which is looked up by segment in parallel
 with the RAM read and wins over it. A stream of updates to one segment then
 costs one data-RAM write when its entry leaves the buffer, not one per line.
 The buffer keeps its segments in flops and its descriptors in a 1R1W RAM,
-whose read port serves the lookup and, in every other cycle, copies the next
-entry to drain into a staging register, so a drain needs no read of its own. A
-way that is locked, being filled or held in the write buffer is never chosen as
+whose read port serves the lookup and, in every other cycle, reads the next
+entry to drain while one of two staging registers is free for it. The read's
+data drains in the cycle it arrives or waits in a staging register, so a drain
+needs no read of its own and can follow in every cycle in which the data RAM
+is free. A request of the tracker pool that hits in the buffer takes its
+descriptor from the buffer, so the data RAM port of the drained way serves a
+drain of another entry in its cycle. Before, the single staging register
+allowed one drain in four cycles, which limited full-line writes to new
+segments to that rate.
+
+The arbitration stage shows the tracker pool in a register whether a write
+offered in the next cycle finds room (o_write_room). The count of entries
+taken, plus the operation in the compare stage, the one granted in the cycle
+and one more grant, must leave an entry and a free-queue place. A write of
+the tracker pool that waits at the stage keeps its room, because a mark, a
+replay or a background request granted ahead of it needs room for both
+(assertion a_write_room_kept). While no room is shown, a drain goes ahead of a
+tracker-pool request that follows a granted read, so reads in every cycle
+cannot keep the buffer full, and a read after a write or an idle cycle is not
+delayed. A way that is locked, being filled or held in the write buffer is never chosen as
 a victim. Fills, demand or prefetch, take a pipeline cycle ahead of new
 lookups, and a demand fill can answer one read in that cycle (section 4.2).
 
@@ -671,41 +688,37 @@ OP_WRITE retry  when an unpark queues a parked write again
 The pick is made a cycle ahead into a register, and the request register
 holds the offer until the pipeline takes it, as the pipeline's handshake
 requires. A new read or partial write goes to the request register at its
-allocation when nothing else waits. The oldest waiting read is offered first
-among reads, and a write or second pass waits behind at most eight reads
-picked in a row, so it is never starved.
+allocation when no read is held in the pick register.
 
 OP_WRITE and OP_PWRITE need room in the pipeline's descriptor write buffer
-and free queue, and the pipeline refuses them while that room is short.
-OP_READ and OP_PREAD need no such room. Once the pipeline has refused the last
-write offered, the pick takes the oldest waiting OP_READ or OP_PREAD slot
-through the seventh port of the allocation-order matrix, ahead of older
-writes. Such a pick also replaces a write held in the pick register, which
-returns to the queue. The refusal flag clears when a write is taken in the
-first cycle of its offer. After eight such picks in a row while a write
-waits, the oldest request goes whatever its operation (assertions
-a_sched_swap_read and a_read_first_bound). Requests of one line keep their
-order, because the line check blocks a slot behind every older slot of its
-line where either writes. Requests of different lines of one segment are
-order free (Interface specification, section 3.3), and the descriptor
-pipeline takes each segment's operations in the order in which it receives
-them.
+and free queue. OP_READ and OP_PREAD need no such room. The descriptor cache
+shows the room a cycle ahead in a register (o_write_room), and the pick
+register offers a write only in a cycle in which room is shown, so a write is
+never refused for room and never sits in the request register in front of a
+read (assertion a_write_room_shown). While a held write has no room, the pick
+takes the oldest waiting OP_READ or OP_PREAD slot through the seventh port of
+the allocation-order matrix, and the write returns to the queue (assertion
+a_sched_swap_read). A new read also goes to the request register at its
+allocation ahead of a held write that has room, though not twice in a row, so
+a write waits at most one cycle for reads while it has room. Requests of one
+line keep their order, because the line check blocks a slot behind every older
+slot of its line where either writes. Requests of different lines of one
+segment are order free (Interface specification, section 3.3), and the
+descriptor pipeline takes each segment's operations in the order in which it
+receives them.
 
-Before the read-first pick, reads waited behind every older write in age order. With
-96 write slots waiting for their responses, about 60 writes stood in the
-queue, and the pipeline took one about every four cycles as its write buffer
-drained. A read allocated behind them waited up to 188 cycles before the
-pipeline (the read-wait monitor of ``dv/perf/mcc_tp_waits.sv`` run on
-``verif_perf_slow_writes``). A write already in the request register is still
-held until the pipeline takes it, so a read that arrives behind a refused
-write waits for that write's room. With the read-first pick the longest wait
-before the pipeline in that run is 6 cycles. Giving reads priority over
-writes at all times, with one pick in four for a waiting write, gave a worse
-mean wait before the pipeline on ``verif_perf_worst_read`` (148 to 154 cycles
-against 136 to 141, seeds 1 to 4), so reads go first only while writes are
-refused.
+Before the room signal, the pipeline refused a write while its write buffer was
+full and kept the refused request stable, so a read that arrived behind it
+waited for that write's room, up to 6 cycles before the pipeline in
+``verif_perf_slow_writes``. Before the read-first pick that preceded it, reads
+waited behind every older write in age order, up to 188 cycles. Giving reads
+priority over writes at all times, with one pick in four for a waiting write,
+gave a worse mean wait before the pipeline on ``verif_perf_worst_read`` (148
+to 154 cycles against 136 to 141, seeds 1 to 4), so a read goes ahead of a
+write that has room only at its allocation.
 
-The read-first pick gave the worst reads in the following table, in cycles,
+The read-first pick, the step before the room signal, gave the worst reads in
+the following table, in cycles,
 from the rows of ``make test`` on seed 1 unless the row names a seed. The
 slowed-write row counts cycles above the DRAM read latency. The figures before
 are those of the last CI run (Mobridge-MCC Known issues, section 2). Seeds 2
