@@ -348,17 +348,21 @@ module mcc_dc_arb
   logic                      room_free_other;
   logic                      room_wb_other;
   logic                      req_reserve;
+  logic                      b_takes_room;
   logic [OP_CODES-1:0]       op_room;
   logic [OP_CODES-1:0]       op_room_other;
 
   // A write of the tracker pool that waits at the input keeps its entry in
   // the write buffer and free queue, so grants ahead of it cannot take the
   // room that was shown for it
+  // Only an operation that may update the descriptor takes an entry from the
+  // compare stage, so a read or a fill answer there leaves the room as it is
+  assign b_takes_room    = b_valid_r && (needs_room(b_req_r.op) || b_req_r.op == OP_POISON_MARK);
   assign req_reserve     = i_req_valid && needs_room(i_req.op);
-  assign room_free       = (32'(i_free_count) + 32'(b_valid_r) < FREEQ_DEPTH);
-  assign room_wb         = (32'(i_wb_count) + 32'(b_valid_r) < WB_ENTRIES);
-  assign room_free_other = (32'(i_free_count) + 32'(b_valid_r) + 32'(req_reserve) < FREEQ_DEPTH);
-  assign room_wb_other   = (32'(i_wb_count) + 32'(b_valid_r) + 32'(req_reserve) < WB_ENTRIES);
+  assign room_free       = (32'(i_free_count) + 32'(b_takes_room) < FREEQ_DEPTH);
+  assign room_wb         = (32'(i_wb_count) + 32'(b_takes_room) < WB_ENTRIES);
+  assign room_free_other = (32'(i_free_count) + 32'(b_takes_room) + 32'(req_reserve) < FREEQ_DEPTH);
+  assign room_wb_other   = (32'(i_wb_count) + 32'(b_takes_room) + 32'(req_reserve) < WB_ENTRIES);
   assign room_entry      = (32'(i_mshr_free_count) > 32'(b_valid_r));
 
   always_comb begin
@@ -541,8 +545,8 @@ module mcc_dc_arb
   logic                      wb_room_nxt;
   logic                      free_room_nxt;
 
-  assign wb_used       = (WB_CNT_W + 1)'(i_wb_count) + (WB_CNT_W + 1)'(b_valid_r);
-  assign free_used     = (Q_CNT_W + 1)'(i_free_count) + (Q_CNT_W + 1)'(b_valid_r);
+  assign wb_used       = (WB_CNT_W + 1)'(i_wb_count) + (WB_CNT_W + 1)'(b_takes_room);
+  assign free_used     = (Q_CNT_W + 1)'(i_free_count) + (Q_CNT_W + 1)'(b_takes_room);
   assign wb_room_nxt   = a_lookup ? (32'(wb_used) + 2 < WB_ENTRIES)
                                   : (32'(wb_used) + 1 < WB_ENTRIES);
   assign free_room_nxt = a_lookup ? (32'(free_used) + 2 < FREEQ_DEPTH)
