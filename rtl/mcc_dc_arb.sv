@@ -117,7 +117,6 @@ module mcc_dc_arb
   input  logic                       i_wb_look_hit,
   input  logic [WB_IDX_W-1:0]        i_wb_look_idx,
   input  logic                       i_wb_drain_valid,
-  input  logic                       i_wb_drain_other,
 
   // Grants, the RAM port and the write buffer drain
   output logic                       o_grant_mark,
@@ -522,14 +521,8 @@ module mcc_dc_arb
   assign o_lookup_seg   = a_req.seg;
   assign o_lookup_set   = a_req.seg[SET_W-1:0];
 
-  // Drain the write buffer in a free cycle once it fills up or something waits.
-  // A request of the tracker pool that hits in the buffer takes its
-  // descriptor from there, so the data RAM is free for a drain of another
-  // entry in its cycle.
-  logic                      drain_beside;
-
-  assign drain_beside = grant_req && i_wb_look_hit && i_wb_drain_other;
-  assign o_drain = (!a_lookup || drain_beside) && !fill_take && i_wb_drain_valid
+  // Drain the write buffer in a free cycle once it fills up or something waits
+  assign o_drain = !a_lookup && !fill_take && i_wb_drain_valid
                  && ((32'(i_wb_count) >= WB_HIGH) || i_req_valid || (i_bg_valid != '0)
                      || i_flush_active || i_mark_look_valid);
 
@@ -663,9 +656,7 @@ module mcc_dc_arb
   a_write_room_kept : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_req_valid && needs_room(i_req.op) && room_promised_r |-> op_room[i_req.op]);
   a_single_ram_op : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    $onehot0({a_lookup && !drain_beside, fill_take, o_drain}));
-  a_drain_beside_hit : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    a_lookup && o_drain |-> grant_req && i_wb_look_hit && i_wb_drain_other);
+    $onehot0({a_lookup, fill_take, o_drain}));
 `endif
 
 endmodule

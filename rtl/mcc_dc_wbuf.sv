@@ -41,7 +41,6 @@ module mcc_dc_wbuf
   output logic [SET_W-1:0] o_drain_set,
   output logic [WAY_W-1:0] o_drain_way,
   output desc_t            o_drain_desc,
-  output logic             o_drain_other,  // the drain is not of the looked-up segment
   input  logic             i_drain
 );
 
@@ -251,7 +250,6 @@ module mcc_dc_wbuf
   end
 
   assign o_drain_valid = (stage_valid_r != '0) || read_live;
-  assign o_drain_other = !look_match[out_idx];
   assign o_drain_set   = SET_W'(seg_r[out_idx]);
   assign o_drain_way   = way_r[out_idx];
   assign o_drain_desc  = out_from_read ? desc_t'(ram_rdata) : stage_desc_r[out_slot];

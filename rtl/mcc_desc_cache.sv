@@ -321,7 +321,6 @@ module mcc_desc_cache
   logic [SET_W-1:0]          wb_drain_set;
   logic [WAY_W-1:0]          wb_drain_way;
   desc_t                     wb_drain_desc;
-  logic                      wb_drain_other;
 
   // write-back queue
   logic                      wbq_push;
@@ -495,7 +494,6 @@ module mcc_desc_cache
     .i_wb_look_hit       (wb_look_hit),
     .i_wb_look_idx       (wb_look_idx),
     .i_wb_drain_valid    (wb_drain_valid),
-    .i_wb_drain_other    (wb_drain_other),
     .o_grant_mark        (grant_mark),
     .o_grant_flush       (grant_flush),
     .o_grant_replay      (grant_replay),
@@ -524,20 +522,14 @@ module mcc_desc_cache
   for (genvar w = 0; w < DESC_WAYS; w++) begin : g_way
     logic             tag_write;
     logic             data_write;
-    logic             drain_way;
     logic [SET_W-1:0] addr;
-    logic [SET_W-1:0] data_addr;
     logic [DESC_W-1:0] wdata;
 
     assign tag_write  = fill_write && (fill_way == WAY_W'(w));
-    assign drain_way  = drain && wb_drain_way == WAY_W'(w);
-    assign data_write = tag_write || drain_way;
+    assign data_write = tag_write || (drain && wb_drain_way == WAY_W'(w));
     // The port goes to a fill that leaves the queue, written or dropped, so
-    // the address, data and enables do not wait for the prefetch victim. A
-    // drain beside a lookup that hits in the write buffer takes its way's
-    // data port, whose read that lookup does not use.
+    // the address, data and enables do not wait for the prefetch victim
     assign addr       = a_lookup ? a_set : (fill_take ? fill_set : wb_drain_set);
-    assign data_addr  = drain_way ? wb_drain_set : addr;
     assign wdata      = fill_take ? DESC_W'(fill_desc) : DESC_W'(wb_drain_desc);
 
     // Tags map to macros in the layout build as they do at full size, so the
@@ -562,7 +554,7 @@ module mcc_desc_cache
       .i_clk   (i_clk),
       .i_en    (a_lookup || fill_take || drain),
       .i_we    (data_write),
-      .i_addr  (data_addr),
+      .i_addr  (addr),
       .i_wdata (wdata[HALF_W-1:0]),
       .o_rdata (data_lo_rd[w])
     );
@@ -574,7 +566,7 @@ module mcc_desc_cache
       .i_clk   (i_clk),
       .i_en    (a_lookup || fill_take || drain),
       .i_we    (data_write),
-      .i_addr  (data_addr),
+      .i_addr  (addr),
       .i_wdata (wdata[DESC_W-1:HALF_W]),
       .o_rdata (data_hi_rd[w])
     );
@@ -882,7 +874,6 @@ module mcc_desc_cache
     .o_drain_set   (wb_drain_set),
     .o_drain_way   (wb_drain_way),
     .o_drain_desc  (wb_drain_desc),
-    .o_drain_other (wb_drain_other),
     .i_drain       (drain)
   );
 
