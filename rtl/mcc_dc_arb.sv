@@ -532,18 +532,23 @@ module mcc_dc_arb
 
   // Room shown now is for a write that reaches this stage in the cycle after
   // next. The operation granted now and one grant in the next cycle may each
-  // take an entry before it, on top of those counted here.
+  // take an entry before it, on top of those counted here, and an entry
+  // drained now is free by then. A drained entry that its update keeps
+  // belongs to the operation in the compare stage, which took no entry.
   logic [WB_CNT_W:0]         wb_used;
   logic [Q_CNT_W:0]          free_used;
+  logic                      a_takes_room;
   logic                      wb_room_nxt;
   logic                      free_room_nxt;
 
-  assign wb_used       = (WB_CNT_W + 1)'(i_wb_count) + (WB_CNT_W + 1)'(b_takes_room);
+  assign a_takes_room  = a_lookup && (needs_room(a_req.op) || a_req.op == OP_POISON_MARK);
+  assign wb_used       = (WB_CNT_W + 1)'(i_wb_count) + (WB_CNT_W + 1)'(b_takes_room)
+                       - (WB_CNT_W + 1)'(o_drain);
   assign free_used     = (Q_CNT_W + 1)'(i_free_count) + (Q_CNT_W + 1)'(b_takes_room);
-  assign wb_room_nxt   = a_lookup ? (32'(wb_used) + 2 < WB_ENTRIES)
-                                  : (32'(wb_used) + 1 < WB_ENTRIES);
-  assign free_room_nxt = a_lookup ? (32'(free_used) + 2 < FREEQ_DEPTH)
-                                  : (32'(free_used) + 1 < FREEQ_DEPTH);
+  assign wb_room_nxt   = a_takes_room ? (32'(wb_used) + 2 < WB_ENTRIES)
+                                      : (32'(wb_used) + 1 < WB_ENTRIES);
+  assign free_room_nxt = a_takes_room ? (32'(free_used) + 2 < FREEQ_DEPTH)
+                                      : (32'(free_used) + 1 < FREEQ_DEPTH);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
