@@ -42,12 +42,14 @@ does not block the release.
        full-line writes into compressed bursts run at 0.236 lines per cycle
        with DRAM at 80 cycles (the row run alone, seed 1). It was 91 against
        93 before the descriptor pipeline showed its write room and drained
-       its write buffer in every free cycle. Each write to a segment not in
-       the write buffer still takes two data-RAM cycles, its lookup and a
-       drain, so the first 96 writes open their burst reads at about one in
-       two cycles, and the first of them closes with its B one cycle before
-       the 96th opens. Draining two entries of different ways in one free
-       cycle is the next step.
+       its write buffer in every free cycle. The fullest cycle is at the end
+       of the first 96 writes. Each of them goes to a segment that is not in
+       the write buffer, so it takes two cycles of the descriptor data RAM,
+       its lookup and its drain, and the writes open their burst reads about
+       one in two cycles. The 96th write's group then waits 8 idle cycles to
+       be sealed, because no further write can take a slot at the cap, and
+       its burst read opens 6 cycles after the first write's B. Sealing a
+       group at once when no write can follow it is the next step.
    * - Single-device fault beside a poisoned hole (``verif_soak_hole_poison``)
      - The target is that every single-device fault is corrected. A line
        written poisoned and later written whole at a larger size moves to the
@@ -376,12 +378,12 @@ others have no failing test. They are listed so that they are not lost.
        read goes ahead of a write while the pipeline shows no room for it.
        Different lines of one segment may then pass each other, which the
        Interface specification (section 3.3) leaves free.
-   * - Timing of the write-buffer drain
-     - A drain beside a lookup that hits in the write buffer puts the
-       buffer's segment match on the enable and address of the data RAM, and
-       the drain output now selects between two staging registers and the
-       buffer's RAM read. Neither the unit synthesis nor the full-size
-       estimate was run on this RTL.
+   * - Timing of the write room
+     - The write-room register takes the grant of the arbitration stage, the
+       decode of the granted operation and the drain of the cycle. The drain
+       output now selects between two staging registers and the buffer's RAM
+       read. Neither the unit synthesis nor the full-size estimate was run on
+       this RTL.
    * - Demand fills against write-backs
      - A demand fill is never requested while its segment is in the
        write-back queue, and a segment with a demand fill outstanding is not

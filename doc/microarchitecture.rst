@@ -182,16 +182,18 @@ whose read port serves the lookup and, in every other cycle, reads the next
 entry to drain while one of two staging registers is free for it. The read's
 data drains in the cycle it arrives or waits in a staging register, so a drain
 needs no read of its own and can follow in every cycle in which the data RAM
-is free. A request of the tracker pool that hits in the buffer takes its
-descriptor from the buffer, so the data RAM port of the drained way serves a
-drain of another entry in its cycle. Before, the single staging register
-allowed one drain in four cycles, which limited full-line writes to new
-segments to that rate.
+is free. Before, the single staging register allowed one drain in four
+cycles, which limited full-line writes to new segments to that rate. A write
+to a segment that is not in the buffer now takes two data-RAM cycles, its
+lookup and its drain, so such writes pass at one in two cycles.
 
 The arbitration stage shows the tracker pool in a register whether a write
 offered in the next cycle finds room (o_write_room). The count of entries
 taken, plus the operation in the compare stage, the one granted in the cycle
-and one more grant, must leave an entry and a free-queue place. A write of
+and one more grant, less an entry drained in the cycle, must leave an entry
+and a free-queue place. Only operations that may update a descriptor count
+(writes, second passes, deallocates, installs and marks), so a read or a fill
+answer in the compare stage leaves the room as it is. A write of
 the tracker pool that waits at the stage keeps its room, because a mark, a
 replay or a background request granted ahead of it needs room for both
 (assertion a_write_room_kept). While no room is shown, a drain goes ahead of a
