@@ -51,20 +51,30 @@ module mcc_tp_sched
     input  logic      i_write_room
 );
 
-  logic                    sched_valid_r;
-  logic      [HSLOT_W-1:0] sched_idx_r;
-  logic                    sched_tree_valid;
-  logic      [HSLOT_W-1:0] sched_tree_idx;
-  logic                    sched_load;
-  logic                    sched_swap;
-  logic                    sched_room_op;
-  logic                    sched_ok;
-  logic                    alloc_read;
-  logic                    read_ahead;
-  logic                    ahead_r;
-  logic                    pipe_free;
-  logic                    pipe_take;
-  pipe_req_t               sched_req;
+  // Consecutive reads picked ahead of refused writes
+  localparam int READ_FIRST_MAX = 8;
+  localparam int READ_FIRST_W = $clog2(READ_FIRST_MAX + 1);
+
+  logic      [    TRACKERS-1:0] queue_write;
+  logic                         read_first;
+  logic                         refused_r;
+  logic                         pipe_first_r;
+  logic                         pipe_room_op;
+  logic      [READ_FIRST_W-1:0] read_first_cnt_r;
+  logic                         sched_valid_r;
+  logic      [     HSLOT_W-1:0] sched_idx_r;
+  logic                         sched_tree_valid;
+  logic      [     HSLOT_W-1:0] sched_tree_idx;
+  logic                         sched_load;
+  logic                         sched_swap;
+  logic                         sched_room_op;
+  logic                         sched_ok;
+  logic                         alloc_read;
+  logic                         read_ahead;
+  logic                         ahead_r;
+  logic                         pipe_free;
+  logic                         pipe_take;
+  pipe_req_t                    sched_req;
 
   // Writes need room in the pipeline's write buffer and free queue, reads and
   // first passes of partial writes do not
@@ -82,6 +92,7 @@ module mcc_tp_sched
     assign o_queue_cand[s] = (i_phase[s] == PH_QUEUE) && !i_blocked[s]
                           && !(sched_valid_r && sched_idx_r == HSLOT_W'(s));
     assign o_queue_read[s] = o_queue_cand[s] && !needs_room(i_op[s]);
+    assign queue_write[s] = o_queue_cand[s] && needs_room(i_op[s]);
   end
 
   // A held write is offered only while the pipeline shows room for it
@@ -89,12 +100,14 @@ module mcc_tp_sched
   assign sched_ok      = sched_valid_r && (!sched_room_op || i_write_room);
   assign pipe_free     = !o_pipe_valid || i_pipe_ready;
 
-  // A read allocated now goes to the pipeline at once when no read is held.
-  // It also goes ahead of a held write that has room, though not twice in a
-  // row, so a read is not delayed by the write offers of a busy buffer.
+  // A read allocated now goes to the pipeline at once when no read is held or
+  // queued. It also goes ahead of a held write that has room, though not
+  // twice in a row, so a read is not delayed by the write offers of a busy
+  // buffer. Reads never pass older reads this way.
   assign alloc_read = i_alloc && (!i_alloc_write || i_alloc_partial) && !i_conflict;
   assign read_ahead = sched_valid_r && sched_room_op && (!i_write_room || !ahead_r);
-  assign o_alloc_direct = alloc_read && pipe_free && (!sched_valid_r || read_ahead);
+  assign o_alloc_direct = alloc_read && pipe_free && !i_read_valid
+                       && (!sched_valid_r || read_ahead);
   assign pipe_take = sched_ok && pipe_free && !o_alloc_direct;
   assign o_take = pipe_take;
   assign o_take_slot = sched_idx_r;
@@ -103,13 +116,18 @@ module mcc_tp_sched
   // Held pick
   // ==========================================================================
 
-  // A held write without room gives way to the oldest queued read, which is
-  // offered next. Requests of one line still wait for each other in the line
-  // check.
-  assign sched_swap = sched_valid_r && sched_room_op && !i_write_room && i_read_valid;
+  // Read first: while no room is shown, the oldest queued read goes ahead of
+  // older writes, and a held write gives way to it. Once the pipeline has
+  // refused the last write offered, for a busier requester, the oldest read
+  // also goes first, at most READ_FIRST_MAX times in a row while a write waits.
+  // Requests of one line still wait for each other in the line check.
+  assign pipe_room_op = needs_room(o_pipe_req.op);
+  assign read_first = i_read_valid
+                   && (!i_write_room || (refused_r && read_first_cnt_r != READ_FIRST_W'(READ_FIRST_MAX)));
+  assign sched_swap = read_first && sched_valid_r && sched_room_op && !pipe_take;
   assign sched_load = !sched_valid_r || pipe_take || sched_swap;
   assign sched_tree_valid = i_pick_valid;
-  assign sched_tree_idx = sched_swap ? i_read_idx : i_pick_idx;
+  assign sched_tree_idx = read_first ? i_read_idx : i_pick_idx;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -118,6 +136,26 @@ module mcc_tp_sched
     end else if (sched_load) begin
       sched_valid_r <= sched_tree_valid;
       sched_idx_r   <= sched_tree_idx;
+    end
+  end
+
+  // The refusal flag clears when a write is taken in the first cycle of its offer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pipe_first_r     <= 1'b0;
+      refused_r        <= 1'b0;
+      read_first_cnt_r <= '0;
+    end else begin
+      pipe_first_r <= pipe_free;
+      if (o_pipe_valid && pipe_room_op) begin
+        refused_r <= !i_pipe_ready || (refused_r && !pipe_first_r);
+      end
+      if (pipe_take && sched_room_op) begin
+        read_first_cnt_r <= '0;
+      end else if (sched_load && read_first && (sched_swap || queue_write != '0)
+                   && read_first_cnt_r != READ_FIRST_W'(READ_FIRST_MAX)) begin
+        read_first_cnt_r <= read_first_cnt_r + 1'b1;
+      end
     end
   end
 
@@ -190,6 +228,9 @@ module mcc_tp_sched
     sched_swap |-> i_read_valid && !needs_room(
       i_op[i_read_idx]
   ));
+  a_read_first_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(read_first_cnt_r) <= READ_FIRST_MAX);
   a_write_room_shown :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pipe_take && sched_room_op |-> i_write_room);
