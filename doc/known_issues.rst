@@ -373,11 +373,23 @@ others have no failing test. They are listed so that they are not lost.
        followed younger reads (the row of ``make test``, seed 1). The test
        does not vary which class the arbiter serves first after the stall.
    * - Reads ahead of held writes
-     - A read goes to the descriptor pipeline at its allocation ahead of a
-       held write that has room, though not twice in a row, and the oldest
-       read goes ahead of a write while the pipeline shows no room for it.
-       Different lines of one segment may then pass each other, which the
-       Interface specification (section 3.3) leaves free.
+     - While the descriptor pipeline shows no write room, the oldest read
+       goes ahead of waiting writes with no bound, and after a write was
+       refused for a busier requester at most eight times in a row. A new
+       read goes ahead of a held write while no older read waits. Different
+       lines of one segment may then pass each other, which the Interface
+       specification (section 3.3) leaves free. No test checks the bound of
+       eight.
+   * - Worst-read figures after the write room
+     - With the write room and the new offer order, ``verif_perf_worst_read``
+       measures 355 cycles against 347 before, its seed 3 row 369 against
+       368, and ``verif_perf_recomp_read`` 394 against 347 (the rows run
+       alone, seed 1), all within the target of 400. In the recompaction row
+       one trial of six takes 394 cycles, and the others 322 to 362. The read
+       ahead of a held write with room is the cause there: without it the row
+       measures 348, but ``verif_perf_slow_writes`` then misses by 4 cycles
+       and ``verif_perf_worst_read`` measures 392. Seeds 2 and 4 were not run
+       again.
    * - Timing of the write room
      - The write-room register takes the grant of the arbitration stage, the
        decode of the granted operation and the drain of the cycle. The drain

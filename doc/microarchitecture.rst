@@ -697,17 +697,23 @@ and free queue. OP_READ and OP_PREAD need no such room. The descriptor cache
 shows the room a cycle ahead in a register (o_write_room), and the pick
 register offers a write only in a cycle in which room is shown, so a write is
 never refused for room and never sits in the request register in front of a
-read (assertion a_write_room_shown). While a held write has no room, the pick
-takes the oldest waiting OP_READ or OP_PREAD slot through the seventh port of
-the allocation-order matrix, and the write returns to the queue (assertion
-a_sched_swap_read). A new read also goes to the request register at its
-allocation ahead of a held write that has room, though not twice in a row, so
-a write waits at most one cycle for reads while it has room. Requests of one
-line keep their order, because the line check blocks a slot behind every older
-slot of its line where either writes. Requests of different lines of one
-segment are order free (Interface specification, section 3.3), and the
-descriptor pipeline takes each segment's operations in the order in which it
-receives them.
+read (assertion a_write_room_shown). While no room is shown, the pick takes
+the oldest waiting OP_READ or OP_PREAD slot through the seventh port of the
+allocation-order matrix, ahead of older writes, and a held write gives way to
+it and returns to the queue (assertion a_sched_swap_read). The pipeline can
+still refuse a write for a busier requester (a fill, mark, flush, replay, held
+miss or background request), as it refuses a read. Once it has refused the
+last write offered, the oldest read also goes first, at most eight times in a
+row while a write waits (assertion a_read_first_bound). The flag clears when
+a write is taken in the first cycle of its offer. A new read goes to the
+request register at its allocation ahead of a held write while no older read
+waits, though not twice in a row while that write has room, so a read is not
+delayed by the write offers of a busy buffer. Requests of one line keep their
+order, because the line check blocks a slot behind every older slot of its
+line where either writes. Requests of different lines of one segment are
+order free (Interface specification, section 3.3), and the descriptor
+pipeline takes each segment's operations in the order in which it receives
+them.
 
 Before the room signal, the pipeline refused a write while its write buffer was
 full and kept the refused request stable, so a read that arrived behind it
@@ -717,7 +723,13 @@ waited behind every older write in age order, up to 188 cycles. Giving reads
 priority over writes at all times, with one pick in four for a waiting write,
 gave a worse mean wait before the pipeline on ``verif_perf_worst_read`` (148
 to 154 cycles against 136 to 141, seeds 1 to 4), so a read goes ahead of a
-write that has room only at its allocation.
+write that has room only at its allocation or after a refusal. Without the
+read-first pick after refusals for busier requesters, the worst read of
+``verif_perf_worst_read`` was 369 to 380 cycles against 355 with it, because
+under fills in most cycles the writes then kept their age order. Without the
+new read ahead of a held write with room, ``verif_perf_slow_writes`` measured
+14 cycles, because a read allocated in the cycle of a write's offer waited two
+cycles in the queue.
 
 The read-first pick, the step before the room signal, gave the worst reads in
 the following table, in cycles,
