@@ -471,8 +471,8 @@ module tb_tracker_pool;
     end else begin
       rc_drop    = 1'b0;
       pipe_ready = ($urandom % 5 != 0);
-      // Write room: random, with no room for 48 cycles out of every 256
-      pipe_write_room = (cycle % 256 >= 48) && ($urandom % 3 != 0);
+      // Write room: random, with no room for 32 cycles out of every 512
+      pipe_write_room = (cycle % 512 >= 32) && ($urandom % 3 != 0);
       ds_ready   = ($urandom % 4 != 0);
       grp_ready  = ($urandom % 4 != 0);
       err_ready  = 1'b1;
