@@ -384,12 +384,12 @@ others have no failing test. They are listed so that they are not lost.
      - With the write room and the new offer order, ``verif_perf_worst_read``
        measures 355 cycles against 347 before, its seed 3 row 369 against
        368, and ``verif_perf_recomp_read`` 394 against 347 (the rows run
-       alone, seed 1), all within the target of 400. In the recompaction row
-       one trial of six takes 394 cycles, and the others 322 to 362. The read
-       ahead of a held write with room is the cause there: without it the row
-       measures 348, but ``verif_perf_slow_writes`` then misses by 4 cycles
-       and ``verif_perf_worst_read`` measures 392. Seeds 2 and 4 were not run
-       again.
+       alone), all within the target of 400. In the recompaction row one
+       trial of six takes 394 cycles, and the others 322 to 362. Without the
+       read ahead of a held write with room that row measures 348, but
+       ``verif_perf_slow_writes`` then misses by 4 cycles and
+       ``verif_perf_worst_read`` measures 392, so the read ahead stays. The
+       cause of the slower trial was not traced.
    * - Timing of the write room
      - The write-room register takes the grant of the arbitration stage, the
        decode of the granted operation and the drain of the cycle. The drain
