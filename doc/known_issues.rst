@@ -383,8 +383,9 @@ others have no failing test. They are listed so that they are not lost.
    * - Worst-read figures after the write room
      - With the write room and the new offer order, ``verif_perf_worst_read``
        measures 355 cycles against 347 before, its seed 3 row 369 against
-       368, and ``verif_perf_recomp_read`` 394 against 347 (the rows run
-       alone), all within the target of 400. In the recompaction row one
+       368, seeds 2 and 4 of that row 382 and 393 against 373 and 388, and
+       ``verif_perf_recomp_read`` 394 against 347 (the rows run alone), all
+       within the target of 400. In the recompaction row one
        trial of six takes 394 cycles, and the others 322 to 362. Without the
        read ahead of a held write with room that row measures 348, but
        ``verif_perf_slow_writes`` then misses by 4 cycles and
