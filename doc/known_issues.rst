@@ -37,33 +37,21 @@ does not block the release.
 
    * - Item
      - Reason
-   * - Reads beside slowed writes (``verif_perf_slow_writes``)
-     - The target is 10 cycles above the DRAM model's read latency for reads
-       of cached segments while 96 write slots wait 500 cycles for their
-       write responses. The worst read takes 14 cycles above the read
-       latency in the last CI run (the ``verif_perf_slow_writes`` row of
-       ``make test``, seed 1), the best figure. It took 197 before the tracker
-       pool offered reads ahead of writes that the descriptor pipeline
-       refuses, because about 60 writes stood ahead of a new read, offered by
-       age, while the pipeline took one about every four cycles as its
-       descriptor write buffer drained. A read that arrives while a refused
-       write sits in the request register still waits up to 6 cycles for that
-       write's room, because the pipeline keeps a refused request stable and
-       shows the tracker pool no room signal. A write-room output of the
-       descriptor pipeline, or an offer that can be withdrawn, is the next
-       step.
    * - Read-modify-writes in flight (``verif_perf_write_rate``)
      - The target is the write cap of 96 less the slots in the front of the
-       pipeline at the fullest cycle. The peak is 91 read-modify-writes in
-       flight against 93 in the last CI run, and random full-line writes
-       into compressed bursts run at 0.240 lines per cycle with DRAM at 80
-       cycles (``make test``). The best figure is 91 against 93. In the
-       cycles with all 96 write slots in use, 6.6 slots on average wait for
-       the descriptor pipeline, which refused a waiting request for room in
-       its descriptor write buffer in 1,022 of 2,224 cycles of the test
-       window, so about 40 cycles pass from a write's slot to its burst read.
-       The open group holds one more slot while it waits for the next write.
-       Write-buffer room in the descriptor pipeline is the next step.
+       pipeline at the fullest cycle. The peak is 95 read-modify-writes in
+       flight against 96 (no slot in the front at that cycle), and random
+       full-line writes into compressed bursts run at 0.236 lines per cycle
+       with DRAM at 80 cycles (the row run alone, seed 1). It was 91 against
+       93 before the descriptor pipeline showed its write room and drained
+       its write buffer in every free cycle. The fullest cycle is at the end
+       of the first 96 writes. Each of them goes to a segment that is not in
+       the write buffer, so it takes two cycles of the descriptor data RAM,
+       its lookup and its drain, and the writes open their burst reads about
+       one in two cycles. The 96th write's group then waits 8 idle cycles to
+       be sealed, because no further write can take a slot at the cap, and
+       its burst read opens 6 cycles after the first write's B. Sealing a
+       group at once when no write can follow it is the next step.
    * - Timing at 533 MHz, full size (``make synth``)
      - The full-size synthesis estimate misses the clock by 89 ps in the
        last run (``make synth``, 1,067,349 cells). The best figure is a miss
@@ -437,12 +425,31 @@ others have no failing test. They are listed so that they are not lost.
        print how many other reads left out of the order of acceptance,
        because commands that reach the downstream port after waiting 768
        cycles upstream may go in the order of their units.
-   * - Reads ahead of refused writes
-     - Once the descriptor pipeline has refused the last write offered, the
-       tracker pool offers the oldest waiting read first, at most 8 times in
-       a row while a write waits. Different lines of one segment may then
-       pass each other, which the Interface specification (section 3.3)
-       leaves free. No test checks the bound of 8.
+   * - Reads ahead of held writes
+     - While the descriptor pipeline shows no write room, the oldest read
+       goes ahead of waiting writes with no bound, and after a write was
+       refused for a busier requester at most eight times in a row. A new
+       read goes ahead of a held write while no older read waits. Different
+       lines of one segment may then pass each other, which the Interface
+       specification (section 3.3) leaves free. No test checks the bound of
+       eight.
+   * - Worst-read figures after the write room
+     - With the write room and the new offer order, ``verif_perf_worst_read``
+       measures 355 cycles against 347 before, its seed 3 row 369 against
+       368, seeds 2 and 4 of that row 382 and 393 against 373 and 388, and
+       ``verif_perf_recomp_read`` 394 against 347 (the rows run alone), all
+       within the target of 400. In the recompaction row one
+       trial of six takes 394 cycles, and the others 322 to 362. Without the
+       read ahead of a held write with room that row measures 348, but
+       ``verif_perf_slow_writes`` then misses by 4 cycles and
+       ``verif_perf_worst_read`` measures 392, so the read ahead stays. The
+       cause of the slower trial was not traced.
+   * - Timing of the write room
+     - The write-room register takes the grant of the arbitration stage, the
+       decode of the granted operation and the drain of the cycle. The drain
+       output now selects between two staging registers and the buffer's RAM
+       read. Neither the unit synthesis nor the full-size estimate was run on
+       this RTL.
    * - Demand fills against write-backs
      - A demand fill is never requested while its segment is in the
        write-back queue, and a segment with a demand fill outstanding is not

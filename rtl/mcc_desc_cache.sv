@@ -30,6 +30,7 @@ module mcc_desc_cache
   input  logic                       i_req_valid,
   output logic                       o_req_ready,
   input  pipe_req_t                  i_req,
+  output logic                       o_write_room,  // a write offered next cycle finds room
 
   // Background requests: 0 space manager, 1 scrubber
   input  logic [BG_PORTS-1:0]        i_bg_valid,
@@ -458,6 +459,7 @@ module mcc_desc_cache
     .i_req_valid         (i_req_valid),
     .o_req_ready         (o_req_ready),
     .i_req               (i_req),
+    .o_write_room        (o_write_room),
     .i_bg_valid          (i_bg_valid),
     .o_bg_ready          (o_bg_ready),
     .i_bg_req            (i_bg_req),

@@ -47,14 +47,20 @@ module mcc_tp_sched
     // Descriptor pipeline requests
     output logic      o_pipe_valid,
     input  logic      i_pipe_ready,
-    output pipe_req_t o_pipe_req
+    output pipe_req_t o_pipe_req,
+    input  logic      i_write_room
 );
 
-  // Consecutive reads picked ahead of waiting writes
+  // Consecutive reads picked ahead of refused writes
   localparam int READ_FIRST_MAX = 8;
   localparam int READ_FIRST_W = $clog2(READ_FIRST_MAX + 1);
 
   logic      [    TRACKERS-1:0] queue_write;
+  logic                         read_first;
+  logic                         refused_r;
+  logic                         pipe_first_r;
+  logic                         pipe_room_op;
+  logic      [READ_FIRST_W-1:0] read_first_cnt_r;
   logic                         sched_valid_r;
   logic      [     HSLOT_W-1:0] sched_idx_r;
   logic                         sched_tree_valid;
@@ -62,13 +68,12 @@ module mcc_tp_sched
   logic                         sched_load;
   logic                         sched_swap;
   logic                         sched_room_op;
-  logic                         read_first;
-  logic                         room_refused_r;
-  logic      [READ_FIRST_W-1:0] read_first_cnt_r;
-  logic                         pipe_first_r;
+  logic                         sched_ok;
+  logic                         alloc_read;
+  logic                         read_ahead;
+  logic                         ahead_r;
   logic                         pipe_free;
   logic                         pipe_take;
-  logic                         pipe_room_op;
   pipe_req_t                    sched_req;
 
   // Writes need room in the pipeline's write buffer and free queue, reads and
@@ -90,10 +95,20 @@ module mcc_tp_sched
     assign queue_write[s] = o_queue_cand[s] && needs_room(i_op[s]);
   end
 
-  assign pipe_free = !o_pipe_valid || i_pipe_ready;
-  assign pipe_take = sched_valid_r && pipe_free;
-  assign o_alloc_direct = i_alloc && (!i_alloc_write || i_alloc_partial)
-                       && !i_conflict && pipe_free && !sched_valid_r;
+  // A held write is offered only while the pipeline shows room for it
+  assign sched_room_op = needs_room(i_op[sched_idx_r]);
+  assign sched_ok      = sched_valid_r && (!sched_room_op || i_write_room);
+  assign pipe_free     = !o_pipe_valid || i_pipe_ready;
+
+  // A read allocated now goes to the pipeline at once when no read is held or
+  // queued. It also goes ahead of a held write that has room, though not
+  // twice in a row, so a read is not delayed by the write offers of a busy
+  // buffer. Reads never pass older reads this way.
+  assign alloc_read = i_alloc && (!i_alloc_write || i_alloc_partial) && !i_conflict;
+  assign read_ahead = sched_valid_r && sched_room_op && (!i_write_room || !ahead_r);
+  assign o_alloc_direct = alloc_read && pipe_free && !i_read_valid
+                       && (!sched_valid_r || read_ahead);
+  assign pipe_take = sched_ok && pipe_free && !o_alloc_direct;
   assign o_take = pipe_take;
   assign o_take_slot = sched_idx_r;
 
@@ -101,16 +116,14 @@ module mcc_tp_sched
   // Held pick
   // ==========================================================================
 
-  // Read first: once the pipeline has refused the last write offered, the
-  // oldest read goes ahead of older writes, which would wait for room anyway.
-  // Requests of one line still wait for each other in the line check, and
-  // after READ_FIRST_MAX reads in a row the oldest request goes, whatever it is.
+  // Read first: while no room is shown, the oldest queued read goes ahead of
+  // older writes, and a held write gives way to it. Once the pipeline has
+  // refused the last write offered, for a busier requester, the oldest read
+  // also goes first, at most READ_FIRST_MAX times in a row while a write waits.
+  // Requests of one line still wait for each other in the line check.
   assign pipe_room_op = needs_room(o_pipe_req.op);
-  assign sched_room_op = needs_room(i_op[sched_idx_r]);
-  assign read_first    = room_refused_r && i_read_valid
-                      && (read_first_cnt_r != READ_FIRST_W'(READ_FIRST_MAX));
-
-  // A held write pick gives way to the oldest read, so that read is offered next
+  assign read_first = i_read_valid
+                   && (!i_write_room || (refused_r && read_first_cnt_r != READ_FIRST_W'(READ_FIRST_MAX)));
   assign sched_swap = read_first && sched_valid_r && sched_room_op && !pipe_take;
   assign sched_load = !sched_valid_r || pipe_take || sched_swap;
   assign sched_tree_valid = i_pick_valid;
@@ -126,22 +139,34 @@ module mcc_tp_sched
     end
   end
 
-  // The flag clears when a write is taken in the first cycle of its offer
+  // The refusal flag clears when a write is taken in the first cycle of its offer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pipe_first_r     <= 1'b0;
-      room_refused_r   <= 1'b0;
+      refused_r        <= 1'b0;
       read_first_cnt_r <= '0;
     end else begin
       pipe_first_r <= pipe_free;
       if (o_pipe_valid && pipe_room_op) begin
-        room_refused_r <= !i_pipe_ready || (room_refused_r && !pipe_first_r);
+        refused_r <= !i_pipe_ready || (refused_r && !pipe_first_r);
       end
       if (pipe_take && sched_room_op) begin
         read_first_cnt_r <= '0;
-      end else if (sched_load && read_first && (sched_swap || queue_write != '0)) begin
+      end else if (sched_load && read_first && (sched_swap || queue_write != '0)
+                   && read_first_cnt_r != READ_FIRST_W'(READ_FIRST_MAX)) begin
         read_first_cnt_r <= read_first_cnt_r + 1'b1;
       end
+    end
+  end
+
+  // Set when a read went ahead of a held write that had room
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_r <= 1'b0;
+    end else if (pipe_take) begin
+      ahead_r <= 1'b0;
+    end else if (o_alloc_direct && sched_valid_r && i_write_room) begin
+      ahead_r <= 1'b1;
     end
   end
 
@@ -206,6 +231,12 @@ module mcc_tp_sched
   a_read_first_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     int'(read_first_cnt_r) <= READ_FIRST_MAX);
+  a_write_room_shown :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pipe_take && sched_room_op |-> i_write_room);
+  a_direct_not_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_alloc_direct |-> !(i_alloc_write && !i_alloc_partial));
 `endif
 
 endmodule
