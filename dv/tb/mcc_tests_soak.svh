@@ -529,10 +529,11 @@
 
     // Interface 5.6: one count per line request, one lookup per read or full
     // write, none for a read answered from the write buffer (sections 3.3 and
-    // 5.6). A read issued behind a write to its line may enter before or after
-    // it (section 3.3), so each read that returned the written zeros and whose
-    // AR came before that write's B may have made no lookup. Host back-pressure
-    // on R can hold such a read's data until after the B.
+    // 5.6). That is a read that enters behind a write to its line before the
+    // write's B is queued, a cycle or more before the B handshake, and a read
+    // enters no earlier than its AR. So only a read that returned the written
+    // zeros with its AR two cycles or more before that write's B may have made
+    // no lookup. Host back-pressure on R and B leaves these bounds as they are.
     u_lite.wr(REG_STAT_CLEAR, 1);
     repeat (4) @(posedge clk);
     count_reads.delete();
@@ -551,7 +552,7 @@
     foreach (count_reads[i]) begin
       for (int k = 0; k < i; k++) begin
         if (count_writes[k].addr == count_reads[i].addr && count_reads[i].data[0] == '0
-            && count_reads[i].t_addr < count_writes[k].t_done) begin
+            && count_reads[i].t_addr + 2 <= count_writes[k].t_done) begin
           buffered++;
           break;
         end
@@ -567,8 +568,9 @@
                       " %0d hits and %0d misses, expected %0d to %0d lookups"}, soak_cfg.name,
                      label, SOAK_COUNT_LINES, SOAK_COUNT_LINES, reads, writes, hits, misses,
                      2 * SOAK_COUNT_LINES - buffered, 2 * SOAK_COUNT_LINES));
-    $display("%s %s at %0d: %0d free chunks, %0d held, %0d records", soak_cfg.name, label, cycle,
-             free, used, records);
+    $display("%s", $sformatf({"%s %s at %0d: %0d free chunks, %0d held, %0d records, %0d",
+                              " lookups, %0d reads that may have made none"}, soak_cfg.name,
+                             label, cycle, free, used, records, hits + misses, buffered));
   endtask
 
   // Two lines of one burst: the first granule of A is made uncorrectable and
@@ -867,27 +869,41 @@
 
   // Interface 5.6: each read and each full-line write is one host operation
   // and makes one first descriptor lookup, which counts as a hit or a miss,
-  // except a read that takes its line from the write buffer (sections 3.3
-  // and 5.6). Such a read enters behind the write and returns the written
-  // data before the write's B. The line first holds a raw line unlike the
-  // write's, so the read's data tells whether it entered before or after
-  // the write: a read that returns the written data no later than the B
-  // makes no lookup, and every other read makes one. The host applies no
-  // back-pressure here, so the R and B cycles are the design's own. The sweep covers raw
-  // and zero lines with the DRAM write slow, and a read issued first is the
-  // control. Reads answered from the buffer and reads behind a write that
-  // look up must both be reached.
+  // except a read that takes its line from the write buffer (sections 3.3,
+  // 3.4 and 5.6). That is a read that enters behind a write to its line
+  // before the write's B is queued, also once the write has completed. The
+  // line first holds a raw line unlike the write's, so the read's data tells
+  // whether it entered before or after the write. The ports bound the rest.
+  // The read enters no earlier than its AR and before its first R. The B is
+  // queued a cycle or more before its handshake, and after the write has
+  // completed, so for a raw line after the downstream B of its storage burst.
+  // The host applies no back-pressure here. The outcomes allowed are listed
+  // in the following table, and each trial must count one of them.
+  //
+  //   read's data      port cycles                            lookups in all
+  //   earlier line     any                                    2
+  //   written line     raw line, first R <= first DRAM B + 1  1
+  //   written line     AR + 1 >= write's B                    2
+  //   written line     otherwise                              1 or 2
+  //
+  // The sweep covers raw and zero lines with the DRAM write slow, and a read
+  // issued first is the control. Reads behind a write with and without a
+  // lookup, and trials of both fixed outcomes behind a write, must be
+  // reached.
   task automatic t_soak_count_forward();
-    bit [31:0]  reads, writes, hits, misses;
-    bit [39:0]  addr;
-    bit [511:0] earlier, written;
-    bit [1:0]   resp;
-    bit         zero, write_first, buffered, entered_after;
-    int         gap, trial, lookups, from_buffer, looked_up;
-    mcc_axi_txn write, read;
+    bit [31:0]       reads, writes, hits, misses;
+    bit [39:0]       addr;
+    bit [511:0]      earlier, written;
+    bit [1:0]        resp;
+    bit              zero, write_first, entered_after;
+    int              gap, trial, low, high, from_buffer, looked_up, must_buffer, must_look;
+    longint unsigned stored;
+    string           rule;
+    mcc_axi_txn      write, read;
     soak_cfg.name = "soak_count_forward";
     init_block(16, 64);
     u_dram.slow_writes(200);
+    u_dram.track_returns = 1'b1;
     for (trial = 0; trial < 48; trial++) begin
       addr        = {29'(trial % 4), 5'(trial % 32), 6'd0};
       write_first = trial % 3 != 2;
@@ -900,6 +916,7 @@
         fail($sformatf("trial %0d: set-up write answered %0d or equals the trial's", trial, resp));
       u_lite.wr(REG_STAT_CLEAR, 1);
       repeat (4) @(posedge clk);
+      u_dram.acks.delete();
       if (write_first) begin
         write = write_line(8'h1, addr, written);
         repeat (gap) @(posedge clk);
@@ -914,29 +931,57 @@
       read_reg(SOAK_REG_STAT_WRITES, writes);
       read_reg(REG_STAT_DESC_HITS, hits);
       read_reg(REG_STAT_DESC_MISSES, misses);
-      $display("%s", $sformatf({"soak_count_forward: trial %0d (%s first, %s line, gap %0d): read",
-                                " AR %0d first R %0d, write AW %0d B %0d: %0d reads, %0d writes,",
-                                " %0d hits, %0d misses"}, trial, write_first ? "write" : "read",
-                               zero ? "zero" : "raw", gap, read.t_addr, read.t_first,
-                               write.t_addr, write.t_done, reads, writes, hits, misses));
+      // earliest downstream B of the trial, no later than the storage burst's
+      stored = '1;
+      foreach (u_dram.acks[burst])
+        foreach (u_dram.acks[burst][i])
+          if (u_dram.acks[burst][i] < stored) stored = u_dram.acks[burst][i];
       if (read.resp[0] != RESP_OKAY || (read.data[0] != earlier && read.data[0] != written))
         fail($sformatf("trial %0d: read answered %0d with data of neither write", trial,
                        read.resp[0]));
       entered_after = read.data[0] == written;
-      buffered      = entered_after && read.t_first <= write.t_done;
-      lookups       = buffered ? 1 : 2;
-      if (write_first && buffered) from_buffer++;
-      if (write_first && !buffered) looked_up++;
-      if (reads != 1 || writes != 1 || hits + misses != lookups)
+      if (!entered_after) begin
+        rule = "entered before the write";
+        low  = 2;
+        high = 2;
+      end else if (!zero && read.t_first <= stored + 1) begin
+        rule = "entered before the write completed";
+        low  = 1;
+        high = 1;
+        must_buffer++;
+      end else if (read.t_addr + 1 >= write.t_done) begin
+        rule = "entered after the B was queued";
+        low  = 2;
+        high = 2;
+        must_look++;
+      end else begin
+        rule = "entered near the B, either outcome";
+        low  = 1;
+        high = 2;
+      end
+      $display("%s", $sformatf({"soak_count_forward: trial %0d (%s first, %s line, gap %0d): read",
+                                " AR %0d first R %0d, write AW %0d B %0d, first downstream B %s:",
+                                " %0d reads, %0d writes, %0d hits, %0d misses, read %s"}, trial,
+                               write_first ? "write" : "read", zero ? "zero" : "raw", gap,
+                               read.t_addr, read.t_first, write.t_addr, write.t_done,
+                               stored == '1 ? "none" : $sformatf("%0d", stored), reads, writes,
+                               hits, misses, rule));
+      if (entered_after && hits + misses == 1) from_buffer++;
+      if (entered_after && hits + misses == 2) looked_up++;
+      if (reads != 1 || writes != 1 || hits + misses < low || hits + misses > high)
         fail($sformatf({"trial %0d, %s first, %s line %010x, gap %0d: %0d reads, %0d writes, %0d",
-                        " hits and %0d misses counted, expected 1, 1 and %0d lookups"}, trial,
-                       write_first ? "write" : "read", zero ? "zero" : "raw", addr, gap, reads,
-                       writes, hits, misses, lookups));
+                        " hits and %0d misses counted, expected 1, 1 and %0d to %0d lookups",
+                        " (read %s)"}, trial, write_first ? "write" : "read",
+                       zero ? "zero" : "raw", addr, gap, reads, writes, hits, misses, low, high,
+                       rule));
     end
+    u_dram.track_returns = 1'b0;
     u_dram.slow_writes(20);
-    $display("soak_count_forward: %0d reads behind a write answered from the write buffer, %0d with a lookup",
-             from_buffer, looked_up);
-    if (from_buffer == 0 || looked_up == 0)
-      fail($sformatf({"reach: %0d reads answered from the write buffer and %0d behind a",
-                      " write with a lookup"}, from_buffer, looked_up));
+    $display("%s", $sformatf({"soak_count_forward: reads behind a write, %0d with no lookup and",
+                              " %0d with one; %0d bound to none and %0d bound to one"},
+                             from_buffer, looked_up, must_buffer, must_look));
+    if (from_buffer == 0 || looked_up == 0 || must_buffer == 0 || must_look == 0)
+      fail($sformatf({"reach: reads behind a write, %0d with no lookup, %0d with one, %0d bound",
+                      " to none and %0d bound to one"}, from_buffer, looked_up, must_buffer,
+                     must_look));
   endtask
