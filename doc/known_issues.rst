@@ -244,10 +244,18 @@ The following checks are weaker than the plan asks for.
        ``verif_soak_hole_poison`` pass on seeds 1 to 8 (``make soak``, Test
        Plan, section 2.14), and no soak row is listed in
        ``dv/known_issues.txt``. The quiet points of the soak rows allow one
-       lookup less for each read that returned zeros and whose AR came before
-       the B of a zero write to its line, because such a read may enter
-       before or after the write (Interface specification, section 3.3), so
-       there the count is exact only without such a pair. The records that
+       lookup less for each read that returned zeros and whose AR came two
+       cycles or more before the B of a zero write to its line, because such
+       a read may enter before or after the write (Interface specification,
+       section 3.3) and before or after the write's B is queued (section
+       5.6), so there the count is exact only without such a pair. The
+       specification bounds neither how long a read waits after its AR to
+       enter nor how long a queued B waits at the host port, so
+       ``verif_soak_count_forward`` accepts one or two lookups for a read
+       that returned a zero write's data with its AR two cycles or more
+       before the B (Test Plan, section 2.14). On seed 1 the design's
+       boundary lies 4 to 5 cycles before the B, inside that range. The
+       records that
        the model could not match on ``verif_soak_slow`` seeds 1, 2 and 4
        came from the model (a record of a read taken while its drain ran, and
        a write group's read decoded without the group's mask), and seeds 5, 6

@@ -1464,13 +1464,17 @@ flushes, audits the chunk pointers of the stored table against FREE_CHUNKS
 log and clears the STAT registers. It then issues 24 reads and 24 zero-line
 writes and requires STAT_READS and STAT_WRITES to count 24 each and
 STAT_DESC_HITS plus STAT_DESC_MISSES to count 48, less at most one for each
-read that returned zeros and whose AR came before the B of an earlier zero
-write to its line, which may have entered behind that write and taken its
-line from the write buffer (sections 3.3 and 5.6 of the Interface
-specification). Host back-pressure on R can hold such a read's data until
-after the B, so the R cycle does not decide it here. At the end, FAILED may hold device 3 only, DEV_CORR
-must be zero for every device that had no fault, and 128 random touched
-segments are read back whole. The testbench watchdogs catch a hang.
+read that may have taken its line from the write buffer. By sections 3.3, 3.4
+and 5.6 of the Interface specification, such a read enters behind a write to
+its line before the write's B is queued at the host port, also once the write
+has completed. A read enters no earlier than its AR handshake, and a B is
+queued a cycle or more before its handshake. The allowance therefore counts
+each read that returned zeros and whose AR handshake came two cycles or more
+before the B handshake of an earlier zero write to its line. Back-pressure on
+R or B does not change these bounds, so the R cycle does not decide it here.
+At the end, FAILED may hold device 3 only, DEV_CORR must be zero for every
+device that had no fault, and 128 random touched segments are read back
+whole. The testbench watchdogs catch a hang.
 
 The four soak rows differ in the working set and the chunk range, as listed
 in the following table.
@@ -1492,11 +1496,37 @@ line 1, whose read must then answer OKAY with its data.
 verif_soak_count_forward first writes a raw line and waits for its B, then
 clears the STAT registers and issues a write and a read of that line 0 to 15
 cycles apart, for a raw line and a zero line, with the read first as the
-control. The read's data shows whether it entered before or after the write.
-A read that returns the written data no later than the write's B has taken
-it from the write buffer and must count no lookup, and every other read one,
-so each trial counts one or two lookups in all. Both kinds of read behind
-a write must be reached.
+control. The host applies no back-pressure, and the test records the
+downstream B handshakes of each trial. The read's data shows whether it
+entered before or after the write. The rest of the outcome is bound by the
+ports as follows. The read enters no earlier than its AR handshake and
+before its first R beat. The write's B is queued a cycle or more before its
+handshake and a cycle or more after the write completes, which for a raw
+line is at or after the downstream B of its storage burst, so at or after
+the first downstream B of the trial. Each trial must count one STAT_READS,
+one STAT_WRITES and the lookups listed in the following table.
+
+==============  =====================================================  =======
+Read's data     Port cycles                                            Lookups
+==============  =====================================================  =======
+Earlier line    Any                                                    2
+Written line    Raw line, first R at most one cycle after the first    1
+                downstream B of the trial
+Written line    AR handshake at most one cycle before the write's B,   2
+                or after it
+Written line    Any other                                              1 or 2
+==============  =====================================================  =======
+
+The specification bounds neither how long after its AR a read enters nor how
+long a B waits at the host port once queued. For a zero line, which makes no
+DRAM write, the last row therefore covers every read behind the write whose
+AR came two cycles or more before the B, which is 2 to 15 cycles in the
+sweep. On seeds 1 to 8 the design makes no lookup for such a read when its
+AR comes 5 cycles or more before the B, and a lookup when it comes 4 or
+fewer. Each run has 23 reads behind the write with no lookup and 5 with one,
+of which 14 trials are bound to no lookup and 2 to one. The test requires
+reads behind the write both with and without a lookup, and trials of both
+fixed outcomes behind the write.
 
 That the checks can fail was shown on a copy of mcc_tests_soak.svh, built
 outside the repository and not committed, in which every expected read line
@@ -1522,7 +1552,7 @@ verif_soak_space          8 of 8  26,809 to 28,802   34,503    48        88     
 verif_soak_slow           8 of 8  66,256 to 74,718   40,798    48        124       \-
 verif_soak_hole_poison    0 of 8  1,006              \-        \-        6         Hole poison, every seed (needs the decoder
                                                                                    change of section 4.9)
-verif_soak_count_forward  8 of 8  21,091             \-        \-        56        \-
+verif_soak_count_forward  8 of 8  21,092             \-        \-        20        \-
 ========================  ======  =================  ========  ========  ========  ============================================
 
 The lines column counts the read lines checked against the shadow over the
@@ -1535,7 +1565,13 @@ failed at its last quiet point, 47 lookups for 48 operations, because a read
 whose R the host held until a cycle after the B of a zero write to its line
 had taken its line from the write buffer. The quiet-point count now allows
 that case by the read's AR, as described above, and seed 1 was run again
-with the other seeds' rule.
+with the other seeds' rule. Once the window ran to the B being queued, the
+four long rows were run again on seed 1 with the allowance of two cycles.
+Each of the 28 quiet points counted 48 lookups, or 47 with one read
+allowed, which came 4 times, so every allowed read took its line from the
+write buffer. On that run verif_soak_overflow also reported the assertions
+a_ds_stable of the space manager and a_req_stable of the arbiter from about
+cycle 23,980 on, while all its own checks and the model passed.
 
 * Hole poison: a line that is rewritten whole after it was written poisoned
   moves to the tail and leaves its poisoned codeword in its old burst. A
@@ -1552,7 +1588,11 @@ follows.
 * Lookup count: a read that enters behind a write to its line and takes it
   from the write buffer makes no descriptor lookup (sections 3.3 and 5.6 of
   the Interface specification). verif_soak_count_forward and the quiet
-  points now expect that, and the design follows it.
+  points now expect that, and the design follows it. The window now ends
+  when the write's B is queued rather than when the write completes, so a
+  read that enters behind a zero write after its descriptor update and
+  before its B makes no lookup. The test expected one until it followed the
+  new window, and failed on trials 22, 25, 28 and 31 of seed 1.
 * Mark not followed, write before a deallocate: weaknesses of the model,
   closed by the rules of section 1.3.
 * Log record: a CORRECTED record of source 0 that matched no downstream
