@@ -286,3 +286,48 @@ hit latency while 96 write slots wait on writes answered after 500 cycles, and
 less the slots held by other work. Both fail on the design before the
 redesign and still miss their figures on the current design, as the Known
 Issues document states.
+
+5 Review of the Release Fixes
+=============================
+
+After release 1.0 the plan was changed for the faults that the release left
+open: a single-device fault beside a poisoned hole, ages that wrap, reads
+served from parked or buffered writes without a bound, and write groups
+handed to the burst writer by slot number. One reviewer read the requirements
+and the changed plan in the same way. The first fix for poisoned holes, a
+rewrite of the old burst queued on the scrub-rewrite path, drew the first two
+findings below and was replaced by the set-based device check (Interface
+specification, section 4.9), which cleans nothing and adds no queue. The
+review numbered its findings 17 to 20, and they continue this table's
+numbering as 36 to 39 in the same order. Each row names its test and its
+result on the current design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 36 14
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - 36
+     - Software zeroes many poisoned lines at one per cycle. Each queues a rewrite that cleans the hole on the single scrub-rewrite slot, which takes one per round trip. The queue fills and either stalls placement, which the queued rewrites need, so the block hangs, or drops the request and leaves a poisoned hole. The queue is also lost by a reset and has no path when the scrubber is left out.
+     - high
+     - No cleaning rewrite. Every read gives the decoder its burst's hole mask. A hole codeword with errors is consistent with the device of a plain error and with the device of a poisoned codeword's error, and the device check intersects these sets.
+     - ``verif_hole_poison_rate`` and ``verif_hole_poison_rate_minimal`` (80 poisoned lines zeroed or moved in 202 cycles, then a whole-device fault on each old burst: every neighbour reads corrected, passes in both builds), ``verif_soak_hole_poison`` (passes), the codec unit rows and the ``chipkill_one_device`` proof with its hole branch (pass)
+   * - 37
+     - A cleaning rewrite that leaves holes out of its device check meets two whole-device faults on a burst with one live granule. About 10 times in 255 it miscorrects that codeword and writes it back as good.
+     - high
+     - Holes stay in every device check, and only their set of consistent devices is widened.
+     - ``verif_hole_two_device`` and ``verif_hole_two_device_minimal`` (48 of 48 reads SLVERR, passes), ``chipkill_two_device_holes`` (99.995%, 99.997% and 99.981% reported for one live granule beside clean holes, beside poisoned holes and mixed masks, 100,000 faults each, passes)
+   * - 38
+     - A read served from parked write W in slot 5 waits for the decompressor. W is retried, written and released, a new write takes slot 5 and overwrites its buffer, and the read returns the new line as its own data with OKAY. The same holds for a buffered write.
+     - high
+     - A slot lent to a read is released only after the decompressor has taken the line, and a write that completes while reads count on it keeps its line until they have taken it. The wait of such a read is bounded (Interface specification, section 3.4), also under an allocation and a line or read-modify-write response in every cycle, because the block pauses the downstream read data for it.
+     - ``verif_lend_parked`` and ``verif_lend_buffered`` (slots reused while reads wait, the data checked by the reference model and the bound asserted, pass on seeds 1 to 4), ``tracker_pool`` (pass)
+   * - 39
+     - Partial write P holds burst X as a reader. Full write F's group waits at the burst check and is sealed, and X passes to it. P's merged line forms a group that arrived later but was allocated earlier. Strict allocation order sends P's group first, which waits for X held by F's group, and both hang.
+     - high
+     - Sealed groups go to the burst writer oldest first among those that hold their burst, by the tracker pool's allocation order.
+     - ``verif_group_handover`` (both orders complete with the right data, passes), the group check bound to the burst writer in every top-level test, the dispatch assertions of the tracker pool, and the cases of the ``hazard`` unit test (pass)
