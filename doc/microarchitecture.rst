@@ -1221,6 +1221,9 @@ therefore see their responses one cycle after the arbiter. Requests leave with
 their burst addresses in registers. Init steps its address from DESC_BASE and
 then from STACK_BASE, and a stack transfer is offered one cycle after the stack
 raises it, once the sum of STACK_BASE and its block number is registered.
+The stamps of init, a stack transfer, deallocate and a recompaction job follow
+age_keep while they wait, so each port keeps the stamp of an offer's first
+cycle in a register until the offer is taken (section 8).
 
 FREE_CHUNKS counts the offered chunks with the ring, the DRAM blocks and a
 refill in flight. STACK_DEPTH counts the ring alone, 0 to 64, so up to two
@@ -1582,6 +1585,19 @@ step, the order of two requests at the port never changes
 always holds the order of the same two requests. Saturated waits of ages
 stamped upstream rank by the order in which they reached the port, as the
 Interface specification, section 3.4, says.
+
+A unit whose offered stamp would follow age_keep keeps the stamp of the
+offer's first cycle in a port register until the offer is taken, as the space
+manager does on its downstream and background ports. The other requesters
+offer from an output register loaded once for each command. The space
+manager's stored stamp goes on
+through age_keep, because a job's stamp outlives each of its commands and a
+frozen one would wrap for the next. A new offer thus shows a wait of at most
+769 cycles (a_ds_age_range), and the arbiter reads the stamp only in that
+cycle, so the held stamp cannot wrap before it is counted. The descriptor
+cache reads a background stamp only when it takes the offer, and
+a_bg_age_range checks that the held stamp has not waited 1,024 cycles by
+then.
 
 The candidate order in the arbitration stage is formed from registers where
 it can be. A saturated candidate goes ahead of every other one from its flag

@@ -640,9 +640,10 @@ module mcc_space_mgr
   // Background pipeline port
   // ==========================================================================
 
-  logic bg_hold_r;
-  logic bg_sel_rc_r;
-  logic bg_sel_rc;
+  logic             bg_hold_r;
+  logic             bg_sel_rc_r;
+  logic [AGE_W-1:0] bg_age_r;
+  logic             bg_sel_rc;
 
   assign bg_sel_rc  = bg_hold_r ? bg_sel_rc_r : !dl_valid;
   assign o_bg_valid = bg_sel_rc ? rc_bg_valid : dl_valid;
@@ -662,6 +663,10 @@ module mcc_space_mgr
       o_bg_req.seg  = dl_seg_r;
       o_bg_req.age  = dl_age_r;
     end
+    // An offer keeps the stamp of its first cycle, as on the downstream port
+    if (bg_hold_r) begin
+      o_bg_req.age = bg_age_r;
+    end
   end
 
   assign o_bg_desc = rc_bg_desc;
@@ -674,6 +679,11 @@ module mcc_space_mgr
       bg_hold_r   <= o_bg_valid && !i_bg_ready;
       bg_sel_rc_r <= bg_sel_rc;
     end
+  end
+
+  // Offered stamp
+  always_ff @(posedge i_clk) begin
+    bg_age_r <= o_bg_req.age;
   end
 
   // ==========================================================================
@@ -689,6 +699,7 @@ module mcc_space_mgr
   ds_src_e          ds_sel;
   ds_src_e          ds_sel_r;
   logic             ds_hold_r;
+  logic [AGE_W-1:0] ds_age_r;
   logic [AGE_W-1:0] xfer_age_r;
   ds_req_t          xfer_req;
   logic [DS_DATA_W-1:0] xfer_wdata;
@@ -763,6 +774,11 @@ module mcc_space_mgr
         rc_ds_ready = i_ds_ready;
       end
     endcase
+    // The stored stamps follow age_keep, so an offer keeps the stamp of its
+    // first cycle. The arbiter counts the wait from that cycle on.
+    if (ds_hold_r) begin
+      o_ds_req.age = ds_age_r;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -773,6 +789,11 @@ module mcc_space_mgr
       ds_hold_r <= o_ds_valid && !i_ds_ready;
       ds_sel_r  <= ds_sel;
     end
+  end
+
+  // Offered stamp
+  always_ff @(posedge i_clk) begin
+    ds_age_r <= o_ds_req.age;
   end
 
   // Age of a stack transfer is taken when it is raised and held while it waits
@@ -859,6 +880,26 @@ module mcc_space_mgr
 
   a_bg_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_bg_valid && !i_bg_ready |=> o_bg_valid && $stable(o_bg_req));
+
+  // The descriptor cache reads a background stamp when it takes the offer,
+  // so the held stamp must not wrap before then. The wait is counted here in
+  // full from the first cycle of the offer.
+  int unsigned bg_wait_chk;
+  int unsigned bg_wait_chk_r;
+
+  assign bg_wait_chk = bg_hold_r ? bg_wait_chk_r + 1 : 32'(AGE_W'(i_now - o_bg_req.age));
+
+  always_ff @(posedge i_clk) begin
+    bg_wait_chk_r <= bg_wait_chk;
+  end
+
+  a_bg_age_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_bg_valid |-> bg_wait_chk < 2 ** AGE_W);
+
+  // A new offer downstream shows a kept stamp, at most one cycle older than
+  // age_keep leaves it, so the arbiter counts its wait from a true start
+  a_ds_age_range : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+    (o_ds_valid && !ds_hold_r) |-> AGE_W'(i_now - o_ds_req.age) <= AGE_W'(AGE_CLAMP + 1));
 
   a_err_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_err_valid && !i_err_ready |=> o_err_valid);
