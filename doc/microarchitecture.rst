@@ -1590,14 +1590,15 @@ A unit whose offered stamp would follow age_keep keeps the stamp of the
 offer's first cycle in a port register until the offer is taken, as the space
 manager does on its downstream and background ports. The other requesters
 offer from an output register loaded once for each command. The space
-manager's stored stamp goes on
-through age_keep, because a job's stamp outlives each of its commands and a
-frozen one would wrap for the next. A new offer thus shows a wait of at most
-769 cycles (a_ds_age_range), and the arbiter reads the stamp only in that
-cycle, so the held stamp cannot wrap before it is counted. The descriptor
-cache reads a background stamp only when it takes the offer, and
-a_bg_age_range checks that the held stamp has not waited 1,024 cycles by
-then.
+manager's stored stamp goes on through age_keep, because a job's stamp
+outlives each of its commands and a frozen one would wrap for the next. A new
+offer thus shows a wait of at most 771 cycles, 768 and three registers on the
+way of a demand age (a_ds_age_range), and the arbiter reads the stamp only in
+that cycle, so the held stamp cannot wrap before it is counted. The descriptor
+cache reads a background stamp, and the stamp of a request from the tracker
+pool, only when it takes the offer. a_bg_age_range in the space manager and
+a_pipe_age_range in the tracker pool's scheduler check that such a held stamp
+has not waited 1,024 cycles by then.
 
 The candidate order in the arbitration stage is formed from registers where
 it can be. A saturated candidate goes ahead of every other one from its flag

@@ -308,8 +308,7 @@ module mcc_scrubber
 
 `ifndef SYNTHESIS
   a_ds_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_ds_valid && !i_ds_ready) |=> o_ds_valid && $stable(o_ds_req.burst) && $stable(o_ds_req.tag)
-                                    && $stable(o_ds_req.hole));
+    (o_ds_valid && !i_ds_ready) |=> o_ds_valid && $stable(o_ds_req));
 
   a_desc_no_hole : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ds_valid && o_ds_req.tag.index == INDEX_DESC |-> o_ds_req.hole == '0);

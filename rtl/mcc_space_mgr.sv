@@ -896,10 +896,11 @@ module mcc_space_mgr
   a_bg_age_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_bg_valid |-> bg_wait_chk < 2 ** AGE_W);
 
-  // A new offer downstream shows a kept stamp, at most one cycle older than
-  // age_keep leaves it, so the arbiter counts its wait from a true start
+  // A new offer downstream shows a kept stamp, so the arbiter counts its
+  // wait from a true start. A demand age passes three registers after
+  // age_keep (slot park age, demand age, recompaction request).
   a_ds_age_range : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
-    (o_ds_valid && !ds_hold_r) |-> AGE_W'(i_now - o_ds_req.age) <= AGE_W'(AGE_CLAMP + 1));
+    (o_ds_valid && !ds_hold_r) |-> AGE_W'(i_now - o_ds_req.age) <= AGE_W'(AGE_CLAMP + 3));
 
   a_err_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_err_valid && !i_err_ready |=> o_err_valid);
