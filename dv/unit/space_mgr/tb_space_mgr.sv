@@ -218,6 +218,31 @@ module tb_space_mgr;
     ds_ready <= rst_n && (($urandom % 100) < ds_ready_pct);
   end
 
+  // An offered request stays unchanged until it is taken, however long it
+  // waits, its age included
+  ds_req_t ds_offer;
+  logic    ds_offer_held;
+  int      ds_offer_len  = 0;
+  int      ds_offer_most = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || init) begin
+      ds_offer_held <= 1'b0;
+      ds_offer_len  = 0;
+    end else begin
+      if (ds_offer_held && (!ds_valid || ds_req != ds_offer)) begin
+        fail($sformatf("downstream request changed while offered, age %0d then %0d",
+                       ds_offer.age, ds_req.age));
+      end
+      ds_offer_held <= ds_valid && !ds_ready;
+      ds_offer      <= ds_req;
+      ds_offer_len  = (ds_valid && !ds_ready) ? ds_offer_len + 1 : 0;
+      if (ds_offer_len > ds_offer_most) begin
+        ds_offer_most = ds_offer_len;
+      end
+    end
+  end
+
   task automatic check_request(input ds_req_t q, input logic [511:0] wd);
     if (q.tag.kind == TAG_STACK && q.tag.index == 0) begin
       if (stack_xfer_out != 0) begin
@@ -645,6 +670,7 @@ module tb_space_mgr;
     logic [511:0]        old_data [logic [BURST_ADDR_W-1:0]];
     logic [31:0]         bad_lines;
     int                  size;
+    int                  pops_before;
     int                  unparks_before;
     int                  free_before;
     logic [BURST_ADDR_W-1:0] ob;
@@ -1218,6 +1244,34 @@ module tb_space_mgr;
                        e.offset[0], e.tail));
       end
     end
+
+    // ------------------------------------------------------------------------
+    // Stack transfer held at the downstream port past the age clamp
+    // ------------------------------------------------------------------------
+
+    // The refill's stamp would follow the cycle count after 768 cycles; the
+    // offer must keep the stamp of its first cycle for all 1,100
+    wait_idle(50, 4000);
+    // The chunks popped here go back at the end
+    free_before   = int'(free_chunks) + to_push_q.size();
+    pops_before   = popped_q.size();
+    ds_offer_most = 0;
+    ds_ready_pct = 0;
+    wait_cycles(2);
+    pop_pct = 100;
+    while (!(ds_valid && ds_req.tag.kind == TAG_STACK) && !stack_empty) @(posedge clk);
+    pop_pct = 0;
+    if (!ds_valid) fail("no stack transfer offered to hold");
+    wait_cycles(1100);
+    if (ds_offer_most < 1100) begin
+      fail($sformatf("longest held offer %0d cycles, expected 1100", ds_offer_most));
+    end
+    ds_ready_pct = 70;
+    wait_cycles(2);
+    while (popped_q.size() > pops_before) to_push_q.push_back(popped_q.pop_back());
+    push_pct = 80;
+    wait_for_free(free_before, 20000);
+    $display("longest held downstream offer %0d cycles", ds_offer_most);
 
     // ------------------------------------------------------------------------
     // Init with its layout written in the cycle before the start
