@@ -114,6 +114,16 @@ found it or shows the fix, as the following table lists.
 
    * - Defect
      - Fix and test
+   * - Offered stamp that followed the cycle count
+     - A stack transfer or init write of the space manager that waited 768
+       cycles at a full arbiter entry changed its age while offered, because
+       its stored stamp follows the counter from then on (``a_ds_stable``,
+       ``a_req_stable``). A deallocate or recompaction lock offered to the
+       descriptor cache failed ``a_bg_stable`` in the same way. Each port of the space manager now
+       keeps the stamp of the offer's first cycle until the offer is taken,
+       which the arbiter counts from that cycle. Tests: ``verif_soak_overflow``
+       (seed 1) and the ``space_mgr`` unit case, which holds a refill at the
+       port for 1,100 cycles.
    * - Descriptor write-back beside an outstanding read of its burst
      - The downstream port check found a poison mark's descriptor write
        issued while a prefetch fill of the same descriptor, which the mark had
@@ -327,7 +337,12 @@ others have no failing test. They are listed so that they are not lost.
        port and not by their ages. No test has shown a wrong order from
        either. The ``mem_arbiter`` unit test holds commands at the port for
        up to 3,100 cycles; the top-level tests of the same cases are not yet
-       written.
+       written. The descriptor cache reads the stamp of a background request
+       of the space manager, and of a request of the tracker pool, only when
+       it takes the offer, and both stay unchanged while offered. Nothing in
+       the design bounds how long they wait there; ``a_bg_age_range`` and
+       ``a_pipe_age_range`` check in simulation that no such stamp has waited
+       1,024 cycles when it is taken.
    * - Timing of the line-read pick
      - The line-read pick is made a cycle ahead into a register. The tracker
        pool alone at full size now meets the clock with 48 ps to spare
