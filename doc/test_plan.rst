@@ -558,6 +558,10 @@ cycles offered at a full entry. Three commands wait 3,000 cycles for their
 row behind a refresh port that takes no request, the oldest in the highest
 held slot. Each must be issued before every younger command of the check.
 With stamps compared modulo 1,024 the checks of 2,047 cycles and more fail.
+The space manager's unit test (space_mgr) checks that every request offered
+downstream keeps all its fields, its age included, until it is taken. It
+holds a stack refill at the port for 1,100 cycles, past the 768 cycles after
+which the stored stamp follows the cycle count, and the release RTL fails.
 The tracker pool's unit test (tracker_pool) checks every read taken from a
 parked write. At the take, the read must be open and never sent to the
 pipeline, its only older unfinished write of the line must be the slot it
