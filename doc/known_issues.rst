@@ -324,16 +324,18 @@ others have no failing test. They are listed so that they are not lost.
        reads OKAY) and is listed in ``dv/known_issues.txt``.
    * - Two-device detection in sparse bursts
      - A hole codeword with errors is consistent with two devices, so a
-       two-device fault on a burst with few live granules is less often
-       reported uncorrectable: 98.90 % against 99.07 % with one live granule
-       and clean holes, with the same count of wrong data returned as good
-       (Microarchitecture document, section 4.5). The figures come from the
-       reference model's decoder alone. The codec's own rate is measured by
-       ``chipkill_two_device_holes`` on 100,000 faults in each of three
-       classes of sparse bursts in the mix of the Test Plan (section 3): with
-       one live granule, 99,115 and 99,150 reported uncorrectable beside clean
-       and poisoned holes and 5 and 3 miscorrected, and with random hole masks
-       97,122 and 19. No class falls below 99 % detected.
+       two-device fault on a burst with few live granules is reported
+       uncorrectable a little less often than on a full burst.
+       ``chipkill_two_device_holes`` measures the codec on 100,000 faults in
+       each of three classes of sparse bursts in the mix of the Test Plan
+       (section 3): with one live granule, 99,115 and 99,150 reported
+       uncorrectable beside clean and poisoned holes and 5 and 3 returned
+       wrong as good, and with random hole masks 97,122 and 19. The other
+       faults leave the live granules' data right. Counted as faults whose
+       wrong data is not returned as good, as the two-device test without
+       holes counts them, no class falls below 99 %. Counted as faults
+       reported uncorrectable, the class with random hole masks is at
+       97.1 %.
    * - Age stamps of long waits
      - The downstream port keeps the order of the commands that wait at it
        for any wait (Interface specification, section 3.4), and ages kept
