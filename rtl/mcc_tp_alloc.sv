@@ -18,9 +18,11 @@ module mcc_tp_alloc
     input logic                i_alloc_write,
     input logic [TRACKERS-1:0] i_release,
     input logic [TRACKERS-1:0] i_release_write,
+    input logic [TRACKERS-1:0] i_write_ahead,    // write before its group next cycle
 
     output logic               o_free_any,
     output logic               o_write_ok,
+    output logic               o_write_closed,   // no write can reach a group
     output logic [HSLOT_W-1:0] o_free_slot
 );
 
@@ -114,6 +116,28 @@ module mcc_tp_alloc
   assign o_write_ok = (writes_r < CNT_W'(WRITE_CAP));
 
   // --------------------------------------------------------------------------
+  // No write can follow
+  // --------------------------------------------------------------------------
+
+  // A write allocated this cycle is ahead of its group from the next cycle,
+  // so it is counted here. At the cap no write is allocated, so with no write
+  // ahead no result can join an open group until a slot is released.
+  logic ahead_r;
+  logic ahead_nxt;
+
+  assign ahead_nxt = (i_write_ahead != '0) || (i_alloc && i_alloc_write);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_r <= 1'b1;
+    end else begin
+      ahead_r <= ahead_nxt;
+    end
+  end
+
+  assign o_write_closed = !ahead_r && (writes_r == CNT_W'(WRITE_CAP));
+
+  // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 
@@ -129,6 +153,9 @@ module mcc_tp_alloc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) writes_r <= CNT_W'(WRITE_CAP));
   a_write_cap_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc && i_alloc_write |-> o_write_ok);
+  a_closed_no_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_write_closed |-> !(i_alloc && i_alloc_write) && i_write_ahead == '0);
 `endif
 
 endmodule

@@ -18,6 +18,7 @@ module mcc_tp_bc_open
     input logic                             i_write,
     input logic                             i_scrub,
     input logic                             i_read,
+    input logic                             i_closed,  // no write can follow
     input logic          [BURST_ADDR_W-1:0] i_burst,
     input logic          [       ENT_W-1:0] i_entry,
     input logic          [    GRANULES-1:0] i_own,
@@ -79,11 +80,13 @@ module mcc_tp_bc_open
   // Seal the open group on another write or scrub, on a read of its own
   // burst, or after a spell without members. Reads of other bursts pass it,
   // because the host interleaves them with writes and would split every group.
+  // When every write slot is in use and none can reach a group, no member can
+  // follow, so the group is sealed at once instead of after the idle spell.
   assign seal_other = i_take && !join_group
                    && (i_write || i_scrub || (i_read && i_burst == og_burst_r));
   assign seal_open  = og_valid_r
                    && (seal_other || og_full_r
-                    || (!join_group && og_idle_r == IDLE_W'(IDLE_SEAL - 1)));
+                    || (!join_group && (i_closed || og_idle_r == IDLE_W'(IDLE_SEAL - 1))));
 
   // ==========================================================================
   // Group masks, with the last member's result applied
@@ -179,6 +182,8 @@ module mcc_tp_bc_open
     join_group |-> !new_group && og_count_r < 4'(GROUP_MAX));
   a_new_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_write && i_scrub));
+  a_closed_no_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_closed |-> !i_write);
 `endif
 
 endmodule

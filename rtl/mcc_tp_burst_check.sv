@@ -47,6 +47,9 @@ module mcc_tp_burst_check
     input logic               i_alloc,
     input logic [HSLOT_W-1:0] i_alloc_slot,
 
+    // Every write slot is in use and none can reach a group
+    input logic i_write_closed,
+
     // Sealed and granted groups, oldest first by allocation order
     output logic   [TRACKERS-1:0] o_grp_cand,
     input  logic                  i_grp_pick_valid,
@@ -240,6 +243,7 @@ module mcc_tp_burst_check
       .i_write    (kind_write),
       .i_scrub    (kind_scrub),
       .i_read     (kind_read),
+      .i_closed   (i_write_closed),
       .i_burst    (i_bop.burst),
       .i_entry    (bop_entry),
       .i_own      (bop_own),

@@ -158,6 +158,7 @@ module mcc_tracker_pool
   logic        [TRACKERS-1:0]                   park;
   logic        [TRACKERS-1:0]                   retry;
   logic        [TRACKERS-1:0]                   seg_match;
+  logic        [TRACKERS-1:0]                   write_ahead;
   logic        [TRACKERS-1:0]                   release_vec;
 
   logic        [TRACKERS-1:0][ LINE_ADDR_W-1:0] line_addr_r;
@@ -198,6 +199,7 @@ module mcc_tracker_pool
 
   logic                                 free_any;
   logic                                 write_ok;
+  logic                                 write_closed;
   logic [    HSLOT_W-1:0]               free_slot;
   logic                                 alloc;
   logic                                 alloc_ok_err;
@@ -249,8 +251,10 @@ module mcc_tracker_pool
       .i_alloc_write  (i_req.write),
       .i_release      (release_vec),
       .i_release_write(is_write),
+      .i_write_ahead  (write_ahead),
       .o_free_any     (free_any),
       .o_write_ok     (write_ok),
+      .o_write_closed (write_closed),
       .o_free_slot    (free_slot)
   );
 
@@ -446,6 +450,7 @@ module mcc_tracker_pool
       .o_ds_req        (o_ds_req),
       .i_alloc         (alloc),
       .i_alloc_slot    (free_slot),
+      .i_write_closed  (write_closed),
       .o_grp_cand      (bt_grp_cand),
       .i_grp_pick_valid(oldest_valid[7]),
       .i_grp_pick_idx  (oldest_idx[7]),
@@ -689,6 +694,11 @@ module mcc_tracker_pool
     );
 
     assign busy[s]       = (phase[s] != PH_FREE);
+
+    // A write can still reach a group until its result is taken as one
+    assign write_ahead[s] = is_write[s]
+                         && !(phase[s] inside {PH_FREE, PH_GROUP, PH_DONE, PH_HOLD})
+                         && !(bop_host && i_bop.kind == BOP_WRITE && i_bop.slot == SLOT_W'(s));
     assign parked_vec[s] = (phase[s] == PH_PARK);
     assign seg_match[s]  = (line_addr_r[s][LINE_ADDR_W-1:LINE_IDX_W] == i_seg_query);
   end

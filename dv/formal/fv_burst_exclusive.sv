@@ -25,6 +25,7 @@ module fv_burst_exclusive
     input logic      [     HSLOT_W-1:0] i_ds_pick_idx,
     input logic                         i_alloc,
     input logic      [     HSLOT_W-1:0] i_alloc_slot,
+    input logic                         i_write_closed,
     input logic      [     HSLOT_W-1:0] i_grp_pick_idx,
     input logic                         i_grp_ready,
     input logic                         i_mark_done,
@@ -74,6 +75,7 @@ module fv_burst_exclusive
       .o_ds_req        (ds_req),
       .i_alloc         (i_alloc),
       .i_alloc_slot    (i_alloc_slot),
+      .i_write_closed  (i_write_closed),
       .o_grp_cand      (grp_cand),
       .i_grp_pick_valid(grp_cand != '0),
       .i_grp_pick_idx  (i_grp_pick_idx),
@@ -111,6 +113,7 @@ module fv_burst_exclusive
       assume (!hold[ENT_W'(i_bop.slot)]);
       assume ((i_bop.kind == BOP_SCRUB) == (int'(i_bop.slot) >= TRACKERS));
       assume (i_bop.burst < BURSTS);
+      assume (!(i_write_closed && i_bop.kind == BOP_WRITE));
     end
     if (i_line_rel_valid) begin
       assume (int'(i_line_rel_slot) < ENTRIES);

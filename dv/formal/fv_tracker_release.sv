@@ -44,6 +44,8 @@ module fv_tracker_release
   logic        [TRACKERS-1:0] release_vec;
   logic                       free_any;
   logic                       write_ok;
+  logic        [TRACKERS-1:0] write_ahead;
+  logic                       write_closed;
   logic        [ HSLOT_W-1:0] free_slot;
   logic                       alloc;
 
@@ -59,8 +61,10 @@ module fv_tracker_release
       .i_alloc_write  (i_req_write),
       .i_release      (release_vec),
       .i_release_write(is_write),
+      .i_write_ahead  (write_ahead),
       .o_free_any     (free_any),
       .o_write_ok     (write_ok),
+      .o_write_closed (write_closed),
       .o_free_slot    (free_slot)
   );
 
@@ -118,6 +122,7 @@ module fv_tracker_release
     /* verilator lint_on PINCONNECTEMPTY */
 
     assign busy[s] = (phase[s] != PH_FREE);
+    assign write_ahead[s] = is_write[s] && !(phase[s] inside {PH_FREE, PH_GROUP, PH_DONE, PH_HOLD});
   end
 
   // --------------------------------------------------------------------------
@@ -158,6 +163,10 @@ module fv_tracker_release
         if (alloc && free_slot == HSLOT_W'(s)) begin
           assert (owners_r[s] == 2'd0);
         end
+      end
+      // No write is allocated or before its group while writes are closed
+      if (write_closed) begin
+        assert (!(alloc && i_req_write) && write_ahead == '0);
       end
     end
   end

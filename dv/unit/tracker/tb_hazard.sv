@@ -247,6 +247,7 @@ module tb_hazard;
       .o_ds_req        (ds_req),
       .i_alloc         (ord_alloc),
       .i_alloc_slot    (ord_alloc_idx),
+      .i_write_closed  (1'b0),
       .o_grp_cand      (grp_cand),
       .i_grp_pick_valid(grp_pick_valid),
       .i_grp_pick_idx  (grp_pick_idx),
