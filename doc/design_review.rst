@@ -284,5 +284,6 @@ The redesign's write targets are measured beside these findings.
 hit latency while 96 write slots wait on writes answered after 500 cycles, and
 ``verif_perf_write_rate`` that read-modify-writes in flight reach the write cap
 less the slots held by other work. Both fail on the design before the
-redesign and still miss their figures on the current design, as the Known
-Issues document states.
+redesign and meet their figures on the current design. The write rate test
+reaches its figure since an open group is sealed at once when no write can
+follow it (Microarchitecture, section 6.3).

@@ -26,10 +26,9 @@ that they are not lost.
 2 Missed targets
 ================
 
-Each target below is listed with its best figure, the make target that
-measured it and what limits it. Each was attempted at least twice, except the
-single-device case that the soak tests found in this release. A missed target
-does not block the release.
+The target below is listed with its best figure, the make target that
+measured it and what limits it. It was attempted at least twice. A missed
+target does not block the release.
 
 .. list-table::
    :header-rows: 1
@@ -37,21 +36,6 @@ does not block the release.
 
    * - Item
      - Reason
-   * - Read-modify-writes in flight (``verif_perf_write_rate``)
-     - The target is the write cap of 96 less the slots in the front of the
-       pipeline at the fullest cycle. The peak is 95 read-modify-writes in
-       flight against 96 (no slot in the front at that cycle), and random
-       full-line writes into compressed bursts run at 0.236 lines per cycle
-       with DRAM at 80 cycles (the row run alone, seed 1). It was 91 against
-       93 before the descriptor pipeline showed its write room and drained
-       its write buffer in every free cycle. The fullest cycle is at the end
-       of the first 96 writes. Each of them goes to a segment that is not in
-       the write buffer, so it takes two cycles of the descriptor data RAM,
-       its lookup and its drain, and the writes open their burst reads about
-       one in two cycles. The 96th write's group then waits 8 idle cycles to
-       be sealed, because no further write can take a slot at the cap, and
-       its burst read opens 6 cycles after the first write's B. Sealing a
-       group at once when no write can follow it is the next step.
    * - Timing at 533 MHz, full size (``make synth``)
      - The full-size synthesis estimate misses the clock by 89 ps in the
        last run (``make synth``, 1,067,349 cells). The best figure is a miss

@@ -999,7 +999,19 @@ for their burst.
 A group is sealed by a write to another burst, a scrub rewrite or a read of
 its own burst, after 8 cycles without a new member, or in the cycle after its
 members cover all eight granules or reach 8. The one-cycle delay lets the last
-member's masks arrive, and it keeps the RAM at one write per cycle. Reads of
+member's masks arrive, and it keeps the RAM at one write per cycle. A group is
+also sealed at once, without the idle spell, when no write can follow it. That
+is the case while all 96 write slots of the write cap are in use and none of
+them is before its group, that is compressing, queued, in the descriptor
+pipeline, parked or reading its old line for a merge. No write is then
+allocated until a slot is released, so waiting would only delay the group's
+read-modify-write. The allocation registers this condition from the slot
+phases and the write count (o_write_closed of mcc_tp_alloc). A write counts
+as before its group from its allocation cycle and no longer from the cycle
+its BOP_WRITE is taken, so a group opened by the last write is sealed in the
+cycle after its member arrives, like a full group. Assertions
+a_closed_no_alloc and a_closed_no_write check that no write is allocated and
+no BOP_WRITE is taken while the condition holds. Reads of
 other bursts pass an open group, because the host port interleaves reads with
 writes and sealing on every read would split each group into single lines,
 each with its own read-modify-write. The group reads the burst first

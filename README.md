@@ -107,10 +107,10 @@ stated otherwise.
 | Worst read, 128 in flight, DRAM at 80 cycles, background running | at most 400 cycles | 347, 373, 368 and 388 cycles on seeds 1 to 4 | `make test` (verif_perf_worst_read, verif_perf_worst_read_seed3), seeds 2 and 4 with `dv/run_tests.py --seed` |
 | Read meeting a running recompaction | at most 400 cycles | 347 cycles | `make test` (verif_perf_recomp_read) |
 | Read waiting on another segment's recompaction that holds the buffer | at most 400 cycles | 16 cycles | `make test` (verif_perf_recomp_read_buffer) |
-| Reads of cached segments while 96 writes wait 500 cycles for B | at most 10 cycles above DRAM read latency | 14 cycles, missed (197 in the previous release) | `make test` (verif_perf_slow_writes) |
+| Reads of cached segments while 96 writes wait 500 cycles for B | at most 10 cycles above DRAM read latency | 10 cycles (197 in the previous release) | `make test` (verif_perf_slow_writes) |
 | Random full-line writes into compressed bursts, DRAM at 80 cycles | reported | 0.240 lines per cycle | `make test` (verif_perf_write_rate) |
-| Read-modify-writes in flight at the fullest cycle | the write cap less the slots in the front (93) | 91, missed | `make test` (verif_perf_write_rate) |
-| Eight interleaved write streams against one | at least half | 0.99 (0.43 lines per cycle each) | `make test` (verif_perf_write_streams) |
+| Read-modify-writes in flight at the fullest cycle | the write cap less the slots in the front (96, none in the front) | 96 | `make test` (verif_perf_write_rate) |
+| Eight interleaved write streams against one | at least half | 1.01 (0.43 lines per cycle each) | `make test` (verif_perf_write_streams) |
 | Stream demand miss rate, eight streams | below 2% | 0.00% (0 of 1,472 segments, every stride) | `make test` (verif_perf_streams) |
 | Single-device faults corrected | every one | every one in the codec and the fault tests, and beside poisoned holes left by zeroed and moved lines in both builds (seeds 1 to 4 for the soak case); missed beside the hole of an unmarked uncorrectable line, a listed limit (Known Issues, section 5) | `make test` (chipkill, verif_fault_single, verif_soak_hole_poison, verif_hole_poison_rate, verif_hole_poison_rate_minimal, verif_hole_unmarked) |
 | Two-device faults reported uncorrectable | at least 99% | 99.967% of 100,000 without holes; 99.995%, 99.997% and 99.981% of 100,000 each with one live granule beside clean holes, beside poisoned holes, and with random hole masks | `make test` (chipkill_two_device, chipkill_two_device_holes) |
