@@ -296,6 +296,17 @@ others have no failing test. They are listed so that they are not lost.
        of the burst reads SLVERR until the device is marked failed or a write
        group rewrites the burst. ``verif_hole_unmarked`` shows it (0 of 30
        reads OKAY) and is listed in ``dv/known_issues.txt``.
+   * - Read-modify-writes in flight on seed 2
+     - ``verif_perf_write_rate`` meets its figure of 96 on seeds 1, 3 and 4
+       and reaches 95 on seed 2, which the row does not run. On that seed the
+       last of the first 96 writes reaches the burst check 9 cycles before
+       the first write's B, and its group is sealed in the next cycle because
+       no write can follow it. Four sealed groups then wait for the burst
+       writer, which takes one a cycle, and the group's burst read is issued
+       10 cycles after the seal instead of the usual 7, 2 cycles after that
+       B. The writes reach the burst check about one in two cycles, because
+       each takes a lookup and a drain of the descriptor data RAM, which
+       leaves no margin at the fullest cycle.
    * - Two-device detection in sparse bursts
      - A hole codeword with errors is consistent with two devices, so a
        two-device fault on a burst with few live granules is less often
