@@ -26,10 +26,9 @@ that they are not lost.
 2 Missed targets
 ================
 
-Each target below is listed with its best figure, the make target that
-measured it and what limits it. Each was attempted at least twice, except the
-single-device case that the soak tests found in this release. A missed target
-does not block the release.
+The target below is listed with its best figure, the make target that
+measured it and what limits it. It was attempted at least twice. A missed
+target does not block the release.
 
 .. list-table::
    :header-rows: 1
@@ -37,21 +36,6 @@ does not block the release.
 
    * - Item
      - Reason
-   * - Read-modify-writes in flight (``verif_perf_write_rate``)
-     - The target is the write cap of 96 less the slots in the front of the
-       pipeline at the fullest cycle. The peak is 95 read-modify-writes in
-       flight against 96 (no slot in the front at that cycle), and random
-       full-line writes into compressed bursts run at 0.236 lines per cycle
-       with DRAM at 80 cycles (the row run alone, seed 1). It was 91 against
-       93 before the descriptor pipeline showed its write room and drained
-       its write buffer in every free cycle. The fullest cycle is at the end
-       of the first 96 writes. Each of them goes to a segment that is not in
-       the write buffer, so it takes two cycles of the descriptor data RAM,
-       its lookup and its drain, and the writes open their burst reads about
-       one in two cycles. The 96th write's group then waits 8 idle cycles to
-       be sealed, because no further write can take a slot at the cap, and
-       its burst read opens 6 cycles after the first write's B. Sealing a
-       group at once when no write can follow it is the next step.
    * - Timing at 533 MHz, full size (``make synth``)
      - The full-size synthesis estimate misses the clock by 89 ps in the
        last run (``make synth``, 1,067,349 cells). The best figure is a miss
@@ -322,6 +306,17 @@ others have no failing test. They are listed so that they are not lost.
        of the burst reads SLVERR until the device is marked failed or a write
        group rewrites the burst. ``verif_hole_unmarked`` shows it (0 of 30
        reads OKAY) and is listed in ``dv/known_issues.txt``.
+   * - Read-modify-writes in flight on seed 2
+     - ``verif_perf_write_rate`` meets its figure of 96 on seeds 1, 3 and 4
+       and reaches 95 on seed 2, which the row does not run. On that seed the
+       last of the first 96 writes reaches the burst check 9 cycles before
+       the first write's B, and its group is sealed in the next cycle because
+       no write can follow it. Four sealed groups then wait for the burst
+       writer, which takes one a cycle, and the group's burst read is issued
+       10 cycles after the seal instead of the usual 7, 2 cycles after that
+       B. The writes reach the burst check about one in two cycles, because
+       each takes a lookup and a drain of the descriptor data RAM, which
+       leaves no margin at the fullest cycle.
    * - Two-device detection in sparse bursts
      - A hole codeword with errors is consistent with two devices, so a
        two-device fault on a burst with few live granules is reported
