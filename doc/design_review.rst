@@ -284,6 +284,12 @@ The redesign's write targets are measured beside these findings.
 hit latency while 96 write slots wait on writes answered after 500 cycles, and
 ``verif_perf_write_rate`` that read-modify-writes in flight reach the write cap
 less the slots held by other work. Both fail on the design before the
+redesign and meet their figures on the current design. The write rate test
+reaches its figure since an open group is sealed at once when no write can
+follow it (Microarchitecture, section 6.3).
+
+5 Review of the Release Fixes
+=============================
 
 After release 1.0 the plan was changed for the faults that the release left
 open: a single-device fault beside a poisoned hole, ages that wrap, reads
@@ -327,9 +333,6 @@ result on the current design.
      - Sealed groups go to the burst writer oldest first among those that hold their burst, by the tracker pool's allocation order.
      - ``verif_group_handover`` (both orders complete with the right data, passes), the group check bound to the burst writer in every top-level test, the dispatch assertions of the tracker pool, and the cases of the ``hazard`` unit test (pass)
 =======
-redesign and meet their figures on the current design. The write rate test
-reaches its figure since an open group is sealed at once when no write can
-follow it (Microarchitecture, section 6.3).
 
 5 Review of the Release Fixes
 ======================
