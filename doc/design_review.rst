@@ -332,7 +332,3 @@ result on the current design.
      - high
      - Sealed groups go to the burst writer oldest first among those that hold their burst, by the tracker pool's allocation order.
      - ``verif_group_handover`` (both orders complete with the right data, passes), the group check bound to the burst writer in every top-level test, the dispatch assertions of the tracker pool, and the cases of the ``hazard`` unit test (pass)
-=======
-
-5 Review of the Release Fixes
-======================
