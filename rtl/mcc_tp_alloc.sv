@@ -98,10 +98,49 @@ module mcc_tp_alloc
   // Write slots in use
   // --------------------------------------------------------------------------
 
+  // The released writes are counted over two cycles, in groups of REL_GROUP
+  // slots and then across the groups, so the count leaves the slot flags in
+  // a register. writes_r then still holds the writes released in the cycle
+  // before, and rel_any_r shows that at least one is in flight. With writes_r
+  // at most WRITE_CAP, the true count is below the cap exactly when writes_r
+  // is or a release is in flight.
+  localparam int REL_GROUP  = 16;
+  localparam int REL_GROUPS = (TRACKERS + REL_GROUP - 1) / REL_GROUP;
+  localparam int REL_PAD    = REL_GROUPS * REL_GROUP;
+  localparam int GRP_CNT_W  = $clog2(REL_GROUP + 1);
+
+  logic [   REL_PAD-1:0]                rel_write_vec;
+  logic [REL_GROUPS-1:0][GRP_CNT_W-1:0] rel_part_nxt;
+  logic [REL_GROUPS-1:0][GRP_CNT_W-1:0] rel_part_r;
+  logic                                 rel_any_nxt;
+  logic                                 rel_any_r;
+
+  assign rel_write_vec = REL_PAD'(i_release & i_release_write);
+  assign rel_any_nxt   = (rel_write_vec != '0);
+
+  always_comb begin
+    for (int g = 0; g < REL_GROUPS; g++) begin
+      rel_part_nxt[g] = '0;
+      for (int k = 0; k < REL_GROUP; k++) begin
+        rel_part_nxt[g] = rel_part_nxt[g] + GRP_CNT_W'(rel_write_vec[g*REL_GROUP+k]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_part_r <= '0;
+      rel_any_r  <= 1'b0;
+    end else begin
+      rel_part_r <= rel_part_nxt;
+      rel_any_r  <= rel_any_nxt;
+    end
+  end
+
   always_comb begin
     writes_freed = '0;
-    for (int s = 0; s < TRACKERS; s++) begin
-      writes_freed = writes_freed + CNT_W'(i_release[s] && i_release_write[s]);
+    for (int g = 0; g < REL_GROUPS; g++) begin
+      writes_freed = writes_freed + CNT_W'(rel_part_r[g]);
     end
   end
 
@@ -113,7 +152,7 @@ module mcc_tp_alloc
     end
   end
 
-  assign o_write_ok = (writes_r < CNT_W'(WRITE_CAP));
+  assign o_write_ok = (writes_r < CNT_W'(WRITE_CAP)) || rel_any_r;
 
   // --------------------------------------------------------------------------
   // No write can follow
@@ -121,7 +160,8 @@ module mcc_tp_alloc
 
   // A write allocated this cycle is ahead of its group from the next cycle,
   // so it is counted here. At the cap no write is allocated, so with no write
-  // ahead no result can join an open group until a slot is released.
+  // ahead no result can join an open group until a slot is released. A write
+  // release in flight means the true count is already below the cap.
   logic ahead_r;
   logic ahead_nxt;
 
@@ -135,7 +175,7 @@ module mcc_tp_alloc
     end
   end
 
-  assign o_write_closed = !ahead_r && (writes_r == CNT_W'(WRITE_CAP));
+  assign o_write_closed = !ahead_r && !rel_any_r && (writes_r == CNT_W'(WRITE_CAP));
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -151,6 +191,14 @@ module mcc_tp_alloc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_release & ~i_busy) == '0);
   a_write_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) writes_r <= CNT_W'(WRITE_CAP));
+  a_write_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    writes_r == CNT_W'($countones(i_busy & i_release_write)) + writes_freed);
+  a_write_ok_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_write_ok == ($countones(i_busy & i_release_write) < WRITE_CAP));
+  a_release_any :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_any_r == (writes_freed != '0));
   a_write_cap_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc && i_alloc_write |-> o_write_ok);
   a_closed_no_alloc :
