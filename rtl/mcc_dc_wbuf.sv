@@ -243,7 +243,9 @@ module mcc_dc_wbuf
       stage_read_ok_r   <= !upd_hit_drain && !wr_hit_drain;
       stage_read_dest_r <= stage_free_slot;
     end
-    if (read_keep) begin
+    // Loaded on every arriving read, which finds its place free, so the
+    // wide load stays off the update's compare path; read_keep sets the flag
+    if (stage_read_r) begin
       stage_idx_r[stage_read_dest_r]  <= stage_read_idx_r;
       stage_desc_r[stage_read_dest_r] <= desc_t'(ram_rdata);
     end
@@ -302,6 +304,8 @@ module mcc_dc_wbuf
     read_keep |-> !stage_valid_r[stage_read_dest_r]
                   || (i_upd_valid && i_upd_idx == stage_idx_r[stage_read_dest_r])
                   || (i_drain && !out_from_read && out_slot == stage_read_dest_r));
+  a_stage_dest_free : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    stage_read_r |-> !stage_valid_r[stage_read_dest_r]);
   a_stage_distinct : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     stage_valid_r == '1 |-> stage_idx_r[0] != stage_idx_r[1]);
 `endif
