@@ -111,7 +111,8 @@ is offered only while the tracker pool's o_write_ok shows a write slot below
 the write cap, so a write line that waits at the cap never holds the request
 port against reads. o_write_ok comes from the registered write count, which
 rises only when a write line is taken, so a write line once offered stays
-offered until taken.
+offered until taken. The count takes two cycles for released writes (section
+6), and a release in flight shows the slot as free in o_write_ok.
 
 4 Pipelines
 ===========
@@ -205,6 +206,20 @@ is free. Before, the single staging register allowed one drain in four
 cycles, which limited full-line writes to new segments to that rate. A write
 to a segment that is not in the buffer now takes two data-RAM cycles, its
 lookup and its drain, so such writes pass at one in two cycles.
+
+A read for the drain starts only while its staging register is free, and no
+other read can take that register before the data arrives (assertion
+a_stage_dest_free). The staging register therefore loads the data and the
+entry index of every arriving read, and only its valid flag depends on an
+update of the entry in the same cycle. The wide load then stays off the path
+from the compare stage's request, and the buffer drains and answers lookups
+as before, because a staged copy counts only while its flag is set. With
+this change the descriptor cache alone at full size meets the clock with
+4 ps to spare in the estimate, with 341,085 cells and an area of 94,336, and
+no path into the staging registers is among its latest. The latest paths run
+from the compare stage's request into the hold count of the miss unit (4 ps
+to spare), the update's bus operation (7 ps) and the prefetch statistics
+(9 ps).
 
 The arbitration stage shows the tracker pool in a register whether a write
 offered in the next cycle finds room (o_write_room). The count of entries
@@ -712,6 +727,24 @@ mcc_tp_wish             recompaction wishes of parked writes
 mcc_tp_errors           error record queues and statistics
 mcc_tp_oldest           allocation-order matrix
 ======================  ====================================================
+
+The write cap keeps at most 96 write slots (WRITE_CAP, three quarters of
+TRACKERS) busy. mcc_tp_alloc counts them in writes_r, which rises with a
+write's allocation and falls with the releases of write slots. The releases
+are counted over two cycles, first in groups of 16 slots into registers and
+then across the groups into writes_r, so that no popcount of all slots lies
+between the slots' write flags and the count. writes_r then still holds the
+writes released in the cycle before, and a registered flag (rel_any_r) shows
+that at least one such release is in flight. Since writes_r never exceeds the
+cap, the true count is below the cap exactly when writes_r is or a release is
+in flight, so o_write_ok and o_write_closed are exact. Assertions
+a_write_count and a_write_ok_exact compare the count and o_write_ok with the
+busy write slots in every cycle. With this change the tracker pool alone at
+full size meets the clock with 1 ps to spare in the estimate, with 485,022
+cells and an area of 71,296, and no path into the write count is among its
+latest. The latest paths run from the segment query into the parked flags
+(1 ps to spare) and from the merge select into the compressor's first stage
+(5 ps to spare).
 
 6.1 Line check
 --------------
