@@ -22,11 +22,15 @@ module mcc_dc_arb
   localparam int WB_CNT_W    = $clog2(WB_ENTRIES + 1),
   localparam int WBQ_CNT_W   = $clog2(WBQ_ENTRIES + 1),
   localparam int PF_IDX_W    = $clog2(PF_ENTRIES),
-  localparam int MARK_ID     = ENTRIES
+  localparam int MARK_ID     = ENTRIES,
+  localparam int PORTS       = BG_PORTS + 1,
+  localparam int PORT_REQ    = 0,
+  localparam int PORT_BG     = 1
 ) (
   input  logic                       i_clk,
   input  logic                       i_rst_n,
   input  logic                       i_clear,
+  input  logic [AGE_W-1:0]           i_now,
 
   // Descriptor responses
   input  logic                       i_rsp_valid,
@@ -493,9 +497,53 @@ module mcc_dc_arb
   assign o_req_ready  = grant_req;
   assign o_bg_ready   = grant_bg;
 
+  // ==========================================================================
+  // Stamps of waiting offers
+  // ==========================================================================
+
+  // A requester holds its stamp unchanged until the offer is taken, and a
+  // flush may hold it off past a wrap of the count. The stamp is kept here
+  // from the first cycle the offer waits, as a stored stamp is kept.
+  logic [PORTS-1:0]             port_valid;
+  logic [PORTS-1:0]             port_take;
+  logic [PORTS-1:0][AGE_W-1:0]  port_age;
+  logic [PORTS-1:0]             port_wait_r;
+  logic [PORTS-1:0][AGE_W-1:0]  port_keep_r;
+  logic [PORTS-1:0][AGE_W-1:0]  port_kept;
+
   always_comb begin
-    a_req = i_req;
-    a_src = SRC_REQ;
+    port_valid[PORT_REQ] = i_req_valid;
+    port_take[PORT_REQ]  = grant_req;
+    port_age[PORT_REQ]   = i_req.age;
+    for (int b = 0; b < BG_PORTS; b++) begin
+      port_valid[PORT_BG+b] = i_bg_valid[b];
+      port_take[PORT_BG+b]  = grant_bg[b];
+      port_age[PORT_BG+b]   = i_bg_req[b].age;
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      port_kept[p] = port_wait_r[p] ? port_keep_r[p] : port_age[p];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_wait_r <= '0;
+    end else begin
+      port_wait_r <= port_valid & ~port_take;
+    end
+  end
+
+  // Kept stamps
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < PORTS; p++) begin
+      port_keep_r[p] <= age_keep(i_now, port_kept[p]);
+    end
+  end
+
+  always_comb begin
+    a_req     = i_req;
+    a_req.age = port_kept[PORT_REQ];
+    a_src     = SRC_REQ;
     if (grant_mark) begin
       a_req     = '0;
       a_req.op  = OP_POISON_MARK;
@@ -515,8 +563,9 @@ module mcc_dc_arb
       a_req.age = i_hold_age;
       a_src     = SRC_PROMOTE;
     end else if (grant_bg != '0) begin
-      a_req = i_bg_req[bg_pick];
-      a_src = SRC_BG;
+      a_req     = i_bg_req[bg_pick];
+      a_req.age = port_kept[PORT_BG+32'(bg_pick)];
+      a_src     = SRC_BG;
     end
   end
 
@@ -667,6 +716,37 @@ module mcc_dc_arb
 
   a_write_room_kept : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_req_valid && needs_room(i_req.op) && room_promised_r |-> op_room[i_req.op]);
+  // A stamp that enters the pipeline has waited at most AGE_CLAMP + 3
+  // cycles. The wait is counted here in full from the first cycle of the
+  // offer; a kept stamp shows it exactly up to AGE_CLAMP.
+  int unsigned port_wait_chk [PORTS];
+  int unsigned port_wait_chk_r [PORTS];
+  logic [PORTS-1:0][AGE_W-1:0] port_kept_wait;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      port_wait_chk[p]  = port_wait_r[p] ? port_wait_chk_r[p] + 1
+                        : 32'(AGE_W'(i_now - port_age[p]));
+      port_kept_wait[p] = i_now - port_kept[p];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    port_wait_chk_r <= port_wait_chk;
+  end
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port_chk
+    a_port_first_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (port_valid[p] && !port_wait_r[p]) |-> port_wait_chk[p] <= AGE_CLAMP + 3);
+    a_port_age_exact : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (port_valid[p] && port_wait_chk[p] <= AGE_CLAMP) |-> 32'(port_kept_wait[p]) == port_wait_chk[p]);
+    a_port_age_kept : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (port_valid[p] && port_wait_chk[p] > AGE_CLAMP)
+      |-> port_kept_wait[p] >= AGE_W'(AGE_CLAMP) && port_kept_wait[p] <= AGE_W'(AGE_CLAMP + 3));
+  end
+
+  a_bg_take_age : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (grant_bg != '0 || grant_req) |-> AGE_W'(i_now - a_req.age) <= AGE_W'(AGE_CLAMP + 3));
   a_single_ram_op : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     $onehot0({a_lookup, fill_take, o_drain}));
 `endif

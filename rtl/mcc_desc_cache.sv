@@ -418,6 +418,7 @@ module mcc_desc_cache
     .i_clk               (i_clk),
     .i_rst_n             (i_rst_n),
     .i_clear             (i_init),
+    .i_now               (i_now),
     .i_rsp_valid         (i_rsp_valid),
     .i_rsp               (i_rsp),
     .i_rsp_data          (i_rsp_data),

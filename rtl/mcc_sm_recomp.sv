@@ -102,6 +102,7 @@ module mcc_sm_recomp
 
   logic [SEG_W-1:0] seg_r;
   logic [AGE_W-1:0] age_r;
+  logic [AGE_W-1:0] ds_age;
   logic             write_r;
   logic             force_r;
   grow_set_t        grow_r;
@@ -717,6 +718,10 @@ module mcc_sm_recomp
     age_r <= rc_take ? i_now : age_keep(i_now, age_r);
   end
 
+  // A demand age comes through registers after it was kept, so it is kept
+  // again as a command takes it
+  assign ds_age = age_keep(i_now, i_demand ? i_demand_age : age_r);
+
   always_ff @(posedge i_clk) begin
     if (rc_take) begin
       seg_r   <= i_rc_seg;
@@ -779,7 +784,7 @@ module mcc_sm_recomp
       ds_req_r.tag.kind   <= TAG_RECOMP;
       ds_req_r.tag.index  <= TAG_IDX_W'(rd_pick);
       ds_req_r.background <= !i_demand;
-      ds_req_r.age        <= i_demand ? i_demand_age : age_r;
+      ds_req_r.age        <= ds_age;
       ds_req_r.ignore     <= rd_ignore;
       ds_req_r.hole       <= rd_hole;
     end else if (emit) begin
@@ -789,7 +794,7 @@ module mcc_sm_recomp
       ds_req_r.tag.kind   <= TAG_RECOMP;
       ds_req_r.tag.index  <= TAG_IDX_W'(asm_burst_r);
       ds_req_r.background <= !i_demand;
-      ds_req_r.age        <= i_demand ? i_demand_age : age_r;
+      ds_req_r.age        <= ds_age;
       ds_req_r.poison     <= merge_poison;
       ds_wdata_r          <= merge_data;
     end

@@ -710,6 +710,9 @@ module mcc_space_mgr
   logic             ds_hold_r;
   logic [AGE_W-1:0] ds_age_r;
   logic [AGE_W-1:0] xfer_age_r;
+  logic             rc_ds_wait_r;
+  logic [AGE_W-1:0] rc_ds_keep_r;
+  logic [AGE_W-1:0] rc_ds_age;
   ds_req_t          xfer_req;
   logic [DS_DATA_W-1:0] xfer_wdata;
   logic [BURST_ADDR_W-1:0] xfer_burst_r;
@@ -777,10 +780,11 @@ module mcc_space_mgr
         xfer_ready = i_ds_ready;
       end
       default: begin
-        o_ds_valid  = rc_ds_valid;
-        o_ds_req    = rc_ds_req;
-        o_ds_wdata  = rc_ds_wdata;
-        rc_ds_ready = i_ds_ready;
+        o_ds_valid   = rc_ds_valid;
+        o_ds_req     = rc_ds_req;
+        o_ds_req.age = rc_ds_age;
+        o_ds_wdata   = rc_ds_wdata;
+        rc_ds_ready  = i_ds_ready;
       end
     endcase
     // The stored stamps follow age_keep, so an offer keeps the stamp of its
@@ -803,6 +807,24 @@ module mcc_space_mgr
   // Offered stamp
   always_ff @(posedge i_clk) begin
     ds_age_r <= o_ds_req.age;
+  end
+
+  // The recompaction engine holds its stamp until its request is taken, and
+  // the request may wait unoffered behind init or a stack transfer. Its stamp
+  // is kept here from the first cycle it waits.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rc_ds_wait_r <= 1'b0;
+    end else begin
+      rc_ds_wait_r <= rc_ds_valid && !rc_ds_ready;
+    end
+  end
+
+  assign rc_ds_age = rc_ds_wait_r ? rc_ds_keep_r : rc_ds_req.age;
+
+  // Kept recompaction stamp
+  always_ff @(posedge i_clk) begin
+    rc_ds_keep_r <= age_keep(i_now, rc_ds_age);
   end
 
   // Age of a stack transfer is taken when it is raised and held while it waits
@@ -890,24 +912,14 @@ module mcc_space_mgr
   a_bg_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_bg_valid && !i_bg_ready |=> o_bg_valid && $stable(o_bg_req));
 
-  // The descriptor cache reads a background stamp when it takes the offer,
-  // so the held stamp must not wrap before then. The wait is counted here in
-  // full from the first cycle of the offer.
-  int unsigned bg_wait_chk;
-  int unsigned bg_wait_chk_r;
-
-  assign bg_wait_chk = bg_hold_r ? bg_wait_chk_r + 1 : 32'(AGE_W'(i_now - o_bg_req.age));
-
-  always_ff @(posedge i_clk) begin
-    bg_wait_chk_r <= bg_wait_chk;
-  end
-
+  // A new background offer shows a kept stamp. The descriptor cache keeps
+  // it from then on while the offer waits.
   a_bg_age_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_bg_valid |-> bg_wait_chk < 2 ** AGE_W);
+    (o_bg_valid && !bg_hold_r) |-> AGE_W'(i_now - o_bg_req.age) <= AGE_W'(AGE_CLAMP));
 
   // A new offer downstream shows a kept stamp, so the arbiter counts its
-  // wait from a true start. A demand age passes three registers after
-  // age_keep (slot park age, demand age, recompaction request).
+  // wait from a true start. The recompaction engine keeps its command's
+  // stamp as it takes it, and the stamp is kept here while it waits.
   a_ds_age_range : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
     (o_ds_valid && !ds_hold_r) |-> AGE_W'(i_now - o_ds_req.age) <= AGE_W'(AGE_CLAMP + 3));
 

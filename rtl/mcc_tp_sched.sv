@@ -221,23 +221,17 @@ module mcc_tp_sched
       o_pipe_req
   ));
 
-  // The descriptor cache reads the stamp when it takes the request, so the
-  // held stamp must not wrap before then. The wait is counted here in full.
-  logic        pipe_held_r;
-  int unsigned pipe_wait_chk;
-  int unsigned pipe_wait_chk_r;
-
-  assign pipe_wait_chk = pipe_held_r ? pipe_wait_chk_r + 1
-                       :               32'(AGE_W'(i_now - o_pipe_req.age));
+  // A new offer shows a kept stamp, one register past the tracker's. The
+  // descriptor cache keeps it from then on while the offer waits.
+  logic pipe_held_r;
 
   always_ff @(posedge i_clk) begin
-    pipe_held_r     <= i_rst_n && o_pipe_valid && !i_pipe_ready;
-    pipe_wait_chk_r <= pipe_wait_chk;
+    pipe_held_r <= i_rst_n && o_pipe_valid && !i_pipe_ready;
   end
 
   a_pipe_age_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pipe_valid |-> pipe_wait_chk < 2 ** AGE_W);
+    (o_pipe_valid && !pipe_held_r) |-> AGE_W'(i_now - o_pipe_req.age) <= AGE_W'(AGE_CLAMP + 1));
   a_sched_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     sched_valid_r |-> i_phase[sched_idx_r] == PH_QUEUE && !i_blocked[sched_idx_r]);
