@@ -121,7 +121,14 @@ found it or shows the fix, as the following table lists.
        keeps the stamp of the offer's first cycle until the offer is taken,
        which the arbiter counts from that cycle. Tests: ``verif_soak_overflow``
        (seed 1) and the ``space_mgr`` unit case, which holds a refill at the
-       port for 1,100 cycles.
+       port for 1,100 cycles. The held stamp of a recompaction command that
+       waited unoffered behind a stack transfer, and of a deallocate or
+       recompaction lock held at the descriptor cache through a flush, still
+       wrapped (``a_ds_age_range`` in ``verif_scrubrc_recomp`` and
+       ``verif_review_rmw_loop``, ``a_bg_age_range`` in
+       ``verif_live_cmd_flush_dealloc``). The space manager now keeps the
+       stamp of a waiting recompaction command, and the descriptor cache keeps
+       the stamp of every request that waits at its arbitration stage.
    * - Descriptor write-back beside an outstanding read of its burst
      - The downstream port check found a poison mark's descriptor write
        issued while a prefetch fill of the same descriptor, which the mark had
@@ -350,12 +357,10 @@ others have no failing test. They are listed so that they are not lost.
        port and not by their ages. No test has shown a wrong order from
        either. The ``mem_arbiter`` unit test holds commands at the port for
        up to 3,100 cycles; the top-level tests of the same cases are not yet
-       written. The descriptor cache reads the stamp of a background request
-       of the space manager, and of a request of the tracker pool, only when
-       it takes the offer, and both stay unchanged while offered. Nothing in
-       the design bounds how long they wait there; ``a_bg_age_range`` and
-       ``a_pipe_age_range`` check in simulation that no such stamp has waited
-       1,024 cycles when it is taken.
+       written. Requests that wait at the descriptor cache's arbitration
+       stage, or unoffered behind the space manager's downstream port, have
+       their stamps kept there, so none of them wraps
+       (Mobridge-MCC Microarchitecture, sections 4.1 and 8).
    * - Timing of the line-read pick
      - The line-read pick is made a cycle ahead into a register. The tracker
        pool alone at full size now meets the clock with 48 ps to spare

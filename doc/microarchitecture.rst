@@ -219,7 +219,19 @@ replay or a background request granted ahead of it needs room for both
 tracker-pool request that follows a granted read, so reads in every cycle
 cannot keep the buffer full, and a read after a write or an idle cycle is not
 delayed. A way that is locked, being filled or held in the write buffer is never chosen as
-a victim. Fills, demand or prefetch, take a pipeline cycle ahead of new
+a victim.
+
+The tracker pool, the space manager and the scrub unit offer their requests
+unchanged until the arbitration stage takes them, so a request held off by a
+flush or by the pipeline's own traffic may wait longer than the 1,024 cycles
+that a stamp can count. The stage therefore keeps the stamp of each of these
+three ports itself. In the first cycle of an offer it takes the offered
+stamp, and from then on a register of each port passes the stamp through
+age_keep in every cycle, so the granted request carries its wait exactly up to
+768 cycles and a wait of 768 after that. A granted stamp thus has waited at
+most 771 cycles, the three being the producers' registers after their own
+age_keep. The assertions a_port_first_range, a_port_age_exact and
+a_port_age_kept check this against a count of the full wait of each offer. Fills, demand or prefetch, take a pipeline cycle ahead of new
 lookups, and a demand fill can answer one read in that cycle (section 4.2).
 
 The compare stage selects the way, forwards the last update of the segment
@@ -1312,7 +1324,10 @@ then from STACK_BASE, and a stack transfer is offered one cycle after the stack
 raises it, once the sum of STACK_BASE and its block number is registered.
 The stamps of init, a stack transfer, deallocate and a recompaction job follow
 age_keep while they wait, so each port keeps the stamp of an offer's first
-cycle in a register until the offer is taken (section 8).
+cycle in a register until the offer is taken (section 8). A recompaction
+command holds its stamp from the cycle it is loaded, and may wait unoffered
+while init or a stack transfer holds the downstream port, so the space manager
+keeps that stamp through age_keep from the first cycle the command waits.
 
 FREE_CHUNKS counts the offered chunks with the ring, the DRAM blocks and a
 refill in flight. STACK_DEPTH counts the ring alone, 0 to 64, so up to two
@@ -1683,14 +1698,17 @@ offer's first cycle in a port register until the offer is taken, as the space
 manager does on its downstream and background ports. The other requesters
 offer from an output register loaded once for each command. The space
 manager's stored stamp goes on through age_keep, because a job's stamp
-outlives each of its commands and a frozen one would wrap for the next. A new
-offer thus shows a wait of at most 771 cycles, 768 and three registers on the
-way of a demand age (a_ds_age_range), and the arbiter reads the stamp only in
-that cycle, so the held stamp cannot wrap before it is counted. The descriptor
-cache reads a background stamp, and the stamp of a request from the tracker
-pool, only when it takes the offer. a_bg_age_range in the space manager and
-a_pipe_age_range in the tracker pool's scheduler check that such a held stamp
-has not waited 1,024 cycles by then.
+outlives each of its commands and a frozen one would wrap for the next. The
+recompaction engine passes a command's stamp, its job's or the demand age,
+through age_keep as it loads the command, and the space manager keeps it
+through age_keep while the command waits behind init or a stack transfer. A
+new offer thus shows a wait of at most 771 cycles (a_ds_age_range), and the
+arbiter reads the stamp only in that cycle, so the held stamp cannot wrap
+before it is counted. The descriptor cache takes a background stamp, and the
+stamp of a request from the tracker pool, only when it grants the offer, and
+keeps it from the offer's first cycle on (section 4.1). a_bg_age_range in the
+space manager and a_pipe_age_range in the tracker pool's scheduler check the
+stamp of a new offer, at most 768 and 769 cycles old.
 
 The candidate order in the arbitration stage is formed from registers where
 it can be. A saturated candidate goes ahead of every other one from its flag
@@ -1720,7 +1738,8 @@ unchanged, and wrap after 1,024 cycles of waiting upstream. The tracker
 pool's own oldest picks (queued reads, merges, parked writes, scrub waiters,
 the line-read pick, the replay of misses that found every MSHR busy and the
 wishes) use the allocation-order matrix of mcc_tp_oldest and no stamps, so
-they keep their order for any wait. The descriptor cache compares no ages.
+they keep their order for any wait. The descriptor cache compares no ages,
+and keeps the stamps of the requests that wait at its arbitration stage.
 Its held misses keep the order in which they were held, and its replays and
 fill requests go lowest entry first (section 4.2). Two compares of ages
 outside the port, the recompaction lock's choice of the older waiting request
