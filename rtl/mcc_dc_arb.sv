@@ -716,6 +716,7 @@ module mcc_dc_arb
 
   a_write_room_kept : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_req_valid && needs_room(i_req.op) && room_promised_r |-> op_room[i_req.op]);
+
   // A stamp that enters the pipeline has waited at most AGE_CLAMP + 3
   // cycles. The wait is counted here in full from the first cycle of the
   // offer; a kept stamp shows it exactly up to AGE_CLAMP.
@@ -739,14 +740,16 @@ module mcc_dc_arb
     a_port_first_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (port_valid[p] && !port_wait_r[p]) |-> port_wait_chk[p] <= AGE_CLAMP + 3);
     a_port_age_exact : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (port_valid[p] && port_wait_chk[p] <= AGE_CLAMP) |-> 32'(port_kept_wait[p]) == port_wait_chk[p]);
+      (port_valid[p] && port_wait_chk[p] <= AGE_CLAMP)
+      |-> 32'(port_kept_wait[p]) == port_wait_chk[p]);
     a_port_age_kept : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (port_valid[p] && port_wait_chk[p] > AGE_CLAMP)
       |-> port_kept_wait[p] >= AGE_W'(AGE_CLAMP) && port_kept_wait[p] <= AGE_W'(AGE_CLAMP + 3));
   end
 
-  a_bg_take_age : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_take_age_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (grant_bg != '0 || grant_req) |-> AGE_W'(i_now - a_req.age) <= AGE_W'(AGE_CLAMP + 3));
+
   a_single_ram_op : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     $onehot0({a_lookup, fill_take, o_drain}));
 `endif
