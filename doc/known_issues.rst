@@ -9,19 +9,20 @@ Mobridge-MCC Known Issues
 1 Status
 ========
 
-This is release 1.0. The block runs every unit at the top level, and the
-tests listed in ``dv/suites`` pass except those named below. Each entry gives
-the reason and, for a target, the best figure and the make target that
+This is release 1.0 with the fixes of the review of its open faults (Design
+Review document, section 5). The block runs every unit at the top level, and
+the tests listed in ``dv/suites`` pass except those named below. Each entry
+gives the reason and, for a target, the best figure and the make target that
 measured it. Tests that fail are kept in the suite and listed in
 ``dv/known_issues.txt`` with the same reason, so they run on every landing
-without failing it. No defect is open (section 3), and ``make pnr`` passes on
-the release RTL. The soak tests added in this release run every unit together
-for up to 75,000 cycles and found no data corruption and no hang on seeds 1 to
-8, and the reference model follows every run of the long rows (section 4).
-The case they found beside a poisoned hole is fixed by the set-based device
-check (Interface specification, section 4.9). Sections 4 and 5 list where
-the checks are weaker than the plan and the weaknesses found by reasoning, so
-that they are not lost.
+without failing it. No defect is open (section 3). The soak tests run every
+unit together for up to 75,000 cycles, and every ``verif_soak_*`` row passes
+on seeds 1 to 8 with the reference model following every run (``make soak``,
+section 4). A single-device fault beside a poisoned hole is corrected by the
+set-based device check (Interface specification, section 4.9). The second
+DDR5 channel is not built (section 6). Sections 4 and 5 list where the checks
+are weaker than the plan and the weaknesses found by reasoning, so that they
+are not lost.
 
 2 Missed targets
 ================
@@ -37,10 +38,12 @@ target does not block the release.
    * - Item
      - Reason
    * - Timing at 533 MHz, full size (``make synth``)
-     - The full-size synthesis estimate misses the clock by 89 ps in the
-       last run (``make synth``, 1,067,349 cells). The best figure is a miss
-       of 56 ps, after the mark unit's retiming alone; the release RTL missed
-       by 109 ps. The mark unit now keeps the first granule and size of each
+     - The full-size synthesis estimate of this RTL misses the clock by
+       115 ps (``make synth``, 1,109,814 cells, log
+       ``synth_full_release_fixes.txt`` of the tools folder), on the path
+       from a set-index bit of the descriptor cache's compare stage into its
+       result register. The best figure is a miss of 56 ps, after the mark
+       unit's retiming alone; the release RTL missed by 109 ps. The mark unit now keeps the first granule and size of each
        queued write and the entry taken last, and forms the granule masks
        and the segment compare from these registers at the compare stage,
        which took it out of the latest paths. That change is not cycle-equal,
@@ -79,15 +82,9 @@ target does not block the release.
 3 Open defects
 ==============
 
-One defect is open in this RTL. In ``verif_age_hold_ar`` (seed 1) read A is
-the line read offered at the downstream port while the DDR5 model takes no AR
-for 3,000 cycles, and the descriptor fill of a read accepted 1,002 cycles
-after A, whose wait taken modulo 1,024 exceeds A's, is issued before A when
-ARs resume, against the Architecture plan (section 3.9). The arbiter's changes
-that keep the order of waits for any wait fix it; the test passes with them.
-Findings 12 to 16 of the review of the redesign are fixed
-in the design, each with the test that its row in the Design Review document
-names. The defects found in this release are fixed, each with the test that
+No defect is open. Findings 12 to 20 of the reviews are fixed in the design,
+each with the test that its row in the Design Review document names. The
+defects found in this round and the last are fixed, each with the test that
 found it or shows the fix, as the following table lists.
 
 .. list-table::
@@ -502,3 +499,29 @@ others have no failing test. They are listed so that they are not lost.
        error in its first granule only showed it. ``verif_hole_poison_rate``
        puts errors in both granules of its 2-granule line, so it does not
        depend on which reading is right.
+
+6 Missing features
+==================
+
+The features of the requirements' later work are not built, apart from the
+first unit of the second DDR5 channel, as the following table lists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Feature
+     - State
+   * - Second DDR5 channel with segment interleaving
+     - The channel switch (Microarchitecture document, section 8.1) is
+       built and passes its own unit test (``channel_switch`` and
+       ``channel_switch_vlt``) in the one- and two-channel builds, but it
+       is not in ``mcc_top`` and is not in the RTL file list, so lint, the
+       elaboration check, the mutants and the layout do not see it. The
+       CHANNELS parameter, the per-channel arbiters, stacks, registers and
+       ports, the requesters' picks by channel ready, the per-channel issue
+       queues of the descriptor cache and the space manager, the second DDR5
+       model of the testbench and the reference model's channel map are not
+       built. The Interface specification describes the one-channel block.
+   * - Tenant quotas, deep compression, hot-descriptor placement, row sparing
+     - Not started.
