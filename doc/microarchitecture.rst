@@ -611,7 +611,7 @@ is 8 bits wider for it.
 
 The rule costs a little two-device detection in sparse bursts, because a hole
 with errors admits two devices. The two-device test of the codec unit
-measures it for each burst class (Test Plan, section 2.3).
+measures it for each burst class (Test Plan, section 2.16).
 
 With poisoned holes the old rule reported most single-device faults
 uncorrectable as well, so the comparison is made with clean holes. The limit

@@ -1739,7 +1739,7 @@ scrub_promote_demand and group_handover pass on seeds 1 to 3 (group_handover
 and scrub_promote_demand on seeds 1 and 2). The two sets of changes conflict
 in one tracker pool file and were not run together.
 
-2.15 Device check of bursts with holes
+2.16 Device check of bursts with holes
 --------------------------------------
 
 A read gives the decoder the hole mask of its burst (the granules outside live
@@ -1855,7 +1855,7 @@ not all clear. A single-beat pattern is one random non-zero nibble in one
 random beat. Each fault is transient and hits exactly one read of one raw line,
 and four faults on four different lines are read together.
 The codec unit test draws its two-device faults with the same
-proportions, 100,000 in each burst class of section 2.15.
+proportions, 100,000 in each burst class of section 2.16.
 The top-level test runs 2,000 faults on seed 1 by default (``+faults=N``) and
 the reference model predicts the outcome of each read exactly, so the rate it
 prints is the rate of the RTL. The 100,000-fault count of the requirement is
