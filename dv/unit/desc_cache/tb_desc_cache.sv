@@ -1281,6 +1281,78 @@ module tb_desc_cache;
     check_mem(45, d, "fixed descriptor");
   endtask
 
+  // ==========================================================================
+  // Demand age of reads waiting on a recompaction lock
+  // ==========================================================================
+
+  // Two reads merge into the locked entry, the older first or the younger
+  // first, their stamps up to 700 cycles apart. The demand age promoted is
+  // the oldest waiting stamp (Interface 3.4). Every wait stays below the
+  // 768 cycles a stored stamp can show.
+  localparam int LDA_SEG   = 7300;  // first of the segments, one per pair
+  localparam int LDA_PAIRS = 10;
+
+  task automatic test_lock_demand_age();
+    int waits [LDA_PAIRS][2] = '{'{10, 700}, '{700, 10}, '{0, 520}, '{520, 0}, '{300, 301},
+                                 '{301, 300}, '{100, 650}, '{650, 100}, '{40, 600}, '{600, 40}};
+    desc_t            d;
+    int               seg;
+    int               slot [2];
+    int               oldest;
+    logic [AGE_W-1:0] base;
+    logic [AGE_W-1:0] stamp [2];
+    pipe_req_t        r;
+
+    for (int p = 0; p < LDA_PAIRS; p++) begin
+      seg        = LDA_SEG + p;
+      d          = '0;
+      d          = line_set(d, 0, 1, 0);
+      d          = line_set(d, 1, 1, 5);
+      d.tail     = 9'd6;
+      d.chunk[0] = 28'hC00 + CHUNK_W'(16 * p);
+      mem[seg]   = d;
+      lock_log.delete();
+      r = make_req(OP_RECOMP_LOCK, TRACKERS + RSV_RECOMP, seg, 0, 0);
+      bg_q[0].push_back(r);
+      bg_desc_q.push_back('0);
+      while (lock_log.size() == 0) begin
+        @(posedge clk);
+      end
+      base   = now;
+      oldest = (waits[p][1] > waits[p][0]) ? 1 : 0;
+      for (int i = 0; i < 2; i++) begin
+        get_slot(slot[i]);
+        r              = make_req(OP_READ, slot[i], seg, i, 0);
+        r.age          = base - AGE_W'(waits[p][i]);
+        stamp[i]       = r.age;
+        got_flag[slot[i]] = 1'b0;
+        req_q.push_back(r);
+        while (req_q.size() > 0) begin
+          @(posedge clk);
+        end
+        repeat (10) @(posedge clk);
+        `CHECK(!got_flag[slot[i]], $sformatf("pair %0d: read %0d of a locked segment did not wait",
+                                             p, i))
+        `CHECK(recomp_demand && recomp_demand_age == stamp[(i == 0) ? 0 : oldest],
+               $sformatf("pair %0d, waits %0d and %0d: demand age %0d after read %0d, expected %0d",
+                         p, waits[p][0], waits[p][1], recomp_demand_age, i,
+                         stamp[(i == 0) ? 0 : oldest]))
+      end
+      r = make_req(OP_RECOMP_DONE, TRACKERS + RSV_RECOMP, seg, 0, 0);
+      bg_q[0].push_back(r);
+      bg_desc_q.push_back(d);
+      for (int i = 0; i < 2; i++) begin
+        while (!got_flag[slot[i]]) begin
+          @(posedge clk);
+        end
+        expect_kind(got[slot[i]], BOP_READ, $sformatf("pair %0d: read %0d after the unlock", p, i));
+        slot_busy[slot[i]] = 1'b0;
+      end
+      repeat (2) @(posedge clk);
+      `CHECK(!recomp_demand, $sformatf("pair %0d: recompaction demand stays after the unlock", p))
+    end
+  endtask
+
   // Init drops every entry without a write-back
   task automatic test_init();
     tb_bop_t   b;
@@ -1404,9 +1476,28 @@ module tb_desc_cache;
   int                  busy_sburst = 0;
   logic [GRANULES-1:0] busy_gran   = '0;
 
+  // Tracker pool model for test_mark_pop: a write result taken waits at the
+  // burst check, its granules reported busy from the cycle after the take
+  bit                  pool_on     = 1'b0;
+  logic [SEG_W-1:0]    pool_seg    = '0;
+  logic [SBURST_W-1:0] pool_sburst = '0;
+  logic [GRANULES-1:0] pool_gran   = '0;
+
   always @(posedge clk) begin
-    mark_busy_gran <= (int'(mark_busy_seg) == busy_seg && int'(mark_busy_sburst) == busy_sburst)
-                    ? busy_gran : '0;
+    if (!pool_on) begin
+      pool_gran <= '0;
+    end else if (bop_valid && bop.kind == BOP_WRITE) begin
+      pool_seg    <= bop.seg;
+      pool_sburst <= bop.sburst;
+      pool_gran   <= GRANULES'((16'((16'd1 << bop.size) - 16'd1)) << bop.gran);
+    end
+  end
+
+  always @(posedge clk) begin
+    mark_busy_gran <= ((int'(mark_busy_seg) == busy_seg && int'(mark_busy_sburst) == busy_sburst)
+                       ? busy_gran : '0)
+                    | ((mark_busy_seg == pool_seg && mark_busy_sburst == pool_sburst)
+                       ? pool_gran : '0);
   end
 
   function automatic logic [BURST_ADDR_W-1:0] burst_of(input int seg, input int sburst);
@@ -1624,6 +1715,110 @@ module tb_desc_cache;
     end
     `CHECK(after != 0, "no read taken in or after the cycle of a mark's done pulse")
     $display("mark queued read: %0d of 16 reads taken in or after the done cycle", after);
+  endtask
+
+  // ==========================================================================
+  // Mark granted in the cycle a write result leaves the queue
+  // ==========================================================================
+
+  // Burst 0: line 0 at granules 0-1, line 1 at 2-4. Burst 1: line 2 at 0-1,
+  // line 3 at 2-4. Line 3 is rewritten in place while a mark of the segment
+  // is looked up, at a swept offset, so that the write's result leaves the
+  // queue in the cycle of the mark's grant for one offset. A write placed in
+  // the burst after the group keeps its line unmarked (Microarchitecture,
+  // section 4.3, and Interface 4.8). Case 0 marks burst 1, the burst of the
+  // write; case 1 marks burst 0 at the granules the write holds in burst 1.
+  localparam int MPOP_SEG  = 7100;  // first of the segments, one per case and offset
+  localparam int MPOP_RUNS = 16;
+
+  int mpop_seg   = -1;
+  int mpop_meets = 0;
+
+  // Grant of the mark in the cycle its segment's write result is popped
+  always @(posedge clk) begin
+    if (rst_n && mpop_seg >= 0 && u_dut.u_mark.i_look_grant && u_dut.u_mark.i_bop_pop
+        && u_dut.u_mark.shadow_write_r[u_dut.u_mark.shadow_head_r]
+        && int'(u_dut.u_mark.shadow_seg_r[u_dut.u_mark.shadow_head_r]) == mpop_seg) begin
+      mpop_meets++;
+    end
+  end
+
+  function automatic desc_t two_bursts(input logic [CHUNK_W-1:0] chunk);
+    desc_t d;
+    d          = '0;
+    d          = line_set(d, 0, 2, 0);
+    d          = line_set(d, 1, 3, 2);
+    d          = line_set(d, 2, 2, 8);
+    d          = line_set(d, 3, 3, 10);
+    d.tail     = 9'd13;
+    d.chunk[0] = chunk;
+    return d;
+  endfunction
+
+  task automatic test_mark_pop();
+    tb_bop_t             b;
+    int                  slot;
+    int                  seg;
+    int                  meets_before;
+    int                  mark_sb;
+    logic [GRANULES-1:0] gran;
+    logic [CHUNK_W-1:0]  chunk;
+    pipe_req_t           r;
+
+    for (int c = 0; c < 2; c++) begin
+      meets_before = mpop_meets;
+      mark_sb      = (c == 0) ? 1 : 0;
+      gran         = (c == 0) ? 8'b0001_1111 : 8'b0001_1100;
+      for (int k = 0; k < MPOP_RUNS; k++) begin
+        seg      = MPOP_SEG + MPOP_RUNS * c + k;
+        chunk    = 28'hB00 + CHUNK_W'(16 * (MPOP_RUNS * c + k));
+        mem[seg] = two_bursts(chunk);
+        run(OP_READ, seg, 0, 0, b);
+        expect_kind(b, BOP_READ, "read that caches the segment");
+        mpop_seg = seg;
+        pool_on  = 1'b1;
+        get_slot(slot);
+        fork
+          begin
+            repeat ((k < 8) ? 0 : k - 8) @(posedge clk);
+            r = make_req(OP_WRITE, slot, seg, 3, 3);
+            got_flag[slot] = 1'b0;
+            req_q.push_back(r);
+          end
+          begin
+            repeat ((k < 8) ? k : 0) @(posedge clk);
+            mark(seg, mark_sb, gran, 40);
+          end
+        join
+        while (!got_flag[slot]) begin
+          @(posedge clk);
+        end
+        expect_place(got[slot], BOP_WRITE, chunk, 1, 2, 3, 8'b0000_0011,
+                     $sformatf("rewrite in place around a mark, case %0d offset %0d", c, k));
+        slot_busy[slot] = 1'b0;
+        pool_on  = 1'b0;
+        mpop_seg = -1;
+        repeat (2) @(posedge clk);
+        run(OP_READ, seg, 3, 0, b);
+        expect_kind(b, BOP_READ, $sformatf("line of the write, case %0d offset %0d", c, k));
+        run(OP_READ, seg, 0, 0, b);
+        expect_kind(b, BOP_READ, $sformatf("line outside the mark, case %0d offset %0d", c, k));
+        if (c == 0) begin
+          run(OP_READ, seg, 2, 0, b);
+          expect_kind(b, BOP_ERROR, $sformatf("marked line of burst 1, offset %0d", k));
+          run(OP_READ, seg, 1, 0, b);
+          expect_kind(b, BOP_READ, $sformatf("line of burst 0, offset %0d", k));
+        end else begin
+          run(OP_READ, seg, 1, 0, b);
+          expect_kind(b, BOP_ERROR, $sformatf("marked line of burst 0, offset %0d", k));
+          run(OP_READ, seg, 2, 0, b);
+          expect_kind(b, BOP_READ, $sformatf("line of burst 1, offset %0d", k));
+        end
+      end
+      `CHECK(mpop_meets > meets_before,
+             $sformatf("case %0d: no mark granted in the cycle its write left the queue", c))
+    end
+    $display("mark pop: %0d grants met the pop of a write of their segment", mpop_meets);
   endtask
 
   // Marks that meet the fill of their segment at every offset around its return
@@ -2154,6 +2349,8 @@ module tb_desc_cache;
       test_mark_race();
       test_mark_prefetch_order();
       test_mark_scope();
+      test_mark_pop();
+      test_lock_demand_age();
       test_init();
       test_random();
     end
