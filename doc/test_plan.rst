@@ -518,6 +518,26 @@ fails when either count is zero. Every result is checked against the
 reference placement, and the three results of each segment must leave in
 the order they were issued. Without the restart of the list in that cycle
 the test stops at its watchdog.
+
+Two further cases of desc_cache_unit cover a mark granted in the cycle in
+which a write result of its segment leaves the result queue. The segment
+holds two lines in burst 0 and two in burst 1, and the second line of burst
+1 is rewritten in place while a mark of the segment is looked up, at an
+offset that moves by one cycle per step over 16 steps. The testbench
+reports a taken write's granules busy from the next cycle, as the tracker
+pool does. The first case marks burst 1 and the second marks burst 0 at the
+granules the write holds in burst 1. After each step the rewritten line and
+the unmarked lines are answered with a read and the marked line with an error
+(Microarchitecture, section 4.3, and Interface, section 4.8). Each case
+counts the grants that met such a pop and fails when none did. Mutant m57,
+which loses the popped write's burst, is killed by both cases.
+
+A further case locks ten segments for recompaction in turn, and two reads of
+each merge into the locked entry, the older first or the younger first, with
+stamps from 1 to 690 cycles apart. After each read the demand age must be
+the oldest stamp waiting (Interface, section 3.4), and after the unlock both
+reads return and the demand falls. Mutant m58, which adds a stamp to the
+cycle count in the age compare, is killed by this case.
 The burst writer's unit test (burst_writer) keeps up to 24 groups in flight,
 with random downstream ready and responses in random order. Every
 read-modify-write burst must enter the testbench's read-side buffer two
