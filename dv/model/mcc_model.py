@@ -30,6 +30,7 @@ REG_CORR_LIMIT = 0x04C
 REG_IRQ_STATUS = 0x060
 IRQ_LOG_OVERFLOW = 1 << 7
 CTRL_ENABLE = 1 << 0
+CTRL_DEALLOC = 1 << 3
 CTRL_SCRUB_EN = 1 << 4
 CTRL_RECOMP_EN = 1 << 5
 RESP_NAME = {OKAY: "OKAY", 1: "EXOKAY", SLVERR: "SLVERR", DECERR: "DECERR"}
@@ -803,8 +804,9 @@ class Model:
             for line, beats in line_runs(txn):
                 self.segment_writes[line >> 5].append((txn.cycle, txn.done if txn.done is not None else float('inf')))
         operations = [(txn.cycle, 0, txn) for txn in self.writes.values()]
-        operations += [(entry[0], 1, entry) for entry in self.deallocs]
-        for _, kind, item in sorted(operations, key=lambda op: (op[0], op[1])):
+        operations += [(self.dealloc_write_cycle(entry[0], entry[1]), 1, entry)
+                       for entry in self.deallocs]
+        for issued, kind, item in sorted(operations, key=lambda op: (op[0], op[1])):
             if kind == 0:
                 self.plan_write(item)
                 continue
@@ -815,19 +817,36 @@ class Model:
             for segment in range(first, min(first + count, epoch.capacity)):
                 for line in range(segment * 32, segment * 32 + 32):
                     history = self.line_history(epoch, line)
-                    cleared = Version(start, done, bytes(64), ALL_BYTES, "deallocate")
-                    # A write accepted before the deallocate and completed after
-                    # it leaves its line written or zero, a partial one merged
-                    # into the earlier data or into zero (Interface 6.3)
+                    # Starts stay in order for the reads' search
+                    cleared = Version(max(start, history[-1].start), done, bytes(64), ALL_BYTES,
+                                      "deallocate")
+                    # A write accepted by the response of the CTRL write that
+                    # starts the deallocate, and completed after the command
+                    # was issued, leaves its line written or zero, a partial
+                    # one merged into the earlier data or into zero (Interface
+                    # specification, sections 3.3 and 6.3)
                     for version in history:
-                        if version.own is None or not version.start < start < version.done:
+                        if version.own is None or not version.start <= issued \
+                                or not start < version.done:
                             continue
                         cleared.alts.append((version.data, version.known))
                         if version.own[0] != ALL_BYTES:
                             cleared.alts.append((merged_into(bytes(64), version.own),
-                                                 version.own[0]))
+                                                 ALL_BYTES))
                         self.checked["writes that met a deallocate of their line"] += 1
                     history.append(cleared)
+
+    def dealloc_write_cycle(self, start, done):
+        """Response cycle of the CTRL write with DEALLOC set that a DEALLOC record announces.
+
+        The record is noted before the register write is issued, and the host
+        port takes AWs until DEALLOC_BUSY is set, so writes accepted up to the
+        write's response still come before the deallocate.
+        """
+        for when, value in self.ctrl:
+            if start <= when <= done and value & CTRL_DEALLOC:
+                return when
+        return start
 
     def line_history(self, epoch, line):
         key = (id(epoch), line)
