@@ -246,7 +246,10 @@ The following checks are weaker than the plan asks for.
        came from the model (a record of a read taken while its drain ran, and
        a write group's read decoded without the group's mask), and seeds 5, 6
        and 8 of that row and seed 7 of ``verif_soak_fit`` showed no such
-       record on this RTL.
+       record on this RTL. The log gives a deallocate's CTRL write only by
+       its response, so the model takes a host write whose AW comes by that
+       response as accepted before the deallocate, and one whose B comes
+       between the command's start and that response may read as written.
    * - Write group reads and hole masks in the reference model
      - The downstream log does not say which read belongs to a write group,
        so the model accepts for any read of a storage burst the record of
