@@ -920,7 +920,9 @@ class Model:
 
     def write_doubt(self, epoch, line, mask, start, done, number=None):
         """Why a write may fail: 'poisoned' when it must, True when it may, else False."""
-        if mask != ALL_BYTES and self.mark_state(epoch, line, start, done, number) == "set":
+        # writes of one line are carried out in AW order (Interface 3.3)
+        state = self.mark_state(epoch, line, start, done, number, aw_order=True)
+        if mask != ALL_BYTES and state == "set":
             self.checked["partial writes of marked lines"] += 1
             return "poisoned"
         # the write itself is not yet in flight at the cycle before its AW
@@ -1428,17 +1430,27 @@ class Model:
         return any(aw > begun and done < cycle and full and self.writes[number].resp == OKAY
                    for aw, done, full, _, number in self.writes_of_line.get(line, []))
 
-    def mark_state(self, epoch, line, start, stop, exclude=None):
-        """'set' or 'clear' when the mark is known from start to stop, else None."""
+    def mark_state(self, epoch, line, start, stop, exclude=None, aw_order=False):
+        """'set' or 'clear' when the mark is known from start to stop, else None.
+
+        With aw_order, start is the AW of a write, and host writes of the line
+        whose AW follows it are carried out after it, so they are left out.
+        """
         if not self.poisoned_writes:
             return "clear"
         if any(start < when <= stop and (exclude is None or source != exclude)
+               and not (aw_order and self.later_write(source, start))
                for when, _, source in self.mark_events.get((id(epoch), line), [])):
             return None
-        if self.line_writes_between(line, start, stop, exclude):
+        if any(not (aw_order and entry[0] > start)
+               for entry in self.line_writes_between(line, start, stop, exclude)):
             return None
         state = self.mark_history(epoch, line, start)[0]
         return state if state in ("set", "clear") else None
+
+    def later_write(self, source, aw):
+        """A mark event comes from a host write whose AW follows a cycle."""
+        return source is not None and source in self.writes and self.writes[source].cycle > aw
 
     def may_be_marked(self, epoch, line, start, stop):
         """The line's mark may be set at some cycle from start to stop."""

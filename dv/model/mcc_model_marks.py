@@ -69,11 +69,15 @@ def host_read(number, cycle, index, resp, words=None, dram_read=True):
     return lines
 
 
-def case(read_n=2, read_m=0, partial_n=2, stored_mark=1, n_after=0, ctrl=1):
+def case(read_n=2, read_m=0, partial_n=2, stored_mark=1, n_after=0, ctrl=1, full_n=None):
     """A write of K whose group writes N poisoned, then reads, a write and a flush of N.
 
     With RECOMP_EN in ctrl and a RECOMP_THRESHOLD of 0 a recompaction may run
-    between the flushes, so the mark is decided by the flush after it.
+    between the flushes, so the mark is decided by the flush after it. A
+    full_n of "after" or "before" gives a full write of N whose AW follows or
+    precedes that of the partial write while both are open, after a flush
+    that stores the mark. Writes of one line are carried out in AW order
+    (Interface 3.3).
     """
     desc_base = DESC_BASE >> 6
     before = burst_value(LINES)
@@ -98,7 +102,17 @@ def case(read_n=2, read_m=0, partial_n=2, stored_mark=1, n_after=0, ctrl=1):
     lines.append(dram_write(290, BURST, before, N_GRANULES))
     lines += host_read(1, 400, 1, read_n, None, dram_read=False)
     lines += host_read(2, 410, 0, read_m, LINES["M"] if read_m == 0 else None)
+    if full_n:
+        # a flush stores the mark, so it is known before the partial write
+        lines += ["FLUSH 450",
+                  dram_write(460, desc_base, descriptor(1 << 1)),
+                  "FLUSHDONE 470"]
     lines += host_write(3, 500, 520, 1, LINES["N"], strobe=0xFF, resp=partial_n)
+    if full_n:
+        lines += host_write(6, 505 if full_n == "after" else 495, 515, 1,
+                            [word + 1 for word in LINES["N"]])
+        lines.append(dram_write(512, BURST, burst_value(
+            dict(LINES, N=[word + 1 for word in LINES["N"]]))))
     lines += ["FLUSH 580",
               dram_write(590, desc_base, descriptor(stored_mark << 1)),
               "FLUSHDONE 600"]
@@ -231,6 +245,14 @@ def main():
         ("marked line read OKAY, mark decided at the next flush", case(read_n=0, ctrl=0x21), 1),
         ("partial write of a marked line answered OKAY, decided at the next flush",
          case(partial_n=0, ctrl=0x21), 1),
+        # the place of N is not known with a recompaction possible, so the
+        # mark alone decides; the full write with the later AW comes second
+        ("partial write of a marked line before a full write, answered SLVERR",
+         case(stored_mark=0, full_n="after", ctrl=0x21), 0),
+        ("partial write of a marked line before a full write, answered OKAY",
+         case(partial_n=0, stored_mark=0, full_n="after", ctrl=0x21), 1),
+        ("partial write of a marked line after a full write, answered OKAY",
+         case(partial_n=0, stored_mark=0, full_n="before", ctrl=0x21), 0),
     ]
     cases += [
         ("write group's read corrected beside the line it rewrites", group_case(), 0),
