@@ -39,6 +39,13 @@
     soak_line_t wants[$];
   } soak_open_t;
 
+  // Deallocate command taken by the register port
+  typedef struct {
+    int unsigned     first;
+    int unsigned     count;
+    longint unsigned at;
+  } soak_dealloc_t;
+
   soak_cfg_t   soak_cfg;
   soak_line_t  soak_shadow[bit [33:0]];
   int unsigned soak_pending[bit [33:0]];
@@ -61,6 +68,10 @@
   int unsigned soak_planted;
   int unsigned soak_poison_reads;
   int unsigned soak_reg_reads;
+  int unsigned soak_dealloc_zero_reads;
+  soak_dealloc_t soak_dealloc_cmds[$];
+  soak_dealloc_t soak_dealloc_next;
+  bit          soak_dealloc_armed;
 
   // ==========================================================================
   // Test selection
@@ -236,6 +247,13 @@
       end
       if (!want.valid || soak_gen_of(lines[i]) != entry.gens[i] || soak_multi) continue;
       soak_checked_reads++;
+      // A read accepted before a deallocate of its line returns the earlier
+      // data or zero (Interface 6.3)
+      if (resp == RESP_OKAY && !want.marked && data == '0
+          && soak_dealloc_met(lines[i], txn.t_addr)) begin
+        soak_dealloc_zero_reads++;
+        continue;
+      end
       if (want.marked && !soak_doubt) begin
         if (resp != RESP_SLVERR)
           fail($sformatf("%s: read %0d of marked line %010x answered %0d, expected SLVERR",
@@ -253,6 +271,37 @@
       end
     end
   endfunction
+
+  // A deallocate of the line was taken after the read's AR and before now
+  function automatic bit soak_dealloc_met(bit [33:0] line, longint unsigned accepted);
+    foreach (soak_dealloc_cmds[i])
+      if (soak_dealloc_cmds[i].at > accepted && soak_dealloc_cmds[i].at <= cycle
+          && (line >> 5) >= soak_dealloc_cmds[i].first
+          && (line >> 5) < soak_dealloc_cmds[i].first + soak_dealloc_cmds[i].count)
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The register write of CTRL with DEALLOC set is the boundary: the cycle
+  // that completes both its address and data handshakes
+  task automatic soak_dealloc_watch();
+    bit aw_seen = 1'b0;
+    bit w_seen  = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (lite_awvalid && lite_awready) aw_seen = lite_awaddr == REG_CTRL;
+      if (lite_wvalid && lite_wready) w_seen = lite_wdata[CTRL_DEALLOC_LSB];
+      if (aw_seen && w_seen && soak_dealloc_armed) begin
+        soak_dealloc_next.at = cycle;
+        soak_dealloc_cmds.push_back(soak_dealloc_next);
+        soak_dealloc_armed = 1'b0;
+      end
+      if (lite_bvalid && lite_bready) begin
+        aw_seen = 1'b0;
+        w_seen  = 1'b0;
+      end
+    end
+  endtask
 
   // Completions are taken from the open list every cycle
   task automatic soak_watch();
@@ -392,7 +441,15 @@
 
   task automatic soak_dealloc(int unsigned first, int unsigned count);
     longint unsigned start = cycle;
+    soak_dealloc_next.first = first;
+    soak_dealloc_next.count = count;
+    soak_dealloc_next.at    = 0;
+    soak_dealloc_armed      = 1'b1;
     dealloc_block(first, count);
+    if (soak_dealloc_armed)
+      fail($sformatf("%s: register write of the deallocate of segments %0d to %0d not seen",
+                     soak_cfg.name, first, first + count - 1));
+    soak_dealloc_armed = 1'b0;
     soak_deallocated(first, count, start);
     soak_deallocs++;
   endtask
@@ -700,6 +757,7 @@
     init_block(cfg.capacity, cfg.chunks);
     fork
       soak_watch();
+      soak_dealloc_watch();
     join_none
     for (int phase = 0; phase < SOAK_PHASES; phase++) begin
       note($sformatf("SOAKPHASE %0d %0d", cycle, phase));
@@ -799,6 +857,8 @@
                              soak_checked_reads, soak_checked_writes, soak_mismatches,
                              soak_flushes, soak_deallocs, soak_planted, soak_poison_reads,
                              soak_reg_reads));
+    $display("%s: %0d deallocates taken, %0d reads across one answered zero", cfg.name,
+             soak_dealloc_cmds.size(), soak_dealloc_zero_reads);
     note($sformatf("SOAK %0d %0d %0d %0d %0d %0d %0d", cycle, soak_checked_reads,
                    soak_checked_writes, soak_mismatches, soak_flushes, soak_deallocs,
                    soak_planted));
