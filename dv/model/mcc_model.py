@@ -433,8 +433,9 @@ class Model:
             flushes = [flush for flush in self.flushes
                        if epoch.done <= flush and (epoch.end is None or flush < epoch.end)]
             total_chunks = epoch.config["chunk_last"] - epoch.config["chunk_first"] + 1
-            for before, after in zip([None] + flushes, flushes):
+            for earlier, before, after in zip([None, None] + flushes, [None] + flushes, flushes):
                 begun = epoch.done if before is None else before
+                begun_earlier = epoch.done if earlier is None else earlier
                 ends = after
                 old = self.checkpoint_layouts(epoch, before)
                 new = self.checkpoint_layouts(epoch, after)
@@ -454,14 +455,17 @@ class Model:
                         continue
                     entries = [entry for entry in writes.get(segment, [])
                                if begun <= entry[0] < ends]
+                    carried = before is not None and any(
+                        begun_earlier <= entry[0] < begun for entry in writes.get(segment, []))
                     sim = self.simulate_segment(epoch, segment, before, after, begun, ends,
                                                 old.get(segment), new.get(segment), entries,
-                                                recomp, starved, writes.get(segment, []))
+                                                recomp, starved, writes.get(segment, []),
+                                                carried)
                     if sim is not None:
                         self.place_sims[(id(epoch), before, segment)] = sim
 
     def simulate_segment(self, epoch, segment, before, after, begun, ends, old, new, entries,
-                         recomp, starved, every):
+                         recomp, starved, every, carried=False):
         if any(start < begun <= done for start, done, _, _, _ in every):
             self.checked["placements not checked: write open across a flush"] += 1
             return None
@@ -481,6 +485,12 @@ class Model:
         start_layout = old[0] if old else placing.EMPTY
         stored = new[0] if new else placing.EMPTY
         if not entries and not recomp and start_layout == stored:
+            return True
+        # A write accepted while the candidate queue was full starts a
+        # recompaction in offset order whatever RECOMP_EN says (Interface 4.4),
+        # which may run after the next flush has stored the segment
+        if not entries and not recomp and carried and placing.repack(start_layout) == stored:
+            self.checked["segments recompacted after a flush for a write before it"] += 1
             return True
 
         # The writes are placed in AW order first. A write can wait in the line

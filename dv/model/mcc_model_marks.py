@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ============================================================================
-# mcc_model_marks.py : self-test of the model's poison mark checks
+# mcc_model_marks.py : self-test of the model's mark and placement checks
 # ============================================================================
 
 import sys
@@ -203,6 +203,53 @@ def group_case(rewrite_l=True, kind=1):
     return lines
 
 
+def layout_descriptor(places, tail):
+    """Descriptor of segment 0 in one chunk from {index: (granule, code)}."""
+    value = CHUNK << 352 | tail << 464
+    for index, (granule, code) in places.items():
+        value |= code << (3 * index) | granule << (96 + 8 * index)
+    return value
+
+
+def late_recompaction_case(gap_flush=False):
+    """M is zeroed, and a recompaction of the segment lands after the next flush.
+
+    A write accepted while the candidate queue is full starts a recompaction
+    whatever RECOMP_EN says (Interface 4.4), and it may run after the flush
+    that follows the write. The flush after it stores N, L and K moved down.
+    With gap_flush another flush comes between, so no write of the segment
+    lies in the interval before the one with the recompaction.
+    """
+    desc_base = DESC_BASE >> 6
+    zeroed = {index: (granule, code) for name, (index, granule, code) in PLACES.items()
+              if name != "M"}
+    lines = [
+        "TEST marks 128",
+        f"CFG 10 64 {DESC_BASE:010x} 0180000000 {CHUNK:07x} {CHUNK + 63:07x}",
+        "INIT 20",
+        "INITDONE 100",
+        "LW 101 004 00000001 0",
+    ]
+    for number, name in enumerate(PLACES):
+        lines += host_write(10 + number, 102 + number, 140, PLACES[name][0], LINES[name])
+    lines += [
+        dram_write(120, desc_base, descriptor()),
+        dram_write(150, BURST, burst_value(LINES)),
+        "FLUSH 155",
+        "FLUSHDONE 160",
+    ]
+    lines += host_write(0, 200, 250, 0, [0] * 8)
+    lines += ["FLUSH 300",
+              dram_write(380, desc_base, layout_descriptor(zeroed, 8)),
+              "FLUSHDONE 400"]
+    if gap_flush:
+        lines += ["FLUSH 420", "FLUSHDONE 450"]
+    lines += ["FLUSH 500",
+              dram_write(590, desc_base, layout_descriptor({1: (0, 3), 2: (3, 2), 3: (5, 1)}, 6)),
+              "FLUSHDONE 600"]
+    return lines
+
+
 def run_placed(lines):
     """The self-test run with the placement check, which decides marks from placements."""
     with tempfile.TemporaryDirectory() as folder:
@@ -230,6 +277,8 @@ def main():
         # RECOMP_EN set, but the writes leave 10 holes against the threshold of 16
         ("moved line stored marked, recompaction enabled", moved_case(stored_mark=1, ctrl=0x21),
          2),
+        ("recompaction after the flush behind the write", late_recompaction_case(), 0),
+        ("recompaction with no write in the interval before", late_recompaction_case(True), 1),
     ]
     cases = [
         ("marks as specified", case(), 0),
