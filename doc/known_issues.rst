@@ -246,7 +246,19 @@ The following checks are weaker than the plan asks for.
        came from the model (a record of a read taken while its drain ran, and
        a write group's read decoded without the group's mask), and seeds 5, 6
        and 8 of that row and seed 7 of ``verif_soak_fit`` showed no such
-       record on this RTL.
+       record on this RTL. The model takes the DEALLOC record, noted just
+       before the register write of the command, as the start of a
+       deallocate, so for a read accepted in the few cycles between the
+       record and the register write it accepts zero, which section 6.3 of
+       the Interface specification does not allow. The test's own shadow
+       check takes the register write's handshakes as the boundary, but it
+       checks no read that ends after the deallocate has completed. A partial
+       write of a line whose mark the model holds open, with no other write or
+       mark event of the line while it is in flight, is still required to
+       answer OKAY unless its burst's decode allows an error, so a design that
+       refuses it for a set mark would be reported. A recompaction started by
+       a write is accepted after the next flush only, and one that the design
+       ran after two flushes would be reported as a placement mismatch.
    * - Write group reads and hole masks in the reference model
      - The downstream log does not say which read belongs to a write group,
        so the model accepts for any read of a storage burst the record of

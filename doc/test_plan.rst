@@ -98,8 +98,11 @@ checks the following:
   before its AR. Reads of one line in AR order never go back to older data. A
   write accepted before a deallocate of its segment and completed after it
   leaves its line written or zero, and a partial one leaves its strobed bytes
-  merged into the earlier data or into zero, or the line zero (Interface
-  specification, section 6.3).
+  merged into the earlier data or into zero, or the line zero. A read of the
+  range accepted before the deallocate returns the line's earlier data or
+  zero (Interface specification, section 6.3). The model takes the DEALLOC
+  record, noted just before the register write of the command, as the
+  deallocate's start.
 * Every response code: SLVERR before init, during init and with ENABLE clear,
   DECERR at or above CAPACITY, SLVERR for uncorrectable, poisoned and marked
   lines and downstream bus errors, OKAY otherwise.
@@ -124,7 +127,12 @@ checks the following:
   are all zero returns its chunks. A recompaction started by a write repacks
   the other lines in ascending order of offset and places the growing line
   last, and while RECOMP_EN is set a threshold recompaction may come between
-  any two writes. The full-line writes of each segment between the two
+  any two writes. A write accepted while the candidate queue is full starts a
+  recompaction in offset order whatever RECOMP_EN says (Interface
+  specification, section 4.4), which may run after the next flush has stored
+  its segment. A segment with no write between two flushes may therefore be
+  stored repacked from the layout at the first, when it was written between
+  that flush and the one before. The full-line writes of each segment between the two
   flushes are placed in AW order first. A write can wait in the line check,
   so when AW order does not give the stored layout, every order is tried in
   which each write follows the writes whose B came before its AW and the
@@ -158,7 +166,10 @@ checks the following:
   its B, as do a partial write answered OKAY and a deallocate of the segment.
   A read of a marked line must answer SLVERR with a POISON_READ record that
   holds no DRAM address, a partial write of it must answer SLVERR, and every
-  flush must store exactly the marks that are set. At every flush, a line
+  flush must store exactly the marks that are set. Writes of one line are
+  carried out in AW order (Interface specification, section 3.3), so a write
+  of the line whose AW follows that of a partial write leaves the mark that
+  the partial write meets unchanged. At every flush, a line
   with no host write open is stored marked exactly when a codeword at its
   stored place is poisoned, because the burst writer marks every line whose
   codewords it writes poisoned and a recompaction moves a marked line with
@@ -1487,7 +1498,13 @@ Every check of the reference model applies (section 1.3). The test adds
 checks of its own that do not depend on the model. A shadow keeps each line
 whose content is certain: written by one write with nothing else open on it,
 or zero after init or a deallocate that no write met. Every OKAY read line of
-such a line must return the shadow data, from any burst type. Without
+such a line must return the shadow data, from any burst type. A read of a
+line in the range of a deallocate may also return zero when its AR handshake
+came before the register write of the command and the read ended after it,
+as section 6.3 of the Interface specification allows. The register write is
+taken at the cycle that completes both its address and data handshakes on
+the register port, and a deallocate whose register write the test does not
+see fails the run. Without
 injected faults a read or write of a known line must answer OKAY, a partial
 write of a marked line SLVERR, and a request at or above CAPACITY DECERR.
 During the two-device part of phase 3 only the model checks data, because a
@@ -1570,8 +1587,9 @@ read lines as mismatches and printed TEST FAILED.
 ``make soak`` runs every soak row on seeds 1 to 8, one seed at a time with
 two rows at once (``dv/run_tests.py --only '^verif_soak_' --seed N``), keeps
 each seed's test folders in ``build/soak`` and prints a table of the results.
-CI runs each row on seed 1 only. The results of the last run, with the test
-and the model as committed, are listed in the following table. Every run
+CI runs each row on seed 1 only. The results of the last full run, before
+the three changes described after the table, are listed in the following
+table. Every run
 finished with its reference model run, no run hit a watchdog, no OKAY read
 line differed from the shadow, and the model reported no mismatch in any
 long row. Time is the most that one run took, simulation and model
@@ -1644,6 +1662,35 @@ follows.
   reported is the drain case). No record showed a fault of the design.
 * Placement after a recompaction: the line placed above a stale growing
   set is a fixed defect (Known Issues, section 3).
+
+Three later causes were faults of the test or the model, and the design
+follows the specification in each.
+
+* Read across a deallocate: on seed 3 of verif_soak_space, read 1517 of line
+  0x1f00 was accepted at cycle 8175, before the deallocate of segments 2 to
+  4 (register write at 8298, done at 8332), and answered zero at 8315. The
+  shadow expected the earlier data, although section 6.3 of the Interface
+  specification allows zero. The shadow now accepts zero for such a read, as
+  described above. The model already did.
+* Partial write before a full write: on the same run, write 1139, an INCR
+  burst of 8 beats from 0xb712, wrote line 0xb880, which was marked, with
+  partial strobes and answered SLVERR. Write 1149, a full write of that line
+  accepted 20 cycles later, cleared the mark before 1139 ended, so the model
+  took the mark as unknown and required OKAY. Writes of one line are carried
+  out in AW order (section 3.3), so the model now leaves out writes with a
+  later AW and requires SLVERR there.
+* Recompaction after the flush: on seed 1 of verif_soak_slow, segments 1 and
+  12 were stored repacked at the flush at 32,947 with no write and RECOMP_EN
+  clear since the flush at 30,679. Both had growing writes before that flush,
+  and a write accepted while the candidate queue is full starts a
+  recompaction whatever RECOMP_EN says (section 4.4). The model now accepts
+  that repack, as section 1.3 gives.
+
+After these changes verif_soak_space passed on seeds 1 to 8, with 34,404
+read lines and 6,560 writes checked against the shadow, 18 deallocates and
+4 reads across one that answered zero, 48 poisoned lines read SLVERR and no
+model mismatch. The other five rows passed on seed 1, and verif_soak_fit and
+verif_soak_overflow on seed 2 as well. The model's own rows passed.
 
 
 2.15 Lent slots, group order and long waits
