@@ -1689,8 +1689,8 @@ follows the specification in each.
 After these changes verif_soak_space passed on seeds 1 to 8, with 34,404
 read lines and 6,560 writes checked against the shadow, 18 deallocates and
 4 reads across one that answered zero, 48 poisoned lines read SLVERR and no
-model mismatch. The other five rows passed on seed 1, and verif_soak_fit and
-verif_soak_overflow on seed 2 as well. The model's own rows passed.
+model mismatch. The other five rows passed on seeds 1 and 2, and so did the
+model's own rows and the poison, mark, deallocate and random rows on seed 1.
 
 
 2.15 Lent slots, group order and long waits
