@@ -434,8 +434,9 @@ class Model:
             flushes = [flush for flush in self.flushes
                        if epoch.done <= flush and (epoch.end is None or flush < epoch.end)]
             total_chunks = epoch.config["chunk_last"] - epoch.config["chunk_first"] + 1
-            for before, after in zip([None] + flushes, flushes):
+            for earlier, before, after in zip([None, None] + flushes, [None] + flushes, flushes):
                 begun = epoch.done if before is None else before
+                begun_earlier = epoch.done if earlier is None else earlier
                 ends = after
                 old = self.checkpoint_layouts(epoch, before)
                 new = self.checkpoint_layouts(epoch, after)
@@ -455,14 +456,17 @@ class Model:
                         continue
                     entries = [entry for entry in writes.get(segment, [])
                                if begun <= entry[0] < ends]
+                    carried = before is not None and any(
+                        begun_earlier <= entry[0] < begun for entry in writes.get(segment, []))
                     sim = self.simulate_segment(epoch, segment, before, after, begun, ends,
                                                 old.get(segment), new.get(segment), entries,
-                                                recomp, starved, writes.get(segment, []))
+                                                recomp, starved, writes.get(segment, []),
+                                                carried)
                     if sim is not None:
                         self.place_sims[(id(epoch), before, segment)] = sim
 
     def simulate_segment(self, epoch, segment, before, after, begun, ends, old, new, entries,
-                         recomp, starved, every):
+                         recomp, starved, every, carried=False):
         if any(start < begun <= done for start, done, _, _, _ in every):
             self.checked["placements not checked: write open across a flush"] += 1
             return None
@@ -482,6 +486,12 @@ class Model:
         start_layout = old[0] if old else placing.EMPTY
         stored = new[0] if new else placing.EMPTY
         if not entries and not recomp and start_layout == stored:
+            return True
+        # A write accepted while the candidate queue was full starts a
+        # recompaction in offset order whatever RECOMP_EN says (Interface 4.4),
+        # which may run after the next flush has stored the segment
+        if not entries and not recomp and carried and placing.repack(start_layout) == stored:
+            self.checked["segments recompacted after a flush for a write before it"] += 1
             return True
 
         # The writes are placed in AW order first. A write can wait in the line
@@ -939,7 +949,9 @@ class Model:
 
     def write_doubt(self, epoch, line, mask, start, done, number=None):
         """Why a write may fail: 'poisoned' when it must, True when it may, else False."""
-        if mask != ALL_BYTES and self.mark_state(epoch, line, start, done, number) == "set":
+        # writes of one line are carried out in AW order (Interface 3.3)
+        state = self.mark_state(epoch, line, start, done, number, aw_order=True)
+        if mask != ALL_BYTES and state == "set":
             self.checked["partial writes of marked lines"] += 1
             return "poisoned"
         # the write itself is not yet in flight at the cycle before its AW
@@ -1447,17 +1459,27 @@ class Model:
         return any(aw > begun and done < cycle and full and self.writes[number].resp == OKAY
                    for aw, done, full, _, number in self.writes_of_line.get(line, []))
 
-    def mark_state(self, epoch, line, start, stop, exclude=None):
-        """'set' or 'clear' when the mark is known from start to stop, else None."""
+    def mark_state(self, epoch, line, start, stop, exclude=None, aw_order=False):
+        """'set' or 'clear' when the mark is known from start to stop, else None.
+
+        With aw_order, start is the AW of a write, and host writes of the line
+        whose AW follows it are carried out after it, so they are left out.
+        """
         if not self.poisoned_writes:
             return "clear"
         if any(start < when <= stop and (exclude is None or source != exclude)
+               and not (aw_order and self.later_write(source, start))
                for when, _, source in self.mark_events.get((id(epoch), line), [])):
             return None
-        if self.line_writes_between(line, start, stop, exclude):
+        if any(not (aw_order and entry[0] > start)
+               for entry in self.line_writes_between(line, start, stop, exclude)):
             return None
         state = self.mark_history(epoch, line, start)[0]
         return state if state in ("set", "clear") else None
+
+    def later_write(self, source, aw):
+        """A mark event comes from a host write whose AW follows a cycle."""
+        return source is not None and source in self.writes and self.writes[source].cycle > aw
 
     def may_be_marked(self, epoch, line, start, stop):
         """The line's mark may be set at some cycle from start to stop."""

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ============================================================================
-# mcc_model_marks.py : self-test of the model's poison mark checks
+# mcc_model_marks.py : self-test of the model's mark and placement checks
 # ============================================================================
 
 import sys
@@ -69,11 +69,15 @@ def host_read(number, cycle, index, resp, words=None, dram_read=True):
     return lines
 
 
-def case(read_n=2, read_m=0, partial_n=2, stored_mark=1, n_after=0, ctrl=1):
+def case(read_n=2, read_m=0, partial_n=2, stored_mark=1, n_after=0, ctrl=1, full_n=None):
     """A write of K whose group writes N poisoned, then reads, a write and a flush of N.
 
     With RECOMP_EN in ctrl and a RECOMP_THRESHOLD of 0 a recompaction may run
-    between the flushes, so the mark is decided by the flush after it.
+    between the flushes, so the mark is decided by the flush after it. A
+    full_n of "after" or "before" gives a full write of N whose AW follows or
+    precedes that of the partial write while both are open, after a flush
+    that stores the mark. Writes of one line are carried out in AW order
+    (Interface 3.3).
     """
     desc_base = DESC_BASE >> 6
     before = burst_value(LINES)
@@ -98,7 +102,17 @@ def case(read_n=2, read_m=0, partial_n=2, stored_mark=1, n_after=0, ctrl=1):
     lines.append(dram_write(290, BURST, before, N_GRANULES))
     lines += host_read(1, 400, 1, read_n, None, dram_read=False)
     lines += host_read(2, 410, 0, read_m, LINES["M"] if read_m == 0 else None)
+    if full_n:
+        # a flush stores the mark, so it is known before the partial write
+        lines += ["FLUSH 450",
+                  dram_write(460, desc_base, descriptor(1 << 1)),
+                  "FLUSHDONE 470"]
     lines += host_write(3, 500, 520, 1, LINES["N"], strobe=0xFF, resp=partial_n)
+    if full_n:
+        lines += host_write(6, 505 if full_n == "after" else 495, 515, 1,
+                            [word + 1 for word in LINES["N"]])
+        lines.append(dram_write(512, BURST, burst_value(
+            dict(LINES, N=[word + 1 for word in LINES["N"]]))))
     lines += ["FLUSH 580",
               dram_write(590, desc_base, descriptor(stored_mark << 1)),
               "FLUSHDONE 600"]
@@ -189,6 +203,53 @@ def group_case(rewrite_l=True, kind=1):
     return lines
 
 
+def layout_descriptor(places, tail):
+    """Descriptor of segment 0 in one chunk from {index: (granule, code)}."""
+    value = CHUNK << 352 | tail << 464
+    for index, (granule, code) in places.items():
+        value |= code << (3 * index) | granule << (96 + 8 * index)
+    return value
+
+
+def late_recompaction_case(gap_flush=False):
+    """M is zeroed, and a recompaction of the segment lands after the next flush.
+
+    A write accepted while the candidate queue is full starts a recompaction
+    whatever RECOMP_EN says (Interface 4.4), and it may run after the flush
+    that follows the write. The flush after it stores N, L and K moved down.
+    With gap_flush another flush comes between, so no write of the segment
+    lies in the interval before the one with the recompaction.
+    """
+    desc_base = DESC_BASE >> 6
+    zeroed = {index: (granule, code) for name, (index, granule, code) in PLACES.items()
+              if name != "M"}
+    lines = [
+        "TEST marks 128",
+        f"CFG 10 64 {DESC_BASE:010x} 0180000000 {CHUNK:07x} {CHUNK + 63:07x}",
+        "INIT 20",
+        "INITDONE 100",
+        "LW 101 004 00000001 0",
+    ]
+    for number, name in enumerate(PLACES):
+        lines += host_write(10 + number, 102 + number, 140, PLACES[name][0], LINES[name])
+    lines += [
+        dram_write(120, desc_base, descriptor()),
+        dram_write(150, BURST, burst_value(LINES)),
+        "FLUSH 155",
+        "FLUSHDONE 160",
+    ]
+    lines += host_write(0, 200, 250, 0, [0] * 8)
+    lines += ["FLUSH 300",
+              dram_write(380, desc_base, layout_descriptor(zeroed, 8)),
+              "FLUSHDONE 400"]
+    if gap_flush:
+        lines += ["FLUSH 420", "FLUSHDONE 450"]
+    lines += ["FLUSH 500",
+              dram_write(590, desc_base, layout_descriptor({1: (0, 3), 2: (3, 2), 3: (5, 1)}, 6)),
+              "FLUSHDONE 600"]
+    return lines
+
+
 def run_placed(lines):
     """The self-test run with the placement check, which decides marks from placements."""
     with tempfile.TemporaryDirectory() as folder:
@@ -216,6 +277,8 @@ def main():
         # RECOMP_EN set, but the writes leave 10 holes against the threshold of 16
         ("moved line stored marked, recompaction enabled", moved_case(stored_mark=1, ctrl=0x21),
          2),
+        ("recompaction after the flush behind the write", late_recompaction_case(), 0),
+        ("recompaction with no write in the interval before", late_recompaction_case(True), 1),
     ]
     cases = [
         ("marks as specified", case(), 0),
@@ -231,6 +294,14 @@ def main():
         ("marked line read OKAY, mark decided at the next flush", case(read_n=0, ctrl=0x21), 1),
         ("partial write of a marked line answered OKAY, decided at the next flush",
          case(partial_n=0, ctrl=0x21), 1),
+        # the place of N is not known with a recompaction possible, so the
+        # mark alone decides; the full write with the later AW comes second
+        ("partial write of a marked line before a full write, answered SLVERR",
+         case(stored_mark=0, full_n="after", ctrl=0x21), 0),
+        ("partial write of a marked line before a full write, answered OKAY",
+         case(partial_n=0, stored_mark=0, full_n="after", ctrl=0x21), 1),
+        ("partial write of a marked line after a full write, answered OKAY",
+         case(partial_n=0, stored_mark=0, full_n="before", ctrl=0x21), 0),
     ]
     cases += [
         ("write group's read corrected beside the line it rewrites", group_case(), 0),

@@ -45,11 +45,14 @@ line compression, segment metadata, chipkill ECC and row-hammer accounting.
 - Eight line encodings chosen per line, packed at 8-byte granules into 2 KiB
   segments; partial writes merged by read-modify-write.
 - RS(10,8) chipkill over every 64-byte burst with per-device correction
-  counts, failed-device erasure mode and poison for uncorrectable neighbours.
+  counts, failed-device erasure mode and poison for uncorrectable neighbours;
+  the device check works on sets of devices with each burst's hole mask, so
+  a poisoned hole never spoils the correction of its neighbours.
 - Free-chunk stack in DRAM with 64 pointers on chip, in-place recompaction.
 - Per-bank space-saving row-hammer tables for 128 banks with a
   neighbour-refresh request port.
-- Downstream AXI4 master with demand and background classes and patrol scrub.
+- Downstream AXI4 master with demand and background classes and patrol scrub;
+  requests keep their order of age however long they wait.
 
 The datasheet is in `doc/` (start at `doc/index.rst`): `interface.rst` for
 ports, registers and outcomes, `microarchitecture.rst`, `design_review.rst`,
@@ -133,61 +136,72 @@ model has not changed since, and the pipeline model was run again after the
 fill began to answer a read. `make model` was not run again after the last RTL changes.
 
 The first ten paths of the estimate report of the last full-size synthesis
-(`make synth` on the release RTL, slack in ps, estimated after layout) are
-listed in the following table.
+(`make synth` on this RTL, slack in ps, estimated after layout) are listed in
+the following table. The synthesis tool reports the four latest paths of one
+kind and then the latest of other kinds, so the four negative paths stand for
+one path group.
 
 | From | To | Slack |
 |---|---|---|
-| `u_desc_cache.u_arb.b_req_r[29]` | `u_desc_cache.u_mark.queued_gran_r[7]` | -109.251 |
-| `u_desc_cache.u_arb.b_req_r[29]` | `u_desc_cache.u_mark.queued_gran_r[6]` | -107.951 |
-| `u_desc_cache.u_arb.b_req_r[29]` | `u_desc_cache.u_mark.queued_gran_r[2]` | -106.434 |
-| `u_desc_cache.u_arb.b_req_r[29]` | `u_desc_cache.u_mark.queued_gran_r[3]` | -104.630 |
-| `i_lite_wvalid` | `u_regfile.u_log.count_r[4]` | 437.183 |
-| `i_mem_rresp[1]` | `u_mem_arbiter.u_resp.u_chipkill.s1_clean_r` | 446.670 |
-| `u_host_port.wr_count_r[0]` | `o_host_wready` | 482.690 |
-| `u_mem_arbiter.u_resp.u_chipkill.s3_valid_r` | `o_mem_bready` | 496.435 |
-| `i_lite_wvalid` | `u_regfile.stat_r[306]` | 521.419 |
-| `i_lite_wvalid` | `u_regfile.stat_r[280]` | 522.943 |
+| `u_desc_cache.u_arb.b_req_r[28]` | `u_desc_cache.u_update.bop_r[60]` | -114.506 |
+| `u_desc_cache.u_arb.b_req_r[28]` | `u_desc_cache.u_update.bop_r[71]` | -112.603 |
+| `u_desc_cache.u_arb.b_req_r[28]` | `u_desc_cache.u_update.bop_r[57]` | -112.149 |
+| `u_desc_cache.u_arb.b_req_r[28]` | `u_desc_cache.u_update.bop_r[73]` | -110.954 |
+| `i_mem_rresp[1]` | `u_mem_arbiter.u_resp.u_chipkill.s1_clean_r` | 415.294 |
+| `u_mem_arbiter.u_resp.u_chipkill.s1_valid_r` | `o_mem_bready` | 427.504 |
+| `u_host_port.arbuf_valid_r` | `o_host_arready` | 444.362 |
+| `u_host_port.u_rd_split.active_r` | `o_host_wready` | 483.355 |
+| `u_space_mgr.dl_busy_r` | `o_host_awready` | 497.681 |
+| `i_lite_wvalid` | `o_lite_awready` | 500.605 |
 
 The layout build has 512 descriptor entries and 32 trackers, where the full
 build has 2,048 and 128, so every unit is laid out at that reduced size. Each
 of the nine units of mcc_top is laid out whole from one configuration and one
 constraint file. `make pnr` runs the unit steps in three lanes, each unit
 through layout, check and proof, the descriptor cache on four threads and the
-others on two. The last `make pnr`, on the release RTL, took 536 s on 8 cores
-shared with a Verilator model build, and gave the figures in the following
-table (slacks in ps, every net routed in every unit, each routed netlist
-proved equal to its RTL). The tracker pool's hold repair keeps a margin of
-20 ps, since its fast-corner hold slack had fallen to -2.5 ps after routing
-without it.
+others on two. The last `make pnr`, on this RTL, took 795 s on 8 cores shared
+with simulator runs, and gave the figures in the following table (slacks in
+ps, every net routed in every unit, each routed netlist proved equal to its
+RTL). The tracker pool's hold repair keeps a margin of 20 ps.
 
 | Unit | Cells | Registers | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Proof |
 |---|---|---|---|---|---|---|---|---|---|
-| mcc_scrubber | 1,578 | 283 | 0 | 45.7 | 59.0 | 801.8 | 38.0 | 0 | equal |
-| mcc_regfile | 11,552 | 2,649 | 0 | 510.3 | 56.8 | 909.9 | 38.7 | 0 | equal |
+| mcc_scrubber | 9,268 | 547 | 0 | 102.6 | 54.5 | 835.1 | 37.3 | 0 | equal |
+| mcc_regfile | 11,574 | 2,649 | 0 | 501.6 | 55.7 | 904.9 | 37.0 | 0 | equal |
 | mcc_desc_prefetch | 11,358 | 1,576 | 0 | 607.4 | 46.4 | 1073.1 | 30.5 | 0 | equal |
-| mcc_host_port | 31,407 | 7,645 | 12 | 401.9 | 36.6 | 842.5 | 27.4 | 0 | equal |
-| mcc_space_mgr | 44,647 | 8,609 | 12 | 94.2 | 21.4 | 748.2 | 13.1 | 0 | equal |
-| mcc_burst_writer | 48,112 | 13,277 | 5 | 692.5 | 51.0 | 949.6 | 23.0 | 0 | equal |
-| mcc_mem_arbiter | 92,317 | 19,878 | 39 | 113.6 | 48.1 | 758.3 | 28.6 | 0 | equal |
-| mcc_tracker_pool | 98,293 | 18,385 | 29 | 95.6 | 28.8 | 810.4 | 16.1 | 0 | equal |
-| mcc_desc_cache | 141,458 | 25,836 | 92 | 87.9 | 36.1 | 756.3 | 18.0 | 0 | equal |
+| mcc_host_port | 31,918 | 7,645 | 12 | 354.9 | 46.0 | 859.0 | 34.8 | 0 | equal |
+| mcc_space_mgr | 45,307 | 8,648 | 12 | 63.3 | 21.4 | 751.0 | 14.5 | 0 | equal |
+| mcc_burst_writer | 48,060 | 13,293 | 5 | 588.7 | 47.9 | 971.6 | 25.0 | 0 | equal |
+| mcc_mem_arbiter | 95,237 | 20,179 | 39 | 108.8 | 55.2 | 706.6 | 19.2 | 0 | equal |
+| mcc_tracker_pool | 103,743 | 18,927 | 29 | 78.4 | 46.2 | 783.0 | 15.0 | 0 | equal |
+| mcc_desc_cache | 143,122 | 25,965 | 92 | 96.5 | 29.6 | 775.0 | 14.6 | 0 | equal |
+
+The synthesized layout netlist passes gate_units and leaves reset from X with
+every control output known, and the RAM macro mapping check passes (the same
+run, log excerpt `pnr_units.txt` of the tools folder). The channel switch of
+the two-channel build is not yet in mcc_top and was not laid out.
 
 The Microarchitecture document, section 9, gives the port timing and the
 clock insertion of each unit.
 
 ## Release status
 
-This is release 1.0, and the ID register reads 0x4D430100 (major version 1,
-minor 0). Every feature of the requirements is in the RTL and runs at the top
-level, no defect is open, and `make pnr` passes on the release RTL: every unit
-is routed with no router DRC violation and no negative setup or hold slack at
-the slow and fast corners, each routed netlist is proved equal to its RTL, and
-the synthesized netlist passes gate_units and leaves reset from X with every
-control output known. The soak tests of this release found no data corruption
-and no hang. The targets that are missed are listed with their best figures
-and reasons in the Known Issues document, section 2: reads beside slowed
-writes, read-modify-writes in flight, and the 533 MHz clock in the full-size synthesis estimate.
+This is release 1.0 with the fixes of the review of its open faults, and the
+ID register still reads 0x4D430100 (major version 1, minor 0). Every feature
+of the requirements is in the RTL and runs at the top level, no defect is
+open, and `make pnr` passes on this RTL: every unit is routed with no router
+DRC violation and no negative setup or hold slack at the slow and fast
+corners, each routed netlist is proved equal to its RTL, and the synthesized
+netlist passes gate_units and leaves reset from X with every control output
+known. A single-device fault beside a poisoned hole is now corrected, reads
+served from parked and buffered writes have a stated and asserted bound,
+requests keep their order of age for any wait, and write groups go to the
+burst writer oldest first among those that hold their burst. The one target
+that is missed is the 533 MHz clock in the full-size synthesis estimate,
+listed with its best figure in the Known Issues document, section 2, with the
+listed limit of a hole left by an unmarked uncorrectable line (section 5).
+The second DDR5 channel, the first later feature, is not built apart from its
+channel switch (section 6).
 
 ## Known issues
 
