@@ -117,7 +117,7 @@ stated otherwise.
 | Stream demand miss rate, eight streams | below 2% | 0.00% (0 of 1,472 segments, every stride) | `make test` (verif_perf_streams) |
 | Single-device faults corrected | every one | every one in the codec and the fault tests, and beside poisoned holes left by zeroed and moved lines in both builds (seeds 1 to 4 for the soak case); missed beside the hole of an unmarked uncorrectable line, a listed limit (Known Issues, section 5) | `make test` (chipkill, verif_fault_single, verif_soak_hole_poison, verif_hole_poison_rate, verif_hole_poison_rate_minimal, verif_hole_unmarked) |
 | Two-device faults reported uncorrectable | at least 99% | 99.967% of 100,000 without holes; 99.995%, 99.997% and 99.981% of 100,000 each with one live granule beside clean holes, beside poisoned holes, and with random hole masks | `make test` (chipkill_two_device, chipkill_two_device_holes) |
-| Soak rows (six rows, every unit together, up to 78,000 cycles), seeds 1 to 8 | no wrong data, no hang, the reference model follows every run | 48 of 48 runs pass; 207,000 read lines checked, 48 poisoned lines read SLVERR in each long row | `make soak` (seed 1 also in `make test`) |
+| Soak rows (six rows, every unit together, up to 78,000 cycles), seeds 1 to 8 | no wrong data, no hang, the reference model follows every run | 48 of 48 runs pass; 162,851 read lines checked against the shadow, 48 poisoned lines read SLVERR in each long row | `make soak` (seed 1 also in `make test`) |
 | Line and branch coverage of the RTL | 90% | 93.6% of lines and branches, 123 of 124 cover bins hit, 1 excluded with its reason | `make test coverage-report` |
 | Proofs | pass | 7 of 7 pass, chunk conservation, row-hammer bound and tracker release unbounded (k-induction) | `make formal` |
 | Mutants | every one killed, at most two waived | 43 killed, 2 proved equivalent (m19 by the runner, m49 by `make formal-m49`), 1 waived (m51) of 46 | `make mutants` |
