@@ -89,12 +89,11 @@ holds that job's measured need, and prints a WAIT line when a job waits
 test files only (`MCC_TB_CORE`), which hold every test that a Verilator row
 runs, so that the test body of a top-level model compiles in a fraction of
 the memory and time it took with every test. The Test Plan, section 8, gives
-the step times and peaks measured for this schedule. The last whole CI run, on
-a clean clone of the release RTL with an empty home folder, took 28 minutes on
-8 cores, of which the make command took 1,284 s: 248 checks passed and none
-failed, with the 8 rows of `dv/known_issues.txt` that failed reported as
-known. The two top-level Verilator models built in 264 s each, at peaks of
-5.9 and 6.3 GB.
+the step times and peaks measured for this schedule. The last whole CI run, on a clean clone of this RTL with an empty home
+folder and no copy of the planning documents beside it, took 40 minutes on 8
+cores shared with the soak runs, of which the make command took 2,331 s: 270
+checks passed and none failed, with the 2 rows of `dv/known_issues.txt`
+reported as known failures.
 
 ## Measured results
 
@@ -107,34 +106,37 @@ stated otherwise.
 | Idle descriptor hit, one device corrected | at most 12 cycles | 12 cycles | `make test` (verif_perf_latency) |
 | Hits while 32 misses fill, DRAM at 500 cycles | at most 10 cycles above DRAM latency | 10 cycles | `make test` (verif_perf_nonblocking) |
 | Sustained reads on descriptor hits, steady window | 1 line per cycle | 1.00 line per cycle | `make test` (verif_perf_throughput) |
-| Worst read, 128 in flight, DRAM at 80 cycles, background running | at most 400 cycles | 347, 373, 368 and 388 cycles on seeds 1 to 4 | `make test` (verif_perf_worst_read, verif_perf_worst_read_seed3), seeds 2 and 4 with `dv/run_tests.py --seed` |
-| Read meeting a running recompaction | at most 400 cycles | 347 cycles | `make test` (verif_perf_recomp_read) |
+| Worst read, 128 in flight, DRAM at 80 cycles, background running | at most 400 cycles | 320, 346, 346 and 358 cycles on seeds 1 to 4 | `make test` (verif_perf_worst_read, verif_perf_worst_read_seed3), seeds 2 and 4 with `dv/run_tests.py --seed` |
+| Read meeting a running recompaction | at most 400 cycles | 382 cycles | `make test` (verif_perf_recomp_read) |
 | Read waiting on another segment's recompaction that holds the buffer | at most 400 cycles | 16 cycles | `make test` (verif_perf_recomp_read_buffer) |
-| Reads of cached segments while 96 writes wait 500 cycles for B | at most 10 cycles above DRAM read latency | 10 cycles (197 in the previous release) | `make test` (verif_perf_slow_writes) |
+| Reads of cached segments while 96 writes wait 500 cycles for B | at most 10 cycles above DRAM read latency | 10 cycles (14 in release 1.0) | `make test` (verif_perf_slow_writes) |
 | Random full-line writes into compressed bursts, DRAM at 80 cycles | reported | 0.240 lines per cycle | `make test` (verif_perf_write_rate) |
-| Read-modify-writes in flight at the fullest cycle | the write cap less the slots in the front (96, none in the front) | 96 | `make test` (verif_perf_write_rate) |
+| Read-modify-writes in flight at the fullest cycle | the write cap less the slots in the front (96, none in the front) | 96 (91 against 93 in release 1.0) | `make test` (verif_perf_write_rate) |
+| Reads served from parked and buffered writes, allocation and a read response in every cycle | within the bound of the Interface specification, section 3.4 | 0 reads over the bound; worst 74 cycles from AR to R beside a parked write, 36 beside a buffered one | `make test` (verif_lend_parked, verif_lend_buffered) |
+| Requests held 3,000 cycles at the downstream port or behind a backpressured refresh port | no younger request first | 0 younger requests issued first | `make test` (verif_age_hold_ar, verif_age_hold_nrr) |
 | Eight interleaved write streams against one | at least half | 1.01 (0.43 lines per cycle each) | `make test` (verif_perf_write_streams) |
 | Stream demand miss rate, eight streams | below 2% | 0.00% (0 of 1,472 segments, every stride) | `make test` (verif_perf_streams) |
 | Single-device faults corrected | every one | every one in the codec and the fault tests, and beside poisoned holes left by zeroed and moved lines in both builds (seeds 1 to 4 for the soak case); missed beside the hole of an unmarked uncorrectable line, a listed limit (Known Issues, section 5) | `make test` (chipkill, verif_fault_single, verif_soak_hole_poison, verif_hole_poison_rate, verif_hole_poison_rate_minimal, verif_hole_unmarked) |
 | Two-device faults reported uncorrectable | at least 99% | 99.967% of 100,000 without holes; 99.995%, 99.997% and 99.981% of 100,000 each with one live granule beside clean holes, beside poisoned holes, and with random hole masks | `make test` (chipkill_two_device, chipkill_two_device_holes) |
 | Soak rows (six rows, every unit together, up to 78,000 cycles), seeds 1 to 8 | no wrong data, no hang, the reference model follows every run | 48 of 48 runs pass; 162,851 read lines checked against the shadow, 48 poisoned lines read SLVERR in each long row | `make soak` (seed 1 also in `make test`) |
-| Line and branch coverage of the RTL | 90% | 93.6% of lines and branches, 123 of 124 cover bins hit, 1 excluded with its reason | `make test coverage-report` |
+| Line and branch coverage of the RTL | 90% | 93.5% of lines and branches, 123 of 124 cover bins hit, 1 excluded with its reason | `make test coverage-report` |
 | Proofs | pass | 7 of 7 pass, chunk conservation, row-hammer bound and tracker release unbounded (k-induction) | `make formal` |
-| Mutants | every one killed, at most two waived | 43 killed, 2 proved equivalent (m19 by the runner, m49 by `make formal-m49`), 1 waived (m51) of 46 | `make mutants` |
+| Mutants | every one killed, at most two waived | 55 killed, 2 proved equivalent (m19 by the runner, m49 by `make formal-m49`), 1 waived (m51) of 58 | `make mutants` |
 | Protocol models | pass | both pass, 1.98 and 2.66 million states | `make model` |
-| Full-size synthesis at 533 MHz | no negative slack | 1,071,703 cells, misses by 109 ps, from the descriptor cache's compare stage into the mark unit (best figure 99 ps, on an earlier RTL) | `make synth` |
-| Descriptor cache alone at full size | no negative slack | misses by 67 ps, into the mark unit's queued-write granules | `make synth-unit UNIT=mcc_desc_cache` |
-| Tracker pool alone at full size | no negative slack | met, 48 ps to spare (missed by 156 ps before its compressor's owner was chosen a cycle ahead) | `make synth-unit UNIT=mcc_tracker_pool UNIT_PARAMS=TRACKERS=128` |
+| Full-size synthesis at 533 MHz | no negative slack | 1,109,814 cells, misses by 115 ps, from the descriptor cache's compare stage into its result register (best figure 56 ps, after the mark unit's retiming alone; Known Issues, section 2) | `make synth` |
+| Descriptor cache alone at full size | no negative slack | met, 4 ps to spare (67 ps short on release 1.0) | `make synth-unit UNIT=mcc_desc_cache UNIT_PARAMS="DESC_ENTRIES=2048 TRACKERS=128"` |
+| Tracker pool alone at full size | no negative slack | met, 1 ps to spare | `make synth-unit UNIT=mcc_tracker_pool UNIT_PARAMS=TRACKERS=128` |
 | Layout build, each unit whole | routed, no DRC, no negative slack at either corner, proved equal | all 9 units | `make pnr` |
 | Synthesized layout netlist, a line through every unit, prefetch fills and scrub reads | pass | pass | `make pnr` (gate_units) |
 | Synthesized layout netlist from X, control outputs after reset | known | known | `make pnr` (gate-reset) |
 
 The figures of `make test`, the coverage, the proofs and the mutants are
-those of the last CI run, on the release RTL (seed 1, with seeds 2 to 4 of
-the worst read run by hand on the same RTL). The protocol-model state counts
-were measured in earlier runs of `make model` on this design: the message
-model has not changed since, and the pipeline model was run again after the
-fill began to answer a read. `make model` was not run again after the last RTL changes.
+those of the last CI run, on this RTL (seed 1, with seeds 2 and 4 of the
+worst read run by hand on the same RTL). The soak figures are those of `make
+soak` on this RTL after the last changes to the soak tests and the reference
+model, which came after that CI run and change no RTL. The protocol-model
+state counts were measured in earlier runs of `make model` on this design,
+and `make model` was not run again after this round's RTL changes.
 
 The first ten paths of the estimate report of the last full-size synthesis
 (`make synth` on this RTL, slack in ps, estimated after layout) are listed in
