@@ -89,9 +89,10 @@ holds that job's measured need, and prints a WAIT line when a job waits
 test files only (`MCC_TB_CORE`), which hold every test that a Verilator row
 runs, so that the test body of a top-level model compiles in a fraction of
 the memory and time it took with every test. The Test Plan, section 8, gives
-the step times and peaks measured for this schedule. The last whole CI run, on a clean clone of this RTL with an empty home
-folder and no copy of the planning documents beside it, took 40 minutes on 8
-cores shared with the soak runs, of which the make command took 2,331 s: 270
+the step times and peaks measured for this schedule. The last whole CI run,
+on a clean clone of this RTL with an empty home folder and no copy of the
+planning documents beside it, took about 44 minutes on 8 cores shared with
+three soak simulations, of which the make command took 2,331 s: 270
 checks passed and none failed, with the 2 rows of `dv/known_issues.txt`
 reported as known failures.
 
