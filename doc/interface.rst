@@ -182,12 +182,20 @@ i_mem_rlast    in   1      Last beat, expected high
 =============  ===  =====  ===============================================
 
 The block issues at most one command (an AR, or an AW with its W beat) per
-cycle. o_mem_rready is high in every cycle after reset except in pauses that
-give a read of a buffered or parked line its return cycle (section 3.4). A
-pause starts only after read data of line reads or read-modify-writes has been
-returned in 8 cycles in a row while such a line waited, and lasts at most 5
-cycles. A W beat follows its AW by one cycle or more, and W beats keep the
-order of their AWs. Every output of the port comes from a register. The DDR5 controller must return every R and B with the ID of its command
+cycle. A W beat can be offered and taken before its AW, in the same cycle or
+after it, as AXI allows. W beats keep the order of their AWs. Every output of the
+port comes from a register, except that o_mem_bready and o_mem_rready are also
+gated by ``i_rst_n`` (section 9).
+
+o_mem_rready is high in every cycle after reset except in pauses that give a
+read of a buffered or parked line its return cycle (section 3.4). A pause
+starts only after the decoder has returned read data of line reads or
+read-modify-writes in 8 cycles in a row while such a line waited, and lasts at
+most 5 cycles. The decoder returns a burst one cycle after its R handshake when
+all its syndromes are zero, and three cycles after it otherwise, or when the
+burst would leave in the same cycle as such a burst.
+
+The DDR5 controller must return every R and B with the ID of its command
 and may reorder responses of different IDs. The IDs are the block's own
 choice. Apart from scrub reads and the line reads of section 4.8 that meet a
 rewrite of their burst, the block never has a write outstanding to a burst
@@ -361,7 +369,11 @@ Let L be the downstream latency, counted from the downstream AR handshake to
 the R handshake. At idle, a read whose descriptor is cached and whose data is
 clean has its first R beat valid at most 10 + L cycles after the host AR
 handshake. A burst in which the decoder corrects one device adds 2 cycles,
-giving 12 + L. A read of a zero line makes no DRAM access.
+giving 12 + L. A read of a zero line makes no DRAM access. Reads of cached
+segments with clean data are sustained at one line per cycle. With the
+row-hammer tracker present this holds while consecutive downstream commands go to
+different banks, and a command to the bank of the command before it waits one
+cycle, as given below.
 
 A read whose newest older write of its line is buffered or parked takes that
 write's line from the write buffer with no DRAM access (section 3.3). A
@@ -585,7 +597,9 @@ share one recompaction. A segment that is recompacted without finding holes is
 not recompacted again for its parked writes until they are retried (section
 6.4).
 Recompaction never changes the data of a line, and a poisoned line stays
-poisoned at its new place.
+poisoned at its new place. A live line that the recompaction reads
+uncorrectable is moved, written poisoned and marked, so it reads SLVERR until
+the host writes it whole.
 
 4.5 Descriptor
 --------------
@@ -632,11 +646,11 @@ chunk range are placed by software and must not overlap.
 
 The free-chunk stack in DRAM starts at STACK_BASE. Entry i is the 32-bit
 little-endian word at byte STACK_BASE + 4i, holding a chunk pointer in bits
-[27:0] with bits [31:28] zero, so one burst holds 16 entries. Up to 64 entries
-at the top of the stack are kept on chip, and DRAM holds the rest. The two
-chunks at the very top are held on offer to the descriptor pipeline, and a
-chunk pushed while both are on offer goes in below them, so it is given out
-after them.
+[27:0] with bits [31:28] zero, so one burst holds 16 entries. Up to 66
+pointers at the top of the stack are kept on chip, and DRAM holds the rest.
+The two at the very top are held on offer to the descriptor pipeline, and up
+to 64 lie in the on-chip stack below them. A chunk pushed while both are on
+offer goes in below them, so it is given out after them.
 
 4.7 Chipkill ECC
 ----------------
@@ -807,8 +821,8 @@ clean.
 A corrected burst adds one DEV_CORR count to the device corrected and logs one
 CORRECTED record that names it, also when only holes carry errors. A burst with
 an uncorrectable codeword outside the ignore mask logs one UNCORRECTABLE
-record. The syndrome field of either record holds S0 and S1 of the lowest
-codeword outside the ignore mask whose syndromes are neither those of a clean
+record. In normal mode the syndrome field of either record holds S0 and S1 of
+the lowest codeword outside the ignore mask whose syndromes are neither those of a clean
 codeword (S0 = S1 = 0) nor those of a poisoned one (S0 = 0, S1 = 0xEE). A hole
 corrected on device j has such syndromes, though it is returned as poisoned.
 
@@ -837,7 +851,13 @@ any other  uncorrectable
 =========  ====================================================================
 
 The residue of a poisoned codeword is 0xEE in erasure mode too, so poison
-survives a device failure. The hole mask has no effect in erasure mode. A
+survives a device failure. In erasure mode the syndrome field of a record
+names the lowest codeword outside the ignore mask that the table above gives
+as corrected or uncorrectable, so a poisoned codeword that carries the failed
+device's error is not named. A burst with both corrected and uncorrectable
+codewords logs the UNCORRECTABLE record alone, adds one DEV_CORR count to the
+failed device, counts in STAT_CORRECTIONS and in STAT_UNCORR, and raises both
+interrupts. The hole mask has no effect in erasure mode. A
 burst whose syndromes are computed after the cycle in which a device is marked
 failed is decoded in erasure mode, and bursts already past that stage finish in
 normal mode. When two devices of one subchannel and rank are marked, the
@@ -949,7 +969,7 @@ STATUS             [4]      RECOMP_BUSY   ro      0        A recompaction holds 
 STATUS             [5]      STACK_EMPTY   ro      0        No free chunk on chip or in DRAM
 STATUS             [6]      IDLE          ro      0        No host slot in use and no background work
 OCCUPANCY          [7:0]    PARKED        ro      0        Growing writes parked on the empty stack
-OCCUPANCY          [22:16]  STACK_DEPTH   ro      0        Chunk pointers on chip, 0 to 64
+OCCUPANCY          [22:16]  STACK_DEPTH   ro      0        On-chip stack pointers below the two on offer, 0 to 64
 FREE_CHUNKS        [27:0]   COUNT         ro      0        Free chunks
 CAPACITY           [28:0]   SEGMENTS      rw      0        Segments
 DESC_BASE_LO       [31:6]   ADDR          rw      0        Address bits [31:6]
@@ -1113,20 +1133,21 @@ A record that finds the log full is dropped, which sets LOG_STATUS.OVERFLOW and
 the LOG_OVERFLOW interrupt, so no unit ever waits for software to pop a record.
 A source that drops a record of its own, because its queue toward the log is
 full, sets LOG_STATUS.OVERFLOW and the LOG_OVERFLOW interrupt in the same way.
+The queue of each source is given in the source table below.
 A LOG_POP write frees its place before the records of the same cycle are
 taken. A record that arrives in the cycle in which a full log is popped is
 therefore kept and LOG_STATUS.OVERFLOW ends clear, while a record dropped in
 that cycle leaves it set. The sources are listed in the following table.
 
-======  ============================  =============================================================
-Source  Unit                          Reports
-======  ============================  =============================================================
-0       downstream arbiter and codec  every downstream read burst and bus error, device failures
-1       tracker pool                  every host line answered with an error
-2       descriptor cache              descriptors found uncorrectable
-3       space manager                 the free stack running empty
-4       scrubber                      uncorrectable bursts found by scrub
-======  ============================  =============================================================
+======  ============================  ===========================================================  ====================================================
+Source  Unit                          Reports                                                      Queue toward the log
+======  ============================  ===========================================================  ====================================================
+0       downstream arbiter and codec  every downstream read burst and bus error, device failures   none, taken in the cycle it reports
+1       tracker pool                  every host line answered with an error                       four records of read lines, four of write lines
+2       descriptor cache              descriptors found uncorrectable                              two records
+3       space manager                 the free stack running empty                                 one record
+4       scrubber                      uncorrectable bursts found by scrub                          none, the scrubber waits until its record is taken
+======  ============================  ===========================================================  ====================================================
 
 Every record has the fields listed in the following table. A field that a
 record kind does not name is zero.
@@ -1181,8 +1202,9 @@ the failing response came back:
   which is the same for every member of the group.
 
 DRAM is zero when the line made no downstream access of its own, which is the
-case for DECODE, NOT_INIT and BAD_DESC records and for a marked line read
-without an access. DEVICE and SYNDROME are zero, because the burst itself is
+case for DECODE, NOT_INIT and BAD_DESC records, for a marked line read
+without an access and for a partial write to a marked line, which is answered
+without a DRAM access. DEVICE and SYNDROME are zero, because the burst itself is
 reported by source 0 with both.
 
 A BAD_DESC record of source 2 and a SCRUB_UNCORR record give the segment in
@@ -1325,7 +1347,9 @@ recompaction returns.
 -------------------------
 
 When the last free chunk is taken, STATUS.STACK_EMPTY is set, a STACK_EMPTY
-record is logged and the STACK_EMPTY interrupt is raised. A growing write that
+record is logged and the STACK_EMPTY interrupt is raised. An init that writes
+no pointer, because its chunk range holds none other than 0, leaves the stack
+empty with the same status, record and interrupt. A growing write that
 needs a chunk is then parked, and OCCUPANCY.PARKED counts it. Its B waits.
 A later read of its line returns the parked write's data without waiting for
 the retry, within the bound of section 3.4, and
@@ -1549,9 +1573,14 @@ follows the row of the uncorrectable descriptor.
 The block has one clock domain and one reset, ``i_rst_n``, which is
 synchronous and active low. A reset takes effect at the first rising edge at
 which ``i_rst_n`` is sampled low, and one such edge is enough. From that edge
-until the first edge at which ``i_rst_n`` is sampled high, no port accepts or
-offers a transfer. Every valid and ready output of the block is low during
-that time, and so is ``o_irq``.
+until the first edge at which ``i_rst_n`` is sampled high, no port offers a
+transfer, and every valid output of the block and ``o_irq`` are low. The ready
+outputs o_host_awready, o_host_arready, o_lite_awready, o_lite_wready,
+o_lite_arready, o_mem_bready and o_mem_rready are gated by ``i_rst_n`` itself,
+not by a register. They fall in the cycle in which ``i_rst_n`` falls, and they
+can be high in the last cycle of a reset, once ``i_rst_n`` is high, so a
+transfer offered in that cycle is taken at the edge that ends the reset and is
+carried out.
 
 A reset abandons everything in flight. Every slot, every cached descriptor
 (dirty or not), the on-chip free-stack pointers, the error log, the statistics,
