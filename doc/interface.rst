@@ -376,20 +376,23 @@ different banks, and a command to the bank of the command before it waits one
 cycle, as given below.
 
 A read whose newest older write of its line is buffered or parked takes that
-write's line from the write buffer with no DRAM access (section 3.3). A
-write's line counts as buffered from its compression until its B is queued
-at the host port, also once the write has completed (section 5.6). After a
-write fails, only the reads already waiting for it take its line. The read's
-line can be taken from the cycle after its line request takes a tracker
-slot, or from the cycle after that write's line is compressed if that is
-later. It is taken
-at most 14 + 15n cycles after that cycle, where n is the number of reads of
-such lines taken before it (the older ones waiting then and at most two that
-were already picked). Its line reaches the host port's read buffer at most 16
-cycles after it is taken. Both bounds hold under a slot allocation and a line
-read or read-modify-write response in every cycle, because the block pauses
-the downstream read data when such a line has waited 8 cycles for its return
-(section 2.5).
+write's line from the write buffer with no DRAM access (section 3.3). A write's
+line counts as buffered from its compression until its B is queued at the host
+port, also once the write has completed (section 5.6). After a write fails,
+only the reads already waiting for it take its line. The read's line can be
+taken from the cycle after its line request takes a tracker slot, or from the
+cycle after that write's line is compressed if that is later. It is taken at
+most 14 + 15n cycles after that cycle, where n is the number of reads of such
+lines taken before it (the older ones waiting then and at most two that were
+already picked). Its line reaches the host port's read buffer at most 16 cycles
+after it is taken. Both bounds hold under a slot allocation and a line read or
+read-modify-write response in every cycle, because the block pauses the
+downstream read data when such a line has waited 8 cycles for its return
+(section 2.5). At idle these points lie at fixed distances from port events. A
+line request takes its tracker slot in the cycle after its AR handshake, or
+after the last W handshake of a write's line. A full-line write's line is
+compressed 3 cycles after its slot take, so 4 after its last W handshake, and
+the first R beat is valid in the cycle after the line reaches the read buffer.
 
 Writes waiting for their B do not add to this latency. A read of another line
 is looked up ahead of writes that wait for room in the descriptor write
