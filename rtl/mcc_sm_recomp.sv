@@ -112,6 +112,7 @@ module mcc_sm_recomp
   logic [LINES_PER_SEG-1:0][GRAN_W-1:0] big_size_r;
   logic             skip_r;
   logic             moved_r;
+  logic             made_room;
   logic [TAIL_W-1:0] holes_r;
   logic [1:0]       settle_r;
   logic [QUERY_W-1:0] query_wait_r;
@@ -416,6 +417,11 @@ module mcc_sm_recomp
 
   assign keep_chunks = 3'((tail_r + 9'd63) >> 6);
 
+  // A repack made room when it moved a line or lowered the tail. desc_r
+  // holds the locked tail until RC_WAIT_B ends. A growing line that moved
+  // nowhere ends at the new tail, so its retry grows in place.
+  assign made_room = moved_r || (TAIL_W'(tail_r) != desc_r.tail);
+
   // ==========================================================================
   // Sequencer
   // ==========================================================================
@@ -660,14 +666,14 @@ module mcc_sm_recomp
 
         // Writes parked on the segment go back only now, so they stay parked
         // and counted for most of the repack. They merge into the lock and
-        // replay first at the unlock. A repack that moved no line made no
-        // room, so its write stays parked and the segment is listed as full,
-        // or the write would start the same repack again.
+        // replay first at the unlock. A repack that made no room leaves its
+        // write parked and the segment listed as full, or the write would
+        // start the same repack again.
         RC_WAIT_B: begin
           if (wr_out_r == '0 && rd_out_r == '0 && !ds_valid_r) begin
             state_r      <= RC_FREE;
-            o_unpark_seg <= moved_r || !write_r;
-            o_full       <= !moved_r && write_r;
+            o_unpark_seg <= made_room || !write_r;
+            o_full       <= !made_room && write_r;
             desc_r.tail <= tail_r;
             for (int l = 0; l < LINES_PER_SEG; l++) begin
               if (!live_line[l]) begin
@@ -860,7 +866,34 @@ module mcc_sm_recomp
   // Full report only for a write whose repack can make no room
   a_full_no_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_full |-> $past(write_r) && (($past(holes_r == '0) && state_r == RC_INSTALL)
-                                  || ($past(!moved_r) && state_r == RC_FREE)));
+                                  || ($past(!made_room) && state_r == RC_FREE)));
+
+  // Locked places, to tell whether the repack changed the segment
+  logic [LINES_PER_SEG-1:0][OFFSET_W-1:0] a_lock_offset_r;
+  logic [TAIL_W-1:0]                      a_lock_tail_r;
+  logic                                   a_changed;
+
+  always_ff @(posedge i_clk) begin
+    if (lock_take) begin
+      a_lock_offset_r <= i_lock_desc.offset;
+      a_lock_tail_r   <= i_lock_desc.tail;
+    end
+  end
+
+  always_comb begin
+    a_changed = (desc_r.tail != a_lock_tail_r);
+    for (int l = 0; l < LINES_PER_SEG; l++) begin
+      if (live_line[l] && desc_r.offset[l] != a_lock_offset_r[l]) begin
+        a_changed = 1'b1;
+      end
+    end
+  end
+
+  // A write's repack that changed a line's place or the tail retries the
+  // writes parked on the segment, and one that changed neither lists it
+  a_room_unparks : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == RC_FREE && $past(state_r == RC_WAIT_B) && write_r
+    |-> o_unpark_seg == a_changed && o_full == !a_changed);
 
   // A forced candidate leaves its query for the lock right after the settle
   a_force_locks : assert property (@(posedge i_clk) disable iff (!i_rst_n)
