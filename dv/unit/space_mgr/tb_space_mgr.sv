@@ -338,6 +338,8 @@ module tb_space_mgr;
   logic [CHUNK_W-1:0] to_push_q[$];
   logic [CHUNK_W-1:0] popped_q[$];
   int           unparks = 0;
+  int           all_unparks = 0;
+  int           seg_unparks = 0;
   int           empty_events = 0;
   int           init_events = 0;
   int           dealloc_events = 0;
@@ -464,9 +466,11 @@ module tb_space_mgr;
                        retire_due_q.size(), to_push_q.size() + int'(free_valid)));
       end
       if (unpark || unpark_other) unparks++;
+      if (unpark) all_unparks++;
       // A recompaction retries the writes parked on its own segment only
       if (unpark_seg) begin
         unparks++;
+        seg_unparks++;
         if (!recomp_busy) fail("segment unpark outside a recompaction");
       end
       if (ev_stack_empty) empty_events++;
@@ -1244,6 +1248,136 @@ module tb_space_mgr;
                        e.offset[0], e.tail));
       end
     end
+
+    // ------------------------------------------------------------------------
+    // Room made by a repack that moves no line
+    // ------------------------------------------------------------------------
+
+    // Each growing line already ends where the repack places it, so no line
+    // moves, but the repack lowers the tail: the line then ends at the new
+    // tail and its retry grows in place. The writes parked on the segment are
+    // retried at once, and the segment is not listed as full. The chunks are
+    // numbers past CHUNK_LAST, because no chunk above the new tail is freed.
+    //   k = 0: 31 raw lines, line 31 of one granule at 248, tail 256, line 31
+    //          growing to 8 granules
+    //   k = 1: the same with the free stack empty: 7 raw lines, line 7 of one
+    //          granule at 56, tail 64, one chunk, line 7 growing to 8
+    //   k = 2: 16 raw lines, then lines 29, 30 and 31 of 1, 5 and 3 granules
+    //          at 128, 129 and 136, tail 144, all three growing to 8
+    // Earlier write candidates on segments without holes may have overflowed
+    // the list of full segments; holes in any segment empty it
+    send_hole(SEG_W'(39));
+    wait_cycles(10);
+    for (int k = 0; k < 3; k++) begin
+      int lines;
+      d = '0;
+      lines = (k == 0) ? 31 : (k == 1) ? 7 : 16;
+      for (int l = 0; l < lines; l++) begin
+        d.code[l]   = 3'd7;
+        d.offset[l] = 8'(8 * l);
+      end
+      for (int j = 0; j < 4; j++) begin
+        d.chunk[j] = CHUNK_W'(CHUNK_LAST + 1 + j);
+      end
+      if (k == 0) begin
+        d.code[31] = 3'd1; d.offset[31] = 8'd248;
+        d.tail     = 9'd256;
+      end else if (k == 1) begin
+        d.code[7]  = 3'd1; d.offset[7] = 8'd56;
+        d.tail     = 9'd64;
+        d.chunk[1] = '0; d.chunk[2] = '0; d.chunk[3] = '0;
+      end else begin
+        d.code[29] = 3'd1; d.offset[29] = 8'd128;
+        d.code[30] = 3'd6; d.offset[30] = 8'd129;
+        d.code[31] = 3'd3; d.offset[31] = 8'd136;
+        d.tail     = 9'd144;
+        d.chunk[3] = '0;
+      end
+      lock_image = d;
+      e = expected_desc(d, '0);
+      if (e.offset != d.offset || e.tail >= d.tail) begin
+        fail($sformatf("room case %0d: reference moves a line or keeps the tail", k));
+      end
+
+      // The free stack emptied as the pipeline would
+      if (k == 1) begin
+        popped_q.delete();
+        free_before = int'(free_chunks) + to_push_q.size();
+        pop_pct = 100;
+        while (!stack_empty) @(posedge clk);
+        pop_pct = 0;
+        wait_cycles(5);
+      end
+
+      bg_seen_q.delete();
+      bg_desc_seen_q.delete();
+      unparks_before = all_unparks;
+      size = seg_unparks;
+      pause = 1'b1;
+      wait_cycles(3);
+      if (k == 2) begin
+        rc_grow = '{valid: 1'b1, line: 5'd30, size: GRAN_W'(8)};
+        send_candidate(SEG_W'(50 + k), 1'b1);
+        rc_grow = '{valid: 1'b1, line: 5'd29, size: GRAN_W'(8)};
+        send_candidate(SEG_W'(50 + k), 1'b1);
+        rc_grow = '{valid: 1'b1, line: 5'd31, size: GRAN_W'(8)};
+        send_candidate(SEG_W'(50 + k), 1'b1);
+      end else begin
+        rc_grow = '{valid: 1'b1, line: (k == 0) ? 5'd31 : 5'd7, size: GRAN_W'(8)};
+        send_candidate(SEG_W'(50 + k), 1'b1);
+      end
+      rc_grow = '0;
+      pause = 1'b0;
+      wait_locks(50 + k, 1, 2000);
+      wait_idle(200, 4000);
+      got = (bg_desc_seen_q.size() == 2) ? bg_desc_seen_q[1] : '0;
+      if (bg_seen_q.size() != 2 || bg_seen_q[1].op != OP_RECOMP_DONE || got != e) begin
+        fail($sformatf("room case %0d: tail %0d, expected %0d", k, got.tail, e.tail));
+      end
+      if (seg_unparks != size + 1) begin
+        fail($sformatf("room case %0d: %0d segment unparks after the repack, expected 1", k,
+                       seg_unparks - size));
+      end
+      if (all_unparks != unparks_before) begin
+        fail($sformatf("room case %0d: unpark of every parked write", k));
+      end
+
+      // Not listed as full: holes left in the segment later retry nothing
+      send_hole(SEG_W'(50 + k));
+      wait_cycles(10);
+      if (all_unparks != unparks_before) begin
+        fail($sformatf("room case %0d: segment listed as full", k));
+      end
+
+      if (k == 1) begin
+        while (popped_q.size() != 0) to_push_q.push_back(popped_q.pop_back());
+        push_pct = 80;
+        wait_for_free(free_before, 20000);
+      end
+    end
+
+    // Holes that a repack cannot close (three granules left after a line of
+    // five, before a raw line) move no line and keep the tail: no room, so
+    // the segment is listed as full and its writes stay parked until holes
+    // are left in it
+    d = '0;
+    d.chunk[0] = CHUNK_W'(CHUNK_LAST + 1);
+    d.code[0]  = 3'd6; d.offset[0] = 8'd0;
+    d.code[1]  = 3'd7; d.offset[1] = 8'd8;
+    d.tail     = 9'd16;
+    lock_image = d;
+    bg_seen_q.delete();
+    bg_desc_seen_q.delete();
+    unparks_before = all_unparks;
+    size = seg_unparks;
+    send_candidate(SEG_W'(53), 1'b1);
+    wait_locks(53, 1, 2000);
+    wait_idle(200, 4000);
+    if (bg_seen_q.size() != 2 || bg_desc_seen_q[1] != d) fail("repack without room changed the segment");
+    if (seg_unparks != size) fail("repack without room retried its writes");
+    send_hole(SEG_W'(53));
+    wait_cycles(10);
+    if (all_unparks != unparks_before + 1) fail("segment of a repack without room not listed as full");
 
     // ------------------------------------------------------------------------
     // Stack transfer held at the downstream port past the age clamp
