@@ -1,5 +1,5 @@
 // ============================================================================
-// mcc_sm_full.sv : segments left without holes by a write recompaction
+// mcc_sm_full.sv : segments where a write recompaction made no room
 // ============================================================================
 
 module mcc_sm_full
@@ -12,7 +12,7 @@ module mcc_sm_full
   input  logic             i_rst_n,
   input  logic             i_clear,
 
-  // Write recompaction that found no holes
+  // Write recompaction that made no room
   input  logic             i_add,
   input  logic [SEG_W-1:0] i_add_seg,
 
