@@ -1475,10 +1475,14 @@ Two orderings keep the retry ahead. The chunks above the new tail are pushed
 before the install, so a retry that needs a new chunk can take one of them.
 The install waits until o_seg_busy shows no retry of the segment still queued
 in the tracker pool or waiting on o_pipe_req, so every retry has merged into
-the lock before it. A write recompaction whose repack moved no line made no
-room. It sends no o_unpark_seg and lists its segment as full, as one that
-finds no holes does, so its write waits for an update that leaves holes
-instead of starting the same repack again.
+the lock before it. A write recompaction made room when its repack moved a
+line or lowered the tail, because a growing line that keeps its place then
+ends at the new tail and its retry grows in place. The engine compares the new
+tail with the locked tail, which it holds in a register until the repacked
+bursts have been written. A write recompaction that made no room sends no
+o_unpark_seg and lists its segment as full, as one that finds no holes does,
+so its write waits for an update that leaves holes instead of starting the
+same repack again.
 
 o_unpark_seg reaches only slots that are parked. A write of the segment that
 waits in the lock replays after the repack in any case, and an unpark seen in
