@@ -491,6 +491,7 @@ module tb_top;
   `include "mcc_tests_lend.svh"
   `include "mcc_tests_hole.svh"
   `include "mcc_tests_perf_dirty.svh"
+  `include "mcc_tests_hangs.svh"
 `endif
 `endif
 
