@@ -274,6 +274,81 @@
   endtask
 
   // ==========================================================================
+  // Last line zeroed, then written again
+  // ==========================================================================
+
+  // A zero line has no offset to keep, so a write that makes the last line of
+  // a full segment live again goes to the tail, which the zero write left
+  // at 256. The write parks and the repack, which places no line of it, moves
+  // no line: it only lowers the tail to the end of the line before. The retry
+  // then places the line at the new tail. SHRINK lists lines rewritten to one
+  // granule in place first, in the middle of the segment, which leave holes
+  // that no line can move into. CODE is the code of the new line.
+  task automatic gt_zero_case(string label, int shrink[$], int code, output bit done);
+    mcc_axi_txn      txns[$];
+    mcc_pkg::desc_t  desc;
+    longint unsigned start;
+    gt_setup(16, 64);
+    for (int line = 0; line < 32; line++) gt_write(29'd0, line, 7, label);
+    foreach (shrink[index]) gt_write(29'd0, shrink[index], 1, label);
+    gt_write(29'd0, 31, 0, label);
+    start = cycle;
+    txns.push_back(gt_issue(29'd0, 31, code));
+    gt_await(label, txns, start, done);
+    if (!done) return;
+    gt_read_back(label, 29'd0, 32);
+    flush_block();
+    desc = image_desc(29'd0);
+    gt_check_layout(label, 29'd0, desc, 4);
+    if (desc.code[31] != 3'(code) || desc.offset[31] != 248
+        || desc.tail != 9'(248 + gt_granules(code)))
+      fail($sformatf("%s: line 31 stored with code %0d at granule %0d, tail %0d; expected code %0d at 248, tail %0d",
+                     label, desc.code[31], desc.offset[31], desc.tail, code,
+                     248 + gt_granules(code)));
+    grow_expect_parked(0, {label, ": after the write"});
+  endtask
+
+  // The same in a segment of one chunk with the free stack empty: line 7 of
+  // eight raw lines zeroed and written raw again needs a second chunk, and
+  // the repack lowers the tail from 64 to 56
+  task automatic gt_zero_empty_case(string label, output bit done);
+    mcc_axi_txn      txns[$];
+    mcc_pkg::desc_t  desc;
+    longint unsigned start;
+    bit [31:0]       value;
+    int unsigned     used;
+    gt_setup(16, 1);
+    for (int line = 0; line < 8; line++) gt_write(29'd0, line, 7, label);
+    gt_write(29'd0, 3, 1, label);
+    gt_write(29'd0, 7, 0, label);
+    read_reg(REG_FREE_CHUNKS, value);
+    if (value != 0) fail($sformatf("%s: set-up leaves %0d free chunks, expected none", label, value));
+    start = cycle;
+    txns.push_back(gt_issue(29'd0, 7, 7));
+    gt_await(label, txns, start, done);
+    if (!done) return;
+    gt_read_back(label, 29'd0, 8);
+    flush_block();
+    desc = image_desc(29'd0);
+    gt_check_layout(label, 29'd0, desc, 1);
+    gt_check_grown(label, 29'd0, 7, 56, desc);
+    grow_expect_parked(0, {label, ": after the write"});
+    audit_chunks(label, used);
+  endtask
+
+  task automatic t_grow_tail_lowered_zero();
+    bit done;
+    gt_zero_case("line 31 zeroed, then raw", '{}, 7, done);
+    gt_next(done);
+    gt_zero_case("line 15 shrunk in place, line 31 zeroed, then raw", '{15}, 7, done);
+    gt_next(done);
+    gt_zero_case("line 31 zeroed, then one granule", '{}, 1, done);
+    gt_next(done);
+    gt_zero_empty_case("line 7 zeroed, then raw, free stack empty", done);
+    gt_next(done);
+  endtask
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
@@ -282,6 +357,7 @@
     case (name)
       "grow_tail_lowered":       t_grow_tail_lowered();
       "grow_tail_lowered_empty": t_grow_tail_lowered_empty();
+      "grow_tail_lowered_zero":  t_grow_tail_lowered_zero();
       default:                   found = 1'b0;
     endcase
   endtask
