@@ -308,9 +308,10 @@
     grow_expect_parked(0, {label, ": after the write"});
   endtask
 
-  // The same in a segment of one chunk with the free stack empty: line 7 of
-  // eight raw lines zeroed and written raw again needs a second chunk, and
-  // the repack lowers the tail from 64 to 56
+  // The same in a segment of one chunk with the free stack empty: of eight
+  // raw lines, line 3 shrinks in place and line 7 is zeroed and written raw
+  // again, which needs a second chunk, and the repack lowers the tail from
+  // 64 to 56
   task automatic gt_zero_empty_case(string label, output bit done);
     mcc_axi_txn      txns[$];
     mcc_pkg::desc_t  desc;
