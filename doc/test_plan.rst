@@ -579,6 +579,17 @@ line or with others behind them. The simulator row's seeded run (sm_cand in
 ``make test``) takes 6,104 candidates, 1,895 of them with a growing line and
 4,793 with others behind them.
 
+The unit tests also check when a write recompaction retries its parked writes.
+In space_mgr, three write recompactions move no line and lower the tail: line
+31 of a segment of 31 raw lines, grown from one granule, line 7 of a one-chunk
+segment with the free stack emptied, and three growing lines of which line 31
+is placed last. Each must install the descriptor of the test's own repack in
+offset order, pulse o_unpark_seg once and o_unpark never, and leave its
+segment off the list of full segments, so that later holes in it unpark
+nothing. A fourth, whose holes the repack cannot close, must install the
+descriptor unchanged, pulse no unpark and list its segment, so that later
+holes in it pulse o_unpark once. The first three fail on the release RTL.
+
 The unit tests also check the promotion of background work that a demand
 slot waits on. In mem_arbiter, a saturation phase offers recompaction commands
 and scrub rewrites in the background class while the promotion inputs rise
