@@ -536,6 +536,10 @@ module mcc_dc_mshr
     i_hold_take |-> o_hold_valid && state_r[o_hold_id] == M_HOLD);
   a_append_live : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_append && !i_alloc |-> state_r[i_append_id] != M_FREE);
+  // Init clears the entries only once none is in use, so no held miss,
+  // replay list or lock is dropped and no fill returns to a cleared entry
+  a_clear_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_clear |-> free_mask == '1);
   a_fill_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_fill |-> state_r[i_fill_id] == M_FILL_WAIT);
   a_unlock_locked : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

@@ -74,7 +74,10 @@ module mcc_dc_probe
   output logic [ENTRIES-1:0][SEG_W-1:0] o_order_seg,
   output logic [ENTRIES-1:0]    o_order_issued,
   output logic                  o_order_stale,
-  input  logic [ENTRIES-1:0]    i_order_hold
+  input  logic [ENTRIES-1:0]    i_order_hold,
+
+  // No probe in the check stage and every entry free
+  output logic                  o_idle
 );
 
   typedef enum logic [1:0] {
@@ -282,6 +285,8 @@ module mcc_dc_probe
 
   assign o_order_stale = (stale_wait != '0);
 
+  assign o_idle = !check_valid_r && (free_count == CNT_W'(ENTRIES));
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -301,6 +306,9 @@ module mcc_dc_probe
     i_done |-> state_r[i_done_id] == P_WAIT);
   a_take_not_held : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_req_take |-> !i_order_hold[o_req_id]);
+  // Init clears the entries only once every prefetch fill has returned
+  a_clear_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_clear |-> o_idle);
   a_drop_done_apart : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_drop && i_done |-> i_drop_id != i_done_id);
 `endif

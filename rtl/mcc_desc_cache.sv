@@ -18,8 +18,14 @@ module mcc_desc_cache
   input  cfg_t                       i_cfg,  // descriptor base and recompaction fields only
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Init invalidates every entry; flush writes back every dirty entry
+  // Init invalidates every entry, once nothing of a request in flight is
+  // left (o_init_idle) and the pipeline is closed (i_init_hold); flush
+  // writes back every dirty entry
   input  logic                       i_init,
+  input  logic                       i_init_busy,
+  input  logic                       i_init_hold,
+  input  logic                       i_init_quiet,
+  output logic                       o_init_idle,
   input  logic                       i_flush,
   input  logic                       i_quiesced,
   output logic                       o_flush_busy,
@@ -388,6 +394,7 @@ module mcc_desc_cache
   logic [PF_ENTRIES-1:0][SEG_W-1:0] pf_order_seg;
   logic [PF_ENTRIES-1:0]     pf_order_issued;
   logic                      pf_order_stale;
+  logic                      pf_idle;
   logic [ORD_READS-1:0][SEG_W-1:0] ord_rd_seg;
   logic [ORD_READS-1:0]      ord_rd_busy;
   logic [ORD_READS-1:0]      ord_rd_hold;
@@ -474,7 +481,7 @@ module mcc_desc_cache
     .i_flush_grant       (flush_grant),
     .i_flush_set         (flush_set_r),
     .i_flush_way         (flush_way_r),
-    .i_flush_block       (flush_block),
+    .i_flush_block       (flush_block || i_init_hold),
     .i_flush_active      (flush_active),
     .i_replay_valid      (replay_valid),
     .i_replay_id         (replay_id),
@@ -934,7 +941,7 @@ module mcc_desc_cache
       .i_pf_valid      (i_pf_valid),
       .o_pf_ready      (o_pf_ready),
       .i_pf_seg        (i_pf_seg),
-      .i_block         (!fill_empty || flush_active),
+      .i_block         (!fill_empty || flush_active || i_init_busy),
       .i_tag_we        (fill_write),
       .i_tag_set       (fill_set),
       .i_tag_way       (fill_way),
@@ -968,7 +975,8 @@ module mcc_desc_cache
       .o_order_seg     (pf_order_seg),
       .o_order_issued  (pf_order_issued),
       .o_order_stale   (pf_order_stale),
-      .i_order_hold    (ord_rd_hold[PF_ENTRIES-1:0])
+      .i_order_hold    (ord_rd_hold[PF_ENTRIES-1:0]),
+      .o_idle          (pf_idle)
     );
   end else begin : g_no_probe
     // The prefetcher is left out of this build, so the probe inputs are idle
@@ -995,6 +1003,7 @@ module mcc_desc_cache
     assign pf_order_seg      = '0;
     assign pf_order_issued   = '0;
     assign pf_order_stale    = 1'b0;
+    assign pf_idle           = 1'b1;
   end
 
   // ==========================================================================
@@ -1264,6 +1273,46 @@ module mcc_desc_cache
   assign o_hold = o_flush_busy;
 
   // ==========================================================================
+  // Init drain
+  // ==========================================================================
+
+  // Nothing of a request in flight is left: no operation in the pipeline or
+  // its queues, no MSHR in use (fills, held misses, replay lists, locks), no
+  // prefetch entry, write-back, mark or downstream request outstanding, no
+  // result, chunk release or error record waiting, and the tracker pool
+  // quiet for init. Registered, so the space manager samples it a cycle late.
+  // The write buffer holds only copies of cached entries, which init drops.
+  logic init_idle_now;
+  logic init_idle_r;
+  logic init_run_r;
+
+  assign init_idle_now = (32'(mshr_free_count) == ENTRIES) && fill_empty && !b_valid_r
+                       && !fwd_valid_r && !state_upd_pend && mark_idle
+                       && wbq_empty && pf_idle && !o_ds_valid && !c_valid && (bop_count == '0)
+                       && !o_bop_valid && (free_count == '0) && !o_err_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_idle_r <= 1'b0;
+    end else begin
+      init_idle_r <= init_idle_now && i_init_quiet;
+    end
+  end
+
+  assign o_init_idle = init_idle_r;
+
+  // From the clear to the end of init
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_run_r <= 1'b0;
+    end else if (i_init) begin
+      init_run_r <= 1'b1;
+    end else if (!i_init_busy) begin
+      init_run_r <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 
@@ -1279,6 +1328,20 @@ module mcc_desc_cache
                               && (b_req_r.op == OP_READ || b_req_r.op == OP_PREAD));
   a_flush_done_clean : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
     o_flush_done |-> !dirty_found);
+
+  // Init clears the cache only with the pipeline closed and nothing in
+  // flight, so no operation is dropped and no fill returns to a cleared entry
+  a_init_clear_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_init |-> i_init_hold && init_idle_now && !i_mark_valid
+               && !(i_rsp_valid && (i_rsp.tag.kind == TAG_DESC || i_rsp.tag.kind == TAG_PF)));
+
+  // While init writes the descriptor table nothing enters the pipeline and
+  // no descriptor is read or written back, so no fill meets a zero write
+  a_init_run_closed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    init_run_r && i_init_busy |-> !a_lookup && !fill_take && !o_ds_valid && !i_mark_valid);
+
+  a_init_hold_closed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_init_hold |-> !o_req_ready && (o_bg_ready == '0) && !o_pf_ready);
 `endif
 
 endmodule

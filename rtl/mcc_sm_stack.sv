@@ -47,7 +47,8 @@ module mcc_sm_stack #(
   output logic [DEPTH_W-1:0]            o_depth,
   output logic [1:0]                    o_offered,
   output logic [COUNT_W-1:0]            o_blocks,
-  output logic                          o_refill_pending
+  output logic                          o_refill_pending,
+  output logic                          o_xfer_busy
 );
 
   localparam int IDX_W  = $clog2(DEPTH);
@@ -220,6 +221,7 @@ module mcc_sm_stack #(
   assign o_depth          = depth_r;
   assign o_blocks         = blocks_r;
   assign o_refill_pending = refill_r;
+  assign o_xfer_busy      = busy_r;
 
   // ==========================================================================
   // Assertions
@@ -287,6 +289,11 @@ module mcc_sm_stack #(
 
   a_done_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_xfer_done |-> busy_r && !o_xfer_valid);
+
+  // Init clears the stack only once no transfer is in flight, so no
+  // response of a cleared transfer returns
+  a_clear_no_xfer : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_clear |-> !busy_r);
 
   a_no_zero_push : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     push |-> i_push_chunk != '0);

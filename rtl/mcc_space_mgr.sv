@@ -13,6 +13,9 @@ module mcc_space_mgr
   input  logic [AGE_W-1:0]        i_now,
   input  cfg_t                    i_cfg,
   input  logic                    i_init,
+  input  logic                    i_init_idle,      // nothing of a request in flight in the pipeline
+  output logic                    o_init_hold,      // no new operation enters the pipeline
+  output logic                    o_init_clear,     // init clears the descriptor cache
   input  logic                    i_dealloc,
   input  logic                    i_dealloc_retired,
   input  logic                    i_pause,          // flush in progress
@@ -134,6 +137,11 @@ module mcc_space_mgr
   // ==========================================================================
 
   logic                                   init_done_r;
+  logic                                   init_wait_r;
+  logic                                   init_clear_r;
+  logic                                   stk_open_r;
+  logic                                   xfer_en;
+  logic                                   xfer_busy;
   logic                                   stk_clear;
   logic                                   top_valid;
   logic [CHUNK_W-1:0]                     top_chunk;
@@ -158,7 +166,7 @@ module mcc_space_mgr
   logic [CHUNK_W-1:0]                     stk_blocks;
   logic                                   refill_pending;
 
-  assign stk_clear = i_init;
+  assign stk_clear = init_clear_r;
   assign xfer_done = rsp_valid_r && (rsp_r.tag.kind == TAG_STACK) && (rsp_r.tag.index == TAG_XFER);
 
   always_comb begin
@@ -178,7 +186,7 @@ module mcc_space_mgr
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
     .i_clear          (stk_clear),
-    .i_xfer_en        (init_done_r),
+    .i_xfer_en        (xfer_en),
     .o_top_valid      (top_valid),
     .o_top_chunk      (top_chunk),
     .o_next_valid     (next_valid),
@@ -201,12 +209,14 @@ module mcc_space_mgr
     .o_depth          (stk_depth),
     .o_offered        (offered),
     .o_blocks         (stk_blocks),
-    .o_refill_pending (refill_pending)
+    .o_refill_pending (refill_pending),
+    .o_xfer_busy      (xfer_busy)
   );
 
-  assign o_stk_valid      = top_valid && init_done_r;
+  // Chunks are on offer while init waits for the requests in flight
+  assign o_stk_valid      = top_valid && stk_open_r;
   assign o_stk_chunk      = top_chunk;
-  assign o_stk_next_valid = next_valid && init_done_r;
+  assign o_stk_next_valid = next_valid && stk_open_r;
   assign o_stk_next_chunk = next_chunk;
 
   // An offer the pipeline may take this cycle
@@ -216,13 +226,26 @@ module mcc_space_mgr
   // Init sequencer
   // ==========================================================================
 
+  // Init clears INIT_DONE at once, so host lines formed from then on are
+  // answered NOT_INIT. Its destructive steps wait (IN_DRAIN) until the
+  // descriptor cache and the tracker pool hold nothing of a request in flight
+  // but parked writes, and no stack transfer or recompaction runs. Chunks stay
+  // on offer and stack transfers run while it waits. Then the pipeline closes
+  // (IN_HOLD) and the drain is checked again once the close has settled,
+  // because an operation may have entered while the first check was on its
+  // way; if one did, the pipeline opens again.
   typedef enum logic [2:0] {
     IN_IDLE,
+    IN_DRAIN,
+    IN_HOLD,
+    IN_CLEAR,
     IN_DESC,
     IN_STACK,
     IN_FILL,
     IN_WAIT
   } init_state_e;
+
+  localparam int HOLD_SETTLE = 3;
 
   init_state_e        init_state_r;
   logic [SEG_W-1:0]   desc_idx_r;
@@ -234,6 +257,12 @@ module mcc_space_mgr
   logic [OUT_W-1:0]   init_out_r;
   logic [AGE_W-1:0]   init_age_r;
   logic [BURST_ADDR_W-1:0] init_burst_r;
+  init_state_e        init_state_nxt;
+  logic               init_done_nxt;
+  logic [1:0]         hold_wait_r;
+  logic               init_hold_r;
+  logic               init_unpark_r;
+  logic               drained;
 
   logic               init_valid;
   logic               init_ready;
@@ -299,20 +328,84 @@ module mcc_space_mgr
     end
   end
 
+  // Drained: the descriptor cache and tracker pool report nothing in flight,
+  // registered, and no stack transfer or recompaction runs
+  assign drained = i_init_idle && !xfer_busy && !o_recomp_busy;
+
+  always_comb begin
+    init_state_nxt = init_state_r;
+    init_done_nxt  = init_done_r;
+    if (i_init) begin
+      init_state_nxt = IN_DRAIN;
+      init_done_nxt  = 1'b0;
+    end else begin
+      case (init_state_r)
+        IN_IDLE: init_state_nxt = IN_IDLE;
+        IN_DRAIN: begin
+          if (drained) begin
+            init_state_nxt = IN_HOLD;
+          end
+        end
+        IN_HOLD: begin
+          if (hold_wait_r == 2'(HOLD_SETTLE)) begin
+            init_state_nxt = drained ? IN_CLEAR : IN_DRAIN;
+          end
+        end
+        IN_CLEAR: init_state_nxt = IN_DESC;
+        IN_DESC: begin
+          if (!init_fire && desc_idx_r == init_cap_r) begin
+            init_state_nxt = IN_STACK;
+          end
+        end
+        IN_STACK: begin
+          if (!init_fire && set_blocks) begin
+            init_state_nxt = IN_FILL;
+          end
+        end
+        IN_FILL: begin
+          if (fill_left_r == '0) begin
+            init_state_nxt = IN_WAIT;
+          end
+        end
+        IN_WAIT: begin
+          if (init_out_r == '0) begin
+            init_state_nxt = IN_IDLE;
+            init_done_nxt  = 1'b1;
+          end
+        end
+        default: init_state_nxt = IN_IDLE;
+      endcase
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      init_state_r <= IN_IDLE;
-      init_done_r  <= 1'b0;
-      init_out_r   <= '0;
-      desc_idx_r   <= '0;
-      blk_idx_r    <= '0;
-      fill_left_r  <= '0;
+      init_state_r  <= IN_IDLE;
+      init_done_r   <= 1'b0;
+      init_wait_r   <= 1'b0;
+      init_hold_r   <= 1'b0;
+      init_clear_r  <= 1'b0;
+      init_unpark_r <= 1'b0;
+      stk_open_r    <= 1'b0;
+      hold_wait_r   <= '0;
+      init_out_r    <= '0;
+      desc_idx_r    <= '0;
+      blk_idx_r     <= '0;
+      fill_left_r   <= '0;
     end else begin
-      init_out_r <= init_out_r + OUT_W'(init_fire) - OUT_W'(init_b);
+      init_state_r  <= init_state_nxt;
+      init_done_r   <= init_done_nxt;
+      init_wait_r   <= (init_state_nxt == IN_DRAIN) || (init_state_nxt == IN_HOLD);
+      init_hold_r   <= (init_state_nxt != IN_IDLE) && (init_state_nxt != IN_DRAIN);
+      init_clear_r  <= (init_state_nxt == IN_CLEAR);
+      init_unpark_r <= o_ev_init_done;
+      stk_open_r    <= init_done_nxt || (init_state_nxt == IN_DRAIN)
+                       || (init_state_nxt == IN_HOLD);
+      hold_wait_r   <= (init_state_r == IN_HOLD && hold_wait_r != 2'(HOLD_SETTLE))
+                       ? hold_wait_r + 1'b1 : '0;
+      init_out_r    <= init_out_r + OUT_W'(init_fire) - OUT_W'(init_b);
 
       if (i_init) begin
-        init_state_r  <= IN_DESC;
-        init_done_r   <= 1'b0;
         desc_idx_r    <= '0;
         blk_idx_r     <= '0;
         next_chunk_r  <= first_chunk_r;
@@ -328,7 +421,6 @@ module mcc_space_mgr
               desc_idx_r   <= desc_idx_r + 1'b1;
               init_burst_r <= init_burst_r + 1'b1;
             end else if (desc_idx_r == init_cap_r) begin
-              init_state_r <= IN_STACK;
               init_burst_r <= init_stack_r;
             end
           end
@@ -337,37 +429,34 @@ module mcc_space_mgr
               blk_idx_r    <= blk_idx_r + 1'b1;
               init_burst_r <= init_burst_r + 1'b1;
               next_chunk_r <= next_chunk_r + CHUNK_W'(STACK_BLOCK);
-            end else if (set_blocks) begin
-              init_state_r <= IN_FILL;
             end
           end
           IN_FILL: begin
-            if (fill_left_r == '0) begin
-              init_state_r <= IN_WAIT;
-            end else if (push_ready) begin
+            if (fill_left_r != '0 && push_ready) begin
               next_chunk_r <= next_chunk_r + 1'b1;
               fill_left_r  <= fill_left_r - 1'b1;
             end
           end
-          IN_WAIT: begin
-            if (init_out_r == '0) begin
-              init_state_r <= IN_IDLE;
-              init_done_r  <= 1'b1;
-            end
+          default: begin
           end
-          default: init_state_r <= IN_IDLE;
         endcase
       end
     end
   end
 
+  // Stack transfers run while init waits, so that pushes and pops of the
+  // requests in flight find room and chunks
+  assign xfer_en = init_done_r || (init_state_r == IN_DRAIN);
+
   // Stamp of the running init, kept from wrapping
   always_ff @(posedge i_clk) begin
-    init_age_r <= (i_rst_n && i_init) ? i_now : age_keep(i_now, init_age_r);
+    init_age_r <= (i_rst_n && init_clear_r) ? i_now : age_keep(i_now, init_age_r);
   end
 
   assign o_init_done    = init_done_r;
   assign o_init_busy    = (init_state_r != IN_IDLE);
+  assign o_init_hold    = init_hold_r;
+  assign o_init_clear   = init_clear_r;
 
   // ==========================================================================
   // Recompaction
@@ -390,7 +479,7 @@ module mcc_space_mgr
   mcc_sm_cand u_cand (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
-    .i_clear        (i_init),
+    .i_clear        (init_clear_r),
     .i_threshold_en (i_cfg.recomp_en),
     .i_capacity     (i_cfg.capacity),
     .i_rc_valid     (i_rc_valid),
@@ -467,6 +556,8 @@ module mcc_space_mgr
   logic [CHUNK_W-1:0]   rc_push_chunk;
   logic                 rc_full;
   logic                 full_unpark;
+  logic                 rc_unpark_seg;
+  logic                 rc_unpark_other;
   logic [7:0]           threshold_r;
 
   // RECOMP_THRESHOLD may change at any time and takes effect a cycle later
@@ -520,8 +611,8 @@ module mcc_space_mgr
     .i_push_ready   (rc_push_ready),
     .o_push_chunk   (rc_push_chunk),
     .o_full         (rc_full),
-    .o_unpark_seg   (o_unpark_seg),
-    .o_unpark_other (o_unpark_other),
+    .o_unpark_seg   (rc_unpark_seg),
+    .o_unpark_other (rc_unpark_other),
     .o_busy         (o_recomp_busy),
     .o_busy_write   (o_recomp_write)
   );
@@ -530,7 +621,7 @@ module mcc_space_mgr
   mcc_sm_full u_full (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
-    .i_clear    (i_init),
+    .i_clear    (init_clear_r),
     .i_add      (rc_full),
     .i_add_seg  (rc_seg),
     .i_hole     (i_hole_valid),
@@ -554,7 +645,7 @@ module mcc_space_mgr
       push_valid    = 1'b1;
       push_chunk    = rc_push_chunk;
       rc_push_ready = push_ready;
-    end else if (init_state_r == IN_IDLE) begin
+    end else if (init_state_r == IN_IDLE || init_wait_r) begin
       push_valid   = i_free_valid;
       o_free_ready = push_ready;
     end
@@ -843,12 +934,14 @@ module mcc_space_mgr
   logic               empty_now;
   logic               empty_r;
   logic               starved_r;
+  logic               offer_seen;
   logic               refill_unpark_r;
   logic               ev_empty_r;
   logic               err_valid_r;
   logic [CHUNK_W-1:0] free_chunks_r;
 
-  assign empty_now = init_done_r && stk_empty;
+  assign empty_now  = init_done_r && stk_empty;
+  assign offer_seen = stk_open_r && offer_left;
 
   // Fields used by other units; the DRAM stack never holds more than
   // 2^24 blocks, so the top block-count bits are always zero
@@ -872,11 +965,12 @@ module mcc_space_mgr
                          + {stk_blocks[CHUNK_W-5:0], 4'b0000}
                          + (refill_pending ? CHUNK_W'(STACK_BLOCK) : '0);
 
-      // A write may have parked on any cycle without an offer left
-      refill_unpark_r <= starved_r && offer_left;
-      if (init_done_r && !offer_left) begin
+      // A write may have parked on any cycle without an offer left, also
+      // while the offer is closed for init
+      refill_unpark_r <= starved_r && offer_seen;
+      if (!offer_seen) begin
         starved_r <= 1'b1;
-      end else if (starved_r && offer_left) begin
+      end else if (starved_r) begin
         starved_r <= 1'b0;
       end
 
@@ -899,7 +993,13 @@ module mcc_space_mgr
   assign o_free_chunks    = free_chunks_r;
   assign o_ev_stack_empty = ev_empty_r;
   assign o_ev_init_done   = (init_state_r == IN_WAIT) && (init_out_r == '0) && !i_init;
-  assign o_unpark         = refill_unpark_r || full_unpark || dl_done_r;
+
+  // Parked writes stay parked while init runs and are all retried when it
+  // completes, against the initialized segments
+  assign o_unpark         = init_unpark_r
+                            || (!o_init_busy && (refill_unpark_r || full_unpark || dl_done_r));
+  assign o_unpark_seg     = rc_unpark_seg && !o_init_busy;
+  assign o_unpark_other   = rc_unpark_other && !o_init_busy;
 
   // ==========================================================================
   // Assertions
@@ -968,6 +1068,23 @@ module mcc_space_mgr
 
   a_no_alloc_in_recomp : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rc_bg_valid |-> !(rc_bg_done && rc_push_valid));
+
+  // Init clears only what nothing in flight uses, with the pipeline closed
+  a_init_clear_drained : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    init_clear_r |-> init_hold_r && !xfer_busy && !o_recomp_busy && !i_free_valid);
+
+  // From its clear to its end, init alone uses the pipeline's neighbours: no
+  // background operation, no chunk on offer, no command downstream but its own
+  a_init_run_alone : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_init_busy && !init_wait_r |-> !o_bg_valid && !o_stk_valid
+                                    && (!o_ds_valid || ds_sel == DS_INIT));
+
+  // Every write parked while init is busy is retried at its end
+  a_no_unpark_in_init : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_init_busy |-> !o_unpark && !o_unpark_seg && !o_unpark_other);
+
+  a_init_unpark_at_end : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ev_init_done |=> o_unpark && init_done_r);
 `endif
 
 endmodule

@@ -286,6 +286,7 @@ module mcc_top
   logic                       hold;
   logic                       idle;
   logic                       quiesced;
+  logic                       init_quiet;
   logic                       flush_busy;
   logic                       flush_done;
 
@@ -316,6 +317,9 @@ module mcc_top
   // space manager status
   logic                       init_done;
   logic                       init_busy;
+  logic                       init_hold;
+  logic                       init_clear;
+  logic                       init_idle;
   logic                       dealloc_busy;
   logic                       recomp_busy;
   logic                       stack_empty;
@@ -616,6 +620,7 @@ module mcc_top
     .o_scrub_wait_age (scrub_wait_age),
     .o_idle           (idle),
     .o_quiesced       (quiesced),
+    .o_init_quiet     (init_quiet),
     .o_err_valid      (err_valid[1]),
     .i_err_ready      (err_ready[1]),
     .o_err_rec        (err_rec[1]),
@@ -639,7 +644,11 @@ module mcc_top
     .i_rst_n          (i_rst_n),
     .i_now            (now_r),
     .i_cfg            (cfg),
-    .i_init           (cmd_go.init),
+    .i_init           (init_clear),
+    .i_init_busy      (init_busy),
+    .i_init_hold      (init_hold),
+    .i_init_quiet     (init_quiet),
+    .o_init_idle      (init_idle),
     .i_flush          (cmd_go.flush),
     .i_quiesced       (quiesced),
     .o_flush_busy     (flush_busy),
@@ -779,6 +788,9 @@ module mcc_top
     .i_now             (now_r),
     .i_cfg             (cfg),
     .i_init            (cmd_go.init),
+    .i_init_idle       (init_idle),
+    .o_init_hold       (init_hold),
+    .o_init_clear      (init_clear),
     .i_dealloc         (cmd_go.dealloc),
     .i_dealloc_retired (dealloc_retired),
     .i_pause           (flush_busy),

@@ -56,9 +56,10 @@ module mcc_tp_status
     output logic             o_scrub_wait,
     output logic [AGE_W-1:0] o_scrub_wait_age,
 
-    // Flush support
+    // Flush and init support
     output logic o_idle,
-    output logic o_quiesced
+    output logic o_quiesced,
+    output logic o_init_quiet
 );
 
   logic [TRACKERS-1:0] seg_hit;
@@ -69,6 +70,8 @@ module mcc_tp_status
   logic                seg_demand_r;
   logic                idle_r;
   logic                quiesced_r;
+  logic [TRACKERS-1:0] init_quiet;
+  logic                init_quiet_r;
 
   // ==========================================================================
   // Segment query
@@ -124,6 +127,22 @@ module mcc_tp_status
     assign quiet[s]       = (i_phase[s] == PH_FREE) || i_parked[s] || (i_phase[s] == PH_SEND)
                          || (stalled_vec[s] && ((i_wait[s] & ~(i_parked | stalled_vec)) == '0));
   end
+
+  // Init may also pass lines that are carried out and wait only for their
+  // response, because the lines it answers NOT_INIT take that way at once
+  for (genvar s = 0; s < TRACKERS; s++) begin : g_init_quiet
+    assign init_quiet[s] = quiet[s] || (i_phase[s] inside {PH_ZERO, PH_DONE, PH_TAKE});
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_quiet_r <= 1'b0;
+    end else begin
+      init_quiet_r <= (init_quiet == '1) && (i_hold[ENTRIES-1:TRACKERS] == '0);
+    end
+  end
+
+  assign o_init_quiet = init_quiet_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

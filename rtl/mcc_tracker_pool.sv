@@ -125,6 +125,7 @@ module mcc_tracker_pool
     // Flush support
     output logic o_idle,
     output logic o_quiesced,
+    output logic o_init_quiet,
 
     // Errors and statistics
     output logic     o_err_valid,
@@ -765,7 +766,8 @@ module mcc_tracker_pool
       .o_scrub_wait      (o_scrub_wait),
       .o_scrub_wait_age  (o_scrub_wait_age),
       .o_idle            (o_idle),
-      .o_quiesced        (o_quiesced)
+      .o_quiesced        (o_quiesced),
+      .o_init_quiet      (o_init_quiet)
   );
 
   // ==========================================================================

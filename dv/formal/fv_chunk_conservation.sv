@@ -112,7 +112,8 @@ module fv_chunk_conservation #(
     .o_depth          (depth),
     .o_offered        (offered),
     .o_blocks         (blocks),
-    .o_refill_pending (refill_pending)
+    .o_refill_pending (refill_pending),
+    .o_xfer_busy      ()
   );
 
   // ==========================================================================

@@ -80,7 +80,7 @@ bind mcc_top mcc_park_check #(
 ) u_park_check (
   .i_clk           (i_clk),
   .i_rst_n         (i_rst_n),
-  .i_clear         (u_space_mgr.i_init),
+  .i_clear         (u_space_mgr.o_init_busy),
   .i_phase         (u_tracker_pool.phase),
   .i_line_addr     (u_tracker_pool.line_addr_r),
   .i_wish          (u_tracker_pool.u_wish.wish_r),

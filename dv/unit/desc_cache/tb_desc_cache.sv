@@ -37,6 +37,10 @@ module tb_desc_cache;
   logic [AGE_W-1:0]     now;
   cfg_t                 cfg;
   logic                 init;
+  logic                 init_busy;
+  logic                 init_hold;
+  logic                 init_quiet;
+  logic                 init_idle;
   logic                 flush;
   logic                 quiesced;
   logic                 flush_busy;
@@ -129,6 +133,10 @@ module tb_desc_cache;
     .i_now            (now),
     .i_cfg            (cfg),
     .i_init           (init),
+    .i_init_busy      (init_busy),
+    .i_init_hold      (init_hold),
+    .i_init_quiet     (init_quiet),
+    .o_init_idle      (init_idle),
     .i_flush          (flush),
     .i_quiesced       (quiesced),
     .o_flush_busy     (flush_busy),
@@ -1353,6 +1361,121 @@ module tb_desc_cache;
     end
   endtask
 
+  // Init as the space manager runs it: busy at once, the pipeline closed once
+  // it reports nothing in flight, the clear after the close has settled, and
+  // the pipeline closed until the end
+  int init_runs   = 0;
+  int init_end_at = 0;
+
+  task automatic init_cache(input int run_cycles);
+    init_busy <= 1'b1;
+    @(posedge clk);
+    while (!init_idle) @(posedge clk);
+    init_hold <= 1'b1;
+    repeat (4) @(posedge clk);
+    `CHECK(init_idle, "pipeline not idle once init holds it")
+    init <= 1'b1;
+    @(posedge clk);
+    init <= 1'b0;
+    init_runs++;
+    repeat (run_cycles) @(posedge clk);
+    init_hold   <= 1'b0;
+    init_busy   <= 1'b0;
+    init_end_at = cycle;
+    @(posedge clk);
+  endtask
+
+  // From the clear to the end of init the pipeline takes nothing and issues
+  // nothing downstream, and no probe is taken while init is busy
+  logic init_running = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (init) init_running = 1'b1;
+      if (!init_busy) init_running = 1'b0;
+      if (init_running) begin
+        `CHECK(!ds_valid, "descriptor command while init runs")
+        `CHECK(!(req_valid && req_ready) && (bg_ready == '0), "request taken while init runs")
+      end
+      if (init_busy) begin
+        `CHECK(!pf_ready, "prefetch probe taken while init is busy")
+      end
+    end
+  end
+
+  // Misses, a write-back and a prefetch fill outstanding when init starts
+  // are carried out and answered before the cache is cleared. The pipeline
+  // reports them until their results are out, and a request offered while
+  // init holds the pipeline waits for the end of init.
+  task automatic test_init_in_flight();
+    tb_bop_t   b_read;
+    tb_bop_t   b_write;
+    tb_bop_t   b_late;
+    desc_t     d;
+    int        fills_before;
+    int        pf_before;
+    int        idle_at;
+    int        done_at;
+
+    d          = '0;
+    d          = line_set(d, 0, 1, 0);
+    d          = line_set(d, 1, 2, 1);
+    d.tail     = 9'd3;
+    d.chunk[0] = 28'h900;
+    mem[40]    = d;
+    mem[41]    = d;
+    mem[43]    = d;
+    wait_idle();
+    lat_min      = 60;
+    lat_max      = 80;
+    fills_before = fills;
+    pf_before    = pf_fills;
+    idle_at      = -1;
+    done_at      = -1;
+    fork
+      run(OP_READ, 40, 1, 0, b_read);
+      run(OP_WRITE, 41, 0, 7, b_write);
+      begin
+        // a prefetch fill of a third segment
+        pf_valid <= 1'b1;
+        pf_seg   <= SEG_W'(43);
+        @(posedge clk);
+        while (!pf_ready) @(posedge clk);
+        pf_valid <= 1'b0;
+      end
+      begin
+        while (fills < fills_before + 2 || pf_fills == pf_before) @(posedge clk);
+        init_busy <= 1'b1;
+        @(posedge clk);
+        while (!init_idle) @(posedge clk);
+        idle_at = cycle;
+      end
+    join
+    done_at = (bop_cycle[b_read.slot] > bop_cycle[b_write.slot]) ? bop_cycle[b_read.slot]
+                                                                 : bop_cycle[b_write.slot];
+    `CHECK(idle_at > done_at, $sformatf("pipeline idle at %0d before the last result at %0d",
+                                        idle_at, done_at))
+    expect_place(b_read, BOP_READ, 28'h900, 0, 1, 2, 8'b0000_0001, "read in flight at init");
+    expect_kind(b_write, BOP_WRITE, "write in flight at init");
+    `CHECK(pf_fills == pf_before + 1, "prefetch fill not issued")
+    lat_min = 4;
+    lat_max = 12;
+    init_cache(40);
+    // A request offered while init holds the pipeline is carried out after
+    // it, and misses the cleared cache
+    fills_before = fills;
+    fork
+      init_cache(30);
+      begin
+        repeat (3) @(posedge clk);
+        run(OP_READ, 40, 1, 0, b_late);
+      end
+    join
+    expect_place(b_late, BOP_READ, 28'h900, 0, 1, 2, 8'b0000_0001, "read offered during init");
+    `CHECK(fills == fills_before + 1, "read offered during init did not miss the cleared cache")
+    `CHECK(hs_cycle[b_late.slot] >= init_end_at, "read taken before the end of init")
+  endtask
+
   // Init drops every entry without a write-back
   task automatic test_init();
     tb_bop_t   b;
@@ -1368,11 +1491,7 @@ module tb_desc_cache;
     expect_place(b, BOP_WRITE, 28'h800, 0, 1, 1, 8'b0000_0001, "write before init");
     wait_idle();
     wb_start = writebacks;
-    @(posedge clk);
-    init <= 1'b1;
-    @(posedge clk);
-    init <= 1'b0;
-    repeat (20) @(posedge clk);
+    init_cache(20);
     `CHECK(writebacks == wb_start, "init wrote back a dirty entry")
     run(OP_READ, 50, 1, 0, b);
     expect_kind(b, BOP_DONE_ZERO, "read after init refills the old descriptor");
@@ -2305,6 +2424,9 @@ module tb_desc_cache;
     cfg.recomp_threshold = 8'd40;
     cfg.desc_base        = DESC_BASE;
     init      = 1'b0;
+    init_busy = 1'b0;
+    init_hold = 1'b0;
+    init_quiet = 1'b1;
     flush     = 1'b0;
     quiesced  = 1'b0;
     pf_valid  = 1'b0;
@@ -2323,9 +2445,7 @@ module tb_desc_cache;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
-    init <= 1'b1;
-    @(posedge clk);
-    init <= 1'b0;
+    init_cache(0);
     repeat (3) @(posedge clk);
 
     if ($test$plusargs("mark_queued_read")) begin
@@ -2352,6 +2472,7 @@ module tb_desc_cache;
       test_mark_pop();
       test_lock_demand_age();
       test_init();
+      test_init_in_flight();
       test_random();
     end
 

@@ -23,6 +23,9 @@ module tb_space_mgr;
   logic [AGE_W-1:0]     now;
   cfg_t                 cfg;
   logic                 init;
+  logic                 init_idle;
+  logic                 init_hold;
+  logic                 init_clear;
   logic                 dealloc;
   logic                 dealloc_retired;
   logic                 recomp_demand;
@@ -94,6 +97,9 @@ module tb_space_mgr;
     .i_now             (now),
     .i_cfg             (cfg),
     .i_init            (init),
+    .i_init_idle       (init_idle),
+    .o_init_hold       (init_hold),
+    .o_init_clear      (init_clear),
     .i_dealloc         (dealloc),
     .i_dealloc_retired (dealloc_retired),
     .i_pause           (pause),
@@ -477,6 +483,51 @@ module tb_space_mgr;
 
 
   // ==========================================================================
+  // Init drain checks
+  // ==========================================================================
+
+  // Init clears and writes nothing before the pipeline reports the requests
+  // in flight done and no stack transfer is out; from its clear to its end
+  // it offers no chunk; no parked write is retried while it is busy, and
+  // they all are at its end.
+  int   init_clears = 0;
+  logic init_idle_d;
+  logic init_done_d;
+  logic cleared_r;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_idle_d = 1'b0;
+      init_done_d = 1'b0;
+      cleared_r   = 1'b0;
+    end else begin
+      if (init_clear) begin
+        init_clears++;
+        cleared_r = 1'b1;
+        if (!init_idle_d) fail("init cleared with the pipeline not idle");
+        if (!init_hold) fail("init cleared with the pipeline open");
+        if (stack_xfer_out != 0) fail("init cleared with a stack transfer outstanding");
+      end
+      if (init) cleared_r = 1'b0;
+      if (init_busy && !cleared_r && ds_valid && ds_req.tag.kind == TAG_STACK
+          && ds_req.tag.index == 1) begin
+        fail("init wrote before its clear");
+      end
+      if (init_busy && cleared_r && (stk_valid || stk_next_valid)) begin
+        fail("chunk offered while init runs");
+      end
+      if (init_busy && (unpark || unpark_seg || unpark_other)) begin
+        fail("parked writes retried while init is busy");
+      end
+      if (init_done && !init_done_d && !unpark) begin
+        fail("no unpark in the first cycle of INIT_DONE");
+      end
+      init_idle_d = init_idle;
+      init_done_d = init_done;
+    end
+  end
+
+  // ==========================================================================
   // Recompaction reference
   // ==========================================================================
 
@@ -673,11 +724,13 @@ module tb_space_mgr;
     int                  pops_before;
     int                  unparks_before;
     int                  free_before;
+    int                  clears_before;
     logic [BURST_ADDR_W-1:0] ob;
     logic [BURST_ADDR_W-1:0] nb;
 
     now        = '0;
     init       = 1'b0;
+    init_idle  = 1'b1;
     dealloc    = 1'b0;
     dealloc_retired   = 1'b0;
     recomp_demand     = 1'b0;
@@ -1296,6 +1349,65 @@ module tb_space_mgr;
     if (int'(free_chunks) != 100) begin
       fail($sformatf("free chunks %0d after the second init, expected 100", free_chunks));
     end
+
+    // ------------------------------------------------------------------------
+    // Init that waits for the requests in flight
+    // ------------------------------------------------------------------------
+
+    // While the pipeline reports work in flight, the stack keeps serving it:
+    // chunks are offered, taken and released, and a refill outstanding at
+    // the start lands. Nothing is cleared or written until the pipeline is
+    // idle, and a check that finds work again after the close opens it again.
+    wait_cycles(20);
+    held.delete();
+    for (int k = 7; k <= 106; k++) held[CHUNK_W'(k)] = 1'b1;
+    popped_q.delete();
+    desc_writes.delete();
+    unparks_before = unparks;
+    clears_before  = init_clears;
+    ds_ready_pct   = 0;
+    pop_pct        = 100;
+    while (!(ds_valid && ds_req.tag.kind == TAG_STACK && !ds_req.write)) @(posedge clk);
+    pop_pct   = 0;
+    init_idle = 1'b0;
+    @(posedge clk) init <= 1'b1;
+    @(posedge clk) init <= 1'b0;
+    @(posedge clk);
+    if (init_done || !init_busy) fail("init not started at once");
+    pops_before = popped_q.size();
+    pop_pct = 30;
+    wait_cycles(40);
+    ds_ready_pct = 70;
+    wait_cycles(200);
+    pop_pct = 0;
+    wait_cycles(2);
+    if (popped_q.size() == pops_before) fail("no chunk taken while init waits");
+    if (refills == 0) fail("no refill while init waits");
+    if (init_hold || init_clears != clears_before || desc_writes.num() != 0) begin
+      fail("init went on while the pipeline was busy");
+    end
+    while (popped_q.size() != 0) to_push_q.push_back(popped_q.pop_front());
+    push_pct = 80;
+    while (to_push_q.size() != 0 || free_valid) @(posedge clk);
+    push_pct = 0;
+    if (!init_busy || init_done) fail("init ended while the pipeline was busy");
+
+    // Work found again in the check after the close
+    init_idle = 1'b1;
+    while (!init_hold) @(posedge clk);
+    init_idle = 1'b0;
+    wait_cycles(10);
+    if (init_hold || init_clears != clears_before) fail("init did not reopen the pipeline");
+    wait_cycles(50);
+    init_idle = 1'b1;
+    while (!init_done) @(posedge clk);
+    if (init_clears != clears_before + 1) begin
+      fail($sformatf("%0d init clears", init_clears - clears_before));
+    end
+    if (desc_writes.num() != 20) fail($sformatf("%0d descriptors zeroed", desc_writes.num()));
+    wait_cycles(5);
+    if (unparks == unparks_before) fail("no unpark after init");
+    if (int'(free_chunks) != 100) fail($sformatf("free chunks %0d after the drained init", free_chunks));
 
     wait_cycles(20);
     $display("unparks %0d, empty events %0d", unparks, empty_events);

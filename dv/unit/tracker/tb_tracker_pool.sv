@@ -121,6 +121,7 @@ module tb_tracker_pool;
   logic      [      AGE_W-1:0] scrub_wait_age;
   logic                        idle;
   logic                        quiesced;
+  logic                        init_quiet;
   logic                        err_valid;
   logic                        err_ready;
   err_rec_t                    err_rec;
@@ -209,6 +210,7 @@ module tb_tracker_pool;
       .o_scrub_wait_age(scrub_wait_age),
       .o_idle          (idle),
       .o_quiesced      (quiesced),
+      .o_init_quiet    (init_quiet),
       .o_err_valid     (err_valid),
       .i_err_ready     (err_ready),
       .o_err_rec       (err_rec),
@@ -1516,6 +1518,30 @@ module tb_tracker_pool;
              (lat_ret >= 0 && lat_rsp >= 0) ? lat_ret - lat_rsp : -1);
   endtask
 
+  // Init passes only slots that hold nothing in the pipeline, the burst
+  // writer or downstream. Its flag is registered from the phases of the cycle
+  // before, and it passes whatever flush passes.
+  mcc_tp_pkg::slot_phase_e phase_d [TRACKERS];
+  int                      init_only_quiet = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (quiesced && !init_quiet) fail("quiesced for flush but not for init");
+      if (init_quiet && !quiesced) init_only_quiet++;
+      for (int s = 0; s < TRACKERS; s++) begin
+        if (init_quiet && (phase_d[s] inside {mcc_tp_pkg::PH_PIPE, mcc_tp_pkg::PH_READ,
+                                                mcc_tp_pkg::PH_GROUP, mcc_tp_pkg::PH_MERGE,
+                                                mcc_tp_pkg::PH_MERGING, mcc_tp_pkg::PH_HOLD,
+                                                mcc_tp_pkg::PH_COMPRESS})) begin
+          fail($sformatf("quiet for init with slot %0d in phase %s", s, phase_d[s].name()));
+        end
+      end
+    end
+    for (int s = 0; s < TRACKERS; s++) begin
+      phase_d[s] = u_dut.phase[s];
+    end
+  end
+
   task automatic drain();
     hold_requests = 1'b1;
     // A leader's release can be due up to 32 cycles after its members' dones
@@ -1546,9 +1572,12 @@ module tb_tracker_pool;
     while (rq_made < REQUESTS) @(posedge clk);
     drain();
 
-    if (!idle || !quiesced) begin
-      fail($sformatf("idle %0b quiesced %0b after the drain", idle, quiesced));
+    if (!idle || !quiesced || !init_quiet) begin
+      fail($sformatf("idle %0b quiesced %0b quiet for init %0b after the drain", idle, quiesced,
+                     init_quiet));
     end
+    $display("quiet for init but not for flush: %0d cycles", init_only_quiet);
+    if (init_only_quiet == 0) fail("no cycle quiet for init alone");
     if (err_records != host_errors) begin
       fail($sformatf("%0d error records for %0d error responses", err_records, host_errors));
     end
