@@ -38,6 +38,10 @@ RESP_NAME = {OKAY: "OKAY", 1: "EXOKAY", SLVERR: "SLVERR", DECERR: "DECERR"}
 # Record kinds a host line error is logged with (source 1)
 KIND_CORRECTED, KIND_UNCORR, KIND_POISON, KIND_BAD_DESC, KIND_DS_RESP = 1, 2, 3, 4, 5
 KIND_DECODE, KIND_NOT_INIT, KIND_DEV_FAILED = 6, 7, 9
+HOST_KINDS = {KIND_UNCORR, KIND_POISON, KIND_BAD_DESC, KIND_DS_RESP, KIND_DECODE, KIND_NOT_INIT}
+# Cycles after an INIT note in which a line may still be formed before the
+# write takes effect, as for a change of ENABLE
+INIT_SLACK = 4
 
 
 # ============================================================================
@@ -169,6 +173,9 @@ class Model:
         self.poison_maps = {}
         self.stored_tables = {}
         self.place_sims = {}
+        self.flight = {}
+        self.flight_lines = {}
+        self.flight_segments = collections.defaultdict(set)
 
     def error(self, text):
         if len(self.errors) < 30:
@@ -224,6 +231,42 @@ class Model:
                     open_commands[kind[:-4]] -= 1
                     self.checked["command completions"] += 1
         return True
+
+    def find_init_flights(self):
+        """Requests in flight at an INIT written while the block was busy.
+
+        Such a request is answered with any response (Interface
+        specification, sections 6.1 and 6.6), so its data is not checked, and
+        the lines of such writes are not known in the epoch that the init
+        starts. A request taken within INIT_SLACK cycles of the INIT note may
+        have been formed before the write took effect, so it counts as in
+        flight. A reset between the request and the INIT ended it.
+        """
+        for epoch in self.epochs:
+            if epoch.command is None:
+                continue
+            for kind, txns in (("w", self.writes), ("r", self.reads)):
+                for txn in txns.values():
+                    if (kind, txn.number) in self.flight:
+                        continue
+                    if txn.cycle >= epoch.command + INIT_SLACK:
+                        continue
+                    if txn.done is not None and txn.done < epoch.command:
+                        continue
+                    if any(txn.cycle <= reset <= epoch.command for reset in self.resets):
+                        continue
+                    self.flight[(kind, txn.number)] = epoch
+                    if not txn.write:
+                        continue
+                    done = txn.done if txn.done is not None else float("inf")
+                    for line, _ in line_runs(txn):
+                        key = (id(epoch), line)
+                        self.flight_lines[key] = max(self.flight_lines.get(key, 0), done)
+                        self.flight_segments[id(epoch)].add(line >> 5)
+
+    def flown(self, txn):
+        """Epoch whose INIT the request was in flight at, or None."""
+        return self.flight.get(("w" if txn.write else "r", txn.number))
 
     def close_epoch(self, cycle):
         if self.epochs and self.epochs[-1].end is None:
@@ -323,6 +366,9 @@ class Model:
                 return False
         for epoch in self.epochs:
             if epoch.command <= cycle < epoch.done:
+                if cycle < epoch.command + INIT_SLACK and any(
+                        flown is epoch for flown in self.flight.values()):
+                    return False
                 return None
         epoch = self.epoch_at(cycle)
         if epoch is None:
@@ -467,6 +513,9 @@ class Model:
 
     def simulate_segment(self, epoch, segment, before, after, begun, ends, old, new, entries,
                          recomp, starved, every, carried=False):
+        if segment in self.flight_segments.get(id(epoch), ()):
+            self.checked["placements not checked: write in flight at the init"] += 1
+            return None
         if any(start < begun <= done for start, done, _, _, _ in every):
             self.checked["placements not checked: write open across a flush"] += 1
             return None
@@ -861,11 +910,27 @@ class Model:
     def line_history(self, epoch, line):
         key = (id(epoch), line)
         if key not in self.versions:
-            self.versions[key] = [Version(epoch.done, epoch.done, bytes(64), ALL_BYTES, "init")]
+            if key in self.flight_lines:
+                # a write in flight at the init may land before or after it
+                self.versions[key] = [Version(epoch.done, max(epoch.done, self.flight_lines[key]),
+                                              bytes(64), 0, "init with a write in flight")]
+            else:
+                self.versions[key] = [Version(epoch.done, epoch.done, bytes(64), ALL_BYTES,
+                                              "init")]
         return self.versions[key]
 
     def plan_write(self, txn):
         epoch = self.served(txn.cycle)
+        if self.flown(txn) is not None:
+            # any response, and the line's content is not known afterwards
+            self.checked["writes in flight at an init"] += 1
+            if epoch not in (None, False):
+                done = txn.done if txn.done is not None else float("inf")
+                for line, _ in line_runs(txn):
+                    history = self.line_history(epoch, line)
+                    history.append(Version(txn.cycle, done, history[-1].data, 0,
+                                           f"write {txn.number} in flight at an init"))
+            return
         required = OKAY
         maybe_error = False
         # Lines formed after ENABLE is cleared get SLVERR, also in a burst
@@ -1065,6 +1130,12 @@ class Model:
                 if len(responses) != 1:
                     self.error(f"{where}: beats of one line carry different RRESP {responses}")
                 resp = responses.pop()
+                if self.flown(txn) is not None:
+                    # any response and any data (Interface 6.1)
+                    self.checked["read lines in flight at an init"] += 1
+                    if resp != OKAY:
+                        self.host_errors.append((first, line, HOST_KINDS, None, False))
+                    continue
                 if epoch is False:
                     continue
                 if epoch is None:
@@ -1822,6 +1893,10 @@ class Model:
             if txn.resp in (None, OKAY):
                 continue
             runs = line_runs(txn)
+            if self.flown(txn) is not None:
+                for line, _ in runs:
+                    self.host_errors.append((txn.done, line, HOST_KINDS, None, False))
+                continue
             epoch = self.served(txn.cycle)
             if epoch is False:
                 continue
@@ -2130,6 +2205,8 @@ class Model:
                          marked, granules_used):
         where = f"image segment {segment} line {index}"
         history = self.versions.get((id(epoch), line))
+        if history is None and (id(epoch), line) in self.flight_lines:
+            history = self.line_history(epoch, line)
         expected = history[-1] if history else Version(0, 0, bytes(64), ALL_BYTES, "init")
         if code == 0:
             if offset != 0:
@@ -2273,6 +2350,7 @@ class Model:
             return 1
         if self.end is None:
             self.error("transaction log has no END record (the run did not finish)")
+        self.find_init_flights()
         self.replay_device_counts()
         self.find_bad_events()
         self.find_desc_reads()
