@@ -80,7 +80,8 @@ bind mcc_top mcc_park_check #(
 ) u_park_check (
   .i_clk           (i_clk),
   .i_rst_n         (i_rst_n),
-  .i_clear         (u_space_mgr.o_init_busy),
+  // Parked writes wait for the end of init, when they are all retried
+  .i_clear         (u_space_mgr.o_init_busy || u_space_mgr.init_unpark_r),
   .i_phase         (u_tracker_pool.phase),
   .i_line_addr     (u_tracker_pool.line_addr_r),
   .i_wish          (u_tracker_pool.u_wish.wish_r),
