@@ -1243,8 +1243,9 @@ from then on (section 4.9). A failed device stays failed until reset.
 --------
 
 Init prepares the descriptor table and the free stack. It must be run after
-every reset, before the block serves traffic, and only while STATUS.IDLE is
-set. Software runs it as follows:
+every reset, before the block serves traffic. An init that changes CAPACITY
+or another layout register is started only while STATUS.IDLE is set (section
+5.3). Software runs it as follows:
 
 1. Program CAPACITY, DESC_BASE, STACK_BASE, CHUNK_FIRST and CHUNK_LAST. The
    descriptor table takes 64 bytes per segment, the stack 4 bytes per chunk of
@@ -1253,15 +1254,25 @@ set. Software runs it as follows:
 3. Wait until STATUS.INIT_DONE is set, or for the INIT_DONE interrupt.
 4. Set CTRL.ENABLE, and CTRL.SCRUB_EN and CTRL.RECOMP_EN as wanted.
 
-Init clears INIT_DONE and sets INIT_BUSY. It writes zero data with zero check
-bits to the CAPACITY descriptors from DESC_BASE, writes every chunk pointer
-from CHUNK_FIRST to CHUNK_LAST except 0 to the stack, fills the on-chip stack
-and invalidates every cached descriptor without writing it back. It then sets
-INIT_DONE, clears INIT_BUSY and raises the INIT_DONE interrupt. FREE_CHUNKS
-then reads the number of pointers written. Init does not clear the error log,
-the statistics, the device counters or FAILED. Host requests that arrive while
-INIT_DONE is clear are answered SLVERR. A request already in flight when init
-starts completes with an unspecified response.
+Init clears INIT_DONE and sets INIT_BUSY at once, so host lines formed from
+then on are answered SLVERR with a NOT_INIT record. It then waits until every
+request in flight has been answered, except parked writes and the requests
+that wait behind them (section 6.4), and until a stack refill or spill and a
+recompaction under way have ended. These requests complete with their normal
+responses, against the descriptors and data of before init. The scrubber, the
+prefetcher and recompaction start no new work while INIT_BUSY is set. Init
+then invalidates every cached descriptor without writing it back, writes zero
+data with zero check bits to the CAPACITY descriptors from DESC_BASE, writes
+every chunk pointer from CHUNK_FIRST to CHUNK_LAST except 0 to the stack and
+fills the on-chip stack. It then sets INIT_DONE, clears INIT_BUSY and raises
+the INIT_DONE interrupt, and FREE_CHUNKS reads the number of pointers written.
+In the same cycle every parked write is retried, and it is written into its
+initialized segment with its normal response. No parked write is retried while
+INIT_BUSY is set. A line formed before INIT_DONE cleared that reaches the
+descriptor pipeline only after init has invalidated the cache, such as a
+request behind a parked write, is carried out after init against the
+initialized segments. Init does not clear the error log, the statistics, the
+device counters or FAILED.
 
 6.2 Flush
 ---------
@@ -1332,7 +1343,8 @@ the retry, within the bound of section 3.4, and
 a later write to its line waits behind it. A read that follows such a write
 waits for that write. Reads, writes that need no chunk and zero writes go on.
 A parked write is retried every time a chunk returns to the stack (a segment becoming all zero, a recompaction freeing chunks, or a
-deallocate) and after its segment has been recompacted. When the recompaction
+deallocate), after its segment has been recompacted, and when an init
+completes (section 6.1). When the recompaction
 of its segment found no holes, the write is also retried after the next update
 that frees granules of that segment, such as a zero write or a shrinking
 rewrite of another of its lines. After a recompaction it is placed ahead of
@@ -1419,8 +1431,11 @@ table gives as ignored is refused.
    * - INIT together with FLUSH or DEALLOC in one write, no command busy
      - Init starts alone. FLUSH and DEALLOC are ignored as above.
    * - INIT written while IDLE is clear and no command is busy
-     - Init starts. Requests in flight complete with an unspecified response
-       (section 6.1). Software starts init only as section 6.1 gives.
+     - Init starts, and host lines formed from then on are answered SLVERR.
+       Requests in flight other than parked writes and the requests behind
+       them complete with their normal responses before init changes
+       anything. Parked writes are retried when init completes and written
+       into the initialized segments (section 6.1).
 
 A refused command sets IRQ_STATUS.CMD_REFUSED (bit 8), which raises the
 interrupt while IRQ_ENABLE.CMD_REFUSED is set. The bit is set by each ignored

@@ -1649,6 +1649,73 @@ the estimate. With the terms registered, ``make synth`` lists no space manager
 path among its twelve latest paths. The full design still misses the clock,
 by 281 ps, on a path that lies outside the space manager.
 
+7.4 Init
+--------
+
+Init is sequenced by the space manager in the states of the following table.
+INIT_DONE clears and INIT_BUSY sets in the cycle after init starts, so the
+host port answers every line formed from then on with NOT_INIT.
+
+========  ==========================================================================
+State     Work
+========  ==========================================================================
+IN_DRAIN  Waits for the drain. Chunks stay on offer, released chunks are pushed and
+          stack transfers run, so the requests in flight are carried out as before.
+IN_HOLD   The pipeline is closed. After three cycles the drain is checked again,
+          and the state goes to IN_CLEAR if it holds and back to IN_DRAIN if not.
+IN_CLEAR  One cycle: the descriptor cache, the on-chip stack, the candidate set
+          and the full-segment list are cleared from a register.
+IN_DESC   Zero writes of the descriptors of the table.
+IN_STACK  Writes of the DRAM blocks of the stack.
+IN_FILL   Pushes of the on-chip pointers.
+IN_WAIT   Waits for the B responses of the init writes, then sets INIT_DONE.
+========  ==========================================================================
+
+The drain holds when the descriptor cache's o_init_idle is set, no stack
+transfer is out and the recompaction engine is idle. The descriptor cache sets
+o_init_idle, one cycle late from a register, when no MSHR is in use (so no
+demand fill, held miss, replay list or lock), the fill queue, the compare and
+update stages, the poison mark, the write-back queue, the prefetch entries and
+the downstream request register are empty, no burst result, chunk release or
+error record waits, and the tracker pool's o_init_quiet is set. The write
+buffer may still hold entries, which are copies of cached descriptors that
+the clear drops. o_init_quiet is set, one cycle late, when every host slot is
+quiet for flush (section 7.3) or holds a line that is carried out and waits
+only for its response (PH_ZERO, PH_DONE or PH_TAKE), and no reserved entry
+holds a burst. Lines answered NOT_INIT take that way at once, so host traffic
+during the drain cannot hold it off. Flush keeps its own flag, which waits
+for those lines as well.
+
+The second check covers an operation that entered the pipeline in the cycles
+in which the first check was on its way. The pipeline is closed from the
+first cycle of IN_HOLD (o_init_hold, a register, blocks the tracker pool and
+both background ports at the arbitration stage as a flush does). The check
+in the fourth cycle of IN_HOLD samples, through the registers of the two
+flags, the pipeline stages of the third cycle and the slot phases of the
+second. An operation that entered in the cycle before IN_HOLD takes its
+result no earlier than the second cycle, so its slot is still in the
+pipeline phase there. A line that reaches the pipeline only after the check
+waits at the closed input until init ends and is then carried out against the
+initialized table.
+
+From IN_HOLD to the end of init the pipeline stays closed, and from the start
+the descriptor cache takes no prefetch probe. The recompaction engine takes no
+candidate while INIT_DONE is clear, and the scrubber offers no read while
+INIT_BUSY is set, so background work in progress ends during the drain and no
+new work starts. The space manager raises no unpark while INIT_BUSY is set. In
+the cycle INIT_DONE sets, a registered unpark retries every parked write, and
+the chunk offer opens from a register in the same cycle. The starved flag is
+set in every cycle in which the offer the pipeline sees is empty, the closed
+offer included, so a write that parked on a closed offer is also retried at
+the next chunk.
+
+Assertions check that the clear comes with the pipeline closed, no MSHR in
+use, no prefetch entry busy, no descriptor response and no stack transfer
+out, that from the clear to the end of init nothing enters the pipeline and
+the descriptor cache issues no downstream command, that the space manager
+offers no chunk and no background operation then, and that no unpark is
+raised while INIT_BUSY is set and one follows INIT_DONE.
+
 8 Downstream
 ============
 
