@@ -260,6 +260,7 @@ module mcc_space_mgr
   init_state_e        init_state_nxt;
   logic               init_done_nxt;
   logic [1:0]         hold_wait_r;
+  logic               init_busy_r;
   logic               init_hold_r;
   logic               init_unpark_r;
   logic               drained;
@@ -383,6 +384,7 @@ module mcc_space_mgr
       init_state_r  <= IN_IDLE;
       init_done_r   <= 1'b0;
       init_wait_r   <= 1'b0;
+      init_busy_r   <= 1'b0;
       init_hold_r   <= 1'b0;
       init_clear_r  <= 1'b0;
       init_unpark_r <= 1'b0;
@@ -396,6 +398,7 @@ module mcc_space_mgr
       init_state_r  <= init_state_nxt;
       init_done_r   <= init_done_nxt;
       init_wait_r   <= (init_state_nxt == IN_DRAIN) || (init_state_nxt == IN_HOLD);
+      init_busy_r   <= (init_state_nxt != IN_IDLE);
       init_hold_r   <= (init_state_nxt != IN_IDLE) && (init_state_nxt != IN_DRAIN);
       init_clear_r  <= (init_state_nxt == IN_CLEAR);
       init_unpark_r <= o_ev_init_done;
@@ -454,7 +457,7 @@ module mcc_space_mgr
   end
 
   assign o_init_done    = init_done_r;
-  assign o_init_busy    = (init_state_r != IN_IDLE);
+  assign o_init_busy    = init_busy_r;
   assign o_init_hold    = init_hold_r;
   assign o_init_clear   = init_clear_r;
 
@@ -1082,6 +1085,9 @@ module mcc_space_mgr
   // Every write parked while init is busy is retried at its end
   a_no_unpark_in_init : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_init_busy |-> !o_unpark && !o_unpark_seg && !o_unpark_other);
+
+  a_init_busy_state : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_init_busy == (init_state_r != IN_IDLE));
 
   a_init_unpark_at_end : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ev_init_done |=> o_unpark && init_done_r);
