@@ -1700,9 +1700,10 @@ initialized table.
 
 From IN_HOLD to the end of init the pipeline stays closed, and from the start
 the descriptor cache takes no prefetch probe. The recompaction engine takes no
-candidate while INIT_DONE is clear, and the scrubber offers no read while
+candidate while INIT_DONE is clear, and the scrubber raises no new read while
 INIT_BUSY is set, so background work in progress ends during the drain and no
-new work starts. The space manager raises no unpark while INIT_BUSY is set. In
+new work starts. A scrub correction whose read returns after the close waits
+at the closed port until init ends and then finds the segment initialized. The space manager raises no unpark while INIT_BUSY is set. In
 the cycle INIT_DONE sets, a registered unpark retries every parked write, and
 the chunk offer opens from a register in the same cycle. The starved flag is
 set in every cycle in which the offer the pipeline sees is empty, the closed
