@@ -114,9 +114,11 @@
   endtask
 
   // Every request gets its response and STATUS.IDLE returns within the
-  // bound; otherwise the run ends here with the counts
-  task automatic if_wait_answered(string phase, mcc_axi_txn txns[$]);
-    bit [31:0] status, occupancy;
+  // bound; otherwise the run ends here with the counts. With lookups set,
+  // the descriptor lookups counted since the last STAT_CLEAR are printed,
+  // and at least one must have missed.
+  task automatic if_wait_answered(string phase, mcc_axi_txn txns[$], bit lookups = 1'b0);
+    bit [31:0] status, occupancy, hits, misses;
     int        open;
     do begin
       @(posedge clk);
@@ -127,6 +129,13 @@
       read_reg(REG_STATUS, status);
     end while (!status[STATUS_IDLE_LSB] && cycle - if_init_at < IF_BOUND);
     read_reg(REG_OCCUPANCY, occupancy);
+    if (lookups) begin
+      read_reg(REG_STAT_DESC_HITS, hits);
+      read_reg(REG_STAT_DESC_MISSES, misses);
+      $display("%s: descriptor lookups of the requests: %0d hits, %0d misses", phase, hits,
+               misses);
+      if (misses == 0) fail($sformatf("%s: no request missed the descriptor cache", phase));
+    end
     $display("%s", $sformatf({"%s: %0d of %0d requests unanswered %0d cycles after the INIT",
                               " write, OCCUPANCY.PARKED %0d, STATUS.IDLE %0d (STATUS %08x)"},
                              phase, open, txns.size(), cycle - if_init_at,
@@ -233,7 +242,7 @@
     int              segment;
     bit [39:0]       addr;
     bit [511:0]      data;
-    bit [31:0]       free, value, hits, misses;
+    bit [31:0]       free, value;
     mcc_axi_txn      txns[$];
     int              delay;
     int              cold_reads = 0;
@@ -316,12 +325,8 @@
     if_wait_init_done("phase 1", free);
     if (free == 0 || free > IF_CHUNKS)
       fail($sformatf("phase 1: FREE_CHUNKS %0d after init of %0d chunks", free, IF_CHUNKS));
-    if_wait_answered("phase 1", txns);
+    if_wait_answered("phase 1", txns, 1'b1);
     if_check_late("phase 1", txns);
-    read_reg(REG_STAT_DESC_HITS, hits);
-    read_reg(REG_STAT_DESC_MISSES, misses);
-    $display("phase 1: descriptor lookups of the requests: %0d hits, %0d misses", hits, misses);
-    if (misses == 0) fail("phase 1: no request missed the descriptor cache");
     read_reg(REG_FREE_CHUNKS, free);
     $display("phase 1: FREE_CHUNKS %0d with every request answered", free);
     if (free == 0 || free > IF_CHUNKS)
