@@ -114,10 +114,12 @@
   endtask
 
   // Every request gets its response and STATUS.IDLE returns within the
-  // bound; otherwise the run ends here with the counts. With lookups set,
+  // bound; otherwise the counts are printed and the block is reset, which
+  // drops what it holds, so that the next phase can run. With lookups set,
   // the descriptor lookups counted since the last STAT_CLEAR are printed,
   // and at least one must have missed.
-  task automatic if_wait_answered(string phase, mcc_axi_txn txns[$], bit lookups = 1'b0);
+  task automatic if_wait_answered(string phase, mcc_axi_txn txns[$], output bit stuck,
+                                 input bit lookups = 1'b0);
     bit [31:0] status, occupancy, hits, misses;
     int        open;
     do begin
@@ -155,9 +157,10 @@
     if (occupancy[OCCUPANCY_PARKED_LSB+:OCCUPANCY_PARKED_W] != 0)
       fail($sformatf("%s: OCCUPANCY.PARKED %0d at the end of the bound", phase,
                      occupancy[OCCUPANCY_PARKED_LSB+:OCCUPANCY_PARKED_W]));
-    if (open != 0 || !status[STATUS_IDLE_LSB]) begin
-      $display("%s: the run ends here, because the block cannot be flushed or checked", phase);
-      finish_run();
+    stuck = open != 0 || !status[STATUS_IDLE_LSB];
+    if (stuck) begin
+      $display("%s: the block is reset, because it cannot be flushed or checked", phase);
+      reset_block(8);
     end
   endtask
 
@@ -245,6 +248,7 @@
     bit [31:0]       free, value;
     mcc_axi_txn      txns[$];
     int              delay;
+    bit              stuck;
     int              cold_reads = 0;
     int              reads = 0;
     longint unsigned first_at;
@@ -325,13 +329,15 @@
     if_wait_init_done("phase 1", free);
     if (free == 0 || free > IF_CHUNKS)
       fail($sformatf("phase 1: FREE_CHUNKS %0d after init of %0d chunks", free, IF_CHUNKS));
-    if_wait_answered("phase 1", txns, 1'b1);
+    if_wait_answered("phase 1", txns, stuck, 1'b1);
     if_check_late("phase 1", txns);
-    read_reg(REG_FREE_CHUNKS, free);
-    $display("phase 1: FREE_CHUNKS %0d with every request answered", free);
-    if (free == 0 || free > IF_CHUNKS)
-      fail($sformatf("phase 1: FREE_CHUNKS %0d after init of %0d chunks", free, IF_CHUNKS));
-    if_after_init("phase 1", 0, IF_SEGMENTS, IF_AFTER_WRITES);
+    if (!stuck) begin
+      read_reg(REG_FREE_CHUNKS, free);
+      $display("phase 1: FREE_CHUNKS %0d with every request answered", free);
+      if (free == 0 || free > IF_CHUNKS)
+        fail($sformatf("phase 1: FREE_CHUNKS %0d after init of %0d chunks", free, IF_CHUNKS));
+      if_after_init("phase 1", 0, IF_SEGMENTS, IF_AFTER_WRITES);
+    end
 
     // ------------------------------------------------------------------------
     // Phase 2: growing writes parked on the empty stack
@@ -370,10 +376,12 @@
     if_wait_init_done("phase 2", free);
     if (free == 0 || free > IF_PARK_CHUNKS)
       fail($sformatf("phase 2: FREE_CHUNKS %0d after init of %0d chunks", free, IF_PARK_CHUNKS));
-    if_wait_answered("phase 2", txns);
+    if_wait_answered("phase 2", txns, stuck);
     foreach (txns[i])
-      $display("phase 2: parked write %0d of %010x answered %0d, %0d cycles after the INIT write",
-               i, txns[i].addr, txns[i].resp[0], txns[i].t_done - if_init_at);
+      if (txns[i].done)
+        $display("phase 2: parked write %0d of %010x answered %0d, %0d cycles after the INIT write",
+                 i, txns[i].addr, txns[i].resp[0], txns[i].t_done - if_init_at);
+    if (stuck) return;
     read_reg(REG_FREE_CHUNKS, free);
     $display("phase 2: FREE_CHUNKS %0d with every write answered", free);
     // The retried writes take at most one chunk each
