@@ -1038,8 +1038,10 @@ module tb_space_mgr;
     send_candidate(SEG_W'(90), 1'b0);
     wait_cycles(40);
     if (locks.exists(90)) fail("recompaction locked a segment during pause");
+    // A stamp 100 cycles old, as the tracker pool keeps it; a fixed value
+    // would lie past the clamp at some values of the wrapping count
     recomp_demand     = 1'b1;
-    recomp_demand_age = AGE_W'(123);
+    recomp_demand_age = now - AGE_W'(100);
     recomp_reqs       = 0;
     pause = 1'b0;
     wait_locks(90, 1, 2000);
