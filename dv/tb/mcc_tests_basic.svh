@@ -61,6 +61,7 @@
         run_added_test(name, found);
         if (!found) run_mark_test(name, found);
         if (!found) run_parked_test(name, found);
+        if (!found) run_init_flight_test(name, found);
 `ifndef MCC_TB_CORE
         if (!found) run_live_test(name, found);
         if (!found) run_sm_test(name, found);
