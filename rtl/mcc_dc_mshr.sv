@@ -11,6 +11,7 @@ module mcc_dc_mshr
   parameter int SET_W        = 8,
   parameter int DEALLOC_SLOT = SLOTS - RESERVED_SLOTS + RSV_DEALLOC,
   localparam int ID_W        = $clog2(ENTRIES),
+  localparam int WBQ_ID_W    = $clog2(WBQ),
   localparam int WAY_W       = $clog2(DESC_WAYS),
   localparam int CNT_W       = $clog2(ENTRIES + 1)
 ) (
@@ -115,7 +116,7 @@ module mcc_dc_mshr
   logic [ENTRIES-1:0][SEG_W-1:0]        seg_r;
   logic [ENTRIES-1:0][WAY_W-1:0]        way_r;
   logic [ENTRIES-1:0][AGE_W-1:0]        age_r;
-  logic [ENTRIES-1:0][WBQ-1:0]          wait_r;
+  logic [ENTRIES-1:0][WBQ_ID_W-1:0]     wait_id_r;
   logic [ENTRIES-1:0]                   list_busy;
 
   // ==========================================================================
@@ -399,11 +400,9 @@ module mcc_dc_mshr
       for (int m = 0; m < ENTRIES; m++) begin
         state_r[m] <= M_FREE;
       end
-      wait_r <= '0;
     end else begin
       for (int m = 0; m < ENTRIES; m++) begin
-        wait_r[m] <= wait_r[m] & ~i_wbq_retire;
-        if (state_r[m] == M_WAIT_WB && (wait_r[m] & ~i_wbq_retire) == '0) begin
+        if (state_r[m] == M_WAIT_WB && i_wbq_retire[wait_id_r[m]]) begin
           state_r[m] <= M_FILL_REQ;
         end
         if (i_req_take && req_hot[m]) begin
@@ -422,7 +421,6 @@ module mcc_dc_mshr
           state_r[m] <= M_FREE;
         end
         if (i_alloc && alloc_hot[m]) begin
-          wait_r[m] <= i_alloc_wait & ~i_wbq_retire;
           if (i_alloc_hold) begin
             state_r[m] <= M_HOLD;
           end else if (i_alloc_locked) begin
@@ -437,6 +435,26 @@ module mcc_dc_mshr
             state_r[m] <= M_FILL_REQ;
           end
         end
+      end
+    end
+  end
+
+  // A segment has at most one write-back entry, so a miss waits for one B
+  logic [WBQ_ID_W-1:0] alloc_wait_id;
+
+  always_comb begin
+    alloc_wait_id = '0;
+    for (int q = 0; q < WBQ; q++) begin
+      if (i_alloc_wait[q]) begin
+        alloc_wait_id = WBQ_ID_W'(q);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < ENTRIES; m++) begin
+      if (i_alloc && alloc_hot[m]) begin
+        wait_id_r[m] <= alloc_wait_id;
       end
     end
   end
@@ -518,6 +536,8 @@ module mcc_dc_mshr
     end
   end
 
+  a_alloc_one_wait : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_alloc |-> $onehot0(i_alloc_wait));
   a_one_mshr_per_segment : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     $onehot0(look_match));
   a_alloc_needs_free : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

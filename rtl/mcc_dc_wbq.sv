@@ -2,12 +2,17 @@
 // mcc_dc_wbq.sv : descriptor write-back queue
 // ============================================================================
 
+// An entry holds a write-back from its push to its B. Its descriptor needs
+// one of DATA slots only until the downstream request takes it, so most
+// entries, those waiting for their B, hold a segment and an age alone.
 module mcc_dc_wbq
   import mcc_pkg::*;
 #(
-  parameter int ENTRIES = 4,
+  parameter int ENTRIES = 16,
+  parameter int DATA    = 4,
   parameter int READS   = 17,
   localparam int IDX_W  = $clog2(ENTRIES),
+  localparam int DSLOT_W = $clog2(DATA),
   localparam int CNT_W  = $clog2(ENTRIES + 1)
 ) (
   input  logic                  i_clk,
@@ -15,7 +20,8 @@ module mcc_dc_wbq
   input  logic                  i_clear,
   input  logic [AGE_W-1:0]      i_now,
 
-  // Dirty victims and flush write-backs
+  // Dirty victims and flush write-backs. The free count is the number of
+  // pushes that find both an entry and a descriptor slot.
   input  logic                  i_push,
   input  logic [SEG_W-1:0]      i_push_seg,
   input  logic [AGE_W-1:0]      i_push_age,
@@ -59,9 +65,14 @@ module mcc_dc_wbq
   wbq_state_e [ENTRIES-1:0]       state_r;
   logic [ENTRIES-1:0][SEG_W-1:0]  seg_r;
   logic [ENTRIES-1:0][AGE_W-1:0]  age_r;
-  desc_t                          desc_r [ENTRIES];
+  logic [ENTRIES-1:0][DSLOT_W-1:0] slot_r;
+  logic [DATA-1:0]                slot_busy_r;
+  desc_t                          desc_r [DATA];
 
   logic [IDX_W-1:0]               push_id;
+  logic [DSLOT_W-1:0]              push_slot;
+  logic [CNT_W-1:0]               free_ids;
+  logic [CNT_W-1:0]               free_slots;
 
   // Segment matches of entries and reads, one cycle old. An entry pushed in
   // the last cycle is not yet compared. It waits one cycle while a read that
@@ -104,11 +115,11 @@ module mcc_dc_wbq
   // ==========================================================================
 
   always_comb begin
-    push_id      = '0;
-    o_req_valid  = 1'b0;
-    o_req_id     = '0;
-    o_free_count = '0;
-    o_probe_hit  = 1'b0;
+    push_id     = '0;
+    o_req_valid = 1'b0;
+    o_req_id    = '0;
+    free_ids    = '0;
+    o_probe_hit = 1'b0;
     for (int e = ENTRIES - 1; e >= 0; e--) begin
       if (state_r[e] == Q_FREE) begin
         push_id = IDX_W'(e);
@@ -119,7 +130,7 @@ module mcc_dc_wbq
       end
     end
     for (int e = 0; e < ENTRIES; e++) begin
-      o_free_count   = o_free_count + CNT_W'(state_r[e] == Q_FREE);
+      free_ids       = free_ids + CNT_W'(state_r[e] == Q_FREE);
       o_look_mask[e] = (state_r[e] != Q_FREE) && (seg_r[e] == i_look_seg);
       if (state_r[e] != Q_FREE && seg_r[e] == i_probe_seg) begin
         o_probe_hit = 1'b1;
@@ -127,10 +138,25 @@ module mcc_dc_wbq
     end
   end
 
-  assign o_empty    = (o_free_count == CNT_W'(ENTRIES));
-  assign o_req_seg  = seg_r[o_req_id];
-  assign o_req_age  = age_r[o_req_id];
-  assign o_req_desc = desc_r[o_req_id];
+  // Descriptor slots
+  always_comb begin
+    push_slot  = '0;
+    free_slots = '0;
+    for (int d = DATA - 1; d >= 0; d--) begin
+      if (!slot_busy_r[d]) begin
+        push_slot = DSLOT_W'(d);
+      end
+    end
+    for (int d = 0; d < DATA; d++) begin
+      free_slots = free_slots + CNT_W'(!slot_busy_r[d]);
+    end
+  end
+
+  assign o_free_count = (free_slots < free_ids) ? free_slots : free_ids;
+  assign o_empty      = (free_ids == CNT_W'(ENTRIES));
+  assign o_req_seg    = seg_r[o_req_id];
+  assign o_req_age    = age_r[o_req_id];
+  assign o_req_desc   = desc_r[slot_r[o_req_id]];
 
   always_comb begin
     o_retire             = '0;
@@ -159,10 +185,25 @@ module mcc_dc_wbq
     end
   end
 
+  // A slot is free again once its descriptor is taken downstream
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      slot_busy_r <= '0;
+    end else begin
+      if (i_req_take) begin
+        slot_busy_r[slot_r[o_req_id]] <= 1'b0;
+      end
+      if (i_push) begin
+        slot_busy_r[push_slot] <= 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_push) begin
-      seg_r[push_id]  <= i_push_seg;
-      desc_r[push_id] <= i_push_desc;
+      seg_r[push_id]    <= i_push_seg;
+      slot_r[push_id]   <= push_slot;
+      desc_r[push_slot] <= i_push_desc;
     end
   end
 
@@ -196,12 +237,33 @@ module mcc_dc_wbq
     i_push |-> push_same == '0);
   a_push_space : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_push |-> o_free_count != '0);
+  a_push_slot_free : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_push |-> !slot_busy_r[push_slot]);
   a_bresp_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_bresp |-> state_r[i_bresp_id] == Q_SENT);
   a_take_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_req_take |-> o_req_valid);
   a_take_no_read : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_req_take |-> (match_r[o_req_id] & i_rd_busy) == '0);
+  a_take_slot_busy : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_req_take |-> slot_busy_r[slot_r[o_req_id]]);
+
+  // Every slot in use belongs to exactly one queued entry
+  logic [DATA-1:0][CNT_W-1:0] slot_users;
+
+  always_comb begin
+    slot_users = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (state_r[e] == Q_PEND) begin
+        slot_users[slot_r[e]] = slot_users[slot_r[e]] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar d = 0; d < DATA; d++) begin : g_slot_check
+    a_slot_owner : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      slot_users[d] == CNT_W'(slot_busy_r[d]));
+  end
 `endif
 
 endmodule

@@ -132,7 +132,8 @@ module mcc_desc_cache
   localparam int WB_IDX_W    = $clog2(WB_ENTRIES);
   localparam int WB_CNT_W    = $clog2(WB_ENTRIES + 1);
   localparam int WB_HIGH     = 8;
-  localparam int WBQ_ENTRIES = 4;
+  localparam int WBQ_ENTRIES = 16;
+  localparam int WBQ_DATA    = 4;
   localparam int WBQ_IDX_W   = $clog2(WBQ_ENTRIES);
   localparam int WBQ_CNT_W   = $clog2(WBQ_ENTRIES + 1);
   localparam int PF_IDX_W    = $clog2(PF_ENTRIES);
@@ -880,6 +881,7 @@ module mcc_desc_cache
 
   mcc_dc_wbq #(
     .ENTRIES (WBQ_ENTRIES),
+    .DATA    (WBQ_DATA),
     .READS   (ORD_READS)
   ) u_wbq (
     .i_clk        (i_clk),
