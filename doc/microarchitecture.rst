@@ -293,12 +293,23 @@ merge into it through a linked list of slots and replay in order after the
 fill, while operations on other segments keep hitting. A dirty victim goes to a
 write-back queue, and a miss to a segment still in that queue waits for its B.
 
+The write-back queue has 16 entries and four descriptor slots. An entry
+holds the segment and age of one write-back from its push until its B. Its
+descriptor takes a slot only until the downstream request register takes it,
+so a write-back waiting for its B holds no slot. A push needs a free entry
+and a free slot, and the free count that the compare stage and the mark unit
+read is the smaller of the two counts. An entry is held for the DRAM's write
+latency and a few cycles more, so the 16 entries and that latency, not the
+four slots, set the rate at which dirty victims can leave. A segment is in
+at most one entry, so an MSHR that waits for a write-back keeps that entry's
+index and leaves its wait at the entry's B.
+
 No descriptor write is outstanding together with another command to its burst
-(Interface specification, section 2.5). A write-back leaves the queue only
+(Interface specification, section 2.5). A write-back is issued only
 when no prefetch fill and no mark read of its segment is outstanding, from
 the request until the response. A prefetch fill or mark read waits while a
 write-back of its segment is queued or outstanding. The queue compares the
-segments of its four entries with those of the 16 prefetch entries and of
+segments of its 16 entries with those of the 16 prefetch entries and of
 the mark's read in registers. A victim or flushed segment is cached, so the
 only read of it that can be outstanding is a prefetch fill that a mark
 dropped. A new entry therefore waits one cycle for its first compare only
