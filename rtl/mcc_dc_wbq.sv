@@ -71,8 +71,10 @@ module mcc_dc_wbq
 
   logic [IDX_W-1:0]               push_id;
   logic [DSLOT_W-1:0]              push_slot;
-  logic [CNT_W-1:0]               free_ids;
-  logic [CNT_W-1:0]               free_slots;
+  logic [CNT_W-1:0]               ids_free_r;
+  logic [CNT_W-1:0]               slots_free_r;
+  logic [CNT_W-1:0]               free_count_r;
+  logic [ENTRIES-1:0]             id_free;
 
   // Segment matches of entries and reads, one cycle old. An entry pushed in
   // the last cycle is not yet compared. It waits one cycle while a read that
@@ -118,7 +120,6 @@ module mcc_dc_wbq
     push_id     = '0;
     o_req_valid = 1'b0;
     o_req_id    = '0;
-    free_ids    = '0;
     o_probe_hit = 1'b0;
     for (int e = ENTRIES - 1; e >= 0; e--) begin
       if (state_r[e] == Q_FREE) begin
@@ -130,7 +131,7 @@ module mcc_dc_wbq
       end
     end
     for (int e = 0; e < ENTRIES; e++) begin
-      free_ids       = free_ids + CNT_W'(state_r[e] == Q_FREE);
+      id_free[e]     = (state_r[e] == Q_FREE);
       o_look_mask[e] = (state_r[e] != Q_FREE) && (seg_r[e] == i_look_seg);
       if (state_r[e] != Q_FREE && seg_r[e] == i_probe_seg) begin
         o_probe_hit = 1'b1;
@@ -140,20 +141,36 @@ module mcc_dc_wbq
 
   // Descriptor slots
   always_comb begin
-    push_slot  = '0;
-    free_slots = '0;
+    push_slot = '0;
     for (int d = DATA - 1; d >= 0; d--) begin
       if (!slot_busy_r[d]) begin
         push_slot = DSLOT_W'(d);
       end
     end
-    for (int d = 0; d < DATA; d++) begin
-      free_slots = free_slots + CNT_W'(!slot_busy_r[d]);
+  end
+
+  // Free counts in registers, so that the compare stage reads a flop. The
+  // push comes late from the compare stage and only steps the result down.
+  logic [CNT_W-1:0] ids_up;
+  logic [CNT_W-1:0] slots_up;
+
+  assign ids_up   = ids_free_r + CNT_W'(i_bresp);
+  assign slots_up = slots_free_r + CNT_W'(i_req_take);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      ids_free_r   <= CNT_W'(ENTRIES);
+      slots_free_r <= CNT_W'(DATA);
+      free_count_r <= CNT_W'(DATA);
+    end else begin
+      ids_free_r   <= ids_up - CNT_W'(i_push);
+      slots_free_r <= slots_up - CNT_W'(i_push);
+      free_count_r <= ((slots_up < ids_up) ? slots_up : ids_up) - CNT_W'(i_push);
     end
   end
 
-  assign o_free_count = (free_slots < free_ids) ? free_slots : free_ids;
-  assign o_empty      = (free_ids == CNT_W'(ENTRIES));
+  assign o_free_count = free_count_r;
+  assign o_empty      = (id_free == '1);
   assign o_req_seg    = seg_r[o_req_id];
   assign o_req_age    = age_r[o_req_id];
   assign o_req_desc   = desc_r[slot_r[o_req_id]];
@@ -237,6 +254,26 @@ module mcc_dc_wbq
     i_push |-> push_same == '0);
   a_push_space : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_push |-> o_free_count != '0);
+  logic [CNT_W-1:0] ids_counted;
+  logic [CNT_W-1:0] slots_counted;
+
+  always_comb begin
+    ids_counted   = '0;
+    slots_counted = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      ids_counted = ids_counted + CNT_W'(id_free[e]);
+    end
+    for (int d = 0; d < DATA; d++) begin
+      slots_counted = slots_counted + CNT_W'(!slot_busy_r[d]);
+    end
+  end
+
+  a_ids_free_count : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    ids_free_r == ids_counted);
+  a_slots_free_count : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    slots_free_r == slots_counted);
+  a_free_count_min : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    free_count_r == ((slots_counted < ids_counted) ? slots_counted : ids_counted));
   a_push_slot_free : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_push |-> !slot_busy_r[push_slot]);
   a_bresp_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
