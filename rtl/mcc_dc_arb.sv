@@ -577,10 +577,11 @@ module mcc_dc_arb
   assign o_lookup_seg   = a_req.seg;
   assign o_lookup_set   = a_req.seg[SET_W-1:0];
 
-  // Drain the write buffer in a free cycle once it fills up or something waits
+  // Drain the write buffer in a free cycle once it fills up or something
+  // waits. A held miss may wait for a way that only the buffer holds.
   assign o_drain = !a_lookup && !fill_take && i_wb_drain_valid
                  && ((32'(i_wb_count) >= WB_HIGH) || i_req_valid || (i_bg_valid != '0)
-                     || i_flush_active || i_mark_look_valid);
+                     || i_flush_active || i_mark_look_valid || i_hold_valid);
 
   // ==========================================================================
   // Write room, a cycle ahead
