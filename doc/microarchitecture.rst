@@ -234,7 +234,10 @@ replay or a background request granted ahead of it needs room for both
 tracker-pool request that follows a granted read, so reads in every cycle
 cannot keep the buffer full, and a read after a write or an idle cycle is not
 delayed. A way that is locked, being filled or held in the write buffer is never chosen as
-a victim.
+a victim. The buffer drains an entry in a free cycle of the data RAM while it
+holds eight entries or more, or while a tracker-pool request, a background
+operation, a flush, a mark or a held miss waits, so a held miss whose set has
+ways in the buffer frees them without other traffic.
 
 The tracker pool, the space manager and the scrub unit offer their requests
 unchanged until the arbitration stage takes them, so a request held off by a
