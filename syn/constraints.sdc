@@ -59,32 +59,85 @@ if {[llength $clock_ports] > 0 && [llength $reference_pin] > 0} {
 }
 
 # -----------------------------------------------------------------------------
+# Port budgets
+# -----------------------------------------------------------------------------
+
+# A unit's share of a port is the part of the period that the unit itself may
+# use there: from the clock to an output, or from an input to its registers.
+# The rest of the period is the port's delay outside the unit. On each wire
+# between two units of mcc_top the driver's and the receiver's shares leave
+# the top's allowance free, for the wire between the units and the few gates
+# of mcc_top on it:
+#   driver share + receiver share + top_allowance <= 1 (of the period)
+# so that output delay max + input delay max >= (1 + top_allowance) period.
+# syn/check_budgets.py checks this for every such wire.
+set top_allowance 0.05
+set default_share 0.475
+
+# The registers of mcc_top itself (the age counter and the command starts)
+# drive unit inputs as registered outputs do
+set top_register_share 0.25
+
+# Ports with another share, by unit and port (bus ports by name). Both sides
+# of each wire are listed: a registered output gives its driver a small share
+# and its receivers a large one.
+set port_shares {
+}
+
+# Earliest change of every port: an input changes no earlier than
+# min_change after the edge, and every output holds its value until then
+# (set_output_delay -min is the negative of that time). The fastest
+# flip-flop of the library reaches an output of 2 fF 36 ps after its clock at
+# the fast corner, and the slowest hold time at the fast corner is 9 ps.
+set min_change 20
+
+# current_design is a name in the router and an object in synthesis
+set unit [current_design]
+catch {set unit [get_name $unit]}
+
+proc mcc_port_share {unit name} {
+  global port_shares default_share
+  regsub {\[[0-9]+\]$} $name {} base
+  foreach {share_unit share_port share} $port_shares {
+    if {$share_unit eq $unit && $share_port eq $base} {
+      return $share
+    }
+  }
+  return $default_share
+}
+
+# -----------------------------------------------------------------------------
 # Ports
 # -----------------------------------------------------------------------------
 
-# Budgets after the neighbour's insertion delay. The neighbour's logic takes
-# up to a fifth of the period on each side. An input changes no earlier than
-# 40 ps after the edge, the fastest flip-flop clock-to-output at BC with its
-# wire, and a neighbour's input register needs no hold time beyond 20 ps of
-# wire ahead of it.
-set input_delay_max  [expr {0.2 * $clock_period}]
-set input_delay_min  40
-set output_delay_max [expr {0.2 * $clock_period}]
-set output_delay_min 20
-
-set data_inputs {}
+set input_groups  [dict create]
+set output_groups [dict create]
 foreach port [all_inputs -no_clocks] {
-  if {[get_name $port] ni {i_clk i_rst_n}} {
-    lappend data_inputs $port
+  set name [get_name $port]
+  if {$name ni {i_clk i_rst_n}} {
+    dict lappend input_groups [mcc_port_share $unit $name] $port
   }
 }
+foreach port [all_outputs] {
+  dict lappend output_groups [mcc_port_share $unit [get_name $port]] $port
+}
 
-set_input_delay  -max $input_delay_max  -clock core_clock {*}$reference $data_inputs
-set_input_delay  -min $input_delay_min  -clock core_clock {*}$reference $data_inputs
-set_output_delay -max $output_delay_max -clock core_clock {*}$reference [all_outputs]
-set_output_delay -min $output_delay_min -clock core_clock {*}$reference [all_outputs]
+set data_inputs {}
+dict for {share ports} $input_groups {
+  set_input_delay -max [expr {(1.0 - $share) * $clock_period}] \
+    -clock core_clock {*}$reference $ports
+  set_input_delay -min $min_change -clock core_clock {*}$reference $ports
+  lappend data_inputs {*}$ports
+}
+dict for {share ports} $output_groups {
+  set_output_delay -max [expr {(1.0 - $share) * $clock_period}] \
+    -clock core_clock {*}$reference $ports
+  set_output_delay -min [expr {-$min_change}] -clock core_clock {*}$reference $ports
+}
 
-set_driving_cell -lib_cell BUFx4_ASAP7_75t_R -pin Y $data_inputs
+if {[llength $data_inputs] > 0} {
+  set_driving_cell -lib_cell BUFx4_ASAP7_75t_R -pin Y $data_inputs
+}
 set_load 2.0 [all_outputs]
 
 # Resets are unbuffered before placement, so i_rst_n gets its delays from
