@@ -20,7 +20,7 @@ BUILD_LAYOUT  := -GDESC_ENTRIES=512 -GTRACKERS=32
 
 export SIM_RUN SIM_RANDOM_START VERILATOR
 
-.PHONY: all lint lint-verilator lint-slang test test-vlt soak elab regs model \
+.PHONY: all lint lint-verilator lint-slang budgets test test-vlt soak elab regs model \
         coverage coverage-report formal formal-m49 mutants synth synth-unit pnr gate-test gate-reset clean
 
 all: lint elab test
@@ -30,13 +30,17 @@ all: lint elab test
 # =============================================================================
 
 LINT_BUILDS  := FULL REDUCED LAYOUT
-LINT_RUNS    := $(foreach build,$(LINT_BUILDS),lint-verilator-$(build) lint-slang-$(build))
+LINT_RUNS    := $(foreach build,$(LINT_BUILDS),lint-verilator-$(build) lint-slang-$(build)) budgets
 
-# The six runs are independent, so they go in parallel
-LINT_JOBS    := -j6
+# The seven runs are independent, so they go in parallel
+LINT_JOBS    := -j7
 
 lint: regs
 	$(MAKE) --no-print-directory $(LINT_JOBS) $(LINT_RUNS)
+
+# Port budgets of the layout constraints on every wire between units of mcc_top
+budgets:
+	$(PYTHON) syn/check_budgets.py
 
 lint-verilator: $(addprefix lint-verilator-,$(LINT_BUILDS))
 
