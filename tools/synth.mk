@@ -81,7 +81,7 @@ FULL_DIR   := $(SYN_BUILD)/full
 LAYOUT_DIR := $(SYN_BUILD)/layout
 
 .PHONY: synth synth-unit pnr synth-layout layout-units eqcheck gate-reset gate-test ram-map \
-        pnr-summary eq-rtl
+        pnr-summary eq-rtl layout-estimate budgets
 
 # Steps leave their files for the summary and for reruns of single units
 .SECONDARY:
@@ -138,6 +138,30 @@ synth-layout:
 
 $(LAYOUT_DIR)/$(TOP).v:
 	$(MAKE) -f tools/synth.mk synth-layout
+
+# Whole-design estimate of the layout build (FLOW-040 of layout.log): the
+# units timed together across their ports, with the wires of the estimate.
+# A missed clock fails, and so does a log without the line or with a line
+# that does not give the slack.
+LAYOUT_ESTIMATE := $(SYN_BUILD)/layout_estimate.txt
+
+layout-estimate:
+	@line=$$(grep -h "\[FLOW-040\]" $(SYN_BUILD)/layout.log 2>/dev/null | head -1); \
+	  met=$$(echo "$$line" | sed -n 's/.*the clock of [0-9.]* ps is met with \([0-9.][0-9.]*\) ps to spare.*/\1/p'); \
+	  missed=$$(echo "$$line" | sed -n 's/.*the clock of [0-9.]* ps is missed by \([0-9.][0-9.]*\) ps.*/\1/p'); \
+	  if [ -n "$$met" ]; then result="slack $$met ps PASS"; \
+	  elif [ -n "$$missed" ]; then result="slack -$$missed ps FAIL"; \
+	  elif [ -n "$$line" ]; then result="FAIL (FLOW-040 line not understood)"; \
+	  else result="FAIL (no FLOW-040 line in $(SYN_BUILD)/layout.log)"; fi; \
+	  echo "whole-design estimate of the layout build $$result" | tee $(LAYOUT_ESTIMATE); \
+	  case "$$result" in *PASS) ;; *) exit 1;; esac
+
+# Port budgets of the wires between the units, on the sources of the layout build
+BUDGETS := $(SYN_BUILD)/budgets.txt
+
+budgets:
+	@$(PYTHON) syn/check_budgets.py --files $(SNAPSHOT_F) > $(BUDGETS) 2>&1; \
+	  status=$$?; tail -3 $(BUDGETS); test $$status -eq 0
 
 # -----------------------------------------------------------------------------
 # Layout, unit by unit
@@ -307,11 +331,17 @@ eqcheck: $(foreach unit,$(PNR_UNITS),$(EQ_DIR)/$(unit)/eq.done)
 # failed unit stops only itself; the gate-level checks take one thread each
 PNR_STEPS = $(foreach unit,$(PNR_ORDER),$(EQ_DIR)/$(unit)/eq.done) gate-test gate-reset ram-map
 
+# The whole-design estimate and the port budgets are checked after the layout
+# build, and a failure of either fails pnr once every unit has run
 pnr:
 	start=$$(date +%s); \
+	  rm -f $(LAYOUT_ESTIMATE) $(BUDGETS); \
 	  $(MAKE) -f tools/synth.mk synth-layout && \
 	  printf '%s\n' $(PNR_STEPS) | xargs -P $(PNR_LANES) -I{} $(MAKE) -f tools/synth.mk {}; \
-	  status=$$?; $(MAKE) -f tools/synth.mk pnr-summary; \
+	  status=$$?; \
+	  $(MAKE) -f tools/synth.mk layout-estimate || status=1; \
+	  $(MAKE) -f tools/synth.mk budgets || status=1; \
+	  $(MAKE) -f tools/synth.mk pnr-summary; \
 	  echo "pnr: $$(( $$(date +%s) - start )) s, $(PNR_LANES) lanes, $(PNR_JOBS) threads for" \
 	    "$(PNR_WIDE_UNITS), $(PNR_UNIT_JOBS) for the other units"; \
 	  exit $$status
@@ -338,6 +368,9 @@ pnr-summary:
 	@printf 'RAM macro mapping %s\n' "$$(test -f $(GATE_DIR)/ram_map.done && echo ok || echo FAIL)"
 	@printf 'gate-level reset from X %s\n' "$$(test -f $(GATE_DIR)/reset.done && echo ok || echo FAIL)"
 	@printf 'gate-level test $(GATE_TEST) %s\n' "$$(test -f $(GATE_DIR)/test.done && echo ok || echo FAIL)"
+	@cat $(LAYOUT_ESTIMATE) 2>/dev/null || echo "whole-design estimate of the layout build FAIL (not run)"
+	@printf 'port budgets of the wires between units %s\n' \
+	  "$$(tail -1 $(BUDGETS) 2>/dev/null | grep -x PASS || echo FAIL)"
 
 # -----------------------------------------------------------------------------
 # One unit's RTL against the same unit at an earlier revision
