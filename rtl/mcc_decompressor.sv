@@ -31,13 +31,11 @@ module mcc_decompressor
   // Stage 1: extract and sign-extend the deltas
   // ==========================================================================
 
-  // Sums are split at bit 16: the low parts are added here, the rest with
-  // the carry in stage 2, so neither stage holds a full carry chain
+  // The burst arrives late from the response broadcast, so this stage only
+  // aligns the line and picks its deltas; every sum is formed in stage 2
   logic   [DS_DATA_W-1:0]       stored;
   logic   [       W8-1:0][32:0] in_delta8;  // sign and low half
   word4_t [       W4-1:0]       in_delta4;
-  logic   [       W8-1:0][16:0] in_low8;
-  logic   [       W4-1:0][16:0] in_low4;
 
   assign stored = i_burst >> (64 * i_gran);
 
@@ -49,7 +47,6 @@ module mcc_decompressor
         ENC_B8D4: in_delta8[i] = {stored[64+32*i+31], stored[64+32*i+:32]};
         default:  in_delta8[i] = '0;
       endcase
-      in_low8[i] = {1'b0, stored[15:0]} + {1'b0, in_delta8[i][15:0]};
     end
     for (int i = 0; i < W4; i++) begin
       case (i_code)
@@ -57,7 +54,6 @@ module mcc_decompressor
         ENC_B4D2: in_delta4[i] = {{16{stored[32+16*i+15]}}, stored[32+16*i+:16]};
         default:  in_delta4[i] = '0;
       endcase
-      in_low4[i] = {1'b0, stored[15:0]} + {1'b0, in_delta4[i][15:0]};
     end
   end
 
@@ -65,10 +61,8 @@ module mcc_decompressor
   logic [DS_DATA_W-1:0]        s1_stored_r;
   logic [          2:0]        s1_code_r;
   logic [   META_W-1:0]        s1_meta_r;
-  logic [       W8-1:0][32:16] s1_delta8_r;
-  logic [       W4-1:0][31:16] s1_delta4_r;
-  logic [       W8-1:0][ 16:0] s1_low8_r;
-  logic [       W4-1:0][ 16:0] s1_low4_r;
+  logic [       W8-1:0][32:0]  s1_delta8_r;
+  word4_t [     W4-1:0]        s1_delta4_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -78,20 +72,15 @@ module mcc_decompressor
     end
   end
 
+  // The stage takes its data in every cycle, so the valid input, which comes
+  // late from the response broadcast, drives no enable of these registers.
+  // Stage 2 reads them only behind s1_valid_r.
   always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      s1_stored_r <= stored;
-      s1_code_r   <= i_code;
-      s1_meta_r   <= i_meta;
-      for (int i = 0; i < W8; i++) begin
-        s1_delta8_r[i] <= in_delta8[i][32:16];
-      end
-      for (int i = 0; i < W4; i++) begin
-        s1_delta4_r[i] <= in_delta4[i][31:16];
-      end
-      s1_low8_r <= in_low8;
-      s1_low4_r <= in_low4;
-    end
+    s1_stored_r <= stored;
+    s1_code_r   <= i_code;
+    s1_meta_r   <= i_meta;
+    s1_delta8_r <= in_delta8;
+    s1_delta4_r <= in_delta4;
   end
 
   // ==========================================================================
@@ -104,7 +93,7 @@ module mcc_decompressor
   word4_t                         base_high;
   word4_t                         base_up;
   word4_t                         base_down;
-  logic   [         W8-1:0][16:0] mid8;
+  logic   [         W8-1:0][32:0] low8;  // low half of each word, and its carry
   word8_t [         W8-1:0]       sum8;
   word4_t [         W4-1:0]       sum4;
   logic   [HOST_DATA_W-1:0]       line;
@@ -115,19 +104,18 @@ module mcc_decompressor
 
   always_comb begin
     for (int i = 0; i < W8; i++) begin
-      mid8[i] = {1'b0, s1_stored_r[31:16]} + {1'b0, s1_delta8_r[i][31:16]} + 17'(s1_low8_r[i][16]);
+      low8[i] = {1'b0, s1_stored_r[31:0]} + {1'b0, s1_delta8_r[i][31:0]};
       case ({
-        s1_delta8_r[i][32], mid8[i][16]
+        s1_delta8_r[i][32], low8[i][32]
       })
         2'b01:   sum8[i][63:32] = base_up;
         2'b10:   sum8[i][63:32] = base_down;
         default: sum8[i][63:32] = base_high;
       endcase
-      sum8[i][31:0] = {mid8[i][15:0], s1_low8_r[i][15:0]};
+      sum8[i][31:0] = low8[i][31:0];
     end
     for (int i = 0; i < W4; i++) begin
-      sum4[i][31:16] = s1_stored_r[31:16] + s1_delta4_r[i] + 16'(s1_low4_r[i][16]);
-      sum4[i][15:0]  = s1_low4_r[i][15:0];
+      sum4[i] = s1_stored_r[31:0] + s1_delta4_r[i];
     end
   end
 
