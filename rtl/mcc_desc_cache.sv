@@ -710,7 +710,19 @@ module mcc_desc_cache
     .o_wb_upd_idx     (wb_upd_idx)
   );
 
-  assign o_scrub_looked = do_hit && (b_req_r.slot == SLOT_W'(TRACKERS + RSV_SCRUB));
+  // Scrub fix looked up, a cycle later from a register, in the cycle its
+  // burst operation leaves the update stage
+  logic scrub_looked_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_looked_r <= 1'b0;
+    end else begin
+      scrub_looked_r <= do_hit && (b_req_r.slot == SLOT_W'(TRACKERS + RSV_SCRUB));
+    end
+  end
+
+  assign o_scrub_looked = scrub_looked_r;
 
   // ==========================================================================
   // Entry state

@@ -150,13 +150,26 @@ module mcc_scrubber
   assign take = offer_r && i_ds_ready;
 
   // A fix goes out only once the previous one has left the pipeline and
-  // released the reserved slot, so it never waits at the burst check
+  // released the reserved slot, so it never waits at the burst check. The
+  // descriptor cache reports the lookup in the cycle the fix's burst
+  // operation reaches the tracker pool, which reports the slot held from that
+  // cycle on; the held flag is registered here, so a fix stays out until the
+  // cycle after that.
   logic fix_out_r;
+  logic fix_held_r;
   logic fix_busy;
   logic bg_take;
 
-  assign fix_busy = fix_out_r || i_fix_held;
+  assign fix_busy = fix_out_r || fix_held_r;
   assign bg_take  = o_bg_valid && i_bg_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fix_held_r <= 1'b0;
+    end else begin
+      fix_held_r <= i_fix_held;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
