@@ -128,7 +128,8 @@ module mcc_dc_arb
   output logic                       o_grant_replay,
   output logic                       o_recomp_lock,
   output logic                       o_lookup,
-  output logic [SEG_W-1:0]           o_lookup_seg,
+  output logic [DC_LOOK_SRCS-1:0]    o_look_sel,
+  output logic [DC_LOOK_SRCS-1:0][SEG_W-1:0] o_look_segs,
   output logic [SET_W-1:0]           o_lookup_set,
   output logic                       o_drain,
 
@@ -574,7 +575,28 @@ module mcc_dc_arb
   assign o_grant_replay = grant_replay;
   assign o_recomp_lock  = (grant_bg != '0) && (a_req.op == OP_RECOMP_LOCK);
   assign o_lookup       = a_lookup;
-  assign o_lookup_seg   = a_req.seg;
+
+  // The write buffer compares every candidate segment while the grant
+  // settles and takes the granted one's result, so its lookup and read
+  // address do not wait for the chosen segment
+  always_comb begin
+    o_look_sel                   = '0;
+    o_look_sel[LOOK_MARK]        = grant_mark;
+    o_look_sel[LOOK_FLUSH]       = grant_flush;
+    o_look_sel[LOOK_REPLAY]      = grant_replay;
+    o_look_sel[LOOK_PROMOTE]     = grant_promote;
+    o_look_sel[LOOK_BG+:BG_PORTS] = grant_bg;
+    o_look_sel[LOOK_REQ]         = grant_req;
+    o_look_segs                  = '0;
+    o_look_segs[LOOK_MARK]       = i_mark_look_seg;
+    o_look_segs[LOOK_FLUSH]      = SEG_W'(i_flush_set);
+    o_look_segs[LOOK_REPLAY]     = i_replay_req.seg;
+    o_look_segs[LOOK_PROMOTE]    = i_hold_seg;
+    for (int p = 0; p < BG_PORTS; p++) begin
+      o_look_segs[LOOK_BG+p] = i_bg_req[p].seg;
+    end
+    o_look_segs[LOOK_REQ]        = i_req.seg;
+  end
   assign o_lookup_set   = a_req.seg[SET_W-1:0];
 
   // Drain the write buffer in a free cycle once it fills up or something waits

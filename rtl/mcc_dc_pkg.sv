@@ -18,6 +18,16 @@ package mcc_dc_pkg;
     SRC_MARK    = 3'd5
   } src_e;
 
+  // Segments that the arbitration stage may look up in the write buffer, one
+  // per grant: mark, flush, replay, held miss, two background ports, tracker pool
+  localparam int DC_LOOK_SRCS = 7;
+  localparam int LOOK_MARK    = 0;
+  localparam int LOOK_FLUSH   = 1;
+  localparam int LOOK_REPLAY  = 2;
+  localparam int LOOK_PROMOTE = 3;
+  localparam int LOOK_BG      = 4;
+  localparam int LOOK_REQ     = 6;
+
   // Fill queue entry
   typedef struct packed {
     logic                 pf;

@@ -4,6 +4,7 @@
 
 module mcc_dc_wbuf
   import mcc_pkg::*;
+  import mcc_dc_pkg::*;
 #(
   parameter int ENTRIES = 16,
   parameter int SET_W   = 8,
@@ -15,9 +16,11 @@ module mcc_dc_wbuf
   input  logic             i_rst_n,
   input  logic             i_clear,
 
-  // Lookup from the arbitration stage, data in the compare stage
+  // Lookup from the arbitration stage, data in the compare stage: the
+  // segment of each grant, and the grant
   input  logic             i_look_en,
-  input  logic [SEG_W-1:0] i_look_seg,
+  input  logic [DC_LOOK_SRCS-1:0] i_look_sel,
+  input  logic [DC_LOOK_SRCS-1:0][SEG_W-1:0] i_look_segs,
   output logic             o_look_hit,
   output logic [IDX_W-1:0] o_look_idx,
   output desc_t            o_look_desc,
@@ -55,16 +58,36 @@ module mcc_dc_wbuf
   // Lookup
   // ==========================================================================
 
-  logic [ENTRIES-1:0] look_match;
+  // Every candidate segment is compared and encoded before the grant is
+  // known; the grant, one-hot, then picks a result
+  logic [DC_LOOK_SRCS-1:0][ENTRIES-1:0] cand_match;
+  logic [DC_LOOK_SRCS-1:0]              cand_hit;
+  logic [DC_LOOK_SRCS-1:0][IDX_W-1:0]   cand_idx;
+  logic [ENTRIES-1:0]                   look_match;
 
   always_comb begin
-    o_look_hit  = 1'b0;
-    o_look_idx  = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      look_match[e] = valid_r[e] && (seg_r[e] == i_look_seg);
-      if (look_match[e]) begin
-        o_look_hit  = 1'b1;
-        o_look_idx  = IDX_W'(e);
+    for (int c = 0; c < DC_LOOK_SRCS; c++) begin
+      cand_hit[c] = 1'b0;
+      cand_idx[c] = '0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        cand_match[c][e] = valid_r[e] && (seg_r[e] == i_look_segs[c]);
+        if (cand_match[c][e]) begin
+          cand_hit[c] = 1'b1;
+          cand_idx[c] = IDX_W'(e);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    o_look_hit = 1'b0;
+    o_look_idx = '0;
+    look_match = '0;
+    for (int c = 0; c < DC_LOOK_SRCS; c++) begin
+      if (i_look_sel[c]) begin
+        o_look_hit = o_look_hit | cand_hit[c];
+        o_look_idx = o_look_idx | cand_idx[c];
+        look_match = look_match | cand_match[c];
       end
     end
   end

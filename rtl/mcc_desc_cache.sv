@@ -215,7 +215,8 @@ module mcc_desc_cache
   logic                      grant_replay;
   logic                      recomp_lock;
   logic                      a_lookup;
-  logic [SEG_W-1:0]          a_seg;
+  logic [DC_LOOK_SRCS-1:0]   look_sel;
+  logic [DC_LOOK_SRCS-1:0][SEG_W-1:0] look_segs;
   logic [SET_W-1:0]          a_set;
   logic                      drain;
 
@@ -498,7 +499,8 @@ module mcc_desc_cache
     .o_grant_replay      (grant_replay),
     .o_recomp_lock       (recomp_lock),
     .o_lookup            (a_lookup),
-    .o_lookup_seg        (a_seg),
+    .o_look_sel          (look_sel),
+    .o_look_segs         (look_segs),
     .o_lookup_set        (a_set),
     .o_drain             (drain),
     .o_b_valid           (b_valid_r),
@@ -865,7 +867,8 @@ module mcc_desc_cache
     .i_rst_n       (i_rst_n),
     .i_clear       (i_init),
     .i_look_en     (a_lookup),
-    .i_look_seg    (a_seg),
+    .i_look_sel    (look_sel),
+    .i_look_segs   (look_segs),
     .o_look_hit    (wb_look_hit),
     .o_look_idx    (wb_look_idx),
     .o_look_desc   (wb_look_desc),
