@@ -299,8 +299,12 @@ module mcc_dc_wbuf
     end
   end
 
+  // An update of a live entry keeps its segment and way, and only a free
+  // entry is allocated, so the segment and way are written into the entry
+  // named by the update whenever it is free, without waiting for the late
+  // decision to update. A free entry's segment and way are never read.
   always_ff @(posedge i_clk) begin
-    if (i_upd_valid) begin
+    if (!valid_r[i_upd_idx]) begin
       seg_r[i_upd_idx]  <= i_upd_seg;
       way_r[i_upd_idx]  <= i_upd_way;
     end
@@ -318,7 +322,8 @@ module mcc_dc_wbuf
   a_staged_entry_live : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     o_drain_valid |-> valid_r[out_idx]);
   a_update_same_segment : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    i_upd_valid && !i_upd_alloc |-> valid_r[i_upd_idx] && seg_r[i_upd_idx] == i_upd_seg);
+    i_upd_valid && !i_upd_alloc |-> valid_r[i_upd_idx] && seg_r[i_upd_idx] == i_upd_seg
+                                    && way_r[i_upd_idx] == i_upd_way);
   a_write_follows_update : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_wr_valid |-> $past(i_upd_valid) && i_wr_idx == $past(i_upd_idx));
   a_staged_copy_fresh : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
