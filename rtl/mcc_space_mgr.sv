@@ -270,10 +270,30 @@ module mcc_space_mgr
     fill_count_r  <= fill_count;
   end
 
+  // Whether descriptors or stack blocks are left to write, kept in flags
+  // that follow the counters, so that the downstream offer and its select
+  // start from registers
+  logic desc_more_r;
+  logic blk_more_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      desc_more_r <= 1'b0;
+      blk_more_r  <= 1'b0;
+    end else if (i_init) begin
+      desc_more_r <= (i_cfg.capacity != '0);
+      blk_more_r  <= (dram_blocks_r != '0);
+    end else if (init_fire && init_state_r == IN_DESC) begin
+      desc_more_r <= (desc_idx_r + 1'b1 != init_cap_r);
+    end else if (init_fire && init_state_r == IN_STACK) begin
+      blk_more_r <= (blk_idx_r + 1'b1 != init_blocks_r);
+    end
+  end
+
   // Init runs on the layout of the cycle it starts, so a layout register
   // written while it runs cannot move it outside the three regions
-  assign init_valid = (init_state_r == IN_DESC && desc_idx_r != init_cap_r)
-                      || (init_state_r == IN_STACK && blk_idx_r != init_blocks_r);
+  assign init_valid = (init_state_r == IN_DESC && desc_more_r)
+                      || (init_state_r == IN_STACK && blk_more_r);
   assign init_fire  = init_valid && init_ready;
   assign init_b     = rsp_valid_r && rsp_r.write && (rsp_r.tag.kind == TAG_STACK)
                       && (rsp_r.tag.index == TAG_INIT);
@@ -945,6 +965,12 @@ module mcc_space_mgr
   // Init writes no descriptor past the table of its start
   a_init_in_table : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     init_fire && init_state_r == IN_DESC |-> desc_idx_r < init_cap_r);
+
+  a_desc_more : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    init_state_r == IN_DESC |-> desc_more_r == (desc_idx_r != init_cap_r));
+
+  a_blk_more : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    init_state_r == IN_STACK |-> blk_more_r == (blk_idx_r != init_blocks_r));
 
   // The register file takes at most one write a cycle, and a command starts
   // in the cycle after its CTRL write, so the registers of a start held
