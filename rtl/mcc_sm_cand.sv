@@ -260,18 +260,22 @@ module mcc_sm_cand
   // CAPACITY may have been lowered since the sweep began
   assign sweep_cur = (sweep_seg_r < i_capacity) ? sweep_seg_r : '0;
 
-  // Sweep window
+  // Sweep window. The segment comes late from the engine, so both distances
+  // are formed beside each other, the wrapped one from CAPACITY less the
+  // first segment, and the comparison picks one.
   function automatic logic in_window(input logic [SEG_W-1:0] seg,
                                      input logic [SEG_W-1:0] first,
                                      input logic [SEG_W-1:0] count,
                                      input logic [SEG_W-1:0] capacity);
-    logic [SEG_W:0] distance;
-    if (seg >= first) begin
-      distance = {1'b0, seg} - {1'b0, first};
-    end else begin
-      distance = {1'b0, seg} + {1'b0, capacity} - {1'b0, first};
-    end
-    in_window = (seg >= capacity) || (distance < {1'b0, count});
+    logic [SEG_W:0] cap_less_first;
+    logic [SEG_W:0] distance_on;
+    logic [SEG_W:0] distance_wrap;
+    cap_less_first = {1'b0, capacity} - {1'b0, first};
+    distance_on    = {1'b0, seg} - {1'b0, first};
+    distance_wrap  = {1'b0, seg} + cap_less_first;
+    in_window = (seg >= capacity)
+                || ((seg >= first) ? (distance_on < {1'b0, count})
+                                   : (distance_wrap < {1'b0, count}));
   endfunction
 
   // An entry that leaves the set behind the sweep position would be missed,
