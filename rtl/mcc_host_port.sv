@@ -52,7 +52,8 @@ module mcc_host_port
 
     // Line requests to the tracker pool
     output logic                        o_req_valid,
-    input  logic                        i_req_ready,
+    input  logic                        i_read_ready,  // tracker pool ready for a read
+    input  logic                        i_write_ready, // tracker pool ready for a write
     output host_req_t                   o_req,
     output logic      [HOST_DATA_W-1:0] o_req_wdata,
     output logic      [HOST_STRB_W-1:0] o_req_wstrb,
@@ -349,6 +350,7 @@ module mcc_host_port
   // A held write cannot lose its slot: the write count only falls while no
   // write is taken.
   logic choose_write;
+  logic req_ready;
   logic wline_offer;
   logic lock_r;
   logic lock_write_r;
@@ -372,8 +374,9 @@ module mcc_host_port
   assign o_req       = choose_write ? wline_req_r : rd_req;
   assign o_req_wdata = wline_data_r;
   assign o_req_wstrb = wline_strb_r;
-  assign rd_take     = o_req_valid && i_req_ready && !choose_write;
-  assign wline_take  = o_req_valid && i_req_ready && choose_write;
+  assign req_ready   = choose_write ? i_write_ready : i_read_ready;
+  assign rd_take     = o_req_valid && req_ready && !choose_write;
+  assign wline_take  = o_req_valid && req_ready && choose_write;
 
   // Hold the choice while the request waits, so the request stays stable
   always_ff @(posedge i_clk) begin
@@ -382,9 +385,9 @@ module mcc_host_port
       lock_write_r <= 1'b0;
       write_turn_r <= 1'b0;
     end else begin
-      lock_r       <= o_req_valid && !i_req_ready;
+      lock_r       <= o_req_valid && !req_ready;
       lock_write_r <= choose_write;
-      if (o_req_valid && i_req_ready) begin
+      if (o_req_valid && req_ready) begin
         write_turn_r <= !choose_write;
       end
     end
@@ -486,7 +489,7 @@ module mcc_host_port
 `ifndef SYNTHESIS
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_req_valid && !i_req_ready |=> o_req_valid && $stable(
+    o_req_valid && !req_ready |=> o_req_valid && $stable(
       o_req
   ) && (!o_req.write || ($stable(
       o_req_wdata

@@ -163,7 +163,8 @@ module mcc_top
 
   // host port and tracker pool
   logic                       hreq_valid;
-  logic                       hreq_ready;
+  logic                       hreq_read_ready;
+  logic                       hreq_write_ready;
   host_req_t                  hreq;
   logic [HOST_DATA_W-1:0]     hreq_wdata;
   logic [HOST_STRB_W-1:0]     hreq_wstrb;
@@ -500,7 +501,8 @@ module mcc_top
     .o_rresp             (o_host_rresp),
     .o_rlast             (o_host_rlast),
     .o_req_valid         (hreq_valid),
-    .i_req_ready         (hreq_ready),
+    .i_read_ready        (hreq_read_ready),
+    .i_write_ready       (hreq_write_ready),
     .o_req               (hreq),
     .o_req_wdata         (hreq_wdata),
     .o_req_wstrb         (hreq_wstrb),
@@ -540,7 +542,8 @@ module mcc_top
     .i_rst_n          (i_rst_n),
     .i_now            (now_r),
     .i_req_valid      (hreq_valid),
-    .o_req_ready      (hreq_ready),
+    .o_read_ready     (hreq_read_ready),
+    .o_write_ready    (hreq_write_ready),
     .i_req            (hreq),
     .i_req_wdata      (hreq_wdata),
     .i_req_wstrb      (hreq_wstrb),

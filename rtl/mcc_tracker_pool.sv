@@ -16,7 +16,8 @@ module mcc_tracker_pool
 
     // Line requests from the host port
     input  logic                        i_req_valid,
-    output logic                        o_req_ready,
+    output logic                        o_read_ready,  // ready for a read, from registers
+    output logic                        o_write_ready, // ready for a write, from registers
     input  host_req_t                   i_req,
     input  logic      [HOST_DATA_W-1:0] i_req_wdata,
     input  logic      [HOST_STRB_W-1:0] i_req_wstrb,
@@ -198,6 +199,7 @@ module mcc_tracker_pool
   // ==========================================================================
 
   logic                                 free_any;
+  logic                                 req_ready;
   logic                                 write_ok;
   logic                                 write_closed;
   logic [    HSLOT_W-1:0]               free_slot;
@@ -223,8 +225,12 @@ module mcc_tracker_pool
   // waiting merged line takes the next cycle, and one just taken keeps it
   // for the next merged line unless a host write waits.
   assign alloc_ok_err = (i_req.err == RESP_OKAY);
-  assign o_req_ready = i_rst_n && free_any && (!i_req.write || (write_ok && !mrg_sel_r));
-  assign alloc = i_req_valid && o_req_ready;
+  // The host port picks between the two readies with its own request, so
+  // no path runs from the request back to the host port
+  assign o_read_ready  = i_rst_n && free_any;
+  assign o_write_ready = i_rst_n && free_any && write_ok && !mrg_sel_r;
+  assign req_ready     = i_req.write ? o_write_ready : o_read_ready;
+  assign alloc = i_req_valid && req_ready;
   assign host_cmp = alloc && i_req.write && alloc_ok_err;
   assign o_mrg_ready = i_rst_n && mrg_sel_r;
   assign merge_in = i_mrg_valid && o_mrg_ready;
@@ -873,7 +879,7 @@ module mcc_tracker_pool
 
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_req_valid && !o_req_ready |=> i_req_valid && $stable(
+    i_req_valid && !req_ready |=> i_req_valid && $stable(
       i_req
   ));
   a_mrg_stable :

@@ -53,7 +53,7 @@
   always @(posedge clk) begin
     if (rst_n && ln_watch) begin
       ln_cycles++;
-      if (u_dut.u_tracker_pool.i_req_valid && u_dut.u_tracker_pool.o_req_ready) begin
+      if (u_dut.u_tracker_pool.alloc) begin
         ln_allocs.push_back('{cycle: cycle, slot: u_dut.u_tracker_pool.o_alloc_slot,
                               write: u_dut.u_tracker_pool.i_req.write,
                               line: u_dut.u_tracker_pool.i_req.line_addr});

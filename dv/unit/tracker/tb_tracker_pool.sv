@@ -41,6 +41,8 @@ module tb_tracker_pool;
 
   logic                        req_valid;
   logic                        req_ready;
+  logic                        read_ready;
+  logic                        write_ready;
   host_req_t                   req;
   logic      [HOST_DATA_W-1:0] req_wdata;
   logic      [HOST_STRB_W-1:0] req_wstrb;
@@ -128,6 +130,9 @@ module tb_tracker_pool;
   logic                        stat_read;
   logic                        stat_write;
 
+  // The host port takes a request with the ready of its kind
+  assign req_ready = req.write ? write_ready : read_ready;
+
   mcc_tracker_pool #(
       .TRACKERS(TRACKERS)
   ) u_dut (
@@ -135,7 +140,8 @@ module tb_tracker_pool;
       .i_rst_n         (rst_n),
       .i_now           (AGE_W'(cycle)),
       .i_req_valid     (req_valid),
-      .o_req_ready     (req_ready),
+      .o_read_ready    (read_ready),
+      .o_write_ready   (write_ready),
       .i_req           (req),
       .i_req_wdata     (req_wdata),
       .i_req_wstrb     (req_wstrb),
