@@ -112,7 +112,11 @@ the write cap, so a write line that waits at the cap never holds the request
 port against reads. o_write_ok comes from the registered write count, which
 rises only when a write line is taken, so a write line once offered stays
 offered until taken. The count takes two cycles for released writes (section
-6), and a release in flight shows the slot as free in o_write_ok.
+6), and a release in flight shows the slot as free in o_write_ok. The
+tracker pool gives a ready for a read (o_read_ready, a slot is free) and one
+for a write (o_write_ready, a slot is free, a write slot is below the cap and
+no merged line takes the compressor next), both from its registers, and the
+host port takes its request with the ready of the kind it offers.
 
 4 Pipelines
 ===========
@@ -1105,7 +1109,10 @@ scrub slot. The scrubber submits its next operation on that slot (a scrub
 rewrite or a descriptor fix) only after the pipeline has passed the previous
 one (o_scrub_looked) and the burst check neither is offered nor holds the
 slot (o_scrub_held). A scrub rewrite therefore never finds its slot held, and
-nothing waits at the burst check for it.
+nothing waits at the burst check for it. Both signals cross between the units
+from registers: the descriptor cache reports the lookup a cycle after its
+compare stage, in the cycle the operation reaches the burst check, and the
+scrubber registers the held flag, so the slot stays busy without a gap.
 
 The burst writer holds nothing across a DRAM round trip. It takes a group in
 every cycle after reset, keeps the group's state in arrays indexed by the
@@ -1982,20 +1989,161 @@ clock is ideal that arrival is zero. From clock tree synthesis on it is the
 insertion delay of the unit's own tree at each corner, so the hold check at
 a unit edge sees the same clock on both sides, as on the chip.
 
-The budgets after that arrival are listed in the following table.
+The period is shared out between the two sides of every unit port. A unit's
+share of a port is the time that the unit may use there, from the clock to an
+output or from an input to its registers, and the rest of the period is the
+port's maximum delay outside the unit (the output or input delay). On every
+wire between two units the driver's share, the receiver's share and an
+allowance of a twentieth of the period (93.8 ps) for the wires of mcc_top and
+its few gates between the units add up to at most the period, so the
+driver's output delay and each receiver's input delay add up to at least 1.05
+periods, and a path between two units fits in one period. Most unit outputs
+come from a register, so by default an output takes a small share and an
+input a large one. The shares and the delays that follow from them are listed
+in the following table.
 
-==============================  ===========  ================================================
-Delay                           Value (ps)   Reason
-==============================  ===========  ================================================
-input, maximum                  375.2        a fifth of the period for the neighbour's logic
-input, minimum                  40           fastest flip-flop clock-to-output with its wire
-output, maximum                 375.2        a fifth of the period for the neighbour's logic
-output, minimum                 20           wire ahead of the neighbour's input register
-==============================  ===========  ================================================
+================================================  =====  =================
+Ports                                             Share  Max. delay (ps)
+================================================  =====  =================
+unit output, by default                           0.30   1,313.2
+unit input, by default                            0.65   656.6
+mcc_top's ports and the unit ports wired to them  0.80   375.2
+reset input, from placement on                    0.70   562.8
+================================================  =====  =================
 
-Resets are unbuffered before placement, so the reset input is left untimed
-until then. From placement on it gets the data inputs' budgets with the same
-reference. Inputs are driven by a BUFx4 and outputs load 2 fF.
+The registers of mcc_top itself (the age counter and the command starts)
+count as drivers with the default output share. The reset comes from a
+register outside the block, its reset synchronizer, so it takes the share of
+a registered output's receiver. Resets are unbuffered before placement, so
+the reset input is untimed until then. Inputs are driven by a BUFx4 and
+outputs load 2 fF.
+
+Outputs with logic after their registers, or with a path from an input, take a
+larger share, and the inputs that they drive keep the rest. These wires are
+listed in the following table by their driving output, with the share of the
+driver and, in brackets, that of every receiver; a receiver that several
+outputs drive takes the least share of them all.
+
+=================================  =====  ====================================================================================================
+Output                             Share  Receivers
+=================================  =====  ====================================================================================================
+mcc_burst_writer o_brel_valid      0.45   mcc_tracker_pool i_bw_brel_valid (0.5)
+mcc_burst_writer o_done_slot       0.4    mcc_tracker_pool i_bw_done_slot (0.55)
+mcc_burst_writer o_done_valid      0.45   mcc_tracker_pool i_bw_done_valid (0.5)
+mcc_burst_writer o_land_valid      0.35   mcc_host_port i_land_valid (0.6)
+mcc_burst_writer o_mark_burst      0.35   mcc_desc_cache i_mark_burst (0.6)
+mcc_burst_writer o_mark_gran       0.35   mcc_desc_cache i_mark_gran (0.6)
+mcc_burst_writer o_mark_sburst     0.35   mcc_desc_cache i_mark_sburst (0.6)
+mcc_burst_writer o_mark_seg        0.35   mcc_desc_cache i_mark_seg (0.6)
+mcc_burst_writer o_mrg_take        0.45   mcc_tracker_pool i_mrg_take (0.5)
+mcc_burst_writer o_rb_slot         0.35   mcc_host_port i_mrg_rd_slot (0.6)
+mcc_burst_writer o_wbuf_re         0.5    mcc_tracker_pool i_wbuf_re (0.45)
+mcc_burst_writer o_wbuf_slot       0.5    mcc_tracker_pool i_wbuf_slot (0.45)
+mcc_desc_cache o_bg_ready          0.65   i_bg_ready of mcc_scrubber, mcc_space_mgr (0.3)
+mcc_desc_cache o_err_rec           0.45   mcc_regfile i_err_rec (0.5)
+mcc_desc_cache o_free_chunk        0.5    mcc_space_mgr i_free_chunk (0.45)
+mcc_desc_cache o_free_valid        0.5    mcc_space_mgr i_free_valid (0.45)
+mcc_desc_cache o_mark_busy_sburst  0.35   mcc_tracker_pool i_mark_sburst (0.6)
+mcc_desc_cache o_mark_busy_seg     0.35   mcc_tracker_pool i_mark_seg (0.6)
+mcc_desc_cache o_mark_done_gran    0.5    mcc_tracker_pool i_mark_done_gran (0.45)
+mcc_desc_cache o_pf_ready          0.45   mcc_desc_prefetch i_pf_ready (0.5)
+mcc_desc_cache o_rc_grow           0.35   mcc_space_mgr i_rc_grow (0.6)
+mcc_desc_cache o_rc_seg            0.35   mcc_space_mgr i_rc_seg (0.6)
+mcc_desc_cache o_rc_write          0.35   mcc_space_mgr i_rc_write (0.6)
+mcc_desc_cache o_req_ready         0.65   mcc_tracker_pool i_pipe_ready (0.3)
+mcc_desc_cache o_stk_pop           0.35   mcc_space_mgr i_stk_pop (0.6)
+mcc_host_port o_mrg_rd_data        0.55   mcc_burst_writer i_rb_data (0.4)
+mcc_host_port o_mrg_rd_ready       0.75   mcc_burst_writer i_rb_ready (0.2)
+mcc_host_port o_req                0.45   mcc_tracker_pool i_req (0.5)
+mcc_host_port o_req_valid          0.5    mcc_tracker_pool i_req_valid (0.45)
+mcc_host_port o_rsent_valid        0.35   mcc_tracker_pool i_rsent_valid (0.6)
+mcc_mem_arbiter o_ev_corrected     0.45   mcc_regfile i_irq_ev (0.5); mcc_regfile i_stat_ev (0.5)
+mcc_mem_arbiter o_ev_uncorr        0.45   mcc_regfile i_irq_ev (0.5); mcc_regfile i_stat_ev (0.5)
+mcc_mem_arbiter o_rsp              0.45   i_rsp of mcc_burst_writer, mcc_desc_cache, mcc_scrubber, mcc_space_mgr, mcc_tracker_pool (0.5)
+mcc_mem_arbiter o_rsp_data         0.45   i_rsp_data of mcc_burst_writer, mcc_desc_cache, mcc_scrubber, mcc_space_mgr, mcc_tracker_pool (0.5)
+mcc_mem_arbiter o_rsp_valid        0.45   i_rsp_valid of mcc_burst_writer, mcc_desc_cache, mcc_scrubber, mcc_space_mgr, mcc_tracker_pool (0.5)
+mcc_mem_arbiter o_stat_rh_request  0.45   mcc_regfile i_stat_ev (0.5)
+mcc_regfile o_err_ready            0.5    i_err_ready of mcc_desc_cache, mcc_scrubber, mcc_space_mgr, mcc_tracker_pool (0.45)
+mcc_space_mgr o_bg_req             0.35   mcc_desc_cache i_bg_req (0.6)
+mcc_space_mgr o_bg_valid           0.35   mcc_desc_cache i_bg_valid (0.6)
+mcc_space_mgr o_ds_req             0.5    mcc_mem_arbiter i_req (0.45)
+mcc_space_mgr o_ds_valid           0.5    mcc_mem_arbiter i_req_valid (0.45)
+mcc_space_mgr o_ds_wdata           0.6    mcc_mem_arbiter i_req_wdata (0.35)
+mcc_space_mgr o_ev_init_done       0.45   mcc_regfile i_irq_ev (0.5)
+mcc_space_mgr o_free_ready         0.45   mcc_desc_cache i_free_ready (0.5)
+mcc_space_mgr o_rc_ready           0.65   mcc_desc_cache i_rc_ready (0.3)
+mcc_space_mgr o_seg_query          0.35   mcc_tracker_pool i_seg_query (0.6)
+mcc_space_mgr o_stack_empty        0.35   mcc_regfile i_status (0.6)
+mcc_space_mgr o_wish_ready         0.65   mcc_tracker_pool i_wish_ready (0.3)
+mcc_tracker_pool o_alloc_slot      0.45   mcc_host_port i_alloc_slot (0.5)
+mcc_tracker_pool o_ds_req          0.45   mcc_mem_arbiter i_req (0.45)
+mcc_tracker_pool o_err_rec         0.45   mcc_regfile i_err_rec (0.5)
+mcc_tracker_pool o_grp             0.35   mcc_burst_writer i_grp (0.6)
+mcc_tracker_pool o_mrg_ready       0.45   mcc_burst_writer i_mrg_ready (0.5)
+mcc_tracker_pool o_ret_data        0.475  mcc_host_port i_ret_data (0.475)
+mcc_tracker_pool o_ret_resp        0.475  mcc_host_port i_ret_resp (0.475)
+mcc_tracker_pool o_ret_slot        0.475  mcc_host_port i_ret_slot (0.475)
+mcc_tracker_pool o_ret_to_host     0.475  mcc_host_port i_ret_to_host (0.475)
+mcc_tracker_pool o_ret_valid       0.475  mcc_host_port i_ret_valid (0.475)
+mcc_tracker_pool o_scrub_held      0.5    mcc_scrubber i_fix_held (0.45)
+mcc_tracker_pool o_wbuf_data       0.35   mcc_burst_writer i_wbuf_data (0.6)
+mcc_tracker_pool o_wbuf_strb       0.35   mcc_burst_writer i_wbuf_strb (0.6)
+mcc_tracker_pool o_write_ok        0.25   mcc_host_port i_write_ok (0.7)
+=================================  =====  ====================================================================================================
+
+Every input changes no earlier than 20 ps after the reference edge, and every
+output holds its value until then: its minimum output delay is -20 ps, which
+asks for an arrival at or after 20 ps (the sign was checked on a one-flop
+design in the static timer and the router). At the fast corner the fastest
+flip-flop reaches an output that loads 2 fF 36.5 ps after its clock, and a
+flip-flop's hold time is at most 8.4 ps, so a register right at a port meets
+20 ps on either side with 13 to 16 ps to spare, and hold repair covers ports
+behind a branch of the clock tree that is earlier than the reference.
+
+The budgets are checked by a script (syn/check_budgets.py), which ``make
+lint`` and ``make pnr`` run. It reads the connections of mcc_top from its RTL,
+traces each unit input back through the assignments and combinational blocks
+of mcc_top to the unit outputs and registers of mcc_top that drive it, and
+runs the constraint file and the reset timing script for each unit with timing
+commands that record their arguments. It fails when a wire's output and input
+delays fall short of 1.05 periods, when a receiver's minimum input delay is
+later than the driver's minimum output delay holds its output, when a unit
+port has no maximum or minimum delay, when a unit port wired to a port of
+mcc_top has another budget than that port, when a share names no port, or
+when it cannot read its inputs. On the RTL of this release it finds 246 wires
+between units, and 93 unit ports wired to ports of mcc_top, and passes.
+
+``make pnr`` also fails when the assembled block misses the clock: it reads
+the whole-design estimate of the layout build, which times the units together
+across their ports with the wires of the estimate, fails when the clock is
+missed or the figure cannot be read, and prints it in its summary. The
+cells of mcc_top outside the units are in that estimate but are not laid out.
+The whole-design estimate of the layout build (``make -f tools/synth.mk
+synth-layout``) on the RTL of this release misses the clock by 159 ps, so
+``make pnr`` fails on it. Its latest path runs inside the descriptor cache,
+from the compare stage's request register through the placement into the
+update stage's forwarded descriptor; the descriptor cache's own estimate in
+the same build gives its paths from that register into the forwarded
+descriptor 2 ps to spare, where the timing of the whole takes longer wires
+and less repair. The estimates of each unit alone at the
+layout build's parameters against these budgets (``make -f tools/synth.mk
+synth-unit``) are listed in the following table.
+
+==================  ==================================  ==========
+Unit                Parameters                          Slack (ps)
+==================  ==================================  ==========
+mcc_regfile         5 error sources                              2
+mcc_host_port       32 trackers                                 16
+mcc_tracker_pool    32 trackers                                  4
+mcc_desc_cache      512 entries, 32 trackers, prefetch           3
+mcc_desc_prefetch   its defaults                                51
+mcc_burst_writer    32 trackers                                 10
+mcc_space_mgr       32 trackers                                  1
+mcc_mem_arbiter     row-hammer tracker, 5 requesters            29
+mcc_scrubber        32 trackers                                  3
+==================  ==================================  ==========
+
+Every unit alone meets the clock against these budgets.
 
 The clock insertion delay of each unit's own tree, from its clock port to its
 register and macro clock pins, is listed in the following table, as the unit

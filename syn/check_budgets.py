@@ -17,7 +17,8 @@ from a driver's output to a receiver's input:
   input delay min (receiver) <= -(output delay min (driver))
 
 A register of mcc_top counts as a driver with the share of the constraint
-file's top_register_share. The check also fails when a unit port has no
+file's top_register_share, and a unit port wired straight to a port of mcc_top
+must have that port's budget. The check also fails when a unit port has no
 maximum or minimum delay, when a share entry names no port, and when a text
 is not understood."""
 
@@ -551,6 +552,26 @@ def check(args, failures):
                     lines.append(text)
     if wires == 0:
         raise ParseError("no wires between units found")
+
+    # A unit port wired straight to a port of mcc_top has the top port's budget
+    top_budgets, _ = unit_budgets(sdc_files, TOP, top.ports)
+    block = 0
+    for instance, module, connections in top.instances:
+        for port, expr in connections.items():
+            if expr not in top.ports or port == "i_clk":
+                continue
+            direction = unit_ports[module][port]
+            if top.ports[expr] != direction:
+                raise ParseError(f"{instance}.{port}: {direction} wired to {expr}")
+            block += 1
+            mine = budgets[module].get(port, {}).get(direction, {})
+            theirs = top_budgets.get(expr, {}).get(direction, {})
+            if expr == "i_rst_n":
+                continue
+            if not theirs or mine != theirs:
+                failures.append(f"{instance}.{port}: budget {mine} differs from "
+                                f"{TOP}.{expr} {theirs or 'with none'}")
+    lines.append(f"{block} unit ports wired to ports of {TOP} checked")
     lines.append(f"{wires} wires between units of {TOP} checked, "
                  f"{len(unit_ports)} units, period {period:g} ps, "
                  f"top allowance {allowance * period:.1f} ps")
