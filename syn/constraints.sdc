@@ -251,9 +251,11 @@ set port_shares {
 # the figure with some margin.
 set min_change 20
 
-# current_design is a name in the router and an object in synthesis
+# current_design is a name in the router and an object handle in synthesis
 set unit [current_design]
-catch {set unit [get_name $unit]}
+if {![regexp {^\w+$} $unit]} {
+  set unit [get_name $unit]
+}
 
 proc mcc_port_share {unit name direction} {
   global port_shares block_share block_ports default_input_share default_output_share
