@@ -222,7 +222,8 @@ module mcc_desc_cache
   logic                      grant_replay;
   logic                      recomp_lock;
   logic                      a_lookup;
-  logic [SEG_W-1:0]          a_seg;
+  logic [DC_LOOK_SRCS-1:0]   look_sel;
+  logic [DC_LOOK_SRCS-1:0][SEG_W-1:0] look_segs;
   logic [SET_W-1:0]          a_set;
   logic                      drain;
 
@@ -506,7 +507,8 @@ module mcc_desc_cache
     .o_grant_replay      (grant_replay),
     .o_recomp_lock       (recomp_lock),
     .o_lookup            (a_lookup),
-    .o_lookup_seg        (a_seg),
+    .o_look_sel          (look_sel),
+    .o_look_segs         (look_segs),
     .o_lookup_set        (a_set),
     .o_drain             (drain),
     .o_b_valid           (b_valid_r),
@@ -718,7 +720,19 @@ module mcc_desc_cache
     .o_wb_upd_idx     (wb_upd_idx)
   );
 
-  assign o_scrub_looked = do_hit && (b_req_r.slot == SLOT_W'(TRACKERS + RSV_SCRUB));
+  // Scrub fix looked up, a cycle later from a register, in the cycle its
+  // burst operation leaves the update stage
+  logic scrub_looked_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_looked_r <= 1'b0;
+    end else begin
+      scrub_looked_r <= do_hit && (b_req_r.slot == SLOT_W'(TRACKERS + RSV_SCRUB));
+    end
+  end
+
+  assign o_scrub_looked = scrub_looked_r;
 
   // ==========================================================================
   // Entry state
@@ -861,7 +875,8 @@ module mcc_desc_cache
     .i_rst_n       (i_rst_n),
     .i_clear       (i_init),
     .i_look_en     (a_lookup),
-    .i_look_seg    (a_seg),
+    .i_look_sel    (look_sel),
+    .i_look_segs   (look_segs),
     .o_look_hit    (wb_look_hit),
     .o_look_idx    (wb_look_idx),
     .o_look_desc   (wb_look_desc),
