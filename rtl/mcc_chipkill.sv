@@ -29,6 +29,7 @@ module mcc_chipkill
     output logic                 o_valid,
     output logic [DS_DATA_W-1:0] o_data,
     output logic [CODEWORDS-1:0] o_uncorr,
+    output logic                 o_uncorr_checked,  // an uncorrectable one inside the check
     output logic [CODEWORDS-1:0] o_poisoned,
     output logic                 o_corrected,
     output logic [DEV_IDX_W-1:0] o_device,
@@ -124,6 +125,7 @@ module mcc_chipkill
   logic [CODEWORDS-1:0]              loc_fix;
   logic [CODEWORDS-1:0][DEVICES-1:0] loc_where;
   logic [CODEWORDS-1:0][DEVICES-1:0] loc_where_poisoned;
+  logic [CODEWORDS-1:0]              loc_no_device;
 
   for (genvar j = 0; j < CODEWORDS; j++) begin : g_locate
     mcc_ck_locate u_locate (
@@ -135,9 +137,35 @@ module mcc_chipkill
         .o_poison        (loc_poison[j]),
         .o_fix           (loc_fix[j]),
         .o_where         (loc_where[j]),
-        .o_where_poisoned(loc_where_poisoned[j])
+        .o_where_poisoned(loc_where_poisoned[j]),
+        .o_no_device     (loc_no_device[j])
     );
   end
+
+  // Stale holes: holes outside the ignore mask whose errors fit no device.
+  // In normal mode, when at least two codewords outside the ignore mask are
+  // not stale holes, the stale holes are left out of the check like ignored
+  // codewords. Otherwise they stay in it with an empty set.
+  logic [CODEWORDS-1:0] stale;
+  logic [CODEWORDS-1:0] kept;
+  logic                 kept_two;
+  logic [CODEWORDS-1:0] left;
+
+  assign stale = loc_no_device & i_s1_hole & ~i_s1_ignore;
+  assign kept  = ~(i_s1_ignore | stale);
+
+  // At least two kept codewords
+  always_comb begin
+    logic seen;
+    seen     = 1'b0;
+    kept_two = 1'b0;
+    for (int j = 0; j < CODEWORDS; j++) begin
+      kept_two |= seen & kept[j];
+      seen     |= kept[j];
+    end
+  end
+
+  assign left = (kept_two && !erase_r[s1_set]) ? stale : '0;
 
   logic                              s2_valid_r;
   logic [DS_DATA_W-1:0]              s2_data_r;
@@ -153,6 +181,7 @@ module mcc_chipkill
   logic                              s2_subch_r;
   logic                              s2_rank_r;
   logic [CODEWORDS-1:0]              s2_ignore_r;
+  logic [CODEWORDS-1:0]              s2_left_r;
   logic [CODEWORDS-1:0]              s2_hole_r;
   logic [   META_W-1:0]              s2_meta_r;
 
@@ -179,6 +208,7 @@ module mcc_chipkill
       s2_subch_r          <= i_s1_subch;
       s2_rank_r           <= i_s1_rank;
       s2_ignore_r         <= i_s1_ignore;
+      s2_left_r           <= left;
       s2_hole_r           <= i_s1_hole;
       s2_meta_r           <= s1_meta_r;
     end
@@ -206,8 +236,8 @@ module mcc_chipkill
   logic [DS_DATA_W-1:0]              fixed_data;
   logic [         15:0]              first_syndrome;
 
-  // Ignored codewords stay out of the device check, hole or not
-  assign checked      = ~s2_ignore_r;
+  // Ignored codewords and stale holes left out stay out of the device check
+  assign checked      = ~(s2_ignore_r | s2_left_r);
   assign erred        = ~(s2_clean_r | s2_poison_r);
   assign hole_checked = s2_hole_r & checked;
 
@@ -277,11 +307,12 @@ module mcc_chipkill
   end
 
   // Verdict per codeword. An ignored codeword is good only when clean or
-  // poisoned. After a failed check every other codeword is reported
-  // uncorrectable, clean ones included, and nothing is corrected.
+  // poisoned, and a stale hole left out is never good. After a failed check
+  // every other codeword is reported uncorrectable, clean ones included, and
+  // nothing is corrected.
   always_comb begin
     for (int j = 0; j < CODEWORDS; j++) begin
-      if (s2_ignore_r[j]) begin
+      if (!checked[j]) begin
         cw_uncorr[j] = erred[j];
       end else if (mismatch) begin
         cw_uncorr[j] = !s2_poison_r[j];
@@ -307,7 +338,8 @@ module mcc_chipkill
   end
 
   // Syndrome of the lowest codeword that was corrected or failed, leaving
-  // out the ignore mask and clean codewords failed only by a mismatch
+  // out the codewords outside the check and clean codewords failed only by a
+  // mismatch
   logic [CODEWORDS-1:0] reported;
 
   assign reported = (cw_uncorr & checked & ~s2_clean_r) | active_fix;
@@ -323,6 +355,7 @@ module mcc_chipkill
 
   logic [DS_DATA_W-1:0] s3_data_r;
   logic [CODEWORDS-1:0] s3_uncorr_r;
+  logic                 s3_uncorr_checked_r;
   logic [CODEWORDS-1:0] s3_poisoned_r;
   logic                 s3_corrected_r;
   logic [DEV_IDX_W-1:0] s3_device_r;
@@ -331,25 +364,32 @@ module mcc_chipkill
   logic                 s3_rank_r;
   logic [   META_W-1:0] s3_meta_r;
 
+  // The count enable has a register of its own, away from the output
+  // select's fanout
+  logic s3_count_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s3_valid_r <= 1'b0;
+      s3_count_r <= 1'b0;
     end else begin
       s3_valid_r <= s2_valid_r;
+      s3_count_r <= s2_valid_r && (active_fix != '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (s2_valid_r) begin
-      s3_data_r      <= fixed_data;
-      s3_uncorr_r    <= cw_uncorr;
-      s3_poisoned_r  <= s2_poison_r | hole_poisoned;
-      s3_corrected_r <= active_fix != '0;
-      s3_device_r    <= named_index;
-      s3_syndrome_r  <= first_syndrome;
-      s3_subch_r     <= s2_subch_r;
-      s3_rank_r      <= s2_rank_r;
-      s3_meta_r      <= s2_meta_r;
+      s3_data_r           <= fixed_data;
+      s3_uncorr_r         <= cw_uncorr;
+      s3_uncorr_checked_r <= (cw_uncorr & checked) != '0;
+      s3_poisoned_r       <= s2_poison_r | hole_poisoned;
+      s3_corrected_r      <= active_fix != '0;
+      s3_device_r         <= named_index;
+      s3_syndrome_r       <= first_syndrome;
+      s3_subch_r          <= s2_subch_r;
+      s3_rank_r           <= s2_rank_r;
+      s3_meta_r           <= s2_meta_r;
     end
   end
 
@@ -360,21 +400,23 @@ module mcc_chipkill
   always_comb begin
     o_valid = s3_valid_r || s1_exit;
     if (s3_valid_r) begin
-      o_data      = s3_data_r;
-      o_uncorr    = s3_uncorr_r;
-      o_poisoned  = s3_poisoned_r;
-      o_corrected = s3_corrected_r;
-      o_device    = s3_device_r;
-      o_syndrome  = s3_syndrome_r;
-      o_meta      = s3_meta_r;
+      o_data           = s3_data_r;
+      o_uncorr         = s3_uncorr_r;
+      o_uncorr_checked = s3_uncorr_checked_r;
+      o_poisoned       = s3_poisoned_r;
+      o_corrected      = s3_corrected_r;
+      o_device         = s3_device_r;
+      o_syndrome       = s3_syndrome_r;
+      o_meta           = s3_meta_r;
     end else begin
-      o_data      = s1_data_r;
-      o_uncorr    = '0;
-      o_poisoned  = '0;
-      o_corrected = 1'b0;
-      o_device    = '0;
-      o_syndrome  = '0;
-      o_meta      = s1_meta_r;
+      o_data           = s1_data_r;
+      o_uncorr         = '0;
+      o_uncorr_checked = 1'b0;
+      o_poisoned       = '0;
+      o_corrected      = 1'b0;
+      o_device         = '0;
+      o_syndrome       = '0;
+      o_meta           = s1_meta_r;
     end
   end
 
@@ -393,7 +435,7 @@ module mcc_chipkill
   logic [  RANK_SETS-1:0]                erase_nxt;
   logic [  RANK_SETS-1:0][DEV_IDX_W-1:0] erase_dev_nxt;
 
-  assign count_en    = s3_valid_r && s3_corrected_r;
+  assign count_en    = s3_count_r;
   assign count_index = dev_global(s3_subch_r, s3_rank_r, s3_device_r);
 
   always_comb begin
@@ -523,6 +565,40 @@ module mcc_chipkill
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s2_valid_r && s2_erase_r |-> hole_poisoned == '0 && s2_where_poisoned_r == '0);
 
+  // Stale-hole rule, stated again from the located sets: in normal mode the
+  // holes outside the ignore mask whose errors fit no device are left out
+  // when at least two other codewords outside the ignore mask remain
+  logic [CODEWORDS-1:0] s2_stale_exp;
+  logic [CODEWORDS-1:0] s2_left_exp;
+
+  always_comb begin
+    for (int j = 0; j < CODEWORDS; j++) begin
+      s2_stale_exp[j] = s2_hole_r[j] && !s2_ignore_r[j] && !s2_clean_r[j] && !s2_poison_r[j]
+                     && s2_where_r[j] == '0 && s2_where_poisoned_r[j] == '0;
+    end
+    s2_left_exp = (!s2_erase_r && $countones(~s2_ignore_r & ~s2_stale_exp) >= 2) ? s2_stale_exp
+                                                                                 : '0;
+  end
+
+  a_stale_left_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r |-> s2_left_r == s2_left_exp);
+
+  // A stale hole left out is never corrected, never poisoned, always
+  // uncorrectable and never named in the syndrome field
+  a_stale_left_uncorrectable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r |-> (s2_left_r & (active_fix | apply | hole_poisoned | reported)) == '0
+                   && (s2_left_r & ~cw_uncorr) == '0);
+
+  a_uncorr_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid && o_uncorr_checked |-> o_uncorr != '0);
+
+  a_count_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s3_count_r == (s3_valid_r && s3_corrected_r));
+
   a_device_range :
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n) o_valid && o_corrected |-> o_device < DEV_IDX_W'(DEVICES));
@@ -546,7 +622,7 @@ module mcc_chipkill
 
   a_flags_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(
-      {o_uncorr, o_poisoned, o_corrected, o_device}
+      {o_uncorr, o_uncorr_checked, o_poisoned, o_corrected, o_device}
   ));
 `endif
 

@@ -14,7 +14,8 @@ module mcc_ck_locate
     output logic                 o_poison,
     output logic                 o_fix,
     output logic [  DEVICES-1:0] o_where,
-    output logic [  DEVICES-1:0] o_where_poisoned
+    output logic [  DEVICES-1:0] o_where_poisoned,
+    output logic                 o_no_device
 );
 
   gf_t  [DEVICES-1:0] scaled;
@@ -34,6 +35,11 @@ module mcc_ck_locate
 
   assign s0_zero = (i_s0 == '0);
   assign o_clean = s0_zero && (i_s1 == '0);
+
+  // Errors that fit no device in normal mode, as a plain or a poisoned
+  // codeword; independent of i_erase
+  assign o_no_device = s0_zero ? (i_s1 != '0 && i_s1 != POISON_S1)
+                               : (match == '0 && match_poisoned == '0);
 
   // Erasure: S0 is the failed device's error and the residue what is left
   always_comb begin

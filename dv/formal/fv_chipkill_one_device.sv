@@ -27,6 +27,7 @@ module fv_chipkill_one_device
   logic                       fix;
   logic     [    DEVICES-1:0] where;
   logic     [    DEVICES-1:0] where_poisoned;
+  logic                       no_device;
 
   mcc_ck_check u_check (
       .i_data  (i_data),
@@ -59,7 +60,8 @@ module fv_chipkill_one_device
       .o_poison        (poisoned),
       .o_fix           (fix),
       .o_where         (where),
-      .o_where_poisoned(where_poisoned)
+      .o_where_poisoned(where_poisoned),
+      .o_no_device     (no_device)
   );
 
   // Correction as the burst decoder applies it
@@ -133,6 +135,17 @@ module fv_chipkill_one_device
   assign hole_holds_device = i_erase || i_error == '0
                           || ((where | where_poisoned) & (DEVICES'(1) << i_position)) != '0;
 
+  // A codeword with an error within one symbol, poisoned or not, always fits
+  // a device, so a single-device fault never makes a stale hole
+  logic never_stale;
+  logic stale_agrees;
+
+  assign never_stale = !no_device;
+
+  // Normal mode: no device is an empty set of a codeword with errors
+  assign stale_agrees = i_erase
+                     || no_device == (!clean && !poisoned && (where | where_poisoned) == '0);
+
   // Immediate form for the solver, which checks every input in one step; the
   // concurrent form below is the one simulated
 `ifdef SYNTHESIS
@@ -146,6 +159,8 @@ module fv_chipkill_one_device
     assert (erased_detects);
     assert (hole_fixed);
     assert (hole_holds_device);
+    assert (never_stale);
+    assert (stale_agrees);
   end
 `endif
 
@@ -167,6 +182,10 @@ module fv_chipkill_one_device
   assert property (@(posedge i_clk) hole_fixed);
   a_hole_holds_device :
   assert property (@(posedge i_clk) hole_holds_device);
+  a_never_stale :
+  assert property (@(posedge i_clk) never_stale);
+  a_stale_agrees :
+  assert property (@(posedge i_clk) stale_agrees);
 `endif
 
 endmodule
