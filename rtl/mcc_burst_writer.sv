@@ -267,7 +267,7 @@ module mcc_burst_writer
 
   // Burst number and correction report are not needed here
   logic unused_rsp;
-  assign unused_rsp = ^{i_rsp.burst, i_rsp.corrected, i_rsp.device};
+  assign unused_rsp = ^{i_rsp.burst, i_rsp.uncorr_checked, i_rsp.corrected, i_rsp.device};
 
   // The burst enters the read-side buffer two cycles after its response,
   // in the cycle in which a line response of that slot of the response

@@ -131,6 +131,7 @@ module mcc_ma_resp
   logic                     ck_valid;
   logic [DS_DATA_W-1:0]     ck_data;
   logic [CODEWORDS-1:0]     ck_uncorr;
+  logic                     ck_uncorr_checked;
   logic [CODEWORDS-1:0]     ck_poisoned;
   logic                     ck_corrected;
   logic [DEV_IDX_W-1:0]     ck_device;
@@ -183,6 +184,7 @@ module mcc_ma_resp
     .o_valid         (ck_valid),
     .o_data          (ck_data),
     .o_uncorr        (ck_uncorr),
+    .o_uncorr_checked(ck_uncorr_checked),
     .o_poisoned      (ck_poisoned),
     .o_corrected     (ck_corrected),
     .o_device        (ck_device),
@@ -199,7 +201,7 @@ module mcc_ma_resp
   side_t [SEQS-1:0]         seq_side_r;
   logic                     fill_r;
   logic [SEQ_W-1:0]         fill_seq_r;
-  // Its hole mask is not read here; synthesis drops those bits
+  // Its masks are not read here; synthesis drops those bits
   /* verilator lint_off UNUSEDSIGNAL */
   side_t                    ck_side;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -284,19 +286,20 @@ module mcc_ma_resp
   always_comb begin
     o_rsp = '0;
     if (ck_valid) begin
-      o_rsp.tag       = ck_side.tag;
-      o_rsp.write     = 1'b0;
-      o_rsp.bus_error = ck_meta.bus_error;
-      o_rsp.burst     = ck_side.burst;
-      o_rsp.uncorr    = ck_uncorr;
-      o_rsp.poisoned  = ck_poisoned;
-      o_rsp.corrected = ck_corrected;
-      o_rsp.device    = ck_device;
+      o_rsp.tag            = ck_side.tag;
+      o_rsp.write          = 1'b0;
+      o_rsp.bus_error      = ck_meta.bus_error;
+      o_rsp.burst          = ck_side.burst;
+      o_rsp.uncorr         = ck_uncorr;
+      o_rsp.uncorr_checked = ck_uncorr_checked;
+      o_rsp.poisoned       = ck_poisoned;
+      o_rsp.corrected      = ck_corrected;
+      o_rsp.device         = ck_device;
     end else begin
-      o_rsp.tag       = b2_side_r.tag;
-      o_rsp.write     = 1'b1;
-      o_rsp.bus_error = b2_error_r;
-      o_rsp.burst     = b2_side_r.burst;
+      o_rsp.tag            = b2_side_r.tag;
+      o_rsp.write          = 1'b1;
+      o_rsp.bus_error      = b2_error_r;
+      o_rsp.burst          = b2_side_r.burst;
     end
   end
 
@@ -304,13 +307,12 @@ module mcc_ma_resp
   assign o_rsp_data  = ck_data;
   assign o_rsp_id    = ck_valid ? ck_meta.id : b2_id_r;
 
-  // Codewords of marked lines do not count
-  logic [CODEWORDS-1:0]     uncorr_active;
+  // Codewords left out of the device check (marked lines, stale holes) do
+  // not count
   logic                     rd_uncorr;
   logic                     rd_corrected;
 
-  assign uncorr_active = ck_uncorr & ~ck_side.ignore;
-  assign rd_uncorr     = ck_valid && (uncorr_active != '0);
+  assign rd_uncorr     = ck_valid && ck_uncorr_checked;
   assign rd_corrected  = ck_valid && ck_corrected;
 
   assign o_ev_corrected = rd_corrected;

@@ -327,13 +327,14 @@ package mcc_pkg;
   // Decoded response, broadcast to every requester and never back-pressured
   typedef struct packed {
     ds_tag_t                 tag;
-    logic                    write;       // B response
-    logic                    bus_error;   // SLVERR or DECERR downstream
+    logic                    write;          // B response
+    logic                    bus_error;      // SLVERR or DECERR downstream
     logic [BURST_ADDR_W-1:0] burst;
-    logic [GRANULES-1:0]     uncorr;      // uncorrectable codewords
-    logic [GRANULES-1:0]     poisoned;    // poison syndrome seen
-    logic                    corrected;   // one device corrected
-    logic [DEV_IDX_W-1:0]    device;      // corrected device
+    logic [GRANULES-1:0]     uncorr;         // uncorrectable codewords
+    logic                    uncorr_checked; // one of them inside the device check
+    logic [GRANULES-1:0]     poisoned;       // poison syndrome seen
+    logic                    corrected;      // one device corrected
+    logic [DEV_IDX_W-1:0]    device;         // corrected device
   } ds_rsp_t;
 
   // ==========================================================================

@@ -169,7 +169,7 @@ module mcc_scrubber
   end
 
   assign own_rsp     = i_rsp_valid && (i_rsp.tag.kind == TAG_SCRUB) && !i_rsp.write;
-  assign rsp_uncorr  = (i_rsp.uncorr != '0);
+  assign rsp_uncorr  = i_rsp.uncorr_checked;
   assign rsp_fixable = i_rsp.corrected && !rsp_uncorr && !i_rsp.bus_error;
   assign last_seg    = (seg_r + 1'b1 >= i_cfg.capacity);
 

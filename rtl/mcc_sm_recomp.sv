@@ -288,7 +288,7 @@ module mcc_sm_recomp
 
   // Burst number and correction report are not needed here
   logic unused_rsp;
-  assign unused_rsp = ^{i_rsp.burst, i_rsp.corrected, i_rsp.device,
+  assign unused_rsp = ^{i_rsp.burst, i_rsp.uncorr_checked, i_rsp.corrected, i_rsp.device,
                         i_rsp.tag.index[TAG_IDX_W-1:BIDX_W]};
 
   // ==========================================================================

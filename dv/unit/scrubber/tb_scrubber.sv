@@ -75,7 +75,8 @@ module tb_scrubber;
   typedef enum int {
     MARK_CLEAN,
     MARK_CORRECTED,
-    MARK_UNCORR
+    MARK_UNCORR,
+    MARK_STALE
   } mark_e;
 
   mark_e mark[longint];
@@ -186,8 +187,19 @@ module tb_scrubber;
             fix.line  = entry.step.is_desc ? '0 : LINE_IDX_W'(entry.step.index);
             fix_expect.push_back(fix);
           end
+          // Corrected beside stale holes left out of the device check
+          MARK_STALE: begin
+            value.corrected = 1'b1;
+            value.uncorr    = 8'h18;
+            fix       = '0;
+            fix.op    = OP_SCRUB_FIX;
+            fix.seg   = SEG_W'(entry.step.seg);
+            fix.line  = LINE_IDX_W'(entry.step.index);
+            fix_expect.push_back(fix);
+          end
           MARK_UNCORR: begin
-            value.uncorr   = 8'h81;
+            value.uncorr         = 8'h81;
+            value.uncorr_checked = 1'b1;
             rec            = '0;
             rec.kind       = ERR_SCRUB_UNCORR;
             rec.dram_addr  = {entry.step.burst, 6'b0};
@@ -312,6 +324,9 @@ module tb_scrubber;
     for (int s = 0; s < SEGMENTS; s++) begin
       if (descriptor[s].chunk[0] != 0 && descriptor[s].tail > 16) begin
         mark[longint'({descriptor[s].chunk[0], 3'd1})] = (s % 2) ? MARK_CORRECTED : MARK_UNCORR;
+      end
+      if (descriptor[s].chunk[0] != 0 && descriptor[s].tail > 24 && s % 3 == 0) begin
+        mark[longint'({descriptor[s].chunk[0], 3'd2})] = MARK_STALE;
       end
     end
 
