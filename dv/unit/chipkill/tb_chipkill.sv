@@ -65,8 +65,19 @@ module tb_chipkill;
   localparam int GROUP_ERASE = 9;
   localparam int GROUP_SWITCH = 10;
   localparam int GROUP_ERASE_HOLE = 15;
-  // Interface specification value, kept apart from the package
+  localparam int GROUP_STALE = 16;
+  localparam int GROUP_STALE_ONE = 17;
+  // Interface specification values, kept apart from the package
   localparam logic [7:0] POISON_CONSTANT = 8'h5A;
+  localparam logic [7:0] POISON_SYNDROME = 8'hEE;
+  localparam logic [7:0] FIELD_LOW = 8'h1D;
+  // Locator of position k in element k
+  localparam logic [9:0][7:0] LOCATORS = {
+    8'h01, 8'h02, 8'h04, 8'h08, 8'h10, 8'h20, 8'h40, 8'h80, 8'h1D, 8'h3A
+  };
+  // The filed case: lines in codewords 0 to 2, 5 and 6, stale holes 3 and 4
+  localparam logic [7:0] FILED_HOLE = 8'h98;
+  localparam logic [7:0] FILED_STALE = 8'h18;
 
   logic [$bits(vector_t)-1:0]       vector_mem    [MAX_VECTORS];
   logic [   $bits(two_t)-1:0]       two_mem       [    MAX_TWO];
@@ -103,6 +114,7 @@ module tb_chipkill;
   logic                             out_valid;
   logic [      DS_DATA_W-1:0]       out_data;
   logic [      CODEWORDS-1:0]       out_uncorr;
+  logic                             out_uncorr_checked;
   logic [      CODEWORDS-1:0]       out_poisoned;
   logic                             out_corrected;
   logic [      DEV_IDX_W-1:0]       out_device;
@@ -134,6 +146,7 @@ module tb_chipkill;
       .o_valid        (out_valid),
       .o_data         (out_data),
       .o_uncorr       (out_uncorr),
+      .o_uncorr_checked(out_uncorr_checked),
       .o_poisoned     (out_poisoned),
       .o_corrected    (out_corrected),
       .o_device       (out_device),
@@ -162,6 +175,7 @@ module tb_chipkill;
   typedef struct {
     logic [DS_DATA_W-1:0] data;
     logic [7:0]           uncorr;
+    logic                 uncorr_checked;
     logic [7:0]           poisoned;
     logic                 corrected;
     logic [3:0]           device;
@@ -171,6 +185,11 @@ module tb_chipkill;
     logic [7:0]           used;
     int                   burst_class;
     int                   group;
+    logic [7:0]           hole;
+    logic [7:0]           ignore;
+    logic [7:0]           erred;
+    logic [7:0]           left;
+    bit                   tally;
     longint               out_edge;
     logic [DS_DATA_W-1:0] original;
     int                   two_index;
@@ -194,6 +213,18 @@ module tb_chipkill;
   int             two_uncorr       [CLASSES];
   int             two_intact       [CLASSES];
   int             two_miscorrected [CLASSES];
+
+  // Stale-hole tallies: bursts, corrected ones, UNCORRECTABLE records, live
+  // granules reported uncorrectable, and the devices of the filed case
+  int             stale_sent       [2];
+  int             stale_corrected  [2];
+  int             stale_records    [2];
+  int             stale_live_bad   [2];
+  int             stale_only;
+  int             stale_only_clean;
+  int             filed_sent       [2];
+  logic [DEVICES-1:0] filed_devices [2];
+  bit             tally_on;
 
   // Next accepted burst
   expect_t        staged;
@@ -287,6 +318,13 @@ module tb_chipkill;
            item.device
            ));
     end
+    if (out_uncorr_checked !== item.uncorr_checked) begin
+      fail($sformatf("meta %0d group %0d: uncorrectable inside the check %b, expected %b",
+                     out_meta, item.group, out_uncorr_checked, item.uncorr_checked));
+    end
+    if ((item.group == GROUP_STALE || item.group == GROUP_STALE_ONE) && item.tally) begin
+      stale_tally(item);
+    end
     if (item.check_syndrome && out_syndrome !== item.syndrome) begin
       fail($sformatf("meta %0d: syndrome %h expected %h", out_meta, out_syndrome, item.syndrome));
     end
@@ -300,6 +338,56 @@ module tb_chipkill;
     end
     if (item.two_index >= 0) begin
       two_tally(item);
+    end
+  endfunction
+
+  // Rule of the Interface specification, section 4.9, besides the model's
+  // values: with two codewords or more outside the ignore mask that are not
+  // stale holes, a single-device fault is corrected, no live granule is
+  // reported uncorrectable and no UNCORRECTABLE record is due; with one, the
+  // stale holes stay in the check and the burst is uncorrectable.
+  function automatic void stale_tally(input expect_t item);
+    bit         index;
+    logic [7:0] live;
+    index = item.group != GROUP_STALE;
+    live  = ~item.hole & ~item.ignore;
+    stale_sent[index]++;
+    if (out_corrected) begin
+      stale_corrected[index]++;
+    end
+    if (out_uncorr_checked) begin
+      stale_records[index]++;
+    end
+    if ((out_uncorr & live) != '0) begin
+      stale_live_bad[index]++;
+    end
+    if (item.group == GROUP_STALE) begin
+      // Errors in stale holes alone: no correction and no record
+      if ((item.erred & ~item.left) == '0) begin
+        stale_only++;
+        if (!out_corrected && !out_uncorr_checked && out_uncorr == item.left) begin
+          stale_only_clean++;
+        end else begin
+          fail($sformatf("meta %0d: stale holes %h alone not left out as ignored codewords",
+                         out_meta, item.left));
+        end
+      end
+      if (out_uncorr_checked || (out_uncorr & live) != '0) begin
+        fail($sformatf("meta %0d: single-device fault beside stale holes %h not corrected",
+                       out_meta, item.hole));
+      end
+      // The filed case with an error in every codeword, or in one live one
+      if (item.hole == FILED_HOLE && item.ignore == '0 && (item.erred & ~FILED_STALE) != '0) begin
+        bit whole;
+        whole = item.erred != '1;
+        filed_sent[whole]++;
+        if (out_corrected && (out_uncorr & live) == '0) begin
+          filed_devices[whole][out_device] = 1'b1;
+        end
+      end
+    end else if (!out_uncorr_checked || out_corrected) begin
+      fail($sformatf("meta %0d: burst with one codeword that is not a stale hole not uncorrectable",
+                     out_meta));
     end
   endfunction
 
@@ -332,6 +420,113 @@ module tb_chipkill;
   // ==========================================================================
   // Drivers
   // ==========================================================================
+
+  // Products with the locators, for the stale-hole rule
+  logic [7:0] locator_product[DEVICES][256];
+
+  function automatic logic [7:0] field_mul(input logic [7:0] a, input logic [7:0] b);
+    logic [7:0] product;
+    logic [7:0] shifted;
+    product = '0;
+    shifted = a;
+    for (int i = 0; i < 8; i++) begin
+      if (b[i]) begin
+        product ^= shifted;
+      end
+      shifted = {shifted[6:0], 1'b0} ^ (shifted[7] ? FIELD_LOW : 8'h00);
+    end
+    return product;
+  endfunction
+
+  task automatic make_products();
+    for (int k = 0; k < DEVICES; k++) begin
+      for (int v = 0; v < 256; v++) begin
+        locator_product[k][v] = field_mul(8'(v), LOCATORS[k]);
+      end
+    end
+  endtask
+
+  // S0 and S1 of codeword j (Interface specification, section 4.7)
+  function automatic logic [15:0] syndromes_of(input logic [DS_DATA_W-1:0] data,
+                                               input logic [DS_USER_W-1:0] user, input int j);
+    logic [7:0] s0;
+    logic [7:0] s1;
+    s0 = '0;
+    s1 = '0;
+    for (int k = 0; k < DEVICES; k++) begin
+      logic [7:0] sym;
+      if (k < DATA_DEVICES) begin
+        sym = {data[32*(2*j+1)+4*k+:4], data[32*(2*j)+4*k+:4]};
+      end else begin
+        sym = {user[8*(2*j+1)+4*(k-DATA_DEVICES)+:4], user[8*(2*j)+4*(k-DATA_DEVICES)+:4]};
+      end
+      s0 ^= sym;
+      s1 ^= locator_product[k][sym];
+    end
+    return {s0, s1};
+  endfunction
+
+  // Codewords with errors: neither clean nor poisoned
+  function automatic logic [7:0] erred_of(input logic [DS_DATA_W-1:0] data,
+                                          input logic [DS_USER_W-1:0] user);
+    logic [7:0] erred;
+    for (int j = 0; j < CODEWORDS; j++) begin
+      logic [15:0] syndrome;
+      syndrome = syndromes_of(data, user, j);
+      erred[j] = !(syndrome[15:8] == '0 && (syndrome[7:0] == '0
+                                            || syndrome[7:0] == POISON_SYNDROME));
+    end
+    return erred;
+  endfunction
+
+  // Stale holes left out of the device check (Interface specification,
+  // section 4.9): holes outside the ignore mask whose errors fit no device,
+  // when at least two codewords outside the ignore mask are not stale holes
+  function automatic logic [7:0] stale_left_of(input logic [DS_DATA_W-1:0] data,
+                                               input logic [DS_USER_W-1:0] user,
+                                               input logic [7:0] ignore, input logic [7:0] hole,
+                                               input logic erase);
+    logic [7:0] stale;
+    int         kept;
+    stale = '0;
+    kept  = 0;
+    for (int j = 0; j < CODEWORDS; j++) begin
+      logic [15:0] syndrome;
+      logic [ 7:0] s0;
+      logic [ 7:0] s1;
+      logic        fits;
+      syndrome = syndromes_of(data, user, j);
+      s0       = syndrome[15:8];
+      s1       = syndrome[7:0];
+      fits     = (s0 == '0) && (s1 == '0 || s1 == POISON_SYNDROME);
+      for (int k = 0; k < DEVICES; k++) begin
+        if (s0 != '0 && (locator_product[k][s0] == s1
+                         || locator_product[k][s0] == (s1 ^ POISON_SYNDROME))) begin
+          fits = 1'b1;
+        end
+      end
+      stale[j] = hole[j] && !ignore[j] && !fits;
+      if (!ignore[j] && !stale[j]) begin
+        kept++;
+      end
+    end
+    return (!erase && kept >= 2) ? stale : '0;
+  endfunction
+
+  // An UNCORRECTABLE record is due for an uncorrectable codeword outside the
+  // ignore mask that is not a stale hole left out. Each stale hole left out
+  // must be uncorrectable in the model.
+  function automatic logic uncorr_checked_of(input logic [DS_DATA_W-1:0] data,
+                                             input logic [DS_USER_W-1:0] user,
+                                             input logic [7:0] ignore, input logic [7:0] hole,
+                                             input logic erase, input logic [7:0] exp_uncorr);
+    logic [7:0] left;
+    left = stale_left_of(data, user, ignore, hole, erase);
+    if ((left & ~exp_uncorr) != '0) begin
+      fail($sformatf("stale holes %h left out, model uncorrectable %h", left, exp_uncorr));
+    end
+    return (exp_uncorr & ~ignore & ~left) != '0;
+  endfunction
 
   // Inputs change on the falling edge only
   task automatic idle();
@@ -383,6 +578,8 @@ module tb_chipkill;
     expect_t item;
     item.data               = vector.exp_data;
     item.uncorr             = vector.exp_uncorr;
+    item.uncorr_checked     = uncorr_checked_of(vector.data, vector.user, vector.ignore,
+                                                vector.hole, vector.erase[0], vector.exp_uncorr);
     item.poisoned           = vector.exp_poisoned;
     item.corrected          = vector.exp_corrected[0];
     item.device             = vector.exp_device;
@@ -393,9 +590,15 @@ module tb_chipkill;
     item.original           = '0;
     item.two_index          = -1;
     item.model_miscorrected = 1'b0;
-    item.used               = '1;
+    item.used               = ~vector.hole & ~vector.ignore;
     item.burst_class        = 0;
     item.group              = int'(vector.group);
+    item.hole               = vector.hole;
+    item.ignore             = vector.ignore;
+    item.erred              = erred_of(vector.data, vector.user);
+    item.left               = stale_left_of(vector.data, vector.user, vector.ignore, vector.hole,
+                                            vector.erase[0]);
+    item.tally              = tally_on;
     return item;
   endfunction
 
@@ -523,13 +726,15 @@ module tb_chipkill;
     end
     order.shuffle();
 
-    // Random order and gaps
+    // Random order and gaps; the stale-hole tallies count this pass
+    tally_on = 1'b1;
     foreach (order[n]) begin
       send_vector(vector_t'(vector_mem[order[n]]));
       sent++;
       wait_cycles($urandom_range(0, 3) == 0 ? 0 : $urandom_range(0, 3));
     end
     drain();
+    tally_on = 1'b0;
 
     // Clean bursts that meet a corrected one at the output
     for (int n = 0; n < 32; n++) begin
@@ -712,6 +917,8 @@ module tb_chipkill;
       end
       item                    = '{default: '0};
       item.uncorr             = fault.exp_uncorr;
+      item.uncorr_checked     = uncorr_checked_of(data, user, fault.ignore, fault.hole, 1'b0,
+                                                  fault.exp_uncorr);
       item.poisoned           = fault.exp_poisoned;
       item.corrected          = fault.exp_corrected[0];
       item.device             = fault.exp_device;
@@ -755,6 +962,18 @@ module tb_chipkill;
       two_intact[c]       = 0;
       two_miscorrected[c] = 0;
     end
+    foreach (stale_sent[g]) begin
+      stale_sent[g]      = 0;
+      stale_corrected[g] = 0;
+      stale_records[g]   = 0;
+      stale_live_bad[g]  = 0;
+    end
+    stale_only       = 0;
+    stale_only_clean = 0;
+    filed_sent       = '{0, 0};
+    filed_devices    = '{'0, '0};
+    tally_on         = 1'b0;
+    make_products();
     staged_long      = 1'b0;
     rst_n            = 1'b0;
     corr_limit       = '0;
@@ -784,6 +1003,24 @@ module tb_chipkill;
     end else begin
       phase_encode();
       phase_normal();
+      $display(
+          "FIGURE stale holes, two codewords or more outside the ignore mask not stale: %0d bursts, %0d corrected, %0d UNCORRECTABLE records, %0d with a live granule reported uncorrectable",
+          stale_sent[0], stale_corrected[0], stale_records[0], stale_live_bad[0]);
+      $display(
+          "FIGURE stale holes with errors and no other codeword with errors: %0d bursts, %0d with no correction, no UNCORRECTABLE record and only the stale holes uncorrectable",
+          stale_only, stale_only_clean);
+      $display(
+          "FIGURE stale holes, filed case (live codewords 0 to 2, 5 and 6, stale holes 3 and 4, hole 7), an error in every codeword: %0d bursts, corrected on %0d of %0d devices",
+          filed_sent[0], $countones(filed_devices[0]), DEVICES);
+      $display(
+          "FIGURE stale holes, filed case, an error in one codeword that is not a stale hole: %0d bursts, corrected on %0d of %0d devices",
+          filed_sent[1], $countones(filed_devices[1]), DEVICES);
+      $display(
+          "FIGURE stale holes, one codeword outside the ignore mask not stale: %0d bursts, %0d corrected, %0d UNCORRECTABLE records",
+          stale_sent[1], stale_corrected[1], stale_records[1]);
+      if (stale_sent[0] == 0 || stale_sent[1] == 0 || stale_only == 0 || filed_devices[0] != '1) begin
+        fail("a stale-hole case was not reached");
+      end
       phase_erasure();
       phase_switch();
       phase_saturate();
