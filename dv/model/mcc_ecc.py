@@ -158,9 +158,17 @@ def decode_burst_device(data, user, failed_device=None, ignore_mask=0, hole_mask
 
     The device is that of a corrected burst, which also covers a burst whose
     only errors are holes corrected on device j and returned as poisoned.
+    Stale holes that the check leaves out are returned uncorrectable like
+    ignored codewords; checked_ignore gives the mask of codewords that then
+    owe no record and no count.
     """
     if hole_mask & ~ignore_mask & 0xFF and failed_device is None:
         return decode_burst_holes(data, user, ignore_mask, hole_mask)
+    return decode_burst_plain(data, user, failed_device, ignore_mask)
+
+
+def decode_burst_plain(data, user, failed_device, ignore_mask):
+    """decode_burst_device of a read whose hole mask has no effect."""
     corrected, statuses = decode_burst_cached(data, user, failed_device, ignore_mask)
     devices = set()
     for codeword, status in enumerate(statuses):
@@ -173,7 +181,7 @@ def decode_burst_device(data, user, failed_device=None, ignore_mask=0, hole_mask
     return corrected, statuses, (min(devices) if devices else None)
 
 
-def record_syndromes(data, user, ignore_mask=0):
+def record_syndromes(data, user, ignore_mask=0, hole_mask=0, failed_device=None):
     """LOG_SYNDROME of a CORRECTED or UNCORRECTABLE record of a burst, or None.
 
     S0 and S1 of the lowest codeword outside the ignore mask whose syndromes
@@ -181,8 +189,9 @@ def record_syndromes(data, user, ignore_mask=0):
     (Interface specification, section 4.9), whatever that codeword's status.
     A hole corrected on device j is therefore named although it reads
     poisoned, and a clean codeword that a failed check reports uncorrectable
-    is not.
+    is not. Stale holes that the check leaves out are never named.
     """
+    ignore_mask = checked_ignore(data, user, failed_device, ignore_mask, hole_mask)
     for codeword in range(CODEWORDS):
         if (ignore_mask >> codeword) & 1:
             continue
@@ -216,9 +225,57 @@ def consistent_devices(symbols, hole):
     return frozenset(devices)
 
 
+def stale_holes(data, user, ignore_mask, hole_mask, failed_device=None):
+    """Stale holes that the device check of a read leaves out, as a mask.
+
+    A stale hole is a hole codeword outside the ignore mask with errors that
+    is consistent with no device, neither by a plain error (k) nor as a
+    poisoned codeword with one device's error (j). When at least two
+    codewords outside the ignore mask are not stale holes, every stale hole
+    is treated as an ignored codeword; otherwise the stale holes stay in the
+    check and the mask is zero (Interface specification, section 4.9). The
+    hole mask has no effect in erasure mode, which has no stale holes.
+    """
+    if failed_device is not None:
+        return 0
+    stale = 0
+    others = 0
+    for codeword in range(CODEWORDS):
+        if (ignore_mask >> codeword) & 1:
+            continue
+        # An empty set means errors: clean and poisoned codewords fit every device
+        if (hole_mask >> codeword) & 1 \
+                and not consistent_devices(codeword_symbols(data, user, codeword), True):
+            stale |= 1 << codeword
+        else:
+            others += 1
+    return stale if others >= 2 else 0
+
+
+def checked_ignore(data, user, failed_device, ignore_mask, hole_mask):
+    """Codewords a read leaves out of its device check, records and counts:
+    its ignore mask and the stale holes that are treated as ignored."""
+    return ignore_mask | stale_holes(data, user, ignore_mask, hole_mask, failed_device)
+
+
 @functools.lru_cache(maxsize=1 << 16)
 def decode_burst_holes(data, user, ignore_mask, hole_mask):
-    """Normal-mode decode of a burst with its hole mask: the device-set check.
+    """Normal-mode decode of a burst with its hole mask.
+
+    Stale holes are left out first when the rule allows it (stale_holes):
+    each is returned with its own result, uncorrectable, and the check runs
+    on the other codewords as for an ignore mask that holds them.
+    """
+    stale = stale_holes(data, user, ignore_mask, hole_mask)
+    if stale:
+        return decode_burst_device(data, user, None, ignore_mask | stale, hole_mask)
+    return device_set_check(data, user, ignore_mask, hole_mask)
+
+
+@functools.lru_cache(maxsize=1 << 16)
+def device_set_check(data, user, ignore_mask, hole_mask):
+    """The device-set check of normal mode over every codeword outside the
+    ignore mask, stale holes included.
 
     Every codeword outside the ignore mask gives the set of devices that can
     explain its errors, and the check intersects those sets. An empty
@@ -499,6 +556,197 @@ def hole_check_test(rng):
     return failures
 
 
+def stale_pair(rng, data, user, codeword):
+    """Two symbol errors in one codeword that leave it consistent with no
+    device, also as a hole: a stale hole."""
+    while True:
+        first, second = (int(v) for v in rng.choice(DEVICES, 2, replace=False))
+        trial = symbol_error(data, user, codeword, first, int(rng.integers(1, 256)))
+        trial = symbol_error(*trial, codeword, second, int(rng.integers(1, 256)))
+        if not consistent_devices(codeword_symbols(*trial, codeword), True):
+            return trial
+
+
+def device_pattern(rng, codewords=range(CODEWORDS)):
+    """Nibble pattern of one device with a non-zero symbol in each codeword given."""
+    pattern = 0
+    for codeword in codewords:
+        pattern |= int(rng.integers(1, 256)) << (8 * codeword)
+    return pattern
+
+
+def codeword_bits(data, codeword):
+    """The 64 data bits of one codeword (beats 2j and 2j+1)."""
+    return (data >> (64 * codeword)) & ((1 << 64) - 1)
+
+
+def stale_hole_test(rng):
+    """Cases of the stale-hole rule of normal mode (Interface 4.9)."""
+    failures = 0
+
+    def check(name, condition, detail=""):
+        nonlocal failures
+        if not condition:
+            print(f"stale holes, {name}{': ' if detail else ''}{detail}")
+            failures += 1
+
+    def no_uncorrectable_record(burst, ignore, hole):
+        statuses = decode_burst_device(*burst, None, ignore, hole)[1]
+        left_out = checked_ignore(*burst, None, ignore, hole)
+        return all(status != UNCORRECTABLE for cw, status in enumerate(statuses)
+                   if not (left_out >> cw) & 1)
+
+    # The filed case: live codewords 0, 1, 2, 5 and 6, stale holes 3 and 4,
+    # hole 7, and a fault of one device in every codeword, on each device
+    live = (0, 1, 2, 5, 6)
+    hole = 0x98
+    for device in range(DEVICES):
+        for _ in range(5):
+            data = int.from_bytes(rng.bytes(64), "little")
+            user = encode_user(data)
+            faulty = apply_device_error(data, user, device, device_pattern(rng))
+            burst = stale_pair(rng, *stale_pair(rng, *faulty, 3), 4)
+            corrected, statuses, named = decode_burst_device(*burst, None, 0, hole)
+            expected = [CORRECTED] * 3 + [UNCORRECTABLE] * 2 + [CORRECTED] * 3
+            check(f"filed case, device {device}", list(statuses) == expected and named == device,
+                  f"{statuses}, device {named}")
+            check(f"filed case, device {device}, live data",
+                  all(codeword_bits(corrected, cw) == codeword_bits(data, cw) for cw in live))
+            check(f"filed case, device {device}, stale holes left out",
+                  checked_ignore(*burst, None, 0, hole) == 0x18
+                  and no_uncorrectable_record(burst, 0, hole))
+            pair = syndromes(codeword_symbols(*burst, 0))
+            check(f"filed case, device {device}, record",
+                  record_syndromes(*burst, 0, hole) == pair[0] << 8 | pair[1])
+            # the check without the stale-hole rule fails the whole burst
+            check(f"filed case, device {device}, old rule",
+                  device_set_check(*burst, 0, hole)[1] == (UNCORRECTABLE,) * CODEWORDS)
+            # erasure mode does not look at the hole mask
+            check(f"filed case, device {device}, erasure mode",
+                  decode_burst(*burst, failed_device=device, hole_mask=hole)
+                  == decode_burst(*burst, failed_device=device)
+                  and stale_holes(*burst, 0, hole, device) == 0)
+
+        # an error in one live codeword only
+        for codeword in live:
+            data = int.from_bytes(rng.bytes(64), "little")
+            user = encode_user(data)
+            faulty = symbol_error(data, user, codeword, device, int(rng.integers(1, 256)))
+            burst = stale_pair(rng, *stale_pair(rng, *faulty, 3), 4)
+            corrected, statuses, named = decode_burst_device(*burst, None, 0, hole)
+            expected = [CLEAN] * 3 + [UNCORRECTABLE] * 2 + [CLEAN] * 3
+            expected[codeword] = CORRECTED
+            check(f"one codeword {codeword}, device {device}",
+                  list(statuses) == expected and named == device
+                  and all(codeword_bits(corrected, cw) == codeword_bits(data, cw) for cw in live)
+                  and no_uncorrectable_record(burst, 0, hole), f"{statuses}, device {named}")
+            pair = syndromes(codeword_symbols(*burst, codeword))
+            check(f"one codeword {codeword}, device {device}, record",
+                  record_syndromes(*burst, 0, hole) == pair[0] << 8 | pair[1])
+
+    for _ in range(20):
+        data = int.from_bytes(rng.bytes(64), "little")
+        user = encode_user(data)
+        device = int(rng.integers(0, DEVICES))
+
+        # stale holes and no other error: clean, no record
+        burst = stale_pair(rng, *stale_pair(rng, data, user, 3), 4)
+        corrected, statuses, named = decode_burst_device(*burst, None, 0, hole)
+        check("stale holes alone",
+              list(statuses) == [CLEAN] * 3 + [UNCORRECTABLE] * 2 + [CLEAN] * 3
+              and named is None and corrected == burst[0]
+              and no_uncorrectable_record(burst, 0, hole)
+              and record_syndromes(*burst, 0, hole) is None, f"{statuses}")
+        # without the hole mask the same codewords are live and uncorrectable
+        check("stale codewords as live ones",
+              record_syndromes(*burst) is not None and not no_uncorrectable_record(burst, 0, 0))
+
+        # stale holes beside a marked line in the ignore mask
+        marked_user = encode_user(data, poison_mask=1 << 5)
+        faulty = apply_device_error(data, marked_user, device, device_pattern(rng))
+        burst = stale_pair(rng, *stale_pair(rng, *faulty, 3), 4)
+        corrected, statuses, named = decode_burst_device(*burst, None, 1 << 5, hole)
+        own = decode_codeword(codeword_symbols(*burst, 5))[0]
+        expected = [CORRECTED] * 3 + [UNCORRECTABLE] * 2 + [own] + [CORRECTED] * 2
+        check("stale holes and an ignore mask", list(statuses) == expected and named == device
+              and checked_ignore(*burst, None, 1 << 5, hole) == 0x38
+              and no_uncorrectable_record(burst, 1 << 5, hole), f"{statuses}, device {named}")
+        pair = syndromes(codeword_symbols(*burst, 0))
+        check("stale holes and an ignore mask, record",
+              record_syndromes(*burst, 1 << 5, hole) == pair[0] << 8 | pair[1])
+        # holes in the ignore mask are ignored codewords, not stale holes
+        check("stale holes in the ignore mask",
+              decode_burst_device(*burst, None, 0x38, hole) == (corrected, statuses, named)
+              and stale_holes(*burst, 0x38, hole) == 0)
+
+        # exactly one codeword outside the ignore mask is not a stale hole:
+        # the stale holes stay in the check and it fails
+        faulty = apply_device_error(data, user, device, device_pattern(rng))
+        burst = faulty
+        for codeword in range(1, CODEWORDS):
+            burst = stale_pair(rng, *burst, codeword)
+        statuses = decode_burst_device(*burst, None, 0, 0xFE)[1]
+        pair = syndromes(codeword_symbols(*burst, 0))
+        check("one live codeword beside stale holes",
+              list(statuses) == [UNCORRECTABLE] * CODEWORDS
+              and stale_holes(*burst, 0, 0xFE) == 0
+              and record_syndromes(*burst, 0, 0xFE) == pair[0] << 8 | pair[1], f"{statuses}")
+        # the same with a second live codeword in the ignore mask
+        faulty = apply_device_error(data, marked_user, device, device_pattern(rng))
+        burst = faulty
+        for codeword in (1, 2, 3, 4, 6, 7):
+            burst = stale_pair(rng, *burst, codeword)
+        statuses = decode_burst_device(*burst, None, 1 << 5, 0xDE)[1]
+        own = decode_codeword(codeword_symbols(*burst, 5))[0]
+        check("one codeword outside the ignore mask beside stale holes",
+              list(statuses) == [UNCORRECTABLE] * 5 + [own] + [UNCORRECTABLE] * 2
+              and stale_holes(*burst, 1 << 5, 0xDE) == 0, f"{statuses}")
+
+    # Two-device faults on a burst with one live granule (codeword 0) and
+    # clean holes. The draw keeps faults that fall in each case of the rule.
+    found = {"every hole stale": 0, "check fails without the stale holes": 0,
+             "live codeword and holes agree": 0}
+    draws = 0
+    miscorrected = 0
+    while draws < 20000 and (min(found.values()) < 3 or draws < 2000):
+        draws += 1
+        data = int.from_bytes(rng.bytes(64), "little")
+        user = encode_user(data)
+        first, second = (int(v) for v in rng.choice(DEVICES, 2, replace=False))
+        burst = apply_device_error(data, user, first, device_pattern(rng))
+        burst = apply_device_error(*burst, second, device_pattern(rng))
+        corrected, statuses, named = decode_burst_device(*burst, None, 0, 0xFE)
+        sets = [consistent_devices(codeword_symbols(*burst, cw), cw != 0)
+                for cw in range(CODEWORDS)]
+        stale = [cw for cw in range(1, CODEWORDS) if not sets[cw]]
+        wrong = statuses[0] == CORRECTED and codeword_bits(corrected, 0) != codeword_bits(data, 0)
+        miscorrected += wrong
+        if len(stale) == CODEWORDS - 1:
+            found["every hole stale"] += 1
+            check("two devices, every hole stale",
+                  stale_holes(*burst, 0, 0xFE) == 0 and statuses[0] == UNCORRECTABLE,
+                  f"{statuses}")
+        elif not stale:
+            continue
+        elif len(sets[0]) == 1 and all(sets[0] <= sets[cw] for cw in range(1, CODEWORDS)
+                                       if cw not in stale):
+            found["live codeword and holes agree"] += 1
+            check("two devices, live codeword and holes agree",
+                  statuses[0] == CORRECTED and named == min(sets[0]) and wrong
+                  and all(statuses[cw] == UNCORRECTABLE for cw in stale), f"{statuses}")
+        elif not set.intersection(*(set(sets[cw]) for cw in range(CODEWORDS)
+                                    if cw not in stale)) and sets[0]:
+            found["check fails without the stale holes"] += 1
+            check("two devices, check fails without the stale holes",
+                  list(statuses) == [UNCORRECTABLE] * CODEWORDS and named is None
+                  and not no_uncorrectable_record(burst, 0, 0xFE), f"{statuses}")
+    for name, number in found.items():
+        check(f"two devices on one live granule, no fault drawn for '{name}'", number > 0)
+    check("two devices on one live granule, miscorrected",
+          miscorrected <= draws // 100, f"{miscorrected} of {draws}")
+    return failures
+
+
 def self_test(count=1000, seed=7):
     failures = 0
     try:
@@ -588,6 +836,7 @@ def self_test(count=1000, seed=7):
 
     failures += device_check_test(rng)
     failures += hole_check_test(rng)
+    failures += stale_hole_test(rng)
 
     # burst layout: one device fault is one symbol in every codeword
     for device in range(DEVICES):

@@ -160,8 +160,10 @@ def hole_case(faults, resp, record):
 
     faults lists (codeword, device, error) symbol errors, or (None, device,
     pattern) for a whole-device pattern. The record lines may use {syndrome},
-    the LOG_SYNDROME due by Interface 4.9, and {live}, the syndromes of the
-    lowest live codeword with errors.
+    the syndromes of the lowest codeword with errors, {live}, those of the
+    lowest live codeword with errors, and {checked}, those of the lowest
+    codeword with errors that is not a stale hole left out of the check: the
+    LOG_SYNDROME due by Interface 4.9.
     """
     code, packed = mcc_line.encode_line(HOLE_LINE)
     assert code == 2
@@ -180,7 +182,10 @@ def hole_case(faults, resp, record):
     erring = [codeword for codeword, pair in enumerate(syndromes)
               if pair[0] or pair[1] not in (0, mcc_ecc.POISON_P)]
     live = [codeword for codeword in erring if codeword >= HOLE_GRANULE]
+    stale = mcc_ecc.stale_holes(read_data, read_user, 0, (1 << HOLE_GRANULE) - 1)
+    checked = [codeword for codeword in erring if not (stale >> codeword) & 1]
     due = syndromes[erring[0]]
+    kept = syndromes[checked[0]] if checked else (0, 0)
     seen = syndromes[live[0]] if live else (0, 0)
     returned = HOLE_LINE if resp == 0 else bytes(64)
     lines = [
@@ -198,8 +203,28 @@ def hole_case(faults, resp, record):
         f"R 0 0 245 {resp} {hex_line(int.from_bytes(returned, 'little'))}",
         "LOGDRAIN 400",
     ]
-    values = {"syndrome": due[0] << 8 | due[1], "live": seen[0] << 8 | seen[1]}
+    values = {"syndrome": due[0] << 8 | due[1], "live": seen[0] << 8 | seen[1],
+              "checked": kept[0] << 8 | kept[1]}
     return lines + [line.format(**values) for line in record]
+
+
+def stale_faults(device, pattern):
+    """A whole-device fault and symbol errors that leave hole codewords 0 and 1
+    consistent with no device, so that both are stale holes."""
+    code, packed = mcc_line.encode_line(HOLE_LINE)
+    burst = int.from_bytes(mcc_line.place(bytes(64), HOLE_GRANULE, packed), "little")
+    data, user = mcc_ecc.apply_device_error(burst, mcc_ecc.encode_user(burst, poison_mask=1),
+                                            device, pattern)
+    faults = [(None, device, pattern)]
+    for codeword in (0, 1):
+        for first, second in ((a, b) for a in range(1, 256) for b in range(1, 256)):
+            trial = mcc_ecc.symbol_error(data, user, codeword, 0, first)
+            trial = mcc_ecc.symbol_error(*trial, codeword, 1, second)
+            if not mcc_ecc.consistent_devices(mcc_ecc.codeword_symbols(*trial, codeword), True):
+                data, user = trial
+                faults += [(codeword, 0, first), (codeword, 1, second)]
+                break
+    return faults
 
 
 def main():
@@ -254,6 +279,22 @@ def main():
             [(6, 1, 0x33), (7, 2, 0x44)], 2,
             [f"ELOG 401 00000002 0000000000 {dram:010x} 00000000 0",
              f"ELOG 402 00000102 0000000000 {dram:010x} 00000000 0"]), 2),
+        # stale holes are left out of the check: the burst is corrected and
+        # its record names the lowest codeword with errors that is not stale
+        ("corrected record beside stale holes", hole_case(
+            stale_faults(4, 0x1234_5678_9ABC_DEF1), 0,
+            [f"ELOG 401 00040001 0000000000 {dram:010x} {{checked:08x}} 0"]), 0),
+        ("corrected record naming a stale hole", hole_case(
+            stale_faults(4, 0x1234_5678_9ABC_DEF1), 0,
+            [f"ELOG 401 00040001 0000000000 {dram:010x} {{syndrome:08x}} 0"]), 2),
+        ("uncorrectable record for stale holes", hole_case(
+            stale_faults(4, 0x1234_5678_9ABC_DEF1), 0,
+            [f"ELOG 401 00000002 0000000000 {dram:010x} {{syndrome:08x}} 0"]), 2),
+        ("no record for stale holes alone", hole_case(
+            stale_faults(4, 0)[1:], 0, []), 0),
+        ("uncorrectable record for stale holes alone", hole_case(
+            stale_faults(4, 0)[1:], 0,
+            [f"ELOG 401 00000002 0000000000 {dram:010x} {{syndrome:08x}} 0"]), 1),
         # the log takes records while a drain pops them
         ("record of a read that came while its drain ran", drain_case(230, 260), 0),
         ("record popped before its read", drain_case(200, 235), 1),
