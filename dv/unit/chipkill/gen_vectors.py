@@ -8,7 +8,10 @@ Expected values come from a decoder model built on galois field arithmetic.
 Every codeword is also encoded and decoded by reedsolo, and a sample by the
 galois Reed-Solomon decoder, and the script stops on any disagreement. The
 poisoned-codeword reading of the hole codewords is decoded the same way, with
-the poison taken off the check symbols.
+the poison taken off the check symbols. Stale holes (hole codewords whose
+errors fit no device) are left out of the device check as the Interface
+specification, section 4.9, gives, and the script stops when a single-device
+fault beside them is not corrected.
 """
 
 import argparse
@@ -149,13 +152,30 @@ def device_sets(s0, s1, hole):
     return plain | reading | every, plain, reading
 
 
+def stale_holes(s0, s1, ignore, hole):
+    """Stale holes that the check leaves out, (N, 8) bool.
+
+    A stale hole is a hole codeword outside the ignore mask with errors (its
+    syndromes neither clean nor poisoned) that is consistent with no device:
+    neither a plain single-symbol error nor a poisoned codeword with one
+    device's error. They are left out when at least two codewords outside the
+    ignore mask are not stale holes.
+    """
+    sets, _, _ = device_sets(s0, s1, hole)
+    stale = hole & ~ignore & ~sets.any(-1)
+    others = (~ignore & ~stale).sum(-1)
+    return stale & (others >= 2)[:, None]
+
+
 def decode_holes(words, ignore, erase_dev, hole):
     """Burst decoder model with the set-based device check of normal mode.
 
     Rows in erasure mode and rows without holes keep the results of decode(),
     and the set rule must give exactly those results on the rows without holes.
     A hole corrected on the device of its poisoned reading is returned as
-    poisoned, with the poisoned codeword's data.
+    poisoned, with the poisoned codeword's data. Stale holes that the check
+    leaves out are treated as ignored codewords: returned with their own
+    result (uncorrectable), never corrected and never named in the syndrome.
     """
     base = decode(words, ignore, erase_dev)
     count = words.shape[0]
@@ -163,8 +183,10 @@ def decode_holes(words, ignore, erase_dev, hole):
     clean = base["clean"]
     poison = (s0 == 0) & (s1 == POISON_S1)
     sets, plain, reading = device_sets(s0, s1, hole)
+    left_out = stale_holes(s0, s1, ignore, hole) & (erase_dev < 0)[:, None]
+    outside = ignore | left_out
 
-    checked = ~ignore
+    checked = ~outside
     common = np.where(checked[..., None], sets, True).all(axis=1)
     errors = checked & ~(clean | poison)
     consistent = errors & sets.any(-1)
@@ -176,7 +198,7 @@ def decode_holes(words, ignore, erase_dev, hole):
 
     flagged = np.where(mismatch[:, None], ~poison,
                        np.where(common.any(-1)[:, None], False, errors))
-    uncorr = np.where(ignore, ~(clean | poison), flagged)
+    uncorr = np.where(outside, ~(clean | poison), flagged)
     apply = corrected[:, None] & errors
     device_hot = np.arange(DEVICES)[None, :] == device[:, None]
     fixed = words ^ np.where(apply[..., None] & device_hot[:, None, :], s0[..., None], 0)
@@ -199,6 +221,18 @@ def decode_holes(words, ignore, erase_dev, hole):
     if not np.array_equal(fixed[bare][data_symbols], base["fixed"][bare][data_symbols]):
         raise Mismatch("set rule without holes corrects other data than the plain rule")
 
+    # Where no hole is left in the check, the stale holes must read exactly
+    # as codewords of the ignore mask under the plain rule
+    settled = plain_rows & hole.any(-1) & ~(hole & ~outside).any(-1)
+    if settled.any():
+        plain_rule = decode(words[settled], outside[settled], erase_dev[settled])
+        for name in ("poison", "uncorr", "corrected", "device", "syndrome"):
+            if not np.array_equal(rule[name][settled], plain_rule[name]):
+                raise Mismatch(f"stale holes differ from ignored codewords in {name}")
+        if not np.array_equal(fixed[settled][data_symbols],
+                              plain_rule["fixed"][data_symbols]):
+            raise Mismatch("stale holes differ from ignored codewords in the corrected data")
+
     use = plain_rows & hole.any(-1)
     result = dict(base)
     for name, value in rule.items():
@@ -209,6 +243,7 @@ def decode_holes(words, ignore, erase_dev, hole):
     result["plain"] = plain
     result["reading"] = reading
     result["common"] = np.where(use[:, None], common, False)
+    result["stale"] = np.where(use[:, None], left_out, False)
     return result
 
 
@@ -396,13 +431,15 @@ KIND_CODES = {"whole-device": 0, "single-DQ": 1, "single-beat": 2}
 # Groups in the functional file
 G_CLEAN, G_SINGLE, G_SYMBOL, G_POISON, G_POISON_FAULT, G_POISON_BARE, G_IGNORE, \
     G_TWO, G_ERASE, G_SWITCH, G_HOLE, G_HOLE_POISON, G_AMBIGUOUS, G_HOLE_TWO, \
-    G_ERASE_HOLE = range(1, 16)
+    G_ERASE_HOLE, G_STALE, G_STALE_ONE = range(1, 18)
 
 
 class Vectors:
     def __init__(self, rng):
         self.rng = rng
         self.rows = []
+        # Stale holes each stale-hole vector was drawn with, by row
+        self.stale = {}
 
     def random_words(self, count, poison):
         data = self.rng.integers(0, 256, (count, DATA_DEVICES))
@@ -517,7 +554,8 @@ def build_functional(rng):
     vec.add(G_SWITCH, burst(), device_errors(2, pattern(rng, "whole-device")), 0, -1, 0, 0)
 
     build_holes(vec, rng, burst, device_errors, place)
-    return vec.rows
+    build_stale(vec, rng, burst, device_errors, place)
+    return vec.rows, vec.stale
 
 
 def mimic(device_plain, device_poison):
@@ -625,6 +663,131 @@ def build_holes(vec, rng, burst, device_errors, place):
             vec.add(G_ERASE_HOLE, burst(poisoned), errors, 0, failed, subch, rank, hole=hole)
 
 
+def fits_no_device(word, hole=True):
+    """True when one codeword (10 symbols) has errors that fit no device."""
+    s0, s1 = syndromes(np.asarray(word, dtype=np.int64)[None, :])
+    sets, _, _ = device_sets(s0, s1, np.array([hole]))
+    return not sets.any()
+
+
+def build_stale(vec, rng, burst, device_errors, place):
+    """Vectors of stale holes: hole codewords whose errors fit no device, left
+    by a line that was uncorrectable and never marked. Single-device faults
+    beside them, with at least two codewords outside the ignore mask that are
+    not stale holes, must all be corrected; with only one such codeword the
+    stale holes stay in the check."""
+    kinds = ("whole-device", "single-DQ", "single-beat")
+    none = np.zeros((CODEWORDS, DEVICES), dtype=np.int64)
+
+    def stale_errors(clean, errors, stale):
+        """Two symbol errors on two devices in each stale codeword, drawn over
+        the errors already there until the codeword fits no device."""
+        errors = errors.copy()
+        for j in bits_of(stale):
+            while True:
+                first, second = (int(v) for v in rng.choice(DEVICES, 2, replace=False))
+                trial = errors[j].copy()
+                trial[first] ^= int(rng.integers(1, 256))
+                trial[second] ^= int(rng.integers(1, 256))
+                if fits_no_device(clean[j] ^ trial):
+                    errors[j] = trial
+                    break
+        return errors
+
+    def layout(marked=False):
+        """Hole mask, stale holes and ignore mask with at least two codewords
+        outside the ignore mask that are not stale holes."""
+        while True:
+            hole = int(rng.integers(1, 255))
+            stale = hole & int(rng.integers(1, 256))
+            live = 0xFF ^ hole
+            ignore = 0
+            if marked and bin(live).count("1") > 1:
+                ignore = 1 << bits_of(live)[int(rng.integers(0, bin(live).count("1")))]
+            if stale and 8 - bin(stale | ignore).count("1") >= 2:
+                return hole, stale, ignore
+
+    def add(group, hole, stale, ignore, errors_of, poisoned=0):
+        clean = burst(poisoned | ignore)
+        fault = errors_of()
+        errors = stale_errors(clean, fault, stale)
+        # The device of the fault, and the codewords it reaches
+        devices = np.flatnonzero(fault.any(0))
+        vec.stale[len(vec.rows)] = (stale, mask_bits(fault.any(-1)),
+                                    int(devices[0]) if devices.size else -1)
+        vec.add(group, clean, errors, ignore, -1, *place(), hole=hole)
+
+    def every_codeword(device):
+        return lambda: device_errors(device, pattern(rng, "whole-device"))
+
+    def one_codeword(device, j):
+        def errors():
+            out = none.copy()
+            out[j, device] = int(rng.integers(1, 256))
+            return out
+        return errors
+
+    def random_subset(mask):
+        return mask & int(rng.integers(0, 256))
+
+    filed_hole, filed_stale = 0x98, 0x18
+    filed_live = (0, 1, 2, 5, 6)
+    for device in range(DEVICES):
+        # The filed case: lines in codewords 0 to 2, 5 and 6, stale holes 3
+        # and 4, hole 7; an error in every codeword, then in one live one
+        add(G_STALE, filed_hole, filed_stale, 0, every_codeword(device))
+        add(G_STALE, filed_hole, filed_stale, 0,
+            one_codeword(device, filed_live[device % len(filed_live)]))
+        # Random stale holes, an error in every codeword, clean or poisoned
+        # holes, a marked live line in the ignore mask now and then
+        for number in range(5):
+            hole, stale, ignore = layout(marked=number == 4)
+            poisoned = random_subset(hole & ~stale) if number % 2 else 0
+            add(G_STALE, hole, stale, ignore, every_codeword(device), poisoned)
+        # An error in one codeword: a live one, a hole that is not stale, a
+        # stale hole
+        for target in ("live", "live", "hole", "stale"):
+            while True:
+                hole, stale, ignore = layout()
+                choices = {"live": 0xFF ^ hole, "hole": hole & ~stale, "stale": stale}[target]
+                if choices:
+                    break
+            j = bits_of(choices)[int(rng.integers(0, bin(choices).count("1")))]
+            add(G_STALE, hole, stale, ignore, one_codeword(device, j))
+        # The other patterns of the fault mix
+        for kind in kinds[1:]:
+            hole, stale, ignore = layout()
+            add(G_STALE, hole, stale, ignore,
+                lambda device=device, kind=kind: device_errors(device, pattern(rng, kind)))
+
+    # Stale holes without a fault
+    add(G_STALE, filed_hole, filed_stale, 0, lambda: none.copy())
+    for _ in range(9):
+        hole, stale, ignore = layout(marked=True)
+        add(G_STALE, hole, stale, ignore, lambda: none.copy())
+
+    # One codeword outside the ignore mask that is not a stale hole: one live
+    # granule beside seven stale holes, or two live granules of which one is
+    # marked and ignored; the stale holes stay in the check
+    for number in range(20):
+        device = number % DEVICES
+        live = int(rng.integers(0, CODEWORDS))
+        hole = 0xFF ^ (1 << live)
+        ignore = 0
+        if number % 4 == 3:
+            marked = bits_of(hole)[int(rng.integers(0, CODEWORDS - 1))]
+            hole ^= 1 << marked
+            ignore = 1 << marked
+        stale = hole
+        if number % 5 == 4:
+            errors_of = lambda: none.copy()  # noqa: E731
+        elif number % 2:
+            errors_of = one_codeword(device, live)
+        else:
+            errors_of = every_codeword(device)
+        add(G_STALE_ONE, hole, stale, ignore, errors_of)
+
+
 FIELDS = (
     ("group", 8), ("erase", 4), ("failed", 4), ("subch", 4), ("rank", 4), ("ignore", 8),
     ("hole", 8), ("data", 512), ("user", 128), ("exp_data", 512), ("exp_uncorr", 8), ("exp_poisoned", 8),
@@ -655,7 +818,7 @@ def mask_bits(flags):
     return int(sum(int(bool(v)) << j for j, v in enumerate(flags)))
 
 
-def functional_lines(rows, galois_sample):
+def functional_lines(rows, stale, galois_sample):
     words = np.stack([clean ^ errors for _, clean, errors, *_ in rows])
     ignore = np.array([[(row[3] >> j) & 1 for j in range(CODEWORDS)] for row in rows], dtype=bool)
     hole = np.array([[(row[7] >> j) & 1 for j in range(CODEWORDS)] for row in rows], dtype=bool)
@@ -664,6 +827,7 @@ def functional_lines(rows, galois_sample):
     sampled, _ = cross_check(words, erase_dev, result, galois_sample)
     readings, _ = cross_check_readings(words, result, hole, erase_dev, galois_sample)
     check_single_device(rows, words, result, hole, ignore)
+    check_stale(rows, stale, result)
 
     lines = []
     encode_lines = []
@@ -683,23 +847,60 @@ def functional_lines(rows, galois_sample):
         encode_lines.append(pack(ENCODE_FIELDS, {"data": clean_data, "poison": poison_mask,
                                                   "user": clean_user}))
     stats = {"sampled": sampled, "readings": readings,
+             "stale": stale_stats(rows, stale, result, hole, ignore),
              "ambiguous": int((result["common"].sum(-1) > 1).sum()),
              "both readings": int((result["plain"].any(-1) & result["reading"].any(-1)
                                    & (erase_dev < 0)[:, None]).sum())}
     return lines, encode_lines, result, stats
 
 
-def check_single_device(rows, words, result, hole, ignore):
-    """Every single-device fault beside clean or poisoned holes is corrected:
-    no live granule is flagged and every live granule keeps its data."""
+def check_stale(rows, stale, result):
+    """The stale holes of each stale-hole vector are the ones it was drawn
+    with: left out of the check in G_STALE, kept in it in G_STALE_ONE."""
     for n, row in enumerate(rows):
-        if row[0] not in (G_HOLE, G_HOLE_POISON):
+        if row[0] not in (G_STALE, G_STALE_ONE):
+            continue
+        drawn, reached, device = stale[n]
+        left_out = mask_bits(result["stale"][n])
+        expected = drawn if row[0] == G_STALE else 0
+        if left_out != expected:
+            raise Mismatch(f"stale-hole vector {n}: holes {left_out:02x} left out of the check, "
+                           f"drawn {expected:02x}")
+        # A fault that reaches a codeword left in the check is corrected on its device
+        corrected = bool(result["corrected"][n]) and int(result["device"][n]) == device
+        if row[0] == G_STALE and (corrected != bool(reached & ~drawn)):
+            raise Mismatch(f"stale-hole vector {n}: fault on device {device} in codewords "
+                           f"{reached:02x} beside stale holes {drawn:02x}: corrected "
+                           f"{int(result['corrected'][n])} on device {int(result['device'][n])}")
+
+
+def check_single_device(rows, words, result, hole, ignore):
+    """Every single-device fault beside clean, poisoned or stale holes is
+    corrected: no live granule is flagged and every live granule keeps its
+    data."""
+    for n, row in enumerate(rows):
+        if row[0] not in (G_HOLE, G_HOLE_POISON, G_STALE):
             continue
         live = ~hole[n] & ~ignore[n]
         clean = row[1]
         same = (result["fixed"][n][:, :DATA_DEVICES] == clean[:, :DATA_DEVICES]).all(-1)
         if result["uncorr"][n][live].any() or not same[live].all():
             raise Mismatch(f"single-device fault beside holes not corrected in vector {n}")
+
+
+def stale_stats(rows, stale, result, hole, ignore):
+    """Counts of the stale-hole vectors with a single-device fault: vectors,
+    bursts corrected, and bursts with a live granule reported uncorrectable."""
+    out = {}
+    live = ~hole & ~ignore
+    for group in (G_STALE, G_STALE_ONE):
+        faulty = [n for n, row in enumerate(rows) if row[0] == group and stale[n][1]]
+        checked = [n for n in faulty if stale[n][1] & ~stale[n][0]]
+        out[group] = {"vectors": sum(row[0] == group for row in rows), "faulty": len(faulty),
+                      "checked": len(checked),
+                      "corrected": int(result["corrected"][checked].sum()),
+                      "flagged": sum(bool(result["uncorr"][n][live[n]].any()) for n in faulty)}
+    return out
 
 
 def two_device_lines(rng, pool_words, count, klass):
@@ -751,8 +952,10 @@ def two_device_lines(rng, pool_words, count, klass):
     used = ~hole & ~ignore
     flagged = result["uncorr"] | result["poison"]
     wrong = (result["fixed"][..., :DATA_DEVICES] != clean[..., :DATA_DEVICES]).any(-1)
+    # Each fault falls in one of these, in this order, as the testbench tallies
     miscorrected = (wrong & ~flagged & used).any(-1)
-    uncorrectable = (result["uncorr"] & used).any(-1)
+    uncorrectable = (result["uncorr"] & used).any(-1) & ~miscorrected
+    poisoned_only = (result["poison"] & used).any(-1) & ~uncorrectable & ~miscorrected
 
     lines = []
     for n in range(count):
@@ -772,10 +975,13 @@ def two_device_lines(rng, pool_words, count, klass):
     stats = {
         "uncorrectable": int(uncorrectable.sum()),
         "miscorrected": int(miscorrected.sum()),
+        "poisoned": int(poisoned_only.sum()),
+        "stale": int(result["stale"].any(-1).sum()),
         "distinct": distinct,
         "readings": readings,
     }
-    stats["unflagged"] = count - stats["uncorrectable"] - stats["miscorrected"]
+    stats["rest"] = count - stats["uncorrectable"] - stats["miscorrected"]
+    stats["intact"] = stats["rest"] - stats["poisoned"]
     return lines, stats
 
 
@@ -795,8 +1001,8 @@ def render(lines, fields, note):
 
 def build(two_device_count):
     rng = np.random.default_rng(SEED)
-    rows = build_functional(rng)
-    lines, encode_lines, _, functional = functional_lines(rows, galois_sample=120)
+    rows, stale = build_functional(rng)
+    lines, encode_lines, _, functional = functional_lines(rows, stale, galois_sample=120)
     pool_words = np.stack([rows[n][1] for n in range(POOL)])
     two = {}
     stats = []
@@ -841,18 +1047,33 @@ def main():
           f"also decoded by galois")
     print(f"set rule: {functional['both readings']} hole codewords with a plain and a poisoned "
           f"reading, {functional['ambiguous']} bursts whose intersection holds two devices or more")
+    for group, name in ((G_STALE, "beside stale holes with two codewords or more outside the "
+                                  "ignore mask that are not stale holes"),
+                        (G_STALE_ONE, "beside stale holes with one codeword outside the ignore "
+                                      "mask that is not a stale hole")):
+        group_stats = functional["stale"][group]
+        print(f"stale holes: {group_stats['vectors']} vectors {name}; "
+              f"{group_stats['faulty']} with a single-device fault, "
+              f"{group_stats['checked']} of them outside the stale holes: "
+              f"{group_stats['corrected']} corrected on the fault's device; "
+              f"{group_stats['flagged']} with a live granule reported uncorrectable")
     print(f"two-device faults per class: {total}, per device {mix}")
+    print("each fault counts once: miscorrected (a used live granule returned wrong as good), "
+          "else reported uncorrectable (a used live granule flagged uncorrectable), else the "
+          "rest (used live granules returned right, or flagged poisoned only)")
     low = False
     for klass, name in enumerate(CLASSES):
         class_stats = stats[klass]
         detected = total - class_stats["miscorrected"]
         rate = 100.0 * detected / total
         low |= rate < 99.0
-        print(f"model, class {klass} ({name}): {class_stats['uncorrectable']} uncorrectable, "
-              f"{class_stats['unflagged']} poisoned only or with the live data intact, "
-              f"{class_stats['miscorrected']} miscorrected, detected {rate:.3f}%; "
-              f"{class_stats['distinct']} distinct syndromes and {class_stats['readings']} "
-              f"poisoned readings decoded by reedsolo")
+        print(f"model, class {klass} ({name}): {class_stats['uncorrectable']} reported "
+              f"uncorrectable ({100.0 * class_stats['uncorrectable'] / total:.3f}%), "
+              f"{class_stats['miscorrected']} miscorrected, {class_stats['rest']} the rest "
+              f"({class_stats['intact']} returned right, {class_stats['poisoned']} poisoned "
+              f"only); not miscorrected {rate:.3f}%; stale holes left out in "
+              f"{class_stats['stale']}; {class_stats['distinct']} distinct syndromes and "
+              f"{class_stats['readings']} poisoned readings decoded by reedsolo")
     if low:
         print("the model detects fewer than 99% of the two-device faults of a class")
         print("TEST FAILED")
