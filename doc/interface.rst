@@ -784,8 +784,18 @@ Hole, with errors  k and j, or those of them that exist
 
 A hole codeword with errors can be a plain single-symbol error (device k) or a
 poisoned codeword with one device's error (device j), and one codeword is never
-both. The check intersects the sets of every codeword outside the ignore mask.
-It fails when at least one codeword with errors has a consistent device and the
+both. A hole codeword with errors that is consistent with no device, such as
+what is left of a line that was uncorrectable and never marked before it moved
+or was zeroed, is a stale hole. When at least two codewords outside the ignore
+mask are not stale holes, every stale hole of the read is treated as a codeword
+of its ignore mask in all that this section states: it is left out of the
+check, never corrected, returned as uncorrectable, and adds no DEV_CORR count,
+no record and no interrupt, and the syndrome field never names it. Otherwise
+the stale holes stay in the check with an empty set. Erasure mode has no stale
+holes.
+
+The check intersects the sets of every codeword outside the ignore mask. It
+fails when at least one codeword with errors has a consistent device and the
 intersection is empty, because one device alone cannot cause the errors. When
 the check fails, nothing is corrected and every codeword outside the ignore
 mask that is not poisoned is reported uncorrectable, clean ones included.
@@ -812,14 +822,18 @@ codeword outside the ignore mask whose syndromes are neither those of a clean
 codeword (S0 = S1 = 0) nor those of a poisoned one (S0 = 0, S1 = 0xEE). A hole
 corrected on device j has such syndromes, though it is returned as poisoned.
 
-The hole rule has two costs. A hole left by a line that was uncorrectable and
-never marked (an earlier two-device fault that no read-modify-write saw) is
-consistent with no device, so a later single-device fault on its burst still
-fails the check for every line of the burst. And because a hole codeword with
-errors is consistent with two devices, a two-device fault on a burst with few
-live granules is reported uncorrectable slightly less often. The data of a
-live granule is not returned wrong more often (Microarchitecture document,
-section 4.5).
+A single-device fault beside stale holes is therefore corrected when at least
+two codewords outside the ignore mask are not stale holes and its errors leave
+every stale hole consistent with no device. The rule has two limits. In a
+burst in which at most one codeword outside the ignore mask is not a stale
+hole, such as a live one-granule line beside seven granules that are stale
+holes or marked, the stale holes stay in the check, and a single-device fault
+that reaches that codeword fails it, so the line reads SLVERR. And an error of
+the fault in a stale hole makes it consistent with another device for about
+one error value in 14, which fails the check for the whole burst. Holes cost
+two-device detection a little: fewer than 0.05 % of two-device faults on
+sparse bursts return a live granule's data wrong as good (Microarchitecture
+document, section 4.5).
 
 A device is marked failed when its correction count reaches CORR_LIMIT (section
 5.6), and the decoder then works in erasure mode for the subchannel and rank of

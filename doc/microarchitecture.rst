@@ -586,18 +586,27 @@ the ten locators, which gives the plain device k, and compares S1 XOR 0xEE with
 the same ten products, which gives the device j of a poisoned codeword with one
 device's error. Both are constant multiplies and equality compares, with no
 division, and the ten products are shared, so the second compare adds ten
-8-bit comparators per codeword and no stage. The hole mask arrives with the
-ignore mask from the arbiter's side table, one cycle after the burst, and is
-registered beside it. The check stage forms each codeword's 10-bit set (all
-ones for clean, poisoned and ignored codewords, k for a live codeword with
-errors, k or j for a hole), ANDs the eight sets, and isolates the lowest bit of
-the result. That bit selects the symbol that every codeword with errors
-corrects, so the correction mux is the one of the previous rule. Idle hit
-latency stays at 10 cycles clean and 12 corrected (``verif_perf_latency``).
-The codec alone synthesizes to 16,556 cells and 2,775 flip-flops, against
-16,002 and 2,687 without the rule, and the synthesis estimate meets the clock
-with its latest path in the device counters, as before (``make synth-unit
-UNIT=mcc_chipkill UNIT_PARAMS=META_W=12``).
+8-bit comparators per codeword and no stage. From the same compares, and
+whatever the mode, it also flags a codeword whose errors fit no device in
+normal mode. The hole mask arrives with the ignore mask from the arbiter's side
+table, one cycle after the burst. In that cycle the codec marks the stale holes
+(holes outside the ignore mask with the flag), tests whether at least two
+codewords outside the ignore mask are not stale holes, and registers the stale
+holes to be left out, none in erasure mode, beside the two masks. The check
+stage ORs them into the ignore mask, forms each codeword's 10-bit set (all ones
+for clean, poisoned and ignored codewords, k for a live codeword with errors, k
+or j for a hole), ANDs the eight sets, and isolates the lowest bit of the
+result. That bit selects the symbol that every codeword with errors corrects.
+The codec also flags an uncorrectable codeword inside the check, and the
+response broadcast carries the flag: the downstream response unit makes the
+UNCORRECTABLE record and the UNCORR event from it, and the scrubber its
+SCRUB_UNCORR record and its rewrite decision, so a stale hole left out counts
+nowhere, like an ignored codeword. Idle hit latency stays at 10 cycles clean
+and 12 corrected (``verif_perf_latency``). The codec alone synthesizes to
+16,485 cells and 2,785 flip-flops, and the synthesis estimate meets the clock
+with 166 ps to spare, its latest path in the device counters, whose enable has
+a register of its own away from the fanout of the output select (``make
+synth-unit UNIT=mcc_chipkill UNIT_PARAMS=META_W=12``).
 
 Each request that reads a burst carries its hole mask in ``ds_req_t``. The
 burst check of the tracker pool forms a line read's mask from the result's
@@ -609,28 +618,53 @@ the burst writer keeps the mask of the one scrub rewrite in flight. Write
 groups ignore their holes and send no hole mask. The arbiter's read side table
 is 8 bits wider for it.
 
-The rule costs a little two-device detection in sparse bursts, because a hole
-with errors admits two devices. The two-device test of the codec unit
-measures it for each burst class (Test Plan, section 2.16).
+The two-device figures of the codec are measured on 100,000 fixed-seed faults
+in each burst class, in the mix of the Test Plan (section 3), by the rows
+``chipkill_two_device`` (class 0) and ``chipkill_two_device_holes`` (classes 1
+to 3) of ``make test``, and are given in the following table. A fault is
+miscorrected when a live granule outside the ignore mask returns wrong data
+without an uncorrectable or poisoned flag, and otherwise reported uncorrectable
+when such a granule is flagged uncorrectable. The other faults leave every used
+live granule right or flag it poisoned only: most put the errors of one device
+alone into the live codewords, which are corrected on that device once the
+stale holes that the two devices leave together are out of the check, and the
+rest leave the live codewords untouched.
 
-With poisoned holes the old rule reported most single-device faults
-uncorrectable as well, so the comparison is made with clean holes. The limit
-that stays is a hole left by an uncorrectable line that was never marked,
-which is consistent with no device and fails the check of its burst under a
-later single-device fault (Known Issues, section 5).
+=============================================  =============  ======  ============  ================
+Class                                          Uncorrectable  Other   Miscorrected  Not miscorrected
+=============================================  =============  ======  ============  ================
+0, no holes                                    99,966         1       33            99.967 %
+1, one live granule beside clean holes         66,555         33,401  44            99.956 %
+2, one live granule beside poisoned holes      66,281         33,680  39            99.961 %
+3, random hole mask, poisoned holes and marks  80,434         19,545  21            99.979 %
+=============================================  =============  ======  ============  ================
+
+A single-device fault beside stale holes is corrected when at least two
+codewords outside the ignore mask are not stale holes and the fault leaves the
+stale holes consistent with no device; the codec test (row ``chipkill``)
+checks the filed layout (live codewords 0 to 2, 5 and 6, stale holes 3 and 4,
+hole 7) on every device. Two cases stay uncorrected (Known Issues, section 5).
+A burst in which at most one codeword outside the ignore mask is not a stale
+hole keeps its stale holes in the check. And an error of the fault in a stale
+hole makes it consistent with another device for about one error value in 14,
+which empties the intersection.
 
 Assertions at the end of ``mcc_chipkill`` check the rule's invariants: every
 corrected codeword holds the named device in its set, a live one names that
 device alone, only a hole is corrected as poisoned, an empty intersection
 corrects nothing and fails every checked codeword that is not poisoned, a
 correction names the lowest device of the intersection, and erasure mode
-never uses the poisoned branch. Each codeword left good is checked to be a
-codeword after the correction, or a poisoned codeword for a hole corrected on
-its poisoned branch. The one-device proof (``dv/formal``) states that a
-poisoned codeword with an error in one symbol names that symbol on the
-poisoned branch and is restored by its correction, and that the set of a
-codeword with one symbol in error always holds that symbol's device, so a
-single-device fault never empties the intersection.
+never uses the poisoned branch. The stale holes left out are stated again from
+the located sets and the ignore mask, and a stale hole left out is never
+corrected, poisoned or named in the syndrome and is always uncorrectable.
+Each codeword left good is checked to be a codeword after the correction, or
+a poisoned codeword for a hole corrected on its poisoned branch. The
+one-device proof (``dv/formal``) states that a poisoned codeword with an error
+in one symbol names that symbol on the poisoned branch and is restored by its
+correction, that the set of a codeword with one symbol in error always holds
+that symbol's device, and that such a codeword is never flagged as fitting no
+device, so a single-device fault never empties the intersection of codewords
+that held no other error and never makes a stale hole of one.
 
 5 Memories
 ==========
