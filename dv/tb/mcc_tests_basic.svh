@@ -85,6 +85,7 @@
         if (!found) run_soak_test(name, found);
         if (!found) run_lend_test(name, found);
         if (!found) run_hole_test(name, found);
+        if (!found) run_stale_test(name, found);
 `endif
         if (!found) fail($sformatf("no test named %s", name));
       end

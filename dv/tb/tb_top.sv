@@ -490,6 +490,7 @@ module tb_top;
   `include "mcc_tests_soak.svh"
   `include "mcc_tests_lend.svh"
   `include "mcc_tests_hole.svh"
+  `include "mcc_tests_stale.svh"
 `endif
 `endif
 
