@@ -985,6 +985,79 @@ def two_device_lines(rng, pool_words, count, klass):
     return lines, stats
 
 
+def single_beside_stale(rng, pool_words, count, filed):
+    """Single-device faults beside stale holes made before the fault.
+
+    The stale errors (two symbols in each stale codeword, drawn until it fits
+    no device) are drawn apart from the fault, as in DRAM, where the old
+    errors are there before a device fails. Each burst has at least two
+    codewords that are not stale holes. With filed set the layout is the
+    filed case (live codewords 0 to 2, 5 and 6, stale holes 3 and 4, hole 7),
+    otherwise a random hole mask and a random non-empty set of its holes. The
+    fault follows the mix of one device of a two-device fault. No vectors
+    are written; the counts are printed.
+    """
+    hole_masks = np.zeros(count, dtype=np.int64)
+    stale_masks = np.zeros(count, dtype=np.int64)
+    for n in range(count):
+        if filed:
+            hole_masks[n], stale_masks[n] = 0x98, 0x18
+            continue
+        while True:
+            hole = int(rng.integers(1, 255))
+            stale = hole & int(rng.integers(1, 256))
+            if stale and bin(stale).count("1") <= CODEWORDS - 2:
+                hole_masks[n], stale_masks[n] = hole, stale
+                break
+
+    def unpack(masks):
+        return ((masks[:, None] >> np.arange(CODEWORDS)[None, :]) & 1).astype(bool)
+
+    hole = unpack(hole_masks)
+    stale = unpack(stale_masks)
+    clean = pool_words[rng.integers(0, POOL, count)].copy()
+
+    # Two symbol errors in each stale codeword, redrawn until it fits no device
+    old = np.zeros((count, CODEWORDS, DEVICES), dtype=np.int64)
+    pending = stale.copy()
+    while pending.any():
+        rows, words = np.nonzero(pending)
+        first = rng.integers(0, DEVICES, rows.size)
+        second = (first + rng.integers(1, DEVICES, rows.size)) % DEVICES
+        trial = np.zeros((rows.size, DEVICES), dtype=np.int64)
+        trial[np.arange(rows.size), first] = rng.integers(1, 256, rows.size)
+        trial[np.arange(rows.size), second] = rng.integers(1, 256, rows.size)
+        s0, s1 = syndromes(clean[rows, words] ^ trial)
+        sets, _, _ = device_sets(s0, s1, np.ones(rows.size, dtype=bool))
+        done = ~sets.any(-1)
+        old[rows[done], words[done]] = trial[done]
+        pending[rows[done], words[done]] = False
+
+    devices = rng.integers(0, DEVICES, count)
+    fault = np.zeros((count, CODEWORDS, DEVICES), dtype=np.int64)
+    for n in range(count):
+        fault[n, :, devices[n]] = pattern(rng, pick_kind(rng))
+    words = clean ^ old ^ fault
+    ignore = np.zeros((count, CODEWORDS), dtype=bool)
+    erase_dev = np.full(count, -1, dtype=np.int64)
+    result = decode_holes(words, ignore, erase_dev, hole)
+    cross_check(words, erase_dev, result, 0)
+
+    live = ~hole
+    wrong = (result["fixed"][..., :DATA_DEVICES] != clean[..., :DATA_DEVICES]).any(-1)
+    miscorrected = (wrong & ~(result["uncorr"] | result["poison"]) & live).any(-1)
+    uncorrectable = (result["uncorr"] & live).any(-1) & ~miscorrected
+    # A stale hole that the fault's error makes fit a device is no longer stale
+    s0, s1 = result["s0"], result["s1"]
+    sets, _, _ = device_sets(s0, s1, hole)
+    turned = (stale & sets.any(-1) & ~np.take_along_axis(
+        sets, devices[:, None, None].repeat(CODEWORDS, 1), -1)[..., 0]).any(-1)
+    return {"faults": count, "uncorrectable": int(uncorrectable.sum()),
+            "miscorrected": int(miscorrected.sum()),
+            "right": count - int(uncorrectable.sum()) - int(miscorrected.sum()),
+            "turned": int(turned.sum()), "turned failed": int((turned & uncorrectable).sum())}
+
+
 def layout_text(fields):
     total = sum(width for _, width in fields)
     parts = []
@@ -1010,6 +1083,9 @@ def build(two_device_count):
         two[klass], class_stats = two_device_lines(np.random.default_rng(SEED + 1 + klass),
                                                    pool_words, two_device_count, klass)
         stats.append(class_stats)
+    single = [single_beside_stale(np.random.default_rng(SEED + 10 + number), pool_words,
+                                  two_device_count, number == 0) for number in range(2)]
+    functional["single beside stale"] = single
     files = {
         "ck_vectors.hex": render(lines, FIELDS, f"{len(lines)} decoder vectors; "
                                  f"the first {POOL} are the two-device pool"),
@@ -1057,6 +1133,15 @@ def main():
               f"{group_stats['checked']} of them outside the stale holes: "
               f"{group_stats['corrected']} corrected on the fault's device; "
               f"{group_stats['flagged']} with a live granule reported uncorrectable")
+    for name, figures in zip(("the filed layout (stale holes 3 and 4)",
+                              "random stale holes with at least two codewords not stale"),
+                             functional["single beside stale"]):
+        print(f"single-device faults beside stale holes made before the fault, {name}: "
+              f"{figures['faults']} faults, {figures['right']} with every live granule returned "
+              f"right, {figures['uncorrectable']} reported uncorrectable, "
+              f"{figures['miscorrected']} miscorrected; in {figures['turned']} a stale hole with "
+              f"the fault's error fits another device ({figures['turned failed']} of them "
+              f"reported uncorrectable)")
     print(f"two-device faults per class: {total}, per device {mix}")
     print("each fault counts once: miscorrected (a used live granule returned wrong as good), "
           "else reported uncorrectable (a used live granule flagged uncorrectable), else the "
