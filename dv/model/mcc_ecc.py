@@ -158,9 +158,9 @@ def decode_burst_device(data, user, failed_device=None, ignore_mask=0, hole_mask
 
     The device is that of a corrected burst, which also covers a burst whose
     only errors are holes corrected on device j and returned as poisoned.
-    Stale holes that the check leaves out are returned uncorrectable like
-    ignored codewords; checked_ignore gives the mask of codewords that then
-    owe no record and no count.
+    Holes that the check leaves out are returned uncorrectable like ignored
+    codewords; checked_ignore gives the mask of codewords that then owe no
+    record and no count.
     """
     if hole_mask & ~ignore_mask & 0xFF and failed_device is None:
         return decode_burst_holes(data, user, ignore_mask, hole_mask)
@@ -189,7 +189,7 @@ def record_syndromes(data, user, ignore_mask=0, hole_mask=0, failed_device=None)
     (Interface specification, section 4.9), whatever that codeword's status.
     A hole corrected on device j is therefore named although it reads
     poisoned, and a clean codeword that a failed check reports uncorrectable
-    is not. Stale holes that the check leaves out are never named.
+    is not. Holes that the check leaves out are never named.
     """
     ignore_mask = checked_ignore(data, user, failed_device, ignore_mask, hole_mask)
     for codeword in range(CODEWORDS):
@@ -225,57 +225,85 @@ def consistent_devices(symbols, hole):
     return frozenset(devices)
 
 
-def stale_holes(data, user, ignore_mask, hole_mask, failed_device=None):
-    """Stale holes that the device check of a read leaves out, as a mask.
+def live_intersection(data, user, ignore_mask, hole_mask):
+    """Intersection of the consistent sets of the live codewords outside the
+    ignore mask (every device when none has errors), and their count."""
+    common = frozenset(range(DEVICES))
+    live = 0
+    for codeword in range(CODEWORDS):
+        if ((ignore_mask | hole_mask) >> codeword) & 1:
+            continue
+        live += 1
+        common &= consistent_devices(codeword_symbols(data, user, codeword), False)
+    return common, live
 
-    A stale hole is a hole codeword outside the ignore mask with errors that
-    is consistent with no device, neither by a plain error (k) nor as a
-    poisoned codeword with one device's error (j). When at least two
-    codewords outside the ignore mask are not stale holes, every stale hole
-    is treated as an ignored codeword; otherwise the stale holes stay in the
-    check and the mask is zero (Interface specification, section 4.9). The
-    hole mask has no effect in erasure mode, which has no stale holes.
+
+def left_out_holes(data, user, ignore_mask, hole_mask, failed_device=None):
+    """Holes that the device check of a read leaves out, as a mask.
+
+    The live codewords decide (Interface specification, section 4.9): when at
+    least two live codewords lie outside the ignore mask, a hole with errors
+    (syndromes neither clean nor poisoned) whose consistent set has no device
+    in common with the intersection of the live codewords' sets is treated as
+    an ignored codeword. A hole consistent with no device is then always left
+    out, and every hole with errors when the live codewords disagree. With at
+    most one live codeword the mask is zero. The hole mask has no effect in
+    erasure mode.
     """
     if failed_device is not None:
         return 0
-    stale = 0
-    others = 0
+    common, live = live_intersection(data, user, ignore_mask, hole_mask)
+    if live < 2:
+        return 0
+    out = 0
     for codeword in range(CODEWORDS):
-        if (ignore_mask >> codeword) & 1:
+        if (ignore_mask >> codeword) & 1 or not (hole_mask >> codeword) & 1:
             continue
-        # An empty set means errors: clean and poisoned codewords fit every device
-        if (hole_mask >> codeword) & 1 \
-                and not consistent_devices(codeword_symbols(data, user, codeword), True):
-            stale |= 1 << codeword
-        else:
-            others += 1
-    return stale if others >= 2 else 0
+        symbols = codeword_symbols(data, user, codeword)
+        s0, s1 = syndromes(symbols)
+        if s0 == 0 and s1 in (0, POISON_P):
+            continue
+        if not consistent_devices(symbols, True) & common:
+            out |= 1 << codeword
+    return out
 
 
 def checked_ignore(data, user, failed_device, ignore_mask, hole_mask):
     """Codewords a read leaves out of its device check, records and counts:
-    its ignore mask and the stale holes that are treated as ignored."""
-    return ignore_mask | stale_holes(data, user, ignore_mask, hole_mask, failed_device)
+    its ignore mask and the holes that are treated as ignored."""
+    return ignore_mask | left_out_holes(data, user, ignore_mask, hole_mask, failed_device)
 
 
 @functools.lru_cache(maxsize=1 << 16)
 def decode_burst_holes(data, user, ignore_mask, hole_mask):
     """Normal-mode decode of a burst with its hole mask.
 
-    Stale holes are left out first when the rule allows it (stale_holes):
-    each is returned with its own result, uncorrectable, and the check runs
-    on the other codewords as for an ignore mask that holds them.
+    Holes that the live codewords leave out (left_out_holes) are returned as
+    ignored codewords with errors: uncorrectable, with their data as read.
+    The check then runs on the other codewords as for an ignore mask that
+    holds them.
     """
-    stale = stale_holes(data, user, ignore_mask, hole_mask)
-    if stale:
-        return decode_burst_device(data, user, None, ignore_mask | stale, hole_mask)
-    return device_set_check(data, user, ignore_mask, hole_mask)
+    left = left_out_holes(data, user, ignore_mask, hole_mask)
+    if not left:
+        return device_set_check(data, user, ignore_mask, hole_mask)
+    wider = ignore_mask | left
+    if hole_mask & ~wider & 0xFF:
+        corrected, statuses, device = device_set_check(data, user, wider, hole_mask)
+    else:
+        corrected, statuses, device = decode_burst_plain(data, user, None, wider)
+    statuses = list(statuses)
+    for codeword in range(CODEWORDS):
+        if (left >> codeword) & 1:
+            statuses[codeword] = UNCORRECTABLE
+            bits = ((1 << 64) - 1) << (64 * codeword)
+            corrected = (corrected & ~bits) | (data & bits)
+    return corrected, tuple(statuses), device
 
 
 @functools.lru_cache(maxsize=1 << 16)
 def device_set_check(data, user, ignore_mask, hole_mask):
     """The device-set check of normal mode over every codeword outside the
-    ignore mask, stale holes included.
+    ignore mask, every hole included.
 
     Every codeword outside the ignore mask gives the set of devices that can
     explain its errors, and the check intersects those sets. An empty
@@ -580,69 +608,127 @@ def codeword_bits(data, codeword):
     return (data >> (64 * codeword)) & ((1 << 64) - 1)
 
 
-def stale_hole_test(rng):
-    """Cases of the stale-hole rule of normal mode (Interface 4.9)."""
+def turned(burst, codeword, device):
+    """True when a hole codeword is consistent with a device other than the
+    fault's device (a stale hole that the fault's error made fit one)."""
+    fits = consistent_devices(codeword_symbols(*burst, codeword), True)
+    return bool(fits) and device not in fits
+
+
+def live_rule_test(rng):
+    """Cases of the live-codeword rule of normal mode (Interface 4.9)."""
     failures = 0
 
     def check(name, condition, detail=""):
         nonlocal failures
         if not condition:
-            print(f"stale holes, {name}{': ' if detail else ''}{detail}")
+            print(f"live rule, {name}{': ' if detail else ''}{detail}")
             failures += 1
 
-    def no_uncorrectable_record(burst, ignore, hole):
+    def uncorrectable_record(burst, ignore, hole):
+        """An UNCORRECTABLE record is due: an uncorrectable codeword outside
+        the ignore mask and the holes left out."""
         statuses = decode_burst_device(*burst, None, ignore, hole)[1]
         left_out = checked_ignore(*burst, None, ignore, hole)
-        return all(status != UNCORRECTABLE for cw, status in enumerate(statuses)
+        return any(status == UNCORRECTABLE for cw, status in enumerate(statuses)
                    if not (left_out >> cw) & 1)
 
-    # The filed case: live codewords 0, 1, 2, 5 and 6, stale holes 3 and 4,
-    # hole 7, and a fault of one device in every codeword, on each device
+    def lowest_pair(burst, codewords):
+        for codeword in codewords:
+            pair = syndromes(codeword_symbols(*burst, codeword))
+            if pair[0] or pair[1] not in (0, POISON_P):
+                return pair[0] << 8 | pair[1]
+        return None
+
+    def stale_burst(data, user, codewords):
+        """The burst with stale holes drawn on the stored codewords, before
+        any fault."""
+        burst = (data, user)
+        for codeword in codewords:
+            burst = stale_pair(rng, *burst, codeword)
+        return burst
+
+    # The filed case: live codewords 0, 1, 2, 5 and 6, stale holes 3 and 4
+    # made before the fault, hole 7, and a fault of one device in every
+    # codeword on each device. Draws go on until each device has had faults
+    # whose error makes a stale hole consistent with another device.
     live = (0, 1, 2, 5, 6)
     hole = 0x98
+    total_turned = 0
     for device in range(DEVICES):
-        for _ in range(5):
+        draws = 0
+        turned_here = 0
+        while draws < 400 and (draws < 10 or turned_here < 3):
+            draws += 1
             data = int.from_bytes(rng.bytes(64), "little")
-            user = encode_user(data)
-            faulty = apply_device_error(data, user, device, device_pattern(rng))
-            burst = stale_pair(rng, *stale_pair(rng, *faulty, 3), 4)
+            stored = stale_burst(data, encode_user(data), (3, 4))
+            burst = apply_device_error(*stored, device, device_pattern(rng))
+            any_turned = turned(burst, 3, device) or turned(burst, 4, device)
+            turned_here += any_turned
+            name = f"filed case, device {device}{', stale hole fits another' if any_turned else ''}"
             corrected, statuses, named = decode_burst_device(*burst, None, 0, hole)
             expected = [CORRECTED] * 3 + [UNCORRECTABLE] * 2 + [CORRECTED] * 3
-            check(f"filed case, device {device}", list(statuses) == expected and named == device,
+            check(name, list(statuses) == expected and named == device,
                   f"{statuses}, device {named}")
-            check(f"filed case, device {device}, live data",
+            check(f"{name}, live data",
                   all(codeword_bits(corrected, cw) == codeword_bits(data, cw) for cw in live))
-            check(f"filed case, device {device}, stale holes left out",
+            check(f"{name}, holes 3 and 4 left out, no UNCORRECTABLE record",
                   checked_ignore(*burst, None, 0, hole) == 0x18
-                  and no_uncorrectable_record(burst, 0, hole))
-            pair = syndromes(codeword_symbols(*burst, 0))
-            check(f"filed case, device {device}, record",
-                  record_syndromes(*burst, 0, hole) == pair[0] << 8 | pair[1])
-            # the check without the stale-hole rule fails the whole burst
-            check(f"filed case, device {device}, old rule",
+                  and not uncorrectable_record(burst, 0, hole))
+            check(f"{name}, CORRECTED record",
+                  record_syndromes(*burst, 0, hole) == lowest_pair(burst, range(CODEWORDS)))
+            # the check that keeps every hole fails the whole burst
+            check(f"{name}, old rule",
                   device_set_check(*burst, 0, hole)[1] == (UNCORRECTABLE,) * CODEWORDS)
             # erasure mode does not look at the hole mask
-            check(f"filed case, device {device}, erasure mode",
+            check(f"{name}, erasure mode",
                   decode_burst(*burst, failed_device=device, hole_mask=hole)
                   == decode_burst(*burst, failed_device=device)
-                  and stale_holes(*burst, 0, hole, device) == 0)
+                  and left_out_holes(*burst, 0, hole, device) == 0)
+        check(f"filed case, device {device}: no fault makes a stale hole fit another device",
+              turned_here >= 3, f"{turned_here} in {draws} draws")
+        total_turned += turned_here
 
-        # an error in one live codeword only
+        # an error in one live codeword only; the stale holes keep no device
         for codeword in live:
             data = int.from_bytes(rng.bytes(64), "little")
-            user = encode_user(data)
-            faulty = symbol_error(data, user, codeword, device, int(rng.integers(1, 256)))
-            burst = stale_pair(rng, *stale_pair(rng, *faulty, 3), 4)
+            stored = stale_burst(data, encode_user(data), (3, 4))
+            burst = symbol_error(*stored, codeword, device, int(rng.integers(1, 256)))
             corrected, statuses, named = decode_burst_device(*burst, None, 0, hole)
             expected = [CLEAN] * 3 + [UNCORRECTABLE] * 2 + [CLEAN] * 3
             expected[codeword] = CORRECTED
-            check(f"one codeword {codeword}, device {device}",
+            check(f"one live codeword {codeword}, device {device}",
                   list(statuses) == expected and named == device
                   and all(codeword_bits(corrected, cw) == codeword_bits(data, cw) for cw in live)
-                  and no_uncorrectable_record(burst, 0, hole), f"{statuses}, device {named}")
+                  and not uncorrectable_record(burst, 0, hole), f"{statuses}, device {named}")
             pair = syndromes(codeword_symbols(*burst, codeword))
-            check(f"one codeword {codeword}, device {device}, record",
+            check(f"one live codeword {codeword}, device {device}, record",
                   record_syndromes(*burst, 0, hole) == pair[0] << 8 | pair[1])
+
+        # an error in one stale hole only: the live codewords are clean, so
+        # the hole stays in when the error makes it fit a device; it is then
+        # corrected alone, or left out with no record
+        for codeword in (3, 4):
+            data = int.from_bytes(rng.bytes(64), "little")
+            stored = stale_burst(data, encode_user(data), (3, 4))
+            burst = symbol_error(*stored, codeword, device, int(rng.integers(1, 256)))
+            corrected, statuses, named = decode_burst_device(*burst, None, 0, hole)
+            fits = consistent_devices(codeword_symbols(*burst, codeword), True)
+            other = 7 - codeword
+            if fits:
+                check(f"error in stale hole {codeword} that fits a device, device {device}",
+                      named == min(fits) and statuses[other] == UNCORRECTABLE
+                      and statuses[codeword] in (CORRECTED, POISONED)
+                      and checked_ignore(*burst, None, 0, hole) == 1 << other
+                      and all(codeword_bits(corrected, cw) == codeword_bits(data, cw)
+                              for cw in live), f"{statuses}, device {named}")
+            else:
+                check(f"error in stale hole {codeword}, device {device}",
+                      named is None and checked_ignore(*burst, None, 0, hole) == 0x18
+                      and record_syndromes(*burst, 0, hole) is None
+                      and not uncorrectable_record(burst, 0, hole), f"{statuses}")
+    check("filed case: faults that make a stale hole fit another device",
+          total_turned >= 3 * DEVICES, f"{total_turned}")
 
     for _ in range(20):
         data = int.from_bytes(rng.bytes(64), "little")
@@ -650,100 +736,144 @@ def stale_hole_test(rng):
         device = int(rng.integers(0, DEVICES))
 
         # stale holes and no other error: clean, no record
-        burst = stale_pair(rng, *stale_pair(rng, data, user, 3), 4)
+        burst = stale_burst(data, user, (3, 4))
         corrected, statuses, named = decode_burst_device(*burst, None, 0, hole)
         check("stale holes alone",
               list(statuses) == [CLEAN] * 3 + [UNCORRECTABLE] * 2 + [CLEAN] * 3
               and named is None and corrected == burst[0]
-              and no_uncorrectable_record(burst, 0, hole)
+              and not uncorrectable_record(burst, 0, hole)
               and record_syndromes(*burst, 0, hole) is None, f"{statuses}")
         # without the hole mask the same codewords are live and uncorrectable
         check("stale codewords as live ones",
-              record_syndromes(*burst) is not None and not no_uncorrectable_record(burst, 0, 0))
+              record_syndromes(*burst) is not None and uncorrectable_record(burst, 0, 0))
 
-        # stale holes beside a marked line in the ignore mask
+        # stale holes beside a marked line in the ignore mask, two live
+        # codewords or more left
         marked_user = encode_user(data, poison_mask=1 << 5)
-        faulty = apply_device_error(data, marked_user, device, device_pattern(rng))
-        burst = stale_pair(rng, *stale_pair(rng, *faulty, 3), 4)
+        stored = stale_burst(data, marked_user, (3, 4))
+        burst = apply_device_error(*stored, device, device_pattern(rng))
         corrected, statuses, named = decode_burst_device(*burst, None, 1 << 5, hole)
-        own = decode_codeword(codeword_symbols(*burst, 5))[0]
-        expected = [CORRECTED] * 3 + [UNCORRECTABLE] * 2 + [own] + [CORRECTED] * 2
-        check("stale holes and an ignore mask", list(statuses) == expected and named == device
+        check("stale holes and an ignore mask",
+              [statuses[cw] for cw in (0, 1, 2, 3, 4, 6, 7)]
+              == [CORRECTED] * 3 + [UNCORRECTABLE] * 2 + [CORRECTED] * 2
+              and named == device
               and checked_ignore(*burst, None, 1 << 5, hole) == 0x38
-              and no_uncorrectable_record(burst, 1 << 5, hole), f"{statuses}, device {named}")
-        pair = syndromes(codeword_symbols(*burst, 0))
+              and not uncorrectable_record(burst, 1 << 5, hole), f"{statuses}, device {named}")
         check("stale holes and an ignore mask, record",
-              record_syndromes(*burst, 1 << 5, hole) == pair[0] << 8 | pair[1])
-        # holes in the ignore mask are ignored codewords, not stale holes
+              record_syndromes(*burst, 1 << 5, hole) == lowest_pair(burst, range(CODEWORDS)))
+        # holes in the ignore mask are ignored codewords, not left out
+        ignored = decode_burst_device(*burst, None, 0x38, hole)
         check("stale holes in the ignore mask",
-              decode_burst_device(*burst, None, 0x38, hole) == (corrected, statuses, named)
-              and stale_holes(*burst, 0x38, hole) == 0)
+              ignored[2] == named and ignored[0] & ~(((1 << 192) - 1) << 192) == corrected
+              & ~(((1 << 192) - 1) << 192)
+              and all(ignored[1][cw] == statuses[cw] for cw in (0, 1, 2, 6, 7))
+              and left_out_holes(*burst, 0x38, hole) == 0)
 
-        # exactly one codeword outside the ignore mask is not a stale hole:
-        # the stale holes stay in the check and it fails
-        faulty = apply_device_error(data, user, device, device_pattern(rng))
-        burst = faulty
-        for codeword in range(1, CODEWORDS):
-            burst = stale_pair(rng, *burst, codeword)
+        # Remaining case (a): exactly one live codeword outside the ignore
+        # mask beside a stale hole and clean holes. Every hole stays in the
+        # check, which fails as with the old rule; the stale-hole rule,
+        # which counted the clean holes, corrected it.
+        stored = stale_burst(data, user, (3,))
+        burst = apply_device_error(*stored, device, device_pattern(rng))
         statuses = decode_burst_device(*burst, None, 0, 0xFE)[1]
-        pair = syndromes(codeword_symbols(*burst, 0))
-        check("one live codeword beside stale holes",
+        check("one live codeword beside a stale hole",
               list(statuses) == [UNCORRECTABLE] * CODEWORDS
-              and stale_holes(*burst, 0, 0xFE) == 0
-              and record_syndromes(*burst, 0, 0xFE) == pair[0] << 8 | pair[1], f"{statuses}")
-        # the same with a second live codeword in the ignore mask
-        faulty = apply_device_error(data, marked_user, device, device_pattern(rng))
-        burst = faulty
-        for codeword in (1, 2, 3, 4, 6, 7):
-            burst = stale_pair(rng, *burst, codeword)
+              and left_out_holes(*burst, 0, 0xFE) == 0
+              and decode_burst_device(*burst, None, 0, 0xFE) == device_set_check(*burst, 0, 0xFE)
+              and record_syndromes(*burst, 0, 0xFE) == lowest_pair(burst, range(CODEWORDS)),
+              f"{statuses}")
+        # an ignore mask that leaves one live codeword: live codewords 0 and
+        # 5, 5 marked, the stale holes 3 and 4 stay in and the check fails
+        stored = stale_burst(data, marked_user, (3, 4))
+        burst = apply_device_error(*stored, device, device_pattern(rng))
         statuses = decode_burst_device(*burst, None, 1 << 5, 0xDE)[1]
-        own = decode_codeword(codeword_symbols(*burst, 5))[0]
-        check("one codeword outside the ignore mask beside stale holes",
-              list(statuses) == [UNCORRECTABLE] * 5 + [own] + [UNCORRECTABLE] * 2
-              and stale_holes(*burst, 1 << 5, 0xDE) == 0, f"{statuses}")
+        check("an ignore mask that leaves one live codeword",
+              [statuses[cw] for cw in (0, 1, 2, 3, 4, 6, 7)] == [UNCORRECTABLE] * 7
+              and left_out_holes(*burst, 1 << 5, 0xDE) == 0
+              and uncorrectable_record(burst, 1 << 5, 0xDE), f"{statuses}")
+        # the same layout with codeword 5 live and unmarked: corrected
+        stored = stale_burst(data, user, (3, 4))
+        burst = apply_device_error(*stored, device, device_pattern(rng))
+        corrected, statuses, named = decode_burst_device(*burst, None, 0, 0xDE)
+        check("the same burst with two live codewords",
+              named == device and statuses[0] == CORRECTED
+              and codeword_bits(corrected, 0) == codeword_bits(data, 0)
+              and checked_ignore(*burst, None, 0, 0xDE) & 0x18 == 0x18, f"{statuses}")
 
-    # Two-device faults on a burst with one live granule (codeword 0) and
-    # clean holes. The draw keeps faults that fall in each case of the rule.
-    found = {"every hole stale": 0, "check fails without the stale holes": 0,
-             "live codeword and holes agree": 0}
-    draws = 0
-    miscorrected = 0
-    while draws < 20000 and (min(found.values()) < 3 or draws < 2000):
-        draws += 1
+        # the live codewords disagree: every hole with errors is left out,
+        # also one that fits a live codeword's device, and the live codewords
+        # alone fail the check
+        other = (device + 1 + int(rng.integers(0, DEVICES - 1))) % DEVICES
+        stored = stale_burst(data, user, (3, 4))
+        burst = apply_device_error(*stored, device, device_pattern(rng, (0, 7)))
+        burst = symbol_error(*burst, 1, other, int(rng.integers(1, 256)))
+        corrected, statuses, named = decode_burst_device(*burst, None, 0, hole)
+        check("live codewords that disagree",
+              list(statuses) == [UNCORRECTABLE] * CODEWORDS and named is None
+              and checked_ignore(*burst, None, 0, hole) == 0x98
+              and uncorrectable_record(burst, 0, hole)
+              and record_syndromes(*burst, 0, hole) == lowest_pair(burst, (0, 1, 2, 5, 6)),
+              f"{statuses}, left out {checked_ignore(*burst, None, 0, hole):02x}")
+        # a live codeword with errors that fit no device also empties the
+        # live intersection; a hole that fits the other live codeword's
+        # device is left out and not named
+        broken = uncorrectable_pair(rng, data, user, 2)
+        burst = apply_device_error(*broken, device, device_pattern(rng, (3, 5)))
+        corrected, statuses, named = decode_burst_device(*burst, None, 0, 0x18)
+        check("an uncorrectable live codeword",
+              [statuses[cw] for cw in (0, 1, 2, 5, 6, 7)] == [UNCORRECTABLE] * 6
+              and named is None and checked_ignore(*burst, None, 0, 0x18) == 0x08
+              and record_syndromes(*burst, 0, 0x18) == lowest_pair(burst, (2,)),
+              f"{statuses}")
+
+        # Remaining case (b): a fault that leaves every live codeword clean,
+        # in clean hole 7 and in stale hole 3. Hole 7 fits the fault's device;
+        # when the error makes hole 3 fit another device alone, the check
+        # fails, otherwise hole 3 is left out and hole 7 corrected.
+        stored = stale_burst(data, user, (3, 4))
+        burst = apply_device_error(*stored, device, device_pattern(rng, (3, 7)))
+        corrected, statuses, named = decode_burst_device(*burst, None, 0, hole)
+        fits = [consistent_devices(codeword_symbols(*burst, cw), True) for cw in (3, 7)]
+        if fits[0] and not fits[0] & fits[1]:
+            check("fault in the holes alone, a stale hole fits another device",
+                  [statuses[cw] for cw in live] == [UNCORRECTABLE] * 5 and named is None
+                  and uncorrectable_record(burst, 0, hole), f"{statuses}")
+        else:
+            check("fault in the holes alone",
+                  [statuses[cw] for cw in live] == [CLEAN] * 5
+                  and named == min((fits[0] or fits[1]) & fits[1])
+                  and not uncorrectable_record(burst, 0, hole), f"{statuses}, {named}")
+
+    # Random layouts: a fault of one device, after stale holes, is corrected
+    # on its device when at least two live codewords lie outside the ignore
+    # mask and it leaves an error in one of them. A burst with at most one
+    # live codeword decodes as with the old rule, and so does a burst whose
+    # holes carry no errors.
+    kept = 0
+    for _ in range(400):
         data = int.from_bytes(rng.bytes(64), "little")
-        user = encode_user(data)
-        first, second = (int(v) for v in rng.choice(DEVICES, 2, replace=False))
-        burst = apply_device_error(data, user, first, device_pattern(rng))
-        burst = apply_device_error(*burst, second, device_pattern(rng))
-        corrected, statuses, named = decode_burst_device(*burst, None, 0, 0xFE)
-        sets = [consistent_devices(codeword_symbols(*burst, cw), cw != 0)
-                for cw in range(CODEWORDS)]
-        stale = [cw for cw in range(1, CODEWORDS) if not sets[cw]]
-        wrong = statuses[0] == CORRECTED and codeword_bits(corrected, 0) != codeword_bits(data, 0)
-        miscorrected += wrong
-        if len(stale) == CODEWORDS - 1:
-            found["every hole stale"] += 1
-            check("two devices, every hole stale",
-                  stale_holes(*burst, 0, 0xFE) == 0 and statuses[0] == UNCORRECTABLE,
-                  f"{statuses}")
-        elif not stale:
-            continue
-        elif len(sets[0]) == 1 and all(sets[0] <= sets[cw] for cw in range(1, CODEWORDS)
-                                       if cw not in stale):
-            found["live codeword and holes agree"] += 1
-            check("two devices, live codeword and holes agree",
-                  statuses[0] == CORRECTED and named == min(sets[0]) and wrong
-                  and all(statuses[cw] == UNCORRECTABLE for cw in stale), f"{statuses}")
-        elif not set.intersection(*(set(sets[cw]) for cw in range(CODEWORDS)
-                                    if cw not in stale)) and sets[0]:
-            found["check fails without the stale holes"] += 1
-            check("two devices, check fails without the stale holes",
-                  list(statuses) == [UNCORRECTABLE] * CODEWORDS and named is None
-                  and not no_uncorrectable_record(burst, 0, 0xFE), f"{statuses}")
-    for name, number in found.items():
-        check(f"two devices on one live granule, no fault drawn for '{name}'", number > 0)
-    check("two devices on one live granule, miscorrected",
-          miscorrected <= draws // 100, f"{miscorrected} of {draws}")
+        hole = int(rng.integers(1, 255))
+        ignore = (0xFF ^ hole) & int(rng.integers(0, 256)) if rng.integers(0, 3) == 0 else 0
+        stale = [cw for cw in range(CODEWORDS) if (hole >> cw) & 1 and rng.integers(0, 2)]
+        stored = stale_burst(data, encode_user(data, poison_mask=ignore), stale)
+        device = int(rng.integers(0, DEVICES))
+        burst = apply_device_error(*stored, device, device_pattern(rng))
+        live_words = [cw for cw in range(CODEWORDS) if not ((hole | ignore) >> cw) & 1]
+        corrected, statuses, named = decode_burst_device(*burst, None, ignore, hole)
+        if len(live_words) >= 2:
+            kept += 1
+            check(f"random layout {hole:02x}/{ignore:02x}, device {device}",
+                  named == device
+                  and all(statuses[cw] == CORRECTED
+                          and codeword_bits(corrected, cw) == codeword_bits(data, cw)
+                          for cw in live_words)
+                  and not uncorrectable_record(burst, ignore, hole), f"{statuses}, {named}")
+        else:
+            check(f"random layout {hole:02x}/{ignore:02x}, one live codeword",
+                  left_out_holes(*burst, ignore, hole) == 0
+                  and decode_burst_device(*burst, None, ignore, hole)
+                  == device_set_check(*burst, ignore, hole))
+    check("random layouts with two live codewords", kept >= 100, f"{kept}")
     return failures
 
 
@@ -836,7 +966,7 @@ def self_test(count=1000, seed=7):
 
     failures += device_check_test(rng)
     failures += hole_check_test(rng)
-    failures += stale_hole_test(rng)
+    failures += live_rule_test(rng)
 
     # burst layout: one device fault is one symbol in every codeword
     for device in range(DEVICES):

@@ -675,7 +675,7 @@ class Model:
             # the fewest holes of the layouts stored around the read
             hole = min(self.hole_masks(burst, cycle),
                        key=lambda mask: (bin(mask).count("1"), mask))
-            # stale holes that the check leaves out count as ignored
+            # holes that the live codewords leave out count as ignored
             ignore = mcc_ecc.checked_ignore(data ^ flip_data, user ^ flip_user, erased, ignore,
                                             hole)
             _, statuses, device = mcc_ecc.decode_burst_device(data ^ flip_data,
@@ -1681,8 +1681,9 @@ class Model:
         """(kind, dram, device, syndromes) due for one downstream read, or None.
 
         Both codec records name the lowest codeword outside the ignore mask
-        whose syndromes are neither clean nor poisoned (Interface 4.9). Stale
-        holes that the check leaves out are treated as ignored codewords.
+        whose syndromes are neither clean nor poisoned (Interface 4.9). Holes
+        that the live codewords leave out of the check are treated as ignored
+        codewords.
         """
         if resp != OKAY:
             return (KIND_DS_RESP, burst << 6, 0, frozenset({0}))
@@ -1691,7 +1692,7 @@ class Model:
         user ^= flip_user
         place = (burst & 1) * 20 + ((burst >> 13) & 1) * 10
         erased = self.failed_device(place, cycle)
-        # stale holes that the check leaves out count as ignored
+        # holes that the live codewords leave out count as ignored
         ignore = mcc_ecc.checked_ignore(data, user, erased, ignore, hole)
         _, statuses, device = mcc_ecc.decode_burst_device(data, user, erased, ignore, hole)
         outside = [status for cw, status in enumerate(statuses) if not (ignore >> cw) & 1]

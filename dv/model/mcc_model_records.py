@@ -162,7 +162,7 @@ def hole_case(faults, resp, record):
     pattern) for a whole-device pattern. The record lines may use {syndrome},
     the syndromes of the lowest codeword with errors, {live}, those of the
     lowest live codeword with errors, and {checked}, those of the lowest
-    codeword with errors that is not a stale hole left out of the check: the
+    codeword with errors that is not a hole left out of the check: the
     LOG_SYNDROME due by Interface 4.9.
     """
     code, packed = mcc_line.encode_line(HOLE_LINE)
@@ -182,8 +182,8 @@ def hole_case(faults, resp, record):
     erring = [codeword for codeword, pair in enumerate(syndromes)
               if pair[0] or pair[1] not in (0, mcc_ecc.POISON_P)]
     live = [codeword for codeword in erring if codeword >= HOLE_GRANULE]
-    stale = mcc_ecc.stale_holes(read_data, read_user, 0, (1 << HOLE_GRANULE) - 1)
-    checked = [codeword for codeword in erring if not (stale >> codeword) & 1]
+    left = mcc_ecc.left_out_holes(read_data, read_user, 0, (1 << HOLE_GRANULE) - 1)
+    checked = [codeword for codeword in erring if not (left >> codeword) & 1]
     due = syndromes[erring[0]]
     kept = syndromes[checked[0]] if checked else (0, 0)
     seen = syndromes[live[0]] if live else (0, 0)
@@ -225,6 +225,28 @@ def stale_faults(device, pattern):
                 faults += [(codeword, 0, first), (codeword, 1, second)]
                 break
     return faults
+
+
+def turned_faults(device):
+    """Symbol errors that leave hole codeword 1 consistent with no device, then
+    a whole-device fault whose error in codeword 1 makes that hole consistent
+    with another device than the fault's."""
+    code, packed = mcc_line.encode_line(HOLE_LINE)
+    burst = int.from_bytes(mcc_line.place(bytes(64), HOLE_GRANULE, packed), "little")
+    user = mcc_ecc.encode_user(burst, poison_mask=1)
+    for first, second in ((a, b) for a in range(1, 256) for b in range(1, 256)):
+        trial = mcc_ecc.symbol_error(burst, user, 1, 0, first)
+        trial = mcc_ecc.symbol_error(*trial, 1, 1, second)
+        if mcc_ecc.consistent_devices(mcc_ecc.codeword_symbols(*trial, 1), True):
+            continue
+        for error in range(1, 256):
+            fits = mcc_ecc.consistent_devices(
+                mcc_ecc.codeword_symbols(*mcc_ecc.symbol_error(*trial, 1, device, error), 1),
+                True)
+            if fits and device not in fits:
+                pattern = 0x1234_5678_9ABC_0001 | (error & 0xF) << 8 | (error >> 4) << 12
+                return [(1, 0, first), (1, 1, second), (None, device, pattern)]
+    raise AssertionError("no stale hole that a fault turns")
 
 
 def main():
@@ -279,8 +301,9 @@ def main():
             [(6, 1, 0x33), (7, 2, 0x44)], 2,
             [f"ELOG 401 00000002 0000000000 {dram:010x} 00000000 0",
              f"ELOG 402 00000102 0000000000 {dram:010x} 00000000 0"]), 2),
-        # stale holes are left out of the check: the burst is corrected and
-        # its record names the lowest codeword with errors that is not stale
+        # holes consistent with no device are left out of the check: the
+        # burst is corrected and its record names the lowest codeword with
+        # errors that is not left out
         ("corrected record beside stale holes", hole_case(
             stale_faults(4, 0x1234_5678_9ABC_DEF1), 0,
             [f"ELOG 401 00040001 0000000000 {dram:010x} {{checked:08x}} 0"]), 0),
@@ -295,6 +318,14 @@ def main():
         ("uncorrectable record for stale holes alone", hole_case(
             stale_faults(4, 0)[1:], 0,
             [f"ELOG 401 00000002 0000000000 {dram:010x} {{syndrome:08x}} 0"]), 1),
+        # the fault's error makes a stale hole consistent with another device:
+        # the live codewords decide, so the hole is left out all the same
+        ("corrected record beside a stale hole that fits another device", hole_case(
+            turned_faults(4), 0,
+            [f"ELOG 401 00040001 0000000000 {dram:010x} {{checked:08x}} 0"]), 0),
+        ("uncorrectable record beside a stale hole that fits another device", hole_case(
+            turned_faults(4), 0,
+            [f"ELOG 401 00000002 0000000000 {dram:010x} {{syndrome:08x}} 0"]), 2),
         # the log takes records while a drain pops them
         ("record of a read that came while its drain ran", drain_case(230, 260), 0),
         ("record popped before its read", drain_case(200, 235), 1),
