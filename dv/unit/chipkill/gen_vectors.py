@@ -8,10 +8,14 @@ Expected values come from a decoder model built on galois field arithmetic.
 Every codeword is also encoded and decoded by reedsolo, and a sample by the
 galois Reed-Solomon decoder, and the script stops on any disagreement. The
 poisoned-codeword reading of the hole codewords is decoded the same way, with
-the poison taken off the check symbols. Stale holes (hole codewords whose
-errors fit no device) are left out of the device check as the Interface
-specification, section 4.9, gives, and the script stops when a single-device
-fault beside them is not corrected.
+the poison taken off the check symbols. In normal mode the live codewords
+decide which holes leave the device check: with at least two live codewords
+outside the ignore mask, a hole with errors that fits no device of their
+intersection is treated as an ignored codeword. The script stops when a
+single-device fault beside stale holes (holes whose errors fit no device)
+that leaves an error in a live codeword is not corrected on its device, and
+prints the two-device figures of the old rule, the stale-hole rule that the
+live rule replaces, and the live rule.
 """
 
 import argparse
@@ -152,30 +156,46 @@ def device_sets(s0, s1, hole):
     return plain | reading | every, plain, reading
 
 
-def stale_holes(s0, s1, ignore, hole):
-    """Stale holes that the check leaves out, (N, 8) bool.
+RULES = ("old", "stale", "live")
+RULE_NAMES = {"old": "old rule (every hole in the check)",
+              "stale": "stale-hole rule (replaced)",
+              "live": "live rule (the vectors)"}
 
-    A stale hole is a hole codeword outside the ignore mask with errors (its
-    syndromes neither clean nor poisoned) that is consistent with no device:
-    neither a plain single-symbol error nor a poisoned codeword with one
-    device's error. They are left out when at least two codewords outside the
-    ignore mask are not stale holes.
+
+def left_out_holes(s0, s1, ignore, hole, rule="live"):
+    """Hole codewords that the check of normal mode leaves out, (N, 8) bool.
+
+    live: the live codewords decide. When at least two live codewords (not
+    holes) lie outside the ignore mask, a hole with errors (syndromes neither
+    clean nor poisoned) whose set has no device in common with the
+    intersection of the live codewords' sets is left out. The old rule leaves
+    out none, and the stale-hole rule that the live rule replaces left out the
+    holes with errors that fit no device while at least two codewords outside
+    the ignore mask were not such holes.
     """
     sets, _, _ = device_sets(s0, s1, hole)
-    stale = hole & ~ignore & ~sets.any(-1)
-    others = (~ignore & ~stale).sum(-1)
-    return stale & (others >= 2)[:, None]
+    errors = ~(((s0 == 0) & ((s1 == 0) | (s1 == POISON_S1))))
+    if rule == "old":
+        return np.zeros_like(hole)
+    if rule == "stale":
+        stale = hole & ~ignore & ~sets.any(-1)
+        others = (~ignore & ~stale).sum(-1)
+        return stale & (others >= 2)[:, None]
+    live = ~hole & ~ignore
+    common = np.where(live[..., None], sets, True).all(axis=1)
+    apart = ~(sets & common[:, None, :]).any(-1)
+    return hole & ~ignore & errors & apart & (live.sum(-1) >= 2)[:, None]
 
 
-def decode_holes(words, ignore, erase_dev, hole):
+def decode_holes(words, ignore, erase_dev, hole, rule="live"):
     """Burst decoder model with the set-based device check of normal mode.
 
     Rows in erasure mode and rows without holes keep the results of decode(),
     and the set rule must give exactly those results on the rows without holes.
     A hole corrected on the device of its poisoned reading is returned as
-    poisoned, with the poisoned codeword's data. Stale holes that the check
-    leaves out are treated as ignored codewords: returned with their own
-    result (uncorrectable), never corrected and never named in the syndrome.
+    poisoned, with the poisoned codeword's data. Holes that the check leaves
+    out (left_out_holes, by the rule given) are treated as ignored codewords:
+    returned uncorrectable, never corrected and never named in the syndrome.
     """
     base = decode(words, ignore, erase_dev)
     count = words.shape[0]
@@ -183,7 +203,7 @@ def decode_holes(words, ignore, erase_dev, hole):
     clean = base["clean"]
     poison = (s0 == 0) & (s1 == POISON_S1)
     sets, plain, reading = device_sets(s0, s1, hole)
-    left_out = stale_holes(s0, s1, ignore, hole) & (erase_dev < 0)[:, None]
+    left_out = left_out_holes(s0, s1, ignore, hole, rule) & (erase_dev < 0)[:, None]
     outside = ignore | left_out
 
     checked = ~outside
@@ -210,32 +230,32 @@ def decode_holes(words, ignore, erase_dev, hole):
     pick = np.arange(count)
     syndrome = np.where(reported.any(-1), (s0[pick, first] << 8) | s1[pick, first], 0)
 
-    rule = {"poison": poison, "fixed": fixed, "uncorr": uncorr, "corrected": corrected,
-            "device": device, "syndrome": syndrome}
+    outcome = {"poison": poison, "fixed": fixed, "uncorr": uncorr, "corrected": corrected,
+               "device": device, "syndrome": syndrome}
     plain_rows = erase_dev < 0
     bare = plain_rows & ~hole.any(-1)
     for name in ("poison", "uncorr", "corrected", "device"):
-        if not np.array_equal(rule[name][bare], base[name][bare]):
+        if not np.array_equal(outcome[name][bare], base[name][bare]):
             raise Mismatch(f"set rule without holes differs from the plain rule in {name}")
     data_symbols = (slice(None), slice(None), slice(0, DATA_DEVICES))
     if not np.array_equal(fixed[bare][data_symbols], base["fixed"][bare][data_symbols]):
         raise Mismatch("set rule without holes corrects other data than the plain rule")
 
-    # Where no hole is left in the check, the stale holes must read exactly
-    # as codewords of the ignore mask under the plain rule
+    # Where no hole is left in the check, the holes left out must read
+    # exactly as codewords of the ignore mask under the plain rule
     settled = plain_rows & hole.any(-1) & ~(hole & ~outside).any(-1)
     if settled.any():
         plain_rule = decode(words[settled], outside[settled], erase_dev[settled])
         for name in ("poison", "uncorr", "corrected", "device", "syndrome"):
-            if not np.array_equal(rule[name][settled], plain_rule[name]):
-                raise Mismatch(f"stale holes differ from ignored codewords in {name}")
+            if not np.array_equal(outcome[name][settled], plain_rule[name]):
+                raise Mismatch(f"holes left out differ from ignored codewords in {name}")
         if not np.array_equal(fixed[settled][data_symbols],
                               plain_rule["fixed"][data_symbols]):
-            raise Mismatch("stale holes differ from ignored codewords in the corrected data")
+            raise Mismatch("holes left out differ from ignored codewords in the corrected data")
 
     use = plain_rows & hole.any(-1)
     result = dict(base)
-    for name, value in rule.items():
+    for name, value in outcome.items():
         shaped = use.reshape((count,) + (1,) * (value.ndim - 1))
         result[name] = np.where(shaped, value, base[name])
     result["sets"] = sets
@@ -243,7 +263,7 @@ def decode_holes(words, ignore, erase_dev, hole):
     result["plain"] = plain
     result["reading"] = reading
     result["common"] = np.where(use[:, None], common, False)
-    result["stale"] = np.where(use[:, None], left_out, False)
+    result["left out"] = np.where(use[:, None], left_out, False)
     return result
 
 
@@ -431,14 +451,14 @@ KIND_CODES = {"whole-device": 0, "single-DQ": 1, "single-beat": 2}
 # Groups in the functional file
 G_CLEAN, G_SINGLE, G_SYMBOL, G_POISON, G_POISON_FAULT, G_POISON_BARE, G_IGNORE, \
     G_TWO, G_ERASE, G_SWITCH, G_HOLE, G_HOLE_POISON, G_AMBIGUOUS, G_HOLE_TWO, \
-    G_ERASE_HOLE, G_STALE, G_STALE_ONE = range(1, 18)
+    G_ERASE_HOLE, G_STALE, G_LIVE_REST = range(1, 18)
 
 
 class Vectors:
     def __init__(self, rng):
         self.rng = rng
         self.rows = []
-        # Stale holes each stale-hole vector was drawn with, by row
+        # Stale holes, fault and case of each stale-hole vector, by row
         self.stale = {}
 
     def random_words(self, count, poison):
@@ -663,65 +683,91 @@ def build_holes(vec, rng, burst, device_errors, place):
             vec.add(G_ERASE_HOLE, burst(poisoned), errors, 0, failed, subch, rank, hole=hole)
 
 
-def fits_no_device(word, hole=True):
-    """True when one codeword (10 symbols) has errors that fit no device."""
+def word_set(word, hole=True):
+    """Devices one codeword (10 symbols) is consistent with, as a set."""
     s0, s1 = syndromes(np.asarray(word, dtype=np.int64)[None, :])
     sets, _, _ = device_sets(s0, s1, np.array([hole]))
-    return not sets.any()
+    return set(np.flatnonzero(sets[0]).tolist())
+
+
+def fits_no_device(word, hole=True):
+    """True when one codeword (10 symbols) has errors that fit no device."""
+    return not word_set(word, hole)
 
 
 def build_stale(vec, rng, burst, device_errors, place):
     """Vectors of stale holes: hole codewords whose errors fit no device, left
-    by a line that was uncorrectable and never marked. Single-device faults
-    beside them, with at least two codewords outside the ignore mask that are
-    not stale holes, must all be corrected; with only one such codeword the
-    stale holes stay in the check."""
+    by a line that was uncorrectable and never marked. The stale errors are
+    drawn on the stored codewords before the fault, so the fault's error can
+    make a stale hole fit another device.
+
+    G_STALE: at least two live codewords outside the ignore mask. A fault that
+    leaves an error in one of them must be corrected on its device; a fault
+    in one hole only, or no fault, must leave the live granules right.
+    G_LIVE_REST: the remaining cases of the rule, which must be reported
+    uncorrectable: (a) at most one live codeword outside the ignore mask
+    beside stale holes, with the fault in it; (b) a fault that leaves every
+    live codeword clean, in a clean hole and in a stale hole that its error
+    makes fit another device than the clean hole names.
+    """
     kinds = ("whole-device", "single-DQ", "single-beat")
     none = np.zeros((CODEWORDS, DEVICES), dtype=np.int64)
 
-    def stale_errors(clean, errors, stale):
-        """Two symbol errors on two devices in each stale codeword, drawn over
-        the errors already there until the codeword fits no device."""
-        errors = errors.copy()
+    def stale_errors(clean, stale):
+        """Two symbol errors on two devices in each stale codeword, drawn until
+        the stored codeword fits no device."""
+        errors = none.copy()
         for j in bits_of(stale):
             while True:
                 first, second = (int(v) for v in rng.choice(DEVICES, 2, replace=False))
-                trial = errors[j].copy()
-                trial[first] ^= int(rng.integers(1, 256))
-                trial[second] ^= int(rng.integers(1, 256))
+                trial = none[j].copy()
+                trial[first] = int(rng.integers(1, 256))
+                trial[second] = int(rng.integers(1, 256))
                 if fits_no_device(clean[j] ^ trial):
                     errors[j] = trial
                     break
         return errors
 
     def layout(marked=False):
-        """Hole mask, stale holes and ignore mask with at least two codewords
-        outside the ignore mask that are not stale holes."""
+        """Hole mask, stale holes and ignore mask with at least two live
+        codewords outside the ignore mask."""
         while True:
             hole = int(rng.integers(1, 255))
             stale = hole & int(rng.integers(1, 256))
             live = 0xFF ^ hole
             ignore = 0
-            if marked and bin(live).count("1") > 1:
+            if marked and bin(live).count("1") > 2:
                 ignore = 1 << bits_of(live)[int(rng.integers(0, bin(live).count("1")))]
-            if stale and 8 - bin(stale | ignore).count("1") >= 2:
+            if stale and bin(live & ~ignore).count("1") >= 2:
                 return hole, stale, ignore
 
-    def add(group, hole, stale, ignore, errors_of, poisoned=0):
+    def add(group, case, hole, stale, ignore, fault_of, poisoned=0):
+        """fault_of(clean, old) gives the fault's errors, drawn after the stale
+        errors old on the stored codewords clean."""
         clean = burst(poisoned | ignore)
-        fault = errors_of()
-        errors = stale_errors(clean, fault, stale)
-        # The device of the fault, and the codewords it reaches
+        old = stale_errors(clean, stale)
+        fault = fault_of(clean, old)
         devices = np.flatnonzero(fault.any(0))
-        vec.stale[len(vec.rows)] = (stale, mask_bits(fault.any(-1)),
-                                    int(devices[0]) if devices.size else -1)
-        vec.add(group, clean, errors, ignore, -1, *place(), hole=hole)
+        turned = sum(1 << j for j in bits_of(stale)
+                     if not fits_no_device(clean[j] ^ old[j] ^ fault[j]))
+        vec.stale[len(vec.rows)] = {"stale": stale, "reached": mask_bits(fault.any(-1)),
+                                    "device": int(devices[0]) if devices.size else -1,
+                                    "case": case, "turned": turned}
+        vec.add(group, clean, old ^ fault, ignore, -1, *place(), hole=hole)
+        return turned
 
-    def every_codeword(device):
-        return lambda: device_errors(device, pattern(rng, "whole-device"))
+    def reaching(device, kind, codewords):
+        """A fault of one pattern kind on one device with an error in at least
+        one of the codewords given."""
+        def errors(clean, old):
+            while True:
+                out = device_errors(device, pattern(rng, kind))
+                if out[bits_of(codewords)].any():
+                    return out
+        return errors
 
     def one_codeword(device, j):
-        def errors():
+        def errors(clean, old):
             out = none.copy()
             out[j, device] = int(rng.integers(1, 256))
             return out
@@ -734,41 +780,58 @@ def build_stale(vec, rng, burst, device_errors, place):
     filed_live = (0, 1, 2, 5, 6)
     for device in range(DEVICES):
         # The filed case: lines in codewords 0 to 2, 5 and 6, stale holes 3
-        # and 4, hole 7; an error in every codeword, then in one live one
-        add(G_STALE, filed_hole, filed_stale, 0, every_codeword(device))
-        add(G_STALE, filed_hole, filed_stale, 0,
-            one_codeword(device, filed_live[device % len(filed_live)]))
+        # and 4, hole 7; an error in every codeword, drawn until two faults
+        # of the device make a stale hole fit another device, then an error
+        # in one live codeword
+        turned = 0
+        for draw in range(400):
+            if draw >= 2 and turned >= 2:
+                break
+            before = len(vec.rows)
+            made = add(G_STALE, "live", filed_hole, filed_stale, 0,
+                       reaching(device, "whole-device", 0xFF))
+            if made:
+                turned += 1
+            elif draw >= 2:
+                vec.rows.pop()
+                del vec.stale[before]
+        add(G_STALE, "live", filed_hole, filed_stale, 0,
+            lambda clean, old, device=device: one_codeword(
+                device, filed_live[device % len(filed_live)])(clean, old))
         # Random stale holes, an error in every codeword, clean or poisoned
         # holes, a marked live line in the ignore mask now and then
         for number in range(5):
             hole, stale, ignore = layout(marked=number == 4)
             poisoned = random_subset(hole & ~stale) if number % 2 else 0
-            add(G_STALE, hole, stale, ignore, every_codeword(device), poisoned)
+            add(G_STALE, "live", hole, stale, ignore, reaching(device, "whole-device", 0xFF),
+                poisoned)
         # An error in one codeword: a live one, a hole that is not stale, a
         # stale hole
         for target in ("live", "live", "hole", "stale"):
             while True:
                 hole, stale, ignore = layout()
-                choices = {"live": 0xFF ^ hole, "hole": hole & ~stale, "stale": stale}[target]
+                choices = {"live": 0xFF ^ hole ^ ignore, "hole": hole & ~stale,
+                           "stale": stale}[target]
                 if choices:
                     break
             j = bits_of(choices)[int(rng.integers(0, bin(choices).count("1")))]
-            add(G_STALE, hole, stale, ignore, one_codeword(device, j))
-        # The other patterns of the fault mix
+            add(G_STALE, "live" if target == "live" else "holes", hole, stale, ignore,
+                one_codeword(device, j))
+        # The other patterns of the fault mix, with an error in a live codeword
         for kind in kinds[1:]:
             hole, stale, ignore = layout()
-            add(G_STALE, hole, stale, ignore,
-                lambda device=device, kind=kind: device_errors(device, pattern(rng, kind)))
+            add(G_STALE, "live", hole, stale, ignore,
+                reaching(device, kind, 0xFF ^ hole ^ ignore))
 
     # Stale holes without a fault
-    add(G_STALE, filed_hole, filed_stale, 0, lambda: none.copy())
+    add(G_STALE, "none", filed_hole, filed_stale, 0, lambda clean, old: none.copy())
     for _ in range(9):
         hole, stale, ignore = layout(marked=True)
-        add(G_STALE, hole, stale, ignore, lambda: none.copy())
+        add(G_STALE, "none", hole, stale, ignore, lambda clean, old: none.copy())
 
-    # One codeword outside the ignore mask that is not a stale hole: one live
-    # granule beside seven stale holes, or two live granules of which one is
-    # marked and ignored; the stale holes stay in the check
+    # (a) At most one live codeword outside the ignore mask: one live granule
+    # beside stale holes and clean ones, or two live granules of which one is
+    # marked and ignored; the fault reaches the live codeword
     for number in range(20):
         device = number % DEVICES
         live = int(rng.integers(0, CODEWORDS))
@@ -778,14 +841,32 @@ def build_stale(vec, rng, burst, device_errors, place):
             marked = bits_of(hole)[int(rng.integers(0, CODEWORDS - 1))]
             hole ^= 1 << marked
             ignore = 1 << marked
-        stale = hole
-        if number % 5 == 4:
-            errors_of = lambda: none.copy()  # noqa: E731
-        elif number % 2:
-            errors_of = one_codeword(device, live)
-        else:
-            errors_of = every_codeword(device)
-        add(G_STALE_ONE, hole, stale, ignore, errors_of)
+        stale = hole if number % 2 else (random_subset(hole) or hole)
+        fault = one_codeword(device, live) if number % 3 == 1 \
+            else reaching(device, kinds[number % 3], 1 << live)
+        add(G_LIVE_REST, "a", hole, stale, ignore, fault)
+
+    # (b) A fault in a clean hole and in a stale hole only, whose error in
+    # the stale hole makes it fit another device than the clean hole names
+    for number in range(20):
+        device = number % DEVICES
+        while True:
+            hole, stale, ignore = layout(marked=number % 5 == 4)
+            if hole & ~stale:
+                break
+        target = bits_of(stale)[int(rng.integers(0, bin(stale).count("1")))]
+        plain = bits_of(hole & ~stale)[int(rng.integers(0, bin(hole & ~stale).count("1")))]
+
+        def fault_of(clean, old, device=device, target=target, plain=plain):
+            out = none.copy()
+            out[plain, device] = int(rng.integers(1, 256))
+            named = word_set(clean[plain] ^ out[plain])
+            while True:
+                out[target, device] = int(rng.integers(1, 256))
+                fits = word_set(clean[target] ^ old[target] ^ out[target])
+                if fits and not fits & named:
+                    return out
+        add(G_LIVE_REST, "b", hole, stale, ignore, fault_of)
 
 
 FIELDS = (
@@ -827,7 +908,7 @@ def functional_lines(rows, stale, galois_sample):
     sampled, _ = cross_check(words, erase_dev, result, galois_sample)
     readings, _ = cross_check_readings(words, result, hole, erase_dev, galois_sample)
     check_single_device(rows, words, result, hole, ignore)
-    check_stale(rows, stale, result)
+    check_stale(rows, stale, result, hole, ignore)
 
     lines = []
     encode_lines = []
@@ -854,24 +935,40 @@ def functional_lines(rows, stale, galois_sample):
     return lines, encode_lines, result, stats
 
 
-def check_stale(rows, stale, result):
-    """The stale holes of each stale-hole vector are the ones it was drawn
-    with: left out of the check in G_STALE, kept in it in G_STALE_ONE."""
+def check_stale(rows, stale, result, hole, ignore):
+    """The outcome of each stale-hole vector is the one its case requires.
+
+    G_STALE: every stale hole drawn is left out, and a fault with an error in
+    a live codeword is corrected on its device with no uncorrectable
+    codeword left in the check (check_single_device checks the live data).
+    G_LIVE_REST: every live granule outside the ignore mask is reported
+    uncorrectable, and in case (a) no hole is left out.
+    """
     for n, row in enumerate(rows):
-        if row[0] not in (G_STALE, G_STALE_ONE):
+        if row[0] not in (G_STALE, G_LIVE_REST):
             continue
-        drawn, reached, device = stale[n]
-        left_out = mask_bits(result["stale"][n])
-        expected = drawn if row[0] == G_STALE else 0
-        if left_out != expected:
-            raise Mismatch(f"stale-hole vector {n}: holes {left_out:02x} left out of the check, "
-                           f"drawn {expected:02x}")
-        # A fault that reaches a codeword left in the check is corrected on its device
-        corrected = bool(result["corrected"][n]) and int(result["device"][n]) == device
-        if row[0] == G_STALE and (corrected != bool(reached & ~drawn)):
-            raise Mismatch(f"stale-hole vector {n}: fault on device {device} in codewords "
-                           f"{reached:02x} beside stale holes {drawn:02x}: corrected "
-                           f"{int(result['corrected'][n])} on device {int(result['device'][n])}")
+        drawn = stale[n]
+        left_out = mask_bits(result["left out"][n])
+        live = ~hole[n] & ~ignore[n]
+        where = (f"stale-hole vector {n} (case {drawn['case']}): fault on device "
+                 f"{drawn['device']} in codewords {drawn['reached']:02x} beside stale holes "
+                 f"{drawn['stale']:02x} ({drawn['turned']:02x} fit a device after it)")
+        if row[0] == G_LIVE_REST:
+            if not result["uncorr"][n][live].all() or (drawn["case"] == "a" and left_out):
+                raise Mismatch(f"{where}: uncorrectable {mask_bits(result['uncorr'][n]):02x}, "
+                               f"left out {left_out:02x}")
+            continue
+        checked = ~ignore[n] & ~result["left out"][n]
+        if drawn["case"] != "holes" and left_out != drawn["stale"]:
+            raise Mismatch(f"{where}: holes {left_out:02x} left out of the check")
+        if (result["uncorr"][n] & checked).any():
+            raise Mismatch(f"{where}: an uncorrectable codeword left in the check")
+        if drawn["case"] == "live" and not (bool(result["corrected"][n])
+                                            and int(result["device"][n]) == drawn["device"]):
+            raise Mismatch(f"{where}: corrected {int(result['corrected'][n])} on device "
+                           f"{int(result['device'][n])}")
+        if drawn["case"] == "none" and (result["corrected"][n] or result["syndrome"][n]):
+            raise Mismatch(f"{where}: corrected or named in a record with no fault")
 
 
 def check_single_device(rows, words, result, hole, ignore):
@@ -889,17 +986,18 @@ def check_single_device(rows, words, result, hole, ignore):
 
 
 def stale_stats(rows, stale, result, hole, ignore):
-    """Counts of the stale-hole vectors with a single-device fault: vectors,
-    bursts corrected, and bursts with a live granule reported uncorrectable."""
+    """Counts of the stale-hole vectors by case: vectors, those in which a
+    stale hole fits a device after the fault, bursts corrected, bursts with
+    a live granule reported uncorrectable."""
     out = {}
     live = ~hole & ~ignore
-    for group in (G_STALE, G_STALE_ONE):
-        faulty = [n for n, row in enumerate(rows) if row[0] == group and stale[n][1]]
-        checked = [n for n in faulty if stale[n][1] & ~stale[n][0]]
-        out[group] = {"vectors": sum(row[0] == group for row in rows), "faulty": len(faulty),
-                      "checked": len(checked),
-                      "corrected": int(result["corrected"][checked].sum()),
-                      "flagged": sum(bool(result["uncorr"][n][live[n]].any()) for n in faulty)}
+    for case in ("live", "holes", "none", "a", "b"):
+        rows_of = [n for n, row in enumerate(rows)
+                   if row[0] in (G_STALE, G_LIVE_REST) and stale[n]["case"] == case]
+        out[case] = {"vectors": len(rows_of),
+                     "turned": sum(bool(stale[n]["turned"]) for n in rows_of),
+                     "corrected": int(result["corrected"][rows_of].sum()),
+                     "flagged": sum(bool(result["uncorr"][n][live[n]].any()) for n in rows_of)}
     return out
 
 
@@ -944,18 +1042,15 @@ def two_device_lines(rng, pool_words, count, klass):
     clean[..., DATA_DEVICES:] ^= np.where(poisoned[..., None], POISON_E, 0)
     words = clean ^ errors
     erase_dev = np.full(count, -1, dtype=np.int64)
-    result = decode_holes(words, ignore, erase_dev, hole)
+    results = {rule: decode_holes(words, ignore, erase_dev, hole, rule) for rule in RULES}
+    result = results["live"]
     _, distinct = cross_check(words, erase_dev, result, 0)
     _, readings = cross_check_readings(words, result, hole, erase_dev, 0)
 
     # Only live granules outside the ignore mask are used
     used = ~hole & ~ignore
-    flagged = result["uncorr"] | result["poison"]
-    wrong = (result["fixed"][..., :DATA_DEVICES] != clean[..., :DATA_DEVICES]).any(-1)
-    # Each fault falls in one of these, in this order, as the testbench tallies
-    miscorrected = (wrong & ~flagged & used).any(-1)
-    uncorrectable = (result["uncorr"] & used).any(-1) & ~miscorrected
-    poisoned_only = (result["poison"] & used).any(-1) & ~uncorrectable & ~miscorrected
+    tallies = {rule: tally(results[rule], clean, used) for rule in RULES}
+    miscorrected = tallies["live"]["miscorrected rows"]
 
     lines = []
     for n in range(count):
@@ -972,30 +1067,48 @@ def two_device_lines(rng, pool_words, count, klass):
             "exp_corrected": int(result["corrected"][n]), "exp_device": int(result["device"][n]),
             "exp_miscorrected": int(miscorrected[n]),
         }))
-    stats = {
-        "uncorrectable": int(uncorrectable.sum()),
-        "miscorrected": int(miscorrected.sum()),
-        "poisoned": int(poisoned_only.sum()),
-        "stale": int(result["stale"].any(-1).sum()),
-        "distinct": distinct,
-        "readings": readings,
-    }
-    stats["rest"] = count - stats["uncorrectable"] - stats["miscorrected"]
-    stats["intact"] = stats["rest"] - stats["poisoned"]
+    live_words = used.sum(-1)
+    stats = {rule: tallies[rule]["counts"] for rule in RULES}
+    stats["left out"] = {rule: int(results[rule]["left out"].any(-1).sum()) for rule in RULES}
+    stats["one live"] = int((live_words <= 1).sum())
+    stats["distinct"] = distinct
+    stats["readings"] = readings
     return lines, stats
+
+
+def tally(result, clean, used):
+    """Each fault counts once, in this order, as the testbench tallies:
+    miscorrected (a used live granule returned wrong and not flagged), else
+    reported uncorrectable (a used live granule flagged uncorrectable), else
+    the rest, split into poisoned only (a used live granule flagged poisoned)
+    and returned right (every used live granule right and unflagged)."""
+    flagged = result["uncorr"] | result["poison"]
+    wrong = (result["fixed"][..., :DATA_DEVICES] != clean[..., :DATA_DEVICES]).any(-1)
+    miscorrected = (wrong & ~flagged & used).any(-1)
+    uncorrectable = (result["uncorr"] & used).any(-1) & ~miscorrected
+    poisoned_only = (result["poison"] & used).any(-1) & ~uncorrectable & ~miscorrected
+    count = clean.shape[0]
+    counts = {"uncorrectable": int(uncorrectable.sum()), "miscorrected": int(miscorrected.sum()),
+              "poisoned": int(poisoned_only.sum())}
+    counts["rest"] = count - counts["uncorrectable"] - counts["miscorrected"]
+    counts["intact"] = counts["rest"] - counts["poisoned"]
+    return {"counts": counts, "miscorrected rows": miscorrected,
+            "uncorrectable rows": uncorrectable}
 
 
 def single_beside_stale(rng, pool_words, count, filed):
     """Single-device faults beside stale holes made before the fault.
 
     The stale errors (two symbols in each stale codeword, drawn until it fits
-    no device) are drawn apart from the fault, as in DRAM, where the old
-    errors are there before a device fails. Each burst has at least two
-    codewords that are not stale holes. With filed set the layout is the
-    filed case (live codewords 0 to 2, 5 and 6, stale holes 3 and 4, hole 7),
+    no device) are drawn on the stored codewords before the fault, as in
+    DRAM, where the old errors are there before a device fails. Each burst
+    has at least two live codewords. With filed set the layout is the filed
+    case (live codewords 0 to 2, 5 and 6, stale holes 3 and 4, hole 7),
     otherwise a random hole mask and a random non-empty set of its holes. The
-    fault follows the mix of one device of a two-device fault. No vectors
-    are written; the counts are printed.
+    fault follows the mix of one device of a two-device fault. Under the
+    live rule every fault that leaves an error in a live codeword must be
+    corrected on its device with every live granule right; the script stops
+    otherwise. No vectors are written; the counts of each rule are returned.
     """
     hole_masks = np.zeros(count, dtype=np.int64)
     stale_masks = np.zeros(count, dtype=np.int64)
@@ -1006,7 +1119,7 @@ def single_beside_stale(rng, pool_words, count, filed):
         while True:
             hole = int(rng.integers(1, 255))
             stale = hole & int(rng.integers(1, 256))
-            if stale and bin(stale).count("1") <= CODEWORDS - 2:
+            if stale and bin(hole).count("1") <= CODEWORDS - 2:
                 hole_masks[n], stale_masks[n] = hole, stale
                 break
 
@@ -1040,22 +1153,34 @@ def single_beside_stale(rng, pool_words, count, filed):
     words = clean ^ old ^ fault
     ignore = np.zeros((count, CODEWORDS), dtype=bool)
     erase_dev = np.full(count, -1, dtype=np.int64)
-    result = decode_holes(words, ignore, erase_dev, hole)
-    cross_check(words, erase_dev, result, 0)
+    results = {rule: decode_holes(words, ignore, erase_dev, hole, rule) for rule in RULES}
+    cross_check(words, erase_dev, results["live"], 0)
 
     live = ~hole
-    wrong = (result["fixed"][..., :DATA_DEVICES] != clean[..., :DATA_DEVICES]).any(-1)
-    miscorrected = (wrong & ~(result["uncorr"] | result["poison"]) & live).any(-1)
-    uncorrectable = (result["uncorr"] & live).any(-1) & ~miscorrected
-    # A stale hole that the fault's error makes fit a device is no longer stale
-    s0, s1 = result["s0"], result["s1"]
+    reached = (fault.any(-1) & live).any(-1)
+    # A stale hole that the fault's error makes fit another device
+    s0, s1 = results["live"]["s0"], results["live"]["s1"]
     sets, _, _ = device_sets(s0, s1, hole)
-    turned = (stale & sets.any(-1) & ~np.take_along_axis(
-        sets, devices[:, None, None].repeat(CODEWORDS, 1), -1)[..., 0]).any(-1)
-    return {"faults": count, "uncorrectable": int(uncorrectable.sum()),
-            "miscorrected": int(miscorrected.sum()),
-            "right": count - int(uncorrectable.sum()) - int(miscorrected.sum()),
-            "turned": int(turned.sum()), "turned failed": int((turned & uncorrectable).sum())}
+    turned = (stale & sets.any(-1)).any(-1)
+    out = {"faults": count, "reached": int(reached.sum()), "turned": int(turned.sum())}
+    for rule in RULES:
+        counts = tally(results[rule], clean, live)
+        out[rule] = dict(counts["counts"])
+        out[rule]["turned failed"] = int((turned & counts["uncorrectable rows"]).sum())
+        out[rule]["reached failed"] = int((reached & (counts["uncorrectable rows"]
+                                                      | counts["miscorrected rows"])).sum())
+    result = results["live"]
+    right = result["corrected"] & (result["device"] == devices) \
+        & ~(result["uncorr"] & live).any(-1) \
+        & ~((result["fixed"][..., :DATA_DEVICES] != clean[..., :DATA_DEVICES]).any(-1)
+            & live).any(-1)
+    missed = np.flatnonzero(reached & ~right)
+    if missed.size:
+        n = int(missed[0])
+        raise Mismatch(f"single-device fault on device {devices[n]} beside stale holes "
+                       f"{stale_masks[n]:02x} (holes {hole_masks[n]:02x}) not corrected on its "
+                       f"device ({missed.size} such faults)")
+    return out
 
 
 def layout_text(fields):
@@ -1112,7 +1237,7 @@ def main():
     try:
         files, stats, count, functional = build(options.two_device)
     except Mismatch as error:
-        print(f"libraries disagree: {error}")
+        print(f"stopped: {error}")
         print("TEST FAILED")
         return 1
 
@@ -1123,42 +1248,58 @@ def main():
           f"also decoded by galois")
     print(f"set rule: {functional['both readings']} hole codewords with a plain and a poisoned "
           f"reading, {functional['ambiguous']} bursts whose intersection holds two devices or more")
-    for group, name in ((G_STALE, "beside stale holes with two codewords or more outside the "
-                                  "ignore mask that are not stale holes"),
-                        (G_STALE_ONE, "beside stale holes with one codeword outside the ignore "
-                                      "mask that is not a stale hole")):
-        group_stats = functional["stale"][group]
-        print(f"stale holes: {group_stats['vectors']} vectors {name}; "
-              f"{group_stats['faulty']} with a single-device fault, "
-              f"{group_stats['checked']} of them outside the stale holes: "
-              f"{group_stats['corrected']} corrected on the fault's device; "
-              f"{group_stats['flagged']} with a live granule reported uncorrectable")
+    cases = (("live", "group 16, a fault with an error in a live codeword, at least two live "
+                       "codewords outside the ignore mask"),
+             ("holes", "group 16, a fault in one hole only"),
+             ("none", "group 16, no fault"),
+             ("a", "group 17, case (a): at most one live codeword outside the ignore mask, "
+                   "the fault in it"),
+             ("b", "group 17, case (b): the fault in a clean hole and in a stale hole that it "
+                   "makes fit another device"))
+    for case, name in cases:
+        case_stats = functional["stale"][case]
+        print(f"stale holes made before the fault, {name}: {case_stats['vectors']} vectors, "
+              f"{case_stats['turned']} with a stale hole that fits a device after the fault, "
+              f"{case_stats['corrected']} corrected, {case_stats['flagged']} with a live granule "
+              f"reported uncorrectable")
     for name, figures in zip(("the filed layout (stale holes 3 and 4)",
-                              "random stale holes with at least two codewords not stale"),
+                              "random stale holes with at least two live codewords"),
                              functional["single beside stale"]):
         print(f"single-device faults beside stale holes made before the fault, {name}: "
-              f"{figures['faults']} faults, {figures['right']} with every live granule returned "
-              f"right, {figures['uncorrectable']} reported uncorrectable, "
-              f"{figures['miscorrected']} miscorrected; in {figures['turned']} a stale hole with "
-              f"the fault's error fits another device ({figures['turned failed']} of them "
-              f"reported uncorrectable)")
+              f"{figures['faults']} faults, {figures['reached']} with an error in a live "
+              f"codeword, {figures['turned']} with a stale hole that fits a device after the "
+              f"fault")
+        for rule in RULES:
+            rule_figures = figures[rule]
+            print(f"  {RULE_NAMES[rule]}: {rule_figures['intact']} with every live granule "
+                  f"returned right, {rule_figures['uncorrectable']} reported uncorrectable "
+                  f"({rule_figures['turned failed']} of them with a stale hole that fits a "
+                  f"device), {rule_figures['miscorrected']} miscorrected, "
+                  f"{rule_figures['poisoned']} poisoned only; {rule_figures['reached failed']} "
+                  f"of the faults with an error in a live codeword not corrected")
     print(f"two-device faults per class: {total}, per device {mix}")
     print("each fault counts once: miscorrected (a used live granule returned wrong as good), "
           "else reported uncorrectable (a used live granule flagged uncorrectable), else the "
-          "rest (used live granules returned right, or flagged poisoned only)")
+          "rest: every used live granule returned right (the errors fell in holes or ignored "
+          "granules only, or were corrected right), or one flagged poisoned only")
     low = False
     for klass, name in enumerate(CLASSES):
         class_stats = stats[klass]
-        detected = total - class_stats["miscorrected"]
-        rate = 100.0 * detected / total
-        low |= rate < 99.0
-        print(f"model, class {klass} ({name}): {class_stats['uncorrectable']} reported "
-              f"uncorrectable ({100.0 * class_stats['uncorrectable'] / total:.3f}%), "
-              f"{class_stats['miscorrected']} miscorrected, {class_stats['rest']} the rest "
-              f"({class_stats['intact']} returned right, {class_stats['poisoned']} poisoned "
-              f"only); not miscorrected {rate:.3f}%; stale holes left out in "
-              f"{class_stats['stale']}; {class_stats['distinct']} distinct syndromes and "
-              f"{class_stats['readings']} poisoned readings decoded by reedsolo")
+        print(f"class {klass} ({name}), {class_stats['one live']} faults on bursts with at most "
+              f"one live codeword outside the ignore mask; {class_stats['distinct']} distinct "
+              f"syndromes and {class_stats['readings']} poisoned readings decoded by reedsolo")
+        for rule in RULES:
+            rule_stats = class_stats[rule]
+            detected = total - rule_stats["miscorrected"]
+            rate = 100.0 * detected / total
+            if rule == "live":
+                low |= rate < 99.0
+            print(f"  {RULE_NAMES[rule]}: {rule_stats['uncorrectable']} reported uncorrectable "
+                  f"({100.0 * rule_stats['uncorrectable'] / total:.3f}%), "
+                  f"{rule_stats['miscorrected']} miscorrected, {rule_stats['rest']} the rest "
+                  f"({rule_stats['intact']} returned right, {rule_stats['poisoned']} poisoned "
+                  f"only); not miscorrected {rate:.3f}%; holes left out in "
+                  f"{class_stats['left out'][rule]}")
     if low:
         print("the model detects fewer than 99% of the two-device faults of a class")
         print("TEST FAILED")
