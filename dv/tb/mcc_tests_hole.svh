@@ -411,7 +411,9 @@
   // read of its burst, so it is never marked and its granule becomes a hole
   // that fits no device. A whole-device fault on device s of segment s must
   // then still be corrected for lines 1 to 3 (requirement: every single-device
-  // fault is corrected).
+  // fault is corrected): the seven live codewords name device s, and the
+  // hole, which fits no device of theirs, is left out of the check
+  // (Interface specification, section 4.9).
   task automatic t_hole_unmarked();
     bit [511:0] shadow[bit [33:0]];
     bit [30:0]  bursts[int];

@@ -3,6 +3,7 @@
 // ============================================================================
 
   localparam int STALE_SINGLE_READS  = 8;
+  localparam int STALE_SINGLE_TURNED = 4;
   localparam int STALE_RATE_SEGMENTS = 40;
   localparam int STALE_RATE_ROUNDS   = 3;
   localparam int STALE_DRAW_LIMIT    = 10_000;
@@ -57,27 +58,38 @@
 
   // Outcome of a normal-mode read of the burst with no ignore mask by the
   // rule of the Interface specification, section 4.9, with errors[k] on
-  // device k: 1 when the device check passes. Hole codewords whose errors fit
-  // no device are stale, and they are left out when at least two codewords
-  // are not stale holes. The check fails when its intersection is empty and
-  // a codeword with errors has a consistent device.
+  // device k: 1 when the device check passes. The live codewords decide:
+  // with at least two of them, a hole with errors whose set has no device in
+  // common with the intersection of the live codewords' sets is left out.
+  // The check fails when its intersection is empty and a codeword with
+  // errors has a consistent device. stale gives the holes with errors that
+  // fit no device, live the live codewords.
   function automatic bit stale_rule(bit [30:0] burst, bit [7:0] hole, bit [63:0] errors[10],
                                     output bit [7:0] stale, output bit [7:0] left_out,
                                     output bit [9:0] common);
     bit [9:0] sets[8];
     bit [9:0] plain;
+    bit [9:0] live_common = '1;
+    int       live = 0;
     bit       named = 1'b0;
-    stale  = '0;
-    common = '1;
+    stale    = '0;
+    left_out = '0;
+    common   = '1;
     for (int j = 0; j < 8; j++) begin
       sets[j]  = hole_device_set(hole_syndromes(burst, j, errors), hole[j], plain);
       stale[j] = hole[j] && sets[j] == '0;
+      if (!hole[j]) begin
+        live++;
+        live_common &= sets[j];
+      end
     end
-    left_out = (8 - $countones(stale) >= 2) ? stale : '0;
+    // Clean and poisoned codewords fit every device, one with errors two at most
+    if (live >= 2)
+      for (int j = 0; j < 8; j++)
+        left_out[j] = hole[j] && sets[j] != '1 && (sets[j] & live_common) == '0;
     for (int j = 0; j < 8; j++) begin
       if (left_out[j]) continue;
       common &= sets[j];
-      // Clean and poisoned codewords fit every device, one with errors two at most
       if (sets[j] != '1 && sets[j] != '0) named = 1'b1;
     end
     return common != '0 || !named;
@@ -151,7 +163,10 @@
   // burst, an error in every codeword and then in one live codeword, must
   // each answer OKAY with the written data and log a CORRECTED record of
   // the fault's device and no UNCORRECTABLE record, with no UNCORR interrupt.
-  // Each fault is drawn so that codewords 3 and 4 still fit no device.
+  // The faults are drawn apart from the stale errors, so the fault's error
+  // can make a stale hole fit another device; the live codewords decide, and
+  // such faults are corrected too. The last trials are drawn until a stale
+  // hole fits another device.
   task automatic t_hole_stale_single();
     bit [511:0] shadow[bit [33:0]];
     int         codes[6] = '{3, 2, 1, 1, 2, 7};
@@ -169,7 +184,7 @@
     bit [31:0]  value, count_before, irq;
     int         gran, code, device, target, named, first, records, reads_before;
     int         corrected, uncorrectable, other_device, draws;
-    int         okay, logged_ok;
+    int         okay, logged_ok, turned;
     mcc_axi_txn txns[$];
     init_block(64, 512);
     u_lite.wr(REG_CORR_LIMIT, 0);
@@ -223,10 +238,13 @@
 
     okay      = 0;
     logged_ok = 0;
-    for (int trial = 0; trial < 2 * STALE_SINGLE_READS; trial++) begin
+    turned    = 0;
+    for (int trial = 0; trial < 2 * STALE_SINGLE_READS + STALE_SINGLE_TURNED; trial++) begin
       device = $urandom_range(9);
-      target = trial < STALE_SINGLE_READS ? -1 : live_words[trial%5];
-      // One device's fault that leaves codewords 3 and 4 fitting no device
+      target = trial < STALE_SINGLE_READS || trial >= 2 * STALE_SINGLE_READS ? -1
+               : live_words[trial%5];
+      // One device's fault, redrawn in the last trials until the error makes
+      // a stale hole fit another device
       draws = 0;
       do begin
         errors = stale;
@@ -238,7 +256,9 @@
         end
         void'(stale_rule(burst, hole, errors, found_stale, left_out, common));
         draws++;
-      end while (found_stale[4:3] != 2'b11 && draws < STALE_DRAW_LIMIT);
+      end while (trial >= 2 * STALE_SINGLE_READS && found_stale[4:3] == 2'b11
+                 && draws < STALE_DRAW_LIMIT);
+      if (found_stale[4:3] != 2'b11) turned++;
       if (left_out != 8'b0001_1000 || common[device] != 1'b1) begin
         fail($sformatf("trial %0d: device %0d: holes %08b stale, %08b out of the check",
                        trial, device, found_stale, left_out));
@@ -278,8 +298,11 @@
     u_dram.clear_faults();
     $display("%s", $sformatf({"hole_stale_single: %0d of %0d reads OKAY with their data, %0d",
                               " with one CORRECTED record, one DEV_CORR count and no",
-                              " UNCORRECTABLE record"}, okay, 2 * STALE_SINGLE_READS,
-                             logged_ok));
+                              " UNCORRECTABLE record; in %0d of them the fault made a stale",
+                              " hole fit another device"}, okay,
+                             2 * STALE_SINGLE_READS + STALE_SINGLE_TURNED, logged_ok, turned));
+    if (turned < STALE_SINGLE_TURNED)
+      fail($sformatf("a stale hole fits another device in only %0d trials", turned));
   endtask
 
   // ==========================================================================
@@ -294,11 +317,13 @@
   // of the burst: stale holes as the Interface specification, section 4.9,
   // allows them. In each of three rounds every burst then gets a
   // single-device fault of any pattern, drawn apart from the stale errors,
-  // and every live line of the burst is read. Where the rule corrects the
-  // burst (every burst with at least two codewords that are not stale holes,
-  // unless a stale hole with the fault's error now fits another device) each
-  // read must answer OKAY with its data and no UNCORRECTABLE record may be
-  // logged; where it fails, each read must answer SLVERR.
+  // and every live line of the burst is read. Every burst with at least two
+  // live codewords and an error of the fault in one of them must be
+  // corrected: each read OKAY with its data, a corrected burst counted and no
+  // UNCORRECTABLE record. The other bursts (at most one live codeword, or
+  // the fault in holes only) are counted apart; each of their reads must
+  // answer as the rule gives, OKAY with its data or SLVERR, and the
+  // reference model checks every read and record.
   task automatic t_hole_stale_rate();
     bit [511:0] shadow[bit [33:0]];
     bit [30:0]  bursts[int];
@@ -317,8 +342,9 @@
     int         corrected, uncorrectable, other_device;
     int         reads_before[int];
     int         reads_pass, okay_pass, reads_fail, slverr_fail, bursts_pass, bursts_fail;
-    int         turned, left_bursts, corrected_bursts;
-    bit         pass;
+    int         turned, left_bursts, corrected_bursts, live_count;
+    int         bursts_main, bursts_rest, rest_one_live, rest_holes_only, rest_fail;
+    bit         pass, live_error;
     mcc_axi_txn txns[$];
     mcc_axi_txn reads[$];
     init_block(64, 512);
@@ -421,6 +447,11 @@
     turned           = 0;
     left_bursts      = 0;
     corrected_bursts = 0;
+    bursts_main      = 0;
+    bursts_rest      = 0;
+    rest_one_live    = 0;
+    rest_holes_only  = 0;
+    rest_fail        = 0;
     for (int round = 0; round < STALE_RATE_ROUNDS; round++) begin
       for (int segment = 0; segment < STALE_RATE_SEGMENTS; segment++) begin
         device  = (segment + 3 * round) % 10;
@@ -438,8 +469,25 @@
                           common);
         if (pass) bursts_pass++;
         else bursts_fail++;
-        if (!pass && (granules & ~found_stale) != '0) turned++;
+        if ((granules & ~found_stale) != '0) turned++;
         if (left_out != '0) left_bursts++;
+        // At least two live codewords and the fault's error in one of them
+        live_count = $countones(~holes[segment]);
+        live_error = 1'b0;
+        for (int j = 0; j < 8; j++)
+          if (!holes[segment][j] && pattern[8*j+:8] != '0) live_error = 1'b1;
+        if (live_count >= 2 && live_error) begin
+          bursts_main++;
+          if (!pass)
+            fail($sformatf({"round %0d segment %0d: the rule as evaluated fails a burst with",
+                            " %0d live codewords and the fault in one (stale holes %08b)"},
+                           round, segment, live_count, found_stale));
+        end else begin
+          bursts_rest++;
+          if (live_count < 2) rest_one_live++;
+          else rest_holes_only++;
+          if (!pass) rest_fail++;
+        end
         read_reg(REG_STAT_CORRECTIONS, count_before);
         reads.delete();
         for (int index = 0; index < 5; index++) begin
@@ -479,19 +527,30 @@
         if (pass && uncorrectable != 0)
           fail($sformatf("round %0d segment %0d: %0d UNCORRECTABLE records beside stale holes",
                          round, segment, uncorrectable));
+        if (live_count >= 2 && live_error && value == count_before)
+          fail($sformatf("round %0d segment %0d: no corrected burst counted", round, segment));
       end
     end
     u_dram.clear_faults();
     $display("%s", $sformatf({"hole_stale_rate: %0d bursts with stale holes and a single-device",
-                              " fault, stale holes left out in %0d; the rule corrects %0d and",
-                              " fails %0d, in %0d of which a stale hole with the fault's error",
-                              " fits a device"}, bursts_pass + bursts_fail, left_bursts,
-                             bursts_pass, bursts_fail, turned));
+                              " fault, holes left out in %0d, a stale hole with the fault's",
+                              " error fits a device in %0d; the rule corrects %0d and fails %0d"},
+                             bursts_pass + bursts_fail, left_bursts, turned, bursts_pass,
+                             bursts_fail));
+    $display("%s", $sformatf({"hole_stale_rate: %0d bursts with two live codewords or more and",
+                              " the fault in one, all to be corrected; %0d other bursts (%0d",
+                              " with at most one live codeword, %0d with the fault in holes",
+                              " only), of which the rule fails %0d"}, bursts_main, bursts_rest,
+                             rest_one_live, rest_holes_only, rest_fail));
     $display("%s", $sformatf({"hole_stale_rate: %0d of %0d reads of corrected bursts OKAY with",
                               " their data, %0d of %0d reads of failed bursts SLVERR, %0d",
                               " corrected bursts counted"}, okay_pass, reads_pass, slverr_fail,
                              reads_fail, corrected_bursts));
     if (left_bursts < STALE_RATE_SEGMENTS * STALE_RATE_ROUNDS / 2)
-      fail($sformatf("stale holes left out in only %0d bursts", left_bursts));
+      fail($sformatf("holes left out in only %0d bursts", left_bursts));
+    if (bursts_main < STALE_RATE_SEGMENTS * STALE_RATE_ROUNDS / 2)
+      fail($sformatf("only %0d bursts with two live codewords and the fault in one",
+                     bursts_main));
+    if (turned == 0) fail("no fault made a stale hole fit a device");
     if (corrected_bursts == 0) fail("no burst was corrected");
   endtask
