@@ -125,7 +125,9 @@ module mcc_chipkill
   logic [CODEWORDS-1:0]              loc_fix;
   logic [CODEWORDS-1:0][DEVICES-1:0] loc_where;
   logic [CODEWORDS-1:0][DEVICES-1:0] loc_where_poisoned;
-  logic [CODEWORDS-1:0]              loc_no_device;
+  logic [CODEWORDS-1:0]              loc_errors;
+  logic [CODEWORDS-1:0][DEVICES-1:0] loc_set_live;
+  logic [CODEWORDS-1:0][DEVICES-1:0] loc_set_hole;
 
   for (genvar j = 0; j < CODEWORDS; j++) begin : g_locate
     mcc_ck_locate u_locate (
@@ -138,34 +140,44 @@ module mcc_chipkill
         .o_fix           (loc_fix[j]),
         .o_where         (loc_where[j]),
         .o_where_poisoned(loc_where_poisoned[j]),
-        .o_no_device     (loc_no_device[j])
+        .o_errors        (loc_errors[j]),
+        .o_set_live      (loc_set_live[j]),
+        .o_set_hole      (loc_set_hole[j])
     );
   end
 
-  // Stale holes: holes outside the ignore mask whose errors fit no device.
-  // In normal mode, when at least two codewords outside the ignore mask are
-  // not stale holes, the stale holes are left out of the check like ignored
-  // codewords. Otherwise they stay in it with an empty set.
-  logic [CODEWORDS-1:0] stale;
-  logic [CODEWORDS-1:0] kept;
-  logic                 kept_two;
+  // The live codewords decide. In normal mode, with at least two live
+  // codewords outside the ignore mask, a hole with errors whose set misses
+  // the intersection of the live codewords' sets is left out of the check
+  // like an ignored codeword. Otherwise every hole stays in it.
+  logic [CODEWORDS-1:0] live;
+  logic                 live_two;
+  logic [  DEVICES-1:0] live_common;
   logic [CODEWORDS-1:0] left;
 
-  assign stale = loc_no_device & i_s1_hole & ~i_s1_ignore;
-  assign kept  = ~(i_s1_ignore | stale);
+  assign live = ~(i_s1_ignore | i_s1_hole);
 
-  // At least two kept codewords
+  // At least two live codewords; intersection of their sets
   always_comb begin
     logic seen;
-    seen     = 1'b0;
-    kept_two = 1'b0;
+    seen        = 1'b0;
+    live_two    = 1'b0;
+    live_common = '1;
     for (int j = 0; j < CODEWORDS; j++) begin
-      kept_two |= seen & kept[j];
-      seen     |= kept[j];
+      live_two |= seen & live[j];
+      seen     |= live[j];
+      if (live[j]) begin
+        live_common &= loc_set_live[j];
+      end
     end
   end
 
-  assign left = (kept_two && !erase_r[s1_set]) ? stale : '0;
+  always_comb begin
+    for (int j = 0; j < CODEWORDS; j++) begin
+      left[j] = live_two && !erase_r[s1_set] && i_s1_hole[j] && !i_s1_ignore[j] && loc_errors[j]
+             && (loc_set_hole[j] & live_common) == '0;
+    end
+  end
 
   logic                              s2_valid_r;
   logic [DS_DATA_W-1:0]              s2_data_r;
@@ -236,7 +248,7 @@ module mcc_chipkill
   logic [DS_DATA_W-1:0]              fixed_data;
   logic [         15:0]              first_syndrome;
 
-  // Ignored codewords and stale holes left out stay out of the device check
+  // Ignored codewords and holes left out stay out of the device check
   assign checked      = ~(s2_ignore_r | s2_left_r);
   assign erred        = ~(s2_clean_r | s2_poison_r);
   assign hole_checked = s2_hole_r & checked;
@@ -307,7 +319,7 @@ module mcc_chipkill
   end
 
   // Verdict per codeword. An ignored codeword is good only when clean or
-  // poisoned, and a stale hole left out is never good. After a failed check
+  // poisoned, and a hole left out is never good. After a failed check
   // every other codeword is reported uncorrectable, clean ones included, and
   // nothing is corrected.
   always_comb begin
@@ -565,31 +577,43 @@ module mcc_chipkill
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s2_valid_r && s2_erase_r |-> hole_poisoned == '0 && s2_where_poisoned_r == '0);
 
-  // Stale-hole rule, stated again from the located sets: in normal mode the
-  // holes outside the ignore mask whose errors fit no device are left out
-  // when at least two other codewords outside the ignore mask remain
-  logic [CODEWORDS-1:0] s2_stale_exp;
+  // Live rule, stated again from the located sets of normal mode: with at
+  // least two live codewords outside the ignore mask, the holes with errors
+  // whose set holds no device of every live codeword's set are left out
+  logic [CODEWORDS-1:0] s2_live_exp;
+  logic [  DEVICES-1:0] s2_common_exp;
   logic [CODEWORDS-1:0] s2_left_exp;
 
   always_comb begin
+    s2_live_exp   = ~(s2_ignore_r | s2_hole_r);
+    s2_common_exp = '1;
     for (int j = 0; j < CODEWORDS; j++) begin
-      s2_stale_exp[j] = s2_hole_r[j] && !s2_ignore_r[j] && !s2_clean_r[j] && !s2_poison_r[j]
-                     && s2_where_r[j] == '0 && s2_where_poisoned_r[j] == '0;
+      if (s2_live_exp[j] && !s2_clean_r[j] && !s2_poison_r[j]) begin
+        s2_common_exp &= s2_where_r[j];
+      end
     end
-    s2_left_exp = (!s2_erase_r && $countones(~s2_ignore_r & ~s2_stale_exp) >= 2) ? s2_stale_exp
-                                                                                 : '0;
+    for (int j = 0; j < CODEWORDS; j++) begin
+      s2_left_exp[j] = !s2_erase_r && $countones(s2_live_exp) >= 2
+                    && s2_hole_r[j] && !s2_ignore_r[j] && !s2_clean_r[j] && !s2_poison_r[j]
+                    && ((s2_where_r[j] | s2_where_poisoned_r[j]) & s2_common_exp) == '0;
+    end
   end
 
-  a_stale_left_rule :
+  a_live_left_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s2_valid_r |-> s2_left_r == s2_left_exp);
 
-  // A stale hole left out is never corrected, never poisoned, always
+  // A hole left out is never corrected, never poisoned, always
   // uncorrectable and never named in the syndrome field
-  a_stale_left_uncorrectable :
+  a_left_uncorrectable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s2_valid_r |-> (s2_left_r & (active_fix | apply | hole_poisoned | reported)) == '0
                    && (s2_left_r & ~cw_uncorr) == '0);
+
+  // Live codewords are never left out
+  a_left_holes_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r |-> (s2_left_r & ~(s2_hole_r & ~s2_ignore_r)) == '0);
 
   a_uncorr_checked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

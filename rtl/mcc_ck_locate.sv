@@ -15,7 +15,10 @@ module mcc_ck_locate
     output logic                 o_fix,
     output logic [  DEVICES-1:0] o_where,
     output logic [  DEVICES-1:0] o_where_poisoned,
-    output logic                 o_no_device
+    // Normal-mode sets, independent of i_erase
+    output logic                 o_errors,
+    output logic [  DEVICES-1:0] o_set_live,
+    output logic [  DEVICES-1:0] o_set_hole
 );
 
   gf_t  [DEVICES-1:0] scaled;
@@ -36,10 +39,12 @@ module mcc_ck_locate
   assign s0_zero = (i_s0 == '0);
   assign o_clean = s0_zero && (i_s1 == '0);
 
-  // Errors that fit no device in normal mode, as a plain or a poisoned
-  // codeword; independent of i_erase
-  assign o_no_device = s0_zero ? (i_s1 != '0 && i_s1 != POISON_S1)
-                               : (match == '0 && match_poisoned == '0);
+  // Neither clean nor poisoned in normal mode. With S0 zero every device
+  // matches a clean codeword and every poisoned one a poisoned codeword, so
+  // both sets are then every device or none.
+  assign o_errors   = !(s0_zero && (i_s1 == '0 || i_s1 == POISON_S1));
+  assign o_set_live = s0_zero ? (match | match_poisoned) : match;
+  assign o_set_hole = match | match_poisoned;
 
   // Erasure: S0 is the failed device's error and the residue what is left
   always_comb begin

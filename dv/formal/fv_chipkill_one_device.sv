@@ -27,7 +27,9 @@ module fv_chipkill_one_device
   logic                       fix;
   logic     [    DEVICES-1:0] where;
   logic     [    DEVICES-1:0] where_poisoned;
-  logic                       no_device;
+  logic                       errors;
+  logic     [    DEVICES-1:0] set_live;
+  logic     [    DEVICES-1:0] set_hole;
 
   mcc_ck_check u_check (
       .i_data  (i_data),
@@ -61,7 +63,9 @@ module fv_chipkill_one_device
       .o_fix           (fix),
       .o_where         (where),
       .o_where_poisoned(where_poisoned),
-      .o_no_device     (no_device)
+      .o_errors        (errors),
+      .o_set_live      (set_live),
+      .o_set_hole      (set_hole)
   );
 
   // Correction as the burst decoder applies it
@@ -135,16 +139,20 @@ module fv_chipkill_one_device
   assign hole_holds_device = i_erase || i_error == '0
                           || ((where | where_poisoned) & (DEVICES'(1) << i_position)) != '0;
 
-  // A codeword with an error within one symbol, poisoned or not, always fits
-  // a device, so a single-device fault never makes a stale hole
-  logic never_stale;
-  logic stale_agrees;
+  // An error within one symbol keeps its device in the hole set, and in the
+  // live set unless poisoned, in either mode, so a single-device fault never
+  // leaves a hole out against the live codewords
+  logic sets_hold_device;
+  logic sets_agree;
 
-  assign never_stale = !no_device;
+  assign sets_hold_device = set_hole[i_position] && (i_poison || set_live[i_position]);
 
-  // Normal mode: no device is an empty set of a codeword with errors
-  assign stale_agrees = i_erase
-                     || no_device == (!clean && !poisoned && (where | where_poisoned) == '0);
+  // Normal mode: the sets are those located, every device when clean or
+  // poisoned
+  assign sets_agree = i_erase
+                   || (errors == (!clean && !poisoned)
+                       && set_live == (errors ? where : '1)
+                       && set_hole == (errors ? (where | where_poisoned) : '1));
 
   // Immediate form for the solver, which checks every input in one step; the
   // concurrent form below is the one simulated
@@ -159,8 +167,8 @@ module fv_chipkill_one_device
     assert (erased_detects);
     assert (hole_fixed);
     assert (hole_holds_device);
-    assert (never_stale);
-    assert (stale_agrees);
+    assert (sets_hold_device);
+    assert (sets_agree);
   end
 `endif
 
@@ -182,10 +190,10 @@ module fv_chipkill_one_device
   assert property (@(posedge i_clk) hole_fixed);
   a_hole_holds_device :
   assert property (@(posedge i_clk) hole_holds_device);
-  a_never_stale :
-  assert property (@(posedge i_clk) never_stale);
-  a_stale_agrees :
-  assert property (@(posedge i_clk) stale_agrees);
+  a_sets_hold_device :
+  assert property (@(posedge i_clk) sets_hold_device);
+  a_sets_agree :
+  assert property (@(posedge i_clk) sets_agree);
 `endif
 
 endmodule
