@@ -66,7 +66,7 @@ module tb_chipkill;
   localparam int GROUP_SWITCH = 10;
   localparam int GROUP_ERASE_HOLE = 15;
   localparam int GROUP_STALE = 16;
-  localparam int GROUP_STALE_ONE = 17;
+  localparam int GROUP_LIVE_REST = 17;
   // Interface specification values, kept apart from the package
   localparam logic [7:0] POISON_CONSTANT = 8'h5A;
   localparam logic [7:0] POISON_SYNDROME = 8'hEE;
@@ -322,7 +322,7 @@ module tb_chipkill;
       fail($sformatf("meta %0d group %0d: uncorrectable inside the check %b, expected %b",
                      out_meta, item.group, out_uncorr_checked, item.uncorr_checked));
     end
-    if ((item.group == GROUP_STALE || item.group == GROUP_STALE_ONE) && item.tally) begin
+    if ((item.group == GROUP_STALE || item.group == GROUP_LIVE_REST) && item.tally) begin
       stale_tally(item);
     end
     if (item.check_syndrome && out_syndrome !== item.syndrome) begin
@@ -342,10 +342,11 @@ module tb_chipkill;
   endfunction
 
   // Rule of the Interface specification, section 4.9, besides the model's
-  // values: with two codewords or more outside the ignore mask that are not
-  // stale holes, a single-device fault is corrected, no live granule is
-  // reported uncorrectable and no UNCORRECTABLE record is due; with one, the
-  // stale holes stay in the check and the burst is uncorrectable.
+  // values: beside stale holes with at least two live codewords outside the
+  // ignore mask (group 16), a single-device fault is corrected, no live
+  // granule is reported uncorrectable and no UNCORRECTABLE record is due; in
+  // the remaining cases (a) and (b) of the rule (group 17) the burst is
+  // uncorrectable.
   function automatic void stale_tally(input expect_t item);
     bit         index;
     logic [7:0] live;
@@ -362,13 +363,13 @@ module tb_chipkill;
       stale_live_bad[index]++;
     end
     if (item.group == GROUP_STALE) begin
-      // Errors in stale holes alone: no correction and no record
+      // Errors in holes left out alone: no correction and no record
       if ((item.erred & ~item.left) == '0) begin
         stale_only++;
         if (!out_corrected && !out_uncorr_checked && out_uncorr == item.left) begin
           stale_only_clean++;
         end else begin
-          fail($sformatf("meta %0d: stale holes %h alone not left out as ignored codewords",
+          fail($sformatf("meta %0d: holes %h alone not left out as ignored codewords",
                          out_meta, item.left));
         end
       end
@@ -386,8 +387,7 @@ module tb_chipkill;
         end
       end
     end else if (!out_uncorr_checked || out_corrected) begin
-      fail($sformatf("meta %0d: burst with one codeword that is not a stale hole not uncorrectable",
-                     out_meta));
+      fail($sformatf("meta %0d: remaining case of the live rule not uncorrectable", out_meta));
     end
   endfunction
 
@@ -421,7 +421,7 @@ module tb_chipkill;
   // Drivers
   // ==========================================================================
 
-  // Products with the locators, for the stale-hole rule
+  // Products with the locators, for the live rule
   logic [7:0] locator_product[DEVICES][256];
 
   function automatic logic [7:0] field_mul(input logic [7:0] a, input logic [7:0] b);
@@ -479,51 +479,71 @@ module tb_chipkill;
     return erred;
   endfunction
 
-  // Stale holes left out of the device check (Interface specification,
-  // section 4.9): holes outside the ignore mask whose errors fit no device,
-  // when at least two codewords outside the ignore mask are not stale holes
-  function automatic logic [7:0] stale_left_of(input logic [DS_DATA_W-1:0] data,
-                                               input logic [DS_USER_W-1:0] user,
-                                               input logic [7:0] ignore, input logic [7:0] hole,
-                                               input logic erase);
-    logic [7:0] stale;
-    int         kept;
-    stale = '0;
-    kept  = 0;
+  // Devices that codeword j fits in normal mode, every device when clean or
+  // poisoned; a hole also fits a poisoned codeword with one device's error
+  function automatic logic [DEVICES-1:0] set_of(input logic [DS_DATA_W-1:0] data,
+                                                input logic [DS_USER_W-1:0] user, input int j,
+                                                input bit hole);
+    logic [15:0]        syndrome;
+    logic [ 7:0]        s0;
+    logic [ 7:0]        s1;
+    logic [DEVICES-1:0] fits;
+    syndrome = syndromes_of(data, user, j);
+    s0       = syndrome[15:8];
+    s1       = syndrome[7:0];
+    if (s0 == '0) begin
+      return (s1 == '0 || s1 == POISON_SYNDROME) ? '1 : '0;
+    end
+    fits = '0;
+    for (int k = 0; k < DEVICES; k++) begin
+      fits[k] = locator_product[k][s0] == s1
+             || (hole && locator_product[k][s0] == (s1 ^ POISON_SYNDROME));
+    end
+    return fits;
+  endfunction
+
+  // Holes left out of the device check (Interface specification, section
+  // 4.9): in normal mode, with at least two live codewords outside the
+  // ignore mask, the holes with errors whose set has no device in common
+  // with the intersection of the live codewords' sets
+  function automatic logic [7:0] left_of(input logic [DS_DATA_W-1:0] data,
+                                         input logic [DS_USER_W-1:0] user,
+                                         input logic [7:0] ignore, input logic [7:0] hole,
+                                         input logic erase);
+    logic [7:0]         left;
+    logic [7:0]         erred;
+    logic [DEVICES-1:0] common;
+    int                 live;
+    left   = '0;
+    erred  = erred_of(data, user);
+    common = '1;
+    live   = 0;
     for (int j = 0; j < CODEWORDS; j++) begin
-      logic [15:0] syndrome;
-      logic [ 7:0] s0;
-      logic [ 7:0] s1;
-      logic        fits;
-      syndrome = syndromes_of(data, user, j);
-      s0       = syndrome[15:8];
-      s1       = syndrome[7:0];
-      fits     = (s0 == '0) && (s1 == '0 || s1 == POISON_SYNDROME);
-      for (int k = 0; k < DEVICES; k++) begin
-        if (s0 != '0 && (locator_product[k][s0] == s1
-                         || locator_product[k][s0] == (s1 ^ POISON_SYNDROME))) begin
-          fits = 1'b1;
-        end
-      end
-      stale[j] = hole[j] && !ignore[j] && !fits;
-      if (!ignore[j] && !stale[j]) begin
-        kept++;
+      if (!ignore[j] && !hole[j]) begin
+        live++;
+        common &= set_of(data, user, j, 1'b0);
       end
     end
-    return (!erase && kept >= 2) ? stale : '0;
+    if (erase || live < 2) begin
+      return '0;
+    end
+    for (int j = 0; j < CODEWORDS; j++) begin
+      left[j] = hole[j] && !ignore[j] && erred[j] && (set_of(data, user, j, 1'b1) & common) == '0;
+    end
+    return left;
   endfunction
 
   // An UNCORRECTABLE record is due for an uncorrectable codeword outside the
-  // ignore mask that is not a stale hole left out. Each stale hole left out
-  // must be uncorrectable in the model.
+  // ignore mask that is not a hole left out. Each hole left out must be
+  // uncorrectable in the model.
   function automatic logic uncorr_checked_of(input logic [DS_DATA_W-1:0] data,
                                              input logic [DS_USER_W-1:0] user,
                                              input logic [7:0] ignore, input logic [7:0] hole,
                                              input logic erase, input logic [7:0] exp_uncorr);
     logic [7:0] left;
-    left = stale_left_of(data, user, ignore, hole, erase);
+    left = left_of(data, user, ignore, hole, erase);
     if ((left & ~exp_uncorr) != '0) begin
-      fail($sformatf("stale holes %h left out, model uncorrectable %h", left, exp_uncorr));
+      fail($sformatf("holes %h left out, model uncorrectable %h", left, exp_uncorr));
     end
     return (exp_uncorr & ~ignore & ~left) != '0;
   endfunction
@@ -596,8 +616,8 @@ module tb_chipkill;
     item.hole               = vector.hole;
     item.ignore             = vector.ignore;
     item.erred              = erred_of(vector.data, vector.user);
-    item.left               = stale_left_of(vector.data, vector.user, vector.ignore, vector.hole,
-                                            vector.erase[0]);
+    item.left               = left_of(vector.data, vector.user, vector.ignore, vector.hole,
+                                      vector.erase[0]);
     item.tally              = tally_on;
     return item;
   endfunction
@@ -1004,19 +1024,19 @@ module tb_chipkill;
       phase_encode();
       phase_normal();
       $display(
-          "FIGURE stale holes, two codewords or more outside the ignore mask not stale: %0d bursts, %0d corrected, %0d UNCORRECTABLE records, %0d with a live granule reported uncorrectable",
+          "FIGURE stale holes, at least two live codewords outside the ignore mask: %0d bursts, %0d corrected, %0d UNCORRECTABLE records, %0d with a live granule reported uncorrectable",
           stale_sent[0], stale_corrected[0], stale_records[0], stale_live_bad[0]);
       $display(
-          "FIGURE stale holes with errors and no other codeword with errors: %0d bursts, %0d with no correction, no UNCORRECTABLE record and only the stale holes uncorrectable",
+          "FIGURE stale holes with errors and no other codeword with errors: %0d bursts, %0d with no correction, no UNCORRECTABLE record and only the holes left out uncorrectable",
           stale_only, stale_only_clean);
       $display(
           "FIGURE stale holes, filed case (live codewords 0 to 2, 5 and 6, stale holes 3 and 4, hole 7), an error in every codeword: %0d bursts, corrected on %0d of %0d devices",
           filed_sent[0], $countones(filed_devices[0]), DEVICES);
       $display(
-          "FIGURE stale holes, filed case, an error in one codeword that is not a stale hole: %0d bursts, corrected on %0d of %0d devices",
+          "FIGURE stale holes, filed case, an error in one live codeword: %0d bursts, corrected on %0d of %0d devices",
           filed_sent[1], $countones(filed_devices[1]), DEVICES);
       $display(
-          "FIGURE stale holes, one codeword outside the ignore mask not stale: %0d bursts, %0d corrected, %0d UNCORRECTABLE records",
+          "FIGURE stale holes, remaining cases (a) and (b) of the live rule: %0d bursts, %0d corrected, %0d UNCORRECTABLE records",
           stale_sent[1], stale_corrected[1], stale_records[1]);
       if (stale_sent[0] == 0 || stale_sent[1] == 0 || stale_only == 0 || filed_devices[0] != '1) begin
         fail("a stale-hole case was not reached");
