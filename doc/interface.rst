@@ -784,15 +784,19 @@ Hole, with errors  k and j, or those of them that exist
 
 A hole codeword with errors can be a plain single-symbol error (device k) or a
 poisoned codeword with one device's error (device j), and one codeword is never
-both. A hole codeword with errors that is consistent with no device, such as
-what is left of a line that was uncorrectable and never marked before it moved
-or was zeroed, is a stale hole. When at least two codewords outside the ignore
-mask are not stale holes, every stale hole of the read is treated as a codeword
-of its ignore mask in all that this section states: it is left out of the
-check, never corrected, returned as uncorrectable, and adds no DEV_CORR count,
-no record and no interrupt, and the syndrome field never names it. Otherwise
-the stale holes stay in the check with an empty set. Erasure mode has no stale
-holes.
+both. Outside the ignore mask, a codeword not in the hole mask is live. When at
+least two live codewords lie outside the ignore mask, a hole with errors whose
+set has no device in common with the intersection of the live codewords' sets
+(every device when none of them has errors) is treated for that read as a
+codeword of its ignore mask in all that this section states: it is left out of
+the check, never corrected, returned as uncorrectable, and adds no DEV_CORR
+count, no record and no interrupt, and the syndrome field never names it. A
+hole consistent with no device, such as what is left of a line that was
+uncorrectable and never marked before it moved or was zeroed (a stale hole), is
+then always left out, and when the live codewords disagree every hole with
+errors is left out and the live codewords fail the check alone. With at most
+one live codeword outside the ignore mask every hole stays in the check.
+Erasure mode leaves out no hole.
 
 The check intersects the sets of every codeword outside the ignore mask. It
 fails when at least one codeword with errors has a consistent device and the
@@ -822,18 +826,18 @@ codeword outside the ignore mask whose syndromes are neither those of a clean
 codeword (S0 = S1 = 0) nor those of a poisoned one (S0 = 0, S1 = 0xEE). A hole
 corrected on device j has such syndromes, though it is returned as poisoned.
 
-A single-device fault beside stale holes is therefore corrected when at least
-two codewords outside the ignore mask are not stale holes and its errors leave
-every stale hole consistent with no device. The rule has two limits. In a
-burst in which at most one codeword outside the ignore mask is not a stale
-hole, such as a live one-granule line beside seven granules that are stale
-holes or marked, the stale holes stay in the check, and a single-device fault
-that reaches that codeword fails it, so the line reads SLVERR. And an error of
-the fault in a stale hole makes it consistent with another device for about
-one error value in 14, which fails the check for the whole burst. Holes cost
-two-device detection a little: fewer than 0.05 % of two-device faults on
-sparse bursts return a live granule's data wrong as good (Microarchitecture
-document, section 4.5).
+A single-device fault is therefore corrected whatever stale holes lie in its
+burst, when at least two live codewords lie outside the ignore mask and the
+fault leaves an error in at least one of them. The rule has two limits. (a) In
+a burst with at most one live codeword outside the ignore mask, such as a live
+one-granule line beside seven granules that are holes or marked, every hole
+stays in the check, so a stale hole fails a single-device fault that reaches
+the live codeword, and the line reads SLVERR. (b) A fault that leaves every
+live codeword clean fails the check when its error makes a stale hole
+consistent with another device than the other holes with errors name; the
+live granules then read SLVERR. Holes cost two-device detection a little:
+fewer than 0.05 % of two-device faults on sparse bursts return a live
+granule's data wrong as good (Microarchitecture document, section 4.5).
 
 A device is marked failed when its correction count reaches CORR_LIMIT (section
 5.6), and the decoder then works in erasure mode for the subchannel and rank of

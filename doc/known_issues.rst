@@ -317,15 +317,21 @@ others have no failing test. They are listed so that they are not lost.
 
    * - Item
      - Reason
-   * - Holes of unmarked uncorrectable lines
-     - The device check accepts a hole that holds a poisoned codeword with
-       one device's error (Interface specification, section 4.9). A hole left
-       by a line that was uncorrectable but never marked, after a two-device
-       fault that no read-modify-write saw, is consistent with no device. A
-       later single-device fault on its burst fails the check, and every line
-       of the burst reads SLVERR until the device is marked failed or a write
-       group rewrites the burst. ``verif_hole_unmarked`` shows it (0 of 30
-       reads OKAY) and is listed in ``dv/known_issues.txt``.
+   * - Stale holes beside at most one live codeword, or no live error
+     - A hole left by a line that was uncorrectable but never marked, after a
+       two-device fault that no read-modify-write saw, is consistent with no
+       device (a stale hole). The live codewords decide which holes leave the
+       device check (Interface specification, section 4.9), so a single-device
+       fault beside stale holes is corrected when at least two live codewords
+       lie outside the ignore mask and the fault leaves an error in one of
+       them. Two cases still fail the check: (a) a burst with at most one live
+       codeword outside the ignore mask keeps every hole in the check, so a
+       stale hole fails a single-device fault that reaches the live codeword;
+       (b) a fault that leaves every live codeword clean fails the check when
+       its error makes a stale hole consistent with another device than the
+       other holes with errors name. The live granules then read SLVERR until
+       the device is marked failed or a write group rewrites the burst. The
+       codec vectors of group 17 hold both cases.
    * - Read-modify-writes in flight on seed 2
      - ``verif_perf_write_rate`` meets its figure of 96 on seeds 1, 3 and 4
        and reaches 95 on seed 2, which the row does not run. On that seed the
@@ -345,12 +351,14 @@ others have no failing test. They are listed so that they are not lost.
        each of three classes of sparse bursts in the mix of the Test Plan
        (section 3): with one live granule, 99,115 and 99,150 reported
        uncorrectable beside clean and poisoned holes and 5 and 3 returned
-       wrong as good, and with random hole masks 97,122 and 19. The other
+       wrong as good, and with random hole masks 76,860 and 32. The other
        faults leave the live granules' data right. Counted as faults whose
        wrong data is not returned as good, as the two-device test without
        holes counts them, no class falls below 99 %. Counted as faults
        reported uncorrectable, the class with random hole masks is at
-       97.1 %.
+       76.9 %: with at least two live codewords, the holes that miss the
+       device that the live codewords name leave the check, and the live
+       granules are corrected right.
    * - Age stamps of long waits
      - The downstream port keeps the order of the commands that wait at it
        for any wait (Interface specification, section 3.4), and ages kept

@@ -587,26 +587,32 @@ the same ten products, which gives the device j of a poisoned codeword with one
 device's error. Both are constant multiplies and equality compares, with no
 division, and the ten products are shared, so the second compare adds ten
 8-bit comparators per codeword and no stage. From the same compares, and
-whatever the mode, it also flags a codeword whose errors fit no device in
-normal mode. The hole mask arrives with the ignore mask from the arbiter's side
-table, one cycle after the burst. In that cycle the codec marks the stale holes
-(holes outside the ignore mask with the flag), tests whether at least two
-codewords outside the ignore mask are not stale holes, and registers the stale
-holes to be left out, none in erasure mode, beside the two masks. The check
-stage ORs them into the ignore mask, forms each codeword's 10-bit set (all ones
-for clean, poisoned and ignored codewords, k for a live codeword with errors, k
-or j for a hole), ANDs the eight sets, and isolates the lowest bit of the
-result. That bit selects the symbol that every codeword with errors corrects.
-The codec also flags an uncorrectable codeword inside the check, and the
-response broadcast carries the flag: the downstream response unit makes the
-UNCORRECTABLE record and the UNCORR event from it, and the scrubber its
-SCRUB_UNCORR record and its rewrite decision, so a stale hole left out counts
-nowhere, like an ignored codeword. Idle hit latency stays at 10 cycles clean
+whatever the mode, it also gives each codeword's normal-mode sets as a live
+codeword and as a hole (every device when clean or poisoned) and a flag of
+errors. The hole mask arrives with the ignore mask from the arbiter's side
+table, one cycle after the burst. In that cycle the codec tests whether at
+least two live codewords lie outside the ignore mask (a popcount of at least
+two), ANDs the 10-bit sets of those live codewords, and marks each hole with
+errors whose set ANDed with that intersection is empty (a 10-bit AND-OR); it
+registers these holes to be left out, none in erasure mode, beside the two
+masks. The check stage ORs them into the ignore mask, forms each codeword's
+10-bit set (all ones for clean, poisoned and ignored codewords, k for a live
+codeword with errors, k or j for a hole), ANDs the eight sets, and isolates
+the lowest bit of the result. That bit selects the symbol that every codeword
+with errors corrects. The codec also flags an uncorrectable codeword inside
+the check, and the response broadcast carries the flag: the downstream
+response unit makes the UNCORRECTABLE record and the UNCORR event from it, and
+the scrubber its SCRUB_UNCORR record and its rewrite decision, so a hole left
+out counts nowhere, like an ignored codeword, and a scrub rewrite writes it
+poisoned as any uncorrectable hole. Idle hit latency stays at 10 cycles clean
 and 12 corrected (``verif_perf_latency``). The codec alone synthesizes to
-16,485 cells and 2,785 flip-flops, and the synthesis estimate meets the clock
-with 166 ps to spare, its latest path in the device counters, whose enable has
+16,761 cells and 2,785 flip-flops, and the synthesis estimate meets the clock
+with 138 ps to spare, its latest path in the device counters, whose enable has
 a register of its own away from the fanout of the output select (``make
-synth-unit UNIT=mcc_chipkill UNIT_PARAMS=META_W=12``).
+synth-unit UNIT=mcc_chipkill UNIT_PARAMS=META_W=12``). The arbiter, whose
+response path holds the codec, meets it with 64 ps to spare, its latest path
+in its age matrix (``make synth-unit UNIT=mcc_mem_arbiter
+UNIT_PARAMS="ROWHAMMER_EN=1 REQUESTERS=5"``).
 
 Each request that reads a burst carries its hole mask in ``ds_req_t``. The
 burst check of the tracker pool forms a line read's mask from the result's
@@ -621,50 +627,56 @@ is 8 bits wider for it.
 The two-device figures of the codec are measured on 100,000 fixed-seed faults
 in each burst class, in the mix of the Test Plan (section 3), by the rows
 ``chipkill_two_device`` (class 0) and ``chipkill_two_device_holes`` (classes 1
-to 3) of ``make test``, and are given in the following table. A fault is
-miscorrected when a live granule outside the ignore mask returns wrong data
-without an uncorrectable or poisoned flag, and otherwise reported uncorrectable
-when such a granule is flagged uncorrectable. The other faults leave every used
-live granule right or flag it poisoned only: most put the errors of one device
-alone into the live codewords, which are corrected on that device once the
-stale holes that the two devices leave together are out of the check, and the
-rest leave the live codewords untouched.
+to 3) of ``make test``, which match the codec to the generator's model fault by
+fault, and the row ``chipkill_vectors`` prints them from the model. They are
+given in the following table. A fault is miscorrected when a live granule
+outside the ignore mask returns wrong data without an uncorrectable or
+poisoned flag, and otherwise reported uncorrectable when such a granule is
+flagged uncorrectable. The rest leave every used live granule right or flag
+one poisoned only: their errors fell in holes or ignored granules only, or the
+live codewords named one device and were corrected right once the holes that
+missed it were left out. Classes 1 and 2 have one live codeword, so every hole
+stays in their check.
 
-=============================================  =============  ======  ============  ================
-Class                                          Uncorrectable  Other   Miscorrected  Not miscorrected
-=============================================  =============  ======  ============  ================
-0, no holes                                    99,966         1       33            99.967 %
-1, one live granule beside clean holes         66,555         33,401  44            99.956 %
-2, one live granule beside poisoned holes      66,281         33,680  39            99.961 %
-3, random hole mask, poisoned holes and marks  80,434         19,545  21            99.979 %
-=============================================  =============  ======  ============  ================
+=============================================  =============  ============  ======  ================
+Class                                          Uncorrectable  Miscorrected  Rest    Not miscorrected
+=============================================  =============  ============  ======  ================
+0, no holes                                    99,966         33            1       99.967 %
+1, one live granule beside clean holes         99,115         5             880     99.995 %
+2, one live granule beside poisoned holes      99,150         3             847     99.997 %
+3, random hole mask, poisoned holes and marks  76,860         32            23,108  99.968 %
+=============================================  =============  ============  ======  ================
 
-A single-device fault beside stale holes is corrected when at least two
-codewords outside the ignore mask are not stale holes and the fault leaves the
-stale holes consistent with no device; the codec test (row ``chipkill``)
-checks the filed layout (live codewords 0 to 2, 5 and 6, stale holes 3 and 4,
-hole 7) on every device. Two cases stay uncorrected (Known Issues, section 5).
-A burst in which at most one codeword outside the ignore mask is not a stale
-hole keeps its stale holes in the check. And an error of the fault in a stale
-hole makes it consistent with another device for about one error value in 14,
-which empties the intersection.
+A single-device fault beside stale holes is corrected when at least two live
+codewords lie outside the ignore mask and the fault leaves an error in one of
+them; the codec test (row ``chipkill``) checks the filed layout (live codewords
+0 to 2, 5 and 6, stale holes 3 and 4, hole 7) on every device, and in the
+generator's 100,000 faults on that layout and 100,000 on random stale holes
+every fault with an error in a live codeword is corrected (90,580 and 87,090
+faults). Two cases stay uncorrected (Known Issues, section 5):
+(a) a burst with at most one live codeword outside the ignore mask keeps its
+stale holes in the check, and (b) a fault that leaves every live codeword clean
+fails the check when its error makes a stale hole consistent with another
+device than the other holes with errors name.
 
 Assertions at the end of ``mcc_chipkill`` check the rule's invariants: every
 corrected codeword holds the named device in its set, a live one names that
 device alone, only a hole is corrected as poisoned, an empty intersection
 corrects nothing and fails every checked codeword that is not poisoned, a
 correction names the lowest device of the intersection, and erasure mode
-never uses the poisoned branch. The stale holes left out are stated again from
-the located sets and the ignore mask, and a stale hole left out is never
-corrected, poisoned or named in the syndrome and is always uncorrectable.
-Each codeword left good is checked to be a codeword after the correction, or
-a poisoned codeword for a hole corrected on its poisoned branch. The
-one-device proof (``dv/formal``) states that a poisoned codeword with an error
-in one symbol names that symbol on the poisoned branch and is restored by its
-correction, that the set of a codeword with one symbol in error always holds
-that symbol's device, and that such a codeword is never flagged as fitting no
-device, so a single-device fault never empties the intersection of codewords
-that held no other error and never makes a stale hole of one.
+never uses the poisoned branch. The holes left out are stated again from the
+located sets, the masks and the count of live codewords; only holes are left
+out, and a hole left out is never corrected, poisoned or named in the syndrome
+and is always uncorrectable. Each codeword left good is checked to be a
+codeword after the correction, or a poisoned codeword for a hole corrected on
+its poisoned branch. The one-device proof (``dv/formal``) states that a
+poisoned codeword with an error in one symbol names that symbol on the
+poisoned branch and is restored by its correction, that the set of a codeword
+with one symbol in error always holds that symbol's device, that the locator's
+normal-mode set of such a codeword as a hole holds that device, and as a live
+codeword too unless poisoned, so that a single-device fault never leaves a
+hole out against the live codewords, and that those sets agree with the
+located ones in normal mode.
 
 5 Memories
 ==========
