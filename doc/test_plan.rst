@@ -1822,7 +1822,11 @@ its poisoned reading is returned as poisoned. An empty intersection fails the
 check when a codeword outside the ignore mask has errors and a non-empty set,
 and every codeword that is not poisoned is then reported uncorrectable. When
 every codeword with errors has an empty set, the clean codewords stay clean, as
-in a burst without holes. Erasure mode does not use the hole mask.
+in a burst without holes. When at least two live codewords lie outside the
+ignore mask, the live codewords decide: a hole with errors whose set has no
+device in common with the intersection of the live codewords' sets is left out
+of the check as an ignored codeword. With at most one live codeword every hole
+stays in the check. Erasure mode does not use the hole mask.
 
 The codec unit test (rows chipkill, chipkill_vlt and chipkill_two_device_holes)
 checks the rule with the vector groups in the following table. Its generator
@@ -1849,7 +1853,29 @@ Ambiguous            Every ordered pair of devices k and j with the error P / (Î
 Sparse two-device    200 two-device faults on bursts with one live granule or a random hole mask, with
                      clean, poisoned or mixed holes, checked in full
 Erasure with holes   40 bursts in erasure mode with hole masks and poisoned holes, every failed device
+Stale holes          Group 16, 167 vectors: stale holes (two symbol errors that fit no device, drawn on the
+                     stored codewords before the fault) beside at least two live codewords, in the filed
+                     layout (live codewords 0 to 2, 5 and 6, stale holes 3 and 4, hole 7) and random ones;
+                     137 single-device faults with an error in a live codeword, every device and pattern,
+                     27 of them making a stale hole fit a device, 20 faults in one hole only and 10 bursts
+                     without a fault. The generator and the testbench check that every fault with an error
+                     in a live codeword is corrected on its device with no live granule flagged and no
+                     UNCORRECTABLE record, and the testbench that the filed layout is corrected on every
+                     device
+Remaining cases      Group 17, 40 vectors: the cases (a) and (b) of the rule, 20 each, a single-device fault
+                     beside stale holes with at most one live codeword outside the ignore mask, and a fault
+                     in a clean hole and in a stale hole that it makes fit another device. Every live
+                     granule must be reported uncorrectable, with an UNCORRECTABLE record
 ===================  ====================================================================================
+
+The testbench finds the holes left out from the syndromes on its own (its
+field tables and the locators of the Interface specification) and checks the
+codec's flag of an uncorrectable codeword inside the check on every burst. The
+generator (row chipkill_vectors) also draws 100,000 single-device faults beside
+stale holes in the filed layout and 100,000 beside random stale holes, and
+stops unless every fault with an error in a live codeword is corrected on its
+device; it prints the outcome under the old rule, the stale-hole rule and the
+live rule (90,580 and 87,090 such faults, all corrected under the live rule).
 
 The two-device figures of the codec are measured on 100,000 fixed-seed faults
 in each burst class of the following table, in the mix of section 3. A fault
@@ -1864,50 +1890,70 @@ Class                                    Burst                                  
 1, one live granule beside clean holes   Seven clean holes                            99,115         99.995 %
 2, one live granule beside poisoned      Seven poisoned holes                         99,150         99.997 %
 holes
-3, mixed                                 Random hole mask, each hole poisoned with    97,122         99.981 %
+3, mixed                                 Random hole mask, each hole poisoned with    76,860         99.968 %
                                          probability 1/2, a live line now and then
                                          marked poisoned and ignored
 =======================================  ===========================================  =============  ========
 
 The faults that are neither detected as uncorrectable nor miscorrected are
 those that leave the used live granules intact (errors in holes or ignored
-granules only) or read as poisoned.
+granules only, or corrected right on the one device that the live codewords
+name once the holes that miss it are left out) or read as poisoned: 1, 880,
+847 and 23,108 in classes 0 to 3, against 33, 5, 3 and 32 miscorrected.
 
-Findings 17 and 18 of the design review are also covered by the top-level
-tests in the following table, each run in the full build and in the build
-without the three optional units (rows verif_hole_poison_rate,
+Findings 17 and 18 of the design review and the holes of unmarked
+uncorrectable lines are also covered by the top-level tests in the following
+table. hole_poison_rate and hole_two_device run in the full build and in the
+build without the three optional units (rows verif_hole_poison_rate,
 verif_hole_poison_rate_minimal, verif_hole_two_device and
-verif_hole_two_device_minimal).
+verif_hole_two_device_minimal), and the other three in the full build only
+(rows verif_hole_unmarked, verif_hole_stale_single and verif_hole_stale_rate).
 
-================  =====================================================================================
-Test              Stimulus and checks
-================  =====================================================================================
-hole_poison_rate  Finding 17. Lines 0 to 3 (codes 1, 2, 2 and 3) fill burst 0 of 40 segments. Two-device
-                  errors in granules 0, 3 and 4 and partial writes of line 1, issued back to back, write
-                  lines 0 and 2 poisoned. Then line 0 of every segment is zeroed and line 2 rewritten raw,
-                  so it moves to the tail, all 80 writes back to back. The image must show the poison
-                  marks set and then cleared, line 2 moved, and the poisoned codewords still in the old
-                  bursts. Each old burst then gets a permanent single-device fault, devices 0 to 9 in turn
-                  and whole-device, single-DQ and single-beat patterns, and all 160 lines are read back
-                  to back. Every read must answer OKAY with the test's shadow data, every
-                  whole-device fault must be counted in DEV_CORR, and no watchdog may fire. Four more
-                  rounds of reads follow while scrub walks the faulty bursts. The 80 writes took 202
-                  cycles, and all 160 reads answered OKAY with 80 corrected bursts in both builds
-hole_two_device   Finding 18. Burst 0 of 16 segments holds line 0 in granule 0 beside holes in granules
-                  1 to 7, clean in 8 segments (lines 1 to 3 zeroed) and poisoned in the others (lines 1
-                  to 3 written poisoned beside a partial write of line 0, then zeroed). 48 trials each
-                  put two whole-device faults on one burst and read line 0. The faults are drawn so that
-                  the rule's intersection is empty, and in half of the trials so that the live codeword
-                  alone fits a plain single-symbol error, which a check without the holes would
-                  miscorrect. Every read must answer SLVERR, and at least 24 trials must have such a
-                  live codeword. All 48 reads answered SLVERR (33 such trials) in both builds
-hole_unmarked     The listed limit of the rule. Granule 0 of burst 0 of 10 segments keeps a two-device
-                  error on every read, and line 0 is zeroed without a read of its burst, so it is never
-                  marked and leaves a hole that fits no device. A whole-device fault on a different
-                  device of each burst must still be corrected for lines 1 to 3, as the requirement
-                  asks. The row fails and is listed in ``dv/known_issues.txt`` (row verif_hole_unmarked,
-                  full build only)
-================  =====================================================================================
+=================  =====================================================================================
+Test               Stimulus and checks
+=================  =====================================================================================
+hole_poison_rate   Finding 17. Lines 0 to 3 (codes 1, 2, 2 and 3) fill burst 0 of 40 segments. Two-device
+                   errors in granules 0, 3 and 4 and partial writes of line 1, issued back to back, write
+                   lines 0 and 2 poisoned. Then line 0 of every segment is zeroed and line 2 rewritten raw,
+                   so it moves to the tail, all 80 writes back to back. The image must show the poison
+                   marks set and then cleared, line 2 moved, and the poisoned codewords still in the old
+                   bursts. Each old burst then gets a permanent single-device fault, devices 0 to 9 in turn
+                   and whole-device, single-DQ and single-beat patterns, and all 160 lines are read back
+                   to back. Every read must answer OKAY with the test's shadow data, every
+                   whole-device fault must be counted in DEV_CORR, and no watchdog may fire. Four more
+                   rounds of reads follow while scrub walks the faulty bursts. The 80 writes took 202
+                   cycles, and all 160 reads answered OKAY with 80 corrected bursts in both builds
+hole_two_device    Finding 18. Burst 0 of 16 segments holds line 0 in granule 0 beside holes in granules
+                   1 to 7, clean in 8 segments (lines 1 to 3 zeroed) and poisoned in the others (lines 1
+                   to 3 written poisoned beside a partial write of line 0, then zeroed). 48 trials each
+                   put two whole-device faults on one burst and read line 0. The faults are drawn so that
+                   the rule's intersection is empty, and in half of the trials so that the live codeword
+                   alone fits a plain single-symbol error, which a check without the holes would
+                   miscorrect. Every read must answer SLVERR, and at least 24 trials must have such a
+                   live codeword. All 48 reads answered SLVERR (33 such trials) in both builds
+hole_unmarked      Granule 0 of burst 0 of 10 segments keeps a two-device error on every read, and line 0
+                   is zeroed without a read of its burst, so it is never marked and leaves a hole that
+                   fits no device. A whole-device fault on a different device of each burst must be
+                   corrected for lines 1 to 3: the seven live codewords name the fault's device, so the
+                   hole is left out. All 30 reads answered OKAY on seed 1
+hole_stale_single  The filed case. Lines 0 to 5 (codes 3, 2, 1, 1, 2 and 7) are written and flushed, line
+                   1's granules 3 and 4 get two-device errors that fit no device, and line 1 is rewritten
+                   raw, so it moves to the tail without a read of the burst. 20 reads of lines 0, 2 and 3
+                   with a single-device fault (an error in every codeword, then in one live codeword),
+                   at least 4 of them with a fault that makes a stale hole fit another device, must each
+                   answer OKAY with the written data and log one CORRECTED record of the fault's device,
+                   one DEV_CORR count and no UNCORRECTABLE record. All 20 did on seed 1, 4 of them such
+                   faults
+hole_stale_rate    Stale holes in the first burst of 40 segments (one or two lines with two-device errors,
+                   then zeroed or moved, with no read of the burst), and every live line of each burst
+                   read in three rounds of single-device faults of the whole fault mix. The testbench
+                   evaluates the rule for each burst: every burst with at least two live codewords and
+                   an error of the fault in one must be corrected (every read OKAY with its data, a
+                   corrected burst counted, no UNCORRECTABLE record), and the other bursts must answer
+                   as the rule gives. On seed 1, 120 bursts: 104 with the fault in a live codeword, 16
+                   with it in holes only, the fault making a stale hole fit a device in 12; all 306
+                   reads answered OKAY with their data
+=================  =====================================================================================
 
 3 Fault Mix
 ===========
