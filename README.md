@@ -117,7 +117,7 @@ stated otherwise.
 | Requests held 3,000 cycles at the downstream port or behind a backpressured refresh port | no younger request first | 0 younger requests issued first | `make test` (verif_age_hold_ar, verif_age_hold_nrr) |
 | Eight interleaved write streams against one | at least half | 1.01 (0.43 lines per cycle each) | `make test` (verif_perf_write_streams) |
 | Stream demand miss rate, eight streams | below 2% | 0.00% (0 of 1,472 segments, every stride) | `make test` (verif_perf_streams) |
-| Single-device faults corrected | every one | every one in the codec and the fault tests, and beside poisoned holes left by zeroed and moved lines in both builds (seeds 1 to 4 for the soak case); beside the holes of unmarked uncorrectable lines every one with an error in one of at least two live codewords (100,000 and 100,000 faults in the codec's model, 30, 20 and 306 reads on seed 1); missed in two listed cases of the device check (Known Issues, section 5) | `make test` (chipkill, chipkill_vectors, verif_fault_single, verif_soak_hole_poison, verif_hole_poison_rate, verif_hole_poison_rate_minimal, verif_hole_unmarked, verif_hole_stale_single, verif_hole_stale_rate) |
+| Single-device faults corrected | every one | every one in the codec and the fault tests, and beside poisoned holes left by zeroed and moved lines in both builds (seeds 1 to 4 for the soak case); beside the holes of unmarked uncorrectable lines every one with an error in one of at least two live codewords (90,580 and 87,090 such faults of 100,000 each in the codec's model, and 30, 20 and 306 reads on seed 1); missed in two listed cases of the device check (Known Issues, section 5) | `make test` (chipkill, chipkill_vectors, verif_fault_single, verif_soak_hole_poison, verif_hole_poison_rate, verif_hole_poison_rate_minimal, verif_hole_unmarked, verif_hole_stale_single, verif_hole_stale_rate) |
 | Two-device faults reported uncorrectable | at least 99% | 99.967% of 100,000 without holes; 99.995%, 99.997% and 99.968% of 100,000 each with one live granule beside clean holes, beside poisoned holes, and with random hole masks | `make test` (chipkill_two_device, chipkill_two_device_holes) |
 | Soak rows (six rows, every unit together, up to 78,000 cycles), seeds 1 to 8 | no wrong data, no hang, the reference model follows every run | 48 of 48 runs pass; 162,851 read lines checked against the shadow, 48 poisoned lines read SLVERR in each long row | `make soak` (seed 1 also in `make test`) |
 | Line and branch coverage of the RTL | 90% | 93.5% of lines and branches, 123 of 124 cover bins hit, 1 excluded with its reason | `make test coverage-report` |
