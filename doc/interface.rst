@@ -801,8 +801,22 @@ Hole, with errors  k and j, or those of them that exist
 
 A hole codeword with errors can be a plain single-symbol error (device k) or a
 poisoned codeword with one device's error (device j), and one codeword is never
-both. The check intersects the sets of every codeword outside the ignore mask.
-It fails when at least one codeword with errors has a consistent device and the
+both. Outside the ignore mask, a codeword not in the hole mask is live. When at
+least two live codewords lie outside the ignore mask, a hole with errors whose
+set has no device in common with the intersection of the live codewords' sets
+(every device when none of them has errors) is treated for that read as a
+codeword of its ignore mask in all that this section states: it is left out of
+the check, never corrected, returned as uncorrectable, and adds no DEV_CORR
+count, no record and no interrupt, and the syndrome field never names it. A
+hole consistent with no device, such as what is left of a line that was
+uncorrectable and never marked before it moved or was zeroed (a stale hole), is
+then always left out, and when the live codewords disagree every hole with
+errors is left out and the live codewords fail the check alone. With at most
+one live codeword outside the ignore mask every hole stays in the check.
+Erasure mode leaves out no hole.
+
+The check intersects the sets of every codeword outside the ignore mask. It
+fails when at least one codeword with errors has a consistent device and the
 intersection is empty, because one device alone cannot cause the errors. When
 the check fails, nothing is corrected and every codeword outside the ignore
 mask that is not poisoned is reported uncorrectable, clean ones included.
@@ -829,14 +843,18 @@ the lowest codeword outside the ignore mask whose syndromes are neither those of
 codeword (S0 = S1 = 0) nor those of a poisoned one (S0 = 0, S1 = 0xEE). A hole
 corrected on device j has such syndromes, though it is returned as poisoned.
 
-The hole rule has two costs. A hole left by a line that was uncorrectable and
-never marked (an earlier two-device fault that no read-modify-write saw) is
-consistent with no device, so a later single-device fault on its burst still
-fails the check for every line of the burst. And because a hole codeword with
-errors is consistent with two devices, a two-device fault on a burst with few
-live granules is reported uncorrectable slightly less often. The data of a
-live granule is not returned wrong more often (Microarchitecture document,
-section 4.5).
+A single-device fault is therefore corrected whatever stale holes lie in its
+burst, when at least two live codewords lie outside the ignore mask and the
+fault leaves an error in at least one of them. The rule has two limits. (a) In
+a burst with at most one live codeword outside the ignore mask, such as a live
+one-granule line beside seven granules that are holes or marked, every hole
+stays in the check, so a stale hole fails a single-device fault that reaches
+the live codeword, and the line reads SLVERR. (b) A fault that leaves every
+live codeword clean fails the check when its error makes a stale hole
+consistent with another device than the other holes with errors name; the
+live granules then read SLVERR. Holes cost two-device detection a little:
+fewer than 0.05 % of two-device faults on sparse bursts return a live
+granule's data wrong as good (Microarchitecture document, section 4.5).
 
 A device is marked failed when its correction count reaches CORR_LIMIT (section
 5.6), and the decoder then works in erasure mode for the subchannel and rank of

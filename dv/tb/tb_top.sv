@@ -493,6 +493,7 @@ module tb_top;
   `include "mcc_tests_hole.svh"
   `include "mcc_tests_perf_dirty.svh"
   `include "mcc_tests_hangs.svh"
+  `include "mcc_tests_stale.svh"
 `endif
 `endif
 
