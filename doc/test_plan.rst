@@ -709,6 +709,7 @@ perf_throughput          Hit reads of raw lines, lines per cycle over the steady
 perf_nonblocking         Descriptor fills in flight downstream at once                                     >= 32
 perf_nonblocking         Hit latency less the DRAM latency while 32 misses are in flight                   <= 10 cycles
 perf_worst_read          Longest read, 128 in flight, DRAM at 80 cycles, one segment in three cold         <= 400 cycles
+perf_worst_read_dirty    The same with the misses evicting dirty descriptors                               <= 400 cycles
 perf_recomp_read         Longest read that arrives while its segment is recompacted, under load            <= 400 cycles
 perf_recomp_read_buffer  Longest read behind a parked write while another segment holds the buffer         <= 400 cycles
 perf_streams             Demand descriptor misses per segment touched after each stream's first 16         < 2 %
@@ -775,6 +776,20 @@ chunks, so it parks and its recompaction waits for the buffer. A read of the
 same line follows at once and waits behind the parked write. The read must
 return the grown line, and the test fails when no trial rewrites bursts of
 both segments after the read arrives.
+
+perf_worst_read_dirty (rows on seeds 1 to 4) measures the same limit with
+misses that evict dirty descriptors. With RECOMP_THRESHOLD 1, SCRUB_INTERVAL 4
+and the DRAM model at 80 cycles, init takes CAPACITY 2,880 and 1,024 chunks.
+The 768 segments that fall on sets 0 to 63 of the descriptor cache, 12 a set,
+are used: line 0 of the even ones of each set is written raw, and in every
+sixth written segment line 1 is written as one granule and zeroed, which
+leaves holes. Line 2 of each of the 768 segments is read once with 128 in
+flight and no flush, so the written descriptors stay dirty in the cache. Then
+600 reads of line 0 of random segments of the 768 run with 128 in flight on
+distinct IDs. The test fails when a read takes more than 400 cycles from AR to
+its first R beat, when a read's data is wrong, and when no descriptor
+write-back leaves during the measured reads, since the test would then not
+measure its case.
 
 In perf_worst_read the hot set is 1,024 segments and the cold reads go to the
 rest of 64 MiB. Scrub runs every 16 cycles, recompaction is enabled with a
@@ -1026,6 +1041,20 @@ moves the offer one cycle at a time from 12 cycles before to 11 cycles after
 the pop's handshake, so it also contains the cycle in which the pop takes
 effect inside the register file, whatever that latency is.
 
+A growing write whose repack moves no line but lowers the tail has three rows,
+each bounded at 1,500 cycles from the write to its OKAY B, with the data of
+every line checked afterwards. grow_tail_lowered writes lines 0 to 31 of a
+segment raw, rewrites line 31 as one granule in place, and writes it raw
+again, also with the descriptor flushed first, with other lines shrunk in
+place, and with three growing writes of which line 31 is the first or the
+last; after a flush the descriptor must hold line 31 grown in place at offset
+248. grow_tail_lowered_empty does the same with the free stack empty, on a
+segment of 8 raw lines in one chunk and on a two-chunk range, and the write
+must complete without a chunk from another segment. grow_tail_lowered_zero
+zeroes the last line of a full segment and writes it again, raw, as one
+granule, after another line shrank, and on a one-chunk segment with the stack
+empty.
+
 2.9 Commands that meet
 ----------------------
 
@@ -1081,9 +1110,20 @@ ifc_cmd_refused         Four runs on segments 0 to 15, one raw line each: INIT w
                         interrupt line when enabled
 ======================  ==========================================================================================
 
-INIT written while IDLE is clear and no command is busy starts init. That case
-is not specified beyond section 6.1 of the Interface specification and has no
-test of its own.
+INIT written while IDLE is clear and no command is busy is tested by
+init_in_flight (rows ``verif_init_in_flight`` on seeds 1 to 3, on the build
+without the optional units, and as a Verilator row, which covers the bin
+cover_command.command_x_traffic.init_x_busy). With the DRAM model at 20 cycles,
+init with CAPACITY 40 and 200 chunks and 60 random writes, 24 requests go back
+to back, a third of them reads of six segments kept out of the writes so that
+they miss the descriptor cache, and CTRL is written with INIT 5 to 25 cycles
+after the first of them. A second phase fills an 8-chunk range, parks four
+growing writes and writes INIT while they are parked. Each phase fails unless
+init completes, every request and parked write is answered within 8,000
+cycles of the INIT write, requests taken more than 4 cycles after it are
+answered SLVERR, STATUS.IDLE returns with PARKED at 0, and writes and reads
+after init match the testbench's copy and the reference model, which treats
+the lines of requests in flight at the INIT as unknown.
 
 2.10 Requests that meet
 -----------------------
