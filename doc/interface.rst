@@ -1382,22 +1382,23 @@ recompaction returns.
 When the last free chunk is taken, STATUS.STACK_EMPTY is set, a STACK_EMPTY
 record is logged and the STACK_EMPTY interrupt is raised. An init that writes
 no pointer, because its chunk range holds none other than 0, leaves the stack
-empty with the same status, record and interrupt. A growing write that
-needs a chunk is then parked, and OCCUPANCY.PARKED counts it. Its B waits.
-A later read of its line returns the parked write's data without waiting for
-the retry, within the bound of section 3.4, and
-a later write to its line waits behind it. A read that follows such a write
-waits for that write. Reads, writes that need no chunk and zero writes go on.
-A parked write is retried every time a chunk returns to the stack (a segment becoming all zero, a recompaction freeing chunks, or a
-deallocate), after its segment has been recompacted, and when an init
-completes (section 6.1). When the recompaction
-of its segment found no holes, the write is also retried after the next update
-that frees granules of that segment, such as a zero write or a shrinking
-rewrite of another of its lines. After a recompaction it is placed ahead of
-the requests that reached its segment during the recompaction (section 4.4).
-When fewer chunks return than writes are retried, which writes take them is
-free, and the others park again. A write that parks in the cycle in which a
-chunk returns is retried as well.
+empty with the same status, record and interrupt. A growing write that needs a
+chunk is then parked, and OCCUPANCY.PARKED counts it. Its B waits. A later read
+of its line returns the parked write's data without waiting for the retry,
+within the bound of section 3.4, and a later write to its line waits behind it.
+A read that follows such a write waits for that write. Reads, writes that need
+no chunk and zero writes go on. A parked write is retried every time a chunk
+returns to the stack after it ran empty (a segment becoming all zero, a
+recompaction freeing chunks, or a deallocate), after its segment has been
+recompacted, and when an init completes (section 6.1). When the recompaction of
+its segment made no room, because it found no holes or moved no line and left
+the tail where it was, the write is also retried after the next update that
+frees granules of that segment, such as a zero write or a shrinking rewrite of
+another of its lines. After a recompaction it is placed ahead of the requests
+that reached its segment during the recompaction (section 4.4). When fewer
+chunks return than writes are retried, which writes take them is free, and the
+others park again. A write that parks in the cycle in which a chunk returns is
+retried as well.
 
 Parked writes can hold every write slot (three quarters of TRACKERS), after
 which the host port accepts no write at all. Software then frees chunks with a
