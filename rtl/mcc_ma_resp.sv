@@ -139,8 +139,10 @@ module mcc_ma_resp
   logic [SEQ_W-1:0]         seq_r;
 
   // Nothing is taken while in reset. A pause asked for by the tracker pool
-  // lowers RREADY from the next cycle.
+  // lowers RREADY from the next cycle, and so does a B that has waited
+  // B_WAIT cycles behind read data (below).
   logic                     rhold_r;
+  logic                     bpause_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -150,7 +152,7 @@ module mcc_ma_resp
     end
   end
 
-  assign o_rready = ck_in_ready && i_rst_n && !rhold_r;
+  assign o_rready = ck_in_ready && i_rst_n && !rhold_r && !bpause_r;
   assign r_take   = i_rvalid && o_rready;
 
   assign ck_in_meta.bus_error = (i_rresp == RESP_SLVERR) || (i_rresp == RESP_DECERR);
@@ -241,7 +243,17 @@ module mcc_ma_resp
   bside_t                   b2_side_r;
   logic                     b2_out;
 
-  // Decoded read data has the broadcast; B waits in stage 2 behind it
+  // Decoded read data has the broadcast; B waits in stage 2 behind it.
+  // Read data in every cycle would hold a B for as long as the R channel
+  // stays busy, so once a B has waited B_WAIT cycles the read data pause
+  // from the next cycle until it has gone. The decoder then empties within
+  // three cycles, so a B waits at most B_WAIT + 3 cycles in stage 2.
+  localparam int B_WAIT   = 4;
+  localparam int B_MAX    = B_WAIT + 3;
+  localparam int BWAIT_W  = $clog2(B_MAX + 1);
+
+  logic [BWAIT_W-1:0]       bwait_r;
+
   assign b2_out   = b2_valid_r && !ck_valid;
   assign b1_move  = b1_valid_r && (!b2_valid_r || b2_out);
   assign o_bready = (!b1_valid_r || b1_move) && i_rst_n;
@@ -262,6 +274,20 @@ module mcc_ma_resp
       end else if (b2_out) begin
         b2_valid_r <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bwait_r  <= '0;
+      bpause_r <= 1'b0;
+    end else begin
+      if (!b2_valid_r || b2_out) begin
+        bwait_r <= '0;
+      end else if (bwait_r != BWAIT_W'(B_MAX)) begin
+        bwait_r <= bwait_r + 1'b1;
+      end
+      bpause_r <= b2_valid_r && !b2_out && (bwait_r >= BWAIT_W'(B_WAIT - 1));
     end
   end
 
@@ -451,6 +477,14 @@ module mcc_ma_resp
 
   a_b_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (b2_valid_r && !b2_out) |=> b2_valid_r && $stable(b2_id_r));
+
+  // A B leaves stage 2 within B_MAX cycles however busy the read data are
+  a_b_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b2_valid_r && bwait_r == BWAIT_W'(B_MAX) |-> b2_out);
+
+  // Read data pause only for a B that has waited
+  a_b_pause : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    bpause_r |-> $past(b2_valid_r && !b2_out && bwait_r >= BWAIT_W'(B_WAIT - 1)));
 
   a_reset_quiet : assert property (@(posedge i_clk)
     !i_rst_n |-> !o_rready && !o_bready);
