@@ -1422,6 +1422,53 @@ module tb_mem_arbiter;
     check_order = 1'b1;
   endtask
 
+  // 80 reads and one write, all at one latency, so that the write's B comes
+  // while read data are offered in every cycle for about 60 more cycles. The
+  // B must reach the response bus within B_WAIT + 3 cycles of stage 2 plus
+  // the cycle in stage 1, not after the reads (Microarchitecture, section 8).
+  localparam int B_RSP_MAX = 4 + 3 + 1;
+
+  int       bb_take_cycle;
+  int       bb_worst;
+  int       bb_reads;
+  bit       bb_on;
+
+  always @(posedge clk) begin
+    if (bb_on && rst_n) begin
+      if (bvalid && bready) bb_take_cycle = cycle;
+      if (rvalid && rready) bb_reads++;
+      if (rsp_valid && rsp.write && bb_take_cycle >= 0) begin
+        if (cycle - bb_take_cycle > bb_worst) bb_worst = cycle - bb_take_cycle;
+        bb_take_cycle = -1;
+      end
+    end
+  end
+
+  task automatic b_behind_reads();
+    int reads_during;
+    lat_min        = 60;
+    lat_max        = 60;
+    arrive_percent = 0;
+    down_busy      = 1'b0;
+    check_order    = 1'b0;
+    use_hot        = 1'b0;
+    drain();
+    bb_take_cycle = -1;
+    bb_worst      = -1;
+    bb_reads      = 0;
+    bb_on         = 1'b1;
+    for (int n = 0; n < 80; n++) make_request(0, 1'b0);
+    repeat (20) @(posedge clk);
+    make_request(1, 1'b1);
+    drain();
+    bb_on = 1'b0;
+    $display("FIGURE write response among read data: %0d cycles from B to the response bus (at most %0d), %0d reads",
+             bb_worst, B_RSP_MAX, bb_reads);
+    if (bb_worst < 0) fail("no write response in the read-data phase");
+    if (bb_worst > B_RSP_MAX) fail($sformatf("a write response waited %0d cycles behind read data", bb_worst));
+    if (bb_reads < 80) fail("read data of the phase missing");
+  endtask
+
   task automatic drain();
     int limit;
     arrive_percent = 0;
@@ -1659,6 +1706,9 @@ module tb_mem_arbiter;
 
     // rows held behind the refresh port far past the stamp range
     held_row_long_wait(3000);
+
+    // a write's B among read data in every cycle
+    b_behind_reads();
 
     $display("issued %0d completed %0d, id reuse %0d, background slots %0d (model %0d)",
              issued, completed, id_reused, bg_slot_pulses, bg_grants_model);
