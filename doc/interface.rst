@@ -187,11 +187,14 @@ after it, as AXI allows. W beats keep the order of their AWs. Every output of th
 port comes from a register, except that o_mem_bready and o_mem_rready are also
 gated by ``i_rst_n`` (section 9).
 
-o_mem_rready is high in every cycle after reset except in pauses that give a
-read of a buffered or parked line its return cycle (section 3.4). A pause
-starts only after the decoder has returned read data of line reads or
+o_mem_rready is high in every cycle after reset except in two kinds of pause.
+The first gives a read of a buffered or parked line its return cycle (section
+3.4). It starts only after the decoder has returned read data of line reads or
 read-modify-writes in 8 cycles in a row while such a line waited, and lasts at
-most 5 cycles. The decoder returns a burst one cycle after its R handshake when
+most 5 cycles. The second gives a write response its place among the decoded
+responses, which read data otherwise take first. It starts once a B taken on
+the port has waited 4 cycles behind read data, and lasts until that B has
+gone on, at most 4 cycles. The decoder returns a burst one cycle after its R handshake when
 all its syndromes are zero, and three cycles after it otherwise, or when the
 burst would leave in the same cycle as such a burst.
 

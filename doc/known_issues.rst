@@ -395,8 +395,10 @@ others have no failing test. They are listed so that they are not lost.
      - A read of a buffered or parked line whose held line has waited 8
        cycles lowers o_mem_rready for up to 5 cycles, which costs the
        downstream port that much read bandwidth under read responses in every
-       cycle. The bound of 12 cycles rests on the decoder's latency of one or
-       three cycles. A decoder with another latency needs a longer pause.
+       cycle. A write response that has waited 4 cycles behind read data
+       lowers it for up to 4 cycles in the same way. The bounds of 12 and 7
+       cycles rest on the decoder's latency of one or three cycles. A decoder
+       with another latency needs longer pauses.
    * - Lock of a write-triggered recompaction
      - A write-triggered recompaction locks its segment when the engine
        takes it, not at once as the plan states. Data and ordering are not

@@ -1929,6 +1929,19 @@ then an output register of the beat and its check bits, so a W beat leaves one
 cycle after its AW at the earliest. The background-slot statistics pulse is
 registered and comes a cycle after its grant.
 
+Decoded read data take the response bus first, and a write response waits
+behind them in the second of the two B registers of mcc_ma_resp. Once a B
+has waited 4 cycles there (B_WAIT), o_mem_rready falls from the next cycle
+until the B has left. The decoder returns a burst at most three cycles after
+taking it, so a B leaves that register within 7 cycles of entering it,
+whatever the read load, which assertion a_b_bound checks. Each pause costs
+the read data at most 4 cycles. A recompaction's wait for its write
+responses therefore stays about one downstream round trip under any read
+load, as the Interface specification, section 3.4, states. The
+``mem_arbiter`` unit test sends one write among 80 reads at one latency and
+takes its response 7 cycles after its B. The same RTL without the pause
+takes 22 and fails the test.
+
 The response path reports a response record and a failure record to the
 error log, which takes both in the same cycle. A response record (bus error,
 uncorrectable or corrected burst) goes out the cycle after its response. A

@@ -610,6 +610,10 @@ cycles offered at a full entry. Three commands wait 3,000 cycles for their
 row behind a refresh port that takes no request, the oldest in the highest
 held slot. Each must be issued before every younger command of the check.
 With stamps compared modulo 1,024 the checks of 2,047 cycles and more fail.
+Its last phase sends 80 reads and one write at one latency, so that the
+write's B arrives while read data are offered in every cycle, and the B must
+reach the response bus within 8 cycles. Without the pause of the read data
+for a waiting B (Microarchitecture, section 8) it takes 22.
 The space manager's unit test (space_mgr) checks that every request offered
 downstream keeps all its fields, its age included, until it is taken. It
 holds a stack refill at the port for 1,100 cycles, past the 768 cycles after
