@@ -81,7 +81,7 @@ and ``make model``.
      - A random read that merges into a recompaction lock waits for 32 background commands at one slot in eight and exceeds 400 cycles.
      - high
      - Threshold recompaction picks segments with no slot in flight, and recompaction commands go in the demand class at the age of a waiting demand request.
-     - ``verif_perf_recomp_read`` (390 cycles, passes) and ``verif_perf_worst_read`` (349 to 372 cycles on seeds 1 to 4, passes)
+     - ``verif_perf_recomp_read`` (328 to 332 cycles on seeds 1 to 4, passes) and ``verif_perf_worst_read`` (348 to 394 cycles on seeds 1 to 4, passes)
 
 The budget part of the review recomputed the idle latency (exactly 10 and 12
 cycles above the DRAM latency), the two-device detection rate (about 99.9%,
@@ -272,7 +272,7 @@ its test and its result on the current design.
      - A threshold recompaction of S1 holds the recompaction buffer at one slot in eight. A write-triggered lock of S2 waits for the buffer, and a demand read of S2 waits about 950 cycles, since only the locked segment's commands were promoted.
      - high
      - Everything a demand slot waits on (the lock, the recompaction that holds the buffer, a scrub rewrite that holds the burst) issues in the demand class at that slot's age. Flush stops only new background jobs.
-     - ``verif_perf_recomp_read`` (376 cycles, passes) and ``verif_perf_recomp_read_buffer``, a read behind a parked write while another segment's recompaction holds the buffer (95 cycles, passes, 1,519 cycles on the design before the change)
+     - ``verif_perf_recomp_read`` (328 to 332 cycles on seeds 1 to 4, passes) and ``verif_perf_recomp_read_buffer``, a read behind a parked write while another segment's recompaction holds the buffer (10 cycles, passes, 1,519 cycles on the design before the change)
    * - 35
      - At the 400-cycle workload about 32 misses are open on average. A miss that finds no free MSHR holds the compare stage and refuses every hit behind it.
      - high

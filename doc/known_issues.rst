@@ -478,12 +478,14 @@ others have no failing test. They are listed so that they are not lost.
        measures 355 cycles against 347 before, its seed 3 row 369 against
        368, seeds 2 and 4 of that row 382 and 393 against 373 and 388, and
        ``verif_perf_recomp_read`` 394 against 347 (the rows run alone), all
-       within the target of 400. In the recompaction row one
-       trial of six takes 394 cycles, and the others 322 to 362. Without the
-       read ahead of a held write with room that row measures 348, but
-       ``verif_perf_slow_writes`` then misses by 4 cycles and
-       ``verif_perf_worst_read`` measures 392, so the read ahead stays. The
-       cause of the slower trial was not traced.
+       within the target of 400. Without the read ahead of a held write
+       with room the recompaction row measured 348, but
+       ``verif_perf_slow_writes`` then missed by 4 cycles and
+       ``verif_perf_worst_read`` measured 392, so the read ahead stays. The
+       slowest recompaction trial traced since, 428 cycles on seed 1, waited
+       112 cycles for a write response held behind read data. Such a
+       response now pauses the read data (Microarchitecture, section 8), and
+       the recompaction row measures 328 to 332 cycles on seeds 1 to 4.
    * - Timing of the write room
      - The write-room register takes the grant of the arbitration stage, the
        decode of the granted operation and the drain of the cycle. The drain
