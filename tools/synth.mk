@@ -48,6 +48,7 @@ CELL_GROUPS    := AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz 
                   OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
                   SIMPLE_RVT_SS_nldm_211120.lib.gz
 SLOW_CELL_LIBS := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_,$(CELL_GROUPS))
+FAST_CELL_LIBS := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_,$(subst _SS_,_FF_,$(CELL_GROUPS)))
 MEMORY_MACROS  := fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 \
                   fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 \
                   fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
@@ -81,7 +82,7 @@ FULL_DIR   := $(SYN_BUILD)/full
 LAYOUT_DIR := $(SYN_BUILD)/layout
 
 .PHONY: synth synth-unit pnr synth-layout layout-units eqcheck gate-reset gate-test ram-map \
-        pnr-summary eq-rtl layout-estimate budgets
+        pnr-summary eq-rtl layout-estimate budgets assembled-timing FORCE
 
 # Steps leave their files for the summary and for reruns of single units
 .SECONDARY:
@@ -228,6 +229,52 @@ $(PNR_DIR)/%/check.done: $(PNR_DIR)/%/layout.done syn/check_reports.py
 	touch $@
 
 # -----------------------------------------------------------------------------
+# The routed units timed together
+# -----------------------------------------------------------------------------
+
+# mcc_top of the layout build with each unit's routed netlist and wires, one
+# run of the router's timer per corner, both corners at once. It needs every
+# unit's layout, and lays out none: a unit without one fails the step.
+ASSEMBLED_DIR     := $(SYN_BUILD)/assembled
+ASSEMBLED_CORNERS := WC BC
+ASSEMBLED_LIBS_WC := $(SLOW_CELL_LIBS) $(MACRO_LIBS)
+ASSEMBLED_LIBS_BC := $(FAST_CELL_LIBS) $(MACRO_LIBS)
+ASSEMBLED_REPORTS := $(foreach corner,$(ASSEMBLED_CORNERS),$(ASSEMBLED_DIR)/assembled_$(corner).rpt)
+ASSEMBLED_THREADS ?= $(PNR_UNIT_JOBS)
+ASSEMBLED_TIMEOUT ?= 1800
+
+$(ASSEMBLED_DIR)/$(TOP).v: $(LAYOUT_DIR)/$(TOP).v
+	mkdir -p $(dir $@)
+	awk '/^module $(TOP)[ (]/ {keep = 1} keep {print} keep && /^endmodule/ {keep = 0}' $< > $@
+	test -s $@ || { echo "$(TOP): module missing from the layout netlist"; exit 1; }
+
+$(ASSEMBLED_REPORTS): $(ASSEMBLED_DIR)/assembled_%.rpt: $(ASSEMBLED_DIR)/$(TOP).v \
+                      syn/assembled_timing.tcl syn/constraints.sdc syn/reset_timing.tcl FORCE
+	rm -f $@
+	missing=$$(for unit in $(PNR_UNITS); do test -f $(PNR_DIR)/$$unit/layout.done || echo $$unit; done); \
+	  test -z "$$missing" || { echo "assembled timing $*: no layout of" $$missing; exit 1; }
+	cd $(ASSEMBLED_DIR) && start=$$(date +%s) && \
+	  ASSEMBLED_CORNER=$* ASSEMBLED_LIBS="$(ASSEMBLED_LIBS_$*)" ASSEMBLED_TOP=$(ASSEMBLED_DIR)/$(TOP).v \
+	  ASSEMBLED_UNITS="$(PNR_UNITS)" ASSEMBLED_PNR=$(PNR_DIR) ASSEMBLED_OUT=$(ASSEMBLED_DIR) \
+	  timeout $(ASSEMBLED_TIMEOUT) $(PNR_EXE) -threads $(ASSEMBLED_THREADS) -no_splash -exit \
+	  $(ROOT)/syn/assembled_timing.tcl > $(ASSEMBLED_DIR)/assembled_$*.log 2>&1 \
+	  || { tail -20 $(ASSEMBLED_DIR)/assembled_$*.log; rm -f $@; \
+	       echo "assembled timing $*: failed or ran past $(ASSEMBLED_TIMEOUT) s"; exit 1; }; \
+	  echo "$$(( $$(date +%s) - start ))" > $(ASSEMBLED_DIR)/seconds_$*.txt
+	grep -h "^assembled timing" $(ASSEMBLED_DIR)/assembled_$*.log
+
+FORCE:
+
+# Both corners run even if one fails; the check then fails on the missing report
+assembled-timing:
+	mkdir -p $(ASSEMBLED_DIR)
+	rm -f $(ASSEMBLED_DIR)/check.txt
+	-$(MAKE) -f tools/synth.mk -k -j $(words $(ASSEMBLED_CORNERS)) $(ASSEMBLED_REPORTS)
+	@$(PYTHON) syn/check_assembled.py --reports $(ASSEMBLED_DIR) --corners $(ASSEMBLED_CORNERS) \
+	  --units $(PNR_UNITS) > $(ASSEMBLED_DIR)/check.txt; \
+	  status=$$?; cat $(ASSEMBLED_DIR)/check.txt; test $$status -eq 0
+
+# -----------------------------------------------------------------------------
 # Equivalence of each routed unit against its RTL
 # -----------------------------------------------------------------------------
 
@@ -331,14 +378,15 @@ eqcheck: $(foreach unit,$(PNR_UNITS),$(EQ_DIR)/$(unit)/eq.done)
 # failed unit stops only itself; the gate-level checks take one thread each
 PNR_STEPS = $(foreach unit,$(PNR_ORDER),$(EQ_DIR)/$(unit)/eq.done) gate-test gate-reset ram-map
 
-# The whole-design estimate and the port budgets are checked after the layout
-# build, and a failure of either fails pnr once every unit has run
+# The routed units timed together, the whole-design estimate and the port
+# budgets are checked once every unit has run, and a failure of any fails pnr
 pnr:
 	start=$$(date +%s); \
-	  rm -f $(LAYOUT_ESTIMATE) $(BUDGETS); \
+	  rm -f $(LAYOUT_ESTIMATE) $(BUDGETS) $(ASSEMBLED_DIR)/check.txt $(ASSEMBLED_REPORTS); \
 	  $(MAKE) -f tools/synth.mk synth-layout && \
 	  printf '%s\n' $(PNR_STEPS) | xargs -P $(PNR_LANES) -I{} $(MAKE) -f tools/synth.mk {}; \
 	  status=$$?; \
+	  $(MAKE) -f tools/synth.mk assembled-timing || status=1; \
 	  $(MAKE) -f tools/synth.mk layout-estimate || status=1; \
 	  $(MAKE) -f tools/synth.mk budgets || status=1; \
 	  $(MAKE) -f tools/synth.mk pnr-summary; \
@@ -368,6 +416,8 @@ pnr-summary:
 	@printf 'RAM macro mapping %s\n' "$$(test -f $(GATE_DIR)/ram_map.done && echo ok || echo FAIL)"
 	@printf 'gate-level reset from X %s\n' "$$(test -f $(GATE_DIR)/reset.done && echo ok || echo FAIL)"
 	@printf 'gate-level test $(GATE_TEST) %s\n' "$$(test -f $(GATE_DIR)/test.done && echo ok || echo FAIL)"
+	@printf 'routed units timed together %s\n' \
+	  "$$(grep -h '^assembled' $(ASSEMBLED_DIR)/check.txt 2>/dev/null | awk '{printf "%s setup %s ps hold %s ps, ", $$2, $$5, $$9}')$$(tail -1 $(ASSEMBLED_DIR)/check.txt 2>/dev/null | grep -x PASS || echo FAIL)"
 	@cat $(LAYOUT_ESTIMATE) 2>/dev/null || echo "whole-design estimate of the layout build FAIL (not run)"
 	@printf 'port budgets of the wires between units %s\n' \
 	  "$$(tail -1 $(BUDGETS) 2>/dev/null | grep -x PASS || echo FAIL)"
