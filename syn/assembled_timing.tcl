@@ -9,8 +9,8 @@
 #   ASSEMBLED_UNITS   unit modules, each laid out whole
 #   ASSEMBLED_PNR     folder of the unit layouts, <unit>/results/asap7/mcc/<unit>
 #   ASSEMBLED_OUT     folder for the reports
-# It writes assembled_<corner>.rpt, one parsable line per unit and one for the
-# corner, and assembled_<corner>_paths.rpt with the worst paths.
+# It writes assembled_<corner>.rpt, parsable lines for each unit, for the wires
+# and for the corner, and assembled_<corner>_paths.rpt with the worst paths.
 #
 # Model:
 # - Each unit is its routed netlist (6_final.v) with its extracted wires
@@ -152,7 +152,6 @@ puts $spef "*R_UNIT 1 OHM"
 puts $spef "*L_UNIT 1 HENRY"
 puts $spef ""
 set joined_nets 0
-set top_only_nets 0
 foreach net [get_nets *] {
   set nodes {}
   set reaches_unit 0
@@ -170,11 +169,7 @@ foreach net [get_nets *] {
     set dir [expr {[get_property $port direction] eq "output" ? "O" : "I"}]
     lappend nodes [list "*P $node $dir" $node]
   }
-  if {!$reaches_unit} {
-    incr top_only_nets
-    continue
-  }
-  if {[llength $nodes] < 2} {
+  if {!$reaches_unit || [llength $nodes] < 2} {
     continue
   }
   puts $spef "*D_NET [spef_name [get_full_name $net] 1] 0"
@@ -357,15 +352,56 @@ foreach delay {max min} {
     -digits 1 >> $paths_file
 }
 
-# Drivers whose loads have no wires, in all or in part
+# Drivers without wires: those of the nets of mcc_top that reach no unit,
+# and outputs that drive nothing, which the units' wires leave out; any other
+# is a unit net that its wires lack. Drivers whose loads the wires reach in
+# part lost one side of a net between units.
+# A wire from the pin to another instance, ports included (an output of a
+# full adder also reaches its own other output through the cell)
+proc pin_has_loads {pin} {
+  set inst [get_property $pin instance]
+  foreach reached [get_fanout -from $pin -pin_levels 1] {
+    if {[get_property $reached is_port] || [get_property $reached instance] ne $inst} {
+      return 1
+    }
+  }
+  return 0
+}
+
 set annotation_file [file join $out_dir parasitics_$corner.txt]
-report_parasitic_annotation > $annotation_file
+report_parasitic_annotation -report_unannotated > $annotation_file
 set annotation [open $annotation_file r]
-set annotation_text [read $annotation]
+set annotation_lines [split [read $annotation] "\n"]
 close $annotation
-foreach {key pattern} {unannotated {Found ([0-9]+) unannotated drivers} \
-                       partial {Found ([0-9]+) partially unannotated drivers}} {
-  if {![regexp $pattern $annotation_text -> found($key)]} {
+set count(unannotated) {}
+set count(partial) {}
+set without_loads 0
+set of_top_nets 0
+set unwired {}
+foreach line $annotation_lines {
+  if {[regexp {^Found ([0-9]+) unannotated drivers} $line -> found]} {
+    set count(unannotated) $found
+  } elseif {[regexp {^Found ([0-9]+) partially unannotated drivers} $line -> found]} {
+    set count(partial) $found
+  } elseif {[regexp {^ (\S+)$} $line -> name]} {
+    set pin [get_pins -quiet $name]
+    if {[llength $pin] == 0} {
+      if {[llength [get_ports -quiet $name]] == 1} {
+        incr of_top_nets
+      } else {
+        lappend unwired $name
+      }
+    } elseif {[get_full_name [get_property $pin instance]] in $top_cells} {
+      incr of_top_nets
+    } elseif {[pin_has_loads $pin]} {
+      lappend unwired $name
+    } else {
+      incr without_loads
+    }
+  }
+}
+foreach key {unannotated partial} {
+  if {$count($key) eq ""} {
     puts "assembled timing: no count of $key drivers in $annotation_file"
     exit 1
   }
@@ -381,10 +417,14 @@ foreach unit $units {
     puts $report "unit $unit no_clock"
   }
 }
-puts $report [format "parasitics unannotated_drivers %d partial_drivers %d top_only_nets %d" \
-  $found(unannotated) $found(partial) $top_only_nets]
+puts $report [format \
+  "parasitics unannotated_drivers %d without_loads %d of_top_nets %d partial_drivers %d" \
+  $count(unannotated) $without_loads $of_top_nets $count(partial)]
 puts $report [format "corner %s setup_slack %.3f hold_slack %.3f" $corner $setup $hold]
 close $report
 
+foreach name [lrange $unwired 0 19] {
+  puts "assembled timing: driver without wires on a net with loads: $name"
+}
 puts [format "assembled timing %s: setup slack %.1f ps, hold slack %.1f ps, %d s" \
   $corner $setup $hold [expr {[clock seconds] - $start}]]

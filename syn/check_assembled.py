@@ -3,8 +3,9 @@
 # check_assembled.py : checks on the timing of the routed units together
 # =============================================================================
 """Fail unless the report of assembled_timing.tcl exists for every corner,
-names every unit, has every net that reaches a unit wired whole, and gives
-non-negative setup and hold slack; a line that it cannot read fails too."""
+names every unit, has wires on every net with loads that reaches a unit, each
+whole, and gives non-negative setup and hold slack; a line that it cannot
+read fails too."""
 
 import argparse
 import math
@@ -41,11 +42,11 @@ def read_report(path, corner, units, failures):
             seen_units.add(words[1])
         elif len(words) == 3 and words[0] == "unit" and words[2] == "no_clock":
             seen_units.add(words[1])
-        elif (len(words) == 7 and words[0] == "parasitics"
-              and words[1:6:2] == ["unannotated_drivers", "partial_drivers",
-                                   "top_only_nets"]
-              and all(word.isdigit() for word in words[2:7:2])):
-            parasitics = [int(word) for word in words[2:7:2]]
+        elif (len(words) == 9 and words[0] == "parasitics"
+              and words[1:8:2] == ["unannotated_drivers", "without_loads",
+                                   "of_top_nets", "partial_drivers"]
+              and all(word.isdigit() for word in words[2:9:2])):
+            parasitics = [int(word) for word in words[2:9:2]]
         elif (len(words) == 6 and words[0] == "corner" and words[1] == corner
               and words[2] == "setup_slack" and words[4] == "hold_slack"
               and None not in (number(words[3]), number(words[5]))):
@@ -61,16 +62,17 @@ def read_report(path, corner, units, failures):
     if parasitics is None:
         failures.append(f"{path.name}: no parasitics line")
     else:
-        unannotated, partial, top_only = parasitics
-        # Only the nets of mcc_top between its own cells and ports have no
-        # wires; a net that is wired in part lost a unit's side or the top's
+        unannotated, without_loads, of_top_nets, partial = parasitics
+        # Only outputs that drive nothing and the nets of mcc_top that
+        # reach no unit have no wires; a net that is wired in part lost a
+        # unit's side or the top's
+        if unannotated != without_loads + of_top_nets:
+            failures.append(f"{path.name}: "
+                            f"{unannotated - without_loads - of_top_nets} "
+                            "drivers of nets with loads have no wires")
         if partial != 0:
             failures.append(f"{path.name}: {partial} drivers with loads "
                             "that their wires do not reach")
-        if unannotated > top_only:
-            failures.append(f"{path.name}: {unannotated} drivers without "
-                            f"wires, more than the {top_only} nets of "
-                            "mcc_top that reach no unit")
     if slacks is None:
         failures.append(f"{path.name}: no slack line for corner {corner}")
     return slacks
