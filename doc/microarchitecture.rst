@@ -2199,10 +2199,64 @@ mcc_top has another budget than that port, when a share names no port, or
 when it cannot read its inputs. On the RTL of this release it finds 246 wires
 between units, and 93 unit ports wired to ports of mcc_top, and passes.
 
-``make pnr`` also fails when the assembled block misses the clock: it reads
-the whole-design estimate of the layout build, which times the units together
-across their ports with the wires of the estimate, fails when the clock is
-missed or the figure cannot be read, and prints it in its summary. The
+``make pnr`` also fails when the assembled block misses the clock. Once
+every unit is laid out, it times the nine routed units together, one run of
+the router's timer per corner (syn/assembled_timing.tcl, ``make -f
+tools/synth.mk assembled-timing``). Each unit is its routed netlist with its
+extracted wires, under mcc_top of the layout build. The wires of mcc_top
+between the units are not laid out and are timed as ideal wires, and the
+cells of mcc_top outside the units (67 in the current layout build, 13 of
+them flip-flops) with their pin loads alone; the allowance of a twentieth of
+the period covers both. The chip's clock tree is not built either. It is
+modelled as the port budgets assume: each unit's clock port gets a delay
+that brings the clock to its reference register at the latest such arrival
+of all units (the descriptor cache's, 473.9 ps at WC and 274.2 ps at BC in
+the run below), and the registers of mcc_top get the same arrival. The
+delays are measured from each unit's own routed tree at each corner. The
+block's ports keep mcc_top's constraints of the constraint file and the
+reset timing, counted from that arrival. The step fails on negative setup or
+hold slack at either corner, on a missing report, on a net that reaches a
+unit without wires or with wires on one side only, and on a line it cannot
+read (syn/check_assembled.py), and the summary prints its figures.
+
+The following table lists the slacks of the nine units timed together on
+the layouts of the current RTL. Each corner took 19 s, both corners at once,
+in 2 GB each. The paths inside a unit have the slack that the unit's own
+layout gives them: 26.1 ps for the worst path between registers of the
+downstream arbiter, as the arbiter's layout timed alone gives it, and 5.5 ps
+for the hold into the space manager's recompaction buffer, as its own layout
+reports it.
+
+============================================  ==========  =================
+Paths                                         Slack (ps)  Worst endpoint in
+============================================  ==========  =================
+WC setup, all                                     -126.9  mcc_mem_arbiter
+WC setup, from the reset input                    -126.9  mcc_mem_arbiter
+WC setup, from registers                            26.1  mcc_mem_arbiter
+WC setup, from registers across a unit port        101.8  mcc_mem_arbiter
+WC setup, from the other inputs of the block       166.1  mcc_mem_arbiter
+WC hold, all                                        39.1  mcc_desc_cache
+BC setup, all                                      577.1  mcc_mem_arbiter
+BC hold, all                                         5.5  mcc_space_mgr
+BC hold, across a unit port                         20.1  a block output
+============================================  ==========  =================
+
+The assembled block misses the clock at WC only on paths from the reset
+input i_rst_n: 1,669 endpoints, all in the downstream arbiter but two in the
+space manager, the worst an entry of the arbiter's write queue
+(u_w.entry_r). The arbiter's own layout misses that path by 79.9 ps. In the
+assembled block the driver of the block's reset input loads the reset inputs
+of all nine units (26.4 fF), and its slower edge adds 47 ps. The own layouts
+of the arbiter, the tracker pool, the host port and the descriptor cache
+miss setup at WC on paths from their ports (the arbiter by 401.2 ps from its
+request inputs); in the assembled block every path that starts at a register
+or at an input other than the reset meets setup, since the driving units
+use less than their shares.
+
+``make pnr`` also reads the whole-design estimate of the layout build, which
+times the units together across their ports with the wires of the estimate,
+fails when the clock is missed or the figure cannot be read, and prints it
+in its summary. The
 cells of mcc_top outside the units are in that estimate but are not laid out.
 The whole-design estimate of the layout build (``make -f tools/synth.mk
 synth-layout``) on the RTL of this release misses the clock by 159 ps, so
