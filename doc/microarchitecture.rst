@@ -2220,8 +2220,8 @@ unit without wires or with wires on one side only, and on a line it cannot
 read (syn/check_assembled.py), and the summary prints its figures.
 
 The following table lists the slacks of the nine units timed together on
-the layouts of the current RTL. Each corner took 19 s, both corners at once,
-in 2 GB each. The paths inside a unit have the slack that the unit's own
+the layouts of the current RTL. Each corner took 32 s, both corners at once,
+in about 2 GB each. The paths inside a unit have the slack that the unit's own
 layout gives them: 26.1 ps for the worst path between registers of the
 downstream arbiter, as the arbiter's layout timed alone gives it, and 5.5 ps
 for the hold into the space manager's recompaction buffer, as its own layout
