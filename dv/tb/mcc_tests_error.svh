@@ -22,6 +22,28 @@
     return pattern;
   endfunction
 
+  // Whether errors on two devices leave every codeword of granules first to
+  // first + count - 1 of a clean burst uncorrectable with no consistent device
+  // (Interface specification, section 4.9): S0 = 0 with S1 other than poison,
+  // or S1 / S0 no locator. A codeword with a consistent device would fail the
+  // device check of the whole burst, which then reads its clean codewords
+  // uncorrectable too.
+  function automatic bit no_device_fits(int device_a, bit [63:0] pattern_a, int device_b,
+                                        bit [63:0] pattern_b, int first, int count);
+    /*verilator no_inline_task*/
+    bit [7:0] error_a, error_b, s0, s1;
+    for (int gran = first; gran < first + count; gran++) begin
+      error_a = {pattern_a[4*(2*gran+1)+:4], pattern_a[4*(2*gran)+:4]};
+      error_b = {pattern_b[4*(2*gran+1)+:4], pattern_b[4*(2*gran)+:4]};
+      s0      = error_a ^ error_b;
+      s1      = gf_mul(error_a, locator(device_a)) ^ gf_mul(error_b, locator(device_b));
+      if (s0 == 0 && (s1 == 0 || s1 == POISON_SYNDROME)) return 1'b0;
+      for (int device = 0; device < 10; device++)
+        if (s0 != 0 && gf_mul(s0, locator(device)) == s1) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   function automatic int pick_device(int other);
     /*verilator no_inline_task*/
     int device;
@@ -128,6 +150,9 @@
   // Lines of two granules pack four to a burst, so lines 4k and 4k+1 share one.
   // The partial write moves word 5 of line 4k+1 from one above word 0 to two
   // above, so the line keeps code 2 and its place, and its burst is rewritten.
+  // The two devices' errors are drawn again until no codeword of line 4k is
+  // consistent with any device, so the old-line read of line 4k+1 finds its
+  // own granules clean.
   task automatic t_err_poison_partial();
     bit [511:0] data;
     bit [511:0] lines[32];
@@ -135,7 +160,8 @@
     bit [1:0]   resp;
     bit [30:0]  burst_a, burst_b;
     bit [39:0]  addr_a, addr_b;
-    int         gran_a, gran_b, code_a, code_b, records, first;
+    bit [63:0]  pattern_first, pattern_second;
+    int         gran_a, gran_b, code_a, code_b, records, first, second;
     init_block(256, 1024);
     u_lite.wr(REG_CORR_LIMIT, 16'hffff);
     for (int line = 0; line < 32; line++) begin
@@ -153,9 +179,14 @@
                        4 * pair + 1));
         continue;
       end
-      first = pick_device(-1);
-      u_dram.add_burst_fault(burst_a, first, 2, granule_pattern(gran_a, 2), 1'b1, 0);
-      u_dram.add_burst_fault(burst_a, pick_device(first), 2, granule_pattern(gran_a, 2), 1'b1, 0);
+      do begin
+        first          = pick_device(-1);
+        second         = pick_device(first);
+        pattern_first  = granule_pattern(gran_a, 2);
+        pattern_second = granule_pattern(gran_a, 2);
+      end while (!no_device_fits(first, pattern_first, second, pattern_second, gran_a, 2));
+      u_dram.add_burst_fault(burst_a, first, 2, pattern_first, 1'b1, 0);
+      u_dram.add_burst_fault(burst_a, second, 2, pattern_second, 1'b1, 0);
       partial          = '0;
       partial[64*5+:64] = lines[4*pair+1][63:0] + 64'd2;
       write_wait(addr_b, partial, 64'h0000_ff00_0000_0000, resp);
