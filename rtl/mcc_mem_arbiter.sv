@@ -143,8 +143,9 @@ module mcc_mem_arbiter
     end
   end
 
-  // Quiet in the first cycle of a reset, before the flop clears
-  assign o_req_ready = i_rst_n ? ready_r : '0;
+  // The ready is the flop alone, which reset clears, so no path runs from
+  // i_rst_n to it
+  assign o_req_ready = ready_r;
 
   // ==========================================================================
   // Candidates: requester heads, then rows held aside
@@ -601,7 +602,7 @@ module mcc_mem_arbiter
 
 `ifndef SYNTHESIS
   a_reset_quiet : assert property (@(posedge i_clk)
-    !i_rst_n |-> o_req_ready == '0);
+    !i_rst_n ##1 !i_rst_n |-> o_req_ready == '0);
 
   // The cycle count steps by one from zero after reset, so the copy holds it
   a_now_copy : assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -226,14 +226,26 @@ module mcc_tracker_pool
   // waiting merged line takes the next cycle, and one just taken keeps it
   // for the next merged line unless a host write waits.
   assign alloc_ok_err = (i_req.err == RESP_OKAY);
+  // The readies to other units come from a flop that reset clears, so no
+  // path runs from i_rst_n to them
+  logic run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= 1'b0;
+    end else begin
+      run_r <= 1'b1;
+    end
+  end
+
   // The host port picks between the two readies with its own request, so
   // no path runs from the request back to the host port
-  assign o_read_ready  = i_rst_n && free_any;
-  assign o_write_ready = i_rst_n && free_any && write_ok && !mrg_sel_r;
+  assign o_read_ready  = run_r && free_any;
+  assign o_write_ready = run_r && free_any && write_ok && !mrg_sel_r;
   assign req_ready     = i_req.write ? o_write_ready : o_read_ready;
   assign alloc = i_req_valid && req_ready;
   assign host_cmp = alloc && i_req.write && alloc_ok_err;
-  assign o_mrg_ready = i_rst_n && mrg_sel_r;
+  assign o_mrg_ready = run_r && mrg_sel_r;
   assign merge_in = i_mrg_valid && o_mrg_ready;
   assign o_alloc_slot = free_slot;
   assign o_write_ok = write_ok;
@@ -515,7 +527,7 @@ module mcc_tracker_pool
       .o_wdone_resp      (o_wdone_resp)
   );
 
-  assign o_bw_done_ready = i_rst_n;
+  assign o_bw_done_ready = run_r;
 
   // ==========================================================================
   // Return path
@@ -878,6 +890,12 @@ module mcc_tracker_pool
   assign grp_leader_ok = !o_grp_valid || (o_grp.count == '0)
                       || (int'(grp_leader) < ENTRIES
                           && bt_granted[ENT_W'(grp_leader)] && bt_writer[ENT_W'(grp_leader)]);
+
+  // Quiet in a reset from its second cycle on
+  a_reset_quiet :
+  assert property (@(posedge i_clk)
+    !i_rst_n ##1 !i_rst_n |-> !o_read_ready && !o_write_ready && !o_mrg_ready
+                              && !o_bw_done_ready);
 
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
