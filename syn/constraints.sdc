@@ -109,6 +109,8 @@ set port_shares {
   mcc_desc_cache    o_bg_ready         0.65
   mcc_space_mgr     i_bg_ready         0.30
   mcc_scrubber      i_bg_ready         0.30
+  mcc_tracker_pool  o_mark_busy_gran   0.25
+  mcc_desc_cache    i_mark_busy_gran   0.70
   mcc_desc_cache    o_mark_done_gran   0.50
   mcc_tracker_pool  i_mark_done_gran   0.45
   mcc_desc_cache    o_free_chunk       0.50
@@ -176,16 +178,16 @@ set port_shares {
   mcc_desc_cache    i_mark_burst       0.60
   mcc_burst_writer  o_rb_slot          0.35
   mcc_host_port     i_mrg_rd_slot      0.60
-  mcc_tracker_pool  o_ret_valid        0.475
-  mcc_tracker_pool  o_ret_slot         0.475
-  mcc_tracker_pool  o_ret_data         0.475
-  mcc_tracker_pool  o_ret_resp         0.475
-  mcc_tracker_pool  o_ret_to_host      0.475
-  mcc_host_port     i_ret_valid        0.475
-  mcc_host_port     i_ret_slot         0.475
-  mcc_host_port     i_ret_data         0.475
-  mcc_host_port     i_ret_resp         0.475
-  mcc_host_port     i_ret_to_host      0.475
+  mcc_tracker_pool  o_ret_valid        0.425
+  mcc_tracker_pool  o_ret_slot         0.425
+  mcc_tracker_pool  o_ret_data         0.425
+  mcc_tracker_pool  o_ret_resp         0.425
+  mcc_tracker_pool  o_ret_to_host      0.425
+  mcc_host_port     i_ret_valid        0.525
+  mcc_host_port     i_ret_slot         0.525
+  mcc_host_port     i_ret_data         0.525
+  mcc_host_port     i_ret_resp         0.525
+  mcc_host_port     i_ret_to_host      0.525
   mcc_tracker_pool  o_alloc_slot       0.45
   mcc_host_port     i_alloc_slot       0.50
   mcc_tracker_pool  o_ds_req           0.45
