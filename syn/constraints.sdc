@@ -128,9 +128,11 @@ set port_shares {
   mcc_tracker_pool  i_mark_seg         0.60
   mcc_desc_cache    o_stk_pop          0.35
   mcc_space_mgr     i_stk_pop          0.60
-  mcc_space_mgr     o_rc_ready         0.65
-  mcc_desc_cache    i_rc_ready         0.30
+  mcc_space_mgr     o_rc_ready         0.67
+  mcc_desc_cache    i_rc_ready         0.28
   mcc_space_mgr     o_wish_ready       0.65
+  mcc_regfile       o_cfg              0.28
+  mcc_space_mgr     i_cfg              0.67
   mcc_tracker_pool  i_wish_ready       0.30
   mcc_space_mgr     o_ds_wdata         0.60
   mcc_mem_arbiter   i_req_wdata        0.35
