@@ -2053,15 +2053,15 @@ option, where the full build has 2,048 entries and 128 trackers. It is
 synthesized with the nine units of mcc_top kept apart, and each unit is placed
 and routed whole from one configuration and one constraint
 file (syn/config.mk, syn/constraints.sdc). No unit is cut into sub-units. The
-61 cells of mcc_top outside its units, 13 of them flip-flops, are not laid
+66 cells of mcc_top outside its units, 13 of them flip-flops, are not laid
 out.
 
-The figures of section 9.2 come from the last ``make pnr``, run on the
-release RTL in 536 s on 8 cores shared with a Verilator model build, with
-three units laid out at once. The clock insertion delays of section 9.1 and
-the count of mcc_top's own cells above are those of the run before it, on the
-RTL before the units were split and the refused-command bit was added. They
-were not read again from the last run.
+The figures of section 9.2 and the clock insertion delays of section 9.1
+come from layouts of the RTL and constraint file of this release: each unit
+was laid out alone by the unit steps of ``make pnr`` after the layout build,
+on two threads a unit and two units at once. The descriptor prefetcher's
+netlist and port budgets are those of the last full ``make pnr``, and its
+figures come from that run.
 
 9.1 Port Timing
 ---------------
@@ -2105,7 +2105,13 @@ the reset input is untimed until then. Inputs are driven by a BUFx4 and
 outputs load 2 fF.
 
 Outputs with logic after their registers, or with a path from an input, take a
-larger share, and the inputs that they drive keep the rest. These wires are
+larger share, and the inputs that they drive keep the rest. Two wires give the
+receiver the larger part for its own logic: the tracker pool's o_mark_busy_gran
+takes 0.25, so that the descriptor cache's path from i_mark_busy_gran to
+o_mark_done_gran fits, and its return outputs (o_ret_*) take 0.425, so that
+the host port's read order takes 0.525 from i_ret_slot. The space manager's
+o_rc_ready, which follows i_rc_write, takes 0.67, and its i_cfg takes 0.67
+of the register file's registered o_cfg. These wires are
 listed in the following table by their driving output, with the share of the
 driver and, in brackets, that of every receiver; a receiver that several
 outputs drive takes the least share of them all.
@@ -2149,6 +2155,7 @@ mcc_mem_arbiter o_rsp              0.45   i_rsp of mcc_burst_writer, mcc_desc_ca
 mcc_mem_arbiter o_rsp_data         0.45   i_rsp_data of mcc_burst_writer, mcc_desc_cache, mcc_scrubber, mcc_space_mgr, mcc_tracker_pool (0.5)
 mcc_mem_arbiter o_rsp_valid        0.45   i_rsp_valid of mcc_burst_writer, mcc_desc_cache, mcc_scrubber, mcc_space_mgr, mcc_tracker_pool (0.5)
 mcc_mem_arbiter o_stat_rh_request  0.45   mcc_regfile i_stat_ev (0.5)
+mcc_regfile o_cfg                  0.28   mcc_space_mgr i_cfg (0.67); i_cfg of the other units, mcc_host_port i_capacity, i_init_done (0.65)
 mcc_regfile o_err_ready            0.5    i_err_ready of mcc_desc_cache, mcc_scrubber, mcc_space_mgr, mcc_tracker_pool (0.45)
 mcc_space_mgr o_bg_req             0.35   mcc_desc_cache i_bg_req (0.6)
 mcc_space_mgr o_bg_valid           0.35   mcc_desc_cache i_bg_valid (0.6)
@@ -2157,7 +2164,7 @@ mcc_space_mgr o_ds_valid           0.5    mcc_mem_arbiter i_req_valid (0.45)
 mcc_space_mgr o_ds_wdata           0.6    mcc_mem_arbiter i_req_wdata (0.35)
 mcc_space_mgr o_ev_init_done       0.45   mcc_regfile i_irq_ev (0.5)
 mcc_space_mgr o_free_ready         0.45   mcc_desc_cache i_free_ready (0.5)
-mcc_space_mgr o_rc_ready           0.65   mcc_desc_cache i_rc_ready (0.3)
+mcc_space_mgr o_rc_ready           0.67   mcc_desc_cache i_rc_ready (0.28)
 mcc_space_mgr o_seg_query          0.35   mcc_tracker_pool i_seg_query (0.6)
 mcc_space_mgr o_stack_empty        0.35   mcc_regfile i_status (0.6)
 mcc_space_mgr o_wish_ready         0.65   mcc_tracker_pool i_wish_ready (0.3)
@@ -2166,11 +2173,12 @@ mcc_tracker_pool o_ds_req          0.45   mcc_mem_arbiter i_req (0.45)
 mcc_tracker_pool o_err_rec         0.45   mcc_regfile i_err_rec (0.5)
 mcc_tracker_pool o_grp             0.35   mcc_burst_writer i_grp (0.6)
 mcc_tracker_pool o_mrg_ready       0.45   mcc_burst_writer i_mrg_ready (0.5)
-mcc_tracker_pool o_ret_data        0.475  mcc_host_port i_ret_data (0.475)
-mcc_tracker_pool o_ret_resp        0.475  mcc_host_port i_ret_resp (0.475)
-mcc_tracker_pool o_ret_slot        0.475  mcc_host_port i_ret_slot (0.475)
-mcc_tracker_pool o_ret_to_host     0.475  mcc_host_port i_ret_to_host (0.475)
-mcc_tracker_pool o_ret_valid       0.475  mcc_host_port i_ret_valid (0.475)
+mcc_tracker_pool o_mark_busy_gran  0.25   mcc_desc_cache i_mark_busy_gran (0.7)
+mcc_tracker_pool o_ret_data        0.425  mcc_host_port i_ret_data (0.525)
+mcc_tracker_pool o_ret_resp        0.425  mcc_host_port i_ret_resp (0.525)
+mcc_tracker_pool o_ret_slot        0.425  mcc_host_port i_ret_slot (0.525)
+mcc_tracker_pool o_ret_to_host     0.425  mcc_host_port i_ret_to_host (0.525)
+mcc_tracker_pool o_ret_valid       0.425  mcc_host_port i_ret_valid (0.525)
 mcc_tracker_pool o_scrub_held      0.5    mcc_scrubber i_fix_held (0.45)
 mcc_tracker_pool o_wbuf_data       0.35   mcc_burst_writer i_wbuf_data (0.6)
 mcc_tracker_pool o_wbuf_strb       0.35   mcc_burst_writer i_wbuf_strb (0.6)
@@ -2205,13 +2213,10 @@ across their ports with the wires of the estimate, fails when the clock is
 missed or the figure cannot be read, and prints it in its summary. The
 cells of mcc_top outside the units are in that estimate but are not laid out.
 The whole-design estimate of the layout build (``make -f tools/synth.mk
-synth-layout``) on the RTL of this release misses the clock by 159 ps, so
+synth-layout``) on the RTL of this release misses the clock by 35 ps, so
 ``make pnr`` fails on it. Its latest path runs inside the descriptor cache,
-from the compare stage's request register through the placement into the
-update stage's forwarded descriptor; the descriptor cache's own estimate in
-the same build gives its paths from that register into the forwarded
-descriptor 2 ps to spare, where the timing of the whole takes longer wires
-and less repair. The estimates of each unit alone at the
+from the compare stage's request register (u_arb.b_req_r) into the write
+buffer's staging valid bit (u_wbuf.stage_valid_r). The estimates of each unit alone at the
 layout build's parameters against these budgets (``make -f tools/synth.mk
 synth-unit``) are listed in the following table.
 
@@ -2229,25 +2234,29 @@ mcc_mem_arbiter     row-hammer tracker, 5 requesters            29
 mcc_scrubber        32 trackers                                  3
 ==================  ==================================  ==========
 
-Every unit alone meets the clock against these budgets.
+These estimates were made against the shares before the moves on the wires
+of o_mark_busy_gran, o_ret_*, o_rc_ready and o_cfg described above, and for
+the tracker pool and the downstream arbiter on their RTL before their readies
+to other units came from flops; they were not made again. Every unit alone
+met the clock in them.
 
 The clock insertion delay of each unit's own tree, from its clock port to its
-register and macro clock pins, is listed in the following table, as the unit
-steps of ``make pnr`` measured it in the run before the last. The port delays of each
-unit follow its own figures.
+register and macro clock pins, is listed in the following table, as the
+layouts of section 9.2 measured it. The port delays of each unit follow its
+own figures.
 
 ==================  ================  ================
 Unit                WC (ps)           BC (ps)
 ==================  ================  ================
-mcc_regfile         113.5 to 135.4    66.2 to 80.2
-mcc_host_port       128.8 to 314.6    77.5 to 174.4
-mcc_tracker_pool    204.6 to 255.0    125.4 to 158.1
-mcc_desc_cache      182.5 to 482.2    113.4 to 285.2
-mcc_desc_prefetch   90.0 to 110.8     56.6 to 71.7
-mcc_burst_writer    161.6 to 198.7    96.5 to 120.9
-mcc_space_mgr       170.7 to 206.1    102.7 to 128.5
-mcc_mem_arbiter     207.4 to 277.9    124.4 to 171.6
-mcc_scrubber        67.2 to 77.2      36.4 to 42.7
+mcc_regfile         103.6 to 129.8    63.7 to 82.5
+mcc_host_port       119.7 to 301.7    73.3 to 179.4
+mcc_tracker_pool    225.5 to 265.7    133.1 to 161.6
+mcc_desc_cache      181.8 to 432.0    112.5 to 260.5
+mcc_desc_prefetch   91.3 to 113.1     57.5 to 73.5
+mcc_burst_writer    84.3 to 291.0     53.8 to 164.8
+mcc_space_mgr       167.7 to 205.3    98.0 to 123.2
+mcc_mem_arbiter     243.7 to 285.0    141.6 to 175.9
+mcc_scrubber        64.1 to 80.7      38.7 to 50.5
 ==================  ================  ================
 
 9.2 Results
@@ -2255,49 +2264,55 @@ mcc_scrubber        67.2 to 77.2      36.4 to 42.7
 
 The cells, flip-flops and RAM macros of each unit, as synthesis of the layout
 build gives them, are listed in the following table with the slack at each
-corner, the router's DRC count and the equivalence result, from the summary
-of ``make pnr``. Its other steps, the RAM map check, the gate-level reset
-from X and gate_units on the synthesized netlist, pass. Every net of every
-unit is routed.
+corner, the router's DRC count and the equivalence result of the routed unit
+against its RTL. The RAM map check, the gate-level reset from X and
+gate_units on the synthesized netlist were not run on this layout build.
+Every net of every unit is routed.
 
 ==================  ========  =======  ======  =============  ============  =============  ============  ===  =========  ======
 Unit                   Cells    Flops  Macros  WC setup (ps)  WC hold (ps)  BC setup (ps)  BC hold (ps)  DRC  Proof      Result
 ==================  ========  =======  ======  =============  ============  =============  ============  ===  =========  ======
-mcc_regfile           11,552    2,649    none          510.3          56.8          909.9          38.7    0  equal      pass
-mcc_host_port         31,407    7,645      12          401.9          36.6          842.5          27.4    0  equal      pass
-mcc_tracker_pool      98,293   18,385      29           95.6          28.8          810.4          16.1    0  equal      pass
-mcc_desc_cache       141,458   25,836      92           87.9          36.1          756.3          18.0    0  equal      pass
-mcc_desc_prefetch     11,358    1,576    none          607.4          46.4         1073.1          30.5    0  equal      pass
-mcc_burst_writer      48,112   13,277       5          692.5          51.0          949.6          23.0    0  equal      pass
-mcc_space_mgr         44,647    8,609      12           94.2          21.4          748.2          13.1    0  equal      pass
-mcc_mem_arbiter       92,317   19,878      39          113.6          48.1          758.3          28.6    0  equal      pass
-mcc_scrubber           1,578      283    none           45.7          59.0          801.8          38.0    0  equal      pass
+mcc_regfile           11,525    2,649    none           47.0          34.6          161.8          20.1    0  equal      pass
+mcc_host_port         31,426    7,645      12           33.9          27.6          152.9          20.6    0  equal      pass
+mcc_tracker_pool     102,364   18,849      29           36.3          34.5          112.1          18.8    0  equal      pass
+mcc_desc_cache       159,387   26,738      92           42.1          23.9          123.9          18.9    0  equal      pass
+mcc_desc_prefetch     11,341    1,576    none          340.8          24.9          476.6          17.7    0  equal      pass
+mcc_burst_writer      48,308   13,293       5           36.6          27.1          106.0          18.0    0  equal      pass
+mcc_space_mgr         44,934    8,658      12            4.8           7.8          109.6           8.9    0  equal      pass
+mcc_mem_arbiter       96,185   20,179      39         -356.5          25.0          227.2          14.3    0  not run    fail
+mcc_scrubber           9,287      548    none           72.0          39.1          414.3          24.8    0  equal      pass
 ==================  ========  =======  ======  =============  ============  =============  ============  ===  =========  ======
 
-The layout and proof times of the last ``make pnr``, on four threads for the
-descriptor cache and two for the other units, with three units at once, are
-listed in the following table.
+The layout times, on two threads a unit with two units at once, are listed
+in the following table.
 
-==================  ==========  =========
-Unit                Layout (s)  Proof (s)
-==================  ==========  =========
-mcc_regfile                 45          2
-mcc_host_port               73         10
-mcc_tracker_pool           237         79
-mcc_desc_cache             286        102
-mcc_desc_prefetch           39          1
-mcc_burst_writer            86          8
-mcc_space_mgr              102         12
-mcc_mem_arbiter            282         34
-mcc_scrubber                27          0
-==================  ==========  =========
+==================  ==========
+Unit                Layout (s)
+==================  ==========
+mcc_regfile                 42
+mcc_host_port               76
+mcc_tracker_pool           361
+mcc_desc_cache             389
+mcc_desc_prefetch           80
+mcc_burst_writer            81
+mcc_space_mgr              107
+mcc_mem_arbiter            180
+mcc_scrubber                42
+==================  ==========
 
-Every unit meets setup and hold at both corners. The least setup slack at
-the slow corner is 45.7 ps (mcc_scrubber), and the least hold slack at the fast
-corner is 13.1 ps (mcc_space_mgr). The tracker pool's hold repair keeps a
-margin of 20 ps (HOLD_SLACK_MARGIN in syn/config.mk), since its fast-corner
-hold slack had fallen to -2.5 ps after routing without it. Hold is met at every unit edge, because both sides of a port
-see the same clock.
+Every unit but the downstream arbiter meets setup and hold at both corners.
+The arbiter meets the fast corner with 227.2 ps and misses the slow one by
+356.5 ps. A request taken while its entry is free is a candidate in the same
+cycle, so paths run from its request ports (i_req, i_req_valid) into the wait
+order of the age matrix (u_age.ahead_r), the background share counter of the
+select and the write-data queue; they take about 1,200 ps after the port,
+against 844 ps that the share of i_req leaves, and its drivers have no time to
+give. Of the other units, the least setup slack at the slow corner is 4.8 ps
+and the least hold slack at the fast corner 8.9 ps (both mcc_space_mgr).
+The tracker pool's hold repair keeps a margin of 20 ps (HOLD_SLACK_MARGIN in
+syn/config.mk), since its fast-corner hold slack had fallen to -2.5 ps after
+routing without it. Hold is met at
+every unit edge, because both sides of a port see the same clock.
 
 The proofs run in replace mode, with registers not paired one to one, and
 claim that every power-up of the routed netlist behaves as some power-up of
