@@ -10,19 +10,18 @@ Mobridge-MCC Known Issues
 ========
 
 This is release 1.0 with the fixes of the review of its open faults (Design
-Review document, section 5). The block runs every unit at the top level, and
-the tests listed in ``dv/suites`` pass except those named below. Each entry
-gives the reason and, for a target, the best figure and the make target that
-measured it. Tests that fail are kept in the suite and listed in
-``dv/known_issues.txt`` with the same reason, so they run on every landing
-without failing it. No defect is open (section 3). The soak tests run every
-unit together for up to 75,000 cycles, and every ``verif_soak_*`` row passes
-on seeds 1 to 8 with the reference model following every run (``make soak``,
-section 4). A single-device fault beside a poisoned hole is corrected by the
-set-based device check (Interface specification, section 4.9). The second
-DDR5 channel is not built (section 6). Sections 4 and 5 list where the checks
-are weaker than the plan and the weaknesses found by reasoning, so that they
-are not lost.
+Review document, section 5) and of the faults found after them: a growing
+write whose repack only lowers the tail, requests in flight when INIT is
+written, a single-device fault beside the hole of a line that was
+uncorrectable and never marked, and the worst read when descriptor misses
+evict dirty descriptors. The block runs every unit at the top level, and the
+tests listed in ``dv/suites`` pass except those named in
+``dv/known_issues.txt``, each with its reason, which run on every landing
+without failing it. No defect is open (section 3). The unit port budgets of
+the layout add up on every wire between units, and with them the downstream
+arbiter misses the clock in its layout (section 2). The second DDR5 channel
+is not built (section 6). Sections 4 and 5 list where the checks are weaker
+than the plan and the weaknesses found by reasoning.
 
 2 Missed targets
 ================
@@ -83,9 +82,9 @@ target does not block the release.
 ==============
 
 No defect is open. Findings 12 to 20 of the reviews are fixed in the design,
-each with the test that its row in the Design Review document names. The
-defects found in this round and the last are fixed, each with the test that
-found it or shows the fix, as the following table lists.
+each with the test that its row in the Design Review document names. Earlier
+defects are fixed, each with the test that found it or shows the fix, as the
+following table lists.
 
 .. list-table::
    :header-rows: 1
