@@ -143,8 +143,8 @@ module mcc_mem_arbiter
     end
   end
 
-  // The ready is the flop alone, which reset clears, so no path runs from
-  // i_rst_n to it
+  // The ready is the flop alone, and every candidate comes from flops that
+  // reset clears, so no path runs from i_rst_n to the ready or the choice
   assign o_req_ready = ready_r;
 
   // ==========================================================================
@@ -269,7 +269,7 @@ module mcc_mem_arbiter
 
   always_comb begin
     for (int c = 0; c < CANDIDATES; c++) begin
-      eligible[c] = i_rst_n && cand_valid[c] && !held[c] && !bank_wait[c] && id_avail && issue_ok
+      eligible[c] = cand_valid[c] && !held[c] && !bank_wait[c] && id_avail && issue_ok
                  && (cand_req[c].write ? (aw_space && w_space) : ar_space);
     end
   end
@@ -342,7 +342,7 @@ module mcc_mem_arbiter
 
   always_comb begin
     logic found;
-    park_want = i_rst_n ? (head_valid & held[REQUESTERS-1:0]) : '0;
+    park_want = head_valid & held[REQUESTERS-1:0];
     park      = '0;
     park_slot = '0;
     found     = 1'b0;
