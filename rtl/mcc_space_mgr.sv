@@ -473,7 +473,7 @@ module mcc_space_mgr
 
   // Stamp of the running init, kept from wrapping
   always_ff @(posedge i_clk) begin
-    init_age_r <= (i_rst_n && init_clear_r) ? i_now : age_keep(i_now, init_age_r);
+    init_age_r <= init_clear_r ? i_now : age_keep(i_now, init_age_r);
   end
 
   assign o_init_done    = init_done_r;
@@ -753,7 +753,7 @@ module mcc_space_mgr
 
   // Stamp of the running deallocate, kept from wrapping
   always_ff @(posedge i_clk) begin
-    dl_age_r <= (i_rst_n && i_dealloc && !dl_busy_r) ? i_now : age_keep(i_now, dl_age_r);
+    dl_age_r <= (i_dealloc && !dl_busy_r) ? i_now : age_keep(i_now, dl_age_r);
   end
 
   assign o_dealloc_busy    = dl_busy_r;
