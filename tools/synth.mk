@@ -282,7 +282,9 @@ EQ_DIR       := $(SYN_BUILD)/eq
 EQ_TEMPLATE  := tools/eqcheck/routed_unit.yaml
 EQ_CELL_LIBS := $(SLOW_CELL_LIBS) $(MACRO_LIBS)
 
-$(EQ_DIR)/%/eq.done: $(PNR_DIR)/%/check.done $(EQ_TEMPLATE)
+# The proof needs the routed netlist only, so it runs also when the unit's
+# timing check fails
+$(EQ_DIR)/%/eq.done: $(PNR_DIR)/%/layout.done $(EQ_TEMPLATE)
 	rm -rf $(EQ_DIR)/$*
 	mkdir -p $(EQ_DIR)/$*/in
 	$(SYNTH) ref --top $* -D MCC_RAM_MACROS=1 $(addprefix -G ,$(UNIT_PARAMS_$*)) \
@@ -376,7 +378,13 @@ eqcheck: $(foreach unit,$(PNR_UNITS),$(EQ_DIR)/$(unit)/eq.done)
 
 # Each lane takes the next step off the list when its last one ends, so a
 # failed unit stops only itself; the gate-level checks take one thread each
-PNR_STEPS = $(foreach unit,$(PNR_ORDER),$(EQ_DIR)/$(unit)/eq.done) gate-test gate-reset ram-map
+PNR_STEPS = $(foreach unit,$(PNR_ORDER),unit-$(unit)) gate-test gate-reset ram-map
+
+# One unit through layout, check and proof in one lane; a failed check
+# still lets the proof run, and fails the step
+unit-%:
+	status=0; $(MAKE) -f tools/synth.mk $(PNR_DIR)/$*/check.done || status=1; \
+	  $(MAKE) -f tools/synth.mk $(EQ_DIR)/$*/eq.done || status=1; exit $$status
 
 # The routed units timed together and the port budgets are checked once every
 # unit has run, and a failure of either fails pnr. The whole-design estimate
