@@ -220,7 +220,7 @@ with the tests that cover those fixed in the design.
      - Reads of segments 70 and 71 wait in the burst-op queue while the burst check holds off, and the burst of segment 70 is marked. The fix of finding 22 widens the poison of the queue head in place, so the result offered to the burst check changes while o_bop_valid is held. The widened poison is the one the mark rule asks for, but the offered result is not stable, against the handshake rule of every internal interface (assertion a_bop_stable). The burst check holds off whenever its group table is full and a write needs a group, so the case can arise at the top level.
      - medium
      - The burst check now takes a result in every cycle, so a result is offered for one cycle only and the queue has no handshake left. Because the register is emptied in every cycle, a result looked up before a mark reaches the burst check while the marking group still holds the burst, so the widening of a queued result could never act and was later removed (Mobridge-MCC Microarchitecture, section 6.2).
-     - ``desc_cache_mark_queued_read`` (reads looked up up to seven cycles before or after a mark of their burst, where every result taken in or after the done cycle must carry the marked granules), ``verif_poison_group_queued``, and ``verif_poison_read_queued``, which fails because its race no longer arises (Known Issues, section 3)
+     - ``desc_cache_mark_queued_read`` (reads looked up up to seven cycles before or after a mark of their burst, where every result taken in or after the done cycle must carry the marked granules), ``verif_poison_group_queued``, and ``verif_poison_read_queued``, which fails because its race does not arise in the design (Known Issues, section 4)
 
 The review recomputed the two bounds that the changes rest on. The device
 failure queue needs at most 12 entries against its 16, since each of the four
@@ -320,8 +320,8 @@ result on the current design.
    * - 37
      - A cleaning rewrite that leaves holes out of its device check meets two whole-device faults on a burst with one live granule. About 10 times in 255 it miscorrects that codeword and writes it back as good.
      - high
-     - Holes stay in every device check, and only their set of consistent devices is widened.
-     - ``verif_hole_two_device`` and ``verif_hole_two_device_minimal`` (48 of 48 reads SLVERR, passes), ``chipkill_two_device_holes`` (99.995%, 99.997% and 99.981% reported for one live granule beside clean holes, beside poisoned holes and mixed masks, 100,000 faults each, passes)
+     - Holes stay in the device check of a burst with at most one live codeword outside the ignore mask, and only their set of consistent devices is widened; with two or more, the holes whose set misses the devices that the live codewords name leave the check (Interface specification, section 4.9).
+     - ``verif_hole_two_device`` and ``verif_hole_two_device_minimal`` (48 of 48 reads SLVERR, passes), ``chipkill_two_device_holes`` (99.995%, 99.997% and 99.968% detected and 99,115, 99,150 and 76,860 reported uncorrectable, for one live granule beside clean holes, beside poisoned holes and random hole masks, 100,000 faults each, passes; Known Issues, section 2)
    * - 38
      - A read served from parked write W in slot 5 waits for the decompressor. W is retried, written and released, a new write takes slot 5 and overwrites its buffer, and the read returns the new line as its own data with OKAY. The same holds for a buffered write.
      - high

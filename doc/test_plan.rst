@@ -1715,8 +1715,9 @@ follows.
   release RTL, and the earlier records of seeds 2 and 4 fit the same two
   causes (a record matching a read in burst, device and syndromes and still
   reported is the drain case). No record showed a fault of the design.
-* Placement after a recompaction: the line placed above a stale growing
-  set is a fixed defect (Known Issues, section 3).
+* Placement after a recompaction: a line of a stale growing set is placed
+  last only while its stored size is below its new size, which a case of the
+  ``space_mgr`` unit test checks.
 
 Three later causes were faults of the test or the model, and the design
 follows the specification in each.
