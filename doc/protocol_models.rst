@@ -196,28 +196,23 @@ write-back                        pipe     when idle, a segment that is not cach
 5 Results
 =========
 
-The following results were measured by ``make model`` with the checkers
-built for two threads, on a shared 8-core host. Both models explore their
-whole state space and report no error, within the five-minute limit.
+The following results were measured by ``make model`` on the current
+models, on a shared 8-core host. Both models explore their whole state space
+and report no error, within the five-minute limit. The whole run, with the
+translation and compilation of both models, took 126 s.
 
 ================  ===========  ============  ==========
 Model             States       Rules fired   Time (s)
 ================  ===========  ============  ==========
-mcc_protocol      1,969,993    5,426,073     283.1
-mcc_desc_pipe     2,714,713    7,107,516     276.7
-mcc_protocol      1,975,855    5,449,197     112.7
-mcc_desc_pipe     2,662,933    6,978,468      65.4
+mcc_protocol      1,975,855    5,449,197     70.5
+mcc_desc_pipe     2,662,933    6,978,468     40.0
 ================  ===========  ============  ==========
 
-The third row (mcc_protocol) was measured after the read of a parked line was
-added, by the script behind ``make model`` run for that model alone. With the
-rule allowed to take a parked line behind a later unparked write of the same
-line, the checker stops at the assertion that the read finds the version it
-expects. The fourth row (mcc_desc_pipe) was measured in the same way after the
-fill began to answer the read at the head of its list (section 3.1).
-
-The message model was last run on a host shared with other jobs, which
-lengthens its time.
+The models leave out init with requests in flight, the retry of a parked
+write after a repack that only lowered its segment's tail and the write-back
+queue's separate issue and B; the pipeline model grows a line in place
+whenever the granules after it are free, which allows more placements than
+the Interface specification (section 4.3) gives (Known Issues, section 4).
 
 The times are those of the checkers alone. Translating and compiling both
 models adds about 25 s. With any one of the constants of section 6.1 set to 0,
