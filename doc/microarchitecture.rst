@@ -169,33 +169,12 @@ decides, because a flag that is already clear stays clear. The entry state, the
 write buffer RAM and the bad flags therefore take no enable from the
 placement. The ports and the latency of the pipeline are unchanged.
 
-Synthesized alone at full size (``make synth-unit UNIT=mcc_desc_cache``),
-the descriptor cache then misses the clock by 96 ps, against 131 ps before.
-Its latest paths no longer end in the entry state or the write buffer RAM.
-They run from the set bits of the compare stage's request through the way
-select and placement into the poison mark's granule registers. The first
-740 ps of such a path decode the set and select one of 2,048 rows, which
-points at the entry state's row read ahead of the way match as the part left
-to shorten. At the layout size (``make synth-unit`` with
-DESC_ENTRIES=512, TRACKERS=32 and PREFETCH_EN=1) it meets the clock with 33 ps
-to spare, against 12 ps, and the latest path runs from the MSHR registers
-through the arbitration grant into the write buffer's RAM read address. The
-unit was not laid out again (``make pnr`` was not run).
-
-With the mark unit's queued-write granules formed after registers (section
-4.3), the descriptor cache alone at full size misses by 25 ps, against 67 ps,
-on the bad-descriptor record's address sum and on the placement into the
-forwarded descriptor. The record's address sum now has a cycle of its own, so
-the record is pushed two cycles after its fill. The result of the compare
-stage waits for the tracker pool in one register, which the burst check
-empties in every cycle, and the way's descriptor is chosen one-hot from the
-way match, which holds one bit at most. With these changes the descriptor
-cache alone at full size meets the clock with 12 ps to spare, its latest
-path running into the write buffer's valid flags. In the full build the latest paths
-still run from the set bits of the compare stage's request through the
-entry state's row read, the way select and the placement, into the result
-register and the forwarded descriptor, 89 ps short in the last ``make
-synth`` (Mobridge-MCC Known Issues, section 2).
+The bad-descriptor record's address sum has a cycle of its own, so the
+record is pushed two cycles after its fill. The result of the compare stage
+waits for the tracker pool in one register, which the burst check empties in
+every cycle, and the way's descriptor is chosen one-hot from the way match,
+which holds one bit at most. The mark unit forms its queued-write granules
+after registers (section 4.3).
 
 Updated descriptors go to a 16-entry write buffer in front of the data
 RAM, one entry per prefetch stream, which is looked up by segment in parallel
@@ -217,13 +196,22 @@ a_stage_dest_free). The staging register therefore loads the data and the
 entry index of every arriving read, and only its valid flag depends on an
 update of the entry in the same cycle. The wide load then stays off the path
 from the compare stage's request, and the buffer drains and answers lookups
-as before, because a staged copy counts only while its flag is set. With
-this change the descriptor cache alone at full size meets the clock with
-4 ps to spare in the estimate, with 341,085 cells and an area of 94,336, and
-no path into the staging registers is among its latest. The latest paths run
-from the compare stage's request into the hold count of the miss unit (4 ps
-to spare), the update's bus operation (7 ps) and the prefetch statistics
-(9 ps).
+as before, because a staged copy counts only while its flag is set.
+
+Synthesized alone at full size (``make synth-unit UNIT=mcc_desc_cache``),
+the descriptor cache has 355,104 cells, 51,518 of them registers, and an area
+of 96,020, and its layout estimate misses the clock by 117 ps. Its latest
+path runs from the segment register of the oldest held miss
+(mcc_dc_mshr_hold) through the check for a victim way in its set and the
+arbitration stage's grant to o_bg_ready. The latest path between registers
+runs from the compare stage's request into the update stage's burst
+operation, 21 ps short, and no path into the write buffer's staging
+registers is among the latest. At the layout size (``make synth-unit
+UNIT=mcc_desc_cache UNIT_PARAMS="DESC_ENTRIES=512 TRACKERS=32
+PREFETCH_EN=1"``) the unit has 159,510 cells and meets the clock with 3 ps to
+spare, its latest path running from the valid flag of the update stage's
+burst operation to o_bop_valid. Built whole at full size (``make synth``),
+the design {FULL_SYNTH} (Mobridge-MCC Known Issues, section 2).
 
 The arbitration stage shows the tracker pool in a register whether a write
 offered in the next cycle finds room (o_write_room). The count of entries
@@ -400,12 +388,10 @@ it, so a dropped prefetch fill takes the RAM port from a write-buffer drain
 for its cycle. The data RAMs of all ways are enabled in a fill or drain
 cycle, and only the written way is written. The forwarded copy of the update
 stage is loaded in every cycle and read only while its valid flag is set.
-Synthesized alone at full size (``make synth-unit UNIT=mcc_desc_cache``),
-the descriptor cache then missed the clock by 131 ps, against 181 ps with the
-fill answer before these registers, and at the layout size it met the clock
-with 12 ps to spare, against 21 ps. The fill queue is no longer on the latest
-paths at either size. Section 4.1 gives the figures after the update stage,
-and section 9.2 those of the release RTL.
+With these registers no path of the fill queue is among the latest paths of
+the descriptor cache's synthesis estimate at full size (section 4.1). At the
+layout size the latest path into the queue, from a response input into the
+head's segment register, has 104 ps to spare.
 
 There are TRACKERS + 6 list entries. Every slot has at most one operation
 waiting, except the deallocate, which keeps at most two operations unretired
@@ -491,11 +477,11 @@ stream counts a dropped probe as one of its probes ahead and keeps training
 on demand segments. A step of its demand frees that count as for a probe sent,
 and a new stride clears it.
 
-Synthesized alone at full size (``make synth-unit UNIT=mcc_desc_prefetch``),
-the prefetcher meets the clock with 200 ps to spare by the layout estimate,
-with the bound check in place. Its latest path is still in the compare stage.
-It missed the clock by 179 ps before the stream update was split into these
-stages.
+Synthesized alone with its own parameters (``make synth-unit
+UNIT=mcc_desc_prefetch``), the prefetcher has 11,387 cells, 1,576 of them
+registers, and its layout estimate meets the clock with 51 ps to spare. The
+latest path runs from i_pf_ready through the load enable of the probe stage
+into the low part of the probe register.
 
 4.3 Poison marks
 ----------------
@@ -623,14 +609,15 @@ response unit makes the UNCORRECTABLE record and the UNCORR event from it, and
 the scrubber its SCRUB_UNCORR record and its rewrite decision, so a hole left
 out counts nowhere, like an ignored codeword, and a scrub rewrite writes it
 poisoned as any uncorrectable hole. Idle hit latency stays at 10 cycles clean
-and 12 corrected (``verif_perf_latency``). The codec alone synthesizes to
-16,761 cells and 2,785 flip-flops, and the synthesis estimate meets the clock
-with 138 ps to spare, its latest path in the device counters, whose enable has
-a register of its own away from the fanout of the output select (``make
-synth-unit UNIT=mcc_chipkill UNIT_PARAMS=META_W=12``). The arbiter, whose
-response path holds the codec, meets it with 64 ps to spare, its latest path
-in its age matrix (``make synth-unit UNIT=mcc_mem_arbiter
-UNIT_PARAMS="ROWHAMMER_EN=1 REQUESTERS=5"``).
+and 12 corrected (``verif_perf_latency``). The enable of the device
+counters has a register of its own, away from the fanout of the output
+select. The codec alone synthesizes to 16,517 cells, 2,785 of them
+registers, and its layout estimate meets the clock with 2 ps to spare
+(``make synth-unit UNIT=mcc_chipkill UNIT_PARAMS=META_W=12``). Its latest
+path runs from the valid flag of the last correction stage through the output
+select, which takes a corrected burst ahead of a clean one, to o_data. The
+arbiter, whose response path holds the codec, meets the clock in its own
+estimate (section 8).
 
 Each request that reads a burst carries its hole mask in ``ds_req_t``. The
 burst check of the tracker pool forms a line read's mask from the result's
@@ -815,12 +802,15 @@ that at least one such release is in flight. Since writes_r never exceeds the
 cap, the true count is below the cap exactly when writes_r is or a release is
 in flight, so o_write_ok and o_write_closed are exact. Assertions
 a_write_count and a_write_ok_exact compare the count and o_write_ok with the
-busy write slots in every cycle. With this change the tracker pool alone at
-full size meets the clock with 1 ps to spare in the estimate, with 485,022
-cells and an area of 71,296, and no path into the write count is among its
-latest. The latest paths run from the segment query into the parked flags
-(1 ps to spare) and from the merge select into the compressor's first stage
-(5 ps to spare).
+busy write slots in every cycle.
+
+Synthesized alone at full size (``make synth-unit UNIT=mcc_tracker_pool
+UNIT_PARAMS=TRACKERS=128``), the tracker pool has 485,351 cells, 78,431 of
+them registers, and an area of 71,242, and its layout estimate misses the
+clock by 61 ps. The latest paths run from the read register of the write
+buffer's RAM to o_wbuf_data (61 ps short), from the segment query into the
+parked flags (32 ps short) and from the first stage of the decompressor into
+its second (25 ps short). No path into the write count is among them.
 
 6.1 Line check
 --------------
@@ -951,28 +941,15 @@ busy at the peak. Most refused cycles there are fills (2,955 of 4,596), which
 the pipeline grants ahead of every request, so the rest of that wait lies in
 the pipeline and not in the offer order.
 
-Synthesized alone at full size (``make synth-unit UNIT=mcc_tracker_pool
-UNIT_PARAMS=TRACKERS=128``), the tracker pool with the read-first pick has
-453,550 cells and an area of 67,221, against 444,580 and 66,070, and misses
-the clock by 107 ps in the estimate, against 146 ps. No path of the pick is
-among the latest, which still run into the compressor, the decompressor, the
-parked-write age register and the order register of the recompaction wishes.
-
-Those paths had three causes. The compressor's input select came from the
-request's valid and write bits through the allocation, and reached the first
-stage's adders after a buffer tree of about 1,100 loads. The wish unit picked
-its slot through a chain of 128 priority selects. The parked-write and
-scrub-wait ages were selected by the encoded index of the allocation-order
-pick, which added an encoder and a decoder to the path from the slot phases.
-The compressor's owner is now set a cycle ahead (section 6.4), the wish pick
-is a balanced tree over the slots after the last one sent and then all slots,
-and the ages are selected by the matrix's one-hot pick (o_win). The tracker
-pool then meets the clock with 48 ps to spare in the estimate, against a miss
-of 156 ps on the release RTL, with 454,311 cells and an area of 67,448 against
-452,496 and 67,206 (``make synth-unit UNIT=mcc_tracker_pool
-UNIT_PARAMS=TRACKERS=128``). Its latest paths run from the owner register into
-the compressor's first stage (48 ps to spare) and from the response into the
-decompressor (81 ps to spare).
+No path of the read-first pick is among the latest paths of the tracker
+pool's synthesis estimate (section 6). Three choices keep the slot logic off
+those paths. The compressor's owner is set a cycle ahead (section 6.4), so
+its input select does not come from the request's valid and write bits
+through the allocation. The wish unit picks its slot by a balanced tree over
+the slots after the last one sent and then all slots, not by a chain of
+priority selects. The parked-write and scrub-wait ages are selected by the
+allocation-order matrix's one-hot pick (o_win), so no encoder and decoder lie
+on the path from the slot phases.
 
 6.2 Burst check
 ---------------
@@ -1029,18 +1006,8 @@ out of slot order. With the registered pick ``verif_perf_latency`` measures
 10 and 12 cycles, ``verif_perf_throughput`` 1.00 lines per cycle and
 ``verif_perf_worst_read`` 374 and 351 cycles on seeds 1 and 4 (the rows of
 ``make test``, run with ``--seed``).
-Synthesized alone at full size (``make synth-unit UNIT=mcc_tracker_pool
-UNIT_PARAMS=TRACKERS=128``), the tracker pool with the registered pick has
-444,580 cells and misses the clock by 146 ps in the estimate, against 192 ps
-with the pick in the request's cycle. No path of the pick is among the
-latest. The eight failing paths of the estimate and the 20 endpoints that it
-lists run into the compressor, the decompressor and the parked-write age
-register.
-The same make target, run again on the RTL before the sixth matrix port,
-gives 435,758 cells and a miss of 16 ps, with the parked-write age register
-18 ps inside the clock. No RTL of those paths changed since. The cause of their growth is not yet
-found, so the aim of about 16 ps is not reached (Mobridge-MCC Known issues,
-section 5).
+No path of the registered pick is among the latest paths of the tracker
+pool's synthesis estimate (section 6).
 
 A read normally leaves the granules of marked lines out of the device check.
 A read that arrives while a writer holds its burst, waiting or granted, is
@@ -1385,12 +1352,6 @@ checks the first case under an allocation in every cycle, and the general case
 on four burst reads of 8 buffered lines each, where the bound was met with no
 slack.
 
-The copy, the fifth select port and the clear port cost the tracker pool 11,028
-cells and an area of 3,644 at full size, from 424,730 cells and 61,296 to
-435,758 and 64,940 (``make synth`` with TOP=mcc_tracker_pool and
-FULL_PARAMS=TRACKERS=128). Its latest path still runs from the response into
-the decompressor and misses the clock by 16 ps, against 17 ps before.
-
 Assertion a_take_ready checks that the source is buffered, is in the read's
 wait row, and that every write of the row is buffered. Assertion
 a_park_take_entry checks that it is a write of the same line whose buffer entry
@@ -1629,12 +1590,12 @@ needs the descriptor cache to track the host requests that wait on a second
 lock and its flush to wait for a lock held ahead of the engine. Mobridge-MCC
 Known Issues, section 5, lists it.
 
-Synthesized alone at full size (``make synth-unit UNIT=mcc_space_mgr``), the
-space manager with the growing-line sets has 43,969 cells and meets the
-1,876 ps clock with 9 ps to spare in the estimate, against 37,941 cells and
-56 ps before them. The latest path now runs from the engine's segment
-register to the sweep count of the candidate set, whose logic did not change,
-and the plan pass is no longer among the five latest paths.
+Synthesized alone at full size (``make synth-unit UNIT=mcc_space_mgr``,
+which sets TRACKERS=128), the space manager has 45,280 cells, 8,658 of them
+registers, and its layout estimate misses the 1,876 ps clock by 15 ps. The
+latest path runs from i_rc_write through the choice of the incoming segment
+and its compare with the segments of the write queue to o_wish_ready. No
+path of the plan pass is among the five latest paths.
 
 Every parked write keeps its recompaction until the write queue has room for
 it. The compare stage cannot wait for the descriptor cache's candidate queue,
@@ -1714,11 +1675,10 @@ DEALLOC_FIRST less DEALLOC_COUNT, so one carry chain lies between the
 registers and the count. A RECOMP_THRESHOLD write takes effect one cycle later than
 before, which the Interface specification allows (section 5.3).
 
-Before this change the latest path of ``make synth`` ran from the CAPACITY
-register into the deallocate count and missed the 1,876 ps clock by 223 ps in
-the estimate. With the terms registered, ``make synth`` lists no space manager
-path among its twelve latest paths. The full design still misses the clock,
-by 281 ps, on a path that lies outside the space manager.
+In the space manager's unit estimate (section 7.2) no path into the
+deallocate count is among the latest paths, and the latest path from the
+configuration, into the registered on-chip fill count of init, has 34 ps to
+spare. In the full build (``make synth``), {FULL_SYNTH}.
 
 7.4 Init
 --------
@@ -1822,9 +1782,6 @@ RTL. The slacks are listed in the following table. The worst path at the slow
 corner runs from a request input to the read address of the row-hammer
 table's register files. Section 9 still gives the layout before this change.
 The routed unit is proved equal to its RTL (``build/syn/eq/mcc_mem_arbiter/eq.done``).
-Unit synthesis of the same RTL (``make synth-unit`` with UNIT=mcc_mem_arbiter)
-estimates only 8 ps of setup slack, on the threshold x TRC multiply, since
-synthesis spends the spare time of a loose clock on area.
 
 ======  ==========  =========
 Corner  Setup (ps)  Hold (ps)
@@ -1832,6 +1789,14 @@ Corner  Setup (ps)  Hold (ps)
 WC           180.1       49.6
 BC           813.8        8.9
 ======  ==========  =========
+
+Synthesized alone (``make synth-unit UNIT=mcc_mem_arbiter
+UNIT_PARAMS="ROWHAMMER_EN=1 REQUESTERS=5"``), the arbiter has 96,750 cells,
+20,169 of them registers, and its layout estimate meets the clock with 0 ps
+to spare. Its latest path runs from a request input, through the issue
+choice, into the write data of the read side table's register file. The
+latest path through the codec, from the valid flag of its last correction
+stage to o_rsp, has 5 ps to spare.
 
 Demand is split in two. The write path is the burst writer's demand commands,
 the read-modify-write reads and writes of the write groups. Every other demand
@@ -2095,13 +2060,13 @@ stay below their seven entries because the merge drains a waiting head at
 least every other cycle, which the room rule does not count on.
 
 Synthesized alone with CHANNELS = 2 (``make synth-unit`` with
-UNIT=mcc_channel_switch and an RTL list holding the switch), the switch has
-36,406 cells, 8,099 of them registers. Synthesis reports 216.8 ps of setup
-slack, and its layout estimate meets the clock with 8 ps. The latest path
-runs from i_arb_rsp_valid to o_rsp_data through the select of the merged
-data, which fans out to 577 bits of each channel, and takes about 1,070 ps
-between the ports. This run came before the queue's write enable was taken
-off the merge, which removed the grant from the enables of the queue entries.
+UNIT=mcc_channel_switch, UNIT_PARAMS=CHANNELS=2 and an RTL list holding
+mcc_pkg, the response queue and the switch), the switch has 36,503 cells,
+8,113 of them registers. It is not a unit of mcc_top, so the constraints give
+its ports the default shares, and under them its layout estimate misses the
+clock by 228 ps. The latest path runs from i_arb_rsp_valid to o_rsp_data
+through the select of the merged data, which fans out to 577 bits of each
+channel.
 
 9 Physical Design
 =================
