@@ -98,13 +98,17 @@ synth:
 	grep "^Path from" $(FULL_DIR)/estimate.txt
 
 # One unit alone at full size, for its own timing. Its parameters default to
-# the full build's, which the descriptor cache and the tracker pool take. The
-# prefetcher has neither and takes its own defaults.
-# The space manager has TRACKERS alone.
+# those of the full build that it has: both for the descriptor cache, TRACKERS
+# for the units that have it, and none for the others, which take their own
+# defaults.
 UNIT        ?= mcc_desc_cache
-NO_FULL_PARAMS := mcc_desc_prefetch
-UNIT_FULL_PARAMS_mcc_space_mgr := TRACKERS=128
-UNIT_PARAMS ?= $(if $(filter $(UNIT),$(NO_FULL_PARAMS)),,$(or $(UNIT_FULL_PARAMS_$(UNIT)),$(FULL_PARAMS)))
+UNIT_FULL_PARAMS_mcc_desc_cache   := $(FULL_PARAMS)
+UNIT_FULL_PARAMS_mcc_tracker_pool := TRACKERS=128
+UNIT_FULL_PARAMS_mcc_host_port    := TRACKERS=128
+UNIT_FULL_PARAMS_mcc_burst_writer := TRACKERS=128
+UNIT_FULL_PARAMS_mcc_space_mgr    := TRACKERS=128
+UNIT_FULL_PARAMS_mcc_scrubber     := TRACKERS=128
+UNIT_PARAMS ?= $(UNIT_FULL_PARAMS_$(UNIT))
 UNIT_DIR    := $(SYN_BUILD)/unit_$(UNIT)
 
 synth-unit:
