@@ -253,7 +253,12 @@ age_keep in every cycle, so the granted request carries its wait exactly up to
 768 cycles and a wait of 768 after that. A granted stamp thus has waited at
 most 771 cycles, the three being the producers' registers after their own
 age_keep. The assertions a_port_first_range, a_port_age_exact and
-a_port_age_kept check this against a count of the full wait of each offer. Fills, demand or prefetch, take a pipeline cycle ahead of new
+a_port_age_kept check this against a count of the full wait of each offer.
+The scrub unit stamps its slot when it offers the read, and the read's data,
+which DRAM may return hundreds of cycles later, and the previous fix's hold of
+the slot both come before the fix is offered. It therefore keeps the slot's
+stamp through age_keep from the read's first offered cycle until the fix is
+offered, and the fix offer holds it (a_bg_age_range in mcc_scrubber). Fills, demand or prefetch, take a pipeline cycle ahead of new
 lookups, and a demand fill can answer one read in that cycle (section 4.2).
 
 The compare stage selects the way, forwards the last update of the segment

@@ -504,7 +504,12 @@ burst writer takes them.
 The scrubber's unit test (scrubber) models the reserved scrub slot: the
 pipeline passes a fix after up to 20 cycles and a scrub rewrite then holds the
 slot for up to 400 more. A fix offered while the slot is busy fails the test,
-and at least one fix must have waited for the slot.
+and at least one fix must have waited for the slot. In its last 16,000 cycles
+the data of a burst that needs a fix comes back 700 to 1,200 cycles late, past
+the stamp's clamp and at times past a wrap of the count. The first cycle of
+every fix offer must show the wait since its read's stamp exactly up to
+AGE_CLAMP and AGE_CLAMP after that, and at least three fixes must have waited
+more than AGE_CLAMP + 3 cycles.
 
 The descriptor cache's unit test (desc_cache_unit) also reaches the cycle
 in which an operation merges into a busy MSHR list while the last element of

@@ -295,13 +295,40 @@ module mcc_scrubber
 
   assign o_ds_valid = offer_r;
 
+  // The read holds its stamp while it is offered, and its data may come back
+  // late and its fix wait for the previous one to leave the slot, past a
+  // wrap of the count. The slot's stamp is therefore kept here from the
+  // read's first offered cycle, as a stored stamp is kept, until the fix is
+  // offered. An offered fix holds it, and the descriptor cache keeps it from
+  // then on while the offer waits.
+  logic             ds_hold_r;
+  logic [AGE_W-1:0] slot_age;
+  logic [AGE_W-1:0] slot_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ds_hold_r <= 1'b0;
+    end else begin
+      ds_hold_r <= offer_r && !i_ds_ready;
+    end
+  end
+
+  assign slot_age = (offer_r && !ds_hold_r) ? age_r : slot_age_r;
+
+  // Kept stamp of the scrub slot
+  always_ff @(posedge i_clk) begin
+    if (!(o_bg_valid && !i_bg_ready)) begin
+      slot_age_r <= age_keep(i_now, slot_age);
+    end
+  end
+
   always_comb begin
     o_bg_req      = '0;
     o_bg_req.op   = report_op_r;
     o_bg_req.slot = SLOT_W'(TRACKERS + RSV_SCRUB);
     o_bg_req.seg  = seg_r;
     o_bg_req.line = (report_op_r == OP_SCRUB_FIX) ? burst_idx_r : '0;
-    o_bg_req.age  = age_r;
+    o_bg_req.age  = slot_age_r;
   end
 
   assign o_bg_valid = (state_r == ST_REPORT) && report_fix_r && !fix_busy;
@@ -327,7 +354,18 @@ module mcc_scrubber
     o_ds_valid && o_ds_req.tag.index == INDEX_DESC |-> o_ds_req.hole == '0);
 
   a_bg_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_bg_valid && !i_bg_ready) |=> o_bg_valid && $stable(o_bg_req.op) && $stable(o_bg_req.seg));
+    (o_bg_valid && !i_bg_ready) |=> o_bg_valid && $stable(o_bg_req));
+
+  // A new fix offer shows a kept stamp, however long its read's data and the
+  // slot took. The descriptor cache keeps it from then on while it waits.
+  logic bg_hold_r;
+
+  always_ff @(posedge i_clk) begin
+    bg_hold_r <= i_rst_n && o_bg_valid && !i_bg_ready;
+  end
+
+  a_bg_age_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_bg_valid && !bg_hold_r) |-> AGE_W'(i_now - o_bg_req.age) <= AGE_W'(AGE_CLAMP));
 
   a_one_read : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_ds_valid && i_ds_ready) |-> (state_r == ST_DESC || state_r == ST_BURST));

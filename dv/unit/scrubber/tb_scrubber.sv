@@ -123,10 +123,12 @@ module tb_scrubber;
   typedef struct {
     step_t step;
     int    due;
+    int    start;
   } flight_t;
 
   flight_t     flight[$];
   pipe_req_t   fix_expect[$];
+  int          fix_start[$];
   err_rec_t    err_expect[$];
   int          last_issue;
   int          reads;
@@ -135,11 +137,16 @@ module tb_scrubber;
   bit          valid_prev;
   bit          pause_prev;
   bit          sent;
+  bit          slow_fixes;
+  bit          bg_held;
+  int          stamp_checks;
+  int          stamp_kept;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rsp_valid  <= 1'b0;
       last_issue = -1;
+      bg_held    = 1'b0;
     end else begin
       // no new read is offered while paused; one offered before stays
       if (ds_valid && !valid_prev && pause && pause_prev) fail("read offered while paused");
@@ -159,7 +166,19 @@ module tb_scrubber;
         if (ds_req.burst != step.burst) begin
           fail($sformatf("read burst %h, expected %h", ds_req.burst, step.burst));
         end
-        flight.push_back('{step: step, due: cycle + 20 + $urandom_range(40)});
+        // the wait of the slot counts from the read's stamp; while slow,
+        // the data of a burst that needs a fix comes back up to 1,200
+        // cycles later, past the stamp's clamp and at times past a wrap
+        begin
+          int start;
+          int due;
+          start = cycle - int'(AGE_W'(now - ds_req.age));
+          due   = cycle + 20 + $urandom_range(40);
+          if (slow_fixes && mark_of(step.burst) inside {MARK_CORRECTED, MARK_STALE}) begin
+            due = cycle + 700 + $urandom_range(500);
+          end
+          flight.push_back('{step: step, due: due, start: start});
+        end
         last_issue = cycle;
         reads++;
       end
@@ -186,6 +205,7 @@ module tb_scrubber;
             fix.seg   = SEG_W'(entry.step.seg);
             fix.line  = entry.step.is_desc ? '0 : LINE_IDX_W'(entry.step.index);
             fix_expect.push_back(fix);
+            fix_start.push_back(entry.start);
           end
           // Corrected beside stale holes left out of the device check
           MARK_STALE: begin
@@ -196,6 +216,7 @@ module tb_scrubber;
             fix.seg   = SEG_W'(entry.step.seg);
             fix.line  = LINE_IDX_W'(entry.step.index);
             fix_expect.push_back(fix);
+            fix_start.push_back(entry.start);
           end
           MARK_UNCORR: begin
             value.uncorr         = 8'h81;
@@ -223,6 +244,21 @@ module tb_scrubber;
         rsp_data  <= '1;
       end
 
+      // a new fix offer shows the slot's wait exactly up to AGE_CLAMP, and
+      // AGE_CLAMP after that
+      if (bg_valid && !bg_held && fix_start.size() != 0) begin
+        int full;
+        int shown;
+        full  = cycle - fix_start[0];
+        shown = int'(AGE_W'(now - bg_req.age));
+        if (shown != ((full > AGE_CLAMP) ? AGE_CLAMP : full)) begin
+          fail($sformatf("fix offered %0d cycles after its read's stamp shows a wait of %0d", full, shown));
+        end
+        stamp_checks++;
+        if (full > AGE_CLAMP + 3) stamp_kept++;
+      end
+      bg_held = bg_valid && !bg_ready;
+
       // fixes and error records
       if (bg_valid && bg_ready) begin
         if (fix_expect.size() == 0) begin
@@ -230,6 +266,7 @@ module tb_scrubber;
         end else begin
           pipe_req_t fix;
           fix = fix_expect.pop_front();
+          void'(fix_start.pop_front());
           if (bg_req.op != fix.op || bg_req.seg != fix.seg || bg_req.line != fix.line) begin
             fail($sformatf("fix op %0d seg %0d line %0d, expected op %0d seg %0d line %0d", bg_req.op,
                            bg_req.seg, bg_req.line, fix.op, fix.seg, fix.line));
@@ -303,6 +340,9 @@ module tb_scrubber;
     fixes  = 0;
     logged = 0;
     pause  = 1'b0;
+    slow_fixes   = 1'b0;
+    stamp_checks = 0;
+    stamp_kept   = 0;
     cfg                = '0;
     cfg.scrub_en       = 1'b1;
     cfg.capacity       = SEGMENTS;
@@ -339,10 +379,14 @@ module tb_scrubber;
     repeat (3000) @(posedge clk);
     pause <= 1'b0;
     repeat (20000) @(posedge clk);
+    slow_fixes = 1'b1;
+    repeat (16000) @(posedge clk);
 
     $display("reads %0d, fixes %0d, error records %0d, cycles a fix waited for the scrub slot %0d", reads,
              fixes, logged, slot_waits);
+    $display("fix stamps checked %0d, of fixes that waited past the clamp %0d", stamp_checks, stamp_kept);
     if (slot_waits == 0) fail("no fix waited for the scrub slot");
+    if (stamp_kept < 3) fail("too few fixes waited past the stamp's clamp");
     if (reads < 500) fail("scrub made too few reads");
     if (fixes == 0 || logged == 0) fail("no fix or no error record seen");
     if (errors == 0) begin
