@@ -89,7 +89,9 @@ module mcc_decompressor
 
   // An 8-byte word is base + sext(delta). Only the low half needs an adder:
   // the high half is base_hi + carry - sign, one of three values shared by
-  // all eight words, so no 64-bit carry chain is built.
+  // all eight words, so no 64-bit carry chain is built. Each 32-bit sum is
+  // formed as two 16-bit halves, the upper one for both carries in and
+  // chosen by the lower one's carry, so no carry chain runs over 16 bits.
   word4_t                         base_high;
   word4_t                         base_up;
   word4_t                         base_down;
@@ -98,13 +100,24 @@ module mcc_decompressor
   word4_t [         W4-1:0]       sum4;
   logic   [HOST_DATA_W-1:0]       line;
 
+  // 33-bit sum of two 32-bit words by carry select
+  function automatic logic [32:0] add_select(input word4_t a, input word4_t b);
+    logic [16:0] lo;
+    logic [16:0] hi_c0;
+    logic [16:0] hi_c1;
+    lo    = {1'b0, a[15:0]} + {1'b0, b[15:0]};
+    hi_c0 = {1'b0, a[31:16]} + {1'b0, b[31:16]};
+    hi_c1 = {1'b0, a[31:16]} + {1'b0, b[31:16]} + 17'd1;
+    return {(lo[16] ? hi_c1 : hi_c0), lo[15:0]};
+  endfunction
+
   assign base_high = s1_stored_r[63:32];
   assign base_up   = base_high + 1'b1;
   assign base_down = base_high - 1'b1;
 
   always_comb begin
     for (int i = 0; i < W8; i++) begin
-      low8[i] = {1'b0, s1_stored_r[31:0]} + {1'b0, s1_delta8_r[i][31:0]};
+      low8[i] = add_select(s1_stored_r[31:0], s1_delta8_r[i][31:0]);
       case ({
         s1_delta8_r[i][32], low8[i][32]
       })
@@ -115,7 +128,7 @@ module mcc_decompressor
       sum8[i][31:0] = low8[i][31:0];
     end
     for (int i = 0; i < W4; i++) begin
-      sum4[i] = s1_stored_r[31:0] + s1_delta4_r[i];
+      sum4[i] = word4_t'(add_select(s1_stored_r[31:0], s1_delta4_r[i]));
     end
   end
 
