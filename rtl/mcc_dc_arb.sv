@@ -144,7 +144,8 @@ module mcc_dc_arb
   output logic                       o_b_wb_hit,
   output logic [WB_IDX_W-1:0]        o_b_wb_idx,
   output logic [WAY_W-1:0]           o_b_flush_way,
-  output logic [SET_W-1:0]           o_b_set
+  output logic [SET_W-1:0]           o_b_set,
+  output logic [2**SET_W-1:0]        o_b_set_hot
 );
 
   localparam int OP_CODES = 2 ** $bits(pipe_op_e);
@@ -654,6 +655,7 @@ module mcc_dc_arb
   logic                      b_wb_hit_r;
   logic [WB_IDX_W-1:0]       b_wb_idx_r;
   logic [WAY_W-1:0]          b_flush_way_r;
+  logic [2**SET_W-1:0]       b_set_hot_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -672,6 +674,16 @@ module mcc_dc_arb
       b_fill_r <= 1'b0;
     end else begin
       b_fill_r <= fill_answer;
+    end
+  end
+
+  // The set of the compare stage is also held one-hot, decoded a cycle
+  // ahead, so that the entry state's row reads and writes take no decode
+  always_ff @(posedge i_clk) begin
+    if (a_lookup) begin
+      b_set_hot_r <= (2**SET_W)'(1) << a_req.seg[SET_W-1:0];
+    end else if (fill_answer) begin
+      b_set_hot_r <= (2**SET_W)'(1) << i_fill_head_req.seg[SET_W-1:0];
     end
   end
 
@@ -709,6 +721,7 @@ module mcc_dc_arb
   assign o_b_wb_idx     = b_wb_idx_r;
   assign o_b_flush_way  = b_flush_way_r;
   assign o_b_set        = b_set;
+  assign o_b_set_hot    = b_set_hot_r;
 
   // ==========================================================================
   // Assertions
@@ -775,6 +788,8 @@ module mcc_dc_arb
 
   a_single_ram_op : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     $onehot0({a_lookup, fill_take, o_drain}));
+  a_set_hot : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    b_valid_r |-> b_set_hot_r == (2**SET_W)'(1) << b_set);
 `endif
 
 endmodule

@@ -29,8 +29,9 @@ module mcc_dc_state
   input  logic                            i_fill_bad,
   input  logic                            i_fill_pref,
 
-  // Compare stage outcome in its set
+  // Compare stage outcome in its set, also one-hot
   input  logic [SET_W-1:0]                i_set,
+  input  logic [SETS-1:0]                 i_set_hot,
   input  logic [WAY_W-1:0]                i_hit_way,
   input  logic [WAY_W-1:0]                i_victim,
   input  logic [WAY_W-1:0]                i_flush_way,
@@ -148,12 +149,40 @@ module mcc_dc_state
   // Reads
   // ==========================================================================
 
-  assign o_valid        = valid_r[i_set];
-  assign o_dirty        = dirty_r[i_set] | pend_dirty_row;
-  assign o_allowed      = ~(lock_r[i_set] | own_r[i_set] | inwb_r[i_set] | pend_inwb_row);
-  assign o_bad          = bad_r[i_set];
-  assign o_pref         = pref_r[i_set];
-  assign o_plru         = plru_r[i_set];
+  // The compare stage's rows are chosen by its one-hot set, which takes no
+  // decode; they lie on its latest paths
+  logic [DESC_WAYS-1:0] set_valid;
+  logic [DESC_WAYS-1:0] set_dirty;
+  logic [DESC_WAYS-1:0] set_busy;
+  logic [DESC_WAYS-1:0] set_bad;
+  logic [DESC_WAYS-1:0] set_pref;
+  logic [DESC_WAYS-2:0] set_plru;
+
+  always_comb begin
+    set_valid = '0;
+    set_dirty = '0;
+    set_busy  = '0;
+    set_bad   = '0;
+    set_pref  = '0;
+    set_plru  = '0;
+    for (int s = 0; s < SETS; s++) begin
+      if (i_set_hot[s]) begin
+        set_valid = set_valid | valid_r[s];
+        set_dirty = set_dirty | dirty_r[s];
+        set_busy  = set_busy | lock_r[s] | own_r[s] | inwb_r[s];
+        set_bad   = set_bad | bad_r[s];
+        set_pref  = set_pref | pref_r[s];
+        set_plru  = set_plru | plru_r[s];
+      end
+    end
+  end
+
+  assign o_valid        = set_valid;
+  assign o_dirty        = set_dirty | pend_dirty_row;
+  assign o_allowed      = ~(set_busy | pend_inwb_row);
+  assign o_bad          = set_bad;
+  assign o_pref         = set_pref;
+  assign o_plru         = set_plru;
 
   assign o_fill_valid   = valid_r[i_fill_set];
   assign o_fill_dirty   = dirty_r[i_fill_set] | pend_fill_dirty_row;
@@ -209,40 +238,45 @@ module mcc_dc_state
         plru_r[i_fill_set]              <= plru_touch(plru_r[i_fill_set], i_fill_way);
       end
 
-      // Held miss found its segment cached
-      if (i_hold_hit) begin
-        own_r[i_set][i_hit_way] <= 1'b1;
-      end
+      // The compare stage's writes, in its one-hot set
+      for (int s = 0; s < SETS; s++) begin
+        if (i_set_hot[s]) begin
+          // Held miss found its segment cached
+          if (i_hold_hit) begin
+            own_r[s][i_hit_way] <= 1'b1;
+          end
 
-      // Victim taken by a miss
-      if (i_take) begin
-        valid_r[i_set][i_victim] <= 1'b0;
-        dirty_r[i_set][i_victim] <= 1'b0;
-        own_r[i_set][i_victim]   <= 1'b1;
-        pref_r[i_set][i_victim]  <= 1'b0;
-      end
+          // Victim taken by a miss
+          if (i_take) begin
+            valid_r[s][i_victim] <= 1'b0;
+            dirty_r[s][i_victim] <= 1'b0;
+            own_r[s][i_victim]   <= 1'b1;
+            pref_r[s][i_victim]  <= 1'b0;
+          end
 
-      // Hit
-      if (i_hit) begin
-        if (i_touch) begin
-          plru_r[i_set]            <= plru_touch(plru_r[i_set], i_hit_way);
-          pref_r[i_set][i_hit_way] <= 1'b0;
-        end
-        if (i_clear_bad) begin
-          bad_r[i_set][i_hit_way] <= 1'b0;
-        end
-        if (i_lock) begin
-          lock_r[i_set][i_hit_way] <= 1'b1;
-          own_r[i_set][i_hit_way]  <= 1'b1;
-        end
-        if (i_unlock) begin
-          lock_r[i_set][i_hit_way] <= 1'b0;
-        end
-      end
+          // Hit
+          if (i_hit) begin
+            if (i_touch) begin
+              plru_r[s]            <= plru_touch(plru_r[s], i_hit_way);
+              pref_r[s][i_hit_way] <= 1'b0;
+            end
+            if (i_clear_bad) begin
+              bad_r[s][i_hit_way] <= 1'b0;
+            end
+            if (i_lock) begin
+              lock_r[s][i_hit_way] <= 1'b1;
+              own_r[s][i_hit_way]  <= 1'b1;
+            end
+            if (i_unlock) begin
+              lock_r[s][i_hit_way] <= 1'b0;
+            end
+          end
 
-      // Flush write-back
-      if (i_clean) begin
-        dirty_r[i_set][i_flush_way] <= 1'b0;
+          // Flush write-back
+          if (i_clean) begin
+            dirty_r[s][i_flush_way] <= 1'b0;
+          end
+        end
       end
     end
   end
@@ -264,6 +298,10 @@ module mcc_dc_state
   // Nothing clears a pending in-write-buffer bit in its cycle
   a_pend_no_drain : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     pend_inwb_r && i_drain |-> !(i_drain_set == pend_set_r && i_drain_way == pend_way_r));
+  // The one-hot set is the set of every write and read above; the compare
+  // stage's outcomes come only while it holds a request
+  a_set_hot : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_hold_hit || i_take || i_hit || i_clean |-> i_set_hot == SETS'(1) << i_set);
 `endif
 
 endmodule

@@ -189,6 +189,7 @@ module mcc_desc_cache
   logic [WB_IDX_W-1:0]       b_wb_idx_r;
   logic [WAY_W-1:0]          b_flush_way_r;
   logic [SET_W-1:0]          b_set;
+  logic [SETS-1:0]           b_set_hot;
 
   // RAM ports
   logic [DESC_WAYS-1:0][TAG_W-1:0]  tag_rd;
@@ -521,7 +522,8 @@ module mcc_desc_cache
     .o_b_wb_hit          (b_wb_hit_r),
     .o_b_wb_idx          (b_wb_idx_r),
     .o_b_flush_way       (b_flush_way_r),
-    .o_b_set             (b_set)
+    .o_b_set             (b_set),
+    .o_b_set_hot         (b_set_hot)
   );
 
   // ==========================================================================
@@ -759,6 +761,7 @@ module mcc_desc_cache
     .i_fill_bad     (fill_demand && fill_head_bad),
     .i_fill_pref    (!fill_demand),
     .i_set          (b_set),
+    .i_set_hot      (b_set_hot),
     .i_hit_way      (hit_way),
     .i_victim       (victim),
     .i_flush_way    (way_sel),
