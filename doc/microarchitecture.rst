@@ -194,9 +194,18 @@ A read for the drain starts only while its staging register is free, and no
 other read can take that register before the data arrives (assertion
 a_stage_dest_free). The staging register therefore loads the data and the
 entry index of every arriving read, and only its valid flag depends on an
-update of the entry in the same cycle. The wide load then stays off the path
-from the compare stage's request, and the buffer drains and answers lookups
-as before, because a staged copy counts only while its flag is set.
+update of the entry. The wide load then stays off the path from the compare
+stage's request, and the buffer drains and answers lookups as before, because
+a staged copy counts only while its flag is set. The update's late decision
+drives none of the buffer's flags: the entry's valid flag is set, and a staged
+copy or a read of the entry is dropped, in the next cycle, from the registers
+of the update's RAM write, and every read of the flags sees that cycle's
+update through a bypass, so the buffer behaves cycle for cycle as though the
+flags had been written with the update. Whether an update names a staged
+entry is compared a cycle ahead, off the decision. The compare stage's set
+is also held one-hot (u_arb.b_set_hot_r), decoded in the arbitration stage,
+and chooses the entry state's rows and the flops its outcome writes without a
+decode.
 
 Synthesized alone at full size (``make synth-unit UNIT=mcc_desc_cache``),
 the descriptor cache has 355,104 cells, 51,518 of them registers, and an area
