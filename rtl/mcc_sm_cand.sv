@@ -76,6 +76,7 @@ module mcc_sm_cand
   logic                         in_valid;
   logic [SEG_W-1:0]             in_seg;
   logic                         in_held;
+  logic                         wish_held;
 
   assign wq_full  = wq_valid_r[WRITES-1];
   assign wq_empty = !wq_valid_r[0];
@@ -92,7 +93,7 @@ module mcc_sm_cand
   assign in_seg       = (i_rc_valid && i_rc_write) ? i_rc_seg : i_wish_seg;
   // A wish carries no line, so it adds no line to the set
   assign in_grow      = (i_rc_valid && i_rc_write) ? grow_set_of(i_rc_grow) : '0;
-  assign o_wish_ready = !(i_rc_valid && i_rc_write) && (!wq_full || in_held);
+  assign o_wish_ready = !(i_rc_valid && i_rc_write) && (!wq_full || wish_held);
 
   always_comb begin
     in_held = i_busy_write && (i_busy_seg == in_seg);
@@ -100,6 +101,17 @@ module mcc_sm_cand
       wq_match[e] = in_valid && wq_valid_r[e] && (wq_seg_r[e] == in_seg);
       if (wq_match[e]) begin
         in_held = 1'b1;
+      end
+    end
+  end
+
+  // The wish's own match, as in_held gives it when no candidate comes, so
+  // that i_rc_write reaches o_wish_ready at its last gate only
+  always_comb begin
+    wish_held = i_busy_write && (i_busy_seg == i_wish_seg);
+    for (int e = 0; e < WRITES; e++) begin
+      if (i_wish_valid && wq_valid_r[e] && (wq_seg_r[e] == i_wish_seg)) begin
+        wish_held = 1'b1;
       end
     end
   end
