@@ -250,8 +250,10 @@ cases are a record of a read that came while its drain ran, a drain that
 pops no record, records of a poisoned hole corrected beside a live line or
 alone and of a failed check naming the lowest codeword with errors, a line
 written before a deallocate that reads as written, as zero or as neither, marks
-decided by the flush after a possible recompaction, and a write group's read
-corrected beside the line it rewrites or, wrongly, beside a line it keeps.
+decided by the flush after a possible recompaction, a write group's read
+corrected beside the line it rewrites or, wrongly, beside a line it keeps, and
+a line read SLVERR after a scrub read found its descriptor uncorrectable, which
+logs BAD_DESC or, for a marked line, POISON_READ without a DRAM address.
 Each case of a self-test must raise exactly the mismatches it was written
 for, so a check that stops firing fails its self-test.
 

@@ -71,6 +71,19 @@ def line_runs(txn):
     return runs
 
 
+def host_causes(error):
+    """(kinds, DRAM addresses) pairs that the tracker record of a host error may carry.
+
+    A host error is (cycle, line, kinds, drams) with an optional flag that is
+    false when no record is owed, and an optional second pair of another
+    cause that the model cannot tell apart. drams None allows any address.
+    """
+    causes = [(error[2], error[3])]
+    if len(error) > 5 and error[5] is not None:
+        causes.append(error[5])
+    return causes
+
+
 # ============================================================================
 # Log records
 # ============================================================================
@@ -1177,18 +1190,23 @@ class Model:
                            f"bad descriptor of segment {line >> 5}")
             self.host_errors.append((first, line, {KIND_BAD_DESC}, {0}))
             return
+        # A bad read of the descriptor that may have left the cached entry
+        # good, such as a scrub read (Interface 6.5), frees the outcome: SLVERR
+        # comes from a bad entry, with a BAD_DESC record, or from the line as a
+        # good entry gives it, with that line's record, such as POISON_READ
+        # without DRAM for a marked line (Interface 5.5)
+        bad_desc = None
         if state == "either":
             self.checked["reads with a bad descriptor, either outcome"] += 1
             if resp == SLVERR:
-                self.host_errors.append((first, line, {KIND_BAD_DESC}, {0}))
-                return
+                bad_desc = ({KIND_BAD_DESC}, {0})
         marking = self.mark_state(epoch, line, txn.cycle, first)
         if marking == "set":
             self.checked["reads of marked lines"] += 1
             if resp != SLVERR:
                 self.error(f"{where}: answered {RESP_NAME.get(resp)}, expected SLVERR for a line "
                            f"marked poisoned at {self.mark_since(epoch, line, txn.cycle)}")
-            self.host_errors.append((first, line, {KIND_POISON}, {0}))
+            self.host_errors.append((first, line, {KIND_POISON}, {0}, True, bad_desc))
             return
         history = self.line_history(epoch, line)
         starts = [version.start for version in history]
@@ -1240,8 +1258,13 @@ class Model:
                            f"(versions {window[0]} to {window[-1]})")
                 accepted = True
                 break
+        if bad_desc and not accepted:
+            # only a bad entry answers SLVERR here
+            self.host_errors.append((first, line) + bad_desc)
+            return
         if resp != OKAY:
-            self.host_errors.append((first, line) + self.read_error_causes(place, txn.cycle, first))
+            self.host_errors.append((first, line) + self.read_error_causes(place, txn.cycle, first)
+                                    + (True, bad_desc))
         if not accepted:
             kinds = sorted({RESP_NAME[item[0]] for item in results})
             if resp not in {item[0] for item in results}:
@@ -1968,10 +1991,11 @@ class Model:
                 if device or syndrome:
                     self.error(f"{text}: tracker record with a device or syndrome")
                 match = None
-                for index, (when, line, kinds, drams, *_) in enumerate(self.host_errors):
+                for index, (when, line, *_) in enumerate(self.host_errors):
                     if host_used[index] or when > start or line != host >> 6:
                         continue
-                    if kind in kinds and (drams is None or dram in drams):
+                    if any(kind in kinds and (drams is None or dram in drams)
+                           for kinds, drams in host_causes(self.host_errors[index])):
                         match = index
                         break
                 if match is None:
@@ -2015,10 +2039,11 @@ class Model:
                 kind, dram = sorted(options)[0][:2]
                 self.error(f"downstream response at {when} (burst {dram:010x}) owes a record of "
                            f"kind {kind} and has none")
-        for index, (when, line, kinds, _, *optional) in enumerate(self.host_errors):
+        for index, (when, line, _, _, *optional) in enumerate(self.host_errors):
             if optional and not optional[0]:
                 continue
             if not host_used[index] and when + 40 < last_drain and not cleared(when):
+                kinds = set().union(*(kinds for kinds, _ in host_causes(self.host_errors[index])))
                 self.error(f"host error on line {line << 6:010x} at {when} has no log record "
                            f"of kind {' or '.join(str(kind) for kind in sorted(kinds))}")
 

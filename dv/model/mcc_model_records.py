@@ -150,6 +150,34 @@ def failure_case(order):
     return lines
 
 
+def scrub_bad_case(marked, record):
+    """A scrub read finds the descriptor of segment 0 uncorrectable, then line 0 reads SLVERR.
+
+    The scrub read leaves the cached entry as it was (Interface 6.5), so the
+    model cannot tell a bad entry from a good one: the read's record is
+    BAD_DESC, or the line's own record as a good entry gives it. With marked,
+    the burst writer has written line 0 poisoned before the read, so a good
+    entry answers SLVERR without a DRAM access and logs POISON_READ with DRAM
+    zero (Interface 4.8 and 5.5). Otherwise a good entry answers OKAY.
+    """
+    data = int.from_bytes(LINE_DATA, "little")
+    flip_data, flip_user = mcc_ecc.symbol_error(0, 0, 0, 1, 0x03)
+    flip_data, flip_user = mcc_ecc.symbol_error(flip_data, flip_user, 0, 6, 0x03)
+    lines = header()[:-1] + [
+        "LW 162 004 00000011 0",
+        f"DR 170 {(DESC_BASE >> 6):08x} 0 {hex_line(flip_data)} {flip_user:032x}",
+    ]
+    if marked:
+        lines.append(f"DW 180 {BURST:08x} 0 {hex_line(data)} "
+                     f"{mcc_ecc.encode_user(data, poison_mask=0xFF):032x}")
+    return lines + [
+        "AR 0 200 01 0000000000 0 6 1",
+        f"R 0 0 245 2 {'00' * 64}",
+        "LOGDRAIN 400",
+        f"ELOG 401 00000002 0000000000 {DESC_BASE:010x} 0000003f 0",
+    ] + record
+
+
 # Line 0 of code 2 at granules 6 and 7, so granules 0 to 5 are holes
 HOLE_LINE = b"".join((0x1000 + index).to_bytes(8, "little") for index in range(8))
 HOLE_GRANULE = 6
@@ -326,6 +354,22 @@ def main():
         ("uncorrectable record beside a stale hole that fits another device", hole_case(
             turned_faults(4), 0,
             [f"ELOG 401 00000002 0000000000 {dram:010x} {{syndrome:08x}} 0"]), 2),
+        # a scrub read that finds the descriptor uncorrectable leaves the
+        # cached entry unknown, so a marked line's SLVERR logs POISON_READ
+        # without DRAM or BAD_DESC, and an unmarked line's BAD_DESC alone
+        ("marked line read after a bad scrub read of its descriptor", scrub_bad_case(
+            True, ["ELOG 402 00000103 0000000000 0000000000 00000000 0"]), 0),
+        ("bad descriptor record of a marked line after a bad scrub read", scrub_bad_case(
+            True, ["ELOG 402 00000104 0000000000 0000000000 00000000 0"]), 0),
+        ("marked line's record with a DRAM burst after a bad scrub read", scrub_bad_case(
+            True, [f"ELOG 402 00000103 0000000000 {dram:010x} 00000000 0"]), 2),
+        ("marked line's uncorrectable record after a bad scrub read", scrub_bad_case(
+            True, ["ELOG 402 00000102 0000000000 0000000000 00000000 0"]), 2),
+        ("marked line's record missing after a bad scrub read", scrub_bad_case(True, []), 1),
+        ("unmarked line read SLVERR after a bad scrub read", scrub_bad_case(
+            False, ["ELOG 402 00000104 0000000000 0000000000 00000000 0"]), 0),
+        ("unmarked line's poison record after a bad scrub read", scrub_bad_case(
+            False, ["ELOG 402 00000103 0000000000 0000000000 00000000 0"]), 2),
         # the log takes records while a drain pops them
         ("record of a read that came while its drain ran", drain_case(230, 260), 0),
         ("record popped before its read", drain_case(200, 235), 1),
