@@ -164,6 +164,12 @@ checks the following:
   the only open mark did, from the cycle of its write. A read of a line whose
   mark is still open may answer SLVERR. A full-line write clears the mark at
   its B, as do a partial write answered OKAY and a deallocate of the segment.
+  A line of a write burst completes when its data is in DRAM, and the B
+  waits for the last line (Interface specification, sections 3.2 and 5.6),
+  so where a write of its burst already held the line's new data clean before
+  a poisoned write over its granules between the AW and the B, the clear is
+  taken at that write: the group of a later line that found it uncorrectable
+  marked it after it completed, and the mark stays.
   A read of a marked line must answer SLVERR with a POISON_READ record that
   holds no DRAM address, a partial write of it must answer SLVERR, and every
   flush must store exactly the marks that are set. Writes of one line are

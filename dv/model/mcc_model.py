@@ -1336,11 +1336,14 @@ class Model:
         the line poisoned, and the line's place is taken from the last flush.
         A full-line write clears the mark at its B, as does a partial write
         answered OKAY, and a deallocate clears the marks of its range. A line
-        written since that flush may have moved, so a poisoned write over its
-        old place leaves the mark unknown until the next clear.
+        of a burst that completed before a poisoned write, which then found it
+        uncorrectable, clears it earlier (early_clears). A line written since
+        that flush may have moved, so a poisoned write over its old place
+        leaves the mark unknown until the next clear.
         """
         self.stored_tables = {}
         self.mark_events = collections.defaultdict(list)
+        self.early_cleared = {}
         self.unmapped_poison = []
         self.writes_of_line = collections.defaultdict(list)
         for txn in self.writes.values():
@@ -1415,8 +1418,60 @@ class Model:
                 self.mark_events[(id(epoch), line)].append(
                     (cycle, "set" if certain else "unknown", None))
                 self.checked["poisoned lines written"] += 1
+        self.early_clears()
         for events in self.mark_events.values():
             events.sort(key=lambda event: event[0])
+
+    def early_clears(self):
+        """Move the clear of a full write to its line's DRAM write where a poisoned write follows.
+
+        A write line completes when its data is in DRAM, and a write burst's B
+        waits for its last line (Interface specification, sections 3.2 and
+        5.6), so a line of a burst can be in DRAM long before the B. A
+        write group of another line of its storage burst that then reads it
+        uncorrectable writes it poisoned and marks it (section 8, a write
+        beside an uncorrectable neighbour), and the mark stays after the B.
+        Where a poisoned write over the line's granules falls between the AW
+        and the B, and a DRAM write of that burst after the AW and before the
+        poisoned one already held the line's new data clean at those
+        granules, the clear is taken at that DRAM write instead of the B.
+        """
+        for line, entries in self.writes_of_line.items():
+            for aw, done, full, data, number in entries:
+                if not full or self.writes[number].resp != OKAY:
+                    continue
+                epoch = self.epoch_at(aw)
+                if epoch is None or (line >> 5) >= epoch.capacity:
+                    continue
+                code = mcc_line.encode_line(data)[0]
+                if code == 0:
+                    continue
+                size = mcc_line.granules(code)
+                landed = None
+                for cycle, burst, poisoned, _ in self.poisoned_writes:
+                    if not aw < cycle < done:
+                        continue
+                    for when, resp, stored, user in self.dram.get(burst, []):
+                        if when >= cycle or (landed is not None and when >= landed):
+                            break
+                        if when <= aw or resp != OKAY:
+                            continue
+                        statuses = mcc_ecc.decode_burst(stored, user)[1]
+                        raw = stored.to_bytes(64, "little")
+                        if any(((((1 << size) - 1) << gran) & poisoned)
+                               and all(status == mcc_ecc.CLEAN
+                                       for status in statuses[gran:gran + size])
+                               and mcc_line.extract(raw, gran, code) == data
+                               for gran in range(9 - size)):
+                            landed = when
+                            break
+                if landed is None:
+                    continue
+                events = self.mark_events[(id(epoch), line)]
+                events.remove((done, "clear", number))
+                events.append((landed, "clear", number))
+                self.early_cleared[(line, number)] = landed
+                self.checked["write clears taken at the line's DRAM write"] += 1
 
     def cloud_moved_lines(self, epoch, cycle, burst, poisoned):
         """Lines placed in the poisoned granules at the next flush get an open mark."""
@@ -1617,7 +1672,9 @@ class Model:
         if not poisoned or any(event not in poisoned and event[1] != "failed"
                                for event in open_marks):
             return False
-        if any(entry[4] not in refused for entry in self.line_writes_between(line, start, flush)):
+        # a write whose line was in DRAM by the last decided event has run
+        if any(entry[4] not in refused and self.early_cleared.get((line, entry[4]), flush) > start
+               for entry in self.line_writes_between(line, start, flush)):
             return False
         # one poisoned write may give the line more than one open mark
         if stored and len({event[0] for event in poisoned}) != 1:

@@ -203,6 +203,55 @@ def group_case(rewrite_l=True, kind=1):
     return lines
 
 
+def burst_write_case(landed_first=True, stored_mark=1):
+    """A write burst of N and L whose group of L writes N poisoned before the B.
+
+    N and L keep their places. N's group writes its new data at 240, and L's
+    group then finds N uncorrectable and writes it poisoned at 290, before the
+    burst's B at 320: N was complete once its data was in DRAM (Interface
+    3.2), so the mark that L's group set stays (Interface 8, a write beside
+    an uncorrectable neighbour). Without landed_first N's new data reaches
+    DRAM only after the poisoned write, so the write clears the mark.
+    """
+    desc_base = DESC_BASE >> 6
+    new_n = [word + 1 for word in LINES["N"]]
+    new_l = [word + 1 for word in LINES["L"]]
+    data = {name: int.from_bytes(line_bytes(words), "little")
+            for name, words in (("N", new_n), ("L", new_l))}
+    lines = [
+        "TEST marks 128",
+        f"CFG 10 64 {DESC_BASE:010x} 0180000000 {CHUNK:07x} {CHUNK + 63:07x}",
+        "INIT 20",
+        "INITDONE 100",
+        "LW 101 004 00000001 0",
+    ]
+    for number, name in enumerate(PLACES):
+        lines += host_write(10 + number, 102 + number, 140, PLACES[name][0], LINES[name])
+    lines += [
+        dram_write(120, desc_base, descriptor()),
+        dram_write(150, BURST, burst_value(LINES)),
+        "FLUSH 155",
+        "FLUSHDONE 160",
+        f"AW 0 200 00 {PLACES['N'][0] << 6:010x} 1 6 1",
+        f"W 0 0 201 {(1 << 64) - 1:016x} {hex_line(data['N'])}",
+        f"W 0 1 202 {(1 << 64) - 1:016x} {hex_line(data['L'])}",
+    ]
+    if landed_first:
+        lines += [dram_write(240, BURST, burst_value(dict(LINES, N=new_n))),
+                  dram_write(290, BURST, burst_value(dict(LINES, N=new_n, L=new_l)),
+                             N_GRANULES)]
+    else:
+        lines += [dram_write(240, BURST, burst_value(dict(LINES, L=new_l)), N_GRANULES),
+                  dram_write(290, BURST, burst_value(dict(LINES, N=new_n, L=new_l)))]
+    lines += [
+        "B 0 320 0",
+        "FLUSH 580",
+        dram_write(590, desc_base, descriptor(stored_mark << 1)),
+        "FLUSHDONE 600",
+    ]
+    return lines
+
+
 def layout_descriptor(places, tail):
     """Descriptor of segment 0 in one chunk from {index: (granule, code)}."""
     value = CHUNK << 352 | tail << 464
@@ -308,6 +357,14 @@ def main():
         # the read also owes its UNCORRECTABLE record
         ("write group's read corrected beside a line it keeps", group_case(rewrite_l=False), 2),
         ("line read uncorrectable beside the uncorrectable line", group_case(kind=2), 0),
+        ("line of a write burst marked by the next group before the B", burst_write_case(), 0),
+        ("line of a write burst marked by the next group, mark lost",
+         burst_write_case(stored_mark=0), 1),
+        # the stored mark also disagrees with the clean codewords of the line
+        ("line of a write burst written after the poisoned write, stored marked",
+         burst_write_case(landed_first=False), 2),
+        ("line of a write burst written after the poisoned write",
+         burst_write_case(landed_first=False, stored_mark=0), 0),
     ]
     failures = 0
     for name, lines, expected in cases:
