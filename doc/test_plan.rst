@@ -164,6 +164,12 @@ checks the following:
   the only open mark did, from the cycle of its write. A read of a line whose
   mark is still open may answer SLVERR. A full-line write clears the mark at
   its B, as do a partial write answered OKAY and a deallocate of the segment.
+  A line of a write burst completes when its data is in DRAM, and the B
+  waits for the last line (Interface specification, sections 3.2 and 5.6),
+  so where a write of its burst already held the line's new data clean before
+  a poisoned write over its granules between the AW and the B, the clear is
+  taken at that write: the group of a later line that found it uncorrectable
+  marked it after it completed, and the mark stays.
   A read of a marked line must answer SLVERR with a POISON_READ record that
   holds no DRAM address, a partial write of it must answer SLVERR, and every
   flush must store exactly the marks that are set. Writes of one line are
@@ -1585,9 +1591,15 @@ queued a cycle or more before its handshake. The allowance therefore counts
 each read that returned zeros and whose AR handshake came two cycles or more
 before the B handshake of an earlier zero write to its line. Back-pressure on
 R or B does not change these bounds, so the R cycle does not decide it here.
-At the end, FAILED may hold device 3 only, DEV_CORR must be zero for every
-device that had no fault, and 128 random touched segments are read back
-whole. The testbench watchdogs catch a hang.
+At the end, FAILED may hold device 3 only, and 128 random touched segments
+are read back whole. DEV_CORR must be zero for every device that had no
+fault, except that a device j may count up to the number of reads in which a
+fault of a higher device k of its subchannel and rank left an error e in one
+codeword with e (X_k + X_j) = P. A hole with that error is consistent with
+both devices, and a read whose only errors are such holes is corrected on the
+lower device, j, which counts it (Interface specification, section 4.9); the
+DDR5 model counts those reads for each device. The testbench watchdogs catch
+a hang.
 
 The four soak rows differ in the working set and the chunk range, as listed
 in the following table.
