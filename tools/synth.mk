@@ -87,10 +87,14 @@ LAYOUT_DIR := $(SYN_BUILD)/layout
 # Steps leave their files for the summary and for reruns of single units
 .SECONDARY:
 
+# The full build is synthesized with a setup margin of FULL_CLOCK_MARGIN ps,
+# so that its adders and selects near the clock are built with room to spare
+FULL_CLOCK_MARGIN ?= 50
+
 synth:
 	rm -rf $(FULL_DIR)
 	mkdir -p $(SYN_BUILD)
-	SYN_OUT=$(FULL_DIR) SYN_PARAMS="$(FULL_PARAMS)" SYN_KEEP_UNITS="" \
+	SYN_OUT=$(FULL_DIR) SYN_PARAMS="$(FULL_PARAMS)" SYN_KEEP_UNITS="" SYN_CLOCK_MARGIN=$(FULL_CLOCK_MARGIN) \
 	  $(SYNTH) $(SYNTH_SCRIPT) > $(SYN_BUILD)/full.log 2>&1 \
 	  || { tail -20 $(SYN_BUILD)/full.log; exit 1; }
 	grep -h "FLOW-040\|FLOW-046" $(SYN_BUILD)/full.log

@@ -16,6 +16,10 @@ set dont_use   $::env(SYN_DONT_USE)
 set effort     $::env(SYN_EFFORT)
 set mem_limit  $::env(SYN_MEMORY_MAX_BITS)
 set keep_units $::env(SYN_KEEP_UNITS)
+# Setup margin of the synthesis alone, in ps: the clock's uncertainty while
+# the netlist is built, so that paths near the clock are built for less time
+# than the period; the estimate's slack counts it too
+set margin     [expr {[info exists ::env(SYN_CLOCK_MARGIN)] ? $::env(SYN_CLOCK_MARGIN) : 0}]
 
 file mkdir $out_dir
 
@@ -88,6 +92,9 @@ if {[llength $keep_units] > 0} {
 
 link_design $top
 read_sdc $sdc_file
+if {$margin > 0} {
+  set_clock_uncertainty -setup $margin [all_clocks]
+}
 
 # -----------------------------------------------------------------------------
 # Build and reports
