@@ -208,19 +208,23 @@ and chooses the entry state's rows and the flops its outcome writes without a
 decode.
 
 Synthesized alone at full size (``make synth-unit UNIT=mcc_desc_cache``),
-the descriptor cache has 355,104 cells, 51,518 of them registers, and an area
-of 96,020, and its layout estimate misses the clock by 117 ps. Its latest
-path runs from the segment register of the oldest held miss
-(mcc_dc_mshr_hold) through the check for a victim way in its set and the
+the descriptor cache has 348,321 cells, 51,778 of them registers, and an area
+of 95,362, and its layout estimate misses the clock by 125 ps on its port
+budgets. Its latest path runs from the segment register of the oldest held
+miss (mcc_dc_mshr_hold) through the check for a victim way in its set and the
 arbitration stage's grant to o_bg_ready. The latest path between registers
-runs from the compare stage's request into the update stage's burst
-operation, 21 ps short, and no path into the write buffer's staging
-registers is among the latest. At the layout size (``make synth-unit
-UNIT=mcc_desc_cache UNIT_PARAMS="DESC_ENTRIES=512 TRACKERS=32
-PREFETCH_EN=1"``) the unit has 159,510 cells and meets the clock with 3 ps to
-spare, its latest path running from the valid flag of the update stage's
-burst operation to o_bop_valid. Built whole at full size (``make synth``),
-the design {FULL_SYNTH} (Mobridge-MCC Known Issues, section 2).
+runs from the compare stage's one-hot set into the MSHR unit's free count,
+with 56 ps to spare, and no path into the write buffer's flags is among the
+latest. At the layout size (``make synth-unit UNIT=mcc_desc_cache
+UNIT_PARAMS="DESC_ENTRIES=512 TRACKERS=32 PREFETCH_EN=1"``) the unit has
+157,787 cells and meets the clock with 10 ps to spare, its latest path
+running from the flush state to o_hold. Built whole at full size (``make synth``),
+the design meets the clock with 4 ps to spare beyond a synthesis margin of
+50 ps. Its latest path runs from the tracker pool's merge select into the
+compressor's first stage, and the descriptor cache's latest paths, from the
+compare stage's error segment into the error record's address and from its
+one-hot set into the update stage's burst operation, have 30 and 36 ps to
+spare beyond the margin.
 
 The arbitration stage shows the tracker pool in a register whether a write
 offered in the next cycle finds room (o_write_room). The count of entries
@@ -818,13 +822,15 @@ in flight, so o_write_ok and o_write_closed are exact. Assertions
 a_write_count and a_write_ok_exact compare the count and o_write_ok with the
 busy write slots in every cycle.
 
-Synthesized alone at full size (``make synth-unit UNIT=mcc_tracker_pool
-UNIT_PARAMS=TRACKERS=128``), the tracker pool has 485,351 cells, 78,431 of
-them registers, and an area of 71,242, and its layout estimate misses the
-clock by 61 ps. The latest paths run from the read register of the write
-buffer's RAM to o_wbuf_data (61 ps short), from the segment query into the
-parked flags (32 ps short) and from the first stage of the decompressor into
-its second (25 ps short). No path into the write count is among them.
+Synthesized alone at full size (``make synth-unit UNIT=mcc_tracker_pool``,
+which sets TRACKERS=128), the tracker pool has 488,279 cells, 78,431 of them
+registers, and an area of 71,546, and its layout estimate misses the clock
+by 65 ps on its port budgets. The latest paths run from the merge select to
+o_write_ready (65 ps short), from the read registers of the group table and
+the write buffer's RAMs to o_grp and o_wbuf_data (41 ps short), and from the
+segment query into the parked flags (12 ps short). In the full build these
+paths meet the clock (``make synth``). No path into the write count is among
+them.
 
 6.1 Line check
 --------------
@@ -1605,11 +1611,11 @@ lock and its flush to wait for a lock held ahead of the engine. Mobridge-MCC
 Known Issues, section 5, lists it.
 
 Synthesized alone at full size (``make synth-unit UNIT=mcc_space_mgr``,
-which sets TRACKERS=128), the space manager has 45,280 cells, 8,658 of them
-registers, and its layout estimate misses the 1,876 ps clock by 15 ps. The
-latest path runs from i_rc_write through the choice of the incoming segment
-and its compare with the segments of the write queue to o_wish_ready. No
-path of the plan pass is among the five latest paths.
+which sets TRACKERS=128), the space manager has 45,502 cells, 8,658 of them
+registers, and its layout estimate meets the 1,876 ps clock with 3 ps to
+spare. The latest path runs from i_rc_write to o_rc_ready; the wish's ready
+takes its own segment compare, so i_rc_write reaches o_wish_ready at its
+last gate only. No path of the plan pass is among the five latest paths.
 
 Every parked write keeps its recompaction until the write queue has room for
 it. The compare stage cannot wait for the descriptor cache's candidate queue,
@@ -1692,7 +1698,8 @@ before, which the Interface specification allows (section 5.3).
 In the space manager's unit estimate (section 7.2) no path into the
 deallocate count is among the latest paths, and the latest path from the
 configuration, into the registered on-chip fill count of init, has 34 ps to
-spare. In the full build (``make synth``), {FULL_SYNTH}.
+spare. In the full build (``make synth``) no space manager path is among the latest
+paths that the estimate lists.
 
 7.4 Init
 --------
@@ -1789,20 +1796,9 @@ issued. The entry adds no cycle to a granted request, and a requester that
 is granted every cycle is taken every cycle. Ready is low in reset and in
 the first cycle after it.
 
-The entries and the tracker's registered interval and limit were laid out
-with the arbiter alone, by the unit step of ``make pnr``
-(``build/syn/pnr/mcc_mem_arbiter/check.done``) on a layout netlist of this
-RTL. The slacks are listed in the following table. The worst path at the slow
-corner runs from a request input to the read address of the row-hammer
-table's register files. Section 9 still gives the layout before this change.
-The routed unit is proved equal to its RTL (``build/syn/eq/mcc_mem_arbiter/eq.done``).
-
-======  ==========  =========
-Corner  Setup (ps)  Hold (ps)
-======  ==========  =========
-WC           180.1       49.6
-BC           813.8        8.9
-======  ==========  =========
+The arbiter's layout and its timing against the port budgets are given in
+section 9: its request ports reach the choice in the same cycle, which its
+budget at the slow corner does not leave time for (Known Issues, section 2).
 
 Synthesized alone (``make synth-unit UNIT=mcc_mem_arbiter
 UNIT_PARAMS="ROWHAMMER_EN=1 REQUESTERS=5"``), the arbiter has 96,750 cells,
@@ -2256,7 +2252,7 @@ them flip-flops) with their pin loads alone; the allowance of a twentieth of
 the period covers both. The chip's clock tree is not built either. It is
 modelled as the port budgets assume: each unit's clock port gets a delay
 that brings the clock to its reference register at the latest such arrival
-of all units (the descriptor cache's, 473.9 ps at WC and 274.2 ps at BC in
+of all units (the descriptor cache's, 480.8 ps at WC and 275.4 ps at BC in
 the run below), and the registers of mcc_top get the same arrival. The
 delays are measured from each unit's own routed tree at each corner. The
 block's ports keep mcc_top's constraints of the constraint file and the
@@ -2266,71 +2262,66 @@ unit without wires or with wires on one side only, and on a line it cannot
 read (syn/check_assembled.py), and the summary prints its figures.
 
 The following table lists the slacks of the nine units timed together on
-the layouts of the current RTL. Each corner took 32 s, both corners at once,
-in about 2 GB each. The paths inside a unit have the slack that the unit's own
-layout gives them: 26.1 ps for the worst path between registers of the
-downstream arbiter, as the arbiter's layout timed alone gives it, and 5.5 ps
-for the hold into the space manager's recompaction buffer, as its own layout
-reports it.
+the layouts of the current RTL (``make pnr``, log ``pnr_units.txt`` of the
+tools folder). Each corner took 23 s, both corners at once, in about 2 GB
+each. The paths inside a unit have the slack that the unit's own layout gives
+them.
 
-============================================  ==========  =================
+============================================  ==========  ==========================
 Paths                                         Slack (ps)  Worst endpoint in
-============================================  ==========  =================
-WC setup, all                                     -126.9  mcc_mem_arbiter
-WC setup, from the reset input                    -126.9  mcc_mem_arbiter
-WC setup, from registers                            26.1  mcc_mem_arbiter
-WC setup, from registers across a unit port        101.8  mcc_mem_arbiter
-WC setup, from the other inputs of the block       166.1  mcc_mem_arbiter
-WC hold, all                                        39.1  mcc_desc_cache
-BC setup, all                                      577.1  mcc_mem_arbiter
-BC hold, all                                         5.5  mcc_space_mgr
-BC hold, across a unit port                         20.1  a block output
-============================================  ==========  =================
+============================================  ==========  ==========================
+WC setup, all                                      -46.0  mcc_mem_arbiter
+WC setup, across a unit port                       -21.5  mcc_mem_arbiter
+WC hold, all                                        19.0  mcc_desc_cache
+WC hold, across a unit port                         47.1  mcc_host_port
+BC setup, all                                      755.0  a block output
+BC hold, all                                         4.6  mcc_space_mgr
+BC hold, across a unit port                         27.4  a block output
+============================================  ==========  ==========================
 
-The assembled block misses the clock at WC only on paths from the reset
-input i_rst_n: 1,669 endpoints, all in the downstream arbiter but two in the
-space manager, the worst an entry of the arbiter's write queue
-(u_w.entry_r). The arbiter's own layout misses that path by 79.9 ps. In the
-assembled block the driver of the block's reset input loads the reset inputs
-of all nine units (26.4 fF), and its slower edge adds 47 ps. The own layouts
-of the arbiter, the tracker pool, the host port and the descriptor cache
-miss setup at WC on paths from their ports (the arbiter by 401.2 ps from its
-request inputs); in the assembled block every path that starts at a register
-or at an input other than the reset meets setup, since the driving units
-use less than their shares.
+The assembled block misses setup at WC on two kinds of path, both into the
+downstream arbiter. The worst runs inside it, from the first stage of the
+row-hammer table (s1_bank_r) through the bank's live flag, the table select
+and the count compares into the second stage (s2_low_r), and the worst across
+a unit port from the space manager's init state (init_state_r) through its
+request output and the arbiter's same-cycle choice into its write queue
+(u_w.entry_r). Both lie in the arbiter, whose own layout misses setup at WC
+by 502.7 ps on the paths from its request ports (section 9.2). The first
+layout run of this release, on RTL that differed in other units only and
+gave another arbiter netlist, met setup and hold at both corners, with
+60.8 ps to spare at WC (log ``pnr_units_reset_choice.txt`` of the tools
+folder), so these paths lie within some 100 ps of the clock from one
+layout to the next. Hold is met at both corners, with 4.6 ps at BC into the
+space manager's recompaction buffer, as its own layout gives it.
 
-``make pnr`` also reads the whole-design estimate of the layout build, which
+``make pnr`` also prints the whole-design estimate of the layout build, which
 times the units together across their ports with the wires of the estimate,
-fails when the clock is missed or the figure cannot be read, and prints it
-in its summary. The
-cells of mcc_top outside the units are in that estimate but are not laid out.
-The whole-design estimate of the layout build (``make -f tools/synth.mk
-synth-layout``) on the RTL of this release misses the clock by 35 ps, so
-``make pnr`` fails on it. Its latest path runs inside the descriptor cache,
-from the compare stage's request register (u_arb.b_req_r) into the write
-buffer's staging valid bit (u_wbuf.stage_valid_r). The estimates of each unit alone at the
-layout build's parameters against these budgets (``make -f tools/synth.mk
-synth-unit``) are listed in the following table.
+as a figure that fails nothing. The cells of mcc_top outside the units are in
+that estimate but are not laid out. On this RTL it misses the clock by 7 ps
+(``make -f tools/synth.mk synth-layout``).
+
+The estimates of each unit alone at the layout build's parameters against
+these budgets (``make -f tools/synth.mk synth-unit`` with the parameters of
+the layout build) are listed in the following table.
 
 ==================  ==================================  ==========
 Unit                Parameters                          Slack (ps)
 ==================  ==================================  ==========
-mcc_regfile         5 error sources                              2
-mcc_host_port       32 trackers                                 16
-mcc_tracker_pool    32 trackers                                  4
-mcc_desc_cache      512 entries, 32 trackers, prefetch           3
+mcc_regfile         5 error sources                              1
+mcc_host_port       32 trackers                                  0
+mcc_tracker_pool    32 trackers                                 -5
+mcc_desc_cache      512 entries, 32 trackers, prefetch          10
 mcc_desc_prefetch   its defaults                                51
-mcc_burst_writer    32 trackers                                 10
-mcc_space_mgr       32 trackers                                  1
-mcc_mem_arbiter     row-hammer tracker, 5 requesters            29
-mcc_scrubber        32 trackers                                  3
+mcc_burst_writer    32 trackers                                  6
+mcc_space_mgr       32 trackers                                  3
+mcc_mem_arbiter     row-hammer tracker, 5 requesters             0
+mcc_scrubber        32 trackers                                  2
 ==================  ==================================  ==========
 
-These estimates were made against the shares before the moves on the wires
-of o_mark_busy_gran, o_ret_*, o_rc_ready and o_cfg described above, and for
-the tracker pool and the downstream arbiter on their RTL before their readies
-to other units came from flops; they were not made again. Every unit alone
-met the clock in them.
+The tracker pool's estimate misses on the path from its burst-op input to
+o_scrub_held, which its layout meets. The arbiter's estimate meets the clock
+on its request ports, which its layout misses by 502.7 ps: the estimate's
+wires and repair are shorter than the layout's.
 
 The clock insertion delay of each unit's own tree, from its clock port to its
 register and macro clock pins, is listed in the following table, as the
@@ -2340,15 +2331,15 @@ own figures.
 ==================  ================  ================
 Unit                WC (ps)           BC (ps)
 ==================  ================  ================
-mcc_regfile         103.6 to 129.8    63.7 to 82.5
-mcc_host_port       119.7 to 301.7    73.3 to 179.4
-mcc_tracker_pool    225.5 to 265.7    133.1 to 161.6
-mcc_desc_cache      181.8 to 432.0    112.5 to 260.5
+mcc_regfile         110.9 to 135.5    65.5 to 83.0
+mcc_host_port       90.2 to 285.4     56.7 to 169.1
+mcc_tracker_pool    219.9 to 267.0    130.3 to 163.2
+mcc_desc_cache      248.5 to 517.5    144.6 to 304.4
 mcc_desc_prefetch   91.3 to 113.1     57.5 to 73.5
-mcc_burst_writer    84.3 to 291.0     53.8 to 164.8
-mcc_space_mgr       167.7 to 205.3    98.0 to 123.2
-mcc_mem_arbiter     243.7 to 285.0    141.6 to 175.9
-mcc_scrubber        64.1 to 80.7      38.7 to 50.5
+mcc_burst_writer    113.6 to 318.5    75.3 to 179.6
+mcc_space_mgr       176.9 to 211.7    102.0 to 127.2
+mcc_mem_arbiter     259.6 to 303.6    153.9 to 186.8
+mcc_scrubber        67.3 to 83.0      40.2 to 50.7
 ==================  ================  ================
 
 9.2 Results
@@ -2357,54 +2348,56 @@ mcc_scrubber        64.1 to 80.7      38.7 to 50.5
 The cells, flip-flops and RAM macros of each unit, as synthesis of the layout
 build gives them, are listed in the following table with the slack at each
 corner, the router's DRC count and the equivalence result of the routed unit
-against its RTL. The RAM map check, the gate-level reset from X and
-gate_units on the synthesized netlist were not run on this layout build.
-Every net of every unit is routed.
+against its RTL (``make pnr``, log ``pnr_units.txt`` of the tools folder).
+Every net of every unit is routed. The RAM map check, the gate-level reset
+from X and gate_units on the synthesized layout netlist pass in the same run.
 
-==================  ========  =======  ======  =============  ============  =============  ============  ===  =========  ======
-Unit                   Cells    Flops  Macros  WC setup (ps)  WC hold (ps)  BC setup (ps)  BC hold (ps)  DRC  Proof      Result
-==================  ========  =======  ======  =============  ============  =============  ============  ===  =========  ======
-mcc_regfile           11,525    2,649    none           47.0          34.6          161.8          20.1    0  equal      pass
-mcc_host_port         31,426    7,645      12           33.9          27.6          152.9          20.6    0  equal      pass
-mcc_tracker_pool     102,364   18,849      29           36.3          34.5          112.1          18.8    0  equal      pass
-mcc_desc_cache       159,387   26,738      92           42.1          23.9          123.9          18.9    0  equal      pass
-mcc_desc_prefetch     11,341    1,576    none          340.8          24.9          476.6          17.7    0  equal      pass
-mcc_burst_writer      48,308   13,293       5           36.6          27.1          106.0          18.0    0  equal      pass
-mcc_space_mgr         44,934    8,658      12            4.8           7.8          109.6           8.9    0  equal      pass
-mcc_mem_arbiter       96,185   20,179      39         -356.5          25.0          227.2          14.3    0  not run    fail
-mcc_scrubber           9,287      548    none           72.0          39.1          414.3          24.8    0  equal      pass
-==================  ========  =======  ======  =============  ============  =============  ============  ===  =========  ======
+=================  =======  ======  ======  =============  ============  =============  ============  ===  =====  ======
+Unit               Cells    Flops   Macros  WC setup (ps)  WC hold (ps)  BC setup (ps)  BC hold (ps)  DRC  Proof  Result
+=================  =======  ======  ======  =============  ============  =============  ============  ===  =====  ======
+mcc_regfile         11,534   2,649    none           44.9          39.5          166.0          24.8    0  equal  pass
+mcc_host_port       31,451   7,645      12           36.0          19.3          156.3          13.2    0  equal  pass
+mcc_tracker_pool   102,066  18,849      29           45.8          30.8          116.4          18.0    0  equal  pass
+mcc_desc_cache     157,109  26,805      92           24.6          13.9          107.6          13.7    0  equal  pass
+mcc_desc_prefetch   11,341   1,576    none          340.8          24.9          476.6          17.7    0  equal  pass
+mcc_burst_writer    48,138  13,293       5           33.2          24.4          112.1          14.4    0  equal  pass
+mcc_space_mgr       45,260   8,658      12           24.7           5.5          106.8           4.6    0  equal  pass
+mcc_mem_arbiter     96,361  20,169      39         -502.7          32.5          169.6          17.0    0  equal  fail
+mcc_scrubber         9,324     559    none           90.5          38.7          406.0          24.5    0  equal  pass
+=================  =======  ======  ======  =============  ============  =============  ============  ===  =====  ======
 
-The layout times, on two threads a unit with two units at once, are listed
-in the following table.
+The layout times, on two threads a unit with two units at once and four
+threads for the descriptor cache, are listed in the following table. The
+whole run took 690 s on 8 cores shared with simulator and synthesis runs.
 
 ==================  ==========
 Unit                Layout (s)
 ==================  ==========
-mcc_regfile                 42
-mcc_host_port               76
-mcc_tracker_pool           361
-mcc_desc_cache             389
-mcc_desc_prefetch           80
-mcc_burst_writer            81
-mcc_space_mgr              107
-mcc_mem_arbiter            180
-mcc_scrubber                42
+mcc_regfile                 49
+mcc_host_port               73
+mcc_tracker_pool           272
+mcc_desc_cache             450
+mcc_desc_prefetch           40
+mcc_burst_writer            86
+mcc_space_mgr              112
+mcc_mem_arbiter            387
+mcc_scrubber                47
 ==================  ==========
 
 Every unit but the downstream arbiter meets setup and hold at both corners.
-The arbiter meets the fast corner with 227.2 ps and misses the slow one by
-356.5 ps. A request taken while its entry is free is a candidate in the same
-cycle, so paths run from its request ports (i_req, i_req_valid) into the wait
-order of the age matrix (u_age.ahead_r), the background share counter of the
-select and the write-data queue; they take about 1,200 ps after the port,
-against 844 ps that the share of i_req leaves, and its drivers have no time to
-give. Of the other units, the least setup slack at the slow corner is 4.8 ps
-and the least hold slack at the fast corner 8.9 ps (both mcc_space_mgr).
-The tracker pool's hold repair keeps a margin of 20 ps (HOLD_SLACK_MARGIN in
-syn/config.mk), since its fast-corner hold slack had fallen to -2.5 ps after
-routing without it. Hold is met at
-every unit edge, because both sides of a port see the same clock.
+The arbiter meets the fast corner with 169.6 ps and misses the slow one by
+502.7 ps; the best figure of its layout is a miss of 356.5 ps (Known Issues,
+section 2). A request taken while its entry is free is a candidate in the
+same cycle, so paths run from its request ports (i_req, i_req_valid) through
+the address map, the bank and row-hammer checks, the age order and the grant
+into the write-data queue, the row-hammer table's read address and the
+response side's register files; they take about 1,400 ps after the port,
+against the 844 ps that the share of i_req leaves, and its drivers have no
+time to give. Of the other units, the least setup slack at the slow corner is
+24.6 ps (mcc_desc_cache) and the least hold slack at the fast corner 4.6 ps
+(mcc_space_mgr). The tracker pool's hold repair keeps a margin of 20 ps
+(HOLD_SLACK_MARGIN in syn/config.mk). Hold is met at every unit edge, because
+both sides of a port see the same clock.
 
 The proofs run in replace mode, with registers not paired one to one, and
 claim that every power-up of the routed netlist behaves as some power-up of
@@ -2414,9 +2407,8 @@ so the reference has more registers than the netlist (listed in the summary
 of ``make pnr``).
 
 Registers that no reset sets do not stop the proofs. In the tracker pool and
-the descriptor cache the reference has thousands of such bits (11,633 and
-7,357, with 12,054 more that a port may show, in the layout before this
-release's changes). Most are data: pipeline stages of the
+the descriptor cache the reference has thousands of such bits. Most are
+data: pipeline stages of the
 compressor and decompressor, the burst check's group table, descriptors,
 segments, ages and RAM read holds. Some steer control while a register that
 the reset sets marks them in use. These are the payload fields of each
