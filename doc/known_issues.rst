@@ -9,26 +9,28 @@ Mobridge-MCC Known Issues
 1 Status
 ========
 
-This is release 1.0 with the fixes of the review of its open faults (Design
-Review document, section 5) and of the faults found after them: a growing
-write whose repack only lowers the tail, requests in flight when INIT is
-written, a single-device fault beside the hole of a line that was
-uncorrectable and never marked, and the worst read when descriptor misses
-evict dirty descriptors. The block runs every unit at the top level, and the
-tests listed in ``dv/suites`` pass except those named in
-``dv/known_issues.txt``, each with its reason, which run on every landing
-without failing it. No defect is open (section 3). The unit port budgets of
-the layout add up on every wire between units, and with them the downstream
-arbiter misses the clock in its layout (section 2). The second DDR5 channel
-is not built (section 6). Sections 4 and 5 list where the checks are weaker
-than the plan and the weaknesses found by reasoning.
+This is release 1.0 with the fixes of the reviews of its faults (Design
+Review document, section 5). The block runs every unit at the top level, and
+the tests listed in ``dv/suites`` pass except the one named in
+``dv/known_issues.txt``, which runs on every landing without failing it
+(section 4). No defect is open (section 3). The full-size synthesis estimate
+meets the 533 MHz clock with 4 ps to spare beyond a synthesis margin of 50 ps
+(``make synth``, log ``synth_full_margin.txt`` of the tools folder). The unit
+port budgets of the layout add up on every wire between units (``make lint``
+and ``make pnr`` check them). Two targets are missed (section 2): the
+downstream arbiter misses the slow corner in its own layout against its
+budgets, and with it the routed units timed together miss the slow corner;
+and on sparse bursts with random hole masks fewer than 99% of two-device
+faults are reported uncorrectable, though 99.968% are detected. The second
+DDR5 channel is not built (section 6). Sections 4 and 5 list where the checks
+are weaker than the plan and the weaknesses found by reasoning.
 
 2 Missed targets
 ================
 
-The target below is listed with its best figure, the make target that
-measured it and what limits it. It was attempted at least twice. A missed
-target does not block the release.
+The targets below are listed with their best figures, the make targets that
+measured them and what limits them. A missed target does not block the
+release.
 
 .. list-table::
    :header-rows: 1
@@ -36,125 +38,66 @@ target does not block the release.
 
    * - Item
      - Reason
-   * - Timing at 533 MHz, full size (``make synth``)
-     - The full-size synthesis estimate of this RTL misses the clock by
-       115 ps (``make synth``, 1,109,814 cells, log
-       ``synth_full_release_fixes.txt`` of the tools folder), on the path
-       from a set-index bit of the descriptor cache's compare stage into its
-       result register. The best figure is a miss of 56 ps, after the mark
-       unit's retiming alone; the release RTL missed by 109 ps. The mark unit now keeps the first granule and size of each
-       queued write and the entry taken last, and forms the granule masks
-       and the segment compare from these registers at the compare stage,
-       which took it out of the latest paths. That change is not cycle-equal,
-       and its proof against the earlier mark unit ended without an answer
-       after 1,531 s (``make -f tools/synth.mk eq-rtl
-       EQ_RTL_UNIT=mcc_dc_mark EQ_RTL_PARAMS=BOPQ=4 EQ_RTL_RESET=i_rst_n``),
-       so it rests on the tests and on the assertion a_queued_as_granted,
-       which compares the late answer with the one of the grant cycle in
-       every run. The deallocate count was already registered a cycle ahead
-       and is now chosen from two differences formed side by side. The
-       compressor forms the differences of both of its inputs before its
-       select, which took its first stage (70 ps short in one run) out of
-       the latest paths. The result queue of the descriptor pipeline is now
-       one register, the tail's chunk of a placement is formed apart from
-       the line's case, the compare stage chooses the way's descriptor
-       one-hot and the bad-descriptor record's address sum has a cycle of
-       its own. The latest paths of every run after the mark unit's
-       retiming start at a set-index bit of the compare stage's request and
-       run through the entry state's row read, the way select and the
-       placement into the result register, the forwarded descriptor and the
-       write buffer's segment registers, 56, 75, 126 and 89 ps short in four
-       runs of the changes above (logs ``synth_full_mark_retimed.txt``,
-       ``synth_full_result_register.txt``, ``synth_full_compressor_place.txt``
-       and ``synth_full_timing_last.txt`` of the tools folder). The estimate
-       of these paths moves by some 70 ps between runs of nearly the same
-       RTL, so one run does not rank two such changes. The next step is to
-       read the entry state's row of the compare stage's set a cycle ahead,
-       with its pending updates bypassed, which takes about 800 ps of the
-       path. Synthesized alone at full size, the descriptor cache missed by
-       67 ps on the release RTL and by 25 ps after the mark unit's retiming,
-       and it meets the clock with 12 ps to spare after all the changes
-       above (``make synth-unit UNIT=mcc_desc_cache``), which the full build
-       does not reach on the same paths. The layout build met the clock in every unit on the release
-       RTL (``make pnr``), which was not run on these changes.
+   * - Layout of the downstream arbiter at the slow corner (``make pnr``)
+     - Requirements: no negative setup or hold slack at the slow and fast
+       corners at the stated clock, unit by unit, with budgets on both sides
+       of every wire between units that fit in one period. mcc_mem_arbiter
+       misses setup at the slow corner by 502.7 ps in the last ``make pnr``
+       (log ``pnr_units.txt`` of the tools folder); the best figure of the
+       two attempts is a miss of 356.5 ps, in the layout run before the
+       reset input left its choice. Its fast corner (169.6 ps), its hold at
+       both corners (32.5 and 17.0 ps), its routing (no DRC violation) and
+       its proof against the RTL pass. The failing paths start at the
+       request ports (i_req, i_req_valid) and end in the write-data queue
+       (u_w.entry_r), the row-hammer table's read address and the response
+       side's register files: a request taken while its entry is free is a
+       candidate in the same cycle, so the address map, the bank and
+       row-hammer checks, the age order and the grant all lie behind the
+       port. They take about 1,400 ps after the port at the slow corner,
+       against the 844 ps that the port's share of 0.45 leaves
+       (Microarchitecture document, section 9.1), and the requesters drive
+       these ports through logic of their own, so their shares cannot give
+       the difference. The first attempt moved the shares to the side with
+       slack and the second made every ready between the units a flop. A
+       request stage at the arbiter's input would meet the budget and add a
+       cycle to every downstream command, which the idle-hit target of 10
+       cycles above DRAM latency (met with no cycle to spare) does not
+       allow; the way left is to register the request outputs of the five
+       requesters, each formed a cycle ahead. The routed units timed
+       together under mcc_top, with the drivers' real arrival times, miss
+       setup at the slow corner by 46.0 ps in the last ``make pnr``, inside
+       the arbiter on the path from the row-hammer table's first stage
+       (s1_bank_r) to its second (s2_low_r), and by 21.5 ps from the space
+       manager's init state across the request port into the arbiter's
+       write queue; they meet setup at the fast corner and hold at both. In
+       the first layout run of this release (log
+       ``pnr_units_reset_choice.txt``), whose arbiter netlist the later
+       changes in other units had not yet moved, they met setup and hold at
+       both corners, with 60.8 ps to spare at the slow corner.
+   * - Two-device faults reported uncorrectable on sparse bursts
+       (``make test``, ``chipkill_two_device_holes``)
+     - Requirements: at least 99% of 100,000 fixed-seed two-device faults
+       are reported uncorrectable rather than miscorrected. On full bursts
+       99,966 of 100,000 are reported uncorrectable (33 miscorrected), and
+       with one live granule beside clean or poisoned holes 99,115 and
+       99,150. On bursts with random hole masks 76,860 of 100,000 are
+       reported uncorrectable, 32 miscorrected and 23,108 return the live
+       data right without a report; counted as the Test Plan (section 3)
+       counts detection, 99.968% are detected. The live codewords decide
+       which holes leave the device check (Interface specification, section
+       4.9), which every single-device fault beside the hole of an
+       unmarked uncorrectable line needs when two or more live codewords
+       lie outside the ignore mask; with every hole kept in the check,
+       97,122 of these faults were reported uncorrectable, also below 99%,
+       and those single-device faults failed. The faults that are not
+       reported return no wrong data as good: their live granules come back
+       right or flagged poisoned, and their holes are not returned.
 
 3 Open defects
 ==============
 
-No defect is open. Findings 12 to 20 of the reviews are fixed in the design,
-each with the test that its row in the Design Review document names. Earlier
-defects are fixed, each with the test that found it or shows the fix, as the
-following table lists.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Defect
-     - Fix and test
-   * - Offered stamp that followed the cycle count
-     - A stack transfer or init write of the space manager that waited 768
-       cycles at a full arbiter entry changed its age while offered, because
-       its stored stamp follows the counter from then on (``a_ds_stable``,
-       ``a_req_stable``). A deallocate or recompaction lock offered to the
-       descriptor cache failed ``a_bg_stable`` in the same way. Each port of the space manager now
-       keeps the stamp of the offer's first cycle until the offer is taken,
-       which the arbiter counts from that cycle. Tests: ``verif_soak_overflow``
-       (seed 1) and the ``space_mgr`` unit case, which holds a refill at the
-       port for 1,100 cycles. The held stamp of a recompaction command that
-       waited unoffered behind a stack transfer, and of a deallocate or
-       recompaction lock held at the descriptor cache through a flush, still
-       wrapped (``a_ds_age_range`` in ``verif_scrubrc_recomp`` and
-       ``verif_review_rmw_loop``, ``a_bg_age_range`` in
-       ``verif_live_cmd_flush_dealloc``). The space manager now keeps the
-       stamp of a waiting recompaction command, and the descriptor cache keeps
-       the stamp of every request that waits at its arbitration stage.
-   * - Descriptor write-back beside an outstanding read of its burst
-     - The downstream port check found a poison mark's descriptor write
-       issued while a prefetch fill of the same descriptor, which the mark had
-       dropped, was outstanding (Interface specification, section 2.5). The
-       stale fill was dropped, so no mark was lost. The write-back queue now
-       holds an entry while a prefetch fill or the mark's read of its segment
-       is outstanding, those reads wait while a write-back of their segment is
-       queued or outstanding, and a dropped prefetch entry stays allocated
-       until its response. Tests: ``verif_dcport_mark_prefetch_order``, the
-       ``verif_race_*`` rows on seeds 1 to 3, ``verif_mark_prefetch_bus_error``
-       and ``verif_poison_mark_prefetch``, and the ``desc_cache_unit`` case.
-   * - Scrub rewrite against a recompaction of its segment
-     - A recompaction asked only the host slots whether its segment was busy,
-       so it could lock, read and repack a segment while a scrub rewrite of
-       one of its bursts was in flight, and the rewrite's write of the old
-       contents could land after the repacked burst. The tracker pool now
-       counts the scrub entry's segment as busy while it holds its burst.
-       Tests: ``verif_scrubrc_recomp`` on seeds 1 to 3, which failed on the
-       earlier RTL on every seed.
-   * - INIT written while a command runs
-     - Init started during a flush or a deallocate and corrupted the free
-       stack. INIT is now refused while any command runs, and FLUSH and
-       DEALLOC while init runs (Interface specification, section 6.6). Test:
-       ``verif_ifc_cmd_refused``, which fails on the earlier RTL.
-   * - Layout register written during init
-     - A CAPACITY lowered during init below the descriptors already written
-       made init run past the end of the table. Init now keeps the layout and
-       a deallocate the CAPACITY of the cycle they start. The assertions
-       ``a_init_in_table`` and ``a_dealloc_in_table`` check it in every test,
-       and no test writes a layout register during a command, because the
-       Interface specification (section 5.3) leaves that case unspecified.
-   * - Line moved to the tail by a stale growing set
-     - A write candidate carries the growing lines of the writes that raised
-       it. When those writes were retried and placed before the engine took
-       the candidate, the recompaction still placed such a line last, moving
-       it up against the rule that every line moves down or stays (Interface
-       specification, section 4.4). The tail then grew by the line's size.
-       Data was intact and no chunk was taken from the stack. The engine now
-       places a line of the set last only while its stored size is below its
-       new size. Found by ``verif_soak_overflow`` on seed 2. Test: a case of
-       the ``space_mgr`` unit test, which failed before the fix.
-   * - Refused commands gave no error
-     - An INIT, FLUSH or DEALLOC refused as section 6.6 of the Interface
-       specification gives now sets IRQ_STATUS.CMD_REFUSED (bit 8), with its
-       enable. Test: ``verif_ifc_cmd_refused``, which fails on the earlier RTL,
-       and the ``regfile`` unit test.
+No defect is open. The faults found by the reviews are fixed in the design,
+each with the test that its row in the Design Review document names.
 
 4 Verification limits
 =====================
@@ -199,8 +142,8 @@ The following checks are weaker than the plan asks for.
    * - Reads queued across a mark (``verif_poison_read_queued``)
      - The test's set-up needs results held in the burst-op queue while a
        mark is made, by filling the group table behind slow burst-writer
-       reads. That race can no longer arise. The queue is emptied in every
-       cycle, so a result looked up before a mark is done reaches the burst
+       reads. That race does not arise in the design: the queue is emptied
+       in every cycle, so a result looked up before a mark is done reaches the burst
        check no later than the mark's done cycle, while the burst writer
        releases the burst a cycle or more after it. A read or write looked
        up before the mark therefore always arrives while its group still
@@ -221,14 +164,14 @@ The following checks are weaker than the plan asks for.
        tell the mark's own descriptor read from the prefetch read by cause at
        the downstream port: a read issued no later than the group read's
        response is the prefetch read. Runs with two reads after that response
-       are counted as undecided (9 of 26 and 11 of 24 on seed 1), and 5 runs
-       of each reach the race. If the prefetch read leaves later than the
-       sweep's first offset, the tests fail with the race not reached.
+       are counted as undecided (9 of 26 and 11 of 24 on seed 1 in ``make
+       test``), and 5 runs of each reach the race. If the prefetch read
+       leaves later than the sweep's first offset, the tests fail with the
+       race not reached.
    * - Soak tests and the reference model
-     - The four long soak rows, ``verif_soak_count_forward`` and
-       ``verif_soak_hole_poison`` pass on seeds 1 to 8 (``make soak``, Test
-       Plan, section 2.14), and no soak row is listed in
-       ``dv/known_issues.txt``. The quiet points of the soak rows allow one
+     - Every soak row passes on seeds 1 to 8 with the reference model
+       following every run (``make soak``, Test Plan, section 2.14), and no
+       soak row is listed in ``dv/known_issues.txt``. The quiet points of the soak rows allow one
        lookup less for each read that returned zeros and whose AR came two
        cycles or more before the B of a zero write to its line, because such
        a read may enter before or after the write (Interface specification,
@@ -238,18 +181,11 @@ The following checks are weaker than the plan asks for.
        enter nor how long a queued B waits at the host port, so
        ``verif_soak_count_forward`` accepts one or two lookups for a read
        that returned a zero write's data with its AR two cycles or more
-       before the B (Test Plan, section 2.14). On seed 1 the design's
-       boundary lies 4 to 5 cycles before the B, inside that range. The
-       records that
-       the model could not match on ``verif_soak_slow`` seeds 1, 2 and 4
-       came from the model (a record of a read taken while its drain ran, and
-       a write group's read decoded without the group's mask), and seeds 5, 6
-       and 8 of that row and seed 7 of ``verif_soak_fit`` showed no such
-       record on this RTL. The log gives a deallocate's CTRL write only by
-       its response, so the model takes a host write whose AW comes by that
-       response as accepted before the deallocate, and one whose B comes
-       between the command's start and that response may read as written.
-       The model takes the DEALLOC record, noted just
+       before the B (Test Plan, section 2.14). The log gives a deallocate's
+       CTRL write only by its response, so the model takes a host write
+       whose AW comes by that response as accepted before the deallocate,
+       and one whose B comes between the command's start and that response
+       may read as written. The model takes the DEALLOC record, noted just
        before the register write of the command, as the start of a
        deallocate, so for a read accepted in the few cycles between the
        record and the register write it accepts zero, which section 6.3 of
@@ -275,8 +211,8 @@ The following checks are weaker than the plan asks for.
        differs from the design shows as a DEV_FAILED record at another cycle.
    * - Splits proved equal
      - The tracker pool, the descriptor cache, the burst writer and the MSHR
-       unit were split into submodules in this release. The MSHR split is
-       proved equal to the earlier RTL (``make -f tools/synth.mk eq-rtl
+       unit are split into submodules. The MSHR split is
+       proved equal to the unsplit RTL (``make -f tools/synth.mk eq-rtl
        EQ_RTL_UNIT=mcc_dc_mshr EQ_RTL_PARAMS="SLOTS=12 SET_W=4"``). The
        proofs of the other three ended without an answer within their
        budgets, so those splits are checked by the tests, lint and the
@@ -302,6 +238,34 @@ The following checks are weaker than the plan asks for.
        (``MCC_TB_CORE``), which hold every test that a Verilator row runs.
        The other tests run in the simulator only and add no coverage (see
        Coverage of simulator-only tests).
+   * - Error records of two hole rows
+     - ``verif_hole_unmarked`` and ``verif_hole_poison_rate`` read more
+       faulty lines than the error log holds without emptying it, so the
+       reference model reports that the log overflowed and checks neither
+       the completeness nor the order of their records; their data and
+       response checks run in full.
+   * - Random streams of the testbench
+     - The tests draw their stimulus from the simulator's random generator
+       seeded by the row's seed, and the testbench does not seed each test's
+       thread from the seed and the test's name. A test's stream of values
+       therefore depends on the processes that the compiled testbench holds,
+       so the same row and seed draw different stimulus in a Verilator row
+       (core test files only) and in a simulator row (every test file), and
+       a test file added to the testbench can move the stimulus of the
+       others. The performance rows on seeds 1 to 4 are each measured on one
+       such stream.
+   * - Protocol models
+     - The two Murphi models (``make model``) pass, but three behaviours of
+       this release are not in them: init that waits for the requests in
+       flight (Interface specification, sections 6.1 and 6.6), the retry of
+       a parked write after a repack of its segment that only lowered its
+       tail (sections 4.3, 4.4 and 6.4), and the write-back queue's entries
+       kept from issue to B with four descriptor slots (the pipeline model
+       has one write-back entry written and freed in one step). The pipeline
+       model grows a line in place whenever the granules after it are free,
+       where the specification (section 4.3) grows in place only a line that
+       ends at the tail, so the model allows more placements than the
+       design makes.
 
 5 Weaknesses
 ============
@@ -331,6 +295,16 @@ others have no failing test. They are listed so that they are not lost.
        other holes with errors name. The live granules then read SLVERR until
        the device is marked failed or a write group rewrites the burst. The
        codec vectors of group 17 hold both cases.
+   * - Device counted for a hole read on two devices
+     - A hole codeword whose error fits a plain error of device k and a
+       poisoned codeword with an error of device j is consistent with both
+       (Interface specification, section 4.9). A read whose only errors are
+       such holes is corrected on the lower device of the two and counts
+       there, also when the fault lies in the other device. In
+       ``verif_soak_fit`` on seed 6 a single-beat fault of device 8 counted
+       11 corrections on device 5. Past CORR_LIMIT such counts could mark
+       the wrong device failed. The soak check allows a device without a
+       fault the counts of such reads, which the DDR5 model counts.
    * - Read-modify-writes in flight on seed 2
      - ``verif_perf_write_rate`` meets its figure of 96 on seeds 1, 3 and 4
        and reaches 95 on seed 2, which the row does not run. On that seed the
@@ -343,21 +317,11 @@ others have no failing test. They are listed so that they are not lost.
        each takes a lookup and a drain of the descriptor data RAM, which
        leaves no margin at the fullest cycle.
    * - Two-device detection in sparse bursts
-     - A hole codeword with errors is consistent with two devices, so a
-       two-device fault on a burst with few live granules is reported
-       uncorrectable a little less often than on a full burst.
-       ``chipkill_two_device_holes`` measures the codec on 100,000 faults in
-       each of three classes of sparse bursts in the mix of the Test Plan
-       (section 3): with one live granule, 99,115 and 99,150 reported
-       uncorrectable beside clean and poisoned holes and 5 and 3 returned
-       wrong as good, and with random hole masks 76,860 and 32. The other
-       faults leave the live granules' data right. Counted as faults whose
-       wrong data is not returned as good, as the two-device test without
-       holes counts them, no class falls below 99 %. Counted as faults
-       reported uncorrectable, the class with random hole masks is at
-       76.9 %: with at least two live codewords, the holes that miss the
-       device that the live codewords name leave the check, and the live
-       granules are corrected right.
+     - A hole codeword with errors is consistent with two devices, and the
+       holes that miss the device that the live codewords name leave the
+       check, so a two-device fault on a burst with few live granules is
+       reported uncorrectable less often than on a full burst. Section 2
+       gives the figures of ``chipkill_two_device_holes``.
    * - Age stamps of long waits
      - The downstream port keeps the order of the commands that wait at it
        for any wait (Interface specification, section 3.4), and ages kept
@@ -377,15 +341,9 @@ others have no failing test. They are listed so that they are not lost.
        their stamps kept there, so none of them wraps
        (Mobridge-MCC Microarchitecture, sections 4.1 and 8).
    * - Timing of the line-read pick
-     - The line-read pick is made a cycle ahead into a register. The tracker
-       pool alone at full size now meets the clock with 48 ps to spare
-       (``make synth-unit UNIT=mcc_tracker_pool UNIT_PARAMS=TRACKERS=128``),
-       after its compressor's owner is chosen a cycle ahead, its wish pick is
-       a balanced tree and the wait ages are selected by one-hot picks. Its
-       latest paths now run from the owner register into the compressor's
-       first stage and from the response into the decompressor (81 ps to
-       spare). A merged line that arrives while a host write owns the
-       compressor is taken a cycle later.
+     - The line-read pick is made a cycle ahead into a register, and the
+       compressor's owner is chosen a cycle ahead, so a merged line that
+       arrives while a host write owns the compressor is taken a cycle later.
    * - Order of write groups
      - Sealed groups that hold their burst go to the burst writer oldest first
        through the allocation-order matrix (Microarchitecture document,
@@ -393,19 +351,17 @@ others have no failing test. They are listed so that they are not lost.
        not at the age that its read was stamped with, so it can go after host
        groups allocated between the two. Groups that become candidates in the
        cycle in which a pick is registered go after it, also when older, as
-       for line reads. The eighth matrix port adds a select of TRACKERS
-       candidates to the tracker pool, and its synthesis alone at full size
-       was not run again after it. The ``tracker_pool`` unit test, whose case
-       of a wish covered by a recompaction an earlier matrix pick of groups
-       missed on seed 1, reaches that case on seed 1 with this pick.
+       for line reads. The ``tracker_pool`` unit test reaches its case of a
+       wish covered by a recompaction on seed 1 with this pick.
    * - Pauses of the downstream read data
      - A read of a buffered or parked line whose held line has waited 8
        cycles lowers o_mem_rready for up to 5 cycles, which costs the
        downstream port that much read bandwidth under read responses in every
        cycle. A write response that has waited 4 cycles behind read data
-       lowers it for up to 4 cycles in the same way. The bounds of 12 and 7
-       cycles rest on the decoder's latency of one or three cycles. A decoder
-       with another latency needs longer pauses.
+       lowers it for up to 4 cycles in the same way. These pause lengths
+       rest on the decoder's latency of one or three cycles (Interface
+       specification, section 2.5). A decoder with another latency needs
+       longer pauses.
    * - Lock of a write-triggered recompaction
      - A write-triggered recompaction locks its segment when the engine
        takes it, not at once as the plan states. Data and ordering are not
@@ -459,7 +415,9 @@ others have no failing test. They are listed so that they are not lost.
        and the return of a read at the tracker pool's ports. The cycle in
        which the write's line was compressed is taken as four cycles after
        the write's allocation (three compressor stages and a cycle owned by
-       the merge), and n as the reads of such lines open at the read's
+       the merge), one cycle later than the three after the slot take that
+       the Interface specification (section 3.4) gives at idle, so a read
+       may exceed the bound by one cycle unseen; n is taken as the reads of such lines open at the read's
        allocation, which is never below the specification's n. A read
        counts as served from the write when it is allocated before the
        write's write-done, which matches the specification's buffered line.
@@ -480,25 +438,25 @@ others have no failing test. They are listed so that they are not lost.
        lines of one segment may then pass each other, which the Interface
        specification (section 3.3) leaves free. No test checks the bound of
        eight.
-   * - Worst-read figures after the write room
-     - With the write room and the new offer order, ``verif_perf_worst_read``
-       measures 355 cycles against 347 before, its seed 3 row 369 against
-       368, seeds 2 and 4 of that row 382 and 393 against 373 and 388, and
-       ``verif_perf_recomp_read`` 394 against 347 (the rows run alone), all
-       within the target of 400. Without the read ahead of a held write
-       with room the recompaction row measured 348, but
-       ``verif_perf_slow_writes`` then missed by 4 cycles and
-       ``verif_perf_worst_read`` measured 392, so the read ahead stays. The
-       slowest recompaction trial traced since, 428 cycles on seed 1, waited
-       112 cycles for a write response held behind read data. Such a
-       response now pauses the read data (Microarchitecture, section 8), and
-       the recompaction row measures 328 to 332 cycles on seeds 1 to 4.
+   * - Margin of the worst read
+     - ``verif_perf_worst_read`` measures 348, 394, 351 and 382 cycles on
+       seeds 1 to 4, ``verif_perf_worst_read_dirty`` 292, 317, 348 and 357,
+       and ``verif_perf_recomp_read`` 331, 332, 328 and 330 (``make test``
+       for the rows in the suite, ``python3 dv/run_tests.py --only NAME
+       --seed N`` for the other seeds), within the target of 400 with 6
+       cycles to spare at worst. The oldest read goes ahead of waiting writes
+       while the descriptor pipeline shows no write room; without that,
+       ``verif_perf_slow_writes`` misses its target. A write response that
+       waits behind read data pauses the read data (Microarchitecture,
+       section 8).
    * - Timing of the write room
      - The write-room register takes the grant of the arbitration stage, the
        decode of the granted operation and the drain of the cycle. The drain
-       output now selects between two staging registers and the buffer's RAM
-       read. Neither the unit synthesis nor the full-size estimate was run on
-       this RTL.
+       output selects between two staging registers and the buffer's RAM
+       read. The descriptor cache's latest paths in the full-size estimate
+       run from the compare stage's request through the tag compare into
+       the MSHR list, and meet the clock beyond the synthesis margin
+       (``make synth``).
    * - Demand fills against write-backs
      - A demand fill is never requested while its segment is in the
        write-back queue, and a segment with a demand fill outstanding is not
@@ -506,14 +464,14 @@ others have no failing test. They are listed so that they are not lost.
        ``a_ds_write_alone`` and ``a_ds_read_after_write`` of the descriptor
        cache check it, with no hardware interlock.
    * - Set-up of tests that push segments out of the cache
-     - ``verif_dealloc_open_candidates`` once missed its case because a
-       prefetch stream that its set-mate reads started had cached one of the
-       set-mates, so only seven missed and the pseudo-LRU choice kept the
-       range segment. Its set-up now reads set-mates in an order no stream
-       follows and checks that no range segment is still cached. Other tests
-       (``live_dealloc_busy``, ``dc_dealloc_lists``, ``cmd_dealloc_complete``)
-       still read set-mates in segment order. They pass, but a later timing
-       change could make them miss their case the same way.
+     - A test that pushes a segment out of the descriptor cache by reading
+       its set-mates can miss its case when a prefetch stream that those
+       reads start caches a set-mate. ``verif_dealloc_open_candidates``
+       reads set-mates in an order no stream follows and checks that no
+       range segment is still cached. ``live_dealloc_busy``,
+       ``dc_dealloc_lists`` and ``cmd_dealloc_complete`` read set-mates in
+       segment order; they reach their cases, but a timing change could make
+       them miss them.
    * - Poisoned codewords of a marked line
      - When a neighbour of a rewritten burst is uncorrectable in only some of
        its granules, the burst writer writes those granules poisoned and keeps

@@ -1661,111 +1661,26 @@ read lines as mismatches and printed TEST FAILED.
 ``make soak`` runs every soak row on seeds 1 to 8, one seed at a time with
 two rows at once (``dv/run_tests.py --only '^verif_soak_' --seed N``), keeps
 each seed's test folders in ``build/soak`` and prints a table of the results.
-CI runs each row on seed 1 only. The results of the last full run, before
-the three changes described after the table, are listed in the following
-table. Every run
-finished with its reference model run, no run hit a watchdog, no OKAY read
-line differed from the shadow, and the model reported no mismatch in any
-long row. Time is the most that one run took, simulation and model
-together, on a shared machine.
+CI runs each row on seed 1 only. The results of the last run, on the RTL of
+this release, are listed in the following table. Every run finished with its
+reference model run, no run hit a watchdog or an assertion, no OKAY read line
+differed from the shadow, and the model reported no mismatch. The whole run
+took 22 minutes on 8 cores shared with a CI run.
 
-========================  ======  =================  ========  ========  ========  ============================================
-Row                       Passed  Cycles             Lines     Poisoned  Time (s)  Causes of failure
-========================  ======  =================  ========  ========  ========  ============================================
-verif_soak_fit            8 of 8  28,208 to 30,582   43,545    48        121       \-
-verif_soak_overflow       8 of 8  38,527 to 42,372   43,933    48        108       \-
-verif_soak_space          8 of 8  26,809 to 28,802   34,503    48        88        \-
-verif_soak_slow           8 of 8  66,256 to 74,718   40,798    48        124       \-
-verif_soak_hole_poison    0 of 8  1,006              \-        \-        6         Hole poison, every seed (needs the decoder
-                                                                                   change of section 4.9)
-verif_soak_count_forward  8 of 8  21,092             \-        \-        20        \-
-========================  ======  =================  ========  ========  ========  ============================================
+========================  ======  =================  ========  ========
+Row                       Passed  Cycles             Lines     Poisoned
+========================  ======  =================  ========  ========
+verif_soak_fit            8 of 8  23,303 to 25,340   43,644    48
+verif_soak_overflow       8 of 8  32,306 to 35,369   43,855    48
+verif_soak_space          8 of 8  22,458 to 24,817   34,595    48
+verif_soak_slow           8 of 8  42,800 to 46,080   40,730    48
+verif_soak_hole_poison    8 of 8  975                \-        \-
+verif_soak_count_forward  8 of 8  21,068             \-        \-
+========================  ======  =================  ========  ========
 
 The lines column counts the read lines checked against the shadow over the
 eight runs, and the poisoned column the reads of poisoned lines that
-answered SLVERR at the quiet points. Over the four long rows the model
-decided 734 open poison marks at the flush after them, checked 221 reads
-and 203 partial writes of marked lines, and accepted 43 writes that met a
-deallocate of their line as written or zero. On seed 1 verif_soak_fit first
-failed at its last quiet point, 47 lookups for 48 operations, because a read
-whose R the host held until a cycle after the B of a zero write to its line
-had taken its line from the write buffer. The quiet-point count now allows
-that case by the read's AR, as described above, and seed 1 was run again
-with the other seeds' rule. Once the window ran to the B being queued, the
-four long rows were run again on seed 1 with the allowance of two cycles.
-Each of the 28 quiet points counted 48 lookups, or 47 with one read
-allowed, which came 4 times, so every allowed read took its line from the
-write buffer. On that run verif_soak_overflow also reported the assertions
-a_ds_stable of the space manager and a_req_stable of the arbiter from about
-cycle 23,980 on, while all its own checks and the model passed.
-
-* Hole poison: a line that is rewritten whole after it was written poisoned
-  moves to the tail and leaves its poisoned codeword in its old burst. A
-  single-device fault on that burst fails the device check of every read of
-  the burst in the design, which leaves holes in the check without their hole
-  mask, and line 1 answers SLVERR. The model follows the device-set check
-  with the hole mask that is being added to section 4.9 of the Interface
-  specification, under which the poisoned hole fits the faulty device and
-  line 1 is corrected, so the row passes once the decoder takes the hole mask.
-
-The causes that the earlier runs of this release found are closed as
-follows.
-
-* Lookup count: a read that enters behind a write to its line and takes it
-  from the write buffer makes no descriptor lookup (sections 3.3 and 5.6 of
-  the Interface specification). verif_soak_count_forward and the quiet
-  points now expect that, and the design follows it. The window now ends
-  when the write's B is queued rather than when the write completes, so a
-  read that enters behind a zero write after its descriptor update and
-  before its B makes no lookup. The test expected one until it followed the
-  new window, and failed on trials 22, 25, 28 and 31 of seed 1.
-* Mark not followed, write before a deallocate: weaknesses of the model,
-  closed by the rules of section 1.3.
-* Log record: a CORRECTED record of source 0 that matched no downstream
-  response. On the release RTL, seeds 1 and 2 of verif_soak_slow had a record
-  of a descriptor read that came while the drain that popped it ran (the
-  reads at cycles 30,229 and 33,353, in drains started at 30,129 and 33,323),
-  which the model compared only with the responses before the drain's start,
-  and seed 4 had the record of a write group's read at cycle 35,691 in
-  erasure mode, whose ignore mask left out the uncorrectable codeword 6 that
-  the group wrote again, which the model decoded with the marks alone. Both were faults of the model, and the
-  model now decodes such reads as section 4.9 states. Seeds 5, 6 and 8 of
-  verif_soak_slow and seed 7 of verif_soak_fit had no such record on the
-  release RTL, and the earlier records of seeds 2 and 4 fit the same two
-  causes (a record matching a read in burst, device and syndromes and still
-  reported is the drain case). No record showed a fault of the design.
-* Placement after a recompaction: a line of a stale growing set is placed
-  last only while its stored size is below its new size, which a case of the
-  ``space_mgr`` unit test checks.
-
-Three later causes were faults of the test or the model, and the design
-follows the specification in each.
-
-* Read across a deallocate: on seed 3 of verif_soak_space, read 1517 of line
-  0x1f00 was accepted at cycle 8175, before the deallocate of segments 2 to
-  4 (register write at 8298, done at 8332), and answered zero at 8315. The
-  shadow expected the earlier data, although section 6.3 of the Interface
-  specification allows zero. The shadow now accepts zero for such a read, as
-  described above. The model already did.
-* Partial write before a full write: on the same run, write 1139, an INCR
-  burst of 8 beats from 0xb712, wrote line 0xb880, which was marked, with
-  partial strobes and answered SLVERR. Write 1149, a full write of that line
-  accepted 20 cycles later, cleared the mark before 1139 ended, so the model
-  took the mark as unknown and required OKAY. Writes of one line are carried
-  out in AW order (section 3.3), so the model now leaves out writes with a
-  later AW and requires SLVERR there.
-* Recompaction after the flush: on seed 1 of verif_soak_slow, segments 1 and
-  12 were stored repacked at the flush at 32,947 with no write and RECOMP_EN
-  clear since the flush at 30,679. Both had growing writes before that flush,
-  and a write accepted while the candidate queue is full starts a
-  recompaction whatever RECOMP_EN says (section 4.4). The model now accepts
-  that repack, as section 1.3 gives.
-
-After these changes verif_soak_space passed on seeds 1 to 8, with 34,404
-read lines and 6,560 writes checked against the shadow, 18 deallocates and
-4 reads across one that answered zero, 48 poisoned lines read SLVERR and no
-model mismatch. The other five rows passed on seeds 1 and 2, and so did the
-model's own rows and the poison, mark, deallocate and random rows on seed 1.
+answered SLVERR at the quiet points.
 
 
 2.15 Lent slots, group order and long waits
