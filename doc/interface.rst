@@ -1300,26 +1300,27 @@ or another layout register is started only while STATUS.IDLE is set (section
 3. Wait until STATUS.INIT_DONE is set, or for the INIT_DONE interrupt.
 4. Set CTRL.ENABLE, and CTRL.SCRUB_EN and CTRL.RECOMP_EN as wanted.
 
-Init clears INIT_DONE and sets INIT_BUSY at once, so host lines formed from
-then on are answered SLVERR with a NOT_INIT record. It then waits until every
-request in flight has been carried out, except parked writes and the requests
-that wait behind them (section 6.4), until every descriptor fill, write-back
-and prefetch fill outstanding has returned, and until a stack refill or spill
-and a recompaction under way have ended. The requests carried out meanwhile
-complete with their normal responses, against the descriptors and data of
-before init. The scrubber, the prefetcher and recompaction start no new work
-while INIT_BUSY is set. Init then invalidates every cached descriptor without
-writing it back, writes zero data with zero check bits to the CAPACITY
-descriptors from DESC_BASE, writes every chunk pointer from CHUNK_FIRST to
-CHUNK_LAST except 0 to the stack and fills the on-chip stack. It then sets
-INIT_DONE, clears INIT_BUSY and raises the INIT_DONE interrupt, and
-FREE_CHUNKS reads the number of pointers written. In the same cycle every
+Init clears INIT_DONE and sets INIT_BUSY. When the handshake of the CTRL write
+is in cycle n, host lines formed from cycle n + 2 on are answered SLVERR with
+a NOT_INIT record, and lines formed before are requests in flight. Init then
+waits until every request in flight has been carried out, except parked writes
+and the requests that wait behind them (section 6.4), until every descriptor
+fill, write-back and prefetch fill outstanding has returned, and until a stack
+refill or spill and a recompaction under way have ended. The requests carried
+out meanwhile complete with their normal responses, against the descriptors
+and data of before init. The scrubber, the prefetcher and recompaction start
+no new work while INIT_BUSY is set. Init then invalidates every cached
+descriptor without writing it back, writes zero data with zero check bits to
+the CAPACITY descriptors from DESC_BASE, writes every chunk pointer from
+CHUNK_FIRST to CHUNK_LAST except 0 to the stack and fills the on-chip stack.
+It then sets INIT_DONE, clears INIT_BUSY and raises the INIT_DONE interrupt,
+and FREE_CHUNKS reads the number of pointers written. In the same cycle every
 parked write is retried, and it is written into its initialized segment with
 its normal response. No parked write is retried while INIT_BUSY is set. A line
-formed before INIT_DONE cleared that reaches the descriptor pipeline only
-after init has invalidated the cache, such as a request behind a parked write,
-is carried out after init against the initialized segments. Init does not
-clear the error log, the statistics, the device counters or FAILED.
+formed before cycle n + 2 that reaches the descriptor pipeline only after init
+has invalidated the cache, such as a request behind a parked write, is carried
+out after init against the initialized segments. Init does not clear the error
+log, the statistics, the device counters or FAILED.
 
 6.2 Flush
 ---------
@@ -1481,11 +1482,12 @@ table gives as ignored is refused.
    * - INIT together with FLUSH or DEALLOC in one write, no command busy
      - Init starts alone. FLUSH and DEALLOC are ignored as above.
    * - INIT written while IDLE is clear and no command is busy
-     - Init starts, and host lines formed from then on are answered SLVERR.
-       Requests in flight other than parked writes and the requests behind
-       them complete with their normal responses before init changes
-       anything. Parked writes are retried when init completes and written
-       into the initialized segments (section 6.1).
+     - Init starts. With the write's handshake in cycle n, host lines formed
+       from cycle n + 2 on are answered SLVERR, and lines formed before are
+       requests in flight. Requests in flight other than parked writes and
+       the requests behind them complete with their normal responses before
+       init changes anything. Parked writes are retried when init completes
+       and written into the initialized segments (section 6.1).
 
 A refused command sets IRQ_STATUS.CMD_REFUSED (bit 8), which raises the
 interrupt while IRQ_ENABLE.CMD_REFUSED is set. The bit is set by each ignored

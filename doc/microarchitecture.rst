@@ -1943,11 +1943,16 @@ change starts. A running window that has already lasted longer than the new
 interval therefore ends two to four cycles later than the Interface
 document, section 7 (Row-Hammer Tracking), says.
 
-Every downstream output comes from a register. The AR and AW channels leave
-from two-entry queues whose head is the output register. The W channel has a
-two-entry queue of the burst and its poison flags, then the check-bit encoder,
-then an output register of the beat and its check bits, so a W beat leaves one
-cycle after its AW at the earliest. The background-slot statistics pulse is
+Every downstream output comes from a register, except that o_mem_bready and
+o_mem_rready are also gated by ``i_rst_n`` (Interface specification, sections
+2.5 and 9). The AR and AW channels leave from two-entry queues whose head is
+the output register. The W channel has a two-entry queue of the burst and its
+poison flags, then the check-bit encoder, then an output register of the beat
+and its check bits. An AW is offered from the cycle after its issue at the
+earliest, and its W beat from the cycle after that. The W channel does not
+wait for the AW handshake, so under AWREADY back-pressure the W beat is offered
+and taken while its AW still waits in its queue, as the Interface
+specification, section 2.5, allows. The background-slot statistics pulse is
 registered and comes a cycle after its grant.
 
 Decoded read data take the response bus first, and a write response waits
