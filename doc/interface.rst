@@ -1069,8 +1069,9 @@ following table.
    * - Write
      - Outcome
    * - CTRL.ENABLE cleared
-     - Lines formed before the write are carried out normally. Later lines get
-       SLVERR, also those of a burst accepted before the write.
+     - With the write's handshake in cycle n, lines formed up to cycle n are
+       carried out normally, and lines formed from cycle n + 1 on get SLVERR,
+       also those of a burst accepted before the write.
    * - CTRL.SCRUB_EN cleared
      - No new scrub read is offered. A read already offered or issued
        completes with its correction or record, and the walk resumes where it
