@@ -512,8 +512,9 @@ module mcc_mem_arbiter
     .o_user   (w_q_user)
   );
 
-  // W output register: each beat leaves one cycle after its AW at the
-  // earliest, and a beat moves up whenever the register empties
+  // W output register: a beat is offered a cycle after its AW at the
+  // earliest and does not wait for the AW handshake. A beat moves up
+  // whenever the register empties.
   logic                     wout_valid_r;
   logic [DS_DATA_W-1:0]     wout_data_r;
   logic [DS_USER_W-1:0]     wout_user_r;

@@ -226,14 +226,14 @@ module mcc_space_mgr
   // Init sequencer
   // ==========================================================================
 
-  // Init clears INIT_DONE at once, so host lines formed from then on are
-  // answered NOT_INIT. Its destructive steps wait (IN_DRAIN) until the
-  // descriptor cache and the tracker pool hold nothing of a request in flight
-  // but parked writes, and no stack transfer or recompaction runs. Chunks stay
-  // on offer and stack transfers run while it waits. Then the pipeline closes
-  // (IN_HOLD) and the drain is checked again once the close has settled,
-  // because an operation may have entered while the first check was on its
-  // way; if one did, the pipeline opens again.
+  // Init clears INIT_DONE in the cycle after the command starts, so host lines
+  // formed from then on are answered NOT_INIT. Its destructive steps wait
+  // (IN_DRAIN) until the descriptor cache and the tracker pool hold nothing of a
+  // request in flight but parked writes, and no stack transfer or recompaction
+  // runs. Chunks stay on offer and stack transfers run while it waits. Then the
+  // pipeline closes (IN_HOLD) and the drain is checked again once the close has
+  // settled, because an operation may have entered while the first check was on
+  // its way; if one did, the pipeline opens again.
   typedef enum logic [2:0] {
     IN_IDLE,
     IN_DRAIN,
