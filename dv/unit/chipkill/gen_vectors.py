@@ -9,14 +9,16 @@ Every codeword is also encoded and decoded by reedsolo, and a sample by the
 galois Reed-Solomon decoder, and the script stops on any disagreement. The
 poisoned-codeword reading of the hole codewords is decoded the same way, with
 the poison taken off the check symbols. In normal mode the live codewords
-decide which holes leave the device check: with at least two live codewords
-outside the ignore mask, a hole with errors that fits no device of their
-intersection is treated as an ignored codeword. The script stops when a
-single-device fault beside stale holes (holes whose errors fit no device)
-that leaves an error in a live codeword is not corrected on its device, and
-prints the two-device figures of the old rule, the stale-hole rule that the
-live rule replaces, and the live rule.
+decide which holes leave the device check (Interface specification, section
+4.9): every hole with errors when no live codeword has errors, a hole that
+fits no device, a hole that misses the intersection of two or more live
+codewords, and beside one live codeword a hole that misses its device while
+another hole with errors names that device. The script measures
+single-device faults beside stale holes (holes whose errors fit no device)
+and two-device faults under this rule and two earlier ones, prints the
+figures, and stops when the rule's guarantees do not hold.
 """
+
 
 import argparse
 import multiprocessing
@@ -156,38 +158,45 @@ def device_sets(s0, s1, hole):
     return plain | reading | every, plain, reading
 
 
-RULES = ("old", "stale", "live")
+RULES = ("old", "live", "hole")
 RULE_NAMES = {"old": "old rule (every hole in the check)",
-              "stale": "stale-hole rule (replaced)",
-              "live": "live rule (the vectors)"}
+              "live": "live rule (replaced)",
+              "hole": "live and hole rule (the vectors)"}
+RULE = "hole"
 
 
-def left_out_holes(s0, s1, ignore, hole, rule="live"):
+def left_out_holes(s0, s1, ignore, hole, rule=RULE):
     """Hole codewords that the check of normal mode leaves out, (N, 8) bool.
 
-    live: the live codewords decide. When at least two live codewords (not
-    holes) lie outside the ignore mask, a hole with errors (syndromes neither
-    clean nor poisoned) whose set has no device in common with the
-    intersection of the live codewords' sets is left out. The old rule leaves
-    out none, and the stale-hole rule that the live rule replaces left out the
-    holes with errors that fit no device while at least two codewords outside
-    the ignore mask were not such holes.
+    hole: a hole with errors (syndromes neither clean nor poisoned) outside
+    the ignore mask is left out when (1) no live codeword outside the ignore
+    mask has errors, (2) its set is empty, (3) at least two live codewords lie
+    outside the ignore mask and its set has no device in common with the
+    intersection of their sets, or (4) exactly one live codeword lies outside
+    the ignore mask, its set has no device in common with that codeword's
+    set, and another hole with errors has a set that holds a device of it.
+    live: rule 3 alone, the rule that the hole rule replaces. old: none.
     """
     sets, _, _ = device_sets(s0, s1, hole)
     errors = ~(((s0 == 0) & ((s1 == 0) | (s1 == POISON_S1))))
     if rule == "old":
         return np.zeros_like(hole)
-    if rule == "stale":
-        stale = hole & ~ignore & ~sets.any(-1)
-        others = (~ignore & ~stale).sum(-1)
-        return stale & (others >= 2)[:, None]
     live = ~hole & ~ignore
+    live_count = live.sum(-1)
     common = np.where(live[..., None], sets, True).all(axis=1)
     apart = ~(sets & common[:, None, :]).any(-1)
-    return hole & ~ignore & errors & apart & (live.sum(-1) >= 2)[:, None]
+    holes = hole & ~ignore & errors
+    rule3 = apart & (live_count >= 2)[:, None]
+    if rule == "live":
+        return holes & rule3
+    rule1 = ~(live & errors).any(-1)[:, None]
+    rule2 = ~sets.any(-1)
+    named = (holes[..., None] & sets & common[:, None, :]).any(axis=(1, 2))
+    rule4 = apart & ((live_count == 1) & named)[:, None]
+    return holes & (rule1 | rule2 | rule3 | rule4)
 
 
-def decode_holes(words, ignore, erase_dev, hole, rule="live"):
+def decode_holes(words, ignore, erase_dev, hole, rule=RULE):
     """Burst decoder model with the set-based device check of normal mode.
 
     Rows in erasure mode and rows without holes keep the results of decode(),
@@ -215,6 +224,11 @@ def decode_holes(words, ignore, erase_dev, hole, rule="live"):
     live_errors = errors & ~hole
     live_device = (plain & live_errors[..., None]).any(axis=1).argmax(-1)
     device = np.where(corrected, np.where(live_errors.any(-1), live_device, common.argmax(-1)), 0)
+    if rule == "hole":
+        # A correction names the device of a live codeword's error, alone
+        named_rows = corrected & (erase_dev < 0) & hole.any(-1)
+        if (named_rows & ~(live_errors.any(-1) & (common.sum(-1) == 1))).any():
+            raise Mismatch("hole rule corrects a burst on a device that no live codeword names")
 
     flagged = np.where(mismatch[:, None], ~poison,
                        np.where(common.any(-1)[:, None], False, errors))
@@ -451,7 +465,7 @@ KIND_CODES = {"whole-device": 0, "single-DQ": 1, "single-beat": 2}
 # Groups in the functional file
 G_CLEAN, G_SINGLE, G_SYMBOL, G_POISON, G_POISON_FAULT, G_POISON_BARE, G_IGNORE, \
     G_TWO, G_ERASE, G_SWITCH, G_HOLE, G_HOLE_POISON, G_AMBIGUOUS, G_HOLE_TWO, \
-    G_ERASE_HOLE, G_STALE, G_LIVE_REST = range(1, 18)
+    G_ERASE_HOLE, G_STALE, G_ONE_LIVE, G_TWO_FITS = range(1, 19)
 
 
 class Vectors:
@@ -460,6 +474,9 @@ class Vectors:
         self.rows = []
         # Stale holes, fault and case of each stale-hole vector, by row
         self.stale = {}
+        # Devices k and j of each ambiguous vector and the device that its
+        # live codeword names (-1 for none), by row
+        self.ambiguous = {}
 
     def random_words(self, count, poison):
         data = self.rng.integers(0, 256, (count, DATA_DEVICES))
@@ -575,7 +592,8 @@ def build_functional(rng):
 
     build_holes(vec, rng, burst, device_errors, place)
     build_stale(vec, rng, burst, device_errors, place)
-    return vec.rows, vec.stale
+    build_two_fits(vec, rng, burst)
+    return vec.rows, {"stale": vec.stale, "ambiguous": vec.ambiguous}
 
 
 def mimic(device_plain, device_poison):
@@ -651,6 +669,7 @@ def build_holes(vec, rng, burst, device_errors, place):
             for j in hits:
                 errors[j, other if poisoned_holes else plain] = value
             poisoned = sum(1 << j for j in hits) if poisoned_holes else 0
+            vec.ambiguous[len(vec.rows)] = (plain, other, -1)
             vec.add(G_AMBIGUOUS, burst(poisoned), errors, 0, -1, *place(), hole=hole)
 
             # The same with a live codeword that names k, j or a third device
@@ -658,7 +677,23 @@ def build_holes(vec, rng, burst, device_errors, place):
             named = (plain, other, third)[pair % 3]
             errors = errors.copy()
             errors[live[int(rng.integers(0, len(live)))], named] = int(rng.integers(1, 256))
+            vec.ambiguous[len(vec.rows)] = (plain, other, named)
             vec.add(G_AMBIGUOUS, burst(poisoned), errors, 0, -1, *place(), hole=hole)
+
+    # One live codeword that names a third device beside holes that fit k
+    # and j: the holes stay in the check and it fails
+    for plain in range(DEVICES):
+        other = (plain + 1 + int(rng.integers(0, DEVICES - 1))) % DEVICES
+        third = next(d for d in range(DEVICES) if d not in (plain, other))
+        live = int(rng.integers(0, CODEWORDS))
+        hole = 0xFF ^ (1 << live)
+        holes = bits_of(hole)
+        errors = none.copy()
+        for j in holes[:1 + plain % 3]:
+            errors[j, plain] = mimic(plain, other)
+        errors[live, third] = int(rng.integers(1, 256))
+        vec.ambiguous[len(vec.rows)] = (plain, other, third)
+        vec.add(G_AMBIGUOUS, burst(), errors, 0, -1, *place(), hole=hole)
 
     # Two-device faults on sparse bursts, checked in full
     for number in range(200):
@@ -704,11 +739,13 @@ def build_stale(vec, rng, burst, device_errors, place):
     G_STALE: at least two live codewords outside the ignore mask. A fault that
     leaves an error in one of them must be corrected on its device; a fault
     in one hole only, or no fault, must leave the live granules right.
-    G_LIVE_REST: the remaining cases of the rule, which must be reported
-    uncorrectable: (a) at most one live codeword outside the ignore mask
-    beside stale holes, with the fault in it; (b) a fault that leaves every
-    live codeword clean, in a clean hole and in a stale hole that its error
-    makes fit another device than the clean hole names.
+    G_ONE_LIVE: (a) one live codeword outside the ignore mask beside stale
+    holes, with the fault in it: corrected on the fault's device, except
+    where no hole with errors names that device and the fault makes a hole
+    fit another one, the limit of the rule, which is reported uncorrectable;
+    (b) a fault that leaves every live codeword clean, in a clean hole and in
+    a stale hole that its error makes fit another device: nothing corrected,
+    no record, the live granules right.
     """
     kinds = ("whole-device", "single-DQ", "single-beat")
     none = np.zeros((CODEWORDS, DEVICES), dtype=np.int64)
@@ -829,9 +866,15 @@ def build_stale(vec, rng, burst, device_errors, place):
         hole, stale, ignore = layout(marked=True)
         add(G_STALE, "none", hole, stale, ignore, lambda clean, old: none.copy())
 
-    # (a) At most one live codeword outside the ignore mask: one live granule
-    # beside stale holes and clean ones, or two live granules of which one is
-    # marked and ignored; the fault reaches the live codeword
+    # (a) The filed layout: a one-granule line in codeword 0, stale holes 1
+    # and 2, clean holes 3 to 7, a fault of one device in every codeword
+    for device in range(DEVICES):
+        for _ in range(2):
+            add(G_ONE_LIVE, "a filed", 0xFE, 0x06, 0, reaching(device, "whole-device", 0xFF))
+
+    # (a) One live granule beside stale holes and clean ones, or two live
+    # granules of which one is marked and ignored; the fault reaches the live
+    # codeword
     for number in range(20):
         device = number % DEVICES
         live = int(rng.integers(0, CODEWORDS))
@@ -844,7 +887,38 @@ def build_stale(vec, rng, burst, device_errors, place):
         stale = hole if number % 2 else (random_subset(hole) or hole)
         fault = one_codeword(device, live) if number % 3 == 1 \
             else reaching(device, kinds[number % 3], 1 << live)
-        add(G_LIVE_REST, "a", hole, stale, ignore, fault)
+        add(G_ONE_LIVE, "a", hole, stale, ignore, fault)
+
+    # (a) The limit of the rule: every other granule a stale hole, and a
+    # fault of one device in every codeword that makes one of them fit
+    # another device
+    for number in range(5):
+        device = (3 * number + 1) % DEVICES
+        hole = 0xFF ^ (1 << int(rng.integers(0, CODEWORDS)))
+
+        def turning(clean, old, device=device, hole=hole):
+            while True:
+                out = device_errors(device, pattern(rng, "whole-device"))
+                if not all(fits_no_device(clean[j] ^ old[j] ^ out[j]) for j in bits_of(hole)):
+                    return out
+        add(G_ONE_LIVE, "a limit", hole, hole, 0, turning)
+
+    # (b) The filed layout: live codewords 0 to 2, 5 and 6, stale holes 3 and
+    # 4, clean hole 7; a fault of one device in codewords 3 and 7 only, whose
+    # error makes codeword 3 a plain error of another device k
+    for device in range(DEVICES):
+        for _ in range(2):
+            def filed_b(clean, old, device=device):
+                out = none.copy()
+                out[7, device] = int(rng.integers(1, 256))
+                other = (device + 1 + int(rng.integers(0, DEVICES - 1))) % DEVICES
+                s0, s1 = syndromes((clean[3] ^ old[3])[None, :])
+                # e (L[d] + L[k]) = S1 + S0 L[k], not 0 as the stale hole fits no device
+                value = GF(int(s1[0]) ^ int(MUL[s0[0], LOC[other]])) \
+                    / GF(int(LOC[device]) ^ int(LOC[other]))
+                out[3, device] = int(value)
+                return out
+            add(G_ONE_LIVE, "b filed", 0x98, 0x18, 0, filed_b)
 
     # (b) A fault in a clean hole and in a stale hole only, whose error in
     # the stale hole makes it fit another device than the clean hole names
@@ -866,7 +940,25 @@ def build_stale(vec, rng, burst, device_errors, place):
                 fits = word_set(clean[target] ^ old[target] ^ out[target])
                 if fits and not fits & named:
                     return out
-        add(G_LIVE_REST, "b", hole, stale, ignore, fault_of)
+        add(G_ONE_LIVE, "b", hole, stale, ignore, fault_of)
+
+
+def build_two_fits(vec, rng, burst):
+    """A clean hole in codeword 7 with an error on device 8 that also reads as
+    a poisoned codeword with an error on device 7, beside clean live
+    codewords 0 to 6, in rank set 0: in normal mode nothing is corrected;
+    then the same burst with device 8 failing whole, corrected on device 8;
+    then both in erasure mode on device 8."""
+    value = mimic(8, 7)
+    for _ in range(4):
+        clean = burst()
+        hole_only = np.zeros((CODEWORDS, DEVICES), dtype=np.int64)
+        hole_only[7, 8] = value
+        whole = hole_only.copy()
+        whole[:7, 8] = rng.integers(1, 256, 7)
+        for failed in (-1, 8):
+            vec.add(G_TWO_FITS, clean, hole_only, 0, failed, 0, 0, hole=0x80)
+            vec.add(G_TWO_FITS, clean, whole, 0, failed, 0, 0, hole=0x80)
 
 
 FIELDS = (
@@ -899,7 +991,7 @@ def mask_bits(flags):
     return int(sum(int(bool(v)) << j for j, v in enumerate(flags)))
 
 
-def functional_lines(rows, stale, galois_sample):
+def functional_lines(rows, notes, galois_sample):
     words = np.stack([clean ^ errors for _, clean, errors, *_ in rows])
     ignore = np.array([[(row[3] >> j) & 1 for j in range(CODEWORDS)] for row in rows], dtype=bool)
     hole = np.array([[(row[7] >> j) & 1 for j in range(CODEWORDS)] for row in rows], dtype=bool)
@@ -907,8 +999,12 @@ def functional_lines(rows, stale, galois_sample):
     result = decode_holes(words, ignore, erase_dev, hole)
     sampled, _ = cross_check(words, erase_dev, result, galois_sample)
     readings, _ = cross_check_readings(words, result, hole, erase_dev, galois_sample)
-    check_single_device(rows, words, result, hole, ignore)
+    stale = notes["stale"]
+    check_single_device(rows, stale, result, hole, ignore)
     check_stale(rows, stale, result, hole, ignore)
+    check_ambiguous(rows, notes["ambiguous"], result, hole, ignore)
+    check_two_fits(rows, result)
+    check_hole_errors_only(rows, result, hole, ignore, erase_dev)
 
     lines = []
     encode_lines = []
@@ -927,12 +1023,49 @@ def functional_lines(rows, stale, galois_sample):
         }))
         encode_lines.append(pack(ENCODE_FIELDS, {"data": clean_data, "poison": poison_mask,
                                                   "user": clean_user}))
+    checked_errors = errors_of(result) & ~ignore & ~result["left out"]
     stats = {"sampled": sampled, "readings": readings,
              "stale": stale_stats(rows, stale, result, hole, ignore),
-             "ambiguous": int((result["common"].sum(-1) > 1).sum()),
+             "ambiguous groups": ambiguous_stats(rows, notes["ambiguous"], result, hole, ignore),
+             "two fits": two_fits_stats(rows, result),
+             "groups": {group: sum(row[0] == group for row in rows)
+                        for group in sorted({row[0] for row in rows})},
+             "ambiguous": int(((result["common"].sum(-1) > 1)
+                               & checked_errors.any(-1)).sum()),
              "both readings": int((result["plain"].any(-1) & result["reading"].any(-1)
                                    & (erase_dev < 0)[:, None]).sum())}
     return lines, encode_lines, result, stats
+
+
+def errors_of(result):
+    """Codewords with errors: syndromes neither clean nor poisoned."""
+    s0, s1 = result["s0"], result["s1"]
+    return ~((s0 == 0) & ((s1 == 0) | (s1 == POISON_S1)))
+
+
+def live_right(rows, result, n, live):
+    """Every live granule given returned right and not flagged."""
+    clean = rows[n][1]
+    same = (result["fixed"][n][:, :DATA_DEVICES] == clean[:, :DATA_DEVICES]).all(-1)
+    return bool(same[live].all() and not result["uncorr"][n][live].any()
+                and not result["poison"][n][live].any())
+
+
+def record_due(result, n, ignore):
+    """A CORRECTED or UNCORRECTABLE record: a correction, or an uncorrectable
+    codeword outside the ignore mask that is not a hole left out."""
+    inside = ~ignore[n] & ~result["left out"][n]
+    return bool(result["corrected"][n] or (result["uncorr"][n] & inside).any())
+
+
+def limit_of(result, n, hole, ignore, device):
+    """The limit of the rule beside one live codeword: no hole with errors
+    names the fault's device and some hole with errors fits another one."""
+    holes = hole[n] & ~ignore[n] & errors_of(result)[n]
+    sets = result["sets"][n]
+    names = (holes & sets[:, device]).any()
+    other = (holes & sets.any(-1) & ~sets[:, device]).any()
+    return bool(other and not names)
 
 
 def check_stale(rows, stale, result, hole, ignore):
@@ -941,63 +1074,182 @@ def check_stale(rows, stale, result, hole, ignore):
     G_STALE: every stale hole drawn is left out, and a fault with an error in
     a live codeword is corrected on its device with no uncorrectable
     codeword left in the check (check_single_device checks the live data).
-    G_LIVE_REST: every live granule outside the ignore mask is reported
-    uncorrectable, and in case (a) no hole is left out.
+    G_ONE_LIVE, case (a): corrected on the fault's device with every live
+    granule right and no record of an uncorrectable codeword, unless the
+    vector lies in the limit of the rule (limit_of), which the filed layout
+    never does and the limit vectors always do; there no correction, the
+    live granule reported uncorrectable and a record. Case (b): nothing
+    corrected, no record, the live granules right, the syndrome field zero
+    and exactly the holes with errors left out.
     """
+    errors = errors_of(result)
     for n, row in enumerate(rows):
-        if row[0] not in (G_STALE, G_LIVE_REST):
+        if row[0] not in (G_STALE, G_ONE_LIVE):
             continue
         drawn = stale[n]
         left_out = mask_bits(result["left out"][n])
         live = ~hole[n] & ~ignore[n]
-        where = (f"stale-hole vector {n} (case {drawn['case']}): fault on device "
+        case = drawn["case"]
+        where = (f"stale-hole vector {n} (case {case}): fault on device "
                  f"{drawn['device']} in codewords {drawn['reached']:02x} beside stale holes "
                  f"{drawn['stale']:02x} ({drawn['turned']:02x} fit a device after it)")
-        if row[0] == G_LIVE_REST:
-            if not result["uncorr"][n][live].all() or (drawn["case"] == "a" and left_out):
-                raise Mismatch(f"{where}: uncorrectable {mask_bits(result['uncorr'][n]):02x}, "
-                               f"left out {left_out:02x}")
+        outcome = (f"corrected {int(result['corrected'][n])} on device "
+                   f"{int(result['device'][n])}, uncorrectable "
+                   f"{mask_bits(result['uncorr'][n]):02x}, left out {left_out:02x}")
+        if row[0] == G_ONE_LIVE:
+            device = drawn["device"]
+            if case.startswith("a"):
+                limit = limit_of(result, n, hole, ignore, device)
+                if limit != (case == "a limit") and case != "a":
+                    raise Mismatch(f"{where}: the limit of the rule is {limit}")
+                if limit:
+                    good = not result["corrected"][n] and result["uncorr"][n][live].all() \
+                        and record_due(result, n, ignore)
+                else:
+                    inside = ~ignore[n] & ~result["left out"][n]
+                    good = bool(result["corrected"][n]) and int(result["device"][n]) == device \
+                        and live_right(rows, result, n, live) \
+                        and not (result["uncorr"][n] & inside).any()
+            else:
+                holes = mask_bits(hole[n] & ~ignore[n] & errors[n])
+                good = not record_due(result, n, ignore) and live_right(rows, result, n, live) \
+                    and left_out == holes and not result["syndrome"][n] \
+                    and (case != "b filed" or drawn["turned"] & 0x08)
+            if not good:
+                raise Mismatch(f"{where}: {outcome}")
             continue
         checked = ~ignore[n] & ~result["left out"][n]
-        if drawn["case"] != "holes" and left_out != drawn["stale"]:
+        if case != "holes" and left_out != drawn["stale"]:
             raise Mismatch(f"{where}: holes {left_out:02x} left out of the check")
         if (result["uncorr"][n] & checked).any():
             raise Mismatch(f"{where}: an uncorrectable codeword left in the check")
-        if drawn["case"] == "live" and not (bool(result["corrected"][n])
-                                            and int(result["device"][n]) == drawn["device"]):
-            raise Mismatch(f"{where}: corrected {int(result['corrected'][n])} on device "
-                           f"{int(result['device'][n])}")
-        if drawn["case"] == "none" and (result["corrected"][n] or result["syndrome"][n]):
-            raise Mismatch(f"{where}: corrected or named in a record with no fault")
+        if case == "live" and not (bool(result["corrected"][n])
+                                   and int(result["device"][n]) == drawn["device"]):
+            raise Mismatch(f"{where}: {outcome}")
+        if case in ("none", "holes") and (result["corrected"][n] or result["syndrome"][n]):
+            raise Mismatch(f"{where}: corrected or named in a record with no live error")
 
 
-def check_single_device(rows, words, result, hole, ignore):
+def check_single_device(rows, stale, result, hole, ignore):
     """Every single-device fault beside clean, poisoned or stale holes is
-    corrected: no live granule is flagged and every live granule keeps its
-    data."""
+    corrected, outside the limit of the rule: no live granule is flagged and
+    every live granule keeps its data."""
     for n, row in enumerate(rows):
-        if row[0] not in (G_HOLE, G_HOLE_POISON, G_STALE):
+        if row[0] == G_ONE_LIVE and stale[n]["case"] in ("a", "a limit"):
+            continue
+        if row[0] not in (G_HOLE, G_HOLE_POISON, G_STALE, G_ONE_LIVE):
             continue
         live = ~hole[n] & ~ignore[n]
-        clean = row[1]
-        same = (result["fixed"][n][:, :DATA_DEVICES] == clean[:, :DATA_DEVICES]).all(-1)
-        if result["uncorr"][n][live].any() or not same[live].all():
+        if not live_right(rows, result, n, live):
             raise Mismatch(f"single-device fault beside holes not corrected in vector {n}")
+
+
+def check_ambiguous(rows, ambiguous, result, hole, ignore):
+    """Holes whose set is {k, j}: with no live error nothing is corrected,
+    nothing is named and the holes are left out; with a live codeword that
+    names a device, the burst is corrected on that device, except beside one
+    live codeword whose device is neither k nor j, where it fails."""
+    errors = errors_of(result)
+    for n, (plain, other, named) in ambiguous.items():
+        live = ~hole[n] & ~ignore[n]
+        holes = hole[n] & errors[n]
+        sets = result["sets"][n]
+        if not all(set(np.flatnonzero(sets[j]).tolist()) == {plain, other}
+                   for j in np.flatnonzero(holes)):
+            raise Mismatch(f"ambiguous vector {n}: a hole does not fit {plain} and {other}")
+        if named < 0:
+            good = not record_due(result, n, ignore) and not result["syndrome"][n] \
+                and mask_bits(result["left out"][n]) == mask_bits(holes) \
+                and live_right(rows, result, n, live)
+        elif named in (plain, other) or live.sum() >= 2:
+            good = bool(result["corrected"][n]) and int(result["device"][n]) == named \
+                and live_right(rows, result, n, live)
+        else:
+            good = not result["corrected"][n] and result["uncorr"][n][live].all()
+        if not good:
+            raise Mismatch(f"ambiguous vector {n} (holes fit {plain} and {other}, live names "
+                           f"{named}): corrected {int(result['corrected'][n])} on device "
+                           f"{int(result['device'][n])}, uncorrectable "
+                           f"{mask_bits(result['uncorr'][n]):02x}")
+
+
+def check_two_fits(rows, result):
+    """The hole that fits devices 7 and 8: alone, nothing corrected or named;
+    with device 8 failing whole, or in erasure mode on device 8, every
+    codeword corrected on device 8."""
+    for n, row in enumerate(rows):
+        if row[0] != G_TWO_FITS:
+            continue
+        erased = row[4] >= 0
+        whole = bool(row[2][:7].any())
+        every = np.ones(CODEWORDS, dtype=bool)
+        if not (erased or whole):
+            good = not result["corrected"][n] and not result["syndrome"][n] \
+                and mask_bits(result["uncorr"][n]) == 0x80 and not result["poison"][n].any() \
+                and live_right(rows, result, n, np.arange(CODEWORDS) < 7)
+        else:
+            good = bool(result["corrected"][n]) and int(result["device"][n]) == 8 \
+                and live_right(rows, result, n, every)
+        if not good:
+            raise Mismatch(f"vector {n}, hole fitting devices 7 and 8 (erasure {int(erased)}, "
+                           f"device 8 whole {int(whole)}): corrected "
+                           f"{int(result['corrected'][n])} on device {int(result['device'][n])}")
+
+
+def check_hole_errors_only(rows, result, hole, ignore, erase_dev):
+    """In normal mode a burst whose live codewords outside the ignore mask are
+    all clean or poisoned is never corrected and names no codeword."""
+    quiet = (erase_dev < 0) & ~(errors_of(result) & ~hole & ~ignore).any(-1)
+    bad = np.flatnonzero(quiet & (result["corrected"] | (result["syndrome"] != 0)))
+    if bad.size:
+        raise Mismatch(f"vector {bad[0]}: errors in holes only, corrected or named "
+                       f"({bad.size} vectors)")
 
 
 def stale_stats(rows, stale, result, hole, ignore):
     """Counts of the stale-hole vectors by case: vectors, those in which a
     stale hole fits a device after the fault, bursts corrected, bursts with
-    a live granule reported uncorrectable."""
+    a live granule reported uncorrectable, bursts with a record."""
     out = {}
     live = ~hole & ~ignore
-    for case in ("live", "holes", "none", "a", "b"):
+    for case in ("live", "holes", "none", "a filed", "a", "a limit", "b filed", "b"):
         rows_of = [n for n, row in enumerate(rows)
-                   if row[0] in (G_STALE, G_LIVE_REST) and stale[n]["case"] == case]
+                   if row[0] in (G_STALE, G_ONE_LIVE) and stale[n]["case"] == case]
         out[case] = {"vectors": len(rows_of),
                      "turned": sum(bool(stale[n]["turned"]) for n in rows_of),
                      "corrected": int(result["corrected"][rows_of].sum()),
-                     "flagged": sum(bool(result["uncorr"][n][live[n]].any()) for n in rows_of)}
+                     "flagged": sum(bool(result["uncorr"][n][live[n]].any()) for n in rows_of),
+                     "records": sum(record_due(result, n, ignore) for n in rows_of)}
+    return out
+
+
+def ambiguous_stats(rows, ambiguous, result, hole, ignore):
+    """Ambiguous vectors by what the live codeword names and whether it is the
+    only live codeword: vectors, corrected, corrected on its device."""
+    out = {}
+    for n, (plain, other, named) in ambiguous.items():
+        kind = "none" if named < 0 else ("k" if named == plain else
+                                         "j" if named == other else "third")
+        if named >= 0 and (~hole[n] & ~ignore[n]).sum() == 1:
+            kind += ", one live"
+        entry = out.setdefault(kind, {"vectors": 0, "corrected": 0, "named": 0})
+        entry["vectors"] += 1
+        entry["corrected"] += int(result["corrected"][n])
+        entry["named"] += int(bool(result["corrected"][n]) and int(result["device"][n]) == named)
+    return out
+
+
+def two_fits_stats(rows, result):
+    out = {}
+    for n, row in enumerate(rows):
+        if row[0] != G_TWO_FITS:
+            continue
+        kind = ("erasure mode, " if row[4] >= 0 else "normal mode, ") \
+            + ("device 8 whole" if row[2][:7].any() else "the hole alone")
+        entry = out.setdefault(kind, {"vectors": 0, "corrected": 0, "on 8": 0})
+        entry["vectors"] += 1
+        entry["corrected"] += int(result["corrected"][n])
+        entry["on 8"] += int(bool(result["corrected"][n]) and int(result["device"][n]) == 8)
     return out
 
 
@@ -1043,14 +1295,14 @@ def two_device_lines(rng, pool_words, count, klass):
     words = clean ^ errors
     erase_dev = np.full(count, -1, dtype=np.int64)
     results = {rule: decode_holes(words, ignore, erase_dev, hole, rule) for rule in RULES}
-    result = results["live"]
+    result = results[RULE]
     _, distinct = cross_check(words, erase_dev, result, 0)
     _, readings = cross_check_readings(words, result, hole, erase_dev, 0)
 
     # Only live granules outside the ignore mask are used
     used = ~hole & ~ignore
     tallies = {rule: tally(results[rule], clean, used) for rule in RULES}
-    miscorrected = tallies["live"]["miscorrected rows"]
+    miscorrected = tallies[RULE]["miscorrected rows"]
 
     lines = []
     for n in range(count):
@@ -1096,41 +1348,25 @@ def tally(result, clean, used):
             "uncorrectable rows": uncorrectable}
 
 
-def single_beside_stale(rng, pool_words, count, filed):
-    """Single-device faults beside stale holes made before the fault.
+FAMILIES = (
+    ("filed b", "the filed layout of case (b): live codewords 0 to 2, 5 and 6, stale holes "
+                "3 and 4, clean hole 7, the fault mix"),
+    ("random", "random stale holes with at least two live codewords, the fault mix"),
+    ("filed a", "the filed layout of case (a): live codeword 0, stale holes 1 and 2, clean "
+                "holes 3 to 7, a fault of one device in every codeword"),
+    ("one live", "case (a): one live codeword, random stale holes, the other holes clean, "
+                 "the fault mix"),
+    ("filed b fault", "the filed fault of case (b): the filed layout, a fault in codewords 3 "
+                      "and 7 only that makes codeword 3 a plain error of another device"),
+    ("holes only", "case (b): random holes and stale holes, at least one live codeword, the "
+                   "fault mix with its errors in holes only"),
+)
 
-    The stale errors (two symbols in each stale codeword, drawn until it fits
-    no device) are drawn on the stored codewords before the fault, as in
-    DRAM, where the old errors are there before a device fails. Each burst
-    has at least two live codewords. With filed set the layout is the filed
-    case (live codewords 0 to 2, 5 and 6, stale holes 3 and 4, hole 7),
-    otherwise a random hole mask and a random non-empty set of its holes. The
-    fault follows the mix of one device of a two-device fault. Under the
-    live rule every fault that leaves an error in a live codeword must be
-    corrected on its device with every live granule right; the script stops
-    otherwise. No vectors are written; the counts of each rule are returned.
-    """
-    hole_masks = np.zeros(count, dtype=np.int64)
-    stale_masks = np.zeros(count, dtype=np.int64)
-    for n in range(count):
-        if filed:
-            hole_masks[n], stale_masks[n] = 0x98, 0x18
-            continue
-        while True:
-            hole = int(rng.integers(1, 255))
-            stale = hole & int(rng.integers(1, 256))
-            if stale and bin(hole).count("1") <= CODEWORDS - 2:
-                hole_masks[n], stale_masks[n] = hole, stale
-                break
 
-    def unpack(masks):
-        return ((masks[:, None] >> np.arange(CODEWORDS)[None, :]) & 1).astype(bool)
-
-    hole = unpack(hole_masks)
-    stale = unpack(stale_masks)
-    clean = pool_words[rng.integers(0, POOL, count)].copy()
-
-    # Two symbol errors in each stale codeword, redrawn until it fits no device
+def stale_old_errors(rng, clean, stale):
+    """Two symbol errors on two devices in each stale codeword, redrawn until
+    the stored codeword fits no device, also as a hole."""
+    count = clean.shape[0]
     old = np.zeros((count, CODEWORDS, DEVICES), dtype=np.int64)
     pending = stale.copy()
     while pending.any():
@@ -1145,41 +1381,114 @@ def single_beside_stale(rng, pool_words, count, filed):
         done = ~sets.any(-1)
         old[rows[done], words[done]] = trial[done]
         pending[rows[done], words[done]] = False
+    return old
+
+
+def single_beside_stale(rng, pool_words, count, family):
+    """Single-device faults beside stale holes made before the fault.
+
+    The stale errors (two symbols in each stale codeword, drawn until it fits
+    no device) are drawn on the stored codewords before the fault, as in
+    DRAM, where the old errors are there before a device fails. The layouts
+    and faults of each family are listed in FAMILIES; a fault of the mix
+    follows one device of a two-device fault. No vectors are written; the
+    counts of each rule are returned. Under the rule of the vectors the
+    script stops when a fault is miscorrected, when a fault that leaves
+    every live codeword clean makes a live granule read wrong or flagged or
+    corrects anything, and, in every family but the random one-live-codeword
+    layouts, when a fault with an error in a live codeword is not corrected
+    on its device with every live granule right.
+    """
+    hole_masks = np.zeros(count, dtype=np.int64)
+    stale_masks = np.zeros(count, dtype=np.int64)
+    fixed_layouts = {"filed b": (0x98, 0x18), "filed b fault": (0x98, 0x18),
+                     "filed a": (0xFE, 0x06)}
+    for n in range(count):
+        if family in fixed_layouts:
+            hole_masks[n], stale_masks[n] = fixed_layouts[family]
+            continue
+        while True:
+            if family == "one live":
+                hole = 0xFF ^ (1 << int(rng.integers(0, CODEWORDS)))
+            else:
+                hole = int(rng.integers(1, 255))
+            stale = hole & int(rng.integers(1, 256))
+            enough = family != "random" or bin(hole).count("1") <= CODEWORDS - 2
+            if stale and enough:
+                hole_masks[n], stale_masks[n] = hole, stale
+                break
+
+    def unpack(masks):
+        return ((masks[:, None] >> np.arange(CODEWORDS)[None, :]) & 1).astype(bool)
+
+    hole = unpack(hole_masks)
+    stale = unpack(stale_masks)
+    clean = pool_words[rng.integers(0, POOL, count)].copy()
+    old = stale_old_errors(rng, clean, stale)
 
     devices = rng.integers(0, DEVICES, count)
     fault = np.zeros((count, CODEWORDS, DEVICES), dtype=np.int64)
     for n in range(count):
-        fault[n, :, devices[n]] = pattern(rng, pick_kind(rng))
+        device = devices[n]
+        if family == "filed a":
+            fault[n, :, device] = pattern(rng, "whole-device")
+        elif family == "filed b fault":
+            other = (device + 1 + int(rng.integers(0, DEVICES - 1))) % DEVICES
+            fault[n, 7, device] = int(rng.integers(1, 256))
+            s0, s1 = syndromes((clean[n, 3] ^ old[n, 3])[None, :])
+            value = GF(int(s1[0]) ^ int(MUL[s0[0], LOC[other]])) \
+                / GF(int(LOC[device]) ^ int(LOC[other]))
+            fault[n, 3, device] = int(value)
+        elif family == "holes only":
+            while not fault[n].any():
+                fault[n, :, device] = np.where(hole[n], pattern(rng, pick_kind(rng)), 0)
+        else:
+            fault[n, :, device] = pattern(rng, pick_kind(rng))
     words = clean ^ old ^ fault
     ignore = np.zeros((count, CODEWORDS), dtype=bool)
     erase_dev = np.full(count, -1, dtype=np.int64)
     results = {rule: decode_holes(words, ignore, erase_dev, hole, rule) for rule in RULES}
-    cross_check(words, erase_dev, results["live"], 0)
+    cross_check(words, erase_dev, results[RULE], 0)
 
     live = ~hole
     reached = (fault.any(-1) & live).any(-1)
     # A stale hole that the fault's error makes fit another device
-    s0, s1 = results["live"]["s0"], results["live"]["s1"]
+    s0, s1 = results[RULE]["s0"], results[RULE]["s1"]
     sets, _, _ = device_sets(s0, s1, hole)
     turned = (stale & sets.any(-1)).any(-1)
-    out = {"faults": count, "reached": int(reached.sum()), "turned": int(turned.sum())}
+    out = {"faults": count, "reached": int(reached.sum()), "turned": int(turned.sum()),
+           "every hole stale": int((reached & (hole_masks == stale_masks)).sum())}
     for rule in RULES:
-        counts = tally(results[rule], clean, live)
+        result = results[rule]
+        counts = tally(result, clean, live)
+        wrong = ((result["fixed"][..., :DATA_DEVICES] != clean[..., :DATA_DEVICES]).any(-1)
+                 & live).any(-1)
+        flagged = ((result["uncorr"] | result["poison"]) & live).any(-1)
+        right = result["corrected"] & (result["device"] == devices) & ~wrong & ~flagged
+        missed = reached & ~right
+        quiet_bad = ~reached & (wrong | flagged | result["corrected"])
         out[rule] = dict(counts["counts"])
         out[rule]["turned failed"] = int((turned & counts["uncorrectable rows"]).sum())
-        out[rule]["reached failed"] = int((reached & (counts["uncorrectable rows"]
-                                                      | counts["miscorrected rows"])).sum())
-    result = results["live"]
-    right = result["corrected"] & (result["device"] == devices) \
-        & ~(result["uncorr"] & live).any(-1) \
-        & ~((result["fixed"][..., :DATA_DEVICES] != clean[..., :DATA_DEVICES]).any(-1)
-            & live).any(-1)
-    missed = np.flatnonzero(reached & ~right)
-    if missed.size:
-        n = int(missed[0])
-        raise Mismatch(f"single-device fault on device {devices[n]} beside stale holes "
-                       f"{stale_masks[n]:02x} (holes {hole_masks[n]:02x}) not corrected on its "
-                       f"device ({missed.size} such faults)")
+        out[rule]["missed"] = int(missed.sum())
+        out[rule]["missed, every hole stale"] = int(
+            (missed & (hole_masks == stale_masks)).sum())
+        out[rule]["missed, no clean hole reached"] = int(
+            (missed & ~(fault.any(-1) & hole & ~stale).any(-1)).sum())
+        out[rule]["quiet bad"] = int(quiet_bad.sum())
+        if rule != RULE:
+            continue
+        where = f"single-device faults, {family}"
+        stops = [("miscorrected", counts["miscorrected rows"]),
+                 ("a live granule wrong, flagged or a correction with no live error", quiet_bad)]
+        if family != "one live":
+            stops.append(("not corrected on its device", missed))
+        for what, rows in stops:
+            bad = np.flatnonzero(rows)
+            if bad.size:
+                n = int(bad[0])
+                raise Mismatch(f"{where}: {bad.size} faults {what}, the first on device "
+                               f"{devices[n]} beside stale holes {stale_masks[n]:02x} "
+                               f"(holes {hole_masks[n]:02x})")
     return out
 
 
@@ -1199,8 +1508,8 @@ def render(lines, fields, note):
 
 def build(two_device_count):
     rng = np.random.default_rng(SEED)
-    rows, stale = build_functional(rng)
-    lines, encode_lines, _, functional = functional_lines(rows, stale, galois_sample=120)
+    rows, notes = build_functional(rng)
+    lines, encode_lines, _, functional = functional_lines(rows, notes, galois_sample=120)
     pool_words = np.stack([rows[n][1] for n in range(POOL)])
     two = {}
     stats = []
@@ -1209,7 +1518,8 @@ def build(two_device_count):
                                                    pool_words, two_device_count, klass)
         stats.append(class_stats)
     single = [single_beside_stale(np.random.default_rng(SEED + 10 + number), pool_words,
-                                  two_device_count, number == 0) for number in range(2)]
+                                  two_device_count, family)
+              for number, (family, _) in enumerate(FAMILIES)]
     functional["single beside stale"] = single
     files = {
         "ck_vectors.hex": render(lines, FIELDS, f"{len(lines)} decoder vectors; "
@@ -1247,13 +1557,22 @@ def main():
           f"decoded by galois, {functional['readings']} poisoned readings of hole codewords "
           f"also decoded by galois")
     print(f"set rule: {functional['both readings']} hole codewords with a plain and a poisoned "
-          f"reading, {functional['ambiguous']} bursts whose intersection holds two devices or more")
+          f"reading, {functional['ambiguous']} bursts with errors in the check whose "
+          f"intersection holds two devices or more")
+    print("vectors per group: " + ", ".join(f"{group}: {number}" for group, number
+                                            in functional["groups"].items()))
     cases = (("live", "group 16, a fault with an error in a live codeword, at least two live "
                        "codewords outside the ignore mask"),
              ("holes", "group 16, a fault in one hole only"),
              ("none", "group 16, no fault"),
-             ("a", "group 17, case (a): at most one live codeword outside the ignore mask, "
-                   "the fault in it"),
+             ("a filed", "group 17, case (a), the filed layout: live codeword 0, stale holes 1 "
+                         "and 2, clean holes 3 to 7, a fault of one device in every codeword"),
+             ("a", "group 17, case (a): one live codeword outside the ignore mask, the fault "
+                   "in it"),
+             ("a limit", "group 17, case (a), the limit of the rule: every other granule a "
+                         "stale hole that the fault may make fit another device"),
+             ("b filed", "group 17, case (b), the filed layout: a fault in codewords 3 and 7 "
+                         "that makes stale hole 3 fit another device"),
              ("b", "group 17, case (b): the fault in a clean hole and in a stale hole that it "
                    "makes fit another device"))
     for case, name in cases:
@@ -1261,22 +1580,37 @@ def main():
         print(f"stale holes made before the fault, {name}: {case_stats['vectors']} vectors, "
               f"{case_stats['turned']} with a stale hole that fits a device after the fault, "
               f"{case_stats['corrected']} corrected, {case_stats['flagged']} with a live granule "
-              f"reported uncorrectable")
-    for name, figures in zip(("the filed layout (stale holes 3 and 4)",
-                              "random stale holes with at least two live codewords"),
-                             functional["single beside stale"]):
+              f"reported uncorrectable, {case_stats['records']} with a record")
+    names = {"none": "no live error", "k": "a live error on device k",
+             "j": "a live error on device j", "third": "a live error on a third device"}
+    for kind, figures in sorted(functional["ambiguous groups"].items()):
+        name = names[kind.split(",")[0]] + kind[len(kind.split(",")[0]):]
+        print(f"group 13, holes that fit devices k and j, {name}: {figures['vectors']} "
+              f"vectors, {figures['corrected']} corrected, {figures['named']} on the live "
+              f"codeword's device")
+    for kind, figures in functional["two fits"].items():
+        print(f"group 18, a clean hole 7 that fits devices 7 and 8 beside clean live codewords, "
+              f"{kind}: {figures['vectors']} vectors, {figures['corrected']} corrected, "
+              f"{figures['on 8']} on device 8")
+    for (family, name), figures in zip(FAMILIES, functional["single beside stale"]):
         print(f"single-device faults beside stale holes made before the fault, {name}: "
               f"{figures['faults']} faults, {figures['reached']} with an error in a live "
-              f"codeword, {figures['turned']} with a stale hole that fits a device after the "
-              f"fault")
+              f"codeword ({figures['every hole stale']} of them with every hole stale), "
+              f"{figures['turned']} with a stale hole that fits a device after the fault")
         for rule in RULES:
             rule_figures = figures[rule]
-            print(f"  {RULE_NAMES[rule]}: {rule_figures['intact']} with every live granule "
-                  f"returned right, {rule_figures['uncorrectable']} reported uncorrectable "
+            print(f"  {RULE_NAMES[rule]}: {rule_figures['missed']} of the faults with an error "
+                  f"in a live codeword not corrected on their device "
+                  f"({rule_figures['missed, every hole stale']} with every hole stale, "
+                  f"{rule_figures['missed, no clean hole reached']} with no error in a clean "
+                  f"hole); "
+                  f"{rule_figures['quiet bad']} of the faults that leave every live codeword "
+                  f"clean with a live granule wrong or flagged or a correction; "
+                  f"{rule_figures['intact']} with every live granule returned right, "
+                  f"{rule_figures['uncorrectable']} reported uncorrectable "
                   f"({rule_figures['turned failed']} of them with a stale hole that fits a "
                   f"device), {rule_figures['miscorrected']} miscorrected, "
-                  f"{rule_figures['poisoned']} poisoned only; {rule_figures['reached failed']} "
-                  f"of the faults with an error in a live codeword not corrected")
+                  f"{rule_figures['poisoned']} poisoned only")
     print(f"two-device faults per class: {total}, per device {mix}")
     print("each fault counts once: miscorrected (a used live granule returned wrong as good), "
           "else reported uncorrectable (a used live granule flagged uncorrectable), else the "
@@ -1292,7 +1626,7 @@ def main():
             rule_stats = class_stats[rule]
             detected = total - rule_stats["miscorrected"]
             rate = 100.0 * detected / total
-            if rule == "live":
+            if rule == RULE:
                 low |= rate < 99.0
             print(f"  {RULE_NAMES[rule]}: {rule_stats['uncorrectable']} reported uncorrectable "
                   f"({100.0 * rule_stats['uncorrectable'] / total:.3f}%), "

@@ -66,7 +66,8 @@ module tb_chipkill;
   localparam int GROUP_SWITCH = 10;
   localparam int GROUP_ERASE_HOLE = 15;
   localparam int GROUP_STALE = 16;
-  localparam int GROUP_LIVE_REST = 17;
+  localparam int GROUP_ONE_LIVE = 17;
+  localparam int GROUP_TWO_FITS = 18;
   // Interface specification values, kept apart from the package
   localparam logic [7:0] POISON_CONSTANT = 8'h5A;
   localparam logic [7:0] POISON_SYNDROME = 8'hEE;
@@ -75,9 +76,11 @@ module tb_chipkill;
   localparam logic [9:0][7:0] LOCATORS = {
     8'h01, 8'h02, 8'h04, 8'h08, 8'h10, 8'h20, 8'h40, 8'h80, 8'h1D, 8'h3A
   };
-  // The filed case: lines in codewords 0 to 2, 5 and 6, stale holes 3 and 4
+  // Filed layout (b): lines in codewords 0 to 2, 5 and 6, stale holes 3 and 4
   localparam logic [7:0] FILED_HOLE = 8'h98;
   localparam logic [7:0] FILED_STALE = 8'h18;
+  // Filed layout (a): a line in codeword 0, holes 1 to 7
+  localparam logic [7:0] FILED_A_HOLE = 8'hFE;
 
   logic [$bits(vector_t)-1:0]       vector_mem    [MAX_VECTORS];
   logic [   $bits(two_t)-1:0]       two_mem       [    MAX_TWO];
@@ -189,10 +192,16 @@ module tb_chipkill;
     logic [7:0]           ignore;
     logic [7:0]           erred;
     logic [7:0]           left;
+    bit                   normal;
+    logic [7:0]           own_uncorr;
+    logic [7:0]           own_poisoned;
+    logic                 own_corrected;
+    logic [3:0]           own_device;
     bit                   tally;
     longint               out_edge;
     logic [DS_DATA_W-1:0] original;
     int                   two_index;
+    int                   vector_index;
     logic                 model_miscorrected;
   } expect_t;
 
@@ -214,17 +223,33 @@ module tb_chipkill;
   int             two_intact       [CLASSES];
   int             two_miscorrected [CLASSES];
 
-  // Stale-hole tallies: bursts, corrected ones, UNCORRECTABLE records, live
-  // granules reported uncorrectable, and the devices of the filed case
-  int             stale_sent       [2];
-  int             stale_corrected  [2];
-  int             stale_records    [2];
-  int             stale_live_bad   [2];
+  // Stale-hole tallies of group 16, group 17 case (a) and group 17 case (b):
+  // bursts, corrected ones, UNCORRECTABLE records, bursts with a live granule
+  // reported uncorrectable, and the devices of the filed layouts
+  int             stale_sent       [3];
+  int             stale_corrected  [3];
+  int             stale_records    [3];
+  int             stale_live_bad   [3];
   int             stale_only;
   int             stale_only_clean;
+  int             stale_limit;
   int             filed_sent       [2];
   logic [DEVICES-1:0] filed_devices [2];
+  int             filed_a_sent;
+  logic [DEVICES-1:0] filed_a_devices;
+  int             filed_b_sent;
+  int             filed_b_quiet;
   bit             tally_on;
+
+  // Vectors of the random-order pass and two-device faults with an error
+  int             vector_failed    [int];
+  int             pass_vectors;
+  int             two_failed       [CLASSES];
+
+  // Bursts in normal mode with no error in a live codeword outside the
+  // ignore mask, and those of them not corrected
+  int             hole_only_sent;
+  int             hole_only_quiet;
 
   // Next accepted burst
   expect_t        staged;
@@ -291,6 +316,8 @@ module tb_chipkill;
 
   function automatic void check_output();
     expect_t item;
+    int      errors_before;
+    errors_before = errors;
     outputs++;
     if (!pending.exists(int'(out_meta))) begin
       fail($sformatf("output with unknown meta %0d", out_meta));
@@ -322,7 +349,10 @@ module tb_chipkill;
       fail($sformatf("meta %0d group %0d: uncorrectable inside the check %b, expected %b",
                      out_meta, item.group, out_uncorr_checked, item.uncorr_checked));
     end
-    if ((item.group == GROUP_STALE || item.group == GROUP_LIVE_REST) && item.tally) begin
+    if (item.normal) begin
+      own_check(item);
+    end
+    if ((item.group == GROUP_STALE || item.group == GROUP_ONE_LIVE) && item.tally) begin
       stale_tally(item);
     end
     if (item.check_syndrome && out_syndrome !== item.syndrome) begin
@@ -339,19 +369,62 @@ module tb_chipkill;
     if (item.two_index >= 0) begin
       two_tally(item);
     end
+    if (errors != errors_before) begin
+      if (item.two_index >= 0) begin
+        two_failed[item.burst_class]++;
+      end else if (item.vector_index >= 0) begin
+        vector_failed[item.vector_index] = item.group;
+      end
+    end
+  endfunction
+
+  // Outcome of the testbench's own derivation of the device check, and a
+  // burst with no live error is never corrected
+  function automatic void own_check(input expect_t item);
+    if (out_uncorr !== item.own_uncorr || out_poisoned !== item.own_poisoned
+        || out_corrected !== item.own_corrected
+        || (item.own_corrected && out_device !== item.own_device)) begin
+      fail($sformatf(
+           "meta %0d group %0d: uncorr %h poisoned %h corrected %b device %0d, own rule %h %h %b %0d",
+           out_meta,
+           item.group,
+           out_uncorr,
+           out_poisoned,
+           out_corrected,
+           out_device,
+           item.own_uncorr,
+           item.own_poisoned,
+           item.own_corrected,
+           item.own_device
+           ));
+    end
+    if ((item.erred & ~item.hole & ~item.ignore) == '0) begin
+      hole_only_sent++;
+      if (out_corrected) begin
+        fail($sformatf("meta %0d group %0d: errors in holes only, corrected on device %0d",
+                       out_meta, item.group, out_device));
+      end else begin
+        hole_only_quiet++;
+      end
+    end
   endfunction
 
   // Rule of the Interface specification, section 4.9, besides the model's
-  // values: beside stale holes with at least two live codewords outside the
-  // ignore mask (group 16), a single-device fault is corrected, no live
-  // granule is reported uncorrectable and no UNCORRECTABLE record is due; in
-  // the remaining cases (a) and (b) of the rule (group 17) the burst is
-  // uncorrectable.
+  // values. Group 16, at least two live codewords outside the ignore mask: a
+  // single-device fault is corrected, no live granule is reported
+  // uncorrectable and no UNCORRECTABLE record is due. Group 17, one live
+  // codeword with the fault in it (case (a)): corrected on the live
+  // codeword's device, unless a hole left in the check misses that device,
+  // the limit of the rule, which is reported uncorrectable. Group 17, every
+  // live codeword clean (case (b)): nothing corrected, no record, the live
+  // granules not flagged.
   function automatic void stale_tally(input expect_t item);
-    bit         index;
+    int         index;
     logic [7:0] live;
-    index = item.group != GROUP_STALE;
+    logic       quiet;
     live  = ~item.hole & ~item.ignore;
+    quiet = (item.erred & live) == '0;
+    index = item.group == GROUP_STALE ? 0 : (quiet ? 2 : 1);
     stale_sent[index]++;
     if (out_corrected) begin
       stale_corrected[index]++;
@@ -386,8 +459,38 @@ module tb_chipkill;
           filed_devices[whole][out_device] = 1'b1;
         end
       end
-    end else if (!out_uncorr_checked || out_corrected) begin
-      fail($sformatf("meta %0d: remaining case of the live rule not uncorrectable", out_meta));
+    end else if (quiet) begin
+      if (out_corrected || out_uncorr_checked || (out_uncorr & live) != '0 || out_syndrome != '0)
+      begin
+        fail($sformatf("meta %0d: every live codeword clean, not read right with nothing corrected",
+                       out_meta));
+      end
+      if (item.hole == FILED_HOLE && item.ignore == '0) begin
+        filed_b_sent++;
+        if (!out_corrected && !out_uncorr_checked && out_syndrome == '0) begin
+          filed_b_quiet++;
+        end
+      end
+    end else begin
+      if (item.own_corrected) begin
+        if (!out_corrected || out_device !== item.own_device || out_uncorr_checked
+            || (out_uncorr & live) != '0) begin
+          fail($sformatf("meta %0d: fault beside one live codeword not corrected on device %0d",
+                         out_meta, item.own_device));
+        end
+      end else begin
+        stale_limit++;
+        if (out_corrected || !out_uncorr_checked || (out_uncorr & live) != live) begin
+          fail($sformatf("meta %0d: fault in the limit of the rule not reported uncorrectable",
+                         out_meta));
+        end
+      end
+      if (item.hole == FILED_A_HOLE && item.ignore == '0 && item.erred == '1) begin
+        filed_a_sent++;
+        if (out_corrected && (out_uncorr & live) == '0) begin
+          filed_a_devices[out_device] = 1'b1;
+        end
+      end
     end
   endfunction
 
@@ -466,82 +569,182 @@ module tb_chipkill;
     return {s0, s1};
   endfunction
 
-  // Codewords with errors: neither clean nor poisoned
-  function automatic logic [7:0] erred_of(input logic [DS_DATA_W-1:0] data,
-                                          input logic [DS_USER_W-1:0] user);
-    logic [7:0] erred;
+  typedef logic [CODEWORDS-1:0][15:0] burst_syndromes_t;
+
+  function automatic burst_syndromes_t syndromes_all(input logic [DS_DATA_W-1:0] data,
+                                                     input logic [DS_USER_W-1:0] user);
+    burst_syndromes_t syndromes;
     for (int j = 0; j < CODEWORDS; j++) begin
-      logic [15:0] syndrome;
-      syndrome = syndromes_of(data, user, j);
-      erred[j] = !(syndrome[15:8] == '0 && (syndrome[7:0] == '0
-                                            || syndrome[7:0] == POISON_SYNDROME));
+      syndromes[j] = syndromes_of(data, user, j);
     end
-    return erred;
+    return syndromes;
   endfunction
 
-  // Devices that codeword j fits in normal mode, every device when clean or
-  // poisoned; a hole also fits a poisoned codeword with one device's error
-  function automatic logic [DEVICES-1:0] set_of(input logic [DS_DATA_W-1:0] data,
-                                                input logic [DS_USER_W-1:0] user, input int j,
-                                                input bit hole);
-    logic [15:0]        syndrome;
-    logic [ 7:0]        s0;
-    logic [ 7:0]        s1;
+  // Clean or poisoned
+  function automatic logic quiet_of(input logic [15:0] syndrome);
+    return syndrome[15:8] == '0 && (syndrome[7:0] == '0 || syndrome[7:0] == POISON_SYNDROME);
+  endfunction
+
+  // Devices k of a plain error: S1 = S0 L[k]
+  function automatic logic [DEVICES-1:0] plain_of(input logic [15:0] syndrome);
     logic [DEVICES-1:0] fits;
-    syndrome = syndromes_of(data, user, j);
-    s0       = syndrome[15:8];
-    s1       = syndrome[7:0];
-    if (s0 == '0) begin
-      return (s1 == '0 || s1 == POISON_SYNDROME) ? '1 : '0;
-    end
-    fits = '0;
     for (int k = 0; k < DEVICES; k++) begin
-      fits[k] = locator_product[k][s0] == s1
-             || (hole && locator_product[k][s0] == (s1 ^ POISON_SYNDROME));
+      fits[k] = syndrome[15:8] != '0 && locator_product[k][syndrome[15:8]] == syndrome[7:0];
     end
     return fits;
   endfunction
 
-  // Holes left out of the device check (Interface specification, section
-  // 4.9): in normal mode, with at least two live codewords outside the
-  // ignore mask, the holes with errors whose set has no device in common
-  // with the intersection of the live codewords' sets
-  function automatic logic [7:0] left_of(input logic [DS_DATA_W-1:0] data,
-                                         input logic [DS_USER_W-1:0] user,
-                                         input logic [7:0] ignore, input logic [7:0] hole,
-                                         input logic erase);
+  // Devices j of a poisoned codeword's error: S1 + 0xEE = S0 L[j]
+  function automatic logic [DEVICES-1:0] reading_of(input logic [15:0] syndrome);
+    logic [DEVICES-1:0] fits;
+    for (int k = 0; k < DEVICES; k++) begin
+      fits[k] = syndrome[15:8] != '0
+             && locator_product[k][syndrome[15:8]] == (syndrome[7:0] ^ POISON_SYNDROME);
+    end
+    return fits;
+  endfunction
+
+  // Devices that a codeword fits in normal mode, every device when clean or
+  // poisoned; a hole also fits a poisoned codeword with one device's error
+  function automatic logic [DEVICES-1:0] fits_of(input logic [15:0] syndrome, input bit hole);
+    if (quiet_of(syndrome)) begin
+      return '1;
+    end
+    return plain_of(syndrome) | (hole ? reading_of(syndrome) : '0);
+  endfunction
+
+  // Codewords with errors: neither clean nor poisoned
+  function automatic logic [7:0] erred_of(input logic [DS_DATA_W-1:0] data,
+                                          input logic [DS_USER_W-1:0] user);
+    burst_syndromes_t syndromes;
+    logic [7:0]       erred;
+    syndromes = syndromes_all(data, user);
+    for (int j = 0; j < CODEWORDS; j++) begin
+      erred[j] = !quiet_of(syndromes[j]);
+    end
+    return erred;
+  endfunction
+
+  // Holes left out of the device check in normal mode (Interface
+  // specification, section 4.9): a hole with errors outside the ignore mask
+  // when (1) no live codeword outside the ignore mask has errors, (2) it
+  // fits no device, (3) at least two live codewords lie outside the ignore
+  // mask and it fits no device of their intersection, or (4) exactly one
+  // does, it misses that codeword's devices and another hole with errors
+  // fits one of them
+  function automatic logic [7:0] left_from(input burst_syndromes_t syndromes,
+                                           input logic [7:0] ignore, input logic [7:0] hole);
     logic [7:0]         left;
-    logic [7:0]         erred;
     logic [DEVICES-1:0] common;
+    logic               live_errors;
+    logic               named;
     int                 live;
-    left   = '0;
-    erred  = erred_of(data, user);
-    common = '1;
-    live   = 0;
+    left        = '0;
+    common      = '1;
+    live        = 0;
+    live_errors = 1'b0;
+    named       = 1'b0;
     for (int j = 0; j < CODEWORDS; j++) begin
       if (!ignore[j] && !hole[j]) begin
         live++;
-        common &= set_of(data, user, j, 1'b0);
+        common &= fits_of(syndromes[j], 1'b0);
+        live_errors |= !quiet_of(syndromes[j]);
       end
     end
-    if (erase || live < 2) begin
-      return '0;
+    for (int j = 0; j < CODEWORDS; j++) begin
+      if (hole[j] && !ignore[j] && !quiet_of(syndromes[j])
+          && (fits_of(syndromes[j], 1'b1) & common) != '0) begin
+        named = 1'b1;
+      end
     end
     for (int j = 0; j < CODEWORDS; j++) begin
-      left[j] = hole[j] && !ignore[j] && erred[j] && (set_of(data, user, j, 1'b1) & common) == '0;
+      logic [DEVICES-1:0] fits;
+      logic               apart;
+      fits  = fits_of(syndromes[j], 1'b1);
+      apart = (fits & common) == '0;
+      left[j] = hole[j] && !ignore[j] && !quiet_of(syndromes[j])
+             && (!live_errors || fits == '0 || (live >= 2 && apart)
+                 || (live == 1 && apart && named));
     end
     return left;
+  endfunction
+
+  // Normal-mode outcome by the testbench's own reading of section 4.9: the
+  // check intersects the sets of the codewords outside the ignore mask and
+  // the holes left out; it fails when the intersection is empty and a
+  // codeword with errors fits a device. A correction names the device of a
+  // live codeword's error, and a hole corrected on the device of its
+  // poisoned reading is returned as poisoned.
+  function automatic void own_outcome(input logic [DS_DATA_W-1:0] data,
+                                      input logic [DS_USER_W-1:0] user, input logic [7:0] ignore,
+                                      input logic [7:0] hole, inout expect_t item);
+    burst_syndromes_t   syndromes;
+    logic [7:0]         checked;
+    logic [7:0]         poison;
+    logic [DEVICES-1:0] common;
+    logic               consistent;
+    logic               mismatch;
+    logic               live_errors;
+    int                 live_device;
+    syndromes   = syndromes_all(data, user);
+    item.left   = left_from(syndromes, ignore, hole);
+    checked     = ~ignore & ~item.left;
+    common      = '1;
+    consistent  = 1'b0;
+    live_errors = 1'b0;
+    live_device = -1;
+    for (int j = 0; j < CODEWORDS; j++) begin
+      item.erred[j] = !quiet_of(syndromes[j]);
+      poison[j]     = syndromes[j] == {8'h00, POISON_SYNDROME};
+      if (checked[j]) begin
+        common &= fits_of(syndromes[j], hole[j]);
+        if (item.erred[j]) begin
+          consistent |= fits_of(syndromes[j], hole[j]) != '0;
+          if (!hole[j]) begin
+            live_errors = 1'b1;
+            for (int k = DEVICES - 1; k >= 0; k--) begin
+              if (plain_of(syndromes[j])[k]) begin
+                live_device = k;
+              end
+            end
+          end
+        end
+      end
+    end
+    mismatch           = common == '0 && consistent;
+    item.own_corrected = !mismatch && common != '0 && (item.erred & checked) != '0;
+    item.own_device    = '0;
+    if (item.own_corrected) begin
+      if (!live_errors || $countones(common) != 1 || live_device < 0 || !common[live_device])
+      begin
+        fail($sformatf("own rule: burst corrected on devices %b, live codeword names %0d",
+                       common, live_device));
+      end
+      for (int k = DEVICES - 1; k >= 0; k--) begin
+        if (common[k]) begin
+          item.own_device = 4'(k);
+        end
+      end
+    end
+    for (int j = 0; j < CODEWORDS; j++) begin
+      if (!checked[j]) begin
+        item.own_uncorr[j] = item.erred[j];
+      end else if (mismatch) begin
+        item.own_uncorr[j] = !poison[j];
+      end else begin
+        item.own_uncorr[j] = common == '0 && item.erred[j];
+      end
+      item.own_poisoned[j] = poison[j] || (item.own_corrected && checked[j] && item.erred[j]
+                                           && hole[j] && !plain_of(syndromes[j])[item.own_device]);
+    end
+    item.normal = 1'b1;
   endfunction
 
   // An UNCORRECTABLE record is due for an uncorrectable codeword outside the
   // ignore mask that is not a hole left out. Each hole left out must be
   // uncorrectable in the model.
-  function automatic logic uncorr_checked_of(input logic [DS_DATA_W-1:0] data,
-                                             input logic [DS_USER_W-1:0] user,
-                                             input logic [7:0] ignore, input logic [7:0] hole,
-                                             input logic erase, input logic [7:0] exp_uncorr);
-    logic [7:0] left;
-    left = left_of(data, user, ignore, hole, erase);
+  function automatic logic uncorr_checked_of(input logic [7:0] left, input logic [7:0] ignore,
+                                             input logic [7:0] exp_uncorr);
     if ((left & ~exp_uncorr) != '0) begin
       fail($sformatf("holes %h left out, model uncorrectable %h", left, exp_uncorr));
     end
@@ -596,10 +799,9 @@ module tb_chipkill;
 
   function automatic expect_t expect_of(input vector_t vector);
     expect_t item;
+    item                    = '{default: '0};
     item.data               = vector.exp_data;
     item.uncorr             = vector.exp_uncorr;
-    item.uncorr_checked     = uncorr_checked_of(vector.data, vector.user, vector.ignore,
-                                                vector.hole, vector.erase[0], vector.exp_uncorr);
     item.poisoned           = vector.exp_poisoned;
     item.corrected          = vector.exp_corrected[0];
     item.device             = vector.exp_device;
@@ -609,22 +811,30 @@ module tb_chipkill;
     item.out_edge           = 0;
     item.original           = '0;
     item.two_index          = -1;
+    item.vector_index       = -1;
     item.model_miscorrected = 1'b0;
     item.used               = ~vector.hole & ~vector.ignore;
     item.burst_class        = 0;
     item.group              = int'(vector.group);
     item.hole               = vector.hole;
     item.ignore             = vector.ignore;
-    item.erred              = erred_of(vector.data, vector.user);
-    item.left               = left_of(vector.data, vector.user, vector.ignore, vector.hole,
-                                      vector.erase[0]);
+    if (vector.erase[0]) begin
+      item.erred = erred_of(vector.data, vector.user);
+      item.left  = '0;
+    end else begin
+      own_outcome(vector.data, vector.user, vector.ignore, vector.hole, item);
+    end
+    item.uncorr_checked     = uncorr_checked_of(item.left, vector.ignore, vector.exp_uncorr);
     item.tally              = tally_on;
     return item;
   endfunction
 
-  task automatic send_vector(input vector_t vector);
+  task automatic send_vector(input vector_t vector, input int index = -1);
+    expect_t item;
+    item              = expect_of(vector);
+    item.vector_index = index;
     send(vector.data, vector.user, vector.subch[0], vector.rank[0], vector.ignore, vector.hole,
-         expect_of(vector), vector.exp_long[0]);
+         item, vector.exp_long[0]);
   endtask
 
   // A zero burst with one symbol error on a device, corrected to zero
@@ -646,6 +856,7 @@ module tb_chipkill;
     item.check_syndrome = 1'b0;
     item.used           = '1;
     item.two_index      = -1;
+    item.vector_index   = -1;
     send(data, user, subch, rank, '0, '0, item, 1'b1);
   endtask
 
@@ -745,11 +956,12 @@ module tb_chipkill;
       end
     end
     order.shuffle();
+    pass_vectors = order.size();
 
     // Random order and gaps; the stale-hole tallies count this pass
     tally_on = 1'b1;
     foreach (order[n]) begin
-      send_vector(vector_t'(vector_mem[order[n]]));
+      send_vector(vector_t'(vector_mem[order[n]]), order[n]);
       sent++;
       wait_cycles($urandom_range(0, 3) == 0 ? 0 : $urandom_range(0, 3));
     end
@@ -876,6 +1088,69 @@ module tb_chipkill;
     $display("mode switch: checked");
   endtask
 
+  // A clean hole 7 that fits devices 7 and 8 beside clean live codewords,
+  // read again and again with a limit of four, is counted on no device;
+  // device 8 then failing whole is counted on device 8 and marked failed,
+  // and the bursts that follow are corrected by its erasure; device 7 is
+  // never counted or marked
+  task automatic phase_two_fits();
+    vector_t                hole_alone[$];
+    vector_t                whole     [$];
+    vector_t                erased    [$];
+    logic [ALL_DEVICES-1:0] exp_failed;
+    for (int i = 0; i < vector_count; i++) begin
+      vector_t vector;
+      vector = vector_t'(vector_mem[i]);
+      if (vector.group != GROUP_TWO_FITS) begin
+        continue;
+      end
+      if (vector.erase[0]) begin
+        erased.push_back(vector);
+      end else if ((erred_of(vector.data, vector.user) & ~vector.hole) == '0) begin
+        hole_alone.push_back(vector);
+      end else begin
+        whole.push_back(vector);
+      end
+    end
+    if (hole_alone.size() != 4 || whole.size() != 4 || erased.size() != 8
+        || erased[0].failed != 4'd8) begin
+      fail("vectors of the hole that fits devices 7 and 8 missing");
+      return;
+    end
+
+    corr_limit = 16'd4;
+    reset_dut();
+    repeat (6) begin
+      foreach (hole_alone[n]) begin
+        send_vector(hole_alone[n]);
+      end
+    end
+    drain();
+    exp_failed = '0;
+    check_counts("hole that fits devices 7 and 8", exp_failed);
+
+    // Four corrections on device 8 reach the limit
+    foreach (whole[n]) begin
+      send_vector(whole[n]);
+      wait_cycles(n % 2);
+    end
+    drain();
+    exp_failed[dev_index(1'b0, 1'b0, 4'd8)] = 1'b1;
+    check_counts("device 8 failing whole", exp_failed);
+    if (ev_seen != 1) begin
+      fail($sformatf("%0d device-failed events, expected 1", ev_seen));
+    end
+
+    repeat (2) begin
+      foreach (erased[n]) begin
+        send_vector(erased[n]);
+      end
+    end
+    drain();
+    check_counts("erasure of device 8", exp_failed);
+    $display("hole that fits devices 7 and 8: checked");
+  endtask
+
   // Saturation at 65535 with the limit at the top of the range
   task automatic phase_saturate();
     logic [ALL_DEVICES-1:0] exp_failed;
@@ -937,8 +1212,10 @@ module tb_chipkill;
       end
       item                    = '{default: '0};
       item.uncorr             = fault.exp_uncorr;
-      item.uncorr_checked     = uncorr_checked_of(data, user, fault.ignore, fault.hole, 1'b0,
-                                                  fault.exp_uncorr);
+      item.hole               = fault.hole;
+      item.ignore             = fault.ignore;
+      own_outcome(data, user, fault.ignore, fault.hole, item);
+      item.uncorr_checked     = uncorr_checked_of(item.left, fault.ignore, fault.exp_uncorr);
       item.poisoned           = fault.exp_poisoned;
       item.corrected          = fault.exp_corrected[0];
       item.device             = fault.exp_device;
@@ -948,6 +1225,7 @@ module tb_chipkill;
       item.burst_class        = int'(fault.burst_class);
       item.original           = base.data;
       item.two_index          = i;
+      item.vector_index       = -1;
       item.model_miscorrected = fault.exp_miscorrected[0];
       send(data, user, 1'b0, 1'b0, fault.ignore, fault.hole, item, 1'b1);
     end
@@ -990,8 +1268,17 @@ module tb_chipkill;
     end
     stale_only       = 0;
     stale_only_clean = 0;
+    stale_limit      = 0;
     filed_sent       = '{0, 0};
     filed_devices    = '{'0, '0};
+    filed_a_sent     = 0;
+    filed_a_devices  = '0;
+    filed_b_sent     = 0;
+    filed_b_quiet    = 0;
+    hole_only_sent   = 0;
+    hole_only_quiet  = 0;
+    two_failed       = '{default: 0};
+    pass_vectors     = 0;
     tally_on         = 1'b0;
     make_products();
     staged_long      = 1'b0;
@@ -1036,13 +1323,25 @@ module tb_chipkill;
           "FIGURE stale holes, filed case, an error in one live codeword: %0d bursts, corrected on %0d of %0d devices",
           filed_sent[1], $countones(filed_devices[1]), DEVICES);
       $display(
-          "FIGURE stale holes, remaining cases (a) and (b) of the live rule: %0d bursts, %0d corrected, %0d UNCORRECTABLE records",
-          stale_sent[1], stale_corrected[1], stale_records[1]);
-      if (stale_sent[0] == 0 || stale_sent[1] == 0 || stale_only == 0 || filed_devices[0] != '1) begin
+          "FIGURE one live codeword outside the ignore mask with the fault in it, case (a): %0d bursts, %0d corrected, %0d UNCORRECTABLE records, %0d in the limit of the rule reported uncorrectable",
+          stale_sent[1], stale_corrected[1], stale_records[1], stale_limit);
+      $display(
+          "FIGURE layout of filed case (a) (live codeword 0, holes 1 to 7), an error in every codeword: %0d bursts, corrected on %0d of %0d devices",
+          filed_a_sent, $countones(filed_a_devices), DEVICES);
+      $display(
+          "FIGURE every live codeword clean beside stale holes, case (b): %0d bursts, %0d corrected, %0d UNCORRECTABLE records, %0d with a live granule reported uncorrectable",
+          stale_sent[2], stale_corrected[2], stale_records[2], stale_live_bad[2]);
+      $display(
+          "FIGURE layout of filed case (b) (live codewords 0 to 2, 5 and 6), every live codeword clean: %0d bursts, %0d read right with nothing corrected and no record",
+          filed_b_sent, filed_b_quiet);
+      if (stale_sent[0] == 0 || stale_sent[1] == 0 || stale_sent[2] == 0 || stale_only == 0
+          || stale_limit == 0 || filed_devices[0] != '1 || filed_a_devices != '1
+          || filed_b_sent == 0) begin
         fail("a stale-hole case was not reached");
       end
       phase_erasure();
       phase_switch();
+      phase_two_fits();
       phase_saturate();
       $display(
           "FIGURE decoder latency: clean 1 cycle (%0d bursts), corrected 3 cycles (%0d), clean after corrected 3 cycles (%0d)",
@@ -1052,6 +1351,31 @@ module tb_chipkill;
       end
     end
 
+    $display(
+        "FIGURE bursts in normal mode with no error in a live codeword outside the ignore mask: %0d, %0d of them not corrected",
+        hole_only_sent, hole_only_quiet);
+    if (two_device) begin
+      for (int c = holes ? 1 : 0; c < (holes ? CLASSES : 1); c++) begin
+        $display("FIGURE two-device faults with a failed check, class %0d: %0d", c,
+                 two_failed[c]);
+      end
+    end else begin
+      int per_group[int];
+      string groups;
+      foreach (vector_failed[i]) begin
+        per_group[vector_failed[i]] = per_group.exists(vector_failed[i])
+            ? per_group[vector_failed[i]] + 1 : 1;
+      end
+      groups = "";
+      foreach (per_group[g]) begin
+        groups = {groups, $sformatf(" group %0d: %0d", g, per_group[g])};
+      end
+      $display("FIGURE vectors with a failed check in the random-order pass: %0d of %0d;%s",
+               vector_failed.size(), pass_vectors, groups);
+    end
+    if ((!two_device || holes) && hole_only_sent == 0) begin
+      fail("no burst with errors in holes only");
+    end
     if (outputs == 0) begin
       fail("no output seen");
     end
