@@ -146,16 +146,23 @@ module mcc_chipkill
     );
   end
 
-  // The live codewords decide. In normal mode, with at least two live
-  // codewords outside the ignore mask, a hole with errors whose set misses
-  // the intersection of the live codewords' sets is left out of the check
-  // like an ignored codeword. Otherwise every hole stays in it.
+  // Holes with errors left out of the device check in normal mode: all of
+  // them when no live codeword has errors; else those consistent with no
+  // device, and those whose set misses the live intersection, given two
+  // live codewords or another hole whose set meets it
   logic [CODEWORDS-1:0] live;
+  logic [CODEWORDS-1:0] hole_err;
+  logic                 live_err;
   logic                 live_two;
   logic [  DEVICES-1:0] live_common;
+  logic [  DEVICES-1:0] hole_named;
+  logic                 hole_meets;
+  logic [CODEWORDS-1:0] hole_miss;
   logic [CODEWORDS-1:0] left;
 
-  assign live = ~(i_s1_ignore | i_s1_hole);
+  assign live     = ~(i_s1_ignore | i_s1_hole);
+  assign hole_err = i_s1_hole & ~i_s1_ignore & loc_errors;
+  assign live_err = (live & loc_errors) != '0;
 
   // At least two live codewords; intersection of their sets
   always_comb begin
@@ -172,10 +179,27 @@ module mcc_chipkill
     end
   end
 
+  // Devices named by holes with errors, formed beside the intersection
+  // rather than after it, so that asking for another hole adds no depth
+  always_comb begin
+    hole_named = '0;
+    for (int j = 0; j < CODEWORDS; j++) begin
+      if (hole_err[j]) begin
+        hole_named |= loc_set_hole[j];
+      end
+    end
+  end
+
+  assign hole_meets = (hole_named & live_common) != '0;
+
+  // A hole that misses the intersection never meets it itself, so with one
+  // live codeword any hole that meets it is another one
   always_comb begin
     for (int j = 0; j < CODEWORDS; j++) begin
-      left[j] = live_two && !erase_r[s1_set] && i_s1_hole[j] && !i_s1_ignore[j] && loc_errors[j]
-             && (loc_set_hole[j] & live_common) == '0;
+      hole_miss[j] = (loc_set_hole[j] & live_common) == '0;
+      left[j]      = !erase_r[s1_set] && hole_err[j]
+                  && (!live_err || loc_set_hole[j] == '0
+                      || (hole_miss[j] && (live_two || hole_meets)));
     end
   end
 
@@ -510,7 +534,7 @@ module mcc_chipkill
       if (apply[j]) begin
         for (int k = 0; k < DEVICES; k++) begin
           if (apply_at[j][k]) begin
-            word[k] ^= s2_s0_r[j];
+            word[k] = word[k] ^ s2_s0_r[j];
           end
         end
       end
@@ -577,31 +601,70 @@ module mcc_chipkill
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s2_valid_r && s2_erase_r |-> hole_poisoned == '0 && s2_where_poisoned_r == '0);
 
-  // Live rule, stated again from the located sets of normal mode: with at
-  // least two live codewords outside the ignore mask, the holes with errors
-  // whose set holds no device of every live codeword's set are left out
+  // Live rule, stated again from the located sets of normal mode: a hole
+  // with errors is left out (1) when no live codeword has errors, (2) when
+  // its set is empty, (3) with two or more live codewords when its set
+  // misses their intersection, (4) with one live codeword when its set
+  // misses that codeword's set and another hole with errors meets it
   logic [CODEWORDS-1:0] s2_live_exp;
+  logic [CODEWORDS-1:0] s2_hole_err_exp;
+  logic [CODEWORDS-1:0] s2_live_err_exp;
   logic [  DEVICES-1:0] s2_common_exp;
   logic [CODEWORDS-1:0] s2_left_exp;
 
   always_comb begin
-    s2_live_exp   = ~(s2_ignore_r | s2_hole_r);
-    s2_common_exp = '1;
+    s2_live_exp     = ~(s2_ignore_r | s2_hole_r);
+    s2_hole_err_exp = s2_hole_r & ~s2_ignore_r & ~s2_clean_r & ~s2_poison_r;
+    s2_live_err_exp = s2_live_exp & ~s2_clean_r & ~s2_poison_r;
+    s2_common_exp   = '1;
     for (int j = 0; j < CODEWORDS; j++) begin
-      if (s2_live_exp[j] && !s2_clean_r[j] && !s2_poison_r[j]) begin
+      if (s2_live_err_exp[j]) begin
         s2_common_exp &= s2_where_r[j];
       end
     end
     for (int j = 0; j < CODEWORDS; j++) begin
-      s2_left_exp[j] = !s2_erase_r && $countones(s2_live_exp) >= 2
-                    && s2_hole_r[j] && !s2_ignore_r[j] && !s2_clean_r[j] && !s2_poison_r[j]
-                    && ((s2_where_r[j] | s2_where_poisoned_r[j]) & s2_common_exp) == '0;
+      logic [DEVICES-1:0] set_j;
+      logic               rule_1;
+      logic               rule_2;
+      logic               rule_3;
+      logic               rule_4;
+      set_j  = s2_where_r[j] | s2_where_poisoned_r[j];
+      rule_1 = s2_live_err_exp == '0;
+      rule_2 = set_j == '0;
+      rule_3 = $countones(s2_live_exp) >= 2 && (set_j & s2_common_exp) == '0;
+      rule_4 = 1'b0;
+      if ($countones(s2_live_exp) == 1 && (set_j & s2_common_exp) == '0) begin
+        for (int i = 0; i < CODEWORDS; i++) begin
+          if (i != j && s2_hole_err_exp[i]
+              && ((s2_where_r[i] | s2_where_poisoned_r[i]) & s2_common_exp) != '0) begin
+            rule_4 = 1'b1;
+          end
+        end
+      end
+      s2_left_exp[j] = !s2_erase_r && s2_hole_err_exp[j] && (rule_1 || rule_2 || rule_3 || rule_4);
     end
   end
 
   a_live_left_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s2_valid_r |-> s2_left_r == s2_left_exp);
+
+  // Normal mode: a correction names the device of a live codeword with
+  // errors, so errors in holes alone correct and count nothing
+  logic s2_live_named;
+
+  always_comb begin
+    s2_live_named = 1'b0;
+    for (int j = 0; j < CODEWORDS; j++) begin
+      if (s2_live_err_exp[j] && s2_where_r[j] == named) begin
+        s2_live_named = 1'b1;
+      end
+    end
+  end
+
+  a_live_names_device :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r && !s2_erase_r && active_fix != '0 |-> s2_live_named && $onehot(named));
 
   // A hole left out is never corrected, never poisoned, always
   // uncorrectable and never named in the syndrome field
