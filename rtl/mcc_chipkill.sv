@@ -467,6 +467,10 @@ module mcc_chipkill
   logic [  ALL_DEV_W-1:0]                count_index;
   logic                                  count_en;
   logic [ALL_DEVICES-1:0][  COUNT_W-1:0] count_nxt;
+  logic [    COUNT_W-1:0]                count_sel_nxt;
+  logic                                  failed_sel;
+  logic                                  limit_reached;
+  logic                                  newly_failed;
   logic [ALL_DEVICES-1:0]                failed_nxt;
   logic [  RANK_SETS-1:0]                erase_nxt;
   logic [  RANK_SETS-1:0][DEV_IDX_W-1:0] erase_dev_nxt;
@@ -475,21 +479,43 @@ module mcc_chipkill
   assign count_index = dev_global(s3_subch_r, s3_rank_r, s3_device_r);
 
   always_comb begin
-    count_nxt     = count_r;
-    failed_nxt    = failed_r;
-    erase_nxt     = erase_r;
-    erase_dev_nxt = erase_dev_r;
+    count_nxt = count_r;
     for (int i = 0; i < ALL_DEVICES; i++) begin
       if (count_en && count_index == ALL_DEV_W'(i)) begin
         if (count_r[i] != '1) begin
           count_nxt[i] = count_r[i] + 1'b1;
         end
-        if (i_corr_limit != '0 && count_nxt[i] >= i_corr_limit) begin
-          failed_nxt[i] = 1'b1;
-        end
       end
     end
-    if (count_en && (failed_nxt & ~failed_r) != '0 && !erase_r[{s3_subch_r, s3_rank_r}]) begin
+  end
+
+  // Next count of the corrected device
+  always_comb begin
+    count_sel_nxt = '0;
+    failed_sel    = 1'b0;
+    for (int i = 0; i < ALL_DEVICES; i++) begin
+      if (count_index == ALL_DEV_W'(i)) begin
+        count_sel_nxt = count_nxt[i];
+        failed_sel    = failed_r[i];
+      end
+    end
+  end
+
+  // The limit meets one comparator, after the select, so that the
+  // configuration input reaches the failure flags through a short path
+  assign limit_reached = i_corr_limit != '0 && count_sel_nxt >= i_corr_limit;
+  assign newly_failed  = count_en && limit_reached && !failed_sel;
+
+  always_comb begin
+    failed_nxt    = failed_r;
+    erase_nxt     = erase_r;
+    erase_dev_nxt = erase_dev_r;
+    for (int i = 0; i < ALL_DEVICES; i++) begin
+      if (count_en && limit_reached && count_index == ALL_DEV_W'(i)) begin
+        failed_nxt[i] = 1'b1;
+      end
+    end
+    if (newly_failed && !erase_r[{s3_subch_r, s3_rank_r}]) begin
       erase_nxt[{s3_subch_r, s3_rank_r}]     = 1'b1;
       erase_dev_nxt[{s3_subch_r, s3_rank_r}] = s3_device_r;
     end
@@ -507,7 +533,7 @@ module mcc_chipkill
       failed_r    <= failed_nxt;
       erase_r     <= erase_nxt;
       erase_dev_r <= erase_dev_nxt;
-      ev_failed_r <= (failed_nxt & ~failed_r) != '0;
+      ev_failed_r <= newly_failed;
     end
   end
 
