@@ -236,25 +236,34 @@ normal-mode read with a hole mask as a function of its own
 the codec unit test can share. A clean or poisoned codeword fits every
 device, a live codeword with errors the device that a single-symbol error
 names, and a hole codeword also the device j for which (S1 + P) / S0 is the
-locator of j. The check intersects the sets of the codewords outside the
-ignore mask. An empty intersection fails the check when any codeword fits a
-device, and otherwise leaves the clean codewords clean beside the
-uncorrectable ones. A burst is corrected on the device of its live codewords,
-or on the lowest device of the intersection when only holes carry errors.
-``decode_burst_device`` also returns that device, which covers a burst whose
-only errors are holes corrected on device j and returned as poisoned, and
-``record_syndromes`` gives the syndrome field of its record. Its self-test
-(model_ecc) has cases for a poisoned hole beside a device fault, the same
-codeword in a live line, a second device, errors in holes alone with the
-device and record they give, an uncorrectable live codeword alone and
-erasure mode.
+locator of j. ``left_out_holes`` gives the holes with errors that the four
+rules of the Interface specification, section 4.9, leave out: every one when
+no live codeword has errors, one that fits no device, one that shares no
+device with the live intersection beside at least two live codewords, and,
+beside one live codeword, one that misses its device while another hole with
+errors fits it. The check intersects the sets of the other codewords outside
+the ignore mask. An empty intersection fails the check when any codeword fits
+a device, and otherwise leaves the clean codewords clean beside the
+uncorrectable ones. A burst is corrected only on the device that its live
+codewords name, so a burst whose only errors lie in holes corrects nothing.
+``decode_burst_device`` also returns that device, and ``record_syndromes``
+gives the syndrome field of a record. Its self-test (model_ecc) has cases for
+a poisoned hole beside a device fault, the same codeword in a live line, a
+second device, errors in holes alone (left out, no device and no record),
+each of the four rules, one live codeword beside stale holes under a fault of
+each device, a fault that leaves every live codeword clean and makes a stale
+hole fit another device, a hole that fits two devices before and after one of
+them fails whole, the one-live-codeword layouts that still fail the check,
+random layouts, an uncorrectable live codeword alone and erasure mode.
 
 The placement rule has a self-test of its own (model_place) with a case for
 each rule. The model's checks of error records and of poison marks are run on
 written logs by two self-tests (model_records and model_marks). Among their
 cases are a record of a read that came while its drain ran, a drain that
-pops no record, records of a poisoned hole corrected beside a live line or
-alone and of a failed check naming the lowest codeword with errors, a line
+pops no record, records of a poisoned hole corrected beside a live line,
+no record for errors in holes alone, no record and no failed device for reads
+of a hole that fits two devices, records of a failed check naming the lowest
+codeword with errors, a line
 written before a deallocate that reads as written, as zero or as neither, marks
 decided by the flush after a possible recompaction, a write group's read
 corrected beside the line it rewrites or, wrongly, beside a line it keeps, and

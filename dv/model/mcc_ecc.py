@@ -3,6 +3,7 @@
 # mcc_ecc.py : reference RS(10,8) chipkill code of a 64-byte burst
 # ============================================================================
 
+import collections
 import functools
 import sys
 
@@ -156,11 +157,12 @@ def decode_burst(data, user, failed_device=None, ignore_mask=0, hole_mask=0):
 def decode_burst_device(data, user, failed_device=None, ignore_mask=0, hole_mask=0):
     """Corrected data, per-codeword status and the device corrected, or None.
 
-    The device is that of a corrected burst, which also covers a burst whose
-    only errors are holes corrected on device j and returned as poisoned.
-    Holes that the check leaves out are returned uncorrectable like ignored
-    codewords; checked_ignore gives the mask of codewords that then owe no
-    record and no count.
+    The device is that of a corrected burst, which in normal mode is always
+    the device that a live codeword's single-symbol error names; a hole
+    corrected on that device as j reads poisoned. A burst whose only errors
+    lie in holes corrects nothing. Holes that the check leaves out are
+    returned uncorrectable like ignored codewords; checked_ignore gives the
+    mask of codewords that then owe no record and no count.
     """
     if hole_mask & ~ignore_mask & 0xFF and failed_device is None:
         return decode_burst_holes(data, user, ignore_mask, hole_mask)
@@ -195,11 +197,16 @@ def record_syndromes(data, user, ignore_mask=0, hole_mask=0, failed_device=None)
     for codeword in range(CODEWORDS):
         if (ignore_mask >> codeword) & 1:
             continue
-        s0, s1 = syndromes(codeword_symbols(data, user, codeword))
-        if s0 == 0 and s1 in (0, POISON_P):
-            continue
-        return (s0 << 8) | s1
+        if has_errors(codeword_symbols(data, user, codeword)):
+            s0, s1 = syndromes(codeword_symbols(data, user, codeword))
+            return (s0 << 8) | s1
     return None
+
+
+def has_errors(symbols):
+    """Syndromes neither clean (S0 = S1 = 0) nor poisoned (S0 = 0, S1 = P)."""
+    s0, s1 = syndromes(symbols)
+    return not (s0 == 0 and s1 in (0, POISON_P))
 
 
 def consistent_devices(symbols, hole):
@@ -226,45 +233,60 @@ def consistent_devices(symbols, hole):
 
 
 def live_intersection(data, user, ignore_mask, hole_mask):
-    """Intersection of the consistent sets of the live codewords outside the
-    ignore mask (every device when none has errors), and their count."""
+    """The live codewords outside the ignore mask: the intersection of their
+    consistent sets (every device when none has errors), their count and
+    whether any of them has errors."""
     common = frozenset(range(DEVICES))
     live = 0
+    erring = False
     for codeword in range(CODEWORDS):
         if ((ignore_mask | hole_mask) >> codeword) & 1:
             continue
+        symbols = codeword_symbols(data, user, codeword)
         live += 1
-        common &= consistent_devices(codeword_symbols(data, user, codeword), False)
-    return common, live
+        erring = erring or has_errors(symbols)
+        common &= consistent_devices(symbols, False)
+    return common, live, erring
 
 
 def left_out_holes(data, user, ignore_mask, hole_mask, failed_device=None):
     """Holes that the device check of a read leaves out, as a mask.
 
-    The live codewords decide (Interface specification, section 4.9): when at
-    least two live codewords lie outside the ignore mask, a hole with errors
-    (syndromes neither clean nor poisoned) whose consistent set has no device
-    in common with the intersection of the live codewords' sets is treated as
-    an ignored codeword. A hole consistent with no device is then always left
-    out, and every hole with errors when the live codewords disagree. With at
-    most one live codeword the mask is zero. The hole mask has no effect in
-    erasure mode.
+    In normal mode a hole with errors outside the ignore mask is treated as
+    an ignored codeword when any one of four rules holds (Interface
+    specification, section 4.9):
+
+    1. no live codeword outside the ignore mask has errors (every one is
+       clean or poisoned, or there is none): every hole with errors;
+    2. the hole is consistent with no device;
+    3. at least two live codewords lie outside the ignore mask and the hole's
+       set has no device in common with the intersection of their sets;
+    4. exactly one live codeword lies outside the ignore mask, the hole's set
+       has no device in common with that codeword's set, and another hole
+       with errors has a set that holds a device of it.
+
+    A burst whose only errors lie in holes therefore corrects nothing. The
+    hole mask has no effect in erasure mode.
     """
     if failed_device is not None:
         return 0
-    common, live = live_intersection(data, user, ignore_mask, hole_mask)
-    if live < 2:
-        return 0
-    out = 0
+    common, live, erring = live_intersection(data, user, ignore_mask, hole_mask)
+    holes = {}
     for codeword in range(CODEWORDS):
         if (ignore_mask >> codeword) & 1 or not (hole_mask >> codeword) & 1:
             continue
         symbols = codeword_symbols(data, user, codeword)
-        s0, s1 = syndromes(symbols)
-        if s0 == 0 and s1 in (0, POISON_P):
-            continue
-        if not consistent_devices(symbols, True) & common:
+        if has_errors(symbols):
+            holes[codeword] = consistent_devices(symbols, True)
+    out = 0
+    for codeword, fits in holes.items():
+        if not erring or not fits:
             out |= 1 << codeword
+        elif not fits & common:
+            if live >= 2:
+                out |= 1 << codeword
+            elif any(other != codeword and holes[other] & common for other in holes):
+                out |= 1 << codeword
     return out
 
 
@@ -278,19 +300,25 @@ def checked_ignore(data, user, failed_device, ignore_mask, hole_mask):
 def decode_burst_holes(data, user, ignore_mask, hole_mask):
     """Normal-mode decode of a burst with its hole mask.
 
-    Holes that the live codewords leave out (left_out_holes) are returned as
-    ignored codewords with errors: uncorrectable, with their data as read.
-    The check then runs on the other codewords as for an ignore mask that
-    holds them.
+    Holes that the rules of left_out_holes leave out are returned as ignored
+    codewords with errors: uncorrectable, with their data as read. The check
+    then runs on the other codewords as for an ignore mask that holds them.
+    A correction always names the device of a live codeword's error.
     """
     left = left_out_holes(data, user, ignore_mask, hole_mask)
-    if not left:
-        return device_set_check(data, user, ignore_mask, hole_mask)
     wider = ignore_mask | left
     if hole_mask & ~wider & 0xFF:
         corrected, statuses, device = device_set_check(data, user, wider, hole_mask)
     else:
         corrected, statuses, device = decode_burst_plain(data, user, None, wider)
+    if device is not None:
+        named = {decode_codeword(codeword_symbols(data, user, codeword))[1]
+                 for codeword in range(CODEWORDS)
+                 if not ((wider | hole_mask) >> codeword) & 1}
+        if device not in named:
+            raise AssertionError(f"burst corrected on device {device}, which no live "
+                                 f"codeword names (ignore {ignore_mask:02x}, hole "
+                                 f"{hole_mask:02x})")
     statuses = list(statuses)
     for codeword in range(CODEWORDS):
         if (left >> codeword) & 1:
@@ -310,10 +338,13 @@ def device_set_check(data, user, ignore_mask, hole_mask):
     intersection fails the check as in decode_burst_cached, unless no codeword
     has any device at all, when the codewords with errors are uncorrectable
     and the clean ones stay clean. Otherwise the burst is corrected on the
-    device that the live codewords name, or on the lowest device of the
-    intersection when only holes carry errors. A hole codeword explained as a
+    device that the live codewords name. A hole codeword explained as a
     poisoned one with that device's error reads poisoned. Holes return no data
     to any requester. The third item is the device corrected, or None.
+
+    Without the rules of left_out_holes a burst whose only errors lie in
+    holes is corrected on the lowest device of the intersection, which
+    decode_burst_holes never asks of it.
     """
     statuses = []
     devices = frozenset(range(DEVICES))
@@ -544,25 +575,47 @@ def hole_check_test(rng):
             print(f"hole check, two devices: got {got[1]}")
             failures += 1
 
-        # errors in holes alone are corrected on the lowest consistent device
+        # errors in holes alone: no live codeword has errors, so every hole
+        # with errors is left out (rule 1). Nothing is corrected, no device
+        # is named, no record is due and the hole reads uncorrectable with
+        # its data as read, whatever devices it fits.
         clean_user = encode_user(data)
         error = int(rng.integers(1, 256))
         alone = symbol_error(data, clean_user, 3, device, error)
-        fits = consistent_devices(codeword_symbols(*alone, 3), True)
-        lowest = min(fits)
-        statuses = [CLEAN] * 8
-        symbols = codeword_symbols(*alone, 3)
-        symbols[lowest] ^= syndromes(codeword_symbols(*alone, 3))[0]
-        statuses[3] = CORRECTED if syndromes(symbols) == (0, 0) else POISONED
-        got = decode_burst(*alone, hole_mask=0x0F)
-        if list(got[1]) != statuses:
-            print(f"hole check, hole alone: got {got[1]}, expected {statuses} ({sorted(fits)})")
+        expect("hole alone", decode_burst(*alone, hole_mask=0x0F),
+               [CLEAN] * 3 + [UNCORRECTABLE] + [CLEAN] * 4, alone[0])
+        if decode_burst_device(*alone, hole_mask=0x0F)[2] is not None \
+                or record_syndromes(*alone, 0, 0x0F) is not None \
+                or checked_ignore(*alone, None, 0, 0x0F) != 0x08:
+            print("hole check, hole alone: a device, a record or a hole kept")
             failures += 1
-        # the burst is corrected on that device, and its record names the hole
-        named = decode_burst_device(*alone, hole_mask=0x0F)[2]
+        # the same codeword live is corrected on the device and named
         pair = syndromes(codeword_symbols(*alone, 3))
-        if named != lowest or record_syndromes(*alone) != pair[0] << 8 | pair[1]:
-            print(f"hole check, hole alone: device {named}, expected {lowest}")
+        if decode_burst_device(*alone)[2] != device or record_syndromes(*alone) \
+                != pair[0] << 8 | pair[1]:
+            print("hole check, the hole's codeword live: not corrected on its device")
+            failures += 1
+        # a poisoned hole with the device's error alone, beside clean live
+        # codewords, and a hole with an error beside a poisoned live codeword
+        single = apply_device_error(data, user, device, int(rng.integers(1, 256)) << 48)
+        expect("poisoned hole alone", decode_burst(*single, hole_mask=1 << 6),
+               [CLEAN] * 6 + [UNCORRECTABLE, CLEAN], single[0])
+        beside = symbol_error(data, user, 3, device, error)
+        expect("hole beside a poisoned live codeword", decode_burst(*beside, hole_mask=0x0F),
+               [CLEAN] * 3 + [UNCORRECTABLE, CLEAN, CLEAN, POISONED, CLEAN], beside[0])
+        if decode_burst_device(*beside, None, 0, 0x0F)[2] is not None \
+                or record_syndromes(*beside, 0, 0x0F) is not None:
+            print("hole check, hole beside a poisoned live codeword: corrected or named")
+            failures += 1
+        # no live codeword outside the ignore mask: holes with errors left out
+        low = (1 << 256) - 1
+        own = decode_burst(*faulty, ignore_mask=0xF0)
+        expect("holes beside ignored codewords alone",
+               decode_burst(*faulty, ignore_mask=0xF0, hole_mask=0x0F),
+               [UNCORRECTABLE] * 4 + own[1][4:], (own[0] & ~low) | (faulty[0] & low))
+        if decode_burst_device(*faulty, None, 0xF0, 0x0F)[2] is not None \
+                or record_syndromes(*faulty, 0xF0, 0x0F) is not None:
+            print("hole check, holes beside ignored codewords alone: corrected or named")
             failures += 1
         # a clean codeword that a failed check reports uncorrectable is not named
         failed = symbol_error(*symbol_error(*alone, 5, device, 1), 6,
@@ -572,10 +625,6 @@ def hole_check_test(rng):
         pair = syndromes(codeword_symbols(*failed, first))
         if record_syndromes(*failed) != pair[0] << 8 | pair[1]:
             print("hole check, failed check: record names another codeword")
-            failures += 1
-        # the live codewords' data is untouched by a hole's correction
-        if (got[0] ^ data) & ~((1 << 64) - 1 << 192) & ((1 << 512) - 1):
-            print("hole check, hole alone: live data changed")
             failures += 1
         # an uncorrectable live codeword alone leaves the clean ones clean
         broken = uncorrectable_pair(rng, data, clean_user, 5)
@@ -615,6 +664,24 @@ def turned(burst, codeword, device):
     return bool(fits) and device not in fits
 
 
+def uncorrectable_record(burst, ignore, hole):
+    """An UNCORRECTABLE record is due: an uncorrectable codeword outside the
+    ignore mask and the holes left out."""
+    statuses = decode_burst_device(*burst, None, ignore, hole)[1]
+    left_out = checked_ignore(*burst, None, ignore, hole)
+    return any(status == UNCORRECTABLE for cw, status in enumerate(statuses)
+               if not (left_out >> cw) & 1)
+
+
+def lowest_pair(burst, codewords):
+    """S0 and S1 of the first codeword given that has errors, or None."""
+    for codeword in codewords:
+        pair = syndromes(codeword_symbols(*burst, codeword))
+        if pair[0] or pair[1] not in (0, POISON_P):
+            return pair[0] << 8 | pair[1]
+    return None
+
+
 def live_rule_test(rng):
     """Cases of the live-codeword rule of normal mode (Interface 4.9)."""
     failures = 0
@@ -625,20 +692,28 @@ def live_rule_test(rng):
             print(f"live rule, {name}{': ' if detail else ''}{detail}")
             failures += 1
 
-    def uncorrectable_record(burst, ignore, hole):
-        """An UNCORRECTABLE record is due: an uncorrectable codeword outside
-        the ignore mask and the holes left out."""
-        statuses = decode_burst_device(*burst, None, ignore, hole)[1]
-        left_out = checked_ignore(*burst, None, ignore, hole)
-        return any(status == UNCORRECTABLE for cw, status in enumerate(statuses)
-                   if not (left_out >> cw) & 1)
-
-    def lowest_pair(burst, codewords):
-        for codeword in codewords:
-            pair = syndromes(codeword_symbols(*burst, codeword))
-            if pair[0] or pair[1] not in (0, POISON_P):
-                return pair[0] << 8 | pair[1]
-        return None
+    def check_one_live(name, burst, data, device, ignore, hole):
+        """One live codeword outside the ignore mask and the fault of device
+        in every codeword: corrected on the device, every hole with errors
+        that misses it left out (rule 2 or rule 4), and the CORRECTED record
+        names the lowest codeword with errors that is not left out."""
+        corrected, statuses, named = decode_burst_device(*burst, None, ignore, hole)
+        word = next(cw for cw in range(CODEWORDS) if not ((ignore | hole) >> cw) & 1)
+        erring = [cw for cw in range(CODEWORDS) if (hole & ~ignore) >> cw & 1
+                  and has_errors(codeword_symbols(*burst, cw))]
+        misses = sum(1 << cw for cw in erring
+                     if device not in consistent_devices(codeword_symbols(*burst, cw), True))
+        kept = [cw for cw in range(CODEWORDS) if not ((ignore | misses) >> cw) & 1]
+        check(name, named == device and statuses[word] == CORRECTED
+              and codeword_bits(corrected, word) == codeword_bits(data, word)
+              and all(statuses[cw] == (UNCORRECTABLE if (misses >> cw) & 1
+                                       else CORRECTED) or (statuses[cw] == POISONED
+                                                           and not (misses >> cw) & 1)
+                      for cw in erring)
+              and checked_ignore(*burst, None, ignore, hole) == ignore | misses
+              and not uncorrectable_record(burst, ignore, hole)
+              and record_syndromes(*burst, ignore, hole) == lowest_pair(burst, kept),
+              f"{statuses}, device {named}, holes that miss it {misses:02x}")
 
     def stale_burst(data, user, codewords):
         """The burst with stale holes drawn on the stored codewords, before
@@ -706,27 +781,24 @@ def live_rule_test(rng):
                   record_syndromes(*burst, 0, hole) == pair[0] << 8 | pair[1])
 
         # an error in one stale hole only: the live codewords are clean, so
-        # the hole stays in when the error makes it fit a device; it is then
-        # corrected alone, or left out with no record
+        # every hole with errors is left out (rule 1), also when the error
+        # makes the hole fit a device; errors are drawn until one does
         for codeword in (3, 4):
             data = int.from_bytes(rng.bytes(64), "little")
             stored = stale_burst(data, encode_user(data), (3, 4))
-            burst = symbol_error(*stored, codeword, device, int(rng.integers(1, 256)))
-            corrected, statuses, named = decode_burst_device(*burst, None, 0, hole)
+            for error in rng.permutation(np.arange(1, 256)):
+                burst = symbol_error(*stored, codeword, device, int(error))
+                if consistent_devices(codeword_symbols(*burst, codeword), True):
+                    break
             fits = consistent_devices(codeword_symbols(*burst, codeword), True)
-            other = 7 - codeword
-            if fits:
-                check(f"error in stale hole {codeword} that fits a device, device {device}",
-                      named == min(fits) and statuses[other] == UNCORRECTABLE
-                      and statuses[codeword] in (CORRECTED, POISONED)
-                      and checked_ignore(*burst, None, 0, hole) == 1 << other
-                      and all(codeword_bits(corrected, cw) == codeword_bits(data, cw)
-                              for cw in live), f"{statuses}, device {named}")
-            else:
-                check(f"error in stale hole {codeword}, device {device}",
-                      named is None and checked_ignore(*burst, None, 0, hole) == 0x18
-                      and record_syndromes(*burst, 0, hole) is None
-                      and not uncorrectable_record(burst, 0, hole), f"{statuses}")
+            corrected, statuses, named = decode_burst_device(*burst, None, 0, hole)
+            check(f"error in stale hole {codeword} that fits devices {sorted(fits)}, "
+                  f"device {device}",
+                  bool(fits) and named is None and corrected == burst[0]
+                  and list(statuses) == [CLEAN] * 3 + [UNCORRECTABLE] * 2 + [CLEAN] * 3
+                  and checked_ignore(*burst, None, 0, hole) == 0x18
+                  and record_syndromes(*burst, 0, hole) is None
+                  and not uncorrectable_record(burst, 0, hole), f"{statuses}, device {named}")
     check("filed case: faults that make a stale hole fit another device",
           total_turned >= 3 * DEVICES, f"{total_turned}")
 
@@ -769,28 +841,20 @@ def live_rule_test(rng):
               and all(ignored[1][cw] == statuses[cw] for cw in (0, 1, 2, 6, 7))
               and left_out_holes(*burst, 0x38, hole) == 0)
 
-        # Remaining case (a): exactly one live codeword outside the ignore
-        # mask beside a stale hole and clean holes. Every hole stays in the
-        # check, which fails as with the old rule; the stale-hole rule,
-        # which counted the clean holes, corrected it.
+        # One live codeword (0) outside the ignore mask beside stale hole 3
+        # and clean holes. The clean holes carry the fault's error and fit its
+        # device, so the stale hole is left out by rule 2 or rule 4 unless it
+        # fits the device too, and the burst is corrected on the device.
         stored = stale_burst(data, user, (3,))
         burst = apply_device_error(*stored, device, device_pattern(rng))
-        statuses = decode_burst_device(*burst, None, 0, 0xFE)[1]
-        check("one live codeword beside a stale hole",
-              list(statuses) == [UNCORRECTABLE] * CODEWORDS
-              and left_out_holes(*burst, 0, 0xFE) == 0
-              and decode_burst_device(*burst, None, 0, 0xFE) == device_set_check(*burst, 0, 0xFE)
-              and record_syndromes(*burst, 0, 0xFE) == lowest_pair(burst, range(CODEWORDS)),
-              f"{statuses}")
+        check_one_live(f"one live codeword beside a stale hole, device {device}",
+                       burst, data, device, 0, 0xFE)
         # an ignore mask that leaves one live codeword: live codewords 0 and
-        # 5, 5 marked, the stale holes 3 and 4 stay in and the check fails
+        # 5, 5 marked, stale holes 3 and 4 and clean holes 1, 2, 6 and 7
         stored = stale_burst(data, marked_user, (3, 4))
         burst = apply_device_error(*stored, device, device_pattern(rng))
-        statuses = decode_burst_device(*burst, None, 1 << 5, 0xDE)[1]
-        check("an ignore mask that leaves one live codeword",
-              [statuses[cw] for cw in (0, 1, 2, 3, 4, 6, 7)] == [UNCORRECTABLE] * 7
-              and left_out_holes(*burst, 1 << 5, 0xDE) == 0
-              and uncorrectable_record(burst, 1 << 5, 0xDE), f"{statuses}")
+        check_one_live(f"an ignore mask that leaves one live codeword, device {device}",
+                       burst, data, device, 1 << 5, 0xDE)
         # the same layout with codeword 5 live and unmarked: corrected
         stored = stale_burst(data, user, (3, 4))
         burst = apply_device_error(*stored, device, device_pattern(rng))
@@ -826,31 +890,29 @@ def live_rule_test(rng):
               and record_syndromes(*burst, 0, 0x18) == lowest_pair(burst, (2,)),
               f"{statuses}")
 
-        # Remaining case (b): a fault that leaves every live codeword clean,
-        # in clean hole 7 and in stale hole 3. Hole 7 fits the fault's device;
-        # when the error makes hole 3 fit another device alone, the check
-        # fails, otherwise hole 3 is left out and hole 7 corrected.
+        # A fault that leaves every live codeword clean, in clean hole 7 and
+        # stale hole 3: every hole with errors is left out (rule 1), whatever
+        # devices the holes fit. The live codewords read clean, nothing is
+        # corrected and no record is due.
         stored = stale_burst(data, user, (3, 4))
         burst = apply_device_error(*stored, device, device_pattern(rng, (3, 7)))
         corrected, statuses, named = decode_burst_device(*burst, None, 0, hole)
-        fits = [consistent_devices(codeword_symbols(*burst, cw), True) for cw in (3, 7)]
-        if fits[0] and not fits[0] & fits[1]:
-            check("fault in the holes alone, a stale hole fits another device",
-                  [statuses[cw] for cw in live] == [UNCORRECTABLE] * 5 and named is None
-                  and uncorrectable_record(burst, 0, hole), f"{statuses}")
-        else:
-            check("fault in the holes alone",
-                  [statuses[cw] for cw in live] == [CLEAN] * 5
-                  and named == min((fits[0] or fits[1]) & fits[1])
-                  and not uncorrectable_record(burst, 0, hole), f"{statuses}, {named}")
+        check("fault in the holes alone",
+              [statuses[cw] for cw in live] == [CLEAN] * 5 and named is None
+              and [statuses[cw] for cw in (3, 4, 7)] == [UNCORRECTABLE] * 3
+              and corrected == burst[0]
+              and checked_ignore(*burst, None, 0, hole) == 0x98
+              and record_syndromes(*burst, 0, hole) is None
+              and not uncorrectable_record(burst, 0, hole), f"{statuses}, {named}")
 
-    # Random layouts: a fault of one device, after stale holes, is corrected
-    # on its device when at least two live codewords lie outside the ignore
-    # mask and it leaves an error in one of them. A burst with at most one
-    # live codeword decodes as with the old rule, and so does a burst whose
-    # holes carry no errors.
-    kept = 0
-    for _ in range(400):
+    # Random layouts: a fault of one device in every codeword, after stale
+    # holes. With at least two live codewords outside the ignore mask it is
+    # corrected on its device. With one it is corrected, unless a hole fits
+    # another device and no hole with errors fits the fault's device; the
+    # check then fails, the limit of one live codeword. With none, nothing
+    # is corrected and every hole with errors is left out.
+    counts = collections.Counter()
+    for _ in range(1000):
         data = int.from_bytes(rng.bytes(64), "little")
         hole = int(rng.integers(1, 255))
         ignore = (0xFF ^ hole) & int(rng.integers(0, 256)) if rng.integers(0, 3) == 0 else 0
@@ -859,21 +921,233 @@ def live_rule_test(rng):
         device = int(rng.integers(0, DEVICES))
         burst = apply_device_error(*stored, device, device_pattern(rng))
         live_words = [cw for cw in range(CODEWORDS) if not ((hole | ignore) >> cw) & 1]
+        erring = {cw: consistent_devices(codeword_symbols(*burst, cw), True)
+                  for cw in range(CODEWORDS)
+                  if (hole & ~ignore) >> cw & 1 and has_errors(codeword_symbols(*burst, cw))}
         corrected, statuses, named = decode_burst_device(*burst, None, ignore, hole)
+        name = f"random layout {hole:02x}/{ignore:02x}, device {device}"
         if len(live_words) >= 2:
-            kept += 1
-            check(f"random layout {hole:02x}/{ignore:02x}, device {device}",
-                  named == device
+            counts["two"] += 1
+            check(name, named == device
                   and all(statuses[cw] == CORRECTED
                           and codeword_bits(corrected, cw) == codeword_bits(data, cw)
                           for cw in live_words)
                   and not uncorrectable_record(burst, ignore, hole), f"{statuses}, {named}")
+        elif len(live_words) == 1:
+            if any(fits and device not in fits for fits in erring.values()) \
+                    and not any(device in fits for fits in erring.values()):
+                counts["one, check fails"] += 1
+                kept = [cw for cw in range(CODEWORDS)
+                        if not (ignore >> cw) & 1 and erring.get(cw, True)]
+                check(f"{name}, one live codeword, a hole fits another device alone",
+                      named is None and corrected == burst[0]
+                      and all(statuses[cw] == UNCORRECTABLE for cw in range(CODEWORDS)
+                              if not (ignore >> cw) & 1)
+                      and uncorrectable_record(burst, ignore, hole)
+                      and record_syndromes(*burst, ignore, hole) == lowest_pair(burst, kept),
+                      f"{statuses}, {named}")
+            else:
+                counts["one, corrected"] += 1
+                check_one_live(f"{name}, one live codeword", burst, data, device, ignore, hole)
         else:
-            check(f"random layout {hole:02x}/{ignore:02x}, one live codeword",
-                  left_out_holes(*burst, ignore, hole) == 0
-                  and decode_burst_device(*burst, None, ignore, hole)
-                  == device_set_check(*burst, ignore, hole))
-    check("random layouts with two live codewords", kept >= 100, f"{kept}")
+            counts["none"] += 1
+            left = sum(1 << cw for cw in erring)
+            check(f"{name}, no live codeword",
+                  named is None and all(statuses[cw] == UNCORRECTABLE for cw in erring)
+                  and checked_ignore(*burst, None, ignore, hole) == ignore | left
+                  and record_syndromes(*burst, ignore, hole) is None
+                  and not uncorrectable_record(burst, ignore, hole), f"{statuses}, {named}")
+    check("random layouts of each kind", counts["two"] >= 500 and counts["one, corrected"] >= 40
+          and counts["none"] >= 10, f"{dict(counts)}")
+    return failures
+
+
+def hole_rules_test(rng):
+    """Cases of the rules that leave a hole out of the check (Interface 4.9):
+    one live codeword beside stale holes, every live codeword clean beside a
+    stale hole that a fault makes fit another device, a hole that fits two
+    devices, and the other holes that rule 4 looks at."""
+    failures = 0
+
+    def check(name, condition, detail=""):
+        nonlocal failures
+        if not condition:
+            print(f"hole rules, {name}{': ' if detail else ''}{detail}")
+            failures += 1
+
+    def stale(data, user, codewords):
+        burst = (data, user)
+        for codeword in codewords:
+            burst = stale_pair(rng, *burst, codeword)
+        return burst
+
+    def fits(burst, codeword):
+        return consistent_devices(codeword_symbols(*burst, codeword), True)
+
+    def pair_of(burst, codeword):
+        s0, s1 = syndromes(codeword_symbols(*burst, codeword))
+        return s0 << 8 | s1
+
+    # Live granule 0, stale holes 1 and 2 made before the fault, clean holes
+    # 3 to 7, and a fault of one device in every codeword. The clean holes
+    # then fit the device, a stale hole that fits no device goes by rule 2
+    # and one that fits another device by rule 4: corrected on the device
+    # with a CORRECTED record. Draws go on until each device has had faults
+    # that make a stale hole fit another device.
+    for device in range(DEVICES):
+        draws = turned_here = 0
+        while draws < 400 and (draws < 10 or turned_here < 2):
+            draws += 1
+            data = int.from_bytes(rng.bytes(64), "little")
+            stored = stale(data, encode_user(data), (1, 2))
+            burst = apply_device_error(*stored, device, device_pattern(rng))
+            misses = sum(1 << cw for cw in (1, 2) if device not in fits(burst, cw))
+            turned_here += any(fits(burst, cw) and device not in fits(burst, cw)
+                               for cw in (1, 2))
+            corrected, statuses, named = decode_burst_device(*burst, None, 0, 0xFE)
+            name = f"one live codeword beside stale holes, device {device}"
+            check(name, named == device and statuses[0] == CORRECTED
+                  and codeword_bits(corrected, 0) == codeword_bits(data, 0)
+                  and all(statuses[cw] == CORRECTED for cw in range(3, CODEWORDS))
+                  and all(statuses[cw] == UNCORRECTABLE if (misses >> cw) & 1
+                          else statuses[cw] in (CORRECTED, POISONED) for cw in (1, 2)),
+                  f"{statuses}, device {named}")
+            check(f"{name}, records", checked_ignore(*burst, None, 0, 0xFE) == misses
+                  and record_syndromes(*burst, 0, 0xFE) == pair_of(burst, 0)
+                  and not uncorrectable_record(burst, 0, 0xFE))
+            # the check that keeps every hole fails the burst
+            check(f"{name}, every hole kept",
+                  (device_set_check(*burst, 0, 0xFE)[1] == (UNCORRECTABLE,) * CODEWORDS)
+                  == bool(misses))
+        check(f"one live codeword beside stale holes, device {device}: no fault makes a "
+              "stale hole fit another device", turned_here >= 2, f"{turned_here} in {draws}")
+
+    # Live codewords 0, 1, 2, 5 and 6, stale holes 3 and 4, clean hole 7,
+    # and a fault of one device in codewords 3 and 7 alone whose error makes
+    # hole 3 fit another device. Every hole with errors is left out (rule
+    # 1): the live codewords read clean, with no record and no count.
+    disjoint = 0
+    for device in range(DEVICES):
+        for _ in range(10):
+            data = int.from_bytes(rng.bytes(64), "little")
+            stored = stale(data, encode_user(data), (3, 4))
+            for error in rng.permutation(np.arange(1, 256)):
+                burst = symbol_error(*stored, 3, device, int(error))
+                if fits(burst, 3) and device not in fits(burst, 3):
+                    break
+            burst = symbol_error(*burst, 7, device, int(rng.integers(1, 256)))
+            corrected, statuses, named = decode_burst_device(*burst, None, 0, 0x98)
+            name = f"live codewords clean, hole 3 fits {sorted(fits(burst, 3))}, device {device}"
+            check(name, bool(fits(burst, 3)) and device not in fits(burst, 3)
+                  and named is None and corrected == burst[0]
+                  and [statuses[cw] for cw in (0, 1, 2, 5, 6)] == [CLEAN] * 5
+                  and [statuses[cw] for cw in (3, 4, 7)] == [UNCORRECTABLE] * 3
+                  and all(codeword_bits(corrected, cw) == codeword_bits(data, cw)
+                          for cw in (0, 1, 2, 5, 6)), f"{statuses}, device {named}")
+            check(f"{name}, records", checked_ignore(*burst, None, 0, 0x98) == 0x98
+                  and record_syndromes(*burst, 0, 0x98) is None
+                  and not uncorrectable_record(burst, 0, 0x98))
+            # holes 3 and 7 kept, as the rule of the live intersection alone
+            # kept them, fail the check when they share no device
+            if not fits(burst, 3) & fits(burst, 7):
+                disjoint += 1
+                check(f"{name}, holes 3 and 7 kept",
+                      device_set_check(*burst, 0x10, 0x98)[1][0] == UNCORRECTABLE)
+    check("live codewords clean: holes 3 and 7 that share no device", disjoint >= 50,
+          f"{disjoint}")
+
+    # A hole that fits two devices: live codewords 0 to 6 clean, an error e
+    # of device k in hole 7 alone with e (X_k + X_j) = P, so that the hole
+    # fits k as a plain error and j as a poisoned codeword. Rule 1 leaves it
+    # out and nothing is corrected or counted. When device k then fails
+    # whole, the live codewords name k and the burst is corrected on k.
+    for k in range(DEVICES):
+        for j in range(DEVICES):
+            if j == k:
+                continue
+            error = gf_div(POISON_P, locator(k) ^ locator(j))
+            data = int.from_bytes(rng.bytes(64), "little")
+            user = encode_user(data)
+            burst = symbol_error(data, user, 7, k, error)
+            corrected, statuses, named = decode_burst_device(*burst, None, 0, 0x80)
+            name = f"hole that fits devices {j} and {k}"
+            check(name, fits(burst, 7) == {j, k} and named is None and corrected == burst[0]
+                  and list(statuses) == [CLEAN] * 7 + [UNCORRECTABLE]
+                  and checked_ignore(*burst, None, 0, 0x80) == 0x80
+                  and record_syndromes(*burst, 0, 0x80) is None
+                  and not uncorrectable_record(burst, 0, 0x80), f"{statuses}, device {named}")
+            whole = apply_device_error(data, user, k,
+                                       device_pattern(rng, range(7)) | error << 56)
+            corrected, statuses, named = decode_burst_device(*whole, None, 0, 0x80)
+            check(f"{name}, then device {k} fails whole",
+                  named == k and list(statuses) == [CORRECTED] * CODEWORDS
+                  and all(codeword_bits(corrected, cw) == codeword_bits(data, cw)
+                          for cw in range(7))
+                  and checked_ignore(*whole, None, 0, 0x80) == 0
+                  and record_syndromes(*whole, 0, 0x80) == pair_of(whole, 0),
+                  f"{statuses}, device {named}")
+
+    # Live codeword 0 with an error of device d, hole 1 with an error that
+    # fits devices without d, holes 2 to 7 otherwise clean. Rule 4 leaves
+    # hole 1 out only when another hole with errors fits d; a clean or
+    # poisoned hole, or one that fits no device, does not.
+    for device in range(DEVICES):
+        data = int.from_bytes(rng.bytes(64), "little")
+        user = encode_user(data)
+        marked = encode_user(data, poison_mask=1 << 2)
+        other = (device + 1 + int(rng.integers(0, DEVICES - 1))) % DEVICES
+        while True:
+            errors = [int(v) for v in rng.integers(1, 256, 3)]
+            base = symbol_error(data, user, 0, device, errors[0])
+            base = symbol_error(*base, 1, other, errors[1])
+            if device not in fits(base, 1):
+                break
+        name = f"one live codeword of device {device}, hole 1 fits {sorted(fits(base, 1))}"
+
+        def failed_check(burst, ignored):
+            corrected, statuses, named = decode_burst_device(*burst, None, 0, 0xFE)
+            return (named is None and corrected == burst[0]
+                    and all(statuses[cw] == UNCORRECTABLE for cw in range(CODEWORDS)
+                            if decode_codeword(codeword_symbols(*burst, cw))[0] != POISONED)
+                    and checked_ignore(*burst, None, 0, 0xFE) == ignored
+                    and uncorrectable_record(burst, 0, 0xFE)
+                    and record_syndromes(*burst, 0, 0xFE) == pair_of(burst, 0))
+
+        def corrected_on(burst, ignored, hole_status):
+            corrected, statuses, named = decode_burst_device(*burst, None, 0, 0xFE)
+            return (named == device and statuses[0] == CORRECTED
+                    and codeword_bits(corrected, 0) == codeword_bits(data, 0)
+                    and statuses[2] == hole_status
+                    and all(statuses[cw] == UNCORRECTABLE for cw in range(CODEWORDS)
+                            if (ignored >> cw) & 1)
+                    and checked_ignore(*burst, None, 0, 0xFE) == ignored
+                    and not uncorrectable_record(burst, 0, 0xFE)
+                    and record_syndromes(*burst, 0, 0xFE) == pair_of(burst, 0))
+
+        # hole 2 with an error of device d: rule 4
+        check(f"{name}, hole 2 fits it", corrected_on(
+            symbol_error(*base, 2, device, errors[2]), 0x02, CORRECTED))
+        # hole 2 poisoned with an error of device d fits d as j: rule 4
+        poisoned = symbol_error(*symbol_error(*symbol_error(data, marked, 0, device, errors[0]),
+                                              1, other, errors[1]), 2, device, errors[2])
+        check(f"{name}, poisoned hole 2 fits it",
+              device in fits(poisoned, 2) and corrected_on(poisoned, 0x02, POISONED))
+        # no other hole with errors: the limit of one live codeword
+        check(f"{name}, no other hole with errors", failed_check(base, 0))
+        # hole 2 poisoned and without errors corroborates nothing
+        poisoned = symbol_error(*symbol_error(data, marked, 0, device, errors[0]),
+                                1, other, errors[1])
+        check(f"{name}, poisoned hole 2 without errors", failed_check(poisoned, 0))
+        # hole 2 stale: left out by rule 2, and it corroborates nothing
+        check(f"{name}, stale hole 2", failed_check(stale(*base, (2,)), 0x04))
+        # hole 1 stale instead, no other error: rule 2 alone
+        alone = stale(*symbol_error(data, user, 0, device, errors[0]), (1,))
+        corrected, statuses, named = decode_burst_device(*alone, None, 0, 0xFE)
+        check(f"one live codeword of device {device}, stale hole 1",
+              named == device and list(statuses) == [CORRECTED, UNCORRECTABLE] + [CLEAN] * 6
+              and codeword_bits(corrected, 0) == codeword_bits(data, 0)
+              and checked_ignore(*alone, None, 0, 0xFE) == 0x02
+              and record_syndromes(*alone, 0, 0xFE) == pair_of(alone, 0), f"{statuses}")
     return failures
 
 
@@ -967,6 +1241,7 @@ def self_test(count=1000, seed=7):
     failures += device_check_test(rng)
     failures += hole_check_test(rng)
     failures += live_rule_test(rng)
+    failures += hole_rules_test(rng)
 
     # burst layout: one device fault is one symbol in every codeword
     for device in range(DEVICES):

@@ -178,12 +178,15 @@ def scrub_bad_case(marked, record):
     ] + record
 
 
+# Error of device 8 that a hole also reads as device 7's on a poisoned codeword
+TWIN_ERROR = mcc_ecc.gf_div(mcc_ecc.POISON_P, mcc_ecc.locator(8) ^ mcc_ecc.locator(7))
+
 # Line 0 of code 2 at granules 6 and 7, so granules 0 to 5 are holes
 HOLE_LINE = b"".join((0x1000 + index).to_bytes(8, "little") for index in range(8))
 HOLE_GRANULE = 6
 
 
-def hole_case(faults, resp, record):
+def hole_case(faults, resp, record, reads=1, limit=None):
     """Line 0 behind six holes, hole codeword 0 stored poisoned, read with faults.
 
     faults lists (codeword, device, error) symbol errors, or (None, device,
@@ -191,7 +194,8 @@ def hole_case(faults, resp, record):
     the syndromes of the lowest codeword with errors, {live}, those of the
     lowest live codeword with errors, and {checked}, those of the lowest
     codeword with errors that is not a hole left out of the check: the
-    LOG_SYNDROME due by Interface 4.9.
+    LOG_SYNDROME due by Interface 4.9. The burst is read reads times with the
+    same faults, after a write of CORR_LIMIT when limit is given.
     """
     code, packed = mcc_line.encode_line(HOLE_LINE)
     assert code == 2
@@ -227,7 +231,12 @@ def hole_case(faults, resp, record):
         "FLUSH 155",
         "FLUSHDONE 160",
         "AR 0 200 01 0000000000 0 6 1",
-        f"DR 240 {BURST:08x} 0 {hex_line(read_data ^ burst)} {read_user ^ user:032x}",
+    ]
+    if limit is not None:
+        lines.append(f"LW 230 {mcc_model.REG_CORR_LIMIT:03x} {limit:08x} 0")
+    lines += [f"DR {240 + index} {BURST:08x} 0 {hex_line(read_data ^ burst)} "
+              f"{read_user ^ user:032x}" for index in range(reads)]
+    lines += [
         f"R 0 0 245 {resp} {hex_line(int.from_bytes(returned, 'little'))}",
         "LOGDRAIN 400",
     ]
@@ -313,12 +322,37 @@ def main():
         ("corrected record naming the lowest live codeword", hole_case(
             [(None, 4, 0x1234_5678_9ABC_DEF1)], 0,
             [f"ELOG 401 00040001 0000000000 {dram:010x} {{live:08x}} 0"]), 2),
-        # device 0 is the lowest, so it is j and the hole reads poisoned
-        ("corrected record of a poisoned hole alone", hole_case(
+        # errors in holes alone are left out of the check: nothing is
+        # corrected, counted or logged, here a poisoned hole that fits
+        # device 0 as j
+        ("no record for a poisoned hole with an error alone", hole_case(
+            [(0, 0, 0x5A)], 0, []), 0),
+        ("corrected record of a poisoned hole with an error alone", hole_case(
             [(0, 0, 0x5A)], 0,
-            [f"ELOG 401 00000001 0000000000 {dram:010x} {{syndrome:08x}} 0"]), 0),
-        ("no record for a poisoned hole corrected alone", hole_case(
-            [(0, 0, 0x5A)], 0, ["ELOG 401 00000308 0000000000 0000000000 00000000 0"]), 1),
+            [f"ELOG 401 00000001 0000000000 {dram:010x} {{syndrome:08x}} 0"]), 1),
+        ("uncorrectable record of a poisoned hole with an error alone", hole_case(
+            [(0, 0, 0x5A)], 0,
+            [f"ELOG 401 00000002 0000000000 {dram:010x} {{syndrome:08x}} 0"]), 1),
+        # a hole that fits devices 7 and 8, the error of device 8 in clean
+        # hole 1: no record, and reads of it up to CORR_LIMIT fail no device
+        ("no record for a hole that fits two devices", hole_case(
+            [(1, 8, TWIN_ERROR)], 0, []), 0),
+        ("corrected record on the lower device for a hole that fits two devices", hole_case(
+            [(1, 8, TWIN_ERROR)], 0,
+            [f"ELOG 401 00070001 0000000000 {dram:010x} {{syndrome:08x}} 0"]), 1),
+        ("no device failed for reads of a hole that fits two devices", hole_case(
+            [(1, 8, TWIN_ERROR)], 0, [], reads=3, limit=2), 0),
+        ("the lower device failed for reads of a hole that fits two devices", hole_case(
+            [(1, 8, TWIN_ERROR)], 0,
+            [f"ELOG 401 00070001 0000000000 {dram:010x} {{syndrome:08x}} 0",
+             f"ELOG 402 00070001 0000000000 {dram:010x} {{syndrome:08x}} 0",
+             f"ELOG 403 00070009 0000000000 {dram:010x} {{syndrome:08x}} 0"],
+            reads=3, limit=2), 3),
+        # device 8 then fails whole: the live codewords name it
+        ("corrected record on device 8 beside a hole that fits two devices", hole_case(
+            [(None, 8, 0x1234_5678_9ABC_00F1 | (TWIN_ERROR & 0xF) << 8
+              | (TWIN_ERROR >> 4) << 12)], 0,
+            [f"ELOG 401 00080001 0000000000 {dram:010x} {{syndrome:08x}} 0"]), 0),
         # two devices in the live line fail the check and every codeword that
         # is not poisoned reads uncorrectable, the clean holes included
         ("uncorrectable record naming the lowest codeword with errors", hole_case(
