@@ -1600,15 +1600,9 @@ queued a cycle or more before its handshake. The allowance therefore counts
 each read that returned zeros and whose AR handshake came two cycles or more
 before the B handshake of an earlier zero write to its line. Back-pressure on
 R or B does not change these bounds, so the R cycle does not decide it here.
-At the end, FAILED may hold device 3 only, and 128 random touched segments
-are read back whole. DEV_CORR must be zero for every device that had no
-fault, except that a device j may count up to the number of reads in which a
-fault of a higher device k of its subchannel and rank left an error e in one
-codeword with e (X_k + X_j) = P. A hole with that error is consistent with
-both devices, and a read whose only errors are such holes is corrected on the
-lower device, j, which counts it (Interface specification, section 4.9); the
-DDR5 model counts those reads for each device. The testbench watchdogs catch
-a hang.
+At the end, FAILED may hold device 3 only, DEV_CORR must be zero for every
+device that had no fault, and 128 random touched segments are read back
+whole. The testbench watchdogs catch a hang.
 
 The four soak rows differ in the working set and the chunk range, as listed
 in the following table.

@@ -137,11 +137,6 @@ module mcc_ddr5_model
   int unsigned     faults_applied;
   int unsigned     nrr_count;
 
-  // Reads, by global device j, with a codeword whose injected error lies in
-  // one device k above j and also fits a poisoned codeword with an error of
-  // device j (twin_devices)
-  int unsigned     twin_reads[mcc_pkg::ALL_DEVICES];
-
   // Cycle of every R and AR and every written burst, kept only when a test
   // asks for it
   bit              track_returns;
@@ -230,30 +225,6 @@ module mcc_ddr5_model
     mcc_pkg::dram_loc_t loc = mcc_pkg::dram_decode({burst, 6'd0});
     add_fault_pattern(loc.subch, loc.rank, device, kind, pattern == 0 ? make_pattern(kind) : pattern,
                       permanent, count, 1'b0, burst);
-  endfunction
-
-  // Devices j of the codewords of a read whose error lies in one device k
-  // with e (X_k + X_j) = P for a j below k. A hole with that error is
-  // consistent with both devices, and a read whose only errors are such
-  // holes is corrected on the lower one, j, and counts on it (Interface
-  // specification, section 4.9). A codeword with errors in two devices adds
-  // none.
-  function automatic bit [mcc_pkg::DEVICES-1:0] twin_devices(bit [511:0] flip_data,
-                                                             bit [127:0] flip_user);
-    mcc_gf_pkg::ck_word_t error;
-    int                   device;
-    twin_devices = '0;
-    for (int cw = 0; cw < mcc_pkg::CODEWORDS; cw++) begin
-      error  = mcc_gf_pkg::ck_extract(flip_data, flip_user, cw);
-      device = -1;
-      for (int k = 0; k < mcc_pkg::DEVICES; k++)
-        if (error[k] != 0) device = device < 0 ? k : mcc_pkg::DEVICES;
-      if (device < 0 || device == mcc_pkg::DEVICES) continue;
-      for (int j = 0; j < device; j++)
-        if (mcc_gf_pkg::gf_mul(error[device], mcc_gf_pkg::ck_locator(device)
-                               ^ mcc_gf_pkg::ck_locator(j)) == mcc_gf_pkg::POISON_S1)
-          twin_devices[j] = 1'b1;
-    end
   endfunction
 
   // Write responses after the given latency, reads unchanged
@@ -512,7 +483,6 @@ module mcc_ddr5_model
     bit [511:0] flip_data;
     bit [127:0] flip_user;
     bit [1:0]   resp;
-    bit [mcc_pkg::DEVICES-1:0] twin;
     mcc_pkg::dram_loc_t loc;
     if (!i_rst_n) begin
       o_rvalid <= 1'b0;
@@ -546,12 +516,7 @@ module mcc_ddr5_model
             end
             if (!faults[i].permanent) faults[i].remaining--;
           end
-          if (flip_data != '0 || flip_user != '0) begin
-            faults_applied++;
-            twin = twin_devices(flip_data, flip_user);
-            for (int j = 0; j < mcc_pkg::DEVICES; j++)
-              if (twin[j]) twin_reads[mcc_pkg::dev_global(loc.subch, loc.rank, 4'(j))]++;
-          end
+          if (flip_data != '0 || flip_user != '0) faults_applied++;
 
           // bus errors
           foreach (bus_errors[i]) begin

@@ -831,21 +831,11 @@
       if (value[0] && device % 10 != 3)
         fail($sformatf("%s: device %0d marked failed with no fault", cfg.name, device));
       read_reg(REG_DEV_CORR + 12'(4 * device), value);
-      // A device without a fault counts only where a fault of a higher device
-      // k left an error e in a codeword with e (X_k + X_j) = P for this device
-      // j. A hole with that error fits both devices, and a read whose only
-      // errors are such holes is corrected on the lower one, which counts
-      // it (Interface specification, section 4.9). Each read counts once.
-      if (value != 0 && !soak_devices_hit[device % 10]) begin
-        if (value > u_dram.twin_reads[device])
-          fail($sformatf({"%s: %0d corrections counted on device %0d, which had no fault,",
-                          " more than the %0d reads whose holes fit it"}, cfg.name, value,
-                         device, u_dram.twin_reads[device]));
-        else
-          $display("%s", $sformatf({"%s: %0d corrections counted on device %0d, which had no",
-                                    " fault, within the %0d reads whose holes fit it"}, cfg.name,
-                                   value, device, u_dram.twin_reads[device]));
-      end
+      // a device without a fault counts nothing (Interface specification,
+      // section 4.9: only a live codeword's error names the device counted)
+      if (value != 0 && !soak_devices_hit[device % 10])
+        fail($sformatf("%s: %0d corrections counted on device %0d, which had no fault", cfg.name,
+                       value, device));
     end
     if (failed_lo == 0 && failed_hi == 0)
       fail($sformatf("%s: no device reached a CORR_LIMIT of 12", cfg.name));
