@@ -262,8 +262,9 @@ written logs by two self-tests (model_records and model_marks). Among their
 cases are a record of a read that came while its drain ran, a drain that
 pops no record, records of a poisoned hole corrected beside a live line,
 no record for errors in holes alone, no record and no failed device for reads
-of a hole that fits two devices, records of a failed check naming the lowest
-codeword with errors, a line
+of a hole that fits two devices, the record of a scrub read that takes its
+live lines from a descriptor read before the line left the burst, records of
+a failed check naming the lowest codeword with errors, a line
 written before a deallocate that reads as written, as zero or as neither, marks
 decided by the flush after a possible recompaction, a write group's read
 corrected beside the line it rewrites or, wrongly, beside a line it keeps, and

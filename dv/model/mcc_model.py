@@ -1877,6 +1877,66 @@ class Model:
             masks.add(0xFF & ~live)
         return masks or {0}
 
+    def scrub_masks(self, burst, cycle):
+        """Hole masks a scrub read of the burst at a cycle may carry.
+
+        The scrubber reads a segment's descriptor as stored in DRAM and then
+        every burst below its tail in order, and takes the live lines of a
+        burst from that descriptor (Interface 6.5), also when the pass
+        resumes after a pause, flushes or a move of the burst's lines. A
+        descriptor read counts when the segment then held the burst below its
+        tail, SCRUB_EN was set at some time from that descriptor read to this
+        read, and the bursts before it in the walk were each read, in order,
+        between the two.
+        """
+        epoch = self.epoch_at(cycle)
+        if epoch is None:
+            return set()
+        masks = set()
+        for start, index, fields in self.scrub_walks(epoch).get(burst, []):
+            if start >= cycle or not (self.ctrl_at(start) & CTRL_SCRUB_EN or any(
+                    value & CTRL_SCRUB_EN for when, value in self.ctrl if start < when < cycle)):
+                continue
+            walk, after = fields[-1], start
+            for earlier in walk[:index]:
+                reads = [when for when, *_ in self.dram_reads.get(earlier, [])
+                         if after < when < cycle]
+                if not reads:
+                    break
+                after = min(reads)
+            else:
+                live = 0
+                for line in range(32):
+                    code, place, gran = self.line_place(fields, line)
+                    if code and place == burst:
+                        live |= ((1 << mcc_line.granules(code)) - 1) << gran
+                masks.add(0xFF & ~live)
+        return masks
+
+    def scrub_walks(self, epoch):
+        """Burst -> (descriptor read cycle, place in the walk, unpacked
+        descriptor with its walk) for every descriptor read of the epoch."""
+        key = (id(epoch), "scrub walks")
+        if key not in self.stored_tables:
+            walks = collections.defaultdict(list)
+            base = epoch.config["desc_base"] >> 6
+            for segment in range(epoch.capacity):
+                for when, resp, _, _ in self.dram_reads.get(base + segment, []):
+                    if resp != OKAY or when < epoch.done or (epoch.end is not None
+                                                             and when > epoch.end):
+                        continue
+                    descriptor = self.descriptor(epoch, segment, when)
+                    if descriptor is None:
+                        continue
+                    fields = self.unpack(descriptor)
+                    chunks, tail = fields[2], fields[3]
+                    walk = [(chunks[number >> 3] << 3) | (number & 7)
+                            for number in range((tail + 7) // 8)]
+                    for index, burst in enumerate(walk):
+                        walks[burst].append((when, index, fields + (walk,)))
+            self.stored_tables[key] = walks
+        return self.stored_tables[key]
+
     def group_masks(self, burst, cycle):
         """Ignore masks of a write group's read of the burst at a cycle.
 
@@ -1923,6 +1983,13 @@ class Model:
                 options = {self.codec_record(burst, cycle, resp, flip_data, flip_user, mask, hole)
                            for mask in self.ignore_masks(burst, cycle)
                            for hole in self.hole_masks(burst, cycle)}
+                # a scrub read decodes with the live lines of the descriptor
+                # that the scrubber read, and no ignore mask
+                older = self.scrub_masks(burst, cycle) - self.hole_masks(burst, cycle)
+                if older:
+                    self.checked["reads that may be scrub reads of an older layout"] += 1
+                options |= {self.codec_record(burst, cycle, resp, flip_data, flip_user, 0, hole)
+                            for hole in older}
                 # a write group's read decodes with the group's mask
                 options |= {self.codec_record(burst, cycle, resp, flip_data, flip_user, mask)
                             for mask in self.group_masks(burst, cycle)}

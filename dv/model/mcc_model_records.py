@@ -286,6 +286,38 @@ def turned_faults(device):
     raise AssertionError("no stale hole that a fault turns")
 
 
+def scrub_case(scrub, descriptor_read, record):
+    """Line 0 zeroed and flushed, so that its burst holds no live line, then a
+    read of the burst with a whole-device fault of device 4.
+
+    With SCRUB_EN set and a read of the descriptor before the zero write, the
+    read may be a scrub read that takes its live lines from that descriptor
+    (Interface 6.5): granules 0 to 7 live, corrected on device 4 with a
+    CORRECTED record. Otherwise every granule is a hole, and errors in holes
+    alone owe no record (Interface 4.9).
+    """
+    data = int.from_bytes(LINE_DATA, "little")
+    zeroed = descriptor() & ~7
+    flip_data, flip_user = mcc_ecc.apply_device_error(0, 0, 4, 0x1234_5678_9ABC_DEF1)
+    syndrome = mcc_ecc.record_syndromes(data ^ flip_data, mcc_ecc.encode_user(data) ^ flip_user)
+    lines = header()[:-1] + [f"LW 165 {mcc_model.REG_CTRL:03x} {0x11 if scrub else 0x01:08x} 0"]
+    if descriptor_read:
+        lines.append(f"DR 180 {(DESC_BASE >> 6):08x} 0 {hex_line(0)} {0:032x}")
+    lines += [
+        "AW 5 200 05 0000000000 0 6 1",
+        f"W 5 0 201 ffffffffffffffff {'00' * 64}",
+        "B 5 230 0",
+        "FLUSH 240",
+        f"DW 250 {(DESC_BASE >> 6):08x} 0 {hex_line(zeroed)} {mcc_ecc.encode_user(zeroed):032x}",
+        "FLUSHDONE 260",
+        f"DR 300 {BURST:08x} 0 {hex_line(flip_data)} {flip_user:032x}",
+        "LOGDRAIN 400",
+    ]
+    if record:
+        lines.append(f"ELOG 401 00040001 0000000000 {BURST << 6:010x} {syndrome:08x} 0")
+    return lines
+
+
 def main():
     dram = BURST << 6
     uncorr = 0x3F
@@ -388,6 +420,15 @@ def main():
         ("uncorrectable record beside a stale hole that fits another device", hole_case(
             turned_faults(4), 0,
             [f"ELOG 401 00000002 0000000000 {dram:010x} {{syndrome:08x}} 0"]), 2),
+        # a scrub read takes the live lines of the descriptor it read, which
+        # may hold a line that has left the burst since
+        ("corrected record of a scrub read with the layout it read", scrub_case(
+            True, True, True), 0),
+        ("no record of a read whose granules are all holes", scrub_case(True, True, False), 0),
+        ("corrected record of a burst of holes with scrub off", scrub_case(
+            False, True, True), 1),
+        ("corrected record of a burst of holes with no descriptor read", scrub_case(
+            True, False, True), 1),
         # a scrub read that finds the descriptor uncorrectable leaves the
         # cached entry unknown, so a marked line's SLVERR logs POISON_READ
         # without DRAM or BAD_DESC, and an unmarked line's BAD_DESC alone
