@@ -96,17 +96,16 @@
     return set;
   endfunction
 
-  // Intersection over the burst's codewords, and the device that the live
-  // codewords alone would name if the holes were left out of the check
+  // Intersection of the codewords that the rule leaves in the check
+  // (stale_rule), and the device that the live codewords alone would name
   function automatic bit [9:0] hole_intersection(bit [30:0] burst, bit [7:0] hole,
                                                  bit [63:0] errors[10], output bit [9:0] alone);
-    bit [9:0] common = '1;
-    bit [9:0] plain;
+    bit [9:0] common, plain;
+    bit [7:0] stale, left_out;
     alone = '1;
-    for (int j = 0; j < 8; j++) begin
-      common &= hole_device_set(hole_syndromes(burst, j, errors), hole[j], plain);
+    for (int j = 0; j < 8; j++)
       if (!hole[j]) alone &= hole_device_set(hole_syndromes(burst, j, errors), 1'b0, plain);
-    end
+    void'(stale_rule(burst, hole, errors, stale, left_out, common));
     return common;
   endfunction
 
@@ -312,8 +311,8 @@
   // in segments 8 to 15. Each trial puts two whole-device faults on one burst.
   // Half of the trials are drawn so that the live codeword alone fits a plain
   // single-symbol error, which a check without the holes would miscorrect.
-  // Every trial's faults leave an empty intersection by the rule, so line 0
-  // must answer SLVERR.
+  // Every trial's faults leave an empty intersection once the rule has left
+  // its holes out, so line 0 must answer SLVERR.
   task automatic t_hole_two_device();
     bit [511:0] shadow[bit [33:0]];
     bit [30:0]  bursts[int];

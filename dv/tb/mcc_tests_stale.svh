@@ -58,39 +58,54 @@
 
   // Outcome of a normal-mode read of the burst with no ignore mask by the
   // rule of the Interface specification, section 4.9, with errors[k] on
-  // device k: 1 when the device check passes. The live codewords decide:
-  // with at least two of them, a hole with errors whose set has no device in
-  // common with the intersection of the live codewords' sets is left out.
-  // The check fails when its intersection is empty and a codeword with
-  // errors has a consistent device. stale gives the holes with errors that
-  // fit no device, live the live codewords.
+  // device k: 1 when the device check passes. A hole with errors is left
+  // out when no live codeword has errors, when it fits no device, when at
+  // least two live codewords exist and its set has no device in common with
+  // the intersection of their sets, or when one live codeword exists, the
+  // hole's set has none in common with that codeword's and another hole with
+  // errors names a device of it. The check fails when its intersection is
+  // empty and a codeword with errors has a consistent device. stale gives
+  // the holes with errors that fit no device, common the intersection of the
+  // codewords left in.
   function automatic bit stale_rule(bit [30:0] burst, bit [7:0] hole, bit [63:0] errors[10],
                                     output bit [7:0] stale, output bit [7:0] left_out,
                                     output bit [9:0] common);
-    bit [9:0] sets[8];
-    bit [9:0] plain;
-    bit [9:0] live_common = '1;
-    int       live = 0;
-    bit       named = 1'b0;
+    bit [9:0]  sets[8];
+    bit [9:0]  plain;
+    bit [9:0]  live_common = '1;
+    bit [7:0]  erring;
+    bit [15:0] syndromes;
+    bit        live_errors = 1'b0;
+    bit        named = 1'b0;
+    bit        corroborated;
+    int        live = 0;
     stale    = '0;
     left_out = '0;
     common   = '1;
     for (int j = 0; j < 8; j++) begin
-      sets[j]  = hole_device_set(hole_syndromes(burst, j, errors), hole[j], plain);
-      stale[j] = hole[j] && sets[j] == '0;
+      syndromes = hole_syndromes(burst, j, errors);
+      erring[j] = syndromes != 16'h0000 && syndromes != {8'h00, POISON_SYNDROME};
+      sets[j]   = hole_device_set(syndromes, hole[j], plain);
+      stale[j]  = hole[j] && sets[j] == '0;
       if (!hole[j]) begin
         live++;
         live_common &= sets[j];
+        if (erring[j]) live_errors = 1'b1;
       end
     end
-    // Clean and poisoned codewords fit every device, one with errors two at most
-    if (live >= 2)
-      for (int j = 0; j < 8; j++)
-        left_out[j] = hole[j] && sets[j] != '1 && (sets[j] & live_common) == '0;
+    for (int j = 0; j < 8; j++) begin
+      if (!hole[j] || !erring[j]) continue;
+      corroborated = 1'b0;
+      for (int i = 0; i < 8; i++)
+        if (i != j && hole[i] && erring[i] && (sets[i] & live_common) != '0) corroborated = 1'b1;
+      left_out[j] = !live_errors || sets[j] == '0
+                    || (live >= 2 && (sets[j] & live_common) == '0)
+                    || (live == 1 && (sets[j] & live_common) == '0 && corroborated);
+    end
     for (int j = 0; j < 8; j++) begin
       if (left_out[j]) continue;
       common &= sets[j];
-      if (sets[j] != '1 && sets[j] != '0) named = 1'b1;
+      if (erring[j] && sets[j] != '0) named = 1'b1;
     end
     return common != '0 || !named;
   endfunction
@@ -322,8 +337,9 @@
   // corrected: each read OKAY with its data, a corrected burst counted and no
   // UNCORRECTABLE record. The other bursts (at most one live codeword, or
   // the fault in holes only) are counted apart; each of their reads must
-  // answer as the rule gives, OKAY with its data or SLVERR, and the
-  // reference model checks every read and record.
+  // answer as the rule gives, OKAY with its data or SLVERR, and a burst with
+  // the fault in holes only must be corrected, counted and logged nowhere.
+  // The reference model checks every read and record.
   task automatic t_hole_stale_rate();
     bit [511:0] shadow[bit [33:0]];
     bit [30:0]  bursts[int];
@@ -529,6 +545,10 @@
                          round, segment, uncorrectable));
         if (live_count >= 2 && live_error && value == count_before)
           fail($sformatf("round %0d segment %0d: no corrected burst counted", round, segment));
+        if (!live_error && (value != count_before || corrected + other_device != 0))
+          fail($sformatf({"round %0d segment %0d: fault in holes only, %0d corrected bursts",
+                          " counted and %0d CORRECTED records"}, round, segment,
+                         value - count_before, corrected + other_device));
       end
     end
     u_dram.clear_faults();
