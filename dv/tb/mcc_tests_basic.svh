@@ -89,6 +89,7 @@
         if (!found) run_perf_dirty_test(name, found);
         if (!found) run_hangs_test(name, found);
         if (!found) run_stale_test(name, found);
+        if (!found) run_hole_rule_test(name, found);
 `endif
         if (!found) fail($sformatf("no test named %s", name));
       end

@@ -494,6 +494,7 @@ module tb_top;
   `include "mcc_tests_perf_dirty.svh"
   `include "mcc_tests_hangs.svh"
   `include "mcc_tests_stale.svh"
+  `include "mcc_tests_hole_rule.svh"
 `endif
 `endif
 
