@@ -316,12 +316,12 @@ result on the current design.
      - Software zeroes many poisoned lines at one per cycle. Each queues a rewrite that cleans the hole on the single scrub-rewrite slot, which takes one per round trip. The queue fills and either stalls placement, which the queued rewrites need, so the block hangs, or drops the request and leaves a poisoned hole. The queue is also lost by a reset and has no path when the scrubber is left out.
      - high
      - No cleaning rewrite. Every read gives the decoder its burst's hole mask. A hole codeword with errors is consistent with the device of a plain error and with the device of a poisoned codeword's error, and the device check intersects these sets.
-     - ``verif_hole_poison_rate`` and ``verif_hole_poison_rate_minimal`` (80 poisoned lines zeroed or moved in 202 cycles, then a whole-device fault on each old burst: every neighbour reads corrected, passes in both builds), ``verif_soak_hole_poison`` (passes), the codec unit rows and the ``chipkill_one_device`` proof with its hole branch (pass)
+     - ``verif_hole_poison_rate`` and ``verif_hole_poison_rate_minimal`` (80 poisoned lines zeroed or moved in 202 cycles, then a single-device fault on each old burst: every neighbour reads right, passes in both builds), ``verif_soak_hole_poison`` (passes), the codec unit rows and the ``chipkill_one_device`` proof with its hole branch (pass)
    * - 37
      - A cleaning rewrite that leaves holes out of its device check meets two whole-device faults on a burst with one live granule. About 10 times in 255 it miscorrects that codeword and writes it back as good.
      - high
-     - Holes stay in the device check of a burst with at most one live codeword outside the ignore mask, and only their set of consistent devices is widened; with two or more, the holes whose set misses the devices that the live codewords name leave the check (Interface specification, section 4.9).
-     - ``verif_hole_two_device`` and ``verif_hole_two_device_minimal`` (48 of 48 reads SLVERR, passes), ``chipkill_two_device_holes`` (99.995%, 99.997% and 99.968% detected and 99,115, 99,150 and 76,860 reported uncorrectable, for one live granule beside clean holes, beside poisoned holes and random hole masks, 100,000 faults each, passes; Known Issues, section 2)
+     - Beside one live codeword outside the ignore mask, a hole that misses the live codeword's device leaves the device check only when another hole with errors names that device, besides the holes that fit no device; with two or more, the holes whose set misses the devices that the live codewords name leave the check, and with no live error every hole with errors leaves it (Interface specification, section 4.9).
+     - ``verif_hole_two_device`` and ``verif_hole_two_device_minimal`` (48 of 48 reads SLVERR, passes), ``chipkill_two_device_holes`` (99.358%, 99.330% and 99.933% detected, for one live granule beside clean holes, beside poisoned holes and random hole masks, 100,000 faults each, passes)
    * - 38
      - A read served from parked write W in slot 5 waits for the decompressor. W is retried, written and released, a new write takes slot 5 and overwrites its buffer, and the read returns the new line as its own data with OKAY. The same holds for a buffered write.
      - high

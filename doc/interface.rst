@@ -727,10 +727,11 @@ A read of a marked line returns SLVERR without a DRAM access, and every read of
 a burst leaves the codewords of its marked lines out of the same-device check
 (section 4.9). A single-device error in a burst that holds a poisoned line is
 therefore still corrected. A poisoned line that is zeroed or moved to the tail
-leaves its poisoned codewords behind in a hole of its old burst. Holes stay in
-the device check, and the check accepts a hole that holds a poisoned codeword
-with one device's error (section 4.9), so a single-device error in such a
-burst is corrected too. Nothing is rewritten to clean a hole. The poison bit of a line is set when the burst
+leaves its poisoned codewords behind in a hole of its old burst. Beside a
+live codeword with errors, holes stay in the device check, and the check
+accepts a hole that holds a poisoned codeword with one device's error (section
+4.9), so a single-device error in such a burst is corrected too. Nothing is
+rewritten to clean a hole. The poison bit of a line is set when the burst
 writer writes the line poisoned, and it is cleared when the host writes the
 whole line or the segment is deallocated. A line that is placed again while the
 rewrite still holds its burst keeps its bit clear, because its new placement is
@@ -804,19 +805,32 @@ Hole, with errors  k and j, or those of them that exist
 
 A hole codeword with errors can be a plain single-symbol error (device k) or a
 poisoned codeword with one device's error (device j), and one codeword is never
-both. Outside the ignore mask, a codeword not in the hole mask is live. When at
-least two live codewords lie outside the ignore mask, a hole with errors whose
-set has no device in common with the intersection of the live codewords' sets
-(every device when none of them has errors) is treated for that read as a
-codeword of its ignore mask in all that this section states: it is left out of
-the check, never corrected, returned as uncorrectable, and adds no DEV_CORR
-count, no record and no interrupt, and the syndrome field never names it. A
-hole consistent with no device, such as what is left of a line that was
-uncorrectable and never marked before it moved or was zeroed (a stale hole), is
-then always left out, and when the live codewords disagree every hole with
-errors is left out and the live codewords fail the check alone. With at most
-one live codeword outside the ignore mask every hole stays in the check.
-Erasure mode leaves out no hole.
+both. Outside the ignore mask, a codeword not in the hole mask is live. A
+codeword has errors when its syndromes are neither those of a clean codeword
+nor those of a poisoned one. The live intersection is the intersection of the
+sets of the live codewords (every device when none of them has errors). A hole
+with errors is left out of the check in the cases of the following table.
+
+=======================================  ===============================================
+Live codewords outside the ignore mask   Holes with errors left out
+=======================================  ===============================================
+None, or none with errors                Every one
+Two or more, one or more with errors     Those whose set has no device in common with
+                                         the live intersection
+One, with errors                         Those consistent with no device, and those
+                                         whose set has no device in common with the
+                                         live codeword's when another hole with errors
+                                         has a device of the live codeword's set
+=======================================  ===============================================
+
+A hole left out is treated for that read as a codeword of its ignore mask in
+all that this section states: it is never corrected, is returned as
+uncorrectable, adds no DEV_CORR count, no record and no interrupt, and the
+syndrome field never names it. A hole consistent with no device is what is left
+of a line that was uncorrectable and never marked before it moved or was zeroed
+(a stale hole), or a hole with the errors of two devices. When two or more live
+codewords disagree every hole with errors is left out and the live codewords
+fail the check alone. Erasure mode leaves out no hole.
 
 The check intersects the sets of every codeword outside the ignore mask. It
 fails when at least one codeword with errors has a consistent device and the
@@ -824,11 +838,12 @@ intersection is empty, because one device alone cannot cause the errors. When
 the check fails, nothing is corrected and every codeword outside the ignore
 mask that is not poisoned is reported uncorrectable, clean ones included.
 Otherwise every codeword with errors outside the ignore mask is corrected on
-the lowest device of the intersection. When a live codeword has errors, that
-is the device it names, because a live codeword is consistent with one device
-alone. When no codeword with errors has a consistent device, nothing is
-corrected, those codewords are reported uncorrectable and the clean codewords
-stay clean.
+the device of the intersection. Holes with errors stay in the check only beside
+a live codeword with errors, and a live codeword with errors is consistent with
+one device alone, so the intersection then holds exactly the device that the
+live codewords name. When no codeword with errors has a consistent device,
+nothing is corrected, those codewords are reported uncorrectable and the clean
+codewords stay clean.
 
 Each granule is returned to its requester as clean, corrected, poisoned or
 uncorrectable, and the data of an uncorrectable or poisoned granule is not
@@ -839,25 +854,26 @@ returned, so a poisoned hole stays poisoned and a corrected one is written
 clean.
 
 A corrected burst adds one DEV_CORR count to the device corrected and logs one
-CORRECTED record that names it, also when only holes carry errors. A burst with
-an uncorrectable codeword outside the ignore mask logs one UNCORRECTABLE
-record. In normal mode the syndrome field of either record holds S0 and S1 of
-the lowest codeword outside the ignore mask whose syndromes are neither those of a clean
-codeword (S0 = S1 = 0) nor those of a poisoned one (S0 = 0, S1 = 0xEE). A hole
-corrected on device j has such syndromes, though it is returned as poisoned.
+CORRECTED record that names it. A correction needs an error in a live codeword
+that one device alone explains, so a device is counted only for errors that its
+own symbol of a live codeword can cause. A burst whose errors lie in holes
+alone, such as a hole consistent with two devices, corrects nothing and counts
+no device. A burst with an uncorrectable codeword outside the ignore mask logs
+one UNCORRECTABLE record. In normal mode the syndrome field of either record
+holds S0 and S1 of the lowest codeword outside the ignore mask whose syndromes
+are neither those of a clean codeword (S0 = S1 = 0) nor those of a poisoned one
+(S0 = 0, S1 = 0xEE). A hole corrected on device j has such syndromes, though it
+is returned as poisoned.
 
 A single-device fault is therefore corrected whatever stale holes lie in its
-burst, when at least two live codewords lie outside the ignore mask and the
-fault leaves an error in at least one of them. The rule has two limits. (a) In
-a burst with at most one live codeword outside the ignore mask, such as a live
-one-granule line beside seven granules that are holes or marked, every hole
-stays in the check, so a stale hole fails a single-device fault that reaches
-the live codeword, and the line reads SLVERR. (b) A fault that leaves every
-live codeword clean fails the check when its error makes a stale hole
-consistent with another device than the other holes with errors name; the
-live granules then read SLVERR. Holes cost two-device detection a little:
-fewer than 0.05 % of two-device faults on sparse bursts return a live
-granule's data wrong as good (Microarchitecture document, section 4.5).
+burst, with one exception. In a burst with one live codeword outside the ignore
+mask, a fault that reaches the live codeword fails the check when no hole with
+errors has the fault's device in its set and the fault makes a hole consistent
+with another device; the line then reads SLVERR. One live codeword's syndromes
+cannot tell such a fault from the errors of two devices, and the check keeps
+those holes to detect the latter. Holes cost two-device detection a little:
+fewer than 0.7 % of two-device faults on sparse bursts return a live granule's
+data wrong as good (Microarchitecture document, section 4.5).
 
 A device is marked failed when its correction count reaches CORR_LIMIT (section
 5.6), and the decoder then works in erasure mode for the subchannel and rank of

@@ -207,24 +207,22 @@ is also held one-hot (u_arb.b_set_hot_r), decoded in the arbitration stage,
 and chooses the entry state's rows and the flops its outcome writes without a
 decode.
 
-Synthesized alone at full size (``make synth-unit UNIT=mcc_desc_cache``),
-the descriptor cache has 348,321 cells, 51,778 of them registers, and an area
-of 95,362, and its layout estimate misses the clock by 125 ps on its port
-budgets. Its latest path runs from the segment register of the oldest held
-miss (mcc_dc_mshr_hold) through the check for a victim way in its set and the
-arbitration stage's grant to o_bg_ready. The latest path between registers
-runs from the compare stage's one-hot set into the MSHR unit's free count,
-with 56 ps to spare, and no path into the write buffer's flags is among the
-latest. At the layout size (``make synth-unit UNIT=mcc_desc_cache
+Synthesized alone at full size (``make synth-unit UNIT=mcc_desc_cache``), the
+descriptor cache has 348,321 cells, 51,778 of them registers, and an area of
+95,362, and its layout estimate misses the clock by 125 ps on its port budgets.
+Its latest path runs from the segment register of the oldest held miss
+(mcc_dc_mshr_hold) through the check for a victim way in its set and the
+arbitration stage's grant to o_bg_ready. The latest path between registers runs
+from the compare stage's one-hot set into the MSHR unit's free count, with 56
+ps to spare, and no path into the write buffer's flags is among the latest. At
+the layout size (``make synth-unit UNIT=mcc_desc_cache
 UNIT_PARAMS="DESC_ENTRIES=512 TRACKERS=32 PREFETCH_EN=1"``) the unit has
-157,787 cells and meets the clock with 10 ps to spare, its latest path
-running from the flush state to o_hold. Built whole at full size (``make synth``),
-the design meets the clock with 4 ps to spare beyond a synthesis margin of
-50 ps. Its latest path runs from the tracker pool's merge select into the
-compressor's first stage, and the descriptor cache's latest paths, from the
-compare stage's error segment into the error record's address and from its
-one-hot set into the update stage's burst operation, have 30 and 36 ps to
-spare beyond the margin.
+157,787 cells and meets the clock with 10 ps to spare, its latest path running
+from the flush state to o_hold. Built whole at full size (``make synth``), the
+design meets the clock with 28 ps to spare beyond a synthesis margin of 50 ps.
+Its latest path runs from the recompaction engine's segment register in the
+space manager into the tracker pool's parked flags, and no path of the
+descriptor cache is among the latest twelve.
 
 The arbitration stage shows the tracker pool in a register whether a write
 offered in the next cycle finds room (o_write_room). The count of entries
@@ -607,35 +605,41 @@ The device check works on sets of devices (Interface specification, section
 the ten locators, which gives the plain device k, and compares S1 XOR 0xEE with
 the same ten products, which gives the device j of a poisoned codeword with one
 device's error. Both are constant multiplies and equality compares, with no
-division, and the ten products are shared, so the second compare adds ten
-8-bit comparators per codeword and no stage. From the same compares, and
-whatever the mode, it also gives each codeword's normal-mode sets as a live
-codeword and as a hole (every device when clean or poisoned) and a flag of
-errors. The hole mask arrives with the ignore mask from the arbiter's side
-table, one cycle after the burst. In that cycle the codec tests whether at
-least two live codewords lie outside the ignore mask (a popcount of at least
-two), ANDs the 10-bit sets of those live codewords, and marks each hole with
-errors whose set ANDed with that intersection is empty (a 10-bit AND-OR); it
-registers these holes to be left out, none in erasure mode, beside the two
-masks. The check stage ORs them into the ignore mask, forms each codeword's
-10-bit set (all ones for clean, poisoned and ignored codewords, k for a live
-codeword with errors, k or j for a hole), ANDs the eight sets, and isolates
-the lowest bit of the result. That bit selects the symbol that every codeword
-with errors corrects. The codec also flags an uncorrectable codeword inside
-the check, and the response broadcast carries the flag: the downstream
-response unit makes the UNCORRECTABLE record and the UNCORR event from it, and
-the scrubber its SCRUB_UNCORR record and its rewrite decision, so a hole left
-out counts nowhere, like an ignored codeword, and a scrub rewrite writes it
-poisoned as any uncorrectable hole. Idle hit latency stays at 10 cycles clean
-and 12 corrected (``verif_perf_latency``). The enable of the device
-counters has a register of its own, away from the fanout of the output
-select. The codec alone synthesizes to 16,517 cells, 2,785 of them
-registers, and its layout estimate meets the clock with 2 ps to spare
-(``make synth-unit UNIT=mcc_chipkill UNIT_PARAMS=META_W=12``). Its latest
-path runs from the valid flag of the last correction stage through the output
-select, which takes a corrected burst ahead of a clean one, to o_data. The
-arbiter, whose response path holds the codec, meets the clock in its own
-estimate (section 8).
+division, and the ten products are shared, so the second compare adds ten 8-bit
+comparators per codeword and no stage. From the same compares, and whatever the
+mode, it also gives each codeword's normal-mode sets as a live codeword and as
+a hole (every device when clean or poisoned) and a flag of errors. The hole
+mask arrives with the ignore mask from the arbiter's side table, one cycle
+after the burst. In that cycle the codec flags whether any live codeword
+outside the ignore mask has errors and whether at least two lie there (a
+popcount of at least two), ANDs the 10-bit sets of the live codewords into
+their intersection, and beside it ORs the sets of the holes with errors. A hole
+with errors is left out when no live codeword has errors, when its set is
+empty, or when its set ANDed with the intersection is empty and either two live
+codewords exist or the OR of the hole sets meets the intersection. A hole that
+misses the intersection adds nothing to that OR's meeting, so the OR of every
+hole stands for another hole, and the rule adds two gate levels beside the
+intersection. The codec registers these holes to be left out, none in erasure
+mode, beside the two masks. The check stage ORs them into the ignore mask,
+forms each codeword's 10-bit set (all ones for clean, poisoned and ignored
+codewords, k for a live codeword with errors, k or j for a hole), ANDs the
+eight sets, and isolates the lowest bit of the result. When anything is
+corrected a live codeword has errors, so the result holds that codeword's
+device alone, and its bit selects the symbol that every codeword with errors
+corrects. The codec also flags an uncorrectable codeword inside the check, and
+the response broadcast carries the flag: the downstream response unit makes the
+UNCORRECTABLE record and the UNCORR event from it, and the scrubber its
+SCRUB_UNCORR record and its rewrite decision, so a hole left out counts
+nowhere, like an ignored codeword, and a scrub rewrite writes it poisoned as
+any uncorrectable hole. Idle hit latency stays at 10 cycles clean and 12
+corrected (``verif_perf_latency``). The enable of the device counters has a
+register of its own, away from the fanout of the output select. The codec alone
+synthesizes to 16,399 cells, 2,785 of them registers, and its layout estimate
+meets the clock with 3 ps to spare (``make synth-unit UNIT=mcc_chipkill
+UNIT_PARAMS=META_W=12``). Its latest path runs from the valid flag of the last
+correction stage through the output select, which takes a corrected burst ahead
+of a clean one, to o_data. The arbiter, whose response path holds the codec,
+meets the clock in its own estimate (section 8).
 
 Each request that reads a burst carries its hole mask in ``ds_req_t``. The
 burst check of the tracker pool forms a line read's mask from the result's
@@ -658,48 +662,70 @@ poisoned flag, and otherwise reported uncorrectable when such a granule is
 flagged uncorrectable. The rest leave every used live granule right or flag
 one poisoned only: their errors fell in holes or ignored granules only, or the
 live codewords named one device and were corrected right once the holes that
-missed it were left out. Classes 1 and 2 have one live codeword, so every hole
-stays in their check.
+missed it were left out. Classes 1 and 2 have one live codeword, whose device a
+hole must name before the holes that miss it leave the check, and the holes
+that fit no device leave it at once, so a two-device error that makes the live
+codeword look like a third device's is corrected wrong more often there.
 
 =============================================  =============  ============  ======  ================
 Class                                          Uncorrectable  Miscorrected  Rest    Not miscorrected
 =============================================  =============  ============  ======  ================
 0, no holes                                    99,966         33            1       99.967 %
-1, one live granule beside clean holes         99,115         5             880     99.995 %
-2, one live granule beside poisoned holes      99,150         3             847     99.997 %
-3, random hole mask, poisoned holes and marks  76,860         32            23,108  99.968 %
+1, one live granule beside clean holes         53,456         642           45,902  99.358 %
+2, one live granule beside poisoned holes      53,088         670           46,242  99.330 %
+3, random hole mask, poisoned holes and marks  73,520         67            26,413  99.933 %
 =============================================  =============  ============  ======  ================
 
-A single-device fault beside stale holes is corrected when at least two live
-codewords lie outside the ignore mask and the fault leaves an error in one of
-them; the codec test (row ``chipkill``) checks the filed layout (live codewords
-0 to 2, 5 and 6, stale holes 3 and 4, hole 7) on every device, and in the
-generator's 100,000 faults on that layout and 100,000 on random stale holes
-every fault with an error in a live codeword is corrected (90,580 and 87,090
-faults). Two cases stay uncorrected (Known Issues, section 5):
-(a) a burst with at most one live codeword outside the ignore mask keeps its
-stale holes in the check, and (b) a fault that leaves every live codeword clean
-fails the check when its error makes a stale hole consistent with another
-device than the other holes with errors name.
+A single-device fault beside stale holes is corrected when it leaves an error
+in a live codeword, except in a burst with one live codeword where no hole with
+errors names the fault's device and the fault makes a hole fit another device
+(Interface specification, section 4.9). The codec test (row ``chipkill``)
+checks the filed layouts of the cases below on every device. The generator (row
+``chipkill_vectors``) draws 100,000 single-device faults in each family of the
+following table, in the fault mix of the Test Plan (section 3). A fault that
+reaches a live codeword fails when it is not corrected on its device, and one
+that leaves the live codewords clean fails when a live granule reads wrong or
+flagged or anything is corrected. The generator stops on a failed fault of any
+family but the fourth, and on any miscorrected fault.
+
+=============================================================  =============  =============
+Family                                                         Reach a live   Failed
+                                                               codeword
+=============================================================  =============  =============
+Stale holes 3 and 4 beside live codewords 0 to 2, 5 and 6      90,580         0
+Random stale holes beside at least two live codewords          87,090         0
+One live codeword 0, stale holes 1 and 2, clean holes 3 to 7,  100,000        0
+whole-device faults
+One live codeword, random stale holes, the other holes clean   71,799         338
+Live codewords clean, stale holes 3 and 4, the fault in        0              0
+codewords 3 and 7 making codeword 3 fit another device
+Live codewords clean, the fault in holes only                  0              0
+=============================================================  =============  =============
+
+The 338 faults of the fourth family that fail put no error in a clean hole: in
+207 of them every hole of the burst is stale, and the other 131 are single-DQ
+faults whose pattern leaves the clean holes' codewords without an error. None
+is miscorrected; the line reads SLVERR.
 
 Assertions at the end of ``mcc_chipkill`` check the rule's invariants: every
 corrected codeword holds the named device in its set, a live one names that
 device alone, only a hole is corrected as poisoned, an empty intersection
 corrects nothing and fails every checked codeword that is not poisoned, a
-correction names the lowest device of the intersection, and erasure mode
-never uses the poisoned branch. The holes left out are stated again from the
-located sets, the masks and the count of live codewords; only holes are left
-out, and a hole left out is never corrected, poisoned or named in the syndrome
-and is always uncorrectable. Each codeword left good is checked to be a
-codeword after the correction, or a poisoned codeword for a hole corrected on
-its poisoned branch. The one-device proof (``dv/formal``) states that a
-poisoned codeword with an error in one symbol names that symbol on the
-poisoned branch and is restored by its correction, that the set of a codeword
-with one symbol in error always holds that symbol's device, that the locator's
-normal-mode set of such a codeword as a hole holds that device, and as a live
-codeword too unless poisoned, so that a single-device fault never leaves a
-hole out against the live codewords, and that those sets agree with the
-located ones in normal mode.
+correction names the lowest device of the intersection, a normal-mode
+correction names the device of a live codeword with errors and that device
+alone, and erasure mode never uses the poisoned branch. The holes left out are
+stated again from the located sets, the masks and the count of live codewords;
+only holes are left out, and a hole left out is never corrected, poisoned or
+named in the syndrome and is always uncorrectable. Each codeword left good is
+checked to be a codeword after the correction, or a poisoned codeword for a
+hole corrected on its poisoned branch. The one-device proof (``dv/formal``)
+states that a poisoned codeword with an error in one symbol names that symbol
+on the poisoned branch and is restored by its correction, that the set of a
+codeword with one symbol in error always holds that symbol's device, that the
+locator's normal-mode set of such a codeword as a hole holds that device, and
+as a live codeword too unless poisoned, so that a single-device fault never
+leaves a hole out against the live codewords, and that those sets agree with
+the located ones in normal mode.
 
 5 Memories
 ==========
@@ -2268,46 +2294,46 @@ read (syn/check_assembled.py), and the summary prints its figures.
 
 The following table lists the slacks of the nine units timed together on
 the layouts of the current RTL (``make pnr``, log ``pnr_units.txt`` of the
-tools folder). Each corner took 23 s, both corners at once, in about 2 GB
+tools folder). Each corner took 19 s, both corners at once, in about 2 GB
 each. The paths inside a unit have the slack that the unit's own layout gives
 them.
 
 ============================================  ==========  ==========================
 Paths                                         Slack (ps)  Worst endpoint in
 ============================================  ==========  ==========================
-WC setup, all                                      -46.0  mcc_mem_arbiter
-WC setup, across a unit port                       -21.5  mcc_mem_arbiter
-WC hold, all                                        19.0  mcc_desc_cache
+WC setup, all                                     -136.6  mcc_mem_arbiter
+WC setup, across a unit port                       103.6  mcc_mem_arbiter
+WC hold, all                                        45.3  mcc_desc_cache
 WC hold, across a unit port                         47.1  mcc_host_port
-BC setup, all                                      755.0  a block output
-BC hold, all                                         4.6  mcc_space_mgr
-BC hold, across a unit port                         27.4  a block output
+BC setup, all                                      648.9  a block output
+BC hold, all                                        11.8  mcc_space_mgr
+BC hold, across a unit port                         21.0  a block output
 ============================================  ==========  ==========================
 
-The assembled block misses setup at WC on two kinds of path, both into the
-downstream arbiter. The worst runs inside it, from the first stage of the
-row-hammer table (s1_bank_r) through the bank's live flag, the table select
-and the count compares into the second stage (s2_low_r), and the worst across
-a unit port from the space manager's init state (init_state_r) through its
-request output and the arbiter's same-cycle choice into its write queue
-(u_w.entry_r). Both lie in the arbiter, whose own layout misses setup at WC
-by 502.7 ps on the paths from its request ports (section 9.2). The first
-layout run of this release, on RTL that differed in other units only and
-gave another arbiter netlist, met setup and hold at both corners, with
-60.8 ps to spare at WC (log ``pnr_units_reset_choice.txt`` of the tools
-folder), so these paths lie within some 100 ps of the clock from one
-layout to the next. Hold is met at both corners, with 4.6 ps at BC into the
-space manager's recompaction buffer, as its own layout gives it.
+The assembled block misses setup at WC inside the downstream arbiter, from its
+age order (u_age.ps_r) into the response side's register files and the AW
+queue, paths that its own layout meets against its budgets; the arbiter's own
+layout misses setup at WC by 392.0 ps on the paths from its request port
+(section 9.2). Every path across a unit port meets setup, the worst with 103.6
+ps from the DRAM read response into the codec. An earlier layout run of this
+release, on RTL that differed in other units only and gave another arbiter
+netlist, met setup and hold at both corners, with 60.8 ps to spare at WC (log
+``pnr_units_reset_choice.txt`` of the tools folder), so these paths lie within
+some 200 ps of the clock from one layout to the next. Hold is met at both
+corners, with 11.8 ps at BC into the space manager's recompaction buffer, as
+its own layout gives it.
 
 ``make pnr`` also prints the whole-design estimate of the layout build, which
 times the units together across their ports with the wires of the estimate,
 as a figure that fails nothing. The cells of mcc_top outside the units are in
-that estimate but are not laid out. On this RTL it misses the clock by 7 ps
+that estimate but are not laid out. On this RTL it misses the clock by 40 ps
 (``make -f tools/synth.mk synth-layout``).
 
 The estimates of each unit alone at the layout build's parameters against
 these budgets (``make -f tools/synth.mk synth-unit`` with the parameters of
-the layout build) are listed in the following table.
+the layout build) are listed in the following table. They were measured on
+the RTL before the last change of the codec, which lies in the arbiter, and
+were not run again.
 
 ==================  ==================================  ==========
 Unit                Parameters                          Slack (ps)
@@ -2325,7 +2351,7 @@ mcc_scrubber        32 trackers                                  2
 
 The tracker pool's estimate misses on the path from its burst-op input to
 o_scrub_held, which its layout meets. The arbiter's estimate meets the clock
-on its request ports, which its layout misses by 502.7 ps: the estimate's
+on its request ports, which its layout misses by 392.0 ps: the estimate's
 wires and repair are shorter than the layout's.
 
 The clock insertion delay of each unit's own tree, from its clock port to its
@@ -2336,15 +2362,15 @@ own figures.
 ==================  ================  ================
 Unit                WC (ps)           BC (ps)
 ==================  ================  ================
-mcc_regfile         110.9 to 135.5    65.5 to 83.0
+mcc_regfile         101.8 to 125.8    61.3 to 78.2
 mcc_host_port       90.2 to 285.4     56.7 to 169.1
-mcc_tracker_pool    219.9 to 267.0    130.3 to 163.2
-mcc_desc_cache      248.5 to 517.5    144.6 to 304.4
+mcc_tracker_pool    226.9 to 272.2    132.5 to 168.5
+mcc_desc_cache      219.2 to 507.7    130.5 to 297.1
 mcc_desc_prefetch   91.3 to 113.1     57.5 to 73.5
-mcc_burst_writer    113.6 to 318.5    75.3 to 179.6
-mcc_space_mgr       176.9 to 211.7    102.0 to 127.2
-mcc_mem_arbiter     259.6 to 303.6    153.9 to 186.8
-mcc_scrubber        67.3 to 83.0      40.2 to 50.7
+mcc_burst_writer    92.1 to 301.4     59.0 to 177.7
+mcc_space_mgr       167.2 to 206.0    97.7 to 123.6
+mcc_mem_arbiter     272.1 to 314.7    155.7 to 190.1
+mcc_scrubber        67.3 to 83.1      41.1 to 53.0
 ==================  ================  ================
 
 9.2 Results
@@ -2360,38 +2386,38 @@ from X and gate_units on the synthesized layout netlist pass in the same run.
 =================  =======  ======  ======  =============  ============  =============  ============  ===  =====  ======
 Unit               Cells    Flops   Macros  WC setup (ps)  WC hold (ps)  BC setup (ps)  BC hold (ps)  DRC  Proof  Result
 =================  =======  ======  ======  =============  ============  =============  ============  ===  =====  ======
-mcc_regfile         11,534   2,649    none           44.9          39.5          166.0          24.8    0  equal  pass
+mcc_regfile         11,522   2,649    none           59.7          38.5          171.7          23.8    0  equal  pass
 mcc_host_port       31,451   7,645      12           36.0          19.3          156.3          13.2    0  equal  pass
-mcc_tracker_pool   102,066  18,849      29           45.8          30.8          116.4          18.0    0  equal  pass
-mcc_desc_cache     157,109  26,805      92           24.6          13.9          107.6          13.7    0  equal  pass
+mcc_tracker_pool   102,229  18,849      29           36.9          34.9          113.4          12.0    0  equal  pass
+mcc_desc_cache     157,215  26,805      92           55.9          23.5          117.8          16.4    0  equal  pass
 mcc_desc_prefetch   11,341   1,576    none          340.8          24.9          476.6          17.7    0  equal  pass
-mcc_burst_writer    48,138  13,293       5           33.2          24.4          112.1          14.4    0  equal  pass
-mcc_space_mgr       45,260   8,658      12           24.7           5.5          106.8           4.6    0  equal  pass
-mcc_mem_arbiter     96,361  20,169      39         -502.7          32.5          169.6          17.0    0  equal  fail
-mcc_scrubber         9,324     559    none           90.5          38.7          406.0          24.5    0  equal  pass
+mcc_burst_writer    48,156  13,293       5           33.7          19.3          111.2          15.0    0  equal  pass
+mcc_space_mgr       45,419   8,658      12           19.0          12.2          111.7          11.8    0  equal  pass
+mcc_mem_arbiter     95,935  20,169      39         -392.0          31.5          210.1          15.4    0  equal  fail
+mcc_scrubber         9,326     559    none           67.3          34.7          403.4          22.7    0  equal  pass
 =================  =======  ======  ======  =============  ============  =============  ============  ===  =====  ======
 
 The layout times, on two threads a unit with two units at once and four
 threads for the descriptor cache, are listed in the following table. The
-whole run took 690 s on 8 cores shared with simulator and synthesis runs.
+whole run took 536 s on 8 cores shared with simulator and synthesis runs.
 
 ==================  ==========
 Unit                Layout (s)
 ==================  ==========
-mcc_regfile                 49
-mcc_host_port               73
-mcc_tracker_pool           272
-mcc_desc_cache             450
+mcc_regfile                 44
+mcc_host_port               70
+mcc_tracker_pool           223
+mcc_desc_cache             305
 mcc_desc_prefetch           40
 mcc_burst_writer            86
-mcc_space_mgr              112
-mcc_mem_arbiter            387
-mcc_scrubber                47
+mcc_space_mgr              115
+mcc_mem_arbiter            190
+mcc_scrubber                43
 ==================  ==========
 
 Every unit but the downstream arbiter meets setup and hold at both corners.
-The arbiter meets the fast corner with 169.6 ps and misses the slow one by
-502.7 ps; the best figure of its layout is a miss of 356.5 ps (Known Issues,
+The arbiter meets the fast corner with 210.1 ps and misses the slow one by
+392.0 ps; the best figure of its layout is a miss of 356.5 ps (Known Issues,
 section 2). A request taken while its entry is free is a candidate in the
 same cycle, so paths run from its request ports (i_req, i_req_valid) through
 the address map, the bank and row-hammer checks, the age order and the grant
@@ -2399,7 +2425,7 @@ into the write-data queue, the row-hammer table's read address and the
 response side's register files; they take about 1,400 ps after the port,
 against the 844 ps that the share of i_req leaves, and its drivers have no
 time to give. Of the other units, the least setup slack at the slow corner is
-24.6 ps (mcc_desc_cache) and the least hold slack at the fast corner 4.6 ps
+19.0 ps (mcc_space_mgr) and the least hold slack at the fast corner 11.8 ps
 (mcc_space_mgr). The tracker pool's hold repair keeps a margin of 20 ps
 (HOLD_SLACK_MARGIN in syn/config.mk). Hold is met at every unit edge, because
 both sides of a port see the same clock.

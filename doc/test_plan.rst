@@ -195,8 +195,7 @@ checks the following:
   burst stores unchanged. The syndromes of a CORRECTED or UNCORRECTABLE
   record are those of the lowest codeword outside the ignore mask whose
   syndromes are neither clean nor poisoned, so a poisoned hole with a device
-  error is named, and a burst whose only errors are such holes owes a
-  CORRECTED record. A record may answer any response before its pop,
+  error is named when it is corrected beside a live codeword with errors. A record may answer any response before its pop,
   also one that came while its drain ran, because the log takes records while
   a drain pops them. A
   record of the tracker pool must match a host line answered with an error, in
@@ -1805,22 +1804,22 @@ in one tracker pool file and were not run together.
 
 A read gives the decoder the hole mask of its burst (the granules outside live
 lines) with its ignore mask, and in normal mode the device check works on sets
-of devices. A live codeword with errors fits the device of a plain
-single-symbol error, and a hole codeword with errors also fits the device j
-for which (S1 + P) / S0 = α^(9-j), a poisoned codeword with one device's
-error. Clean and poisoned codewords fit every device. The check intersects the
-sets of the codewords outside the ignore mask. The burst is corrected on the
-device that the live codewords name, or on the lowest device of the
-intersection when only holes carry errors. A hole corrected on the device of
-its poisoned reading is returned as poisoned. An empty intersection fails the
-check when a codeword outside the ignore mask has errors and a non-empty set,
-and every codeword that is not poisoned is then reported uncorrectable. When
-every codeword with errors has an empty set, the clean codewords stay clean, as
-in a burst without holes. When at least two live codewords lie outside the
-ignore mask, the live codewords decide: a hole with errors whose set has no
-device in common with the intersection of the live codewords' sets is left out
-of the check as an ignored codeword. With at most one live codeword every hole
-stays in the check. Erasure mode does not use the hole mask.
+of devices. A live codeword with errors fits the device of a plain single-
+symbol error, and a hole codeword with errors also fits the device j for which
+(S1 + P) / S0 = α^(9-j), a poisoned codeword with one device's error. Clean and
+poisoned codewords fit every device. A hole with errors is left out of the
+check as an ignored codeword when no live codeword outside the ignore mask has
+errors, when it fits no device, beside two or more live codewords when its set
+misses their intersection, and beside one live codeword when its set misses
+that codeword's and another hole with errors names a device of it. The check
+intersects the sets of the other codewords outside the ignore mask, and the
+burst is corrected on the one device left, which a live codeword names. A hole
+corrected on the device of its poisoned reading is returned as poisoned. An
+empty intersection fails the check when a codeword outside the ignore mask has
+errors and a non-empty set, and every codeword that is not poisoned is then
+reported uncorrectable. When every codeword with errors has an empty set, the
+clean codewords stay clean, as in a burst without holes. Erasure mode does not
+use the hole mask.
 
 The codec unit test (rows chipkill, chipkill_vlt and chipkill_two_device_holes)
 checks the rule with the vector groups in the following table. Its generator
@@ -1842,8 +1841,10 @@ Poisoned holes       90 single-device faults on every device (data and both ECC 
                      granule is corrected
 Ambiguous            Every ordered pair of devices k and j with the error P / (α^(9-k) + α^(9-j)) in one
                      to three hole codewords, clean ones on device k and poisoned ones on device j, so
-                     each codeword fits both and the intersection holds two devices; each pair again
-                     with a live codeword naming k, j or a third device (180 vectors)
+                     each codeword fits both; with no live error nothing is corrected, counted or named.
+                     Each pair again with a live codeword naming k, j or a third device, corrected on
+                     that device, and 10 with one live codeword naming a third device, which fail the
+                     check (190 vectors)
 Sparse two-device    200 two-device faults on bursts with one live granule or a random hole mask, with
                      clean, poisoned or mixed holes, checked in full
 Erasure with holes   40 bursts in erasure mode with hole masks and poisoned holes, every failed device
@@ -1856,20 +1857,33 @@ Stale holes          Group 16, 167 vectors: stale holes (two symbol errors that 
                      in a live codeword is corrected on its device with no live granule flagged and no
                      UNCORRECTABLE record, and the testbench that the filed layout is corrected on every
                      device
-Remaining cases      Group 17, 40 vectors: the cases (a) and (b) of the rule, 20 each, a single-device fault
-                     beside stale holes with at most one live codeword outside the ignore mask, and a fault
-                     in a clean hole and in a stale hole that it makes fit another device. Every live
-                     granule must be reported uncorrectable, with an UNCORRECTABLE record
+Cases (a) and (b)    Group 17, 85 vectors. Case (a), 45 vectors: one live codeword beside stale holes, the
+                     filed layout (live codeword 0, stale holes 1 and 2, clean holes 3 to 7) with a
+                     whole-device fault on every device, corrected on the fault's device, and random
+                     layouts, six of them in the limit of the rule (no hole names the fault's device and
+                     the fault makes a hole fit another), which stay uncorrectable. Case (b), 40 vectors:
+                     a fault that leaves the live codewords clean, in the filed layout (stale holes 3 and
+                     4, the fault in codewords 3 and 7, codeword 3 made to fit another device) and random
+                     ones; every live granule reads right, nothing is corrected and no record is owed
+Two-device hole      Group 18, 16 vectors: clean hole 7 fitting devices 7 and 8 beside clean live
+                     codewords 0 to 6, alone (not corrected, no device named) and with device 8 failing
+                     whole, in normal and erasure mode (corrected on device 8)
 ===================  ====================================================================================
 
-The testbench finds the holes left out from the syndromes on its own (its
-field tables and the locators of the Interface specification) and checks the
-codec's flag of an uncorrectable codeword inside the check on every burst. The
-generator (row chipkill_vectors) also draws 100,000 single-device faults beside
-stale holes in the filed layout and 100,000 beside random stale holes, and
-stops unless every fault with an error in a live codeword is corrected on its
-device; it prints the outcome under the old rule, the stale-hole rule and the
-live rule (90,580 and 87,090 such faults, all corrected under the live rule).
+The testbench finds the holes left out from the syndromes on its own (its field
+tables and the locators of the Interface specification), derives the flags, the
+corrected flag and the device of every normal-mode burst, and checks the
+codec's flag of an uncorrectable codeword inside the check on every burst; a
+burst with no live error must not be corrected. A phase of its own replays
+group 18 with a limit of four: the hole alone counts on no device, then device
+8 is counted and marked failed, then erased. The generator (row
+chipkill_vectors) also draws 100,000 single-device faults in each of six
+families beside stale holes, prints the outcome under the old rule, the live
+rule that the present one replaced and the present rule, and stops on any
+miscorrected fault and on any failed fault of every family but the one with a
+single live codeword beside random stale holes, whose 338 failed faults of
+71,799 that reach the live codeword are the limit of the rule
+(Microarchitecture document, section 4.5).
 
 The two-device figures of the codec are measured on 100,000 fixed-seed faults
 in each burst class of the following table, in the mix of section 3. A fault
@@ -1881,10 +1895,10 @@ codec give the same figures, which the testbench checks fault by fault.
 Class                                    Burst                                        Uncorrectable  Detected
 =======================================  ===========================================  =============  ========
 0, no holes (chipkill_two_device)        Eight live granules                          99,966         99.967 %
-1, one live granule beside clean holes   Seven clean holes                            99,115         99.995 %
-2, one live granule beside poisoned      Seven poisoned holes                         99,150         99.997 %
+1, one live granule beside clean holes   Seven clean holes                            53,456         99.358 %
+2, one live granule beside poisoned      Seven poisoned holes                         53,088         99.330 %
 holes
-3, mixed                                 Random hole mask, each hole poisoned with    76,860         99.968 %
+3, mixed                                 Random hole mask, each hole poisoned with    73,520         99.933 %
                                          probability 1/2, a live line now and then
                                          marked poisoned and ignored
 =======================================  ===========================================  =============  ========
@@ -1892,16 +1906,16 @@ holes
 The faults that are neither detected as uncorrectable nor miscorrected are
 those that leave the used live granules intact (errors in holes or ignored
 granules only, or corrected right on the one device that the live codewords
-name once the holes that miss it are left out) or read as poisoned: 1, 880,
-847 and 23,108 in classes 0 to 3, against 33, 5, 3 and 32 miscorrected.
+name once the holes that miss it are left out) or read as poisoned: 1, 45,902,
+46,242 and 26,413 in classes 0 to 3, against 33, 642, 670 and 67 miscorrected.
 
-Findings 17 and 18 of the design review and the holes of unmarked
-uncorrectable lines are also covered by the top-level tests in the following
-table. hole_poison_rate and hole_two_device run in the full build and in the
-build without the three optional units (rows verif_hole_poison_rate,
-verif_hole_poison_rate_minimal, verif_hole_two_device and
-verif_hole_two_device_minimal), and the other three in the full build only
-(rows verif_hole_unmarked, verif_hole_stale_single and verif_hole_stale_rate).
+Findings 17 and 18 of the design review, the holes of unmarked uncorrectable
+lines and the rule for holes are also tested at the top level by the tests in
+the following table. hole_poison_rate, hole_two_device, hole_one_live,
+hole_clean_live and hole_two_fit run in the full build and in the build
+without the three optional units (rows verif_NAME and verif_NAME_minimal), and
+the other three in the full build only (rows verif_hole_unmarked,
+verif_hole_stale_single and verif_hole_stale_rate).
 
 =================  =====================================================================================
 Test               Stimulus and checks
@@ -1916,7 +1930,7 @@ hole_poison_rate   Finding 17. Lines 0 to 3 (codes 1, 2, 2 and 3) fill burst 0 o
                    to back. Every read must answer OKAY with the test's shadow data, every
                    whole-device fault must be counted in DEV_CORR, and no watchdog may fire. Four more
                    rounds of reads follow while scrub walks the faulty bursts. The 80 writes took 202
-                   cycles, and all 160 reads answered OKAY with 80 corrected bursts in both builds
+                   cycles, and all 160 reads answered OKAY with 64 corrected bursts in both builds
 hole_two_device    Finding 18. Burst 0 of 16 segments holds line 0 in granule 0 beside holes in granules
                    1 to 7, clean in 8 segments (lines 1 to 3 zeroed) and poisoned in the others (lines 1
                    to 3 written poisoned beside a partial write of line 0, then zeroed). 48 trials each
@@ -1943,10 +1957,30 @@ hole_stale_rate    Stale holes in the first burst of 40 segments (one or two lin
                    read in three rounds of single-device faults of the whole fault mix. The testbench
                    evaluates the rule for each burst: every burst with at least two live codewords and
                    an error of the fault in one must be corrected (every read OKAY with its data, a
-                   corrected burst counted, no UNCORRECTABLE record), and the other bursts must answer
-                   as the rule gives. On seed 1, 120 bursts: 104 with the fault in a live codeword, 16
-                   with it in holes only, the fault making a stale hole fit a device in 12; all 306
-                   reads answered OKAY with their data
+                   corrected burst counted, no UNCORRECTABLE record), a burst with the fault in holes
+                   only must read right with no corrected burst and no CORRECTED record, and the other
+                   bursts must answer as the rule gives. On seed 1, 120 bursts: 99 with the fault in a
+                   live codeword, 21 with it in holes only, the fault making a stale hole fit a device
+                   in 9; all 282 reads answered OKAY with their data, 230 corrected bursts counted
+hole_one_live      Case (a). CORR_LIMIT 0, segment 2 holds lines of codes 1, 2 and 4 in granules 0, 1 to
+                   2 and 3 to 7 of its first burst; codewords 1 and 2 get two-device errors that fit no
+                   device, also as a hole, and lines 1 and 2 are zeroed with no read of the burst. Ten
+                   reads of line 0, each with a whole-device fault of a random device, must answer OKAY
+                   with the written data and log one CORRECTED record of that device with codeword 0's
+                   syndromes, one DEV_CORR count and nothing else. All 10 did on seed 1
+hole_clean_live    Case (b). Segment 4 holds codes 3, 2, 1, 1, 2 and 7; codewords 3 and 4 get two-device
+                   errors that fit no device and line 1 moves to the tail with no read of the burst. Ten
+                   reads of line 0, 2 or 3, each with a fault of one device in codewords 3 and 7 only
+                   (codeword 3 made to fit another device, codeword 7 sharing no device with it), must
+                   answer OKAY with the written data, log no record, count nothing and raise no
+                   interrupt. All 10 did on seed 1
+hole_two_fit       CORR_LIMIT 4, the layout of hole_clean_live without the stale errors, and device 8
+                   erring in codeword 7 only with P / (α^1 + α^2), so the hole fits devices 7 and 8. Six
+                   reads of line 0 must answer OKAY and count, log and mark nothing. Device 8 then fails
+                   whole, and 18 reads of lines 0, 2 and 3 must each answer OKAY with one CORRECTED
+                   record naming device 8; device 8 is marked failed at its fourth count (FAILED, one
+                   DEV_FAILED record, the interrupt) and no other device is counted or marked. All
+                   reads did on seed 1, with DEV_CORR 18 on device 8 and 0 on device 7
 =================  =====================================================================================
 
 3 Fault Mix
