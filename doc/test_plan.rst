@@ -1668,15 +1668,15 @@ CI runs each row on seed 1 only. The results of the last run, on the RTL of
 this release, are listed in the following table. Every run finished with its
 reference model run, no run hit a watchdog or an assertion, no OKAY read line
 differed from the shadow, and the model reported no mismatch. The whole run
-took 22 minutes on 8 cores shared with a CI run.
+took 15 minutes on 8 cores shared with a CI run.
 
 ========================  ======  =================  ========  ========
 Row                       Passed  Cycles             Lines     Poisoned
 ========================  ======  =================  ========  ========
-verif_soak_fit            8 of 8  23,303 to 25,340   43,644    48
-verif_soak_overflow       8 of 8  32,306 to 35,369   43,855    48
-verif_soak_space          8 of 8  22,458 to 24,817   34,595    48
-verif_soak_slow           8 of 8  42,800 to 46,080   40,730    48
+verif_soak_fit            8 of 8  23,916 to 24,951   43,646    48
+verif_soak_overflow       8 of 8  32,329 to 35,448   43,852    48
+verif_soak_space          8 of 8  22,639 to 24,609   34,589    48
+verif_soak_slow           8 of 8  41,691 to 46,080   40,727    48
 verif_soak_hole_poison    8 of 8  975                \-        \-
 verif_soak_count_forward  8 of 8  21,068             \-        \-
 ========================  ======  =================  ========  ========

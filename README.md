@@ -93,9 +93,9 @@ the memory and time that every test would take. The Test Plan, section 8, gives
 the step times and peaks measured for this schedule. The last whole CI run,
 on a clean clone of this RTL with an empty home folder and no copy of the
 planning documents beside it, took about 41 minutes on 8 cores shared with
-the soak run and unit synthesis, of which the make command took 2,272 s: 286
-checks passed and none failed, with the one row of `dv/known_issues.txt`
-reported as a known failure.
+the soak run, of which the make command took 1,871 s: 292 checks passed and
+none failed, with the one row of `dv/known_issues.txt` reported as a known
+failure.
 
 ## Measured results
 
@@ -122,7 +122,7 @@ stated otherwise.
 | Single-device faults corrected | every one | every one in the codec and the fault tests, beside poisoned holes left by zeroed and moved lines, and beside the holes of unmarked uncorrectable lines when the fault reaches a live codeword (every one of 90,580, 87,090 and 100,000 such faults in the codec's model beside two or more live codewords and in the filed one-live-codeword layout, and every read of the stale-hole and hole-rule rows); with one live codeword beside random stale holes, 338 of 71,799 such faults in the model are not corrected, where no hole names the fault's device (Known Issues, section 5) | `make test` (chipkill, chipkill_vectors, verif_fault_single, verif_soak_hole_poison, verif_hole_poison_rate, verif_hole_unmarked, verif_hole_stale_single, verif_hole_stale_rate, verif_hole_one_live, verif_hole_clean_live, each hole row also _minimal where listed) |
 | Device marked failed only for its own errors | a device counted only for corrections of its own errors | a hole that fits two devices beside clean live codewords counts and marks nothing; device 8 failing whole is counted 18 times and marked failed at its fourth, device 7 never (0 counts) | `make test` (verif_hole_two_fit, verif_hole_two_fit_minimal, chipkill) |
 | Two-device faults, 100,000 each: detected, as the Test Plan (section 3) counts them (reported uncorrectable, or the live data returned right) | at least 99% | 99.967% without holes; 99.358%, 99.330% and 99.933% with one live granule beside clean holes, beside poisoned holes, and with random hole masks; of these, 99,966, 53,456, 53,088 and 73,520 are reported uncorrectable and the rest return the live data right | `make test` (chipkill_two_device, chipkill_two_device_holes) |
-| Soak rows (six rows, every unit together), seeds 1 to 8 | no wrong data, no hang, the reference model follows every run, DEV_CORR zero on every device without a fault | 48 of 48 runs pass | `make soak` (seed 1 also in `make test`) |
+| Soak rows (six rows, every unit together), seeds 1 to 8 | no wrong data, no hang, the reference model follows every run, DEV_CORR zero on every device without a fault | 48 of 48 runs pass, up to 46,080 cycles; 162,814 read lines checked against the shadow, 48 poisoned lines read SLVERR in each long row | `make soak` (seed 1 also in `make test`) |
 | Line and branch coverage of the RTL | 90% | 93.6% of lines and branches, 124 of 124 cover bins hit, none excluded | `make test coverage-report` |
 | Proofs | pass | 7 of 7 pass, chunk conservation, row-hammer bound and tracker release unbounded (k-induction or PDR), with their cover runs | `make formal` |
 | Mutants | every one killed, at most two waived | 55 killed, 2 proved equivalent (m19 by the runner, m49 by `make formal-m49`), 1 waived (m51) of 58 | `make mutants` |
