@@ -234,6 +234,26 @@ module mcc_ma_age
   // Order of the sources
   // ==========================================================================
 
+  // Pair compares of the sources' waits: src_ge[x][y] says that x has
+  // waited at least as long as y, src_gt[x][y] longer. They are formed
+  // ahead of any promotion, which selects among their one-bit results and
+  // never among the waits.
+  logic [SOURCES-1:0][SOURCES-1:0]  src_ge;
+  logic [SOURCES-1:0][SOURCES-1:0]  src_gt;
+
+  always_comb begin
+    for (int x = 0; x < SOURCES; x++) begin
+      src_ge[x][x] = 1'b1;
+      src_gt[x][x] = 1'b0;
+      for (int y = x + 1; y < SOURCES; y++) begin
+        src_ge[x][y] = (src_wait[x] >= src_wait[y]);
+        src_gt[x][y] = (src_wait[x] > src_wait[y]);
+        src_ge[y][x] = !src_gt[x][y];
+        src_gt[y][x] = !src_ge[x][y];
+      end
+    end
+  end
+
   // ahead_r holds, for each pair x < y, whether x ranked ahead of y in the
   // cycle before. Two saturated sources keep that order, a saturated source
   // goes ahead of one that is not, and any other pair is ordered by the
@@ -251,9 +271,9 @@ module mcc_ma_age
         end else if (src_sat[x]) begin
           src_ahead[x][y] = (x < y) ? ahead_r[pair_of(x, y)] : !ahead_r[pair_of(y, x)];
         end else if (x < y) begin
-          src_ahead[x][y] = (src_wait[x] >= src_wait[y]);
+          src_ahead[x][y] = src_ge[x][y];
         end else begin
-          src_ahead[x][y] = (src_wait[x] > src_wait[y]);
+          src_ahead[x][y] = src_gt[x][y];
         end
       end
     end
@@ -301,11 +321,16 @@ module mcc_ma_age
   // ranks ahead of every other one, and two saturated ones of different
   // sources by the registered pair order alone, which keeps the wait compare
   // off that choice. Two candidates of one source, or of equal waits, go by
-  // the lower index.
-  logic [SOURCES-1:0][SOURCES-1:0]    src_kept;
+  // the lower index. The promotion and the candidate's kind select one-bit
+  // pair results, so neither lies in front of a wait compare.
+  logic [SOURCES-1:0][SOURCES-1:0]       src_kept;
   logic [CANDIDATES-1:0]                 cand_sat;
   logic [CANDIDATES-1:0][SOURCES-1:0]    cand_kept_row;
+  logic [CANDIDATES-1:0][SOURCES-1:0]    cand_ge_row;
+  logic [CANDIDATES-1:0][SOURCES-1:0]    cand_gt_row;
   logic [CANDIDATES-1:0][CANDIDATES-1:0] cand_kept;
+  logic [CANDIDATES-1:0][CANDIDATES-1:0] cand_ge;
+  logic [CANDIDATES-1:0][CANDIDATES-1:0] cand_gt;
 
   always_comb begin
     logic same;
@@ -325,23 +350,41 @@ module mcc_ma_age
         cand_sat[c]      = src_sat[SRC_RECOMP];
         o_wait[c]        = src_wait[SRC_RECOMP];
         cand_kept_row[c] = src_kept[SRC_RECOMP];
+        cand_ge_row[c]   = src_ge[SRC_RECOMP];
+        cand_gt_row[c]   = src_gt[SRC_RECOMP];
       end else if (i_cand_promote_scrub[c]) begin
         cand_sat[c]      = src_sat[SRC_SCRUB];
         o_wait[c]        = src_wait[SRC_SCRUB];
         cand_kept_row[c] = src_kept[SRC_SCRUB];
+        cand_ge_row[c]   = src_ge[SRC_SCRUB];
+        cand_gt_row[c]   = src_gt[SRC_SCRUB];
       end else begin
         cand_sat[c]      = src_sat[c];
         o_wait[c]        = src_wait[c];
         cand_kept_row[c] = src_kept[c];
+        cand_ge_row[c]   = src_ge[c];
+        cand_gt_row[c]   = src_gt[c];
       end
     end
     for (int a = 0; a < CANDIDATES; a++) begin
       for (int b = 0; b < CANDIDATES; b++) begin
-        cand_kept[a][b] = i_cand_promote_recomp[b] ? cand_kept_row[a][SRC_RECOMP]
-                        : i_cand_promote_scrub[b]  ? cand_kept_row[a][SRC_SCRUB]
-                        :                            cand_kept_row[a][b];
+        if (i_cand_promote_recomp[b]) begin
+          cand_kept[a][b] = cand_kept_row[a][SRC_RECOMP];
+          cand_ge[a][b]   = cand_ge_row[a][SRC_RECOMP];
+          cand_gt[a][b]   = cand_gt_row[a][SRC_RECOMP];
+        end else if (i_cand_promote_scrub[b]) begin
+          cand_kept[a][b] = cand_kept_row[a][SRC_SCRUB];
+          cand_ge[a][b]   = cand_ge_row[a][SRC_SCRUB];
+          cand_gt[a][b]   = cand_gt_row[a][SRC_SCRUB];
+        end else begin
+          cand_kept[a][b] = cand_kept_row[a][b];
+          cand_ge[a][b]   = cand_ge_row[a][b];
+          cand_gt[a][b]   = cand_gt_row[a][b];
+        end
       end
     end
+    // Candidates of one source have equal waits, and a source's own pair
+    // results say so (at least as long, not longer)
     for (int a = 0; a < CANDIDATES; a++) begin
       for (int b = 0; b < CANDIDATES; b++) begin
         same = (i_cand_promote_recomp[a] && i_cand_promote_recomp[b])
@@ -353,9 +396,9 @@ module mcc_ma_age
         end else if (cand_sat[a] && !same) begin
           o_older[a][b] = cand_kept[a][b];
         end else if (a < b) begin
-          o_older[a][b] = (o_wait[a] >= o_wait[b]);
+          o_older[a][b] = cand_ge[a][b];
         end else begin
-          o_older[a][b] = (o_wait[a] > o_wait[b]);
+          o_older[a][b] = cand_gt[a][b];
         end
       end
     end
@@ -400,6 +443,15 @@ module mcc_ma_age
         a_order_kept : assert property (@(posedge i_clk) disable iff (!i_rst_n)
           (src_stay[x] && src_stay[y] && src_ahead[x][y]) |=> src_ahead[x][y]);
       end
+    end
+  end
+
+  // The selected pair results are the compares of the candidates' waits
+  for (genvar a = 0; a < CANDIDATES; a++) begin : g_cmp_checks
+    for (genvar b = 0; b < CANDIDATES; b++) begin : g_pair
+      a_pair_compare : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_cand_valid[a] && i_cand_valid[b])
+        |-> cand_ge[a][b] == (o_wait[a] >= o_wait[b]) && cand_gt[a][b] == (o_wait[a] > o_wait[b]));
     end
   end
 

@@ -9,7 +9,7 @@ module mcc_ma_resp
   input  logic                          i_rst_n,
   input  logic [15:0]                   i_corr_limit,
 
-  // Side table writes at issue
+  // Side table writes, a cycle after issue
   input  logic                          i_issue_valid,
   input  logic [DS_ID_W-1:0]            i_issue_id,
   input  ds_tag_t                       i_issue_tag,
@@ -81,6 +81,12 @@ module mcc_ma_resp
   // The side data sit in two RAM copies so that R and B look-ups never
   // compete. The decoder takes the rank, subchannel, ignore and hole masks
   // of a read from the RAM output, with the burst in its first stage.
+  //
+  // The arbiter writes an entry in the cycle after it issues the command, so
+  // that its choice reaches no RAM pin. The entry is in its RAM before its
+  // response can be looked up: the command leaves its channel register a
+  // cycle after issue at the earliest, and R or B follow the handshake of
+  // their command by a cycle at least.
   side_t                   side_wdata;
   side_t                   side_r_rdata;
   bside_t                  side_b_wdata;
@@ -490,6 +496,14 @@ module mcc_ma_resp
 
   a_reset_quiet : assert property (@(posedge i_clk)
     !i_rst_n |-> !o_rready && !o_bready);
+
+  // A response never looks up the entry that is written in its cycle, so
+  // every look-up finds the entry of its command
+  a_side_r_written : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (r_take && i_issue_valid) |-> i_rid != i_issue_id);
+
+  a_side_b_written : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (b_take && i_issue_valid) |-> i_bid != i_issue_id);
 
   a_one_failure : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0(failed_new));

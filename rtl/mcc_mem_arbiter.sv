@@ -93,7 +93,7 @@ module mcc_mem_arbiter
   localparam int CANDIDATES = REQUESTERS + HOLD;
   localparam int IDS        = 1 << DS_ID_W;
   localparam int CMD_W      = DS_ID_W + DRAM_ADDR_W;
-  localparam int WBEAT_W    = GRANULES + DS_DATA_W;
+  localparam int WBEAT_W    = DS_USER_W + DS_DATA_W;
 
   // ==========================================================================
   // Requester entries
@@ -227,7 +227,6 @@ module mcc_mem_arbiter
   logic                     issue_ok;
   logic                     issue;
   ds_req_t                  issue_req;
-  logic [DS_DATA_W-1:0]     issue_wdata;
   logic [DRAM_ADDR_W-1:0]   issue_addr;
 
   mcc_addr_map #(
@@ -309,22 +308,13 @@ module mcc_mem_arbiter
 
   assign issue = grant_valid;
 
+  // Only the burst address and the direction are taken from the choice in
+  // its cycle; the rest of the command follows a cycle later (below)
   always_comb begin
-    issue_req   = '0;
-    issue_wdata = '0;
+    issue_req = '0;
     for (int c = 0; c < CANDIDATES; c++) begin
       if (grant[c]) begin
         issue_req |= cand_req[c];
-      end
-    end
-    for (int r = 0; r < REQUESTERS; r++) begin
-      if (grant[r]) begin
-        issue_wdata |= head_wdata[r];
-      end
-    end
-    for (int h = 0; h < HOLD; h++) begin
-      if (grant[REQUESTERS+h]) begin
-        issue_wdata |= hold_wdata_r[h];
       end
     end
   end
@@ -422,6 +412,57 @@ module mcc_mem_arbiter
   );
 
   // ==========================================================================
+  // The issued command, a cycle later
+  // ==========================================================================
+
+  // The side data and the write data of a command are taken in the cycle
+  // after its issue, through the registered grant, from the entry or held
+  // row that the command left: a taken entry loads its port only at the end
+  // of that cycle, and a granted row is not refilled in its grant's cycle.
+  // The choice thus drives the address channels alone, and never the wide
+  // write data, the check-bit encoder or a side table's pins.
+  logic                     prev_issue_r;
+  logic                     prev_write_r;
+  logic [CANDIDATES-1:0]    prev_grant_r;
+  logic [DS_ID_W-1:0]       prev_id_r;
+  ds_req_t                  prev_req;
+  logic [DS_DATA_W-1:0]     prev_wdata;
+  logic                     aw_push;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prev_issue_r <= 1'b0;
+      prev_write_r <= 1'b0;
+    end else begin
+      prev_issue_r <= issue;
+      prev_write_r <= aw_push;
+    end
+  end
+
+  // Read only while prev_issue_r is set
+  always_ff @(posedge i_clk) begin
+    prev_grant_r <= grant;
+    prev_id_r    <= id_next;
+  end
+
+  always_comb begin
+    prev_req   = '0;
+    prev_wdata = '0;
+    for (int r = 0; r < REQUESTERS; r++) begin
+      if (prev_grant_r[r]) begin
+        prev_req   |= entry_req_r[r];
+        prev_wdata |= entry_wdata_r[r];
+      end
+    end
+    for (int h = 0; h < HOLD; h++) begin
+      if (prev_grant_r[REQUESTERS+h]) begin
+        prev_req   |= hold_req_r[h];
+        prev_wdata |= hold_wdata_r[h];
+      end
+    end
+  end
+
+  // ==========================================================================
   // ID pool
   // ==========================================================================
 
@@ -447,98 +488,73 @@ module mcc_mem_arbiter
   // ==========================================================================
 
   logic                     ar_push;
-  logic                     aw_push;
   logic [CMD_W-1:0]         ar_data;
   logic [CMD_W-1:0]         aw_data;
-  logic [WBEAT_W-1:0]       w_data;
-  logic [GRANULES-1:0]      w_poison;
 
   assign ar_push = issue && !issue_req.write;
   assign aw_push = issue && issue_req.write;
 
   mcc_ma_skid #(
-    .WIDTH (CMD_W)
+    .WIDTH (CMD_W),
+    .DEPTH (2)
   ) u_ar (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .o_space (ar_space),
-    .i_push  (ar_push),
-    .i_data  ({id_next, issue_addr}),
-    .o_valid (o_arvalid),
-    .i_ready (i_arready),
-    .o_data  (ar_data)
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .o_space   (ar_space),
+    .i_reserve (1'b0),
+    .i_push    (ar_push),
+    .i_data    ({id_next, issue_addr}),
+    .o_valid   (o_arvalid),
+    .i_ready   (i_arready),
+    .o_data    (ar_data)
   );
 
   mcc_ma_skid #(
-    .WIDTH (CMD_W)
+    .WIDTH (CMD_W),
+    .DEPTH (2)
   ) u_aw (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .o_space (aw_space),
-    .i_push  (aw_push),
-    .i_data  ({id_next, issue_addr}),
-    .o_valid (o_awvalid),
-    .i_ready (i_awready),
-    .o_data  (aw_data)
-  );
-
-  logic                     w_q_valid;
-  logic                     w_q_ready;
-  logic [DS_DATA_W-1:0]     w_q_wdata;
-  logic [DS_USER_W-1:0]     w_q_user;
-
-  mcc_ma_skid #(
-    .WIDTH (WBEAT_W)
-  ) u_w (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .o_space (w_space),
-    .i_push  (aw_push),
-    .i_data  ({issue_req.poison, issue_wdata}),
-    .o_valid (w_q_valid),
-    .i_ready (w_q_ready),
-    .o_data  (w_data)
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .o_space   (aw_space),
+    .i_reserve (1'b0),
+    .i_push    (aw_push),
+    .i_data    ({id_next, issue_addr}),
+    .o_valid   (o_awvalid),
+    .i_ready   (i_awready),
+    .o_data    (aw_data)
   );
 
   assign {o_arid, o_araddr} = ar_data;
   assign {o_awid, o_awaddr} = aw_data;
-  assign {w_poison, w_q_wdata} = w_data;
 
-  // The check bits are formed between the W queue and the W output
-  // register, so that neither the grant nor the encoder drives a port
+  // W: the beat is encoded in the cycle after issue and pushed into a queue
+  // of three beats whose head is the W output register, so it is offered a
+  // cycle after its AW at the earliest and does not wait for the AW
+  // handshake. A write is eligible while the queue has room beside the beat
+  // of the write issued in the cycle before, which is pushed in this cycle;
+  // neither the grant nor the encoder drives a port.
+  logic [DS_USER_W-1:0]     prev_wuser;
+
   mcc_ck_encode u_encode (
-    .i_data   (w_q_wdata),
-    .i_poison (w_poison),
-    .o_user   (w_q_user)
+    .i_data   (prev_wdata),
+    .i_poison (prev_req.poison),
+    .o_user   (prev_wuser)
   );
 
-  // W output register: a beat is offered a cycle after its AW at the
-  // earliest and does not wait for the AW handshake. A beat moves up
-  // whenever the register empties.
-  logic                     wout_valid_r;
-  logic [DS_DATA_W-1:0]     wout_data_r;
-  logic [DS_USER_W-1:0]     wout_user_r;
-
-  assign w_q_ready = !wout_valid_r || i_wready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wout_valid_r <= 1'b0;
-    end else if (w_q_ready) begin
-      wout_valid_r <= w_q_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (w_q_valid && w_q_ready) begin
-      wout_data_r <= w_q_wdata;
-      wout_user_r <= w_q_user;
-    end
-  end
-
-  assign o_wvalid = wout_valid_r;
-  assign o_wdata  = wout_data_r;
-  assign o_wuser  = wout_user_r;
+  mcc_ma_skid #(
+    .WIDTH (WBEAT_W),
+    .DEPTH (3)
+  ) u_w (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .o_space   (w_space),
+    .i_reserve (prev_write_r),
+    .i_push    (prev_write_r),
+    .i_data    ({prev_wuser, prev_wdata}),
+    .o_valid   (o_wvalid),
+    .i_ready   (i_wready),
+    .o_data    ({o_wuser, o_wdata})
+  );
 
   // Single-beat INCR bursts of 64 bytes
   assign o_arlen   = 8'd0;
@@ -563,12 +579,12 @@ module mcc_mem_arbiter
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
     .i_corr_limit    (i_cfg.corr_limit),
-    .i_issue_valid   (issue),
-    .i_issue_id      (id_next),
-    .i_issue_tag     (issue_req.tag),
-    .i_issue_burst   (issue_req.burst),
-    .i_issue_ignore  (issue_req.ignore),
-    .i_issue_hole    (issue_req.hole),
+    .i_issue_valid   (prev_issue_r),
+    .i_issue_id      (prev_id_r),
+    .i_issue_tag     (prev_req.tag),
+    .i_issue_burst   (prev_req.burst),
+    .i_issue_ignore  (prev_req.ignore),
+    .i_issue_hole    (prev_req.hole),
     .i_rvalid        (i_rvalid),
     .o_rready        (o_rready),
     .i_rhold         (i_rsp_hold),
@@ -639,6 +655,30 @@ module mcc_mem_arbiter
 
   a_w_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_wvalid && !i_wready) |=> o_wvalid && $stable(o_wdata) && $stable(o_wuser));
+
+  // The command taken a cycle after issue is the one that was issued, with
+  // its write data
+  logic [DS_DATA_W-1:0] issue_wdata;
+
+  always_comb begin
+    issue_wdata = '0;
+    for (int r = 0; r < REQUESTERS; r++) begin
+      if (grant[r]) begin
+        issue_wdata |= head_wdata[r];
+      end
+    end
+    for (int h = 0; h < HOLD; h++) begin
+      if (grant[REQUESTERS+h]) begin
+        issue_wdata |= hold_wdata_r[h];
+      end
+    end
+  end
+
+  a_prev_req : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue |=> prev_issue_r && prev_req == $past(issue_req) && prev_id_r == $past(id_next));
+
+  a_prev_wdata : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    aw_push |=> prev_write_r && prev_wdata == $past(issue_wdata));
 
   // A promoted command is granted in the demand class
   a_promote_class : assert property (@(posedge i_clk) disable iff (!i_rst_n)
