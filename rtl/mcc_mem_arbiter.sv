@@ -107,9 +107,11 @@ module mcc_mem_arbiter
   logic [REQUESTERS-1:0]                         entry_valid_r;
   logic [REQUESTERS-1:0]                         entry_valid_nxt;
   ds_req_t [REQUESTERS-1:0]                      entry_req_r;
+  ds_class_t [REQUESTERS-1:0]                    entry_cls_r;
   logic [REQUESTERS-1:0][DS_DATA_W-1:0]          entry_wdata_r;
   logic [REQUESTERS-1:0]                         head_valid;
   ds_req_t [REQUESTERS-1:0]                      head_req;
+  ds_class_t [REQUESTERS-1:0]                    head_cls;
   logic [REQUESTERS-1:0][DS_DATA_W-1:0]          head_wdata;
   logic [REQUESTERS-1:0]                         head_take;
 
@@ -117,6 +119,8 @@ module mcc_mem_arbiter
     for (int r = 0; r < REQUESTERS; r++) begin
       head_valid[r] = entry_valid_r[r] || (ready_r[r] && i_req_valid[r]);
       head_req[r]   = entry_valid_r[r] ? entry_req_r[r] : i_req[r];
+      head_cls[r]   = entry_valid_r[r] ? entry_cls_r[r]
+                    : ds_class(i_req[r].tag.kind, i_req[r].background);
       head_wdata[r] = entry_valid_r[r] ? entry_wdata_r[r] : i_req_wdata[r];
     end
   end
@@ -133,11 +137,13 @@ module mcc_mem_arbiter
     end
   end
 
-  // A free entry loads the port every cycle, and keeps it when it fills
+  // A free entry loads the port every cycle, and keeps it when it fills. The
+  // class of the request is decoded as it is loaded.
   always_ff @(posedge i_clk) begin
     for (int r = 0; r < REQUESTERS; r++) begin
       if (!entry_valid_r[r]) begin
         entry_req_r[r]   <= i_req[r];
+        entry_cls_r[r]   <= ds_class(i_req[r].tag.kind, i_req[r].background);
         entry_wdata_r[r] <= i_req_wdata[r];
       end
     end
@@ -153,10 +159,12 @@ module mcc_mem_arbiter
 
   logic [HOLD-1:0]                               hold_valid_r;
   ds_req_t [HOLD-1:0]                            hold_req_r;
+  ds_class_t [HOLD-1:0]                          hold_cls_r;
   logic [HOLD-1:0][DS_DATA_W-1:0]                hold_wdata_r;
 
   logic [CANDIDATES-1:0]                         cand_valid;
   ds_req_t [CANDIDATES-1:0]                      cand_req;
+  ds_class_t [CANDIDATES-1:0]                    cand_cls;
   logic [CANDIDATES-1:0][BURST_ADDR_W-1:0]       cand_burst;
   logic [CANDIDATES-1:0][AGE_W-1:0]              cand_wait;
   logic [CANDIDATES-1:0]                         cand_background;
@@ -201,20 +209,20 @@ module mcc_mem_arbiter
       if (c < REQUESTERS) begin
         cand_valid[c] = head_valid[c];
         cand_req[c]   = head_req[c];
+        cand_cls[c]   = head_cls[c];
       end else begin
         cand_valid[c] = hold_valid_r[c-REQUESTERS];
         cand_req[c]   = hold_req_r[c-REQUESTERS];
+        cand_cls[c]   = hold_cls_r[c-REQUESTERS];
       end
-      cand_promote_recomp[c] = promote_recomp_r && (cand_req[c].tag.kind == TAG_RECOMP);
-      cand_promote_scrub[c]  = promote_scrub_r && (cand_req[c].tag.kind == TAG_RMW)
-                               && cand_req[c].background;
+      cand_promote_recomp[c] = promote_recomp_r && cand_cls[c].recomp;
+      cand_promote_scrub[c]  = promote_scrub_r && cand_cls[c].rmw && cand_cls[c].background;
       cand_burst[c]      = cand_req[c].burst;
-      cand_background[c] = cand_req[c].background
+      cand_background[c] = cand_cls[c].background
                            && !cand_promote_recomp[c] && !cand_promote_scrub[c];
-      cand_prefetch[c]   = (cand_req[c].tag.kind == TAG_PF);
-      cand_scrub[c]      = (cand_req[c].tag.kind == TAG_SCRUB);
-      cand_write_path[c] = (cand_req[c].tag.kind == TAG_RMW) && !cand_background[c]
-                           && !cand_promote_scrub[c];
+      cand_prefetch[c]   = cand_cls[c].prefetch;
+      cand_scrub[c]      = cand_cls[c].scrub;
+      cand_write_path[c] = cand_cls[c].rmw && !cand_background[c] && !cand_promote_scrub[c];
     end
   end
 
@@ -372,6 +380,7 @@ module mcc_mem_arbiter
         for (int r = 0; r < REQUESTERS; r++) begin
           if (park[r]) begin
             hold_req_r[h]   <= head_req[r];
+            hold_cls_r[h]   <= head_cls[r];
             hold_wdata_r[h] <= head_wdata[r];
           end
         end
@@ -643,6 +652,12 @@ module mcc_mem_arbiter
 
   a_take_head : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (head_take & ~head_valid) == '0);
+
+  // The stored class is the class of the stored request
+  for (genvar c = 0; c < CANDIDATES; c++) begin : g_cand_checks
+    a_cand_class : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cand_valid[c] |-> cand_cls[c] == ds_class(cand_req[c].tag.kind, cand_req[c].background));
+  end
 
   a_park_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (park & grant[REQUESTERS-1:0]) == '0);

@@ -324,6 +324,26 @@ package mcc_pkg;
     logic [GRANULES-1:0]     poison;      // writes: codewords to poison
   } ds_req_t;
 
+  // Class of a downstream request, decoded where the arbiter stores the
+  // request, so that its choice starts from flops
+  typedef struct packed {
+    logic                    background;
+    logic                    recomp;      // TAG_RECOMP
+    logic                    rmw;         // TAG_RMW
+    logic                    prefetch;    // TAG_PF
+    logic                    scrub;       // TAG_SCRUB
+  } ds_class_t;
+
+  function automatic ds_class_t ds_class(input tag_kind_e kind, input logic background);
+    ds_class_t cls;
+    cls.background = background;
+    cls.recomp     = (kind == TAG_RECOMP);
+    cls.rmw        = (kind == TAG_RMW);
+    cls.prefetch   = (kind == TAG_PF);
+    cls.scrub      = (kind == TAG_SCRUB);
+    return cls;
+  endfunction
+
   // Decoded response, broadcast to every requester and never back-pressured
   typedef struct packed {
     ds_tag_t                 tag;
