@@ -342,6 +342,9 @@ err_bad_desc             Uncorrectable descriptor fill: SLVERR on later reads an
 fault_single             Every single-device fault, on every device and pattern, is corrected, DEV_CORR counts
 fault_two_device         Two-device faults in the mix of section 3, detection rate printed
 fault_dev_failed         A device reaches CORR_LIMIT while partial writes rewrite bursts, FAILED, erasure mode
+early_response           Every R and B at the DDR5 model's shortest latency: full and partial writes each read
+                         back at once, random traffic with scrub and recompaction, reads under a single-device
+                         fault, downstream bus errors; R and B in the cycle after their handshakes counted
 =======================  ===========================================================================================
 
 2.4 Poison, error log and space management
@@ -636,6 +639,31 @@ Its last phase sends 80 reads and one write at one latency, so that the
 write's B arrives while read data are offered in every cycle, and the B must
 reach the response bus within 8 cycles. Without the pause of the read data
 for a waiting B (Microarchitecture, section 8) it takes 22.
+
+A phase of mem_arbiter gives every R and B at the earliest cycle that AXI4
+allows: RVALID in the cycle after the AR handshake and BVALID in the cycle
+after the later of the AW and W handshakes. Reads and writes of all five
+requesters are mixed, reads carry random ignore and hole masks, and from
+its second part on 30% of the reads carry a device fault, a two-device fault
+or a bus error. Its last four rounds withhold the responses of all but 1, 2, 4 or
+8 of the 256 IDs, so that the free IDs are issued again within a few cycles
+of their response. A monitor of the port signals fails any response before
+its handshakes allow and counts the earliest ones, and the phase fails
+unless some R and some B come at the earliest cycle and some command that
+reused its ID within 8 cycles is answered at the earliest cycle. Each
+response must follow the R or B of its command and match its tag, burst,
+write flag, status, data outside the ignored granules and error record. A
+device fault under the masks must leave the ignored codewords uncorrectable
+and correct the rest, or, with no live codeword outside the ignore mask,
+correct, count and log nothing (Interface specification, section 4.9). With
+a latency of 1 the phase's monitor counts no earliest response and fails.
+At the top level, early_response (rows ``verif_early_response`` and its
+Verilator row) runs the DDR5 model at a latency of 1, its shortest, which
+presents RVALID in the cycle after the AR handshake and BVALID in the cycle
+after the W handshake; its monitor of the port counts those responses and
+fails when there are none. The block keeps at most a few commands open at
+that latency, so the free list of 256 IDs gives an ID again only some 250
+commands later; the unit phase above covers the reuse of an ID at once.
 The space manager's unit test (space_mgr) checks that every request offered
 downstream keeps all its fields, its age included, until it is taken. It
 holds a stack refill at the port for 1,100 cycles, past the 768 cycles after

@@ -62,6 +62,7 @@
         if (!found) run_mark_test(name, found);
         if (!found) run_parked_test(name, found);
         if (!found) run_init_flight_test(name, found);
+        if (!found) run_early_test(name, found);
 `ifndef MCC_TB_CORE
         if (!found) run_live_test(name, found);
         if (!found) run_sm_test(name, found);

@@ -464,6 +464,7 @@ module tb_top;
   `include "mcc_tests_dc.svh"
   `include "mcc_tests_scrub_release.svh"
   `include "mcc_tests_init_flight.svh"
+  `include "mcc_tests_early.svh"
   // The Verilator rows build with the tests above only (MCC_TB_CORE). Each
   // task is inlined at every call into one test-body function there, whose
   // compile time and memory grow with every test compiled in.

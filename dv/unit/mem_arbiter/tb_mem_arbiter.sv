@@ -233,6 +233,8 @@ module tb_mem_arbiter;
   int                     tag_next[REQ];
   logic [AGE_W-1:0]       now_r;
   int                     r_key_presented;
+  int                     b_key_presented;
+  bit                     down_done[int];        // by tag: its R or B taken
 
   // Phase knobs
   int   arrive_percent;
@@ -247,6 +249,9 @@ module tb_mem_arbiter;
   bit   fixed_device;
   int   lat_min;
   int   lat_max;
+  bit   mask_mix;         // reads carry random ignore and hole masks
+  int   hold_left;        // next AR and AW handshakes whose R or B is withheld
+  int   held_count;
 
   // Counters
   int   issued;
@@ -256,6 +261,7 @@ module tb_mem_arbiter;
   int   id_seen[int];
   int   id_reused;
   int   corrected_seen;
+  int   masked_seen;      // device faults decoded under ignore or hole masks
   int   uncorr_seen;
   int   bus_seen;
   int   recomp_demand;
@@ -395,6 +401,14 @@ module tb_mem_arbiter;
   logic [BURST_ADDR_W-1:0] forced_burst;
   bit                      force_recomp;
 
+  function automatic bit tag_in_use(input int r, input int key);
+    if (outstanding.exists(key)) return 1'b1;
+    foreach (queue_q[r][i]) begin
+      if (tag_key(queue_q[r][i].req.tag) == key) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   task automatic make_request(input int r, input bit write);
     item_t                  item;
     logic [BURST_ADDR_W-1:0] burst;
@@ -443,6 +457,11 @@ module tb_mem_arbiter;
       item.req.background = 1'b1;
     end
     item.req.ignore     = '0;
+    item.req.hole       = '0;
+    if (mask_mix && !write) begin
+      if ($urandom_range(1)) item.req.ignore = GRANULES'($urandom);
+      if ($urandom_range(1)) item.req.hole   = GRANULES'($urandom);
+    end
     item.req.poison     = (write && $urandom_range(7) == 0) ? GRANULES'($urandom) : '0;
     item.wdata          = write ? random_line() : '0;
     item.fault          = FAULT_NONE;
@@ -453,6 +472,12 @@ module tb_mem_arbiter;
     end else begin
       item.expect_data = item.wdata;
     end
+    // a tag still outstanding, as under withheld responses, is passed over
+    for (int n = 0; n < 256 && tag_in_use(r, tag_key(item.req.tag)); n++) begin
+      tag_next[r] = (tag_next[r] + 1) % 256;
+      item.req.tag.index = TAG_IDX_W'(tag_next[r]);
+    end
+    if (tag_in_use(r, tag_key(item.req.tag))) return;
     tag_next[r] = (tag_next[r] + 1) % 256;
     burst_owner[longint'(burst)] = tag_key(item.req.tag);
     queue_q[r].push_back(item);
@@ -693,6 +718,9 @@ module tb_mem_arbiter;
     int                      due;
   } pend_t;
 
+  // Due cycle of a response withheld until release_held()
+  localparam int HELD_DUE = 32'h7FFF_FFFF;
+
   pend_t                  read_pend[$];
   pend_t                  write_pend[$];
   pend_t                  aw_q[$];
@@ -756,6 +784,7 @@ module tb_mem_arbiter;
     bvalid   <= 1'b1;
     bid      <= write_pend[pick].id;
     bresp    <= RESP_OKAY;
+    b_key_presented = burst_owner[longint'(write_pend[pick].burst)];
     b_active <= 1'b1;
     write_pend.delete(pick);
   endtask
@@ -780,6 +809,8 @@ module tb_mem_arbiter;
       return;
     end
     item = outstanding[key];
+    if (!down_done.exists(key)) fail($sformatf("response of tag %0d before its R or B", key));
+    down_done.delete(key);
     if (rsp.write != item.req.write) fail("response write flag wrong");
     if (rsp.burst != item.req.burst) fail("response burst wrong");
     err_expect = 1'b0;
@@ -795,28 +826,55 @@ module tb_mem_arbiter;
         end
         FAULT_DEVICE: begin
           logic [DRAM_ADDR_W-1:0] addr;
+          logic [GRANULES-1:0]    live;
           addr = {item.req.burst, 6'b0};
-          if (!rsp.corrected || rsp.uncorr != 0) fail("device fault not corrected");
-          if (rsp.device != DEV_IDX_W'(item.fault_device)) fail("corrected device wrong");
-          if (rsp_data != item.expect_data) fail("corrected data differs");
-          err_expect         = 1'b1;
-          err_model.kind     = ERR_CORRECTED;
-          err_model.device   = ALL_DEV_W'(addr[MAP_SUBCH_BIT] * 20 + addr[MAP_RANK_BIT] * 10
-                                          + item.fault_device);
-          err_model.syndrome = {8'h55, gf_mul(8'h55, locator(item.fault_device))};
-          corrected_seen++;
-          // The burst that takes a device to the limit is named by its
-          // failure record
-          corr_count[int'(err_model.device)] = corr_count.exists(int'(err_model.device))
-                                               ? corr_count[int'(err_model.device)] + 1 : 1;
-          if (corr_limit != 0 && corr_count[int'(err_model.device)] >= int'(corr_limit)
-              && !failed_model.exists(int'(err_model.device))) begin
-            err_rec_t failure;
-            failure      = err_model;
-            failure.kind = ERR_DEV_FAILED;
-            fail_q.push_back(failure);
-            fail_due.push_back(cycle + 2);
-            failed_model[int'(err_model.device)] = 1'b1;
+          // The fault reaches every codeword. Ignored codewords are never
+          // corrected and return uncorrectable; with no live codeword outside
+          // the ignore mask every hole with errors is left out likewise, and
+          // nothing is corrected, counted or logged (Interface specification,
+          // section 4.9).
+          live = ~item.req.ignore & ~item.req.hole;
+          if (live == '0) begin
+            if (rsp.corrected || rsp.uncorr != '1 || rsp.uncorr_checked || rsp.poisoned != '0) begin
+              fail($sformatf("device fault with ignore %h hole %h: corrected %0b uncorr %h checked %0b poisoned %h, expected 0 ff 0 00",
+                             item.req.ignore, item.req.hole, rsp.corrected, rsp.uncorr,
+                             rsp.uncorr_checked, rsp.poisoned));
+            end
+            masked_seen++;
+          end else begin
+            if (!rsp.corrected || rsp.uncorr != item.req.ignore || rsp.uncorr_checked
+                || rsp.poisoned != '0) begin
+              fail($sformatf("device fault with ignore %h hole %h: corrected %0b uncorr %h checked %0b poisoned %h, expected 1 %h 0 00",
+                             item.req.ignore, item.req.hole, rsp.corrected, rsp.uncorr,
+                             rsp.uncorr_checked, rsp.poisoned, item.req.ignore));
+            end
+            if (rsp.device != DEV_IDX_W'(item.fault_device)) fail("corrected device wrong");
+            for (int g = 0; g < GRANULES; g++) begin
+              if (!item.req.ignore[g] && rsp_data[64*g +: 64] != item.expect_data[64*g +: 64]) begin
+                fail($sformatf("corrected data differs in granule %0d (ignore %h hole %h)", g,
+                               item.req.ignore, item.req.hole));
+              end
+            end
+            if (item.req.ignore != '0 || item.req.hole != '0) masked_seen++;
+            err_expect         = 1'b1;
+            err_model.kind     = ERR_CORRECTED;
+            err_model.device   = ALL_DEV_W'(addr[MAP_SUBCH_BIT] * 20 + addr[MAP_RANK_BIT] * 10
+                                            + item.fault_device);
+            err_model.syndrome = {8'h55, gf_mul(8'h55, locator(item.fault_device))};
+            corrected_seen++;
+            // The burst that takes a device to the limit is named by its
+            // failure record
+            corr_count[int'(err_model.device)] = corr_count.exists(int'(err_model.device))
+                                                 ? corr_count[int'(err_model.device)] + 1 : 1;
+            if (corr_limit != 0 && corr_count[int'(err_model.device)] >= int'(corr_limit)
+                && !failed_model.exists(int'(err_model.device))) begin
+              err_rec_t failure;
+              failure      = err_model;
+              failure.kind = ERR_DEV_FAILED;
+              fail_q.push_back(failure);
+              fail_due.push_back(cycle + 2);
+              failed_model[int'(err_model.device)] = 1'b1;
+            end
           end
         end
         FAULT_TWO_DEVICES: begin
@@ -976,6 +1034,8 @@ module tb_mem_arbiter;
           if (!item.req.write && $urandom_range(99) < fault_percent) begin
             int kind;
             kind = $urandom_range(2);
+            // the two-device fault's record is modelled without masks
+            if (kind == 1 && (item.req.ignore | item.req.hole) != '0) kind = 0;
             item.fault        = (kind == 0) ? FAULT_DEVICE : (kind == 1) ? FAULT_TWO_DEVICES : FAULT_BUS;
             item.fault_device = $urandom_range(7);
             // one faulty device per subchannel and rank, so erasure keeps
@@ -1019,6 +1079,11 @@ module tb_mem_arbiter;
         entry.burst = araddr[DRAM_ADDR_W-1:6];
         count_activation(entry.burst);
         entry.due   = cycle + $urandom_range(lat_min, lat_max);
+        if (hold_left > 0) begin
+          entry.due = HELD_DUE;
+          hold_left--;
+          held_count++;
+        end
         if (burst_owner.exists(longint'(entry.burst))) begin
           if (outstanding[burst_owner[longint'(entry.burst)]].req.write) fail("AR for a write");
         end else begin
@@ -1037,6 +1102,11 @@ module tb_mem_arbiter;
         entry.burst = awaddr[DRAM_ADDR_W-1:6];
         count_activation(entry.burst);
         entry.due   = 0;
+        if (hold_left > 0) begin
+          entry.due = HELD_DUE;
+          hold_left--;
+          held_count++;
+        end
         aw_q.push_back(entry);
       end
       if (wvalid && wready) begin
@@ -1060,7 +1130,7 @@ module tb_mem_arbiter;
         // Poisoned writes are checked above and stored clean, so that later
         // reads of the burst stay free of faults they did not ask for
         memory_user[longint'(entry.burst)] = ref_user(beat[DS_DATA_W-1:0], '0);
-        entry.due = cycle + $urandom_range(lat_min, lat_max);
+        if (entry.due != HELD_DUE) entry.due = cycle + $urandom_range(lat_min, lat_max);
         write_pend.push_back(entry);
       end
 
@@ -1070,8 +1140,12 @@ module tb_mem_arbiter;
         id_out.delete(int'(rid));
         r_take_cycle = cycle;
         r_take_key   = r_key_presented;
+        down_done[r_key_presented] = 1'b1;
       end
-      if (bvalid && bready) id_out.delete(int'(bid));
+      if (bvalid && bready) begin
+        id_out.delete(int'(bid));
+        down_done[b_key_presented] = 1'b1;
+      end
       if (!r_active || (rvalid && rready)) begin
         rvalid   <= 1'b0;
         r_active <= 1'b0;
@@ -1118,6 +1192,135 @@ module tb_mem_arbiter;
     drive_requests();
   end
 
+
+  // ==========================================================================
+  // Response timing at the downstream port
+  // ==========================================================================
+
+  // Measured from the port signals alone. An AR handshake at edge e allows
+  // RVALID from the cycle after it, first seen at edge e + 1; a B is allowed
+  // from the cycle after both its AW and its W handshakes. A response seen
+  // earlier than that breaks AXI4 and fails; one seen exactly then is counted
+  // as earliest. An ID counts as reused at once when its next AR or AW
+  // handshake comes within QUICK_REUSE cycles of the R or B handshake that
+  // ended its previous command.
+  localparam int QUICK_REUSE = 8;
+
+  bit   mon_on;
+  int   mon_ar_edge[int];     // by ID: edge of the AR handshake of its open read
+  int   mon_wr_edge[int];     // by ID: edge by which AW and W of its open write were taken
+  int   mon_aw_id[$];         // AW handshakes waiting for their W beat
+  int   mon_aw_edge[$];
+  int   mon_w_edge[$];        // W handshakes waiting for their AW
+  int   mon_free_edge[int];   // by ID: edge of the R or B handshake that ended its last command
+  bit   mon_quick[int];       // by ID: its open command reused the ID at once
+  bit   mon_r_open;           // RVALID seen without its handshake at the previous edge
+  bit   mon_b_open;
+  int   early_r;
+  int   early_b;
+  int   early_quick;          // earliest responses to commands that reused their ID at once
+  int   mon_r_count;
+  int   mon_b_count;
+  int   mon_reuse;
+  int   quick_reuse;
+  int   reuse_gap_min;
+  int   id_out_peak;
+
+  task automatic mon_reset();
+    mon_ar_edge.delete();
+    mon_wr_edge.delete();
+    mon_aw_id.delete();
+    mon_aw_edge.delete();
+    mon_w_edge.delete();
+    mon_free_edge.delete();
+    mon_quick.delete();
+    mon_r_open    = 1'b0;
+    mon_b_open    = 1'b0;
+    early_r       = 0;
+    early_b       = 0;
+    early_quick   = 0;
+    mon_r_count   = 0;
+    mon_b_count   = 0;
+    mon_reuse     = 0;
+    quick_reuse   = 0;
+    reuse_gap_min = -1;
+    id_out_peak   = 0;
+  endtask
+
+  task automatic mon_command(input int id);
+    int gap;
+    mon_quick[id] = 1'b0;
+    if (mon_free_edge.exists(id)) begin
+      gap = cycle - mon_free_edge[id];
+      mon_reuse++;
+      if (reuse_gap_min < 0 || gap < reuse_gap_min) reuse_gap_min = gap;
+      if (gap <= QUICK_REUSE) begin
+        quick_reuse++;
+        mon_quick[id] = 1'b1;
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && mon_on) begin
+      // responses first: a response of this edge may not lean on a handshake of this edge
+      if (rvalid && !mon_r_open) begin
+        mon_r_count++;
+        if (!mon_ar_edge.exists(int'(rid))) begin
+          fail($sformatf("RVALID for ID %0d before its AR handshake", rid));
+        end else if (cycle == mon_ar_edge[int'(rid)] + 1) begin
+          early_r++;
+          if (mon_quick[int'(rid)]) early_quick++;
+        end
+      end
+      if (bvalid && !mon_b_open) begin
+        mon_b_count++;
+        if (!mon_wr_edge.exists(int'(bid))) begin
+          fail($sformatf("BVALID for ID %0d before its AW and W handshakes", bid));
+        end else if (cycle == mon_wr_edge[int'(bid)] + 1) begin
+          early_b++;
+          if (mon_quick[int'(bid)]) early_quick++;
+        end
+      end
+      mon_r_open = rvalid && !rready;
+      mon_b_open = bvalid && !bready;
+      if (rvalid && rready) begin
+        mon_ar_edge.delete(int'(rid));
+        mon_free_edge[int'(rid)] = cycle;
+      end
+      if (bvalid && bready) begin
+        mon_wr_edge.delete(int'(bid));
+        mon_free_edge[int'(bid)] = cycle;
+      end
+      // then the commands of this edge
+      if (arvalid && arready) begin
+        mon_command(int'(arid));
+        mon_ar_edge[int'(arid)] = cycle;
+      end
+      if (awvalid && awready) begin
+        mon_command(int'(awid));
+        mon_aw_id.push_back(int'(awid));
+        mon_aw_edge.push_back(cycle);
+      end
+      if (wvalid && wready) mon_w_edge.push_back(cycle);
+      while (mon_aw_id.size() != 0 && mon_w_edge.size() != 0) begin
+        int id;
+        int aw_edge;
+        int w_edge;
+        id      = mon_aw_id.pop_front();
+        aw_edge = mon_aw_edge.pop_front();
+        w_edge  = mon_w_edge.pop_front();
+        mon_wr_edge[id] = (aw_edge > w_edge) ? aw_edge : w_edge;
+      end
+      if (mon_ar_edge.size() + mon_wr_edge.size() + mon_aw_id.size() > id_out_peak) begin
+        id_out_peak = mon_ar_edge.size() + mon_wr_edge.size() + mon_aw_id.size();
+      end
+    end else begin
+      mon_r_open = 1'b0;
+      mon_b_open = 1'b0;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       now_r <= '0;
@@ -1143,6 +1346,7 @@ module tb_mem_arbiter;
     w_q.delete();
     id_out.delete();
     outstanding.delete();
+    down_done.delete();
     burst_owner.delete();
     for (int r = 0; r < REQ; r++) begin
       queue_q[r].delete();
@@ -1469,6 +1673,99 @@ module tb_mem_arbiter;
     if (bb_reads < 80) fail("read data of the phase missing");
   endtask
 
+
+  // Responses at the earliest cycle AXI4 allows: the DRAM model's latency 0
+  // puts RVALID in the cycle right after the AR handshake and BVALID in the
+  // cycle right after the later of the AW and W handshakes, which the port
+  // monitor above measures. Reads and writes of every requester are mixed,
+  // reads carry random ignore and hole masks, and each response's tag,
+  // burst, status, data and error record are checked by check_response.
+  // In the last rounds the responses of all but FREE of the 256 IDs are
+  // withheld, so the few IDs left are freed and issued again back to back.
+  localparam int EARLY_CYCLES = 4000;
+  localparam int EARLY_HOLD_CYCLES = 2000;
+
+  task automatic release_held();
+    foreach (read_pend[i]) begin
+      if (read_pend[i].due == HELD_DUE) read_pend[i].due = cycle;
+    end
+    foreach (write_pend[i]) begin
+      if (write_pend[i].due == HELD_DUE) write_pend[i].due = cycle;
+    end
+    foreach (aw_q[i]) begin
+      if (aw_q[i].due == HELD_DUE) aw_q[i].due = 0;
+    end
+  endtask
+
+  task automatic earliest_responses();
+    int free_ids[4] = '{1, 2, 4, 8};
+    int saved_fault;
+    int saved_issued;
+    int saved_completed;
+    int saved_reused;
+    int saved_masked;
+    bit saved_check;
+    saved_fault     = fault_percent;
+    saved_check     = check_order;
+    saved_issued    = issued;
+    saved_completed = completed;
+    saved_reused    = id_reused;
+    saved_masked    = masked_seen;
+    drain();
+    lat_min   = 0;
+    lat_max   = 0;
+    down_busy = 1'b0;
+    mask_mix  = 1'b1;
+    mon_reset();
+    mon_on    = 1'b1;
+
+    // every ID free, with the exact arbitration check: clean, then with faults
+    check_order    = 1'b1;
+    fault_percent  = 0;
+    arrive_percent = 100;
+    repeat (EARLY_CYCLES) @(posedge clk);
+    drain();
+    fault_percent  = 30;
+    arrive_percent = 100;
+    repeat (EARLY_CYCLES) @(posedge clk);
+    drain();
+
+    // all but a few IDs held by withheld responses; the arbiter then waits
+    // for a free ID, which the order check does not model
+    check_order = 1'b0;
+    foreach (free_ids[n]) begin
+      held_count     = 0;
+      hold_left      = 256 - free_ids[n];
+      arrive_percent = 100;
+      repeat (EARLY_HOLD_CYCLES) @(posedge clk);
+      if (held_count != 256 - free_ids[n]) begin
+        fail($sformatf("earliest responses: %0d commands withheld, expected %0d", held_count,
+                       256 - free_ids[n]));
+      end
+      hold_left = 0;
+      release_held();
+      drain();
+    end
+    mon_on = 1'b0;
+
+    $display("FIGURE earliest responses: R %0d of %0d and B %0d of %0d in the cycle after their handshakes",
+             early_r, mon_r_count, early_b, mon_b_count);
+    $display("FIGURE earliest responses: %0d ID reuses, %0d of them within %0d cycles of the ID's last R or B (least %0d cycles), %0d earliest responses to such commands, at most %0d IDs open",
+             mon_reuse, quick_reuse, QUICK_REUSE, reuse_gap_min, early_quick, id_out_peak);
+    $display("earliest responses: %0d issued, %0d completed, %0d device faults under masks",
+             issued - saved_issued, completed - saved_completed, masked_seen - saved_masked);
+    if (early_r == 0) fail("no R came in the cycle after its AR handshake");
+    if (early_b == 0) fail("no B came in the cycle after its AW and W handshakes");
+    if (quick_reuse == 0 || early_quick == 0) fail("no ID reused at once with an earliest response");
+    if (masked_seen == saved_masked) fail("no device fault under an ignore or hole mask");
+
+    lat_min       = 10;
+    lat_max       = 120;
+    mask_mix      = 1'b0;
+    fault_percent = saved_fault;
+    check_order   = saved_check;
+  endtask
+
   task automatic drain();
     int limit;
     arrive_percent = 0;
@@ -1488,6 +1785,11 @@ module tb_mem_arbiter;
     bg_slot_pulses  = 0;
     id_reused       = 0;
     corrected_seen  = 0;
+    masked_seen     = 0;
+    mask_mix        = 1'b0;
+    hold_left       = 0;
+    held_count      = 0;
+    mon_on          = 1'b0;
     uncorr_seen     = 0;
     bus_seen        = 0;
     recomp_demand   = 0;
@@ -1650,6 +1952,9 @@ module tb_mem_arbiter;
     arrive_percent = 30;
     repeat (6000) @(posedge clk);
     drain();
+
+    // responses at the earliest legal cycle, IDs reused at once
+    earliest_responses();
 
     // device failures among back-to-back faulty reads: each failure record
     // comes beside the record of the next response and none is lost
