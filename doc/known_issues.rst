@@ -41,37 +41,49 @@ release.
      - Requirements: no negative setup or hold slack at the slow and fast
        corners at the stated clock, unit by unit, with budgets on both sides
        of every wire between units that fit in one period. mcc_mem_arbiter
-       misses setup at the slow corner by 392.0 ps in the last ``make pnr``
+       misses setup at the slow corner by 500.6 ps in the last ``make pnr``
        (log ``pnr_units.txt`` of the tools folder); the best figure is a
        miss of 356.5 ps, in an earlier layout run. Its fast corner
-       (210.1 ps), its hold at both corners (31.5 and 15.4 ps), its routing
-       (no DRC violation) and its proof against the RTL pass. All 4,158
-       failing endpoints are reached from the request port i_req and lie in
-       the write-data queue
-       (u_w.entry_r and its hold registers), the address map and row-hammer
-       table, the age order and the response side's register files: a
-       request taken while its entry is free is a
+       (146.0 ps), its hold at both corners (21.6 and 10.8 ps), its routing
+       (no DRC violation) and its proof against the RTL pass. Of its 2,911
+       failing endpoints, 2,862 are reached from the request ports (i_req,
+       i_req_valid) alone: a request taken while its entry is free is a
        candidate in the same cycle, so the address map, the bank and
        row-hammer checks, the age order and the grant all lie behind the
-       port. They take about 1,400 ps after the port at the slow corner,
+       port. They take about 1,300 ps after the port at the slow corner,
        against the 844 ps that the port's share of 0.45 leaves
        (Microarchitecture document, section 9.1), and the requesters drive
        these ports through logic of their own, so their shares cannot give
-       the difference. The first attempt moved the shares to the side with
-       slack and the second made every ready between the units a flop. A
-       request stage at the arbiter's input would meet the budget and add a
-       cycle to every downstream command, which the idle-hit target of 10
-       cycles above DRAM latency (met with no cycle to spare) does not
-       allow; the way left is to register the request outputs of the five
-       requesters, each formed a cycle ahead. The routed units timed
-       together under mcc_top, with the drivers' real arrival times, miss
-       setup at the slow corner by 136.6 ps in the last ``make pnr``, inside
-       the arbiter from its age order (u_age.ps_r) into the response side's
-       register files and the AW queue; they meet setup at the fast corner
-       (648.9 ps) and hold at both (45.3 and 11.8 ps). In an earlier layout
-       run of this release (log ``pnr_units_reset_choice.txt``), whose
-       arbiter netlist later changes had not yet moved, they met setup and
-       hold at both corners, with 60.8 ps to spare at the slow corner.
+       the difference. The worst start at a request's stamp (500.6 ps
+       short, into the order registers), its burst address (432.4 ps) and
+       its kind (about 435 ps). The first attempt moved the shares to the
+       side with slack and the second made every ready between the units a
+       flop. A request stage at the arbiter's input would meet the budget
+       and add a cycle to every downstream command, which the idle-hit
+       target of 10 cycles above DRAM latency (met with no cycle to spare)
+       does not allow; the way left is to register the request outputs of
+       the five requesters, each formed a cycle ahead. The other 49 failing
+       endpoints start at registers: the issue choice into the read address
+       and update of the row-hammer table (up to 14.4 ps short), which the
+       tracker reads at issue; the codec's last stage to the o_rsp port, up
+       to 23.4 ps short of that port's budget; and the choice into the AR and
+       AW queues (up to 3.4 ps short).
+   * - Routed units timed together at the slow corner (``make pnr``,
+       assembled-timing)
+     - Requirements: the reference flow at 533 MHz, one clock for the whole
+       block. The routed units timed together under mcc_top, with the
+       drivers' real arrival times, miss setup at the slow corner by 14.4 ps
+       in the last ``make pnr``, inside the downstream arbiter, from its
+       issue choice into the read address of the row-hammer table's register
+       file; the worst path across a unit port ends there too, 1.2 ps short,
+       from the space manager's request. They meet setup at the fast corner
+       (651.7 ps) and hold at both (45.4 and 9.3 ps). The choice's other
+       issue-time writes (side tables, write data, check-bit encoder) are
+       made a cycle after issue and meet. Moving the table's read a cycle
+       after issue too would take the choice off every RAM pin; it shifts
+       the tracker's pipeline by a cycle, so its bank spacing, its in-flight
+       accounting and the row-hammer bound's proof follow it, and it was not
+       made in this round, whose one layout run this is.
 
 3 Open defects
 ==============
@@ -202,6 +214,24 @@ The following checks are weaker than the plan asks for.
        only, so a DEV_FAILED record after a correction that only a scrub
        layout gives could be expected at another read; the four large soak
        rows overflow the error log and do not check record order.
+   * - Device faults beside recompaction in the reference model
+     - The model takes a read's hole mask from the layouts stored at the
+       flushes around it. When recompaction moves lines between those
+       flushes while a single-device fault is on, the design can log a
+       correction under a layout that neither flush stored, and the model
+       reports that record as matching no downstream response (seen with
+       the DDR5 model's latency at 1 and at 40 cycles, a variant of
+       ``verif_early_response`` with the fault phase during writes and
+       recompaction). ``verif_early_response`` therefore runs its fault
+       phase after a flush with background work stopped, and that variant
+       is not a row.
+   * - Earliest downstream responses at the top level
+     - ``verif_early_response`` runs the DDR5 model at a latency of one
+       cycle, so R and B come in the cycle after their handshakes, but the
+       block keeps so few commands open (at most 5 or 6) that an ID comes
+       back at the soonest 271 cycles after its last response there. The
+       unit test ``mem_arbiter`` runs the earliest responses with IDs reused
+       within 4 to 8 cycles, withholding the responses of all but a few IDs.
    * - W beats ahead of their AW in the DDR5 model
      - The Interface specification (section 2.5) lets a W beat be offered
        and taken before its AW. The DDR5 model raises WREADY only when an AW

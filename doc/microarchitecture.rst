@@ -649,7 +649,13 @@ the live lines of all 32 bursts from the descriptor that it read, the
 recompaction engine forms the mask from its own copy of the descriptor, and
 the burst writer keeps the mask of the one scrub rewrite in flight. Write
 groups ignore their holes and send no hole mask. The arbiter's read side table
-is 8 bits wider for it.
+is 8 bits wider for it. The arbiter writes both side tables (the R copy with
+the masks, the B copy without) in the cycle after it issues the command, from
+the entry or held row that the command left (section 8). Its AR or AW leaves
+the channel register a cycle after issue at the earliest, and AXI puts its R
+or B at least a cycle after that handshake, so every look-up finds its entry
+written; a_side_r_written and a_side_b_written check that no look-up meets the
+write of its cycle.
 
 The two-device figures of the codec are measured on 100,000 fixed-seed faults
 in each burst class, in the mix of the Test Plan (section 3), by the rows
@@ -1827,12 +1833,12 @@ section 9: its request ports reach the choice in the same cycle, which its
 budget at the slow corner does not leave time for (Known Issues, section 2).
 
 Synthesized alone (``make synth-unit UNIT=mcc_mem_arbiter
-UNIT_PARAMS="ROWHAMMER_EN=1 REQUESTERS=5"``), the arbiter has 96,750 cells,
-20,169 of them registers, and its layout estimate meets the clock with 0 ps
+UNIT_PARAMS="ROWHAMMER_EN=1 REQUESTERS=5"``), the arbiter has 97,805 cells,
+20,462 of them registers, and its layout estimate meets the clock with 24 ps
 to spare. Its latest path runs from a request input, through the issue
-choice, into the write data of the read side table's register file. The
+choice, into the read address of the row-hammer table's register file. The
 latest path through the codec, from the valid flag of its last correction
-stage to o_rsp, has 5 ps to spare.
+stage to o_rsp, has 34 ps to spare.
 
 Demand is split in two. The write path is the burst writer's demand commands,
 the read-modify-write reads and writes of the write groups. Every other demand
@@ -1898,13 +1904,21 @@ stamp of a new offer, at most 768 and 769 cycles old.
 The candidate order in the arbitration stage is formed from registers where
 it can be. A saturated candidate goes ahead of every other one from its flag
 alone, and two saturated candidates of different sources take the registered
-pair bit, so neither passes the wait compare. The other pairs compare waits
-as before. A head's wait from its stamp is the only subtract, and a counted
-wait is a register, so the compare path is no longer than with stamps. Equal
-waits, and two candidates that take one promoted age, go to the lower
-candidate index, so the order is total (a_total) and every set of candidates
-has one winner. The class rules are folded into the pairwise order, so that
-the eligibility of a candidate passes only the last stage of the choice. The
+pair bit, so neither passes the wait compare. The waits of the eleven sources
+are compared once for each pair (at least as long, and longer), and a
+candidate's promotion selects among these one-bit results, so neither the
+promotion nor the candidate's kind lies in front of a wait compare
+(a_pair_compare checks the selected bits against the compare of the
+candidates' waits). A head's wait from its stamp is the only subtract, and a
+counted wait is a register. Equal waits, and two candidates that take one
+promoted age, go to the lower candidate index, so the order is total
+(a_total) and every set of candidates has one winner. The class of a request
+(background, recompaction, burst writer, prefetch fill, scrub) is decoded as
+its entry loads it from the port and moves with it when it is held aside, so
+for every stored request the choice starts from flops (a_cand_class); a
+request new at its port is decoded in its cycle. The class rules are folded
+into the pairwise order, so that the eligibility of a candidate passes only
+the last stage of the choice. The
 unit test ``mem_arbiter`` holds a read for 600, 1,000, 2,047 and 3,000
 cycles, a promoted recompaction command and a read 200 cycles apart for 3,000
 cycles in both orders, a read offered at a full entry for 3,100 cycles and
@@ -1971,11 +1985,20 @@ document, section 7 (Row-Hammer Tracking), says.
 
 Every downstream output comes from a register, except that o_mem_bready and
 o_mem_rready are also gated by ``i_rst_n`` (Interface specification, sections
-2.5 and 9). The AR and AW channels leave from two-entry queues whose head is
-the output register. The W channel has a two-entry queue of the burst and its
-poison flags, then the check-bit encoder, then an output register of the beat
-and its check bits. An AW is offered from the cycle after its issue at the
-earliest, and its W beat from the cycle after that. The W channel does not
+2.5 and 9). The choice of a cycle drives only the burst address and the
+direction of the command, into the AR or AW channel, each a two-entry queue
+whose head is the output register. Everything else of the command is taken
+in the cycle after its issue, through the registered grant, from the entry or
+held row that the command left: a taken entry loads its port only at the end
+of that cycle, and a granted row is not refilled in its grant's cycle
+(a_prev_req and a_prev_wdata check it). In that cycle the side tables are
+written and the W beat is encoded and pushed into a queue of three beats whose
+head is the W output register. A write is eligible while that queue has room
+beside the beat pushed in the same cycle. In every channel queue the first
+free entry takes its input in every cycle, pushed or not, and the entries move
+on the count and the pop alone, so the choice drives the data pins and the
+count but never the entries' enables. An AW is offered from the cycle after
+its issue at the earliest, and its W beat from the cycle after that. The W channel does not
 wait for the AW handshake, so under AWREADY back-pressure the W beat is offered
 and taken while its AW still waits in its queue, as the Interface
 specification, section 2.5, allows. The background-slot statistics pulse is
@@ -2283,7 +2306,7 @@ them flip-flops) with their pin loads alone; the allowance of a twentieth of
 the period covers both. The chip's clock tree is not built either. It is
 modelled as the port budgets assume: each unit's clock port gets a delay
 that brings the clock to its reference register at the latest such arrival
-of all units (the descriptor cache's, 480.8 ps at WC and 275.4 ps at BC in
+of all units (the descriptor cache's, 451.2 ps at WC and 246.8 ps at BC in
 the run below), and the registers of mcc_top get the same arrival. The
 delays are measured from each unit's own routed tree at each corner. The
 block's ports keep mcc_top's constraints of the constraint file and the
@@ -2294,46 +2317,46 @@ read (syn/check_assembled.py), and the summary prints its figures.
 
 The following table lists the slacks of the nine units timed together on
 the layouts of the current RTL (``make pnr``, log ``pnr_units.txt`` of the
-tools folder). Each corner took 19 s, both corners at once, in about 2 GB
-each. The paths inside a unit have the slack that the unit's own layout gives
-them.
+tools folder). Each corner took 31 s, both corners at once. The paths inside a
+unit have the slack that the unit's own layout gives them.
 
 ============================================  ==========  ==========================
 Paths                                         Slack (ps)  Worst endpoint in
 ============================================  ==========  ==========================
-WC setup, all                                     -136.6  mcc_mem_arbiter
-WC setup, across a unit port                       103.6  mcc_mem_arbiter
-WC hold, all                                        45.3  mcc_desc_cache
+WC setup, all                                      -14.4  mcc_mem_arbiter
+WC setup, across a unit port                        -1.2  mcc_mem_arbiter
+WC hold, all                                        45.4  mcc_desc_cache
 WC hold, across a unit port                         47.1  mcc_host_port
-BC setup, all                                      648.9  a block output
-BC hold, all                                        11.8  mcc_space_mgr
-BC hold, across a unit port                         21.0  a block output
+BC setup, all                                      651.7  a block output
+BC hold, all                                         9.3  mcc_space_mgr
+BC hold, across a unit port                         24.8  a block output
 ============================================  ==========  ==========================
 
-The assembled block misses setup at WC inside the downstream arbiter, from its
-age order (u_age.ps_r) into the response side's register files and the AW
-queue, paths that its own layout meets against its budgets; the arbiter's own
-layout misses setup at WC by 392.0 ps on the paths from its request port
-(section 9.2). Every path across a unit port meets setup, the worst with 103.6
-ps from the DRAM read response into the codec. An earlier layout run of this
-release, on RTL that differed in other units only and gave another arbiter
-netlist, met setup and hold at both corners, with 60.8 ps to spare at WC (log
-``pnr_units_reset_choice.txt`` of the tools folder), so these paths lie within
-some 200 ps of the clock from one layout to the next. Hold is met at both
-corners, with 11.8 ps at BC into the space manager's recompaction buffer, as
-its own layout gives it.
+The assembled block misses setup at WC by 14.4 ps inside the downstream
+arbiter, from its issue choice into the read address of the row-hammer
+table's register file, which the tracker reads at issue (Known Issues,
+section 2). The same endpoint is the worst of the paths across a unit port,
+1.2 ps short from the space manager's request through the choice. The
+choice's other issue-time writes meet: the side tables, the write data and
+the check-bit encoder are written a cycle after issue (section 8), and the AR
+and AW queues take only the address from the choice. The arbiter's own layout
+misses setup at WC by 500.6 ps, on the paths from its request port and on a
+few register paths into the same table and to o_rsp (section 9.2). Hold is
+met at both corners, with 9.3 ps at BC into the space manager's recompaction
+buffer, as its own layout gives it.
 
 ``make pnr`` also prints the whole-design estimate of the layout build, which
 times the units together across their ports with the wires of the estimate,
 as a figure that fails nothing. The cells of mcc_top outside the units are in
-that estimate but are not laid out. On this RTL it misses the clock by 40 ps
+that estimate but are not laid out. On this RTL it misses the clock by 25 ps
 (``make -f tools/synth.mk synth-layout``).
 
 The estimates of each unit alone at the layout build's parameters against
 these budgets (``make -f tools/synth.mk synth-unit`` with the parameters of
 the layout build) are listed in the following table. They were measured on
-the RTL before the last change of the codec, which lies in the arbiter, and
-were not run again.
+an earlier RTL, before the last changes of the codec and the downstream
+arbiter, and were not run again; the arbiter's estimate on this RTL is given
+in section 8.
 
 ==================  ==================================  ==========
 Unit                Parameters                          Slack (ps)
@@ -2351,7 +2374,7 @@ mcc_scrubber        32 trackers                                  2
 
 The tracker pool's estimate misses on the path from its burst-op input to
 o_scrub_held, which its layout meets. The arbiter's estimate meets the clock
-on its request ports, which its layout misses by 392.0 ps: the estimate's
+on its request ports, which its layout misses by 500.6 ps: the estimate's
 wires and repair are shorter than the layout's.
 
 The clock insertion delay of each unit's own tree, from its clock port to its
@@ -2364,13 +2387,13 @@ Unit                WC (ps)           BC (ps)
 ==================  ================  ================
 mcc_regfile         101.8 to 125.8    61.3 to 78.2
 mcc_host_port       90.2 to 285.4     56.7 to 169.1
-mcc_tracker_pool    226.9 to 272.2    132.5 to 168.5
-mcc_desc_cache      219.2 to 507.7    130.5 to 297.1
+mcc_tracker_pool    206.5 to 252.0    124.2 to 162.8
+mcc_desc_cache      221.9 to 489.3    128.0 to 284.4
 mcc_desc_prefetch   91.3 to 113.1     57.5 to 73.5
-mcc_burst_writer    92.1 to 301.4     59.0 to 177.7
-mcc_space_mgr       167.2 to 206.0    97.7 to 123.6
-mcc_mem_arbiter     272.1 to 314.7    155.7 to 190.1
-mcc_scrubber        67.3 to 83.1      41.1 to 53.0
+mcc_burst_writer    88.7 to 294.6     56.9 to 171.0
+mcc_space_mgr       178.2 to 214.6    105.9 to 132.2
+mcc_mem_arbiter     268.8 to 321.2    156.9 to 197.1
+mcc_scrubber        63.2 to 79.2      38.2 to 48.5
 ==================  ================  ================
 
 9.2 Results
@@ -2388,44 +2411,50 @@ Unit               Cells    Flops   Macros  WC setup (ps)  WC hold (ps)  BC setu
 =================  =======  ======  ======  =============  ============  =============  ============  ===  =====  ======
 mcc_regfile         11,522   2,649    none           59.7          38.5          171.7          23.8    0  equal  pass
 mcc_host_port       31,451   7,645      12           36.0          19.3          156.3          13.2    0  equal  pass
-mcc_tracker_pool   102,229  18,849      29           36.9          34.9          113.4          12.0    0  equal  pass
-mcc_desc_cache     157,215  26,805      92           55.9          23.5          117.8          16.4    0  equal  pass
+mcc_tracker_pool   101,886  18,849      29           45.4          32.6          119.5          10.1    0  equal  pass
+mcc_desc_cache     157,026  26,805      92           33.3          20.5          110.5          18.9    0  equal  pass
 mcc_desc_prefetch   11,341   1,576    none          340.8          24.9          476.6          17.7    0  equal  pass
-mcc_burst_writer    48,156  13,293       5           33.7          19.3          111.2          15.0    0  equal  pass
-mcc_space_mgr       45,419   8,658      12           19.0          12.2          111.7          11.8    0  equal  pass
-mcc_mem_arbiter     95,935  20,169      39         -392.0          31.5          210.1          15.4    0  equal  fail
-mcc_scrubber         9,326     559    none           67.3          34.7          403.4          22.7    0  equal  pass
+mcc_burst_writer    48,114  13,293       5           37.6          21.4          115.7          13.2    0  equal  pass
+mcc_space_mgr       45,337   8,658      12           12.5           9.7          105.2           9.3    0  equal  pass
+mcc_mem_arbiter     97,210  20,462      39         -500.6          21.6          146.0          10.8    0  equal  fail
+mcc_scrubber         9,303     559    none           61.0          39.1          409.6          24.6    0  equal  pass
 =================  =======  ======  ======  =============  ============  =============  ============  ===  =====  ======
 
 The layout times, on two threads a unit with two units at once and four
 threads for the descriptor cache, are listed in the following table. The
-whole run took 536 s on 8 cores shared with simulator and synthesis runs.
+whole run took 1,108 s on 8 cores shared with simulator runs.
 
 ==================  ==========
 Unit                Layout (s)
 ==================  ==========
-mcc_regfile                 44
-mcc_host_port               70
-mcc_tracker_pool           223
-mcc_desc_cache             305
-mcc_desc_prefetch           40
-mcc_burst_writer            86
-mcc_space_mgr              115
-mcc_mem_arbiter            190
-mcc_scrubber                43
+mcc_regfile                 91
+mcc_host_port              167
+mcc_tracker_pool           491
+mcc_desc_cache             563
+mcc_desc_prefetch           68
+mcc_burst_writer           154
+mcc_space_mgr              313
+mcc_mem_arbiter            536
+mcc_scrubber                90
 ==================  ==========
 
 Every unit but the downstream arbiter meets setup and hold at both corners.
-The arbiter meets the fast corner with 210.1 ps and misses the slow one by
-392.0 ps; the best figure of its layout is a miss of 356.5 ps (Known Issues,
+The arbiter meets the fast corner with 146.0 ps and misses the slow one by
+500.6 ps; the best figure of its layout is a miss of 356.5 ps (Known Issues,
 section 2). A request taken while its entry is free is a candidate in the
 same cycle, so paths run from its request ports (i_req, i_req_valid) through
 the address map, the bank and row-hammer checks, the age order and the grant
-into the write-data queue, the row-hammer table's read address and the
-response side's register files; they take about 1,400 ps after the port,
-against the 844 ps that the share of i_req leaves, and its drivers have no
-time to give. Of the other units, the least setup slack at the slow corner is
-19.0 ps (mcc_space_mgr) and the least hold slack at the fast corner 11.8 ps
+into the order registers, the AR and AW queues and the row-hammer table's
+read address; they take about 1,300 ps after the port, against the 844 ps
+that the share of i_req leaves, and its drivers have no time to give. Of its
+2,911 failing endpoints, 2,862 are reached from the request ports only: from
+a request's stamp 500.6 ps short, from its burst address 432.4 ps and from
+its kind about 435 ps. The other 49 start at registers: the issue choice into
+the row-hammer table's read address and update (up to 14.4 ps short), the
+codec's last stage to the o_rsp port (up to 23.4 ps short of that port's
+budget) and the choice into the AR and AW queues (up to 3.4 ps short). Of the
+other units, the least setup slack at the slow corner is 12.5 ps
+(mcc_space_mgr) and the least hold slack at the fast corner 9.3 ps
 (mcc_space_mgr). The tracker pool's hold repair keeps a margin of 20 ps
 (HOLD_SLACK_MARGIN in syn/config.mk). Hold is met at every unit edge, because
 both sides of a port see the same clock.
