@@ -56,7 +56,7 @@ release.
        these ports through logic of their own, so their shares cannot give
        the difference. The worst start at a request's stamp (500.6 ps
        short, into the order registers), its burst address (432.4 ps) and
-       its kind (about 435 ps). The first attempt moved the shares to the
+       its kind (434.6 ps). The first attempt moved the shares to the
        side with slack and the second made every ready between the units a
        flop. A request stage at the arbiter's input would meet the budget
        and add a cycle to every downstream command, which the idle-hit

@@ -2449,7 +2449,7 @@ read address; they take about 1,300 ps after the port, against the 844 ps
 that the share of i_req leaves, and its drivers have no time to give. Of its
 2,911 failing endpoints, 2,862 are reached from the request ports only: from
 a request's stamp 500.6 ps short, from its burst address 432.4 ps and from
-its kind about 435 ps. The other 49 start at registers: the issue choice into
+its kind 434.6 ps. The other 49 start at registers: the issue choice into
 the row-hammer table's read address and update (up to 14.4 ps short), the
 codec's last stage to the o_rsp port (up to 23.4 ps short of that port's
 budget) and the choice into the AR and AW queues (up to 3.4 ps short). Of the
