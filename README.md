@@ -125,11 +125,11 @@ stated otherwise.
 | Soak rows (six rows, every unit together), seeds 1 to 8 | no wrong data, no hang, the reference model follows every run, DEV_CORR zero on every device without a fault | 48 of 48 runs pass, up to 46,080 cycles; 162,814 read lines checked against the shadow, 48 poisoned lines read SLVERR in each long row | `make soak` (seed 1 also in `make test`) |
 | Line and branch coverage of the RTL | 90% | 93.6% of lines and branches, 124 of 124 cover bins hit, none excluded | `make test coverage-report` |
 | Proofs | pass | 7 of 7 pass, chunk conservation, row-hammer bound and tracker release unbounded (k-induction or PDR), with their cover runs | `make formal` |
-| Mutants | every one killed, at most two waived | 55 killed, 2 proved equivalent (m19 by the runner, m49 by `make formal-m49`), 1 waived (m51) of 58 | `make mutants` |
+| Mutants | every one killed, at most two waived | 58 killed, 3 proved equivalent (m19 and m66 by the runner, m49 by `make formal-m49`), 1 waived (m51) of 62 | `make mutants` |
 | Protocol models | pass | both pass, 1,975,855 and 2,662,933 states | `make model` |
-| Full-size synthesis at 533 MHz | no negative slack | 1,109,831 cells, met with 28 ps to spare beyond a synthesis margin of 50 ps (78 ps against the clock); latest path from the recompaction engine's segment register into the tracker pool's parked flags | `make synth` |
-| Layout build, each unit whole, at the slow and fast corners | routed, no DRC, no negative slack, proved equal | 8 of 9 units routed with no DRC and no negative slack, all 9 proved equal; the downstream arbiter misses setup at the slow corner by 392.0 ps, on paths from its request port only (best figure 356.5 ps; Known Issues, section 2) | `make pnr` |
-| Routed units timed together under mcc_top | no negative slack | misses setup at the slow corner by 136.6 ps, inside the downstream arbiter; setup at the fast corner and hold at both met (60.8 ps to spare at the slow corner in the first layout run of this release) | `make pnr` (assembled-timing) |
+| Full-size synthesis at 533 MHz | no negative slack | 1,113,626 cells, met with 13 ps to spare beyond a synthesis margin of 50 ps (63 ps against the clock); latest path from the tracker pool's merge select into the compressor's first stage | `make synth` |
+| Layout build, each unit whole, at the slow and fast corners | routed, no DRC, no negative slack, proved equal | 8 of 9 units routed with no DRC and no negative slack, all 9 proved equal; the downstream arbiter misses setup at the slow corner by 500.6 ps, 2,862 of its 2,911 failing endpoints from its request port, the other 49 from registers by up to 23.4 ps (best figure 356.5 ps; Known Issues, section 2) | `make pnr` |
+| Routed units timed together under mcc_top | no negative slack | misses setup at the slow corner by 14.4 ps, inside the downstream arbiter, from its issue choice into the row-hammer table's read address (Known Issues, section 2); setup at the fast corner and hold at both met | `make pnr` (assembled-timing) |
 | Port budgets of the wires between units | driver and receiver shares with the top's allowance within one period | pass, 246 wires between units and 93 unit ports wired to the block's ports | `make lint`, `make pnr` |
 | Synthesized layout netlist, a line through every unit, prefetch fills and scrub reads | pass | pass | `make pnr` (gate-test) |
 | Synthesized layout netlist from X, control outputs after reset | known | known | `make pnr` (gate-reset) |
@@ -141,21 +141,22 @@ RTL, and the protocol-model figures those of `make model` on the current
 models.
 
 The first paths of the estimate report of the last full-size synthesis
-(`make synth` on this RTL, log `synth_full_margin.txt` of the tools folder)
-are listed in the following table, in ps beyond the synthesis margin of 50 ps
-that the full build is built with (`FULL_CLOCK_MARGIN`). The synthesis tool
-reports the four latest paths of one kind and then the latest of other kinds.
+(`make synth` on this RTL, log `synth_full_issue_record.txt` of the tools
+folder) are listed in the following table, in ps beyond the synthesis margin
+of 50 ps that the full build is built with (`FULL_CLOCK_MARGIN`). The
+synthesis tool reports the four latest paths of one kind and then the latest
+of other kinds.
 
 | From | To | Slack beyond the margin |
 |---|---|---|
-| `u_tracker_pool.mrg_sel_r` | `u_tracker_pool.u_cmp_path.u_compressor.s1_d8_r[111]` | 3.8 |
-| `u_tracker_pool.mrg_sel_r` | `u_tracker_pool.u_cmp_path.u_compressor.s1_d8_r[110]` | 18.7 |
-| `u_desc_cache.u_arb.err_seg_r[0]` | `u_desc_cache.u_arb.err_addr_r[30]` | 29.5 |
-| `u_desc_cache.u_arb.b_set_hot_r[59]` | `u_desc_cache.u_update.bop_r[81]` | 35.7 |
-| `i_mem_rresp[1]` | `u_mem_arbiter.u_resp.u_chipkill.s1_clean_r` | 167.2 |
-| `u_mem_arbiter.u_resp.u_chipkill.s3_valid_r` | `o_mem_bready` | 316.6 |
-| `u_regfile.o_bvalid` | `o_lite_awready` | 360.9 |
-| `u_host_port.wr_count_r[0]` | `o_host_wready` | 442.3 |
+| `u_tracker_pool.mrg_sel_r` | `u_tracker_pool.u_cmp_path.u_compressor.s1_d4_r[511]` | 12.9 |
+| `u_tracker_pool.mrg_sel_r` | `u_tracker_pool.u_cmp_path.u_compressor.s1_d4_r[255]` | 20.0 |
+| `u_desc_cache.u_arb.b_set_hot_r[26]` | `u_desc_cache.u_mshr.free_count_r[7]` | 20.3 |
+| `u_tracker_pool.mrg_sel_r` | `u_tracker_pool.u_cmp_path.u_compressor.s1_d8_r[509]` | 30.1 |
+| `u_mem_arbiter.u_resp.u_chipkill.s3_valid_r` | `o_mem_bready` | 191.5 |
+| `u_host_port.wline_valid_r` | `o_host_wready` | 255.2 |
+| `u_regfile.o_bvalid` | `o_lite_awready` | 268.0 |
+| `i_mem_rresp[1]` | `u_mem_arbiter.u_resp.u_chipkill.s1_clean_r` | 382.9 |
 
 The layout build has 512 descriptor entries and 32 trackers, where the full
 build has 2,048 and 128, so every unit is laid out at that reduced size. Each
@@ -164,8 +165,8 @@ constraint file, whose port budgets add up to the period on every wire
 between units. `make pnr` runs the unit steps in three lanes, each unit
 through layout, check and proof, the descriptor cache on four threads and the
 others on two, then times the routed units together under mcc_top at both
-corners. The last `make pnr`, on this RTL, took 536 s on 8 cores shared with
-simulator and synthesis runs, and gave the figures in the following table
+corners. The last `make pnr`, on this RTL, took 1,108 s on 8 cores shared with
+simulator runs, and gave the figures in the following table
 (slacks in ps, every net routed in every unit, each routed netlist proved
 equal to its RTL, log `pnr_units.txt` of the tools folder). `make pnr` fails
 on this RTL, on the downstream arbiter's slow corner and on the units timed
@@ -173,25 +174,26 @@ together.
 
 | Unit | Cells | Registers | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Proof |
 |---|---|---|---|---|---|---|---|---|---|
-| mcc_scrubber | 9,326 | 559 | 0 | 67.3 | 34.7 | 403.4 | 22.7 | 0 | equal |
+| mcc_scrubber | 9,303 | 559 | 0 | 61.0 | 39.1 | 409.6 | 24.6 | 0 | equal |
 | mcc_regfile | 11,522 | 2,649 | 0 | 59.7 | 38.5 | 171.7 | 23.8 | 0 | equal |
 | mcc_desc_prefetch | 11,341 | 1,576 | 0 | 340.8 | 24.9 | 476.6 | 17.7 | 0 | equal |
 | mcc_host_port | 31,451 | 7,645 | 12 | 36.0 | 19.3 | 156.3 | 13.2 | 0 | equal |
-| mcc_space_mgr | 45,419 | 8,658 | 12 | 19.0 | 12.2 | 111.7 | 11.8 | 0 | equal |
-| mcc_burst_writer | 48,156 | 13,293 | 5 | 33.7 | 19.3 | 111.2 | 15.0 | 0 | equal |
-| mcc_mem_arbiter | 95,935 | 20,169 | 39 | -392.0 | 31.5 | 210.1 | 15.4 | 0 | equal |
-| mcc_tracker_pool | 102,229 | 18,849 | 29 | 36.9 | 34.9 | 113.4 | 12.0 | 0 | equal |
-| mcc_desc_cache | 157,215 | 26,805 | 92 | 55.9 | 23.5 | 117.8 | 16.4 | 0 | equal |
+| mcc_space_mgr | 45,337 | 8,658 | 12 | 12.5 | 9.7 | 105.2 | 9.3 | 0 | equal |
+| mcc_burst_writer | 48,114 | 13,293 | 5 | 37.6 | 21.4 | 115.7 | 13.2 | 0 | equal |
+| mcc_mem_arbiter | 97,210 | 20,462 | 39 | -500.6 | 21.6 | 146.0 | 10.8 | 0 | equal |
+| mcc_tracker_pool | 101,886 | 18,849 | 29 | 45.4 | 32.6 | 119.5 | 10.1 | 0 | equal |
+| mcc_desc_cache | 157,026 | 26,805 | 92 | 33.3 | 20.5 | 110.5 | 18.9 | 0 | equal |
 
-The routed units timed together miss setup at the slow corner by 136.6 ps,
-inside the downstream arbiter, from its age order into the response side's
-register files; every path across a unit port meets setup, and they meet
-setup at the fast corner (648.9 ps) and hold at both (45.3 and 11.8 ps). In
-the first layout run of this release, on RTL that differed in other units
-only, they met setup and hold at both corners (60.8 ps to spare at the slow
-corner, log `pnr_units_reset_choice.txt`). The whole-design estimate of the
-layout build, which `make pnr` prints as a figure, misses by 40 ps. No ECO or
-metal change was made to any layout, so no such script or patch is kept. The synthesized layout netlist passes gate_units and leaves reset from
+The routed units timed together miss setup at the slow corner by 14.4 ps,
+inside the downstream arbiter, from its issue choice into the read address of
+the row-hammer table's register file, which the tracker reads at issue; the
+worst path across a unit port ends there too, 1.2 ps short. They meet setup at
+the fast corner (651.7 ps) and hold at both (45.4 and 9.3 ps). The arbiter
+writes its side tables and its write data a cycle after issue, so its choice
+drives only the AR and AW queues and the row-hammer table's read. The
+whole-design estimate of the layout build, which `make pnr` prints as a
+figure, misses by 25 ps. No ECO or metal change was made to any layout, so no
+such script or patch is kept. The synthesized layout netlist passes gate_units and leaves reset from
 X with every control output known, and the RAM macro mapping check passes
 (the same run). The channel switch of the two-channel build is not in mcc_top
 and was not laid out.
