@@ -2237,13 +2237,15 @@ The results of the latest run are kept in the known-issues list and the runner's
 output. A test that cannot pass because a unit is not built stays registered
 and is listed there with its reason.
 
-The last full run of the mutant table (``make mutants``, seed 1, in the CI
-run of the release RTL) killed 43 of its 46 rows, proved two equivalent (m19
-by the runner's equivalence proof of the whole module, m49 by ``make
+The last full run of the mutant table (``make mutants``, seed 1, on the RTL
+of this release) killed 58 of its 62 rows, proved three equivalent (m19 and
+m66 by the runner's equivalence proof of the whole module, m49 by ``make
 formal-m49`` on its function alone) and waived one (m51), each with its
-reason in the table. Row m47 was taken out when its text left the RTL, with a
-comment line in the table, and m52 tests the same queue shift on the new
-text. Its output is kept beside the table.
+reason in the table. Rows whose text left the RTL (m47, m59 and others) were
+taken out with a comment line in the table that says why; m52 tests the
+same queue shift as m47 on the new text, and m65 to m69 were drawn on the
+downstream arbiter's age order and issue path. Its output is kept beside the
+table.
 
 8 Continuous Integration
 ========================
