@@ -145,7 +145,8 @@
   // recompaction. Groups of 6 reads then run under a single-device fault on
   // every rank, and reads and writes meet downstream bus errors. The
   // reference model checks every host response, the error log and the DRAM
-  // image.
+  // image. With +fault_in_background the groups run before background work
+  // stops, each read beside a host write, with scrub and recompaction on.
   task automatic early_line_pairs(int count, bit partial);
     bit [39:0] addr;
     for (int i = 0; i < count; i++) begin
@@ -156,7 +157,42 @@
     end
   endtask
 
+  // The single-device fault on every subchannel and rank, over groups of 6
+  // reads; with writes set, each read goes beside a full or partial write of
+  // another line. Scrub under the fault puts records into the error log
+  // faster than a drain pops them, so with writes set each group's drain runs
+  // with the fault taken off, and the fault goes on again for the next group.
+  task automatic early_fault_on();
+    for (int place = 0; place < 4; place++)
+      u_dram.add_fault(1'(place / 2), 1'(place % 2), EARLY_DEVICE, u_dram.FAULT_DEVICE, 1'b1, 0,
+                       1'b1, '0);
+  endtask
+
+  task automatic early_fault_groups(bit writes);
+    bit [31:0] value;
+    int        records;
+    early_fault_on();
+    for (int group = 0; group < EARLY_FAULT_GROUPS; group++) begin
+      if (writes && group > 0) early_fault_on();
+      for (int i = 0; i < 6; i++) begin
+        if (writes)
+          void'(write_line(8'($urandom()), {29'($urandom_range(EARLY_SEGMENTS - 1)),
+                                            5'($urandom_range(31)), 6'd0}, random_line(),
+                           $urandom_range(1) ? rand64() : '1));
+        void'(read_line(8'($urandom()), {29'($urandom_range(EARLY_SEGMENTS - 1)),
+                                         5'($urandom_range(31)), 6'd0}));
+      end
+      wait_all();
+      if (writes) u_dram.clear_faults();
+      drain_error_log(records);
+    end
+    u_dram.clear_faults();
+    read_reg(REG_STAT_CORRECTIONS, value);
+    if (value == 0) fail("no correction counted under the single-device fault");
+  endtask
+
   task automatic t_early_response();
+    bit         fault_bg;
     bit [511:0] data;
     bit [1:0]   resp;
     bit [39:0]  addr;
@@ -178,6 +214,14 @@
     random_traffic(2000, EARLY_SEGMENTS, 40, 40);
     wait_all();
 
+    // +fault_in_background: the fault groups run here, among host writes,
+    // with scrub and recompaction moving lines
+    fault_bg = $test$plusargs("fault_in_background");
+    if (fault_bg) begin
+      drain_error_log(records);
+      early_fault_groups(1'b1);
+    end
+
     // A single-device fault on every subchannel and rank: every read is
     // corrected. The layout stays as flushed, without scrub, recompaction or
     // writes, so that the reference model knows each burst's hole mask.
@@ -192,19 +236,7 @@
     wait_all();
     u_lite.poll(REG_STATUS, 1 << STATUS_IDLE_LSB, 1 << STATUS_IDLE_LSB, 20_000, value);
     drain_error_log(records);
-    for (int place = 0; place < 4; place++)
-      u_dram.add_fault(1'(place / 2), 1'(place % 2), EARLY_DEVICE, u_dram.FAULT_DEVICE, 1'b1, 0,
-                       1'b1, '0);
-    for (int group = 0; group < EARLY_FAULT_GROUPS; group++) begin
-      for (int i = 0; i < 6; i++)
-        void'(read_line(8'($urandom()), {29'($urandom_range(EARLY_SEGMENTS - 1)),
-                                         5'($urandom_range(31)), 6'd0}));
-      wait_all();
-      drain_error_log(records);
-    end
-    u_dram.clear_faults();
-    read_reg(REG_STAT_CORRECTIONS, value);
-    if (value == 0) fail("no correction counted under the single-device fault");
+    if (!fault_bg) early_fault_groups(1'b0);
 
     // downstream bus errors on reads and on a rewrite, found in the flushed image
     for (int line = 0; line < 32; line++) begin
