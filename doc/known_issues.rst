@@ -214,17 +214,19 @@ The following checks are weaker than the plan asks for.
        only, so a DEV_FAILED record after a correction that only a scrub
        layout gives could be expected at another read; the four large soak
        rows overflow the error log and do not check record order.
-   * - Device faults beside recompaction in the reference model
-     - The model takes a read's hole mask from the layouts stored at the
-       flushes around it. When recompaction moves lines between those
-       flushes while a single-device fault is on, the design can log a
-       correction under a layout that neither flush stored, and the model
-       reports that record as matching no downstream response (seen with
-       the DDR5 model's latency at 1 and at 40 cycles, a variant of
-       ``verif_early_response`` with the fault phase during writes and
-       recompaction). ``verif_early_response`` therefore runs its fault
-       phase after a flush with background work stopped, and that variant
-       is not a row.
+   * - Corrected records during background work (``verif_early_response_fault_bg``)
+     - With a single-device fault on every rank while host writes, scrub and
+       recompaction run, the reference model reports corrected records that
+       match no downstream response (15 on seed 1, 8 to 17 on seeds 2 to 4);
+       the testbench's checks and the model's data checks pass. The model
+       takes a read's hole mask from the layouts stored at the flushes
+       around it, and background work moves lines between those flushes, so
+       a correction under a layout that neither flush stored may be what it
+       reports; this has not been traced to the model or to the design. The
+       row fails with the same records at the same cycles on the RTL before
+       the arbiter's issue record, and is in the test runner's list of known
+       failures. ``verif_early_response`` runs its fault phase after a flush
+       with background work stopped, and passes.
    * - Earliest downstream responses at the top level
      - ``verif_early_response`` runs the DDR5 model at a latency of one
        cycle, so R and B come in the cycle after their handshakes, but the
