@@ -664,6 +664,9 @@ after the W handshake; its monitor of the port counts those responses and
 fails when there are none. The block keeps at most a few commands open at
 that latency, so the free list of 256 IDs gives an ID again only some 250
 commands later; the unit phase above covers the reuse of an ID at once.
+Its row ``verif_early_response_fault_bg`` runs the single-device fault phase
+during the host writes, with scrub and recompaction on, and fails on the
+reference model's corrected records (Known Issues, section 4).
 The space manager's unit test (space_mgr) checks that every request offered
 downstream keeps all its fields, its age included, until it is taken. It
 holds a stack refill at the port for 1,100 cycles, past the 768 cycles after
