@@ -217,7 +217,7 @@ The following checks are weaker than the plan asks for.
    * - Corrected records during background work (``verif_early_response_fault_bg``)
      - With a single-device fault on every rank while host writes, scrub and
        recompaction run, the reference model reports corrected records that
-       match no downstream response (15 on seed 1, 8 to 17 on seeds 2 to 4);
+       match no downstream response (9 on seed 1);
        the testbench's checks and the model's data checks pass. The model
        takes a read's hole mask from the layouts stored at the flushes
        around it, and background work moves lines between those flushes, so
@@ -227,11 +227,19 @@ The following checks are weaker than the plan asks for.
        the arbiter's issue record, and is in the test runner's list of known
        failures. ``verif_early_response`` runs its fault phase after a flush
        with background work stopped, and passes.
+   * - Set-up of ``verif_live_dealloc_busy``
+     - The test waits until all 128 host slots are busy, then writes the
+       deallocate command over AXI4-Lite and checks that every slot is still
+       busy. A slot that answers during that register write fails its reach
+       check, so the test depends on its random stream: when another test's
+       monitor ran as a static process of tb_top, the shifted stream left 127
+       of 128 slots busy at the check in wave 0. The monitor now runs as a
+       thread of its own test, and the row passes as before.
    * - Earliest downstream responses at the top level
      - ``verif_early_response`` runs the DDR5 model at a latency of one
        cycle, so R and B come in the cycle after their handshakes, but the
        block keeps so few commands open (at most 5 or 6) that an ID comes
-       back at the soonest 271 cycles after its last response there. The
+       back at the soonest 269 cycles after its last response there. The
        unit test ``mem_arbiter`` runs the earliest responses with IDs reused
        within 4 to 8 cycles, withholding the responses of all but a few IDs.
    * - W beats ahead of their AW in the DDR5 model

@@ -73,67 +73,73 @@
     end
   endfunction
 
-  always @(posedge clk) begin
+  // The monitor runs as a thread of this test alone, started by it, so that
+  // the test adds no static process to tb_top and leaves the random streams
+  // of the other tests as they were
+  task automatic early_monitor();
     int              id;
     longint unsigned aw_edge;
     longint unsigned w_edge;
-    if (!rst_n) begin
-      early_ar_edge.delete();
-      early_wr_edge.delete();
-      early_aw_id.delete();
-      early_aw_edge.delete();
-      early_w_edge.delete();
-      early_free_edge.delete();
-      early_r_open = 1'b0;
-      early_b_open = 1'b0;
-    end else if (early_track) begin
-      // responses first: none may lean on a handshake of this edge
-      if (mem_rvalid && !early_r_open && early_on) begin
-        early_r_count++;
-        if (!early_ar_edge.exists(int'(mem_rid)))
-          fail($sformatf("memory RVALID for ID %0d before its AR handshake", mem_rid));
-        else if (cycle == early_ar_edge[int'(mem_rid)] + 1)
-          early_r++;
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        early_ar_edge.delete();
+        early_wr_edge.delete();
+        early_aw_id.delete();
+        early_aw_edge.delete();
+        early_w_edge.delete();
+        early_free_edge.delete();
+        early_r_open = 1'b0;
+        early_b_open = 1'b0;
+      end else if (early_track) begin
+        // responses first: none may lean on a handshake of this edge
+        if (mem_rvalid && !early_r_open && early_on) begin
+          early_r_count++;
+          if (!early_ar_edge.exists(int'(mem_rid)))
+            fail($sformatf("memory RVALID for ID %0d before its AR handshake", mem_rid));
+          else if (cycle == early_ar_edge[int'(mem_rid)] + 1)
+            early_r++;
+        end
+        if (mem_bvalid && !early_b_open && early_on) begin
+          early_b_count++;
+          if (!early_wr_edge.exists(int'(mem_bid)))
+            fail($sformatf("memory BVALID for ID %0d before its AW and W handshakes", mem_bid));
+          else if (cycle == early_wr_edge[int'(mem_bid)] + 1)
+            early_b++;
+        end
+        early_r_open = mem_rvalid && !mem_rready;
+        early_b_open = mem_bvalid && !mem_bready;
+        if (mem_rvalid && mem_rready) begin
+          early_ar_edge.delete(int'(mem_rid));
+          early_free_edge[int'(mem_rid)] = cycle;
+        end
+        if (mem_bvalid && mem_bready) begin
+          early_wr_edge.delete(int'(mem_bid));
+          early_free_edge[int'(mem_bid)] = cycle;
+        end
+        // then the commands of this edge; W beats keep the order of their AWs
+        if (mem_arvalid && mem_arready) begin
+          if (early_on) early_command(int'(mem_arid));
+          early_ar_edge[int'(mem_arid)] = cycle;
+        end
+        if (mem_awvalid && mem_awready) begin
+          if (early_on) early_command(int'(mem_awid));
+          early_aw_id.push_back(int'(mem_awid));
+          early_aw_edge.push_back(cycle);
+        end
+        if (mem_wvalid && mem_wready) early_w_edge.push_back(cycle);
+        while (early_aw_id.size() != 0 && early_w_edge.size() != 0) begin
+          id      = early_aw_id.pop_front();
+          aw_edge = early_aw_edge.pop_front();
+          w_edge  = early_w_edge.pop_front();
+          early_wr_edge[id] = aw_edge > w_edge ? aw_edge : w_edge;
+        end
+        if (early_on
+            && early_ar_edge.size() + early_wr_edge.size() + early_aw_id.size() > early_open_peak)
+          early_open_peak = early_ar_edge.size() + early_wr_edge.size() + early_aw_id.size();
       end
-      if (mem_bvalid && !early_b_open && early_on) begin
-        early_b_count++;
-        if (!early_wr_edge.exists(int'(mem_bid)))
-          fail($sformatf("memory BVALID for ID %0d before its AW and W handshakes", mem_bid));
-        else if (cycle == early_wr_edge[int'(mem_bid)] + 1)
-          early_b++;
-      end
-      early_r_open = mem_rvalid && !mem_rready;
-      early_b_open = mem_bvalid && !mem_bready;
-      if (mem_rvalid && mem_rready) begin
-        early_ar_edge.delete(int'(mem_rid));
-        early_free_edge[int'(mem_rid)] = cycle;
-      end
-      if (mem_bvalid && mem_bready) begin
-        early_wr_edge.delete(int'(mem_bid));
-        early_free_edge[int'(mem_bid)] = cycle;
-      end
-      // then the commands of this edge; W beats keep the order of their AWs
-      if (mem_arvalid && mem_arready) begin
-        if (early_on) early_command(int'(mem_arid));
-        early_ar_edge[int'(mem_arid)] = cycle;
-      end
-      if (mem_awvalid && mem_awready) begin
-        if (early_on) early_command(int'(mem_awid));
-        early_aw_id.push_back(int'(mem_awid));
-        early_aw_edge.push_back(cycle);
-      end
-      if (mem_wvalid && mem_wready) early_w_edge.push_back(cycle);
-      while (early_aw_id.size() != 0 && early_w_edge.size() != 0) begin
-        id      = early_aw_id.pop_front();
-        aw_edge = early_aw_edge.pop_front();
-        w_edge  = early_w_edge.pop_front();
-        early_wr_edge[id] = aw_edge > w_edge ? aw_edge : w_edge;
-      end
-      if (early_on
-          && early_ar_edge.size() + early_wr_edge.size() + early_aw_id.size() > early_open_peak)
-        early_open_peak = early_ar_edge.size() + early_wr_edge.size() + early_aw_id.size();
     end
-  end
+  endtask
 
   // ==========================================================================
   // Test
@@ -200,6 +206,9 @@
     int         gran, code, records;
     bit [31:0]  value;
     early_track = 1'b1;
+    fork
+      early_monitor();
+    join_none
     init_block(512, 2048, (1 << CTRL_SCRUB_EN_LSB) | (1 << CTRL_RECOMP_EN_LSB));
     u_lite.wr(REG_SCRUB_INTERVAL, 64);
     u_lite.wr(REG_CORR_LIMIT, 16'hffff);
