@@ -218,15 +218,15 @@ def command_for(kind, args, seed, workdir):
     options = [part for part in parts if not part.startswith("+")]
     extra = ["--coverage-line", "--coverage-user"] + os.environ.get("VLT_EXTRA", "").split()
 
-    # Top-level models take their compile levels from dv/vlt_build.mk
-    threads, levels = 1, []
-    if top_level(args):
-        threads = BUILD_THREADS
-        levels = [str(LEVELS)]
+    # Every model takes its compile levels from dv/vlt_build.mk, which compiles
+    # a test body of a unit testbench (up to 46 MB) at -O0 too: at the default
+    # level the compile of the descriptor cache's one took 26 minutes, the
+    # longest step of the whole test run. Top-level models compile on threads.
+    threads = BUILD_THREADS if top_level(args) else 1
 
     # Tests that differ only in plusargs share one model build. The key holds
     # the compile levels, because make does not remake an object for them.
-    recipe = verilator + options + extra + ([LEVELS.read_text()] if levels else [])
+    recipe = verilator + options + extra + [LEVELS.read_text()]
     key = hashlib.sha1(" ".join(recipe).encode()).hexdigest()[:12]
     objdir = ROOT / "build" / "vlt" / key
     # Verilation and the C++ compile run one after the other, as --binary
@@ -242,10 +242,9 @@ def command_for(kind, args, seed, workdir):
     )
     top = next(following for word, following in zip(options, options[1:]) if word == "--top")
     compile_ = ["make", "-C", str(objdir), "-f", f"V{top}.mk", "-j", str(threads)]
-    if levels:
-        compile_ += ["-f", str(LEVELS)]
-        if SERIAL_TEST_BODIES:
-            compile_ += [f"TEST_BODY_LOCK={TEST_BODY_LOCK}"]
+    compile_ += ["-f", str(LEVELS)]
+    if top_level(args) and SERIAL_TEST_BODIES:
+        compile_ += [f"TEST_BODY_LOCK={TEST_BODY_LOCK}"]
     build = (verilate, compile_)
     run = [str(objdir / "sim"), f"+verilator+seed+{seed}",
            "+verilator+rand+reset+2",
