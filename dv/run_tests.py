@@ -23,6 +23,14 @@ holds the job's measured need (MEMORY_NEED). The second top-level build
 starts once the first has reached its C++ compile, and the two never compile
 their test-body file at the same time (dv/vlt_build.mk). The runner prints
 the peak of memory in use on the machine at its end.
+
+Each job runs in a session of its own (dv/process_groups.py). A time-out
+(--timeout for a row, BUILD_TIMEOUT for a model build) kills every process of
+the job, also those that left its process group or lost their parent, and the
+row fails as a time-out. What a job leaves running after its end is killed,
+and so is every job still running when the runner ends, by an exception or
+by SIGINT, SIGTERM or SIGHUP. --self-test checks this on a command whose
+grandchildren hold its output and sleep, and runs no row.
 """
 
 import argparse
@@ -31,10 +39,14 @@ import hashlib
 import os
 import re
 import shlex
+import signal
 import subprocess
 import sys
 import time
 from pathlib import Path
+
+import process_groups
+from process_groups import ProcessTable
 
 ROOT = Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "tests"
@@ -257,7 +269,6 @@ def command_for(kind, args, seed, workdir):
 # =============================================================================
 
 KB_PER_GB = 1024 * 1024
-PAGE_GB = os.sysconf("SC_PAGE_SIZE") / 1024 / KB_PER_GB
 
 # Process id of each running job, by the job's token
 PIDS = {}
@@ -273,62 +284,16 @@ def memory_info():
     return fields["MemTotal"], fields["MemAvailable"]
 
 
-class ProcessTable:
-    """Parents, resident memory and command names of the machine's processes."""
-
-    def __init__(self):
-        self.children, self.resident, self.names = {}, {}, {}
-        for entry in os.listdir("/proc"):
-            if not entry.isdigit():
-                continue
-            try:
-                with open(f"/proc/{entry}/stat") as stat:
-                    text = stat.read()
-            except OSError:
-                continue
-            # the command name is in parentheses and may hold spaces
-            name = text[text.find("(") + 1:text.rfind(")")]
-            fields = text[text.rfind(")") + 2:].split()
-            pid = int(entry)
-            self.children.setdefault(int(fields[1]), []).append(pid)
-            self.resident[pid] = int(fields[21]) * PAGE_GB
-            self.names[pid] = name
-
-    def tree(self, root):
-        found, stack = [], [root]
-        while stack:
-            pid = stack.pop()
-            if pid in self.resident:
-                found.append(pid)
-            stack += self.children.get(pid, [])
-        return found
-
-    def tree_resident(self, root):
-        return sum(self.resident[pid] for pid in self.tree(root))
-
-    def tree_names(self, root):
-        return {self.names[pid] for pid in self.tree(root)}
-
-
 def run_process(command, token, timeout, env=None):
     """Run a command as subprocess.run does, with its pid kept for the memory
-    checks. A time-out ends the command's whole process tree."""
-    process = subprocess.Popen(command, cwd=ROOT, env=env, stdout=subprocess.PIPE,
-                               stderr=subprocess.PIPE, text=True)
-    PIDS[token] = process.pid
+    checks. The command runs in a session of its own, and a time-out ends
+    all of it (dv/process_groups.py)."""
+    def started(pid):
+        PIDS[token] = pid
     try:
-        stdout, stderr = process.communicate(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        for pid in reversed(ProcessTable().tree(process.pid)):
-            try:
-                os.kill(pid, 9)
-            except OSError:
-                pass
-        stdout, stderr = process.communicate()
-        raise subprocess.TimeoutExpired(command, timeout, stdout, stderr)
+        return process_groups.run(command, timeout, cwd=ROOT, env=env, started=started)
     finally:
         PIDS.pop(token, None)
-    return subprocess.CompletedProcess(command, process.returncode, stdout, stderr)
 
 
 # =============================================================================
@@ -415,6 +380,204 @@ def build_label(build):
 
 
 # =============================================================================
+# Self-test of the time-outs
+# =============================================================================
+
+# The command of the self-test: it starts two processes that hold its output
+# pipes and sleep, one in its group and one in a group of its own whose
+# parent ends at once, so that only the command's session still names it.
+# Each writes its process id into the folder given, which every process of
+# the command has on its command line. The command then sleeps (sleep) or
+# passes at once (pass).
+HOLD_SCRIPT = """
+import os, sys, time
+folder, ending = sys.argv[1], sys.argv[2]
+def hold(name, own_group):
+    if own_group:
+        os.setpgid(0, 0)
+    with open(os.path.join(folder, name), "w") as mark:
+        mark.write(str(os.getpid()))
+    time.sleep(600)
+    os._exit(0)
+if os.fork() == 0:
+    hold("grandchild", False)
+if os.fork() == 0:
+    if os.fork() == 0:
+        hold("orphan", True)
+    os._exit(0)
+with open(os.path.join(folder, "leader"), "w") as mark:
+    mark.write(str(os.getpid()))
+for _ in range(100):
+    if all(os.path.exists(os.path.join(folder, name)) for name in ("grandchild", "orphan")):
+        break
+    time.sleep(0.1)
+print("command started", flush=True)
+if ending == "sleep":
+    time.sleep(600)
+print("TEST PASSED")
+"""
+
+# A runner of one job, ended by a signal in the self-test
+NESTED_RUNNER = """
+import sys
+sys.path.insert(0, sys.argv[1])
+import process_groups, run_tests
+process_groups.install()
+with process_groups.Pool(max_workers=2) as pool:
+    pool.submit(run_tests.run_process, sys.argv[2:], "nested", 600).result()
+"""
+
+SELF_TEST_TIMEOUT = 3
+SELF_TEST_BOUND = 20
+
+
+def command_processes(folder):
+    """Live processes whose command line holds folder."""
+    found = []
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat") as stat:
+                state = stat.read().rsplit(")", 1)[1].split()[0]
+            with open(f"/proc/{entry}/cmdline", "rb") as cmdline:
+                words = cmdline.read().decode(errors="replace").split("\0")
+        except OSError:
+            continue
+        if state not in ("Z", "X") and str(folder) in words:
+            found.append(int(entry))
+    return found
+
+
+def wait_for_marks(folder, names, bound):
+    end = time.monotonic() + bound
+    while time.monotonic() < end:
+        if all((folder / name).exists() for name in names):
+            return True
+        time.sleep(0.1)
+    return False
+
+
+def self_test():
+    """Checks that the runner ends every process of a job at its time-out and
+    at its own end, with a command whose grandchildren hold its output pipes
+    and sleep for 600 s. Returns the exit status."""
+    work = BUILD / "self_test"
+    work.mkdir(parents=True, exist_ok=True)
+    script = work / "hold.py"
+    script.write_text(HOLD_SCRIPT)
+    nested = work / "nested_runner.py"
+    nested.write_text(NESTED_RUNNER)
+    results = []
+
+    def sweep(folder, problems):
+        """Kills what is left of the case's command, as a failure."""
+        left = command_processes(folder)
+        if left:
+            problems.append(f"processes left running: {' '.join(map(str, left))}")
+            for pid in left:
+                try:
+                    os.kill(pid, 9)
+                except OSError:
+                    pass
+
+    def check(name, problems, folder):
+        sweep(folder, problems)
+        results.append((name, problems))
+        print(f"{'PASS' if not problems else 'FAIL':5} {name}")
+        for problem in problems:
+            print(f"      {problem}")
+        sys.stdout.flush()
+
+    def case_folder(name):
+        folder = work / name
+        if folder.exists():
+            for mark in folder.iterdir():
+                mark.unlink()
+        folder.mkdir(exist_ok=True)
+        return folder
+
+    # A row that runs past its time-out, run as the runner runs its rows
+    folder = case_folder("timeout")
+    row = ("self_test_timeout", "py", f"{script} {folder} sleep", "self-test")
+    problems = []
+    seen = set()
+    with process_groups.Pool(max_workers=1) as pool:
+        start = time.monotonic()
+        future = pool.submit(run_one, row, 1, SELF_TEST_TIMEOUT, None, "self-test")
+        # the memory checks must see both holders in the job's tree
+        if wait_for_marks(folder, ("grandchild", "orphan"), SELF_TEST_BOUND):
+            holders = {int((folder / name).read_text()) for name in ("grandchild", "orphan")}
+            if "self-test" in PIDS:
+                seen = holders & set(ProcessTable().tree(PIDS["self-test"]))
+            if seen != holders:
+                problems.append(f"the job's tree for the memory checks holds {sorted(seen)} "
+                                f"of the holders {sorted(holders)}")
+        else:
+            problems.append("the holders did not start")
+        try:
+            _, status, _, output = future.result(timeout=SELF_TEST_BOUND)
+            seconds = time.monotonic() - start
+            if not status.startswith("time-out"):
+                problems.append(f"status '{status}', expected a time-out")
+            if "command started" not in output:
+                problems.append("the output read before the time-out is missing")
+            if seconds > SELF_TEST_BOUND:
+                problems.append(f"returned after {seconds:.1f} s")
+        except concurrent.futures.TimeoutError:
+            problems.append(f"no return {SELF_TEST_BOUND} s after the start")
+            # frees the job's thread, so that the pool can end
+            sweep(folder, problems)
+    if "self-test" in PIDS:
+        problems.append("the job's pid is still kept for the memory checks")
+    check(f"time-out of {SELF_TEST_TIMEOUT} s with the pipes held", problems, folder)
+
+    # A row that passes and leaves its holders behind
+    folder = case_folder("leftover")
+    row = ("self_test_leftover", "py", f"{script} {folder} pass", "self-test")
+    problems = []
+    with process_groups.Pool(max_workers=1) as pool:
+        start = time.monotonic()
+        future = pool.submit(run_one, row, 1, SELF_TEST_BOUND * 10, None, "self-test")
+        try:
+            _, status, _, output = future.result(timeout=SELF_TEST_BOUND)
+            if status != "pass":
+                problems.append(f"status '{status}', expected a pass")
+            if "processes of the command were still running" not in output:
+                problems.append("no note of the processes killed after the command's end")
+        except concurrent.futures.TimeoutError:
+            problems.append(f"no return {SELF_TEST_BOUND} s after the start")
+            # frees the job's thread, so that the pool can end
+            sweep(folder, problems)
+    check("end of the command with the pipes held", problems, folder)
+
+    # The runner itself ended by a signal while its job runs
+    for signum in (signal.SIGTERM, signal.SIGINT):
+        name = signal.Signals(signum).name
+        folder = case_folder(name.lower())
+        problems = []
+        runner = subprocess.Popen([sys.executable, str(nested), str(ROOT / "dv"), sys.executable,
+                                   str(script), str(folder), "sleep"],
+                                  stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+        if not wait_for_marks(folder, ("leader", "grandchild", "orphan"), SELF_TEST_BOUND):
+            problems.append("the holders did not start")
+        runner.send_signal(signum)
+        try:
+            code = runner.wait(timeout=SELF_TEST_BOUND)
+            if code == 0:
+                problems.append("the runner ended with status 0")
+        except subprocess.TimeoutExpired:
+            problems.append(f"the runner still ran {SELF_TEST_BOUND} s after {name}")
+            runner.kill()
+            runner.wait()
+        check(f"runner ended by {name}", problems, folder)
+
+    failed = sum(1 for _, problems in results if problems)
+    print(f"{len(results) - failed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+# =============================================================================
 # Main
 # =============================================================================
 
@@ -429,7 +592,12 @@ def main():
                         help="write the time of every row run to dv/row_times.txt")
     parser.add_argument("--tail-mark", default=None,
                         help="file written once every row has started and half of the slots are free")
+    parser.add_argument("--self-test", action="store_true",
+                        help="check the time-outs and the end of the runner's jobs, and run no row")
     options = parser.parse_args()
+    process_groups.install()
+    if options.self_test:
+        return self_test()
     global BUILD_THREADS, SERIAL_TEST_BODIES
     BUILD_THREADS = max(1, options.jobs // 2)
     SERIAL_TEST_BODIES = (2 * MEMORY_NEED["top build"] + 2 * MEMORY_NEED["top vlt"]
@@ -557,7 +725,8 @@ def main():
             growth += max(0.0, need - resident.get(future, 0.0))
         return available - growth - MEMORY_RESERVE
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=slots + len(builds)) as pool:
+    # Left by an exception, the pool kills the commands of the running jobs
+    with process_groups.Pool(max_workers=slots + len(builds)) as pool:
         while pending_builds or ready or running:
             _, available = memory_info()
             least_available = min(least_available, available)
