@@ -5,18 +5,20 @@
 """Applies each mutant of dv/mutants/mutants.tsv to a copy of rtl/ and runs its test.
 
 rtl/ is copied once into build/mutants/base at the start, so that every run
-sees the same source.  A test is any simulator row of dv/suites, unit or
-top level, and runs with that row's arguments.  Each test first runs on the
-copy without a fault and must pass there.  A mutant is killed when its test
+sees the same source.  A test is any simulator row of dv/suites, unit or top
+level, and runs with that row's arguments.  Each test first runs on the copy
+without a fault and must pass there.  A mutant is killed when its test
 reports a failure: a check, the testbench's watchdog, an assertion or an
 error report.  A mutant that does not elaborate, a wall-clock time-out and a
-run without a verdict are no kill.  A row that does not elaborate or whose
-line is gone is reported, and is then taken out of the table by hand, leaving
-a comment line with its id and the reason.  A row whose test is "eqy" is
-instead proved equivalent to the original module, and a row whose test names
-a script dv/formal/NAME.py is proved by that script, which takes the row's id
-and the original copy of rtl/.  A survivor counts as
-waived only with a note "waived: REASON", and at most two rows may carry one.
+run without a verdict are no kill.  Every elaboration, run and proof runs in
+a session of its own, which its time-out (--timeout) ends whole.  A row that
+does not elaborate or whose line is gone is reported, and is then taken out
+of the table by hand, leaving a comment line with its id and the reason.  A
+row whose test is "eqy" is instead proved equivalent to the original module,
+and a row whose test names a script dv/formal/NAME.py is proved by that
+script, which takes the row's id and the original copy of rtl/.  A survivor
+counts as waived only with a note "waived: REASON", and at most two rows may
+carry one.
 
 The results of a full run go to dv/mutants/results.txt, those of a run with
 --only to build/mutants/results.txt.  The exit status is zero only when every
@@ -37,6 +39,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
+import process_groups  # noqa: E402
 from run_tests import command_for  # noqa: E402
 BUILD = ROOT / "build" / "mutants"
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
@@ -121,15 +124,19 @@ def test_command(arguments, work, seed):
     return words
 
 
-def elaborates(work):
-    """Empty string when the copy in work/rtl elaborates, else the first error."""
+def elaborates(work, timeout):
+    """(outcome, detail): ("", "") when the copy in work/rtl elaborates, else
+    a build error with the first error, or a time-out."""
     listing = rewrite_list(RTL_LIST, work, set())
-    done = subprocess.run(["slang", "-q", "--top", TOP, "-f", relative(listing)],
-                          cwd=ROOT, capture_output=True, text=True)
+    try:
+        done = process_groups.run(["slang", "-q", "--top", TOP, "-f", relative(listing)],
+                                  timeout, cwd=ROOT)
+    except subprocess.TimeoutExpired:
+        return "time-out", f"slang had no answer after {timeout} s"
     if done.returncode == 0:
-        return ""
+        return "", ""
     errors = [line for line in (done.stdout + done.stderr).splitlines() if "error" in line]
-    return (errors or ["slang exit " + str(done.returncode)])[0].strip()
+    return "build error", (errors or ["slang exit " + str(done.returncode)])[0].strip()
 
 
 def apply(row, base, work):
@@ -192,11 +199,11 @@ def run_test(arguments, work, seed, timeout):
     env = dict(os.environ, MCC_TEST_DIR=str(work / "run"))
     (work / "run").mkdir(parents=True, exist_ok=True)
     try:
-        done = subprocess.run(command, cwd=ROOT, env=env, capture_output=True, text=True,
-                              timeout=timeout)
+        done = process_groups.run(command, timeout, cwd=ROOT, env=env)
     except subprocess.TimeoutExpired as expired:
         output = str(expired.stdout or "") + str(expired.stderr or "")
-        (work / "log.txt").write_text(output)
+        (work / "log.txt").write_text(" ".join(shlex.quote(word) for word in command) + "\n"
+                                      + output)
         return "time-out", f"no end after {timeout} s"
     output = done.stdout + done.stderr
     (work / "log.txt").write_text(" ".join(shlex.quote(word) for word in command) + "\n" + output)
@@ -266,9 +273,10 @@ def eqy_proof(row, base, work, timeout):
                         f"prep -top {module}\n")
     config.write_text("\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 10\n")
     try:
-        done = subprocess.run(["eqy", "-f", "-j", "8", "-d", str(work / "eqy"), str(config)],
-                              cwd=work, capture_output=True, text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
+        done = process_groups.run(["eqy", "-f", "-j", "8", "-d", str(work / "eqy"), str(config)],
+                                  timeout, cwd=work)
+    except subprocess.TimeoutExpired as expired:
+        (work / "log.txt").write_text(str(expired.stdout or "") + str(expired.stderr or ""))
         return "time-out", f"eqy had no answer after {timeout} s"
     output = done.stdout + done.stderr
     (work / "log.txt").write_text(output)
@@ -282,10 +290,10 @@ def script_proof(row, base, work, timeout):
     """Proves the row with its own script of dv/formal, which exits 0 when proved."""
     script = ROOT / "dv" / "formal" / f"{row['test']}.py"
     try:
-        done = subprocess.run([sys.executable, str(script), "--mutant", row["id"],
-                               "--root", str(base)],
-                              cwd=ROOT, capture_output=True, text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
+        done = process_groups.run([sys.executable, str(script), "--mutant", row["id"],
+                                   "--root", str(base)], timeout, cwd=ROOT)
+    except subprocess.TimeoutExpired as expired:
+        (work / "log.txt").write_text(str(expired.stdout or "") + str(expired.stderr or ""))
         return "time-out", f"{script.name} had no answer after {timeout} s"
     output = done.stdout + done.stderr
     (work / "log.txt").write_text(output)
@@ -306,9 +314,9 @@ def run_mutant(row, baseline, seed, timeout):
         return row, problem, ""
     row["used_line"] = used
     moved = f"found at line {used}; " if used != row["line"] else ""
-    error = elaborates(work)
-    if error:
-        return row, "build error", moved + error
+    outcome, detail = elaborates(work, timeout)
+    if outcome:
+        return row, outcome, moved + detail
     if row["test"] == "eqy":
         verdict, detail = eqy_proof(row, BUILD / "base", work, timeout)
         return row, verdict, moved + detail
@@ -368,6 +376,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=300, help="wall-clock seconds per run")
     parser.add_argument("--seed", type=int, default=1)
     options = parser.parse_args()
+    process_groups.install()
 
     if not TABLE.exists():
         print("no mutant table")
@@ -397,7 +406,7 @@ def main():
     tests = sorted({row["test"] for row in rows
                     if row["test"] != "eqy" and not is_script_proof(row)})
     baseline = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+    with process_groups.Pool(max_workers=options.jobs) as pool:
         for test, verdict, detail in pool.map(
                 lambda name: run_baseline(name, options.seed, options.timeout), tests):
             baseline[test] = (verdict, detail)
@@ -405,7 +414,7 @@ def main():
             sys.stdout.flush()
 
     outcomes = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+    with process_groups.Pool(max_workers=options.jobs) as pool:
         futures = [pool.submit(run_mutant, row, baseline, options.seed, options.timeout)
                    for row in rows]
         for future in concurrent.futures.as_completed(futures):
