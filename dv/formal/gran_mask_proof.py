@@ -10,7 +10,9 @@ row's new text (gate), and both go into fv_gran_mask.sv.  SymbiYosys then
 proves the two results equal on every input.  The function has no state, so
 the proof covers every value of the granule and the size.  A planted control,
 a select moved down by one bit, must fail the same proof, so a job that
-cannot fail is reported as a failure.
+cannot fail is reported as a failure.  Each proof runs in a session of its
+own, which its time-out (TIMEOUT seconds) ends whole; a proof without an
+answer by then is a failure.
 
 Usage: gran_mask_proof.py [--mutant m49] [--root DIR]   (root: folder whose
 rtl/ holds the original source, the repository by default)"""
@@ -23,6 +25,10 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+import process_groups  # noqa: E402
+
+TIMEOUT = 600
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WRAPPER = ROOT / "dv" / "formal" / "fv_gran_mask.sv"
 BUILD = ROOT / "build" / "formal"
@@ -82,8 +88,12 @@ def prove(work, root, gold, gate):
         f"read_slang -DSYNTHESIS {names} --top fv_gran_mask\n"
         "prep -top fv_gran_mask\n\n"
         f"[files]\n{files}\n{work / 'gran_mask_gold.svh'}\n{work / 'gran_mask_gate.svh'}\n")
-    done = subprocess.run(["sby", "-f", "-d", str(work / "sby"), str(job)], cwd=work,
-                          capture_output=True, text=True, timeout=600)
+    try:
+        done = process_groups.run(["sby", "-f", "-d", str(work / "sby"), str(job)], TIMEOUT,
+                                  cwd=work)
+    except subprocess.TimeoutExpired as expired:
+        (work / "log.txt").write_text(str(expired.stdout or "") + str(expired.stderr or ""))
+        sys.exit(f"no answer from the proof in {work.name} after {TIMEOUT} s")
     output = done.stdout + done.stderr
     (work / "log.txt").write_text(output)
     if done.returncode == 0 and "DONE (PASS" in output:
@@ -100,6 +110,7 @@ def main():
     parser.add_argument("--mutant", default="m49")
     parser.add_argument("--root", default=str(ROOT))
     options = parser.parse_args()
+    process_groups.install()
     root = Path(options.root).resolve()
     row = mutant_row(options.mutant)
     gold = cut_function((root / row["file"]).read_text(), row["old"])

@@ -4,10 +4,13 @@
 # =============================================================================
 """Runs each dv/formal/*.sby and passes only when every task reports PASS.
 
+Each task runs in a session of its own, which its time-out (TIMEOUT seconds)
+ends whole, with the solvers that the proof tool started; a task that runs
+out of time fails.
+
 Usage: run_formal.py [NAME ...]   (default: every proof; a name is a job's
 stem, such as burst_exclusive)"""
 
-import concurrent.futures
 import os
 import subprocess
 import sys
@@ -16,6 +19,10 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 FORMAL = ROOT / "dv" / "formal"
 BUILD = ROOT / "build" / "formal"
+TIMEOUT = 1800
+
+sys.path.insert(0, str(ROOT / "dv"))
+import process_groups  # noqa: E402
 
 
 def task_names(job):
@@ -31,6 +38,7 @@ def task_names(job):
 
 
 def main():
+    process_groups.install()
     jobs = sorted(FORMAL.glob("*.sby"))
     if len(sys.argv) > 1:
         jobs = [job for job in jobs if job.stem in sys.argv[1:]]
@@ -50,16 +58,16 @@ def main():
         name = job.stem if task is None else f"{job.stem}_{task}"
         command = [sby, "-f", "-d", str(BUILD / name), str(job)] + ([task] if task else [])
         try:
-            result = subprocess.run(command, cwd=FORMAL, capture_output=True, text=True,
-                                    timeout=1800)
+            result = process_groups.run(command, TIMEOUT, cwd=FORMAL)
             lines = (result.stdout + result.stderr).splitlines()
             code = result.returncode
-        except subprocess.TimeoutExpired:
-            lines, code = ["time-out after 1800 s"], 1
+        except subprocess.TimeoutExpired as expired:
+            lines = (str(expired.stdout or "") + str(expired.stderr or "")).splitlines()
+            lines, code = lines + [f"time-out after {TIMEOUT} s"], 1
         return name, code, lines
 
     workers = min(len(runs), os.cpu_count() or 2)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+    with process_groups.Pool(max_workers=workers) as pool:
         results = list(pool.map(prove, runs))
     for name, code, lines in results:
         summary = [line for line in lines if "DONE (" in line or "summary:" in line]
