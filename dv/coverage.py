@@ -10,7 +10,8 @@ dv/coverage_exclusions.txt. Every module file of the RTL list and every cover
 point of the testbench must appear in the data, and every exclusion must name
 a point that exists. Without --report the Verilator tests are run first; with
 --report the data left by an earlier run (make test) is used, and a test
-without data fails the check.
+without data fails the check. The coverage tool has TOOL_TIMEOUT seconds for
+each call, and a call that does not end by then fails the check.
 """
 
 import argparse
@@ -27,8 +28,10 @@ EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
 RTL_LIST = ROOT / "rtl" / "mcc_rtl.f"
 COVER_SOURCE = ROOT / "dv" / "tb" / "mcc_tb_cover.svh"
 GOAL = 90.0
+TOOL_TIMEOUT = 600
 
 sys.path.insert(0, str(ROOT / "dv"))
+import process_groups  # noqa: E402
 import run_tests  # noqa: E402
 
 
@@ -64,16 +67,29 @@ def load_exclusions():
 # Merge and count
 # =============================================================================
 
+def coverage_tool(arguments):
+    """Runs the coverage tool; None when it succeeds, else the problem."""
+    command = ["verilator_coverage"] + arguments
+    try:
+        done = process_groups.run(command, TOOL_TIMEOUT, cwd=ROOT)
+    except subprocess.TimeoutExpired:
+        return f"{command[0]} {arguments[0]} had no end after {TOOL_TIMEOUT} s"
+    if done.returncode != 0:
+        print(done.stdout + done.stderr, end="")
+        return f"{command[0]} {arguments[0]} ended with exit {done.returncode}"
+    return None
+
+
 def merge(names):
+    """(merged data, rows without data, problem of the merge)."""
     data = [BUILD / name / "coverage.dat" for name in names]
     missing = [path.parent.name for path in data if not path.exists()]
     if missing:
-        return None, missing
+        return None, missing, None
     MERGED.mkdir(parents=True, exist_ok=True)
     merged = MERGED / "merged.dat"
-    subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(path) for path in data],
-                   check=True)
-    return merged, []
+    problem = coverage_tool(["--write", str(merged)] + [str(path) for path in data])
+    return (None if problem else merged), [], problem
 
 
 def design_files():
@@ -100,11 +116,14 @@ def cover_points():
 
 
 def line_figures(merged, files, lines):
+    """(hit and missed lines by file, lines counted), or None with the problem."""
     annotate = MERGED / "annotated"
     if annotate.exists():
         shutil.rmtree(annotate)
-    subprocess.run(["verilator_coverage", "--annotate", str(annotate), "--annotate-all",
-                    "--annotate-min", "1", str(merged)], check=True, capture_output=True)
+    problem = coverage_tool(["--annotate", str(annotate), "--annotate-all",
+                             "--annotate-min", "1", str(merged)])
+    if problem:
+        return None, problem
     point = re.compile(r"^([%~ ])(\d+)\s")
     design = {path.name for path in (ROOT / "rtl").glob("*.sv")}
     totals, counted = {}, set()
@@ -123,7 +142,7 @@ def line_figures(merged, files, lines):
                 hit += 1
             counted.add((path.name, number))
         totals[path.name] = (hit, miss)
-    return totals, counted
+    return (totals, counted), None
 
 
 def cover_bins(merged):
@@ -155,6 +174,7 @@ def main():
                         help="use the data of the last Verilator run instead of running the tests")
     parser.add_argument("--jobs", type=int, default=None)
     options = parser.parse_args()
+    process_groups.install()
 
     names = [test[0] for test in run_tests.load_suites(["vlt"])]
     run_failed = False
@@ -162,20 +182,25 @@ def main():
         command = [sys.executable, "dv/run_tests.py", "--kinds", "vlt"]
         if options.jobs:
             command += ["--jobs", str(options.jobs)]
-        run_failed = subprocess.run(command, cwd=ROOT).returncode != 0
+        # The test runner bounds each of its jobs, so its own run has no
+        # bound here; it runs in a session of its own, ended with this script
+        run_failed = process_groups.run(command, None, cwd=ROOT, capture=False).returncode != 0
 
     files, lines, excluded_bins, problems = load_exclusions()
-    merged, missing = merge(names)
+    merged, missing, tool_problem = merge(names)
     for name in missing:
         problems.append(f"no coverage data from {name}")
-    if merged is None:
-        for problem in problems:
+    figures = None
+    if merged is not None:
+        figures, tool_problem = line_figures(merged, files, lines)
+    if figures is None:
+        for problem in problems + ([tool_problem] if tool_problem else []):
             print(problem)
         print("coverage: FAIL")
         return 1
 
     # Lines and branches
-    totals, counted = line_figures(merged, files, lines)
+    totals, counted = figures
     hit = sum(value[0] for value in totals.values())
     miss = sum(value[1] for value in totals.values())
     if hit + miss == 0:

@@ -10,7 +10,9 @@ the reference model can be run again on their logs. A row that the runner
 reports as failed, or as a listed known issue, counts as failed in the table.
 A second table gives, per row, the simulated cycles, the read lines checked
 against the test's shadow and the poisoned lines read, over the seeds kept.
-The exit status is 1 when any row failed on any seed.
+The exit status is 1 when any row failed on any seed. Each run of the test
+runner, which bounds each of its rows, runs in a session of its own that
+ends with this script.
 
 Usage: soak_table.py [--seeds 1-8] [--jobs 2] [--report]
   --report  prints the second table from the kept folders without running
@@ -19,11 +21,13 @@ Usage: soak_table.py [--seeds 1-8] [--jobs 2] [--report]
 import argparse
 import re
 import shutil
-import subprocess
 import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+import process_groups  # noqa: E402
+
 ROW = re.compile(r"^(PASS|FAIL|KNOWN|TIMEOUT|ERROR)\s+(verif_soak_\w+)\s+([0-9.]+) s\s*(.*)$")
 
 
@@ -39,7 +43,7 @@ def run_seed(seed, jobs):
     """{row: (verdict, seconds, first failure line)} of one seed."""
     command = [sys.executable, str(ROOT / "dv" / "run_tests.py"), "--only", "^verif_soak_",
                "--seed", str(seed), "--jobs", str(jobs)]
-    output = subprocess.run(command, cwd=ROOT, capture_output=True, text=True).stdout
+    output = process_groups.run(command, None, cwd=ROOT).stdout
     rows = {}
     for line in output.splitlines():
         match = ROW.match(line.strip())
@@ -113,6 +117,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--report", action="store_true")
     options = parser.parse_args()
+    process_groups.install()
     seeds = seed_list(options.seeds)
     if options.report:
         print_figures(seeds)
