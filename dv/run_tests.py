@@ -574,6 +574,7 @@ def self_test():
 
     failed = sum(1 for _, problems in results if problems)
     print(f"{len(results) - failed} passed, {failed} failed")
+    print(FAIL_MARK if failed else PASS_MARK)
     return 0 if failed == 0 else 1
 
 
