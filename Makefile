@@ -37,6 +37,7 @@ LINT_JOBS    := -j7
 
 lint: regs
 	$(MAKE) --no-print-directory $(LINT_JOBS) $(LINT_RUNS)
+	@echo "lint: PASS"
 
 # Port budgets of the layout constraints on every wire between units of mcc_top
 budgets:
@@ -79,6 +80,7 @@ soak:
 elab:
 	$(ELAB_LINT) --top $(TOP) -f $(RTL_F) $(BUILD_FULL)
 	$(ELAB_LINT) --top $(TOP) -f $(RTL_F) $(BUILD_REDUCED)
+	@echo "elab: PASS"
 
 # =============================================================================
 # Protocol models, coverage, formal and mutants
@@ -95,6 +97,7 @@ coverage-report:
 
 formal:
 	$(WAIT_TAIL) $(PYTHON) dv/formal/run_formal.py
+	@echo "formal: PASS"
 
 # Mutant m49 is proved on its function alone, because the whole burst check
 # gave no answer
@@ -103,6 +106,7 @@ formal-m49:
 
 mutants:
 	$(WAIT_END) $(PYTHON) dv/mutants/run_mutants.py
+	@echo "mutants: PASS"
 
 # =============================================================================
 # Steps that share the test run
