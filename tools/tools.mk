@@ -7,6 +7,11 @@
 # One thread each, because the runner already runs one test per core.
 SIM_RUN       ?= poppy sim --threads 1 --build-threads 1 --cache build/sim_cache
 
+# The same without the cache, for designs that are compiled once: each mutant
+# is a design of its own, whose cached work (0.4 to 1.1 GB) would never be
+# used again
+SIM_RUN_ONCE  ?= poppy sim --threads 1 --build-threads 1
+
 # Random two-state start of the design for rows marked start=random; the
 # runner puts the row's seed in place of {seed}
 SIM_RANDOM_START ?= --two-state=random:{seed} --two-state-module mcc_top
