@@ -18,7 +18,7 @@ BUILD_FULL    :=
 BUILD_REDUCED := -GPREFETCH_EN=0 -GROWHAMMER_EN=0 -GSCRUB_EN=0
 BUILD_LAYOUT  := -GDESC_ENTRIES=512 -GTRACKERS=32
 
-export SIM_RUN SIM_RANDOM_START VERILATOR
+export SIM_RUN SIM_RUN_ONCE SIM_RANDOM_START VERILATOR
 
 .PHONY: all lint lint-verilator lint-slang budgets test test-vlt soak elab regs model \
         coverage coverage-report formal formal-m49 mutants synth synth-unit pnr gate-test gate-reset clean

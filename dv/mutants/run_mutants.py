@@ -193,6 +193,22 @@ def first_report(lines, work):
     return ""
 
 
+# Lines kept of a run's output at its start and at its end: a mutant can make
+# a test print an error every cycle (over 500 MB for one run)
+LOG_HEAD = 5000
+LOG_TAIL = 500
+
+
+def write_log(path, command, output):
+    lines = output.splitlines()
+    if len(lines) > LOG_HEAD + LOG_TAIL:
+        lines = (lines[:LOG_HEAD]
+                 + [f"[{len(lines) - LOG_HEAD - LOG_TAIL} lines left out of this log]"]
+                 + lines[-LOG_TAIL:])
+    path.write_text(" ".join(shlex.quote(word) for word in command) + "\n"
+                    + "\n".join(lines) + "\n")
+
+
 def run_test(arguments, work, seed, timeout):
     """(verdict, detail) of one simulation of the test on work/rtl."""
     command = test_command(arguments, work, seed)
@@ -202,11 +218,10 @@ def run_test(arguments, work, seed, timeout):
         done = process_groups.run(command, timeout, cwd=ROOT, env=env)
     except subprocess.TimeoutExpired as expired:
         output = str(expired.stdout or "") + str(expired.stderr or "")
-        (work / "log.txt").write_text(" ".join(shlex.quote(word) for word in command) + "\n"
-                                      + output)
+        write_log(work / "log.txt", command, output)
         return "time-out", f"no end after {timeout} s"
     output = done.stdout + done.stderr
-    (work / "log.txt").write_text(" ".join(shlex.quote(word) for word in command) + "\n" + output)
+    write_log(work / "log.txt", command, output)
     lines = output.splitlines()
     failed = [line.strip() for line in lines if FAIL_MARK in line]
     passed = any(line.strip().endswith(PASS_MARK) for line in lines)
@@ -376,6 +391,10 @@ def main():
     parser.add_argument("--timeout", type=int, default=300, help="wall-clock seconds per run")
     parser.add_argument("--seed", type=int, default=1)
     options = parser.parse_args()
+    # every run compiles a design of its own, so the simulator's cache would
+    # only fill the disk
+    if os.environ.get("SIM_RUN_ONCE"):
+        os.environ["SIM_RUN"] = os.environ["SIM_RUN_ONCE"]
     process_groups.install()
 
     if not TABLE.exists():
