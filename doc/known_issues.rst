@@ -305,6 +305,22 @@ The following checks are weaker than the plan asks for.
        where the specification (section 4.3) grows in place only a line that
        ends at the tail, so the model allows more placements than the
        design makes.
+   * - Length of the CI run on the CI machine
+     - One CI run of this RTL, before the changes of the test runner and of
+       the CI script that Test Plan section 8 describes, did not end within
+       the CI machine's limit of three hours, where clean runs on the
+       project machine had passed in 37 to 40 minutes. The record of that
+       run holds only its first lines, which end as the model builds of the
+       test run start, at about the pace seen here. The step that ran on is
+       not known, and the run was not reproduced here, also not from a
+       long checkout path with an empty home folder (2,388 s, all checks
+       passed). The runner and the mutant, proof and coverage scripts now
+       kill each job whole at its time-out and bound every wait, the CI
+       script stops the command at two hours and prints a progress line
+       every five minutes, and the unit models compile their test bodies at
+       -O0, which shortens the two longest builds of the run (26 and 16
+       minutes). A machine several times slower than the project machine
+       would still not finish, and would now fail at the budget.
 
 5 Weaknesses
 ============

@@ -2261,7 +2261,24 @@ once the test runner has started every row and half of its job slots are
 free for good. The coverage-report and mutants goals start when the test
 runner has ended, whatever its result. Mutants keep the cores to themselves,
 because each of their runs has a wall-clock limit of 300 s, and an
-equivalence proof of a mutant ran past it on a loaded machine.
+equivalence proof of a mutant ran past it on a loaded machine. Each goal
+ends by printing its pass line, and CI counts a goal as passed only where
+that line was printed and make reported no error for it.
+
+The CI script writes the whole output of the command to ``build/ci.log`` and
+prints it once the command has ended, because make holds the output of each
+goal until that goal ends. At its start the script prints the cores, the
+memory and the free disk of the machine. While the command runs, it prints a
+progress line every five minutes (``CI_HEARTBEAT``), which gives the long
+goals that have ended, the number of rows that have ended, the job under the
+command that has run longest, the free disk and the available memory. The
+command has a budget of two hours (``CI_BUDGET``), four times the half hour
+that CI aims at, because the pace of the shared machine varies. The eight
+race_mark rows of seeds 1 and 2 took 50 to 84 s each in an earlier run
+of ``make test`` on the project machine and 87 to 113 s in the last CI run
+there (``dv/row_times.txt``), and alone one of them took 60 s. A
+goal that has not ended by then is stopped with all that it runs, the script
+names the rows that had started and not ended, and the run fails.
 
 8.1 Test runner
 ---------------
@@ -2277,6 +2294,22 @@ reached its C++ compile. The other slots run the unit models, the simulator
 rows and the model rows. Rows start longest first, by the time each row took
 when it last ran (``dv/row_times.txt``, rewritten by ``make test``). A row
 without a recorded time is placed by its kind.
+
+Each job runs in a session of its own (``dv/process_groups.py``), which the
+mutant, proof and coverage scripts use too. At its time-out (1,800 s for a
+row, 3,000 s for a model build, 300 s for a mutant run) every process of the
+job is killed, also one that left its process group or lost its parent, and
+its output pipes are read for at most 10 s more. The row fails as a time-out
+with the output read so far. What a job leaves running after its own end is
+killed and noted in its log, and every job still running is killed when the
+runner ends, by an exception or by SIGINT, SIGTERM or SIGHUP. The row
+runner_self_test checks this. It runs a command whose grandchildren hold its
+output pipes and sleep for 600 s, one of them in a process group of its own
+with no parent. At a time-out of 3 s the row must return within 20 s as a
+time-out, with the output read before it and with both grandchildren seen
+by the memory checks. At the command's own end its grandchildren must be
+killed and noted, and a runner ended by SIGTERM or SIGINT must end with its
+job. In every case no process of the command may be left.
 
 A job also needs room in memory. The runner starts a job only when the
 machine's available memory, less the growth still to come of the jobs that
@@ -2310,7 +2343,12 @@ test-body file to 31 MB and Verilator's own process to 0.93 GB. A test run
 by a Verilator row must lie in one of those files, or the row fails with no
 test of that name. The simulator rows compile every test. It is done at -O0 and the rest of the
 model at -O1 (``dv/vlt_build.mk``), because the rows spend their time in the
-rest of the model. The unit models keep Verilator's default levels. The
+rest of the model. The unit models take the same levels. Their test bodies
+are large too (39 MB for the descriptor cache and 46 MB for the chipkill
+codec), and at Verilator's default level the descriptor cache's model took
+1,651 s to build and the chipkill codec's 976 s, the two longest builds of
+the run, where the descriptor cache's test-body file alone compiles at -O0
+in 102 s with a peak of 3.4 GB. The
 metacomment ``/*verilator no_inline_task*/`` would keep a task out of the
 test body, but Verilator refuses it (IMPURE) on a task that waits on a clock
 or reads a variable of its module, as each of the tasks with many calls does.
@@ -2378,7 +2416,7 @@ command took 1,749 s.
 
 The peak memory of each heavy step was then measured one step at a time, by
 sampling each second the resident memory of the step's processes and the
-machine's available memory. Other engineers' jobs used 6 to 20 GB of the
+machine's available memory. Other jobs on the machine used 6 to 20 GB of the
 machine's 23 GB meanwhile, so the times are upper bounds, and two steps were
 killed by the kernel when that memory ran out. The following table gives the
 peaks, the sum over each step's processes.
@@ -2422,7 +2460,7 @@ CPU without ending.
 
 The runner's needs follow from these figures, rounded up: 9.5 GB for a
 top-level build, 6.5 GB for its compile before its test body, 2.2 GB for a
-top-level simulator row (2.04 GB seen in another engineer's run), 0.5 GB for
+top-level simulator row (2.04 GB seen in an earlier run), 0.5 GB for
 a top-level Verilator row, 1 GB for a model row, 6.5 GB for chipkill_vectors
 and 0.5 GB for a unit row. A run with ``--record-times`` replaces them with
 the peaks of each row and build.
