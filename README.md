@@ -69,7 +69,9 @@ make -k lint elab test coverage-report formal mutants
 This is the test command that CI runs. `.ci/run` installs the Debian and
 Python packages it needs (`dv/requirements.txt`), checks that every tool is
 on the path, runs the command and ends with the count of passed and failed
-checks. `make test` runs every registered test in one run: the simulator
+checks. It keeps the command's output in `build/ci.log` and prints it at the
+end, prints a progress line every five minutes meanwhile, and stops the
+command after two hours, which fails the run (Test Plan, section 8). `make test` runs every registered test in one run: the simulator
 tests, the model tests and the Verilator tests, which are built with line,
 branch and covergroup coverage. `make coverage-report` merges the coverage of
 that run and checks it against the goal of 90% of the RTL's lines and branches
@@ -92,9 +94,12 @@ runs, so that the test body of a top-level model compiles in a fraction of
 the memory and time that every test would take. The Test Plan, section 8, gives
 the step times and peaks measured for this schedule. The last whole CI run,
 on a clean clone of this RTL with an empty home folder and no copy of the
-planning documents beside it, took about 41 minutes on 8 cores, of which the
-make command took 2,191 s: 294 checks passed and none failed, with the two
-rows of `dv/known_issues.txt` reported as known failures.
+planning documents beside it, took about 31 minutes on 8 cores, of which the
+make command took 1,865 s (the test runner 1,711 s): 295 checks passed and
+none failed, with the two rows of `dv/known_issues.txt` reported as known
+failures. The build folder held 7.2 GB at its end. The same rows have taken
+up to twice as long at other times on the shared machine (Test Plan,
+section 8).
 
 ## Measured results
 
