@@ -247,10 +247,17 @@ module mcc_rowhammer #(
                    && ((QCOUNT_W+1)'(queue_count) + (QCOUNT_W+1)'(s1_valid) + (QCOUNT_W+1)'(s2_valid)
                        < (QCOUNT_W+1)'(QUEUE));
 
+  // The near flag is read at the counting stage's bank, which a candidate of
+  // another bank does not need, so no candidate's bank selects among the
+  // flags
+  logic s2_near;
+
+  assign s2_near = s2_valid && (near[s2_bank] || all_near_r);
+
   always_comb begin
     for (int c = 0; c < CHECKS; c++) begin
       o_chk_wait[c] = (s1_valid && s1_bank == i_chk_bank[c])
-                   || ((near[i_chk_bank[c]] || all_near_r) && s2_valid && s2_bank == i_chk_bank[c]);
+                   || (s2_near && s2_bank == i_chk_bank[c]);
     end
   end
 
