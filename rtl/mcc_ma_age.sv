@@ -13,13 +13,12 @@ module mcc_ma_age
   input  logic                                 i_rst_n,
   input  logic [AGE_W-1:0]                     i_now,
 
-  // Requester ports and heads, and the wait of an offered request from its
-  // stamp
+  // Requester ports and heads, and the age stamps of the offered requests
   input  logic [REQUESTERS-1:0]                i_req_valid,
   input  logic [REQUESTERS-1:0]                i_req_ready,
   input  logic [REQUESTERS-1:0]                i_entry_valid,
   input  logic [REQUESTERS-1:0]                i_head_take,
-  input  logic [REQUESTERS-1:0][AGE_W-1:0]     i_stamp_wait,
+  input  logic [REQUESTERS-1:0][AGE_W-1:0]     i_stamp,
 
   // Rows held aside
   input  logic [HOLD-1:0]                      i_hold_valid,
@@ -58,6 +57,40 @@ module mcc_ma_age
     return x * SOURCES - x * (x + 1) / 2 + (y - x - 1);
   endfunction
 
+  // Waits in stamp form. A wait w below 2**AGE_W is the stamp now - w with a
+  // flag that says the stamp lies ahead of now, so a wait compare becomes a
+  // compare of two stamps: the flagged one has waited longer, and two of the
+  // same flag go by the stamp. A request's own stamp thus meets the other
+  // waits through one compare, with no subtract in front of it.
+  function automatic logic stamp_ge(input logic [AGE_W-1:0] stamp_x, input logic ahead_x,
+                                    input logic [AGE_W-1:0] stamp_y, input logic ahead_y);
+    return (ahead_x == ahead_y) ? (stamp_x <= stamp_y) : ahead_x;
+  endfunction
+
+  function automatic logic stamp_gt(input logic [AGE_W-1:0] stamp_x, input logic ahead_x,
+                                    input logic [AGE_W-1:0] stamp_y, input logic ahead_y);
+    return (ahead_x == ahead_y) ? (stamp_x < stamp_y) : ahead_x;
+  endfunction
+
+  // ==========================================================================
+  // Cycle count
+  // ==========================================================================
+
+  // A copy of the free-running cycle count, formed a cycle ahead, keeps the
+  // count's input delay off the stamp compares of the requester heads
+  logic [AGE_W-1:0] now_r;
+  logic [AGE_W-1:0] now_next_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_r      <= '0;
+      now_next_r <= AGE_W'(1);
+    end else begin
+      now_r      <= i_now + 1'b1;
+      now_next_r <= i_now + AGE_W'(2);
+    end
+  end
+
   // ==========================================================================
   // Waits
   // ==========================================================================
@@ -81,29 +114,100 @@ module mcc_ma_age
 
   logic [REQUESTERS-1:0]            offer_r;
   logic [REQUESTERS-1:0][AGE_W-1:0] offer_wait_r;
-  logic [REQUESTERS-1:0][AGE_W-1:0] fresh_wait;
 
   logic [SOURCES-1:0][AGE_W-1:0]    src_wait;
   logic [SOURCES-1:0]               src_sat;
+  logic [SOURCES-1:0]               src_fresh;
+  logic [SOURCES-1:0][AGE_W-1:0]    src_counted;
+  logic [REQUESTERS-1:0][AGE_W-1:0] stamp_wait;
 
   // A request offered while its entry is full waits at the requester's
   // port, unchanged, and is counted from its stamp there. A request new at
   // a head never counts as saturated, so it ranks behind every request that
-  // has waited at the port.
+  // has waited at the port. A fresh source is a request new at a head and
+  // not offered before; its wait is the one taken from its stamp, and every
+  // other wait is counted in a register.
   always_comb begin
     for (int r = 0; r < REQUESTERS; r++) begin
-      fresh_wait[r] = offer_r[r] ? offer_wait_r[r] : i_stamp_wait[r];
-      src_wait[r]   = i_entry_valid[r] ? ent_wait_r[r] : fresh_wait[r];
-      src_sat[r]    = i_entry_valid[r] && ent_sat_r[r];
+      stamp_wait[r]  = now_r - i_stamp[r];
+      src_fresh[r]   = !i_entry_valid[r] && !offer_r[r];
+      src_counted[r] = i_entry_valid[r] ? ent_wait_r[r] : offer_wait_r[r];
+      src_wait[r]    = src_fresh[r] ? stamp_wait[r] : src_counted[r];
+      src_sat[r]     = i_entry_valid[r] && ent_sat_r[r];
     end
     for (int h = 0; h < HOLD; h++) begin
-      src_wait[REQUESTERS+h] = hold_wait_r[h];
-      src_sat[REQUESTERS+h]  = hold_sat_r[h];
+      src_fresh[REQUESTERS+h]   = 1'b0;
+      src_counted[REQUESTERS+h] = hold_wait_r[h];
+      src_sat[REQUESTERS+h]     = hold_sat_r[h];
     end
-    src_wait[SRC_RECOMP] = pr_wait_r;
-    src_sat[SRC_RECOMP]  = pr_sat_r;
-    src_wait[SRC_SCRUB]  = ps_wait_r;
-    src_sat[SRC_SCRUB]   = ps_sat_r;
+    src_fresh[SRC_RECOMP]   = 1'b0;
+    src_counted[SRC_RECOMP] = pr_wait_r;
+    src_sat[SRC_RECOMP]     = pr_sat_r;
+    src_fresh[SRC_SCRUB]    = 1'b0;
+    src_counted[SRC_SCRUB]  = ps_wait_r;
+    src_sat[SRC_SCRUB]      = ps_sat_r;
+    for (int x = REQUESTERS; x < SOURCES; x++) begin
+      src_wait[x] = src_counted[x];
+    end
+  end
+
+  // Stamp form of every wait: a fresh source's own stamp, and a counted
+  // wait's stamp formed from registers
+  logic [REQUESTERS-1:0]         stamp_ahead;
+  logic [SOURCES-1:0][AGE_W-1:0] src_stamp;
+  logic [SOURCES-1:0]            src_ahead_now;
+
+  always_comb begin
+    for (int x = 0; x < SOURCES; x++) begin
+      if (x < REQUESTERS && src_fresh[x]) begin
+        src_stamp[x]     = i_stamp[x];
+        src_ahead_now[x] = stamp_ahead[x];
+      end else begin
+        src_stamp[x]     = now_r - src_counted[x];
+        src_ahead_now[x] = (src_counted[x] > now_r);
+      end
+    end
+  end
+
+  // A stamp is counted from when it is taken, and saturates only by
+  // counting, so that the pair order of the cycle before is known. The next
+  // wait of a fresh source is formed from its stamp and a count a cycle
+  // ahead, its limits by stamp compares, so no subtract lies in front of a
+  // compare.
+  localparam logic [AGE_W-1:0] LOAD_TOP = WAIT_TOP - 1'b1;
+
+  logic [REQUESTERS-1:0][AGE_W-1:0] stamp_next;
+  logic [REQUESTERS-1:0]            stamp_load_top;
+  logic [REQUESTERS-1:0]            stamp_park_top;
+  logic [REQUESTERS-1:0][AGE_W-1:0] load_next;
+  logic [REQUESTERS-1:0][AGE_W-1:0] park_next;
+  logic [REQUESTERS-1:0]            park_next_sat;
+
+  always_comb begin
+    logic [AGE_W-1:0] load_top_stamp;
+    logic [AGE_W-1:0] park_top_stamp;
+    load_top_stamp = now_r - LOAD_TOP;
+    park_top_stamp = now_r - WAIT_TOP;
+    for (int r = 0; r < REQUESTERS; r++) begin
+      stamp_ahead[r]    = (i_stamp[r] > now_r);
+      stamp_next[r]     = now_next_r - i_stamp[r];
+      stamp_load_top[r] = stamp_ge(i_stamp[r], stamp_ahead[r], load_top_stamp, LOAD_TOP > now_r);
+      stamp_park_top[r] = stamp_ge(i_stamp[r], stamp_ahead[r], park_top_stamp, WAIT_TOP > now_r);
+      // wait at the port, whatever the entry holds
+      if (offer_r[r]) begin
+        load_next[r] = (offer_wait_r[r] >= LOAD_TOP) ? WAIT_TOP : offer_wait_r[r] + 1'b1;
+      end else begin
+        load_next[r] = stamp_load_top[r] ? WAIT_TOP : stamp_next[r];
+      end
+      // wait of the head
+      if (src_fresh[r]) begin
+        park_next[r]     = stamp_park_top[r] ? WAIT_MAX : stamp_next[r];
+        park_next_sat[r] = stamp_park_top[r];
+      end else begin
+        park_next[r]     = (src_counted[r] >= WAIT_TOP) ? WAIT_MAX : src_counted[r] + 1'b1;
+        park_next_sat[r] = src_sat[r] || (src_counted[r] >= WAIT_TOP);
+      end
+    end
   end
 
   // A park moves a head's request, its wait and its order into a free row
@@ -116,19 +220,11 @@ module mcc_ma_age
     park_sat  = '0;
     for (int h = 0; h < HOLD; h++) begin
       for (int r = 0; r < REQUESTERS; r++) begin
-        if (i_park[r] && i_park_slot[h]) begin
-          park_wait[h] = src_wait[r];
-          park_sat[h]  = src_sat[r];
-        end
+        park_wait[h] |= (i_park[r] && i_park_slot[h]) ? park_next[r] : '0;
+        park_sat[h]  |= i_park[r] && i_park_slot[h] && park_next_sat[r];
       end
     end
   end
-
-  // A stamp is counted from when it is taken, and saturates only by
-  // counting, so that the pair order of the cycle before is known
-  function automatic logic [AGE_W-1:0] load_wait(input logic [AGE_W-1:0] wait_now);
-    return (wait_now >= WAIT_TOP - 1'b1) ? WAIT_TOP : wait_now + 1'b1;
-  endfunction
 
   logic [HOLD-1:0] park_in;
 
@@ -143,7 +239,7 @@ module mcc_ma_age
         ent_sat_r[r] <= i_entry_valid[r] && (ent_sat_r[r] || ent_wait_r[r] == WAIT_TOP);
       end
       for (int h = 0; h < HOLD; h++) begin
-        hold_sat_r[h] <= park_in[h] ? (park_sat[h] || park_wait[h] >= WAIT_TOP)
+        hold_sat_r[h] <= park_in[h] ? park_sat[h]
                        :              (hold_sat_r[h] || hold_wait_r[h] == WAIT_TOP);
       end
     end
@@ -156,7 +252,7 @@ module mcc_ma_age
     end else begin
       offer_r <= i_req_valid & ~i_req_ready;
       for (int r = 0; r < REQUESTERS; r++) begin
-        offer_wait_r[r] <= load_wait(fresh_wait[r]);
+        offer_wait_r[r] <= load_next[r];
       end
     end
   end
@@ -168,14 +264,14 @@ module mcc_ma_age
     end else begin
       for (int r = 0; r < REQUESTERS; r++) begin
         if (!i_entry_valid[r]) begin
-          ent_wait_r[r] <= load_wait(fresh_wait[r]);
+          ent_wait_r[r] <= load_next[r];
         end else if (!ent_sat_r[r]) begin
           ent_wait_r[r] <= ent_wait_r[r] + 1'b1;
         end
       end
       for (int h = 0; h < HOLD; h++) begin
         if (park_in[h]) begin
-          hold_wait_r[h] <= (park_wait[h] >= WAIT_TOP) ? WAIT_MAX : park_wait[h] + 1'b1;
+          hold_wait_r[h] <= park_wait[h];
         end else if (!hold_sat_r[h]) begin
           hold_wait_r[h] <= hold_wait_r[h] + 1'b1;
         end
@@ -185,6 +281,10 @@ module mcc_ma_age
 
   // A promoted age is counted from its stamp when it starts or changes,
   // then in step with the rest
+  function automatic logic [AGE_W-1:0] promote_load(input logic [AGE_W-1:0] wait_now);
+    return (wait_now >= LOAD_TOP) ? WAIT_TOP : wait_now + 1'b1;
+  endfunction
+
   logic pr_keep;
   logic ps_keep;
 
@@ -215,12 +315,12 @@ module mcc_ma_age
       pr_age_r <= i_promote_recomp_age;
       ps_age_r <= i_promote_scrub_age;
       if (!pr_keep) begin
-        pr_wait_r <= load_wait(i_now - i_promote_recomp_age);
+        pr_wait_r <= promote_load(i_now - i_promote_recomp_age);
       end else if (!pr_sat_r) begin
         pr_wait_r <= pr_wait_r + 1'b1;
       end
       if (!ps_keep) begin
-        ps_wait_r <= load_wait(i_now - i_promote_scrub_age);
+        ps_wait_r <= promote_load(i_now - i_promote_scrub_age);
       end else if (!ps_sat_r) begin
         ps_wait_r <= ps_wait_r + 1'b1;
       end
@@ -241,13 +341,20 @@ module mcc_ma_age
   logic [SOURCES-1:0][SOURCES-1:0]  src_ge;
   logic [SOURCES-1:0][SOURCES-1:0]  src_gt;
 
+  // A pair with a fresh source compares stamps, any other pair its counted
+  // waits
   always_comb begin
     for (int x = 0; x < SOURCES; x++) begin
       src_ge[x][x] = 1'b1;
       src_gt[x][x] = 1'b0;
       for (int y = x + 1; y < SOURCES; y++) begin
-        src_ge[x][y] = (src_wait[x] >= src_wait[y]);
-        src_gt[x][y] = (src_wait[x] > src_wait[y]);
+        if (src_fresh[x] || src_fresh[y]) begin
+          src_ge[x][y] = stamp_ge(src_stamp[x], src_ahead_now[x], src_stamp[y], src_ahead_now[y]);
+          src_gt[x][y] = stamp_gt(src_stamp[x], src_ahead_now[x], src_stamp[y], src_ahead_now[y]);
+        end else begin
+          src_ge[x][y] = (src_counted[x] >= src_counted[y]);
+          src_gt[x][y] = (src_counted[x] > src_counted[y]);
+        end
         src_ge[y][x] = !src_gt[x][y];
         src_gt[y][x] = !src_ge[x][y];
       end
@@ -284,21 +391,34 @@ module mcc_ma_age
   // a cycle.
   logic [PAIRS-1:0] ahead_nxt;
 
+  // The moved pairs are selected in parallel from the one-hot park, so the
+  // park's late select passes one level of logic
   always_comb begin
+    logic moved;
     for (int x = 0; x < SOURCES; x++) begin
       for (int y = x + 1; y < SOURCES; y++) begin
         ahead_nxt[pair_of(x, y)] = src_ahead[x][y];
       end
     end
     for (int h = 0; h < HOLD; h++) begin
-      for (int r = 0; r < REQUESTERS; r++) begin
-        if (i_park[r] && i_park_slot[h]) begin
-          for (int y = 0; y < SOURCES; y++) begin
-            if (y < REQUESTERS + h && y != r) begin
-              ahead_nxt[pair_of(y, REQUESTERS + h)] = src_ahead[y][r];
-            end else if (y > REQUESTERS + h) begin
-              ahead_nxt[pair_of(REQUESTERS + h, y)] = src_ahead[r][y];
+      for (int y = 0; y < SOURCES; y++) begin
+        if (y < REQUESTERS + h) begin
+          moved = 1'b0;
+          for (int r = 0; r < REQUESTERS; r++) begin
+            if (r != y) begin
+              moved |= i_park[r] && src_ahead[y][r];
             end
+          end
+          if (park_in[h] && !(y < REQUESTERS && i_park[y])) begin
+            ahead_nxt[pair_of(y, REQUESTERS + h)] = moved;
+          end
+        end else if (y > REQUESTERS + h) begin
+          moved = 1'b0;
+          for (int r = 0; r < REQUESTERS; r++) begin
+            moved |= i_park[r] && src_ahead[r][y];
+          end
+          if (park_in[h]) begin
+            ahead_nxt[pair_of(REQUESTERS + h, y)] = moved;
           end
         end
       end
@@ -422,6 +542,10 @@ module mcc_ma_age
     src_stay[SRC_RECOMP] = pr_keep;
     src_stay[SRC_SCRUB]  = ps_keep;
   end
+
+  // The cycle count steps by one from zero after reset, so the copies hold it
+  a_now_copy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    now_r == i_now && now_next_r == i_now + 1'b1);
 
   a_one_park : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0(i_park) && (i_park == '0 || $onehot(i_park_slot)));

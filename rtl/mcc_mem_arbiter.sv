@@ -17,7 +17,12 @@ module mcc_mem_arbiter
   // 3 space manager, 4 scrubber
   input  logic [REQUESTERS-1:0]              i_req_valid,
   output logic [REQUESTERS-1:0]              o_req_ready,
+  // The masks of i_req are not read: they come on i_req_mask, which the
+  // line-read requester forms after its request register
+  /* verilator lint_off UNUSEDSIGNAL */
   input  ds_req_t [REQUESTERS-1:0]           i_req,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  ds_mask_t [REQUESTERS-1:0]          i_req_mask,
   input  logic [REQUESTERS-1:0][DS_DATA_W-1:0] i_req_wdata,
 
   // Background work that a demand slot waits on, at that slot's age
@@ -114,11 +119,22 @@ module mcc_mem_arbiter
   ds_class_t [REQUESTERS-1:0]                    head_cls;
   logic [REQUESTERS-1:0][DS_DATA_W-1:0]          head_wdata;
   logic [REQUESTERS-1:0]                         head_take;
+  ds_req_t [REQUESTERS-1:0]                      port_req;
+
+  // Offered request with its masks
+  always_comb begin
+    for (int r = 0; r < REQUESTERS; r++) begin
+      port_req[r]        = i_req[r];
+      port_req[r].ignore = i_req_mask[r].ignore;
+      port_req[r].hole   = i_req_mask[r].hole;
+      port_req[r].poison = i_req_mask[r].poison;
+    end
+  end
 
   always_comb begin
     for (int r = 0; r < REQUESTERS; r++) begin
       head_valid[r] = entry_valid_r[r] || (ready_r[r] && i_req_valid[r]);
-      head_req[r]   = entry_valid_r[r] ? entry_req_r[r] : i_req[r];
+      head_req[r]   = entry_valid_r[r] ? entry_req_r[r] : port_req[r];
       head_cls[r]   = entry_valid_r[r] ? entry_cls_r[r]
                     : ds_class(i_req[r].tag.kind, i_req[r].background);
       head_wdata[r] = entry_valid_r[r] ? entry_wdata_r[r] : i_req_wdata[r];
@@ -142,7 +158,7 @@ module mcc_mem_arbiter
   always_ff @(posedge i_clk) begin
     for (int r = 0; r < REQUESTERS; r++) begin
       if (!entry_valid_r[r]) begin
-        entry_req_r[r]   <= i_req[r];
+        entry_req_r[r]   <= port_req[r];
         entry_cls_r[r]   <= ds_class(i_req[r].tag.kind, i_req[r].background);
         entry_wdata_r[r] <= i_req_wdata[r];
       end
@@ -177,24 +193,11 @@ module mcc_mem_arbiter
   logic                                          promote_recomp_r;
   logic                                          promote_scrub_r;
   logic [CANDIDATES-1:0][CANDIDATES-1:0]         cand_older;
-  logic [REQUESTERS-1:0][AGE_W-1:0]              stamp_wait;
+  logic [REQUESTERS-1:0][AGE_W-1:0]              req_stamp;
 
-  // A copy of the free-running cycle count, formed a cycle ahead, keeps the
-  // count's input delay off the wait of the requester heads
-  logic [AGE_W-1:0] now_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      now_r <= '0;
-    end else begin
-      now_r <= i_now + 1'b1;
-    end
-  end
-
-  // Wait of an offered request, from its stamp
   always_comb begin
     for (int r = 0; r < REQUESTERS; r++) begin
-      stamp_wait[r] = now_r - i_req[r].age;
+      req_stamp[r] = i_req[r].age;
     end
   end
 
@@ -379,9 +382,43 @@ module mcc_mem_arbiter
       if (park_any && park_slot[h]) begin
         for (int r = 0; r < REQUESTERS; r++) begin
           if (park[r]) begin
-            hold_req_r[h]   <= head_req[r];
-            hold_cls_r[h]   <= head_cls[r];
-            hold_wdata_r[h] <= head_wdata[r];
+            hold_req_r[h] <= head_req[r];
+            hold_cls_r[h] <= head_cls[r];
+          end
+        end
+      end
+    end
+  end
+
+  // The write data of a parked request follows a cycle later, from its
+  // entry, which holds it in that cycle whether the request came from the
+  // entry or straight from the port. The wide data thus never waits on the
+  // entry's select, and the row's data is read only in the cycle after its
+  // grant, when it is in place.
+  logic                  park_copy_r;
+  logic [REQUESTERS-1:0] park_from_r;
+  logic [HOLD-1:0]       park_to_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      park_copy_r <= 1'b0;
+    end else begin
+      park_copy_r <= park_any;
+    end
+  end
+
+  // Read only while park_copy_r is set
+  always_ff @(posedge i_clk) begin
+    park_from_r <= park;
+    park_to_r   <= park_slot;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int h = 0; h < HOLD; h++) begin
+      if (park_copy_r && park_to_r[h]) begin
+        for (int r = 0; r < REQUESTERS; r++) begin
+          if (park_from_r[r]) begin
+            hold_wdata_r[h] <= entry_wdata_r[r];
           end
         end
       end
@@ -402,7 +439,7 @@ module mcc_mem_arbiter
     .i_req_ready           (o_req_ready),
     .i_entry_valid         (entry_valid_r),
     .i_head_take           (head_take),
-    .i_stamp_wait          (stamp_wait),
+    .i_stamp               (req_stamp),
     .i_hold_valid          (hold_valid_r),
     .i_hold_grant          (grant[CANDIDATES-1:REQUESTERS]),
     .i_park                (park),
@@ -631,9 +668,6 @@ module mcc_mem_arbiter
     !i_rst_n ##1 !i_rst_n |-> o_req_ready == '0);
 
   // The cycle count steps by one from zero after reset, so the copy holds it
-  a_now_copy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    now_r == i_now);
-
   a_one_command : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(ar_push && aw_push));
 
@@ -672,11 +706,19 @@ module mcc_mem_arbiter
     (o_wvalid && !i_wready) |=> o_wvalid && $stable(o_wdata) && $stable(o_wuser));
 
   // The command taken a cycle after issue is the one that was issued, with
-  // its write data
+  // its write data. A row granted in the cycle after its park has its data
+  // still in the entry it left.
   logic [DS_DATA_W-1:0] issue_wdata;
+  logic [DS_DATA_W-1:0] copy_wdata;
 
   always_comb begin
     issue_wdata = '0;
+    copy_wdata  = '0;
+    for (int r = 0; r < REQUESTERS; r++) begin
+      if (park_from_r[r]) begin
+        copy_wdata |= entry_wdata_r[r];
+      end
+    end
     for (int r = 0; r < REQUESTERS; r++) begin
       if (grant[r]) begin
         issue_wdata |= head_wdata[r];
@@ -684,10 +726,26 @@ module mcc_mem_arbiter
     end
     for (int h = 0; h < HOLD; h++) begin
       if (grant[REQUESTERS+h]) begin
-        issue_wdata |= hold_wdata_r[h];
+        issue_wdata |= (park_copy_r && park_to_r[h]) ? copy_wdata : hold_wdata_r[h];
       end
     end
   end
+
+  // The entry a request parked from still holds its write data in the next
+  // cycle, when the row copies it
+  logic [DS_DATA_W-1:0] park_wdata;
+
+  always_comb begin
+    park_wdata = '0;
+    for (int r = 0; r < REQUESTERS; r++) begin
+      if (park[r]) begin
+        park_wdata |= head_wdata[r];
+      end
+    end
+  end
+
+  a_park_copy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    park_any |=> park_copy_r && copy_wdata == $past(park_wdata));
 
   a_prev_req : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |=> prev_issue_r && prev_req == $past(issue_req) && prev_id_r == $past(id_next));
@@ -701,7 +759,7 @@ module mcc_mem_arbiter
 
   for (genvar r = 0; r < REQUESTERS; r++) begin : g_req_checks
     a_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_req_valid[r] && !o_req_ready[r]) |=> i_req_valid[r] && $stable(i_req[r]));
+      (i_req_valid[r] && !o_req_ready[r]) |=> i_req_valid[r] && $stable(port_req[r]));
 
     a_entry_kept : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (entry_valid_r[r] && !head_take[r]) |=> entry_valid_r[r] && $stable(entry_req_r[r]));

@@ -324,6 +324,25 @@ package mcc_pkg;
     logic [GRANULES-1:0]     poison;      // writes: codewords to poison
   } ds_req_t;
 
+  // Masks of a downstream request, on a port of their own: the line-read
+  // requester forms a new read's masks in its offer's first cycle, after its
+  // request register
+  typedef struct packed {
+    logic [GRANULES-1:0]     ignore;
+    logic [GRANULES-1:0]     hole;
+    logic [GRANULES-1:0]     poison;
+  } ds_mask_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ds_mask_t mask_of(input ds_req_t req);
+    ds_mask_t mask;
+    mask.ignore = req.ignore;
+    mask.hole   = req.hole;
+    mask.poison = req.poison;
+    return mask;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Class of a downstream request, decoded where the arbiter stores the
   // request, so that its choice starts from flops
   typedef struct packed {

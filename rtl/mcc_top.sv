@@ -303,6 +303,7 @@ module mcc_top
   logic [REQUESTERS-1:0]                ds_valid;
   logic [REQUESTERS-1:0]                ds_ready;
   ds_req_t [REQUESTERS-1:0]             ds_req;
+  ds_mask_t [REQUESTERS-1:0]            ds_mask;
   logic [REQUESTERS-1:0][DS_DATA_W-1:0] ds_wdata;
   logic                                 rsp_valid;
   ds_rsp_t                              rsp;
@@ -564,6 +565,7 @@ module mcc_top
     .o_ds_valid       (ds_valid[REQ_LINE]),
     .i_ds_ready       (ds_ready[REQ_LINE]),
     .o_ds_req         (ds_req[REQ_LINE]),
+    .o_ds_mask        (ds_mask[REQ_LINE]),
     .i_rsp_valid      (rsp_valid),
     .i_rsp            (rsp),
     .i_rsp_data       (rsp_data),
@@ -633,6 +635,14 @@ module mcc_top
   );
 
   assign ds_wdata[REQ_LINE] = '0;
+
+  // The other requesters' masks leave with their requests
+  assign ds_mask[REQ_BW]    = {ds_req[REQ_BW].ignore, ds_req[REQ_BW].hole, ds_req[REQ_BW].poison};
+  assign ds_mask[REQ_DESC]  = {ds_req[REQ_DESC].ignore, ds_req[REQ_DESC].hole, ds_req[REQ_DESC].poison};
+  assign ds_mask[REQ_SPACE] = {ds_req[REQ_SPACE].ignore, ds_req[REQ_SPACE].hole,
+                               ds_req[REQ_SPACE].poison};
+  assign ds_mask[REQ_SCRUB] = {ds_req[REQ_SCRUB].ignore, ds_req[REQ_SCRUB].hole,
+                               ds_req[REQ_SCRUB].poison};
 
   // ==========================================================================
   // Descriptor cache and placement pipeline
@@ -872,6 +882,7 @@ module mcc_top
     .i_req_valid       (ds_valid),
     .o_req_ready       (ds_ready),
     .i_req             (ds_req),
+    .i_req_mask        (ds_mask),
     .i_req_wdata       (ds_wdata),
     .i_promote_recomp     (promote_recomp),
     .i_promote_recomp_age (promote_recomp_age),

@@ -47,7 +47,8 @@ module mcc_tp_bc_read
     input  logic    [ HSLOT_W-1:0] i_ds_pick_idx,
     output logic                   o_ds_valid,
     input  logic                   i_ds_ready,
-    output ds_req_t                o_ds_req
+    output ds_req_t                o_ds_req,
+    output ds_mask_t               o_ds_mask
 );
 
   // ==========================================================================
@@ -186,11 +187,17 @@ module mcc_tp_bc_read
     end
   end
 
+  // The request leaves from its register alone. The masks go on their own
+  // port, because a read granted at arrival has them only in its first cycle.
   always_comb begin
-    o_ds_req = ds_req_r;
+    o_ds_req        = ds_req_r;
+    o_ds_req.ignore = '0;
+    o_ds_req.hole   = '0;
+    o_ds_req.poison = '0;
+    o_ds_mask       = mask_of(ds_req_r);
     if (ds_fast_r) begin
-      o_ds_req.ignore = i_read_ignore;
-      o_ds_req.hole   = i_read_hole;
+      o_ds_mask.ignore = i_read_ignore;
+      o_ds_mask.hole   = i_read_hole;
     end
   end
 
@@ -203,6 +210,8 @@ module mcc_tp_bc_read
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ds_valid && !i_ds_ready |=> o_ds_valid && $stable(
       o_ds_req
+  ) && $stable(
+      o_ds_mask
   ));
   a_ds_host_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ds_cand[ENTRIES-1:TRACKERS] == '0);
@@ -218,10 +227,10 @@ module mcc_tp_bc_read
     pick_valid_r && !ds_any |-> i_issued[ENT_W'(pick_idx_r)] || !i_hold[ENT_W'(pick_idx_r)]);
   a_ds_ignore_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ds_valid && !ds_fast_r |-> o_ds_req.ignore == i_ignore[ENT_W'(o_ds_req.tag.index)]);
+    o_ds_valid && !ds_fast_r |-> o_ds_mask.ignore == i_ignore[ENT_W'(o_ds_req.tag.index)]);
   a_ds_hole_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ds_valid && !ds_fast_r |-> o_ds_req.hole == i_hole[ENT_W'(o_ds_req.tag.index)]);
+    o_ds_valid && !ds_fast_r |-> o_ds_mask.hole == i_hole[ENT_W'(o_ds_req.tag.index)]);
 `endif
 
 endmodule

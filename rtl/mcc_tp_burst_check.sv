@@ -42,6 +42,7 @@ module mcc_tp_burst_check
     output logic                   o_ds_valid,
     input  logic                   i_ds_ready,
     output ds_req_t                o_ds_req,
+    output ds_mask_t               o_ds_mask,
 
     // Host slot allocation, for the scrub rewrite's place in the group order
     input logic               i_alloc,
@@ -349,7 +350,8 @@ module mcc_tp_burst_check
       .i_ds_pick_idx  (i_ds_pick_idx),
       .o_ds_valid     (o_ds_valid),
       .i_ds_ready     (i_ds_ready),
-      .o_ds_req       (o_ds_req)
+      .o_ds_req       (o_ds_req),
+      .o_ds_mask      (o_ds_mask)
   );
 
   // ==========================================================================

@@ -42,6 +42,7 @@ module mcc_tracker_pool
     output logic    o_ds_valid,
     input  logic    i_ds_ready,
     output ds_req_t o_ds_req,
+    output ds_mask_t o_ds_mask,
 
     // Decoded downstream responses (TAG_LINE taken here)
     input logic                    i_rsp_valid,
@@ -467,6 +468,7 @@ module mcc_tracker_pool
       .o_ds_valid      (o_ds_valid),
       .i_ds_ready      (i_ds_ready),
       .o_ds_req        (o_ds_req),
+      .o_ds_mask       (o_ds_mask),
       .i_alloc         (alloc),
       .i_alloc_slot    (free_slot),
       .i_write_closed  (write_closed),

@@ -39,6 +39,7 @@ module fv_burst_exclusive
   logic    [TRACKERS-1:0]                   ds_cand;
   logic    [TRACKERS-1:0]                   grp_cand;
   ds_req_t                                  ds_req;
+  ds_mask_t                                 ds_mask;
   logic                                     grp_valid;
   group_t                                   grp;
   logic    [ ENTRIES-1:0]                   hold;
@@ -73,6 +74,7 @@ module fv_burst_exclusive
       .o_ds_valid      (ds_valid),
       .i_ds_ready      (i_ds_ready),
       .o_ds_req        (ds_req),
+      .o_ds_mask       (ds_mask),
       .i_alloc         (i_alloc),
       .i_alloc_slot    (i_alloc_slot),
       .i_write_closed  (i_write_closed),

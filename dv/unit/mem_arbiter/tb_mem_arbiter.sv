@@ -47,7 +47,14 @@ module tb_mem_arbiter;
   logic [REQ-1:0]                 req_valid;
   logic [REQ-1:0]                 req_ready;
   ds_req_t [REQ-1:0]              req;
+  ds_mask_t [REQ-1:0]             req_mask;
   logic [REQ-1:0][DS_DATA_W-1:0]  req_wdata;
+
+  // The masks go on a port of their own, with the request. Continuous
+  // assignments keep the random streams of the processes as they were.
+  for (genvar r = 0; r < REQ; r++) begin : g_req_mask
+    assign req_mask[r] = mask_of(req[r]);
+  end
   logic                           rsp_valid;
   ds_rsp_t                        rsp;
   logic [DS_DATA_W-1:0]           rsp_data;
@@ -129,6 +136,7 @@ module tb_mem_arbiter;
     .i_req_valid       (req_valid),
     .o_req_ready       (req_ready),
     .i_req             (req),
+    .i_req_mask        (req_mask),
     .i_req_wdata       (req_wdata),
     .i_promote_recomp     (promote_recomp),
     .i_promote_recomp_age (promote_recomp_age),

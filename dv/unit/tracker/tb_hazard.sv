@@ -184,6 +184,7 @@ module tb_hazard;
   logic                                      ds_valid;
   logic                                      ds_ready;
   ds_req_t                                   ds_req;
+  ds_mask_t                                  ds_mask;
   logic                                      grp_valid;
   logic                                      grp_ready;
   group_t                                    grp;
@@ -245,6 +246,7 @@ module tb_hazard;
       .o_ds_valid      (ds_valid),
       .i_ds_ready      (ds_ready),
       .o_ds_req        (ds_req),
+      .o_ds_mask       (ds_mask),
       .i_alloc         (ord_alloc),
       .i_alloc_slot    (ord_alloc_idx),
       .i_write_closed  (1'b0),

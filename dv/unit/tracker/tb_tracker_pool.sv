@@ -65,6 +65,7 @@ module tb_tracker_pool;
   logic                        ds_valid;
   logic                        ds_ready;
   ds_req_t                     ds_req;
+  ds_mask_t                    ds_mask;
   logic                        rsp_valid;
   ds_rsp_t                     rsp;
   logic      [  DS_DATA_W-1:0] rsp_data;
@@ -157,6 +158,7 @@ module tb_tracker_pool;
       .o_ds_valid      (ds_valid),
       .i_ds_ready      (ds_ready),
       .o_ds_req        (ds_req),
+      .o_ds_mask       (ds_mask),
       .i_rsp_valid     (rsp_valid),
       .i_rsp           (rsp),
       .i_rsp_data      (rsp_data),
