@@ -257,6 +257,8 @@ module mcc_space_mgr
   logic [OUT_W-1:0]   init_out_r;
   logic [AGE_W-1:0]   init_age_r;
   logic [BURST_ADDR_W-1:0] init_burst_r;
+  logic [BURST_ADDR_W-1:0] init_burst_nxt;
+  logic [AGE_W-1:0]   init_age_nxt;
   init_state_e        init_state_nxt;
   logic               init_done_nxt;
   logic [1:0]         hold_wait_r;
@@ -267,7 +269,7 @@ module mcc_space_mgr
 
   logic               init_valid;
   logic               init_ready;
-  ds_req_t            init_req;
+  ds_req_t            init_req_nxt;
   logic [DS_DATA_W-1:0] init_wdata;
   logic               init_fire;
   logic               init_b;
@@ -305,25 +307,43 @@ module mcc_space_mgr
   // start from registers
   logic desc_more_r;
   logic blk_more_r;
+  logic desc_more_nxt;
+  logic blk_more_nxt;
+  logic init_valid_nxt;
+  logic init_valid_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      desc_more_r <= 1'b0;
-      blk_more_r  <= 1'b0;
-    end else if (i_init) begin
-      desc_more_r <= (i_cfg.capacity != '0);
-      blk_more_r  <= (dram_blocks_r != '0);
+  always_comb begin
+    desc_more_nxt = desc_more_r;
+    blk_more_nxt  = blk_more_r;
+    if (i_init) begin
+      desc_more_nxt = (i_cfg.capacity != '0);
+      blk_more_nxt  = (dram_blocks_r != '0);
     end else if (init_fire && init_state_r == IN_DESC) begin
-      desc_more_r <= (desc_idx_r + 1'b1 != init_cap_r);
+      desc_more_nxt = (desc_idx_r + 1'b1 != init_cap_r);
     end else if (init_fire && init_state_r == IN_STACK) begin
-      blk_more_r <= (blk_idx_r + 1'b1 != init_blocks_r);
+      blk_more_nxt = (blk_idx_r + 1'b1 != init_blocks_r);
     end
   end
 
   // Init runs on the layout of the cycle it starts, so a layout register
-  // written while it runs cannot move it outside the three regions
-  assign init_valid = (init_state_r == IN_DESC && desc_more_r)
-                      || (init_state_r == IN_STACK && blk_more_r);
+  // written while it runs cannot move it outside the three regions. The
+  // offer is formed a cycle ahead, for the downstream select.
+  assign init_valid_nxt = (init_state_nxt == IN_DESC && desc_more_nxt)
+                          || (init_state_nxt == IN_STACK && blk_more_nxt);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      desc_more_r  <= 1'b0;
+      blk_more_r   <= 1'b0;
+      init_valid_r <= 1'b0;
+    end else begin
+      desc_more_r  <= desc_more_nxt;
+      blk_more_r   <= blk_more_nxt;
+      init_valid_r <= init_valid_nxt;
+    end
+  end
+
+  assign init_valid = init_valid_r;
   assign init_fire  = init_valid && init_ready;
   assign init_b     = rsp_valid_r && rsp_r.write && (rsp_r.tag.kind == TAG_STACK)
                       && (rsp_r.tag.index == TAG_INIT);
@@ -331,13 +351,24 @@ module mcc_space_mgr
   assign set_blocks = (init_state_r == IN_STACK) && (blk_idx_r == init_blocks_r);
 
   always_comb begin
-    init_req            = '0;
-    init_req.write      = 1'b1;
-    init_req.tag.kind   = TAG_STACK;
-    init_req.tag.index  = TAG_INIT;
-    init_req.background = 1'b0;
-    init_req.age        = init_age_r;
-    init_req.burst      = init_burst_r;
+    init_burst_nxt = init_burst_r;
+    if (i_init) begin
+      init_burst_nxt = i_cfg.desc_base;
+    end else if (init_fire && (init_state_r == IN_DESC || init_state_r == IN_STACK)) begin
+      init_burst_nxt = init_burst_r + 1'b1;
+    end else if (init_state_r == IN_DESC && desc_idx_r == init_cap_r) begin
+      init_burst_nxt = init_stack_r;
+    end
+  end
+
+  // Request of the next cycle, for the downstream port's register
+  always_comb begin
+    init_req_nxt            = '0;
+    init_req_nxt.write      = 1'b1;
+    init_req_nxt.tag.kind   = TAG_STACK;
+    init_req_nxt.tag.index  = TAG_INIT;
+    init_req_nxt.background = 1'b0;
+    init_req_nxt.burst      = init_burst_nxt;
   end
 
   always_comb begin
@@ -427,6 +458,7 @@ module mcc_space_mgr
       hold_wait_r   <= (init_state_r == IN_HOLD && hold_wait_r != 2'(HOLD_SETTLE))
                        ? hold_wait_r + 1'b1 : '0;
       init_out_r    <= init_out_r + OUT_W'(init_fire) - OUT_W'(init_b);
+      init_burst_r  <= init_burst_nxt;
 
       if (i_init) begin
         desc_idx_r    <= '0;
@@ -434,7 +466,6 @@ module mcc_space_mgr
         next_chunk_r  <= first_chunk_r;
         init_blocks_r <= dram_blocks_r;
         fill_left_r   <= fill_count_r;
-        init_burst_r  <= i_cfg.desc_base;
         init_cap_r    <= i_cfg.capacity;
         init_stack_r  <= i_cfg.stack_base;
       end else begin
@@ -442,15 +473,11 @@ module mcc_space_mgr
           IN_DESC: begin
             if (init_fire) begin
               desc_idx_r   <= desc_idx_r + 1'b1;
-              init_burst_r <= init_burst_r + 1'b1;
-            end else if (desc_idx_r == init_cap_r) begin
-              init_burst_r <= init_stack_r;
             end
           end
           IN_STACK: begin
             if (init_fire) begin
               blk_idx_r    <= blk_idx_r + 1'b1;
-              init_burst_r <= init_burst_r + 1'b1;
               next_chunk_r <= next_chunk_r + CHUNK_W'(STACK_BLOCK);
             end
           end
@@ -472,8 +499,10 @@ module mcc_space_mgr
   assign xfer_en = init_done_r || (init_state_r == IN_DRAIN);
 
   // Stamp of the running init, kept from wrapping
+  assign init_age_nxt = init_clear_r ? i_now : age_keep(i_now, init_age_r);
+
   always_ff @(posedge i_clk) begin
-    init_age_r <= init_clear_r ? i_now : age_keep(i_now, init_age_r);
+    init_age_r <= init_age_nxt;
   end
 
   assign o_init_done    = init_done_r;
@@ -813,141 +842,184 @@ module mcc_space_mgr
   // Downstream port: init, stack transfers, recompaction
   // ==========================================================================
 
+  // The port leaves registers through a one-hot select of registers: the
+  // source, each source's offer and the offered stamp of the next cycle are
+  // formed a cycle ahead
   typedef enum logic [1:0] {
     DS_INIT,
     DS_XFER,
     DS_RECOMP
   } ds_src_e;
 
-  ds_src_e          ds_sel;
-  ds_src_e          ds_sel_r;
+  ds_src_e          ds_sel_nxt;
+  logic [2:0]       ds_pick_nxt;
+  logic [2:0]       ds_pick_r;     // one-hot, by ds_src_e
+  logic             ds_hold_nxt;
   logic             ds_hold_r;
-  logic [AGE_W-1:0] ds_age_r;
+  logic [AGE_W-1:0] ds_age_nxt;
+  logic             ds_age_rc_nxt;
+  logic             ds_age_rc_r;   // the engine's own stamp is shown
+  logic [AGE_W-1:0] xfer_age_nxt;
   logic [AGE_W-1:0] xfer_age_r;
+  logic             rc_ds_wait_nxt;
   logic             rc_ds_wait_r;
+  logic [AGE_W-1:0] rc_ds_keep_nxt;
   logic [AGE_W-1:0] rc_ds_keep_r;
   logic [AGE_W-1:0] rc_ds_age;
-  ds_req_t          xfer_req;
+  ds_req_t          xfer_req_nxt;
+  ds_req_t          ds_loc_nxt;
+  ds_req_t          ds_loc_r;      // init or stack transfer request
+  logic             ds_vloc_nxt;
+  logic             ds_vloc_r;
   logic [DS_DATA_W-1:0] xfer_wdata;
-  logic [BURST_ADDR_W-1:0] xfer_burst_r;
+  logic [BURST_ADDR_W-1:0] xfer_burst_nxt;
+  logic             xfer_write_nxt;
   logic             xfer_armed_r;
-  logic             xfer_offer;
+  logic             xfer_start;
+  logic             xfer_valid_nxt;
+  logic             xfer_offer_nxt;
+  logic             xfer_offer_r;
 
   // Burst addresses leave from registers, because the arbiter's own path from
   // its request input is long. A stack transfer is offered one cycle after
   // it is raised, once its address has been added up.
-  always_ff @(posedge i_clk) begin
-    xfer_burst_r <= i_cfg.stack_base + BURST_ADDR_W'(xfer_block);
-  end
+  assign xfer_burst_nxt = i_cfg.stack_base + BURST_ADDR_W'(xfer_block);
+
+  // Next transfer valid by the stack's own rule (mcc_sm_stack), whose start
+  // term is false while a transfer is raised
+  assign xfer_start     = xfer_en && !stk_clear && !xfer_busy
+                          && ((stk_depth > DEPTH_W'(STACK_HIGH))
+                              || ((stk_depth < DEPTH_W'(STACK_LOW)) && (stk_blocks != '0)));
+  assign xfer_valid_nxt = !stk_clear && (xfer_start || (xfer_valid && !xfer_ready));
+  assign xfer_write_nxt = !stk_clear && (xfer_start ? (stk_depth > DEPTH_W'(STACK_HIGH))
+                                                    : xfer_write);
+  assign xfer_offer_nxt = xfer_valid && xfer_valid_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       xfer_armed_r <= 1'b0;
+      xfer_offer_r <= 1'b0;
     end else begin
       xfer_armed_r <= xfer_valid;
+      xfer_offer_r <= xfer_offer_nxt;
     end
   end
 
-  assign xfer_offer = xfer_valid && xfer_armed_r;
+  // Request of the next cycle
+  always_comb begin
+    xfer_req_nxt            = '0;
+    xfer_req_nxt.write      = xfer_write_nxt;
+    xfer_req_nxt.burst      = xfer_burst_nxt;
+    xfer_req_nxt.tag.kind   = TAG_STACK;
+    xfer_req_nxt.tag.index  = TAG_XFER;
+    xfer_req_nxt.background = 1'b0;
+  end
 
   always_comb begin
-    xfer_req            = '0;
-    xfer_req.write      = xfer_write;
-    xfer_req.burst      = xfer_burst_r;
-    xfer_req.tag.kind   = TAG_STACK;
-    xfer_req.tag.index  = TAG_XFER;
-    xfer_req.background = 1'b0;
-    xfer_req.age        = xfer_age_r;
-    xfer_wdata          = '0;
+    xfer_wdata = '0;
     for (int j = 0; j < STACK_BLOCK; j++) begin
       xfer_wdata[PTR_BITS*j+:PTR_BITS] = PTR_BITS'(xfer_data[j]);
     end
   end
 
+  assign init_ready  = ds_pick_r[DS_INIT] && i_ds_ready;
+  assign xfer_ready  = ds_pick_r[DS_XFER] && i_ds_ready;
+  assign rc_ds_ready = ds_pick_r[DS_RECOMP] && i_ds_ready;
+
+  // The recompaction pick drives the request and valid alone, and the data
+  // takes the other two picks, so that each register's load stays small
   always_comb begin
-    if (ds_hold_r) begin
-      ds_sel = ds_sel_r;
-    end else if (init_valid) begin
-      ds_sel = DS_INIT;
-    end else if (xfer_offer) begin
-      ds_sel = DS_XFER;
-    end else begin
-      ds_sel = DS_RECOMP;
-    end
+    o_ds_valid   = ds_pick_r[DS_RECOMP] ? rc_ds_valid : ds_vloc_r;
+    o_ds_req     = ds_pick_r[DS_RECOMP] ? rc_ds_req : ds_loc_r;
+    o_ds_req.age = ds_age_rc_r ? rc_ds_req.age : ds_loc_r.age;
+    o_ds_wdata   = ds_pick_r[DS_INIT] ? init_wdata
+                 : ds_pick_r[DS_XFER] ? xfer_wdata : rc_ds_wdata;
   end
 
+  // A held offer keeps its source; otherwise init, then a stack transfer,
+  // then recompaction
+  assign ds_hold_nxt = o_ds_valid && !i_ds_ready;
+
   always_comb begin
-    init_ready  = 1'b0;
-    xfer_ready  = 1'b0;
-    rc_ds_ready = 1'b0;
-    case (ds_sel)
-      DS_INIT: begin
-        o_ds_valid = init_valid;
-        o_ds_req   = init_req;
-        o_ds_wdata = init_wdata;
-        init_ready = i_ds_ready;
-      end
-      DS_XFER: begin
-        o_ds_valid = xfer_offer;
-        o_ds_req   = xfer_req;
-        o_ds_wdata = xfer_wdata;
-        xfer_ready = i_ds_ready;
-      end
-      default: begin
-        o_ds_valid   = rc_ds_valid;
-        o_ds_req     = rc_ds_req;
-        o_ds_req.age = rc_ds_age;
-        o_ds_wdata   = rc_ds_wdata;
-        rc_ds_ready  = i_ds_ready;
-      end
-    endcase
-    // The stored stamps follow age_keep, so an offer keeps the stamp of its
-    // first cycle. The arbiter counts the wait from that cycle on.
-    if (ds_hold_r) begin
-      o_ds_req.age = ds_age_r;
+    if (init_valid_nxt) begin
+      ds_sel_nxt = DS_INIT;
+    end else if (xfer_offer_nxt) begin
+      ds_sel_nxt = DS_XFER;
+    end else begin
+      ds_sel_nxt = DS_RECOMP;
+    end
+    ds_pick_nxt = ds_hold_nxt ? ds_pick_r : 3'(1) << ds_sel_nxt;
+    ds_loc_nxt  = ds_pick_nxt[DS_INIT] ? init_req_nxt : xfer_req_nxt;
+    ds_loc_nxt.age = ds_age_nxt;
+    ds_vloc_nxt = (ds_pick_nxt[DS_INIT] && init_valid_nxt)
+                  || (ds_pick_nxt[DS_XFER] && xfer_offer_nxt);
+  end
+
+  // The stored stamps follow age_keep, so an offer keeps the stamp of its
+  // first cycle. The arbiter counts the wait from that cycle on. A new
+  // recompaction offer shows the engine's stamp, and every other offer a
+  // stamp stored here.
+  always_comb begin
+    ds_age_rc_nxt = 1'b0;
+    if (ds_hold_nxt) begin
+      ds_age_nxt = o_ds_req.age;
+    end else begin
+      case (ds_sel_nxt)
+        DS_INIT: ds_age_nxt = init_age_nxt;
+        DS_XFER: ds_age_nxt = xfer_age_nxt;
+        default: begin
+          ds_age_nxt    = rc_ds_keep_nxt;
+          ds_age_rc_nxt = !rc_ds_wait_nxt;
+        end
+      endcase
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ds_hold_r <= 1'b0;
-      ds_sel_r  <= DS_INIT;
+      ds_hold_r   <= 1'b0;
+      ds_pick_r   <= 3'(1) << DS_RECOMP;
+      ds_vloc_r   <= 1'b0;
+      ds_age_rc_r <= 1'b1;
     end else begin
-      ds_hold_r <= o_ds_valid && !i_ds_ready;
-      ds_sel_r  <= ds_sel;
+      ds_hold_r   <= ds_hold_nxt;
+      ds_pick_r   <= ds_pick_nxt;
+      ds_vloc_r   <= ds_vloc_nxt;
+      ds_age_rc_r <= ds_age_rc_nxt;
     end
   end
 
-  // Offered stamp
+  // Offered request and stamp
   always_ff @(posedge i_clk) begin
-    ds_age_r <= o_ds_req.age;
+    ds_loc_r <= ds_loc_nxt;
   end
 
   // The recompaction engine holds its stamp until its request is taken, and
   // the request may wait unoffered behind init or a stack transfer. Its stamp
   // is kept here from the first cycle it waits.
+  assign rc_ds_wait_nxt = rc_ds_valid && !rc_ds_ready;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rc_ds_wait_r <= 1'b0;
     end else begin
-      rc_ds_wait_r <= rc_ds_valid && !rc_ds_ready;
+      rc_ds_wait_r <= rc_ds_wait_nxt;
     end
   end
 
-  assign rc_ds_age = rc_ds_wait_r ? rc_ds_keep_r : rc_ds_req.age;
+  assign rc_ds_age      = rc_ds_wait_r ? rc_ds_keep_r : rc_ds_req.age;
+  assign rc_ds_keep_nxt = age_keep(i_now, rc_ds_age);
 
   // Kept recompaction stamp
   always_ff @(posedge i_clk) begin
-    rc_ds_keep_r <= age_keep(i_now, rc_ds_age);
+    rc_ds_keep_r <= rc_ds_keep_nxt;
   end
 
   // Age of a stack transfer is taken when it is raised and held while it waits
+  assign xfer_age_nxt = !xfer_valid ? i_now : age_keep(i_now, xfer_age_r);
+
   always_ff @(posedge i_clk) begin
-    if (!xfer_valid) begin
-      xfer_age_r <= i_now;
-    end else begin
-      xfer_age_r <= age_keep(i_now, xfer_age_r);
-    end
+    xfer_age_r <= xfer_age_nxt;
   end
 
   // ==========================================================================
@@ -1046,6 +1118,20 @@ module mcc_space_mgr
   a_ds_age_range : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
     (o_ds_valid && !ds_hold_r) |-> AGE_W'(i_now - o_ds_req.age) <= AGE_W'(AGE_CLAMP + 3));
 
+  // The registers ahead of the downstream select hold what they stand for
+  a_ds_pick_onehot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot(ds_pick_r));
+
+  a_init_valid_r : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    init_valid_r == ((init_state_r == IN_DESC && desc_more_r)
+                     || (init_state_r == IN_STACK && blk_more_r)));
+
+  a_xfer_offer_r : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    xfer_offer_r == (xfer_valid && xfer_armed_r));
+
+  a_xfer_no_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    xfer_valid |-> !xfer_start);
+
   a_err_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_err_valid && !i_err_ready |=> o_err_valid);
 
@@ -1106,7 +1192,7 @@ module mcc_space_mgr
   // background operation, no chunk on offer, no command downstream but its own
   a_init_run_alone : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_init_busy && !init_wait_r |-> !o_bg_valid && !o_stk_valid
-                                    && (!o_ds_valid || ds_sel == DS_INIT));
+                                    && (!o_ds_valid || ds_pick_r[DS_INIT]));
 
   // Every write parked while init is busy is retried at its end
   a_no_unpark_in_init : assert property (@(posedge i_clk) disable iff (!i_rst_n)
