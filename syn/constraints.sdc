@@ -136,8 +136,8 @@ set port_shares {
   mcc_tracker_pool  i_wish_ready       0.30
   mcc_space_mgr     o_ds_wdata         0.60
   mcc_mem_arbiter   i_req_wdata        0.35
-  mcc_space_mgr     o_ds_req           0.50
-  mcc_space_mgr     o_ds_valid         0.50
+  mcc_space_mgr     o_ds_req           0.30
+  mcc_space_mgr     o_ds_valid         0.30
   mcc_mem_arbiter   i_req              0.45
   mcc_mem_arbiter   i_req_valid        0.45
   mcc_space_mgr     o_bg_req           0.35
