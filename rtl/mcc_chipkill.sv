@@ -35,6 +35,10 @@ module mcc_chipkill
     output logic [DEV_IDX_W-1:0] o_device,
     output logic [         15:0] o_syndrome,
     output logic [   META_W-1:0] o_meta,
+    // What leaves next cycle, for registers of the caller
+    output logic                 o_valid_nxt,
+    output logic                 o_late_nxt,        // from stage 3
+    output logic [   META_W-1:0] o_meta_nxt,
 
     // Device state
     output logic [ALL_DEVICES-1:0][15:0] o_dev_count,
@@ -389,19 +393,11 @@ module mcc_chipkill
     end
   end
 
-  logic [DS_DATA_W-1:0] s3_data_r;
-  logic [CODEWORDS-1:0] s3_uncorr_r;
-  logic                 s3_uncorr_checked_r;
-  logic [CODEWORDS-1:0] s3_poisoned_r;
-  logic                 s3_corrected_r;
   logic [DEV_IDX_W-1:0] s3_device_r;
-  logic [         15:0] s3_syndrome_r;
   logic                 s3_subch_r;
   logic                 s3_rank_r;
-  logic [   META_W-1:0] s3_meta_r;
 
-  // The count enable has a register of its own, away from the output
-  // select's fanout
+  // The count enable has a register of its own, apart from the output flag
   logic s3_count_r;
 
   always_ff @(posedge i_clk) begin
@@ -416,16 +412,9 @@ module mcc_chipkill
 
   always_ff @(posedge i_clk) begin
     if (s2_valid_r) begin
-      s3_data_r           <= fixed_data;
-      s3_uncorr_r         <= cw_uncorr;
-      s3_uncorr_checked_r <= (cw_uncorr & checked) != '0;
-      s3_poisoned_r       <= s2_poison_r | hole_poisoned;
-      s3_corrected_r      <= active_fix != '0;
-      s3_device_r         <= named_index;
-      s3_syndrome_r       <= first_syndrome;
-      s3_subch_r          <= s2_subch_r;
-      s3_rank_r           <= s2_rank_r;
-      s3_meta_r           <= s2_meta_r;
+      s3_device_r <= named_index;
+      s3_subch_r  <= s2_subch_r;
+      s3_rank_r   <= s2_rank_r;
     end
   end
 
@@ -433,28 +422,73 @@ module mcc_chipkill
   // Outputs
   // ==========================================================================
 
-  always_comb begin
-    o_valid = s3_valid_r || s1_exit;
-    if (s3_valid_r) begin
-      o_data           = s3_data_r;
-      o_uncorr         = s3_uncorr_r;
-      o_uncorr_checked = s3_uncorr_checked_r;
-      o_poisoned       = s3_poisoned_r;
-      o_corrected      = s3_corrected_r;
-      o_device         = s3_device_r;
-      o_syndrome       = s3_syndrome_r;
-      o_meta           = s3_meta_r;
+  // Every output leaves a register: each takes what leaves next cycle, the
+  // burst entering stage 3 (late_nxt) or else stage 1. Flags are zero unless
+  // a burst leaves stage 3.
+  logic                 late_nxt;
+  logic                 valid_nxt;
+  logic [DS_DATA_W-1:0] data_nxt;
+  logic [   META_W-1:0] meta_nxt;
+
+  logic                 out_valid_r;
+  logic [DS_DATA_W-1:0] out_data_r;
+  logic [CODEWORDS-1:0] out_uncorr_r;
+  logic                 out_uncorr_checked_r;
+  logic [CODEWORDS-1:0] out_poisoned_r;
+  logic                 out_corrected_r;
+  logic [DEV_IDX_W-1:0] out_device_r;
+  logic [         15:0] out_syndrome_r;
+  logic [   META_W-1:0] out_meta_r;
+
+  assign late_nxt  = i_rst_n && s2_valid_r;
+  assign valid_nxt = i_rst_n && (s2_valid_r || (i_valid && in_clean));
+  assign data_nxt  = late_nxt ? fixed_data : i_valid ? i_data : s1_data_r;
+  assign meta_nxt  = late_nxt ? s2_meta_r : i_valid ? i_meta : s1_meta_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
     end else begin
-      o_data           = s1_data_r;
-      o_uncorr         = '0;
-      o_uncorr_checked = 1'b0;
-      o_poisoned       = '0;
-      o_corrected      = 1'b0;
-      o_device         = '0;
-      o_syndrome       = '0;
-      o_meta           = s1_meta_r;
+      out_valid_r <= valid_nxt;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    out_data_r <= data_nxt;
+    out_meta_r <= meta_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (late_nxt) begin
+      out_uncorr_r         <= cw_uncorr;
+      out_uncorr_checked_r <= (cw_uncorr & checked) != '0;
+      out_poisoned_r       <= s2_poison_r | hole_poisoned;
+      out_corrected_r      <= active_fix != '0;
+      out_device_r         <= named_index;
+      out_syndrome_r       <= first_syndrome;
+    end else begin
+      out_uncorr_r         <= '0;
+      out_uncorr_checked_r <= 1'b0;
+      out_poisoned_r       <= '0;
+      out_corrected_r      <= 1'b0;
+      out_device_r         <= '0;
+      out_syndrome_r       <= '0;
+    end
+  end
+
+  assign o_valid          = out_valid_r;
+  assign o_data           = out_data_r;
+  assign o_uncorr         = out_uncorr_r;
+  assign o_uncorr_checked = out_uncorr_checked_r;
+  assign o_poisoned       = out_poisoned_r;
+  assign o_corrected      = out_corrected_r;
+  assign o_device         = out_device_r;
+  assign o_syndrome       = out_syndrome_r;
+  assign o_meta           = out_meta_r;
+
+  assign o_valid_nxt = valid_nxt;
+  assign o_late_nxt  = late_nxt;
+  assign o_meta_nxt  = meta_nxt;
 
   // ==========================================================================
   // Device counters and failure
@@ -710,7 +744,16 @@ module mcc_chipkill
 
   a_count_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s3_count_r == (s3_valid_r && s3_corrected_r));
+    s3_count_r == out_corrected_r);
+
+  // The output registers hold what the stages hold
+  a_out_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid == (s3_valid_r || s1_exit));
+
+  a_out_device :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s3_valid_r |-> o_device == s3_device_r);
 
   a_device_range :
   assert property (

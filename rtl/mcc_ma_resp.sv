@@ -143,6 +143,9 @@ module mcc_ma_resp
   logic [DEV_IDX_W-1:0]     ck_device;
   logic [15:0]              ck_syndrome;
   meta_t                    ck_meta;
+  logic                     ck_valid_nxt;
+  logic                     ck_late_nxt;
+  meta_t                    ck_meta_nxt;
   logic [SEQ_W-1:0]         seq_r;
 
   // Nothing is taken while in reset. A pause asked for by the tracker pool
@@ -198,6 +201,9 @@ module mcc_ma_resp
     .o_device        (ck_device),
     .o_syndrome      (ck_syndrome),
     .o_meta          (ck_meta),
+    .o_valid_nxt     (ck_valid_nxt),
+    .o_late_nxt      (ck_late_nxt),
+    .o_meta_nxt      (ck_meta_nxt),
     .o_dev_count     (o_dev_count),
     .o_failed        (o_failed),
     .o_ev_dev_failed (o_ev_dev_failed)
@@ -206,13 +212,12 @@ module mcc_ma_resp
   // Side data of bursts inside the decoder, by sequence number. The entry
   // of the burst taken last cycle is still on the RAM output, so it is
   // bypassed for a clean burst that leaves after one cycle.
+  // Their masks are not read here; synthesis drops those bits
+  /* verilator lint_off UNUSEDSIGNAL */
   side_t [SEQS-1:0]         seq_side_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                     fill_r;
   logic [SEQ_W-1:0]         fill_seq_r;
-  // Its masks are not read here; synthesis drops those bits
-  /* verilator lint_off UNUSEDSIGNAL */
-  side_t                    ck_side;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -235,7 +240,22 @@ module mcc_ma_resp
     end
   end
 
-  assign ck_side = (fill_r && ck_meta.seq == fill_seq_r) ? side_r_rdata : seq_side_r[ck_meta.seq];
+  // Side data of the burst leaving next cycle: the RAM output when its entry
+  // is still there (rsp_ram_nxt), else its table entry as written by then
+  logic                     rsp_ram_nxt;
+  bside_t                   late_side_nxt;
+
+  assign rsp_ram_nxt = ck_valid_nxt && r_take && (ck_meta_nxt.seq == seq_r);
+
+  always_comb begin
+    if (fill_r && fill_seq_r == ck_meta_nxt.seq) begin
+      late_side_nxt.tag   = side_r_rdata.tag;
+      late_side_nxt.burst = side_r_rdata.burst;
+    end else begin
+      late_side_nxt.tag   = seq_side_r[ck_meta_nxt.seq].tag;
+      late_side_nxt.burst = seq_side_r[ck_meta_nxt.seq].burst;
+    end
+  end
 
   // ==========================================================================
   // Write responses
@@ -245,9 +265,13 @@ module mcc_ma_resp
   logic [DS_ID_W-1:0]       b1_id_r;
   logic                     b1_error_r;
   logic                     b1_move;
+  logic                     b2_valid_nxt;
   logic                     b2_valid_r;
+  logic [DS_ID_W-1:0]       b2_id_nxt;
   logic [DS_ID_W-1:0]       b2_id_r;
+  logic                     b2_error_nxt;
   logic                     b2_error_r;
+  bside_t                   b2_side_nxt;
   bside_t                   b2_side_r;
   logic                     b2_out;
 
@@ -311,33 +335,67 @@ module mcc_ma_resp
     end
   end
 
+  // Stage 2 as it will be next cycle, for the broadcast registers
+  assign b2_valid_nxt = b1_move || (b2_valid_r && !b2_out);
+  assign b2_id_nxt    = b1_move ? b1_id_r : b2_id_r;
+  assign b2_error_nxt = b1_move ? b1_error_r : b2_error_r;
+  assign b2_side_nxt  = b1_move ? side_b_rdata : b2_side_r;
+
   // ==========================================================================
   // Broadcast
   // ==========================================================================
 
-  always_comb begin
-    o_rsp = '0;
-    if (ck_valid) begin
-      o_rsp.tag            = ck_side.tag;
-      o_rsp.write          = 1'b0;
-      o_rsp.bus_error      = ck_meta.bus_error;
-      o_rsp.burst          = ck_side.burst;
-      o_rsp.uncorr         = ck_uncorr;
-      o_rsp.uncorr_checked = ck_uncorr_checked;
-      o_rsp.poisoned       = ck_poisoned;
-      o_rsp.corrected      = ck_corrected;
-      o_rsp.device         = ck_device;
+  // The broadcast leaves registers: each takes what leaves next cycle, and
+  // the side data of a clean burst from stage 1 comes from the RAM output
+  logic                     rsp_valid_r;
+  logic                     rsp_write_r;
+  logic                     rsp_error_nxt;
+  logic                     rsp_error_r;
+  logic                     rsp_ram_r;
+  logic [DS_ID_W-1:0]       rsp_id_nxt;
+  logic [DS_ID_W-1:0]       rsp_id_r;
+  bside_t                   rsp_side_nxt;
+  bside_t                   rsp_side_r;
+
+  assign rsp_error_nxt = ck_valid_nxt ? ck_meta_nxt.bus_error : b2_error_nxt;
+  assign rsp_id_nxt    = ck_valid_nxt ? ck_meta_nxt.id : b2_id_nxt;
+  assign rsp_side_nxt  = ck_late_nxt ? late_side_nxt : b2_side_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_valid_r <= 1'b0;
+      rsp_write_r <= 1'b1;
+      rsp_ram_r   <= 1'b0;
     end else begin
-      o_rsp.tag            = b2_side_r.tag;
-      o_rsp.write          = 1'b1;
-      o_rsp.bus_error      = b2_error_r;
-      o_rsp.burst          = b2_side_r.burst;
+      rsp_valid_r <= ck_valid_nxt || b2_valid_nxt;
+      rsp_write_r <= !ck_valid_nxt;
+      rsp_ram_r   <= rsp_ram_nxt;
     end
   end
 
-  assign o_rsp_valid = ck_valid || b2_out;
+  always_ff @(posedge i_clk) begin
+    rsp_error_r <= rsp_error_nxt;
+    rsp_id_r    <= rsp_id_nxt;
+    rsp_side_r  <= rsp_side_nxt;
+  end
+
+  // The decoder's flags are zero unless a burst leaves its stage 3
+  always_comb begin
+    o_rsp                = '0;
+    o_rsp.tag            = rsp_ram_r ? side_r_rdata.tag : rsp_side_r.tag;
+    o_rsp.write          = rsp_write_r;
+    o_rsp.bus_error      = rsp_error_r;
+    o_rsp.burst          = rsp_ram_r ? side_r_rdata.burst : rsp_side_r.burst;
+    o_rsp.uncorr         = ck_uncorr;
+    o_rsp.uncorr_checked = ck_uncorr_checked;
+    o_rsp.poisoned       = ck_poisoned;
+    o_rsp.corrected      = ck_corrected;
+    o_rsp.device         = ck_device;
+  end
+
+  assign o_rsp_valid = rsp_valid_r;
   assign o_rsp_data  = ck_data;
-  assign o_rsp_id    = ck_valid ? ck_meta.id : b2_id_r;
+  assign o_rsp_id    = rsp_id_r;
 
   // Codewords left out of the device check (marked lines, stale holes) do
   // not count
@@ -371,8 +429,8 @@ module mcc_ma_resp
     end else if (rd_corrected) begin
       rsp_rec.kind     = ERR_CORRECTED;
       rsp_rec.syndrome = ck_syndrome;
-      rsp_rec.device   = dev_global(ck_side.burst[MAP_SUBCH_BIT-6],
-                                    ck_side.burst[MAP_RANK_BIT-6], ck_device);
+      rsp_rec.device   = dev_global(o_rsp.burst[MAP_SUBCH_BIT-6],
+                                    o_rsp.burst[MAP_RANK_BIT-6], ck_device);
       rsp_event        = 1'b1;
     end
   end
@@ -410,7 +468,7 @@ module mcc_ma_resp
 
   always_ff @(posedge i_clk) begin
     if (rd_corrected) begin
-      corr_burst_r    <= ck_side.burst;
+      corr_burst_r    <= o_rsp.burst;
       corr_syndrome_r <= ck_syndrome;
     end
   end
@@ -507,6 +565,33 @@ module mcc_ma_resp
 
   a_one_failure : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0(failed_new));
+
+  // The broadcast registers hold what the decoder and stage 2 show
+  bside_t shown_side;
+
+  always_comb begin
+    if (!ck_valid) begin
+      shown_side = b2_side_r;
+    end else if (fill_r && ck_meta.seq == fill_seq_r) begin
+      shown_side.tag   = side_r_rdata.tag;
+      shown_side.burst = side_r_rdata.burst;
+    end else begin
+      shown_side.tag   = seq_side_r[ck_meta.seq].tag;
+      shown_side.burst = seq_side_r[ck_meta.seq].burst;
+    end
+  end
+
+  // Unknowns before the first B compare as equal
+  a_rsp_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rsp_valid === (ck_valid || b2_out));
+
+  a_rsp_kind : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rsp.write === !ck_valid
+    && o_rsp_id === (ck_valid ? ck_meta.id : b2_id_r)
+    && o_rsp.bus_error === (ck_valid ? ck_meta.bus_error : b2_error_r));
+
+  a_rsp_side : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rsp.tag === shown_side.tag && o_rsp.burst === shown_side.burst);
 `endif
 
 endmodule
