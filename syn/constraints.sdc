@@ -136,10 +136,12 @@ set port_shares {
   mcc_tracker_pool  i_wish_ready       0.30
   mcc_space_mgr     o_ds_wdata         0.60
   mcc_mem_arbiter   i_req_wdata        0.35
+  mcc_mem_arbiter   i_req_mask         0.50
+  mcc_tracker_pool  o_ds_mask          0.45
   mcc_space_mgr     o_ds_req           0.30
   mcc_space_mgr     o_ds_valid         0.30
-  mcc_mem_arbiter   i_req              0.45
-  mcc_mem_arbiter   i_req_valid        0.45
+  mcc_mem_arbiter   i_req              0.65
+  mcc_mem_arbiter   i_req_valid        0.65
   mcc_space_mgr     o_bg_req           0.35
   mcc_space_mgr     o_bg_valid         0.35
   mcc_desc_cache    i_bg_req           0.60
@@ -192,7 +194,6 @@ set port_shares {
   mcc_host_port     i_ret_to_host      0.525
   mcc_tracker_pool  o_alloc_slot       0.45
   mcc_host_port     i_alloc_slot       0.50
-  mcc_tracker_pool  o_ds_req           0.45
   mcc_tracker_pool  o_mrg_ready        0.45
   mcc_burst_writer  i_mrg_ready        0.50
   mcc_tracker_pool  o_grp              0.35
