@@ -17,73 +17,17 @@ the tests listed in ``dv/suites`` pass except the one named in
 meets the 533 MHz clock with 28 ps to spare beyond a synthesis margin of 50 ps
 (``make synth``, log ``synth_full_margin.txt`` of the tools folder). The unit
 port budgets of the layout add up on every wire between units (``make lint``
-and ``make pnr`` check them). One target is missed (section 2): the
-downstream arbiter misses the slow corner in its own layout against its
-budgets, and with it the routed units timed together miss the slow corner.
-The second
-DDR5 channel is not built (section 6). Sections 4 and 5 list where the checks
-are weaker than the plan and the weaknesses found by reasoning.
+and ``make pnr`` check them). Every unit's layout and the routed units timed
+together meet setup and hold at both corners (``make pnr``), and no target is
+missed (section 2). The second DDR5 channel is not built (section 6).
+Sections 4 and 5 list where the checks are weaker than the plan and the
+weaknesses found by reasoning.
 
 2 Missed targets
 ================
 
-The targets below are listed with their best figures, the make targets that
-measured them and what limits them. A missed target does not block the
-release.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Item
-     - Reason
-   * - Layout of the downstream arbiter at the slow corner (``make pnr``)
-     - Requirements: no negative setup or hold slack at the slow and fast
-       corners at the stated clock, unit by unit, with budgets on both sides
-       of every wire between units that fit in one period. mcc_mem_arbiter
-       misses setup at the slow corner by 500.6 ps in the last ``make pnr``
-       (log ``pnr_units.txt`` of the tools folder); the best figure is a
-       miss of 356.5 ps, in an earlier layout run. Its fast corner
-       (146.0 ps), its hold at both corners (21.6 and 10.8 ps), its routing
-       (no DRC violation) and its proof against the RTL pass. Of its 2,911
-       failing endpoints, 2,862 are reached from the request ports (i_req,
-       i_req_valid) alone: a request taken while its entry is free is a
-       candidate in the same cycle, so the address map, the bank and
-       row-hammer checks, the age order and the grant all lie behind the
-       port. They take about 1,300 ps after the port at the slow corner,
-       against the 844 ps that the port's share of 0.45 leaves
-       (Microarchitecture document, section 9.1), and the requesters drive
-       these ports through logic of their own, so their shares cannot give
-       the difference. The worst start at a request's stamp (500.6 ps
-       short, into the order registers), its burst address (432.4 ps) and
-       its kind (434.6 ps). The first attempt moved the shares to the
-       side with slack and the second made every ready between the units a
-       flop. A request stage at the arbiter's input would meet the budget
-       and add a cycle to every downstream command, which the idle-hit
-       target of 10 cycles above DRAM latency (met with no cycle to spare)
-       does not allow; the way left is to register the request outputs of
-       the five requesters, each formed a cycle ahead. The other 49 failing
-       endpoints start at registers: the issue choice into the read address
-       and update of the row-hammer table (up to 14.4 ps short), which the
-       tracker reads at issue; the codec's last stage to the o_rsp port, up
-       to 23.4 ps short of that port's budget; and the choice into the AR and
-       AW queues (up to 3.4 ps short).
-   * - Routed units timed together at the slow corner (``make pnr``,
-       assembled-timing)
-     - Requirements: the reference flow at 533 MHz, one clock for the whole
-       block. The routed units timed together under mcc_top, with the
-       drivers' real arrival times, miss setup at the slow corner by 14.4 ps
-       in the last ``make pnr``, inside the downstream arbiter, from its
-       issue choice into the read address of the row-hammer table's register
-       file; the worst path across a unit port ends there too, 1.2 ps short,
-       from the space manager's request. They meet setup at the fast corner
-       (651.7 ps) and hold at both (45.4 and 9.3 ps). The choice's other
-       issue-time writes (side tables, write data, check-bit encoder) are
-       made a cycle after issue and meet. Moving the table's read a cycle
-       after issue too would take the choice off every RAM pin; it shifts
-       the tracker's pipeline by a cycle, so its bank spacing, its in-flight
-       accounting and the row-hammer bound's proof follow it, and it was not
-       made in this round, whose one layout run this is.
+No target is missed, and every layout target is met in the last ``make pnr``
+(log ``pnr_units.txt`` of the tools folder).
 
 3 Open defects
 ==============
@@ -260,6 +204,14 @@ The following checks are weaker than the plan asks for.
        trackers, whose scripts are not in the repository. The tracker pool
        split was made together with a timing change (the compressor's owner
        chosen a cycle ahead), which no proof covers.
+   * - Equivalence of the response path and the space manager's port
+     - The registered response broadcast of the downstream arbiter, with the
+       registered outputs of its codec, and the space manager's downstream
+       offer formed a cycle ahead were compared with the earlier RTL (``make
+       -f tools/synth.mk eq-rtl``). Both proofs ended without an answer within
+       their budgets. These changes are therefore checked only by the tests
+       and by the proofs of ``make pnr``, which show that each routed unit
+       matches the RTL it was built from.
    * - Equivalence of routed units
      - The equivalence checker proves each routed netlist in replace mode,
        with registers not paired one to one, so the claim is that every

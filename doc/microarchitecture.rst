@@ -632,14 +632,19 @@ UNCORRECTABLE record and the UNCORR event from it, and the scrubber its
 SCRUB_UNCORR record and its rewrite decision, so a hole left out counts
 nowhere, like an ignored codeword, and a scrub rewrite writes it poisoned as
 any uncorrectable hole. Idle hit latency stays at 10 cycles clean and 12
-corrected (``verif_perf_latency``). The enable of the device counters has a
-register of its own, away from the fanout of the output select. The codec alone
-synthesizes to 16,399 cells, 2,785 of them registers, and its layout estimate
-meets the clock with 3 ps to spare (``make synth-unit UNIT=mcc_chipkill
-UNIT_PARAMS=META_W=12``). Its latest path runs from the valid flag of the last
-correction stage through the output select, which takes a corrected burst ahead
-of a clean one, to o_data. The arbiter, whose response path holds the codec,
-meets the clock in its own estimate (section 8).
+corrected (``verif_perf_latency``). Every output of the codec comes from a
+register, which is loaded with the burst that leaves in the next cycle. A
+corrected burst from the last correction stage goes ahead of a clean burst,
+whose syndromes are checked as it enters. The codec also gives the arbiter
+that choice a cycle ahead (o_valid_nxt, o_late_nxt and o_meta_nxt) for its own
+response registers (section 8). A clean burst still leaves after one stage and
+a corrected burst after two more. The enable of the device counters has a
+register of its own, apart from the output flag. The codec's estimate alone
+(``make synth-unit UNIT=mcc_chipkill UNIT_PARAMS=META_W=12``) of 16,399 cells,
+2,785 of them registers, with 3 ps to spare was measured on an earlier RTL,
+whose outputs left through a select after the stages, and was not run again.
+The layout of the arbiter, whose response path holds the codec, meets both
+corners (section 9.2).
 
 Each request that reads a burst carries its hole mask in ``ds_req_t``. The
 burst check of the tracker pool forms a line read's mask from the result's
@@ -1034,8 +1039,9 @@ cycle leaves the set on o_ds_cand in that cycle, so the winner registered
 with it is the next oldest, and reads that wait leave one a cycle. A
 registered winner that is no longer a candidate loses its cycle to the next
 registered winner (assertion a_ds_pick_kept). The request register holds the
-offer until the arbiter takes it, so the arbiter sees registers and one
-two-way select for the ignore mask, as before. The one-cycle lag allows the
+offer until the arbiter takes it. o_ds_req comes from that register alone,
+with its mask fields zero, and the masks leave on o_ds_mask through one
+two-way select (section 8). The one-cycle lag allows the
 following.
 
 * A read that becomes a candidate in cycle n can be picked from cycle n+1,
@@ -1080,8 +1086,9 @@ refused because writes wait for the burst writer or for the downstream port.
 The live and poison masks of a result are used only one cycle after the
 result is taken, as they arrive from the descriptor pipeline on i_bop_mask.
 A read is granted from the result
-itself. Its ignore mask is formed in the next cycle, where its downstream
-request leaves the request register, so a read granted at arrival gains no
+itself. Its ignore and hole masks are formed in the next cycle, the first of
+its offer, and leave on o_ds_mask beside the request register, so a read
+granted at arrival gains no
 cycle. A read that waits for the downstream port takes the same mask, forwarded
 in that cycle and kept in its entry afterwards.
 
@@ -1447,6 +1454,17 @@ therefore see their responses one cycle after the arbiter. Requests leave with
 their burst addresses in registers. Init steps its address from DESC_BASE and
 then from STACK_BASE, and a stack transfer is offered one cycle after the stack
 raises it, once the sum of STACK_BASE and its block number is registered.
+The downstream port takes init first, then a stack transfer, then
+recompaction, and a held offer keeps its source. This choice is formed a cycle
+ahead into a one-hot register, and the request of init or of a stack transfer,
+with its stamp, is stored a cycle ahead in a register of its own. o_ds_valid
+and o_ds_req therefore leave registers through a two-way select between that
+register and the recompaction engine's request, and the write data through a
+three-way select by the same one-hot register. Assertions a_ds_pick_onehot,
+a_init_valid_r and a_xfer_offer_r check the registers against the state they
+stand for. In the space manager's layout (``make pnr``, section 9.2) the worst
+paths to o_ds_req and o_ds_valid have 236.1 ps and 282.2 ps to spare at the
+default output share of 0.30.
 The stamps of init, a stack transfer, deallocate and a recompaction job follow
 age_keep while they wait, so each port keeps the stamp of an offer's first
 cycle in a register until the offer is taken (section 8). A recompaction
@@ -1828,17 +1846,31 @@ issued. The entry adds no cycle to a granted request, and a requester that
 is granted every cycle is taken every cycle. Ready is low in reset and in
 the first cycle after it.
 
-The arbiter's layout and its timing against the port budgets are given in
-section 9: its request ports reach the choice in the same cycle, which its
-budget at the slow corner does not leave time for (Known Issues, section 2).
+A request at a free entry thus reaches the choice in its own cycle, and the
+logic behind the request ports is kept short. Every requester drives i_req and
+i_req_valid from registers, the space manager through a two-way select of
+registers (section 7.1). The masks of a request (ignore, hole and poison) come
+on a port of their own, i_req_mask (type ds_mask_t of mcc_pkg), and the
+arbiter does not read the mask fields of i_req. The tracker pool's line-read
+requester (mcc_tp_bc_read) drives o_ds_req from its request register alone,
+with the mask fields zero, and the masks on o_ds_mask, because a read granted
+at its arrival has its masks only in the first cycle of its offer, after the
+request register (section 6.2). mcc_top takes the masks of the other four
+requesters from their requests. The wait order of a new request is found
+without a subtract in front of a compare (see below). A park's moves of the
+pair order are selected in parallel from the one-hot park. The write data of a
+parked row is copied in the cycle after the park from the entry that the
+request left, which holds the data in that cycle whether the request came from
+the entry or straight from the port (assertion a_park_copy), so the 512-bit
+data does not wait on the entry's select. A row granted in the cycle after its
+park takes its data from that entry. The arbiter's layout meets both corners
+against its port budgets (section 9.2).
 
 Synthesized alone (``make synth-unit UNIT=mcc_mem_arbiter
 UNIT_PARAMS="ROWHAMMER_EN=1 REQUESTERS=5"``), the arbiter has 97,805 cells,
 20,462 of them registers, and its layout estimate meets the clock with 24 ps
-to spare. Its latest path runs from a request input, through the issue
-choice, into the read address of the row-hammer table's register file. The
-latest path through the codec, from the valid flag of its last correction
-stage to o_rsp, has 34 ps to spare.
+to spare. These figures were measured on an earlier RTL than the one that this
+section describes, and were not run again.
 
 Demand is split in two. The write path is the burst writer's demand commands,
 the read-modify-write reads and writes of the write groups. Every other demand
@@ -1866,8 +1898,8 @@ Order  Commands
 
 The waits and their order are kept in mcc_ma_age, for any wait. The sources
 of a wait are the five requester heads, the four rows held aside and the two
-promoted ages. A request new at a head takes its wait from its stamp, the
-cycle count less its age. A request offered while its entry is full waits at
+promoted ages. A request new at a head is ordered by its stamp (see below). A
+request offered while its entry is full waits at
 the requester's port, unchanged (a_req_stable), and is counted from the first
 cycle of the offer, so the output register of a unit adds no wrap. From then
 on each wait counts one a cycle in a register, in the entry, in the held
@@ -1909,8 +1941,17 @@ are compared once for each pair (at least as long, and longer), and a
 candidate's promotion selects among these one-bit results, so neither the
 promotion nor the candidate's kind lies in front of a wait compare
 (a_pair_compare checks the selected bits against the compare of the
-candidates' waits). A head's wait from its stamp is the only subtract, and a
-counted wait is a register. Equal waits, and two candidates that take one
+candidates' waits). Two counted waits are compared as they stand in their
+registers. A pair with a request new at a head compares stamps instead. Each
+other wait w is put in stamp form from registers, as the cycle count less w
+with a flag that says that this stamp lies ahead of the count,
+and the new request's own stamp meets it through one compare. The flagged one
+of the two has waited longer, and two of the same flag go by the stamp. No
+subtract therefore lies in front of a compare on the request port. The next
+wait of a new request, from which its entry, its port register or its held row
+counts on, is formed from its stamp and a copy of the cycle count a cycle
+ahead, which mcc_ma_age keeps (a_now_copy). Equal waits, and two candidates
+that take one
 promoted age, go to the lower candidate index, so the order is total
 (a_total) and every set of candidates has one winner. The class of a request
 (background, recompaction, burst writer, prefetch fill, scrub) is decoded as
@@ -1968,7 +2009,13 @@ background slot and left prefetch fills 6.3% of the slots against 10.9% needed
 map sits in the arbitration stage and forms the DRAM address. The row-hammer
 tracker reads the whole 64-entry table of the command's bank in one access,
 forwards updates still in its pipeline to the next command of the same bank,
-and holds commands to rows with a pending refresh request aside. When the spill
+and holds commands to rows with a pending refresh request aside. A bank that
+may be one access from its threshold is marked near and takes no command until
+its previous access is counted. The near flag is read once, at the bank of the
+tracker's counting stage, and a candidate waits when that stage holds a near
+access of the candidate's bank. This is the function of a flag read at each
+candidate's bank, with no select among the flags by a candidate's bank. When
+the spill
 counter of a bank is at the threshold, an untracked row's estimate is the
 threshold, so its command raises a refresh request for that row.
 
@@ -2003,6 +2050,18 @@ wait for the AW handshake, so under AWREADY back-pressure the W beat is offered
 and taken while its AW still waits in its queue, as the Interface
 specification, section 2.5, allows. The background-slot statistics pulse is
 registered and comes a cycle after its grant.
+
+The response broadcast leaves registers. o_rsp_valid, o_rsp and o_rsp_data
+come from registers of the response unit (mcc_ma_resp) and the codec, which
+are loaded with what leaves in the next cycle. That is a burst from the
+codec's last correction stage, or else a clean burst from its first stage, or
+else the write response of the second B register. Only the tag and burst of a
+clean burst that leaves the first stage are still chosen from the read side
+table's RAM output, which holds that burst's entry in that cycle, through a
+select whose control is a register. A clean burst takes one decoder stage and
+a corrected burst two more, as in section 3. Assertions a_rsp_valid,
+a_rsp_kind and a_rsp_side of mcc_ma_resp, and a_out_valid and a_out_device of
+mcc_chipkill, check that the registers show what the stages hold.
 
 Decoded read data take the response bus first, and a write response waits
 behind them in the second of the two B registers of mcc_ma_resp. Once a B
@@ -2141,15 +2200,13 @@ option, where the full build has 2,048 entries and 128 trackers. It is
 synthesized with the nine units of mcc_top kept apart, and each unit is placed
 and routed whole from one configuration and one constraint
 file (syn/config.mk, syn/constraints.sdc). No unit is cut into sub-units. The
-66 cells of mcc_top outside its units, 13 of them flip-flops, are not laid
+65 cells of mcc_top outside its units, 13 of them flip-flops, are not laid
 out.
 
-The figures of section 9.2 and the clock insertion delays of section 9.1
-come from layouts of the RTL and constraint file of this release: each unit
-was laid out alone by the unit steps of ``make pnr`` after the layout build,
-on two threads a unit and two units at once. The descriptor prefetcher's
-netlist and port budgets are those of the last full ``make pnr``, and its
-figures come from that run.
+The layout figures of sections 9.1 and 9.2 come from one run of ``make pnr``
+on the RTL and constraint file of this release, with its defaults. Three units
+were laid out at once, on four threads for the descriptor cache and two for
+each other unit.
 
 9.1 Port Timing
 ---------------
@@ -2199,7 +2256,11 @@ takes 0.25, so that the descriptor cache's path from i_mark_busy_gran to
 o_mark_done_gran fits, and its return outputs (o_ret_*) take 0.425, so that
 the host port's read order takes 0.525 from i_ret_slot. The space manager's
 o_rc_ready, which follows i_rc_write, takes 0.67, and its i_cfg takes 0.67
-of the register file's registered o_cfg. These wires are
+of the register file's registered o_cfg. The tracker pool's o_ds_mask takes
+0.45 for the select of a new read's masks after its registers, and the
+arbiter's i_req_mask takes 0.50. The arbiter's i_req and i_req_valid take the
+default share, because every requester drives them from registers, and so do
+the space manager's o_ds_req and o_ds_valid. These wires are
 listed in the following table by their driving output, with the share of the
 driver and, in brackets, that of every receiver; a receiver that several
 outputs drive takes the least share of them all.
@@ -2247,8 +2308,8 @@ mcc_regfile o_cfg                  0.28   mcc_space_mgr i_cfg (0.67); i_cfg of t
 mcc_regfile o_err_ready            0.5    i_err_ready of mcc_desc_cache, mcc_scrubber, mcc_space_mgr, mcc_tracker_pool (0.45)
 mcc_space_mgr o_bg_req             0.35   mcc_desc_cache i_bg_req (0.6)
 mcc_space_mgr o_bg_valid           0.35   mcc_desc_cache i_bg_valid (0.6)
-mcc_space_mgr o_ds_req             0.5    mcc_mem_arbiter i_req (0.45)
-mcc_space_mgr o_ds_valid           0.5    mcc_mem_arbiter i_req_valid (0.45)
+mcc_space_mgr o_ds_req             0.3    mcc_mem_arbiter i_req (0.65); mcc_mem_arbiter i_req_mask (0.5)
+mcc_space_mgr o_ds_valid           0.3    mcc_mem_arbiter i_req_valid (0.65)
 mcc_space_mgr o_ds_wdata           0.6    mcc_mem_arbiter i_req_wdata (0.35)
 mcc_space_mgr o_ev_init_done       0.45   mcc_regfile i_irq_ev (0.5)
 mcc_space_mgr o_free_ready         0.45   mcc_desc_cache i_free_ready (0.5)
@@ -2257,7 +2318,7 @@ mcc_space_mgr o_seg_query          0.35   mcc_tracker_pool i_seg_query (0.6)
 mcc_space_mgr o_stack_empty        0.35   mcc_regfile i_status (0.6)
 mcc_space_mgr o_wish_ready         0.65   mcc_tracker_pool i_wish_ready (0.3)
 mcc_tracker_pool o_alloc_slot      0.45   mcc_host_port i_alloc_slot (0.5)
-mcc_tracker_pool o_ds_req          0.45   mcc_mem_arbiter i_req (0.45)
+mcc_tracker_pool o_ds_mask         0.45   mcc_mem_arbiter i_req_mask (0.5)
 mcc_tracker_pool o_err_rec         0.45   mcc_regfile i_err_rec (0.5)
 mcc_tracker_pool o_grp             0.35   mcc_burst_writer i_grp (0.6)
 mcc_tracker_pool o_mrg_ready       0.45   mcc_burst_writer i_mrg_ready (0.5)
@@ -2292,7 +2353,7 @@ delays fall short of 1.05 periods, when a receiver's minimum input delay is
 later than the driver's minimum output delay holds its output, when a unit
 port has no maximum or minimum delay, when a unit port wired to a port of
 mcc_top has another budget than that port, when a share names no port, or
-when it cannot read its inputs. On the RTL of this release it finds 246 wires
+when it cannot read its inputs. On the RTL of this release it finds 252 wires
 between units, and 93 unit ports wired to ports of mcc_top, and passes.
 
 ``make pnr`` also fails when the assembled block misses the clock. Once
@@ -2301,12 +2362,12 @@ the router's timer per corner (syn/assembled_timing.tcl, ``make -f
 tools/synth.mk assembled-timing``). Each unit is its routed netlist with its
 extracted wires, under mcc_top of the layout build. The wires of mcc_top
 between the units are not laid out and are timed as ideal wires, and the
-cells of mcc_top outside the units (67 in the current layout build, 13 of
-them flip-flops) with their pin loads alone; the allowance of a twentieth of
-the period covers both. The chip's clock tree is not built either. It is
-modelled as the port budgets assume: each unit's clock port gets a delay
-that brings the clock to its reference register at the latest such arrival
-of all units (the descriptor cache's, 451.2 ps at WC and 246.8 ps at BC in
+cells of mcc_top outside the units (65 in the current layout build, 13 of them
+flip-flops) with their pin loads alone; the allowance of a twentieth of the
+period covers both. The chip's clock tree is not built either. It is modelled
+as the port budgets assume: each unit's clock port gets a delay that brings
+the clock to its reference register at the latest such arrival of all units
+(the descriptor cache's, 416.5 ps at WC and 231.2 ps at BC in
 the run below), and the registers of mcc_top get the same arrival. The
 delays are measured from each unit's own routed tree at each corner. The
 block's ports keep mcc_top's constraints of the constraint file and the
@@ -2317,46 +2378,41 @@ read (syn/check_assembled.py), and the summary prints its figures.
 
 The following table lists the slacks of the nine units timed together on
 the layouts of the current RTL (``make pnr``, log ``pnr_units.txt`` of the
-tools folder). Each corner took 31 s, both corners at once. The paths inside a
+tools folder). Each corner took 18 s, both corners at once. The paths inside a
 unit have the slack that the unit's own layout gives them.
 
 ============================================  ==========  ==========================
 Paths                                         Slack (ps)  Worst endpoint in
 ============================================  ==========  ==========================
-WC setup, all                                      -14.4  mcc_mem_arbiter
-WC setup, across a unit port                        -1.2  mcc_mem_arbiter
-WC hold, all                                        45.4  mcc_desc_cache
-WC hold, across a unit port                         47.1  mcc_host_port
-BC setup, all                                      651.7  a block output
-BC hold, all                                         9.3  mcc_space_mgr
-BC hold, across a unit port                         24.8  a block output
+WC setup, all                                      131.1  mcc_desc_cache
+WC setup, across a unit port                       210.1  mcc_mem_arbiter
+WC hold, all                                        43.8  mcc_desc_cache
+WC hold, across a unit port                         56.1  mcc_host_port
+BC setup, all                                      709.7  a block output
+BC hold, all                                         5.4  mcc_space_mgr
+BC hold, across a unit port                         23.9  mcc_mem_arbiter
 ============================================  ==========  ==========================
 
-The assembled block misses setup at WC by 14.4 ps inside the downstream
-arbiter, from its issue choice into the read address of the row-hammer
-table's register file, which the tracker reads at issue (Known Issues,
-section 2). The same endpoint is the worst of the paths across a unit port,
-1.2 ps short from the space manager's request through the choice. The
-choice's other issue-time writes meet: the side tables, the write data and
-the check-bit encoder are written a cycle after issue (section 8), and the AR
-and AW queues take only the address from the choice. The arbiter's own layout
-misses setup at WC by 500.6 ps, on the paths from its request port and on a
-few register paths into the same table and to o_rsp (section 9.2). Hold is
-met at both corners, with 9.3 ps at BC into the space manager's recompaction
+The assembled block meets setup and hold at both corners. Its worst setup path
+at WC runs inside the descriptor cache, from a prefetch entry's state into the
+register of its downstream request, with 131.1 ps to spare. The worst path
+across a unit port runs from the block input i_mem_rresp into the response
+unit of the downstream arbiter, with 210.1 ps to spare. Hold is least at BC,
+with 5.4 ps into the space manager's recompaction
 buffer, as its own layout gives it.
 
 ``make pnr`` also prints the whole-design estimate of the layout build, which
 times the units together across their ports with the wires of the estimate,
 as a figure that fails nothing. The cells of mcc_top outside the units are in
-that estimate but are not laid out. On this RTL it misses the clock by 25 ps
-(``make -f tools/synth.mk synth-layout``).
+that estimate but are not laid out. On this RTL it misses the clock by 24 ps
+(``make -f tools/synth.mk synth-layout``). Its latest path runs in the tracker
+pool from the merge select (mrg_sel_r) into the compressor's first stage.
 
 The estimates of each unit alone at the layout build's parameters against
 these budgets (``make -f tools/synth.mk synth-unit`` with the parameters of
 the layout build) are listed in the following table. They were measured on
-an earlier RTL, before the last changes of the codec and the downstream
-arbiter, and were not run again; the arbiter's estimate on this RTL is given
-in section 8.
+an earlier RTL, with other shares of the downstream request ports, and were
+not run again.
 
 ==================  ==================================  ==========
 Unit                Parameters                          Slack (ps)
@@ -2373,27 +2429,26 @@ mcc_scrubber        32 trackers                                  2
 ==================  ==================================  ==========
 
 The tracker pool's estimate misses on the path from its burst-op input to
-o_scrub_held, which its layout meets. The arbiter's estimate meets the clock
-on its request ports, which its layout misses by 500.6 ps: the estimate's
-wires and repair are shorter than the layout's.
+o_scrub_held, which its layout meets.
 
 The clock insertion delay of each unit's own tree, from its clock port to its
 register and macro clock pins, is listed in the following table, as the
-layouts of section 9.2 measured it. The port delays of each unit follow its
+layouts of section 9.2 measured it (``make pnr``). The port delays of each
+unit follow its
 own figures.
 
 ==================  ================  ================
 Unit                WC (ps)           BC (ps)
 ==================  ================  ================
-mcc_regfile         101.8 to 125.8    61.3 to 78.2
-mcc_host_port       90.2 to 285.4     56.7 to 169.1
-mcc_tracker_pool    206.5 to 252.0    124.2 to 162.8
-mcc_desc_cache      221.9 to 489.3    128.0 to 284.4
+mcc_regfile         101.4 to 127.2    63.0 to 80.5
+mcc_host_port       110.6 to 310.6    72.8 to 182.8
+mcc_tracker_pool    214.4 to 256.7    127.8 to 161.2
+mcc_desc_cache      166.6 to 440.4    100.5 to 258.4
 mcc_desc_prefetch   91.3 to 113.1     57.5 to 73.5
-mcc_burst_writer    88.7 to 294.6     56.9 to 171.0
-mcc_space_mgr       178.2 to 214.6    105.9 to 132.2
-mcc_mem_arbiter     268.8 to 321.2    156.9 to 197.1
-mcc_scrubber        63.2 to 79.2      38.2 to 48.5
+mcc_burst_writer    80.5 to 281.8     50.7 to 164.5
+mcc_space_mgr       173.6 to 209.2    100.8 to 127.5
+mcc_mem_arbiter     248.1 to 287.7    144.3 to 178.4
+mcc_scrubber        69.9 to 87.0      42.4 to 54.6
 ==================  ================  ================
 
 9.2 Results
@@ -2409,53 +2464,41 @@ from X and gate_units on the synthesized layout netlist pass in the same run.
 =================  =======  ======  ======  =============  ============  =============  ============  ===  =====  ======
 Unit               Cells    Flops   Macros  WC setup (ps)  WC hold (ps)  BC setup (ps)  BC hold (ps)  DRC  Proof  Result
 =================  =======  ======  ======  =============  ============  =============  ============  ===  =====  ======
-mcc_regfile         11,522   2,649    none           59.7          38.5          171.7          23.8    0  equal  pass
-mcc_host_port       31,451   7,645      12           36.0          19.3          156.3          13.2    0  equal  pass
-mcc_tracker_pool   101,886  18,849      29           45.4          32.6          119.5          10.1    0  equal  pass
-mcc_desc_cache     157,026  26,805      92           33.3          20.5          110.5          18.9    0  equal  pass
+mcc_regfile         11,524   2,649    none           56.0          35.1          169.9          20.5    0  equal  pass
+mcc_host_port       31,566   7,645      12           24.5          17.7          154.6          11.1    0  equal  pass
+mcc_tracker_pool   102,356  18,849      29           15.5          49.7          101.0          16.5    0  equal  pass
+mcc_desc_cache     156,206  26,805      92           52.9          35.8          118.2          20.4    0  equal  pass
 mcc_desc_prefetch   11,341   1,576    none          340.8          24.9          476.6          17.7    0  equal  pass
-mcc_burst_writer    48,114  13,293       5           37.6          21.4          115.7          13.2    0  equal  pass
-mcc_space_mgr       45,337   8,658      12           12.5           9.7          105.2           9.3    0  equal  pass
-mcc_mem_arbiter     97,210  20,462      39         -500.6          21.6          146.0          10.8    0  equal  fail
-mcc_scrubber         9,303     559    none           61.0          39.1          409.6          24.6    0  equal  pass
+mcc_burst_writer    48,257  13,293       5           37.3          25.9          109.5          17.1    0  equal  pass
+mcc_space_mgr       46,077   8,662      12           18.0           6.1          122.2           5.4    0  equal  pass
+mcc_mem_arbiter     94,961  20,528      39           36.8          28.2          398.9          10.4    0  equal  pass
+mcc_scrubber         9,366     559    none           86.1          37.7          387.3          24.1    0  equal  pass
 =================  =======  ======  ======  =============  ============  =============  ============  ===  =====  ======
 
-The layout times, on two threads a unit with two units at once and four
-threads for the descriptor cache, are listed in the following table. The
-whole run took 1,108 s on 8 cores shared with simulator runs.
+The layout times, with three units at once, on four threads for the descriptor
+cache and two for each other unit, are listed in the following table. The
+whole run took 619 s on 8 cores shared with simulator runs.
 
 ==================  ==========
 Unit                Layout (s)
 ==================  ==========
-mcc_regfile                 91
-mcc_host_port              167
-mcc_tracker_pool           491
-mcc_desc_cache             563
-mcc_desc_prefetch           68
-mcc_burst_writer           154
-mcc_space_mgr              313
-mcc_mem_arbiter            536
-mcc_scrubber                90
+mcc_regfile                 41
+mcc_host_port               69
+mcc_tracker_pool           359
+mcc_desc_cache             406
+mcc_desc_prefetch           33
+mcc_burst_writer            75
+mcc_space_mgr               92
+mcc_mem_arbiter            306
+mcc_scrubber                40
 ==================  ==========
 
-Every unit but the downstream arbiter meets setup and hold at both corners.
-The arbiter meets the fast corner with 146.0 ps and misses the slow one by
-500.6 ps; the best figure of its layout is a miss of 356.5 ps (Known Issues,
-section 2). A request taken while its entry is free is a candidate in the
-same cycle, so paths run from its request ports (i_req, i_req_valid) through
-the address map, the bank and row-hammer checks, the age order and the grant
-into the order registers, the AR and AW queues and the row-hammer table's
-read address; they take about 1,300 ps after the port, against the 844 ps
-that the share of i_req leaves, and its drivers have no time to give. Of its
-2,911 failing endpoints, 2,862 are reached from the request ports only: from
-a request's stamp 500.6 ps short, from its burst address 432.4 ps and from
-its kind 434.6 ps. The other 49 start at registers: the issue choice into
-the row-hammer table's read address and update (up to 14.4 ps short), the
-codec's last stage to the o_rsp port (up to 23.4 ps short of that port's
-budget) and the choice into the AR and AW queues (up to 3.4 ps short). Of the
-other units, the least setup slack at the slow corner is 12.5 ps
-(mcc_space_mgr) and the least hold slack at the fast corner 9.3 ps
-(mcc_space_mgr). The tracker pool's hold repair keeps a margin of 20 ps
+Every unit meets setup and hold at both corners. The least setup slack at the
+slow corner is 15.5 ps (mcc_tracker_pool) and the least hold slack at the fast
+corner 5.4 ps (mcc_space_mgr). The downstream arbiter meets the slow corner
+with 36.8 ps, on a path from a request input through the issue choice into the
+read address of the row-hammer table's register file, and the fast corner with
+398.9 ps. The tracker pool's hold repair keeps a margin of 20 ps
 (HOLD_SLACK_MARGIN in syn/config.mk). Hold is met at every unit edge, because
 both sides of a port see the same clock.
 
