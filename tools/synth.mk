@@ -82,7 +82,7 @@ FULL_DIR   := $(SYN_BUILD)/full
 LAYOUT_DIR := $(SYN_BUILD)/layout
 
 .PHONY: synth synth-unit pnr synth-layout layout-units eqcheck gate-reset gate-test ram-map \
-        pnr-summary eq-rtl layout-estimate budgets assembled-timing FORCE
+        pnr-summary eq-rtl layout-estimate full-estimate budgets assembled-timing FORCE
 
 # Steps leave their files for the summary and for reruns of single units
 .SECONDARY:
@@ -100,6 +100,29 @@ synth:
 	grep -h "FLOW-040\|FLOW-046" $(SYN_BUILD)/full.log
 	cat $(FULL_DIR)/results.txt
 	grep "^Path from" $(FULL_DIR)/estimate.txt
+	@$(MAKE) -f tools/synth.mk --no-print-directory full-estimate
+
+# Full-size estimate against the clock: FLOW-040 of full.log counts the
+# synthesis margin as uncertainty, so the slack against the clock is its
+# figure plus FULL_CLOCK_MARGIN. A negative slack against the clock fails, and
+# so does a log without the line or with a line that does not give the slack.
+FULL_ESTIMATE := $(SYN_BUILD)/full_estimate.txt
+
+full-estimate:
+	@line=$$(grep -h "\[FLOW-040\]" $(SYN_BUILD)/full.log 2>/dev/null | head -1); \
+	  met=$$(echo "$$line" | sed -n 's/.*the clock of [0-9.]* ps is met with \([0-9.][0-9.]*\) ps to spare.*/\1/p'); \
+	  missed=$$(echo "$$line" | sed -n 's/.*the clock of [0-9.]* ps is missed by \([0-9.][0-9.]*\) ps.*/\1/p'); \
+	  if [ -n "$$met" ]; then beyond="$$met"; \
+	  elif [ -n "$$missed" ]; then beyond="-$$missed"; \
+	  else beyond=""; fi; \
+	  if [ -n "$$beyond" ]; then \
+	    clock=$$(awk -v b="$$beyond" -v m=$(FULL_CLOCK_MARGIN) 'BEGIN {print b + m}'); \
+	    verdict=$$(awk -v c="$$clock" 'BEGIN {print (c >= 0) ? "PASS" : "FAIL"}'); \
+	    result="slack $$clock ps against the clock ($$beyond ps beyond the synthesis margin of $(FULL_CLOCK_MARGIN) ps) $$verdict"; \
+	  elif [ -n "$$line" ]; then result="FAIL (FLOW-040 line not understood)"; \
+	  else result="FAIL (no FLOW-040 line in $(SYN_BUILD)/full.log)"; fi; \
+	  echo "full-size estimate $$result" | tee $(FULL_ESTIMATE); \
+	  case "$$result" in *PASS) ;; *) exit 1;; esac
 
 # One unit alone at full size, for its own timing. Its parameters default to
 # those of the full build that it has: both for the descriptor cache, TRACKERS
