@@ -131,10 +131,10 @@ stated otherwise.
 | Proofs | pass | 7 of 7 pass, chunk conservation, row-hammer bound and tracker release unbounded (k-induction or PDR), with their cover runs | `make formal` |
 | Mutants | every one killed, at most two waived | 58 killed, 3 proved equivalent (m19 and m66 by the runner, m49 by `make formal-m49`), 1 waived (m51) of 62 | `make mutants` |
 | Protocol models | pass | both pass, 1,975,855 and 2,662,933 states | `make model` |
-| Full-size synthesis at 533 MHz | no negative slack | 1,113,626 cells, met with 13 ps to spare beyond a synthesis margin of 50 ps (63 ps against the clock); latest path from the tracker pool's merge select into the compressor's first stage | `make synth` |
-| Layout build, each unit whole, at the slow and fast corners | routed, no DRC, no negative slack, proved equal | 8 of 9 units routed with no DRC and no negative slack, all 9 proved equal; the downstream arbiter misses setup at the slow corner by 500.6 ps, 2,862 of its 2,911 failing endpoints from its request port, the other 49 from registers by up to 23.4 ps (best figure 356.5 ps; Known Issues, section 2) | `make pnr` |
-| Routed units timed together under mcc_top | no negative slack | misses setup at the slow corner by 14.4 ps, inside the downstream arbiter, from its issue choice into the row-hammer table's read address (Known Issues, section 2); setup at the fast corner and hold at both met | `make pnr` (assembled-timing) |
-| Port budgets of the wires between units | driver and receiver shares with the top's allowance within one period | pass, 246 wires between units and 93 unit ports wired to the block's ports | `make lint`, `make pnr` |
+| Full-size synthesis at 533 MHz | no negative slack | 1,114,689 cells, met with 49 ps against the clock, 1 ps short of the synthesis margin of 50 ps that the build is made with; latest path from the register file's capacity register into the space manager's deallocation count | `make synth` |
+| Layout build, each unit whole, at the slow and fast corners | routed, no DRC, no negative slack, proved equal | all 9 units routed with no DRC and no negative slack at either corner, all 9 proved equal; least setup slack 15.5 ps at the slow corner (tracker pool), least hold slack 5.4 ps at the fast corner (space manager); the downstream arbiter 36.8 ps at the slow corner | `make pnr` |
+| Routed units timed together under mcc_top | no negative slack | met: setup 131.1 ps and hold 43.8 ps at the slow corner, setup 709.7 ps and hold 5.4 ps at the fast corner; the worst path across a unit port has 210.1 ps | `make pnr` (assembled-timing) |
+| Port budgets of the wires between units | driver and receiver shares with the top's allowance within one period | pass, 252 wires between units and 93 unit ports wired to the block's ports | `make lint`, `make pnr` |
 | Synthesized layout netlist, a line through every unit, prefetch fills and scrub reads | pass | pass | `make pnr` (gate-test) |
 | Synthesized layout netlist from X, control outputs after reset | known | known | `make pnr` (gate-reset) |
 
@@ -145,22 +145,24 @@ RTL, and the protocol-model figures those of `make model` on the current
 models.
 
 The first paths of the estimate report of the last full-size synthesis
-(`make synth` on this RTL, log `synth_full_issue_record.txt` of the tools
+(`make synth` on this RTL, log `synth_full_request_ports.txt` of the tools
 folder) are listed in the following table, in ps beyond the synthesis margin
 of 50 ps that the full build is built with (`FULL_CLOCK_MARGIN`). The
-synthesis tool reports the four latest paths of one kind and then the latest
-of other kinds.
+synthesis tool reports the four latest paths of one kind, four of a second
+kind and then the latest of other kinds. `make synth` adds the margin back
+and fails on a negative slack against the clock; on this RTL it reports 49 ps
+against the clock.
 
 | From | To | Slack beyond the margin |
 |---|---|---|
-| `u_tracker_pool.mrg_sel_r` | `u_tracker_pool.u_cmp_path.u_compressor.s1_d4_r[511]` | 12.9 |
-| `u_tracker_pool.mrg_sel_r` | `u_tracker_pool.u_cmp_path.u_compressor.s1_d4_r[255]` | 20.0 |
-| `u_desc_cache.u_arb.b_set_hot_r[26]` | `u_desc_cache.u_mshr.free_count_r[7]` | 20.3 |
-| `u_tracker_pool.mrg_sel_r` | `u_tracker_pool.u_cmp_path.u_compressor.s1_d8_r[509]` | 30.1 |
-| `u_mem_arbiter.u_resp.u_chipkill.s3_valid_r` | `o_mem_bready` | 191.5 |
-| `u_host_port.wline_valid_r` | `o_host_wready` | 255.2 |
-| `u_regfile.o_bvalid` | `o_lite_awready` | 268.0 |
-| `i_mem_rresp[1]` | `u_mem_arbiter.u_resp.u_chipkill.s1_clean_r` | 382.9 |
+| `u_regfile.capacity_r[0]` | `u_space_mgr.dl_count_r[5]` | -1.2 |
+| `u_regfile.capacity_r[0]` | `u_space_mgr.dl_count_r[12]` | -1.1 |
+| `u_regfile.capacity_r[0]` | `u_space_mgr.dl_count_r[4]` | -1.0 |
+| `u_regfile.capacity_r[0]` | `u_space_mgr.dl_count_r[0]` | -1.0 |
+| `i_mem_rresp[1]` | `u_mem_arbiter.u_resp.rsp_id_r[7]` | 78.3 |
+| `u_host_port.u_rd_split.active_r` | `o_host_wready` | 368.1 |
+| `u_regfile.o_bvalid` | `o_lite_awready` | 397.1 |
+| `u_host_port.arbuf_valid_r` | `o_host_arready` | 491.1 |
 
 The layout build has 512 descriptor entries and 32 trackers, where the full
 build has 2,048 and 128, so every unit is laid out at that reduced size. Each
@@ -169,38 +171,39 @@ constraint file, whose port budgets add up to the period on every wire
 between units. `make pnr` runs the unit steps in three lanes, each unit
 through layout, check and proof, the descriptor cache on four threads and the
 others on two, then times the routed units together under mcc_top at both
-corners. The last `make pnr`, on this RTL, took 1,108 s on 8 cores shared with
-simulator runs, and gave the figures in the following table
+corners. The last `make pnr`, on this RTL, took 619 s on 8 cores shared with
+simulator runs, passed, and gave the figures in the following table
 (slacks in ps, every net routed in every unit, each routed netlist proved
-equal to its RTL, log `pnr_units.txt` of the tools folder). `make pnr` fails
-on this RTL, on the downstream arbiter's slow corner and on the units timed
-together.
+equal to its RTL, log `pnr_units.txt` of the tools folder).
 
 | Unit | Cells | Registers | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Proof |
 |---|---|---|---|---|---|---|---|---|---|
-| mcc_scrubber | 9,303 | 559 | 0 | 61.0 | 39.1 | 409.6 | 24.6 | 0 | equal |
-| mcc_regfile | 11,522 | 2,649 | 0 | 59.7 | 38.5 | 171.7 | 23.8 | 0 | equal |
+| mcc_scrubber | 9,366 | 559 | 0 | 86.1 | 37.7 | 387.3 | 24.1 | 0 | equal |
+| mcc_regfile | 11,524 | 2,649 | 0 | 56.0 | 35.1 | 169.9 | 20.5 | 0 | equal |
 | mcc_desc_prefetch | 11,341 | 1,576 | 0 | 340.8 | 24.9 | 476.6 | 17.7 | 0 | equal |
-| mcc_host_port | 31,451 | 7,645 | 12 | 36.0 | 19.3 | 156.3 | 13.2 | 0 | equal |
-| mcc_space_mgr | 45,337 | 8,658 | 12 | 12.5 | 9.7 | 105.2 | 9.3 | 0 | equal |
-| mcc_burst_writer | 48,114 | 13,293 | 5 | 37.6 | 21.4 | 115.7 | 13.2 | 0 | equal |
-| mcc_mem_arbiter | 97,210 | 20,462 | 39 | -500.6 | 21.6 | 146.0 | 10.8 | 0 | equal |
-| mcc_tracker_pool | 101,886 | 18,849 | 29 | 45.4 | 32.6 | 119.5 | 10.1 | 0 | equal |
-| mcc_desc_cache | 157,026 | 26,805 | 92 | 33.3 | 20.5 | 110.5 | 18.9 | 0 | equal |
+| mcc_host_port | 31,566 | 7,645 | 12 | 24.5 | 17.7 | 154.6 | 11.1 | 0 | equal |
+| mcc_space_mgr | 46,077 | 8,662 | 12 | 18.0 | 6.1 | 122.2 | 5.4 | 0 | equal |
+| mcc_burst_writer | 48,257 | 13,293 | 5 | 37.3 | 25.9 | 109.5 | 17.1 | 0 | equal |
+| mcc_mem_arbiter | 94,961 | 20,528 | 39 | 36.8 | 28.2 | 398.9 | 10.4 | 0 | equal |
+| mcc_tracker_pool | 102,356 | 18,849 | 29 | 15.5 | 49.7 | 101.0 | 16.5 | 0 | equal |
+| mcc_desc_cache | 156,206 | 26,805 | 92 | 52.9 | 35.8 | 118.2 | 20.4 | 0 | equal |
 
-The routed units timed together miss setup at the slow corner by 14.4 ps,
-inside the downstream arbiter, from its issue choice into the read address of
-the row-hammer table's register file, which the tracker reads at issue; the
-worst path across a unit port ends there too, 1.2 ps short. They meet setup at
-the fast corner (651.7 ps) and hold at both (45.4 and 9.3 ps). The arbiter
-writes its side tables and its write data a cycle after issue, so its choice
-drives only the AR and AW queues and the row-hammer table's read. The
-whole-design estimate of the layout build, which `make pnr` prints as a
-figure, misses by 25 ps. No ECO or metal change was made to any layout, so no
-such script or patch is kept. The synthesized layout netlist passes gate_units and leaves reset from
-X with every control output known, and the RAM macro mapping check passes
-(the same run). The channel switch of the two-channel build is not in mcc_top
-and was not laid out.
+The routed units timed together meet setup at the slow corner with 131.1 ps,
+inside the descriptor cache, and with 210.1 ps on the worst path across a
+unit port, from the downstream read response into the arbiter's response
+registers. They meet setup at the fast corner (709.7 ps) and hold at both
+(43.8 and 5.4 ps). Every requester drives the arbiter's request ports from
+registers, and the arbiter orders a request new at its port by comparing the
+request's age stamp with the other waits, so the request reaches the choice
+within its share of the period (Microarchitecture document, sections 8 and
+9.1). The whole-design estimate of the layout build, which `make pnr` prints
+as a figure that fails nothing, misses by 24 ps, in the tracker pool's path
+from its merge select into the compressor, which the tracker pool's layout
+meets. No ECO or metal change was made to any layout, so no such script or
+patch is kept. The synthesized layout netlist passes gate_units and leaves
+reset from X with every control output known, and the RAM macro mapping check
+passes (the same run). The channel switch of the two-channel build is not in
+mcc_top and was not laid out.
 
 The Microarchitecture document, section 9, gives the port budgets, the
 port timing and the clock insertion of each unit.
@@ -210,11 +213,9 @@ port timing and the clock insertion of each unit.
 This is release 1.0 with the fixes of the reviews of its faults, and the ID
 register reads 0x4D430100 (major version 1, minor 0). Every feature of the
 requirements is in the RTL and runs at the top level, and no defect is open.
-The full-size synthesis estimate meets the 533 MHz clock. One target is
-missed, listed with its best figure in the Known Issues document, section 2:
-the downstream arbiter misses the slow corner in its own layout against its
-port budgets, and with it the routed units timed together miss the slow
-corner. A single-device fault is corrected beside the holes of unmarked
+The full-size synthesis estimate meets the 533 MHz clock, and every unit's
+layout and the routed units timed together meet both corners, so no target
+is missed (Known Issues document, section 2). A single-device fault is corrected beside the holes of unmarked
 uncorrectable lines when it reaches a live codeword, except in a burst with
 one live codeword where no hole with errors names the fault's device, which
 one codeword's syndromes cannot tell from two devices' errors (section 5).
