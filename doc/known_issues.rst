@@ -14,8 +14,9 @@ Review document, section 5). The block runs every unit at the top level, and
 the tests listed in ``dv/suites`` pass except the one named in
 ``dv/known_issues.txt``, which runs on every landing without failing it
 (section 4). No defect is open (section 3). The full-size synthesis estimate
-meets the 533 MHz clock with 28 ps to spare beyond a synthesis margin of 50 ps
-(``make synth``, log ``synth_full_margin.txt`` of the tools folder). The unit
+meets the 533 MHz clock with 49 ps to spare, 1 ps short of the synthesis
+margin of 50 ps that the full build is made with (``make synth``, log
+``synth_full_request_ports.txt`` of the tools folder). The unit
 port budgets of the layout add up on every wire between units (``make lint``
 and ``make pnr`` check them). Every unit's layout and the routed units timed
 together meet setup and hold at both corners (``make pnr``), and no target is
