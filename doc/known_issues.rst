@@ -461,8 +461,7 @@ others have no failing test. They are listed so that they are not lost.
        output selects between two staging registers and the buffer's RAM
        read. The descriptor cache's latest paths in the full-size estimate
        run from the compare stage's request through the tag compare into
-       the MSHR list, and meet the clock beyond the synthesis margin
-       (``make synth``).
+       the MSHR list, and meet the clock (``make synth``).
    * - Demand fills against write-backs
      - A demand fill is never requested while its segment is in the
        write-back queue, and a segment with a demand fill outstanding is not

@@ -219,10 +219,10 @@ the layout size (``make synth-unit UNIT=mcc_desc_cache
 UNIT_PARAMS="DESC_ENTRIES=512 TRACKERS=32 PREFETCH_EN=1"``) the unit has
 157,787 cells and meets the clock with 10 ps to spare, its latest path running
 from the flush state to o_hold. Built whole at full size (``make synth``), the
-design meets the clock with 28 ps to spare beyond a synthesis margin of 50 ps.
-Its latest path runs from the recompaction engine's segment register in the
-space manager into the tracker pool's parked flags, and no path of the
-descriptor cache is among the latest twelve.
+design meets the clock with 49 ps to spare, 1 ps short of the synthesis margin
+of 50 ps that the build is made with. Its latest path runs from the register
+file's capacity register into the space manager's deallocate count, and no
+path of the descriptor cache is among the latest twelve.
 
 The arbitration stage shows the tracker pool in a register whether a write
 offered in the next cycle finds room (o_write_room). The count of entries
@@ -1748,8 +1748,9 @@ before, which the Interface specification allows (section 5.3).
 In the space manager's unit estimate (section 7.2) no path into the
 deallocate count is among the latest paths, and the latest path from the
 configuration, into the registered on-chip fill count of init, has 34 ps to
-spare. In the full build (``make synth``) no space manager path is among the latest
-paths that the estimate lists.
+spare. In the full build (``make synth``) the latest path of the estimate runs
+from the register file's capacity register into the deallocate count, 1 ps
+short of the synthesis margin of 50 ps and 49 ps inside the clock.
 
 7.4 Init
 --------
