@@ -94,10 +94,10 @@ runs, so that the test body of a top-level model compiles in a fraction of
 the memory and time that every test would take. The Test Plan, section 8, gives
 the step times and peaks measured for this schedule. The last whole CI run,
 on a clean clone of this RTL with an empty home folder and no copy of the
-planning documents beside it, took about 31 minutes on 8 cores, of which the
-make command took 1,865 s (the test runner 1,711 s): 295 checks passed and
-none failed, with the two rows of `dv/known_issues.txt` reported as known
-failures. The build folder held 7.2 GB at its end. The same rows have taken
+planning documents beside it, took about 25 minutes on 8 cores, of which the
+make command took 1,454 s: 295 checks passed and none failed, with the two
+rows of `dv/known_issues.txt` reported as known failures. The build folder
+held 7.4 GB at its end. The same rows have taken
 up to twice as long at other times on the shared machine (Test Plan,
 section 8).
 
@@ -127,7 +127,7 @@ stated otherwise.
 | Device marked failed only for its own errors | a device counted only for corrections of its own errors | a hole that fits two devices beside clean live codewords counts and marks nothing; device 8 failing whole is counted 18 times and marked failed at its fourth, device 7 never (0 counts) | `make test` (verif_hole_two_fit, verif_hole_two_fit_minimal, chipkill) |
 | Two-device faults, 100,000 each: detected, as the Test Plan (section 3) counts them (reported uncorrectable, or the live data returned right) | at least 99% | 99.967% without holes; 99.358%, 99.330% and 99.933% with one live granule beside clean holes, beside poisoned holes, and with random hole masks; of these, 99,966, 53,456, 53,088 and 73,520 are reported uncorrectable and the rest return the live data right | `make test` (chipkill_two_device, chipkill_two_device_holes) |
 | Soak rows (six rows, every unit together), seeds 1 to 8 | no wrong data, no hang, the reference model follows every run, DEV_CORR zero on every device without a fault | 48 of 48 runs pass, up to 46,080 cycles; 162,814 read lines checked against the shadow, 48 poisoned lines read SLVERR in each long row | `make soak` (seed 1 also in `make test`) |
-| Line and branch coverage of the RTL | 90% | 93.9% of lines and branches, 124 of 124 cover bins hit, none excluded | `make test coverage-report` |
+| Line and branch coverage of the RTL | 90% | 94.1% of lines and branches, 124 of 124 cover bins hit, none excluded | `make test coverage-report` |
 | Proofs | pass | 7 of 7 pass, chunk conservation, row-hammer bound and tracker release unbounded (k-induction or PDR), with their cover runs | `make formal` |
 | Mutants | every one killed, at most two waived | 58 killed, 3 proved equivalent (m19 and m66 by the runner, m49 by `make formal-m49`), 1 waived (m51) of 62 | `make mutants` |
 | Protocol models | pass | both pass, 1,975,855 and 2,662,933 states | `make model` |
