@@ -1850,7 +1850,8 @@ the first cycle after it.
 A request at a free entry thus reaches the choice in its own cycle, and the
 logic behind the request ports is kept short. Every requester drives i_req and
 i_req_valid from registers, the space manager through a two-way select of
-registers (section 7.1). The masks of a request (ignore, hole and poison) come
+registers (section 7.1) and the scrubber with the tag index of a read decoded
+from its state register. The masks of a request (ignore, hole and poison) come
 on a port of their own, i_req_mask (type ds_mask_t of mcc_pkg), and the
 arbiter does not read the mask fields of i_req. The tracker pool's line-read
 requester (mcc_tp_bc_read) drives o_ds_req from its request register alone,

@@ -193,7 +193,8 @@ inside the descriptor cache, and with 210.1 ps on the worst path across a
 unit port, from the downstream read response into the arbiter's response
 registers. They meet setup at the fast corner (709.7 ps) and hold at both
 (43.8 and 5.4 ps). Every requester drives the arbiter's request ports from
-registers, and the arbiter orders a request new at its port by comparing the
+registers, through at most a small select whose select lines are registers
+too, and the arbiter orders a request new at its port by comparing the
 request's age stamp with the other waits, so the request reaches the choice
 within its share of the period (Microarchitecture document, sections 8 and
 9.1). The whole-design estimate of the layout build, which `make pnr` prints
