@@ -205,6 +205,15 @@ The following checks are weaker than the plan asks for.
        trackers, whose scripts are not in the repository. The tracker pool
        split was made together with a timing change (the compressor's owner
        chosen a cycle ahead), which no proof covers.
+   * - Top-level Verilator models of a test runner with fewer than four jobs
+     - The test runner builds a top-level Verilator model on half its jobs.
+       With ``--jobs`` 2 or 3 that is one thread, and the model is then
+       generated as one compile unit, which takes the test body in at -O1
+       past the rule of ``dv/vlt_build.mk`` that compiles it at -O0. Such a
+       build ran past the runner's model time-out of 3,000 s, and its rows
+       failed as build errors. CI and ``make test`` use every core (8 here)
+       and are not affected; a runner call on fewer jobs should not include
+       top-level Verilator rows.
    * - Equivalence of the response path and the space manager's port
      - The registered response broadcast of the downstream arbiter, with the
        registered outputs of its codec, and the space manager's downstream
