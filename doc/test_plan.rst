@@ -2411,10 +2411,10 @@ longest were verif_fault_two_device_vlt (198 s), verif_corner_rh_writeback_vlt
 of the formal step, and the other proofs at most 34 s each.
 
 The last whole run of ``.ci/run`` on a clean clone with an empty home
-folder, on 8 cores shared with one simulator job, took about 25 minutes in
-all, of which the make command took 1,454 s. An earlier run of the same goals
+folder, on an otherwise idle machine of 8 cores, took about 21 minutes in
+all, of which the make command took 1,207 s. An earlier run of the same goals
 there, with the rows at the slower pace that section 8 gives, took 2,432 s in
-make. The build folder held 7.4 GB at the end.
+make. The build folder held 7.9 GB at the end.
 
 The peak memory of each heavy step was then measured one step at a time, by
 sampling each second the resident memory of the step's processes and the
