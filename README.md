@@ -93,11 +93,10 @@ test files only (`MCC_TB_CORE`), which hold every test that a Verilator row
 runs, so that the test body of a top-level model compiles in a fraction of
 the memory and time that every test would take. The Test Plan, section 8, gives
 the step times and peaks measured for this schedule. The last whole CI run,
-on a clean clone of this RTL with an empty home folder and no copy of the
-planning documents beside it, took about 21 minutes on 8 cores, of which the
-make command took 1,207 s: 295 checks passed and none failed, with the two
-rows of `dv/known_issues.txt` reported as known failures. The build folder
-held 7.4 GB at its end. The same rows have taken
+on a clean clone of this RTL with an empty home folder, took about 21
+minutes on 8 cores, of which the make command took 1,207 s: 295 checks passed
+and none failed, with the two rows of `dv/known_issues.txt` reported as known
+failures. The build folder held 7.9 GB at its end. The same rows have taken
 up to twice as long at other times on the shared machine (Test Plan,
 section 8).
 
